@@ -5,14 +5,15 @@
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
-SIM            ?= poppy sim
+SIM_EXE        ?= poppy
 SIM_FLAGS      ?= --timescale 1ns/1ps
 
-# Coverage build of the same benches
-COV_SIM        ?= verilator
-COV_FLAGS      ?= --binary --timing --assert -Wno-fatal --coverage-line --coverage-toggle --x-assign unique --x-initial unique
+# $(call sim_run,FILE_LIST,TOP,SEED,LOG,PLUSARGS)
+# Compiles and runs one bench; a failed assertion or $error exits non-zero.
+sim_run = $(SIM_EXE) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1 \
+          || { tail -n 40 $(4); exit 1; }
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-SYN            ?= gatesyn
+SYN_EXE        ?= gatesyn
