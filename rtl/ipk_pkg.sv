@@ -230,6 +230,22 @@ package ipk_pkg;
     logic [SLOT_AW:0]        words;
   } key_req_t;
 
+  // Slot metadata held by the root-of-trust port
+  typedef struct packed {
+    slot_type_e          slot_type;
+    logic [12:0]         mod_bits;
+    logic [12:0]         aux_bits;
+    owner_tag_t          owner_tag;
+    logic [POLICY_W-1:0] policy;
+  } slot_meta_t;
+
+  typedef enum logic [1:0] {
+    KCMD_NONE    = 2'd0,
+    KCMD_LOAD    = 2'd1,
+    KCMD_LOCK    = 2'd2,
+    KCMD_ZEROIZE = 2'd3
+  } key_cmd_e;
+
   typedef struct packed {
     slot_type_e  slot_type;
     logic [12:0] mod_bits;
