@@ -17,3 +17,14 @@ sim_run = $(SIM_EXE) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(5) > $(4)
 # Synthesis
 # -----------------------------------------------------------------------------
 SYN_EXE        ?= gatesyn
+
+# -----------------------------------------------------------------------------
+# Tool presence
+# -----------------------------------------------------------------------------
+TOOLS_NEEDED   ?= $(SIM_EXE) gatesyn verilator slang
+
+.PHONY: tools-check
+tools-check:
+	@for tool in $(TOOLS_NEEDED); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
