@@ -3,20 +3,48 @@
 # =============================================================================
 
 include tools/sim.mk
+include tools/syn.mk
 
-BUILD      ?= build
-PYTHON     ?= python3
-SEED       ?= 1
-LONG       ?= 0
+BUILD        ?= build
+PYTHON       ?= python3
+SEED         ?= 1
+LONG         ?= 0
+TOP          ?= ipk_top
+RTL_LIST     ?= rtl/ipk.f
 
-UNIT_TESTS :=
+UNIT_TESTS   :=
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all test lint elab mutants clean
-all: lint test elab
+.PHONY: all check test lint lint-verilator lint-slang elab synth mutants clean
+
+all: check
+
+# -----------------------------------------------------------------------------
+# Continuous integration set
+# -----------------------------------------------------------------------------
+check: lint elab test mutants
 
 test: $(UNIT_TESTS)
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_LIST) rtl/lint_waivers.vlt
+
+lint-slang:
+	mkdir -p $(BUILD)/lint
+	slang --top $(TOP) -f $(RTL_LIST) --error-limit 50 -Wextra
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
