@@ -1,0 +1,143 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draw one-line RTL faults into the mutant table
+# =============================================================================
+"""Draws RTL lines with shuf from a fixed random source and appends one fault per line to the table.
+
+Rows already in the table are kept; a later draw only adds rows.
+"""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+# -----------------------------------------------------------------------------
+# Units and the test that runs against each
+# -----------------------------------------------------------------------------
+UNIT_OF_FILE = [
+    (r"ipk_host_regs|ipk_rot_regs", "regs", "test-regs"),
+    (r"ipk_mont_|ipk_mul64", "mont", "test-mont"),
+    (r"ipk_alu", "alu", "test-alu"),
+    (r"ipk_opmem", "opmem", "test-opmem"),
+    (r"ipk_seq", "seq", "test-seq"),
+    (r"ipk_thread", "thread", "test-thread"),
+    (r"ipk_entropy", "entropy", "test-entropy"),
+    (r"ipk_dma", "dma", "test-dma"),
+    (r"ipk_keystore", "keystore", "test-keystore"),
+    (r"ipk_qmgr|ipk_wrr_arb", "qmgr", "test-qmgr"),
+    (r"ipk_cmpl", "cmpl", "test-cmpl"),
+]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("add-to-sub", r"(?<![+\-])\+(?![+:=])", "-"),
+    ("sub-to-add", r"(?<![\-+<>=\[])-(?![\->:=])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-bitand", r"(?<![|])\|(?![|])", "&"),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("negate-if", r"\bif \((.*)\)", r"if (!(\1))"),
+]
+
+CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|state|_valid|_ready|==|!=|&&|\|\||\bgrant|_busy|_done")
+ASSIGN_HINT = re.compile(r"(<=|=)\s*[^=]|\bif \(")
+SKIP_HINT = re.compile(r"^\s*(//|`|import|localparam|parameter|input|output|logic|typedef|assert|assume|cover|\$)")
+
+
+def unit_of(path):
+    for pattern, unit, test in UNIT_OF_FILE:
+        if re.search(pattern, path.name):
+            return unit, test
+    return None, None
+
+
+def candidate_lines(rtl):
+    control, data = [], []
+    for path in sorted(rtl.glob("ipk_*.sv")):
+        unit, _ = unit_of(path)
+        if unit is None:
+            continue
+        in_check = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if "ifndef SYNTHESIS" in text:
+                in_check = True
+            if in_check:
+                if text.strip().startswith("`endif"):
+                    in_check = False
+                continue
+            if SKIP_HINT.match(text) or not ASSIGN_HINT.search(text):
+                continue
+            if not any(re.search(op[1], text) for op in OPERATORS):
+                continue
+            key = f"{path.name}:{number}"
+            (control if CONTROL_HINT.search(text) else data).append(key)
+    return control, data
+
+
+def shuf(keys, count, seed):
+    source = hashlib.sha256(seed.encode()).digest() * 4096
+    source_file = pathlib.Path("/tmp") / f"ipk_mutant_source_{seed}"
+    source_file.write_bytes(source)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source_file}"],
+        input="\n".join(keys), capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def apply_operator(text):
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return name, re.sub(pattern, replacement, text, count=1)
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="mutant-draw-1")
+    args = parser.parse_args()
+
+    table = pathlib.Path(args.table)
+    rows = table.read_text().splitlines() if table.exists() else []
+    header = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\treason"
+    if not rows:
+        rows = [header]
+    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
+
+    rtl = pathlib.Path(args.rtl)
+    control, data = candidate_lines(rtl)
+    half = args.count // 2
+    drawn = [(k, "control") for k in shuf(control, half, args.seed + "-control")]
+    drawn += [(k, "data") for k in shuf(data, args.count - half, args.seed + "-data")]
+
+    next_id = len(rows)
+    for key, kind in drawn:
+        name, number = key.split(":")
+        if (name, number) in taken:
+            continue
+        text = (rtl / name).read_text().splitlines()[int(number) - 1]
+        operator, mutated = apply_operator(text)
+        unit, test = unit_of(rtl / name)
+        rows.append("\t".join([f"M{next_id:02d}", unit, name, number, kind, operator,
+                               text.strip(), mutated.strip(), test, "drawn", ""]))
+        next_id += 1
+
+    table.write_text("\n".join(rows) + "\n")
+    print(f"{len(rows) - 1} rows in {table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its test
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+PACKAGES = ["rtl/ipk_pkg.sv", "rtl/ipk_reg_pkg.sv", "rtl/ipk_ucode_pkg.sv"]
+TIME_LIMIT_S = 900
+
+
+def load_table(path):
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def make_copy(row, build):
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(".git", "build"))
+    target = work / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # The line may have moved since the draw; take it only where it is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return None, "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return work, ""
+
+
+def builds(work, row):
+    packages = [p for p in PACKAGES if (work / p).exists()]
+    result = subprocess.run(["slang", "--ignore-unknown-modules", "-q", *packages, f"rtl/{row['file']}"],
+                            cwd=work, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def run_one(row, build):
+    work, why = make_copy(row, build)
+    if work is None:
+        return row["id"], "not-applied", why
+    if not builds(work, row):
+        return row["id"], "no-build", "mutated file does not elaborate"
+    try:
+        result = subprocess.run(["make", row["test"], "BUILD=build"], cwd=work,
+                                capture_output=True, text=True, timeout=TIME_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived", "wall-clock time-out (not a kill)"
+    (work / "mutant.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        return row["id"], "killed", ""
+    return row["id"], "survived", "test passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default="dv/mutants/ci_units.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*", default=None)
+    args = parser.parse_args()
+
+    table = ROOT / args.table
+    if not table.exists():
+        print(f"mutant table {args.table} missing")
+        return 1
+    rows = load_table(table)
+    units = set((ROOT / args.units).read_text().split()) if (ROOT / args.units).exists() else set()
+    selected = [r for r in rows if r["unit"] in units and r["status"] != "waived"]
+    if args.only:
+        selected = [r for r in rows if r["id"] in args.only]
+    waived = [r for r in rows if r["unit"] in units and r["status"] == "waived"]
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, status, why in pool.map(lambda r: run_one(r, build), selected):
+            outcome[ident] = (status, why)
+
+    killed = survived = 0
+    for row in selected:
+        status, why = outcome[row["id"]]
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}\t{why}")
+        killed += status == "killed"
+        survived += status != "killed"
+    for row in waived:
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\twaived\t{row['reason']}")
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers, at most 2 allowed")
+        survived += 1
+    pending = len([r for r in rows if r["unit"] not in units])
+    print(f"{pending} rows belong to units whose tests have not joined the set")
+    print(f"mutants: {killed} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
