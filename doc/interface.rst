@@ -1,0 +1,1346 @@
+==================================
+Iwanai-PKA Interface Specification
+==================================
+
+.. sectnum::
+
+Design
+======
+
+Iwanai-PKA is a public-key engine for modular exponentiation, Diffie-Hellman,
+RSA with the Chinese remainder theorem and elliptic-curve operations on prime
+curves. It runs on one clock (``i_clk``) with one synchronous active-low reset
+(``i_rst_n``). Host software posts 64-byte descriptors to sixteen submission
+rings in host memory and writes a doorbell register. Two hardware threads take
+jobs from the rings, read their operands over the AXI4 manager port, compute,
+write the results to host memory and then write a 16-byte completion record to
+the queue's completion ring. Each queue drives its own interrupt line.
+
+Two AXI4-Lite subordinate ports control the engine. The host port sets up the
+queues and reads their status. The root-of-trust port loads, locks and
+zeroizes the eight key slots and assigns an owner tag to each queue. A job
+that names a key slot runs only when its queue's owner tag matches the slot's
+owner tag. Key words can be written but never read.
+
+Execution time does not depend on secret values. For a given job type, lengths
+and bus-latency budget, both cycle counts in the completion record are the same
+for every key and message, and whether the other thread is idle or busy, as
+long as the bus keeps within the budget (section `Cycle counts and deadlines`_).
+
+All multi-byte values in host memory are little-endian except the operands and
+results, which are big-endian byte strings. Bit and byte numbers count from 0
+at the least significant end.
+
+Ports
+=====
+
+The top-level module is ``ipk_top``. Its ports are listed below. The column
+"In reset" gives the value of an output while ``i_rst_n`` is low, where "any"
+means that the value is not defined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 6 10 52
+
+   * - Port
+     - Dir
+     - Width
+     - In reset
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     -
+     - clock, 360 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     -
+     - synchronous reset, active low
+   * - ``i_host_awvalid``
+     - in
+     - 1
+     -
+     - host port write address valid
+   * - ``o_host_awready``
+     - out
+     - 1
+     - 0
+     - host port write address ready
+   * - ``i_host_awaddr``
+     - in
+     - 13
+     -
+     - host port write byte address
+   * - ``i_host_awprot``
+     - in
+     - 3
+     -
+     - ignored
+   * - ``i_host_wvalid``
+     - in
+     - 1
+     -
+     - host port write data valid
+   * - ``o_host_wready``
+     - out
+     - 1
+     - 0
+     - host port write data ready
+   * - ``i_host_wdata``
+     - in
+     - 32
+     -
+     - host port write data
+   * - ``i_host_wstrb``
+     - in
+     - 4
+     -
+     - host port byte strobes
+   * - ``o_host_bvalid``
+     - out
+     - 1
+     - 0
+     - host port write response valid
+   * - ``i_host_bready``
+     - in
+     - 1
+     -
+     - host port write response ready
+   * - ``o_host_bresp``
+     - out
+     - 2
+     - 0
+     - host port write response
+   * - ``i_host_arvalid``
+     - in
+     - 1
+     -
+     - host port read address valid
+   * - ``o_host_arready``
+     - out
+     - 1
+     - 0
+     - host port read address ready
+   * - ``i_host_araddr``
+     - in
+     - 13
+     -
+     - host port read byte address
+   * - ``i_host_arprot``
+     - in
+     - 3
+     -
+     - ignored
+   * - ``o_host_rvalid``
+     - out
+     - 1
+     - 0
+     - host port read data valid
+   * - ``i_host_rready``
+     - in
+     - 1
+     -
+     - host port read data ready
+   * - ``o_host_rdata``
+     - out
+     - 32
+     - 0
+     - host port read data
+   * - ``o_host_rresp``
+     - out
+     - 2
+     - 0
+     - host port read response
+   * - ``i_rot_*``, ``o_rot_*``
+     - 
+     - 
+     - as host
+     - root-of-trust port, the same nineteen signals with prefix ``rot``
+       and a 12-bit address (``i_rot_awaddr``, ``i_rot_araddr``)
+   * - ``o_axi_awvalid``
+     - out
+     - 1
+     - 0
+     - manager write address valid
+   * - ``i_axi_awready``
+     - in
+     - 1
+     -
+     - manager write address ready
+   * - ``o_axi_awid``
+     - out
+     - 4
+     - any
+     - write ID
+   * - ``o_axi_awaddr``
+     - out
+     - 64
+     - any
+     - write byte address
+   * - ``o_axi_awlen``
+     - out
+     - 8
+     - any
+     - beats minus one, at most 15
+   * - ``o_axi_awsize``
+     - out
+     - 3
+     - any
+     - always 4 (16 bytes) when valid
+   * - ``o_axi_awburst``
+     - out
+     - 2
+     - any
+     - always INCR when valid
+   * - ``o_axi_awcache``
+     - out
+     - 4
+     - any
+     - always 4'b0011 when valid
+   * - ``o_axi_awprot``
+     - out
+     - 3
+     - any
+     - always 3'b000
+   * - ``o_axi_wvalid``
+     - out
+     - 1
+     - 0
+     - write data valid
+   * - ``i_axi_wready``
+     - in
+     - 1
+     -
+     - write data ready
+   * - ``o_axi_wdata``
+     - out
+     - 128
+     - any
+     - write data
+   * - ``o_axi_wstrb``
+     - out
+     - 16
+     - any
+     - write byte strobes
+   * - ``o_axi_wlast``
+     - out
+     - 1
+     - any
+     - last beat of a write burst
+   * - ``i_axi_bvalid``
+     - in
+     - 1
+     -
+     - write response valid
+   * - ``o_axi_bready``
+     - out
+     - 1
+     - 0
+     - write response ready
+   * - ``i_axi_bid``
+     - in
+     - 4
+     -
+     - write response ID
+   * - ``i_axi_bresp``
+     - in
+     - 2
+     -
+     - write response
+   * - ``o_axi_arvalid``
+     - out
+     - 1
+     - 0
+     - manager read address valid
+   * - ``i_axi_arready``
+     - in
+     - 1
+     -
+     - read address ready
+   * - ``o_axi_arid``
+     - out
+     - 4
+     - any
+     - read ID
+   * - ``o_axi_araddr``
+     - out
+     - 64
+     - any
+     - read byte address
+   * - ``o_axi_arlen``
+     - out
+     - 8
+     - any
+     - beats minus one, at most 15
+   * - ``o_axi_arsize``
+     - out
+     - 3
+     - any
+     - always 4 (16 bytes) when valid
+   * - ``o_axi_arburst``
+     - out
+     - 2
+     - any
+     - always INCR when valid
+   * - ``o_axi_arcache``
+     - out
+     - 4
+     - any
+     - always 4'b0011 when valid
+   * - ``o_axi_arprot``
+     - out
+     - 3
+     - any
+     - always 3'b000
+   * - ``i_axi_rvalid``
+     - in
+     - 1
+     -
+     - read data valid
+   * - ``o_axi_rready``
+     - out
+     - 1
+     - 0
+     - read data ready
+   * - ``i_axi_rid``
+     - in
+     - 4
+     -
+     - read data ID
+   * - ``i_axi_rdata``
+     - in
+     - 128
+     -
+     - read data
+   * - ``i_axi_rresp``
+     - in
+     - 2
+     -
+     - read response
+   * - ``i_axi_rlast``
+     - in
+     - 1
+     -
+     - last beat of a read burst
+   * - ``i_ent_valid``
+     - in
+     - 1
+     -
+     - entropy word valid
+   * - ``o_ent_ready``
+     - out
+     - 1
+     - 0
+     - entropy word ready
+   * - ``i_ent_data``
+     - in
+     - 64
+     -
+     - entropy word
+   * - ``o_irq``
+     - out
+     - 16
+     - 0
+     - interrupt level of each queue, bit q for queue q
+
+Register ports
+==============
+
+Access rules
+------------
+
+Both register ports are AXI4-Lite subordinates with 32-bit data. The rules in
+this section hold for both.
+
+* The two low address bits are ignored. ``AWPROT`` and ``ARPROT`` are ignored.
+* AW and W can arrive in either order or in the same cycle. The write takes
+  effect once both have been accepted, and B follows.
+* At most one write and one read are in progress at a time. ``AWREADY`` and
+  ``WREADY`` stay low from the acceptance of a write channel until its B
+  response has been taken, and ``ARREADY`` stays low from the acceptance of a
+  read address until its R response has been taken. A write and a read can be
+  in progress together.
+* B and R are held, with their data and response, until they are taken.
+* A read issued after the B response of a write has been taken returns a value
+  that includes every effect of that write. Between a write and a read in
+  progress together the order is free.
+* Bytes whose ``WSTRB`` bit is low are not written. A write to a register
+  marked "side effect" in the tables needs all four strobes, and otherwise it
+  is refused. A write with no strobe set to a register without side effects
+  changes nothing and returns OKAY.
+* Fields shown in the tables are the only bits held. Other bits are ignored on
+  write and read as 0, unless a value rule in the table covers the whole word.
+* Where a table gives a rule for the written value, the rule applies to the
+  32-bit value after the strobes are merged with the old contents.
+
+The responses to each kind of access are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Access
+     - Effect
+     - Response
+   * - read or write of a defined register, accepted
+     - as the tables give
+     - OKAY
+   * - write refused by a rule of the tables
+     - none
+     - SLVERR
+   * - write to a read-only register
+     - none
+     - SLVERR
+   * - read of a write-only register
+     - data 0
+     - OKAY
+   * - read of an undefined address
+     - data 0
+     - DECERR
+   * - write to an undefined address
+     - none
+     - DECERR
+
+Host register map
+-----------------
+
+The host port has a global page at offset 0x000 and one page per queue at
+offset 0x1000 + 0x80 * q for queue q (0 to 15). Addresses not listed in the two
+tables below are undefined. The registers of the global page are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 14 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x000
+     - ID
+     - RO
+     - 0x49504B41
+     - engine identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x00000001
+     - [0] SWEEP_BUSY, the reset sweeps are running. [1] THREAD0_BUSY and
+       [2] THREAD1_BUSY, the thread holds a job
+   * - 0x00C
+     - BUS_BUDGET
+     - RW
+     - 0x00000060
+     - [15:0] read-latency budget in cycles used by the phase deadlines. A
+       write while a job runs takes effect from the next job
+   * - 0x010
+     - IRQ_STATUS
+     - RO
+     - 0x00000000
+     - [15:0] level of ``o_irq``
+   * - 0x014
+     - OVERRUN0
+     - RO
+     - 0x00000000
+     - deadline overruns of thread 0, wraps at 2^32
+   * - 0x018
+     - OVERRUN1
+     - RO
+     - 0x00000000
+     - deadline overruns of thread 1, wraps at 2^32
+
+The registers of each queue page are listed below. The offsets are relative to
+the page. Registers marked "DISABLED only" accept a write only while the queue's
+STATE is DISABLED, and refuse it otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 14 16 8 55
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x00
+     - SQ_BASE_LO
+     - RW, DISABLED only
+     - 0
+     - [31:6] bits 31:6 of the submission ring base address. Bits 5:0 read 0
+   * - 0x04
+     - SQ_BASE_HI
+     - RW, DISABLED only
+     - 0
+     - [31:0] bits 63:32 of the submission ring base address
+   * - 0x08
+     - CQ_BASE_LO
+     - RW, DISABLED only
+     - 0
+     - [31:4] bits 31:4 of the completion ring base address. Bits 3:0 read 0
+   * - 0x0C
+     - CQ_BASE_HI
+     - RW, DISABLED only
+     - 0
+     - [31:0] bits 63:32 of the completion ring base address
+   * - 0x10
+     - SQ_SIZE
+     - RW, DISABLED only
+     - 2
+     - [12:0] submission ring entries. A value outside 2 to 4096 is refused
+   * - 0x14
+     - CQ_SIZE
+     - RW, DISABLED only
+     - 2
+     - [12:0] completion ring entries. A value outside 2 to 4096 is refused
+   * - 0x18
+     - WEIGHT
+     - RW, DISABLED only
+     - 1
+     - [7:0] descriptors per arbitration round. A value outside 1 to 255 is
+       refused
+   * - 0x1C
+     - CTRL
+     - RW, side effect
+     - 0
+     - [0] ENABLE. Reads the last written value. Writing 1 while DISABLED
+       enables the queue (section `Queue states`_). Writing 0 while ACTIVE or
+       ERROR starts DRAINING. Any other write has no effect on the queue
+   * - 0x20
+     - STATE
+     - RO
+     - 0
+     - [1:0] queue state: 0 DISABLED, 1 ACTIVE, 2 DRAINING, 3 ERROR
+   * - 0x24
+     - SQ_TAIL
+     - RW, side effect
+     - 0
+     - [11:0] doorbell, the ring index after the last posted descriptor. A
+       value not below SQ_SIZE is refused. Accepted in every queue state.
+       Reads the tail held by the queue
+   * - 0x28
+     - SQ_HEAD
+     - RO
+     - 0
+     - [11:0] ring index of the next descriptor to fetch
+   * - 0x2C
+     - CQ_HEAD
+     - RW, side effect
+     - 0
+     - [11:0] doorbell, the ring index of the next record software will read,
+       which acknowledges every earlier record. A value not below CQ_SIZE is
+       refused. Accepted in every queue state. Reads the head held by the
+       queue
+   * - 0x30
+     - CQ_TAIL
+     - RO
+     - 0
+     - [11:0] ring index where the next record is written. [16] phase bit
+       that the next record carries
+   * - 0x34
+     - IRQ_COUNT
+     - RW
+     - 0
+     - [12:0] count threshold of the interrupt, 0 disables it
+   * - 0x38
+     - IRQ_TIMER
+     - RW
+     - 0
+     - [23:0] age threshold of the interrupt in cycles, 0 disables it
+   * - 0x3C
+     - ERROR
+     - RO
+     - 0
+     - [7:0] status code that moved the queue to ERROR. [27:16] ring index of
+       the descriptor, or of the failed record. [31] valid. Cleared when the
+       queue is enabled
+   * - 0x40
+     - JOB_COUNT
+     - RO
+     - 0
+     - records retired, wraps at 2^32
+   * - 0x44
+     - ERR_COUNT
+     - RO
+     - 0
+     - retired records with a status other than OK, wraps at 2^32
+   * - 0x48
+     - DROP_COUNT
+     - RO
+     - 0
+     - records dropped after a failed record write, wraps at 2^32
+   * - 0x4C
+     - OWNER_TAG
+     - RO
+     - 0
+     - [15:0] owner tag of the queue, written through the root-of-trust port
+
+Root-of-trust register map
+--------------------------
+
+The root-of-trust port has the registers listed below. Addresses not listed are
+undefined. Registers 0x004 to 0x024 act on the slot selected by SLOT_SEL.
+Registers 0x014 to 0x020 are the selected slot's metadata. They read back in
+every slot state and are cleared when the slot is zeroized.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 16 8 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and side effects
+   * - 0x000
+     - SLOT_SEL
+     - RW
+     - 0
+     - [2:0] selected slot
+   * - 0x004
+     - SLOT_CMD
+     - WO, side effect
+     - 
+     - [1:0] command (section `Slot commands`_). Reads 0
+   * - 0x008
+     - SLOT_DATA_LO
+     - WO
+     - 0
+     - [31:0] low half of the next key word. Cleared when a word is committed
+       and when any slot is zeroized. Reads 0
+   * - 0x00C
+     - SLOT_DATA_HI
+     - WO, side effect
+     - 
+     - [31:0] high half of the next key word. The write commits the word
+       {SLOT_DATA_HI, SLOT_DATA_LO} to the selected slot at SLOT_ADDR and
+       increments SLOT_ADDR. Refused unless the slot is LOADING and SLOT_ADDR
+       is below 192. Reads 0
+   * - 0x010
+     - SLOT_ADDR
+     - RW, LOADING only
+     - 0
+     - [7:0] word address of the next committed word. Each slot has its own
+       address. Set to 0 by LOAD
+   * - 0x014
+     - SLOT_TYPE
+     - RW, LOADING only
+     - 0
+     - [1:0] key type: 0 RSA_CRT, 1 ECC. Values above 1 are refused
+   * - 0x018
+     - SLOT_BITS
+     - RW, LOADING only
+     - 0
+     - [12:0] modulus bits (RSA N, ECC field prime p). [28:16] auxiliary bits
+       (RSA public exponent e, ECC group order n)
+   * - 0x01C
+     - SLOT_OWNER
+     - RW, LOADING only
+     - 0
+     - [15:0] owner tag of the slot
+   * - 0x020
+     - SLOT_POLICY
+     - RW, LOADING only
+     - 0
+     - [15:0] job types allowed: [0] DH, [1] RSA_CRT, [2] ECDSA_SIGN,
+       [3] ECDH, [4] X25519. Bits 15:5 are held and have no meaning
+   * - 0x024
+     - SLOT_STATUS
+     - RO
+     - 0
+     - [2:0] slot state: 0 EMPTY, 1 LOADING, 2 PREPARING, 3 READY,
+       4 ZEROIZING. [15:8] generation, incremented by every ZEROIZE, wraps
+       at 256
+   * - 0x028
+     - STATUS
+     - RO
+     - 0x00000001
+     - [0] SWEEP_BUSY, the reset sweeps are running
+   * - 0x040 + 4 * q
+     - QUEUE_OWNER[q]
+     - RW, side effect
+     - 0
+     - [15:0] owner tag of queue q (0 to 15). Accepted only while queue q is
+       DISABLED with no job in flight or waiting for its record, refused
+       otherwise. An accepted write also sets the queue's ring pointers as
+       an enable does (section `Queue states`_)
+
+Slot commands
+-------------
+
+Each slot moves through the states EMPTY, LOADING, PREPARING and READY, and
+ZEROIZE takes it from any state through ZEROIZING back to EMPTY. The commands
+written to SLOT_CMD are listed below. Commands 1 to 3 are refused while
+STATUS.SWEEP_BUSY is 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 30 48
+
+   * - Value
+     - Command
+     - Accepted in
+     - Effect
+   * - 0
+     - none
+     - every state
+     - none
+   * - 1
+     - LOAD
+     - EMPTY
+     - LOADING. SLOT_ADDR of the slot is set to 0
+   * - 2
+     - LOCK
+     - LOADING
+     - PREPARING. The slot's prepared constants are computed, then READY
+   * - 3
+     - ZEROIZE
+     - every state
+     - Metadata cleared, generation incremented, ZEROIZING while the slot's
+       words are cleared, then EMPTY. In ZEROIZING the command is accepted and
+       has no further effect
+
+A command refused in the slot's current state returns SLVERR. Words of a slot
+are cleared to 0 by ZEROIZE and by reset, so a word that was not written during
+LOADING reads as 0 to a job. In this release the prepared constants are not
+computed and the slot moves from PREPARING to READY one cycle after LOCK.
+
+While a slot is ZEROIZING its read port is closed at once. A job whose key read
+had started before the ZEROIZE completes that read and runs to completion on
+its copy. A job whose key read starts later ends with KEY_ACCESS.
+
+Slot word layout
+----------------
+
+A slot holds 256 words of 64 bits. Words 192 to 255 hold the prepared constants
+and cannot be written through the port. Each field is stored least significant
+word first, starting at the word address given below, and unused words of a
+field are 0. The layout of an RSA_CRT slot is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Word address
+     - Words
+     - Field
+   * - 0
+     - 32
+     - prime p
+   * - 32
+     - 32
+     - prime q
+   * - 64
+     - 32
+     - dp = d mod (p-1)
+   * - 96
+     - 32
+     - dq = d mod (q-1)
+   * - 128
+     - 32
+     - qinv = q^-1 mod p
+   * - 160
+     - 1
+     - public exponent e
+
+The layout of an ECC slot is listed below. The curve is y^2 = x^3 + ax + b over
+the prime field of p, with generator (Gx, Gy) of prime order n.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Word address
+     - Words
+     - Field
+   * - 0
+     - 9
+     - field prime p
+   * - 9
+     - 9
+     - coefficient a
+   * - 18
+     - 9
+     - coefficient b
+   * - 27
+     - 9
+     - group order n
+   * - 36
+     - 9
+     - generator Gx
+   * - 45
+     - 9
+     - generator Gy
+   * - 54
+     - 9
+     - private scalar d
+
+The size of a slot's key in bytes is ceil(SLOT_BITS[12:0] / 8). A job that uses
+a slot must have L equal to this size.
+
+Queues
+======
+
+Rings
+-----
+
+Each queue has a submission ring of 64-byte descriptors at SQ_BASE and a
+completion ring of 16-byte records at CQ_BASE, in host memory. Entry i of a
+ring lies at its base plus i times the entry size. A ring of SIZE entries uses
+indices 0 to SIZE-1 and wraps to 0.
+
+Software writes descriptors at SQ_TAIL and then writes the new tail to the
+SQ_TAIL doorbell. The submission ring is empty when the head equals the tail,
+so it holds at most SQ_SIZE - 1 descriptors. The engine fetches from SQ_HEAD.
+
+The engine writes records in submission order at CQ_TAIL. A record carries the
+phase bit held in CQ_TAIL[16]. The phase is 1 after enable and is inverted each
+time CQ_TAIL wraps to 0, so software finds new records by comparing their
+phase with the phase it expects. Software acknowledges records by writing the
+CQ_HEAD doorbell. At most CQ_SIZE - 1 records are unacknowledged at a time.
+
+Queue states
+------------
+
+A queue is DISABLED after reset. Writing CTRL.ENABLE = 1 while DISABLED makes
+it ACTIVE and sets SQ head and tail, CQ head and tail to 0, the phase to 1 and
+ERROR to 0. Before enabling, software must therefore clear the completion ring
+to zero and repost any job that was not completed, starting at ring index 0.
+A doorbell written while DISABLED is held, but the enable overwrites it.
+JOB_COUNT, ERR_COUNT and DROP_COUNT are not cleared by enable.
+
+Writing CTRL.ENABLE = 0 while ACTIVE or ERROR moves the queue to DRAINING. A
+DRAINING queue fetches nothing. It becomes DISABLED when no job of the queue is
+in flight or waiting for its record.
+
+A queue error (section `Status codes`_) moves an ACTIVE or DRAINING queue to
+ERROR and sets the ERROR register. An ERROR queue fetches nothing, and the jobs
+already in flight run to completion and get their records. Software recovers the
+queue by writing CTRL.ENABLE = 0, waiting for DISABLED, and enabling it again.
+
+Arbitration
+-----------
+
+A queue is eligible when all of the following hold:
+
+* it is ACTIVE and its submission ring is not empty,
+* its completion ring has room for one more record, counting the records
+  unacknowledged and the jobs in flight,
+* fewer than two of its jobs hold a completion-buffer entry.
+
+Two completion-buffer entries are reserved for each queue, so eligibility
+depends only on the queue's own state and jobs, and a queue that stalls never
+stalls another. Each free thread takes one job from the eligible queues in
+weighted round-robin order, with WEIGHT descriptors per queue per round. A
+thread is free when it holds no job and its entropy pool is full. Jobs of one
+queue can run on both threads at once, and their records are still written in
+submission order.
+
+Interrupts
+----------
+
+The interrupt ``o_irq[q]`` is high while the number of unacknowledged records
+is at least IRQ_COUNT and IRQ_COUNT is not 0, or while the oldest
+unacknowledged record was written IRQ_TIMER or more cycles ago and IRQ_TIMER is
+not 0. It falls once a CQ_HEAD write makes both conditions false.
+
+Descriptor
+==========
+
+A descriptor is eight little-endian 64-bit words. Its fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 20 58
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - opcode
+     - job type (section `Job types`_)
+   * - 0
+     - [8]
+     - KEY_SLOT
+     - the private key, scalar and curve come from a key slot
+   * - 0
+     - [9]
+     - GEN_POINT
+     - ECDH with the curve's generator as the point
+   * - 0
+     - [15:10]
+     - reserved
+     - must be 0
+   * - 0
+     - [18:16]
+     - slot
+     - key slot, ignored unless KEY_SLOT is set
+   * - 0
+     - [31:19]
+     - reserved
+     - must be 0
+   * - 0
+     - [47:32]
+     - n_bytes
+     - L, the byte length of the modulus or field element
+   * - 0
+     - [63:48]
+     - e_bytes
+     - E, the byte length of the exponent, digest or long operand. Ignored
+       by job types that have no such input
+   * - 1
+     - [63:0]
+     - src_addr
+     - input buffer address, any byte alignment
+   * - 2
+     - [63:0]
+     - dst_addr
+     - output buffer address, any byte alignment
+   * - 3 to 7
+     - [63:0]
+     - reserved
+     - must be 0
+
+A descriptor is malformed when its opcode is unknown, a reserved bit is set, a
+flag is set that the job type does not allow, or L or E lies outside the job
+type's range. A malformed descriptor ends the job with MALFORMED, and nothing
+beyond the descriptor is read and nothing is written to the output buffer.
+
+Job types
+=========
+
+Operands and results
+--------------------
+
+The input buffer holds the job's operands as big-endian byte strings, back to
+back in the order of the table below with no padding. The output buffer
+receives the results in the same way, each L bytes long unless the table says
+otherwise. Results are fully reduced and padded with leading zero bytes to their
+length. Only the bytes of the results are written, and bytes before and after
+them in host memory keep their contents. An operand that is shorter than the
+internal register is zero-extended, and a modulus can have leading zero bytes.
+
+Job types of this release
+-------------------------
+
+The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB and MODRED.
+Every other job type in the table answers UNSUPPORTED, and its format is kept
+so that later releases implement it without change. None of the job types of
+this release allows KEY_SLOT or GEN_POINT.
+
+The job types are listed below. In the inputs column every length is L unless
+given, and "curve" stands for p, a, b, n, Gx and Gy of L bytes each, in that
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 14 14 10 30 25
+
+   * - Opcode
+     - Job
+     - L
+     - E
+     - Inputs in order
+     - Outputs in order
+   * - 0x01
+     - MODEXP
+     - 16 to 512
+     - 1 to 512
+     - base, exponent e (E), modulus N
+     - base^e mod N
+   * - 0x02
+     - DH
+     - 16 to 512
+     - 1 to 512
+     - base, private exponent x (E), prime p
+     - base^x mod p
+   * - 0x03
+     - RSA_CRT
+     - 16 to 512, even
+     - 1 to 512 without KEY_SLOT
+     - message m. Without KEY_SLOT also p, q, dp, dq, qinv (L/2 each) and
+       e (E)
+     - m^d mod pq
+   * - 0x04
+     - MODMUL
+     - 16 to 512
+     - 
+     - a, b, modulus N
+     - a * b mod N
+   * - 0x05
+     - MODADD
+     - 16 to 512
+     - 
+     - a, b, modulus N
+     - a + b mod N
+   * - 0x06
+     - MODSUB
+     - 16 to 512
+     - 
+     - a, b, modulus N
+     - a - b mod N
+   * - 0x07
+     - MODRED
+     - 16 to 512
+     - 1 to 2L, at most 512
+     - a (E), modulus N
+     - a mod N
+   * - 0x08
+     - MODINV
+     - 16 to 512
+     - 
+     - a, prime p
+     - a^(p-2) mod p
+   * - 0x10
+     - ECDSA_SIGN
+     - 24 to 66
+     - 1 to 66
+     - curve unless KEY_SLOT, digest (E), private scalar d unless KEY_SLOT
+     - r, s
+   * - 0x11
+     - ECDSA_VERIFY
+     - 24 to 66
+     - 1 to 66
+     - curve, digest (E), public point Qx, Qy, signature r, s
+     - none, the status gives the result
+   * - 0x12
+     - ECDH
+     - 24 to 66
+     - 
+     - curve unless KEY_SLOT, point Px, Py unless GEN_POINT, scalar d unless
+       KEY_SLOT
+     - x, y
+   * - 0x13
+     - X25519
+     - 32
+     - 
+     - scalar k, u-coordinate u
+     - u-coordinate
+
+The rules below complete the table.
+
+* An exponent of value 0 gives 1 mod N, including 0^0.
+* The inputs that must be below the modulus are the base of MODEXP and DH,
+  a and b of MODMUL, MODADD and MODSUB, a of MODINV and m of RSA_CRT.
+  Otherwise the job ends with OPERAND_RANGE.
+* An even modulus or prime ends the job with EVEN_MODULUS.
+* RSA_CRT computes the private exponent from the key and checks its result
+  against the public exponent before release.
+* KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN, ECDH and X25519, and GEN_POINT
+  for ECDH only. With KEY_SLOT the curve is taken only from the slot, and the
+  descriptor supplies none. The scalar or key then comes from the slot and is
+  left out of the input buffer.
+* ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
+  length of n as in FIPS 186-5. The nonce is drawn from the entropy port.
+* An X25519 scalar and u-coordinate are big-endian integers, so software
+  reverses the byte order of RFC 7748. The engine clamps k and clears bit 255
+  of u as RFC 7748 does. When X25519 is built, its scalar is blinded by a
+  multiple of the order of the point's group and its result is checked with the
+  x-only relation.
+
+Completion record
+=================
+
+A completion record is 16 bytes, two little-endian 64-bit words, written with
+one 16-byte write. Its fields are listed below with bit numbers over the 128
+bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - sq_index
+     - ring index of the descriptor
+   * - [23:16]
+     - status
+     - status code (section `Status codes`_)
+   * - [31:24]
+     - reserved
+     - 0
+   * - [63:32]
+     - total_cycles
+     - cycles from the grant of the job to a thread until the record is handed
+       to the completion unit
+   * - [95:64]
+     - exec_cycles
+     - cycles of the execute phase, 0 if the job ended before it
+   * - [111:96]
+     - result_bytes
+     - bytes written to the output buffer, 0 unless the status is OK
+   * - [126:112]
+     - reserved
+     - 0
+   * - [127]
+     - phase
+     - phase bit of the ring pass
+
+Status codes
+============
+
+Job errors end the job and the queue goes on. Queue errors end the job and move
+the queue to ERROR. A job that ends with any status other than OK writes nothing
+to its output buffer. The codes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 66
+
+   * - Code
+     - Name
+     - Class
+     - Meaning
+   * - 0x00
+     - OK
+     - 
+     - the job completed and its results were written
+   * - 0x01
+     - EVEN_MODULUS
+     - job
+     - the modulus or prime is even
+   * - 0x02
+     - OPERAND_RANGE
+     - job
+     - an operand is not below the modulus
+   * - 0x03
+     - INVALID_POINT
+     - job
+     - an input point is not on the curve
+   * - 0x04
+     - SCALAR_RANGE
+     - job
+     - a scalar is 0 or not below n
+   * - 0x05
+     - VERIFY_FAIL
+     - job
+     - the ECDSA signature does not verify
+   * - 0x06
+     - SIG_ZERO
+     - job
+     - the nonce gave r or s of zero
+   * - 0x07
+     - FAULT
+     - job
+     - a parity error, a failed verify-after-sign or a failed curve check
+   * - 0x08
+     - UNSUPPORTED
+     - job
+     - the job type is not implemented in this release
+   * - 0x10
+     - MALFORMED
+     - queue
+     - the descriptor is malformed (section `Descriptor`_)
+   * - 0x11
+     - KEY_ACCESS
+     - queue
+     - the slot is not READY, its owner tag differs from the queue's, its
+       policy does not allow the job type, its key type does not suit the job
+       type, or L differs from its key size
+   * - 0x12
+     - DMA_ERROR
+     - queue
+     - SLVERR or DECERR on the descriptor fetch or an operand read
+   * - 0x13
+     - WRITE_ERROR
+     - queue
+     - SLVERR or DECERR on a result write
+
+When several codes apply, the job ends with the first in this order: DMA_ERROR
+on the descriptor fetch, MALFORMED for an unknown opcode or a reserved bit,
+UNSUPPORTED, MALFORMED for the job type's own rules, KEY_ACCESS, DMA_ERROR on
+an operand, EVEN_MODULUS, OPERAND_RANGE, and then the codes of the job's
+computation.
+
+A record of a job that ended with a queue error is written like any other, and
+ERROR holds its code and the descriptor's ring index. When a record write
+itself gets SLVERR or DECERR, the queue moves to ERROR with code WRITE_ERROR
+and the failed record's ring index. Later records of the queue are then
+dropped and counted in DROP_COUNT, and they still count in JOB_COUNT and
+ERR_COUNT.
+
+Cycle counts and deadlines
+==========================
+
+Each job passes through the phases fetch, load, execute and store on its
+thread. total_cycles starts in the cycle the job is granted and exec_cycles
+starts at the end of the load phase. Fetch, load and store end at deadlines
+computed from public values, and a phase that finishes early waits for its
+deadline. The deadlines are listed below, with B the value of BUS_BUDGET when
+the job was granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - End no earlier than
+   * - fetch
+     - grant + B + 16
+   * - load
+     - fetch deadline + the sum over the operand reads of
+       (B + ceil(bytes / 16) + 16) + the sum over the key reads of
+       (words + 16)
+   * - execute
+     - the end of the job's program, whose length depends only on the job
+       type, L and E
+   * - store
+     - end of execute + the sum over the results of
+       (B + 2 * ceil(bytes / 16) + 32)
+
+The record is handed over when the store phase ends. A phase that overruns its
+deadline still completes, late, and increments OVERRUN0 or OVERRUN1 of its
+thread. On a bus whose read latency stays within B and that applies no
+backpressure, no phase overruns, and both counts then depend only on the job
+type, L, E, the flags and B.
+
+Entropy
+=======
+
+Each thread has a pool of 32 entropy words, refilled only while the thread holds
+no job. Words accepted on the entropy port are dealt to the pools in fixed
+alternation, word k after reset to pool k mod 2, and a word dealt to a full
+pool is discarded. A thread takes a job only when its pool is full, so no
+entropy wait falls inside the cycle counts. ``o_ent_ready`` can be low at any
+time.
+
+AXI4 manager
+============
+
+The manager port has 64-bit addresses and 128-bit data. Every burst is INCR
+with 16-byte beats, at most 16 beats long, and never crosses a 4 KB boundary.
+The IDs are used as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Channel
+     - ID
+     - Use
+   * - read
+     - 0 to 3
+     - descriptor and operand reads of thread 0
+   * - read
+     - 4 to 7
+     - descriptor and operand reads of thread 1
+   * - write
+     - 0
+     - results of thread 0
+   * - write
+     - 1
+     - results of thread 1
+   * - write
+     - 2
+     - completion records
+
+Up to eight reads can be outstanding, four per thread. Read data of different
+IDs can be interleaved. Reads cover whole 16-byte beats, so bytes next to an
+operand can be read and are discarded. Writes use strobes, so only result and
+record bytes are written. Write bursts are not interleaved.
+
+On SLVERR or DECERR in a read, the thread issues no further read for the job,
+waits for the last beat of every burst it has outstanding, discards their data
+and ends the job with DMA_ERROR. On SLVERR or DECERR in a result write, the
+thread issues no further write for the job, and the record carries WRITE_ERROR
+once every write response has arrived.
+
+Where requests meet
+===================
+
+The outcome of requests that meet on one queue, slot or resource is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - SQ_TAIL doorbell and a descriptor fetch of the same queue in one cycle
+     - The fetch sees the tail before the write. A descriptor posted by the
+       write is fetched later
+   * - Both threads free in one cycle
+     - The arbiter decides for thread 0 on even cycles and for thread 1 on
+       odd cycles, one decision per cycle, so the two never take the same
+       descriptor
+   * - CTRL.ENABLE = 0 with jobs in flight
+     - DRAINING. The jobs finish, their records are written, then DISABLED
+   * - Ring register write while the queue is not DISABLED
+     - Refused
+   * - QUEUE_OWNER write while the queue has a job in flight or is not
+       DISABLED
+     - Refused. Each job keeps the owner tag its queue had when the job was
+       granted
+   * - QUEUE_OWNER write and CTRL.ENABLE = 1 of the same queue at the same
+       time
+     - Order free. If the tag write is accepted, it takes effect before the
+       first descriptor fetch of the queue
+   * - Two jobs of one queue finishing in either order
+     - Records are written in submission order. A finished job's record waits
+       for the earlier ones
+   * - Full completion ring
+     - The queue is not eligible. Other queues go on
+   * - Both completion-buffer entries of a queue in use
+     - The queue is not eligible. Other queues go on
+   * - Failed record write with a later record of the queue waiting
+     - The failed record is retired. The queue moves to ERROR, and the later
+       records are dropped and counted. Other queues go on
+   * - ZEROIZE while a thread reads the same slot
+     - The read already started completes and the job runs on its copy.
+       Later reads are refused
+   * - ZEROIZE while the slot is PREPARING
+     - The preparation of the old key is aborted and writes nothing to the
+       slot
+   * - LOCK while a thread reads the slot
+     - Cannot happen, because reads need READY and LOCK needs LOADING
+   * - CQ_HEAD doorbell and a record write of the same queue in one cycle
+     - The record is counted as unacknowledged after the doorbell takes effect
+   * - Both threads requesting reads in one cycle
+     - Read addresses are issued for thread 0 on even cycles and for thread 1
+       on odd cycles. A descriptor fetch is a read of the thread that took
+       the job
+   * - Both threads and the completion unit requesting writes in one cycle
+     - Completion records first, then thread 0, then thread 1, one burst at a
+       time
+   * - Both threads requesting the key store in one cycle
+     - The key store serves thread 0 on even cycles and thread 1 on odd
+       cycles
+   * - A slot word written through the root-of-trust port while a thread
+       reads a key
+     - Order free. The word write and its B response can be delayed, and the
+       key read is never delayed
+   * - A thread waiting for entropy while the other thread's pool is refilled
+     - The thread waits before it takes a job, outside its counts, and words
+       keep the fixed alternation
+   * - Reset while both threads are busy
+     - Section `Reset`_
+
+Reset
+=====
+
+The engine has one clock domain and one reset. While ``i_rst_n`` is low every
+valid and ready output is low and ``o_irq`` is 0. Reset drops every job in
+flight without a record and without further writes. Registers return to the
+reset values of the tables, queues are DISABLED, and slots are EMPTY with
+generation 0. The AXI4 manager port must be reset together with its
+interconnect, because beats of transfers issued before the reset are not
+expected afterwards.
+
+Both register ports accept an access in the first cycle in which ``i_rst_n`` is
+high. In that cycle ``AWREADY``, ``WREADY`` and ``ARREADY`` of both ports are
+high.
+
+After reset the engine clears the key store, both operand partitions and the
+modulus buffers, and STATUS.SWEEP_BUSY is 1 on both ports until the clearing
+ends. Jobs wait until then, and every slot command is refused.
