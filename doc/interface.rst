@@ -1034,8 +1034,9 @@ The rules below complete the table.
 * An even modulus or prime ends the job with EVEN_MODULUS.
 * RSA_CRT computes the private exponent from the key and checks its result
   against the public exponent before release.
-* KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN, ECDH and X25519, and GEN_POINT
-  for ECDH only. With KEY_SLOT the curve is taken only from the slot, and the
+* KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN and ECDH, and GEN_POINT for
+  ECDH only. No job format reads a slot for DH or X25519, so policy bits 0
+  and 4 have no effect. With KEY_SLOT the curve is taken only from the slot, and the
   descriptor supplies none. The scalar or key then comes from the slot and is
   left out of the input buffer.
 * ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
@@ -1157,10 +1158,10 @@ to its output buffer. The codes are listed below.
      - SLVERR or DECERR on a result write
 
 When several codes apply, the job ends with the first in this order: DMA_ERROR
-on the descriptor fetch, MALFORMED for an unknown opcode or a reserved bit,
-UNSUPPORTED, MALFORMED for the job type's own rules, KEY_ACCESS, DMA_ERROR on
-an operand, EVEN_MODULUS, OPERAND_RANGE, and then the codes of the job's
-computation.
+on the descriptor fetch, MALFORMED, UNSUPPORTED, KEY_ACCESS, DMA_ERROR on an
+operand, EVEN_MODULUS, OPERAND_RANGE, and then the codes of the job's
+computation. A descriptor of a job type that this release does not implement
+is therefore checked against the rules of its format first.
 
 A record of a job that ended with a queue error is written like any other, and
 ERROR holds its code and the descriptor's ring index. When a record write
