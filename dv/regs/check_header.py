@@ -14,7 +14,7 @@ import re
 import sys
 
 # Package constants that software does not need
-DERIVED = {"HOST_AW", "ROT_AW", "PAGE_AW"}
+DERIVED = {"PAGE_AW"}
 INTERNAL = {"OP_SLOT_PREP"}
 ENUMS = ("job_op_e", "status_e")
 

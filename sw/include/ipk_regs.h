@@ -77,6 +77,7 @@
 #define IPK_QUEUE_ERROR_INDEX_LSB           16u
 #define IPK_QUEUE_ERROR_INDEX_WIDTH         12u
 #define IPK_QUEUE_ERROR_VALID_BIT           31u
+#define IPK_QUEUE_COUNT_WIDTH               32u
 #define IPK_QUEUE_OWNER_TAG_WIDTH           16u
 
 #define IPK_QUEUE_STATE_DISABLED            0u

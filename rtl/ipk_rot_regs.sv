@@ -1,0 +1,516 @@
+// =============================================================================
+// ipk_rot_regs.sv : root-of-trust AXI4-Lite register port
+// =============================================================================
+
+module ipk_rot_regs
+  import ipk_pkg::*;
+  import ipk_reg_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4-Lite subordinate
+    input  logic                 i_rot_awvalid,
+    output logic                 o_rot_awready,
+    input  logic [   ROT_AW-1:0] i_rot_awaddr,
+    input  logic [          2:0] i_rot_awprot,
+    input  logic                 i_rot_wvalid,
+    output logic                 o_rot_wready,
+    input  logic [  LITE_DW-1:0] i_rot_wdata,
+    input  logic [LITE_DW/8-1:0] i_rot_wstrb,
+    output logic                 o_rot_bvalid,
+    input  logic                 i_rot_bready,
+    output logic [          1:0] o_rot_bresp,
+    input  logic                 i_rot_arvalid,
+    output logic                 o_rot_arready,
+    input  logic [   ROT_AW-1:0] i_rot_araddr,
+    input  logic [          2:0] i_rot_arprot,
+    output logic                 o_rot_rvalid,
+    input  logic                 i_rot_rready,
+    output logic [  LITE_DW-1:0] o_rot_rdata,
+    output logic [          1:0] o_rot_rresp,
+
+    // Key store commands and word writes
+    output logic                   o_ks_cmd_valid,
+    output slot_id_t               o_ks_cmd_slot,
+    output key_cmd_e               o_ks_cmd,
+    output logic                   o_ks_wr_valid,
+    input  logic                   i_ks_wr_ready,
+    output slot_id_t               o_ks_wr_slot,
+    output logic     [SLOT_AW-1:0] o_ks_wr_addr,
+    output word_t                  o_ks_wr_data,
+
+    // Key store status
+    input slot_state_e [NUM_SLOTS-1:0]            i_slot_state,
+    input logic        [NUM_SLOTS-1:0][GEN_W-1:0] i_slot_gen,
+    input logic                                   i_sweep_busy,
+
+    // Slot metadata and queue owner tags
+    output slot_meta_t [ NUM_SLOTS-1:0] o_slot_meta,
+    output owner_tag_t [NUM_QUEUES-1:0] o_owner_tag,
+    output logic                        o_tag_wr,
+    output queue_id_t                   o_tag_q,
+    input  logic       [NUM_QUEUES-1:0] i_q_idle
+);
+
+  localparam int unsigned STRB_W = LITE_DW / 8;
+  localparam int unsigned HALF_W = WORD_W / 2;
+
+  typedef logic [LITE_DW-1:0] data_t;
+
+  // The two low address bits select a byte and are ignored.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [ROT_AW-1:0] word_address(logic [ROT_AW-1:0] addr);
+    // verilator lint_on UNUSEDSIGNAL
+    return {addr[ROT_AW-1:2], 2'b00};
+  endfunction
+
+  function automatic data_t strobe_mask(logic [STRB_W-1:0] strb);
+    data_t mask;
+    for (int b = 0; b < STRB_W; b++) begin
+      mask[8*b+:8] = {8{strb[b]}};
+    end
+    return mask;
+  endfunction
+
+  // Queue owner tags occupy 0x040 to 0x07C
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic is_owner_addr(logic [ROT_AW-1:0] addr);
+    // verilator lint_on UNUSEDSIGNAL
+    return (addr[ROT_AW-1:QUEUE_W+2] == ROT_QUEUE_OWNER_OFFSET[ROT_AW-1:QUEUE_W+2]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Write channels
+  // ---------------------------------------------------------------------------
+  logic               aw_held_r;
+  logic  [ROT_AW-1:0] aw_addr_r;
+  logic               w_held_r;
+  data_t              w_data_r;
+  logic  [STRB_W-1:0] w_strb_r;
+  logic               bvalid_r;
+  logic  [       1:0] bresp_r;
+  logic               ks_wr_valid_r;
+  logic               aw_fire;
+  logic               w_fire;
+  logic               write_go;
+  logic               ks_wr_done;
+
+  assign o_rot_awready = i_rst_n && !aw_held_r && !bvalid_r && !ks_wr_valid_r;
+  assign o_rot_wready  = i_rst_n && !w_held_r && !bvalid_r && !ks_wr_valid_r;
+  assign o_rot_bvalid  = i_rst_n && bvalid_r;
+  assign o_rot_bresp   = bresp_r;
+
+  assign aw_fire       = i_rot_awvalid && o_rot_awready;
+  assign w_fire        = i_rot_wvalid && o_rot_wready;
+  assign write_go      = aw_held_r && w_held_r;
+  assign ks_wr_done    = ks_wr_valid_r && i_ks_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      aw_addr_r <= '0;
+      w_held_r  <= 1'b0;
+      w_data_r  <= '0;
+      w_strb_r  <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_held_r <= 1'b1;
+        aw_addr_r <= i_rot_awaddr;
+      end else if (write_go) begin
+        aw_held_r <= 1'b0;
+      end
+      if (w_fire) begin
+        w_held_r <= 1'b1;
+        w_data_r <= i_rot_wdata;
+        w_strb_r <= i_rot_wstrb;
+      end else if (write_go) begin
+        w_held_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register storage
+  // ---------------------------------------------------------------------------
+  slot_id_t                                  slot_sel_r;
+  logic        [    HALF_W-1:0]              data_lo_r;
+  logic        [ NUM_SLOTS-1:0][SLOT_AW-1:0] slot_addr_r;
+  slot_meta_t  [ NUM_SLOTS-1:0]              slot_meta_r;
+  owner_tag_t  [NUM_QUEUES-1:0]              owner_tag_r;
+  slot_state_e                               sel_state;
+  slot_meta_t                                sel_meta;
+
+  assign sel_state   = i_slot_state[slot_sel_r];
+  assign sel_meta    = slot_meta_r[slot_sel_r];
+  assign o_slot_meta = slot_meta_r;
+  assign o_owner_tag = owner_tag_r;
+
+  // ---------------------------------------------------------------------------
+  // Write decode
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    WR_NONE,
+    WR_SLOT_SEL,
+    WR_CMD,
+    WR_DATA_LO,
+    WR_DATA_HI,
+    WR_SLOT_ADDR,
+    WR_SLOT_TYPE,
+    WR_SLOT_BITS,
+    WR_SLOT_OWNER,
+    WR_SLOT_POLICY,
+    WR_QUEUE_OWNER
+  } write_target_e;
+
+  write_target_e              wtarget;
+  logic          [ROT_AW-1:0] waddr;
+  queue_id_t                  wq;
+  data_t                      wmask;
+  data_t                      old_value;
+  data_t                      new_value;
+  logic                       full_strobe;
+  logic                       loading;
+  logic          [       1:0] wresp;
+  key_cmd_e                   command;
+  logic                       command_forward;
+
+  assign waddr       = word_address(aw_addr_r);
+  assign wq          = waddr[QUEUE_W+1:2];
+  assign wmask       = strobe_mask(w_strb_r);
+  assign new_value   = (old_value & ~wmask) | (w_data_r & wmask);
+  assign full_strobe = &w_strb_r;
+  assign loading     = (sel_state == SS_LOADING);
+  assign command     = key_cmd_e'(w_data_r[ROT_SLOT_CMD_WIDTH-1:0]);
+
+  always_comb begin
+    wtarget         = WR_NONE;
+    wresp           = RESP_DECERR;
+    old_value       = '0;
+    command_forward = 1'b0;
+    if (is_owner_addr(waddr)) begin
+      wtarget = WR_QUEUE_OWNER;
+      wresp   = (full_strobe && i_q_idle[wq]) ? RESP_OKAY : RESP_SLVERR;
+    end else begin
+      case (waddr)
+        ROT_SLOT_SEL_OFFSET: begin
+          old_value = data_t'(slot_sel_r);
+          wtarget   = WR_SLOT_SEL;
+          wresp     = RESP_OKAY;
+        end
+        ROT_SLOT_CMD_OFFSET: begin
+          wtarget = WR_CMD;
+          wresp   = RESP_SLVERR;
+          if (full_strobe) begin
+            case (command)
+              KCMD_NONE: wresp = RESP_OKAY;
+              KCMD_LOAD: begin
+                command_forward = !i_sweep_busy && (sel_state == SS_EMPTY);
+                wresp           = command_forward ? RESP_OKAY : RESP_SLVERR;
+              end
+              KCMD_LOCK: begin
+                command_forward = !i_sweep_busy && loading;
+                wresp           = command_forward ? RESP_OKAY : RESP_SLVERR;
+              end
+              KCMD_ZEROIZE: begin
+                command_forward = !i_sweep_busy && (sel_state != SS_ZEROIZING);
+                wresp           = i_sweep_busy ? RESP_SLVERR : RESP_OKAY;
+              end
+              default:   ;
+            endcase
+          end
+        end
+        ROT_SLOT_DATA_LO_OFFSET: begin
+          old_value = data_lo_r;
+          wtarget   = WR_DATA_LO;
+          wresp     = RESP_OKAY;
+        end
+        ROT_SLOT_DATA_HI_OFFSET: begin
+          wtarget = WR_DATA_HI;
+          wresp   = (full_strobe && loading &&
+                     (slot_addr_r[slot_sel_r] < SLOT_AW'(ROT_SLOT_DATA_LIMIT))) ?
+              RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_ADDR_OFFSET: begin
+          old_value = data_t'(slot_addr_r[slot_sel_r]);
+          wtarget   = WR_SLOT_ADDR;
+          wresp     = loading ? RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_TYPE_OFFSET: begin
+          old_value = data_t'(sel_meta.slot_type);
+          wtarget   = WR_SLOT_TYPE;
+          wresp     = (loading && (new_value <= ROT_SLOT_TYPE_ECC)) ? RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_BITS_OFFSET: begin
+          old_value[ROT_SLOT_BITS_MOD_LSB+:ROT_SLOT_BITS_MOD_WIDTH] = sel_meta.mod_bits;
+          old_value[ROT_SLOT_BITS_AUX_LSB+:ROT_SLOT_BITS_AUX_WIDTH] = sel_meta.aux_bits;
+          wtarget = WR_SLOT_BITS;
+          wresp = loading ? RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_OWNER_OFFSET: begin
+          old_value = data_t'(sel_meta.owner_tag);
+          wtarget   = WR_SLOT_OWNER;
+          wresp     = loading ? RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_POLICY_OFFSET: begin
+          old_value = data_t'(sel_meta.policy);
+          wtarget   = WR_SLOT_POLICY;
+          wresp     = loading ? RESP_OKAY : RESP_SLVERR;
+        end
+        ROT_SLOT_STATUS_OFFSET, ROT_STATUS_OFFSET: wresp = RESP_SLVERR;
+        default:                                   wresp = RESP_DECERR;
+      endcase
+    end
+  end
+
+  logic write_apply;
+  logic zeroize_apply;
+
+  assign write_apply   = write_go && (wresp == RESP_OKAY);
+  assign zeroize_apply = write_apply && (wtarget == WR_CMD) && (command == KCMD_ZEROIZE);
+
+  // ---------------------------------------------------------------------------
+  // Register updates
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_sel_r  <= '0;
+      data_lo_r   <= '0;
+      slot_addr_r <= '0;
+      slot_meta_r <= '0;
+      owner_tag_r <= '0;
+    end else begin
+      if (write_apply) begin
+        case (wtarget)
+          WR_SLOT_SEL:    slot_sel_r <= new_value[SLOT_W-1:0];
+          WR_DATA_LO:     data_lo_r <= new_value;
+          WR_SLOT_ADDR:   slot_addr_r[slot_sel_r] <= new_value[SLOT_AW-1:0];
+          WR_SLOT_TYPE:   slot_meta_r[slot_sel_r].slot_type <= slot_type_e'(new_value[1:0]);
+          WR_SLOT_BITS: begin
+            slot_meta_r[slot_sel_r].mod_bits <=
+                new_value[ROT_SLOT_BITS_MOD_LSB+:ROT_SLOT_BITS_MOD_WIDTH];
+            slot_meta_r[slot_sel_r].aux_bits <=
+                new_value[ROT_SLOT_BITS_AUX_LSB+:ROT_SLOT_BITS_AUX_WIDTH];
+          end
+          WR_SLOT_OWNER:  slot_meta_r[slot_sel_r].owner_tag <= new_value[TAG_W-1:0];
+          WR_SLOT_POLICY: slot_meta_r[slot_sel_r].policy <= new_value[POLICY_W-1:0];
+          WR_QUEUE_OWNER: owner_tag_r[wq] <= new_value[TAG_W-1:0];
+          WR_CMD: begin
+            if (command == KCMD_LOAD) begin
+              slot_addr_r[slot_sel_r] <= '0;
+            end
+          end
+          default:        ;
+        endcase
+      end
+
+      // Key material must not outlive its word or a zeroize.
+      if (ks_wr_done || zeroize_apply) begin
+        data_lo_r <= '0;
+      end
+      if (ks_wr_done) begin
+        slot_addr_r[o_ks_wr_slot] <= o_ks_wr_addr + SLOT_AW'(1);
+      end
+      if (zeroize_apply) begin
+        slot_meta_r[slot_sel_r] <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commands, owner tags and word writes
+  // ---------------------------------------------------------------------------
+  // Commands and tag writes leave in the cycle of the decision, so the key
+  // store and the queue manager see them with the state that allowed them.
+  assign o_ks_cmd_valid = i_rst_n && write_apply && (wtarget == WR_CMD) && command_forward;
+  assign o_ks_cmd_slot  = slot_sel_r;
+  assign o_ks_cmd       = o_ks_cmd_valid ? command : KCMD_NONE;
+  assign o_tag_wr       = i_rst_n && write_apply && (wtarget == WR_QUEUE_OWNER);
+  assign o_tag_q        = wq;
+
+  slot_id_t               ks_wr_slot_r;
+  logic     [SLOT_AW-1:0] ks_wr_addr_r;
+  word_t                  ks_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ks_wr_valid_r <= 1'b0;
+      ks_wr_slot_r  <= '0;
+      ks_wr_addr_r  <= '0;
+      ks_wr_data_r  <= '0;
+    end else begin
+      if (write_apply && (wtarget == WR_DATA_HI)) begin
+        ks_wr_valid_r <= 1'b1;
+        ks_wr_slot_r  <= slot_sel_r;
+        ks_wr_addr_r  <= slot_addr_r[slot_sel_r];
+        ks_wr_data_r  <= {w_data_r, data_lo_r};
+      end else if (ks_wr_done) begin
+        ks_wr_valid_r <= 1'b0;
+        ks_wr_data_r  <= '0;
+      end
+    end
+  end
+
+  assign o_ks_wr_valid = i_rst_n && ks_wr_valid_r;
+  assign o_ks_wr_slot  = ks_wr_slot_r;
+  assign o_ks_wr_addr  = ks_wr_addr_r;
+  assign o_ks_wr_data  = ks_wr_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Write response
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      bresp_r  <= RESP_OKAY;
+    end else begin
+      if (write_go && !(write_apply && (wtarget == WR_DATA_HI))) begin
+        bvalid_r <= 1'b1;
+        bresp_r  <= wresp;
+      end else if (ks_wr_done) begin
+        bvalid_r <= 1'b1;
+        bresp_r  <= RESP_OKAY;
+      end else if (i_rot_bready) begin
+        bvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read channel
+  // ---------------------------------------------------------------------------
+  logic                   ar_held_r;
+  logic      [ROT_AW-1:0] ar_addr_r;
+  logic                   rvalid_r;
+  data_t                  rdata_r;
+  logic      [       1:0] rresp_r;
+  logic                   ar_fire;
+  logic      [ROT_AW-1:0] raddr;
+  queue_id_t              rq;
+  data_t                  rdata_nxt;
+  logic      [       1:0] rresp_nxt;
+
+  assign o_rot_arready = i_rst_n && !ar_held_r && !rvalid_r;
+  assign o_rot_rvalid  = i_rst_n && rvalid_r;
+  assign o_rot_rdata   = rdata_r;
+  assign o_rot_rresp   = rresp_r;
+  assign ar_fire       = i_rot_arvalid && o_rot_arready;
+  assign raddr         = word_address(ar_addr_r);
+  assign rq            = raddr[QUEUE_W+1:2];
+
+  always_comb begin
+    rdata_nxt = '0;
+    rresp_nxt = RESP_OKAY;
+    if (is_owner_addr(raddr)) begin
+      rdata_nxt = data_t'(owner_tag_r[rq]);
+    end else begin
+      case (raddr)
+        ROT_SLOT_SEL_OFFSET: rdata_nxt = data_t'(slot_sel_r);
+        ROT_SLOT_CMD_OFFSET, ROT_SLOT_DATA_LO_OFFSET, ROT_SLOT_DATA_HI_OFFSET: rdata_nxt = '0;
+        ROT_SLOT_ADDR_OFFSET: rdata_nxt = data_t'(slot_addr_r[slot_sel_r]);
+        ROT_SLOT_TYPE_OFFSET: rdata_nxt = data_t'(sel_meta.slot_type);
+        ROT_SLOT_BITS_OFFSET: begin
+          rdata_nxt[ROT_SLOT_BITS_MOD_LSB+:ROT_SLOT_BITS_MOD_WIDTH] = sel_meta.mod_bits;
+          rdata_nxt[ROT_SLOT_BITS_AUX_LSB+:ROT_SLOT_BITS_AUX_WIDTH] = sel_meta.aux_bits;
+        end
+        ROT_SLOT_OWNER_OFFSET: rdata_nxt = data_t'(sel_meta.owner_tag);
+        ROT_SLOT_POLICY_OFFSET: rdata_nxt = data_t'(sel_meta.policy);
+        ROT_SLOT_STATUS_OFFSET: begin
+          rdata_nxt[ROT_SLOT_STATUS_STATE_LSB+:ROT_SLOT_STATUS_STATE_WIDTH] = sel_state;
+          rdata_nxt[ROT_SLOT_STATUS_GEN_LSB+:ROT_SLOT_STATUS_GEN_WIDTH] = i_slot_gen[slot_sel_r];
+        end
+        ROT_STATUS_OFFSET: rdata_nxt[ROT_STATUS_SWEEP_BUSY_BIT] = i_sweep_busy;
+        default: rresp_nxt = RESP_DECERR;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_held_r <= 1'b0;
+      ar_addr_r <= '0;
+      rvalid_r  <= 1'b0;
+      rdata_r   <= '0;
+      rresp_r   <= RESP_OKAY;
+    end else begin
+      if (ar_fire) begin
+        ar_held_r <= 1'b1;
+        ar_addr_r <= i_rot_araddr;
+      end else if (ar_held_r) begin
+        ar_held_r <= 1'b0;
+      end
+      if (ar_held_r) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= rdata_nxt;
+        rresp_r  <= rresp_nxt;
+      end else if (i_rot_rready) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Protection bits carry no meaning for this port.
+  logic unused_prot;
+  assign unused_prot = ^{i_rot_awprot, i_rot_arprot};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |->
+      !(o_rot_awready || o_rot_wready || o_rot_arready || o_rot_bvalid || o_rot_rvalid ||
+        o_ks_cmd_valid || o_ks_wr_valid || o_tag_wr));
+
+  a_b_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rot_bvalid && !i_rot_bready |=> o_rot_bvalid && $stable(
+      o_rot_bresp
+  ));
+
+  a_r_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rot_rvalid && !i_rot_rready |=>
+      o_rot_rvalid && $stable(
+      o_rot_rdata
+  ) && $stable(
+      o_rot_rresp
+  ));
+
+  a_ks_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ks_wr_valid && !i_ks_wr_ready |=>
+      o_ks_wr_valid && $stable(
+      o_ks_wr_slot
+  ) && $stable(
+      o_ks_wr_addr
+  ) && $stable(
+      o_ks_wr_data
+  ));
+
+  a_ks_wr_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ks_wr_valid |-> o_ks_wr_addr < SLOT_AW'(ROT_SLOT_DATA_LIMIT));
+
+  a_no_b_during_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ks_wr_valid |-> !o_rot_bvalid);
+
+  a_cmd_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ks_cmd_valid |-> !i_sweep_busy &&
+      ((o_ks_cmd == KCMD_ZEROIZE) ||
+       (o_ks_cmd == KCMD_LOAD && i_slot_state[o_ks_cmd_slot] == SS_EMPTY) ||
+       (o_ks_cmd == KCMD_LOCK && i_slot_state[o_ks_cmd_slot] == SS_LOADING)));
+
+  a_tag_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_wr |-> i_q_idle[o_tag_q]);
+
+  a_empty_meta_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      zeroize_apply
+  ) |-> o_slot_meta[$past(
+      slot_sel_r
+  )] == '0);
+`endif
+
+endmodule
