@@ -518,9 +518,9 @@ module tb_dma;
           for (int i = 0; i < c.len + 64; i++) w_before[t][i] = mem_get(c.addr - 32 + 64'(i));
           // Words most significant first; bytes above the string are junk
           for (int k = 0; k < n; k++) begin
-            word_t w = word_t'({$urandom, $urandom});
+            automatic word_t w = word_t'({$urandom, $urandom});
             for (int j = 0; j < 8; j++) begin
-              int pos = c.len - 8 * k - 1 - j;
+              automatic int pos = c.len - 8 * k - 1 - j;
               if (pos >= 0) w[8*j+:8] = w_bytes[t][pos];
             end
             w_words[t][k] = w;
