@@ -1,0 +1,1367 @@
+// =============================================================================
+// tb_thread.sv : job controller testbench with unit models
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_thread;
+  import ipk_pkg::*;
+
+  localparam int unsigned THREAD_ID = 0;
+  localparam int unsigned TB_SEED = 32'h1D5E_7A01;
+  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int unsigned BUDGET = 96;
+  localparam int unsigned OPMEM_CLEAR_CYCLES = 256;
+  localparam int unsigned ARRAY_CLEAR_CYCLES = 24;
+  localparam int unsigned IDLE_ACK_DELAY = 6;
+  localparam logic [63:0] DESC_ADDR = 64'h0000_0001_0000_0000;
+  localparam logic [63:0] SRC_ADDR = 64'h0000_0002_0000_0013;
+  localparam logic [63:0] DST_ADDR = 64'h0000_0003_0000_0005;
+  localparam int unsigned OUT_GUARD = 16;
+  localparam logic [63:0] POOL_BASE = 64'h5EED_0000_0000_0000;
+
+  // Register bases used by the scripted programs
+  localparam int unsigned REG_A = 12'h000;
+  localparam int unsigned REG_E = 12'h080;
+  localparam int unsigned REG_N = 12'h100;
+  localparam int unsigned REG_RAND = 12'h180;
+  localparam int unsigned REG_KEY = 12'h1C0;
+  localparam int unsigned REG_R0 = 12'h200;
+  localparam int unsigned REG_R1 = 12'h280;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, random numbers
+  // ---------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+  int unsigned rng_state;
+  int unsigned passed;
+  int unsigned failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Phase trace, enabled by +trace
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  string job_name_r;
+  string svc_name_r;
+
+  always @(posedge clk) begin
+    if (trace && (dut.job_r.name() != job_name_r)) begin
+      $display("[%0d] job %s -> %s", cycle, job_name_r, dut.job_r.name());
+    end
+    if (trace && (dut.svc_r.name() != svc_name_r)) begin
+      $display("[%0d]   service %s -> %s", cycle, svc_name_r, dut.svc_r.name());
+    end
+    job_name_r = dut.job_r.name();
+    svc_name_r = dut.svc_r.name();
+  end
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    return low + (rnd() % (high - low + 1));
+  endfunction
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic               job_req;
+  logic               job_grant_valid;
+  job_grant_t         job_grant;
+  logic               rd_cmd_valid;
+  logic               rd_cmd_ready;
+  dma_cmd_t           rd_cmd;
+  logic               rd_word_valid;
+  logic               rd_word_ready;
+  logic        [ 5:0] rd_word_index;
+  word_t              rd_word;
+  logic               rd_done;
+  logic        [ 1:0] rd_resp;
+  logic               wr_cmd_valid;
+  logic               wr_cmd_ready;
+  dma_cmd_t           wr_cmd;
+  logic               wr_word_ready;
+  logic               wr_word_valid;
+  word_t              wr_word;
+  logic               wr_done;
+  logic        [ 1:0] wr_resp;
+  logic               key_req_valid;
+  logic               key_req_ready;
+  key_req_t           key_req;
+  logic               key_word_valid;
+  word_t              key_word;
+  logic               key_done;
+  logic               key_ok;
+  key_info_t          key_info;
+  logic               pool_full;
+  logic               pool_pop;
+  word_t              pool_word;
+  logic               done_valid;
+  logic               done_ready;
+  job_done_t          done;
+  logic               start;
+  job_params_t        params;
+  logic               abort;
+  logic               idle_ack;
+  logic               sys_valid;
+  logic               sys_ready;
+  sys_req_t           sys;
+  logic               sys_done;
+  logic               tp_valid;
+  logic               tp_ready;
+  logic               tp_we;
+  opaddr_t            tp_addr;
+  word_t              tp_wdata;
+  logic               tp_rvalid;
+  word_t              tp_rdata;
+  logic               perr;
+  logic               opmem_clear;
+  logic               opmem_clear_busy;
+  logic               array_clear;
+  logic               array_clear_busy;
+  logic               sweep_busy;
+  logic        [15:0] bus_budget;
+  logic               busy;
+  cycles_t            overrun;
+  logic               thread_idle;
+
+  ipk_thread #(
+      .THREAD_ID(THREAD_ID)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .o_job_req         (job_req),
+      .i_job_grant_valid (job_grant_valid),
+      .i_job_grant       (job_grant),
+      .o_rd_cmd_valid    (rd_cmd_valid),
+      .i_rd_cmd_ready    (rd_cmd_ready),
+      .o_rd_cmd          (rd_cmd),
+      .i_rd_word_valid   (rd_word_valid),
+      .o_rd_word_ready   (rd_word_ready),
+      .i_rd_word_index   (rd_word_index),
+      .i_rd_word         (rd_word),
+      .i_rd_done         (rd_done),
+      .i_rd_resp         (rd_resp),
+      .o_wr_cmd_valid    (wr_cmd_valid),
+      .i_wr_cmd_ready    (wr_cmd_ready),
+      .o_wr_cmd          (wr_cmd),
+      .i_wr_word_ready   (wr_word_ready),
+      .o_wr_word_valid   (wr_word_valid),
+      .o_wr_word         (wr_word),
+      .i_wr_done         (wr_done),
+      .i_wr_resp         (wr_resp),
+      .o_key_req_valid   (key_req_valid),
+      .i_key_req_ready   (key_req_ready),
+      .o_key_req         (key_req),
+      .i_key_word_valid  (key_word_valid),
+      .i_key_word        (key_word),
+      .i_key_done        (key_done),
+      .i_key_ok          (key_ok),
+      .i_key_info        (key_info),
+      .i_pool_full       (pool_full),
+      .o_pool_pop        (pool_pop),
+      .i_pool_word       (pool_word),
+      .o_done_valid      (done_valid),
+      .i_done_ready      (done_ready),
+      .o_done            (done),
+      .o_start           (start),
+      .o_params          (params),
+      .o_abort           (abort),
+      .i_idle_ack        (idle_ack),
+      .i_sys_valid       (sys_valid),
+      .o_sys_ready       (sys_ready),
+      .i_sys             (sys),
+      .o_sys_done        (sys_done),
+      .o_tp_valid        (tp_valid),
+      .i_tp_ready        (tp_ready),
+      .o_tp_we           (tp_we),
+      .o_tp_addr         (tp_addr),
+      .o_tp_wdata        (tp_wdata),
+      .i_tp_rvalid       (tp_rvalid),
+      .i_tp_rdata        (tp_rdata),
+      .i_perr            (perr),
+      .o_opmem_clear     (opmem_clear),
+      .i_opmem_clear_busy(opmem_clear_busy),
+      .o_array_clear     (array_clear),
+      .i_array_clear_busy(array_clear_busy),
+      .i_sweep_busy      (sweep_busy),
+      .i_bus_budget      (bus_budget),
+      .o_busy            (busy),
+      .o_overrun         (overrun),
+      .o_thread_idle     (thread_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model settings, changed by the test sequence between jobs
+  // ---------------------------------------------------------------------------
+  int unsigned       rd_lat_min;
+  int unsigned       rd_lat_max;
+  int unsigned       wr_lat;
+  int                rd_err_cmd;
+  int                wr_err_cmd;
+  int unsigned       tp_busy_pct;
+  int unsigned       wr_busy_pct;
+  bit                slot_allowed;
+  key_info_t         slot_info;
+  int                perr_after_exec;
+  int                corrupt_addr;
+
+  // Observations of the current job
+  int unsigned       rd_cmd_count;
+  int unsigned       wr_cmd_count;
+  int unsigned       key_req_count;
+  int unsigned       start_count;
+  int unsigned       abort_count;
+  int unsigned       opmem_clear_count;
+  int unsigned       array_clear_count;
+  int unsigned       exec_cycle;
+  job_params_t       seen_params;
+  word_t             popped            [$];
+
+  // ---------------------------------------------------------------------------
+  // Host memory
+  // ---------------------------------------------------------------------------
+  logic        [7:0] host_mem          [logic [63:0]];
+
+  function automatic logic [7:0] host_byte(logic [63:0] addr);
+    if (host_mem.exists(addr)) begin
+      return host_mem[addr];
+    end
+    return 8'h00;
+  endfunction
+
+  // Word k of a big-endian string, least significant word first
+  function automatic word_t string_word(logic [63:0] addr, int unsigned len, int unsigned k);
+    word_t value;
+    value = '0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (8 * k + i < len) begin
+        value[8*i+:8] = host_byte(addr + 64'(len - 1 - (8 * k + i)));
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic word_t raw_word(logic [63:0] addr, int unsigned k);
+    word_t value;
+    for (int unsigned i = 0; i < 8; i++) begin
+      value[8*i+:8] = host_byte(addr + 64'(8 * k + i));
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DMA read channel model
+  // ---------------------------------------------------------------------------
+  initial begin : dma_read_model
+    dma_cmd_t    command;
+    int unsigned words;
+    int unsigned latency;
+    int unsigned limit;
+    bit          fail;
+    rd_cmd_ready  = 1'b0;
+    rd_word_valid = 1'b0;
+    rd_word_index = '0;
+    rd_word       = '0;
+    rd_done       = 1'b0;
+    rd_resp       = RESP_OKAY;
+    forever begin
+      @(posedge clk);
+      rd_done <= 1'b0;
+      if (!rst_n) begin
+        rd_cmd_ready  <= 1'b0;
+        rd_word_valid <= 1'b0;
+        continue;
+      end
+      rd_cmd_ready <= 1'b1;
+      if (rd_cmd_valid && rd_cmd_ready) begin
+        command = rd_cmd;
+        rd_cmd_ready <= 1'b0;
+        rd_cmd_count++;
+        fail    = (rd_err_cmd == int'(rd_cmd_count));
+        words   = (int'(command.len_m1) + 8) / 8;
+        limit   = fail ? words / 2 : words;
+        latency = rnd_range(rd_lat_min, rd_lat_max);
+        for (int unsigned i = 0; i < latency && rst_n; i++) begin
+          @(posedge clk);
+        end
+        for (int unsigned n = 0; n < limit && rst_n; n++) begin
+          int unsigned k;
+          k = command.raw ? n : words - 1 - n;
+          rd_word_valid <= 1'b1;
+          rd_word_index <= 6'(k);
+          rd_word <= command.raw ? raw_word(
+              command.addr, k
+          ) : string_word(
+              command.addr, int'(command.len_m1) + 1, k
+          );
+          do @(posedge clk); while (!rd_word_ready && rst_n);
+        end
+        rd_word_valid <= 1'b0;
+        if (rst_n) begin
+          rd_done <= 1'b1;
+          rd_resp <= fail ? RESP_SLVERR : RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DMA write channel model
+  // ---------------------------------------------------------------------------
+  initial begin : dma_write_model
+    dma_cmd_t    command;
+    int unsigned words;
+    int unsigned len;
+    bit          fail;
+    wr_cmd_ready  = 1'b0;
+    wr_word_ready = 1'b0;
+    wr_done       = 1'b0;
+    wr_resp       = RESP_OKAY;
+    forever begin
+      @(posedge clk);
+      wr_done <= 1'b0;
+      if (!rst_n) begin
+        wr_cmd_ready  <= 1'b0;
+        wr_word_ready <= 1'b0;
+        continue;
+      end
+      wr_cmd_ready <= 1'b1;
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        command = wr_cmd;
+        wr_cmd_ready <= 1'b0;
+        wr_cmd_count++;
+        fail  = (wr_err_cmd == int'(wr_cmd_count));
+        len   = int'(command.len_m1) + 1;
+        words = (len + 7) / 8;
+        for (int unsigned n = 0; n < words && rst_n; n++) begin
+          int unsigned k;
+          k = words - 1 - n;
+          do begin
+            wr_word_ready <= (rnd_range(0, 99) >= wr_busy_pct);
+            @(posedge clk);
+          end while (!(wr_word_ready && wr_word_valid) && rst_n);
+          for (int unsigned i = 0; i < 8; i++) begin
+            if (8 * k + i < len) begin
+              host_mem[command.addr+64'(len-1-(8*k+i))] = wr_word[8*i+:8];
+            end
+          end
+        end
+        wr_word_ready <= 1'b0;
+        for (int unsigned i = 0; i < wr_lat && rst_n; i++) begin
+          @(posedge clk);
+        end
+        if (rst_n) begin
+          wr_done <= 1'b1;
+          wr_resp <= fail ? RESP_SLVERR : RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key store model
+  // ---------------------------------------------------------------------------
+  function automatic word_t slot_word(int unsigned index);
+    return 64'hC0DE_0000_0000_0000 | 64'(index * 32'h0101_0101);
+  endfunction
+
+  initial begin : key_store_model
+    key_req_t request;
+    key_req_ready  = 1'b0;
+    key_word_valid = 1'b0;
+    key_word       = '0;
+    key_done       = 1'b0;
+    key_ok         = 1'b0;
+    key_info       = '0;
+    forever begin
+      @(posedge clk);
+      key_done       <= 1'b0;
+      key_word_valid <= 1'b0;
+      if (!rst_n) begin
+        key_req_ready <= 1'b0;
+        continue;
+      end
+      key_req_ready <= 1'b1;
+      if (key_req_valid && key_req_ready) begin
+        request = key_req;
+        key_req_ready <= 1'b0;
+        key_req_count++;
+        repeat (2) @(posedge clk);
+        key_word_valid <= 1'b0;
+        if (slot_allowed && (request.owner_tag == 16'hA5A5) && (request.slot == 3'd5)) begin
+          for (int unsigned k = 0; k < int'(request.words) && rst_n; k++) begin
+            while ((cycle % 2) != THREAD_ID) @(posedge clk);
+            key_word_valid <= 1'b1;
+            key_word       <= slot_word(int'(request.offset) + k);
+            @(posedge clk);
+            key_word_valid <= 1'b0;
+          end
+          key_ok <= 1'b1;
+        end else begin
+          key_ok <= 1'b0;
+        end
+        key_info <= slot_info;
+        key_done <= rst_n;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entropy pool model
+  // ---------------------------------------------------------------------------
+  int unsigned pop_total;
+
+  assign pool_word = POOL_BASE + 64'(pop_total);
+
+  always @(posedge clk) begin
+    if (rst_n && pool_pop) begin
+      popped.push_back(pool_word);
+      pop_total <= pop_total + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand memory thread port model
+  // ---------------------------------------------------------------------------
+  word_t             opmem            [4096];
+  bit                opmem_bad        [4096];
+  logic        [1:0] read_pipe_valid;
+  opaddr_t           read_pipe_addr   [   2];
+  int unsigned       opmem_clear_left;
+  int unsigned       array_clear_left;
+  bit                perr_pulse;
+
+  assign tp_rvalid        = read_pipe_valid[1];
+  assign tp_rdata         = opmem[read_pipe_addr[1]];
+  assign perr             = (read_pipe_valid[1] && opmem_bad[read_pipe_addr[1]]) || perr_pulse;
+  assign opmem_clear_busy = (opmem_clear_left != 0);
+  assign array_clear_busy = (array_clear_left != 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tp_ready        <= 1'b0;
+      read_pipe_valid <= '0;
+    end else begin
+      tp_ready <= (rnd_range(0, 99) >= tp_busy_pct);
+      read_pipe_valid[0] <= tp_valid && tp_ready && !tp_we;
+      read_pipe_addr[0] <= tp_addr;
+      read_pipe_valid[1] <= read_pipe_valid[0];
+      read_pipe_addr[1] <= read_pipe_addr[0];
+      if (tp_valid && tp_ready && tp_we) begin
+        opmem[tp_addr]     = tp_wdata;
+        opmem_bad[tp_addr] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (opmem_clear) begin
+      opmem_clear_count++;
+      opmem_clear_left <= OPMEM_CLEAR_CYCLES;
+    end else if (opmem_clear_left != 0) begin
+      opmem_clear_left <= opmem_clear_left - 1;
+      if (opmem_clear_left == 1) begin
+        for (int i = 0; i < 4096; i++) begin
+          opmem[i]     = '0;
+          opmem_bad[i] = 1'b0;
+        end
+      end
+    end
+    if (array_clear) begin
+      array_clear_count++;
+      array_clear_left <= ARRAY_CLEAR_CYCLES;
+    end else if (array_clear_left != 0) begin
+      array_clear_left <= array_clear_left - 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer model
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ACT_NONE,
+    ACT_XOR_AN,
+    ACT_XOR_EK
+  } action_e;
+
+  typedef struct {
+    sys_op_e     op;
+    len_kind_e   kind;
+    int unsigned base;
+    int unsigned words;
+    int unsigned key_offset;
+    status_e     status;
+    int unsigned delay;
+    action_e     action;
+  } step_t;
+
+  step_t       script       [$];
+  int unsigned words_of_job;
+
+  function automatic step_t step(sys_op_e op, len_kind_e kind, int unsigned base,
+                                 int unsigned words = 0, int unsigned key_offset = 0,
+                                 status_e status = ST_OK, int unsigned delay = 2,
+                                 action_e action = ACT_NONE);
+    step_t value;
+    value.op         = op;
+    value.kind       = kind;
+    value.base       = base;
+    value.words      = words;
+    value.key_offset = key_offset;
+    value.status     = status;
+    value.delay      = delay;
+    value.action     = action;
+    return value;
+  endfunction
+
+  // Program actions, done on the operand memory by backdoor
+  task automatic do_action(action_e action);
+    unique case (action)
+      ACT_XOR_AN: begin
+        for (int unsigned k = 0; k < words_of_job; k++) begin
+          opmem[REG_R0+k] = opmem[REG_A+k] ^ opmem[REG_N+k];
+        end
+      end
+      ACT_XOR_EK: begin
+        for (int unsigned k = 0; k < words_of_job; k++) begin
+          opmem[REG_R0+k] = opmem[REG_E+k] ^ opmem[REG_KEY+k];
+          opmem[REG_R1+k] = ~opmem[REG_R0+k];
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && abort) begin
+      abort_count++;
+    end
+    if (rst_n && start) begin
+      start_count++;
+      seen_params = params;
+    end
+    if (rst_n && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
+      exec_cycle = cycle;
+    end
+  end
+
+  initial begin : sequencer_model
+    bit aborted;
+    sys_valid  = 1'b0;
+    sys        = '0;
+    idle_ack   = 1'b0;
+    perr_pulse = 1'b0;
+    forever begin
+      @(posedge clk);
+      idle_ack <= 1'b0;
+      if (!(rst_n && start)) begin
+        continue;
+      end
+      aborted = 1'b0;
+      foreach (script[i]) begin
+        for (int unsigned d = 0; d < script[i].delay && !aborted && rst_n; d++) begin
+          @(posedge clk);
+          aborted |= abort;
+        end
+        if (aborted || !rst_n) begin
+          break;
+        end
+        do_action(script[i].action);
+        sys_valid      <= 1'b1;
+        sys.op         <= script[i].op;
+        sys.len_kind   <= script[i].kind;
+        sys.base       <= opaddr_t'(script[i].base);
+        sys.words      <= wcount_t'(script[i].words);
+        sys.key_offset <= SLOT_AW'(script[i].key_offset);
+        sys.status     <= script[i].status;
+        do begin
+          @(posedge clk);
+          aborted |= abort;
+        end while (!(sys_ready && sys_valid) && !aborted && rst_n);
+        sys_valid <= 1'b0;
+        if (aborted || !rst_n) begin
+          break;
+        end
+        if (script[i].op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE}) begin
+          do begin
+            @(posedge clk);
+            aborted |= abort;
+          end while (!sys_done && !aborted && rst_n);
+        end
+        if (aborted || (script[i].op == SYS_END)) begin
+          break;
+        end
+      end
+      sys_valid <= 1'b0;
+      if (rst_n && aborted) begin
+        repeat (IDLE_ACK_DELAY) @(posedge clk);
+        idle_ack <= 1'b1;
+      end
+    end
+  end
+
+  // Parity error pulse a fixed time into execute
+  initial begin : perr_injector
+    forever begin
+      @(posedge clk);
+      perr_pulse <= 1'b0;
+      if (rst_n && (perr_after_exec >= 0) && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
+        repeat (perr_after_exec) @(posedge clk);
+        perr_pulse <= 1'b1;
+      end
+    end
+  end
+
+  // Corrupted word, planted when execute starts
+  always @(posedge clk) begin
+    if (rst_n && (corrupt_addr >= 0) && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
+      opmem_bad[corrupt_addr] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion unit and queue manager models
+  // ---------------------------------------------------------------------------
+  job_done_t   records                [$];
+  int unsigned done_busy_pct;
+  bit          req_seen_while_blocked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_ready <= 1'b0;
+    end else begin
+      done_ready <= (rnd_range(0, 99) >= done_busy_pct);
+      if (done_valid && done_ready) begin
+        records.push_back(done);
+      end
+    end
+  end
+
+  task automatic grant_job(input int unsigned sq_index, input logic [15:0] owner);
+    do @(posedge clk); while (!(job_req && ((cycle % 2) == THREAD_ID)));
+    job_grant_valid      <= 1'b1;
+    job_grant.queue      <= 4'd9;
+    job_grant.sq_index   <= ring_idx_t'(sq_index);
+    job_grant.desc_addr  <= DESC_ADDR;
+    job_grant.owner_tag  <= owner;
+    job_grant.cbuf_entry <= 1'b1;
+    @(posedge clk);
+    job_grant_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job building
+  // ---------------------------------------------------------------------------
+  logic [7:0] operand_a[$];
+  logic [7:0] operand_e[$];
+  logic [7:0] operand_n[$];
+
+  task automatic write_desc(input logic [7:0] opcode, input logic [7:0] flags,
+                            input logic [2:0] slot, input int unsigned n_bytes,
+                            input int unsigned e_bytes, input logic [12:0] reserved0 = '0,
+                            input int reserved_word = -1);
+    word_t words[8];
+    words[0] = {16'(e_bytes), 16'(n_bytes), reserved0, slot, flags, opcode};
+    words[1] = SRC_ADDR;
+    words[2] = DST_ADDR;
+    for (int i = 3; i < 8; i++) begin
+      words[i] = (i == reserved_word) ? 64'h0000_0100_0000_0000 : '0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        host_mem[DESC_ADDR+64'(8*i+b)] = words[i][8*b+:8];
+      end
+    end
+  endtask
+
+  task automatic fill_random(ref logic [7:0] bytes[$], input int unsigned len);
+    bytes.delete();
+    for (int unsigned i = 0; i < len; i++) begin
+      bytes.push_back(8'(rnd()));
+    end
+  endtask
+
+  task automatic place_inputs(input int unsigned n_bytes, input bit with_exponent);
+    logic [63:0] addr;
+    addr = SRC_ADDR;
+    foreach (operand_a[i]) begin
+      host_mem[addr] = operand_a[i];
+      addr = addr + 1;
+    end
+    if (with_exponent) begin
+      foreach (operand_e[i]) begin
+        host_mem[addr] = operand_e[i];
+        addr = addr + 1;
+      end
+    end
+    foreach (operand_n[i]) begin
+      host_mem[addr] = operand_n[i];
+      addr = addr + 1;
+    end
+    for (int unsigned i = 0; i < 2 * n_bytes + OUT_GUARD; i++) begin
+      host_mem[DST_ADDR+64'(i)] = 8'hEE;
+    end
+  endtask
+
+  task automatic reset_observations();
+    rd_cmd_count      = 0;
+    wr_cmd_count      = 0;
+    key_req_count     = 0;
+    start_count       = 0;
+    abort_count       = 0;
+    opmem_clear_count = 0;
+    array_clear_count = 0;
+    popped.delete();
+    records.delete();
+  endtask
+
+  task automatic default_models();
+    rd_lat_min = 64;
+    rd_lat_max = 64;
+    wr_lat = 40;
+    rd_err_cmd = -1;
+    wr_err_cmd = -1;
+    tp_busy_pct = 20;
+    wr_busy_pct = 10;
+    done_busy_pct = 30;
+    perr_after_exec = -1;
+    corrupt_addr = -1;
+    slot_allowed = 1'b1;
+    slot_info = '{slot_type: SLOT_ECC, mod_bits: 13'd256, aux_bits: 13'd256, generation: 8'd3};
+  endtask
+
+  // The MODEXP-shaped program: three loads, entropy, a fixed execute, one result
+  localparam int unsigned EXEC_WORK = 300;
+
+  task automatic modexp_script(input status_e final_status = ST_OK);
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_N, REG_A));
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_LOAD, LEN_N, REG_N));
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 4));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_N, REG_R0, 0, 0, ST_OK, EXEC_WORK, ACT_XOR_AN));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, final_status, 20));
+  endtask
+
+  // Waits for the next record and the end of the job's clears
+  task automatic wait_record(output job_done_t record);
+    while (records.size() == 0) @(posedge clk);
+    record = records.pop_front();
+    while (!thread_idle || busy) @(posedge clk);
+  endtask
+
+  function automatic int unsigned beats(int unsigned bytes);
+    return (bytes + 15) / 16;
+  endfunction
+
+  function automatic int unsigned fetch_deadline();
+    return BUDGET + 16;
+  endfunction
+
+  function automatic int unsigned load_term(int unsigned bytes);
+    return BUDGET + beats(bytes) + 16;
+  endfunction
+
+  function automatic int unsigned store_term(int unsigned bytes);
+    return BUDGET + 2 * beats(bytes) + 32;
+  endfunction
+
+  function automatic bit output_is(int unsigned offset, ref logic [7:0] expected[$]);
+    foreach (expected[i]) begin
+      if (host_byte(DST_ADDR + 64'(offset + i)) !== expected[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit output_untouched(int unsigned from, int unsigned to);
+    for (int unsigned i = from; i < to; i++) begin
+      if (host_byte(DST_ADDR + 64'(i)) !== 8'hEE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test cases
+  // ---------------------------------------------------------------------------
+  job_done_t record;
+  cycles_t   ref_total;
+  cycles_t   ref_exec;
+
+  // One MODEXP-shaped job with fresh random operands; checks data and record
+  task automatic run_modexp(input int unsigned n_bytes, input int unsigned e_bytes,
+                            input string name, output job_done_t result);
+    logic [7:0] expected [$];
+    bit         words_ok;
+    reset_observations();
+    fill_random(operand_a, n_bytes);
+    fill_random(operand_e, e_bytes);
+    fill_random(operand_n, n_bytes);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, n_bytes, e_bytes);
+    place_inputs(n_bytes, 1'b1);
+    words_of_job = (n_bytes + 7) / 8 + 3;
+    modexp_script();
+    grant_job(17, 16'h1234);
+    wait_record(result);
+    expected.delete();
+    foreach (operand_a[i]) expected.push_back(operand_a[i] ^ operand_n[i]);
+    check(result.status == ST_OK, $sformatf("%s: status %0h", name, result.status));
+    check(result.result_bytes == 16'(n_bytes), $sformatf(
+          "%s: result_bytes %0d", name, result.result_bytes));
+    check(result.sq_index == 12'd17 && result.queue == 4'd9 && result.cbuf_entry, $sformatf(
+          "%s: record identity", name));
+    check(output_is(0, expected), $sformatf("%s: output bytes", name));
+    check(output_untouched(n_bytes, n_bytes + OUT_GUARD), $sformatf("%s: bytes after output", name
+          ));
+    words_ok = 1'b1;
+    for (int unsigned k = 0; k < (e_bytes + 7) / 8; k++) begin
+      if (opmem[REG_E+k] !== 64'h0) words_ok = 1'b0;
+    end
+    check(words_ok, $sformatf("%s: partition cleared after the job", name));
+    check(popped.size() == 4, $sformatf("%s: entropy words popped %0d", name, popped.size()));
+    check(
+        seen_params.opcode == OP_MODEXP && seen_params.n_bytes == nbytes_t'(n_bytes) &&
+          seen_params.e_bytes == nbytes_t'(e_bytes) &&
+          seen_params.words == wcount_t'(n_bytes / 8 + ((n_bytes % 8) != 0 ? 1 : 0)),
+        $sformatf("%s: start parameters", name));
+    check(opmem_clear_count == 1 && array_clear_count == 1, $sformatf("%s: clears", name));
+    check(rd_cmd_count == 4 && wr_cmd_count == 1 && abort_count == 0, $sformatf(
+          "%s: transfers rd %0d wr %0d", name, rd_cmd_count, wr_cmd_count));
+  endtask
+
+  // Operand words as loaded, checked against packing of the input bytes
+  bit          load_check_armed;
+  bit          load_check_ok;
+  int unsigned load_check_bytes;
+
+  always @(posedge clk) begin
+    if (load_check_armed && rst_n && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
+      load_check_ok = 1'b1;
+      for (int unsigned k = 0; k < (load_check_bytes + 7) / 8; k++) begin
+        if (opmem[REG_A+k] !== string_word(SRC_ADDR, load_check_bytes, k)) load_check_ok = 1'b0;
+        if (opmem[REG_N+k] !== string_word(
+                SRC_ADDR + 64'(load_check_bytes + operand_e.size()), load_check_bytes, k
+            )) begin
+          load_check_ok = 1'b0;
+        end
+      end
+      for (int unsigned k = 0; k < 4; k++) begin
+        if (opmem[REG_RAND+k] !== POOL_BASE + 64'(pop_total - 4 + k)) load_check_ok = 1'b0;
+      end
+    end
+  end
+
+  task automatic test_modexp();
+    job_done_t   result;
+    int unsigned base_overrun;
+    default_models();
+    load_check_armed = 1'b1;
+    load_check_bytes = 256;
+    base_overrun = overrun;
+    run_modexp(256, 3, "modexp", result);
+    load_check_armed = 1'b0;
+    check(load_check_ok, "modexp: operands and entropy words in the partition");
+    ref_total = fetch_deadline() + 2 * load_term(256) + load_term(3) + result.exec_cycles +
+        store_term(256) + 4;
+    check(result.total_cycles == ref_total, $sformatf(
+          "modexp: total %0d, deadlines give %0d", result.total_cycles, ref_total));
+    check(overrun == base_overrun, "modexp: no overrun at 64-cycle latency");
+    ref_exec = result.exec_cycles;
+  endtask
+
+  // Equal counts across data and latency below the budget; overrun above it
+  task automatic test_deadlines();
+    job_done_t   result;
+    int unsigned base_overrun;
+    // The thread port sees no stalls here: in the engine its stalls come from
+    // the thread's own program and are the same for every run.
+    default_models();
+    tp_busy_pct  = 0;
+    base_overrun = overrun;
+    for (int run = 0; run < 8; run++) begin
+      rd_lat_min    = (run == 0) ? 64 : 4;
+      rd_lat_max    = 64;
+      wr_busy_pct   = 5 * run;
+      done_busy_pct = 10 * run;
+      wr_lat        = 10 + 8 * run;
+      run_modexp(256, 3, $sformatf("deadline run %0d", run), result);
+      if (run == 0) begin
+        ref_total = result.total_cycles;
+        ref_exec  = result.exec_cycles;
+      end
+      check(result.total_cycles == ref_total && result.exec_cycles == ref_exec, $sformatf(
+            "deadline run %0d: counts %0d/%0d, first run %0d/%0d",
+            run,
+            result.total_cycles,
+            result.exec_cycles,
+            ref_total,
+            ref_exec
+            ));
+    end
+    check(overrun == base_overrun, "deadline: no overrun below the budget");
+
+    // Latency just below the budget, largest operand
+    default_models();
+    tp_busy_pct  = 0;
+    rd_lat_min   = BUDGET - 1;
+    rd_lat_max   = BUDGET - 1;
+    base_overrun = overrun;
+    run_modexp(512, 8, "budget-edge 512-byte", result);
+    check(overrun == base_overrun, $sformatf(
+          "budget-edge: latency %0d below budget %0d overran %0d phase(s)",
+          BUDGET - 1,
+          BUDGET,
+          overrun - base_overrun
+          ));
+
+    // Above the budget
+    default_models();
+    tp_busy_pct  = 0;
+    rd_lat_min   = 200;
+    rd_lat_max   = 200;
+    base_overrun = overrun;
+    run_modexp(256, 3, "over budget", result);
+    check(overrun - base_overrun == 2, $sformatf(
+          "over budget: overrun +%0d, expected 2", overrun - base_overrun));
+    check(result.total_cycles > ref_total, "over budget: total grows");
+    check(result.exec_cycles == ref_exec, "over budget: exec count unchanged");
+  endtask
+
+  task automatic test_read_error_load();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 64);
+    fill_random(operand_e, 8);
+    fill_random(operand_n, 64);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 8);
+    place_inputs(64, 1'b1);
+    words_of_job = 11;
+    modexp_script();
+    rd_err_cmd = 3;
+    grant_job(3, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_DMA_ERROR, $sformatf("load read error: status %0h", result.status));
+    check(result.result_bytes == 0, "load read error: result_bytes 0");
+    check(abort_count == 1, "load read error: sequencer aborted");
+    check(wr_cmd_count == 0 && output_untouched(0, 64 + OUT_GUARD),
+          "load read error: nothing written");
+    check(rd_cmd_count == 3, $sformatf("load read error: %0d reads", rd_cmd_count));
+    check(opmem_clear_count == 1 && array_clear_count == 1, "load read error: clears");
+  endtask
+
+  task automatic test_read_error_fetch();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 8);
+    modexp_script();
+    rd_err_cmd = 1;
+    grant_job(4, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_DMA_ERROR, "fetch read error: status");
+    check(start_count == 0 && rd_cmd_count == 1 && wr_cmd_count == 0,
+          "fetch read error: no start, no further transfer");
+    check(result.total_cycles == fetch_deadline() + 2, $sformatf(
+          "fetch read error: total %0d", result.total_cycles));
+  endtask
+
+  task automatic test_parity();
+    job_done_t result;
+    // Pulse in the middle of execute
+    default_models();
+    perr_after_exec = 50;
+    run_parity_job("parity pulse", result);
+    // Bad word in the result register, found by the staging read
+    default_models();
+    corrupt_addr = REG_R0 + 3;
+    run_parity_job("parity on staging read", result);
+  endtask
+
+  task automatic run_parity_job(input string name, output job_done_t result);
+    reset_observations();
+    fill_random(operand_a, 96);
+    fill_random(operand_e, 4);
+    fill_random(operand_n, 96);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 96, 4);
+    place_inputs(96, 1'b1);
+    words_of_job = 15;
+    modexp_script();
+    grant_job(5, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT, $sformatf("%s: status %0h", name, result.status));
+    check(result.result_bytes == 0, $sformatf("%s: result_bytes 0", name));
+    check(abort_count == 1, $sformatf("%s: sequencer aborted", name));
+    check(wr_cmd_count == 0 && output_untouched(0, 96 + OUT_GUARD), $sformatf(
+          "%s: nothing written", name));
+  endtask
+
+  task automatic test_write_error();
+    job_done_t result;
+    default_models();
+    wr_err_cmd = 1;
+    reset_observations();
+    fill_random(operand_a, 40);
+    fill_random(operand_e, 2);
+    fill_random(operand_n, 40);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 40, 2);
+    place_inputs(40, 1'b1);
+    words_of_job = 8;
+    modexp_script();
+    grant_job(6, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_WRITE_ERROR, $sformatf("write error: status %0h", result.status));
+    check(result.result_bytes == 0, "write error: result_bytes 0");
+    check(abort_count == 0 && wr_cmd_count == 1, "write error: one write, no abort");
+  endtask
+
+  // Non-OK final status from the program: record only
+  task automatic test_job_error();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 32);
+    fill_random(operand_e, 1);
+    fill_random(operand_n, 32);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 32, 1);
+    place_inputs(32, 1'b1);
+    words_of_job = 7;
+    modexp_script(ST_EVEN_MODULUS);
+    grant_job(7, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_EVEN_MODULUS && result.result_bytes == 0 && wr_cmd_count == 0,
+          "job error: status passed through, nothing written");
+    check(result.total_cycles == fetch_deadline() + 2 * load_term(32) + load_term(1
+          ) + result.exec_cycles + 3, $sformatf("job error: total %0d", result.total_cycles));
+  endtask
+
+  // Slot key: probe at fetch, key words during load, two results
+  task automatic test_slot_key();
+    job_done_t       result;
+    logic      [7:0] expected_r[$];
+    logic      [7:0] expected_s[$];
+    word_t           r_word;
+    default_models();
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 54));
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 8));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_N, REG_R0, 0, 0, ST_OK, 100, ACT_XOR_EK));
+    script.push_back(step(SYS_STORE, LEN_N, REG_R1));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 10));
+    grant_job(8, 16'hA5A5);
+    wait_record(result);
+    for (int k = 3; k >= 0; k--) begin
+      r_word = string_word(SRC_ADDR, 32, k) ^ slot_word(54 + k);
+      for (int b = 7; b >= 0; b--) begin
+        expected_r.push_back(r_word[8*b+:8]);
+        expected_s.push_back(~r_word[8*b+:8]);
+      end
+    end
+    check(result.status == ST_OK, $sformatf("slot key: status %0h", result.status));
+    check(result.result_bytes == 64, $sformatf("slot key: result_bytes %0d", result.result_bytes));
+    check(output_is(0, expected_r) && output_is(32, expected_s), "slot key: r and s written");
+    check(output_untouched(64, 64 + OUT_GUARD), "slot key: nothing beyond the results");
+    check(seen_params.slot_mod_bits == 13'd256 && seen_params.slot_aux_bits == 13'd256,
+          "slot key: slot sizes handed to the sequencer");
+    check(key_req_count == 2, $sformatf("slot key: %0d key requests", key_req_count));
+    check(result.total_cycles == fetch_deadline() + load_term(32
+          ) + 4 + 16 + result.exec_cycles + 2 * store_term(32) + 4, $sformatf(
+          "slot key: total %0d", result.total_cycles));
+
+    // Refused at fetch
+    reset_observations();
+    slot_allowed = 1'b0;
+    grant_job(9, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && start_count == 0 && rd_cmd_count == 1,
+          "slot key: refused slot ends at fetch with KEY_ACCESS");
+
+    // Slot of another size
+    reset_observations();
+    slot_allowed = 1'b1;
+    slot_info.mod_bits = 13'd384;
+    grant_job(10, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && start_count == 0,
+          "slot key: length differing from the slot gives KEY_ACCESS");
+
+    // Slot of the wrong family
+    reset_observations();
+    slot_info = '{
+        slot_type: SLOT_RSA_CRT,
+        mod_bits: 13'd256,
+        aux_bits: 13'd17,
+        generation: 8'd1
+    };
+    grant_job(11, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && start_count == 0,
+          "slot key: RSA slot for an ECC job gives KEY_ACCESS");
+  endtask
+
+  // Key read refused during load (slot zeroized after the probe)
+  task automatic test_key_refused_in_load();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 54, ST_OK, 2));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    fork
+      begin
+        while (start_count == 0) @(posedge clk);
+        slot_allowed = 1'b0;
+      end
+    join_none
+    grant_job(12, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && abort_count == 1 && wr_cmd_count == 0, $sformatf(
+          "key refused in load: status %0h aborts %0d", result.status, abort_count));
+  endtask
+
+  // Every descriptor rule, one case each
+  typedef struct {
+    logic [7:0]  opcode;
+    logic [7:0]  flags;
+    int unsigned n_bytes;
+    int unsigned e_bytes;
+    logic [12:0] reserved0;
+    int          reserved_word;
+    string       name;
+  } bad_desc_t;
+
+  task automatic test_malformed();
+    bad_desc_t cases  [$];
+    job_done_t result;
+    cases.push_back('{8'h00, 8'h00, 64, 8, 13'h0, -1, "opcode 0x00"});
+    cases.push_back('{8'h09, 8'h00, 64, 8, 13'h0, -1, "opcode 0x09"});
+    cases.push_back('{8'h0F, 8'h00, 64, 8, 13'h0, -1, "opcode 0x0F"});
+    cases.push_back('{8'h14, 8'h00, 32, 8, 13'h0, -1, "opcode 0x14"});
+    cases.push_back('{8'h1F, 8'h00, 64, 8, 13'h0, -1, "opcode SLOT_PREP from a host"});
+    cases.push_back('{8'h81, 8'h00, 64, 8, 13'h0, -1, "opcode 0x81"});
+    cases.push_back('{8'h01, 8'h00, 64, 8, 13'h0001, -1, "reserved bit 19"});
+    cases.push_back('{8'h01, 8'h00, 64, 8, 13'h1000, -1, "reserved bit 31"});
+    cases.push_back('{8'h01, 8'h04, 64, 8, 13'h0, -1, "flag bit 10"});
+    cases.push_back('{8'h01, 8'h80, 64, 8, 13'h0, -1, "flag bit 15"});
+    cases.push_back('{8'h01, 8'h01, 64, 8, 13'h0, -1, "KEY_SLOT on MODEXP"});
+    cases.push_back('{8'h11, 8'h01, 32, 32, 13'h0, -1, "KEY_SLOT on ECDSA_VERIFY"});
+    cases.push_back('{8'h10, 8'h02, 32, 32, 13'h0, -1, "GEN_POINT on ECDSA_SIGN"});
+    cases.push_back('{8'h04, 8'h02, 64, 8, 13'h0, -1, "GEN_POINT on MODMUL"});
+    cases.push_back('{8'h01, 8'h00, 15, 8, 13'h0, -1, "MODEXP L 15"});
+    cases.push_back('{8'h01, 8'h00, 513, 8, 13'h0, -1, "MODEXP L 513"});
+    cases.push_back('{8'h04, 8'h00, 0, 8, 13'h0, -1, "MODMUL L 0"});
+    cases.push_back('{8'h08, 8'h00, 65535, 8, 13'h0, -1, "MODINV L 65535"});
+    cases.push_back('{8'h01, 8'h00, 64, 0, 13'h0, -1, "MODEXP E 0"});
+    cases.push_back('{8'h02, 8'h00, 64, 513, 13'h0, -1, "DH E 513"});
+    cases.push_back('{8'h07, 8'h00, 64, 129, 13'h0, -1, "MODRED E above 2L"});
+    cases.push_back('{8'h07, 8'h00, 64, 0, 13'h0, -1, "MODRED E 0"});
+    cases.push_back('{8'h03, 8'h00, 255, 8, 13'h0, -1, "RSA_CRT odd L"});
+    cases.push_back('{8'h03, 8'h00, 256, 0, 13'h0, -1, "RSA_CRT inline E 0"});
+    cases.push_back('{8'h10, 8'h00, 23, 32, 13'h0, -1, "ECDSA_SIGN L 23"});
+    cases.push_back('{8'h11, 8'h00, 67, 32, 13'h0, -1, "ECDSA_VERIFY L 67"});
+    cases.push_back('{8'h10, 8'h00, 32, 67, 13'h0, -1, "ECDSA_SIGN digest 67"});
+    cases.push_back('{8'h11, 8'h00, 32, 0, 13'h0, -1, "ECDSA_VERIFY digest 0"});
+    cases.push_back('{8'h12, 8'h00, 512, 8, 13'h0, -1, "ECDH L 512"});
+    cases.push_back('{8'h13, 8'h00, 31, 8, 13'h0, -1, "X25519 L 31"});
+    cases.push_back('{8'h13, 8'h00, 33, 8, 13'h0, -1, "X25519 L 33"});
+    for (int w = 3; w < 8; w++) begin
+      cases.push_back('{8'h01, 8'h00, 64, 8, 13'h0, w, $sformatf("reserved word %0d", w)});
+    end
+    default_models();
+    foreach (cases[i]) begin
+      reset_observations();
+      write_desc(cases[i].opcode, cases[i].flags, 3'd0, cases[i].n_bytes, cases[i].e_bytes,
+                 cases[i].reserved0, cases[i].reserved_word);
+      grant_job(20 + i, 16'h1234);
+      wait_record(result);
+      check(
+          result.status == ST_MALFORMED && start_count == 0 && rd_cmd_count == 1 &&
+            wr_cmd_count == 0 && key_req_count == 0 && result.result_bytes == 0,
+          $sformatf(
+          "malformed %s: status %0h starts %0d reads %0d",
+          cases[i].name,
+          result.status,
+          start_count,
+          rd_cmd_count
+          ));
+      check(result.total_cycles == fetch_deadline() + 2, $sformatf(
+            "malformed %s: total %0d", cases[i].name, result.total_cycles));
+    end
+  endtask
+
+  // Limits that must be accepted
+  task automatic test_well_formed();
+    bad_desc_t cases  [$];
+    job_done_t result;
+    cases.push_back('{8'h01, 8'h00, 16, 512, 13'h0, -1, "MODEXP L 16 E 512"});
+    cases.push_back('{8'h07, 8'h00, 64, 128, 13'h0, -1, "MODRED E 2L"});
+    cases.push_back('{8'h04, 8'h00, 512, 0, 13'h0, -1, "MODMUL E unused"});
+    cases.push_back('{8'h03, 8'h00, 16, 1, 13'h0, -1, "RSA_CRT L 16"});
+    cases.push_back('{8'h12, 8'h02, 66, 0, 13'h0, -1, "ECDH GEN_POINT L 66"});
+    cases.push_back('{8'h11, 8'h00, 24, 66, 13'h0, -1, "ECDSA_VERIFY L 24 digest 66"});
+    cases.push_back('{8'h13, 8'h00, 32, 0, 13'h0, -1, "X25519 L 32"});
+    default_models();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_UNSUPPORTED));
+    foreach (cases[i]) begin
+      reset_observations();
+      write_desc(cases[i].opcode, cases[i].flags, 3'd0, cases[i].n_bytes, cases[i].e_bytes);
+      grant_job(60 + i, 16'h1234);
+      wait_record(result);
+      check(result.status == ST_UNSUPPORTED && start_count == 1, $sformatf(
+            "well formed %s: status %0h", cases[i].name, result.status));
+      check(
+          seen_params.words == wcount_t'((cases[i].n_bytes + 7) / 8 < 2 ? 2 :
+                                           (cases[i].n_bytes + 7) / 8),
+          $sformatf("well formed %s: words %0d", cases[i].name, seen_params.words));
+    end
+  endtask
+
+  // Request only with a full pool, finished clears and no sweep
+  task automatic test_request_gating();
+    bit seen;
+    pool_full = 1'b0;
+    seen = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      seen |= job_req;
+    end
+    check(!seen, "no request while the pool is short");
+    pool_full = 1'b1;
+    sweep_busy = 1'b1;
+    seen = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      seen |= job_req;
+    end
+    check(!seen, "no request during the sweep");
+    sweep_busy = 1'b0;
+    repeat (2) @(posedge clk);
+    check(job_req && thread_idle && !busy, "request when pool full and sweep over");
+  endtask
+
+  // Reset in the middle of a load, then a clean job
+  task automatic test_reset_mid_job();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 64);
+    fill_random(operand_e, 8);
+    fill_random(operand_n, 64);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 8);
+    place_inputs(64, 1'b1);
+    words_of_job = 11;
+    modexp_script();
+    grant_job(13, 16'h1234);
+    while (rd_cmd_count < 3) @(posedge clk);
+    repeat (10) @(posedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!done_valid && !rd_cmd_valid && !wr_cmd_valid && !key_req_valid && !tp_valid,
+          "reset: every request low while in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(records.size() == 0 && !busy && overrun == 0, "reset: job dropped, counters cleared");
+    repeat (5) @(posedge clk);
+    run_modexp(64, 8, "after reset", result);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin : main
+    rng_state        = TB_SEED;
+    cycle            = 0;
+    passed           = 0;
+    failed           = 0;
+    rst_n            = 1'b0;
+    job_grant_valid  = 1'b0;
+    job_grant        = '0;
+    pool_full        = 1'b0;
+    sweep_busy       = 1'b1;
+    bus_budget       = 16'(BUDGET);
+    pop_total        = 0;
+    load_check_armed = 1'b0;
+    load_check_ok    = 1'b0;
+    opmem_clear_left = 0;
+    array_clear_left = 0;
+    for (int i = 0; i < 4096; i++) begin
+      opmem[i]     = '0;
+      opmem_bad[i] = 1'b0;
+    end
+    default_models();
+    reset_observations();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(!job_req, "no request straight after reset");
+
+    test_request_gating();
+    test_modexp();
+    test_deadlines();
+    test_read_error_fetch();
+    test_read_error_load();
+    test_parity();
+    test_write_error();
+    test_job_error();
+    test_slot_key();
+    test_key_refused_in_load();
+    test_malformed();
+    test_well_formed();
+    test_reset_mid_job();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "thread testbench failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,923 @@
+// =============================================================================
+// ipk_thread.sv : job controller of one hardware thread
+// =============================================================================
+
+module ipk_thread
+  import ipk_pkg::*;
+#(
+    parameter int unsigned THREAD_ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Queue manager
+    output logic       o_job_req,
+    input  logic       i_job_grant_valid,
+    input  job_grant_t i_job_grant,
+
+    // DMA read channel
+    output logic           o_rd_cmd_valid,
+    input  logic           i_rd_cmd_ready,
+    output dma_cmd_t       o_rd_cmd,
+    input  logic           i_rd_word_valid,
+    output logic           o_rd_word_ready,
+    input  logic     [5:0] i_rd_word_index,
+    input  word_t          i_rd_word,
+    input  logic           i_rd_done,
+    input  logic     [1:0] i_rd_resp,
+
+    // DMA write channel
+    output logic           o_wr_cmd_valid,
+    input  logic           i_wr_cmd_ready,
+    output dma_cmd_t       o_wr_cmd,
+    input  logic           i_wr_word_ready,
+    output logic           o_wr_word_valid,
+    output word_t          o_wr_word,
+    input  logic           i_wr_done,
+    input  logic     [1:0] i_wr_resp,
+
+    // Key store read port
+    output logic      o_key_req_valid,
+    input  logic      i_key_req_ready,
+    output key_req_t  o_key_req,
+    input  logic      i_key_word_valid,
+    input  word_t     i_key_word,
+    input  logic      i_key_done,
+    input  logic      i_key_ok,
+    // The generation count matters only to slot preparation.
+    // verilator lint_off UNUSEDSIGNAL
+    input  key_info_t i_key_info,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Entropy pool
+    input  logic  i_pool_full,
+    output logic  o_pool_pop,
+    input  word_t i_pool_word,
+
+    // Completion unit
+    output logic      o_done_valid,
+    input  logic      i_done_ready,
+    output job_done_t o_done,
+
+    // Sequencer
+    output logic        o_start,
+    output job_params_t o_params,
+    output logic        o_abort,
+    input  logic        i_idle_ack,
+    input  logic        i_sys_valid,
+    output logic        o_sys_ready,
+    input  sys_req_t    i_sys,
+    output logic        o_sys_done,
+
+    // Operand memory thread port
+    output logic    o_tp_valid,
+    input  logic    i_tp_ready,
+    output logic    o_tp_we,
+    output opaddr_t o_tp_addr,
+    output word_t   o_tp_wdata,
+    input  logic    i_tp_rvalid,
+    input  word_t   i_tp_rdata,
+    input  logic    i_perr,
+
+    // Clears and global state
+    output logic           o_opmem_clear,
+    input  logic           i_opmem_clear_busy,
+    output logic           o_array_clear,
+    input  logic           i_array_clear_busy,
+    input  logic           i_sweep_busy,
+    input  logic    [15:0] i_bus_budget,
+    output logic           o_busy,
+    output cycles_t        o_overrun,
+    output logic           o_thread_idle
+);
+
+  localparam int unsigned SLACK_W = CYCLE_W + 2;
+  localparam int unsigned DESC_WORDS = 8;
+  localparam int unsigned FETCH_MARGIN = 16;
+  localparam int unsigned LOAD_MARGIN = 16;
+  localparam int unsigned KEY_MARGIN = 16;
+  localparam int unsigned STORE_MARGIN = 32;
+  localparam int unsigned CLEAR_SETTLE = 2;
+  localparam int unsigned POOL_COUNT_W = $clog2(POOL_WORDS) + 1;
+  localparam int unsigned OFFSET_W = 16;
+
+  typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic [POOL_COUNT_W-1:0] pool_count_t;
+
+  // ---------------------------------------------------------------------------
+  // States
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    J_IDLE,
+    J_FETCH_CMD,
+    J_FETCH_DATA,
+    J_DECODE,
+    J_PROBE_REQ,
+    J_PROBE_WAIT,
+    J_FETCH_WAIT,
+    J_RUN,
+    J_ABORT,
+    J_STORE,
+    J_DONE,
+    J_CLEAR
+  } job_state_e;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_LOAD_CMD,
+    S_LOAD_DATA,
+    S_KEY_REQ,
+    S_KEY_DATA,
+    S_RAND,
+    S_STORE_OPEN,
+    S_STORE_READ,
+    S_DRAIN
+  } service_state_e;
+
+  job_state_e                    job_r;
+  service_state_e                svc_r;
+
+  // ---------------------------------------------------------------------------
+  // Job registers
+  // ---------------------------------------------------------------------------
+  job_grant_t                    grant_r;
+  logic           [        15:0] budget_r;
+  desc_word0_t                   word0_r;
+  logic           [  AXI_AW-1:0] src_addr_r;
+  logic           [  AXI_AW-1:0] dst_addr_r;
+  logic                          reserved_nonzero_r;
+  status_e                       status_r;
+  logic                          error_r;
+  logic                          exec_phase_r;
+  logic                          seq_running_r;
+  logic           [        12:0] slot_mod_bits_r;
+  logic           [        12:0] slot_aux_bits_r;
+  slack_t                        slack_r;
+  slack_t                        slack_add_r;
+  cycles_t                       store_budget_r;
+  cycles_t                       total_r;
+  cycles_t                       exec_r;
+  cycles_t                       overrun_r;
+  logic                          start_r;
+  logic                          abort_r;
+  logic                          idle_ack_seen_r;
+  logic                          clear_r;
+  logic           [         1:0] settle_r;
+  logic                          sys_done_r;
+  logic           [OFFSET_W-1:0] src_offset_r;
+  pool_count_t                   pool_used_r;
+  logic           [        15:0] result_bytes_r;
+
+  // Service registers
+  opaddr_t                       svc_base_r;
+  logic           [ SLOT_AW-1:0] svc_key_offset_r;
+  nbytes_t                       svc_len_r;
+  wcount_t                       svc_words_r;
+  logic           [  AXI_AW-1:0] svc_addr_r;
+  opaddr_t                       svc_index_r;
+  wcount_t                       issued_r;
+  wcount_t                       returned_r;
+  logic                          discard_r;
+  logic                          svc_error;
+  status_e                       svc_error_code;
+  logic                          fault_now;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor decode
+  // ---------------------------------------------------------------------------
+  logic                          decode_start;
+  logic                          decode_valid;
+  logic                          decode_malformed;
+  wcount_t                       decode_words;
+  wcount_t                       words_r;
+
+  logic                          decode_go_r;
+
+  assign decode_start = decode_go_r;
+
+  ipk_thread_decode u_decode (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (decode_start),
+      .i_opcode          (word0_r.opcode),
+      .i_flags           (word0_r.flags),
+      .i_reserved0       (word0_r.reserved0),
+      .i_n_bytes         (word0_r.n_bytes),
+      .i_e_bytes         (word0_r.e_bytes),
+      .i_reserved_nonzero(reserved_nonzero_r),
+      .o_valid           (decode_valid),
+      .o_malformed       (decode_malformed),
+      .o_words           (decode_words)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot check at fetch
+  // ---------------------------------------------------------------------------
+  // A slot key must match the job's family and its length must be the slot's.
+  logic        key_slot;
+  logic        slot_type_ok;
+  logic [12:0] slot_bytes;
+  logic        slot_size_ok;
+
+  assign key_slot = word0_r.flags[FLAG_KEY_SLOT];
+  assign slot_type_ok = (word0_r.opcode == OP_RSA_CRT) ? (i_key_info.slot_type == SLOT_RSA_CRT) :
+                                                         (i_key_info.slot_type == SLOT_ECC);
+  assign slot_bytes = {3'b000, i_key_info.mod_bits[12:3]} + 13'(i_key_info.mod_bits[2:0] != '0);
+  assign slot_size_ok = (word0_r.n_bytes == {3'b000, slot_bytes});
+
+  // ---------------------------------------------------------------------------
+  // Service lengths and deadline terms
+  // ---------------------------------------------------------------------------
+  nbytes_t sys_len;
+  wcount_t sys_len_words;
+  nbytes_t sys_len_beats;
+  logic    service_accept;
+  logic    exec_accept;
+  logic    end_accept;
+  logic    deadline_met;
+  logic    deadline_late;
+
+  always_comb begin
+    unique case (i_sys.len_kind)
+      LEN_N:    sys_len = word0_r.n_bytes[BYTES_W-1:0];
+      LEN_E:    sys_len = word0_r.e_bytes[BYTES_W-1:0];
+      LEN_HALF: sys_len = {1'b0, word0_r.n_bytes[BYTES_W-1:1]};
+      default:  sys_len = {i_sys.words, 3'b000};
+    endcase
+  end
+
+  assign sys_len_words = sys_len[BYTES_W-1:3] + wcount_t'(sys_len[2:0] != '0);
+  assign sys_len_beats = (sys_len >> 4) + nbytes_t'(sys_len[3:0] != '0);
+
+  assign deadline_met  = (slack_r <= 0);
+  assign deadline_late = (slack_r < 0);
+
+  always_comb begin
+    o_sys_ready = 1'b0;
+    if ((job_r == J_RUN) && (svc_r == S_IDLE) && !error_r && !svc_error && !sys_done_r) begin
+      unique case (i_sys.op)
+        SYS_EXEC: o_sys_ready = deadline_met;
+        default:  o_sys_ready = 1'b1;
+      endcase
+    end
+  end
+
+  assign service_accept = i_sys_valid && o_sys_ready;
+  assign exec_accept    = service_accept && (i_sys.op == SYS_EXEC);
+  assign end_accept     = service_accept && (i_sys.op == SYS_END);
+
+  // ---------------------------------------------------------------------------
+  // Write queue to the thread port
+  // ---------------------------------------------------------------------------
+  logic    wrq_push;
+  opaddr_t wrq_push_addr;
+  word_t   wrq_push_data;
+  logic    wrq_valid;
+  logic    wrq_pop;
+  opaddr_t wrq_addr;
+  word_t   wrq_data;
+  logic    wrq_full;
+  logic    wrq_empty;
+  logic    load_word;
+  logic    key_word;
+  logic    rand_pop;
+  logic    read_issue;
+
+  assign load_word = (svc_r == S_LOAD_DATA) && i_rd_word_valid && o_rd_word_ready && !discard_r;
+  assign key_word  = (svc_r == S_KEY_DATA) && i_key_word_valid && !discard_r;
+  assign rand_pop  = (svc_r == S_RAND) && !discard_r && (svc_words_r != '0) && !wrq_full;
+
+  always_comb begin
+    wrq_push      = load_word || key_word || rand_pop;
+    wrq_push_addr = svc_base_r + svc_index_r;
+    wrq_push_data = i_pool_word;
+    if (load_word) begin
+      wrq_push_addr = svc_base_r + opaddr_t'(i_rd_word_index);
+      wrq_push_data = i_rd_word;
+    end else if (key_word) begin
+      wrq_push_data = i_key_word;
+    end
+  end
+
+  ipk_thread_wrq u_wrq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (discard_r),
+      .i_push     (wrq_push),
+      .i_push_addr(wrq_push_addr),
+      .i_push_data(wrq_push_data),
+      .o_valid    (wrq_valid),
+      .i_pop      (wrq_pop),
+      .o_addr     (wrq_addr),
+      .o_data     (wrq_data),
+      .o_full     (wrq_full),
+      .o_empty    (wrq_empty)
+  );
+
+  assign read_issue = (svc_r == S_STORE_READ) && !discard_r && (issued_r != svc_words_r);
+  assign wrq_pop    = wrq_valid && i_tp_ready;
+
+  assign o_tp_valid = wrq_valid || read_issue;
+  assign o_tp_we    = wrq_valid;
+  assign o_tp_addr  = wrq_valid ? wrq_addr : (svc_base_r + opaddr_t'(issued_r));
+  assign o_tp_wdata = wrq_data;
+
+  assign o_pool_pop = rand_pop;
+
+  // ---------------------------------------------------------------------------
+  // Staging buffer and write-out
+  // ---------------------------------------------------------------------------
+  logic        stage_open;
+  logic        stage_room;
+  logic        stage_fill;
+  logic        store_start;
+  logic        stage_fault;
+  logic        stage_busy;
+  logic        stage_write_error;
+  logic        stage_parity_error;
+  logic [15:0] stage_bytes;
+
+  assign stage_open = (svc_r == S_STORE_OPEN);
+  assign stage_fill = (svc_r == S_STORE_READ) && i_tp_rvalid && !discard_r;
+  assign store_start = (job_r == J_RUN) && end_accept && (i_sys.status == ST_OK) && !fault_now &&
+                       (store_budget_r != '0);
+  assign stage_fault = i_perr && (job_r == J_STORE);
+
+  ipk_thread_stage u_stage (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_start    (start_r),
+      .i_open_valid   (stage_open),
+      .i_open_bytes   (svc_len_r),
+      .i_open_words   (svc_words_r),
+      .o_room         (stage_room),
+      .i_fill_valid   (stage_fill),
+      .i_fill_data    (i_tp_rdata),
+      .i_store_start  (store_start),
+      .i_dst_addr     (dst_addr_r),
+      .i_fault        (stage_fault),
+      .o_store_busy   (stage_busy),
+      .o_write_error  (stage_write_error),
+      .o_parity_error (stage_parity_error),
+      .o_bytes_written(stage_bytes),
+      .o_wr_cmd_valid (o_wr_cmd_valid),
+      .i_wr_cmd_ready (i_wr_cmd_ready),
+      .o_wr_cmd       (o_wr_cmd),
+      .i_wr_word_ready(i_wr_word_ready),
+      .o_wr_word_valid(o_wr_word_valid),
+      .o_wr_word      (o_wr_word),
+      .i_wr_done      (i_wr_done),
+      .i_wr_resp      (i_wr_resp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Service engine
+  // ---------------------------------------------------------------------------
+  // A parity error ends the job at any point of load or execute.
+  assign fault_now = i_perr && (job_r == J_RUN) && seq_running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      svc_r            <= S_IDLE;
+      svc_base_r       <= '0;
+      svc_key_offset_r <= '0;
+      svc_len_r        <= '0;
+      svc_words_r      <= '0;
+      svc_addr_r       <= '0;
+      svc_index_r      <= '0;
+      issued_r         <= '0;
+      returned_r       <= '0;
+      sys_done_r       <= 1'b0;
+      svc_error        <= 1'b0;
+      svc_error_code   <= ST_OK;
+      src_offset_r     <= '0;
+      pool_used_r      <= '0;
+      slack_add_r      <= '0;
+      store_budget_r   <= '0;
+    end else begin
+      sys_done_r  <= 1'b0;
+      svc_error   <= 1'b0;
+      slack_add_r <= '0;
+
+      if (start_r) begin
+        src_offset_r   <= '0;
+        pool_used_r    <= '0;
+        store_budget_r <= '0;
+      end
+
+      unique case (svc_r)
+        S_IDLE: begin
+          if (service_accept) begin
+            svc_base_r       <= i_sys.base;
+            svc_key_offset_r <= i_sys.key_offset;
+            svc_len_r        <= sys_len;
+            svc_index_r      <= '0;
+            issued_r         <= '0;
+            returned_r       <= '0;
+            unique case (i_sys.op)
+              SYS_LOAD: begin
+                svc_words_r <= sys_len_words;
+                svc_addr_r <= src_addr_r + AXI_AW'(src_offset_r);
+                src_offset_r <= src_offset_r + OFFSET_W'(sys_len);
+                slack_add_r <= slack_t'(budget_r) + slack_t'(sys_len_beats) + slack_t'(LOAD_MARGIN);
+                svc_r <= (sys_len == '0) ? S_DRAIN : S_LOAD_CMD;
+              end
+              SYS_KEY: begin
+                svc_words_r <= i_sys.words;
+                slack_add_r <= slack_t'(i_sys.words) + slack_t'(KEY_MARGIN);
+                if (key_slot) begin
+                  svc_r <= S_KEY_REQ;
+                end else begin
+                  svc_error      <= 1'b1;
+                  svc_error_code <= ST_KEY_ACCESS;
+                end
+              end
+              SYS_RAND: begin
+                svc_words_r <= i_sys.words;
+                pool_used_r <= pool_used_r + pool_count_t'(i_sys.words);
+                if ((POOL_COUNT_W + 1)'(pool_used_r) + (POOL_COUNT_W + 1)'(i_sys.words) >
+                    (POOL_COUNT_W + 1)'(POOL_WORDS)) begin
+                  svc_error      <= 1'b1;
+                  svc_error_code <= ST_FAULT;
+                end else begin
+                  svc_r <= S_RAND;
+                end
+              end
+              SYS_STORE: begin
+                svc_words_r <= sys_len_words;
+                if (sys_len == '0) begin
+                  svc_r <= S_DRAIN;
+                end else begin
+                  store_budget_r <= store_budget_r + cycles_t'(budget_r) +
+                                    cycles_t'({sys_len_beats, 1'b0}) + cycles_t'(STORE_MARGIN);
+                  svc_r <= S_STORE_OPEN;
+                end
+              end
+              default: ;
+            endcase
+          end
+        end
+
+        S_LOAD_CMD: begin
+          if (i_rd_cmd_ready) begin
+            svc_r <= S_LOAD_DATA;
+          end
+        end
+
+        S_LOAD_DATA: begin
+          if (i_rd_done) begin
+            if (i_rd_resp != RESP_OKAY) begin
+              svc_error      <= !discard_r;
+              svc_error_code <= ST_DMA_ERROR;
+              svc_r          <= S_IDLE;
+            end else begin
+              svc_r <= discard_r ? S_IDLE : S_DRAIN;
+            end
+          end
+        end
+
+        S_KEY_REQ: begin
+          if (i_key_req_ready) begin
+            svc_r <= S_KEY_DATA;
+          end
+        end
+
+        S_KEY_DATA: begin
+          if (key_word) begin
+            svc_index_r <= svc_index_r + 1'b1;
+          end
+          if (i_key_done) begin
+            if (!i_key_ok) begin
+              svc_error      <= !discard_r;
+              svc_error_code <= ST_KEY_ACCESS;
+              svc_r          <= S_IDLE;
+            end else begin
+              svc_r <= discard_r ? S_IDLE : S_DRAIN;
+            end
+          end
+        end
+
+        S_RAND: begin
+          if (discard_r) begin
+            svc_r <= S_IDLE;
+          end else if (rand_pop) begin
+            svc_index_r <= svc_index_r + 1'b1;
+            svc_words_r <= svc_words_r - 1'b1;
+            if (svc_words_r == wcount_t'(1)) begin
+              svc_r <= S_DRAIN;
+            end
+          end
+        end
+
+        S_STORE_OPEN: begin
+          if (discard_r) begin
+            svc_r <= S_IDLE;
+          end else if (stage_room) begin
+            svc_r <= (svc_words_r == '0) ? S_DRAIN : S_STORE_READ;
+          end else begin
+            svc_error      <= 1'b1;
+            svc_error_code <= ST_FAULT;
+            svc_r          <= S_IDLE;
+          end
+        end
+
+        S_STORE_READ: begin
+          if (read_issue && i_tp_ready && !wrq_valid) begin
+            issued_r <= issued_r + 1'b1;
+          end
+          if (i_tp_rvalid) begin
+            returned_r <= returned_r + 1'b1;
+          end
+          if (discard_r) begin
+            if (issued_r == returned_r + wcount_t'(i_tp_rvalid)) begin
+              svc_r <= S_IDLE;
+            end
+          end else if (i_tp_rvalid && (returned_r + 1'b1 == svc_words_r)) begin
+            sys_done_r <= 1'b1;
+            svc_r      <= S_IDLE;
+          end
+        end
+
+        S_DRAIN: begin
+          if (discard_r) begin
+            svc_r <= S_IDLE;
+          end else if (wrq_empty) begin
+            sys_done_r <= 1'b1;
+            svc_r      <= S_IDLE;
+          end
+        end
+
+        default: svc_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign o_sys_done = sys_done_r;
+
+  // ---------------------------------------------------------------------------
+  // DMA and key-store requests
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_rd_cmd_valid = 1'b0;
+    o_rd_cmd       = '{addr: svc_addr_r, len_m1: svc_len_r - 1'b1, raw: 1'b0};
+    if (job_r == J_FETCH_CMD) begin
+      o_rd_cmd_valid = 1'b1;
+      o_rd_cmd       = '{addr: grant_r.desc_addr, len_m1: nbytes_t'(DESC_WORDS * 8 - 1), raw: 1'b1};
+    end else if (svc_r == S_LOAD_CMD) begin
+      o_rd_cmd_valid = 1'b1;
+    end
+  end
+
+  assign o_rd_word_ready = !((svc_r == S_LOAD_DATA) && !discard_r && wrq_full);
+
+  always_comb begin
+    o_key_req_valid     = (job_r == J_PROBE_REQ) || (svc_r == S_KEY_REQ);
+    o_key_req.slot      = word0_r.slot;
+    o_key_req.owner_tag = grant_r.owner_tag;
+    o_key_req.opcode    = job_op_e'(word0_r.opcode);
+    o_key_req.prep      = 1'b0;
+    o_key_req.offset    = svc_key_offset_r;
+    o_key_req.words     = {2'b00, svc_words_r};
+    if (job_r == J_PROBE_REQ) begin
+      o_key_req.offset = '0;
+      o_key_req.words  = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job sequence
+  // ---------------------------------------------------------------------------
+  logic service_idle;
+  logic phase_overrun;
+
+  assign service_idle = (svc_r == S_IDLE) && !sys_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r              <= J_IDLE;
+      grant_r            <= '0;
+      budget_r           <= '0;
+      word0_r            <= '0;
+      src_addr_r         <= '0;
+      dst_addr_r         <= '0;
+      reserved_nonzero_r <= 1'b0;
+      status_r           <= ST_OK;
+      error_r            <= 1'b0;
+      exec_phase_r       <= 1'b0;
+      seq_running_r      <= 1'b0;
+      slot_mod_bits_r    <= '0;
+      slot_aux_bits_r    <= '0;
+      words_r            <= '0;
+      slack_r            <= '0;
+      total_r            <= '0;
+      exec_r             <= '0;
+      start_r            <= 1'b0;
+      decode_go_r        <= 1'b0;
+      abort_r            <= 1'b0;
+      idle_ack_seen_r    <= 1'b0;
+      clear_r            <= 1'b0;
+      settle_r           <= '0;
+      discard_r          <= 1'b0;
+      result_bytes_r     <= '0;
+    end else begin
+      start_r     <= 1'b0;
+      abort_r     <= 1'b0;
+      clear_r     <= 1'b0;
+      decode_go_r <= 1'b0;
+
+      // Counts
+      if ((job_r != J_IDLE) && (job_r != J_DONE) && (job_r != J_CLEAR)) begin
+        total_r <= total_r + 1'b1;
+      end
+      if (exec_phase_r && !end_accept) begin
+        exec_r <= exec_r + 1'b1;
+      end
+      slack_r <= slack_r - slack_t'(1) + slack_add_r;
+
+      // Errors raised while the sequencer runs
+      if ((job_r == J_RUN) && !error_r && (svc_error || fault_now)) begin
+        error_r  <= 1'b1;
+        status_r <= fault_now ? ST_FAULT : svc_error_code;
+      end
+
+      if (i_idle_ack) begin
+        idle_ack_seen_r <= 1'b1;
+      end
+
+      unique case (job_r)
+        J_IDLE: begin
+          if (i_job_grant_valid && o_job_req) begin
+            grant_r            <= i_job_grant;
+            budget_r           <= i_bus_budget;
+            slack_r            <= slack_t'(i_bus_budget) + slack_t'(FETCH_MARGIN);
+            total_r            <= cycles_t'(1);
+            exec_r             <= '0;
+            status_r           <= ST_OK;
+            error_r            <= 1'b0;
+            word0_r            <= '0;
+            src_addr_r         <= '0;
+            dst_addr_r         <= '0;
+            reserved_nonzero_r <= 1'b0;
+            slot_mod_bits_r    <= '0;
+            slot_aux_bits_r    <= '0;
+            idle_ack_seen_r    <= 1'b0;
+            discard_r          <= 1'b0;
+            result_bytes_r     <= '0;
+            job_r              <= J_FETCH_CMD;
+          end
+        end
+
+        J_FETCH_CMD: begin
+          if (i_rd_cmd_ready) begin
+            job_r <= J_FETCH_DATA;
+          end
+        end
+
+        J_FETCH_DATA: begin
+          if (i_rd_word_valid) begin
+            unique case (i_rd_word_index[2:0])
+              3'd0:    word0_r <= desc_word0_t'(i_rd_word);
+              3'd1:    src_addr_r <= i_rd_word;
+              3'd2:    dst_addr_r <= i_rd_word;
+              default: reserved_nonzero_r <= reserved_nonzero_r || (i_rd_word != '0);
+            endcase
+          end
+          if (i_rd_done) begin
+            if (i_rd_resp != RESP_OKAY) begin
+              status_r <= ST_DMA_ERROR;
+              job_r    <= J_FETCH_WAIT;
+            end else begin
+              decode_go_r <= 1'b1;
+              job_r       <= J_DECODE;
+            end
+          end
+        end
+
+        J_DECODE: begin
+          if (decode_valid) begin
+            words_r <= decode_words;
+            if (decode_malformed) begin
+              status_r <= ST_MALFORMED;
+              job_r    <= J_FETCH_WAIT;
+            end else if (key_slot) begin
+              job_r <= J_PROBE_REQ;
+            end else begin
+              job_r <= J_FETCH_WAIT;
+            end
+          end
+        end
+
+        J_PROBE_REQ: begin
+          if (i_key_req_ready) begin
+            job_r <= J_PROBE_WAIT;
+          end
+        end
+
+        J_PROBE_WAIT: begin
+          if (i_key_done) begin
+            if (!i_key_ok || !slot_type_ok || !slot_size_ok) begin
+              status_r <= ST_KEY_ACCESS;
+            end else begin
+              slot_mod_bits_r <= i_key_info.mod_bits;
+              slot_aux_bits_r <= i_key_info.aux_bits;
+            end
+            job_r <= J_FETCH_WAIT;
+          end
+        end
+
+        J_FETCH_WAIT: begin
+          if (deadline_met) begin
+            if (status_r != ST_OK) begin
+              job_r <= J_DONE;
+            end else begin
+              start_r       <= 1'b1;
+              seq_running_r <= 1'b1;
+              slack_r       <= '0;
+              job_r         <= J_RUN;
+            end
+          end
+        end
+
+        J_RUN: begin
+          if (exec_accept) begin
+            exec_phase_r <= 1'b1;
+            exec_r       <= cycles_t'(1);
+          end
+          // A parity error in the cycle of SYS_END still withholds the result.
+          if (end_accept) begin
+            exec_phase_r  <= 1'b0;
+            seq_running_r <= 1'b0;
+            if (fault_now) begin
+              status_r <= ST_FAULT;
+              job_r    <= J_DONE;
+            end else begin
+              status_r <= i_sys.status;
+              if ((i_sys.status == ST_OK) && (store_budget_r != '0)) begin
+                slack_r <= slack_t'(store_budget_r);
+                job_r   <= J_STORE;
+              end else begin
+                job_r <= J_DONE;
+              end
+            end
+          end else if (error_r) begin
+            abort_r      <= 1'b1;
+            discard_r    <= 1'b1;
+            exec_phase_r <= 1'b0;
+            job_r        <= J_ABORT;
+          end
+        end
+
+        J_ABORT: begin
+          if (idle_ack_seen_r && service_idle) begin
+            seq_running_r <= 1'b0;
+            job_r         <= J_DONE;
+          end
+        end
+
+        J_STORE: begin
+          if (!stage_busy && deadline_met) begin
+            if (stage_parity_error || (status_r == ST_FAULT)) begin
+              status_r <= ST_FAULT;
+            end else if (stage_write_error) begin
+              status_r <= ST_WRITE_ERROR;
+            end else begin
+              result_bytes_r <= stage_bytes;
+            end
+            job_r <= J_DONE;
+          end
+          if (i_perr) begin
+            status_r <= ST_FAULT;
+          end
+        end
+
+        J_DONE: begin
+          if (i_done_ready) begin
+            clear_r  <= 1'b1;
+            settle_r <= 2'(CLEAR_SETTLE);
+            job_r    <= J_CLEAR;
+          end
+        end
+
+        J_CLEAR: begin
+          discard_r <= 1'b0;
+          if (settle_r != '0) begin
+            settle_r <= settle_r - 1'b1;
+          end else if (!i_opmem_clear_busy && !i_array_clear_busy) begin
+            job_r <= J_IDLE;
+          end
+        end
+
+        default: job_r <= J_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overrun counter
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    phase_overrun = 1'b0;
+    unique case (job_r)
+      J_FETCH_WAIT: phase_overrun = deadline_late;
+      J_RUN:        phase_overrun = exec_accept && deadline_late;
+      J_STORE:      phase_overrun = !stage_busy && deadline_late;
+      default:      phase_overrun = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      overrun_r <= '0;
+    end else if (phase_overrun) begin
+      overrun_r <= overrun_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_job_req = (job_r == J_IDLE) && i_pool_full && !i_opmem_clear_busy &&
+                     !i_array_clear_busy && !i_sweep_busy && i_rst_n;
+
+  assign o_start = start_r;
+  assign o_abort = abort_r;
+
+  always_comb begin
+    o_params               = '0;
+    o_params.opcode        = job_op_e'(word0_r.opcode);
+    o_params.flags         = word0_r.flags;
+    o_params.n_bytes       = word0_r.n_bytes[BYTES_W-1:0];
+    o_params.e_bytes       = word0_r.e_bytes[BYTES_W-1:0];
+    o_params.words         = words_r;
+    o_params.slot_mod_bits = slot_mod_bits_r;
+    o_params.slot_aux_bits = slot_aux_bits_r;
+  end
+
+  assign o_done_valid = (job_r == J_DONE);
+
+  always_comb begin
+    o_done              = '0;
+    o_done.queue        = grant_r.queue;
+    o_done.cbuf_entry   = grant_r.cbuf_entry;
+    o_done.sq_index     = grant_r.sq_index;
+    o_done.status       = status_r;
+    o_done.result_bytes = (status_r == ST_OK) ? result_bytes_r : '0;
+    o_done.exec_cycles  = exec_r;
+    o_done.total_cycles = total_r;
+  end
+
+  assign o_opmem_clear = clear_r;
+  assign o_array_clear = clear_r;
+  assign o_busy        = (job_r != J_IDLE);
+  assign o_overrun     = overrun_r;
+  assign o_thread_idle = (job_r == J_IDLE) || (job_r == J_CLEAR);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_grant_when_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_grant_valid |-> o_job_req)
+  else $error("thread %0d granted without a request", THREAD_ID);
+
+  a_rd_cmd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rd_cmd_valid && !i_rd_cmd_ready |=> o_rd_cmd_valid && $stable(
+      o_rd_cmd
+  ))
+  else $error("read command changed before it was taken");
+
+  a_key_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_key_req_valid && !i_key_req_ready |=> o_key_req_valid && $stable(
+      o_key_req
+  ))
+  else $error("key request changed before it was taken");
+
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      o_done
+  ))
+  else $error("record changed before it was taken");
+
+  a_key_word_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_word |-> !wrq_full)
+  else $error("key word arrived with the write queue full");
+
+  a_one_service :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_sys_valid && o_sys_ready |-> svc_r == S_IDLE)
+  else $error("service accepted while another runs");
+
+  a_no_write_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wr_cmd_valid |-> (job_r == J_STORE) && !error_r)
+  else $error("result write outside the store phase");
+
+  a_clear_only_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_opmem_clear |-> job_r == J_CLEAR)
+  else $error("clear outside the clear state");
+`endif
+
+endmodule
