@@ -94,15 +94,9 @@ module ipk_thread
   localparam int unsigned SLACK_W = CYCLE_W + 2;
   localparam int unsigned DESC_WORDS = 8;
   localparam int unsigned FETCH_MARGIN = 16;
-  localparam int unsigned LOAD_MARGIN = 16;
-  localparam int unsigned KEY_MARGIN = 16;
-  localparam int unsigned STORE_MARGIN = 32;
   localparam int unsigned CLEAR_SETTLE = 2;
-  localparam int unsigned POOL_COUNT_W = $clog2(POOL_WORDS) + 1;
-  localparam int unsigned OFFSET_W = 16;
 
   typedef logic signed [SLACK_W-1:0] slack_t;
-  typedef logic [POOL_COUNT_W-1:0] pool_count_t;
 
   // ---------------------------------------------------------------------------
   // States
@@ -122,76 +116,46 @@ module ipk_thread
     J_CLEAR
   } job_state_e;
 
-  typedef enum logic [3:0] {
-    S_IDLE,
-    S_LOAD_CMD,
-    S_LOAD_DATA,
-    S_KEY_REQ,
-    S_KEY_DATA,
-    S_RAND,
-    S_STORE_OPEN,
-    S_STORE_READ,
-    S_DRAIN
-  } service_state_e;
-
-  job_state_e                    job_r;
-  service_state_e                svc_r;
+  job_state_e               job_r;
 
   // ---------------------------------------------------------------------------
   // Job registers
   // ---------------------------------------------------------------------------
-  job_grant_t                    grant_r;
-  logic           [        15:0] budget_r;
-  desc_word0_t                   word0_r;
-  logic           [  AXI_AW-1:0] src_addr_r;
-  logic           [  AXI_AW-1:0] dst_addr_r;
-  logic                          reserved_nonzero_r;
-  status_e                       status_r;
-  logic                          error_r;
-  logic                          exec_phase_r;
-  logic                          seq_running_r;
-  logic           [        12:0] slot_mod_bits_r;
-  logic           [        12:0] slot_aux_bits_r;
-  slack_t                        slack_r;
-  slack_t                        slack_add_r;
-  cycles_t                       store_budget_r;
-  cycles_t                       total_r;
-  cycles_t                       exec_r;
-  cycles_t                       overrun_r;
-  logic                          start_r;
-  logic                          abort_r;
-  logic                          idle_ack_seen_r;
-  logic                          clear_r;
-  logic           [         1:0] settle_r;
-  logic                          sys_done_r;
-  logic           [OFFSET_W-1:0] src_offset_r;
-  pool_count_t                   pool_used_r;
-  logic           [        15:0] result_bytes_r;
-
-  // Service registers
-  opaddr_t                       svc_base_r;
-  logic           [ SLOT_AW-1:0] svc_key_offset_r;
-  nbytes_t                       svc_len_r;
-  wcount_t                       svc_words_r;
-  logic           [  AXI_AW-1:0] svc_addr_r;
-  opaddr_t                       svc_index_r;
-  wcount_t                       issued_r;
-  wcount_t                       returned_r;
-  logic                          discard_r;
-  logic                          svc_error;
-  status_e                       svc_error_code;
-  logic                          fault_now;
+  job_grant_t               grant_r;
+  logic        [      15:0] budget_r;
+  desc_word0_t              word0_r;
+  logic        [AXI_AW-1:0] src_addr_r;
+  logic        [AXI_AW-1:0] dst_addr_r;
+  logic                     reserved_nonzero_r;
+  status_e                  status_r;
+  logic                     error_r;
+  logic                     exec_phase_r;
+  logic                     seq_running_r;
+  logic        [      12:0] slot_mod_bits_r;
+  logic        [      12:0] slot_aux_bits_r;
+  slack_t                   slack_r;
+  cycles_t                  total_r;
+  cycles_t                  exec_r;
+  cycles_t                  overrun_r;
+  logic                     start_r;
+  logic                     abort_r;
+  logic                     idle_ack_seen_r;
+  logic                     clear_r;
+  logic        [       1:0] settle_r;
+  logic        [      15:0] result_bytes_r;
+  logic                     discard_r;
+  logic                     fault_now;
 
   // ---------------------------------------------------------------------------
   // Descriptor decode
   // ---------------------------------------------------------------------------
-  logic                          decode_start;
-  logic                          decode_valid;
-  logic                          decode_malformed;
-  wcount_t                       decode_words;
-  wcount_t                       words_r;
+  logic                     decode_start;
+  logic                     decode_valid;
+  logic                     decode_malformed;
+  wcount_t                  decode_words;
+  wcount_t                  words_r;
 
-  logic                          decode_go_r;
+  logic                     decode_go_r;
 
   assign decode_start = decode_go_r;
 
@@ -226,110 +190,91 @@ module ipk_thread
   assign slot_size_ok = (word0_r.n_bytes == {3'b000, slot_bytes});
 
   // ---------------------------------------------------------------------------
-  // Service lengths and deadline terms
+  // Services
   // ---------------------------------------------------------------------------
-  nbytes_t sys_len;
-  wcount_t sys_len_words;
-  nbytes_t sys_len_beats;
-  logic    service_accept;
-  logic    exec_accept;
-  logic    end_accept;
-  logic    deadline_met;
-  logic    deadline_late;
-
-  always_comb begin
-    unique case (i_sys.len_kind)
-      LEN_N:    sys_len = word0_r.n_bytes[BYTES_W-1:0];
-      LEN_E:    sys_len = word0_r.e_bytes[BYTES_W-1:0];
-      LEN_HALF: sys_len = {1'b0, word0_r.n_bytes[BYTES_W-1:1]};
-      default:  sys_len = {i_sys.words, 3'b000};
-    endcase
-  end
-
-  assign sys_len_words = sys_len[BYTES_W-1:3] + wcount_t'(sys_len[2:0] != '0);
-  assign sys_len_beats = (sys_len >> 4) + nbytes_t'(sys_len[3:0] != '0);
+  logic                   deadline_met;
+  logic                   deadline_late;
+  logic                   service_idle;
+  logic                   svc_error;
+  status_e                svc_error_code;
+  logic                   exec_accept;
+  logic                   end_accept;
+  cycles_t                load_add;
+  cycles_t                store_budget;
+  logic                   svc_rd_cmd_valid;
+  dma_cmd_t               svc_rd_cmd;
+  logic                   svc_key_req_valid;
+  logic     [SLOT_AW-1:0] svc_key_offset;
+  wcount_t                svc_key_words;
+  logic                   stage_open;
+  nbytes_t                stage_open_bytes;
+  wcount_t                stage_open_words;
+  logic                   stage_room;
+  logic                   stage_fill;
+  logic                   svc_active;
 
   assign deadline_met  = (slack_r <= 0);
   assign deadline_late = (slack_r < 0);
+  assign svc_active    = (job_r == J_RUN) && !error_r;
 
-  always_comb begin
-    o_sys_ready = 1'b0;
-    if ((job_r == J_RUN) && (svc_r == S_IDLE) && !error_r && !svc_error && !sys_done_r) begin
-      unique case (i_sys.op)
-        SYS_EXEC: o_sys_ready = deadline_met;
-        default:  o_sys_ready = 1'b1;
-      endcase
-    end
-  end
-
-  assign service_accept = i_sys_valid && o_sys_ready;
-  assign exec_accept    = service_accept && (i_sys.op == SYS_EXEC);
-  assign end_accept     = service_accept && (i_sys.op == SYS_END);
-
-  // ---------------------------------------------------------------------------
-  // Write queue to the thread port
-  // ---------------------------------------------------------------------------
-  logic    wrq_push;
-  opaddr_t wrq_push_addr;
-  word_t   wrq_push_data;
-  logic    wrq_valid;
-  logic    wrq_pop;
-  opaddr_t wrq_addr;
-  word_t   wrq_data;
-  logic    wrq_full;
-  logic    wrq_empty;
-  logic    load_word;
-  logic    key_word;
-  logic    rand_pop;
-  logic    read_issue;
-
-  assign load_word = (svc_r == S_LOAD_DATA) && i_rd_word_valid && o_rd_word_ready && !discard_r;
-  assign key_word  = (svc_r == S_KEY_DATA) && i_key_word_valid && !discard_r;
-  assign rand_pop  = (svc_r == S_RAND) && !discard_r && (svc_words_r != '0) && !wrq_full;
-
-  always_comb begin
-    wrq_push      = load_word || key_word || rand_pop;
-    wrq_push_addr = svc_base_r + svc_index_r;
-    wrq_push_data = i_pool_word;
-    if (load_word) begin
-      wrq_push_addr = svc_base_r + opaddr_t'(i_rd_word_index);
-      wrq_push_data = i_rd_word;
-    end else if (key_word) begin
-      wrq_push_data = i_key_word;
-    end
-  end
-
-  ipk_thread_wrq u_wrq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (discard_r),
-      .i_push     (wrq_push),
-      .i_push_addr(wrq_push_addr),
-      .i_push_data(wrq_push_data),
-      .o_valid    (wrq_valid),
-      .i_pop      (wrq_pop),
-      .o_addr     (wrq_addr),
-      .o_data     (wrq_data),
-      .o_full     (wrq_full),
-      .o_empty    (wrq_empty)
+  ipk_thread_svc u_svc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_start     (start_r),
+      .i_active        (svc_active),
+      .i_discard       (discard_r),
+      .i_deadline_met  (deadline_met),
+      .i_n_bytes       (word0_r.n_bytes[BYTES_W-1:0]),
+      .i_e_bytes       (word0_r.e_bytes[BYTES_W-1:0]),
+      .i_key_slot      (key_slot),
+      .i_src_addr      (src_addr_r),
+      .i_budget        (budget_r),
+      .o_idle          (service_idle),
+      .o_error         (svc_error),
+      .o_error_code    (svc_error_code),
+      .o_exec_accept   (exec_accept),
+      .o_end_accept    (end_accept),
+      .o_load_add      (load_add),
+      .o_store_budget  (store_budget),
+      .i_sys_valid     (i_sys_valid),
+      .o_sys_ready     (o_sys_ready),
+      .i_sys           (i_sys),
+      .o_sys_done      (o_sys_done),
+      .o_rd_cmd_valid  (svc_rd_cmd_valid),
+      .i_rd_cmd_ready  (i_rd_cmd_ready),
+      .o_rd_cmd        (svc_rd_cmd),
+      .i_rd_word_valid (i_rd_word_valid),
+      .o_rd_word_ready (o_rd_word_ready),
+      .i_rd_word_index (i_rd_word_index),
+      .i_rd_word       (i_rd_word),
+      .i_rd_done       (i_rd_done),
+      .i_rd_resp       (i_rd_resp),
+      .o_key_req_valid (svc_key_req_valid),
+      .i_key_req_ready (i_key_req_ready),
+      .o_key_offset    (svc_key_offset),
+      .o_key_words     (svc_key_words),
+      .i_key_word_valid(i_key_word_valid),
+      .i_key_word      (i_key_word),
+      .i_key_done      (i_key_done),
+      .i_key_ok        (i_key_ok),
+      .o_pool_pop      (o_pool_pop),
+      .i_pool_word     (i_pool_word),
+      .o_tp_valid      (o_tp_valid),
+      .i_tp_ready      (i_tp_ready),
+      .o_tp_we         (o_tp_we),
+      .o_tp_addr       (o_tp_addr),
+      .o_tp_wdata      (o_tp_wdata),
+      .i_tp_rvalid     (i_tp_rvalid),
+      .o_stage_open    (stage_open),
+      .o_stage_bytes   (stage_open_bytes),
+      .o_stage_words   (stage_open_words),
+      .i_stage_room    (stage_room),
+      .o_stage_fill    (stage_fill)
   );
-
-  assign read_issue = (svc_r == S_STORE_READ) && !discard_r && (issued_r != svc_words_r);
-  assign wrq_pop    = wrq_valid && i_tp_ready;
-
-  assign o_tp_valid = wrq_valid || read_issue;
-  assign o_tp_we    = wrq_valid;
-  assign o_tp_addr  = wrq_valid ? wrq_addr : (svc_base_r + opaddr_t'(issued_r));
-  assign o_tp_wdata = wrq_data;
-
-  assign o_pool_pop = rand_pop;
 
   // ---------------------------------------------------------------------------
   // Staging buffer and write-out
   // ---------------------------------------------------------------------------
-  logic        stage_open;
-  logic        stage_room;
-  logic        stage_fill;
   logic        store_start;
   logic        stage_fault;
   logic        stage_busy;
@@ -337,10 +282,8 @@ module ipk_thread
   logic        stage_parity_error;
   logic [15:0] stage_bytes;
 
-  assign stage_open = (svc_r == S_STORE_OPEN);
-  assign stage_fill = (svc_r == S_STORE_READ) && i_tp_rvalid && !discard_r;
   assign store_start = (job_r == J_RUN) && end_accept && (i_sys.status == ST_OK) && !fault_now &&
-                       (store_budget_r != '0);
+                       (store_budget != '0);
   assign stage_fault = i_perr && (job_r == J_STORE);
 
   ipk_thread_stage u_stage (
@@ -348,8 +291,8 @@ module ipk_thread
       .i_rst_n        (i_rst_n),
       .i_job_start    (start_r),
       .i_open_valid   (stage_open),
-      .i_open_bytes   (svc_len_r),
-      .i_open_words   (svc_words_r),
+      .i_open_bytes   (stage_open_bytes),
+      .i_open_words   (stage_open_words),
       .o_room         (stage_room),
       .i_fill_valid   (stage_fill),
       .i_fill_data    (i_tp_rdata),
@@ -371,213 +314,28 @@ module ipk_thread
   );
 
   // ---------------------------------------------------------------------------
-  // Service engine
+  // DMA and key-store requests
   // ---------------------------------------------------------------------------
   // A parity error ends the job at any point of load or execute.
   assign fault_now = i_perr && (job_r == J_RUN) && seq_running_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      svc_r            <= S_IDLE;
-      svc_base_r       <= '0;
-      svc_key_offset_r <= '0;
-      svc_len_r        <= '0;
-      svc_words_r      <= '0;
-      svc_addr_r       <= '0;
-      svc_index_r      <= '0;
-      issued_r         <= '0;
-      returned_r       <= '0;
-      sys_done_r       <= 1'b0;
-      svc_error        <= 1'b0;
-      svc_error_code   <= ST_OK;
-      src_offset_r     <= '0;
-      pool_used_r      <= '0;
-      slack_add_r      <= '0;
-      store_budget_r   <= '0;
-    end else begin
-      sys_done_r  <= 1'b0;
-      svc_error   <= 1'b0;
-      slack_add_r <= '0;
-
-      if (start_r) begin
-        src_offset_r   <= '0;
-        pool_used_r    <= '0;
-        store_budget_r <= '0;
-      end
-
-      unique case (svc_r)
-        S_IDLE: begin
-          if (service_accept) begin
-            svc_base_r       <= i_sys.base;
-            svc_key_offset_r <= i_sys.key_offset;
-            svc_len_r        <= sys_len;
-            svc_index_r      <= '0;
-            issued_r         <= '0;
-            returned_r       <= '0;
-            unique case (i_sys.op)
-              SYS_LOAD: begin
-                svc_words_r <= sys_len_words;
-                svc_addr_r <= src_addr_r + AXI_AW'(src_offset_r);
-                src_offset_r <= src_offset_r + OFFSET_W'(sys_len);
-                slack_add_r <= slack_t'(budget_r) + slack_t'(sys_len_beats) + slack_t'(LOAD_MARGIN);
-                svc_r <= (sys_len == '0) ? S_DRAIN : S_LOAD_CMD;
-              end
-              SYS_KEY: begin
-                svc_words_r <= i_sys.words;
-                slack_add_r <= slack_t'(i_sys.words) + slack_t'(KEY_MARGIN);
-                if (key_slot) begin
-                  svc_r <= S_KEY_REQ;
-                end else begin
-                  svc_error      <= 1'b1;
-                  svc_error_code <= ST_KEY_ACCESS;
-                end
-              end
-              SYS_RAND: begin
-                svc_words_r <= i_sys.words;
-                pool_used_r <= pool_used_r + pool_count_t'(i_sys.words);
-                if ((POOL_COUNT_W + 1)'(pool_used_r) + (POOL_COUNT_W + 1)'(i_sys.words) >
-                    (POOL_COUNT_W + 1)'(POOL_WORDS)) begin
-                  svc_error      <= 1'b1;
-                  svc_error_code <= ST_FAULT;
-                end else begin
-                  svc_r <= S_RAND;
-                end
-              end
-              SYS_STORE: begin
-                svc_words_r <= sys_len_words;
-                if (sys_len == '0) begin
-                  svc_r <= S_DRAIN;
-                end else begin
-                  store_budget_r <= store_budget_r + cycles_t'(budget_r) +
-                                    cycles_t'({sys_len_beats, 1'b0}) + cycles_t'(STORE_MARGIN);
-                  svc_r <= S_STORE_OPEN;
-                end
-              end
-              default: ;
-            endcase
-          end
-        end
-
-        S_LOAD_CMD: begin
-          if (i_rd_cmd_ready) begin
-            svc_r <= S_LOAD_DATA;
-          end
-        end
-
-        S_LOAD_DATA: begin
-          if (i_rd_done) begin
-            if (i_rd_resp != RESP_OKAY) begin
-              svc_error      <= !discard_r;
-              svc_error_code <= ST_DMA_ERROR;
-              svc_r          <= S_IDLE;
-            end else begin
-              svc_r <= discard_r ? S_IDLE : S_DRAIN;
-            end
-          end
-        end
-
-        S_KEY_REQ: begin
-          if (i_key_req_ready) begin
-            svc_r <= S_KEY_DATA;
-          end
-        end
-
-        S_KEY_DATA: begin
-          if (key_word) begin
-            svc_index_r <= svc_index_r + 1'b1;
-          end
-          if (i_key_done) begin
-            if (!i_key_ok) begin
-              svc_error      <= !discard_r;
-              svc_error_code <= ST_KEY_ACCESS;
-              svc_r          <= S_IDLE;
-            end else begin
-              svc_r <= discard_r ? S_IDLE : S_DRAIN;
-            end
-          end
-        end
-
-        S_RAND: begin
-          if (discard_r) begin
-            svc_r <= S_IDLE;
-          end else if (rand_pop) begin
-            svc_index_r <= svc_index_r + 1'b1;
-            svc_words_r <= svc_words_r - 1'b1;
-            if (svc_words_r == wcount_t'(1)) begin
-              svc_r <= S_DRAIN;
-            end
-          end
-        end
-
-        S_STORE_OPEN: begin
-          if (discard_r) begin
-            svc_r <= S_IDLE;
-          end else if (stage_room) begin
-            svc_r <= (svc_words_r == '0) ? S_DRAIN : S_STORE_READ;
-          end else begin
-            svc_error      <= 1'b1;
-            svc_error_code <= ST_FAULT;
-            svc_r          <= S_IDLE;
-          end
-        end
-
-        S_STORE_READ: begin
-          if (read_issue && i_tp_ready && !wrq_valid) begin
-            issued_r <= issued_r + 1'b1;
-          end
-          if (i_tp_rvalid) begin
-            returned_r <= returned_r + 1'b1;
-          end
-          if (discard_r) begin
-            if (issued_r == returned_r + wcount_t'(i_tp_rvalid)) begin
-              svc_r <= S_IDLE;
-            end
-          end else if (i_tp_rvalid && (returned_r + 1'b1 == svc_words_r)) begin
-            sys_done_r <= 1'b1;
-            svc_r      <= S_IDLE;
-          end
-        end
-
-        S_DRAIN: begin
-          if (discard_r) begin
-            svc_r <= S_IDLE;
-          end else if (wrq_empty) begin
-            sys_done_r <= 1'b1;
-            svc_r      <= S_IDLE;
-          end
-        end
-
-        default: svc_r <= S_IDLE;
-      endcase
-    end
-  end
-
-  assign o_sys_done = sys_done_r;
-
-  // ---------------------------------------------------------------------------
-  // DMA and key-store requests
-  // ---------------------------------------------------------------------------
   always_comb begin
-    o_rd_cmd_valid = 1'b0;
-    o_rd_cmd       = '{addr: svc_addr_r, len_m1: svc_len_r - 1'b1, raw: 1'b0};
+    o_rd_cmd_valid = svc_rd_cmd_valid;
+    o_rd_cmd       = svc_rd_cmd;
     if (job_r == J_FETCH_CMD) begin
       o_rd_cmd_valid = 1'b1;
       o_rd_cmd       = '{addr: grant_r.desc_addr, len_m1: nbytes_t'(DESC_WORDS * 8 - 1), raw: 1'b1};
-    end else if (svc_r == S_LOAD_CMD) begin
-      o_rd_cmd_valid = 1'b1;
     end
   end
 
-  assign o_rd_word_ready = !((svc_r == S_LOAD_DATA) && !discard_r && wrq_full);
-
   always_comb begin
-    o_key_req_valid     = (job_r == J_PROBE_REQ) || (svc_r == S_KEY_REQ);
+    o_key_req_valid     = (job_r == J_PROBE_REQ) || svc_key_req_valid;
     o_key_req.slot      = word0_r.slot;
     o_key_req.owner_tag = grant_r.owner_tag;
     o_key_req.opcode    = job_op_e'(word0_r.opcode);
     o_key_req.prep      = 1'b0;
-    o_key_req.offset    = svc_key_offset_r;
-    o_key_req.words     = {2'b00, svc_words_r};
+    o_key_req.offset    = svc_key_offset;
+    o_key_req.words     = {2'b00, svc_key_words};
     if (job_r == J_PROBE_REQ) begin
       o_key_req.offset = '0;
       o_key_req.words  = '0;
@@ -587,10 +345,8 @@ module ipk_thread
   // ---------------------------------------------------------------------------
   // Job sequence
   // ---------------------------------------------------------------------------
-  logic service_idle;
   logic phase_overrun;
 
-  assign service_idle = (svc_r == S_IDLE) && !sys_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -632,7 +388,7 @@ module ipk_thread
       if (exec_phase_r && !end_accept) begin
         exec_r <= exec_r + 1'b1;
       end
-      slack_r <= slack_r - slack_t'(1) + slack_add_r;
+      slack_r <= slack_r - slack_t'(1) + slack_t'(load_add);
 
       // Errors raised while the sequencer runs
       if ((job_r == J_RUN) && !error_r && (svc_error || fault_now)) begin
@@ -752,8 +508,8 @@ module ipk_thread
               job_r    <= J_DONE;
             end else begin
               status_r <= i_sys.status;
-              if ((i_sys.status == ST_OK) && (store_budget_r != '0)) begin
-                slack_r <= slack_t'(store_budget_r);
+              if ((i_sys.status == ST_OK) && (store_budget != '0)) begin
+                slack_r <= slack_t'(store_budget);
                 job_r   <= J_STORE;
               end else begin
                 job_r <= J_DONE;
@@ -880,13 +636,6 @@ module ipk_thread
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_grant_valid |-> o_job_req)
   else $error("thread %0d granted without a request", THREAD_ID);
 
-  a_rd_cmd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rd_cmd_valid && !i_rd_cmd_ready |=> o_rd_cmd_valid && $stable(
-      o_rd_cmd
-  ))
-  else $error("read command changed before it was taken");
-
   a_key_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_key_req_valid && !i_key_req_ready |=> o_key_req_valid && $stable(
@@ -900,15 +649,6 @@ module ipk_thread
       o_done
   ))
   else $error("record changed before it was taken");
-
-  a_key_word_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_word |-> !wrq_full)
-  else $error("key word arrived with the write queue full");
-
-  a_one_service :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_sys_valid && o_sys_ready |-> svc_r == S_IDLE)
-  else $error("service accepted while another runs");
 
   a_no_write_after_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -64,11 +64,11 @@ module tb_thread;
     if (trace && (dut.job_r.name() != job_name_r)) begin
       $display("[%0d] job %s -> %s", cycle, job_name_r, dut.job_r.name());
     end
-    if (trace && (dut.svc_r.name() != svc_name_r)) begin
-      $display("[%0d]   service %s -> %s", cycle, svc_name_r, dut.svc_r.name());
+    if (trace && (dut.u_svc.svc_r.name() != svc_name_r)) begin
+      $display("[%0d]   service %s -> %s", cycle, svc_name_r, dut.u_svc.svc_r.name());
     end
     job_name_r = dut.job_r.name();
-    svc_name_r = dut.svc_r.name();
+    svc_name_r = dut.u_svc.svc_r.name();
   end
 
   function automatic int unsigned rnd();
