@@ -1,0 +1,5 @@
+rtl/ipk_pkg.sv
+rtl/ipk_reg_pkg.sv
+rtl/ipk_host_regs.sv
+rtl/ipk_rot_regs.sv
+dv/regs/tb_regs.sv
