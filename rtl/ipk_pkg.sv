@@ -300,6 +300,18 @@ package ipk_pkg;
     ALU_SEL    = 5'd16
   } alu_op_e;
 
+  // Operand memory ports of one partition
+  localparam int unsigned ARR_RD_PORTS    = 2;
+  localparam int unsigned ALU_RD_PORTS    = 4;
+  localparam int unsigned ALU_WR_PORTS    = 2;
+  localparam int unsigned ALU_XVAL_W      = 13;
+
+  typedef struct packed {
+    logic thread;
+    logic alu;
+    logic array;
+  } opmem_perr_t;
+
   typedef struct packed {
     alu_op_e      op;
     wcount_t      words;

@@ -1,0 +1,379 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_vectors.py : ALU lane test vectors from Python integers
+# =============================================================================
+"""Write the ALU lane bench's vector file.
+
+Expected results are computed here with Python integers from the operation
+definitions. Expected cycle counts come from the lane's published formula,
+and register start banks are chosen so that the lane's own accesses never
+meet in a bank, which is the condition under which the formula holds.
+"""
+
+import argparse
+import random
+
+WORD = 64
+MASK64 = (1 << WORD) - 1
+BANKS = 16
+SIZES = (2, 4, 9, 16, 64)
+REGION_END = 4000          # registers stay below the bench's scratch rows
+RD_TO_WR = 4               # read grant to write grant of one beat
+N0_CYCLES = 39
+
+OPS = {
+    "COPY": 0, "SETW": 1, "ADD": 2, "SUB": 3, "SUBADD": 4, "MODADD": 5,
+    "MODSUB": 6, "MODDBL": 7, "HALVE": 8, "CSUB": 9, "CMPLT": 10,
+    "ISZERO": 11, "BIT": 12, "EXT": 13, "BITLEN": 14, "N0": 15, "SEL": 16,
+}
+
+# Passes of each operation: (X source, Y source, writes)
+PASSES = {
+    "COPY": [("A", None, True)],
+    "SETW": [(None, None, True)],
+    "ADD": [("A", "B", True)],
+    "SUB": [("A", "B", True)],
+    "SUBADD": [("A", "B", True), ("D", "C", True)],
+    "MODADD": [("A", "B", True), ("D", "C", True), ("D", "C", True)],
+    "MODSUB": [("A", "B", True), ("D", "C", True)],
+    "MODDBL": [("A", None, True), ("D", "C", True), ("D", "C", True)],
+    "HALVE": [("A", "C", True), ("D", "SHIFT", True)],
+    "CSUB": [("A", "C", True), ("D", "C", True)],
+    "CMPLT": [("A", "B", False)],
+    "ISZERO": [("A", None, False)],
+    "BIT": [("A", None, False)],
+    "EXT": [("A", None, False)],
+    "BITLEN": [("A", None, False)],
+    "N0": [("A", None, True)],
+    "SEL": [("A", "B", True)],
+}
+
+
+# -----------------------------------------------------------------------------
+# Timing model
+# -----------------------------------------------------------------------------
+def beats(op, words):
+    return 1 if op == "N0" else (words + 1) // 2
+
+
+def pass_spacing(nb):
+    return 5 if nb == 1 else max(nb, 6)
+
+
+def expected_cycles(op, words):
+    """Cycles from the issue handshake to the first cycle of o_idle."""
+    if op == "N0":
+        return N0_CYCLES
+    nb = beats(op, words)
+    return (len(PASSES[op]) - 1) * pass_spacing(nb) + nb + RD_TO_WR + 1
+
+
+def expected_writes(op, words):
+    if op == "N0":
+        return 2
+    return sum(words for (_, _, writes) in PASSES[op] if writes)
+
+
+def schedule_conflicts(op, words, bases):
+    """True when two of the lane's accesses share a bank in one cycle."""
+    if op == "N0":
+        return bases["A"] % BANKS == (bases["A"] + 1) % BANKS
+    nb = beats(op, words)
+    used = {}
+    start = 1
+    for (xsrc, ysrc, writes) in PASSES[op]:
+        for k in range(nb):
+            lanes = [2 * k] + ([2 * k + 1] if 2 * k + 1 < words else [])
+            reads = []
+            if xsrc:
+                reads += [bases[xsrc] + j for j in lanes]
+            if ysrc == "SHIFT":
+                if 2 * k + 2 < words:
+                    reads.append(bases[xsrc] + 2 * k + 2)
+            elif ysrc:
+                reads += [bases[ysrc] + j for j in lanes]
+            used.setdefault(start + k, []).extend(reads)
+            if writes:
+                used.setdefault(start + k + RD_TO_WR, []).extend(
+                    bases["D"] + j for j in lanes)
+        start += pass_spacing(nb)
+    for addrs in used.values():
+        banks = [a % BANKS for a in addrs]
+        if len(banks) != len(set(banks)):
+            return True
+    return False
+
+
+# -----------------------------------------------------------------------------
+# Reference results
+# -----------------------------------------------------------------------------
+def reference(op, words, a, b, c, imm, width, flag):
+    """Return (D value or None, D words written, flag, xval).
+
+    An xval of -1 means the operation leaves o_xval unchanged.
+    """
+    top = 1 << (WORD * words)
+    d = None
+    xval = -1
+    if op == "COPY":
+        d = a
+    elif op == "SETW":
+        d = imm
+    elif op == "ADD":
+        d = (a + b) % top
+        flag = int(a + b >= top)
+    elif op == "SUB":
+        d = (a - b) % top
+        flag = int(a < b)
+    elif op == "SUBADD":
+        d = (a - b + c) % top
+    elif op == "MODADD":
+        d = (a + b) % c
+    elif op == "MODSUB":
+        d = (a - b) % c
+    elif op == "MODDBL":
+        d = (2 * a) % c
+    elif op == "HALVE":
+        d = (a + (a & 1) * c) >> 1
+    elif op == "CSUB":
+        d = a - c if a >= c else a
+    elif op == "CMPLT":
+        flag = int(a < b)
+    elif op == "ISZERO":
+        flag = int(a == 0)
+    elif op == "BIT":
+        flag = (a >> imm) & 1
+    elif op == "EXT":
+        xval = (a >> imm) & ((1 << (width + 1)) - 1)
+    elif op == "BITLEN":
+        xval = a.bit_length()
+    elif op == "N0":
+        low = a % (1 << 128)
+        d = (-pow(low, -1, 1 << 128)) % (1 << 128)
+        return d, 2, flag, xval
+    elif op == "SEL":
+        d = a if flag else b
+    return d, (words if d is not None else 0), flag, xval
+
+
+# -----------------------------------------------------------------------------
+# Case construction
+# -----------------------------------------------------------------------------
+def to_words(value, count):
+    return [(value >> (WORD * i)) & MASK64 for i in range(count)]
+
+
+class Writer:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.count = 0
+
+    def pick_bases(self, op, words, overlap, spread):
+        """Random non-overlapping windows whose schedule has no bank conflict."""
+        span = words + 2
+        for _ in range(2000):
+            slots = self.rng.sample(range(1, REGION_END // spread - 1), 4)
+            bases = {name: slot * spread + self.rng.randrange(BANKS)
+                     for name, slot in zip("ABCD", slots)}
+            starts = sorted(bases.values())
+            if any(high - low < span for low, high in zip(starts, starts[1:])):
+                continue
+            if overlap:
+                bases["D"] = bases[overlap[0]] + overlap[1]
+            if max(bases.values()) + span >= REGION_END or min(bases.values()) < 1:
+                continue
+            if not schedule_conflicts(op, words, bases):
+                return bases
+        raise RuntimeError(f"no conflict-free bases for {op} words={words}")
+
+    def case(self, name, op, words, a=0, b=0, c=0, imm=0, width=0, flag=0,
+             overlap=None, stall=0, group=0, bases=None):
+        if bases is None:
+            bases = self.pick_bases(op, words, overlap, max(80, words + 2 + BANKS))
+        d, dwords, flag_out, xval = reference(op, words, a, b, c, imm, width, flag)
+        cycles = expected_cycles(op, words)
+        writes = expected_writes(op, words) if d is not None else 0
+        self.count += 1
+        self.lines.append(
+            f"case {name} {OPS[op]} {words} {bases['A']} {bases['B']} {bases['C']} "
+            f"{bases['D']} {imm} {width} {flag} {stall} {group}")
+
+        # Memory image: D window with random fill, sources, then guards
+        src_words = 2 if op == "N0" else words
+        image = {}
+        for offset in range(words):
+            image[bases["D"] + offset] = self.rng.getrandbits(WORD)
+        for reg, value in (("A", a), ("B", b), ("C", c)):
+            for offset, word in enumerate(to_words(value, src_words)):
+                image[bases[reg] + offset] = word
+        window = set(range(bases["D"], bases["D"] + words))
+        if overlap:
+            window |= set(range(bases[overlap[0]], bases[overlap[0]] + src_words))
+        low = min(window)
+        high = max(window)
+        image[low - 1] = self.rng.getrandbits(WORD)
+        image[high + 1] = self.rng.getrandbits(WORD)
+        for addr in sorted(image):
+            self.load(addr, [image[addr]])
+
+        expect = dict(image)
+        if d is not None:
+            for offset, word in enumerate(to_words(d, dwords)):
+                expect[bases["D"] + offset] = word
+        span = list(range(low - 1, high + 2))
+        self.lines.append(f"expect_d {low - 1} {len(span)} "
+                          + " ".join(f"{expect[addr]:016x}" for addr in span))
+        self.lines.append(f"expect {flag_out} {xval} {cycles} {writes}")
+        self.lines.append("end")
+
+    def load(self, addr, values):
+        self.lines.append(f"load {addr} {len(values)} "
+                          + " ".join(f"{w:016x}" for w in values))
+
+
+# -----------------------------------------------------------------------------
+# Operand sets
+# -----------------------------------------------------------------------------
+def random_modulus(rng, bits, full_top=False):
+    value = rng.getrandbits(bits) | 1
+    value |= 1 << (bits - 1)
+    if full_top:
+        value |= ((1 << 32) - 1) << (bits - 32)
+    return value
+
+
+def cases_for_size(out, rng, s, extra):
+    words = s + 3
+    top = 1 << (WORD * words)
+    ones = top - 1
+    carry_chain = ones ^ ((1 << (WORD * (words - 1))) - 1) | ((1 << (WORD * (words - 1))) - 1)
+    moduli = [random_modulus(rng, WORD * s), random_modulus(rng, WORD * words, True),
+              ones]
+    rand = lambda: rng.getrandbits(WORD * words)
+    tag = f"s{s}"
+
+    def c(name, op, **kw):
+        out.case(f"{name}_{tag}", op, words, **kw)
+
+    # copies and constants
+    c("copy_rand", "COPY", a=rand())
+    c("copy_ones", "COPY", a=ones)
+    c("copy_same", "COPY", a=rand(), overlap=("A", 0))
+    c("copy_down", "COPY", a=rand(), overlap=("A", -3))
+    c("setw_max", "SETW", imm=8191)
+    c("setw_zero", "SETW", imm=0)
+
+    # plain add and subtract
+    c("add_chain", "ADD", a=carry_chain, b=1)
+    c("add_ones", "ADD", a=ones, b=ones)
+    c("add_zero", "ADD", a=0, b=0)
+    c("add_rand", "ADD", a=rand(), b=rand())
+    c("add_over_a", "ADD", a=rand(), b=rand(), overlap=("A", 0))
+    c("add_over_b", "ADD", a=rand(), b=rand(), overlap=("B", 0))
+    c("sub_borrow", "SUB", a=0, b=1)
+    c("sub_equal", "SUB", a=ones, b=ones)
+    c("sub_rand", "SUB", a=rand(), b=rand())
+    c("sub_over_b", "SUB", a=rand(), b=rand(), overlap=("B", 0))
+    c("subadd_rand", "SUBADD", a=rand(), b=rand(), c=rand(), flag=1)
+    c("subadd_wrap", "SUBADD", a=0, b=1, c=1)
+
+    for index, n in enumerate(moduli):
+        def below():
+            return rng.randrange(n)
+        m = f"m{index}"
+        c(f"modadd_top_{m}", "MODADD", a=n - 1, b=n - 1, c=n)
+        c(f"modadd_exact_{m}", "MODADD", a=n - 1, b=1, c=n)
+        c(f"modadd_zero_{m}", "MODADD", a=0, b=0, c=n)
+        c(f"modadd_rand_{m}", "MODADD", a=below(), b=below(), c=n)
+        c(f"modsub_under_{m}", "MODSUB", a=0, b=n - 1, c=n)
+        c(f"modsub_equal_{m}", "MODSUB", a=n - 1, b=n - 1, c=n)
+        c(f"modsub_rand_{m}", "MODSUB", a=below(), b=below(), c=n)
+        c(f"moddbl_top_{m}", "MODDBL", a=n - 1, c=n)
+        c(f"moddbl_one_{m}", "MODDBL", a=1, c=n)
+        c(f"moddbl_rand_{m}", "MODDBL", a=below(), c=n)
+        c(f"halve_odd_{m}", "HALVE", a=n - 2, c=n)
+        c(f"halve_top_{m}", "HALVE", a=n - 1, c=n)
+        c(f"halve_one_{m}", "HALVE", a=1, c=n)
+        c(f"halve_rand_{m}", "HALVE", a=below(), c=n)
+        c(f"csub_equal_{m}", "CSUB", a=n, c=n)
+        c(f"csub_below_{m}", "CSUB", a=n - 1, c=n)
+        c(f"csub_ones_{m}", "CSUB", a=ones, c=n)
+        c(f"csub_zero_{m}", "CSUB", a=0, c=n)
+    n = moduli[0]
+    c("modadd_over_a", "MODADD", a=rng.randrange(n), b=rng.randrange(n), c=n, overlap=("A", 0))
+    c("modsub_over_b", "MODSUB", a=rng.randrange(n), b=rng.randrange(n), c=n, overlap=("B", 0))
+    c("halve_over_a", "HALVE", a=rng.randrange(n), c=n, overlap=("A", 0))
+    c("moddbl_over_a", "MODDBL", a=rng.randrange(n), c=n, overlap=("A", 0))
+
+    # compare and tests
+    a = rand()
+    c("cmplt_equal", "CMPLT", a=a, b=a)
+    c("cmplt_low", "CMPLT", a=a ^ 1 if a & 1 else a, b=a | 1)
+    c("cmplt_high", "CMPLT", a=a & ~(1 << (WORD * words - 1)), b=a | (1 << (WORD * words - 1)))
+    c("cmplt_greater", "CMPLT", a=a | 1, b=a & ~1)
+    c("iszero_zero", "ISZERO", a=0)
+    c("iszero_one", "ISZERO", a=1)
+    c("iszero_top", "ISZERO", a=1 << (WORD * words - 1))
+    for imm in (0, 63, 64, WORD * words - 1, WORD * words, 8191):
+        c(f"bit_{imm}_set", "BIT", a=ones, imm=imm)
+        c(f"bit_{imm}_rand", "BIT", a=rand(), imm=imm)
+    for imm, width in ((0, 0), (60, 7), (63, 1), (WORD * words - 4, 7), (8000, 3),
+                       (rng.randrange(WORD * words), rng.randrange(8))):
+        c(f"ext_{imm}_{width}", "EXT", a=rand(), imm=imm, width=width)
+        c(f"ext_{imm}_{width}_ones", "EXT", a=ones, imm=imm, width=width)
+    c("bitlen_zero", "BITLEN", a=0)
+    c("bitlen_one", "BITLEN", a=1)
+    c("bitlen_top", "BITLEN", a=ones)
+    c("bitlen_word", "BITLEN", a=1 << 64)
+    c("bitlen_rand", "BITLEN", a=rng.getrandbits(rng.randrange(1, WORD * words)))
+
+    # n0' and select
+    c("n0_one", "N0", a=1)
+    c("n0_ones", "N0", a=(1 << 128) - 1)
+    c("n0_rand", "N0", a=rng.getrandbits(128) | 1)
+    c("sel_set", "SEL", a=rand(), b=rand(), flag=1)
+    c("sel_clear", "SEL", a=rand(), b=rand(), flag=0)
+
+    for index in range(extra):
+        op = rng.choice(sorted(OPS))
+        n = random_modulus(rng, WORD * s)
+        c(f"rand{index}", op, a=rng.randrange(n) | (op == "N0"), b=rng.randrange(n), c=n,
+          imm=rng.randrange(8192), width=rng.randrange(8), flag=rng.randrange(2))
+
+
+def stall_cases(out, rng):
+    """Pairs with the same addresses and different data under array traffic."""
+    group = 1
+    for s in (2, 9, 64):
+        words = s + 3
+        for op in ("ADD", "MODADD", "HALVE", "SEL", "N0", "CMPLT"):
+            n = random_modulus(rng, WORD * s)
+            bases = out.pick_bases(op, words, None, max(80, words + 2 + BANKS))
+            for rep in range(2):
+                out.case(f"stall_{op}_s{s}_{rep}", op, words, a=rng.randrange(n) | 1,
+                         b=rng.randrange(n), c=n, flag=rep, stall=1, group=group,
+                         bases=bases)
+            group += 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--long", action="store_true", help="add random cases")
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    out = Writer(rng)
+    for s in SIZES:
+        cases_for_size(out, rng, s, 40 if args.long else 4)
+    stall_cases(out, rng)
+    with open(args.out, "w", encoding="ascii") as handle:
+        handle.write("\n".join(out.lines) + "\n")
+        handle.write("done\n")
+    print(f"{out.count} cases written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

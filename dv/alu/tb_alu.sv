@@ -1,0 +1,507 @@
+// =============================================================================
+// tb_alu.sv : ALU lane bench on one operand memory partition
+// =============================================================================
+
+module tb_alu;
+
+  import ipk_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 20_000_000;
+  localparam int unsigned OP_TIMEOUT = 5_000;
+  localparam opaddr_t FLAG_ZERO_ADDR = 12'd4090;
+  localparam opaddr_t FLAG_ONE_ADDR = 12'd4091;
+  localparam int unsigned SCRATCH_RD_ROW = 250;
+  localparam int unsigned SCRATCH_WR_ROW = 251;
+  localparam int unsigned MAX_GROUPS = 64;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                           clear;
+  logic                           clear_busy;
+  logic        [ARR_RD_PORTS-1:0] arr_rd_valid;
+  opaddr_t     [ARR_RD_PORTS-1:0] arr_rd_addr;
+  word_t       [ARR_RD_PORTS-1:0] arr_rd_data;
+  logic                           arr_wr_valid;
+  opaddr_t                        arr_wr_addr;
+  word_t                          arr_wr_data;
+  logic        [ALU_RD_PORTS-1:0] mem_rd_valid;
+  opaddr_t     [ALU_RD_PORTS-1:0] mem_rd_addr;
+  logic        [ALU_RD_PORTS-1:0] mem_rd_grant;
+  word_t       [ALU_RD_PORTS-1:0] mem_rd_data;
+  logic        [ALU_WR_PORTS-1:0] mem_wr_valid;
+  opaddr_t     [ALU_WR_PORTS-1:0] mem_wr_addr;
+  word_t       [ALU_WR_PORTS-1:0] mem_wr_data;
+  logic        [ALU_WR_PORTS-1:0] mem_wr_grant;
+  logic                           tp_valid;
+  logic                           tp_ready;
+  logic                           tp_we;
+  opaddr_t                        tp_addr;
+  word_t                          tp_wdata;
+  logic                           tp_rvalid;
+  word_t                          tp_rdata;
+  logic                           perr;
+  opmem_perr_t                    perr_port;
+
+  logic                           issue_valid;
+  logic                           issue_ready;
+  alu_issue_t                     issue;
+  logic                           idle;
+  logic                           flag;
+  logic        [  ALU_XVAL_W-1:0] xval;
+  logic        [ALU_WR_PORTS-1:0] wr_valid;
+  opaddr_t     [ALU_WR_PORTS-1:0] wr_addr;
+
+  ipk_opmem u_opmem (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (clear),
+      .o_clear_busy  (clear_busy),
+      .i_arr_rd_valid(arr_rd_valid),
+      .i_arr_rd_addr (arr_rd_addr),
+      .o_arr_rd_data (arr_rd_data),
+      .i_arr_wr_valid(arr_wr_valid),
+      .i_arr_wr_addr (arr_wr_addr),
+      .i_arr_wr_data (arr_wr_data),
+      .i_alu_rd_valid(mem_rd_valid),
+      .i_alu_rd_addr (mem_rd_addr),
+      .o_alu_rd_grant(mem_rd_grant),
+      .o_alu_rd_data (mem_rd_data),
+      .i_alu_wr_valid(mem_wr_valid),
+      .i_alu_wr_addr (mem_wr_addr),
+      .i_alu_wr_data (mem_wr_data),
+      .o_alu_wr_grant(mem_wr_grant),
+      .i_tp_valid    (tp_valid),
+      .o_tp_ready    (tp_ready),
+      .i_tp_we       (tp_we),
+      .i_tp_addr     (tp_addr),
+      .i_tp_wdata    (tp_wdata),
+      .o_tp_rvalid   (tp_rvalid),
+      .o_tp_rdata    (tp_rdata),
+      .o_perr        (perr),
+      .o_perr_port   (perr_port)
+  );
+
+  ipk_alu u_alu (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_issue_valid (issue_valid),
+      .o_issue_ready (issue_ready),
+      .i_issue       (issue),
+      .o_idle        (idle),
+      .o_flag        (flag),
+      .o_xval        (xval),
+      .o_wr_valid    (wr_valid),
+      .o_wr_addr     (wr_addr),
+      .o_mem_rd_valid(mem_rd_valid),
+      .o_mem_rd_addr (mem_rd_addr),
+      .i_mem_rd_grant(mem_rd_grant),
+      .i_mem_rd_data (mem_rd_data),
+      .o_mem_wr_valid(mem_wr_valid),
+      .o_mem_wr_addr (mem_wr_addr),
+      .o_mem_wr_data (mem_wr_data),
+      .i_mem_wr_grant(mem_wr_grant)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle counter and watchdog
+  // ---------------------------------------------------------------------------
+  int unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: bench did not finish in %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  word_t       read_queue          [$];
+  logic        watch_writes = 1'b0;
+  int unsigned write_count;
+  opaddr_t     write_low;
+  opaddr_t     write_high;
+  int unsigned write_stray;
+  int unsigned perr_count = 0;
+
+  always @(posedge clk) begin
+    if (tp_rvalid) begin
+      read_queue.push_back(tp_rdata);
+    end
+    if (perr) begin
+      perr_count <= perr_count + 1;
+    end
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      if (wr_valid[port]) begin
+        if (!watch_writes) begin
+          write_stray <= write_stray + 1;
+        end else begin
+          write_count = write_count + 1;
+          if (wr_addr[port] < write_low || wr_addr[port] > write_high) begin
+            write_stray <= write_stray + 1;
+          end
+        end
+        if (!mem_wr_valid[port] || mem_wr_addr[port] != wr_addr[port]) begin
+          write_stray <= write_stray + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Thread port
+  // ---------------------------------------------------------------------------
+  task automatic tp_write(input opaddr_t addr, input word_t data);
+    @(negedge clk);
+    tp_valid = 1'b1;
+    tp_we    = 1'b1;
+    tp_addr  = addr;
+    tp_wdata = data;
+    do @(posedge clk); while (!tp_ready);
+  endtask
+
+  task automatic tp_release();
+    @(negedge clk);
+    tp_valid = 1'b0;
+    tp_we    = 1'b0;
+  endtask
+
+  // Reads a run of words, one request per cycle
+  task automatic tp_read_block(input opaddr_t addr, input int unsigned count,
+                               output word_t data[$]);
+    data = {};
+    read_queue = {};
+    for (int unsigned index = 0; index < count; index++) begin
+      @(negedge clk);
+      tp_valid = 1'b1;
+      tp_we    = 1'b0;
+      tp_addr  = addr + opaddr_t'(index);
+      do @(posedge clk); while (!tp_ready);
+    end
+    tp_release();
+    while (read_queue.size() < count) @(posedge clk);
+    data = read_queue;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lane handshake
+  // ---------------------------------------------------------------------------
+  int unsigned fire_cycle;
+  logic        traffic_want = 1'b0;
+  logic        traffic_on = 1'b0;
+  int unsigned traffic_start;
+
+  task automatic alu_issue(input alu_issue_t op);
+    @(negedge clk);
+    issue_valid = 1'b1;
+    issue       = op;
+    do @(posedge clk); while (!issue_ready);
+    fire_cycle = cycle;
+    if (traffic_want) begin
+      traffic_start = fire_cycle + 1;
+      traffic_on    = 1'b1;
+    end
+    @(negedge clk);
+    issue_valid = 1'b0;
+    issue       = '0;
+  endtask
+
+  task automatic alu_wait_idle(output int unsigned cycles);
+    int unsigned start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      if (cycle - start > OP_TIMEOUT) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "lane did not return to idle within %0d cycles", OP_TIMEOUT);
+      end
+    end while (!(idle && cycle > fire_cycle));
+    cycles = cycle - fire_cycle;
+  endtask
+
+  task automatic set_flag(input logic value);
+    alu_issue_t  op;
+    int unsigned cycles;
+    op        = '0;
+    op.op     = ALU_ISZERO;
+    op.words  = wcount_t'(1);
+    op.a_base = value ? FLAG_ZERO_ADDR : FLAG_ONE_ADDR;
+    alu_issue(op);
+    alu_wait_idle(cycles);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Array traffic
+  // ---------------------------------------------------------------------------
+  // A fixed pattern of array reads and writes on the banks the lane is using,
+  // driven relative to the issue cycle so that repeats see the same pattern.
+  opaddr_t traffic_base   [ 3];
+  word_t   scratch_shadow [16];
+  logic    scratch_written[16] = '{default: 1'b0};
+
+  function automatic opaddr_t scratch_addr(input int unsigned row, input int unsigned bank);
+    return opaddr_t'(row * OPMEM_BANKS + bank);
+  endfunction
+
+  always @(negedge clk) begin
+    int unsigned step;
+    int unsigned bank0;
+    int unsigned bank1;
+    int unsigned bank2;
+    arr_rd_valid = '0;
+    arr_wr_valid = 1'b0;
+    if (traffic_on && cycle >= traffic_start) begin
+      step  = cycle - traffic_start;
+      bank0 = (traffic_base[0] + 2 * step) % OPMEM_BANKS;
+      bank1 = (traffic_base[1] + 2 * step + 9) % OPMEM_BANKS;
+      bank2 = (traffic_base[2] + 2 * step + 1) % OPMEM_BANKS;
+      if (step % 3 != 2) begin
+        arr_rd_valid[0] = 1'b1;
+        arr_rd_addr[0]  = scratch_addr(SCRATCH_RD_ROW, bank0);
+      end
+      if (step % 4 == 1 && !(arr_rd_valid[0] && bank1 == bank0)) begin
+        arr_rd_valid[1] = 1'b1;
+        arr_rd_addr[1]  = scratch_addr(SCRATCH_RD_ROW, bank1);
+      end
+      if (step % 5 == 0 && !(arr_rd_valid[0] && bank2 == bank0) &&
+          !(arr_rd_valid[1] && bank2 == bank1)) begin
+        arr_wr_valid           = 1'b1;
+        arr_wr_addr            = scratch_addr(SCRATCH_WR_ROW, bank2);
+        arr_wr_data            = {32'(step), 32'hA5A5_0000 | 32'(bank2)};
+        scratch_shadow[bank2]  = arr_wr_data;
+        scratch_written[bank2] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vector runner
+  // ---------------------------------------------------------------------------
+  int group_cycles[MAX_GROUPS];
+
+  task automatic check(input logic ok, input string name, input string what);
+    if (!ok) begin
+      failed++;
+      $display("FAIL %s: %s", name, what);
+    end
+  endtask
+
+  task automatic run_vectors(input string path);
+    int                           file;
+    int                           code;
+    string                        keyword;
+    string                        name;
+    int unsigned                  op_code;
+    int unsigned                  words;
+    int unsigned                  base_a;
+    int unsigned                  base_b;
+    int unsigned                  base_c;
+    int unsigned                  base_d;
+    int unsigned                  imm;
+    int unsigned                  width;
+    int unsigned                  flag_in;
+    int unsigned                  stall;
+    int unsigned                  group;
+    int unsigned                  addr;
+    int unsigned                  count;
+    word_t                        value;
+    word_t                        expect_words  [$];
+    word_t                        got_words     [$];
+    int unsigned                  expect_addr;
+    int unsigned                  expect_flag;
+    int                           expect_xval;
+    logic        [ALU_XVAL_W-1:0] xval_before;
+    int                           expect_cycles;
+    int unsigned                  expect_writes;
+    int unsigned                  cycles;
+    int unsigned                  errors_before;
+    alu_issue_t                   op;
+
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "cannot open vector file %s", path);
+    end
+
+    forever begin
+      code = $fscanf(file, "%s", keyword);
+      if (code != 1) begin
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "vector file ends without the done line");
+      end
+      if (keyword == "done") break;
+
+      if (keyword == "case") begin
+        code = $fscanf(
+            file,
+            "%s %d %d %d %d %d %d %d %d %d %d %d",
+            name,
+            op_code,
+            words,
+            base_a,
+            base_b,
+            base_c,
+            base_d,
+            imm,
+            width,
+            flag_in,
+            stall,
+            group
+        );
+        if (code != 12) $fatal(1, "bad case line after %s", name);
+        errors_before = failed;
+      end else if (keyword == "load") begin
+        code = $fscanf(file, "%d %d", addr, count);
+        for (int unsigned index = 0; index < count; index++) begin
+          code = $fscanf(file, "%h", value);
+          tp_write(opaddr_t'(addr + index), value);
+        end
+      end else if (keyword == "expect_d") begin
+        code = $fscanf(file, "%d %d", expect_addr, count);
+        expect_words = {};
+        for (int unsigned index = 0; index < count; index++) begin
+          code = $fscanf(file, "%h", value);
+          expect_words.push_back(value);
+        end
+      end else if (keyword == "expect") begin
+        code = $fscanf(file, "%d %d %d %d", expect_flag, expect_xval, expect_cycles, expect_writes);
+        if (code != 4) $fatal(1, "bad expect line in %s", name);
+        tp_release();
+
+        // Flag set up, then the operation itself
+        set_flag(flag_in[0]);
+        op           = '0;
+        op.op        = alu_op_e'(op_code);
+        op.words     = wcount_t'(words);
+        op.a_base    = opaddr_t'(base_a);
+        op.b_base    = opaddr_t'(base_b);
+        op.c_base    = opaddr_t'(base_c);
+        op.d_base    = opaddr_t'(base_d);
+        op.imm       = 13'(imm);
+        op.width     = 3'(width);
+
+        write_count  = 0;
+        write_low    = opaddr_t'(base_d);
+        write_high   = opaddr_t'(base_d + (op.op == ALU_N0 ? 1 : words - 1));
+        watch_writes = 1'b1;
+        if (stall != 0) begin
+          traffic_base[0] = opaddr_t'(base_a);
+          traffic_base[1] = opaddr_t'(base_d);
+          traffic_base[2] = opaddr_t'(base_c);
+          traffic_want    = 1'b1;
+        end
+        xval_before = xval;
+        alu_issue(op);
+        alu_wait_idle(cycles);
+        traffic_want = 1'b0;
+        traffic_on   = 1'b0;
+        @(posedge clk);
+        watch_writes = 1'b0;
+
+        check(flag == expect_flag[0], name, $sformatf("flag %0d, expected %0d", flag, expect_flag));
+        if (expect_xval < 0) begin
+          check(xval == xval_before, name, "xval changed");
+        end else begin
+          check(xval == ALU_XVAL_W'(expect_xval), name, $sformatf(
+                "xval %0d, expected %0d", xval, expect_xval));
+        end
+        check(write_count == expect_writes, name, $sformatf(
+              "%0d write strobes, expected %0d", write_count, expect_writes));
+        if (stall == 0) begin
+          check(cycles == expect_cycles, name, $sformatf(
+                "%0d cycles, expected %0d", cycles, expect_cycles));
+        end else begin
+          $display("stall case %s: %0d cycles, %0d without array traffic", name, cycles,
+                   expect_cycles);
+          check(cycles > expect_cycles, name, "array traffic caused no stall");
+          if (group_cycles[group] == 0) begin
+            group_cycles[group] = cycles;
+          end else begin
+            check(cycles == group_cycles[group], name, $sformatf(
+                  "%0d cycles, earlier run of the same addresses took %0d",
+                  cycles,
+                  group_cycles[group]
+                  ));
+          end
+        end
+
+        tp_read_block(opaddr_t'(expect_addr), expect_words.size(), got_words);
+        for (int index = 0; index < expect_words.size(); index++) begin
+          check(got_words[index] == expect_words[index], name, $sformatf(
+                "word at %0d is %h, expected %h",
+                expect_addr + index,
+                got_words[index],
+                expect_words[index]
+                ));
+        end
+      end else if (keyword == "end") begin
+        if (failed == errors_before) passed++;
+      end else begin
+        $fatal(1, "unknown vector keyword %s", keyword);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    string path;
+    word_t scratch[$];
+
+    clear       = 1'b0;
+    tp_valid    = 1'b0;
+    tp_we       = 1'b0;
+    tp_addr     = '0;
+    tp_wdata    = '0;
+    issue_valid = 1'b0;
+    issue       = '0;
+    write_stray = 0;
+    write_count = 0;
+    for (int index = 0; index < MAX_GROUPS; index++) group_cycles[index] = 0;
+
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "no +vectors= file given");
+    end
+
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (clear_busy) @(posedge clk);
+    check(idle, "reset", "lane not idle after reset");
+    tp_write(FLAG_ONE_ADDR, word_t'(1));
+    tp_release();
+
+    run_vectors(path);
+
+    // Array writes made during stall cases
+    tp_read_block(scratch_addr(SCRATCH_WR_ROW, 0), 16, scratch);
+    for (int bank = 0; bank < 16; bank++) begin
+      if (scratch_written[bank]) begin
+        check(scratch[bank] == scratch_shadow[bank], "array_writes", $sformatf(
+              "bank %0d holds %h, expected %h", bank, scratch[bank], scratch_shadow[bank]));
+      end
+    end
+    check(write_stray == 0, "strobes", $sformatf("%0d stray write strobes", write_stray));
+    check(perr_count == 0, "parity", $sformatf("%0d parity errors", perr_count));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "ALU lane bench failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// =============================================================================
+// ipk_alu.sv : constant-time modular ALU lane, two words per cycle
+// =============================================================================
+
+module ipk_alu
+  import ipk_pkg::*;
+  import ipk_alu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                          i_issue_valid,
+    output logic                          o_issue_ready,
+    input  alu_issue_t                    i_issue,
+    output logic                          o_idle,
+    output logic                          o_flag,
+    output logic       [  ALU_XVAL_W-1:0] o_xval,
+    output logic       [ALU_WR_PORTS-1:0] o_wr_valid,
+    output opaddr_t    [ALU_WR_PORTS-1:0] o_wr_addr,
+
+    output logic    [ALU_RD_PORTS-1:0] o_mem_rd_valid,
+    output opaddr_t [ALU_RD_PORTS-1:0] o_mem_rd_addr,
+    input  logic    [ALU_RD_PORTS-1:0] i_mem_rd_grant,
+    input  word_t   [ALU_RD_PORTS-1:0] i_mem_rd_data,
+    output logic    [ALU_WR_PORTS-1:0] o_mem_wr_valid,
+    output opaddr_t [ALU_WR_PORTS-1:0] o_mem_wr_addr,
+    output word_t   [ALU_WR_PORTS-1:0] o_mem_wr_data,
+    input  logic    [ALU_WR_PORTS-1:0] i_mem_wr_grant
+);
+
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned COUNT_W = 4;
+
+  // Read slots of one beat
+  localparam int unsigned SLOT_X0 = 0;
+  localparam int unsigned SLOT_X1 = 1;
+  localparam int unsigned SLOT_Y0 = 2;
+  localparam int unsigned SLOT_Y1 = 3;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // Issue buffer
+  // ---------------------------------------------------------------------------
+  logic       ready_r;
+  logic       pend_valid_r;
+  alu_issue_t pend_r;
+  logic       issue_fire;
+  logic       take_op;
+  logic       next_valid;
+  alu_issue_t next_op;
+
+  assign o_issue_ready = ready_r && !pend_valid_r;
+  assign issue_fire    = i_issue_valid && o_issue_ready;
+  assign next_valid    = pend_valid_r || issue_fire;
+  assign next_op       = pend_valid_r ? pend_r : i_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r      <= 1'b0;
+      pend_valid_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+      if (take_op && pend_valid_r) begin
+        pend_valid_r <= 1'b0;
+      end else if (issue_fire && !take_op) begin
+        pend_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_fire && !take_op) begin
+      pend_r <= i_issue;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+  logic                          op_valid_r;
+  // The word count is decoded when the operation is loaded.
+  // verilator lint_off UNUSEDSIGNAL
+  alu_issue_t                    op_r;
+  // verilator lint_on UNUSEDSIGNAL
+  pass_t                         pass_r;
+  pass_t                         last_pass_r;
+  beat_t                         beat_r;
+  beat_t                         last_beat_r;
+  logic                          odd_r;
+  opaddr_t    [ALU_RD_PORTS-1:0] rd_addr_r;
+  opaddr_t    [ALU_WR_PORTS-1:0] wr_addr_r;
+  logic       [ALU_RD_PORTS-1:0] done_r;
+  count_t                        queued_r;
+  count_t                        inflight_r;
+
+  pass_cfg_t                     cfg;
+  logic                          last_beat;
+  logic                          lane1;
+  logic       [ALU_RD_PORTS-1:0] need;
+  beat_t                         lag;
+  logic                          hazard_ok;
+  logic                          gate;
+  logic       [ALU_RD_PORTS-1:0] req;
+  logic                          complete;
+  logic                          op_end;
+  beat_tag_t                     tag;
+  logic                          pop;
+  logic                          retire;
+
+  function automatic logic y_from_memory(ysrc_e ysrc);
+    return ysrc == YS_B || ysrc == YS_C;
+  endfunction
+
+  always_comb begin
+    cfg           = pass_config(op_r.op, pass_r);
+    last_beat     = beat_r == last_beat_r;
+    lane1         = !(last_beat && odd_r);
+
+    need[SLOT_X0] = cfg.xsrc != XS_IMM;
+    need[SLOT_X1] = cfg.xsrc != XS_IMM && lane1;
+    need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat);
+    need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
+
+    // A pass that reads D waits until the previous pass has written the
+    // word pair after the one it reads, which the shifting pass needs.
+    lag           = last_beat ? last_beat_r : last_beat_r - 1'b1;
+    hazard_ok     = cfg.xsrc != XS_D || beat_t'(inflight_r) <= lag;
+
+    gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok;
+    req           = need & ~done_r & {ALU_RD_PORTS{gate}};
+    complete      = gate && (req & ~i_mem_rd_grant) == '0;
+    op_end        = complete && last_beat && pass_r == last_pass_r;
+    take_op       = !op_valid_r || op_end;
+  end
+
+  assign o_mem_rd_valid = req;
+  assign o_mem_rd_addr  = rd_addr_r;
+
+  // Window addresses of one pass
+  function automatic opaddr_t [ALU_RD_PORTS-1:0] read_base(
+      opaddr_t a_base, opaddr_t b_base, opaddr_t c_base, opaddr_t d_base, xsrc_e xsrc, ysrc_e ysrc);
+    opaddr_t [ALU_RD_PORTS-1:0] addr;
+    opaddr_t x_base;
+    opaddr_t y_base;
+    x_base = (xsrc == XS_D) ? d_base : a_base;
+    case (ysrc)
+      YS_B:     y_base = b_base;
+      YS_C:     y_base = c_base;
+      YS_SHIFT: y_base = x_base + opaddr_t'(2);
+      default:  y_base = x_base;
+    endcase
+    addr[SLOT_X0] = x_base;
+    addr[SLOT_X1] = x_base + 1'b1;
+    addr[SLOT_Y0] = y_base;
+    addr[SLOT_Y1] = y_base + 1'b1;
+    return addr;
+  endfunction
+
+  // Only the operand sources of these two are needed here.
+  // verilator lint_off UNUSEDSIGNAL
+  pass_cfg_t first_cfg;
+  pass_cfg_t next_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign first_cfg = pass_config(next_op.op, '0);
+  assign next_cfg  = pass_config(op_r.op, pass_r + 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+      done_r     <= '0;
+    end else begin
+      if (take_op) begin
+        op_valid_r <= next_valid;
+      end
+      if (complete) begin
+        done_r <= '0;
+      end else begin
+        done_r <= done_r | (req & i_mem_rd_grant);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_op && next_valid) begin
+      op_r        <= next_op;
+      pass_r      <= '0;
+      beat_r      <= '0;
+      last_pass_r <= last_pass(next_op.op);
+      if (next_op.op == ALU_N0) begin
+        last_beat_r <= '0;
+        odd_r       <= 1'b0;
+      end else begin
+        last_beat_r <= beat_t'((next_op.words - 1'b1) >> 1);
+        odd_r       <= next_op.words[0];
+      end
+      rd_addr_r <= read_base(
+          next_op.a_base,
+          next_op.b_base,
+          next_op.c_base,
+          next_op.d_base,
+          first_cfg.xsrc,
+          first_cfg.ysrc
+      );
+      wr_addr_r <= {next_op.d_base + 1'b1, next_op.d_base};
+    end else if (complete && last_beat) begin
+      pass_r <= pass_r + 1'b1;
+      beat_r <= '0;
+      rd_addr_r <= read_base(
+          op_r.a_base, op_r.b_base, op_r.c_base, op_r.d_base, next_cfg.xsrc, next_cfg.ysrc
+      );
+      wr_addr_r <= {op_r.d_base + 1'b1, op_r.d_base};
+    end else if (complete) begin
+      beat_r <= beat_r + 1'b1;
+      for (int slot = 0; slot < ALU_RD_PORTS; slot++) begin
+        rd_addr_r[slot] <= rd_addr_r[slot] + opaddr_t'(2);
+      end
+      for (int slot = 0; slot < ALU_WR_PORTS; slot++) begin
+        wr_addr_r[slot] <= wr_addr_r[slot] + opaddr_t'(2);
+      end
+    end
+  end
+
+  always_comb begin
+    tag        = '0;
+    tag.cfg    = cfg;
+    tag.pass   = pass_r;
+    tag.first  = beat_r == '0;
+    tag.last   = last_beat;
+    tag.lane1  = lane1;
+    tag.word   = {beat_r, 1'b0};
+    tag.waddr0 = wr_addr_r[0];
+    tag.waddr1 = wr_addr_r[1];
+    tag.imm    = op_r.imm;
+    tag.width  = op_r.width;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat assembly
+  // ---------------------------------------------------------------------------
+  // A beat's reads may be granted over several cycles. Each slot keeps its
+  // word until the beat is complete, and the next beat's data arrives later.
+  logic      [ALU_RD_PORTS-1:0] grant_d1_r;
+  logic      [ALU_RD_PORTS-1:0] grant_d2_r;
+  logic                         complete_d1_r;
+  logic                         complete_d2_r;
+  beat_tag_t                    tag_d1_r;
+  beat_tag_t                    tag_d2_r;
+  word_t     [ALU_RD_PORTS-1:0] hold_r;
+  word_t     [ALU_RD_PORTS-1:0] slot_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_d1_r    <= '0;
+      grant_d2_r    <= '0;
+      complete_d1_r <= 1'b0;
+      complete_d2_r <= 1'b0;
+    end else begin
+      grant_d1_r    <= req & i_mem_rd_grant;
+      grant_d2_r    <= grant_d1_r;
+      complete_d1_r <= complete;
+      complete_d2_r <= complete_d1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_d1_r <= tag;
+    tag_d2_r <= tag_d1_r;
+    hold_r   <= slot_data;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < ALU_RD_PORTS; slot++) begin
+      slot_data[slot] = grant_d2_r[slot] ? i_mem_rd_data[slot] : hold_r[slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat queue
+  // ---------------------------------------------------------------------------
+  // Credits taken at completion keep the queue from overflowing while the
+  // write stage waits for a bank.
+  word_t     [ QUEUE_DEPTH-1:0][ALU_RD_PORTS-1:0] queue_data_r;
+  beat_tag_t [ QUEUE_DEPTH-1:0]                   queue_tag_r;
+  count_t                                         queue_count_r;
+  logic                                           head_valid;
+  word_t     [ALU_RD_PORTS-1:0]                   head_data;
+  beat_tag_t                                      head_tag;
+  logic                                           push;
+  count_t                                         push_index;
+
+  always_comb begin
+    head_valid = queue_count_r != '0 || complete_d2_r;
+    head_data  = queue_count_r != '0 ? queue_data_r[0] : slot_data;
+    head_tag   = queue_count_r != '0 ? queue_tag_r[0] : tag_d2_r;
+    push       = complete_d2_r && !(queue_count_r == '0 && pop);
+    push_index = queue_count_r - count_t'(pop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+    end else begin
+      queue_count_r <= queue_count_r + count_t'(push) - count_t'(pop && queue_count_r != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) begin
+        queue_data_r[entry] <= queue_data_r[entry+1];
+        queue_tag_r[entry]  <= queue_tag_r[entry+1];
+      end
+    end
+    if (push) begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (push_index == count_t'(entry)) begin
+          queue_data_r[entry] <= slot_data;
+          queue_tag_r[entry]  <= tag_d2_r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r   <= '0;
+      inflight_r <= '0;
+    end else begin
+      queued_r   <= queued_r + count_t'(complete) - count_t'(pop);
+      inflight_r <= inflight_r + count_t'(complete) - count_t'(retire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Execution stages
+  // ---------------------------------------------------------------------------
+  ipk_alu_exec u_exec (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_beat_valid  (head_valid),
+      .i_beat_data   (head_data),
+      .i_beat_tag    (head_tag),
+      .o_beat_pop    (pop),
+      .o_retire      (retire),
+      .o_mem_wr_valid(o_mem_wr_valid),
+      .o_mem_wr_addr (o_mem_wr_addr),
+      .o_mem_wr_data (o_mem_wr_data),
+      .i_mem_wr_grant(i_mem_wr_grant),
+      .o_wr_valid    (o_wr_valid),
+      .o_wr_addr     (o_wr_addr),
+      .o_flag        (o_flag),
+      .o_xval        (o_xval)
+  );
+
+  assign o_idle = ready_r && !op_valid_r && !pend_valid_r && inflight_r == '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  issue_words_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire && i_issue.op != ALU_N0 |->
+      i_issue.words != '0 && i_issue.words <= wcount_t'(REG_WORDS_MAX));
+
+  issue_op_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> i_issue.op <= ALU_SEL);
+
+  issue_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_issue_valid && !o_issue_ready |=> i_issue_valid && $stable(
+      i_issue
+  ));
+
+  queue_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r <= count_t'(QUEUE_DEPTH));
+
+  queue_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_count_r <= count_t'(QUEUE_DEPTH) && !(push && queue_count_r == count_t'(QUEUE_DEPTH) && !pop));
+
+  inflight_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> inflight_r != '0);
+
+  reads_in_distinct_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rd_grant & ~req) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,325 @@
+// =============================================================================
+// ipk_opmem.sv : banked operand memory partition with parity
+// =============================================================================
+
+module ipk_opmem
+  import ipk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic i_clear,
+    output logic o_clear_busy,
+
+    input  logic    [ARR_RD_PORTS-1:0] i_arr_rd_valid,
+    input  opaddr_t [ARR_RD_PORTS-1:0] i_arr_rd_addr,
+    output word_t   [ARR_RD_PORTS-1:0] o_arr_rd_data,
+    input  logic                       i_arr_wr_valid,
+    input  opaddr_t                    i_arr_wr_addr,
+    input  word_t                      i_arr_wr_data,
+
+    input  logic    [ALU_RD_PORTS-1:0] i_alu_rd_valid,
+    input  opaddr_t [ALU_RD_PORTS-1:0] i_alu_rd_addr,
+    output logic    [ALU_RD_PORTS-1:0] o_alu_rd_grant,
+    output word_t   [ALU_RD_PORTS-1:0] o_alu_rd_data,
+    input  logic    [ALU_WR_PORTS-1:0] i_alu_wr_valid,
+    input  opaddr_t [ALU_WR_PORTS-1:0] i_alu_wr_addr,
+    input  word_t   [ALU_WR_PORTS-1:0] i_alu_wr_data,
+    output logic    [ALU_WR_PORTS-1:0] o_alu_wr_grant,
+
+    input  logic    i_tp_valid,
+    output logic    o_tp_ready,
+    input  logic    i_tp_we,
+    input  opaddr_t i_tp_addr,
+    input  word_t   i_tp_wdata,
+    output logic    o_tp_rvalid,
+    output word_t   o_tp_rdata,
+
+    output logic        o_perr,
+    output opmem_perr_t o_perr_port
+);
+
+  // ---------------------------------------------------------------------------
+  // Requesters in priority order
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ROW_W = OPMEM_AW - OPMEM_BANK_W;
+  localparam int unsigned BANK_DEPTH = OPMEM_WORDS / OPMEM_BANKS;
+  localparam int unsigned CELL_W = WORD_W + 1;
+
+  localparam int unsigned REQ_ARR_WR = 0;
+  localparam int unsigned REQ_ARR_RD = 1;
+  localparam int unsigned REQ_ALU_WR = REQ_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned REQ_ALU_RD = REQ_ALU_WR + ALU_WR_PORTS;
+  localparam int unsigned REQ_TP = REQ_ALU_RD + ALU_RD_PORTS;
+  localparam int unsigned NUM_REQ = REQ_TP + 1;
+
+  // Read ports, in the order of the read-data registers
+  localparam int unsigned RD_ARR = 0;
+  localparam int unsigned RD_ALU = RD_ARR + ARR_RD_PORTS;
+  localparam int unsigned RD_TP = RD_ALU + ALU_RD_PORTS;
+  localparam int unsigned NUM_RD = RD_TP + 1;
+
+  typedef logic [OPMEM_BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [CELL_W-1:0] cell_t;
+
+  logic    [NUM_REQ-1:0] req_valid;
+  logic    [NUM_REQ-1:0] req_we;
+  opaddr_t [NUM_REQ-1:0] req_addr;
+  word_t   [NUM_REQ-1:0] req_wdata;
+  logic    [NUM_REQ-1:0] req_blocked;
+  logic    [NUM_REQ-1:0] req_grant;
+
+  logic                  clear_busy_r;
+  row_t                  clear_row_r;
+
+  always_comb begin
+    req_valid = '0;
+    req_we    = '0;
+    req_addr  = '0;
+    req_wdata = '0;
+
+    req_valid[REQ_ARR_WR] = i_arr_wr_valid;
+    req_we[REQ_ARR_WR]    = 1'b1;
+    req_addr[REQ_ARR_WR]  = i_arr_wr_addr;
+    req_wdata[REQ_ARR_WR] = i_arr_wr_data;
+
+    for (int port = 0; port < ARR_RD_PORTS; port++) begin
+      req_valid[REQ_ARR_RD+port] = i_arr_rd_valid[port];
+      req_addr[REQ_ARR_RD+port]  = i_arr_rd_addr[port];
+    end
+
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      req_valid[REQ_ALU_WR+port] = i_alu_wr_valid[port];
+      req_we[REQ_ALU_WR+port]    = 1'b1;
+      req_addr[REQ_ALU_WR+port]  = i_alu_wr_addr[port];
+      req_wdata[REQ_ALU_WR+port] = i_alu_wr_data[port];
+    end
+
+    for (int port = 0; port < ALU_RD_PORTS; port++) begin
+      req_valid[REQ_ALU_RD+port] = i_alu_rd_valid[port];
+      req_addr[REQ_ALU_RD+port]  = i_alu_rd_addr[port];
+    end
+
+    req_valid[REQ_TP] = i_tp_valid;
+    req_we[REQ_TP]    = i_tp_we;
+    req_addr[REQ_TP]  = i_tp_addr;
+    req_wdata[REQ_TP] = i_tp_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank arbitration
+  // ---------------------------------------------------------------------------
+  // A request loses its bank to any valid request of higher priority on the
+  // same bank. Only addresses take part, so stalls never depend on data.
+  always_comb begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      req_blocked[req] = clear_busy_r;
+      for (int other = 0; other < req; other++) begin
+        if (req_valid[other] &&
+            req_addr[other][OPMEM_BANK_W-1:0] == req_addr[req][OPMEM_BANK_W-1:0]) begin
+          req_blocked[req] = 1'b1;
+        end
+      end
+      req_grant[req] = req_valid[req] & ~req_blocked[req];
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < ALU_RD_PORTS; port++) begin
+      o_alu_rd_grant[port] = req_grant[REQ_ALU_RD+port];
+    end
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      o_alu_wr_grant[port] = req_grant[REQ_ALU_WR+port];
+    end
+  end
+
+  assign o_tp_ready = ~req_blocked[REQ_TP];
+
+  // ---------------------------------------------------------------------------
+  // Bank inputs
+  // ---------------------------------------------------------------------------
+  logic [NUM_REQ-1:0] req_parity;
+  logic [OPMEM_BANKS-1:0] bank_en;
+  logic [OPMEM_BANKS-1:0] bank_we;
+  row_t [OPMEM_BANKS-1:0] bank_row;
+  cell_t [OPMEM_BANKS-1:0] bank_wdata;
+  cell_t [OPMEM_BANKS-1:0] bank_rdata;
+
+  always_comb begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      req_parity[req] = ^req_wdata[req];
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) begin
+      bank_en[bank]    = clear_busy_r;
+      bank_we[bank]    = clear_busy_r;
+      bank_row[bank]   = clear_busy_r ? clear_row_r : '0;
+      bank_wdata[bank] = '0;
+      for (int req = 0; req < NUM_REQ; req++) begin
+        if (req_grant[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank)) begin
+          bank_en[bank]    = 1'b1;
+          bank_we[bank]    = req_we[req];
+          bank_row[bank]   = req_addr[req][OPMEM_AW-1:OPMEM_BANK_W];
+          bank_wdata[bank] = {req_parity[req], req_wdata[req]};
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < OPMEM_BANKS; bank++) begin : g_bank
+    ipk_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(CELL_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[bank]),
+        .i_we   (bank_we[bank]),
+        .i_addr (bank_row[bank]),
+        .i_wdata(bank_wdata[bank]),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read return
+  // ---------------------------------------------------------------------------
+  logic  [NUM_RD-1:0] rd_grant;
+  bank_t [NUM_RD-1:0] rd_bank;
+  logic  [NUM_RD-1:0] rd_valid_d1_r;
+  bank_t [NUM_RD-1:0] rd_bank_d1_r;
+  logic  [NUM_RD-1:0] rd_valid_d2_r;
+  cell_t [NUM_RD-1:0] rd_data_r;
+  logic  [NUM_RD-1:0] rd_bad;
+
+  always_comb begin
+    for (int port = 0; port < ARR_RD_PORTS; port++) begin
+      rd_grant[RD_ARR+port] = req_grant[REQ_ARR_RD+port];
+      rd_bank[RD_ARR+port]  = req_addr[REQ_ARR_RD+port][OPMEM_BANK_W-1:0];
+    end
+    for (int port = 0; port < ALU_RD_PORTS; port++) begin
+      rd_grant[RD_ALU+port] = req_grant[REQ_ALU_RD+port];
+      rd_bank[RD_ALU+port]  = req_addr[REQ_ALU_RD+port][OPMEM_BANK_W-1:0];
+    end
+    rd_grant[RD_TP] = req_grant[REQ_TP] & ~i_tp_we;
+    rd_bank[RD_TP]  = i_tp_addr[OPMEM_BANK_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_d1_r <= '0;
+      rd_valid_d2_r <= '0;
+    end else begin
+      rd_valid_d1_r <= rd_grant;
+      rd_valid_d2_r <= rd_valid_d1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_bank_d1_r <= rd_bank;
+    for (int port = 0; port < NUM_RD; port++) begin
+      if (rd_valid_d1_r[port]) begin
+        rd_data_r[port] <= bank_rdata[rd_bank_d1_r[port]];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < ARR_RD_PORTS; port++) begin
+      o_arr_rd_data[port] = rd_data_r[RD_ARR+port][WORD_W-1:0];
+    end
+    for (int port = 0; port < ALU_RD_PORTS; port++) begin
+      o_alu_rd_data[port] = rd_data_r[RD_ALU+port][WORD_W-1:0];
+    end
+    for (int port = 0; port < NUM_RD; port++) begin
+      rd_bad[port] = rd_valid_d2_r[port] & ^rd_data_r[port];
+    end
+  end
+
+  assign o_tp_rvalid = rd_valid_d2_r[RD_TP];
+  assign o_tp_rdata  = rd_data_r[RD_TP][WORD_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Parity report
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_perr      <= 1'b0;
+      o_perr_port <= '0;
+    end else begin
+      o_perr             <= |rd_bad;
+      o_perr_port.array  <= |rd_bad[RD_ALU-1:RD_ARR];
+      o_perr_port.alu    <= |rd_bad[RD_TP-1:RD_ALU];
+      o_perr_port.thread <= rd_bad[RD_TP];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clear sweep
+  // ---------------------------------------------------------------------------
+  // A clear request during a sweep starts it again from row 0, so words
+  // written in between are cleared as well.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_busy_r <= 1'b1;
+      clear_row_r  <= '0;
+    end else if (i_clear) begin
+      clear_busy_r <= 1'b1;
+      clear_row_r  <= '0;
+    end else if (clear_busy_r) begin
+      clear_row_r <= clear_row_r + 1'b1;
+      if (&clear_row_r) begin
+        clear_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_clear_busy = clear_busy_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic logic same_bank(bank_t first, bank_t second);
+    return first == second;
+  endfunction
+
+  array_reads_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &i_arr_rd_valid |-> !same_bank(
+      i_arr_rd_addr[0][OPMEM_BANK_W-1:0], i_arr_rd_addr[1][OPMEM_BANK_W-1:0]
+  ));
+
+  array_write_distinct0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arr_wr_valid && i_arr_rd_valid[0] |-> !same_bank(
+      i_arr_wr_addr[OPMEM_BANK_W-1:0], i_arr_rd_addr[0][OPMEM_BANK_W-1:0]
+  ));
+
+  array_write_distinct1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arr_wr_valid && i_arr_rd_valid[1] |-> !same_bank(
+      i_arr_wr_addr[OPMEM_BANK_W-1:0], i_arr_rd_addr[1][OPMEM_BANK_W-1:0]
+  ));
+
+  array_idle_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_busy_r |-> !(|i_arr_rd_valid) && !i_arr_wr_valid);
+
+  alu_writes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &i_alu_wr_valid |-> !same_bank(
+      i_alu_wr_addr[0][OPMEM_BANK_W-1:0], i_alu_wr_addr[1][OPMEM_BANK_W-1:0]
+  ));
+
+  thread_read_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tp_valid && o_tp_ready && !i_tp_we |-> ##OPMEM_RD_LAT o_tp_rvalid);
+
+  thread_read_only_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tp_rvalid |-> $past(
+      i_tp_valid && o_tp_ready && !i_tp_we, OPMEM_RD_LAT
+  ));
+`endif
+
+endmodule
