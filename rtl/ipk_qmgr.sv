@@ -73,6 +73,8 @@ module ipk_qmgr
   logic                           arb_req;
   logic                           arb_valid;
   queue_id_t                      arb_q;
+  logic                           grant_ok;
+  job_grant_t                     grant;
 
   // ---------------------------------------------------------------------------
   // Queue state
@@ -115,7 +117,7 @@ module ipk_qmgr
       tail_hit[q] = i_sq_tail_wr && (int'(i_sq_tail_q) == q);
       qerr_hit[q]    = i_qerr_valid && (int'(i_qerr_q) == q)
                     && ((state_r[q] == QS_ACTIVE) || (state_r[q] == QS_DRAINING));
-      grant_hit[q] = decide_valid_r && (int'(decide_q_r) == q);
+      grant_hit[q] = grant_ok && (int'(decide_q_r) == q);
       ring_reset[q] = enable_hit[q] || tag_hit[q];
     end
   end
@@ -164,7 +166,9 @@ module ipk_qmgr
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
-  job_grant_t grant;
+  // A decision taken in the cycle of a disable or a queue error is dropped
+  // here, so a queue that has left ACTIVE is never granted.
+  assign grant_ok = decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE);
 
   always_comb begin
     grant.queue = decide_q_r;
@@ -177,12 +181,12 @@ module ipk_qmgr
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_job_grant_valid[t] = decide_valid_r && (int'(decide_thread_r) == t);
+      o_job_grant_valid[t] = grant_ok && (int'(decide_thread_r) == t);
       o_job_grant[t]       = grant;
     end
   end
 
-  assign o_reserve_valid = decide_valid_r;
+  assign o_reserve_valid = grant_ok;
   assign o_reserve_q     = decide_q_r;
   assign o_ring_reset    = ring_reset;
 
@@ -264,10 +268,10 @@ module ipk_qmgr
 
   a_grant_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide_valid_r |-> head_r[decide_q_r] != tail_r[decide_q_r]);
+      grant_ok |-> head_r[decide_q_r] != tail_r[decide_q_r]);
 
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r |-> i_room[decide_q_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_ok |-> i_room[decide_q_r]);
 
   a_request_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -279,7 +283,7 @@ module ipk_qmgr
 
   a_disabled_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide_valid_r |-> state_r[decide_q_r] != QS_DISABLED);
+      grant_ok |-> state_r[decide_q_r] == QS_ACTIVE);
 
   a_tail_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,777 @@
+// =============================================================================
+// tb_cmpl.sv : completion unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_cmpl;
+  import ipk_pkg::*;
+
+  localparam int unsigned QUEUES = NUM_QUEUES;
+  localparam int unsigned DEFAULT_SEED = 7;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
+  localparam int unsigned IRQ_LATENCY = 4;
+  localparam logic [AXI_AW-1:0] CQ_REGION = 64'hA5C0_0000_0000_0000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT signals
+  // ---------------------------------------------------------------------------
+  logic                                                clk = 1'b0;
+  logic                                                rst_n;
+
+  logic                                                reserve_valid;
+  queue_id_t                                           reserve_q;
+  logic         [     QUEUES-1:0]                      ring_reset;
+  logic         [     QUEUES-1:0]                      room;
+  logic         [     QUEUES-1:0]                      next_entry;
+  logic         [     QUEUES-1:0]                      inflight;
+  logic                                                qerr_valid;
+  queue_id_t                                           qerr_q;
+  status_e                                             qerr_code;
+  ring_idx_t                                           qerr_index;
+  logic         [NUM_THREADS-1:0]                      done_valid;
+  logic         [NUM_THREADS-1:0]                      done_ready;
+  job_done_t    [NUM_THREADS-1:0]                      done = '0;
+  logic                                                rec_valid;
+  logic                                                rec_ready;
+  dma_rec_cmd_t                                        rec;
+  logic                                                rec_done;
+  logic         [            1:0]                      rec_resp;
+  logic         [     QUEUES-1:0][     AXI_AW-1:0]     cq_base;
+  logic         [     QUEUES-1:0][RING_SIZE_W-1:0]     cq_size;
+  logic         [     QUEUES-1:0][RING_SIZE_W-1:0]     irq_count;
+  logic         [     QUEUES-1:0][           23:0]     irq_timer;
+  logic                                                cq_head_wr;
+  queue_id_t                                           cq_head_q;
+  ring_idx_t                                           cq_head_val;
+  ring_idx_t    [     QUEUES-1:0]                      cq_head;
+  ring_idx_t    [     QUEUES-1:0]                      cq_tail;
+  logic         [     QUEUES-1:0]                      cq_phase;
+  cycles_t      [     QUEUES-1:0]                      job_count;
+  cycles_t      [     QUEUES-1:0]                      err_count;
+  cycles_t      [     QUEUES-1:0]                      drop_count;
+  logic         [     QUEUES-1:0]                      irq;
+
+  always #5 clk = ~clk;
+
+  ipk_cmpl #(
+      .QUEUES(QUEUES)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_reserve_valid(reserve_valid),
+      .i_reserve_q    (reserve_q),
+      .i_ring_reset   (ring_reset),
+      .o_room         (room),
+      .o_next_entry   (next_entry),
+      .o_q_inflight   (inflight),
+      .o_qerr_valid   (qerr_valid),
+      .o_qerr_q       (qerr_q),
+      .o_qerr_code    (qerr_code),
+      .o_qerr_index   (qerr_index),
+      .i_done_valid   (done_valid),
+      .o_done_ready   (done_ready),
+      .i_done         (done),
+      .o_rec_valid    (rec_valid),
+      .i_rec_ready    (rec_ready),
+      .o_rec          (rec),
+      .i_rec_done     (rec_done),
+      .i_rec_resp     (rec_resp),
+      .i_cq_base      (cq_base),
+      .i_cq_size      (cq_size),
+      .i_irq_count    (irq_count),
+      .i_irq_timer    (irq_timer),
+      .i_cq_head_wr   (cq_head_wr),
+      .i_cq_head_q    (cq_head_q),
+      .i_cq_head_val  (cq_head_val),
+      .o_cq_head      (cq_head),
+      .o_cq_tail      (cq_tail),
+      .o_cq_phase     (cq_phase),
+      .o_job_count    (job_count),
+      .o_err_count    (err_count),
+      .o_drop_count   (drop_count),
+      .o_irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned cycle;
+  int unsigned seed;
+  int unsigned failures;
+  int unsigned passed_cases;
+  int unsigned failed_cases;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed_cases, failed_cases + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Failures are counted and the run goes on; the closing line decides.
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      failures++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  function automatic int unsigned rnd(input int unsigned range);
+    return (range <= 1) ? 0 : $urandom_range(range - 1, 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Jobs are kept in a table; each queue lists its reserved jobs in
+  // reservation order, which is the order its records must leave in.
+  typedef struct {
+    int          queue;
+    bit          entry;
+    ring_idx_t   sq_index;
+    status_e     status;
+    logic [15:0] bytes;
+    cycles_t     exec_cycles;
+    cycles_t     total_cycles;
+    bit          handed;
+  } job_t;
+
+  typedef struct {
+    int        queue;
+    status_e   code;
+    ring_idx_t index;
+  } qerr_t;
+
+  job_t        jobs          [$];
+  int          pending       [QUEUES]  [$];
+  int unsigned m_size        [QUEUES];
+  int unsigned m_head        [QUEUES];
+  int unsigned m_tail        [QUEUES];
+  bit          m_phase       [QUEUES];
+  bit          m_drop        [QUEUES];
+  bit          m_alloc       [QUEUES];
+  int unsigned m_sq          [QUEUES];
+  int unsigned m_jobs        [QUEUES];
+  int unsigned m_errs        [QUEUES];
+  int unsigned m_drops       [QUEUES];
+  bit          fail_next     [QUEUES];
+  logic [1:0]  fail_resp     [QUEUES];
+  qerr_t       expected_qerr [$];
+  int unsigned record_cycle  [QUEUES]  [$];
+
+  function automatic int unsigned unacked(input int q);
+    return (m_tail[q] + m_size[q] - m_head[q]) % m_size[q];
+  endfunction
+
+  function automatic bit model_room(input int q);
+    return (pending[q].size() < CBUF_PER_QUEUE)
+        && (unacked(q) + pending[q].size() < m_size[q] - 1);
+  endfunction
+
+  task automatic model_ring_reset(input int q);
+    m_head[q]  = 0;
+    m_tail[q]  = 0;
+    m_phase[q] = 1'b1;
+    m_drop[q]  = 1'b0;
+    m_sq[q]    = 0;
+    record_cycle[q].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Thread models
+  // ---------------------------------------------------------------------------
+  int          thread_job [NUM_THREADS];
+  int unsigned thread_due [NUM_THREADS];
+
+  task automatic load_done(input int t);
+    job_t job;
+    job                  = jobs[thread_job[t]];
+    done[t].queue        = queue_id_t'(job.queue);
+    done[t].cbuf_entry   = job.entry;
+    done[t].sq_index     = job.sq_index;
+    done[t].status       = job.status;
+    done[t].result_bytes = job.bytes;
+    done[t].exec_cycles  = job.exec_cycles;
+    done[t].total_cycles = job.total_cycles;
+  endtask
+
+  always @(negedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_job[t] < 0) begin
+        done_valid[t] <= 1'b0;
+      end else if (rst_n && !done_valid[t] && (cycle >= thread_due[t])) begin
+        load_done(t);
+        done_valid[t] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record channel model
+  // ---------------------------------------------------------------------------
+  int          rec_ready_pct;
+  int unsigned rec_latency_max;
+  int unsigned rec_due;
+  bit          rec_busy;
+  logic [1:0]  rec_pending_resp;
+  int          rec_queue;
+
+  always @(negedge clk) begin
+    rec_ready <= rst_n && (rnd(100) < rec_ready_pct);
+    rec_done  <= 1'b0;
+    rec_resp  <= RESP_OKAY;
+    if (rst_n && rec_busy && (cycle >= rec_due)) begin
+      rec_done <= 1'b1;
+      rec_resp <= rec_pending_resp;
+    end
+  end
+
+  task automatic check_record(input int q);
+    record_t r;
+    job_t    job;
+    r = record_t'(rec.data);
+    check(pending[q].size() > 0, $sformatf("record for queue %0d without a reservation", q));
+    if (pending[q].size() == 0) return;
+    job = jobs[pending[q][0]];
+    check(!m_drop[q], $sformatf("record for queue %0d after a failed record write", q));
+    check(job.handed, $sformatf("record of queue %0d before its job was handed over", q));
+    check(rec.addr == cq_base[q] + 64'(m_tail[q] * 16),
+          $sformatf("queue %0d record address %h, expected tail %0d", q, rec.addr, m_tail[q]));
+    check(r.sq_index == 16'(job.sq_index),
+          $sformatf("queue %0d record sq_index %0d, expected %0d", q, r.sq_index, job.sq_index));
+    check(r.status == job.status, $sformatf("queue %0d record status", q));
+    check(r.result_bytes == job.bytes, $sformatf("queue %0d record result_bytes", q));
+    check(r.exec_cycles == job.exec_cycles, $sformatf("queue %0d record exec_cycles", q));
+    check(r.total_cycles == job.total_cycles, $sformatf("queue %0d record total_cycles", q));
+    check(r.phase == m_phase[q],
+          $sformatf("queue %0d record phase %0d, expected %0d", q, r.phase, m_phase[q]));
+    check((r.reserved == '0) && (r.reserved1 == '0), "record reserved bits not zero");
+  endtask
+
+  task automatic retire_model(input int q, input bit dropped);
+    job_t job;
+    job = jobs[pending[q].pop_front()];
+    m_jobs[q]++;
+    if (job.status != ST_OK) m_errs[q]++;
+    if (dropped) m_drops[q]++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sampling at the clock edge
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Reservation
+      if (reserve_valid) begin
+        job_t job;
+        int   q;
+        q = int'(reserve_q);
+        check(room[q], $sformatf("reservation of queue %0d without room", q));
+        check(next_entry[q] == m_alloc[q], $sformatf("queue %0d next entry", q));
+        job.queue        = q;
+        job.entry        = next_entry[q];
+        job.sq_index     = ring_idx_t'(m_sq[q]);
+        job.status       = ST_OK;
+        job.bytes        = 16'($urandom);
+        job.exec_cycles  = $urandom;
+        job.total_cycles = $urandom;
+        job.handed       = 1'b0;
+        m_sq[q]          = (m_sq[q] + 1) % 4096;
+        m_alloc[q]       = ~m_alloc[q];
+        jobs.push_back(job);
+        pending[q].push_back(jobs.size() - 1);
+      end
+
+      // Hand-over
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (done_valid[t] && done_ready[t]) begin
+          jobs[thread_job[t]].handed = 1'b1;
+          if (status_is_queue_error(jobs[thread_job[t]].status)) begin
+            expected_qerr.push_back('{jobs[thread_job[t]].queue, jobs[thread_job[t]].status,
+                                      jobs[thread_job[t]].sq_index});
+          end
+          thread_job[t] = -1;
+        end
+      end
+
+      // Record accepted
+      if (rec_valid && rec_ready) begin
+        int q;
+        q = int'(rec.addr[23:20]);
+        check(!rec_busy, "second record while one is in flight");
+        check_record(q);
+        rec_busy  = 1'b1;
+        rec_queue = q;
+        rec_due   = cycle + 1 + rnd(rec_latency_max);
+        rec_pending_resp = fail_next[q] ? fail_resp[q] : RESP_OKAY;
+        fail_next[q] = 1'b0;
+      end
+
+      // Record written or failed
+      if (rec_done) begin
+        int q;
+        q = rec_queue;
+        rec_busy = 1'b0;
+        if (rec_resp == RESP_OKAY) begin
+          record_cycle[q].push_back(cycle);
+          m_tail[q] = (m_tail[q] + 1) % m_size[q];
+          if (m_tail[q] == 0) m_phase[q] = ~m_phase[q];
+          retire_model(q, 1'b0);
+        end else begin
+          expected_qerr.push_back('{q, ST_WRITE_ERROR, ring_idx_t'(m_tail[q])});
+          m_drop[q] = 1'b1;
+          retire_model(q, 1'b0);
+        end
+      end
+
+      // Dropped records show as a counter step
+      for (int q = 0; q < QUEUES; q++) begin
+        if (drop_count[q] != m_drops[q]) begin
+          check(drop_count[q] == m_drops[q] + 1, $sformatf("queue %0d drop count jumped", q));
+          check(m_drop[q], $sformatf("queue %0d dropped a record without a failed write", q));
+          check(pending[q].size() > 0 && jobs[pending[q][0]].handed,
+                $sformatf("queue %0d dropped a record before its hand-over", q));
+          if (pending[q].size() > 0) retire_model(q, 1'b1);
+        end
+      end
+
+      // Acknowledgement
+      if (cq_head_wr) begin
+        int unsigned q;
+        q = int'(cq_head_q);
+        for (int unsigned k = 0; k < (cq_head_val + m_size[q] - m_head[q]) % m_size[q]; k++) begin
+          void'(record_cycle[q].pop_front());
+        end
+        m_head[q] = cq_head_val;
+      end
+
+      // Queue errors
+      if (qerr_valid) begin
+        int found;
+        found = -1;
+        foreach (expected_qerr[i]) begin
+          if (found < 0 && expected_qerr[i].queue == int'(qerr_q)
+              && expected_qerr[i].code == qerr_code && expected_qerr[i].index == qerr_index) begin
+            found = i;
+          end
+        end
+        check(found >= 0, $sformatf("unexpected queue error q %0d code %0h index %0d", qerr_q,
+                                    qerr_code, qerr_index));
+        if (found >= 0) expected_qerr.delete(found);
+      end
+    end
+  end
+
+  // Room must match the model for every queue that is not dropping
+  bit check_room;
+
+  always @(negedge clk) begin
+    if (rst_n && check_room) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (!m_drop[q]) begin
+          check(room[q] == model_room(q), $sformatf("queue %0d room %0d, expected %0d", q,
+                                                    room[q], model_room(q)));
+          check(inflight[q] == (pending[q].size() > 0), $sformatf("queue %0d inflight", q));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  task automatic reserve(input int q, input int t, input int unsigned delay, input status_e status);
+    @(negedge clk);
+    while (thread_job[t] >= 0 || done_valid[t]) @(negedge clk);
+    check(room[q], $sformatf("queue %0d has no room for a directed job", q));
+    reserve_valid = 1'b1;
+    reserve_q     = queue_id_t'(q);
+    @(posedge clk);
+    #1;
+    reserve_valid = 1'b0;
+    jobs[jobs.size() - 1].status = status;
+    thread_job[t] = jobs.size() - 1;
+    thread_due[t] = cycle + delay;
+  endtask
+
+  task automatic ack(input int q, input int unsigned head);
+    @(negedge clk);
+    cq_head_wr  = 1'b1;
+    cq_head_q   = queue_id_t'(q);
+    cq_head_val = ring_idx_t'(head);
+    @(posedge clk);
+    #1;
+    cq_head_wr = 1'b0;
+  endtask
+
+  task automatic ring_reset_queue(input int q);
+    @(negedge clk);
+    check(!inflight[q], $sformatf("ring reset of queue %0d with jobs in flight", q));
+    ring_reset[q] = 1'b1;
+    @(posedge clk);
+    #1;
+    ring_reset[q] = 1'b0;
+    model_ring_reset(q);
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned start;
+    bit          busy;
+    start = cycle;
+    do begin
+      @(negedge clk);
+      busy = rec_busy || rec_valid || (done_valid != '0);
+      for (int t = 0; t < NUM_THREADS; t++) busy |= (thread_job[t] >= 0);
+      for (int q = 0; q < QUEUES; q++) busy |= (pending[q].size() > 0) || inflight[q];
+    end while (busy && (cycle - start < limit));
+    check(!busy, "completion unit did not go idle");
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic check_counters();
+    for (int q = 0; q < QUEUES; q++) begin
+      check(job_count[q] == m_jobs[q], $sformatf("queue %0d JOB_COUNT %0d, expected %0d", q,
+                                                 job_count[q], m_jobs[q]));
+      check(err_count[q] == m_errs[q], $sformatf("queue %0d ERR_COUNT %0d, expected %0d", q,
+                                                 err_count[q], m_errs[q]));
+      check(drop_count[q] == m_drops[q], $sformatf("queue %0d DROP_COUNT %0d, expected %0d", q,
+                                                   drop_count[q], m_drops[q]));
+      check(cq_tail[q] == m_tail[q], $sformatf("queue %0d CQ tail %0d, expected %0d", q,
+                                               cq_tail[q], m_tail[q]));
+      check(cq_phase[q] == m_phase[q], $sformatf("queue %0d CQ phase", q));
+      check(cq_head[q] == m_head[q], $sformatf("queue %0d CQ head", q));
+    end
+    check(expected_qerr.size() == 0,
+          $sformatf("%0d queue errors were not reported", expected_qerr.size()));
+    expected_qerr.delete();
+  endtask
+
+  // Size and ring reset change together, as at an enable of a disabled queue
+  task automatic setup_queue(input int q, input int unsigned size);
+    check_room   = 1'b0;
+    cq_size[q]   = RING_SIZE_W'(size);
+    m_size[q]    = size;
+    irq_count[q] = '0;
+    irq_timer[q] = '0;
+    ring_reset_queue(q);
+    check_room = 1'b1;
+  endtask
+
+  task automatic finish_case(input string name, input int unsigned failures_before);
+    if (failures == failures_before) begin
+      passed_cases++;
+      $display("PASS %s", name);
+    end else begin
+      failed_cases++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n         = 1'b0;
+    reserve_valid = 1'b0;
+    reserve_q     = '0;
+    ring_reset    = '0;
+    for (int t = 0; t < NUM_THREADS; t++) thread_job[t] = -1;
+    cq_head_wr    = 1'b0;
+    cq_head_q     = '0;
+    cq_head_val   = '0;
+    repeat (3) @(posedge clk);
+    check(!rec_valid && (done_ready == '0) && (irq == '0) && !qerr_valid,
+          "outputs not low in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    rec_busy = 1'b0;
+    for (int q = 0; q < QUEUES; q++) begin
+      pending[q].delete();
+      model_ring_reset(q);
+      m_alloc[q]   = 1'b0;
+      m_jobs[q]    = 0;
+      m_errs[q]    = 0;
+      m_drops[q]   = 0;
+      fail_next[q] = 1'b0;
+    end
+    expected_qerr.delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+  task automatic case_out_of_order();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(3, 16);
+    reserve(3, 0, 80, ST_OK);
+    reserve(3, 1, 5, ST_OK);
+    repeat (40) @(negedge clk);
+    check(inflight[3] && (m_tail[3] == 0), "later job's record overtook the earlier one");
+    wait_idle(500);
+    check(m_tail[3] == 2, "both records written");
+    check_counters();
+    finish_case("in-order records, out-of-order completion", start_failures);
+  endtask
+
+  task automatic case_failed_write();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(5, 16);
+    setup_queue(6, 16);
+    fail_next[5] = 1'b1;
+    fail_resp[5] = RESP_SLVERR;
+    reserve(5, 0, 30, ST_OK);
+    reserve(5, 1, 10, ST_OPERAND_RANGE);
+    repeat (5) @(negedge clk);
+    reserve(6, 1, 60, ST_OK);
+    wait_idle(1000);
+    check(m_drops[5] == 1, "later record of the failed queue was not dropped");
+    check(!inflight[5] && !inflight[6], "entries not freed");
+    check(m_tail[6] == 1, "other queue did not go on");
+    check_counters();
+
+    // A second failure with DECERR, then recovery by ring reset
+    ring_reset_queue(5);
+    fail_next[5] = 1'b1;
+    fail_resp[5] = RESP_DECERR;
+    reserve(5, 0, 5, ST_OK);
+    wait_idle(500);
+    ring_reset_queue(5);
+    reserve(5, 1, 5, ST_OK);
+    wait_idle(500);
+    check(m_tail[5] == 1, "queue did not recover after the ring reset");
+    check_counters();
+    finish_case("failed record write with a later record waiting", start_failures);
+  endtask
+
+  task automatic case_queue_error_status();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(2, 8);
+    reserve(2, 0, 10, ST_DMA_ERROR);
+    reserve(2, 1, 12, ST_KEY_ACCESS);
+    wait_idle(500);
+    check(m_tail[2] == 2, "records of queue-error jobs are written");
+    check_counters();
+    finish_case("queue-error status raises a queue error", start_failures);
+  endtask
+
+  task automatic case_phase();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(7, 3);
+    for (int i = 0; i < 8; i++) begin
+      reserve(7, i % 2, 3 + rnd(10), ST_OK);
+      wait_idle(300);
+      ack(7, m_tail[7]);
+    end
+    check(m_phase[7] == 1'b1 && m_tail[7] == 2, "model phase after eight records");
+    check_counters();
+    finish_case("phase flips at each wrap", start_failures);
+  endtask
+
+  task automatic case_irq_count();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(8, 16);
+    irq_count[8] = 3;
+    for (int i = 0; i < 2; i++) begin
+      reserve(8, i % 2, 5, ST_OK);
+      wait_idle(300);
+    end
+    repeat (IRQ_LATENCY) @(negedge clk);
+    check(!irq[8], "count interrupt below the threshold");
+    reserve(8, 0, 5, ST_OK);
+    wait (record_cycle[8].size() == 3);
+    repeat (IRQ_LATENCY) @(negedge clk);
+    check(irq[8], "count interrupt at the threshold");
+    check(irq == 16'h0100, "interrupt of another queue");
+    ack(8, 1);
+    repeat (IRQ_LATENCY) @(negedge clk);
+    check(!irq[8], "count interrupt after the acknowledgement");
+    ack(8, 3);
+    irq_count[8] = 0;
+    check_counters();
+    finish_case("interrupt by count", start_failures);
+  endtask
+
+  // The timer follows the oldest unacknowledged record.
+  task automatic watch_timer(input int q, input int unsigned threshold, input string what);
+    int unsigned oldest;
+    int unsigned limit;
+    oldest = record_cycle[q][0];
+    while (cycle < oldest + threshold) begin
+      check(!irq[q], $sformatf("timer interrupt early (%s)", what));
+      @(negedge clk);
+    end
+    limit = oldest + threshold + IRQ_LATENCY;
+    while (!irq[q] && (cycle < limit)) @(negedge clk);
+    check(irq[q], $sformatf("timer interrupt missing (%s)", what));
+  endtask
+
+  task automatic case_irq_timer();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(9, 16);
+    irq_timer[9] = 60;
+    reserve(9, 0, 5, ST_OK);
+    wait (record_cycle[9].size() == 1);
+    watch_timer(9, 60, "one record");
+    ack(9, m_tail[9]);
+    repeat (IRQ_LATENCY) @(negedge clk);
+    check(!irq[9], "timer interrupt after the acknowledgement");
+    finish_case("interrupt by timer", start_failures);
+
+    // Partial acknowledgement: the second record becomes the oldest
+    start_failures = failures;
+    reserve(9, 0, 5, ST_OK);
+    wait (record_cycle[9].size() == 1);
+    repeat (20) @(negedge clk);
+    reserve(9, 1, 5, ST_OK);
+    wait (record_cycle[9].size() == 2);
+    watch_timer(9, 60, "two records");
+    ack(9, (m_head[9] + 1) % m_size[9]);
+    repeat (IRQ_LATENCY) @(negedge clk);
+    check(!irq[9] || (cycle >= record_cycle[9][0] + 60), "timer interrupt stays after ack");
+    watch_timer(9, 60, "second record after a partial acknowledgement");
+    ack(9, m_tail[9]);
+    irq_timer[9] = 0;
+    check_counters();
+    finish_case("interrupt by timer after a partial acknowledgement", start_failures);
+  endtask
+
+  task automatic case_random(input int unsigned job_total);
+    int unsigned start_failures;
+    int unsigned issued;
+    int unsigned sizes[7] = '{2, 3, 4, 5, 8, 16, 4096};
+    start_failures = failures;
+    for (int q = 0; q < QUEUES; q++) setup_queue(q, sizes[rnd(7)]);
+    issued = 0;
+    while (issued < job_total) begin
+      int thread;
+      int unsigned roll;
+      @(negedge clk);
+      thread = -1;
+
+      // Host acknowledges some records now and then
+      if (rnd(8) == 0) begin
+        int q;
+        q = rnd(QUEUES);
+        if (unacked(q) > 0) begin
+          cq_head_wr  = 1'b1;
+          cq_head_q   = queue_id_t'(q);
+          cq_head_val = ring_idx_t'((m_head[q] + 1 + rnd(unacked(q))) % m_size[q]);
+        end
+      end
+
+      // Recover queues whose record write failed
+      for (int q = 0; q < QUEUES; q++) begin
+        if (m_drop[q] && pending[q].size() == 0 && !inflight[q]) ring_reset[q] = 1'b1;
+      end
+
+      // New job on a free thread
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (thread < 0 && thread_job[t] < 0 && !done_valid[t] && rnd(3) == 0) begin
+          int q;
+          q = rnd(QUEUES);
+          if (!m_drop[q] && !ring_reset[q] && model_room(q)) begin
+            reserve_valid = 1'b1;
+            reserve_q     = queue_id_t'(q);
+            thread        = t;
+          end
+        end
+      end
+
+      @(posedge clk);
+      #1;
+      cq_head_wr = 1'b0;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (ring_reset[q]) begin
+          ring_reset[q] = 1'b0;
+          model_ring_reset(q);
+        end
+      end
+      if (thread >= 0) begin
+        int q;
+        q             = int'(reserve_q);
+        reserve_valid = 1'b0;
+        roll          = rnd(100);
+        jobs[jobs.size()-1].status = (roll < 8) ? ST_OPERAND_RANGE
+                                   : (roll < 12) ? ST_DMA_ERROR : ST_OK;
+        if (rnd(40) == 0) begin
+          fail_next[q] = 1'b1;
+          fail_resp[q] = rnd(2) ? RESP_SLVERR : RESP_DECERR;
+        end
+        thread_job[thread] = jobs.size() - 1;
+        thread_due[thread] = cycle + 1 + rnd(30);
+        issued++;
+      end
+    end
+    wait_idle(5000);
+    check_counters();
+    finish_case($sformatf("random traffic, %0d jobs", job_total), start_failures);
+  endtask
+
+  task automatic case_reset_in_traffic();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(4, 8);
+    reserve(4, 0, 200, ST_OK);
+    reserve(4, 1, 3, ST_OK);
+    repeat (20) @(negedge clk);
+    apply_reset();
+    check(inflight == '0, "entries busy after reset");
+    check(job_count[4] == 0, "counters after reset");
+    setup_queue(4, 8);
+    reserve(4, 0, 3, ST_OK);
+    wait_idle(300);
+    check_counters();
+    finish_case("reset with both threads holding jobs", start_failures);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned long_run;
+    if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
+    if (!$value$plusargs("long=%d", long_run)) long_run = 0;
+    void'($urandom(seed));
+    $display("tb_cmpl seed %0d", seed);
+
+    cycle           = 0;
+    failures        = 0;
+    passed_cases    = 0;
+    failed_cases    = 0;
+    check_room      = 1'b0;
+    rec_ready_pct   = 70;
+    rec_latency_max = 12;
+    for (int q = 0; q < QUEUES; q++) begin
+      cq_base[q]   = CQ_REGION | (64'(q) << 20);
+      cq_size[q]   = 16;
+      m_size[q]    = 16;
+      irq_count[q] = '0;
+      irq_timer[q] = '0;
+    end
+    apply_reset();
+    check_room = 1'b1;
+
+    case_out_of_order();
+    case_failed_write();
+    case_queue_error_status();
+    case_phase();
+    case_irq_count();
+    case_irq_timer();
+    case_random(long_run ? 20000 : 3000);
+    rec_ready_pct   = 100;
+    rec_latency_max = 1;
+    case_random(1000);
+    case_reset_in_traffic();
+
+    $display("%0d passed, %0d failed", passed_cases, failed_cases);
+    if (failed_cases != 0) $fatal(1, "tb_cmpl failed");
+    $finish;
+  end
+
+endmodule
