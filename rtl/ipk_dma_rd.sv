@@ -5,40 +5,40 @@
 module ipk_dma_rd
   import ipk_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // -------------------------------------------------------------------------
     // Thread read channels
     // -------------------------------------------------------------------------
-    output logic     [NUM_THREADS-1:0]            o_rd_cmd_ready,
-    input  logic     [NUM_THREADS-1:0]            i_rd_cmd_valid,
-    input  dma_cmd_t [NUM_THREADS-1:0]            i_rd_cmd,
-    output logic     [NUM_THREADS-1:0]            o_rd_word_valid,
-    input  logic     [NUM_THREADS-1:0]            i_rd_word_ready,
-    output logic     [NUM_THREADS-1:0][      5:0] o_rd_word_index,
-    output word_t    [NUM_THREADS-1:0]            o_rd_word,
-    output logic     [NUM_THREADS-1:0]            o_rd_done,
-    output logic     [NUM_THREADS-1:0][      1:0] o_rd_resp,
+    output logic     [NUM_THREADS-1:0]      o_rd_cmd_ready,
+    input  logic     [NUM_THREADS-1:0]      i_rd_cmd_valid,
+    input  dma_cmd_t [NUM_THREADS-1:0]      i_rd_cmd,
+    output logic     [NUM_THREADS-1:0]      o_rd_word_valid,
+    input  logic     [NUM_THREADS-1:0]      i_rd_word_ready,
+    output logic     [NUM_THREADS-1:0][5:0] o_rd_word_index,
+    output word_t    [NUM_THREADS-1:0]      o_rd_word,
+    output logic     [NUM_THREADS-1:0]      o_rd_done,
+    output logic     [NUM_THREADS-1:0][1:0] o_rd_resp,
 
     // -------------------------------------------------------------------------
     // AXI4 read address and data
     // -------------------------------------------------------------------------
-    output logic                                  o_axi_arvalid,
-    input  logic                                  i_axi_arready,
-    output logic                      [AXI_IDW-1:0] o_axi_arid,
-    output logic                      [ AXI_AW-1:0] o_axi_araddr,
-    output logic                      [        7:0] o_axi_arlen,
-    output logic                      [        2:0] o_axi_arsize,
-    output logic                      [        1:0] o_axi_arburst,
-    output logic                      [        3:0] o_axi_arcache,
-    output logic                      [        2:0] o_axi_arprot,
-    input  logic                                  i_axi_rvalid,
-    output logic                                  o_axi_rready,
-    input  logic                      [AXI_IDW-1:0] i_axi_rid,
-    input  logic                      [ AXI_DW-1:0] i_axi_rdata,
-    input  logic                      [        1:0] i_axi_rresp,
-    input  logic                                  i_axi_rlast
+    output logic               o_axi_arvalid,
+    input  logic               i_axi_arready,
+    output logic [AXI_IDW-1:0] o_axi_arid,
+    output logic [ AXI_AW-1:0] o_axi_araddr,
+    output logic [        7:0] o_axi_arlen,
+    output logic [        2:0] o_axi_arsize,
+    output logic [        1:0] o_axi_arburst,
+    output logic [        3:0] o_axi_arcache,
+    output logic [        2:0] o_axi_arprot,
+    input  logic               i_axi_rvalid,
+    output logic               o_axi_rready,
+    input  logic [AXI_IDW-1:0] i_axi_rid,
+    input  logic [ AXI_DW-1:0] i_axi_rdata,
+    input  logic [        1:0] i_axi_rresp,
+    input  logic               i_axi_rlast
 );
 
   localparam int unsigned REGION_W = $clog2(RD_IDS_PER_THREAD);
@@ -48,17 +48,17 @@ module ipk_dma_rd
   // ---------------------------------------------------------------------------
   // Thread 0 may load the stage on even cycles and thread 1 on odd cycles, so
   // neither thread's issue rate depends on the other's traffic.
-  logic                                     slot_r;
-  logic                                     arvalid_r;
-  logic [AXI_IDW-1:0]                       arid_r;
-  logic [AXI_AW-1:0]                        araddr_r;
-  logic [7:0]                               arlen_r;
-  logic [NUM_THREADS-1:0]                   ar_req;
-  logic [NUM_THREADS-1:0][REGION_W-1:0]     ar_region;
-  logic [NUM_THREADS-1:0][AXI_AW-1:0]       ar_addr;
-  logic [NUM_THREADS-1:0][7:0]              ar_len;
-  logic [NUM_THREADS-1:0]                   ar_take;
-  logic                                     ar_free;
+  logic                                 slot_r;
+  logic                                 arvalid_r;
+  logic [    AXI_IDW-1:0]               arid_r;
+  logic [     AXI_AW-1:0]               araddr_r;
+  logic [            7:0]               arlen_r;
+  logic [NUM_THREADS-1:0]               ar_req;
+  logic [NUM_THREADS-1:0][REGION_W-1:0] ar_region;
+  logic [NUM_THREADS-1:0][  AXI_AW-1:0] ar_addr;
+  logic [NUM_THREADS-1:0][         7:0] ar_len;
+  logic [NUM_THREADS-1:0]               ar_take;
+  logic                                 ar_free;
 
   assign ar_free = !arvalid_r || i_axi_arready;
 
@@ -102,12 +102,12 @@ module ipk_dma_rd
   // ---------------------------------------------------------------------------
   // Read data stage
   // ---------------------------------------------------------------------------
-  logic                rready_r;
-  logic                r_valid_r;
-  logic [AXI_IDW-1:0]  r_id_r;
-  logic [AXI_DW-1:0]   r_data_r;
-  logic [1:0]          r_resp_r;
-  logic                r_last_r;
+  logic               rready_r;
+  logic               r_valid_r;
+  logic [AXI_IDW-1:0] r_id_r;
+  logic [ AXI_DW-1:0] r_data_r;
+  logic [        1:0] r_resp_r;
+  logic               r_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,7 +170,13 @@ module ipk_dma_rd
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=>
-      o_axi_arvalid && $stable(o_axi_arid) && $stable(o_axi_araddr) && $stable(o_axi_arlen));
+      o_axi_arvalid && $stable(
+      o_axi_arid
+  ) && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arlen
+  ));
 
   a_ar_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,19 +8,19 @@ module ipk_dma_rd_ctx
     localparam int unsigned REGIONS  = RD_IDS_PER_THREAD,
     localparam int unsigned REGION_W = $clog2(RD_IDS_PER_THREAD)
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic                i_cmd_valid,
-    output logic                o_cmd_ready,
-    input  dma_cmd_t            i_cmd,
+    input  logic     i_cmd_valid,
+    output logic     o_cmd_ready,
+    input  dma_cmd_t i_cmd,
 
-    output logic                o_word_valid,
-    input  logic                i_word_ready,
-    output logic [         5:0] o_word_index,
-    output word_t               o_word,
-    output logic                o_done,
-    output logic [         1:0] o_resp,
+    output logic        o_word_valid,
+    input  logic        i_word_ready,
+    output logic  [5:0] o_word_index,
+    output word_t       o_word,
+    output logic        o_done,
+    output logic  [1:0] o_resp,
 
     output logic                o_ar_req,
     output logic [REGION_W-1:0] o_ar_region,
@@ -28,83 +28,114 @@ module ipk_dma_rd_ctx
     output logic [         7:0] o_ar_len,
     input  logic                i_ar_take,
 
-    input  logic                i_r_valid,
-    input  logic [REGION_W-1:0] i_r_region,
-    input  logic [  AXI_DW-1:0] i_r_data,
-    input  logic [         1:0] i_r_resp,
-    input  logic                i_r_last
+    input logic                i_r_valid,
+    input logic [REGION_W-1:0] i_r_region,
+    input logic [  AXI_DW-1:0] i_r_data,
+    input logic [         1:0] i_r_resp,
+    input logic                i_r_last
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned ENTRIES   = 4;
-  localparam int unsigned ENTRY_W   = 2;
-  localparam int unsigned BEAT_B    = AXI_DW / 8;
-  localparam int unsigned BADDR_W   = AXI_AW - $clog2(BEAT_B);
-  localparam int unsigned NBEATS_W  = 6;
-  localparam int unsigned BURST_W   = 5;
-  localparam int unsigned BIDX_W    = 4;
-  localparam int unsigned BANK_AW   = REGION_W + BIDX_W - 1;
-  localparam int unsigned BANK_D    = 1 << BANK_AW;
-  localparam int unsigned QBYTES    = 32;
-  localparam int unsigned QCNT_W    = 6;
-  localparam int unsigned NWORDS_W  = 7;
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned BEAT_B = AXI_DW / 8;
+  localparam int unsigned BADDR_W = AXI_AW - $clog2(BEAT_B);
+  localparam int unsigned NBEATS_W = 6;
+  localparam int unsigned BURST_W = 5;
+  localparam int unsigned BIDX_W = 4;
+  localparam int unsigned BANK_AW = REGION_W + BIDX_W - 1;
+  localparam int unsigned BANK_D = 1 << BANK_AW;
+  localparam int unsigned QBYTES = 32;
+  localparam int unsigned QCNT_W = 6;
+  localparam int unsigned NWORDS_W = 7;
   localparam int unsigned PAGE_BEATS = 256;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   // Command entries
-  logic [ENTRIES-1:0]                    ent_valid_r, ent_valid_nxt;
-  logic [ENTRIES-1:0]                    ent_pend_r, ent_pend_nxt;
-  logic [ENTRIES-1:0]                    ent_err_r, ent_err_nxt;
-  logic [ENTRIES-1:0][1:0]               ent_resp_r, ent_resp_nxt;
-  logic [ENTRIES-1:0][BADDR_W-1:0]       ent_baddr_r, ent_baddr_nxt;
-  logic [ENTRIES-1:0][NBEATS_W-1:0]      ent_rem_r, ent_rem_nxt;
-  logic [ENTRIES-1:0][NBEATS_W-1:0]      ent_nbeats_r, ent_nbeats_nxt;
-  logic [ENTRIES-1:0][3:0]               ent_off_r, ent_off_nxt;
-  logic [ENTRIES-1:0][BYTES_W-1:0]       ent_len_m1_r, ent_len_m1_nxt;
-  logic [ENTRIES-1:0]                    ent_raw_r, ent_raw_nxt;
-  logic [ENTRY_W-1:0]                    acc_ptr_r, acc_ptr_nxt;
-  logic [ENTRY_W-1:0]                    iss_ptr_r, iss_ptr_nxt;
-  logic [ENTRY_W-1:0]                    del_ptr_r, del_ptr_nxt;
+  logic [ ENTRIES-1:0]               ent_valid_r;
+  logic [ ENTRIES-1:0]               ent_valid_nxt;
+  logic [ ENTRIES-1:0]               ent_pend_r;
+  logic [ ENTRIES-1:0]               ent_pend_nxt;
+  logic [ ENTRIES-1:0]               ent_err_r;
+  logic [ ENTRIES-1:0]               ent_err_nxt;
+  logic [ ENTRIES-1:0][         1:0] ent_resp_r;
+  logic [ ENTRIES-1:0][         1:0] ent_resp_nxt;
+  logic [ ENTRIES-1:0][ BADDR_W-1:0] ent_baddr_r;
+  logic [ ENTRIES-1:0][ BADDR_W-1:0] ent_baddr_nxt;
+  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_rem_r;
+  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_rem_nxt;
+  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_nbeats_r;
+  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_nbeats_nxt;
+  logic [ ENTRIES-1:0][         3:0] ent_off_r;
+  logic [ ENTRIES-1:0][         3:0] ent_off_nxt;
+  logic [ ENTRIES-1:0][ BYTES_W-1:0] ent_len_m1_r;
+  logic [ ENTRIES-1:0][ BYTES_W-1:0] ent_len_m1_nxt;
+  logic [ ENTRIES-1:0]               ent_raw_r;
+  logic [ ENTRIES-1:0]               ent_raw_nxt;
+  logic [ ENTRY_W-1:0]               acc_ptr_r;
+  logic [ ENTRY_W-1:0]               acc_ptr_nxt;
+  logic [ ENTRY_W-1:0]               iss_ptr_r;
+  logic [ ENTRY_W-1:0]               iss_ptr_nxt;
+  logic [ ENTRY_W-1:0]               del_ptr_r;
+  logic [ ENTRY_W-1:0]               del_ptr_nxt;
 
   // Reorder regions, one per read ID
-  logic [REGIONS-1:0]                    reg_busy_r, reg_busy_nxt;
-  logic [REGIONS-1:0][BIDX_W-1:0]        reg_len_m1_r, reg_len_m1_nxt;
-  logic [REGIONS-1:0][BURST_W-1:0]       reg_cnt_r, reg_cnt_nxt;
-  logic [REGIONS-1:0][ENTRY_W-1:0]       reg_entry_r, reg_entry_nxt;
-  logic [REGION_W-1:0]                   alloc_ptr_r, alloc_ptr_nxt;
+  logic [ REGIONS-1:0]               reg_busy_r;
+  logic [ REGIONS-1:0]               reg_busy_nxt;
+  logic [ REGIONS-1:0][  BIDX_W-1:0] reg_len_m1_r;
+  logic [ REGIONS-1:0][  BIDX_W-1:0] reg_len_m1_nxt;
+  logic [ REGIONS-1:0][ BURST_W-1:0] reg_cnt_r;
+  logic [ REGIONS-1:0][ BURST_W-1:0] reg_cnt_nxt;
+  logic [ REGIONS-1:0][ ENTRY_W-1:0] reg_entry_r;
+  logic [ REGIONS-1:0][ ENTRY_W-1:0] reg_entry_nxt;
+  logic [REGION_W-1:0]               alloc_ptr_r;
+  logic [REGION_W-1:0]               alloc_ptr_nxt;
 
   // Reader
-  logic [REGION_W-1:0]                   rd_region_r, rd_region_nxt;
-  logic [BIDX_W-1:0]                     rd_beat_r, rd_beat_nxt;
-  logic [NBEATS_W-1:0]                   rd_cmd_beat_r, rd_cmd_beat_nxt;
+  logic [REGION_W-1:0]               rd_region_r;
+  logic [REGION_W-1:0]               rd_region_nxt;
+  logic [  BIDX_W-1:0]               rd_beat_r;
+  logic [  BIDX_W-1:0]               rd_beat_nxt;
+  logic [NBEATS_W-1:0]               rd_cmd_beat_r;
+  logic [NBEATS_W-1:0]               rd_cmd_beat_nxt;
 
   // Beat stage at the bank outputs
-  logic                                  bs_valid_r, bs_valid_nxt;
-  logic                                  bs_bank_r, bs_bank_nxt;
-  logic [3:0]                            bs_lo_r, bs_lo_nxt;
-  logic [4:0]                            bs_hi_r, bs_hi_nxt;
+  logic                              bs_valid_r;
+  logic                              bs_valid_nxt;
+  logic                              bs_bank_r;
+  logic                              bs_bank_nxt;
+  logic [         3:0]               bs_lo_r;
+  logic [         3:0]               bs_lo_nxt;
+  logic [         4:0]               bs_hi_r;
+  logic [         4:0]               bs_hi_nxt;
 
   // Packer
-  logic                                  pk_active_r, pk_active_nxt;
-  logic [QBYTES-1:0][7:0]                pk_q_r, pk_q_nxt;
-  logic [QCNT_W-1:0]                     pk_cnt_r, pk_cnt_nxt;
-  logic [NWORDS_W-1:0]                   pk_left_r, pk_left_nxt;
+  logic                              pk_active_r;
+  logic                              pk_active_nxt;
+  logic [  QBYTES-1:0][         7:0] pk_q_r;
+  logic [  QBYTES-1:0][         7:0] pk_q_nxt;
+  logic [  QCNT_W-1:0]               pk_cnt_r;
+  logic [  QCNT_W-1:0]               pk_cnt_nxt;
+  logic [NWORDS_W-1:0]               pk_left_r;
+  logic [NWORDS_W-1:0]               pk_left_nxt;
 
-  logic                                  done_r, done_nxt;
-  logic [1:0]                            resp_r, resp_nxt;
+  logic                              done_r;
+  logic                              done_nxt;
+  logic [         1:0]               resp_r;
+  logic [         1:0]               resp_nxt;
 
   // ---------------------------------------------------------------------------
   // Command decode
   // ---------------------------------------------------------------------------
-  logic                  accept;
-  logic [NBEATS_W-1:0]   cmd_nbeats;
+  logic                              accept;
+  logic [NBEATS_W-1:0]               cmd_nbeats;
 
   assign o_cmd_ready = i_rst_n && !ent_valid_r[acc_ptr_r];
-  assign accept      = i_cmd_valid && o_cmd_ready;
+  assign accept = i_cmd_valid && o_cmd_ready;
   assign cmd_nbeats  = NBEATS_W'(((BYTES_W + 1)'(i_cmd.addr[3:0]) + (BYTES_W + 1)'(i_cmd.len_m1)) >> 4) +
                        NBEATS_W'(1);
 
@@ -112,11 +143,11 @@ module ipk_dma_rd_ctx
   // Burst sizing
   // ---------------------------------------------------------------------------
   // A burst stops at 16 beats, at the end of the string and at a 4 KB page.
-  logic [BADDR_W-1:0]    iss_baddr;
-  logic [NBEATS_W-1:0]   iss_rem;
-  logic [8:0]            to_page;
-  logic [BURST_W-1:0]    burst_beats;
-  logic                  iss_last;
+  logic [ BADDR_W-1:0] iss_baddr;
+  logic [NBEATS_W-1:0] iss_rem;
+  logic [         8:0] to_page;
+  logic [ BURST_W-1:0] burst_beats;
+  logic                iss_last;
 
   assign iss_baddr = ent_baddr_r[iss_ptr_r];
   assign iss_rem   = ent_rem_r[iss_ptr_r];
@@ -132,21 +163,21 @@ module ipk_dma_rd_ctx
     end
   end
 
-  assign iss_last    = (iss_rem == NBEATS_W'(burst_beats));
+  assign iss_last = (iss_rem == NBEATS_W'(burst_beats));
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
                        !ent_err_r[iss_ptr_r] && !reg_busy_r[alloc_ptr_r];
   assign o_ar_region = alloc_ptr_r;
-  assign o_ar_addr   = {iss_baddr, 4'h0};
-  assign o_ar_len    = 8'(burst_beats - BURST_W'(1));
+  assign o_ar_addr = {iss_baddr, 4'h0};
+  assign o_ar_len = 8'(burst_beats - BURST_W'(1));
 
   // ---------------------------------------------------------------------------
   // Read data side
   // ---------------------------------------------------------------------------
-  logic                  r_error;
-  logic [ENTRY_W-1:0]    r_entry;
-  logic                  wr_bank;
-  logic [BANK_AW-1:0]    wr_addr;
-  logic [BURST_W-1:0]    r_cnt;
+  logic               r_error;
+  logic [ENTRY_W-1:0] r_entry;
+  logic               wr_bank;
+  logic [BANK_AW-1:0] wr_addr;
+  logic [BURST_W-1:0] r_cnt;
 
   assign r_cnt   = reg_cnt_r[i_r_region];
   assign r_entry = reg_entry_r[i_r_region];
@@ -157,27 +188,27 @@ module ipk_dma_rd_ctx
   // ---------------------------------------------------------------------------
   // Reader
   // ---------------------------------------------------------------------------
-  logic                  del_err;
-  logic                  rd_region_ok;
-  logic                  rd_avail;
-  logic                  rd_fire;
-  logic                  rd_region_end;
-  logic                  drain_fire;
-  logic                  del_busy;
-  logic                  err_done;
-  logic                  push;
-  logic [4:0]            last_hi;
-  logic [3:0]            del_off;
-  logic [BYTES_W-1:0]    del_len_m1;
-  logic [NBEATS_W-1:0]   del_nbeats;
+  logic                del_err;
+  logic                rd_region_ok;
+  logic                rd_avail;
+  logic                rd_fire;
+  logic                rd_region_end;
+  logic                drain_fire;
+  logic                del_busy;
+  logic                err_done;
+  logic                push;
+  logic [         4:0] last_hi;
+  logic [         3:0] del_off;
+  logic [ BYTES_W-1:0] del_len_m1;
+  logic [NBEATS_W-1:0] del_nbeats;
 
-  assign del_err       = ent_err_r[del_ptr_r];
-  assign del_off       = ent_off_r[del_ptr_r];
-  assign del_len_m1    = ent_len_m1_r[del_ptr_r];
-  assign del_nbeats    = ent_nbeats_r[del_ptr_r];
-  assign last_hi       = 5'(4'(del_off + del_len_m1[3:0])) + 5'd1;
-  assign rd_region_ok  = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == del_ptr_r);
-  assign rd_avail      = rd_region_ok && (reg_cnt_r[rd_region_r] > BURST_W'(rd_beat_r));
+  assign del_err = ent_err_r[del_ptr_r];
+  assign del_off = ent_off_r[del_ptr_r];
+  assign del_len_m1 = ent_len_m1_r[del_ptr_r];
+  assign del_nbeats = ent_nbeats_r[del_ptr_r];
+  assign last_hi = 5'(4'(del_off + del_len_m1[3:0])) + 5'd1;
+  assign rd_region_ok = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == del_ptr_r);
+  assign rd_avail = rd_region_ok && (reg_cnt_r[rd_region_r] > BURST_W'(rd_beat_r));
   assign rd_region_end = (rd_beat_r == reg_len_m1_r[rd_region_r]);
 
   assign rd_fire = pk_active_r && !del_err && rd_avail && (rd_cmd_beat_r != del_nbeats) &&
@@ -202,17 +233,17 @@ module ipk_dma_rd_ctx
   // ---------------------------------------------------------------------------
   // Packer
   // ---------------------------------------------------------------------------
-  logic [AXI_DW-1:0]        bank_rdata[2];
-  logic [BEAT_B-1:0][7:0]   beat_bytes;
-  logic                     pop;
-  logic                     word_done;
-  logic [QCNT_W-1:0]        ins_pos;
-  logic [4:0]               ins_len;
-  logic [QBYTES-1:0][7:0]   q_shift;
-  logic [QBYTES-1:0][7:0]   q_ins;
-  word_t                    word_be;
+  logic  [AXI_DW-1:0]      bank_rdata [2];
+  logic  [BEAT_B-1:0][7:0] beat_bytes;
+  logic                    pop;
+  logic                    word_done;
+  logic  [QCNT_W-1:0]      ins_pos;
+  logic  [       4:0]      ins_len;
+  logic  [QBYTES-1:0][7:0] q_shift;
+  logic  [QBYTES-1:0][7:0] q_ins;
+  word_t                   word_be;
 
-  assign beat_bytes = bs_bank_r ? bank_rdata[1] : bank_rdata[0];
+  assign beat_bytes   = bs_bank_r ? bank_rdata[1] : bank_rdata[0];
 
   assign o_word_valid = i_rst_n && pk_active_r && !del_err && (pk_cnt_r >= QCNT_W'(8));
   assign pop          = o_word_valid && i_word_ready;
@@ -510,7 +541,9 @@ module ipk_dma_rd_ctx
 
   a_word_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_word_valid && !i_word_ready |=> (o_word_valid && $stable(o_word)) || del_err);
+    o_word_valid && !i_word_ready |=> (o_word_valid && $stable(
+      o_word
+  )) || del_err);
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);

@@ -5,67 +5,67 @@
 module ipk_dma_wr
   import ipk_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // -------------------------------------------------------------------------
     // Thread write channels
     // -------------------------------------------------------------------------
-    input  logic         [NUM_THREADS-1:0]         i_wr_cmd_valid,
-    output logic         [NUM_THREADS-1:0]         o_wr_cmd_ready,
-    input  dma_cmd_t     [NUM_THREADS-1:0]         i_wr_cmd,
-    output logic         [NUM_THREADS-1:0]         o_wr_word_ready,
-    input  logic         [NUM_THREADS-1:0]         i_wr_word_valid,
-    input  word_t        [NUM_THREADS-1:0]         i_wr_word,
-    output logic         [NUM_THREADS-1:0]         o_wr_done,
-    output logic         [NUM_THREADS-1:0][   1:0] o_wr_resp,
+    input  logic     [NUM_THREADS-1:0]      i_wr_cmd_valid,
+    output logic     [NUM_THREADS-1:0]      o_wr_cmd_ready,
+    input  dma_cmd_t [NUM_THREADS-1:0]      i_wr_cmd,
+    output logic     [NUM_THREADS-1:0]      o_wr_word_ready,
+    input  logic     [NUM_THREADS-1:0]      i_wr_word_valid,
+    input  word_t    [NUM_THREADS-1:0]      i_wr_word,
+    output logic     [NUM_THREADS-1:0]      o_wr_done,
+    output logic     [NUM_THREADS-1:0][1:0] o_wr_resp,
 
     // -------------------------------------------------------------------------
     // Completion record channel
     // -------------------------------------------------------------------------
-    input  logic                                   i_rec_valid,
-    output logic                                   o_rec_ready,
-    input  dma_rec_cmd_t                           i_rec,
-    output logic                                   o_rec_done,
-    output logic                           [  1:0] o_rec_resp,
+    input  logic               i_rec_valid,
+    output logic               o_rec_ready,
+    input  dma_rec_cmd_t       i_rec,
+    output logic               o_rec_done,
+    output logic         [1:0] o_rec_resp,
 
     // -------------------------------------------------------------------------
     // AXI4 write address, data and response
     // -------------------------------------------------------------------------
-    output logic                                   o_axi_awvalid,
-    input  logic                                   i_axi_awready,
-    output logic                   [  AXI_IDW-1:0] o_axi_awid,
-    output logic                   [   AXI_AW-1:0] o_axi_awaddr,
-    output logic                   [          7:0] o_axi_awlen,
-    output logic                   [          2:0] o_axi_awsize,
-    output logic                   [          1:0] o_axi_awburst,
-    output logic                   [          3:0] o_axi_awcache,
-    output logic                   [          2:0] o_axi_awprot,
-    output logic                                   o_axi_wvalid,
-    input  logic                                   i_axi_wready,
-    output logic                   [   AXI_DW-1:0] o_axi_wdata,
-    output logic                   [AXI_STRBW-1:0] o_axi_wstrb,
-    output logic                                   o_axi_wlast,
-    input  logic                                   i_axi_bvalid,
-    output logic                                   o_axi_bready,
-    input  logic                   [  AXI_IDW-1:0] i_axi_bid,
-    input  logic                   [          1:0] i_axi_bresp
+    output logic                 o_axi_awvalid,
+    input  logic                 i_axi_awready,
+    output logic [  AXI_IDW-1:0] o_axi_awid,
+    output logic [   AXI_AW-1:0] o_axi_awaddr,
+    output logic [          7:0] o_axi_awlen,
+    output logic [          2:0] o_axi_awsize,
+    output logic [          1:0] o_axi_awburst,
+    output logic [          3:0] o_axi_awcache,
+    output logic [          2:0] o_axi_awprot,
+    output logic                 o_axi_wvalid,
+    input  logic                 i_axi_wready,
+    output logic [   AXI_DW-1:0] o_axi_wdata,
+    output logic [AXI_STRBW-1:0] o_axi_wstrb,
+    output logic                 o_axi_wlast,
+    input  logic                 i_axi_bvalid,
+    output logic                 o_axi_bready,
+    input  logic [  AXI_IDW-1:0] i_axi_bid,
+    input  logic [          1:0] i_axi_bresp
 );
 
   // ---------------------------------------------------------------------------
   // Sizes and clients
   // ---------------------------------------------------------------------------
-  localparam int unsigned CLIENTS    = NUM_THREADS + 1;
-  localparam int unsigned CLIENT_W   = 2;
-  localparam int unsigned CL_REC     = 0;
-  localparam int unsigned BEAT_B     = AXI_DW / 8;
-  localparam int unsigned BADDR_W    = AXI_AW - $clog2(BEAT_B);
-  localparam int unsigned NBEATS_W   = 6;
-  localparam int unsigned BURST_W    = 5;
-  localparam int unsigned OUT_W      = 3;
-  localparam int unsigned QBYTES     = 32;
-  localparam int unsigned QCNT_W     = 6;
-  localparam int unsigned NWORDS_W   = 7;
+  localparam int unsigned CLIENTS = NUM_THREADS + 1;
+  localparam int unsigned CLIENT_W = 2;
+  localparam int unsigned CL_REC = 0;
+  localparam int unsigned BEAT_B = AXI_DW / 8;
+  localparam int unsigned BADDR_W = AXI_AW - $clog2(BEAT_B);
+  localparam int unsigned NBEATS_W = 6;
+  localparam int unsigned BURST_W = 5;
+  localparam int unsigned OUT_W = 3;
+  localparam int unsigned QBYTES = 32;
+  localparam int unsigned QCNT_W = 6;
+  localparam int unsigned NWORDS_W = 7;
   localparam int unsigned PAGE_BEATS = 256;
   localparam logic [AXI_IDW-1:0] REC_ID = AXI_IDW'(NUM_THREADS);
 
@@ -82,48 +82,74 @@ module ipk_dma_wr
   // State
   // ---------------------------------------------------------------------------
   // Client commands
-  logic [CLIENTS-1:0]                 busy_r, busy_nxt;
-  logic [CLIENTS-1:0]                 sent_r, sent_nxt;
-  logic [CLIENTS-1:0]                 err_r, err_nxt;
-  logic [CLIENTS-1:0][1:0]            worst_r, worst_nxt;
-  logic [CLIENTS-1:0][OUT_W-1:0]      out_r, out_nxt;
-  logic [CLIENTS-1:0]                 done_r, done_nxt;
-  logic [CLIENTS-1:0][1:0]            done_resp_r, done_resp_nxt;
-  logic [NUM_THREADS-1:0][AXI_AW-1:0] cmd_addr_r;
+  logic [    CLIENTS-1:0]              busy_r;
+  logic [    CLIENTS-1:0]              busy_nxt;
+  logic [    CLIENTS-1:0]              sent_r;
+  logic [    CLIENTS-1:0]              sent_nxt;
+  logic [    CLIENTS-1:0]              err_r;
+  logic [    CLIENTS-1:0]              err_nxt;
+  logic [    CLIENTS-1:0][        1:0] worst_r;
+  logic [    CLIENTS-1:0][        1:0] worst_nxt;
+  logic [    CLIENTS-1:0][  OUT_W-1:0] out_r;
+  logic [    CLIENTS-1:0][  OUT_W-1:0] out_nxt;
+  logic [    CLIENTS-1:0]              done_r;
+  logic [    CLIENTS-1:0]              done_nxt;
+  logic [    CLIENTS-1:0][        1:0] done_resp_r;
+  logic [    CLIENTS-1:0][        1:0] done_resp_nxt;
+  logic [NUM_THREADS-1:0][ AXI_AW-1:0] cmd_addr_r;
   logic [NUM_THREADS-1:0][BYTES_W-1:0] cmd_len_m1_r;
-  logic [BADDR_W-1:0]                 rec_baddr_r;
-  logic [AXI_DW-1:0]                  rec_data_r;
+  logic [    BADDR_W-1:0]              rec_baddr_r;
+  logic [     AXI_DW-1:0]              rec_data_r;
 
   // Engine serving one command at a time
-  logic                               eng_active_r, eng_active_nxt;
-  logic [CLIENT_W-1:0]                eng_client_r, eng_client_nxt;
-  logic [BADDR_W-1:0]                 eng_baddr_r, eng_baddr_nxt;
-  logic [NBEATS_W-1:0]                eng_rem_r, eng_rem_nxt;
-  logic [BURST_W-1:0]                 eng_beats_r, eng_beats_nxt;
-  logic [NWORDS_W-1:0]                eng_words_r, eng_words_nxt;
-  logic                               eng_first_r, eng_first_nxt;
-  logic [2:0]                         eng_pad_r, eng_pad_nxt;
+  logic                                eng_active_r;
+  logic                                eng_active_nxt;
+  logic [   CLIENT_W-1:0]              eng_client_r;
+  logic [   CLIENT_W-1:0]              eng_client_nxt;
+  logic [    BADDR_W-1:0]              eng_baddr_r;
+  logic [    BADDR_W-1:0]              eng_baddr_nxt;
+  logic [   NBEATS_W-1:0]              eng_rem_r;
+  logic [   NBEATS_W-1:0]              eng_rem_nxt;
+  logic [    BURST_W-1:0]              eng_beats_r;
+  logic [    BURST_W-1:0]              eng_beats_nxt;
+  logic [   NWORDS_W-1:0]              eng_words_r;
+  logic [   NWORDS_W-1:0]              eng_words_nxt;
+  logic                                eng_first_r;
+  logic                                eng_first_nxt;
+  logic [            2:0]              eng_pad_r;
+  logic [            2:0]              eng_pad_nxt;
 
   // Byte queue in address order, with a valid bit per byte
-  logic [QBYTES-1:0][7:0]             uq_r, uq_nxt;
-  logic [QBYTES-1:0]                  uv_r, uv_nxt;
-  logic [QCNT_W-1:0]                  ucnt_r, ucnt_nxt;
+  logic [     QBYTES-1:0][        7:0] uq_r;
+  logic [     QBYTES-1:0][        7:0] uq_nxt;
+  logic [     QBYTES-1:0]              uv_r;
+  logic [     QBYTES-1:0]              uv_nxt;
+  logic [     QCNT_W-1:0]              ucnt_r;
+  logic [     QCNT_W-1:0]              ucnt_nxt;
 
   // Output stages
-  logic                               awvalid_r, awvalid_nxt;
-  logic [AXI_IDW-1:0]                 awid_r, awid_nxt;
-  logic [AXI_AW-1:0]                  awaddr_r, awaddr_nxt;
-  logic [7:0]                         awlen_r, awlen_nxt;
-  logic                               wvalid_r, wvalid_nxt;
-  logic [AXI_DW-1:0]                  wdata_r, wdata_nxt;
-  logic [AXI_STRBW-1:0]               wstrb_r, wstrb_nxt;
-  logic                               wlast_r, wlast_nxt;
-  logic                               bready_r;
+  logic                                awvalid_r;
+  logic                                awvalid_nxt;
+  logic [    AXI_IDW-1:0]              awid_r;
+  logic [    AXI_IDW-1:0]              awid_nxt;
+  logic [     AXI_AW-1:0]              awaddr_r;
+  logic [     AXI_AW-1:0]              awaddr_nxt;
+  logic [            7:0]              awlen_r;
+  logic [            7:0]              awlen_nxt;
+  logic                                wvalid_r;
+  logic                                wvalid_nxt;
+  logic [     AXI_DW-1:0]              wdata_r;
+  logic [     AXI_DW-1:0]              wdata_nxt;
+  logic [  AXI_STRBW-1:0]              wstrb_r;
+  logic [  AXI_STRBW-1:0]              wstrb_nxt;
+  logic                                wlast_r;
+  logic                                wlast_nxt;
+  logic                                bready_r;
 
   // ---------------------------------------------------------------------------
   // Accept
   // ---------------------------------------------------------------------------
-  logic [CLIENTS-1:0] accept;
+  logic [    CLIENTS-1:0]              accept;
 
   assign o_rec_ready = i_rst_n && !busy_r[CL_REC];
   assign accept[CL_REC] = i_rec_valid && o_rec_ready;
@@ -143,7 +169,7 @@ module ipk_dma_wr
   always_ff @(posedge i_clk) begin
     if (accept[CL_REC]) begin
       rec_baddr_r <= i_rec.addr[AXI_AW-1:4];
-      rec_data_r <= i_rec.data;
+      rec_data_r  <= i_rec.data;
     end
   end
 
@@ -151,12 +177,12 @@ module ipk_dma_wr
   // Pick the next command
   // ---------------------------------------------------------------------------
   // Records first, then thread 0, then thread 1.
-  logic [CLIENTS-1:0]   waiting;
-  logic                 pick;
-  logic [CLIENT_W-1:0]  pick_client;
-  logic [AXI_AW-1:0]    pick_addr;
-  logic [BYTES_W-1:0]   pick_len_m1;
-  logic                 pick_thread;
+  logic [ CLIENTS-1:0] waiting;
+  logic                pick;
+  logic [CLIENT_W-1:0] pick_client;
+  logic [  AXI_AW-1:0] pick_addr;
+  logic [ BYTES_W-1:0] pick_len_m1;
+  logic                pick_thread;
 
   assign waiting = busy_r & ~sent_r;
   assign pick    = !eng_active_r && (|waiting);
@@ -177,13 +203,13 @@ module ipk_dma_wr
   // ---------------------------------------------------------------------------
   // Burst sizing
   // ---------------------------------------------------------------------------
-  logic [8:0]          to_page;
-  logic [BURST_W-1:0]  burst_beats;
-  logic                eng_rec;
-  logic                eng_err;
-  logic                burst_start;
-  logic                aw_free;
-  logic                w_free;
+  logic [        8:0] to_page;
+  logic [BURST_W-1:0] burst_beats;
+  logic               eng_rec;
+  logic               eng_err;
+  logic               burst_start;
+  logic               aw_free;
+  logic               w_free;
 
   assign to_page = 9'(PAGE_BEATS) - {1'b0, eng_baddr_r[7:0]};
 
@@ -197,31 +223,31 @@ module ipk_dma_wr
     end
   end
 
-  assign eng_rec     = (eng_client_r == CLIENT_W'(CL_REC));
-  assign eng_err     = err_r[eng_client_r];
-  assign aw_free     = !awvalid_r || i_axi_awready;
-  assign w_free      = !wvalid_r || i_axi_wready;
+  assign eng_rec = (eng_client_r == CLIENT_W'(CL_REC));
+  assign eng_err = err_r[eng_client_r];
+  assign aw_free = !awvalid_r || i_axi_awready;
+  assign w_free = !wvalid_r || i_axi_wready;
   assign burst_start = eng_active_r && (eng_beats_r == '0) && (eng_rem_r != '0) && !eng_err &&
                        aw_free;
 
   // ---------------------------------------------------------------------------
   // Unpacking
   // ---------------------------------------------------------------------------
-  logic                  eng_thread;
-  logic                  beat_ok;
-  logic                  pop;
-  logic                  push;
-  logic [QCNT_W-1:0]     ins_pos;
-  logic [3:0]            ins_len;
-  logic [2:0]            ins_lo;
-  logic [7:0][7:0]       word_bytes;
+  logic                   eng_thread;
+  logic                   beat_ok;
+  logic                   pop;
+  logic                   push;
+  logic [QCNT_W-1:0]      ins_pos;
+  logic [       3:0]      ins_len;
+  logic [       2:0]      ins_lo;
+  logic [       7:0][7:0] word_bytes;
   logic [QBYTES-1:0][7:0] q_shift;
-  logic [QBYTES-1:0]     v_shift;
+  logic [QBYTES-1:0]      v_shift;
   logic [QBYTES-1:0][7:0] q_ins;
-  logic [QBYTES-1:0]     v_ins;
+  logic [QBYTES-1:0]      v_ins;
 
   assign eng_thread = 1'(eng_client_r - CLIENT_W'(1));
-  assign beat_ok    = eng_active_r && (eng_beats_r != '0) && !awvalid_r && w_free;
+  assign beat_ok = eng_active_r && (eng_beats_r != '0) && !awvalid_r && w_free;
   assign pop        = beat_ok && !eng_rec &&
                       ((ucnt_r >= QCNT_W'(BEAT_B)) || ((eng_words_r == '0) && (ucnt_r != '0)));
 
@@ -326,21 +352,21 @@ module ipk_dma_wr
         eng_rem_nxt   = NBEATS_W'(((BYTES_W + 1)'(pick_addr[3:0]) + (BYTES_W + 1)'(pick_len_m1)) >> 4) +
                         NBEATS_W'(1);
         eng_words_nxt = NWORDS_W'(pick_len_m1[BYTES_W-1:3]) + NWORDS_W'(1);
-        eng_pad_nxt   = ~pick_len_m1[2:0];
-        ucnt_nxt      = QCNT_W'(pick_addr[3:0]);
+        eng_pad_nxt = ~pick_len_m1[2:0];
+        ucnt_nxt = QCNT_W'(pick_addr[3:0]);
       end
     end
 
     // Burst address
     if (burst_start) begin
-      awvalid_nxt            = 1'b1;
-      awid_nxt               = client_id(eng_client_r);
-      awaddr_nxt             = {eng_baddr_r, 4'h0};
-      awlen_nxt              = 8'(burst_beats - BURST_W'(1));
-      eng_beats_nxt          = burst_beats;
-      eng_baddr_nxt          = eng_baddr_r + BADDR_W'(burst_beats);
-      eng_rem_nxt            = eng_rem_r - NBEATS_W'(burst_beats);
-      out_nxt[eng_client_r]  = out_r[eng_client_r] + OUT_W'(1);
+      awvalid_nxt           = 1'b1;
+      awid_nxt              = client_id(eng_client_r);
+      awaddr_nxt            = {eng_baddr_r, 4'h0};
+      awlen_nxt             = 8'(burst_beats - BURST_W'(1));
+      eng_beats_nxt         = burst_beats;
+      eng_baddr_nxt         = eng_baddr_r + BADDR_W'(burst_beats);
+      eng_rem_nxt           = eng_rem_r - NBEATS_W'(burst_beats);
+      out_nxt[eng_client_r] = out_r[eng_client_r] + OUT_W'(1);
     end
 
     // Data beats
@@ -479,7 +505,7 @@ module ipk_dma_wr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  int unsigned mon_lens[$];
+  int unsigned mon_lens [$];
   int unsigned mon_beat;
   logic        mon_open;
   logic        mon_last;
@@ -512,12 +538,24 @@ module ipk_dma_wr
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid && !i_axi_awready |=>
-      o_axi_awvalid && $stable(o_axi_awid) && $stable(o_axi_awaddr) && $stable(o_axi_awlen));
+      o_axi_awvalid && $stable(
+      o_axi_awid
+  ) && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awlen
+  ));
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_wvalid && !i_axi_wready |=>
-      o_axi_wvalid && $stable(o_axi_wdata) && $stable(o_axi_wstrb) && $stable(o_axi_wlast));
+      o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wstrb
+  ) && $stable(
+      o_axi_wlast
+  ));
 
   a_aw_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -535,7 +573,9 @@ module ipk_dma_wr
 
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axi_bvalid |-> (i_axi_bid <= REC_ID) && (out_r[id_client(i_axi_bid)] != '0));
+    i_axi_bvalid |-> (i_axi_bid <= REC_ID) && (out_r[id_client(
+      i_axi_bid
+  )] != '0));
 
   a_w_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> (o_axi_wstrb != '0));

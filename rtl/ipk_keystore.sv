@@ -5,8 +5,8 @@
 module ipk_keystore
   import ipk_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // -------------------------------------------------------------------------
     // Root-of-trust port
@@ -17,7 +17,7 @@ module ipk_keystore
     input  logic                                   i_ks_wr_valid,
     output logic                                   o_ks_wr_ready,
     input  slot_id_t                               i_ks_wr_slot,
-    input  logic        [SLOT_AW-1:0]              i_ks_wr_addr,
+    input  logic        [  SLOT_AW-1:0]            i_ks_wr_addr,
     input  word_t                                  i_ks_wr_data,
     input  slot_meta_t  [NUM_SLOTS-1:0]            i_slot_meta,
     output slot_state_e [NUM_SLOTS-1:0]            o_slot_state,
@@ -28,25 +28,25 @@ module ipk_keystore
     // -------------------------------------------------------------------------
     // Thread read ports
     // -------------------------------------------------------------------------
-    input  logic        [NUM_THREADS-1:0]          i_key_req_valid,
-    output logic        [NUM_THREADS-1:0]          o_key_req_ready,
-    input  key_req_t    [NUM_THREADS-1:0]          i_key_req,
-    output logic        [NUM_THREADS-1:0]          o_key_word_valid,
-    output word_t       [NUM_THREADS-1:0]          o_key_word,
-    output logic        [NUM_THREADS-1:0]          o_key_done,
-    output logic        [NUM_THREADS-1:0]          o_key_ok,
-    output logic        [NUM_THREADS-1:0]          o_key_fault,
-    output key_info_t   [NUM_THREADS-1:0]          o_key_info
+    input  logic      [NUM_THREADS-1:0] i_key_req_valid,
+    output logic      [NUM_THREADS-1:0] o_key_req_ready,
+    input  key_req_t  [NUM_THREADS-1:0] i_key_req,
+    output logic      [NUM_THREADS-1:0] o_key_word_valid,
+    output word_t     [NUM_THREADS-1:0] o_key_word,
+    output logic      [NUM_THREADS-1:0] o_key_done,
+    output logic      [NUM_THREADS-1:0] o_key_ok,
+    output logic      [NUM_THREADS-1:0] o_key_fault,
+    output key_info_t [NUM_THREADS-1:0] o_key_info
 );
 
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned RAM_WORDS  = NUM_SLOTS * SLOT_WORDS;
-  localparam int unsigned RAM_AW     = SLOT_W + SLOT_AW;
-  localparam int unsigned RAM_W      = WORD_W + 1;
-  localparam int unsigned LEFT_W     = SLOT_AW + 1;
-  localparam logic [1:0]  PREP_AREA  = 2'b11;
+  localparam int unsigned RAM_WORDS = NUM_SLOTS * SLOT_WORDS;
+  localparam int unsigned RAM_AW = SLOT_W + SLOT_AW;
+  localparam int unsigned RAM_W = WORD_W + 1;
+  localparam int unsigned LEFT_W = SLOT_AW + 1;
+  localparam logic [1:0] PREP_AREA = 2'b11;
 
   // ---------------------------------------------------------------------------
   // Access check
@@ -56,8 +56,8 @@ module ipk_keystore
   // the job type; a slot's own preparation job reads it in PREPARING.
   function automatic logic key_access_ok(slot_state_e state, owner_tag_t slot_owner,
                                          logic [POLICY_W-1:0] policy, owner_tag_t job_owner,
-                                         job_op_e opcode, logic prep,
-                                         logic [SLOT_AW-1:0] offset, logic [LEFT_W-1:0] words);
+                                         job_op_e opcode, logic prep, logic [SLOT_AW-1:0] offset,
+                                         logic [LEFT_W-1:0] words);
     logic policy_ok;
     logic range_ok;
 
@@ -81,42 +81,63 @@ module ipk_keystore
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  slot_state_e [NUM_SLOTS-1:0]              state_r, state_nxt;
-  logic        [NUM_SLOTS-1:0][GEN_W-1:0]   gen_r, gen_nxt;
-  logic        [NUM_SLOTS-1:0]              prep_r, prep_nxt;
-  logic                                     phase_r;
+  slot_state_e [  NUM_SLOTS-1:0]              state_r;
+  slot_state_e [  NUM_SLOTS-1:0]              state_nxt;
+  logic        [  NUM_SLOTS-1:0][  GEN_W-1:0] gen_r;
+  logic        [  NUM_SLOTS-1:0][  GEN_W-1:0] gen_nxt;
+  logic        [  NUM_SLOTS-1:0]              prep_r;
+  logic        [  NUM_SLOTS-1:0]              prep_nxt;
+  logic                                       phase_r;
 
   // Reset sweep of the whole RAM
-  logic                                     rsweep_r, rsweep_nxt;
-  logic        [RAM_AW-1:0]                 rsweep_addr_r, rsweep_addr_nxt;
+  logic                                       rsweep_r;
+  logic                                       rsweep_nxt;
+  logic        [     RAM_AW-1:0]              rsweep_addr_r;
+  logic        [     RAM_AW-1:0]              rsweep_addr_nxt;
 
   // Sweep of one zeroized slot
-  logic                                     zsweep_r, zsweep_nxt;
-  slot_id_t                                 zsweep_slot_r, zsweep_slot_nxt;
-  logic        [SLOT_AW-1:0]                zsweep_addr_r, zsweep_addr_nxt;
+  logic                                       zsweep_r;
+  logic                                       zsweep_nxt;
+  slot_id_t                                   zsweep_slot_r;
+  slot_id_t                                   zsweep_slot_nxt;
+  logic        [    SLOT_AW-1:0]              zsweep_addr_r;
+  logic        [    SLOT_AW-1:0]              zsweep_addr_nxt;
 
   // Read bursts
-  logic        [NUM_THREADS-1:0]            busy_r, busy_nxt;
-  logic        [NUM_THREADS-1:0]            act_r, act_nxt;
-  slot_id_t    [NUM_THREADS-1:0]            rd_slot_r, rd_slot_nxt;
-  logic        [NUM_THREADS-1:0][SLOT_AW-1:0] rd_addr_r, rd_addr_nxt;
-  logic        [NUM_THREADS-1:0][LEFT_W-1:0] rd_left_r, rd_left_nxt;
-  logic        [NUM_THREADS-1:0]            word_r, word_nxt;
-  logic        [NUM_THREADS-1:0]            last_r, last_nxt;
-  logic        [NUM_THREADS-1:0]            refuse_r, refuse_nxt;
-  logic        [NUM_THREADS-1:0]            fault_r, fault_nxt;
-  logic        [NUM_THREADS-1:0]            done_r, done_nxt;
-  logic        [NUM_THREADS-1:0]            ok_r, ok_nxt;
-  logic        [NUM_THREADS-1:0]            fault_out_r, fault_out_nxt;
-  key_info_t   [NUM_THREADS-1:0]            info_r, info_nxt;
+  logic        [NUM_THREADS-1:0]              busy_r;
+  logic        [NUM_THREADS-1:0]              busy_nxt;
+  logic        [NUM_THREADS-1:0]              act_r;
+  logic        [NUM_THREADS-1:0]              act_nxt;
+  slot_id_t    [NUM_THREADS-1:0]              rd_slot_r;
+  slot_id_t    [NUM_THREADS-1:0]              rd_slot_nxt;
+  logic        [NUM_THREADS-1:0][SLOT_AW-1:0] rd_addr_r;
+  logic        [NUM_THREADS-1:0][SLOT_AW-1:0] rd_addr_nxt;
+  logic        [NUM_THREADS-1:0][ LEFT_W-1:0] rd_left_r;
+  logic        [NUM_THREADS-1:0][ LEFT_W-1:0] rd_left_nxt;
+  logic        [NUM_THREADS-1:0]              word_r;
+  logic        [NUM_THREADS-1:0]              word_nxt;
+  logic        [NUM_THREADS-1:0]              last_r;
+  logic        [NUM_THREADS-1:0]              last_nxt;
+  logic        [NUM_THREADS-1:0]              refuse_r;
+  logic        [NUM_THREADS-1:0]              refuse_nxt;
+  logic        [NUM_THREADS-1:0]              fault_r;
+  logic        [NUM_THREADS-1:0]              fault_nxt;
+  logic        [NUM_THREADS-1:0]              done_r;
+  logic        [NUM_THREADS-1:0]              done_nxt;
+  logic        [NUM_THREADS-1:0]              ok_r;
+  logic        [NUM_THREADS-1:0]              ok_nxt;
+  logic        [NUM_THREADS-1:0]              fault_out_r;
+  logic        [NUM_THREADS-1:0]              fault_out_nxt;
+  key_info_t   [NUM_THREADS-1:0]              info_r;
+  key_info_t   [NUM_THREADS-1:0]              info_nxt;
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  logic        [NUM_THREADS-1:0]            accept;
-  logic        [NUM_THREADS-1:0]            grant;
-  slot_state_e [NUM_THREADS-1:0]            req_state;
-  logic                                     zeroize_cmd;
+  logic        [NUM_THREADS-1:0]              accept;
+  logic        [NUM_THREADS-1:0]              grant;
+  slot_state_e [NUM_THREADS-1:0]              req_state;
+  logic                                       zeroize_cmd;
 
   assign zeroize_cmd = i_ks_cmd_valid && (i_ks_cmd == KCMD_ZEROIZE) && !rsweep_r;
 
@@ -126,19 +147,19 @@ module ipk_keystore
       accept[t]          = i_key_req_valid[t] && o_key_req_ready[t];
 
       // ZEROIZE in the same cycle closes the port to this request too.
-      req_state[t] = state_r[i_key_req[t].slot];
+      req_state[t]       = state_r[i_key_req[t].slot];
       if (zeroize_cmd && (i_ks_cmd_slot == i_key_req[t].slot)) begin
         req_state[t] = SS_ZEROIZING;
       end
       grant[t] = accept[t] && key_access_ok(
-          req_state[t],
-          i_slot_meta[i_key_req[t].slot].owner_tag,
-          i_slot_meta[i_key_req[t].slot].policy,
-          i_key_req[t].owner_tag,
-          i_key_req[t].opcode,
-          i_key_req[t].prep,
-          i_key_req[t].offset,
-          i_key_req[t].words
+        req_state[t],
+        i_slot_meta[i_key_req[t].slot].owner_tag,
+        i_slot_meta[i_key_req[t].slot].policy,
+        i_key_req[t].owner_tag,
+        i_key_req[t].opcode,
+        i_key_req[t].prep,
+        i_key_req[t].offset,
+        i_key_req[t].words
       );
     end
   end
@@ -148,27 +169,27 @@ module ipk_keystore
   // ---------------------------------------------------------------------------
   // Each thread reads only in its own phase, so a burst never waits and the
   // other thread cannot change its length. Sweeps and loads use the rest.
-  logic                 rd_now;
-  logic                 rd_thread;
-  logic                 wr_take;
-  logic                 wr_keep;
-  logic                 zsweep_now;
-  logic                 ram_en;
-  logic                 ram_we;
-  logic [RAM_AW-1:0]    ram_addr;
-  logic [RAM_W-1:0]     ram_wdata;
-  logic [RAM_W-1:0]     ram_rdata;
-  logic [NUM_SLOTS-1:0] slot_read;
-  logic                 zsweep_pick;
-  slot_id_t             zsweep_pick_slot;
+  logic                     rd_now;
+  logic                     rd_thread;
+  logic                     wr_take;
+  logic                     wr_keep;
+  logic                     zsweep_now;
+  logic                     ram_en;
+  logic                     ram_we;
+  logic     [   RAM_AW-1:0] ram_addr;
+  logic     [    RAM_W-1:0] ram_wdata;
+  logic     [    RAM_W-1:0] ram_rdata;
+  logic     [NUM_SLOTS-1:0] slot_read;
+  logic                     zsweep_pick;
+  slot_id_t                 zsweep_pick_slot;
 
-  assign rd_thread     = phase_r;
-  assign rd_now        = act_r[rd_thread];
+  assign rd_thread = phase_r;
+  assign rd_now = act_r[rd_thread];
   assign o_ks_wr_ready = i_rst_n && !rsweep_r && !rd_now;
-  assign wr_take       = i_ks_wr_valid && o_ks_wr_ready;
+  assign wr_take = i_ks_wr_valid && o_ks_wr_ready;
   assign wr_keep       = wr_take && (state_r[i_ks_wr_slot] == SS_LOADING) &&
                          (i_ks_wr_addr[SLOT_AW-1:SLOT_AW-2] != PREP_AREA);
-  assign zsweep_now    = zsweep_r && !rd_now && !rsweep_r && !wr_take;
+  assign zsweep_now = zsweep_r && !rd_now && !rsweep_r && !wr_take;
 
   always_comb begin
     ram_en    = 1'b0;
@@ -326,14 +347,14 @@ module ipk_keystore
         info_nxt[t]   = '0;
         refuse_nxt[t] = !grant[t];
         if (grant[t]) begin
-          act_nxt[t]                = 1'b1;
-          rd_slot_nxt[t]            = i_key_req[t].slot;
-          rd_addr_nxt[t]            = i_key_req[t].offset;
-          rd_left_nxt[t]            = i_key_req[t].words;
-          info_nxt[t].slot_type     = i_slot_meta[i_key_req[t].slot].slot_type;
-          info_nxt[t].mod_bits      = i_slot_meta[i_key_req[t].slot].mod_bits;
-          info_nxt[t].aux_bits      = i_slot_meta[i_key_req[t].slot].aux_bits;
-          info_nxt[t].generation    = gen_r[i_key_req[t].slot];
+          act_nxt[t]             = 1'b1;
+          rd_slot_nxt[t]         = i_key_req[t].slot;
+          rd_addr_nxt[t]         = i_key_req[t].offset;
+          rd_left_nxt[t]         = i_key_req[t].words;
+          info_nxt[t].slot_type  = i_slot_meta[i_key_req[t].slot].slot_type;
+          info_nxt[t].mod_bits   = i_slot_meta[i_key_req[t].slot].mod_bits;
+          info_nxt[t].aux_bits   = i_slot_meta[i_key_req[t].slot].aux_bits;
+          info_nxt[t].generation = gen_r[i_key_req[t].slot];
         end
       end
 

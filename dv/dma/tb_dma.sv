@@ -8,10 +8,10 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int unsigned READ_LAT     = 64;
-  localparam longint     WATCHDOG     = 4_000_000;
-  localparam longint     SYNC_LIMIT   = 200_000;
-  localparam int unsigned T            = NUM_THREADS;
+  localparam int unsigned READ_LAT = 64;
+  localparam longint WATCHDOG = 4_000_000;
+  localparam longint SYNC_LIMIT = 200_000;
+  localparam int unsigned T = NUM_THREADS;
   localparam int unsigned UTIL_MIN_PCT = 95;
 
   // ---------------------------------------------------------------------------
@@ -50,62 +50,62 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic         [T-1:0]        rd_cmd_ready;
-  logic         [T-1:0]        rd_cmd_valid;
-  dma_cmd_t     [T-1:0]        rd_cmd;
-  logic         [T-1:0]        rd_word_valid;
-  logic         [T-1:0]        rd_word_ready;
-  logic         [T-1:0][  5:0] rd_word_index;
-  word_t        [T-1:0]        rd_word;
-  logic         [T-1:0]        rd_done;
-  logic         [T-1:0][  1:0] rd_resp;
-  logic         [T-1:0]        wr_cmd_valid;
-  logic         [T-1:0]        wr_cmd_ready;
-  dma_cmd_t     [T-1:0]        wr_cmd;
-  logic         [T-1:0]        wr_word_ready;
-  logic         [T-1:0]        wr_word_valid;
-  word_t        [T-1:0]        wr_word;
-  logic         [T-1:0]        wr_done;
-  logic         [T-1:0][  1:0] wr_resp;
-  logic                        rec_valid;
-  logic                        rec_ready;
-  dma_rec_cmd_t                rec;
-  logic                        rec_done;
-  logic                 [ 1:0] rec_resp;
+  logic         [        T-1:0]      rd_cmd_ready;
+  logic         [        T-1:0]      rd_cmd_valid;
+  dma_cmd_t     [        T-1:0]      rd_cmd;
+  logic         [        T-1:0]      rd_word_valid;
+  logic         [        T-1:0]      rd_word_ready;
+  logic         [        T-1:0][5:0] rd_word_index;
+  word_t        [        T-1:0]      rd_word;
+  logic         [        T-1:0]      rd_done;
+  logic         [        T-1:0][1:0] rd_resp;
+  logic         [        T-1:0]      wr_cmd_valid;
+  logic         [        T-1:0]      wr_cmd_ready;
+  dma_cmd_t     [        T-1:0]      wr_cmd;
+  logic         [        T-1:0]      wr_word_ready;
+  logic         [        T-1:0]      wr_word_valid;
+  word_t        [        T-1:0]      wr_word;
+  logic         [        T-1:0]      wr_done;
+  logic         [        T-1:0][1:0] wr_resp;
+  logic                              rec_valid;
+  logic                              rec_ready;
+  dma_rec_cmd_t                      rec;
+  logic                              rec_done;
+  logic         [          1:0]      rec_resp;
 
-  logic                        awvalid;
-  logic                        awready;
-  logic         [ AXI_IDW-1:0] awid;
-  logic         [  AXI_AW-1:0] awaddr;
-  logic         [         7:0] awlen;
-  logic         [         2:0] awsize;
-  logic         [         1:0] awburst;
-  logic         [         3:0] awcache;
-  logic         [         2:0] awprot;
-  logic                        wvalid;
-  logic                        wready;
-  logic         [  AXI_DW-1:0] wdata;
-  logic         [AXI_STRBW-1:0] wstrb;
-  logic                        wlast;
-  logic                        bvalid;
-  logic                        bready;
-  logic         [ AXI_IDW-1:0] bid;
-  logic         [         1:0] bresp;
-  logic                        arvalid;
-  logic                        arready;
-  logic         [ AXI_IDW-1:0] arid;
-  logic         [  AXI_AW-1:0] araddr;
-  logic         [         7:0] arlen;
-  logic         [         2:0] arsize;
-  logic         [         1:0] arburst;
-  logic         [         3:0] arcache;
-  logic         [         2:0] arprot;
-  logic                        rvalid;
-  logic                        rready;
-  logic         [ AXI_IDW-1:0] rid;
-  logic         [  AXI_DW-1:0] rdata;
-  logic         [         1:0] rresp;
-  logic                        rlast;
+  logic                              awvalid;
+  logic                              awready;
+  logic         [  AXI_IDW-1:0]      awid;
+  logic         [   AXI_AW-1:0]      awaddr;
+  logic         [          7:0]      awlen;
+  logic         [          2:0]      awsize;
+  logic         [          1:0]      awburst;
+  logic         [          3:0]      awcache;
+  logic         [          2:0]      awprot;
+  logic                              wvalid;
+  logic                              wready;
+  logic         [   AXI_DW-1:0]      wdata;
+  logic         [AXI_STRBW-1:0]      wstrb;
+  logic                              wlast;
+  logic                              bvalid;
+  logic                              bready;
+  logic         [  AXI_IDW-1:0]      bid;
+  logic         [          1:0]      bresp;
+  logic                              arvalid;
+  logic                              arready;
+  logic         [  AXI_IDW-1:0]      arid;
+  logic         [   AXI_AW-1:0]      araddr;
+  logic         [          7:0]      arlen;
+  logic         [          2:0]      arsize;
+  logic         [          1:0]      arburst;
+  logic         [          3:0]      arcache;
+  logic         [          2:0]      arprot;
+  logic                              rvalid;
+  logic                              rready;
+  logic         [  AXI_IDW-1:0]      rid;
+  logic         [   AXI_DW-1:0]      rdata;
+  logic         [          1:0]      rresp;
+  logic                              rlast;
 
   ipk_dma u_dut (
       .i_clk          (clk),
@@ -170,10 +170,10 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Byte-level memory
   // ---------------------------------------------------------------------------
-  byte unsigned    mem       [longint unsigned];
-  longint unsigned err_lo    [$];
-  longint unsigned err_hi    [$];
-  int              err_resp  [$];
+  byte unsigned    mem     [longint unsigned];
+  longint unsigned err_lo  [$];
+  longint unsigned err_hi  [$];
+  int              err_resp[$];
 
   function automatic byte unsigned fill_byte(longint unsigned addr);
     return byte'(addr * 151 + (addr >> 8) * 13 + (addr >> 16) * 7 + (addr >> 32));
@@ -205,7 +205,7 @@ module tb_dma;
     longint          due;
   } rburst_t;
 
-  rburst_t rq[$];
+  rburst_t rq           [$];
   int      r_cur;
   int      r_beat;
   int      rq_max;
@@ -308,7 +308,7 @@ module tb_dma;
   } bresp_t;
 
   wburst_t awq[$];
-  bresp_t  bq[$];
+  bresp_t  bq [$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -442,9 +442,15 @@ module tb_dma;
             end else if (int'(rd_word_index[t]) != k) begin
               fail($sformatf("thread %0d word index %0d, expected %0d", t, rd_word_index[t], k));
             end else if (rd_word[t] !== rexp_q[t][0].words[k]) begin
-              fail($sformatf("thread %0d addr %h len %0d word %0d: %h, expected %h", t,
-                             rexp_q[t][0].addr, rexp_q[t][0].len, k, rd_word[t],
-                             rexp_q[t][0].words[k]));
+              fail($sformatf(
+                   "thread %0d addr %h len %0d word %0d: %h, expected %h",
+                   t,
+                   rexp_q[t][0].addr,
+                   rexp_q[t][0].len,
+                   k,
+                   rd_word[t],
+                   rexp_q[t][0].words[k]
+                   ));
             end
             rexp_q[t][0].got++;
           end
@@ -458,13 +464,25 @@ module tb_dma;
             automatic int n = (e.len + 7) / 8;
             automatic bit ok = 1'b1;
             if (int'(rd_resp[t]) != e.resp) begin
-              fail($sformatf("thread %0d read addr %h len %0d resp %0d, expected %0d", t,
-                             e.addr, e.len, rd_resp[t], e.resp));
+              fail($sformatf(
+                   "thread %0d read addr %h len %0d resp %0d, expected %0d",
+                   t,
+                   e.addr,
+                   e.len,
+                   rd_resp[t],
+                   e.resp
+                   ));
               ok = 1'b0;
             end
             if (e.resp == 0 && e.got != n) begin
-              fail($sformatf("thread %0d read addr %h len %0d gave %0d of %0d words", t, e.addr,
-                             e.len, e.got, n));
+              fail($sformatf(
+                   "thread %0d read addr %h len %0d gave %0d of %0d words",
+                   t,
+                   e.addr,
+                   e.len,
+                   e.got,
+                   n
+                   ));
               ok = 1'b0;
             end
             if (e.resp != 0) begin
@@ -487,15 +505,15 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Write clients
   // ---------------------------------------------------------------------------
-  cmd_t            wcmd_q    [T][$];
-  bit              w_busy    [T];
-  cmd_t            w_cur     [T];
-  byte unsigned    w_bytes   [T][512];
-  byte unsigned    w_before  [T][600];
-  word_t           w_words   [T][64];
-  int              w_next    [T];
-  int              w_resp    [T];
-  longint          w_err_cyc [T];
+  cmd_t         wcmd_q   [T] [  $];
+  bit           w_busy   [T];
+  cmd_t         w_cur    [T];
+  byte unsigned w_bytes  [T] [512];
+  byte unsigned w_before [T] [600];
+  word_t        w_words  [T] [ 64];
+  int           w_next   [T];
+  int           w_resp   [T];
+  longint       w_err_cyc[T];
 
   for (genvar t = 0; t < T; t++) begin : g_wr_client
     always @(posedge clk) begin
@@ -509,7 +527,7 @@ module tb_dma;
           wr_cmd_valid[t] <= 1'b0;
         end else if (!w_busy[t] && !wr_cmd_valid[t] && wcmd_q[t].size() > 0) begin
           automatic cmd_t c = wcmd_q[t].pop_front();
-          automatic int n = (c.len + 7) / 8;
+          automatic int   n = (c.len + 7) / 8;
           w_cur[t]  <= c;
           w_busy[t] <= 1'b1;
           w_next[t] <= 0;
@@ -525,10 +543,10 @@ module tb_dma;
             end
             w_words[t][k] = w;
           end
-          wr_cmd_valid[t]     <= 1'b1;
-          wr_cmd[t].addr      <= c.addr;
-          wr_cmd[t].len_m1    <= BYTES_W'(c.len - 1);
-          wr_cmd[t].raw       <= 1'b0;
+          wr_cmd_valid[t]  <= 1'b1;
+          wr_cmd[t].addr   <= c.addr;
+          wr_cmd[t].len_m1 <= BYTES_W'(c.len - 1);
+          wr_cmd[t].raw    <= 1'b0;
         end
 
         if (wr_word_valid[t] && wr_word_ready[t]) begin
@@ -552,15 +570,21 @@ module tb_dma;
         end
 
         if (wr_done[t]) begin
-          automatic bit ok = 1'b1;
+          automatic bit   ok = 1'b1;
           automatic cmd_t c = w_cur[t];
           if (!w_busy[t]) begin
             fail($sformatf("thread %0d write done with no command", t));
             ok = 1'b0;
           end
           if (int'(wr_resp[t]) != w_resp[t]) begin
-            fail($sformatf("thread %0d write addr %h len %0d resp %0d, expected %0d", t, c.addr,
-                           c.len, wr_resp[t], w_resp[t]));
+            fail($sformatf(
+                 "thread %0d write addr %h len %0d resp %0d, expected %0d",
+                 t,
+                 c.addr,
+                 c.len,
+                 wr_resp[t],
+                 w_resp[t]
+                 ));
             ok = 1'b0;
           end
           for (int i = 0; i < c.len + 64; i++) begin
@@ -568,8 +592,17 @@ module tb_dma;
             automatic bit in_str = (i >= 32 && i < 32 + c.len);
             automatic byte unsigned want = in_str ? w_bytes[t][i-32] : w_before[t][i];
             if ((w_resp[t] == 0 || !in_str) && mem_get(a) != want && ok) begin
-              fail($sformatf("thread %0d write addr %h len %0d byte at %h is %h, expected %h", t,
-                             c.addr, c.len, a, mem_get(a), want));
+              fail($sformatf(
+                   "thread %0d write addr %h len %0d byte at %h is %h, expected %h",
+                   t,
+                   c.addr,
+                   c.len,
+                   a,
+                   mem_get(
+                       a
+                   ),
+                   want
+                   ));
               ok = 1'b0;
             end
           end
@@ -588,10 +621,10 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Record client
   // ---------------------------------------------------------------------------
-  longint unsigned ccmd_q[$];
-  bit              c_busy;
-  longint unsigned c_addr;
-  logic [127:0]    c_data;
+  longint unsigned         ccmd_q [$];
+  bit                      c_busy;
+  longint unsigned         c_addr;
+  logic            [127:0] c_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -659,7 +692,7 @@ module tb_dma;
     int    fd;
     string op;
     longint unsigned a, b, c, d;
-    int    phase;
+    int phase;
 
     passed  = 0;
     failed  = 0;
@@ -667,8 +700,8 @@ module tb_dma;
     util_on = 1'b0;
     rst_n   = 1'b0;
     for (int t = 0; t < T; t++) begin
-      rd_cmd[t] = '0;
-      wr_cmd[t] = '0;
+      rd_cmd[t]  = '0;
+      wr_cmd[t]  = '0;
       wr_word[t] = '0;
     end
     rec = '0;
@@ -679,11 +712,13 @@ module tb_dma;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
 
-    while ($fscanf(fd, "%s %h %h %h %h\n", op, a, b, c, d) == 5) begin
+    while ($fscanf(
+        fd, "%s %h %h %h %h\n", op, a, b, c, d
+    ) == 5) begin
       case (op)
-        "R": rcmd_q[a].push_back('{b, int'(c), d[0]});
-        "W": wcmd_q[a].push_back('{b, int'(c), 1'b0});
-        "C": ccmd_q.push_back(b);
+        "R":     rcmd_q[a].push_back('{b, int'(c), d[0]});
+        "W":     wcmd_q[a].push_back('{b, int'(c), 1'b0});
+        "C":     ccmd_q.push_back(b);
         "E": begin
           err_lo.push_back(a);
           err_hi.push_back(b);
@@ -694,7 +729,7 @@ module tb_dma;
           err_hi.delete();
           err_resp.delete();
         end
-        "B": bp = int'(a);
+        "B":     bp = int'(a);
         "P": begin
           phase = int'(a);
           $display("phase %0d at cycle %0d, %0d passed", phase, cyc, passed);
@@ -710,8 +745,9 @@ module tb_dma;
             automatic longint span = util_last - util_first + 1;
             automatic int pct = int'((util_beats * 100) / span);
             util_on = 1'b0;
-            $display("read data channel: %0d beats in %0d cycles (%0d%%), %0d bursts outstanding at most",
-                     util_beats, span, pct, util_max_out);
+            $display(
+                "read data channel: %0d beats in %0d cycles (%0d%%), %0d bursts outstanding at most",
+                util_beats, span, pct, util_max_out);
             if (util_max_out != 8) fail("eight reads were not outstanding");
             else passed++;
             if (pct < UTIL_MIN_PCT) fail($sformatf("read data channel below %0d%%", UTIL_MIN_PCT));

@@ -8,11 +8,11 @@ module tb_keystore;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam longint     WATCHDOG    = 200_000;
-  localparam int unsigned T          = NUM_THREADS;
-  localparam int unsigned S          = NUM_SLOTS;
+  localparam longint WATCHDOG = 200_000;
+  localparam int unsigned T = NUM_THREADS;
+  localparam int unsigned S = NUM_SLOTS;
   localparam int unsigned RESET_SWEEP = NUM_SLOTS * SLOT_WORDS;
-  localparam int unsigned KEY_WORDS  = 192;
+  localparam int unsigned KEY_WORDS = 192;
   localparam logic [POLICY_W-1:0] ALL_POLICY = 16'h001F;
 
   // ---------------------------------------------------------------------------
@@ -58,20 +58,20 @@ module tb_keystore;
   slot_id_t                             wr_slot;
   logic        [SLOT_AW-1:0]            wr_addr;
   word_t                                wr_data;
-  slot_meta_t  [S-1:0]                  meta;
-  slot_state_e [S-1:0]                  state;
-  logic        [S-1:0][GEN_W-1:0]       gen;
+  slot_meta_t  [      S-1:0]            meta;
+  slot_state_e [      S-1:0]            state;
+  logic        [      S-1:0][GEN_W-1:0] gen;
   logic                                 sweep_busy;
-  logic        [S-1:0]                  prep_req;
-  logic        [T-1:0]                  req_valid;
-  logic        [T-1:0]                  req_ready;
-  key_req_t    [T-1:0]                  req;
-  logic        [T-1:0]                  word_valid;
-  word_t       [T-1:0]                  word;
-  logic        [T-1:0]                  done;
-  logic        [T-1:0]                  ok;
-  logic        [T-1:0]                  fault;
-  key_info_t   [T-1:0]                  info;
+  logic        [      S-1:0]            prep_req;
+  logic        [      T-1:0]            req_valid;
+  logic        [      T-1:0]            req_ready;
+  key_req_t    [      T-1:0]            req;
+  logic        [      T-1:0]            word_valid;
+  word_t       [      T-1:0]            word;
+  logic        [      T-1:0]            done;
+  logic        [      T-1:0]            ok;
+  logic        [      T-1:0]            fault;
+  key_info_t   [      T-1:0]            info;
 
   ipk_keystore u_dut (
       .i_clk           (clk),
@@ -113,13 +113,13 @@ module tb_keystore;
   // Read port monitor
   // ---------------------------------------------------------------------------
   // Samples two time units after each edge, where the cycle's values are settled.
-  word_t     got_words [T][$];
-  longint    got_cycle [T][$];
-  int        got_done  [T];
-  bit        got_ok    [T];
-  bit        got_fault [T];
-  key_info_t got_info  [T];
-  longint    done_cycle[T];
+  word_t     got_words  [T] [$];
+  longint    got_cycle  [T] [$];
+  int        got_done   [T];
+  bit        got_ok     [T];
+  bit        got_fault  [T];
+  key_info_t got_info   [T];
+  longint    done_cycle [T];
   int        prep_pulses[S];
 
   always @(posedge clk) begin
@@ -254,12 +254,16 @@ module tb_keystore;
       automatic bit same = (got_words[t].size() == int'(r.words));
       for (int i = 0; same && i < int'(r.words); i++) begin
         same = (got_words[t][i] == model[r.slot][int'(r.offset)+i]);
-        if (!same) $display("  word %0d is %h, expected %h", i, got_words[t][i],
-                            model[r.slot][int'(r.offset)+i]);
+        if (!same)
+          $display(
+              "  word %0d is %h, expected %h", i, got_words[t][i], model[r.slot][int'(r.offset)+i]
+          );
       end
       check(same, {what, ": words match the model"});
-      check(got_info[t].generation == gen[r.slot] && got_info[t].mod_bits == meta[r.slot].mod_bits &&
-            got_info[t].slot_type == meta[r.slot].slot_type, {what, ": key info"});
+      check(
+          got_info[t].generation == gen[r.slot] && got_info[t].mod_bits == meta[r.slot].mod_bits &&
+            got_info[t].slot_type == meta[r.slot].slot_type,
+          {what, ": key info"});
     end else begin
       check(got_words[t].size() == 0, {what, ": no words on a refused read"});
     end
@@ -313,8 +317,8 @@ module tb_keystore;
     t0 = cyc;
     while (sweep_busy) tick();
     sweep_cycles = int'(cyc - t0);
-    check(sweep_cycles >= RESET_SWEEP && sweep_cycles <= RESET_SWEEP + 2,
-          $sformatf("reset sweep took %0d cycles", sweep_cycles));
+    check(sweep_cycles >= RESET_SWEEP && sweep_cycles <= RESET_SWEEP + 2, $sformatf(
+          "reset sweep took %0d cycles", sweep_cycles));
     for (int s = 0; s < S; s++) begin
       check(state[s] == SS_EMPTY && gen[s] == '0, $sformatf("slot %0d EMPTY after reset", s));
     end
@@ -334,15 +338,16 @@ module tb_keystore;
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 250, 7), 0, "read past the slot end");
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 0, 0), 0, "zero-length read");
     read_check(0, make_req(0, 16'h1234, OP_MODEXP, 0, 8), 0, "job type without a policy bit");
-    read_check(0, make_req(0, 16'h1234, OP_SLOT_PREP, 0, 8, 1), 0, "preparation read of a READY slot");
+    read_check(0, make_req(0, 16'h1234, OP_SLOT_PREP, 0, 8, 1), 0,
+               "preparation read of a READY slot");
     begin
-      automatic job_op_e ops[5] = '{OP_DH, OP_RSA_CRT, OP_ECDSA_SIGN, OP_ECDH, OP_X25519};
+      automatic job_op_e ops [5] = '{OP_DH, OP_RSA_CRT, OP_ECDSA_SIGN, OP_ECDH, OP_X25519};
       automatic int      bits[5] = '{POL_DH, POL_RSA_CRT, POL_ECDSA_SIGN, POL_ECDH, POL_X25519};
       for (int p = 0; p < 5; p++) begin
         load_slot(1 + p, 4, 10 + p, 16'h0A00 + 16'(p), 16'(1) << bits[p]);
         for (int q = 0; q < 5; q++) begin
-          read_check(p % 2, make_req(1 + p, 16'h0A00 + 16'(p), ops[q], 0, 4), p == q,
-                     $sformatf("policy bit %0d, job %s", bits[p], ops[q].name()));
+          read_check(p % 2, make_req(1 + p, 16'h0A00 + 16'(p), ops[q], 0, 4), p == q, $sformatf(
+                     "policy bit %0d, job %s", bits[p], ops[q].name()));
         end
       end
     end
@@ -361,11 +366,11 @@ module tb_keystore;
     read_check(0, make_req(7, 16'h7777, OP_DH, 0, 1), 0, "LOADING slot");
     // Request presented in the one PREPARING cycle
     command(7, KCMD_LOCK);
-    req[0]       = make_req(7, 16'h7777, OP_DH, 0, 4);
-    req[1]       = make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1);
+    req[0] = make_req(7, 16'h7777, OP_DH, 0, 4);
+    req[1] = make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1);
     clear_got(0);
     clear_got(1);
-    req_valid    = '1;
+    req_valid = '1;
     check(state[7] == SS_PREPARING && (&req_ready), "both requests meet PREPARING");
     tick();
     req_valid = '0;
@@ -391,7 +396,7 @@ module tb_keystore;
       req_valid[0] = 1'b0;
       c0 = cyc;
       wait_done(0);
-      alone = done_cycle[0] - c0;
+      alone  = done_cycle[0] - c0;
 
       req[0] = make_req(0, 16'h1234, OP_RSA_CRT, 0, 64);
       req[1] = make_req(0, 16'h1234, OP_DH, 64, 64);
@@ -430,7 +435,8 @@ module tb_keystore;
     write_word(6, 0, 64'hDEAD);
     check(state[6] == SS_EMPTY, "write to an EMPTY slot is ignored");
     load_slot(6, 2, 31, 16'h0606, ALL_POLICY);
-    read_check(1, make_req(6, 16'h0606, OP_DH, 0, 256), 1, "zeroized slot reads back zero beyond the new key");
+    read_check(1, make_req(6, 16'h0606, OP_DH, 0, 256), 1,
+               "zeroized slot reads back zero beyond the new key");
     g = int'(gen[6]);
     command(6, KCMD_ZEROIZE);
     check(state[6] == SS_ZEROIZING && int'(gen[6]) == g + 1, "zeroize READY slot");
@@ -462,7 +468,7 @@ module tb_keystore;
     g = int'(gen[4]);
     command(4, KCMD_ZEROIZE);
     check(got_done[0] == 0, "zeroize lands inside the burst");
-    req[1]       = make_req(4, 16'h0404, OP_ECDH, 0, 4);
+    req[1] = make_req(4, 16'h0404, OP_ECDH, 0, 4);
     clear_got(1);
     req_valid[1] = 1'b1;
     tick();
@@ -485,7 +491,7 @@ module tb_keystore;
     // Zeroize in the cycle a request is taken
     $display("test: zeroize and request in one cycle");
     load_slot(3, 4, 60, 16'h0303, ALL_POLICY);
-    req[0]       = make_req(3, 16'h0303, OP_DH, 0, 4);
+    req[0] = make_req(3, 16'h0303, OP_DH, 0, 4);
     clear_got(0);
     req_valid[0] = 1'b1;
     cmd_valid    = 1'b1;
@@ -509,7 +515,8 @@ module tb_keystore;
     command(2, KCMD_LOCK);
     tick();
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 5, 1), 1, "write to a READY slot ignored");
-    read_check(1, make_req(2, 16'h0202, OP_RSA_CRT, 200, 1), 1, "write to the constants area ignored");
+    read_check(1, make_req(2, 16'h0202, OP_RSA_CRT, 200, 1), 1,
+               "write to the constants area ignored");
 
     // Parity error
     $display("test: parity error");
