@@ -2,7 +2,6 @@
 // tb_regs.sv : bench of the host and root-of-trust register ports
 // =============================================================================
 
-`timescale 1ns / 1ps
 
 module tb_regs;
   import ipk_pkg::*;
@@ -293,7 +292,7 @@ module tb_regs;
         endcase
       end
       if (ks_wr_valid && ks_wr_ready) begin
-        key_words.push_back('{slot: ks_wr_slot, addr: ks_wr_addr, data: ks_wr_data});
+        key_words.push_back('{slot: int'(ks_wr_slot), addr: int'(ks_wr_addr), data: ks_wr_data});
         ks_wait <= 0;
       end else if (ks_wr_valid) begin
         ks_wait <= ks_wait + 1;
@@ -651,13 +650,13 @@ module tb_regs;
   task automatic neighbours_pattern();
     for (int q = 0; q < QUEUES; q++) begin
       q_state[q]     = queue_state_e'(q % 4);
-      sq_head[q]     = ring_idx_t'(12'h100 + q);
-      sq_tail[q]     = ring_idx_t'(12'h200 + q);
+      sq_head[q]     = ring_idx_t'(32'h100 + q);
+      sq_tail[q]     = ring_idx_t'(32'h200 + q);
       q_err_code[q]  = (q % 2 == 1) ? ST_KEY_ACCESS : ST_WRITE_ERROR;
-      q_err_index[q] = ring_idx_t'(12'hA00 + q);
+      q_err_index[q] = ring_idx_t'(32'hA00 + q);
       q_err_valid[q] = q[0];
-      cq_head[q]     = ring_idx_t'(12'h300 + q);
-      cq_tail[q]     = ring_idx_t'(12'hFF0 + q);
+      cq_head[q]     = ring_idx_t'(32'h300 + q);
+      cq_tail[q]     = ring_idx_t'(32'hFF0 + q);
       cq_phase[q]    = q[1];
       job_count[q]   = 32'h1000_0000 + q;
       err_count[q]   = 32'h2000_0000 + q;
@@ -861,9 +860,9 @@ module tb_regs;
       check(resp == OKAY, $sformatf("host write order %0d", orders[i]));
       shadow[2][rw_index('h34)] = 32'(100 + i);
       expect_read(HOST, qreg(2, 'h34), 32'(100 + i), OKAY, "host order readback");
-      write_ordered(ROT, 12'h000, 32'(i + 1), 4'hF, orders[i], 0, resp);
+      write_ordered(ROT, 13'h000, 32'(i + 1), 4'hF, orders[i], 0, resp);
       check(resp == OKAY, $sformatf("root-of-trust write order %0d", orders[i]));
-      expect_read(ROT, 12'h000, 32'(i + 1), OKAY, "root-of-trust order readback");
+      expect_read(ROT, 13'h000, 32'(i + 1), OKAY, "root-of-trust order readback");
     end
 
     // B and R held until taken
@@ -877,7 +876,7 @@ module tb_regs;
     join
     shadow[2][rw_index('h38)] = 32'h55;
     check(resp == OKAY, "delayed B response");
-    write_reg(ROT, 12'h000, 32'h0, resp);
+    write_reg(ROT, 13'h000, 32'h0, resp);
   endtask
 
   task automatic test_back_to_back();
@@ -927,8 +926,8 @@ module tb_regs;
       fork
         write_reg(HOST, qreg(4, 'h38), 32'(i + 10), wresp);
         read_reg(HOST, qreg(5, 'h38), data, rresp);
-        write_reg(ROT, 12'h040 + 12'(4 * i), 32'(16'hBEE0 + i), wresp);
-        expect_read(ROT, 12'h024, 32'h0, OKAY, "slot status during host traffic");
+        write_reg(ROT, 13'h040 + 13'(4 * i), 32'(16'hBEE0 + i), wresp);
+        expect_read(ROT, 13'h024, 32'h0, OKAY, "slot status during host traffic");
       join
       shadow[4][rw_index('h38)] = 32'(i + 10);
       check(wresp == OKAY && rresp == OKAY && data == shadow[5][rw_index('h38)],
@@ -951,8 +950,8 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   task automatic expect_slot(input int slot, input slot_state_e state, input string what);
     logic [1:0] resp;
-    write_reg(ROT, 12'h000, 32'(slot), resp);
-    expect_read(ROT, 12'h024, 32'(state) | (32'(slot_gen[slot]) << 8), OKAY, what);
+    write_reg(ROT, 13'h000, 32'(slot), resp);
+    expect_read(ROT, 13'h024, 32'(state) | (32'(slot_gen[slot]) << 8), OKAY, what);
   endtask
 
   task automatic test_rot_reset_values();
@@ -969,9 +968,9 @@ module tb_regs;
         'h024,
         'h028
     };
-    foreach (offsets[i]) expect_read(ROT, 12'(offsets[i]), 32'h0, OKAY, "root-of-trust reset");
+    foreach (offsets[i]) expect_read(ROT, 13'(offsets[i]), 32'h0, OKAY, "root-of-trust reset");
     for (int q = 0; q < QUEUES; q++) begin
-      expect_read(ROT, 12'h040 + 12'(4 * q), 32'h0, OKAY, "queue owner reset");
+      expect_read(ROT, 13'h040 + 13'(4 * q), 32'h0, OKAY, "queue owner reset");
     end
     check(slot_meta == '0 && owner_tag == '0, "metadata and tags cleared by reset");
   endtask
@@ -979,20 +978,20 @@ module tb_regs;
   task automatic test_rot_undefined();
     int undefined[6] = '{'h02C, 'h030, 'h03C, 'h080, 'h400, 'hFFC};
     foreach (undefined[i]) begin
-      expect_read(ROT, 12'(undefined[i]), 32'h0, DECERR, "root-of-trust undefined read");
-      expect_write(ROT, 12'(undefined[i]), 32'h1, DECERR, "root-of-trust undefined write");
+      expect_read(ROT, 13'(undefined[i]), 32'h0, DECERR, "root-of-trust undefined read");
+      expect_write(ROT, 13'(undefined[i]), 32'h1, DECERR, "root-of-trust undefined write");
     end
-    expect_write(ROT, 12'h024, 32'h3, SLVERR, "SLOT_STATUS read-only");
-    expect_write(ROT, 12'h028, 32'h0, SLVERR, "STATUS read-only");
-    expect_read(ROT, 12'h004, 32'h0, OKAY, "SLOT_CMD reads 0");
+    expect_write(ROT, 13'h024, 32'h3, SLVERR, "SLOT_STATUS read-only");
+    expect_write(ROT, 13'h028, 32'h0, SLVERR, "STATUS read-only");
+    expect_read(ROT, 13'h004, 32'h0, OKAY, "SLOT_CMD reads 0");
     check(ks_commands.size() == 0, "no command from refused writes");
   endtask
 
   task automatic load_words(input int slot, input int count, input logic [31:0] seed_word);
     logic [1:0] resp;
     for (int w = 0; w < count; w++) begin
-      expect_write(ROT, 12'h008, seed_word ^ 32'(w), OKAY, "DATA_LO");
-      write_reg(ROT, 12'h00C, ~seed_word + 32'(w), resp);
+      expect_write(ROT, 13'h008, seed_word ^ 32'(w), OKAY, "DATA_LO");
+      write_reg(ROT, 13'h00C, ~seed_word + 32'(w), resp);
       check(resp == OKAY, "DATA_HI commit");
     end
   endtask
@@ -1003,36 +1002,36 @@ module tb_regs;
     int expected_words;
     slot = 5;
     ks_ready_delay = 3;
-    write_reg(ROT, 12'h000, 32'h0000_00FD, resp);
+    write_reg(ROT, 13'h000, 32'h0000_00FD, resp);
     check(resp == OKAY, "SLOT_SEL write");
-    expect_read(ROT, 12'h000, 32'd5, OKAY, "SLOT_SEL holds three bits");
+    expect_read(ROT, 13'h000, 32'd5, OKAY, "SLOT_SEL holds three bits");
 
     // Writes that need LOADING
-    expect_write(ROT, 12'h00C, 32'h1, SLVERR, "DATA_HI while EMPTY");
-    expect_write(ROT, 12'h010, 32'h1, SLVERR, "SLOT_ADDR while EMPTY");
-    expect_write(ROT, 12'h014, 32'h1, SLVERR, "SLOT_TYPE while EMPTY");
-    expect_write(ROT, 12'h018, 32'h1, SLVERR, "SLOT_BITS while EMPTY");
-    expect_write(ROT, 12'h01C, 32'h1, SLVERR, "SLOT_OWNER while EMPTY");
-    expect_write(ROT, 12'h020, 32'h1, SLVERR, "SLOT_POLICY while EMPTY");
-    expect_write(ROT, 12'h004, 32'd2, SLVERR, "LOCK while EMPTY");
+    expect_write(ROT, 13'h00C, 32'h1, SLVERR, "DATA_HI while EMPTY");
+    expect_write(ROT, 13'h010, 32'h1, SLVERR, "SLOT_ADDR while EMPTY");
+    expect_write(ROT, 13'h014, 32'h1, SLVERR, "SLOT_TYPE while EMPTY");
+    expect_write(ROT, 13'h018, 32'h1, SLVERR, "SLOT_BITS while EMPTY");
+    expect_write(ROT, 13'h01C, 32'h1, SLVERR, "SLOT_OWNER while EMPTY");
+    expect_write(ROT, 13'h020, 32'h1, SLVERR, "SLOT_POLICY while EMPTY");
+    expect_write(ROT, 13'h004, 32'd2, SLVERR, "LOCK while EMPTY");
 
     // LOAD
     ks_commands.delete();
-    expect_write(ROT, 12'h004, 32'd1, OKAY, "LOAD");
+    expect_write(ROT, 13'h004, 32'd1, OKAY, "LOAD");
     expect_slot(slot, SS_LOADING, "LOADING after LOAD");
-    expect_write(ROT, 12'h004, 32'd1, SLVERR, "LOAD while LOADING");
+    expect_write(ROT, 13'h004, 32'd1, SLVERR, "LOAD while LOADING");
     check(ks_commands.size() == 1 && ks_commands[0] == slot * 4 + 1, "LOAD reaches key store");
 
     // Metadata
-    expect_write(ROT, 12'h014, 32'd2, SLVERR, "SLOT_TYPE 2 refused");
-    expect_write(ROT, 12'h014, 32'd1, OKAY, "SLOT_TYPE ECC");
-    expect_write(ROT, 12'h018, 32'hFFFF_FFFF, OKAY, "SLOT_BITS");
-    expect_write(ROT, 12'h01C, 32'h1234_ABCD, OKAY, "SLOT_OWNER");
-    expect_write(ROT, 12'h020, 32'hFFFF_0009, OKAY, "SLOT_POLICY");
-    expect_read(ROT, 12'h014, 32'd1, OKAY, "SLOT_TYPE readback");
-    expect_read(ROT, 12'h018, 32'h1FFF_1FFF, OKAY, "SLOT_BITS readback");
-    expect_read(ROT, 12'h01C, 32'h0000_ABCD, OKAY, "SLOT_OWNER readback");
-    expect_read(ROT, 12'h020, 32'h0000_0009, OKAY, "SLOT_POLICY readback");
+    expect_write(ROT, 13'h014, 32'd2, SLVERR, "SLOT_TYPE 2 refused");
+    expect_write(ROT, 13'h014, 32'd1, OKAY, "SLOT_TYPE ECC");
+    expect_write(ROT, 13'h018, 32'hFFFF_FFFF, OKAY, "SLOT_BITS");
+    expect_write(ROT, 13'h01C, 32'h1234_ABCD, OKAY, "SLOT_OWNER");
+    expect_write(ROT, 13'h020, 32'hFFFF_0009, OKAY, "SLOT_POLICY");
+    expect_read(ROT, 13'h014, 32'd1, OKAY, "SLOT_TYPE readback");
+    expect_read(ROT, 13'h018, 32'h1FFF_1FFF, OKAY, "SLOT_BITS readback");
+    expect_read(ROT, 13'h01C, 32'h0000_ABCD, OKAY, "SLOT_OWNER readback");
+    expect_read(ROT, 13'h020, 32'h0000_0009, OKAY, "SLOT_POLICY readback");
     check(
         slot_meta[slot].slot_type == SLOT_ECC && slot_meta[slot].mod_bits == 13'h1FFF &&
           slot_meta[slot].aux_bits == 13'h1FFF && slot_meta[slot].owner_tag == 16'hABCD &&
@@ -1053,13 +1052,13 @@ module tb_regs;
         check(!rot_bvalid, "B waits for the key store");
       end
     join
-    expect_read(ROT, 12'h010, 32'd3, OKAY, "SLOT_ADDR after three words");
-    expect_read(ROT, 12'h008, 32'h0, OKAY, "DATA_LO reads 0");
-    expect_write(ROT, 12'h010, 32'd190, OKAY, "SLOT_ADDR set");
+    expect_read(ROT, 13'h010, 32'd3, OKAY, "SLOT_ADDR after three words");
+    expect_read(ROT, 13'h008, 32'h0, OKAY, "DATA_LO reads 0");
+    expect_write(ROT, 13'h010, 32'd190, OKAY, "SLOT_ADDR set");
     ks_ready_delay = 0;
     load_words(slot, 2, 32'h5EED_0000);
-    expect_read(ROT, 12'h010, 32'd192, OKAY, "SLOT_ADDR at limit");
-    expect_write(ROT, 12'h00C, 32'h1, SLVERR, "DATA_HI at address 192");
+    expect_read(ROT, 13'h010, 32'd192, OKAY, "SLOT_ADDR at limit");
+    expect_write(ROT, 13'h00C, 32'h1, SLVERR, "DATA_HI at address 192");
     expected_words = 5;
     check(key_words.size() == expected_words, $sformatf("%0d key words written", key_words.size()));
     if (key_words.size() == expected_words) begin
@@ -1073,64 +1072,64 @@ module tb_regs;
     end
 
     // A word committed without a new low half has a zero low half
-    expect_write(ROT, 12'h010, 32'd7, OKAY, "SLOT_ADDR 7");
+    expect_write(ROT, 13'h010, 32'd7, OKAY, "SLOT_ADDR 7");
     key_words.delete();
-    expect_write(ROT, 12'h00C, 32'hAAAA_5555, OKAY, "DATA_HI alone");
+    expect_write(ROT, 13'h00C, 32'hAAAA_5555, OKAY, "DATA_HI alone");
     check(
         key_words.size() == 1 && key_words[0].data == 64'hAAAA_5555_0000_0000 &&
           key_words[0].addr == 7,
         "low half cleared after a commit");
 
     // LOCK and READY
-    expect_write(ROT, 12'h004, 32'd2, OKAY, "LOCK");
+    expect_write(ROT, 13'h004, 32'd2, OKAY, "LOCK");
     repeat (3) @(negedge clk);
     expect_slot(slot, SS_READY, "READY after LOCK");
-    expect_write(ROT, 12'h014, 32'd0, SLVERR, "SLOT_TYPE after LOCK");
-    expect_write(ROT, 12'h00C, 32'h0, SLVERR, "DATA_HI after LOCK");
-    expect_write(ROT, 12'h004, 32'd2, SLVERR, "LOCK while READY");
-    expect_write(ROT, 12'h004, 32'd1, SLVERR, "LOAD while READY");
-    expect_read(ROT, 12'h01C, 32'h0000_ABCD, OKAY, "metadata readable after LOCK");
-    write_ordered(ROT, 12'h004, 32'd3, 4'b0011, TOGETHER, 0, resp);
+    expect_write(ROT, 13'h014, 32'd0, SLVERR, "SLOT_TYPE after LOCK");
+    expect_write(ROT, 13'h00C, 32'h0, SLVERR, "DATA_HI after LOCK");
+    expect_write(ROT, 13'h004, 32'd2, SLVERR, "LOCK while READY");
+    expect_write(ROT, 13'h004, 32'd1, SLVERR, "LOAD while READY");
+    expect_read(ROT, 13'h01C, 32'h0000_ABCD, OKAY, "metadata readable after LOCK");
+    write_ordered(ROT, 13'h004, 32'd3, 4'b0011, TOGETHER, 0, resp);
     check(resp == SLVERR, "ZEROIZE with partial strobe refused");
-    expect_write(ROT, 12'h004, 32'd0, OKAY, "command 0 accepted");
+    expect_write(ROT, 13'h004, 32'd0, OKAY, "command 0 accepted");
 
     // ZEROIZE
     ks_commands.delete();
-    expect_write(ROT, 12'h008, 32'h1357_9BDF, OKAY, "DATA_LO before ZEROIZE");
-    expect_write(ROT, 12'h004, 32'd3, OKAY, "ZEROIZE");
+    expect_write(ROT, 13'h008, 32'h1357_9BDF, OKAY, "DATA_LO before ZEROIZE");
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE");
     check(slot_meta[slot] == '0, "metadata cleared by ZEROIZE");
-    expect_read(ROT, 12'h01C, 32'h0, OKAY, "SLOT_OWNER cleared");
+    expect_read(ROT, 13'h01C, 32'h0, OKAY, "SLOT_OWNER cleared");
     expect_slot(slot, SS_ZEROIZING, "ZEROIZING");
-    expect_write(ROT, 12'h004, 32'd3, OKAY, "ZEROIZE while ZEROIZING");
-    expect_write(ROT, 12'h004, 32'd1, SLVERR, "LOAD while ZEROIZING");
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE while ZEROIZING");
+    expect_write(ROT, 13'h004, 32'd1, SLVERR, "LOAD while ZEROIZING");
     check(ks_commands.size() == 1, "ZEROIZE while ZEROIZING not forwarded");
     repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
     expect_slot(slot, SS_EMPTY, "EMPTY after the sweep, generation 1");
     check(slot_gen[slot] == 1, "generation incremented once");
 
     // The held low half was cleared by ZEROIZE
-    expect_write(ROT, 12'h004, 32'd1, OKAY, "LOAD again");
+    expect_write(ROT, 13'h004, 32'd1, OKAY, "LOAD again");
     key_words.delete();
-    expect_write(ROT, 12'h00C, 32'h1, OKAY, "DATA_HI after ZEROIZE");
+    expect_write(ROT, 13'h00C, 32'h1, OKAY, "DATA_HI after ZEROIZE");
     check(
         key_words.size() == 1 && key_words[0].data == 64'h0000_0001_0000_0000 &&
           key_words[0].addr == 0,
         "low half cleared by ZEROIZE, address reset by LOAD");
-    expect_write(ROT, 12'h004, 32'd3, OKAY, "ZEROIZE from LOADING");
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE from LOADING");
     repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
 
     // ZEROIZE of an EMPTY slot is accepted
-    expect_write(ROT, 12'h000, 32'd2, OKAY, "select slot 2");
-    expect_write(ROT, 12'h004, 32'd3, OKAY, "ZEROIZE of an EMPTY slot");
+    expect_write(ROT, 13'h000, 32'd2, OKAY, "select slot 2");
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE of an EMPTY slot");
     repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
 
     // Commands during the reset sweep
     sweep_busy = 1'b1;
-    expect_read(ROT, 12'h028, 32'h1, OKAY, "STATUS sweep busy");
-    expect_write(ROT, 12'h004, 32'd1, SLVERR, "LOAD during sweep");
-    expect_write(ROT, 12'h004, 32'd3, SLVERR, "ZEROIZE during sweep");
+    expect_read(ROT, 13'h028, 32'h1, OKAY, "STATUS sweep busy");
+    expect_write(ROT, 13'h004, 32'd1, SLVERR, "LOAD during sweep");
+    expect_write(ROT, 13'h004, 32'd3, SLVERR, "ZEROIZE during sweep");
     sweep_busy = 1'b0;
-    expect_read(ROT, 12'h028, 32'h0, OKAY, "STATUS sweep done");
+    expect_read(ROT, 13'h028, 32'h0, OKAY, "STATUS sweep done");
   endtask
 
   task automatic test_owner_tags();
@@ -1138,17 +1137,17 @@ module tb_regs;
     pulses.delete();
     q_idle = '1;
     q_idle[9] = 1'b0;
-    expect_write(ROT, 12'h064, 32'hFFFF_4321, SLVERR, "owner tag refused while queue 9 busy");
-    expect_read(ROT, 12'h064, 32'h0, OKAY, "owner tag 9 unchanged");
+    expect_write(ROT, 13'h064, 32'hFFFF_4321, SLVERR, "owner tag refused while queue 9 busy");
+    expect_read(ROT, 13'h064, 32'h0, OKAY, "owner tag 9 unchanged");
     expect_read(HOST, qreg(9, 'h4C), 32'h0, OKAY, "host view of tag 9 unchanged");
-    expect_write(ROT, 12'h068, 32'hFFFF_4321, OKAY, "owner tag accepted for idle queue 10");
-    expect_read(ROT, 12'h068, 32'h0000_4321, OKAY, "owner tag 10 readback");
+    expect_write(ROT, 13'h068, 32'hFFFF_4321, OKAY, "owner tag accepted for idle queue 10");
+    expect_read(ROT, 13'h068, 32'h0000_4321, OKAY, "owner tag 10 readback");
     expect_read(HOST, qreg(10, 'h4C), 32'h0000_4321, OKAY, "host view of tag 10");
     expect_write(HOST, qreg(10, 'h4C), 32'h1, SLVERR, "host cannot write the tag");
-    write_ordered(ROT, 12'h068, 32'h1, 4'b0011, TOGETHER, 0, resp);
+    write_ordered(ROT, 13'h068, 32'h1, 4'b0011, TOGETHER, 0, resp);
     check(resp == SLVERR, "owner tag partial strobe refused");
     q_idle[9] = 1'b1;
-    expect_write(ROT, 12'h064, 32'h0000_9999, OKAY, "owner tag 9 once idle");
+    expect_write(ROT, 13'h064, 32'h0000_9999, OKAY, "owner tag 9 once idle");
     repeat (2) @(negedge clk);
     check(pulses.size() == 2, $sformatf("two tag pulses, saw %0d", pulses.size()));
     if (pulses.size() == 2) begin
@@ -1207,7 +1206,7 @@ module tb_regs;
     idle_bus();
     shadow[1][rw_index('h34)] = 32'h42;
     expect_read(HOST, qreg(1, 'h34), 32'h42, OKAY, "first-cycle write took effect");
-    expect_read(ROT, 12'h000, 32'd6, OKAY, "first-cycle root-of-trust write took effect");
+    expect_read(ROT, 13'h000, 32'd6, OKAY, "first-cycle root-of-trust write took effect");
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1259,11 +1258,11 @@ module tb_regs;
     expect_read(HOST, qreg(0, 'h34), 32'h0, OKAY, "old AW address untouched");
 
     // Root of trust: word write stalled by the key store, then reset
-    expect_write(ROT, 12'h004, 32'd1, OKAY, "LOAD slot 0");
+    expect_write(ROT, 13'h004, 32'd1, OKAY, "LOAD slot 0");
     ks_ready_delay = 1000;
     fork
       begin
-        drive_aw(ROT, 12'h00C);
+        drive_aw(ROT, 13'h00C);
       end
       begin
         drive_w(ROT, 32'h1, 4'hF);
@@ -1275,7 +1274,7 @@ module tb_regs;
     ks_ready_delay = 0;
     check(!ks_wr_valid && !rot_bvalid, "word write dropped by reset");
     expect_slot(0, SS_EMPTY, "slot EMPTY after reset");
-    expect_read(ROT, 12'h010, 32'h0, OKAY, "SLOT_ADDR reset");
+    expect_read(ROT, 13'h010, 32'h0, OKAY, "SLOT_ADDR reset");
   endtask
 
   // ---------------------------------------------------------------------------
