@@ -74,9 +74,6 @@ module ipk_dma_wr
     return (client == CLIENT_W'(CL_REC)) ? REC_ID : AXI_IDW'(client - CLIENT_W'(1));
   endfunction
 
-  function automatic logic [CLIENT_W-1:0] id_client(logic [AXI_IDW-1:0] id);
-    return (id == REC_ID) ? CLIENT_W'(CL_REC) : CLIENT_W'(id + AXI_IDW'(1));
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
@@ -205,11 +202,20 @@ module ipk_dma_wr
   // ---------------------------------------------------------------------------
   logic [        8:0] to_page;
   logic [BURST_W-1:0] burst_beats;
+  logic [CLIENTS-1:0] eng_sel;
+  logic [CLIENTS-1:0] b_sel;
   logic               eng_rec;
   logic               eng_err;
   logic               burst_start;
   logic               aw_free;
   logic               w_free;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      eng_sel[c] = (eng_client_r == CLIENT_W'(c));
+      b_sel[c]   = i_axi_bvalid && bready_r && (i_axi_bid == client_id(CLIENT_W'(c)));
+    end
+  end
 
   assign to_page = 9'(PAGE_BEATS) - {1'b0, eng_baddr_r[7:0]};
 
@@ -224,7 +230,7 @@ module ipk_dma_wr
   end
 
   assign eng_rec = (eng_client_r == CLIENT_W'(CL_REC));
-  assign eng_err = err_r[eng_client_r];
+  assign eng_err = |(err_r & eng_sel);
   assign aw_free = !awvalid_r || i_axi_awready;
   assign w_free = !wvalid_r || i_axi_wready;
   assign burst_start = eng_active_r && (eng_beats_r == '0) && (eng_rem_r != '0) && !eng_err &&
@@ -359,14 +365,18 @@ module ipk_dma_wr
 
     // Burst address
     if (burst_start) begin
-      awvalid_nxt           = 1'b1;
-      awid_nxt              = client_id(eng_client_r);
-      awaddr_nxt            = {eng_baddr_r, 4'h0};
-      awlen_nxt             = 8'(burst_beats - BURST_W'(1));
-      eng_beats_nxt         = burst_beats;
-      eng_baddr_nxt         = eng_baddr_r + BADDR_W'(burst_beats);
-      eng_rem_nxt           = eng_rem_r - NBEATS_W'(burst_beats);
-      out_nxt[eng_client_r] = out_r[eng_client_r] + OUT_W'(1);
+      awvalid_nxt   = 1'b1;
+      awid_nxt      = client_id(eng_client_r);
+      awaddr_nxt    = {eng_baddr_r, 4'h0};
+      awlen_nxt     = 8'(burst_beats - BURST_W'(1));
+      eng_beats_nxt = burst_beats;
+      eng_baddr_nxt = eng_baddr_r + BADDR_W'(burst_beats);
+      eng_rem_nxt   = eng_rem_r - NBEATS_W'(burst_beats);
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (eng_sel[c]) begin
+          out_nxt[c] = out_r[c] + OUT_W'(1);
+        end
+      end
     end
 
     // Data beats
@@ -396,18 +406,20 @@ module ipk_dma_wr
 
     // A write error stops the command at the next burst boundary.
     if (eng_active_r && (eng_beats_r == '0) && ((eng_rem_r == '0) || eng_err)) begin
-      eng_active_nxt         = 1'b0;
-      sent_nxt[eng_client_r] = 1'b1;
+      eng_active_nxt = 1'b0;
+      sent_nxt       = sent_nxt | eng_sel;
     end
 
     // Responses
-    if (i_axi_bvalid && bready_r) begin
-      out_nxt[id_client(i_axi_bid)] = out_nxt[id_client(i_axi_bid)] - OUT_W'(1);
-      if (i_axi_bresp[1]) begin
-        err_nxt[id_client(i_axi_bid)] = 1'b1;
-      end
-      if (i_axi_bresp > worst_r[id_client(i_axi_bid)]) begin
-        worst_nxt[id_client(i_axi_bid)] = i_axi_bresp;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (b_sel[c]) begin
+        out_nxt[c] = out_nxt[c] - OUT_W'(1);
+        if (i_axi_bresp[1]) begin
+          err_nxt[c] = 1'b1;
+        end
+        if (i_axi_bresp > worst_r[c]) begin
+          worst_nxt[c] = i_axi_bresp;
+        end
       end
     end
 
@@ -571,11 +583,14 @@ module ipk_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_wvalid && i_axi_wready |-> mon_open);
 
-  a_b_expected :
+  a_b_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_axi_bvalid |-> (i_axi_bid <= REC_ID) && (out_r[id_client(
-      i_axi_bid
-  )] != '0));
+    i_axi_bvalid && o_axi_bready |-> (|b_sel));
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_b_expected
+    a_b_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) b_sel[c] |-> (out_r[c] != '0));
+  end
 
   a_w_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> (o_axi_wstrb != '0));
