@@ -1036,9 +1036,9 @@ The rules below complete the table.
   against the public exponent before release.
 * KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN and ECDH, and GEN_POINT for
   ECDH only. No job format reads a slot for DH or X25519, so policy bits 0
-  and 4 have no effect. With KEY_SLOT the curve is taken only from the slot, and the
-  descriptor supplies none. The scalar or key then comes from the slot and is
-  left out of the input buffer.
+  and 4 have no effect. With KEY_SLOT the curve is taken only from the slot,
+  and the descriptor supplies none. The scalar or key then comes from the
+  slot and is left out of the input buffer.
 * ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
   length of n as in FIPS 186-5. The nonce is drawn from the entropy port.
 * An X25519 scalar and u-coordinate are big-endian integers, so software
@@ -1091,8 +1091,9 @@ Status codes
 ============
 
 Job errors end the job and the queue goes on. Queue errors end the job and move
-the queue to ERROR. A job that ends with any status other than OK writes nothing
-to its output buffer. The codes are listed below.
+the queue to ERROR. A job that ends with a status other than OK or WRITE_ERROR
+writes nothing to its output buffer. After WRITE_ERROR the contents of the
+output buffer are not defined. The codes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1174,8 +1175,8 @@ Cycle counts and deadlines
 ==========================
 
 Each job passes through the phases fetch, load, execute and store on its
-thread. total_cycles starts in the cycle the job is granted and exec_cycles
-starts at the end of the load phase. Fetch, load and store end at deadlines
+thread. total_cycles starts in the cycle the job is granted. exec_cycles counts
+from the end of the load phase to the end of the job's program. Fetch, load and store end at deadlines
 computed from public values, and a phase that finishes early waits for its
 deadline. The deadlines are listed below, with B the value of BUS_BUDGET when
 the job was granted.
@@ -1344,4 +1345,5 @@ high.
 
 After reset the engine clears the key store, both operand partitions and the
 modulus buffers, and STATUS.SWEEP_BUSY is 1 on both ports until the clearing
-ends. Jobs wait until then, and every slot command is refused.
+ends. Jobs wait until then, and slot commands are refused (section
+`Slot commands`_).
