@@ -144,6 +144,7 @@ module ipk_thread
   logic        [       1:0] settle_r;
   logic        [      15:0] result_bytes_r;
   logic                     discard_r;
+  logic                     key_refused_r;
   logic                     fault_now;
 
   // ---------------------------------------------------------------------------
@@ -223,6 +224,7 @@ module ipk_thread
       .i_job_start     (start_r),
       .i_active        (svc_active),
       .i_discard       (discard_r),
+      .i_refuse        (key_refused_r),
       .i_deadline_met  (deadline_met),
       .i_n_bytes       (word0_r.n_bytes[BYTES_W-1:0]),
       .i_e_bytes       (word0_r.e_bytes[BYTES_W-1:0]),
@@ -283,7 +285,7 @@ module ipk_thread
   logic [15:0] stage_bytes;
 
   assign store_start = (job_r == J_RUN) && end_accept && (i_sys.status == ST_OK) && !fault_now &&
-                       (store_budget != '0);
+                       !key_refused_r && (store_budget != '0);
   assign stage_fault = i_perr && (job_r == J_STORE);
 
   ipk_thread_stage u_stage (
@@ -374,6 +376,7 @@ module ipk_thread
       clear_r            <= 1'b0;
       settle_r           <= '0;
       discard_r          <= 1'b0;
+      key_refused_r      <= 1'b0;
       result_bytes_r     <= '0;
     end else begin
       start_r     <= 1'b0;
@@ -400,7 +403,7 @@ module ipk_thread
         idle_ack_seen_r <= 1'b1;
       end
 
-      unique case (job_r)
+      case (job_r)
         J_IDLE: begin
           if (i_job_grant_valid && o_job_req) begin
             grant_r            <= i_job_grant;
@@ -418,6 +421,7 @@ module ipk_thread
             slot_aux_bits_r    <= '0;
             idle_ack_seen_r    <= 1'b0;
             discard_r          <= 1'b0;
+            key_refused_r      <= 1'b0;
             result_bytes_r     <= '0;
             job_r              <= J_FETCH_CMD;
           end
@@ -431,7 +435,7 @@ module ipk_thread
 
         J_FETCH_DATA: begin
           if (i_rd_word_valid) begin
-            unique case (i_rd_word_index[2:0])
+            case (i_rd_word_index[2:0])
               3'd0:    word0_r <= desc_word0_t'(i_rd_word);
               3'd1:    src_addr_r <= i_rd_word;
               3'd2:    dst_addr_r <= i_rd_word;
@@ -472,7 +476,7 @@ module ipk_thread
         J_PROBE_WAIT: begin
           if (i_key_done) begin
             if (!i_key_ok || !slot_type_ok || !slot_size_ok) begin
-              status_r <= ST_KEY_ACCESS;
+              key_refused_r <= 1'b1;
             end else begin
               slot_mod_bits_r <= i_key_info.mod_bits;
               slot_aux_bits_r <= i_key_info.aux_bits;
@@ -505,6 +509,9 @@ module ipk_thread
             seq_running_r <= 1'b0;
             if (fault_now) begin
               status_r <= ST_FAULT;
+              job_r    <= J_DONE;
+            end else if (key_refused_r && (i_sys.status != ST_UNSUPPORTED)) begin
+              status_r <= ST_KEY_ACCESS;
               job_r    <= J_DONE;
             end else begin
               status_r <= i_sys.status;
@@ -573,7 +580,7 @@ module ipk_thread
   // ---------------------------------------------------------------------------
   always_comb begin
     phase_overrun = 1'b0;
-    unique case (job_r)
+    case (job_r)
       J_FETCH_WAIT: phase_overrun = deadline_late;
       J_RUN:        phase_overrun = exec_accept && deadline_late;
       J_STORE:      phase_overrun = !stage_busy && deadline_late;

@@ -84,7 +84,7 @@ module ipk_thread_decode
   // is also capped at 512 bytes, the longest string one load can carry.
   always_comb begin
     e_ok = 1'b1;
-    unique case (opcode)
+    case (opcode)
       OP_MODEXP, OP_DH: e_ok = (e_bytes != '0) && (e_bytes <= 16'd512);
       OP_RSA_CRT: e_ok = key_slot || ((e_bytes != '0) && (e_bytes <= 16'd512));
       OP_MODRED: e_ok = (e_bytes != '0) && (e_bytes <= 16'd512) && ({1'b0, e_bytes} <= n_bytes_x2);

@@ -145,7 +145,7 @@ module ipk_thread_stage
         parity_error_r <= 1'b1;
       end
 
-      unique case (state_r)
+      case (state_r)
         W_IDLE: begin
           if (i_store_start) begin
             index_r <= '0;

@@ -12,6 +12,7 @@ module ipk_thread_svc
     input  logic                 i_job_start,
     input  logic                 i_active,
     input  logic                 i_discard,
+    input  logic                 i_refuse,
     input  logic                 i_deadline_met,
     input  nbytes_t              i_n_bytes,
     input  nbytes_t              i_e_bytes,
@@ -125,7 +126,7 @@ module ipk_thread_svc
   logic                          service_accept;
 
   always_comb begin
-    unique case (i_sys.len_kind)
+    case (i_sys.len_kind)
       LEN_N:    sys_len = i_n_bytes;
       LEN_E:    sys_len = i_e_bytes;
       LEN_HALF: sys_len = {1'b0, i_n_bytes[BYTES_W-1:1]};
@@ -139,7 +140,7 @@ module ipk_thread_svc
   always_comb begin
     o_sys_ready = 1'b0;
     if (i_active && (svc_r == S_IDLE) && !svc_error && !sys_done_r) begin
-      unique case (i_sys.op)
+      case (i_sys.op)
         SYS_EXEC: o_sys_ready = i_deadline_met;
         default:  o_sys_ready = 1'b1;
       endcase
@@ -238,7 +239,7 @@ module ipk_thread_svc
         store_budget_r <= '0;
       end
 
-      unique case (svc_r)
+      case (svc_r)
         S_IDLE: begin
           if (service_accept) begin
             svc_base_r       <= i_sys.base;
@@ -247,47 +248,55 @@ module ipk_thread_svc
             svc_index_r      <= '0;
             issued_r         <= '0;
             returned_r       <= '0;
-            unique case (i_sys.op)
-              SYS_LOAD: begin
-                svc_words_r <= sys_len_words;
-                svc_addr_r <= i_src_addr + AXI_AW'(src_offset_r);
-                src_offset_r <= src_offset_r + OFFSET_W'(sys_len);
-                load_add_r <= cycles_t'(i_budget) + cycles_t'(sys_len_beats) + cycles_t'(LOAD_MARGIN);
-                svc_r <= (sys_len == '0) ? S_DRAIN : S_LOAD_CMD;
-              end
-              SYS_KEY: begin
-                svc_words_r <= i_sys.words;
-                load_add_r  <= cycles_t'(i_sys.words) + cycles_t'(KEY_MARGIN);
-                if (i_key_slot) begin
-                  svc_r <= S_KEY_REQ;
-                end else begin
-                  svc_error      <= 1'b1;
-                  svc_error_code <= ST_KEY_ACCESS;
+
+            // A refused slot ends the job at the first request that moves data,
+            // so an unimplemented job type still ends with UNSUPPORTED.
+            if (i_refuse && (i_sys.op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE})) begin
+              svc_error      <= 1'b1;
+              svc_error_code <= ST_KEY_ACCESS;
+            end else begin
+              case (i_sys.op)
+                SYS_LOAD: begin
+                  svc_words_r <= sys_len_words;
+                  svc_addr_r <= i_src_addr + AXI_AW'(src_offset_r);
+                  src_offset_r <= src_offset_r + OFFSET_W'(sys_len);
+                  load_add_r <= cycles_t'(i_budget) + cycles_t'(sys_len_beats) + cycles_t'(LOAD_MARGIN);
+                  svc_r <= (sys_len == '0) ? S_DRAIN : S_LOAD_CMD;
                 end
-              end
-              SYS_RAND: begin
-                svc_words_r <= i_sys.words;
-                pool_used_r <= pool_used_r + pool_count_t'(i_sys.words);
-                if ((POOL_COUNT_W + 1)'(pool_used_r) + (POOL_COUNT_W + 1)'(i_sys.words) >
+                SYS_KEY: begin
+                  svc_words_r <= i_sys.words;
+                  load_add_r  <= cycles_t'(i_sys.words) + cycles_t'(KEY_MARGIN);
+                  if (i_key_slot) begin
+                    svc_r <= S_KEY_REQ;
+                  end else begin
+                    svc_error      <= 1'b1;
+                    svc_error_code <= ST_KEY_ACCESS;
+                  end
+                end
+                SYS_RAND: begin
+                  svc_words_r <= i_sys.words;
+                  pool_used_r <= pool_used_r + pool_count_t'(i_sys.words);
+                  if ((POOL_COUNT_W + 1)'(pool_used_r) + (POOL_COUNT_W + 1)'(i_sys.words) >
                     (POOL_COUNT_W + 1)'(POOL_WORDS)) begin
-                  svc_error      <= 1'b1;
-                  svc_error_code <= ST_FAULT;
-                end else begin
-                  svc_r <= S_RAND;
+                    svc_error      <= 1'b1;
+                    svc_error_code <= ST_FAULT;
+                  end else begin
+                    svc_r <= S_RAND;
+                  end
                 end
-              end
-              SYS_STORE: begin
-                svc_words_r <= sys_len_words;
-                if (sys_len == '0) begin
-                  svc_r <= S_DRAIN;
-                end else begin
-                  store_budget_r <= store_budget_r + cycles_t'(i_budget) +
+                SYS_STORE: begin
+                  svc_words_r <= sys_len_words;
+                  if (sys_len == '0) begin
+                    svc_r <= S_DRAIN;
+                  end else begin
+                    store_budget_r <= store_budget_r + cycles_t'(i_budget) +
                                     cycles_t'({sys_len_beats, 1'b0}) + cycles_t'(STORE_MARGIN);
-                  svc_r <= S_STORE_OPEN;
+                    svc_r <= S_STORE_OPEN;
+                  end
                 end
-              end
-              default: ;
-            endcase
+                default: ;
+              endcase
+            end
           end
         end
 

@@ -2,8 +2,6 @@
 // tb_entropy.sv : entropy pool testbench
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_entropy;
   import ipk_pkg::*;
 

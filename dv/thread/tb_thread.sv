@@ -2,8 +2,6 @@
 // tb_thread.sv : job controller testbench with unit models
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_thread;
   import ipk_pkg::*;
 
@@ -804,6 +802,13 @@ module tb_thread;
     return 1'b1;
   endfunction
 
+  function automatic bit output_is_zero_from(int unsigned from, int unsigned to);
+    for (int unsigned i = from; i < to; i++) begin
+      if (host_byte(DST_ADDR + 64'(i)) !== 8'h00) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit output_untouched(int unsigned from, int unsigned to);
     for (int unsigned i = from; i < to; i++) begin
       if (host_byte(DST_ADDR + 64'(i)) !== 8'hEE) return 1'b0;
@@ -1065,6 +1070,18 @@ module tb_thread;
           ) + result.exec_cycles + 3, $sformatf("job error: total %0d", result.total_cycles));
   endtask
 
+  // ECDSA-shaped program: digest, slot scalar, entropy, two results
+  task automatic slot_script();
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 54));
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 8));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_N, REG_R0, 0, 0, ST_OK, 100, ACT_XOR_EK));
+    script.push_back(step(SYS_STORE, LEN_N, REG_R1));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 10));
+  endtask
+
   // Slot key: probe at fetch, key words during load, two results
   task automatic test_slot_key();
     job_done_t       result;
@@ -1079,14 +1096,7 @@ module tb_thread;
     operand_n.delete();
     place_inputs(32, 1'b1);
     words_of_job = 4;
-    script.delete();
-    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
-    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 54));
-    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 8));
-    script.push_back(step(SYS_EXEC, LEN_N, 0));
-    script.push_back(step(SYS_STORE, LEN_N, REG_R0, 0, 0, ST_OK, 100, ACT_XOR_EK));
-    script.push_back(step(SYS_STORE, LEN_N, REG_R1));
-    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 10));
+    slot_script();
     grant_job(8, 16'hA5A5);
     wait_record(result);
     for (int k = 3; k >= 0; k--) begin
@@ -1107,13 +1117,26 @@ module tb_thread;
           ) + 4 + 16 + result.exec_cycles + 2 * store_term(32) + 4, $sformatf(
           "slot key: total %0d", result.total_cycles));
 
-    // Refused at fetch
+    // Refused by the key store: ends at the first data request
     reset_observations();
     slot_allowed = 1'b0;
     grant_job(9, 16'hA5A5);
     wait_record(result);
-    check(result.status == ST_KEY_ACCESS && start_count == 0 && rd_cmd_count == 1,
-          "slot key: refused slot ends at fetch with KEY_ACCESS");
+    check(
+        result.status == ST_KEY_ACCESS && start_count == 1 && rd_cmd_count == 1 &&
+          abort_count == 1 && wr_cmd_count == 0 && result.result_bytes == 0,
+        $sformatf(
+        "slot key: refused slot gives KEY_ACCESS before any operand read (%0h)", result.status));
+
+    // Refused slot on a job type the program does not implement
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_UNSUPPORTED));
+    grant_job(14, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_UNSUPPORTED && abort_count == 0, $sformatf(
+          "slot key: UNSUPPORTED ranks above KEY_ACCESS (%0h)", result.status));
+    slot_script();
 
     // Slot of another size
     reset_observations();
@@ -1121,7 +1144,7 @@ module tb_thread;
     slot_info.mod_bits = 13'd384;
     grant_job(10, 16'hA5A5);
     wait_record(result);
-    check(result.status == ST_KEY_ACCESS && start_count == 0,
+    check(result.status == ST_KEY_ACCESS && rd_cmd_count == 1 && wr_cmd_count == 0,
           "slot key: length differing from the slot gives KEY_ACCESS");
 
     // Slot of the wrong family
@@ -1134,7 +1157,7 @@ module tb_thread;
     };
     grant_job(11, 16'hA5A5);
     wait_record(result);
-    check(result.status == ST_KEY_ACCESS && start_count == 0,
+    check(result.status == ST_KEY_ACCESS && rd_cmd_count == 1 && wr_cmd_count == 0,
           "slot key: RSA slot for an ECC job gives KEY_ACCESS");
   endtask
 
@@ -1163,6 +1186,132 @@ module tb_thread;
     wait_record(result);
     check(result.status == ST_KEY_ACCESS && abort_count == 1 && wr_cmd_count == 0, $sformatf(
           "key refused in load: status %0h aborts %0d", result.status, abort_count));
+  endtask
+
+  // A long key read, as RSA-4096 reads each CRT half, against its deadline term
+  task automatic test_long_key_read();
+    job_done_t   result;
+    int unsigned base_overrun;
+    default_models();
+    tp_busy_pct  = 0;
+    slot_info    = '{slot_type: SLOT_ECC, mod_bits: 13'd256, aux_bits: 13'd256, generation: 8'd3};
+    base_overrun = overrun;
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_KEY, LEN_WORDS, 12'h400, 32, 0));
+    script.push_back(step(SYS_KEY, LEN_WORDS, 12'h440, 32, 32));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_UNSUPPORTED));
+    grant_job(15, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_UNSUPPORTED, "long key read: job completes");
+    check(overrun == base_overrun, $sformatf(
+          "long key read: two 32-word key reads overran %0d phase(s)", overrun - base_overrun));
+  endtask
+
+  // Faults found in the staging buffer, the pool and the result table
+  task automatic test_stage_faults();
+    job_done_t result;
+    default_models();
+
+    // Staging word flipped after it was checked, before write-out
+    reset_observations();
+    fill_random(operand_a, 64);
+    fill_random(operand_e, 2);
+    fill_random(operand_n, 64);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 2);
+    place_inputs(64, 1'b1);
+    words_of_job = 11;
+    modexp_script();
+    fork
+      begin
+        while (!(sys_valid && sys_ready && (sys.op == SYS_END))) @(posedge clk);
+        dut.u_stage.u_ram.mem[2][5] = ~dut.u_stage.u_ram.mem[2][5];
+      end
+    join_none
+    grant_job(30, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && result.result_bytes == 0, $sformatf(
+          "staging parity: status %0h bytes %0d", result.status, result.result_bytes));
+    check(output_is_zero_from(40, 64),
+          "staging parity: staged word 2 and the words after it go out as zero");
+
+    // More entropy than the pool holds
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 20));
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 13));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_job(31, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && popped.size() == 20 && abort_count == 1, $sformatf(
+          "pool overdraw: status %0h popped %0d", result.status, popped.size()));
+
+    // A fifth result
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    for (int i = 0; i < 5; i++) script.push_back(step(SYS_STORE, LEN_WORDS, REG_R0, 1));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_job(32, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && wr_cmd_count == 0 && abort_count == 1, $sformatf(
+          "five results: status %0h", result.status));
+
+    // Results beyond 64 staged words
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_WORDS, REG_R0, 60));
+    script.push_back(step(SYS_STORE, LEN_WORDS, REG_R1, 5));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_job(33, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && wr_cmd_count == 0, $sformatf(
+          "staging overflow: status %0h", result.status));
+
+    // Parity error in the first cycle of the store phase
+    reset_observations();
+    modexp_script();
+    fork
+      begin
+        while (!(sys_valid && sys_ready && (sys.op == SYS_END))) @(posedge clk);
+        perr_pulse <= 1'b1;
+        @(posedge clk);
+        perr_pulse <= 1'b0;
+      end
+    join_none
+    grant_job(34, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && wr_cmd_count == 0 && abort_count == 0, $sformatf(
+          "parity in store: status %0h writes %0d", result.status, wr_cmd_count));
+  endtask
+
+  // Write error on the first of two results stops the second
+  task automatic test_write_error_first_of_two();
+    job_done_t result;
+    default_models();
+    wr_err_cmd = 1;
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+    slot_script();
+    grant_job(35, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_WRITE_ERROR && result.result_bytes == 0 && wr_cmd_count == 1,
+          $sformatf("write error of two: status %0h writes %0d", result.status, wr_cmd_count));
   endtask
 
   // Every descriptor rule, one case each
@@ -1353,6 +1502,9 @@ module tb_thread;
     test_job_error();
     test_slot_key();
     test_key_refused_in_load();
+    test_long_key_read();
+    test_stage_faults();
+    test_write_error_first_of_two();
     test_malformed();
     test_well_formed();
     test_reset_mid_job();

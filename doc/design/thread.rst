@@ -1,0 +1,293 @@
+==========================
+Job Controller and Entropy
+==========================
+
+.. sectnum::
+
+Design
+======
+
+Each hardware thread has one job controller (``ipk_thread``, parameter
+``THREAD_ID``). It takes a job from the queue manager, fetches and checks the
+descriptor, starts the thread's sequencer, serves the sequencer's requests for
+operands, key words, entropy and results, writes the results to host memory and
+hands the completion record to the completion unit. It then clears the thread's
+operand partition and modulus buffer before it asks for the next job.
+
+The controller is split into four modules. ``ipk_thread`` holds the job
+sequence, the phase deadlines and the record. ``ipk_thread_decode`` checks the
+descriptor in one registered step. ``ipk_thread_svc`` serves the sequencer's
+requests one at a time, writing through a four-entry queue
+(``ipk_thread_wrq``) in front of the operand memory's thread port.
+``ipk_thread_stage`` holds the results in a 64-word staging RAM behind the RAM
+wrapper and writes them out through the DMA write channel.
+
+The entropy unit (``ipk_entropy``) takes 64-bit words from the entropy port and
+deals them to one 32-word pool per thread.
+
+Job sequence
+============
+
+A job passes through the states below. The controller requests a job
+(``o_job_req``) only in IDLE, while its entropy pool is full, both clears are
+finished and the reset sweep is over.
+
+=============  ==============================================================
+State          Action
+=============  ==============================================================
+IDLE           wait for ``i_job_grant_valid``; latch the grant and BUS_BUDGET
+FETCH_CMD      raw DMA read of the 64-byte descriptor at ``desc_addr``
+FETCH_DATA     keep words 0 to 2, note whether words 3 to 7 are zero
+DECODE         descriptor checks (section `Descriptor checks`_)
+PROBE          zero-word key-store request for KEY_SLOT jobs
+FETCH_WAIT     wait for the fetch deadline
+RUN            sequencer started, requests served, load then execute
+ABORT          ``o_abort`` sent, wait for ``i_idle_ack`` and open transfers
+STORE          results written, wait for the store deadline
+DONE           ``o_done_valid`` until ``i_done_ready``
+CLEAR          ``o_opmem_clear`` and ``o_array_clear`` pulsed, wait for both
+=============  ==============================================================
+
+The fetch deadline starts at the grant. The load phase starts when the
+sequencer is started and ends when SYS_EXEC is accepted, which the controller
+holds back with ``o_sys_ready`` until the load deadline. The execute phase ends
+when SYS_END is accepted. With status OK and at least one staged result the
+store phase follows. Otherwise the record is handed over in the next cycle.
+
+KEY_SLOT jobs probe the slot at fetch with a request of zero words. The answer
+gives the slot's sizes to the sequencer in ``o_params``. A refused slot, a slot
+of the wrong key type or a slot whose modulus length in bytes differs from L
+does not end the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or
+SYS_STORE of the job is then refused with KEY_ACCESS, and a SYS_END with any
+status except UNSUPPORTED is reported as KEY_ACCESS. An unimplemented job type
+therefore still ends with UNSUPPORTED, which ranks above KEY_ACCESS.
+
+Counts and deadlines
+====================
+
+Each phase ends at its deadline, or later if its work takes longer, in which
+case ``o_overrun`` is incremented once for the phase. The deadline terms are
+those of the interface specification (section Cycle counts and deadlines), with
+B the BUS_BUDGET value latched at the grant.
+
+=========  ==================================================================
+Phase      Length when nothing overruns
+=========  ==================================================================
+fetch      F = B + 16
+load       L = sum of B + ceil(bytes/16) + 16 per SYS_LOAD and words + 16 per
+           SYS_KEY
+execute    X = ``exec_cycles``, from SYS_EXEC accepted to SYS_END accepted
+store      S = sum of B + 2 ceil(bytes/16) + 32 per staged result
+=========  ==================================================================
+
+``total_cycles`` runs from the grant cycle to the first cycle of
+``o_done_valid`` and is not extended while ``i_done_ready`` is low. With no
+overrun it takes the values below.
+
+===================================================  =====================
+Job                                                  total_cycles
+===================================================  =====================
+results written (status OK)                          F + L + X + S + 4
+ended by SYS_END without results or with an error    F + L + X + 3
+ended at fetch (DMA_ERROR, MALFORMED)                F + 2
+===================================================  =====================
+
+A job aborted in load or execute hands its record over once the sequencer has
+acknowledged the abort and every open DMA or key-store transfer has finished.
+Its counts are not bound to deadlines.
+
+Descriptor checks
+=================
+
+A descriptor is malformed when any of the rules below fails. Nothing is then
+read beyond the descriptor and nothing is written. E is checked only for the
+job types listed.
+
+====================================  ======================================
+Rule                                  Job types
+====================================  ======================================
+opcode 0x01 to 0x08 or 0x10 to 0x13   every (0x1F is internal, so a host
+                                      descriptor with it is malformed)
+word 0 bits [15:10] and [31:19] zero  every
+words 3 to 7 zero                     every
+KEY_SLOT only for                     RSA_CRT, ECDSA_SIGN, ECDH
+GEN_POINT only for                    ECDH
+16 <= L <= 512                        MODEXP to MODINV (L even for RSA_CRT)
+24 <= L <= 66                         ECDSA_SIGN, ECDSA_VERIFY, ECDH
+L = 32                                X25519
+1 <= E <= 512                         MODEXP, DH, RSA_CRT without KEY_SLOT
+1 <= E <= min(2L, 512)                MODRED
+1 <= E <= 66                          ECDSA_SIGN, ECDSA_VERIFY
+====================================  ======================================
+
+The word count is s = max(2, ceil(L/8)), formed from the bits of L without a
+divider.
+
+Services
+========
+
+The controller serves one sequencer request at a time. Blocking requests are
+completed by a one-cycle ``o_sys_done``. SYS_EXEC and SYS_END complete with
+their handshake.
+
+==========  =================================================================
+Request     Action
+==========  =================================================================
+SYS_LOAD    DMA read of the next operand at ``src_addr`` plus the running
+            offset (N: L, E: E, HALF: L/2, WORDS: 8 words bytes); word i is
+            written to base + i
+SYS_KEY     key-store read of ``words`` words from ``key_offset`` of the
+            job's slot into base; refused without KEY_SLOT
+SYS_RAND    ``words`` words popped from the pool into base; more than 32
+            words in one job give FAULT
+SYS_STORE   ceil(len/8) words read from base into the staging RAM and a
+            result of len bytes appended; more than four results or 64
+            words give FAULT
+SYS_EXEC    accepted at the load deadline; starts ``exec_cycles``
+SYS_END     ends execute with the request's status
+==========  =================================================================
+
+Results are written back to back from ``dst_addr``, one DMA write command
+each, and the write channel pulls their words most significant first. The
+staging RAM stores a parity bit with every word.
+
+Errors
+======
+
+The outcome of each error is listed below. Every job, including a failed one,
+ends with both clears.
+
+===========================================  ============  ======  ==========
+Condition                                    Status        Abort   Written
+===========================================  ============  ======  ==========
+read error on the descriptor                 DMA_ERROR     no      nothing
+descriptor rule broken                       MALFORMED     no      nothing
+slot refused at the probe                    KEY_ACCESS    yes     nothing
+read error on an operand                     DMA_ERROR     yes     nothing
+key read refused                             KEY_ACCESS    yes     nothing
+``i_perr`` from start to SYS_END             FAULT         yes     nothing
+``i_perr`` in store before the first write   FAULT         no      nothing
+``i_perr`` in store after the first write    FAULT         no      see below
+staging parity error in write-out            FAULT         no      see below
+write response SLVERR or DECERR              WRITE_ERROR   no      see below
+===========================================  ============  ======  ==========
+
+After a write error no further result is written. After a parity error in the
+store phase the word in question and the rest of the result go out as zeros and
+no further result is written. The words already sent stay in host memory. The
+record then carries ``result_bytes`` of 0.
+
+On an abort the controller stops serving the sequencer, lets a started DMA read
+or key read finish and discards its words, and flushes its write queue.
+
+Ports
+=====
+
+The controller's ports are listed below. Types are from ``ipk_pkg``.
+
+========================  ===  =============  ===============================
+Port                      Dir  Type           Use
+========================  ===  =============  ===============================
+``o_job_req``             out  logic          ready for a job (level)
+``i_job_grant_valid``     in   logic          grant pulse
+``i_job_grant``           in   job_grant_t    queue, index, address, tag
+``o_rd_cmd_valid``        out  logic          DMA read command
+``i_rd_cmd_ready``        in   logic
+``o_rd_cmd``              out  dma_cmd_t
+``i_rd_word_valid``       in   logic          read word
+``o_rd_word_ready``       out  logic
+``i_rd_word_index``       in   [6]
+``i_rd_word``             in   word_t
+``i_rd_done``             in   logic          end of the read command
+``i_rd_resp``             in   [2]            worst response
+``o_wr_cmd_valid``        out  logic          DMA write command
+``i_wr_cmd_ready``        in   logic
+``o_wr_cmd``              out  dma_cmd_t
+``i_wr_word_ready``       in   logic          write word pull
+``o_wr_word_valid``       out  logic
+``o_wr_word``             out  word_t
+``i_wr_done``             in   logic          all write responses in
+``i_wr_resp``             in   [2]            worst response
+``o_key_req_valid``       out  logic          key-store request
+``i_key_req_ready``       in   logic
+``o_key_req``             out  key_req_t
+``i_key_word_valid``      in   logic          key word, no backpressure
+``i_key_word``            in   word_t
+``i_key_done``            in   logic          end of the key read
+``i_key_ok``              in   logic          read allowed
+``i_key_info``            in   key_info_t     slot sizes, valid with done
+``i_pool_full``           in   logic          pool holds 32 words
+``o_pool_pop``            out  logic          take the head word
+``i_pool_word``           in   word_t         head word
+``o_done_valid``          out  logic          record hand-over
+``i_done_ready``          in   logic
+``o_done``                out  job_done_t
+``o_start``               out  logic          sequencer start pulse
+``o_params``              out  job_params_t   job parameters, held
+``o_abort``               out  logic          abort pulse
+``i_idle_ack``            in   logic          sequencer stopped
+``i_sys_valid``           in   logic          sequencer request
+``o_sys_ready``           out  logic
+``i_sys``                 in   sys_req_t
+``o_sys_done``            out  logic          blocking request completed
+``o_tp_valid``            out  logic          thread port access
+``i_tp_ready``            in   logic
+``o_tp_we``               out  logic
+``o_tp_addr``             out  opaddr_t
+``o_tp_wdata``            out  word_t
+``i_tp_rvalid``           in   logic          read data
+``i_tp_rdata``            in   word_t
+``i_perr``                in   logic          partition parity error
+``o_opmem_clear``         out  logic          partition clear pulse
+``i_opmem_clear_busy``    in   logic
+``o_array_clear``         out  logic          modulus-buffer clear pulse
+``i_array_clear_busy``    in   logic
+``i_sweep_busy``          in   logic          reset sweep running
+``i_bus_budget``          in   [16]           BUS_BUDGET
+``o_busy``                out  logic          job held (STATUS)
+``o_overrun``             out  cycles_t       OVERRUNn
+``o_thread_idle``         out  logic          pool may be refilled
+========================  ===  =============  ===============================
+
+Entropy unit
+============
+
+Words are taken whenever ``o_ent_ready`` is high, which is every cycle after
+reset. Word k after reset is dealt to pool k mod 2. It is kept if that pool is
+below 32 words and its thread is idle, and dropped otherwise. A dropped word
+still takes its turn, so one thread's state never changes which words the
+other is offered. A popped word leaves the pool and is never shown again, and
+an empty pool shows zero. Reset empties both pools.
+
+The pools are flops (2,048 bits each, below the RAM wrapper's threshold). The
+ports are listed below.
+
+===================  ===  ========================  ========================
+Port                 Dir  Type                      Use
+===================  ===  ========================  ========================
+``i_ent_valid``      in   logic                     entropy word offered
+``o_ent_ready``      out  logic                     low in reset
+``i_ent_data``       in   word_t
+``i_thread_idle``    in   [NUM_THREADS]             refill allowed
+``o_pool_full``      out  [NUM_THREADS]             pool holds 32 words
+``i_pool_pop``       in   [NUM_THREADS]             take the head word
+``o_pool_word``      out  word_t [NUM_THREADS]      head word, 0 when empty
+===================  ===  ========================  ========================
+
+Verification
+============
+
+Both units have testbenches of their own. ``make test-thread`` runs
+``dv/thread/tb_thread.sv`` with models of the queue manager, the DMA read and
+write channels, the key store, the entropy pool, the sequencer (a script per
+job), the operand memory's thread port and the completion unit. Expected data
+come from the bench's packing of the input bytes, expected counts from the
+deadline terms above. ``make test-entropy`` runs ``dv/entropy/tb_entropy.sv``,
+which compares both pools every cycle with a queue model.
+
+Two cases of the thread bench fail by design of the deadline terms. An operand
+read of 512 bytes at a read latency of B - 1 overruns the load deadline,
+because the word channel carries one word per cycle while the term allows
+ceil(bytes/16) cycles for the data. Two 32-word key reads overrun it too,
+because the key store serves a thread every other cycle while the term allows
+one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both.
