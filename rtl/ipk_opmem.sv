@@ -114,7 +114,7 @@ module ipk_opmem
   // same bank. Only addresses take part, so stalls never depend on data.
   always_comb begin
     for (int req = 0; req < NUM_REQ; req++) begin
-      req_blocked[req] = clear_busy_r;
+      req_blocked[req] = clear_busy_r | ~i_rst_n;
       for (int other = 0; other < req; other++) begin
         if (req_valid[other] &&
             req_addr[other][OPMEM_BANK_W-1:0] == req_addr[req][OPMEM_BANK_W-1:0]) begin
@@ -276,7 +276,7 @@ module ipk_opmem
     end
   end
 
-  assign o_clear_busy = clear_busy_r;
+  assign o_clear_busy = clear_busy_r | ~i_rst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -12,4 +12,4 @@ test-alu:
 	$(PYTHON) dv/alu/gen_vectors.py --seed $(ALU_SEED) $(ALU_GEN_FLAGS) --out $(BUILD)/alu/vectors.txt
 	$(call sim_run,dv/alu/tb_alu.f,tb_alu,$(SEED),$(BUILD)/alu/sim.log,+vectors=$(BUILD)/alu/vectors.txt)
 	grep -q "^[0-9]* passed, 0 failed" $(BUILD)/alu/sim.log
-	@tail -n 1 $(BUILD)/alu/sim.log
+	@grep "^[0-9]* passed" $(BUILD)/alu/sim.log

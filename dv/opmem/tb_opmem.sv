@@ -1,0 +1,677 @@
+// =============================================================================
+// tb_opmem.sv : operand memory partition bench with a reference model
+// =============================================================================
+
+module tb_opmem;
+
+  import ipk_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned CLEAR_CYCLES = 256;
+  localparam int unsigned ROW_W = OPMEM_AW - OPMEM_BANK_W;
+  localparam int unsigned CELL_W = WORD_W + 1;
+
+  // Requesters in priority order, as the model sees them
+  localparam int unsigned M_ARR_WR = 0;
+  localparam int unsigned M_ARR_RD = 1;
+  localparam int unsigned M_ALU_WR = M_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned M_ALU_RD = M_ALU_WR + ALU_WR_PORTS;
+  localparam int unsigned M_TP = M_ALU_RD + ALU_RD_PORTS;
+  localparam int unsigned M_REQS = M_TP + 1;
+
+  // Read ports of the model: array, ALU, thread
+  localparam int unsigned P_ARR = 0;
+  localparam int unsigned P_ALU = P_ARR + ARR_RD_PORTS;
+  localparam int unsigned P_TP = P_ALU + ALU_RD_PORTS;
+  localparam int unsigned P_PORTS = P_TP + 1;
+
+  typedef logic [CELL_W-1:0] cell_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic                           clear;
+  logic                           clear_busy;
+  logic        [ARR_RD_PORTS-1:0] arr_rd_valid;
+  opaddr_t     [ARR_RD_PORTS-1:0] arr_rd_addr;
+  word_t       [ARR_RD_PORTS-1:0] arr_rd_data;
+  logic                           arr_wr_valid;
+  opaddr_t                        arr_wr_addr;
+  word_t                          arr_wr_data;
+  logic        [ALU_RD_PORTS-1:0] alu_rd_valid;
+  opaddr_t     [ALU_RD_PORTS-1:0] alu_rd_addr;
+  logic        [ALU_RD_PORTS-1:0] alu_rd_grant;
+  word_t       [ALU_RD_PORTS-1:0] alu_rd_data;
+  logic        [ALU_WR_PORTS-1:0] alu_wr_valid;
+  opaddr_t     [ALU_WR_PORTS-1:0] alu_wr_addr;
+  word_t       [ALU_WR_PORTS-1:0] alu_wr_data;
+  logic        [ALU_WR_PORTS-1:0] alu_wr_grant;
+  logic                           tp_valid;
+  logic                           tp_ready;
+  logic                           tp_we;
+  opaddr_t                        tp_addr;
+  word_t                          tp_wdata;
+  logic                           tp_rvalid;
+  word_t                          tp_rdata;
+  logic                           perr;
+  opmem_perr_t                    perr_port;
+
+  ipk_opmem u_opmem (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_clear       (clear),
+      .o_clear_busy  (clear_busy),
+      .i_arr_rd_valid(arr_rd_valid),
+      .i_arr_rd_addr (arr_rd_addr),
+      .o_arr_rd_data (arr_rd_data),
+      .i_arr_wr_valid(arr_wr_valid),
+      .i_arr_wr_addr (arr_wr_addr),
+      .i_arr_wr_data (arr_wr_data),
+      .i_alu_rd_valid(alu_rd_valid),
+      .i_alu_rd_addr (alu_rd_addr),
+      .o_alu_rd_grant(alu_rd_grant),
+      .o_alu_rd_data (alu_rd_data),
+      .i_alu_wr_valid(alu_wr_valid),
+      .i_alu_wr_addr (alu_wr_addr),
+      .i_alu_wr_data (alu_wr_data),
+      .o_alu_wr_grant(alu_wr_grant),
+      .i_tp_valid    (tp_valid),
+      .o_tp_ready    (tp_ready),
+      .i_tp_we       (tp_we),
+      .i_tp_addr     (tp_addr),
+      .i_tp_wdata    (tp_wdata),
+      .o_tp_rvalid   (tp_rvalid),
+      .o_tp_rdata    (tp_rdata),
+      .o_perr        (perr),
+      .o_perr_port   (perr_port)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned errors = 0;
+  int unsigned grant_count[M_REQS];
+  int unsigned conflict_count[M_REQS];
+  int unsigned perr_seen = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: bench did not finish in %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  function automatic void report(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Holds every word with its injected bit flips, predicts each grant from
+  // the priority order, and checks read data, parity reports and the sweep.
+  word_t       shadow             [OPMEM_WORDS];
+  cell_t       flips              [OPMEM_WORDS];
+  int unsigned clear_left = 0;
+  logic        model_on = 1'b0;
+
+  logic        pipe1_valid        [    P_PORTS];
+  word_t       pipe1_data         [    P_PORTS];
+  logic        pipe1_bad          [    P_PORTS];
+  logic        pipe2_valid        [    P_PORTS];
+  word_t       pipe2_data         [    P_PORTS];
+  logic        pipe2_bad          [    P_PORTS];
+  logic        perr_due = 1'b0;
+  opmem_perr_t perr_port_due = '0;
+
+  function automatic logic [OPMEM_BANK_W-1:0] bank_of(input opaddr_t addr);
+    return addr[OPMEM_BANK_W-1:0];
+  endfunction
+
+  always @(posedge clk) begin
+    logic        valid    [     M_REQS];
+    logic        we       [     M_REQS];
+    opaddr_t     addr     [     M_REQS];
+    word_t       data     [     M_REQS];
+    logic        grant    [     M_REQS];
+    logic        taken    [OPMEM_BANKS];
+    logic        busy;
+    int          port;
+    logic        any_bad;
+    opmem_perr_t bad_port;
+
+    for (int req = 0; req < M_REQS; req++) begin
+      valid[req] = 1'b0;
+      we[req]    = 1'b0;
+      addr[req]  = '0;
+      data[req]  = '0;
+    end
+    valid[M_ARR_WR] = arr_wr_valid;
+    we[M_ARR_WR]    = 1'b1;
+    addr[M_ARR_WR]  = arr_wr_addr;
+    data[M_ARR_WR]  = arr_wr_data;
+    for (int index = 0; index < ARR_RD_PORTS; index++) begin
+      valid[M_ARR_RD+index] = arr_rd_valid[index];
+      addr[M_ARR_RD+index]  = arr_rd_addr[index];
+    end
+    for (int index = 0; index < ALU_WR_PORTS; index++) begin
+      valid[M_ALU_WR+index] = alu_wr_valid[index];
+      we[M_ALU_WR+index]    = 1'b1;
+      addr[M_ALU_WR+index]  = alu_wr_addr[index];
+      data[M_ALU_WR+index]  = alu_wr_data[index];
+    end
+    for (int index = 0; index < ALU_RD_PORTS; index++) begin
+      valid[M_ALU_RD+index] = alu_rd_valid[index];
+      addr[M_ALU_RD+index]  = alu_rd_addr[index];
+    end
+    valid[M_TP] = tp_valid;
+    we[M_TP]    = tp_we;
+    addr[M_TP]  = tp_addr;
+    data[M_TP]  = tp_wdata;
+
+    busy = !rst_n || clear_left != 0;
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) taken[bank] = busy;
+
+    for (int req = 0; req < M_REQS; req++) begin
+      grant[req] = valid[req] && !taken[bank_of(addr[req])];
+      if (valid[req] && taken[bank_of(addr[req])] && !busy) conflict_count[req]++;
+      if (req == M_TP && model_on && tp_ready != !taken[bank_of(addr[req])]) begin
+        report($sformatf("thread ready %0d, model %0d", tp_ready, !taken[bank_of(addr[req])]));
+      end
+      if (valid[req]) taken[bank_of(addr[req])] = 1'b1;
+      if (grant[req]) grant_count[req]++;
+    end
+
+    if (model_on) begin
+      if (clear_busy != busy) report($sformatf("clear busy %0d, model %0d", clear_busy, busy));
+      for (int index = 0; index < ALU_RD_PORTS; index++) begin
+        if (alu_rd_grant[index] != grant[M_ALU_RD+index]) begin
+          report(
+              $sformatf(
+              "ALU read %0d grant %0d, model %0d", index, alu_rd_grant[index], grant[M_ALU_RD+index]
+              ));
+        end
+      end
+      for (int index = 0; index < ALU_WR_PORTS; index++) begin
+        if (alu_wr_grant[index] != grant[M_ALU_WR+index]) begin
+          report($sformatf(
+                 "ALU write %0d grant %0d, model %0d",
+                 index,
+                 alu_wr_grant[index],
+                 grant[M_ALU_WR+index]
+                 ));
+        end
+      end
+
+      // Read data returned this cycle
+      for (int index = 0; index < ARR_RD_PORTS; index++) begin
+        if (pipe2_valid[P_ARR+index] && arr_rd_data[index] !== pipe2_data[P_ARR+index]) begin
+          report(
+              $sformatf(
+              "array read %0d data %h, model %h", index, arr_rd_data[index], pipe2_data[P_ARR+index]
+              ));
+        end
+      end
+      for (int index = 0; index < ALU_RD_PORTS; index++) begin
+        if (pipe2_valid[P_ALU+index] && alu_rd_data[index] !== pipe2_data[P_ALU+index]) begin
+          report(
+              $sformatf(
+              "ALU read %0d data %h, model %h", index, alu_rd_data[index], pipe2_data[P_ALU+index]
+              ));
+        end
+      end
+      if (tp_rvalid !== pipe2_valid[P_TP]) begin
+        report($sformatf("thread rvalid %0d, model %0d", tp_rvalid, pipe2_valid[P_TP]));
+      end
+      if (pipe2_valid[P_TP] && tp_rdata !== pipe2_data[P_TP]) begin
+        report($sformatf("thread read data %h, model %h", tp_rdata, pipe2_data[P_TP]));
+      end
+      if (perr !== perr_due || (perr_due && perr_port !== perr_port_due)) begin
+        report($sformatf(
+               "parity report %0d/%b, model %0d/%b", perr, perr_port, perr_due, perr_port_due));
+      end
+    end
+    if (perr) perr_seen++;
+
+    // Parity report for the data shown this cycle
+    any_bad  = 1'b0;
+    bad_port = '0;
+    for (port = 0; port < P_PORTS; port++) begin
+      if (pipe2_valid[port] && pipe2_bad[port]) begin
+        any_bad = 1'b1;
+        if (port < P_ALU) bad_port.array = 1'b1;
+        else if (port < P_TP) bad_port.alu = 1'b1;
+        else bad_port.thread = 1'b1;
+      end
+    end
+    perr_due      = rst_n && any_bad;
+    perr_port_due = rst_n ? bad_port : '0;
+
+    // Advance the read pipeline
+    for (port = 0; port < P_PORTS; port++) begin
+      pipe2_valid[port] = rst_n && pipe1_valid[port];
+      pipe2_data[port]  = pipe1_data[port];
+      pipe2_bad[port]   = pipe1_bad[port];
+      pipe1_valid[port] = 1'b0;
+    end
+    for (int req = 0; req < M_REQS; req++) begin
+      if (grant[req] && !we[req]) begin
+        if (req == M_TP) port = P_TP;
+        else if (req >= M_ALU_RD) port = P_ALU + req - M_ALU_RD;
+        else port = P_ARR + req - M_ARR_RD;
+        pipe1_valid[port] = rst_n;
+        pipe1_data[port]  = shadow[addr[req]] ^ flips[addr[req]][WORD_W-1:0];
+        pipe1_bad[port]   = ^flips[addr[req]];
+      end
+    end
+    for (int req = 0; req < M_REQS; req++) begin
+      if (grant[req] && we[req]) begin
+        shadow[addr[req]] = data[req];
+        flips[addr[req]]  = '0;
+      end
+    end
+
+    // Sweep
+    if (!rst_n || clear) begin
+      clear_left = CLEAR_CYCLES;
+      for (int word = 0; word < OPMEM_WORDS; word++) begin
+        shadow[word] = '0;
+        flips[word]  = '0;
+      end
+    end else if (clear_left != 0) begin
+      clear_left--;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int unsigned traffic_level = 0;
+  int unsigned hot_banks = 16;
+
+  function automatic opaddr_t random_addr();
+    logic [ROW_W-1:0] row;
+    logic [OPMEM_BANK_W-1:0] bank;
+    row  = ROW_W'($urandom);
+    bank = OPMEM_BANK_W'($urandom_range(hot_banks - 1));
+    return {row, bank};
+  endfunction
+
+  task automatic idle_ports();
+    arr_rd_valid = '0;
+    arr_wr_valid = 1'b0;
+    alu_rd_valid = '0;
+    alu_wr_valid = '0;
+    tp_valid     = 1'b0;
+    tp_we        = 1'b0;
+  endtask
+
+  // Random requests on every port; the array's accesses keep distinct banks
+  // and stop while a sweep runs, as the array unit guarantees.
+  always @(negedge clk) begin
+    if (traffic_level != 0) begin
+      idle_ports();
+      for (int index = 0; index < ARR_RD_PORTS; index++) begin
+        arr_rd_addr[index]  = random_addr();
+        arr_rd_valid[index] = !clear_busy && $urandom_range(99) < traffic_level;
+      end
+      if (arr_rd_valid[1] && bank_of(
+              arr_rd_addr[1]
+          ) == bank_of(
+              arr_rd_addr[0]
+          ) && arr_rd_valid[0]) begin
+        arr_rd_valid[1] = 1'b0;
+      end
+      arr_wr_addr  = random_addr();
+      arr_wr_data  = {$urandom, $urandom};
+      arr_wr_valid = !clear_busy && $urandom_range(99) < traffic_level;
+      for (int index = 0; index < ARR_RD_PORTS; index++) begin
+        if (arr_rd_valid[index] && bank_of(arr_rd_addr[index]) == bank_of(arr_wr_addr)) begin
+          arr_wr_valid = 1'b0;
+        end
+      end
+      for (int index = 0; index < ALU_RD_PORTS; index++) begin
+        alu_rd_addr[index]  = random_addr();
+        alu_rd_valid[index] = $urandom_range(99) < traffic_level;
+      end
+      alu_wr_addr[0]  = random_addr();
+      alu_wr_addr[1]  = {ROW_W'($urandom), bank_of(alu_wr_addr[0]) + 4'd1};
+      alu_wr_data     = {$urandom, $urandom, $urandom, $urandom};
+      alu_wr_valid[0] = $urandom_range(99) < traffic_level;
+      alu_wr_valid[1] = $urandom_range(99) < traffic_level;
+      tp_addr         = random_addr();
+      tp_wdata        = {$urandom, $urandom};
+      tp_we           = $urandom_range(1);
+      tp_valid        = $urandom_range(99) < traffic_level;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directed helpers
+  // ---------------------------------------------------------------------------
+  task automatic check_case(input string name, input int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  task automatic wait_sweep();
+    int unsigned start;
+    start = cycle;
+    @(posedge clk);
+    while (clear_busy) @(posedge clk);
+  endtask
+
+  task automatic tp_access(input logic write, input opaddr_t addr, input word_t data);
+    @(negedge clk);
+    tp_valid = 1'b1;
+    tp_we    = write;
+    tp_addr  = addr;
+    tp_wdata = data;
+    do @(posedge clk); while (!tp_ready);
+    @(negedge clk);
+    tp_valid = 1'b0;
+    tp_we    = 1'b0;
+  endtask
+
+  task automatic flip_bit(input opaddr_t addr, input int unsigned bit_index);
+    logic [ROW_W-1:0] row;
+    row = addr[OPMEM_AW-1:OPMEM_BANK_W];
+    case (bank_of(
+        addr
+    ))
+      4'd0:
+      u_opmem.g_bank[0].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[0].u_ram.mem[row][bit_index];
+      4'd1:
+      u_opmem.g_bank[1].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[1].u_ram.mem[row][bit_index];
+      4'd2:
+      u_opmem.g_bank[2].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[2].u_ram.mem[row][bit_index];
+      4'd3:
+      u_opmem.g_bank[3].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[3].u_ram.mem[row][bit_index];
+      4'd4:
+      u_opmem.g_bank[4].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[4].u_ram.mem[row][bit_index];
+      4'd5:
+      u_opmem.g_bank[5].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[5].u_ram.mem[row][bit_index];
+      4'd6:
+      u_opmem.g_bank[6].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[6].u_ram.mem[row][bit_index];
+      4'd7:
+      u_opmem.g_bank[7].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[7].u_ram.mem[row][bit_index];
+      4'd8:
+      u_opmem.g_bank[8].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[8].u_ram.mem[row][bit_index];
+      4'd9:
+      u_opmem.g_bank[9].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[9].u_ram.mem[row][bit_index];
+      4'd10:
+      u_opmem.g_bank[10].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[10].u_ram.mem[row][bit_index];
+      4'd11:
+      u_opmem.g_bank[11].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[11].u_ram.mem[row][bit_index];
+      4'd12:
+      u_opmem.g_bank[12].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[12].u_ram.mem[row][bit_index];
+      4'd13:
+      u_opmem.g_bank[13].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[13].u_ram.mem[row][bit_index];
+      4'd14:
+      u_opmem.g_bank[14].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[14].u_ram.mem[row][bit_index];
+      default:
+      u_opmem.g_bank[15].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[15].u_ram.mem[row][bit_index];
+    endcase
+    flips[addr][bit_index] = ~flips[addr][bit_index];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_sweep();
+    int unsigned errors_before;
+    int unsigned busy_cycles;
+    errors_before = errors;
+    @(negedge clk);
+    rst_n = 1'b1;
+    busy_cycles = 0;
+    @(posedge clk);
+    while (clear_busy) begin
+      busy_cycles++;
+      @(posedge clk);
+    end
+    if (busy_cycles != CLEAR_CYCLES) report($sformatf("sweep took %0d cycles", busy_cycles));
+    check_case("reset_sweep_length", errors_before);
+  endtask
+
+  // First access after the sweep, then every address read back as zero
+  task automatic test_first_access();
+    int unsigned errors_before;
+    errors_before = errors;
+    tp_access(1'b1, 12'h5A5, 64'h0123_4567_89AB_CDEF);
+    tp_access(1'b0, 12'h5A5, '0);
+    for (int word = 0; word < OPMEM_WORDS; word++) begin
+      if (word != 12'h5A5) tp_access(1'b0, opaddr_t'(word), '0);
+    end
+    repeat (4) @(posedge clk);
+    check_case("first_access_and_zero_fill", errors_before);
+  endtask
+
+  task automatic test_traffic(input string name, input int unsigned level, input int unsigned banks,
+                              input int unsigned cycles);
+    int unsigned errors_before;
+    errors_before = errors;
+    hot_banks = banks;
+    traffic_level = level;
+    repeat (cycles) @(posedge clk);
+    traffic_level = 0;
+    @(negedge clk);
+    idle_ports();
+    repeat (4) @(posedge clk);
+    check_case(name, errors_before);
+  endtask
+
+  // Every requester against every lower-priority one on a single bank
+  task automatic test_priority_pairs();
+    int unsigned errors_before;
+    errors_before = errors;
+    for (int high = 0; high < M_REQS; high++) begin
+      for (int low = high + 1; low < M_REQS; low++) begin
+        // The array and the lane never put two of their own writes, or two
+        // array accesses, on one bank.
+        if (low < M_ALU_WR) continue;
+        if (high >= M_ALU_WR && low < M_ALU_RD) continue;
+        @(negedge clk);
+        idle_ports();
+        drive_request(high, 12'h013);
+        drive_request(low, 12'h0F3);
+        @(posedge clk);
+      end
+    end
+    @(negedge clk);
+    idle_ports();
+    repeat (4) @(posedge clk);
+    check_case("priority_pairs", errors_before);
+  endtask
+
+  task automatic drive_request(input int unsigned req, input opaddr_t addr);
+    word_t data;
+    data = {$urandom, $urandom};
+    if (req == M_ARR_WR) begin
+      arr_wr_valid = 1'b1;
+      arr_wr_addr  = addr;
+      arr_wr_data  = data;
+    end else if (req < M_ALU_WR) begin
+      arr_rd_valid[req-M_ARR_RD] = 1'b1;
+      arr_rd_addr[req-M_ARR_RD]  = addr;
+    end else if (req < M_ALU_RD) begin
+      alu_wr_valid[req-M_ALU_WR] = 1'b1;
+      alu_wr_addr[req-M_ALU_WR]  = addr;
+      alu_wr_data[req-M_ALU_WR]  = data;
+    end else if (req < M_TP) begin
+      alu_rd_valid[req-M_ALU_RD] = 1'b1;
+      alu_rd_addr[req-M_ALU_RD]  = addr;
+    end else begin
+      tp_valid = 1'b1;
+      tp_we    = $urandom_range(1);
+      tp_addr  = addr;
+      tp_wdata = data;
+    end
+  endtask
+
+  task automatic test_clear(input string name, input logic restart);
+    int unsigned errors_before;
+    int unsigned busy_cycles;
+    errors_before = errors;
+    hot_banks = 16;
+    traffic_level = 60;
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    if (restart) begin
+      repeat (100) @(posedge clk);
+      @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+    end
+    busy_cycles = 0;
+    while (clear_busy) begin
+      @(posedge clk);
+      if (clear_busy) busy_cycles++;
+    end
+    if (busy_cycles != CLEAR_CYCLES) report($sformatf("clear took %0d cycles", busy_cycles));
+    repeat (300) @(posedge clk);
+    traffic_level = 0;
+    @(negedge clk);
+    idle_ports();
+    repeat (4) @(posedge clk);
+    check_case(name, errors_before);
+  endtask
+
+  // Flip one bit, read the word from each port kind, then heal it by a write
+  task automatic test_parity();
+    int unsigned errors_before;
+    int unsigned seen_before;
+    opaddr_t     addr;
+    errors_before = errors;
+    for (int trial = 0; trial < 12; trial++) begin
+      addr = opaddr_t'($urandom);
+      tp_access(1'b1, addr, {$urandom, $urandom});
+      flip_bit(addr, (trial == 11) ? WORD_W : $urandom_range(WORD_W - 1));
+      seen_before = perr_seen;
+      @(negedge clk);
+      case (trial % 3)
+        0: begin
+          arr_rd_valid[trial%2] = 1'b1;
+          arr_rd_addr[trial%2]  = addr;
+        end
+        1: begin
+          alu_rd_valid[trial%4] = 1'b1;
+          alu_rd_addr[trial%4]  = addr;
+        end
+        default: begin
+          tp_valid = 1'b1;
+          tp_we    = 1'b0;
+          tp_addr  = addr;
+        end
+      endcase
+      @(negedge clk);
+      idle_ports();
+      repeat (5) @(posedge clk);
+      if (perr_seen != seen_before + 1)
+        report($sformatf("flip at %0d gave %0d reports", addr, perr_seen - seen_before));
+      tp_access(1'b1, addr, {$urandom, $urandom});
+      seen_before = perr_seen;
+      tp_access(1'b0, addr, '0);
+      repeat (5) @(posedge clk);
+      if (perr_seen != seen_before) report("healed word still reports a parity error");
+    end
+    check_case("parity_injection", errors_before);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    int unsigned errors_before;
+    errors_before = errors;
+    hot_banks = 8;
+    traffic_level = 70;
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (600) @(posedge clk);
+    traffic_level = 0;
+    @(negedge clk);
+    idle_ports();
+    repeat (4) @(posedge clk);
+    check_case("reset_in_traffic", errors_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned long_run;
+    int unsigned random_cycles;
+
+    for (int req = 0; req < M_REQS; req++) begin
+      grant_count[req]    = 0;
+      conflict_count[req] = 0;
+    end
+    for (int port = 0; port < P_PORTS; port++) begin
+      pipe1_valid[port] = 1'b0;
+      pipe2_valid[port] = 1'b0;
+    end
+    arr_rd_addr = '0;
+    arr_wr_addr = '0;
+    arr_wr_data = '0;
+    alu_rd_addr = '0;
+    alu_wr_addr = '0;
+    alu_wr_data = '0;
+    tp_addr     = '0;
+    tp_wdata    = '0;
+    clear       = 1'b0;
+    idle_ports();
+    if (!$value$plusargs("long=%d", long_run)) long_run = 0;
+    random_cycles = (long_run != 0) ? 200_000 : 20_000;
+
+    repeat (3) @(posedge clk);
+    model_on = 1'b1;
+    test_reset_sweep();
+    test_first_access();
+    test_priority_pairs();
+    test_traffic("random_all_banks", 60, 16, random_cycles);
+    test_traffic("random_four_banks", 80, 4, random_cycles);
+    test_traffic("random_one_bank", 90, 1, random_cycles / 4);
+    test_clear("clear_in_traffic", 1'b0);
+    test_clear("clear_restart", 1'b1);
+    test_parity();
+    test_reset_in_traffic();
+
+    for (int req = 0; req < M_REQS; req++) begin
+      $display("requester %0d: %0d grants, %0d lost to a higher priority", req, grant_count[req],
+               conflict_count[req]);
+      if (req < M_ALU_WR && conflict_count[req] != 0) begin
+        report($sformatf("array requester %0d lost a bank", req));
+      end
+      if (req >= M_ALU_WR && conflict_count[req] == 0) begin
+        report($sformatf("requester %0d never lost a bank", req));
+      end
+    end
+    if (errors != 0 && failed == 0) failed++;
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "operand memory bench failed");
+    $finish;
+  end
+
+endmodule
