@@ -123,7 +123,7 @@ package ipk_pkg;
 
   // Codes from 0x10 up stop the queue
   function automatic logic status_is_queue_error(status_e status);
-    return status[4];
+    return status >= ST_MALFORMED;
   endfunction
 
   // ---------------------------------------------------------------------------
