@@ -140,6 +140,15 @@ def read_errors(w):
                 w.op("R", thread, base + 0x3000, 64, 1)
                 w.sync()
                 w.op("X")
+    # Error while the command still waits for read IDs behind an earlier one
+    for thread in range(THREADS):
+        base = ERROR_BASE + 0x0080_0000 + thread * 0x10000
+        w.op("E", base + 0x1000, base + 0x1010, 3)
+        w.op("R", thread, base + 8, 512, 0)
+        w.op("R", thread, base + 0x1008, 512, 0)
+        w.op("R", thread, base + 0x3004, 300, 0)
+        w.sync()
+        w.op("X")
     # Error with backpressure and a raw read
     w.op("B", 1)
     for thread in range(THREADS):

@@ -196,6 +196,27 @@ module tb_dma;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Client commands
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned addr;
+    int              len;
+    bit              raw;
+  } cmd_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int              len;
+    bit              raw;
+    int              resp;
+    int              got;
+    word_t           words[64];
+  } rexp_t;
+
+  cmd_t  rcmd_q[T][$];
+  rexp_t rexp_q[T][$];
+
+  // ---------------------------------------------------------------------------
   // Read subordinate
   // ---------------------------------------------------------------------------
   typedef struct {
@@ -206,6 +227,9 @@ module tb_dma;
   } rburst_t;
 
   rburst_t rq           [$];
+  longint  r_err_cyc    [T];
+  bit      ar_held;
+  int      ar_phase;
   int      r_cur;
   int      r_beat;
   int      rq_max;
@@ -224,6 +248,9 @@ module tb_dma;
   always @(posedge clk) begin
     if (!rst_n) begin
       rq.delete();
+      ar_held  = 1'b0;
+      ar_phase = -1;
+      foreach (r_err_cyc[i]) r_err_cyc[i] = 0;
       r_cur   <= -1;
       r_beat  <= 0;
       arready <= 1'b0;
@@ -235,18 +262,35 @@ module tb_dma;
 
       arready <= (bp == 0) || chance(70);
 
+      // Each thread starts its bursts in its own phase of the cycle count
+      if (arvalid && !ar_held) begin
+        automatic int phase = int'((cyc + longint'(arid / 4)) % 2);
+        if (ar_phase < 0) ar_phase = phase;
+        else if (phase != ar_phase) fail("read burst started outside its thread's cycles");
+      end
+      ar_held = arvalid && !arready;
+
       if (arvalid && arready) begin
         if (arsize != 3'd4 || arburst != 2'b01 || arcache != 4'b0011 || arprot != 3'b000)
           fail("read burst attributes");
         if (arlen > 8'd15) fail("read burst longer than 16 beats");
         if ((araddr & 64'hFFF) + (64'(arlen) + 1) * 16 > 64'h1000) fail("read burst crosses 4 KB");
         if (arid >= 4'd8) fail("read ID out of range");
+        // A failed command issues nothing once its error is back
+        if (arid < 4'd8 && r_err_cyc[arid/4] != 0 && cyc > r_err_cyc[arid/4] + 3) begin
+          foreach (rexp_q[arid/4][i]) begin
+            if (rexp_q[arid/4][i].resp != 0 && araddr >= (rexp_q[arid/4][i].addr & ~64'hF) &&
+                araddr < rexp_q[arid/4][i].addr + 64'(rexp_q[arid/4][i].len))
+              fail("read burst issued after the error came back");
+          end
+        end
         rq.push_back('{int'(arid), araddr, int'(arlen), cyc + READ_LAT});
         if (rq.size() > rq_max) rq_max <= rq.size();
         if (util_on && rq.size() > util_max_out) util_max_out <= rq.size();
       end
 
       if (rvalid && rready) begin
+        if (rresp[1] && r_err_cyc[rid/4] == 0) r_err_cyc[rid/4] = cyc;
         if (util_on) begin
           if (util_beats == 0) util_first <= cyc;
           util_last  <= cyc;
@@ -365,23 +409,6 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Read clients
   // ---------------------------------------------------------------------------
-  typedef struct {
-    longint unsigned addr;
-    int              len;
-    bit              raw;
-  } cmd_t;
-
-  typedef struct {
-    longint unsigned addr;
-    int              len;
-    bit              raw;
-    int              resp;
-    int              got;
-    word_t           words[64];
-  } rexp_t;
-
-  cmd_t  rcmd_q[T][$];
-  rexp_t rexp_q[T][$];
 
   // Expected words straight from the byte model
   function automatic rexp_t read_expect(cmd_t c);
@@ -452,6 +479,8 @@ module tb_dma;
                    rexp_q[t][0].words[k]
                    ));
             end
+            if (rexp_q[t][0].resp != 0 && r_err_cyc[t] != 0 && cyc > r_err_cyc[t] + 3)
+              fail($sformatf("thread %0d read word delivered after the error came back", t));
             rexp_q[t][0].got++;
           end
         end
@@ -486,6 +515,7 @@ module tb_dma;
               ok = 1'b0;
             end
             if (e.resp != 0) begin
+              r_err_cyc[t] = 0;
               // Every burst of the failed command must be back before done
               for (int i = 0; i < rq.size(); i++) begin
                 if ((rq[i].id / 4) == t && rq[i].addr >= (e.addr & ~64'hF) &&
