@@ -856,13 +856,13 @@ module tb_regs;
     logic [1:0] resp;
     int orders[3] = '{TOGETHER, AW_FIRST, W_FIRST};
     foreach (orders[i]) begin
-      write_ordered(HOST, qreg(2, 'h34), 32'(100 + i), 4'hF, orders[i], 0, resp);
+      write_ordered(HOST, qreg(2, 'h34), 100 + i, 4'hF, orders[i], 0, resp);
       check(resp == OKAY, $sformatf("host write order %0d", orders[i]));
-      shadow[2][rw_index('h34)] = 32'(100 + i);
-      expect_read(HOST, qreg(2, 'h34), 32'(100 + i), OKAY, "host order readback");
-      write_ordered(ROT, 13'h000, 32'(i + 1), 4'hF, orders[i], 0, resp);
+      shadow[2][rw_index('h34)] = 100 + i;
+      expect_read(HOST, qreg(2, 'h34), 100 + i, OKAY, "host order readback");
+      write_ordered(ROT, 13'h000, i + 1, 4'hF, orders[i], 0, resp);
       check(resp == OKAY, $sformatf("root-of-trust write order %0d", orders[i]));
-      expect_read(ROT, 13'h000, 32'(i + 1), OKAY, "root-of-trust order readback");
+      expect_read(ROT, 13'h000, i + 1, OKAY, "root-of-trust order readback");
     end
 
     // B and R held until taken
@@ -890,7 +890,7 @@ module tb_regs;
       host_awvalid = 1'b1;
       host_awaddr  = qreg(i, 'h34);
       host_wvalid  = 1'b1;
-      host_wdata   = 32'(i * 3 + 1);
+      host_wdata   = i * 3 + 1;
       host_wstrb   = 4'hF;
       host_bready  = 1'b1;
       #1;
@@ -908,13 +908,13 @@ module tb_regs;
       end
       check(host_bresp == OKAY, "back-to-back write response");
       @(negedge clk);
-      shadow[i][rw_index('h34)] = 32'(i * 3 + 1);
+      shadow[i][rw_index('h34)] = i * 3 + 1;
     end
     host_bready = 1'b0;
     check(cycle - start < 8 * 6, $sformatf("eight writes took %0d cycles", cycle - start));
     for (int i = 0; i < 8; i++) begin
       read_reg(HOST, qreg(i, 'h34), data, resp);
-      check(resp == OKAY && data == 32'(i * 3 + 1), "back-to-back readback");
+      check(resp == OKAY && data == i * 3 + 1, "back-to-back readback");
     end
   endtask
 
@@ -924,12 +924,12 @@ module tb_regs;
     logic [ 1:0] rresp;
     for (int i = 0; i < 4; i++) begin
       fork
-        write_reg(HOST, qreg(4, 'h38), 32'(i + 10), wresp);
+        write_reg(HOST, qreg(4, 'h38), i + 10, wresp);
         read_reg(HOST, qreg(5, 'h38), data, rresp);
-        write_reg(ROT, 13'h040 + 13'(4 * i), 32'(16'hBEE0 + i), wresp);
+        write_reg(ROT, 13'h040 + 13'(4 * i), 32'hBEE0 + i, wresp);
         expect_read(ROT, 13'h024, 32'h0, OKAY, "slot status during host traffic");
       join
-      shadow[4][rw_index('h38)] = 32'(i + 10);
+      shadow[4][rw_index('h38)] = i + 10;
       check(wresp == OKAY && rresp == OKAY && data == shadow[5][rw_index('h38)],
             "simultaneous read and write");
     end
@@ -950,7 +950,7 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   task automatic expect_slot(input int slot, input slot_state_e state, input string what);
     logic [1:0] resp;
-    write_reg(ROT, 13'h000, 32'(slot), resp);
+    write_reg(ROT, 13'h000, slot, resp);
     expect_read(ROT, 13'h024, 32'(state) | (32'(slot_gen[slot]) << 8), OKAY, what);
   endtask
 
@@ -990,8 +990,8 @@ module tb_regs;
   task automatic load_words(input int slot, input int count, input logic [31:0] seed_word);
     logic [1:0] resp;
     for (int w = 0; w < count; w++) begin
-      expect_write(ROT, 13'h008, seed_word ^ 32'(w), OKAY, "DATA_LO");
-      write_reg(ROT, 13'h00C, ~seed_word + 32'(w), resp);
+      expect_write(ROT, 13'h008, seed_word ^ w, OKAY, "DATA_LO");
+      write_reg(ROT, 13'h00C, ~seed_word + w, resp);
       check(resp == OKAY, "DATA_HI commit");
     end
   endtask
