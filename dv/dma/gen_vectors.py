@@ -13,6 +13,7 @@ Each line is an operation letter and four hexadecimal fields:
     X 0 0 0 0                 remove every error range
     B level 0 0 0             backpressure off (0) or random (1)
     T 0 0 0 0                 start a read-throughput window
+    Z wait addr len 0         reset after wait cycles, then read in the first cycle
     S 0 0 0 0                 wait until every client and the memory are idle
     P phase 0 0 0             start a numbered test phase
 """
@@ -201,6 +202,23 @@ def concurrent(w, rng, count):
     w.sync()
 
 
+def reset_traffic(w, rng):
+    """Reset in mid-traffic on every client, then a read right after it."""
+    w.begin()
+    w.op("B", 1)
+    for case, wait in enumerate((3, 40, 90, 170)):
+        for thread in range(THREADS):
+            base = (5 << 28) + case * 0x10000
+            w.op("R", thread, READ_BASE[thread] + base + 3, 512, 0)
+            w.op("R", thread, READ_BASE[thread] + base + 0x1000, 200, 1)
+            w.op("W", thread, WRITE_BASE[thread] + base + 5, 400, 0)
+        w.op("C", 0, RECORD_BASE + 0x10000 + case * 16)
+        w.op("Z", wait, READ_BASE[0] + (6 << 28) + case * 0x1000 + 7, rng.randrange(1, 513))
+        w.op("W", 1, WRITE_BASE[1] + (6 << 28) + case * 0x1000 + 9, 100, 0)
+        w.op("R", 1, READ_BASE[1] + (6 << 28) + case * 0x1000 + 1, 33, 0)
+        w.sync()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, required=True)
@@ -218,6 +236,7 @@ def main():
     read_errors(w)
     write_errors(w)
     concurrent(w, rng, 48 * scale)
+    reset_traffic(w, rng)
     w.save()
 
 

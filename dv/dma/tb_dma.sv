@@ -278,7 +278,7 @@ module tb_dma;
         if (arid >= 4'd8) fail("read ID out of range");
         // A failed command issues nothing once its error is back
         if (arid < 4'd8 && r_err_cyc[arid/4] != 0 && cyc > r_err_cyc[arid/4] + 3) begin
-          foreach (rexp_q[arid/4][i]) begin
+          for (int i = 0; i < rexp_q[arid/4].size(); i++) begin
             if (rexp_q[arid/4][i].resp != 0 && araddr >= (rexp_q[arid/4][i].addr & ~64'hF) &&
                 araddr < rexp_q[arid/4][i].addr + 64'(rexp_q[arid/4][i].len))
               fail("read burst issued after the error came back");
@@ -441,6 +441,13 @@ module tb_dma;
         rd_cmd_valid[t]  <= 1'b0;
         rd_word_ready[t] <= 1'b0;
         rexp_q[t].delete();
+        // A command queued during reset is presented in the first cycle after it
+        if (rcmd_q[t].size() > 0) begin
+          rd_cmd_valid[t]  <= 1'b1;
+          rd_cmd[t].addr   <= rcmd_q[t][0].addr;
+          rd_cmd[t].len_m1 <= BYTES_W'(rcmd_q[t][0].len - 1);
+          rd_cmd[t].raw    <= rcmd_q[t][0].raw;
+        end
       end else begin
         rd_word_ready[t] <= (bp == 0) || chance(60);
 
@@ -760,6 +767,29 @@ module tb_dma;
           err_resp.delete();
         end
         "B":     bp = int'(a);
+        "Z": begin
+          // Reset in mid-traffic, then a read in the first cycle after it
+          repeat (int'(a)) @(posedge clk);
+          rst_n <= 1'b0;
+          for (int t = 0; t < T; t++) begin
+            rcmd_q[t].delete();
+            wcmd_q[t].delete();
+          end
+          ccmd_q.delete();
+          repeat (4) begin
+            @(posedge clk);
+            if (|{rd_cmd_ready, rd_word_valid, wr_cmd_ready, wr_word_ready, rec_ready, awvalid,
+                  wvalid, bready, arvalid, rready})
+              fail("valid or ready high in reset");
+          end
+          rcmd_q[0].push_back('{b, int'(c), 1'b0});
+          @(posedge clk);
+          rst_n <= 1'b1;
+          #1;
+          if (!(rd_cmd_valid[0] && rd_cmd_ready[0]))
+            fail("read not taken in the first cycle after reset");
+          else passed++;
+        end
         "P": begin
           phase = int'(a);
           $display("phase %0d at cycle %0d, %0d passed", phase, cyc, passed);
