@@ -1,0 +1,6 @@
+-f rtl/ipk.f
+dv/top/ipk_tb_lite_master.sv
+dv/top/ipk_tb_axi_mem.sv
+dv/top/ipk_tb_axi_check.sv
+dv/top/ipk_tb_entropy.sv
+dv/top/tb_top.sv

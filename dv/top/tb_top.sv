@@ -1,0 +1,954 @@
+// =============================================================================
+// tb_top.sv : top-level testbench running reference-model scripts
+// =============================================================================
+
+// Hierarchical path of one operand-memory bank array (thread, bank)
+`ifndef IPK_TB_OPMEM_MEM
+`define IPK_TB_OPMEM_MEM(thread, bank) dut.u_opmem[thread].g_bank[bank].u_ram.mem
+`endif
+
+module tb_top;
+  import ipk_pkg::*;
+
+  typedef longint unsigned u64_t;
+  typedef string token_list_t[$];
+
+  localparam int unsigned ROWS_PER_BANK = OPMEM_WORDS / OPMEM_BANKS;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam u64_t DEFAULT_WATCHDOG = 64'd400_000_000;
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic                                 clk;
+  logic                                 rst_n;
+
+  logic                                 host_awvalid;
+  logic                                 host_awready;
+  logic             [      HOST_AW-1:0] host_awaddr;
+  logic             [              2:0] host_awprot;
+  logic                                 host_wvalid;
+  logic                                 host_wready;
+  logic             [      LITE_DW-1:0] host_wdata;
+  logic             [    LITE_DW/8-1:0] host_wstrb;
+  logic                                 host_bvalid;
+  logic                                 host_bready;
+  logic             [              1:0] host_bresp;
+  logic                                 host_arvalid;
+  logic                                 host_arready;
+  logic             [      HOST_AW-1:0] host_araddr;
+  logic             [              2:0] host_arprot;
+  logic                                 host_rvalid;
+  logic                                 host_rready;
+  logic             [      LITE_DW-1:0] host_rdata;
+  logic             [              1:0] host_rresp;
+
+  logic                                 rot_awvalid;
+  logic                                 rot_awready;
+  logic             [       ROT_AW-1:0] rot_awaddr;
+  logic             [              2:0] rot_awprot;
+  logic                                 rot_wvalid;
+  logic                                 rot_wready;
+  logic             [      LITE_DW-1:0] rot_wdata;
+  logic             [    LITE_DW/8-1:0] rot_wstrb;
+  logic                                 rot_bvalid;
+  logic                                 rot_bready;
+  logic             [              1:0] rot_bresp;
+  logic                                 rot_arvalid;
+  logic                                 rot_arready;
+  logic             [       ROT_AW-1:0] rot_araddr;
+  logic             [              2:0] rot_arprot;
+  logic                                 rot_rvalid;
+  logic                                 rot_rready;
+  logic             [      LITE_DW-1:0] rot_rdata;
+  logic             [              1:0] rot_rresp;
+
+  logic                                 axi_awvalid;
+  logic                                 axi_awready;
+  logic             [      AXI_IDW-1:0] axi_awid;
+  logic             [       AXI_AW-1:0] axi_awaddr;
+  logic             [              7:0] axi_awlen;
+  logic             [              2:0] axi_awsize;
+  logic             [              1:0] axi_awburst;
+  logic             [              3:0] axi_awcache;
+  logic             [              2:0] axi_awprot;
+  logic                                 axi_wvalid;
+  logic                                 axi_wready;
+  logic             [       AXI_DW-1:0] axi_wdata;
+  logic             [    AXI_STRBW-1:0] axi_wstrb;
+  logic                                 axi_wlast;
+  logic                                 axi_bvalid;
+  logic                                 axi_bready;
+  logic             [      AXI_IDW-1:0] axi_bid;
+  logic             [              1:0] axi_bresp;
+  logic                                 axi_arvalid;
+  logic                                 axi_arready;
+  logic             [      AXI_IDW-1:0] axi_arid;
+  logic             [       AXI_AW-1:0] axi_araddr;
+  logic             [              7:0] axi_arlen;
+  logic             [              2:0] axi_arsize;
+  logic             [              1:0] axi_arburst;
+  logic             [              3:0] axi_arcache;
+  logic             [              2:0] axi_arprot;
+  logic                                 axi_rvalid;
+  logic                                 axi_rready;
+  logic             [      AXI_IDW-1:0] axi_rid;
+  logic             [       AXI_DW-1:0] axi_rdata;
+  logic             [              1:0] axi_rresp;
+  logic                                 axi_rlast;
+
+  logic                                 ent_valid;
+  logic                                 ent_ready;
+  logic             [       WORD_W-1:0] ent_data;
+
+  logic             [   NUM_QUEUES-1:0] irq;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  ipk_top dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_host_awvalid(host_awvalid),
+      .o_host_awready(host_awready),
+      .i_host_awaddr (host_awaddr),
+      .i_host_awprot (host_awprot),
+      .i_host_wvalid (host_wvalid),
+      .o_host_wready (host_wready),
+      .i_host_wdata  (host_wdata),
+      .i_host_wstrb  (host_wstrb),
+      .o_host_bvalid (host_bvalid),
+      .i_host_bready (host_bready),
+      .o_host_bresp  (host_bresp),
+      .i_host_arvalid(host_arvalid),
+      .o_host_arready(host_arready),
+      .i_host_araddr (host_araddr),
+      .i_host_arprot (host_arprot),
+      .o_host_rvalid (host_rvalid),
+      .i_host_rready (host_rready),
+      .o_host_rdata  (host_rdata),
+      .o_host_rresp  (host_rresp),
+      .i_rot_awvalid (rot_awvalid),
+      .o_rot_awready (rot_awready),
+      .i_rot_awaddr  (rot_awaddr),
+      .i_rot_awprot  (rot_awprot),
+      .i_rot_wvalid  (rot_wvalid),
+      .o_rot_wready  (rot_wready),
+      .i_rot_wdata   (rot_wdata),
+      .i_rot_wstrb   (rot_wstrb),
+      .o_rot_bvalid  (rot_bvalid),
+      .i_rot_bready  (rot_bready),
+      .o_rot_bresp   (rot_bresp),
+      .i_rot_arvalid (rot_arvalid),
+      .o_rot_arready (rot_arready),
+      .i_rot_araddr  (rot_araddr),
+      .i_rot_arprot  (rot_arprot),
+      .o_rot_rvalid  (rot_rvalid),
+      .i_rot_rready  (rot_rready),
+      .o_rot_rdata   (rot_rdata),
+      .o_rot_rresp   (rot_rresp),
+      .o_axi_awvalid (axi_awvalid),
+      .i_axi_awready (axi_awready),
+      .o_axi_awid    (axi_awid),
+      .o_axi_awaddr  (axi_awaddr),
+      .o_axi_awlen   (axi_awlen),
+      .o_axi_awsize  (axi_awsize),
+      .o_axi_awburst (axi_awburst),
+      .o_axi_awcache (axi_awcache),
+      .o_axi_awprot  (axi_awprot),
+      .o_axi_wvalid  (axi_wvalid),
+      .i_axi_wready  (axi_wready),
+      .o_axi_wdata   (axi_wdata),
+      .o_axi_wstrb   (axi_wstrb),
+      .o_axi_wlast   (axi_wlast),
+      .i_axi_bvalid  (axi_bvalid),
+      .o_axi_bready  (axi_bready),
+      .i_axi_bid     (axi_bid),
+      .i_axi_bresp   (axi_bresp),
+      .o_axi_arvalid (axi_arvalid),
+      .i_axi_arready (axi_arready),
+      .o_axi_arid    (axi_arid),
+      .o_axi_araddr  (axi_araddr),
+      .o_axi_arlen   (axi_arlen),
+      .o_axi_arsize  (axi_arsize),
+      .o_axi_arburst (axi_arburst),
+      .o_axi_arcache (axi_arcache),
+      .o_axi_arprot  (axi_arprot),
+      .i_axi_rvalid  (axi_rvalid),
+      .o_axi_rready  (axi_rready),
+      .i_axi_rid     (axi_rid),
+      .i_axi_rdata   (axi_rdata),
+      .i_axi_rresp   (axi_rresp),
+      .i_axi_rlast   (axi_rlast),
+      .i_ent_valid   (ent_valid),
+      .o_ent_ready   (ent_ready),
+      .i_ent_data    (ent_data),
+      .o_irq         (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Models
+  // ---------------------------------------------------------------------------
+  ipk_tb_lite_master #(
+      .ADDR_W(HOST_AW)
+  ) u_host (
+      .i_clk    (clk),
+      .o_awvalid(host_awvalid),
+      .i_awready(host_awready),
+      .o_awaddr (host_awaddr),
+      .o_awprot (host_awprot),
+      .o_wvalid (host_wvalid),
+      .i_wready (host_wready),
+      .o_wdata  (host_wdata),
+      .o_wstrb  (host_wstrb),
+      .i_bvalid (host_bvalid),
+      .o_bready (host_bready),
+      .i_bresp  (host_bresp),
+      .o_arvalid(host_arvalid),
+      .i_arready(host_arready),
+      .o_araddr (host_araddr),
+      .o_arprot (host_arprot),
+      .i_rvalid (host_rvalid),
+      .o_rready (host_rready),
+      .i_rdata  (host_rdata),
+      .i_rresp  (host_rresp)
+  );
+
+  ipk_tb_lite_master #(
+      .ADDR_W(ROT_AW)
+  ) u_rot (
+      .i_clk    (clk),
+      .o_awvalid(rot_awvalid),
+      .i_awready(rot_awready),
+      .o_awaddr (rot_awaddr),
+      .o_awprot (rot_awprot),
+      .o_wvalid (rot_wvalid),
+      .i_wready (rot_wready),
+      .o_wdata  (rot_wdata),
+      .o_wstrb  (rot_wstrb),
+      .i_bvalid (rot_bvalid),
+      .o_bready (rot_bready),
+      .i_bresp  (rot_bresp),
+      .o_arvalid(rot_arvalid),
+      .i_arready(rot_arready),
+      .o_araddr (rot_araddr),
+      .o_arprot (rot_arprot),
+      .i_rvalid (rot_rvalid),
+      .o_rready (rot_rready),
+      .i_rdata  (rot_rdata),
+      .i_rresp  (rot_rresp)
+  );
+
+  ipk_tb_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(axi_awvalid),
+      .o_awready(axi_awready),
+      .i_awid   (axi_awid),
+      .i_awaddr (axi_awaddr),
+      .i_awlen  (axi_awlen),
+      .i_wvalid (axi_wvalid),
+      .o_wready (axi_wready),
+      .i_wdata  (axi_wdata),
+      .i_wstrb  (axi_wstrb),
+      .i_wlast  (axi_wlast),
+      .o_bvalid (axi_bvalid),
+      .i_bready (axi_bready),
+      .o_bid    (axi_bid),
+      .o_bresp  (axi_bresp),
+      .i_arvalid(axi_arvalid),
+      .o_arready(axi_arready),
+      .i_arid   (axi_arid),
+      .i_araddr (axi_araddr),
+      .i_arlen  (axi_arlen),
+      .o_rvalid (axi_rvalid),
+      .i_rready (axi_rready),
+      .o_rid    (axi_rid),
+      .o_rdata  (axi_rdata),
+      .o_rresp  (axi_rresp),
+      .o_rlast  (axi_rlast)
+  );
+
+  ipk_tb_axi_check u_check (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(axi_awvalid),
+      .i_awready(axi_awready),
+      .i_awid   (axi_awid),
+      .i_awaddr (axi_awaddr),
+      .i_awlen  (axi_awlen),
+      .i_awsize (axi_awsize),
+      .i_awburst(axi_awburst),
+      .i_awcache(axi_awcache),
+      .i_awprot (axi_awprot),
+      .i_wvalid (axi_wvalid),
+      .i_wready (axi_wready),
+      .i_wdata  (axi_wdata),
+      .i_wstrb  (axi_wstrb),
+      .i_wlast  (axi_wlast),
+      .i_bvalid (axi_bvalid),
+      .i_bready (axi_bready),
+      .i_arvalid(axi_arvalid),
+      .i_arready(axi_arready),
+      .i_arid   (axi_arid),
+      .i_araddr (axi_araddr),
+      .i_arlen  (axi_arlen),
+      .i_arsize (axi_arsize),
+      .i_arburst(axi_arburst),
+      .i_arcache(axi_arcache),
+      .i_arprot (axi_arprot),
+      .i_rvalid (axi_rvalid),
+      .i_rready (axi_rready)
+  );
+
+  ipk_tb_entropy u_entropy (
+      .i_clk  (clk),
+      .o_valid(ent_valid),
+      .i_ready(ent_ready),
+      .o_data (ent_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock and watchdog
+  // ---------------------------------------------------------------------------
+  u64_t cycle;
+  u64_t watchdog_limit;
+  int   passed;
+  int   failed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $display("watchdog: %0d cycles without the scripts ending", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port checks outside the manager port
+  // ---------------------------------------------------------------------------
+  int unsigned port_errors;
+  initial port_errors = 0;
+
+  // Every ready and valid output is low from the first edge of a reset on
+  always @(posedge clk) begin
+    if (!rst_n && $past(!rst_n) && cycle > 1) begin
+      if (host_awready || host_wready || host_bvalid || host_arready || host_rvalid || rot_awready ||
+          rot_wready || rot_bvalid || rot_arready || rot_rvalid || ent_ready || irq != '0) begin
+        port_errors++;
+        $display("[%0t] port: ready, valid or interrupt high during reset", $time);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand-memory bit flip
+  // ---------------------------------------------------------------------------
+  event        flip_event;
+  int unsigned flip_thread;
+  int unsigned flip_bit;
+  int unsigned flip_words;
+
+  initial begin
+    flip_thread  = 0;
+    flip_bit     = 0;
+    flip_words   = 0;
+  end
+
+  // Words whose data bits are nonzero are live, so only those are flipped.
+`ifndef IPK_TB_NO_OPMEM
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_flip
+    for (genvar bank = 0; bank < OPMEM_BANKS; bank++) begin : g_bank
+      always @(flip_event) begin
+        if (flip_thread == thread) begin
+          for (int row = 0; row < ROWS_PER_BANK; row++) begin
+            if (`IPK_TB_OPMEM_MEM(thread, bank)[row][WORD_W-1:0] != '0) begin
+              `IPK_TB_OPMEM_MEM(thread, bank)[row][flip_bit] =
+                  ~`IPK_TB_OPMEM_MEM(thread, bank)[row][flip_bit];
+              flip_words++;
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Script state
+  // ---------------------------------------------------------------------------
+  string       test_name;
+  string       script_path;
+  int          line_number;
+  int unsigned test_errors;
+  bit          test_open;
+  bit          skipping;
+  bit          parse_error;
+  u64_t        queue_sequence        [NUM_QUEUES];
+  int unsigned protocol_errors_start;
+  int unsigned port_errors_start;
+
+  string       count_group           [$];
+  u64_t        count_exec            [$];
+  u64_t        count_total           [$];
+
+  function automatic void report(input string message);
+    test_errors++;
+    if (test_errors <= MAX_REPORTS)
+      $display("  %s:%0d %s: %s", script_path, line_number, test_name, message);
+  endfunction
+
+  function automatic void abort_test(input string message);
+    report(message);
+    skipping = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Parsing
+  // ---------------------------------------------------------------------------
+  function automatic token_list_t split(input string line);
+    token_list_t tokens;
+    int          start;
+    start = -1;
+    for (int index = 0; index <= line.len(); index++) begin
+      byte character;
+      character = (index < line.len()) ? line.getc(index) : 8'h20;
+      if (character == "#" && start < 0) break;
+      if (character == " " || character == 8'h09 || character == 8'h0A || character == 8'h0D) begin
+        if (start >= 0) tokens.push_back(line.substr(start, index - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = index;
+      end
+    end
+    return tokens;
+  endfunction
+
+  function automatic int hex_digit(input byte character);
+    if (character >= "0" && character <= "9") return int'(character - "0");
+    if (character >= "a" && character <= "f") return int'(character - "a") + 10;
+    if (character >= "A" && character <= "F") return int'(character - "A") + 10;
+    parse_error = 1'b1;
+    return 0;
+  endfunction
+
+  function automatic u64_t hex(input string text);
+    u64_t value;
+    value = 0;
+    for (int index = 0; index < text.len(); index++)
+      value = (value << 4) | u64_t'(hex_digit(text.getc(index)));
+    return value;
+  endfunction
+
+  function automatic u64_t number(input string text);
+    u64_t value;
+    value = 0;
+    for (int index = 0; index < text.len(); index++) begin
+      byte character;
+      character = text.getc(index);
+      if (character < "0" || character > "9") parse_error = 1'b1;
+      else value = value * 10 + u64_t'(character - "0");
+    end
+    return value;
+  endfunction
+
+  function automatic logic [1:0] resp_code(input string text);
+    case (text)
+      "OKAY":   return RESP_OKAY;
+      "EXOKAY": return RESP_EXOKAY;
+      "SLVERR": return RESP_SLVERR;
+      "DECERR": return RESP_DECERR;
+      default: begin
+        parse_error = 1'b1;
+        return RESP_OKAY;
+      end
+    endcase
+  endfunction
+
+  function automatic string resp_name(input logic [1:0] resp);
+    case (resp)
+      RESP_OKAY:   return "OKAY";
+      RESP_EXOKAY: return "EXOKAY";
+      RESP_SLVERR: return "SLVERR";
+      default:     return "DECERR";
+    endcase
+  endfunction
+
+  function automatic int unsigned write_order(input string text);
+    case (text)
+      "BOTH":     return 0;
+      "AW_FIRST": return 1;
+      "W_FIRST":  return 2;
+      default: begin
+        parse_error = 1'b1;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function automatic byte hex_byte(input string text, input int index);
+    return byte'(hex_digit(text.getc(2 * index)) * 16 + hex_digit(text.getc(2 * index + 1)));
+  endfunction
+
+  function automatic int byte_count(input string text);
+    return (text == "-") ? 0 : text.len() / 2;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register accesses
+  // ---------------------------------------------------------------------------
+  task automatic lite_write(input bit root, input token_list_t tokens, input bit stop);
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [ 3:0] strb;
+    logic [ 1:0] resp;
+    bit          ok;
+    int unsigned order;
+    int unsigned stop_after;
+    addr = 32'(hex(tokens[1]));
+    data = 32'(hex(tokens[2]));
+    if (stop) begin
+      strb       = 4'hF;
+      order      = write_order(tokens[3]);
+      stop_after = 32'(number(tokens[4]));
+    end else begin
+      strb       = 4'(hex(tokens[3]));
+      order      = write_order(tokens[5]);
+      stop_after = 0;
+    end
+    if (root) u_rot.write(ROT_AW'(addr), data, strb, order, stop_after, resp, ok);
+    else u_host.write(HOST_AW'(addr), data, strb, order, stop_after, resp, ok);
+    if (!ok) begin
+      abort_test($sformatf("%s write %h: no response", root ? "rot" : "host", addr));
+      return;
+    end
+    if (!stop && resp != resp_code(tokens[4]))
+      report($sformatf("%s write %h: expected %s, seen %s", root ? "rot" : "host", addr, tokens[4],
+                       resp_name(resp)));
+  endtask
+
+  task automatic lite_read(input bit root, input logic [31:0] addr, input int unsigned stop_after,
+                           output logic [31:0] data, output logic [1:0] resp, output bit ok);
+    if (root) u_rot.read(ROT_AW'(addr), stop_after, data, resp, ok);
+    else u_host.read(HOST_AW'(addr), stop_after, data, resp, ok);
+    if (!ok) abort_test($sformatf("%s read %h: no response", root ? "rot" : "host", addr));
+  endtask
+
+  task automatic check_read(input bit root, input token_list_t tokens);
+    logic [31:0] addr;
+    logic [31:0] expected;
+    logic [31:0] mask;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          ok;
+    addr     = 32'(hex(tokens[1]));
+    expected = 32'(hex(tokens[2]));
+    mask     = 32'(hex(tokens[3]));
+    lite_read(root, addr, 0, data, resp, ok);
+    if (!ok) return;
+    if ((data & mask) != expected || resp != resp_code(tokens[4]))
+      report($sformatf("%s read %h: expected %h/%h %s, seen %h %s", root ? "rot" : "host", addr,
+                       expected, mask, tokens[4], data, resp_name(resp)));
+  endtask
+
+  task automatic poll(input bit root, input token_list_t tokens);
+    logic [31:0] addr;
+    logic [31:0] mask;
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          ok;
+    bit          equal;
+    u64_t        limit;
+    addr  = 32'(hex(tokens[1]));
+    mask  = 32'(hex(tokens[2]));
+    equal = (tokens[3] == "EQ");
+    value = 32'(hex(tokens[4]));
+    limit = cycle + number(tokens[5]);
+    forever begin
+      lite_read(root, addr, 0, data, resp, ok);
+      if (!ok) return;
+      if (resp == RESP_OKAY && (((data & mask) == value) == equal)) return;
+      if (cycle > limit) begin
+        abort_test($sformatf("%s poll %h: %s %h under mask %h not reached in %s cycles, last %h %s",
+                             root ? "rot" : "host", addr, tokens[3], value, mask, tokens[5], data,
+                             resp_name(resp)));
+        return;
+      end
+      repeat (8) @(negedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host memory
+  // ---------------------------------------------------------------------------
+  task automatic load_memory(input token_list_t tokens);
+    u64_t addr;
+    addr = hex(tokens[1]);
+    for (int index = 0; index < byte_count(tokens[2]); index++)
+      u_mem.poke(addr + u64_t'(index), hex_byte(tokens[2], index));
+  endtask
+
+  task automatic check_memory(input token_list_t tokens);
+    u64_t addr;
+    int   mismatches;
+    int   first;
+    addr       = hex(tokens[1]);
+    mismatches = 0;
+    first      = -1;
+    for (int index = 0; index < byte_count(tokens[2]); index++) begin
+      if (u_mem.peek(addr + u64_t'(index)) != hex_byte(tokens[2], index) ||
+          !u_mem.was_written(addr + u64_t'(index))) begin
+        mismatches++;
+        if (first < 0) first = index;
+      end
+    end
+    if (mismatches > 0)
+      report($sformatf("memory %h: %0d of %0d bytes differ or were not written, first at +%0d (expected %h, seen %h)",
+                       addr, mismatches, byte_count(tokens[2]), first, hex_byte(tokens[2], first),
+                       u_mem.peek(addr + u64_t'(first))));
+  endtask
+
+  task automatic check_untouched(input token_list_t tokens, input bit reads);
+    u64_t addr;
+    u64_t length;
+    addr   = hex(tokens[1]);
+    length = number(tokens[2]);
+    for (u64_t offset = 0; offset < length; offset++) begin
+      if (reads ? u_mem.was_read(addr + offset) : u_mem.was_written(addr + offset)) begin
+        report($sformatf("memory %h: byte +%0d was %s", addr, offset, reads ? "read" : "written"));
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Completion records
+  // ---------------------------------------------------------------------------
+  task automatic wait_record(input token_list_t tokens);
+    u64_t addr;
+    bit   phase;
+    u64_t limit;
+    addr  = hex(tokens[1]);
+    phase = bit'(number(tokens[2]));
+    limit = cycle + number(tokens[3]);
+    while (!(u_mem.sequence_of(addr) != 0 && u_mem.peek(addr + 15) >> 7 == 8'(phase))) begin
+      if (cycle > limit) begin
+        abort_test($sformatf("record %h with phase %0d not written in %s cycles", addr, phase,
+                             tokens[3]));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic check_record(input token_list_t tokens);
+    int unsigned queue;
+    u64_t        addr;
+    logic [127:0] record;
+    record_t     fields;
+    u64_t        sequence_number;
+    queue = 32'(number(tokens[1]));
+    addr  = hex(tokens[2]);
+    for (int index = 0; index < 16; index++) record[8*index+:8] = u_mem.peek(addr + u64_t'(index));
+    fields = record_t'(record);
+    if (fields.sq_index != 16'(number(tokens[3])) || fields.status != status_e'(hex(tokens[4])) ||
+        fields.result_bytes != 16'(number(tokens[5])) || fields.phase != 1'(number(tokens[6])) ||
+        fields.reserved != '0 || fields.reserved1 != '0)
+      report($sformatf("record %h: expected index %s status %s bytes %s phase %s, seen %0d %h %0d %0d (reserved %h %h)",
+                       addr, tokens[3], tokens[4], tokens[5], tokens[6], fields.sq_index,
+                       fields.status, fields.result_bytes, fields.phase, fields.reserved,
+                       fields.reserved1));
+    if (fields.exec_cycles > fields.total_cycles)
+      report($sformatf("record %h: exec_cycles %0d above total_cycles %0d", addr,
+                       fields.exec_cycles, fields.total_cycles));
+    sequence_number = u_mem.sequence_of(addr);
+    if (queue < NUM_QUEUES) begin
+      if (sequence_number <= queue_sequence[queue])
+        report($sformatf("record %h of queue %0d written out of order", addr, queue));
+      queue_sequence[queue] = sequence_number;
+    end
+    if (tokens[7] != "-") begin
+      count_group.push_back(tokens[7]);
+      count_exec.push_back(u64_t'(fields.exec_cycles));
+      count_total.push_back(u64_t'(fields.total_cycles));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle counts
+  // ---------------------------------------------------------------------------
+  task automatic expect_equal_counts(input string group);
+    int   members;
+    u64_t exec_first;
+    u64_t total_first;
+    int   exec_differ;
+    int   total_differ;
+    members      = 0;
+    exec_differ  = 0;
+    total_differ = 0;
+    foreach (count_group[index]) begin
+      if (count_group[index] != group) continue;
+      if (members == 0) begin
+        exec_first  = count_exec[index];
+        total_first = count_total[index];
+      end
+      if (count_exec[index] != exec_first) exec_differ++;
+      if (count_total[index] != total_first) total_differ++;
+      members++;
+    end
+    if (members < 2) begin
+      report($sformatf("count group %s has %0d members", group, members));
+      return;
+    end
+    $display("  counts %s: %0d jobs, exec_cycles %0d, total_cycles %0d, %0d and %0d differ", group,
+             members, exec_first, total_first, exec_differ, total_differ);
+    if (exec_differ != 0 || total_differ != 0) begin
+      foreach (count_group[index])
+        if (count_group[index] == group)
+          $display("    exec %0d total %0d", count_exec[index], count_total[index]);
+      report($sformatf("cycle counts of group %s differ", group));
+    end
+  endtask
+
+  function automatic real group_mean(input string group, output int members);
+    real sum;
+    sum     = 0.0;
+    members = 0;
+    foreach (count_group[index]) begin
+      if (count_group[index] == group) begin
+        sum += real'(count_exec[index]);
+        members++;
+      end
+    end
+    return members > 0 ? sum / members : 0.0;
+  endfunction
+
+  task automatic report_rate(input token_list_t tokens);
+    real short_mean;
+    real long_mean;
+    real rate;
+    int  short_members;
+    int  long_members;
+    u64_t products;
+    u64_t limit;
+    short_mean = group_mean(tokens[1], short_members);
+    long_mean  = group_mean(tokens[2], long_members);
+    products   = number(tokens[3]);
+    limit      = number(tokens[5]);
+    if (short_members == 0 || long_members == 0 || products == 0) begin
+      report("rate: a count group is empty");
+      return;
+    end
+    rate = (long_mean - short_mean) / real'(products);
+    $display("  rate %s: %0.1f cycles per Montgomery product per thread, both threads busy (limit %0d%s)",
+             tokens[4], rate, limit, limit == 0 ? ", not checked at this size" : "");
+    if (limit != 0 && rate > real'(limit))
+      report($sformatf("rate %s: %0.1f cycles above the limit %0d", tokens[4], rate, limit));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and fault injection
+  // ---------------------------------------------------------------------------
+  task automatic apply_reset(input int unsigned cycles);
+    u_host.idle();
+    u_rot.idle();
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic flip_operand_memory(input token_list_t tokens);
+    logic [31:0] status;
+    logic [ 1:0] resp;
+    bit          ok;
+    lite_read(1'b0, 32'h008, 0, status, resp, ok);
+    if (!ok) return;
+    if (status[2:1] == 2'b01) flip_thread = 0;
+    else if (status[2:1] == 2'b10) flip_thread = 1;
+    else begin
+      report($sformatf("flip: STATUS %h does not show exactly one busy thread", status));
+      return;
+    end
+    flip_bit     = 32'(number(tokens[2]));
+    flip_words   = 0;
+    ->flip_event;
+    @(negedge clk);
+    $display("  flip: bit %0d of %0d live words of thread %0d", flip_bit, flip_words, flip_thread);
+    if (flip_words == 0) report("flip: no live operand-memory word found");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic open_test(input string name);
+    test_name             = name;
+    test_errors           = 0;
+    test_open             = 1'b1;
+    skipping              = 1'b0;
+    protocol_errors_start = u_mem.protocol_errors + u_check.failures;
+    port_errors_start     = port_errors;
+    count_group.delete();
+    count_exec.delete();
+    count_total.delete();
+    foreach (queue_sequence[queue]) queue_sequence[queue] = 0;
+  endtask
+
+  task automatic close_test();
+    int unsigned protocol;
+    protocol = u_mem.protocol_errors + u_check.failures - protocol_errors_start +
+        port_errors - port_errors_start;
+    if (protocol != 0) report($sformatf("%0d protocol or reset errors on the ports", protocol));
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s (%0d cycles)", test_name, cycle);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, test_errors);
+    end
+    test_open = 1'b0;
+  endtask
+
+  task automatic run_line(input token_list_t tokens);
+    string command;
+    command = tokens[0];
+    parse_error = 1'b0;
+    case (command)
+      "TEST":          open_test(tokens[1]);
+      "SEED": begin
+        u_mem.seed(number(tokens[1]));
+        u_entropy.seed(number(tokens[1]));
+      end
+      "RESET":         apply_reset(32'(number(tokens[1])));
+      "IDLE":          repeat (number(tokens[1])) @(negedge clk);
+      "HOST_WR":       lite_write(1'b0, tokens, 1'b0);
+      "ROT_WR":        lite_write(1'b1, tokens, 1'b0);
+      "HOST_WR_ABORT": lite_write(1'b0, tokens, 1'b1);
+      "ROT_WR_ABORT":  lite_write(1'b1, tokens, 1'b1);
+      "HOST_RD":       check_read(1'b0, tokens);
+      "ROT_RD":        check_read(1'b1, tokens);
+      "HOST_RD_ABORT": begin
+        logic [31:0] data;
+        logic [ 1:0] resp;
+        bit          ok;
+        lite_read(1'b0, 32'(hex(tokens[1])), 32'(number(tokens[2])), data, resp, ok);
+      end
+      "HOST_POLL":     poll(1'b0, tokens);
+      "ROT_POLL":      poll(1'b1, tokens);
+      "MEM":           load_memory(tokens);
+      "CHECK_MEM":     check_memory(tokens);
+      "CHECK_NOWRITE": check_untouched(tokens, 1'b0);
+      "CHECK_NOREAD":  check_untouched(tokens, 1'b1);
+      "TRACK_CLEAR": begin
+        u_mem.clear_tracking();
+        foreach (queue_sequence[queue]) queue_sequence[queue] = 0;
+      end
+      "ERR_INJECT":
+      u_mem.add_error(tokens[1] == "WR", hex(tokens[2]), hex(tokens[3]), resp_code(tokens[4]));
+      "ERR_CLEAR":     u_mem.clear_errors();
+      "BACKPRESSURE": begin
+        u_mem.backpressure  = (tokens[1] == "ON");
+        u_mem.stall_percent = 32'(number(tokens[2]));
+      end
+      "INTERLEAVE":    u_mem.interleave = (tokens[1] == "ON");
+      "ENTROPY_STALL": u_entropy.stall(32'(number(tokens[1])));
+      "WAIT_RECORD":   wait_record(tokens);
+      "CHECK_RECORD":  check_record(tokens);
+      "CHECK_IRQ":
+      if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
+        report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
+      "FLIP_OPMEM":    flip_operand_memory(tokens);
+      "EXPECT_EQUAL_COUNTS": expect_equal_counts(tokens[1]);
+      "REPORT_RATE":   report_rate(tokens);
+      default:         parse_error = 1'b1;
+    endcase
+    if (parse_error) abort_test($sformatf("cannot parse command %s", command));
+  endtask
+
+  task automatic run_script(input string path);
+    int          handle;
+    string       line;
+    token_list_t tokens;
+    script_path = path;
+    line_number = 0;
+    handle      = $fopen(path, "r");
+    if (handle == 0) begin
+      failed++;
+      $display("FAIL %s (cannot open the script)", path);
+      return;
+    end
+    test_open = 1'b0;
+    while ($fgets(line, handle) > 0) begin
+      line_number++;
+      tokens = split(line);
+      if (tokens.size() == 0) continue;
+      if (tokens[0] == "END") begin
+        if (test_open) close_test();
+        continue;
+      end
+      if (tokens[0] != "TEST" && !test_open) begin
+        failed++;
+        $display("FAIL %s:%0d (command outside a test)", path, line_number);
+        break;
+      end
+      if (skipping && tokens[0] != "TEST") continue;
+      run_line(tokens);
+    end
+    if (test_open) begin
+      report("script ends inside a test");
+      close_test();
+    end
+    $fclose(handle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    string list_path;
+    string path;
+    int    handle;
+    passed         = 0;
+    failed         = 0;
+    watchdog_limit = DEFAULT_WATCHDOG;
+    rst_n          = 1'b0;
+    void'($value$plusargs("max_cycles=%d", watchdog_limit));
+    repeat (2) @(negedge clk);
+    if ($value$plusargs("script=%s", path)) begin
+      run_script(path);
+    end else if ($value$plusargs("scripts=%s", list_path)) begin
+      handle = $fopen(list_path, "r");
+      if (handle == 0) begin
+        failed++;
+        $display("FAIL cannot open the script list %s", list_path);
+      end else begin
+        string line;
+        while ($fgets(line, handle) > 0) begin
+          token_list_t tokens;
+          tokens = split(line);
+          if (tokens.size() > 0) run_script(tokens[0]);
+        end
+        $fclose(handle);
+      end
+    end else begin
+      failed++;
+      $display("FAIL no +script or +scripts argument");
+    end
+    if (passed + failed == 0) begin
+      failed++;
+      $display("FAIL no test ran");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "top-level tests failed");
+    $finish;
+  end
+
+endmodule
