@@ -109,15 +109,10 @@ module ipk_alu_exec
     return count;
   endfunction
 
-  always_comb begin
-    in_data = i_beat_data;
-    in_tag  = i_beat_tag;
-    if (n0_take) begin
-      in_data[0] = n0_result[WORD_W-1:0];
-      in_data[1] = n0_result[N0_BITS-1:WORD_W];
-      in_tag     = n0_tag_r;
-    end
-  end
+  // The n0' result bypasses the adders, which would only add zero to it,
+  // to keep the engine's select off the carry path.
+  assign in_data = i_beat_data;
+  assign in_tag  = i_beat_tag;
 
   // Operand preparation
   always_comb begin
@@ -201,15 +196,22 @@ module ipk_alu_exec
 
   always_ff @(posedge i_clk) begin
     if (load_a) begin
-      a_tag_r      <= in_tag;
-      a_x0_r       <= x0;
-      a_x1_r       <= x1;
-      a_y0_r       <= y0;
-      a_y1_r       <= y1;
-      a_sum00_r    <= {1'b0, x0} + {1'b0, y0};
-      a_sum01_r    <= {1'b0, x0} + {1'b0, y0} + sum_t'(1);
-      a_sum10_r    <= {1'b0, x1} + {1'b0, y1};
-      a_sum11_r    <= {1'b0, x1} + {1'b0, y1} + sum_t'(1);
+      a_tag_r   <= n0_done ? n0_tag_r : in_tag;
+      a_y0_r    <= y0;
+      a_y1_r    <= y1;
+      a_sum01_r <= {1'b0, x0} + {1'b0, y0} + sum_t'(1);
+      a_sum11_r <= {1'b0, x1} + {1'b0, y1} + sum_t'(1);
+      if (n0_done) begin
+        a_x0_r    <= n0_result[WORD_W-1:0];
+        a_x1_r    <= n0_result[N0_BITS-1:WORD_W];
+        a_sum00_r <= {1'b0, n0_result[WORD_W-1:0]};
+        a_sum10_r <= {1'b0, n0_result[N0_BITS-1:WORD_W]};
+      end else begin
+        a_x0_r    <= x0;
+        a_x1_r    <= x1;
+        a_sum00_r <= {1'b0, x0} + {1'b0, y0};
+        a_sum10_r <= {1'b0, x1} + {1'b0, y1};
+      end
       a_bit_r      <= bit_found;
       a_nonzero0_r <= nonzero0;
       a_nonzero1_r <= nonzero1;
