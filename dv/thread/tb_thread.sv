@@ -458,10 +458,13 @@ module tb_thread;
   int unsigned       opmem_clear_left;
   int unsigned       array_clear_left;
   bit                perr_pulse;
+  bit                perr_exec_pulse;
+  bit                perr_end_pulse;
 
-  assign tp_rvalid        = read_pipe_valid[1];
-  assign tp_rdata         = opmem[read_pipe_addr[1]];
-  assign perr             = (read_pipe_valid[1] && opmem_bad[read_pipe_addr[1]]) || perr_pulse;
+  assign tp_rvalid = read_pipe_valid[1];
+  assign tp_rdata = opmem[read_pipe_addr[1]];
+  assign perr             = (read_pipe_valid[1] && opmem_bad[read_pipe_addr[1]]) ||
+                            perr_pulse || perr_exec_pulse || perr_end_pulse;
   assign opmem_clear_busy = (opmem_clear_left != 0);
   assign array_clear_busy = (array_clear_left != 0);
 
@@ -524,6 +527,7 @@ module tb_thread;
   } step_t;
 
   step_t       script       [$];
+  bit          perr_on_end;
   int unsigned words_of_job;
 
   function automatic step_t step(sys_op_e op, len_kind_e kind, int unsigned base,
@@ -575,10 +579,12 @@ module tb_thread;
 
   initial begin : sequencer_model
     bit aborted;
-    sys_valid  = 1'b0;
-    sys        = '0;
-    idle_ack   = 1'b0;
-    perr_pulse = 1'b0;
+    sys_valid       = 1'b0;
+    sys             = '0;
+    idle_ack        = 1'b0;
+    perr_pulse      = 1'b0;
+    perr_exec_pulse = 1'b0;
+    perr_end_pulse  = 1'b0;
     forever begin
       @(posedge clk);
       idle_ack <= 1'b0;
@@ -595,7 +601,8 @@ module tb_thread;
           break;
         end
         do_action(script[i].action);
-        sys_valid      <= 1'b1;
+        sys_valid <= 1'b1;
+        if (perr_on_end && (script[i].op == SYS_END)) perr_end_pulse <= 1'b1;
         sys.op         <= script[i].op;
         sys.len_kind   <= script[i].kind;
         sys.base       <= opaddr_t'(script[i].base);
@@ -607,6 +614,7 @@ module tb_thread;
           aborted |= abort;
         end while (!(sys_ready && sys_valid) && !aborted && rst_n);
         sys_valid <= 1'b0;
+        perr_end_pulse <= 1'b0;
         if (aborted || !rst_n) begin
           break;
         end
@@ -632,10 +640,10 @@ module tb_thread;
   initial begin : perr_injector
     forever begin
       @(posedge clk);
-      perr_pulse <= 1'b0;
+      perr_exec_pulse <= 1'b0;
       if (rst_n && (perr_after_exec >= 0) && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
         repeat (perr_after_exec) @(posedge clk);
-        perr_pulse <= 1'b1;
+        perr_exec_pulse <= 1'b1;
       end
     end
   end
@@ -864,7 +872,33 @@ module tb_thread;
           "%s: transfers rd %0d wr %0d", name, rd_cmd_count, wr_cmd_count));
   endtask
 
+  // Registers expected at SYS_EXEC: base, byte offset in the input buffer, length
+  typedef struct {
+    int unsigned base;
+    int unsigned offset;
+    int unsigned len;
+  } expect_t;
+
+  expect_t load_expect    [$];
+  bit      load_expect_ok;
+
+  always @(posedge clk) begin
+    if ((load_expect.size() != 0) && rst_n && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
+      load_expect_ok = 1'b1;
+      foreach (load_expect[i]) begin
+        for (int unsigned k = 0; k < (load_expect[i].len + 7) / 8; k++) begin
+          if (opmem[load_expect[i].base+k] !== string_word(
+                  SRC_ADDR + 64'(load_expect[i].offset), load_expect[i].len, k
+              )) begin
+            load_expect_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Operand words as loaded, checked against packing of the input bytes
+
   bit          load_check_armed;
   bit          load_check_ok;
   int unsigned load_check_bytes;
@@ -1295,7 +1329,160 @@ module tb_thread;
           "parity in store: status %0h writes %0d", result.status, wr_cmd_count));
   endtask
 
+  // Inline RSA_CRT key: half-length operands and the running source offset
+  task automatic test_half_loads();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 64 + 5 * 32 + 3);
+    operand_e.delete();
+    operand_n.delete();
+    write_desc(OP_RSA_CRT, 8'h00, 3'd0, 64, 3);
+    place_inputs(64, 1'b0);
+    script.delete();
+    load_expect.delete();
+    script.push_back(step(SYS_LOAD, LEN_N, 12'h000));
+    load_expect.push_back('{12'h000, 0, 64});
+    for (int i = 0; i < 5; i++) begin
+      script.push_back(step(SYS_LOAD, LEN_HALF, 12'h040 + 12'h020 * i));
+      load_expect.push_back('{12'h040 + 12'h020 * i, 64 + 32 * i, 32});
+    end
+    script.push_back(step(SYS_LOAD, LEN_E, 12'h0E0));
+    load_expect.push_back('{12'h0E0, 64 + 160, 3});
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_UNSUPPORTED));
+    load_expect_ok = 1'b0;
+    grant_job(40, 16'h1234);
+    wait_record(result);
+    load_expect.delete();
+    check(load_expect_ok, "half loads: m, p, q, dp, dq, qinv and e at their offsets");
+    check(result.status == ST_UNSUPPORTED && rd_cmd_count == 8, $sformatf(
+          "half loads: status %0h reads %0d", result.status, rd_cmd_count));
+    check(result.total_cycles == fetch_deadline() + load_term(64) + 5 * load_term(32) + load_term(3
+          ) + result.exec_cycles + 3, $sformatf("half loads: total %0d", result.total_cycles));
+  endtask
+
+  // Result-free program ending OK, as ECDSA_VERIFY does
+  task automatic test_no_result();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 24);
+    operand_e.delete();
+    operand_n.delete();
+    write_desc(OP_MODMUL, 8'h00, 3'd0, 24, 0);
+    place_inputs(24, 1'b0);
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_N, REG_A));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_WORDS, REG_R0, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 7));
+    grant_job(41, 16'h1234);
+    wait_record(result);
+    check(
+        result.status == ST_OK && result.result_bytes == 0 && wr_cmd_count == 0 &&
+          result.total_cycles == fetch_deadline() + load_term(
+        24) + result.exec_cycles + 3, $sformatf(
+        "no result: status %0h total %0d", result.status, result.total_cycles));
+  endtask
+
+  // Parity errors that meet a running service or the SYS_END handshake
+  task automatic test_parity_in_services();
+    job_done_t result;
+
+    // During entropy words, thread port stalling
+    default_models();
+    tp_busy_pct = 60;
+    reset_observations();
+    write_desc(OP_MODMUL, 8'h00, 3'd0, 24, 0);
+    script.delete();
+    script.push_back(step(SYS_RAND, LEN_WORDS, REG_RAND, 30));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    fork
+      begin
+        while (!pool_pop) @(posedge clk);
+        repeat (3) @(posedge clk);
+        perr_pulse <= 1'b1;
+        @(posedge clk);
+        perr_pulse <= 1'b0;
+      end
+    join_none
+    grant_job(42, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && abort_count == 1 && popped.size() < 30, $sformatf(
+          "parity during entropy: status %0h popped %0d", result.status, popped.size()));
+
+    // During the staging read
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_WORDS, REG_R0, 40));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    fork
+      begin
+        while (!(tp_valid && !tp_we)) @(posedge clk);
+        repeat (4) @(posedge clk);
+        perr_pulse <= 1'b1;
+        @(posedge clk);
+        perr_pulse <= 1'b0;
+      end
+    join_none
+    grant_job(43, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && abort_count == 1 && wr_cmd_count == 0, $sformatf(
+          "parity during staging read: status %0h", result.status));
+
+    // In the cycle SYS_END is taken
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 32);
+    fill_random(operand_e, 1);
+    fill_random(operand_n, 32);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 32, 1);
+    place_inputs(32, 1'b1);
+    words_of_job = 7;
+    modexp_script();
+    perr_on_end = 1'b1;
+    grant_job(44, 16'h1234);
+    wait_record(result);
+    perr_on_end = 1'b0;
+    check(result.status == ST_FAULT && wr_cmd_count == 0 && abort_count == 0, $sformatf(
+          "parity with SYS_END: status %0h writes %0d", result.status, wr_cmd_count));
+  endtask
+
+  // Slot requests a job may not make
+  task automatic test_slot_misuse();
+    job_done_t result;
+
+    // SYS_KEY without KEY_SLOT
+    default_models();
+    reset_observations();
+    write_desc(OP_MODMUL, 8'h00, 3'd5, 24, 0);
+    script.delete();
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 0));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_job(45, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && key_req_count == 0 && abort_count == 1, $sformatf(
+          "key read without KEY_SLOT: status %0h requests %0d", result.status, key_req_count));
+
+    // Refused slot, program ending OK without data requests
+    reset_observations();
+    slot_allowed = 1'b0;
+    write_desc(OP_ECDH, 8'h03, 3'd5, 32, 0);
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_job(46, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && wr_cmd_count == 0 && result.result_bytes == 0,
+          $sformatf("refused slot ending OK: status %0h", result.status));
+  endtask
+
   // Write error on the first of two results stops the second
+
   task automatic test_write_error_first_of_two();
     job_done_t result;
     default_models();
@@ -1479,6 +1666,7 @@ module tb_thread;
     pop_total        = 0;
     load_check_armed = 1'b0;
     load_check_ok    = 1'b0;
+    perr_on_end      = 1'b0;
     opmem_clear_left = 0;
     array_clear_left = 0;
     for (int i = 0; i < 4096; i++) begin
@@ -1505,6 +1693,10 @@ module tb_thread;
     test_long_key_read();
     test_stage_faults();
     test_write_error_first_of_two();
+    test_half_loads();
+    test_no_result();
+    test_parity_in_services();
+    test_slot_misuse();
     test_malformed();
     test_well_formed();
     test_reset_mid_job();
