@@ -92,6 +92,7 @@ module ipk_alu
   opaddr_t    [ALU_WR_PORTS-1:0] wr_addr_r;
   logic       [ALU_RD_PORTS-1:0] done_r;
   count_t                        queued_r;
+  logic                          after_n0_r;
   count_t                        inflight_r;
 
   pass_cfg_t                     cfg;
@@ -113,9 +114,9 @@ module ipk_alu
   endfunction
 
   always_comb begin
-    cfg           = pass_config(op_r.op, pass_r);
-    last_beat     = beat_r == last_beat_r;
-    lane1         = !(last_beat && odd_r);
+    cfg = pass_config(op_r.op, pass_r);
+    last_beat = beat_r == last_beat_r;
+    lane1 = !(last_beat && odd_r);
 
     need[SLOT_X0] = cfg.xsrc != XS_IMM;
     need[SLOT_X1] = cfg.xsrc != XS_IMM && lane1;
@@ -124,14 +125,15 @@ module ipk_alu
 
     // A pass that reads D waits until the previous pass has written the
     // word pair after the one it reads, which the shifting pass needs.
-    lag           = last_beat ? last_beat_r : last_beat_r - 1'b1;
-    hazard_ok     = cfg.xsrc != XS_D || beat_t'(inflight_r) <= lag;
+    lag = last_beat ? last_beat_r : last_beat_r - 1'b1;
+    hazard_ok = cfg.xsrc != XS_D || beat_t'(inflight_r) <= lag;
 
-    gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok;
-    req           = need & ~done_r & {ALU_RD_PORTS{gate}};
-    complete      = gate && (req & ~i_mem_rd_grant) == '0;
-    op_end        = complete && last_beat && pass_r == last_pass_r;
-    take_op       = !op_valid_r || op_end;
+    gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok &&
+                    !(after_n0_r && inflight_r != '0);
+    req = need & ~done_r & {ALU_RD_PORTS{gate}};
+    complete = gate && (req & ~i_mem_rd_grant) == '0;
+    op_end = complete && last_beat && pass_r == last_pass_r;
+    take_op = !op_valid_r || op_end;
   end
 
   assign o_mem_rd_valid = req;
@@ -320,6 +322,18 @@ module ipk_alu
           queue_tag_r[entry]  <= tag_d2_r;
         end
       end
+    end
+  end
+
+  // The operation after N0 waits until N0's words are written, so the lane
+  // schedule needs no term for beats read ahead into a blocked queue.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_n0_r <= 1'b0;
+    end else if (op_end && op_r.op == ALU_N0) begin
+      after_n0_r <= 1'b1;
+    end else if (inflight_r == '0) begin
+      after_n0_r <= 1'b0;
     end
   end
 

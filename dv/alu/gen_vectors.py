@@ -60,12 +60,28 @@ def pass_spacing(nb):
     return 5 if nb == 1 else max(nb, 6)
 
 
+def read_span(op, words):
+    """Cycles the read stage spends on one operation."""
+    if op == "N0":
+        return N0_CYCLES - 1
+    nb = beats(op, words)
+    return (len(PASSES[op]) - 1) * pass_spacing(nb) + nb
+
+
+def sequence_cycles(ops):
+    """Cycles from the first issue handshake to o_idle for back-to-back issue."""
+    start = 1
+    for (op, words) in ops[:-1]:
+        start += read_span(op, words)
+    op, words = ops[-1]
+    if op == "N0":
+        return start + N0_CYCLES - 1
+    return start + read_span(op, words) + RD_TO_WR
+
+
 def expected_cycles(op, words):
     """Cycles from the issue handshake to the first cycle of o_idle."""
-    if op == "N0":
-        return N0_CYCLES
-    nb = beats(op, words)
-    return (len(PASSES[op]) - 1) * pass_spacing(nb) + nb + RD_TO_WR + 1
+    return sequence_cycles([(op, words)])
 
 
 def expected_writes(op, words):
@@ -74,13 +90,13 @@ def expected_writes(op, words):
     return sum(words for (_, _, writes) in PASSES[op] if writes)
 
 
-def schedule_conflicts(op, words, bases):
-    """True when two of the lane's accesses share a bank in one cycle."""
+def accesses(op, words, bases, start, used):
+    """Add the addresses the lane touches in each cycle to used."""
     if op == "N0":
-        return bases["A"] % BANKS == (bases["A"] + 1) % BANKS
+        used.setdefault(start, []).extend([bases["A"], bases["A"] + 1])
+        used.setdefault(start + N0_CYCLES - 2, []).extend([bases["D"], bases["D"] + 1])
+        return
     nb = beats(op, words)
-    used = {}
-    start = 1
     for (xsrc, ysrc, writes) in PASSES[op]:
         for k in range(nb):
             lanes = [2 * k] + ([2 * k + 1] if 2 * k + 1 < words else [])
@@ -97,11 +113,21 @@ def schedule_conflicts(op, words, bases):
                 used.setdefault(start + k + RD_TO_WR, []).extend(
                     bases["D"] + j for j in lanes)
         start += pass_spacing(nb)
+
+
+def has_conflict(used):
     for addrs in used.values():
         banks = [a % BANKS for a in addrs]
         if len(banks) != len(set(banks)):
             return True
     return False
+
+
+def schedule_conflicts(op, words, bases):
+    """True when two of the lane's accesses share a bank in one cycle."""
+    used = {}
+    accesses(op, words, bases, 1, used)
+    return has_conflict(used)
 
 
 # -----------------------------------------------------------------------------
@@ -188,10 +214,12 @@ class Writer:
         raise RuntimeError(f"no conflict-free bases for {op} words={words}")
 
     def case(self, name, op, words, a=0, b=0, c=0, imm=0, width=0, flag=0,
-             overlap=None, stall=0, group=0, bases=None):
+             overlap=None, stall=0, group=0, bases=None, xval_seen=-1):
         if bases is None:
             bases = self.pick_bases(op, words, overlap, max(80, words + 2 + BANKS))
         d, dwords, flag_out, xval = reference(op, words, a, b, c, imm, width, flag)
+        if xval < 0:
+            xval = xval_seen
         cycles = expected_cycles(op, words)
         writes = expected_writes(op, words) if d is not None else 0
         self.count += 1
@@ -226,6 +254,7 @@ class Writer:
                           + " ".join(f"{expect[addr]:016x}" for addr in span))
         self.lines.append(f"expect {flag_out} {xval} {cycles} {writes}")
         self.lines.append("end")
+        return flag_out, xval
 
     def load(self, addr, values):
         self.lines.append(f"load {addr} {len(values)} "
@@ -342,6 +371,91 @@ def cases_for_size(out, rng, s, extra):
           imm=rng.randrange(8192), width=rng.randrange(8), flag=rng.randrange(2))
 
 
+def operands(rng, op, words):
+    """Random operands that meet the operation's preconditions."""
+    bits = WORD * words
+    n = rng.getrandbits(bits) | 1 | (1 << (bits - 1))
+    a = rng.randrange(n)
+    if op == "N0":
+        a |= 1
+    return dict(a=a, b=rng.randrange(n), c=n, imm=rng.randrange(bits + 70),
+                width=rng.randrange(8))
+
+
+def small_cases(out, rng):
+    """One- to four-word operands, where a pass is one or two beats."""
+    for words in (1, 2, 3, 4):
+        for op in sorted(OPS):
+            for rep in range(2):
+                kw = operands(rng, op, words)
+                if op in ("HALVE",) and rep == 0:
+                    kw["a"] = kw["c"] - 2
+                if op in ("MODADD", "MODDBL") and rep == 0:
+                    kw["a"] = kw["b"] = kw["c"] - 1
+                out.case(f"small_{op.lower()}_w{words}_{rep}", op, words,
+                         flag=rng.randrange(2), **kw)
+
+
+def sequence_bases(rng, plan):
+    """Disjoint windows for every operation of a plan, free of bank conflicts."""
+    for _ in range(5000):
+        taken = []
+        all_bases = []
+        ok = True
+        for (op, words) in plan:
+            span = max(words, 2) + 2
+            bases = {}
+            for reg in "ABCD":
+                for _ in range(200):
+                    base = rng.randrange(2, REGION_END - span)
+                    if all(base + span <= low or base >= high for (low, high) in taken):
+                        break
+                else:
+                    ok = False
+                    break
+                bases[reg] = base
+                taken.append((base - 2, base + span))
+            if not ok:
+                break
+            all_bases.append(bases)
+        if not ok:
+            continue
+        used = {}
+        start = 1
+        for (op, words), bases in zip(plan, all_bases):
+            accesses(op, words, bases, start, used)
+            start += read_span(op, words)
+        if not has_conflict(used):
+            return all_bases
+    raise RuntimeError(f"no conflict-free windows for {plan}")
+
+
+def sequence_cases(out, rng, count):
+    """Operations issued back to back without waiting for o_idle."""
+    plans = [[("CMPLT", 7), ("SEL", 7)], [("ISZERO", 5), ("SEL", 3), ("SEL", 12)],
+             [("N0", 7), ("COPY", 5)], [("MODADD", 7), ("ADD", 2), ("HALVE", 1)]]
+    choices = sorted(op for op in OPS if op != "N0")
+    for _ in range(count):
+        plan = [(rng.choice(choices), rng.choice((1, 2, 3, 5, 7, 12, 19, 30)))
+                for _ in range(rng.randint(2, 6))]
+        if rng.randrange(4) == 0:
+            plan.insert(rng.randrange(len(plan) + 1), ("N0", 7))
+        plans.append(plan)
+    for index, plan in enumerate(plans):
+        all_bases = sequence_bases(rng, plan)
+        out.lines.append(f"seq seq{index} {len(plan)} {sequence_cycles(plan)}")
+        flag = rng.randrange(2)
+        xval_seen = -1
+        for step, ((op, words), bases) in enumerate(zip(plan, all_bases)):
+            kw = operands(rng, op, words)
+            if op == "ISZERO" and rng.randrange(2):
+                kw["a"] = 0
+            flag, xval_seen = out.case(f"seq{index}_{step}_{op.lower()}", op, words,
+                                       flag=flag, bases=bases, xval_seen=xval_seen, **kw)
+        out.lines.append("endseq")
+        out.count += 1 - len(plan)
+
+
 def stall_cases(out, rng):
     """Pairs with the same addresses and different data under array traffic."""
     group = 1
@@ -368,7 +482,9 @@ def main():
     out = Writer(rng)
     for s in SIZES:
         cases_for_size(out, rng, s, 40 if args.long else 4)
+    small_cases(out, rng)
     stall_cases(out, rng)
+    sequence_cases(out, rng, 200 if args.long else 24)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(out.lines) + "\n")
         handle.write("done\n")

@@ -296,42 +296,164 @@ module tb_alu;
     end
   endtask
 
+  // One operation of a vector, with its expected memory window
+  typedef struct {
+    string       name;
+    alu_issue_t  op;
+    int unsigned flag_in;
+    int unsigned stall;
+    int unsigned group;
+    int unsigned expect_addr;
+    word_t       expect_words[$];
+    int unsigned expect_flag;
+    int          expect_xval;
+    int          expect_cycles;
+    int unsigned expect_writes;
+  } vector_t;
+
+  task automatic check_memory(input vector_t vec);
+    word_t got_words[$];
+    tp_read_block(opaddr_t'(vec.expect_addr), vec.expect_words.size(), got_words);
+    for (int index = 0; index < vec.expect_words.size(); index++) begin
+      check(got_words[index] == vec.expect_words[index], vec.name, $sformatf(
+            "word at %0d is %h, expected %h",
+            vec.expect_addr + index,
+            got_words[index],
+            vec.expect_words[index]
+            ));
+    end
+  endtask
+
+  task automatic check_result(input vector_t vec, input logic [ALU_XVAL_W-1:0] xval_before);
+    check(flag == vec.expect_flag[0], vec.name, $sformatf(
+          "flag %0d, expected %0d", flag, vec.expect_flag));
+    if (vec.expect_xval < 0) begin
+      check(xval == xval_before, vec.name, "xval changed");
+    end else begin
+      check(xval == ALU_XVAL_W'(vec.expect_xval), vec.name, $sformatf(
+            "xval %0d, expected %0d", xval, vec.expect_xval));
+    end
+  endtask
+
+  // A single operation, issued on an idle lane
+  task automatic run_single(input vector_t vec);
+    logic [ALU_XVAL_W-1:0] xval_before;
+    int unsigned cycles;
+
+    set_flag(vec.flag_in[0]);
+    write_count  = 0;
+    write_low    = vec.op.d_base;
+    write_high   = vec.op.d_base + (vec.op.op == ALU_N0 ? 1 : vec.op.words - 1);
+    watch_writes = 1'b1;
+    if (vec.stall != 0) begin
+      traffic_base[0] = vec.op.a_base;
+      traffic_base[1] = vec.op.d_base;
+      traffic_base[2] = vec.op.c_base;
+      traffic_want    = 1'b1;
+    end
+    xval_before = xval;
+    alu_issue(vec.op);
+    alu_wait_idle(cycles);
+    traffic_want = 1'b0;
+    traffic_on   = 1'b0;
+    @(posedge clk);
+    watch_writes = 1'b0;
+
+    check_result(vec, xval_before);
+    check(write_count == vec.expect_writes, vec.name, $sformatf(
+          "%0d write strobes, expected %0d", write_count, vec.expect_writes));
+    if (vec.stall == 0) begin
+      check(cycles == vec.expect_cycles, vec.name, $sformatf(
+            "%0d cycles, expected %0d", cycles, vec.expect_cycles));
+    end else begin
+      $display("stall case %s: %0d cycles, %0d without array traffic", vec.name, cycles,
+               vec.expect_cycles);
+      check(cycles > vec.expect_cycles, vec.name, "array traffic caused no stall");
+      if (group_cycles[vec.group] == 0) begin
+        group_cycles[vec.group] = cycles;
+      end else begin
+        check(cycles == group_cycles[vec.group], vec.name, $sformatf(
+              "%0d cycles, earlier run of the same addresses took %0d",
+              cycles,
+              group_cycles[vec.group]
+              ));
+      end
+    end
+    check_memory(vec);
+  endtask
+
+  // Operations issued back to back, one handshake per cycle while ready
+  task automatic run_sequence(input string name, input vector_t vecs[$], input int expect_total);
+    logic [ALU_XVAL_W-1:0] xval_before;
+    int unsigned first_fire;
+    int unsigned index;
+    int unsigned cycles;
+    int unsigned writes;
+
+    set_flag(vecs[0].flag_in[0]);
+    writes = 0;
+    foreach (vecs[op_index]) writes += vecs[op_index].expect_writes;
+    write_count  = 0;
+    write_low    = '0;
+    write_high   = '1;
+    watch_writes = 1'b1;
+    xval_before  = xval;
+
+    index = 0;
+    @(negedge clk);
+    issue_valid = 1'b1;
+    issue       = vecs[0].op;
+    while (index < vecs.size()) begin
+      @(posedge clk);
+      if (issue_ready) begin
+        if (index == 0) first_fire = cycle;
+        index++;
+      end
+      @(negedge clk);
+      if (index < vecs.size()) issue = vecs[index].op;
+      else issue_valid = 1'b0;
+    end
+    fire_cycle = first_fire;
+    alu_wait_idle(cycles);
+    @(posedge clk);
+    watch_writes = 1'b0;
+
+    check_result(vecs[vecs.size()-1], xval_before);
+    check(write_count == writes, name, $sformatf(
+          "%0d write strobes, expected %0d", write_count, writes));
+    check(cycles == expect_total, name, $sformatf(
+          "%0d cycles for the sequence, expected %0d", cycles, expect_total));
+    foreach (vecs[op_index]) check_memory(vecs[op_index]);
+  endtask
+
   task automatic run_vectors(input string path);
-    int                           file;
-    int                           code;
-    string                        keyword;
-    string                        name;
-    int unsigned                  op_code;
-    int unsigned                  words;
-    int unsigned                  base_a;
-    int unsigned                  base_b;
-    int unsigned                  base_c;
-    int unsigned                  base_d;
-    int unsigned                  imm;
-    int unsigned                  width;
-    int unsigned                  flag_in;
-    int unsigned                  stall;
-    int unsigned                  group;
-    int unsigned                  addr;
-    int unsigned                  count;
-    word_t                        value;
-    word_t                        expect_words  [$];
-    word_t                        got_words     [$];
-    int unsigned                  expect_addr;
-    int unsigned                  expect_flag;
-    int                           expect_xval;
-    logic        [ALU_XVAL_W-1:0] xval_before;
-    int                           expect_cycles;
-    int unsigned                  expect_writes;
-    int unsigned                  cycles;
-    int unsigned                  errors_before;
-    alu_issue_t                   op;
+    int          file;
+    int          code;
+    string       keyword;
+    string       seq_name;
+    int unsigned op_code;
+    int unsigned words;
+    int unsigned base_a;
+    int unsigned base_b;
+    int unsigned base_c;
+    int unsigned base_d;
+    int unsigned imm;
+    int unsigned width;
+    int unsigned addr;
+    int unsigned count;
+    int          seq_total;
+    logic        in_seq;
+    word_t       value;
+    vector_t     vec;
+    vector_t     seq_vecs      [$];
+    int unsigned errors_before;
 
     file = $fopen(path, "r");
     if (file == 0) begin
       $display("0 passed, 1 failed");
       $fatal(1, "cannot open vector file %s", path);
     end
+    in_seq = 1'b0;
 
     forever begin
       code = $fscanf(file, "%s", keyword);
@@ -341,11 +463,22 @@ module tb_alu;
       end
       if (keyword == "done") break;
 
-      if (keyword == "case") begin
+      if (keyword == "seq") begin
+        code = $fscanf(file, "%s %d %d", seq_name, count, seq_total);
+        if (code != 3) $fatal(1, "bad seq line");
+        seq_vecs = {};
+        in_seq = 1'b1;
+        errors_before = failed;
+      end else if (keyword == "endseq") begin
+        tp_release();
+        run_sequence(seq_name, seq_vecs, seq_total);
+        in_seq = 1'b0;
+        if (failed == errors_before) passed++;
+      end else if (keyword == "case") begin
         code = $fscanf(
             file,
             "%s %d %d %d %d %d %d %d %d %d %d %d",
-            name,
+            vec.name,
             op_code,
             words,
             base_a,
@@ -354,12 +487,22 @@ module tb_alu;
             base_d,
             imm,
             width,
-            flag_in,
-            stall,
-            group
+            vec.flag_in,
+            vec.stall,
+            vec.group
         );
-        if (code != 12) $fatal(1, "bad case line after %s", name);
-        errors_before = failed;
+        if (code != 12) $fatal(1, "bad case line after %s", vec.name);
+        vec.op           = '0;
+        vec.op.op        = alu_op_e'(op_code);
+        vec.op.words     = wcount_t'(words);
+        vec.op.a_base    = opaddr_t'(base_a);
+        vec.op.b_base    = opaddr_t'(base_b);
+        vec.op.c_base    = opaddr_t'(base_c);
+        vec.op.d_base    = opaddr_t'(base_d);
+        vec.op.imm       = 13'(imm);
+        vec.op.width     = 3'(width);
+        vec.expect_words = {};
+        if (!in_seq) errors_before = failed;
       end else if (keyword == "load") begin
         code = $fscanf(file, "%d %d", addr, count);
         for (int unsigned index = 0; index < count; index++) begin
@@ -367,85 +510,29 @@ module tb_alu;
           tp_write(opaddr_t'(addr + index), value);
         end
       end else if (keyword == "expect_d") begin
-        code = $fscanf(file, "%d %d", expect_addr, count);
-        expect_words = {};
+        code = $fscanf(file, "%d %d", vec.expect_addr, count);
         for (int unsigned index = 0; index < count; index++) begin
           code = $fscanf(file, "%h", value);
-          expect_words.push_back(value);
+          vec.expect_words.push_back(value);
         end
       end else if (keyword == "expect") begin
-        code = $fscanf(file, "%d %d %d %d", expect_flag, expect_xval, expect_cycles, expect_writes);
-        if (code != 4) $fatal(1, "bad expect line in %s", name);
-        tp_release();
-
-        // Flag set up, then the operation itself
-        set_flag(flag_in[0]);
-        op           = '0;
-        op.op        = alu_op_e'(op_code);
-        op.words     = wcount_t'(words);
-        op.a_base    = opaddr_t'(base_a);
-        op.b_base    = opaddr_t'(base_b);
-        op.c_base    = opaddr_t'(base_c);
-        op.d_base    = opaddr_t'(base_d);
-        op.imm       = 13'(imm);
-        op.width     = 3'(width);
-
-        write_count  = 0;
-        write_low    = opaddr_t'(base_d);
-        write_high   = opaddr_t'(base_d + (op.op == ALU_N0 ? 1 : words - 1));
-        watch_writes = 1'b1;
-        if (stall != 0) begin
-          traffic_base[0] = opaddr_t'(base_a);
-          traffic_base[1] = opaddr_t'(base_d);
-          traffic_base[2] = opaddr_t'(base_c);
-          traffic_want    = 1'b1;
-        end
-        xval_before = xval;
-        alu_issue(op);
-        alu_wait_idle(cycles);
-        traffic_want = 1'b0;
-        traffic_on   = 1'b0;
-        @(posedge clk);
-        watch_writes = 1'b0;
-
-        check(flag == expect_flag[0], name, $sformatf("flag %0d, expected %0d", flag, expect_flag));
-        if (expect_xval < 0) begin
-          check(xval == xval_before, name, "xval changed");
-        end else begin
-          check(xval == ALU_XVAL_W'(expect_xval), name, $sformatf(
-                "xval %0d, expected %0d", xval, expect_xval));
-        end
-        check(write_count == expect_writes, name, $sformatf(
-              "%0d write strobes, expected %0d", write_count, expect_writes));
-        if (stall == 0) begin
-          check(cycles == expect_cycles, name, $sformatf(
-                "%0d cycles, expected %0d", cycles, expect_cycles));
-        end else begin
-          $display("stall case %s: %0d cycles, %0d without array traffic", name, cycles,
-                   expect_cycles);
-          check(cycles > expect_cycles, name, "array traffic caused no stall");
-          if (group_cycles[group] == 0) begin
-            group_cycles[group] = cycles;
-          end else begin
-            check(cycles == group_cycles[group], name, $sformatf(
-                  "%0d cycles, earlier run of the same addresses took %0d",
-                  cycles,
-                  group_cycles[group]
-                  ));
-          end
-        end
-
-        tp_read_block(opaddr_t'(expect_addr), expect_words.size(), got_words);
-        for (int index = 0; index < expect_words.size(); index++) begin
-          check(got_words[index] == expect_words[index], name, $sformatf(
-                "word at %0d is %h, expected %h",
-                expect_addr + index,
-                got_words[index],
-                expect_words[index]
-                ));
-        end
+        code = $fscanf(
+            file,
+            "%d %d %d %d",
+            vec.expect_flag,
+            vec.expect_xval,
+            vec.expect_cycles,
+            vec.expect_writes
+        );
+        if (code != 4) $fatal(1, "bad expect line in %s", vec.name);
       end else if (keyword == "end") begin
-        if (failed == errors_before) passed++;
+        if (in_seq) begin
+          seq_vecs.push_back(vec);
+        end else begin
+          tp_release();
+          run_single(vec);
+          if (failed == errors_before) passed++;
+        end
       end else begin
         $fatal(1, "unknown vector keyword %s", keyword);
       end
