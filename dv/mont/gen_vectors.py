@@ -1,0 +1,409 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_vectors.py : Montgomery array test vectors from Python integers
+# =============================================================================
+"""Writes the command file read by tb_mont.
+
+Expected results follow the row recurrences of the architecture document
+(section 3, number representation), computed on Python integers, and each is
+cross-checked against the closed form (congruence, bound or exact product).
+
+Lines of the command file:
+  P t addr value        preload a word of thread t's partition
+  I t op sel words rows count_m1 b_chain a0..a3 b0..b3 d0..d3
+  S t                   wait until thread t's array work has drained
+  E t addr value        expected word after the last sync
+  G t id                start (id > 0) or end (id = 0) of a measured stream
+"""
+
+import argparse
+import random
+
+WORD = 64
+MASK = (1 << WORD) - 1
+MEM_WORDS = 4096
+OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
+
+
+# -----------------------------------------------------------------------------
+# Reference arithmetic
+# -----------------------------------------------------------------------------
+def digits(value, count):
+    return [(value >> (WORD * i)) & MASK for i in range(count)]
+
+
+def n0_prime(modulus):
+    return (-pow(modulus, -1, 1 << 128)) % (1 << 128)
+
+
+def scaled_modulus(modulus):
+    nhat = n0_prime(modulus) * modulus
+    assert nhat & ((1 << 128) - 1) == (1 << 128) - 1
+    return nhat
+
+
+def ref_mm(a, b, nhat, words, rows):
+    t = 0
+    for a_i in digits(a, rows):
+        u = t + a_i * b
+        q = u & MASK
+        t = (u + q * nhat) >> WORD
+    return t
+
+
+def ref_mmx(a, b, modulus, rows):
+    n0 = n0_prime(modulus) & MASK
+    t = 0
+    for a_i in digits(a, rows):
+        u = t + a_i * b
+        q = ((u & MASK) * n0) & MASK
+        t = (u + q * modulus) >> WORD
+    assert t < 2 * modulus
+    return t - modulus if t >= modulus else t
+
+
+def check_mm(a, b, modulus, words, result):
+    r_inv = pow(1 << (WORD * (words + 3)), -1, modulus)
+    assert result % modulus == (a * b * r_inv) % modulus
+    assert result < (1 << (WORD * (words + 2) + 1))
+
+
+def check_mmx(a, b, modulus, rows, result):
+    r_inv = pow(1 << (WORD * rows), -1, modulus)
+    assert result == (a * b * r_inv) % modulus
+
+
+# -----------------------------------------------------------------------------
+# Command writer
+# -----------------------------------------------------------------------------
+class Stream:
+    def __init__(self, thread, rng):
+        self.thread = thread
+        self.rng = rng
+        self.lines = []
+        self.next_free = 0
+        self.expect = {}
+        self.mod_entry = 0
+
+    def reset_space(self):
+        self.next_free = self.rng.randrange(16)
+
+    def alloc(self, count):
+        base = self.next_free
+        self.next_free += count + self.rng.randrange(1, 6)
+        assert self.next_free < MEM_WORDS, "partition full"
+        return base
+
+    def load(self, base, value, count):
+        for i, word in enumerate(digits(value, count)):
+            self.lines.append(f"P {self.thread} {base + i:x} {word:x}")
+
+    def issue(self, op, sel, words, rows, a_bases, b_bases, d_bases):
+        pad = lambda v: (list(v) + [0, 0, 0, 0])[:4]
+        fields = pad(a_bases) + pad(b_bases) + pad(d_bases)
+        count_m1 = max(len(a_bases), 1) - 1
+        self.lines.append(
+            f"I {self.thread} {op} {sel} {words} {rows} {count_m1} 0 "
+            + " ".join(f"{v:x}" for v in fields))
+
+    def expect_value(self, base, value, count):
+        for i, word in enumerate(digits(value, count)):
+            self.expect[base + i] = word
+
+    def sync(self):
+        self.lines.append(f"S {self.thread}")
+        for addr in sorted(self.expect):
+            self.lines.append(f"E {self.thread} {addr:x} {self.expect[addr]:x}")
+        self.expect = {}
+
+    def mload(self, modulus, scaled):
+        """Loads N^ (scaled) or N into the next modulus entry."""
+        words_total = (modulus.bit_length() + WORD - 1) // WORD
+        sel = self.mod_entry
+        self.mod_entry = (self.mod_entry + 1) % 4
+        value = scaled_modulus(modulus) if scaled else modulus
+        count = words_total + 2 if scaled else words_total
+        base = self.alloc(count)
+        self.load(base, value, count)
+        n0_base = self.alloc(1)
+        self.load(n0_base, n0_prime(modulus) & MASK, 1)
+        self.issue(OP_MLOAD, sel, count, 0, [base], [n0_base], [0])
+        return sel
+
+
+# -----------------------------------------------------------------------------
+# Operands
+# -----------------------------------------------------------------------------
+def random_modulus(rng, words, kind="random"):
+    bits = WORD * words
+    if kind == "n0_max" and words < 3:
+        kind = "n0_one"
+    if kind == "n0_one":
+        value = rng.getrandbits(bits) | (1 << (bits - 1))
+        return value | MASK
+    if kind == "n0_max":
+        value = rng.getrandbits(bits) | (1 << (bits - 1))
+        return (value >> 128 << 128) | 1
+    if kind == "short":
+        return rng.getrandbits(bits - 64 + 3) | (1 << (bits - 64 + 2)) | 1
+    return rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+
+
+def mm_operand(rng, modulus, words, corner=None):
+    bound = 1 << (WORD * (words + 2) + 16)
+    choices = {
+        "zero": 0,
+        "one": 1,
+        "nm1": modulus - 1,
+        "xm1": bound - 1,
+        "near_x": bound - 1 - rng.getrandbits(64),
+    }
+    if corner is not None:
+        return choices[corner]
+    pick = rng.randrange(10)
+    if pick == 0:
+        return bound - 1 - rng.getrandbits(rng.randrange(1, 200))
+    if pick == 1:
+        return rng.randrange(modulus)
+    return rng.randrange(bound)
+
+
+def mmx_a(rng, modulus, words, rows, corner=None):
+    if rows == words:
+        bound = modulus
+    else:
+        bound = 1 << (WORD * (words + 2) + 16)
+    if corner == "zero":
+        return 0
+    if corner == "one":
+        return 1
+    if corner in ("nm1", "xm1", "near_x"):
+        return bound - 1
+    return rng.randrange(bound)
+
+
+def mmx_b(rng, modulus, corner=None):
+    if corner == "zero":
+        return 0
+    if corner == "one":
+        return 1
+    if corner in ("nm1", "xm1", "near_x"):
+        return modulus - 1
+    return rng.randrange(modulus)
+
+
+# -----------------------------------------------------------------------------
+# Groups
+# -----------------------------------------------------------------------------
+def group_train(st, op, words, count, kind="random", corners=None, sync=True, mod=None):
+    rng = st.rng
+    modulus = mod if mod is not None else random_modulus(rng, words, kind)
+    regs = words + 3
+    if op == OP_MUL:
+        rows = rng.randrange(1, words + 5)
+        a_vals = [rng.getrandbits(WORD * rows) for _ in range(count)]
+        b_vals = [rng.getrandbits(WORD * words) for _ in range(count)]
+        if corners:
+            a_vals = [(1 << (WORD * rows)) - 1] * count
+            b_vals = [(1 << (WORD * words)) - 1] * count
+        a_b, b_b, d_b = [], [], []
+        for a_val, b_val in zip(a_vals, b_vals):
+            a_b.append(st.alloc(rows))
+            b_b.append(st.alloc(words))
+            d_b.append(st.alloc(rows + words))
+            st.load(a_b[-1], a_val, rows)
+            st.load(b_b[-1], b_val, words)
+            st.expect_value(d_b[-1], a_val * b_val, rows + words)
+        st.issue(OP_MUL, 0, words, rows, a_b, b_b, d_b)
+        if sync:
+            st.sync()
+        return
+    scaled = op == OP_MM
+    sel = st.mload(modulus, scaled)
+    if op == OP_MM:
+        rows = words + 3
+    else:
+        rows = rng.choice([words, words + 3])
+    a_b, b_b, d_b = [], [], []
+    for m in range(count):
+        corner_a = corner_b = None
+        if corners:
+            corner_a, corner_b = corners[m % len(corners)]
+        if op == OP_MM:
+            a_val = mm_operand(rng, modulus, words, corner_a)
+            b_val = mm_operand(rng, modulus, words, corner_b)
+            result = ref_mm(a_val, b_val, scaled_modulus(modulus), words, rows)
+            check_mm(a_val, b_val, modulus, words, result)
+        else:
+            a_val = mmx_a(rng, modulus, words, rows, corner_a)
+            b_val = mmx_b(rng, modulus, corner_b)
+            result = ref_mmx(a_val, b_val, modulus, rows)
+            check_mmx(a_val, b_val, modulus, rows, result)
+        square = rng.randrange(4) == 0 and a_val < (1 << (WORD * rows)) and (
+            op == OP_MM or a_val < modulus)
+        a_b.append(st.alloc(regs))
+        st.load(a_b[-1], a_val, regs)
+        if square and op == OP_MM:
+            b_val = a_val
+            result = ref_mm(a_val, a_val, scaled_modulus(modulus), words, rows)
+            b_b.append(a_b[-1])
+        elif square and a_val < modulus:
+            b_val = a_val
+            result = ref_mmx(a_val, a_val, modulus, rows)
+            b_b.append(a_b[-1])
+        else:
+            b_b.append(st.alloc(regs))
+            st.load(b_b[-1], b_val, regs)
+        d_b.append(st.alloc(regs))
+        st.expect_value(d_b[-1], result, regs)
+    st.issue(op, sel, words, rows, a_b, b_b, d_b)
+    if sync:
+        st.sync()
+
+
+def group_chain(st, words, producer_count):
+    """A k = 2 or 4 producer feeding k = 1 consumers that read its results."""
+    rng = st.rng
+    modulus = random_modulus(rng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    rows = words + 3
+    sel = st.mload(modulus, True)
+    a_b, b_b, d_b, results = [], [], [], []
+    for _ in range(producer_count):
+        a_val = mm_operand(rng, modulus, words)
+        b_val = mm_operand(rng, modulus, words)
+        a_b.append(st.alloc(regs))
+        b_b.append(st.alloc(regs))
+        d_b.append(st.alloc(regs))
+        st.load(a_b[-1], a_val, regs)
+        st.load(b_b[-1], b_val, regs)
+        results.append(ref_mm(a_val, b_val, nhat, words, rows))
+        st.expect_value(d_b[-1], results[-1], regs)
+    st.issue(OP_MM, sel, words, rows, a_b, b_b, d_b)
+    st.sync()
+    for m in range(producer_count):
+        other = results[(m + 1) % producer_count]
+        value = ref_mm(results[m], other, nhat, words, rows)
+        check_mm(results[m], other, modulus, words, value)
+        dest = st.alloc(regs)
+        st.issue(OP_MM, sel, words, rows, [d_b[m]], [d_b[(m + 1) % producer_count]], [dest])
+        st.expect_value(dest, value, regs)
+    st.sync()
+
+
+def group_stream(st, words, count, ident):
+    """Independent MMs back to back, for the completion period."""
+    rng = st.rng
+    modulus = random_modulus(rng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    rows = words + 3
+    sel = st.mload(modulus, True)
+    st.sync()
+    st.lines.append(f"G {st.thread} {ident}")
+    for _ in range(count):
+        a_val = mm_operand(rng, modulus, words)
+        b_val = mm_operand(rng, modulus, words)
+        a_base, b_base, d_base = st.alloc(regs), st.alloc(regs), st.alloc(regs)
+        st.load(a_base, a_val, regs)
+        st.load(b_base, b_val, regs)
+        st.issue(OP_MM, sel, words, rows, [a_base], [b_base], [d_base])
+        st.expect_value(d_base, ref_mm(a_val, b_val, nhat, words, rows), regs)
+    st.sync()
+    st.lines.append(f"G {st.thread} 0")
+
+
+def group_dependent(st, words, count, ident):
+    """Squaring chain, each MM issued once the previous result is written."""
+    rng = st.rng
+    modulus = random_modulus(rng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    rows = words + 3
+    sel = st.mload(modulus, True)
+    value = mm_operand(rng, modulus, words)
+    regs_pair = [st.alloc(regs), st.alloc(regs)]
+    st.load(regs_pair[0], value, regs)
+    st.sync()
+    st.lines.append(f"G {st.thread} {ident}")
+    for i in range(count):
+        src, dst = regs_pair[i % 2], regs_pair[(i + 1) % 2]
+        value = ref_mm(value, value, nhat, words, rows)
+        st.issue(OP_MM, sel, words, rows, [src], [src], [dst])
+        st.expect_value(dst, value, regs)
+        st.sync()
+    st.lines.append(f"G {st.thread} 0")
+
+
+# -----------------------------------------------------------------------------
+# Test plan
+# -----------------------------------------------------------------------------
+def build(seed, long_run):
+    rng = random.Random(seed)
+    streams = [Stream(0, random.Random(seed * 2 + 1)), Stream(1, random.Random(seed * 2 + 2))]
+    sizes = [2, 3, 4, 9, 16, 17, 32, 33, 64]
+    corner_pairs = [("zero", None), ("one", "one"), ("nm1", "nm1"), ("xm1", "xm1"),
+                    ("near_x", "nm1"), (None, "zero")]
+    for index, words in enumerate(sizes):
+        for st in streams:
+            st.reset_space()
+        for thread, st in enumerate(streams):
+            ops = [OP_MM, OP_MMX, OP_MUL]
+            rng.shuffle(ops)
+            for op in ops:
+                counts = [1, 2, 3, 4] if op != OP_MUL else [1]
+                if not long_run and words >= 32:
+                    counts = [1, 2] if op != OP_MUL else [1]
+                for count in counts:
+                    if st.next_free + count * 3 * (words + 8) + 200 > MEM_WORDS:
+                        st.reset_space()
+                    group_train(st, op, words, count)
+            st.reset_space()
+            kinds = ["n0_one", "n0_max"]
+            for kind in kinds:
+                group_train(st, OP_MM, words, 1, kind=kind)
+                group_train(st, OP_MMX, words, 1, kind=kind)
+            st.reset_space()
+            group_train(st, OP_MM, words, 4, corners=corner_pairs[:4] if thread == 0
+                        else corner_pairs[2:])
+            group_train(st, OP_MMX, words, 2, corners=corner_pairs[:2])
+            group_train(st, OP_MUL, words, 1, corners=True)
+            st.reset_space()
+            # back-to-back trains without a sync between them
+            for _ in range(3 if words < 32 else 2):
+                op = rng.choice([OP_MM, OP_MMX, OP_MUL])
+                count = 1 if op == OP_MUL else rng.randrange(1, 3)
+                if st.next_free + count * 3 * (words + 8) + 200 > MEM_WORDS:
+                    break
+                group_train(st, op, words, count, sync=False)
+            st.sync()
+            if words <= 17 or long_run:
+                st.reset_space()
+                group_chain(st, words, 2)
+                st.reset_space()
+                group_chain(st, words, 4)
+    for st in streams:
+        st.reset_space()
+        group_stream(st, 32, 8 if long_run else 5, 1)
+        st.reset_space()
+        group_dependent(st, 32, 4 if long_run else 3, 2)
+    return streams
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--long", type=int, default=0)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    streams = build(args.seed, args.long != 0)
+    with open(args.out, "w") as handle:
+        handle.write(f"# generated by dv/mont/gen_vectors.py --seed {args.seed} --long {args.long}\n")
+        for st in streams:
+            for line in st.lines:
+                handle.write(line + "\n")
+
+
+if __name__ == "__main__":
+    main()

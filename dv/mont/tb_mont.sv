@@ -1,0 +1,428 @@
+// =============================================================================
+// tb_mont.sv : Montgomery array testbench
+// =============================================================================
+
+module tb_mont;
+
+  import ipk_pkg::*;
+
+  localparam int unsigned NT = NUM_THREADS;
+  localparam int unsigned NUM_PE = 16;
+  localparam int unsigned W = 64;
+  localparam int unsigned PART_WORDS = 4096;
+  localparam int unsigned TARGET_2048 = 240;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles = 4_000_000;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles without finishing", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic        [NT-1:0]               issue_valid;
+  logic        [NT-1:0]               issue_ready;
+  mont_issue_t [NT-1:0]               issue;
+  logic        [NT-1:0]               idle;
+  logic        [NT-1:0][  1:0]        rd_valid;
+  opaddr_t     [NT-1:0][  1:0]        rd_addr;
+  logic        [NT-1:0][  1:0][W-1:0] rd_data;
+  logic        [NT-1:0]               wr_valid;
+  opaddr_t     [NT-1:0]               wr_addr;
+  logic        [NT-1:0][W-1:0]        wr_data;
+  logic        [NT-1:0]               clear;
+  logic        [NT-1:0]               clear_busy;
+
+  ipk_mont_array #(
+      .WORD_W(W),
+      .NUM_PE(NUM_PE)
+  ) dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_issue_valid(issue_valid),
+      .o_issue_ready(issue_ready),
+      .i_issue      (issue),
+      .o_idle       (idle),
+      .o_rd_valid   (rd_valid),
+      .o_rd_addr    (rd_addr),
+      .i_rd_data    (rd_data),
+      .o_wr_valid   (wr_valid),
+      .o_wr_addr    (wr_addr),
+      .o_wr_data    (wr_data),
+      .i_clear      (clear),
+      .o_clear_busy (clear_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Operand memory partitions, two-cycle read latency
+  // ---------------------------------------------------------------------------
+  logic [W-1:0] mem[NT][PART_WORDS];
+  logic [W-1:0] rd_stage_r[NT][2];
+  int passed = 0;
+  int failed = 0;
+  int bank_errors = 0;
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NT; t++) begin
+      for (int port = 0; port < 2; port++) begin
+        rd_stage_r[t][port] <= rd_valid[t][port] ? mem[t][rd_addr[t][port]] : 'x;
+        rd_data[t][port]    <= rd_stage_r[t][port];
+      end
+      if (wr_valid[t]) begin
+        mem[t][wr_addr[t]] <= wr_data[t];
+      end
+    end
+  end
+
+  // Bank rule of the partition: the accesses of one cycle use distinct banks
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        logic [15:0] used;
+        logic        clash;
+        used  = '0;
+        clash = 1'b0;
+        for (int port = 0; port < 2; port++) begin
+          if (rd_valid[t][port]) begin
+            clash = clash || used[rd_addr[t][port][3:0]];
+            used[rd_addr[t][port][3:0]] = 1'b1;
+          end
+        end
+        if (wr_valid[t]) begin
+          clash = clash || used[wr_addr[t][3:0]];
+        end
+        if (clash) begin
+          bank_errors++;
+          if (bank_errors <= 5) begin
+            $error("thread %0d: two accesses to one bank in cycle %0d", t, cycle);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    byte          kind;
+    logic [W-1:0] v[19];
+  } cmd_t;
+
+  cmd_t cmds[NT][$];
+
+  task automatic read_commands(string path);
+    int    fd;
+    string line;
+    int    count;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      cmd_t cmd;
+      int   t;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      cmd.kind = line[0];
+      case (line[0])
+        "P", "E":
+        count = $sscanf(line.substr(2, line.len() - 1), "%d %h %h", t, cmd.v[0], cmd.v[1]);
+        "S": count = $sscanf(line.substr(2, line.len() - 1), "%d", t) + 2;
+        "G": count = $sscanf(line.substr(2, line.len() - 1), "%d %d", t, cmd.v[0]) + 1;
+        "I":
+        count = $sscanf(
+            line.substr(
+                2, line.len() - 1
+            ),
+            "%d %d %d %d %d %d %d %h %h %h %h %h %h %h %h %h %h %h %h",
+            t,
+            cmd.v[0],
+            cmd.v[1],
+            cmd.v[2],
+            cmd.v[3],
+            cmd.v[4],
+            cmd.v[5],
+            cmd.v[6],
+            cmd.v[7],
+            cmd.v[8],
+            cmd.v[9],
+            cmd.v[10],
+            cmd.v[11],
+            cmd.v[12],
+            cmd.v[13],
+            cmd.v[14],
+            cmd.v[15],
+            cmd.v[16],
+            cmd.v[17]
+        ) - 16;
+        default: count = 0;
+      endcase
+      if (count != 3 || t < 0 || t >= NT) begin
+        $fatal(1, "unparsed command line: %s", line);
+      end
+      cmds[t].push_back(cmd);
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Issue-time input bounds
+  // ---------------------------------------------------------------------------
+  logic [W-1:0] modulus[NT][4][$];
+
+  // Compares the s+3 word register at base with the modulus, returns 1 if below
+  function automatic bit below_modulus(int t, int sel, int base, int words);
+    for (int i = words + 2; i >= 0; i--) begin
+      logic [W-1:0] value;
+      logic [W-1:0] limit;
+      value = mem[t][(base+i)%PART_WORDS];
+      limit = (i < modulus[t][sel].size()) ? modulus[t][sel][i] : '0;
+      if (value != limit) begin
+        return value < limit;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_bounds(int t, mont_issue_t req);
+    int words = int'(req.words);
+    if (req.op == MONT_MLOAD) begin
+      modulus[t][req.mod_sel].delete();
+      for (int i = 0; i < words; i++) begin
+        modulus[t][req.mod_sel].push_back(mem[t][(int'(req.a_base[0])+i)%PART_WORDS]);
+      end
+      return;
+    end
+    for (int m = 0; m <= int'(req.count_m1); m++) begin
+      if (req.op == MONT_MM) begin
+        // X = 2^(64(s+2)+16): the top word of each s+3 word input holds 16 bits
+        if ((mem[t][(int'(req.a_base[m])+words+2)%PART_WORDS] >> 16) != 0
+            || (mem[t][(int'(req.b_base[m])+words+2)%PART_WORDS] >> 16) != 0) begin
+          failed++;
+          $error("thread %0d: MM input not below X at issue", t);
+        end
+      end
+      if (req.op == MONT_MMX) begin
+        if (!below_modulus(t, int'(req.mod_sel), int'(req.b_base[m]), words)) begin
+          failed++;
+          $error("thread %0d: MMX input B not below N at issue", t);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Measured streams
+  // ---------------------------------------------------------------------------
+  int              group_id  [NT];
+  opaddr_t         watch_addr[NT] [$];
+  longint unsigned done_cycle[NT] [$];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NT; t++) begin
+      if (wr_valid[t] && watch_addr[t].size() != 0 && wr_addr[t] == watch_addr[t][0]) begin
+        void'(watch_addr[t].pop_front());
+        done_cycle[t].push_back(cycle);
+      end
+    end
+  end
+
+  task automatic report_group(int t, int id);
+    longint unsigned gap;
+    longint unsigned worst;
+    longint unsigned total;
+    longint unsigned mean;
+    int              n;
+    worst = 0;
+    total = 0;
+    n     = done_cycle[t].size();
+    if (n < 3) begin
+      failed++;
+      $error("thread %0d group %0d: only %0d completions seen", t, id, n);
+      return;
+    end
+    for (int i = 2; i < n; i++) begin
+      gap   = done_cycle[t][i] - done_cycle[t][i-1];
+      total = total + gap;
+      if (gap > worst) worst = gap;
+    end
+    mean = total / (longint'(n) - longint'(2));
+    if (id == 1) begin
+      $display(
+          "PERF thread %0d: independent 2048-bit MM, %0d completions, steady period mean %0d max %0d cycles (limit %0d)",
+          t, n, mean, worst, TARGET_2048);
+      if (worst > longint'(TARGET_2048)) begin
+        failed++;
+        $error("thread %0d: 2048-bit MM period %0d exceeds %0d cycles", t, worst, TARGET_2048);
+      end else begin
+        passed++;
+      end
+    end else begin
+      $display(
+          "PERF thread %0d: dependent 2048-bit MM chain (issue after drain), period mean %0d max %0d cycles",
+          t, mean, worst);
+    end
+    done_cycle[t].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Row spacing of thread 0, from the PE issue points
+  // ---------------------------------------------------------------------------
+  longint unsigned row_start;
+  int              row_last = -1;
+  int              spacing_min = 1 << 30;
+  int              spacing_max = 0;
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n && dut.g_pe[p].u_pe.issue && (dut.g_pe[p].u_pe.thread == 1'b0)
+          && dut.g_pe[p].u_pe.item_ctrl.pre && (dut.g_pe[p].u_pe.item_ctrl.idx == '0)
+          && (dut.g_pe[p].u_pe.item_ctrl.seg == '0) && (group_id[0] == 1)) begin
+        if ((row_last >= 0) && (int'(dut.g_pe[p].u_pe.item_ctrl.row) == row_last + 1)) begin
+          int distance;
+          distance = int'(cycle - row_start);
+          if (distance < spacing_min) spacing_min = distance;
+          if (distance > spacing_max) spacing_max = distance;
+        end
+        row_start = cycle;
+        row_last  = int'(dut.g_pe[p].u_pe.item_ctrl.row);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command players, one per thread
+  // ---------------------------------------------------------------------------
+  task automatic play(int t);
+    foreach (cmds[t][i]) begin
+      cmd_t cmd;
+      cmd = cmds[t][i];
+      case (cmd.kind)
+        "P":     mem[t][cmd.v[0][11:0]] = cmd.v[1];
+        "E": begin
+          if (mem[t][cmd.v[0][11:0]] === cmd.v[1]) begin
+            passed++;
+          end else begin
+            failed++;
+            if (failed <= 20) begin
+              $error("thread %0d word %03h: got %016h expected %016h", t, cmd.v[0],
+                     mem[t][cmd.v[0][11:0]], cmd.v[1]);
+            end
+          end
+        end
+        "S": begin
+          @(negedge clk);
+          @(negedge clk);
+          while (!idle[t]) @(negedge clk);
+        end
+        "G": begin
+          if (cmd.v[0] == 0) begin
+            report_group(t, group_id[t]);
+          end
+          group_id[t] = int'(cmd.v[0]);
+        end
+        "I": begin
+          mont_issue_t req;
+          req.op       = mont_op_e'(cmd.v[0][1:0]);
+          req.mod_sel  = cmd.v[1][1:0];
+          req.words    = wcount_t'(cmd.v[2]);
+          req.rows     = wcount_t'(cmd.v[3]);
+          req.count_m1 = cmd.v[4][1:0];
+          req.b_chain  = cmd.v[5][0];
+          for (int m = 0; m < TRAIN_MAX; m++) begin
+            req.a_base[m] = opaddr_t'(cmd.v[6+m]);
+            req.b_base[m] = opaddr_t'(cmd.v[10+m]);
+            req.d_base[m] = opaddr_t'(cmd.v[14+m]);
+          end
+          @(negedge clk);
+          issue_valid[t] = 1'b1;
+          issue[t]       = req;
+          while (!issue_ready[t]) @(negedge clk);
+          check_bounds(t, req);
+          if (group_id[t] != 0 && req.op == MONT_MM) begin
+            watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
+          end
+          @(negedge clk);
+          issue_valid[t] = 1'b0;
+        end
+        default: $fatal(1, "unknown command");
+      endcase
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    string path;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $fatal(1, "missing +vectors=FILE");
+    end
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    read_commands(path);
+    issue_valid = '0;
+    issue       = '0;
+    clear       = '0;
+    group_id    = '{default: 0};
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // The modulus buffers are swept after reset
+    @(negedge clk);
+    if (!clear_busy[0] || !clear_busy[1] || issue_ready != '0) begin
+      failed++;
+      $error("modulus buffer sweep not running after reset");
+    end
+    while (clear_busy != '0) @(negedge clk);
+
+    fork
+      play(0);
+      play(1);
+    join
+
+    // A clear pulse empties the modulus buffer and blocks issue while it runs
+    @(negedge clk);
+    clear = 2'b11;
+    @(negedge clk);
+    clear = 2'b00;
+    if (issue_ready != '0 || clear_busy != 2'b11) begin
+      failed++;
+      $error("clear did not hold off issue");
+    end else begin
+      passed++;
+    end
+    while (clear_busy != '0) @(negedge clk);
+
+    if (bank_errors != 0) begin
+      failed++;
+    end else begin
+      passed++;
+    end
+    if (spacing_max != 0) begin
+      $display("PERF thread 0: 2048-bit MM row starts %0d to %0d cycles apart", spacing_min,
+               spacing_max);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "Montgomery array test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,709 @@
+// =============================================================================
+// ipk_mont_feed.sv : train scheduler, row 0 feeder and modulus buffer
+// =============================================================================
+
+module ipk_mont_feed
+  import ipk_pkg::mont_issue_t;
+  import ipk_pkg::opaddr_t;
+  import ipk_pkg::wcount_t;
+  import ipk_pkg::MONT_MM;
+  import ipk_pkg::MONT_MMX;
+  import ipk_pkg::MONT_MUL;
+  import ipk_pkg::MONT_MLOAD;
+  import ipk_mont_pkg::*;
+#(
+    parameter  int unsigned WORD_W     = 64,
+    parameter  int unsigned NUM_PE     = 16,
+    parameter  int unsigned MAX_WORDS  = 64,
+    parameter  int unsigned LINK_DEPTH = 20,
+    parameter  bit          THREAD     = 1'b0,
+    localparam int unsigned PE_W       = $clog2(NUM_PE)
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_phase,
+    // Issue
+    input  logic                                 i_issue_valid,
+    output logic                                 o_issue_ready,
+    input  mont_issue_t                          i_issue,
+    // Modulus buffer clear
+    input  logic                                 i_clear,
+    output logic                                 o_clear_busy,
+    // Operand memory reads
+    output logic        [       1:0]             o_rd_valid,
+    output opaddr_t     [       1:0]             o_rd_addr,
+    input  logic        [       1:0][WORD_W-1:0] i_rd_data,
+    // Row 0 items
+    output logic                                 o_feed_valid,
+    output logic        [  PE_W-1:0]             o_feed_pe,
+    output mont_ctrl_t                           o_feed_ctrl,
+    output logic        [WORD_W-1:0]             o_feed_b,
+    output logic        [WORD_W-1:0]             o_feed_m,
+    output logic        [WORD_W-1:0]             o_feed_digit,
+    output logic        [WORD_W-1:0]             o_feed_digit_next,
+    // Train record for the result writer
+    output logic                                 o_train_valid,
+    output mont_train_t                          o_train,
+    input  logic                                 i_train_room,
+    output logic                                 o_busy
+);
+
+  localparam int unsigned MOD_AW = $clog2(MAX_WORDS + 2);
+  localparam int unsigned MODBUF_W = 2 + MOD_AW;
+  localparam int unsigned LEAD = 6;
+  localparam int unsigned WRITE_TAIL = 8;
+
+  typedef logic [WORD_W-1:0] fword_t;
+  typedef logic signed [TIME_W-1:0] stime_t;
+  typedef enum logic [2:0] {
+    SCH_IDLE,
+    SCH_PREP,
+    SCH_CAND,
+    SCH_PICK,
+    SCH_UPDATE
+  } sched_state_e;
+
+  logic step;
+  assign step = (i_phase == THREAD);
+
+  function automatic rtime_t dec(rtime_t value);
+    return (value == '0) ? '0 : value - rtime_t'(1);
+  endfunction
+
+  function automatic stime_t smax(stime_t left, stime_t right);
+    return (left > right) ? left : right;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Modulus buffer clear
+  // ---------------------------------------------------------------------------
+  logic                clear_busy_r;
+  logic [MODBUF_W-1:0] clear_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_busy_r <= 1'b1;
+      clear_addr_r <= '0;
+    end else if (i_clear) begin
+      clear_busy_r <= 1'b1;
+      clear_addr_r <= '0;
+    end else if (clear_busy_r) begin
+      clear_addr_r <= clear_addr_r + MODBUF_W'(1);
+      if (clear_addr_r == '1) begin
+        clear_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_clear_busy = clear_busy_r;
+
+  // ---------------------------------------------------------------------------
+  // Pending issue and derived sizes
+  // ---------------------------------------------------------------------------
+  sched_state_e            state_r;
+  mont_issue_t             pend_r;
+  cell_t                   pre_r;
+  cell_t                   cells_r;
+  cell_t                   seg_len_r;
+  logic         [     8:0] row_len_r;
+  spacing_t                spacing_r;
+  cell_t                   bwords_r;
+  cell_t                   mwords_r;
+  rtime_t                  first_off_r;
+  rtime_t                  last_off_r;
+  logic         [PE_W-1:0] pe_next_r;
+  rtime_t                  busy_left_r  [NUM_PE];
+  rtime_t                  fe_left_r;
+  rtime_t                  write_left_r;
+  stime_t                  cand_r       [NUM_PE];
+  cell_t                   walk_row_r;
+  rtime_t                  walk_time_r;
+
+  // Train sizes
+  cell_t                   pre_calc;
+  cell_t                   cells_calc;
+  cell_t                   seg_len_calc;
+  logic         [     8:0] row_len_calc;
+  spacing_t                spacing_op;
+  spacing_t                spacing_fill;
+  spacing_t                spacing_calc;
+  rtime_t                  tail_calc;
+
+  always_comb begin
+    unique case (pend_r.op)
+      MONT_MM: begin
+        pre_calc   = cell_t'(PRE_MM);
+        spacing_op = spacing_t'(SPACING_MM);
+      end
+      MONT_MMX: begin
+        pre_calc   = cell_t'(PRE_MMX);
+        spacing_op = spacing_t'(SPACING_MMX);
+      end
+      default: begin
+        pre_calc   = cell_t'(PRE_MUL);
+        spacing_op = spacing_t'(SPACING_MUL);
+      end
+    endcase
+    cells_calc   = cell_t'(pend_r.words) + cell_t'(EXTRA_CELLS);
+    seg_len_calc = pre_calc + cells_calc;
+    unique case (pend_r.count_m1)
+      2'd0:    row_len_calc = 9'(seg_len_calc);
+      2'd1:    row_len_calc = 9'(seg_len_calc) << 1;
+      2'd2:    row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
+      default: row_len_calc = 9'(seg_len_calc) << 2;
+    endcase
+    spacing_fill = spacing_t'((row_len_calc + 9'(NUM_PE - 1)) >> PE_W);
+    spacing_calc = (spacing_fill > spacing_op) ? spacing_fill : spacing_op;
+  end
+
+  // Start of the last row, relative to the train start
+  assign tail_calc = (rtime_t'(pend_r.rows) - rtime_t'(1)) * rtime_t'(spacing_calc);
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+  logic queued_valid_r;
+  mont_issue_t queued_issue_r;
+  rtime_t queued_left_r;
+  logic [PE_W-1:0] queued_pe_r;
+  cell_t queued_pre_r;
+  cell_t queued_cells_r;
+  cell_t queued_seg_len_r;
+  logic [8:0] queued_row_len_r;
+  spacing_t queued_spacing_r;
+  cell_t queued_bwords_r;
+  cell_t queued_mwords_r;
+
+  logic pick_go;
+  stime_t pick_time;
+  logic stream_start;
+
+  always_comb begin
+    stime_t best;
+    best = stime_t'(LEAD);
+    best = smax(best, stime_t'(fe_left_r));
+    if (pend_r.op != MONT_MLOAD) begin
+      best = smax(best, stime_t'(write_left_r) - stime_t'(first_off_r));
+      for (int r = 0; r < NUM_PE; r++) begin
+        best = smax(best, cand_r[r]);
+      end
+    end
+    pick_time = best;
+  end
+
+  assign pick_go = step && (state_r == SCH_PICK) && !queued_valid_r
+                && ((pend_r.op == MONT_MLOAD) || i_train_room);
+
+  assign o_issue_ready = (state_r == SCH_IDLE) && !clear_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r    <= SCH_IDLE;
+      pe_next_r  <= '0;
+      fe_left_r  <= '0;
+      write_left_r <= '0;
+      walk_row_r <= '0;
+      walk_time_r <= '0;
+      for (int p = 0; p < NUM_PE; p++) begin
+        busy_left_r[p] <= '0;
+      end
+    end else begin
+      if (step) begin
+        fe_left_r    <= dec(fe_left_r);
+        write_left_r <= dec(write_left_r);
+        for (int p = 0; p < NUM_PE; p++) begin
+          busy_left_r[p] <= dec(busy_left_r[p]);
+        end
+      end
+      unique case (state_r)
+        SCH_IDLE: begin
+          if (i_issue_valid && o_issue_ready) begin
+            state_r <= SCH_PREP;
+          end
+        end
+        SCH_PREP: begin
+          if (step) begin
+            state_r <= (pend_r.op == MONT_MLOAD) ? SCH_PICK : SCH_CAND;
+          end
+        end
+        SCH_CAND: begin
+          if (step) begin
+            state_r <= SCH_PICK;
+          end
+        end
+        SCH_PICK: begin
+          if (pick_go) begin
+            if (pend_r.op == MONT_MLOAD) begin
+              fe_left_r <= rtime_t'(pick_time) + rtime_t'(pend_r.words) + rtime_t'(3);
+              state_r   <= SCH_IDLE;
+            end else begin
+              fe_left_r    <= rtime_t'(pick_time) + rtime_t'(row_len_r) + rtime_t'(3);
+              write_left_r <= rtime_t'(pick_time) + last_off_r + rtime_t'(1);
+              pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
+              walk_row_r   <= '0;
+              walk_time_r  <= rtime_t'(pick_time) + rtime_t'(row_len_r) - rtime_t'(1);
+              state_r      <= SCH_UPDATE;
+            end
+          end
+        end
+        SCH_UPDATE: begin
+          if (step) begin
+            busy_left_r[PE_W'(queued_pe_r+PE_W'(walk_row_r))] <= dec(walk_time_r);
+            walk_time_r <= dec(walk_time_r) + rtime_t'(spacing_r);
+            walk_row_r <= walk_row_r + cell_t'(1);
+            if (walk_row_r == cell_t'(pend_r.rows - wcount_t'(1))) begin
+              state_r <= SCH_IDLE;
+            end
+          end
+        end
+        default: state_r <= SCH_IDLE;
+      endcase
+    end
+  end
+
+  // Sizes and candidate start times
+  always_ff @(posedge i_clk) begin
+    if ((state_r == SCH_IDLE) && i_issue_valid && o_issue_ready) begin
+      pend_r <= i_issue;
+    end
+    if ((state_r == SCH_PREP) && step) begin
+      pre_r     <= pre_calc;
+      cells_r   <= cells_calc;
+      seg_len_r <= seg_len_calc;
+      row_len_r <= row_len_calc;
+      spacing_r <= spacing_calc;
+      unique case (pend_r.op)
+        MONT_MM: begin
+          bwords_r    <= cell_t'(pend_r.words) + cell_t'(3);
+          mwords_r    <= cell_t'(pend_r.words) + cell_t'(2);
+          first_off_r <= tail_calc + rtime_t'(pre_calc) + rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_calc) - rtime_t'(1);
+        end
+        MONT_MMX: begin
+          bwords_r <= cell_t'(pend_r.words);
+          mwords_r <= cell_t'(pend_r.words);
+          first_off_r <= tail_calc + rtime_t'(pre_calc) + rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_calc) + rtime_t'(pend_r.words)
+                       + rtime_t'(3 + WRITE_TAIL);
+        end
+        default: begin
+          bwords_r    <= cell_t'(pend_r.words);
+          mwords_r    <= '0;
+          first_off_r <= '0;
+          last_off_r  <= tail_calc + rtime_t'(row_len_calc) - rtime_t'(1);
+        end
+      endcase
+    end
+    if ((state_r == SCH_CAND) && step) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        if (cell_t'(r) < cell_t'(pend_r.rows)) begin
+          cand_r[r] <= stime_t'(busy_left_r[PE_W'(pe_next_r + PE_W'(r))])
+                     - stime_t'(r * int'(spacing_r)) - stime_t'(1);
+        end else begin
+          cand_r[r] <= '0;
+        end
+      end
+    end else if ((state_r == SCH_PICK) && step) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        cand_r[r] <= cand_r[r] - stime_t'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queued train, waiting for its start slot
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_valid_r <= 1'b0;
+      queued_left_r  <= '0;
+    end else if (pick_go) begin
+      queued_valid_r <= 1'b1;
+      queued_left_r  <= rtime_t'(pick_time) - rtime_t'(1);
+    end else begin
+      if (step) begin
+        queued_left_r <= dec(queued_left_r);
+      end
+      if (stream_start) begin
+        queued_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_go) begin
+      queued_issue_r   <= pend_r;
+      queued_pe_r      <= pe_next_r;
+      queued_pre_r     <= pre_r;
+      queued_cells_r   <= cells_r;
+      queued_seg_len_r <= seg_len_r;
+      queued_row_len_r <= row_len_r;
+      queued_spacing_r <= spacing_r;
+      queued_bwords_r  <= bwords_r;
+      queued_mwords_r  <= mwords_r;
+    end
+  end
+
+  assign o_train_valid    = pick_go && (pend_r.op != MONT_MLOAD);
+  assign o_train.op       = pend_r.op;
+  assign o_train.count_m1 = pend_r.count_m1;
+  assign o_train.words    = pend_r.words;
+  assign o_train.rows     = pend_r.rows;
+  assign o_train.d_base   = pend_r.d_base;
+
+  // The stream generator takes its first step one slot after the start, four
+  // slots ahead of the first item at the PE.
+  assign stream_start     = step && queued_valid_r && (queued_left_r == rtime_t'(5));
+
+  // ---------------------------------------------------------------------------
+  // Row 0 stream
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              valid;
+    logic [SEG_W-1:0]  seg;
+    cell_t             pos;
+    logic              pre;
+    logic              seg_end;
+    logic              b_read;
+    opaddr_t           b_addr;
+    logic              m_read;
+    logic [MOD_AW-1:0] m_word;
+  } stage_t;
+
+  // Destinations and train length are used by the result writer, not here
+  // verilator lint_off UNUSEDSIGNAL
+  mont_issue_t              cur_issue_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [  PE_W-1:0] cur_pe_r;
+  cell_t                    cur_pre_r;
+  cell_t                    cur_cells_r;
+  cell_t                    cur_seg_len_r;
+  logic        [       8:0] cur_row_len_r;
+  spacing_t                 cur_spacing_r;
+  cell_t                    cur_bwords_r;
+  cell_t                    cur_mwords_r;
+  logic                     gen_active_r;
+  logic        [       8:0] gen_count_r;
+  logic        [ SEG_W-1:0] gen_seg_r;
+  cell_t                    gen_pos_r;
+  stage_t                   stage_gen;
+  stage_t                   stage1_r;
+  stage_t                   stage2_r;
+  // The last stage only needs the item position, not the read requests
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t                   stage3_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                     mload_active_r;
+  cell_t                    mload_count_r;
+  logic                     mload_wr_r;
+  logic        [MOD_AW-1:0] mload_wr_word_r;
+  logic                     cur_mload;
+
+  assign cur_mload = (queued_issue_r.op == MONT_MLOAD);
+
+  always_comb begin
+    cell_t cell_index;
+    cell_index = gen_pos_r - cur_pre_r;
+    stage_gen.valid = gen_active_r;
+    stage_gen.seg = gen_seg_r;
+    stage_gen.pos = gen_pos_r;
+    stage_gen.pre = gen_pos_r < cur_pre_r;
+    stage_gen.seg_end = gen_pos_r == (cur_seg_len_r - cell_t'(1));
+    stage_gen.b_read = stage_gen.pre || (cell_index < cur_bwords_r);
+    stage_gen.b_addr = cur_issue_r.b_base[gen_seg_r] + (stage_gen.pre ? '0 : opaddr_t'(cell_index));
+    stage_gen.m_read = !stage_gen.pre && (cell_index < cur_mwords_r);
+    stage_gen.m_word = MOD_AW'(cell_index);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_active_r   <= 1'b0;
+      gen_count_r    <= '0;
+      gen_seg_r      <= '0;
+      gen_pos_r      <= '0;
+      stage1_r       <= '0;
+      stage2_r       <= '0;
+      stage3_r       <= '0;
+      mload_active_r <= 1'b0;
+      mload_count_r  <= '0;
+      mload_wr_r     <= 1'b0;
+    end else if (step) begin
+      stage1_r <= stage_gen;
+      stage2_r <= stage1_r;
+      stage3_r <= stage2_r;
+      if (stream_start && !cur_mload) begin
+        gen_active_r <= 1'b1;
+        gen_count_r  <= '0;
+        gen_seg_r    <= '0;
+        gen_pos_r    <= '0;
+      end else if (gen_active_r) begin
+        gen_count_r <= gen_count_r + 9'd1;
+        if (stage_gen.seg_end) begin
+          gen_pos_r <= '0;
+          gen_seg_r <= gen_seg_r + SEG_W'(1);
+        end else begin
+          gen_pos_r <= gen_pos_r + cell_t'(1);
+        end
+        if (gen_count_r == cur_row_len_r - 9'd1) begin
+          gen_active_r <= 1'b0;
+        end
+      end
+      mload_wr_r      <= mload_active_r;
+      mload_wr_word_r <= MOD_AW'(mload_count_r);
+      if (stream_start && cur_mload) begin
+        mload_active_r <= 1'b1;
+        mload_count_r  <= '0;
+      end else if (mload_active_r) begin
+        mload_count_r <= mload_count_r + cell_t'(1);
+        if (mload_count_r == cell_t'(cur_issue_r.words) - cell_t'(1)) begin
+          mload_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The first stream step reads the parameters straight from the queued train
+  always_ff @(posedge i_clk) begin
+    if (stream_start) begin
+      cur_issue_r   <= queued_issue_r;
+      cur_pe_r      <= queued_pe_r;
+      cur_pre_r     <= queued_pre_r;
+      cur_cells_r   <= queued_cells_r;
+      cur_seg_len_r <= queued_seg_len_r;
+      cur_row_len_r <= queued_row_len_r;
+      cur_spacing_r <= queued_spacing_r;
+      cur_bwords_r  <= queued_bwords_r;
+      cur_mwords_r  <= queued_mwords_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Digit reads, one cycle after the step, two slots ahead of use
+  // ---------------------------------------------------------------------------
+  logic    digit_req_r;
+  logic    digit_real_r;
+  opaddr_t digit_addr_r;
+  logic    digit_d1_r;
+  logic    digit_d1_real_r;
+  logic    digit_d2_r;
+  logic    digit_d2_real_r;
+  fword_t  digit_new_r;
+  fword_t  digit_old_r;
+  logic    n0_req_r;
+  logic    n0_d1_r;
+  logic    n0_d2_r;
+  fword_t  n0_r[4];
+  logic [1:0] n0_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      digit_req_r     <= 1'b0;
+      digit_real_r    <= 1'b0;
+      digit_d1_r      <= 1'b0;
+      digit_d1_real_r <= 1'b0;
+      digit_d2_r      <= 1'b0;
+      digit_d2_real_r <= 1'b0;
+      n0_req_r        <= 1'b0;
+      n0_d1_r         <= 1'b0;
+      n0_d2_r         <= 1'b0;
+    end else begin
+      digit_req_r     <= step && stage_gen.valid;
+      digit_real_r    <= step && stage_gen.valid && (gen_pos_r < cell_t'(cur_issue_r.rows));
+      digit_d1_r      <= digit_req_r;
+      digit_d1_real_r <= digit_real_r;
+      digit_d2_r      <= digit_d1_r;
+      digit_d2_real_r <= digit_d1_real_r;
+      n0_req_r        <= stream_start && cur_mload;
+      n0_d1_r         <= n0_req_r;
+      n0_d2_r         <= n0_d1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    digit_addr_r <= cur_issue_r.a_base[gen_seg_r] + opaddr_t'(gen_pos_r);
+    if (digit_d2_r) begin
+      digit_new_r <= digit_d2_real_r ? i_rd_data[1] : '0;
+    end
+    if (step) begin
+      digit_old_r <= digit_new_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Modulus buffer
+  // ---------------------------------------------------------------------------
+  logic                  ram_en;
+  logic                  ram_we;
+  logic   [MODBUF_W-1:0] ram_addr;
+  fword_t                ram_wdata;
+  fword_t                ram_rdata;
+  logic   [         1:0] mload_sel;
+  logic                  m_read_now;
+
+  assign mload_sel  = cur_issue_r.mod_sel;
+  assign m_read_now = step && stage2_r.valid && stage2_r.m_read;
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = {cur_issue_r.mod_sel, stage2_r.m_word};
+    ram_wdata = '0;
+    if (clear_busy_r) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = clear_addr_r;
+    end else if (step && mload_wr_r) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = {mload_sel, mload_wr_word_r};
+      ram_wdata = i_rd_data[0];
+    end else if (m_read_now) begin
+      ram_en = 1'b1;
+    end
+  end
+
+  ipk_ram_sp #(
+      .DEPTH(1 << MODBUF_W),
+      .WIDTH(WORD_W)
+  ) u_modbuf (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int e = 0; e < 4; e++) begin
+        n0_r[e] <= '0;
+      end
+    end else if (n0_d2_r) begin
+      n0_r[n0_sel_r] <= i_rd_data[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (n0_req_r) begin
+      n0_sel_r <= cur_issue_r.mod_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand memory requests
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_rd_valid = '0;
+    o_rd_addr  = '0;
+    if (step && stage2_r.valid && stage2_r.b_read) begin
+      o_rd_valid[0] = 1'b1;
+      o_rd_addr[0]  = stage2_r.b_addr;
+    end else if (step && mload_active_r) begin
+      o_rd_valid[0] = 1'b1;
+      o_rd_addr[0]  = cur_issue_r.a_base[0] + opaddr_t'(mload_count_r);
+    end
+    if (digit_real_r) begin
+      o_rd_valid[1] = 1'b1;
+      o_rd_addr[1]  = digit_addr_r;
+    end else if (n0_req_r) begin
+      o_rd_valid[1] = 1'b1;
+      o_rd_addr[1]  = cur_issue_r.b_base[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Item bus
+  // ---------------------------------------------------------------------------
+  logic b_from_mem_r;
+  logic m_from_ram_r;
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      b_from_mem_r <= stage2_r.valid && stage2_r.b_read;
+      m_from_ram_r <= stage2_r.valid && stage2_r.m_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_feed_valid <= 1'b0;
+    end else if (step) begin
+      o_feed_valid <= stage3_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      o_feed_pe <= cur_pe_r;
+      o_feed_ctrl.op <= cur_issue_r.op;
+      o_feed_ctrl.seg <= stage3_r.seg;
+      o_feed_ctrl.pre <= stage3_r.pre;
+      o_feed_ctrl.idx <= stage3_r.pre ? stage3_r.pos : stage3_r.pos - cur_pre_r;
+      o_feed_ctrl.row <= '0;
+      o_feed_ctrl.last_row <= cell_t'(cur_issue_r.rows) - cell_t'(1);
+      o_feed_ctrl.cells_m1 <= cur_cells_r - cell_t'(1);
+      o_feed_ctrl.spacing <= cur_spacing_r;
+      o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
+      o_feed_m <= stage3_r.pre ? n0_r[cur_issue_r.mod_sel] : (m_from_ram_r ? ram_rdata : '0);
+      o_feed_digit <= digit_old_r;
+      o_feed_digit_next <= stage3_r.seg_end ? '0 : digit_new_r;
+    end
+  end
+
+  assign o_busy = (state_r != SCH_IDLE) || queued_valid_r || gen_active_r || stage1_r.valid
+               || stage2_r.valid || stage3_r.valid || mload_active_r || mload_wr_r || n0_req_r
+               || n0_d1_r || n0_d2_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_issue_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready) |-> !i_issue.b_chain)
+  else $error("b_chain is not supported");
+
+  a_issue_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready) |->
+      ((i_issue.words >= wcount_t'(1)) && (i_issue.words <= wcount_t'(MAX_WORDS + 2))))
+  else $error("word count out of range");
+
+  a_issue_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready && (i_issue.op != MONT_MLOAD)) |->
+      ((i_issue.rows >= wcount_t'(1)) && (i_issue.rows <= i_issue.words + wcount_t'(EXTRA_CELLS))))
+  else $error("row count out of range");
+
+  a_issue_mul :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready && (i_issue.op == MONT_MUL)) |-> (i_issue.count_m1 == '0))
+  else $error("MUL trains carry one operation");
+
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SCH_CAND) |-> (int'(spacing_r) < LINK_DEPTH))
+  else $error("row spacing exceeds the link queue");
+
+  a_start_missed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step && queued_valid_r) |-> (queued_left_r >= rtime_t'(5)))
+  else $error("queued train missed its start slot");
+
+  a_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_start |-> !(gen_active_r || mload_active_r || stage1_r.valid))
+  else $error("stream still busy at train start");
+
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_busy)
+  else $error("modulus buffer cleared while a train is in flight");
+
+  a_ram_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m_read_now |-> !(clear_busy_r || mload_wr_r))
+  else $error("modulus buffer read collides with a write");
+`endif
+
+endmodule

@@ -1,0 +1,324 @@
+// =============================================================================
+// ipk_mont_out.sv : Montgomery array result writer
+// =============================================================================
+
+module ipk_mont_out
+  import ipk_pkg::opaddr_t;
+  import ipk_pkg::TRAIN_MAX;
+  import ipk_pkg::OPMEM_BANK_W;
+  import ipk_pkg::MONT_MM;
+  import ipk_pkg::MONT_MMX;
+  import ipk_mont_pkg::*;
+#(
+    parameter int unsigned WORD_W    = 64,
+    parameter int unsigned MAX_WORDS = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // Trains in start order
+    input  logic                     i_train_valid,
+    input  mont_train_t              i_train,
+    output logic                     o_train_room,
+    // Result words from the last row
+    input  logic                     i_emit_valid,
+    input  logic        [ SEG_W-1:0] i_emit_seg,
+    input  logic        [  CELL_W:0] i_emit_index,
+    input  logic        [WORD_W-1:0] i_emit_word,
+    input  logic        [WORD_W-1:0] i_emit_nword,
+    // Reads issued this cycle, so that writes avoid their banks
+    input  logic        [       1:0] i_rd_valid,
+    input  opaddr_t     [       1:0] i_rd_addr,
+    // Operand memory write
+    output logic                     o_wr_valid,
+    output opaddr_t                  o_wr_addr,
+    output logic        [WORD_W-1:0] o_wr_data,
+    output logic                     o_busy
+);
+
+  localparam int unsigned TRAIN_DEPTH = 8;
+  localparam int unsigned TRAIN_AW = $clog2(TRAIN_DEPTH);
+  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned WQ_AW = $clog2(WQ_DEPTH);
+  localparam int unsigned IDX_W = $clog2(MAX_WORDS + 3);
+  localparam int unsigned SUB_AW = SEG_W + IDX_W;
+
+  typedef logic [WORD_W-1:0] oword_t;
+
+  // ---------------------------------------------------------------------------
+  // Train queue
+  // ---------------------------------------------------------------------------
+  mont_train_t                train_r       [TRAIN_DEPTH];
+  logic        [TRAIN_AW-1:0] train_head_r;
+  logic        [TRAIN_AW-1:0] train_tail_r;
+  logic        [  TRAIN_AW:0] train_count_r;
+  mont_train_t                head;
+  logic                       train_pop;
+
+  assign head         = train_r[train_head_r];
+  assign o_train_room = (train_count_r != (TRAIN_AW + 1)'(TRAIN_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      train_head_r  <= '0;
+      train_tail_r  <= '0;
+      train_count_r <= '0;
+    end else begin
+      if (i_train_valid) begin
+        train_tail_r <= train_tail_r + TRAIN_AW'(1);
+      end
+      if (train_pop) begin
+        train_head_r <= train_head_r + TRAIN_AW'(1);
+      end
+      train_count_r <= train_count_r + (TRAIN_AW + 1)'(i_train_valid) - (TRAIN_AW + 1)'(train_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_train_valid) begin
+      train_r[train_tail_r] <= i_train;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Emission decode
+  // ---------------------------------------------------------------------------
+  logic    [CELL_W:0] top_index;
+  logic    [CELL_W:0] mul_words;
+  logic               last_seg;
+  logic               direct_push;
+  opaddr_t            direct_addr;
+  logic               capture;
+  logic               capture_last;
+
+  assign top_index   = (CELL_W + 1)'(head.words) + (CELL_W + 1)'(2);
+  assign mul_words   = (CELL_W + 1)'(head.rows) + (CELL_W + 1)'(head.words);
+  assign last_seg    = (i_emit_seg == head.count_m1);
+  assign direct_addr = head.d_base[i_emit_seg] + opaddr_t'(i_emit_index);
+
+  always_comb begin
+    direct_push  = 1'b0;
+    capture      = 1'b0;
+    capture_last = 1'b0;
+    train_pop    = 1'b0;
+    if (i_emit_valid) begin
+      unique case (head.op)
+        MONT_MM: begin
+          direct_push = 1'b1;
+          train_pop   = last_seg && (i_emit_index == top_index);
+        end
+        MONT_MMX: begin
+          capture      = 1'b1;
+          capture_last = (i_emit_index == top_index);
+          train_pop    = last_seg && capture_last;
+        end
+        default: begin
+          direct_push = (i_emit_index < mul_words);
+          train_pop   = (i_emit_index == mul_words + (CELL_W + 1)'(2));
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final subtraction of MMX results
+  // ---------------------------------------------------------------------------
+  // Both P and P - N are kept until the final borrow is known, then one of
+  // them is written without a branch on the value.
+  logic            borrow_r;
+  logic [WORD_W:0] difference;
+  logic            borrow_in;
+
+  assign borrow_in  = (i_emit_index == '0) ? 1'b0 : borrow_r;
+  assign difference = {1'b0, i_emit_word} - {1'b0, i_emit_nword} - (WORD_W + 1)'(borrow_in);
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      borrow_r <= difference[WORD_W];
+    end
+  end
+
+  typedef struct packed {
+    logic [SEG_W-1:0] seg;
+    logic             subtract;
+    opaddr_t          base;
+    logic [CELL_W:0]  top;
+  } drain_t;
+
+  drain_t             drain_r            [TRAIN_MAX * 2];
+  logic   [  SEG_W:0] drain_head_r;
+  logic   [  SEG_W:0] drain_tail_r;
+  logic   [SEG_W+1:0] drain_count_r;
+  logic               drain_active_r;
+  drain_t             drain_cur_r;
+  logic   [ CELL_W:0] drain_index_r;
+  logic               drain_read;
+  logic               drain_read_d_r;
+  logic   [ CELL_W:0] drain_read_index_r;
+  logic               drain_read_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (capture_last) begin
+      drain_r[drain_tail_r].seg      <= i_emit_seg;
+      drain_r[drain_tail_r].subtract <= !difference[WORD_W];
+      drain_r[drain_tail_r].base     <= head.d_base[i_emit_seg];
+      drain_r[drain_tail_r].top      <= top_index;
+    end
+  end
+
+  // One buffer read every other cycle, never in a capture cycle
+  assign drain_read = drain_active_r && !capture && !drain_read_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_head_r     <= '0;
+      drain_tail_r     <= '0;
+      drain_count_r    <= '0;
+      drain_active_r   <= 1'b0;
+      drain_index_r    <= '0;
+      drain_read_d_r   <= 1'b0;
+      drain_read_gap_r <= 1'b0;
+    end else begin
+      logic drain_take;
+      drain_take = !drain_active_r && (drain_count_r != '0);
+      drain_read_d_r   <= drain_read;
+      drain_read_gap_r <= drain_read;
+      if (capture_last) begin
+        drain_tail_r <= drain_tail_r + (SEG_W + 1)'(1);
+      end
+      if (drain_take) begin
+        drain_head_r   <= drain_head_r + (SEG_W + 1)'(1);
+        drain_active_r <= 1'b1;
+        drain_index_r  <= '0;
+      end else if (drain_read) begin
+        drain_index_r <= drain_index_r + (CELL_W + 1)'(1);
+        if (drain_index_r == drain_cur_r.top) begin
+          drain_active_r <= 1'b0;
+        end
+      end
+      drain_count_r <= drain_count_r + (SEG_W + 2)'(capture_last) - (SEG_W + 2)'(drain_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!drain_active_r && (drain_count_r != '0)) begin
+      drain_cur_r <= drain_r[drain_head_r];
+    end
+    drain_read_index_r <= drain_index_r;
+  end
+
+  logic                sub_en;
+  logic                sub_we;
+  logic [  SUB_AW-1:0] sub_addr;
+  logic [2*WORD_W-1:0] sub_wdata;
+  logic [2*WORD_W-1:0] sub_rdata;
+
+  assign sub_en = capture || drain_read;
+  assign sub_we = capture;
+  assign sub_addr  = capture ? {i_emit_seg, IDX_W'(i_emit_index)}
+                             : {drain_cur_r.seg, IDX_W'(drain_index_r)};
+  assign sub_wdata = {difference[WORD_W-1:0], i_emit_word};
+
+  ipk_ram_sp #(
+      .DEPTH(1 << SUB_AW),
+      .WIDTH(2 * WORD_W)
+  ) u_subbuf (
+      .i_clk  (i_clk),
+      .i_en   (sub_en),
+      .i_we   (sub_we),
+      .i_addr (sub_addr),
+      .i_wdata(sub_wdata),
+      .o_rdata(sub_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write queue
+  // ---------------------------------------------------------------------------
+  opaddr_t                    wq_addr_r    [WQ_DEPTH];
+  oword_t                     wq_data_r    [WQ_DEPTH];
+  logic    [       WQ_AW-1:0] wq_head_r;
+  logic    [       WQ_AW-1:0] wq_tail_r;
+  logic    [         WQ_AW:0] wq_count_r;
+  logic                       wq_push;
+  opaddr_t                    wq_push_addr;
+  oword_t                     wq_push_data;
+  logic                       wq_pop;
+  logic    [OPMEM_BANK_W-1:0] head_bank;
+  logic                       bank_busy;
+
+  always_comb begin
+    wq_push      = 1'b0;
+    wq_push_addr = direct_addr;
+    wq_push_data = i_emit_word;
+    if (direct_push) begin
+      wq_push = 1'b1;
+    end else if (drain_read_d_r) begin
+      wq_push      = 1'b1;
+      wq_push_addr = drain_cur_r.base + opaddr_t'(drain_read_index_r);
+      wq_push_data = drain_cur_r.subtract ? sub_rdata[2*WORD_W-1:WORD_W] : sub_rdata[WORD_W-1:0];
+    end
+  end
+
+  assign head_bank = wq_addr_r[wq_head_r][OPMEM_BANK_W-1:0];
+  assign bank_busy = (i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == head_bank))
+                  || (i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == head_bank));
+  assign wq_pop = (wq_count_r != '0) && !bank_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wq_head_r  <= '0;
+      wq_tail_r  <= '0;
+      wq_count_r <= '0;
+    end else begin
+      if (wq_push) begin
+        wq_tail_r <= wq_tail_r + WQ_AW'(1);
+      end
+      if (wq_pop) begin
+        wq_head_r <= wq_head_r + WQ_AW'(1);
+      end
+      wq_count_r <= wq_count_r + (WQ_AW + 1)'(wq_push) - (WQ_AW + 1)'(wq_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wq_push) begin
+      wq_addr_r[wq_tail_r] <= wq_push_addr;
+      wq_data_r[wq_tail_r] <= wq_push_data;
+    end
+  end
+
+  assign o_wr_valid = wq_pop;
+  assign o_wr_addr = wq_addr_r[wq_head_r];
+  assign o_wr_data = wq_data_r[wq_head_r];
+
+  assign o_busy = (train_count_r != '0) || (drain_count_r != '0) || drain_active_r
+               || drain_read_d_r || (wq_count_r != '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_emit_train :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_emit_valid |-> (train_count_r != '0))
+  else $error("result word without a train");
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct_push && drain_read_d_r))
+  else $error("result word and final subtraction word in one cycle");
+
+  a_wq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wq_push |-> ((wq_count_r != (WQ_AW + 1)'(WQ_DEPTH)) || wq_pop))
+  else $error("write queue overflow");
+
+  a_drain_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      capture_last |-> (drain_count_r != (SEG_W + 2)'(TRAIN_MAX * 2)))
+  else $error("final subtraction queue overflow");
+
+  a_capture_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (capture && drain_active_r) |-> (i_emit_seg != drain_cur_r.seg))
+  else $error("capture overwrites words not yet written");
+`endif
+
+endmodule

@@ -1,0 +1,555 @@
+// =============================================================================
+// ipk_mont_pe.sv : Montgomery array processing element
+// =============================================================================
+
+module ipk_mont_pe
+  import ipk_pkg::NUM_THREADS;
+  import ipk_pkg::MONT_MM;
+  import ipk_pkg::MONT_MMX;
+  import ipk_pkg::MONT_MUL;
+  import ipk_mont_pkg::*;
+#(
+    parameter int unsigned WORD_W     = 64,
+    parameter int unsigned LINK_DEPTH = 20
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_phase,
+    input  stamp_t                                   i_slot,
+    // Row 0 items from the feeders
+    input  logic       [NUM_THREADS-1:0]             i_feed_valid,
+    input  mont_ctrl_t [NUM_THREADS-1:0]             i_feed_ctrl,
+    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_b,
+    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_m,
+    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit,
+    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit_next,
+    // Items from the previous PE
+    input  logic                                     i_link_valid,
+    input  logic                                     i_link_thread,
+    input  mont_ctrl_t                               i_link_ctrl,
+    input  stamp_t                                   i_link_stamp,
+    input  logic       [     WORD_W-1:0]             i_link_b,
+    input  logic       [     WORD_W-1:0]             i_link_m,
+    input  logic       [     WORD_W-1:0]             i_link_digit,
+    // Items to the next PE
+    output logic                                     o_link_valid,
+    output logic                                     o_link_thread,
+    output mont_ctrl_t                               o_link_ctrl,
+    output stamp_t                                   o_link_stamp,
+    output logic       [     WORD_W-1:0]             o_link_b,
+    output logic       [     WORD_W-1:0]             o_link_m,
+    output logic       [     WORD_W-1:0]             o_link_digit,
+    // Partial result words from the previous PE and to the next PE
+    input  logic                                     i_tlink_valid,
+    input  logic                                     i_tlink_thread,
+    input  logic       [     WORD_W-1:0]             i_tlink_word,
+    output logic                                     o_tlink_valid,
+    output logic                                     o_tlink_thread,
+    output logic       [     WORD_W-1:0]             o_tlink_word,
+    // Result words
+    output logic                                     o_emit_valid,
+    output logic                                     o_emit_thread,
+    output logic       [      SEG_W-1:0]             o_emit_seg,
+    output logic       [       CELL_W:0]             o_emit_index,
+    output logic       [     WORD_W-1:0]             o_emit_word,
+    output logic       [     WORD_W-1:0]             o_emit_nword
+);
+
+  localparam int unsigned NT = NUM_THREADS;
+  localparam int unsigned LINK_AW = $clog2(LINK_DEPTH);
+  localparam int unsigned ACC_W = WORD_W + 3;
+  localparam int unsigned MUL_PIPE = 4;
+
+  typedef logic [WORD_W-1:0] pword_t;
+  typedef logic [LINK_AW-1:0] lptr_t;
+  typedef logic [LINK_AW:0] lcount_t;
+
+  function automatic lptr_t ptr_inc(lptr_t ptr);
+    return (ptr == lptr_t'(LINK_DEPTH - 1)) ? '0 : ptr + lptr_t'(1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Item queue from the previous PE
+  // ---------------------------------------------------------------------------
+  mont_ctrl_t       link_ctrl_r [NT] [LINK_DEPTH];
+  stamp_t           link_stamp_r[NT] [LINK_DEPTH];
+  pword_t           link_b_r    [NT] [LINK_DEPTH];
+  pword_t           link_m_r    [NT] [LINK_DEPTH];
+  pword_t           link_digit_r[NT] [LINK_DEPTH];
+  lptr_t            link_head_r [NT];
+  lptr_t            link_tail_r [NT];
+  lcount_t          link_count_r[NT];
+
+  // ---------------------------------------------------------------------------
+  // Partial result queue from the previous PE
+  // ---------------------------------------------------------------------------
+  pword_t           tq_word_r   [NT] [LINK_DEPTH];
+  lptr_t            tq_head_r   [NT];
+  lptr_t            tq_tail_r   [NT];
+  lcount_t          tq_count_r  [NT];
+
+  // ---------------------------------------------------------------------------
+  // Thread contexts
+  // ---------------------------------------------------------------------------
+  pword_t           digit_r     [NT];
+  pword_t           quot_r      [NT];
+  pword_t           qpart_r     [NT];
+  pword_t           hi_ab_r     [NT];
+  pword_t           hi_qm_r     [NT];
+  logic       [2:0] carry_r     [NT];
+  pword_t           nprev_r     [NT];
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  logic             thread;
+  lptr_t            head;
+  lptr_t            second;
+  logic             feed_take;
+  logic             link_due;
+  logic             issue;
+  mont_ctrl_t       item_ctrl;
+  pword_t           item_b;
+  pword_t           item_m;
+  pword_t           item_digit;
+  pword_t           digit_next;
+  logic             seg_first;
+  logic             seg_last;
+  logic             row_last;
+  pword_t           digit_use;
+  pword_t           mul_a_in;
+  pword_t           mul_b_in;
+  pword_t           mul_q_in;
+  pword_t           mul_m_in;
+
+  assign thread = i_phase;
+  assign head = link_head_r[thread];
+  assign second = ptr_inc(head);
+  assign feed_take = i_feed_valid[thread];
+  assign link_due   = (link_count_r[thread] != '0)
+                    && (spacing_t'(i_slot - link_stamp_r[thread][head])
+                        == link_ctrl_r[thread][head].spacing);
+  assign issue = feed_take || link_due;
+
+  always_comb begin
+    if (feed_take) begin
+      item_ctrl  = i_feed_ctrl[thread];
+      item_b     = i_feed_b[thread];
+      item_m     = i_feed_m[thread];
+      item_digit = i_feed_digit[thread];
+      digit_next = i_feed_digit_next[thread];
+    end else begin
+      item_ctrl  = link_ctrl_r[thread][head];
+      item_b     = link_b_r[thread][head];
+      item_m     = link_m_r[thread][head];
+      item_digit = link_digit_r[thread][head];
+      digit_next = (link_count_r[thread] > lcount_t'(1)) ? link_digit_r[thread][second] : '0;
+    end
+  end
+
+  assign seg_first = (item_ctrl.idx == '0) && (item_ctrl.pre || (item_ctrl.op == MONT_MUL));
+  assign seg_last  = !item_ctrl.pre && (item_ctrl.idx == item_ctrl.cells_m1);
+  assign row_last  = (item_ctrl.row == item_ctrl.last_row);
+  assign digit_use = seg_first ? item_digit : digit_r[thread];
+
+  // Operand selection
+  always_comb begin
+    mul_a_in = digit_use;
+    mul_b_in = item_b;
+    mul_q_in = quot_r[thread];
+    mul_m_in = item_m;
+    if (item_ctrl.pre) begin
+      mul_q_in = qpart_r[thread];
+    end else if ((item_ctrl.op == MONT_MUL)
+                 || ((item_ctrl.op == MONT_MM) && (item_ctrl.idx < cell_t'(2)))) begin
+      mul_q_in = '0;
+      mul_m_in = '0;
+    end
+  end
+
+  logic       iss_valid_r;
+  logic       iss_thread_r;
+  mont_ctrl_t iss_ctrl_r;
+  pword_t     iss_quot_r;
+  pword_t     iss_m_r;
+  pword_t     mul_a_r;
+  pword_t     mul_b_r;
+  pword_t     mul_q_r;
+  pword_t     mul_m_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_valid_r <= 1'b0;
+    end else begin
+      iss_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    iss_thread_r <= thread;
+    iss_ctrl_r   <= item_ctrl;
+    iss_quot_r   <= quot_r[thread];
+    iss_m_r      <= item_m;
+    mul_a_r      <= mul_a_in;
+    mul_b_r      <= mul_b_in;
+    mul_q_r      <= mul_q_in;
+    mul_m_r      <= mul_m_in;
+    if (issue && seg_first) begin
+      digit_r[thread] <= item_digit;
+    end
+  end
+
+  // Forward the item with the digit of the following row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_link_valid <= 1'b0;
+    end else begin
+      o_link_valid <= issue && !row_last;
+    end
+  end
+
+  mont_ctrl_t fwd_ctrl;
+
+  always_comb begin
+    fwd_ctrl     = item_ctrl;
+    fwd_ctrl.row = item_ctrl.row + cell_t'(1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_link_thread <= thread;
+    o_link_ctrl   <= fwd_ctrl;
+    o_link_stamp  <= i_slot;
+    o_link_b      <= item_b;
+    o_link_m      <= item_m;
+    o_link_digit  <= seg_last ? '0 : digit_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multipliers
+  // ---------------------------------------------------------------------------
+  logic [2*WORD_W-1:0] prod_ab;
+  logic [2*WORD_W-1:0] prod_qm;
+
+  ipk_mul64 #(
+      .WORD_W(WORD_W)
+  ) u_mul_ab (
+      .i_clk(i_clk),
+      .i_a  (mul_a_r),
+      .i_b  (mul_b_r),
+      .o_p  (prod_ab)
+  );
+
+  ipk_mul64 #(
+      .WORD_W(WORD_W)
+  ) u_mul_qm (
+      .i_clk(i_clk),
+      .i_a  (mul_q_r),
+      .i_b  (mul_m_r),
+      .o_p  (prod_qm)
+  );
+
+  logic       pipe_valid_r [MUL_PIPE];
+  logic       pipe_thread_r[MUL_PIPE];
+  mont_ctrl_t pipe_ctrl_r  [MUL_PIPE];
+  pword_t     pipe_quot_r  [MUL_PIPE];
+  pword_t     pipe_m_r     [MUL_PIPE];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < MUL_PIPE; s++) begin
+        pipe_valid_r[s] <= 1'b0;
+      end
+    end else begin
+      pipe_valid_r[0] <= iss_valid_r;
+      for (int s = 1; s < MUL_PIPE; s++) begin
+        pipe_valid_r[s] <= pipe_valid_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_thread_r[0] <= iss_thread_r;
+    pipe_ctrl_r[0]   <= iss_ctrl_r;
+    pipe_quot_r[0]   <= iss_quot_r;
+    pipe_m_r[0]      <= iss_m_r;
+    for (int s = 1; s < MUL_PIPE; s++) begin
+      pipe_thread_r[s] <= pipe_thread_r[s-1];
+      pipe_ctrl_r[s]   <= pipe_ctrl_r[s-1];
+      pipe_quot_r[s]   <= pipe_quot_r[s-1];
+      pipe_m_r[s]      <= pipe_m_r[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compress: partial result, products and the previous cell's high words
+  // ---------------------------------------------------------------------------
+  logic                   cmp_valid;
+  logic                   cmp_thread;
+  mont_ctrl_t             cmp_ctrl;
+  logic                   cmp_pre;
+  logic                   cmp_cell;
+  logic                   cmp_row_first;
+  logic                   tq_pop;
+  pword_t                 tq_head_word;
+  pword_t                 t_in;
+  pword_t                 extra_in;
+  pword_t                 hi_ab_in;
+  pword_t                 hi_qm_in;
+  pword_t                 quot_guess;
+  logic       [ACC_W-1:0] csa_in        [6];
+  logic       [ACC_W-1:0] csa_sum;
+  logic       [ACC_W-1:0] csa_carry;
+
+  assign cmp_valid = pipe_valid_r[MUL_PIPE-1];
+  assign cmp_thread = pipe_thread_r[MUL_PIPE-1];
+  assign cmp_ctrl = pipe_ctrl_r[MUL_PIPE-1];
+  assign cmp_pre = cmp_valid && cmp_ctrl.pre;
+  assign cmp_cell = cmp_valid && !cmp_ctrl.pre;
+  assign cmp_row_first = (cmp_ctrl.row == '0);
+  assign tq_head_word = tq_word_r[cmp_thread][tq_head_r[cmp_thread]];
+  assign tq_pop = cmp_cell && !cmp_row_first && (cmp_ctrl.idx != cmp_ctrl.cells_m1);
+  assign t_in = tq_pop ? tq_head_word : '0;
+
+  // Quotient of an MM row, or the first factor of an MMX quotient
+  assign quot_guess = (cmp_row_first ? '0 : tq_head_word) + prod_ab[WORD_W-1:0];
+
+  assign extra_in = ((cmp_ctrl.op == MONT_MM) && (cmp_ctrl.idx == cell_t'(2)))
+                  ? pipe_quot_r[MUL_PIPE-1] : '0;
+  assign hi_ab_in = (cmp_ctrl.idx == '0) ? '0 : hi_ab_r[cmp_thread];
+  assign hi_qm_in = (cmp_ctrl.idx == '0) ? '0 : hi_qm_r[cmp_thread];
+
+  always_comb begin
+    logic [ACC_W-1:0] sum_a;
+    logic [ACC_W-1:0] carry_a;
+    logic [ACC_W-1:0] sum_b;
+    logic [ACC_W-1:0] carry_b;
+    logic [ACC_W-1:0] sum_c;
+    logic [ACC_W-1:0] carry_c;
+    csa_in[0] = ACC_W'(t_in);
+    csa_in[1] = ACC_W'(prod_ab[WORD_W-1:0]);
+    csa_in[2] = ACC_W'(prod_qm[WORD_W-1:0]);
+    csa_in[3] = ACC_W'(hi_ab_in);
+    csa_in[4] = ACC_W'(hi_qm_in);
+    csa_in[5] = ACC_W'(extra_in);
+
+    sum_a     = csa_in[0] ^ csa_in[1] ^ csa_in[2];
+    carry_a   = ((csa_in[0] & csa_in[1]) | (csa_in[0] & csa_in[2]) | (csa_in[1] & csa_in[2])) << 1;
+    sum_b     = csa_in[3] ^ csa_in[4] ^ csa_in[5];
+    carry_b   = ((csa_in[3] & csa_in[4]) | (csa_in[3] & csa_in[5]) | (csa_in[4] & csa_in[5])) << 1;
+    sum_c     = sum_a ^ carry_a ^ sum_b;
+    carry_c   = ((sum_a & carry_a) | (sum_a & sum_b) | (carry_a & sum_b)) << 1;
+    csa_sum   = sum_c ^ carry_c ^ carry_b;
+    csa_carry = ((sum_c & carry_c) | (sum_c & carry_b) | (carry_c & carry_b)) << 1;
+  end
+
+  logic                   acc_valid_r;
+  logic                   acc_thread_r;
+  // The whole item is staged; its spacing and pre-cell bits are not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  mont_ctrl_t             acc_ctrl_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [ACC_W-1:0] acc_sum_r;
+  logic       [ACC_W-1:0] acc_carry_r;
+  pword_t                 acc_m_r;
+  pword_t                 acc_quot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+    end else begin
+      acc_valid_r <= cmp_cell;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    acc_thread_r <= cmp_thread;
+    acc_ctrl_r   <= cmp_ctrl;
+    acc_sum_r    <= csa_sum;
+    acc_carry_r  <= csa_carry;
+    acc_m_r      <= pipe_m_r[MUL_PIPE-1];
+    acc_quot_r   <= pipe_quot_r[MUL_PIPE-1];
+    if (cmp_cell) begin
+      hi_ab_r[cmp_thread] <= prod_ab[2*WORD_W-1:WORD_W];
+      hi_qm_r[cmp_thread] <= prod_qm[2*WORD_W-1:WORD_W];
+    end
+    if (cmp_pre && (cmp_ctrl.idx == '0)) begin
+      if (cmp_ctrl.op == MONT_MM) begin
+        quot_r[cmp_thread] <= quot_guess;
+      end else begin
+        qpart_r[cmp_thread] <= quot_guess;
+      end
+    end
+    if (cmp_pre && (cmp_ctrl.op == MONT_MMX) && (cmp_ctrl.idx == cell_t'(MMX_Q_PRE))) begin
+      quot_r[cmp_thread] <= prod_qm[WORD_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry-propagate add
+  // ---------------------------------------------------------------------------
+  logic   [ACC_W-1:0] total;
+  pword_t             cell_word;
+  logic   [      2:0] cell_carry;
+  logic               acc_row_last;
+  logic               acc_mul;
+
+  assign total        = acc_sum_r + acc_carry_r
+                      + ACC_W'((acc_ctrl_r.idx == '0) ? 3'd0 : carry_r[acc_thread_r]);
+  assign cell_word = total[WORD_W-1:0];
+  assign cell_carry = total[ACC_W-1:WORD_W];
+  assign acc_row_last = (acc_ctrl_r.row == acc_ctrl_r.last_row);
+  assign acc_mul = (acc_ctrl_r.op == MONT_MUL);
+
+  always_ff @(posedge i_clk) begin
+    if (acc_valid_r) begin
+      carry_r[acc_thread_r] <= cell_carry;
+      nprev_r[acc_thread_r] <= acc_m_r;
+    end
+  end
+
+  // The next PE stores the word straight into its queue, so that it is read
+  // one cycle later by the compress stage of the following row.
+  assign o_tlink_valid  = acc_valid_r && !acc_row_last && (acc_ctrl_r.idx != '0);
+  assign o_tlink_thread = acc_thread_r;
+  assign o_tlink_word   = cell_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_emit_valid <= 1'b0;
+    end else begin
+      o_emit_valid <= acc_valid_r
+                   && ((acc_row_last && (acc_ctrl_r.idx != '0)) || (acc_mul && (acc_ctrl_r.idx == '0)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_emit_thread <= acc_thread_r;
+    o_emit_seg <= acc_ctrl_r.seg;
+    o_emit_index  <= acc_mul ? ({1'b0, acc_ctrl_r.row} + {1'b0, acc_ctrl_r.idx})
+                             : {1'b0, acc_ctrl_r.idx - cell_t'(1)};
+    o_emit_word <= cell_word;
+    o_emit_nword <= nprev_r[acc_thread_r];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue pointers
+  // ---------------------------------------------------------------------------
+  logic link_pop;
+
+  assign link_pop = link_due && !feed_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        link_head_r[t]  <= '0;
+        link_tail_r[t]  <= '0;
+        link_count_r[t] <= '0;
+        tq_head_r[t]    <= '0;
+        tq_tail_r[t]    <= '0;
+        tq_count_r[t]   <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        logic link_push;
+        logic link_take;
+        logic tq_push;
+        logic tq_take;
+        link_push = i_link_valid && (i_link_thread == t[0]);
+        link_take = link_pop && (thread == t[0]);
+        tq_push   = i_tlink_valid && (i_tlink_thread == t[0]);
+        tq_take   = tq_pop && (cmp_thread == t[0]);
+        if (link_push) begin
+          link_tail_r[t] <= ptr_inc(link_tail_r[t]);
+        end
+        if (link_take) begin
+          link_head_r[t] <= ptr_inc(link_head_r[t]);
+        end
+        link_count_r[t] <= link_count_r[t] + lcount_t'(link_push) - lcount_t'(link_take);
+        if (tq_push) begin
+          tq_tail_r[t] <= ptr_inc(tq_tail_r[t]);
+        end
+        if (tq_take) begin
+          tq_head_r[t] <= ptr_inc(tq_head_r[t]);
+        end
+        tq_count_r[t] <= tq_count_r[t] + lcount_t'(tq_push) - lcount_t'(tq_take);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_link_valid) begin
+      link_ctrl_r[i_link_thread][link_tail_r[i_link_thread]]  <= i_link_ctrl;
+      link_stamp_r[i_link_thread][link_tail_r[i_link_thread]] <= i_link_stamp;
+      link_b_r[i_link_thread][link_tail_r[i_link_thread]]     <= i_link_b;
+      link_m_r[i_link_thread][link_tail_r[i_link_thread]]     <= i_link_m;
+      link_digit_r[i_link_thread][link_tail_r[i_link_thread]] <= i_link_digit;
+    end
+    if (i_tlink_valid) begin
+      tq_word_r[i_tlink_thread][tq_tail_r[i_tlink_thread]] <= i_tlink_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [STAMP_W-1:0] head_age;
+  assign head_age = i_slot - link_stamp_r[thread][head];
+
+  a_feed_or_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(feed_take && link_due))
+  else $error("row 0 item and queued item due in one slot");
+
+  a_link_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (link_count_r[thread] != '0) |-> (head_age <= STAMP_W'(link_ctrl_r[thread][head].spacing)))
+  else $error("queued item missed its slot");
+
+  a_link_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_link_valid |-> (link_count_r[i_link_thread] != lcount_t'(LINK_DEPTH)))
+  else $error("item queue overflow");
+
+  a_tq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tlink_valid |-> (tq_count_r[i_tlink_thread] != lcount_t'(LINK_DEPTH)))
+  else $error("partial result queue overflow");
+
+  a_tq_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tq_pop || (cmp_pre && (cmp_ctrl.idx == '0) && !cmp_row_first))
+      |-> (tq_count_r[cmp_thread] != '0))
+  else $error("partial result word not ready");
+
+  a_next_digit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (link_pop && !seg_last) |-> (link_count_r[thread] > lcount_t'(1)))
+  else $error("next item of the row not queued");
+
+  a_top_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_valid_r && (acc_ctrl_r.idx == acc_ctrl_r.cells_m1)) |-> (cell_carry == '0))
+  else $error("carry out of the top cell");
+
+  pword_t low_word_r[NT];
+
+  always_ff @(posedge i_clk) begin
+    if (acc_valid_r && (acc_ctrl_r.idx == '0)) begin
+      low_word_r[acc_thread_r] <= cell_word;
+    end
+  end
+
+  // The MM quotient reaches the pipeline at cell 2, so the cell 0 word is held
+  a_quotient :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_valid_r && (acc_ctrl_r.idx == cell_t'(2)) && (acc_ctrl_r.op == MONT_MM))
+      |-> (low_word_r[acc_thread_r] == acc_quot_r))
+  else $error("MM quotient does not clear the low word");
+
+  a_mmx_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_valid_r && (acc_ctrl_r.idx == '0) && (acc_ctrl_r.op == MONT_MMX)) |-> (cell_word == '0))
+  else $error("MMX quotient does not clear the low word");
+`endif
+
+endmodule
