@@ -146,6 +146,8 @@ module ipk_dma_rd_ctx
   logic [ BADDR_W-1:0] iss_baddr;
   logic [NBEATS_W-1:0] iss_rem;
   logic [         8:0] to_page;
+  logic [ BADDR_W-9:0] page_next;
+  logic [ BADDR_W-1:0] next_baddr;
   logic [ BURST_W-1:0] burst_beats;
   logic                iss_last;
 
@@ -162,6 +164,14 @@ module ipk_dma_rd_ctx
       burst_beats = BURST_W'(to_page);
     end
   end
+
+  // Only the beat within the page needs the burst length, so the page number
+  // is incremented in parallel and picked when the burst ends the page.
+  assign page_next = iss_baddr[BADDR_W-1:8] + (BADDR_W - 8)'(1);
+  assign next_baddr = {
+    (to_page == 9'(burst_beats)) ? page_next : iss_baddr[BADDR_W-1:8],
+    iss_baddr[7:0] + 8'(burst_beats)
+  };
 
   assign iss_last = (iss_rem == NBEATS_W'(burst_beats));
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
@@ -350,7 +360,7 @@ module ipk_dma_rd_ctx
       reg_cnt_nxt[alloc_ptr_r]    = '0;
       reg_entry_nxt[alloc_ptr_r]  = iss_ptr_r;
       alloc_ptr_nxt               = alloc_ptr_r + REGION_W'(1);
-      ent_baddr_nxt[iss_ptr_r]    = iss_baddr + BADDR_W'(burst_beats);
+      ent_baddr_nxt[iss_ptr_r]    = next_baddr;
       ent_rem_nxt[iss_ptr_r]      = iss_rem - NBEATS_W'(burst_beats);
       if (iss_last) begin
         ent_pend_nxt[iss_ptr_r] = 1'b0;

@@ -201,6 +201,8 @@ module ipk_dma_wr
   // Burst sizing
   // ---------------------------------------------------------------------------
   logic [        8:0] to_page;
+  logic [BADDR_W-9:0] page_next;
+  logic [BADDR_W-1:0] next_baddr;
   logic [BURST_W-1:0] burst_beats;
   logic [CLIENTS-1:0] eng_sel;
   logic [CLIENTS-1:0] b_sel;
@@ -228,6 +230,14 @@ module ipk_dma_wr
       burst_beats = BURST_W'(to_page);
     end
   end
+
+  // Only the beat within the page needs the burst length, so the page number
+  // is incremented in parallel and picked when the burst ends the page.
+  assign page_next = eng_baddr_r[BADDR_W-1:8] + (BADDR_W - 8)'(1);
+  assign next_baddr = {
+    (to_page == 9'(burst_beats)) ? page_next : eng_baddr_r[BADDR_W-1:8],
+    eng_baddr_r[7:0] + 8'(burst_beats)
+  };
 
   assign eng_rec = (eng_client_r == CLIENT_W'(CL_REC));
   assign eng_err = |(err_r & eng_sel);
@@ -370,7 +380,7 @@ module ipk_dma_wr
       awaddr_nxt    = {eng_baddr_r, 4'h0};
       awlen_nxt     = 8'(burst_beats - BURST_W'(1));
       eng_beats_nxt = burst_beats;
-      eng_baddr_nxt = eng_baddr_r + BADDR_W'(burst_beats);
+      eng_baddr_nxt = next_baddr;
       eng_rem_nxt   = eng_rem_r - NBEATS_W'(burst_beats);
       for (int c = 0; c < CLIENTS; c++) begin
         if (eng_sel[c]) begin
