@@ -1,0 +1,333 @@
+================
+Modular ALU Lane
+================
+
+.. sectnum::
+
+Design
+======
+
+Each thread has one ALU lane (``ipk_alu``). The lane runs one operation at a
+time on registers of the thread's operand partition, two 64-bit words per
+cycle, least significant word first. An operation is one to three passes over
+its words, and every pass reads at most two registers and writes the
+destination D. The number of passes and the number of cycles of each pass
+depend only on the operation and the word count, never on the data. Where a
+result depends on a carry or a comparison, every pass still runs and only the
+value added in the last pass changes.
+
+A pass is processed in beats of two words. The lane is a pipeline of four
+stages.
+
+========  ===================================================================
+Stage     Work
+========  ===================================================================
+Read      requests the beat's words (up to four reads), retries those that
+          lost their bank
+Add       prepares both operand pairs and adds each word with a carry-in of 0
+          and of 1
+Resolve   chains the carry through the two words with multiplexers and picks
+          the result
+Write     writes the two result words (two writes), retries those that lost
+          their bank
+========  ===================================================================
+
+Read data arrives two cycles after the grant, so a beat granted in cycle *t*
+is added in *t* + 2, resolved in *t* + 3 and written in *t* + 4. Because the
+adders work on both carry-in values, the only loop from one beat to the next
+is the carry through two multiplexers, and each add stage has one 64-bit carry
+chain. A three-entry queue between the read and add stages takes the data of
+beats already requested when the write stage waits for a bank. The read stage
+requests a beat only while the queue has room for it.
+
+The n0' operation runs in its own engine (``ipk_alu_n0``). It keeps the value
+(A·y + 1)/2^i in carry-save form and decides four bits of y per cycle, so the
+128 bits take 32 cycles in fixed time. The result enters the pipeline behind
+the adders as a beat of two words.
+
+``ipk_alu_pkg`` holds the pass decode and the beat tag. ``ipk_alu_exec``
+holds the add, resolve and write stages and the flag and extract registers.
+
+Ports
+=====
+
+The lane's ports are listed below. Every port is synchronous to ``i_clk``.
+Arrays are packed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``i_issue_valid``
+     - in
+     - 1
+     - operation offered
+   * - ``o_issue_ready``
+     - out
+     - 1
+     - the one-entry issue buffer is free, low in reset
+   * - ``i_issue``
+     - in
+     - ``alu_issue_t``
+     - operation, word count, bases A, B, C and D, ``imm``, ``width``
+   * - ``o_idle``
+     - out
+     - 1
+     - no operation held or in flight, every write done
+   * - ``o_flag``
+     - out
+     - 1
+     - flag register, valid while idle
+   * - ``o_xval``
+     - out
+     - 13
+     - extract register, valid while idle
+   * - ``o_wr_valid``
+     - out
+     - [2]
+     - a result word is written in this cycle (for the scoreboard)
+   * - ``o_wr_addr``
+     - out
+     - [2][12]
+     - its address
+   * - ``o_mem_rd_valid``
+     - out
+     - [4]
+     - read requests to the operand memory
+   * - ``o_mem_rd_addr``
+     - out
+     - [4][12]
+     - read addresses
+   * - ``i_mem_rd_grant``
+     - in
+     - [4]
+     - read granted in this cycle
+   * - ``i_mem_rd_data``
+     - in
+     - [4][64]
+     - data of a read granted two cycles earlier
+   * - ``o_mem_wr_valid``
+     - out
+     - [2]
+     - write requests
+   * - ``o_mem_wr_addr``
+     - out
+     - [2][12]
+     - write addresses
+   * - ``o_mem_wr_data``
+     - out
+     - [2][64]
+     - write data
+   * - ``i_mem_wr_grant``
+     - in
+     - [2]
+     - write granted in this cycle
+
+Read slots 0 and 1 carry the two words of X, and slots 2 and 3 the two words
+of Y. The shifting pass of HALVE reads X word 2k + 2 in slot 2. A request stays
+valid until granted and never depends on a grant of the same cycle.
+``o_wr_valid`` is the write request ANDed with its grant, so the scoreboard
+sees each word in the cycle it is written.
+
+An operation is accepted whenever ``o_issue_ready`` is high. It waits in the
+issue buffer while the previous one is still reading and starts reading in the
+cycle after that one's last read. ``i_issue`` must be held while
+``i_issue_valid`` is high and ``o_issue_ready`` is low.
+
+Operations
+==========
+
+The operations and their passes are listed below. X and Y are the operands of
+a pass, c1 and c2 the carry out of passes 1 and 2, and f the flag register.
+Values have ``words`` words, and results are taken modulo 2^(64·words).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 42 20
+
+   * - Op
+     - Result
+     - Passes
+     - Flag, xval
+   * - COPY
+     - D = A
+     - D = A
+     - unchanged
+   * - SETW
+     - D = ``imm``
+     - D = ``imm`` in word 0, zero above
+     - unchanged
+   * - ADD
+     - D = A + B
+     - D = A + B
+     - f = carry
+   * - SUB
+     - D = A − B
+     - D = A + ~B + 1
+     - f = borrow
+   * - SUBADD
+     - D = A − B + C
+     - D = A + ~B + 1, then D = D + C
+     - unchanged
+   * - MODADD
+     - D = (A + B) mod C
+     - D = A + B, then D = D + ~C + 1, then D = D + C if neither c1 nor c2
+     - unchanged
+   * - MODSUB
+     - D = (A − B) mod C
+     - D = A + ~B + 1, then D = D + C if not c1
+     - unchanged
+   * - MODDBL
+     - D = 2A mod C
+     - as MODADD with B = A
+     - unchanged
+   * - HALVE
+     - D = A/2 mod C
+     - D = A + C if A is odd (else A), then D = (c1, D) shifted right by one
+     - unchanged
+   * - CSUB
+     - D = A − C if A ≥ C, else A
+     - D = A + ~C + 1, then D = D + C if not c1
+     - unchanged
+   * - CMPLT
+     - none
+     - A + ~B + 1
+     - f = (A < B)
+   * - ISZERO
+     - none
+     - reads A
+     - f = (A = 0)
+   * - BIT
+     - none
+     - reads A
+     - f = bit ``imm`` of A
+   * - EXT
+     - none
+     - reads A
+     - xval = bits ``imm`` + w − 1 to ``imm`` of A, w = ``width`` + 1
+   * - BITLEN
+     - none
+     - reads A
+     - xval = bit length of A
+   * - N0
+     - D[1:0] = −A^−1 mod 2^128
+     - reads A[1:0], 32 engine cycles, writes D[1:0]
+     - unchanged
+   * - SEL
+     - D = f ? A : B
+     - D = f ? A : B
+     - unchanged
+
+The results are exact under these conditions: A and B below C for MODADD,
+MODSUB and MODDBL, C odd and A below C for HALVE (the result is then below
+C), and A odd for N0. Bits at or above 64·``words`` read as zero for BIT, EXT
+and BITLEN. SEL uses the flag as it stands after the previous operation, so
+CMPLT, ISZERO or BIT followed at once by SEL needs no wait. N0 ignores
+``words``.
+
+Timing
+======
+
+Without bank conflicts the cycle counts follow from the operation and
+``words`` alone. With nb = ceil(``words``/2) beats per pass and P passes, a
+pass that reads D starts sp cycles after the previous pass, where sp = 5 for
+nb = 1 and sp = max(nb, 6) otherwise. The read stage then spends
+R = (P − 1)·sp + nb cycles on the operation. For N0, R = 38.
+
+Take cycle S as the first read of an operation. It is the cycle after the
+issue handshake on an idle lane, or S_prev + R_prev for an operation accepted
+while another was running. The counts that a static schedule needs are given
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - word j of D gets its final value (``o_wr_valid``)
+     - S + (P − 1)·sp + floor(j/2) + 4
+   * - N0 writes D[1:0]
+     - S + 37
+   * - next operation's first read
+     - S + R
+   * - ``o_idle`` rises after the last operation
+     - S + R + 4 (N0: S + 38)
+   * - flag and xval valid
+     - with ``o_idle``
+
+For one operation on an idle lane the count from the issue handshake to the
+first cycle of ``o_idle`` is therefore R + 5, and 39 for N0. The counts at the
+usual sizes (``words`` = s + 3) are listed below.
+
+=====  =====  ====================  ======================  ========================
+s      words  one pass (R, total)   two passes (R, total)   three passes (R, total)
+=====  =====  ====================  ======================  ========================
+2      5      3, 8                  9, 14                   15, 20
+4      7      4, 9                  10, 15                  16, 21
+9      12     6, 11                 12, 17                  18, 23
+16     19     10, 15                20, 25                  30, 35
+64     67     34, 39                68, 73                  102, 107
+=====  =====  ====================  ======================  ========================
+
+A request that loses its bank to the array, or to another request of the lane
+in the same cycle, is retried in the next cycle and delays everything after it
+by the cycles lost. Which requests meet in a bank depends only on the
+addresses and on the array's accesses, so the delay is the same for any data.
+The formulas hold when no access of the lane meets another access in a bank.
+Within one pass the lane reads words 2k and 2k + 1 of X and Y in the cycle in
+which it writes words 2k − 8 and 2k − 7 of D.
+
+Register overlap
+================
+
+D may share words with A or B when D starts at or below the source, in
+address order without wrapping past 4095 (D = A is the usual case). Every word
+of such a source is then read before the word of D that covers it is written,
+whatever the stalls. C must not share any word with D in SUBADD, MODADD,
+MODSUB, MODDBL, HALVE and CSUB, because the later passes read C after D has
+been written. N0 may overlap A freely, and the operations without a result
+place no condition on their registers.
+
+The lane does not compare an operation's sources with the destination of the
+operation before it. The sequencer must hold an operation until every word it
+reads has been written, which it sees on ``o_wr_valid``.
+
+Verification
+============
+
+The lane is tested on one operand memory partition by ``dv/alu/tb_alu.sv``.
+The vector generator ``dv/alu/gen_vectors.py`` computes every expected result,
+flag, xval, write count and cycle count with Python integers. Register windows
+are placed at random start banks that the generator has checked to be free of
+conflicts, and the bench loads and reads them through the thread port, with a
+guard word on each side of D. The default set runs under ``make test-alu``
+with seed 11 and the longer one with ``LONG=1``.
+
+The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Content
+   * - Sizes
+     - every operation at s = 2, 4, 9, 16 and 64 with 0, 1, N − 1, all-ones
+       words, carry and borrow chains across every word, three moduli per
+       size (one of s words, one of full width, all ones)
+   * - Short operands
+     - every operation at 1 to 4 words
+   * - Overlap
+     - D = A for COPY, ADD, MODADD, HALVE and MODDBL, D = B for ADD, SUB and
+       MODSUB, D three words below A for COPY
+   * - Back to back
+     - sequences of two to seven operations issued without waiting,
+       including N0 and SEL after CMPLT or ISZERO, total cycle count checked
+   * - Stalls
+     - array reads and writes driven onto the lane's banks, each case run
+       twice with different data, equal counts and correct results required
