@@ -196,6 +196,7 @@ module ipk_host_regs
   data_t            new_value;
   logic             full_strobe;
   logic             queue_disabled;
+  logic       [1:0] decode_resp;
   logic       [1:0] wresp;
 
   typedef enum logic [4:0] {
@@ -229,9 +230,9 @@ module ipk_host_regs
   endfunction
 
   always_comb begin
-    wtarget   = WR_NONE;
-    wresp     = RESP_DECERR;
-    old_value = '0;
+    wtarget     = WR_NONE;
+    decode_resp = RESP_DECERR;
+    old_value   = '0;
     if (!waddr.queue_page) begin
       case (waddr.global_offset)
         HOST_ID_OFFSET,
@@ -240,13 +241,13 @@ module ipk_host_regs
         HOST_IRQ_STATUS_OFFSET,
         HOST_OVERRUN0_OFFSET,
         HOST_OVERRUN1_OFFSET:
-        wresp = RESP_SLVERR;
+        decode_resp = RESP_SLVERR;
         HOST_BUS_BUDGET_OFFSET: begin
-          old_value = data_t'(bus_budget_r);
-          wtarget   = WR_BUS_BUDGET;
-          wresp     = RESP_OKAY;
+          old_value   = data_t'(bus_budget_r);
+          wtarget     = WR_BUS_BUDGET;
+          decode_resp = RESP_OKAY;
         end
-        default: wresp = RESP_DECERR;
+        default: decode_resp = RESP_DECERR;
       endcase
     end else if (!waddr.outside) begin
       case (waddr.offset)
@@ -297,33 +298,36 @@ module ipk_host_regs
         QUEUE_ERR_COUNT_OFFSET,
         QUEUE_DROP_COUNT_OFFSET,
         QUEUE_OWNER_TAG_OFFSET:
-        wresp = RESP_SLVERR;
-        default: wresp = RESP_DECERR;
-      endcase
-
-      // Refusals
-      case (wtarget)
-        WR_SQ_BASE_LO, WR_SQ_BASE_HI, WR_CQ_BASE_LO, WR_CQ_BASE_HI: begin
-          wresp = queue_disabled ? RESP_OKAY : RESP_SLVERR;
-        end
-        WR_SQ_SIZE, WR_CQ_SIZE: begin
-          wresp = (queue_disabled && size_ok(new_value)) ? RESP_OKAY : RESP_SLVERR;
-        end
-        WR_WEIGHT: begin
-          wresp = (queue_disabled && (new_value >= QUEUE_WEIGHT_MIN) &&
-                   (new_value <= QUEUE_WEIGHT_MAX)) ? RESP_OKAY : RESP_SLVERR;
-        end
-        WR_CTRL:                    wresp = full_strobe ? RESP_OKAY : RESP_SLVERR;
-        WR_SQ_TAIL: begin
-          wresp = (full_strobe && (w_data_r < data_t'(sq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
-        end
-        WR_CQ_HEAD: begin
-          wresp = (full_strobe && (w_data_r < data_t'(cq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
-        end
-        WR_IRQ_COUNT, WR_IRQ_TIMER: wresp = RESP_OKAY;
-        default:                    ;
+        decode_resp = RESP_SLVERR;
+        default: decode_resp = RESP_DECERR;
       endcase
     end
+  end
+
+  // Refusals
+  always_comb begin
+    wresp = decode_resp;
+    case (wtarget)
+      WR_SQ_BASE_LO, WR_SQ_BASE_HI, WR_CQ_BASE_LO, WR_CQ_BASE_HI: begin
+        wresp = queue_disabled ? RESP_OKAY : RESP_SLVERR;
+      end
+      WR_SQ_SIZE, WR_CQ_SIZE: begin
+        wresp = (queue_disabled && size_ok(new_value)) ? RESP_OKAY : RESP_SLVERR;
+      end
+      WR_WEIGHT: begin
+        wresp = (queue_disabled && (new_value >= QUEUE_WEIGHT_MIN) &&
+                 (new_value <= QUEUE_WEIGHT_MAX)) ? RESP_OKAY : RESP_SLVERR;
+      end
+      WR_CTRL:                                   wresp = full_strobe ? RESP_OKAY : RESP_SLVERR;
+      WR_SQ_TAIL: begin
+        wresp = (full_strobe && (w_data_r < data_t'(sq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
+      end
+      WR_CQ_HEAD: begin
+        wresp = (full_strobe && (w_data_r < data_t'(cq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
+      end
+      WR_BUS_BUDGET, WR_IRQ_COUNT, WR_IRQ_TIMER: wresp = RESP_OKAY;
+      default:                                   ;
+    endcase
   end
 
   logic write_apply;

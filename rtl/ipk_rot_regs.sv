@@ -169,6 +169,7 @@ module ipk_rot_regs
   data_t                      wmask;
   data_t                      old_value;
   data_t                      new_value;
+  data_t                      type_value;
   logic                       full_strobe;
   logic                       loading;
   logic          [       1:0] wresp;
@@ -182,6 +183,7 @@ module ipk_rot_regs
   assign full_strobe = &w_strb_r;
   assign loading     = (sel_state == SS_LOADING);
   assign command     = key_cmd_e'(w_data_r[ROT_SLOT_CMD_WIDTH-1:0]);
+  assign type_value  = (data_t'(sel_meta.slot_type) & ~wmask) | (w_data_r & wmask);
 
   always_comb begin
     wtarget         = WR_NONE;
@@ -216,7 +218,6 @@ module ipk_rot_regs
                 command_forward = !i_sweep_busy && (sel_state != SS_ZEROIZING);
                 wresp           = i_sweep_busy ? RESP_SLVERR : RESP_OKAY;
               end
-              default:   ;
             endcase
           end
         end
@@ -239,7 +240,7 @@ module ipk_rot_regs
         ROT_SLOT_TYPE_OFFSET: begin
           old_value = data_t'(sel_meta.slot_type);
           wtarget   = WR_SLOT_TYPE;
-          wresp     = (loading && (new_value <= ROT_SLOT_TYPE_ECC)) ? RESP_OKAY : RESP_SLVERR;
+          wresp     = (loading && (type_value <= ROT_SLOT_TYPE_ECC)) ? RESP_OKAY : RESP_SLVERR;
         end
         ROT_SLOT_BITS_OFFSET: begin
           old_value[ROT_SLOT_BITS_MOD_LSB+:ROT_SLOT_BITS_MOD_WIDTH] = sel_meta.mod_bits;
