@@ -36,6 +36,7 @@ module tb_thread;
   int unsigned rng_state;
   int unsigned passed;
   int unsigned failed;
+  int unsigned random_jobs;
 
   initial begin
     clk = 1'b0;
@@ -486,7 +487,7 @@ module tb_thread;
   end
 
   always @(posedge clk) begin
-    if (opmem_clear) begin
+    if (opmem_clear && rst_n) begin
       opmem_clear_count++;
       opmem_clear_left <= OPMEM_CLEAR_CYCLES;
     end else if (opmem_clear_left != 0) begin
@@ -498,7 +499,7 @@ module tb_thread;
         end
       end
     end
-    if (array_clear) begin
+    if (array_clear && rst_n) begin
       array_clear_count++;
       array_clear_left <= ARRAY_CLEAR_CYCLES;
     end else if (array_clear_left != 0) begin
@@ -1481,6 +1482,38 @@ module tb_thread;
           $sformatf("refused slot ending OK: status %0h", result.status));
   endtask
 
+  // Random MODEXP-shaped jobs within the budget: data and counts
+  task automatic test_random_jobs(input int unsigned count);
+    job_done_t   result;
+    int unsigned n_bytes;
+    int unsigned e_bytes;
+    int unsigned base_overrun;
+    cycles_t     expected;
+    for (int unsigned j = 0; j < count; j++) begin
+      default_models();
+      tp_busy_pct   = 0;
+      rd_lat_min    = rnd_range(1, 64);
+      rd_lat_max    = rnd_range(rd_lat_min, 64);
+      wr_lat        = rnd_range(1, 64);
+      wr_busy_pct   = rnd_range(0, 50);
+      done_busy_pct = rnd_range(0, 90);
+      n_bytes       = rnd_range(16, 512);
+      e_bytes       = rnd_range(1, 512);
+      base_overrun  = overrun;
+      run_modexp(n_bytes, e_bytes, $sformatf("random job %0d (L %0d E %0d)", j, n_bytes, e_bytes),
+                 result);
+      expected = fetch_deadline() + 2 * load_term(n_bytes) + load_term(e_bytes) +
+          result.exec_cycles + store_term(n_bytes) + 4;
+      check(result.total_cycles == expected && overrun == base_overrun, $sformatf(
+            "random job %0d: total %0d, deadlines give %0d, overruns %0d",
+            j,
+            result.total_cycles,
+            expected,
+            overrun - base_overrun
+            ));
+    end
+  endtask
+
   // Write error on the first of two results stops the second
 
   task automatic test_write_error_first_of_two();
@@ -1653,7 +1686,8 @@ module tb_thread;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin : main
-    rng_state        = TB_SEED;
+    rng_state = TB_SEED;
+    if (!$value$plusargs("jobs=%d", random_jobs)) random_jobs = 12;
     cycle            = 0;
     passed           = 0;
     failed           = 0;
@@ -1697,6 +1731,7 @@ module tb_thread;
     test_no_result();
     test_parity_in_services();
     test_slot_misuse();
+    test_random_jobs(random_jobs);
     test_malformed();
     test_well_formed();
     test_reset_mid_job();
