@@ -356,11 +356,11 @@ this section hold for both.
 * The two low address bits are ignored. ``AWPROT`` and ``ARPROT`` are ignored.
 * AW and W can arrive in either order or in the same cycle. The write takes
   effect once both have been accepted, and B follows.
-* At most one write and one read are in progress at a time. ``AWREADY`` and
-  ``WREADY`` stay low from the acceptance of a write channel until its B
-  response has been taken, and ``ARREADY`` stays low from the acceptance of a
-  read address until its R response has been taken. A write and a read can be
-  in progress together.
+* At most one write and one read are in progress at a time. ``AWREADY`` stays
+  low from the acceptance of an AW until the B response of that write has been
+  taken, and ``WREADY`` likewise from the acceptance of a W. ``ARREADY`` stays
+  low from the acceptance of a read address until its R response has been
+  taken. A write and a read can be in progress together.
 * B and R are held, with their data and response, until they are taken.
 * A read issued after the B response of a write has been taken returns a value
   that includes every effect of that write. Between a write and a read in
