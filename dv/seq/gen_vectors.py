@@ -1,0 +1,261 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_vectors.py : job pairs and expected results for the sequencer bench
+# =============================================================================
+"""Write sequencer bench jobs with results from Python integers.
+
+Every job comes as a pair, one for each sequencer copy, with equal public
+inputs (opcode, lengths and every non-secret operand), so the bench can also
+require both copies to end on the same cycle.
+"""
+
+import argparse
+import random
+
+OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
+      "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08}
+ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
+
+
+def words_of(value, count):
+    return [(value >> (64 * i)) & ((1 << 64) - 1) for i in range(count)]
+
+
+def is_probable_prime(n, rng):
+    if n < 4:
+        return n in (2, 3)
+    for small in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+        if n % small == 0:
+            return n == small
+    d, r = n - 1, 0
+    while d % 2 == 0:
+        d //= 2
+        r += 1
+    for _ in range(24):
+        a = rng.randrange(2, n - 2)
+        x = pow(a, d, n)
+        if x in (1, n - 1):
+            continue
+        for _ in range(r - 1):
+            x = x * x % n
+            if x == n - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def random_modulus(rng, n_bytes, prime=False, even=False):
+    while True:
+        bits = 8 * n_bytes - rng.randrange(0, 8)
+        value = rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+        if even:
+            return value & ~1
+        if not prime or is_probable_prime(value, rng):
+            return value
+
+
+class Job:
+    def __init__(self, op, n_bytes, e_bytes):
+        self.op = op
+        self.n_bytes = n_bytes
+        self.e_bytes = e_bytes
+        self.operands = []
+        self.rand = []
+        self.status = ST_OK
+        self.result = None
+
+    def operand(self, kind, value, length):
+        count = max(1, (length + 7) // 8)
+        assert value < (1 << (8 * length))
+        self.operands.append((kind, words_of(value, count)))
+
+    def lines(self, copy):
+        out = [f"job {copy} {self.op:x} {self.n_bytes:x} {self.e_bytes:x} "
+               f"{self.status:x} {len(self.operands):x} {len(self.rand):x}"]
+        for kind, words in self.operands:
+            out.append(f"op {kind} {len(words):x} "
+                       + " ".join(f"{w:x}" for w in words))
+        out.append("rand " + " ".join(f"{w:x}" for w in self.rand)
+                   if self.rand else "rand")
+        result = self.result or []
+        out.append(f"res {len(result):x} " + " ".join(f"{w:x}" for w in result))
+        return out
+
+
+def finish(job, value):
+    job.result = words_of(value, max(2, (job.n_bytes + 7) // 8))
+
+
+# -----------------------------------------------------------------------------
+# Job builders (copy 0 and copy 1 share the public values)
+# -----------------------------------------------------------------------------
+def modexp_pair(rng, n_bytes, e_bytes, base=None, exponent=None,
+                modulus=None, even=False):
+    n = modulus or random_modulus(rng, n_bytes, even=even)
+    jobs = []
+    for copy in range(2):
+        job = Job(OP["MODEXP"], n_bytes, e_bytes)
+        b = base if base is not None and copy == 0 else rng.randrange(0, n)
+        if callable(b):
+            b = b(n)
+        e = exponent if exponent is not None and copy == 0 else \
+            rng.getrandbits(8 * e_bytes)
+        job.operand("N", b, n_bytes)
+        job.operand("E", e, e_bytes)
+        job.operand("N", n, n_bytes)
+        if even:
+            job.status = ST_EVEN
+        elif b >= n:
+            job.status = ST_RANGE
+        else:
+            finish(job, pow(b, e, n))
+        jobs.append(job)
+    if jobs[0].status != jobs[1].status:
+        jobs[1] = jobs[0]
+    return jobs
+
+
+def dh_pair(rng, n_bytes, e_bytes, base=None, exponents=(None, None),
+            prime=None):
+    p = prime or random_modulus(rng, n_bytes, prime=True)
+    b = base(p) if callable(base) else (rng.randrange(2, p - 1)
+                                        if base is None else base)
+    jobs = []
+    for copy in range(2):
+        job = Job(OP["DH"], n_bytes, e_bytes)
+        x = exponents[copy]
+        if x is None:
+            x = rng.getrandbits(8 * e_bytes)
+        job.operand("N", b, n_bytes)
+        job.operand("E", x, e_bytes)
+        job.operand("N", p, n_bytes)
+        job.rand = [rng.getrandbits(64), rng.getrandbits(64)]
+        if b >= p:
+            job.status = ST_RANGE
+        else:
+            finish(job, pow(b, x, p))
+        jobs.append(job)
+    return jobs
+
+
+def binary_pair(rng, name, n_bytes, a=None, b=None, even=False):
+    n = random_modulus(rng, n_bytes, even=even)
+    jobs = []
+    for copy in range(2):
+        job = Job(OP[name], n_bytes, n_bytes)
+        x = a(n) if callable(a) and copy == 0 else rng.randrange(0, n)
+        y = b(n) if callable(b) and copy == 0 else rng.randrange(0, n)
+        job.operand("N", x, n_bytes)
+        job.operand("N", y, n_bytes)
+        job.operand("N", n, n_bytes)
+        if even:
+            job.status = ST_EVEN
+        elif x >= n or y >= n:
+            job.status = ST_RANGE
+        else:
+            value = {"MODMUL": x * y, "MODADD": x + y, "MODSUB": x - y}[name]
+            finish(job, value % n)
+        jobs.append(job)
+    if jobs[0].status != jobs[1].status:
+        jobs[1] = jobs[0]
+    return jobs
+
+
+def modred_pair(rng, n_bytes, e_bytes, a=None):
+    n = random_modulus(rng, n_bytes)
+    jobs = []
+    for copy in range(2):
+        job = Job(OP["MODRED"], n_bytes, e_bytes)
+        x = a(n) if callable(a) and copy == 0 else rng.getrandbits(8 * e_bytes)
+        job.operand("E", x, e_bytes)
+        job.operand("N", n, n_bytes)
+        finish(job, x % n)
+        jobs.append(job)
+    return jobs
+
+
+def unsupported_pair(n_bytes):
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["MODINV"], n_bytes, n_bytes)
+        job.status = ST_UNSUPPORTED
+        jobs.append(job)
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+def build(rng, long_run):
+    pairs = []
+    sizes = [(2, 16), (4, 30), (16, 125), (32, 256)]
+    if long_run:
+        sizes.append((64, 512))
+    for s, n_bytes in sizes:
+        # Modular primitives
+        for name in ("MODMUL", "MODADD", "MODSUB"):
+            pairs.append(binary_pair(rng, name, n_bytes))
+            pairs.append(binary_pair(rng, name, n_bytes,
+                                     a=lambda n: n - 1, b=lambda n: n - 1))
+        pairs.append(binary_pair(rng, "MODSUB", n_bytes, a=lambda n: 0,
+                                 b=lambda n: n - 1))
+        pairs.append(modred_pair(rng, n_bytes, 2 * n_bytes))
+        pairs.append(modred_pair(rng, n_bytes, max(1, n_bytes // 2)))
+        pairs.append(modred_pair(rng, n_bytes, 2 * n_bytes,
+                                 a=lambda n: n * ((1 << 64) - 1) - 1))
+
+        # Exponentiation with a public exponent
+        pairs.append(modexp_pair(rng, n_bytes, 3, exponent=65537))
+        if s <= 16 or long_run:
+            pairs.append(modexp_pair(rng, n_bytes, n_bytes))
+        if s <= 4 or long_run:
+            pairs.append(modexp_pair(rng, n_bytes, 1, exponent=0))
+            pairs.append(modexp_pair(rng, n_bytes, 1, exponent=1))
+            pairs.append(modexp_pair(rng, n_bytes, 2, base=0))
+            pairs.append(modexp_pair(rng, n_bytes, 1, base=0, exponent=0))
+            pairs.append(modexp_pair(rng, n_bytes, 2, base=1))
+            pairs.append(modexp_pair(rng, n_bytes, 2, base=lambda n: n - 1,
+                                     exponent=3))
+
+        # Diffie-Hellman with a private exponent
+        e_bytes = min(n_bytes, 32)
+        if s <= 16 or long_run:
+            pairs.append(dh_pair(rng, n_bytes, e_bytes))
+        if s <= 4:
+            pairs.append(dh_pair(rng, n_bytes, e_bytes, exponents=(0, 1)))
+            pairs.append(dh_pair(rng, n_bytes, 1, base=0, exponents=(0, 1)))
+            pairs.append(dh_pair(rng, n_bytes, e_bytes,
+                                 base=lambda p: p - 1))
+            pairs.append(dh_pair(rng, n_bytes, e_bytes, base=1))
+
+        # Input checks
+        pairs.append(modexp_pair(rng, n_bytes, 3, even=True))
+        pairs.append(binary_pair(rng, "MODMUL", n_bytes, even=True))
+        pairs.append(modexp_pair(rng, n_bytes, 3, base=lambda n: n))
+        pairs.append(binary_pair(rng, "MODADD", n_bytes, b=lambda n: n + 1))
+        pairs.append(unsupported_pair(n_bytes))
+
+    # One 2048-bit DH with a 256-byte exponent for the timing check
+    pairs.append(dh_pair(rng, 256, 256 if long_run else 32))
+    return pairs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--long", type=int, default=0)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    pairs = build(rng, bool(args.long))
+    with open(args.out, "w", encoding="ascii") as handle:
+        for pair in pairs:
+            for copy, job in enumerate(pair):
+                handle.write("\n".join(job.lines(copy)) + "\n")
+        handle.write("eof\n")
+    print(f"{len(pairs)} job pairs written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

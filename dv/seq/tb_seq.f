@@ -1,0 +1,6 @@
+rtl/ipk_pkg.sv
+rtl/ipk_ucode_pkg.sv
+rtl/ipk_ucode_rom.sv
+rtl/ipk_seq.sv
+dv/seq/tb_seq_env.sv
+dv/seq/tb_seq.sv

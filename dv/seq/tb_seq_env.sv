@@ -1,0 +1,755 @@
+// =============================================================================
+// tb_seq_env.sv : one sequencer with unit, memory and thread models
+// =============================================================================
+
+module tb_seq_env
+  import ipk_pkg::*;
+  import ipk_ucode_pkg::*;
+#(
+    parameter int unsigned COPY = 0
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    output logic        [UC_AW-1:0] o_rom_addr,
+    input  uc_instr_t               i_rom_data,
+    input  logic                    i_go,
+    output logic                    o_loaded,
+    output logic                    o_done,
+    output logic                    o_eof,
+    output logic                    o_pass,
+    output int unsigned             o_exec_cycles,
+    output logic        [      7:0] o_status,
+    output logic        [      7:0] o_opcode,
+    output int unsigned             o_n_bytes,
+    output int unsigned             o_e_bytes
+);
+
+  // ---------------------------------------------------------------------------
+  // Model timing
+  // ---------------------------------------------------------------------------
+  localparam int ARRAY_START = 2;
+  localparam int ARRAY_PIPE = 16;
+  localparam int ARRAY_WORD = 2;
+  localparam int ALU_LAT = 3;
+  localparam int N0_CYCLES = 130;
+  localparam int SYS_LAT = 8;
+  localparam int MAX_OPERANDS = 8;
+  localparam int OPERAND_WORDS = 144;
+  localparam int WIDE_WORDS = 72;
+  localparam int WIDE = WIDE_WORDS * 64;
+  localparam int MONT_WORDS = 72;
+  localparam int FIFO_DEPTH = 1024;
+
+  typedef logic [WIDE-1:0] wide_t;
+  typedef logic [63:0] word64_t;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic start;
+  job_params_t params;
+  logic sys_valid, sys_ready, sys_done;
+  sys_req_t sys;
+  logic mont_valid, mont_ready, mont_idle;
+  mont_issue_t mont;
+  logic arr_wr_valid;
+  opaddr_t arr_wr_addr;
+  logic alu_valid, alu_ready, alu_idle, alu_flag;
+  alu_issue_t alu;
+  logic [12:0] alu_xval;
+  logic [1:0] alu_wr_valid;
+  opaddr_t [1:0] alu_wr_addr;
+  logic idle_ack;
+
+  ipk_seq #(
+      .THREAD_ID(COPY)
+  ) u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_rom_addr    (o_rom_addr),
+      .i_rom_data    (i_rom_data),
+      .i_start       (start),
+      .i_params      (params),
+      .i_abort       (1'b0),
+      .o_idle_ack    (idle_ack),
+      .o_sys_valid   (sys_valid),
+      .i_sys_ready   (sys_ready),
+      .o_sys         (sys),
+      .i_sys_done    (sys_done),
+      .o_mont_valid  (mont_valid),
+      .i_mont_ready  (mont_ready),
+      .o_mont        (mont),
+      .i_mont_idle   (mont_idle),
+      .i_arr_wr_valid(arr_wr_valid),
+      .i_arr_wr_addr (arr_wr_addr),
+      .o_alu_valid   (alu_valid),
+      .i_alu_ready   (alu_ready),
+      .o_alu         (alu),
+      .i_alu_idle    (alu_idle),
+      .i_alu_flag    (alu_flag),
+      .i_alu_xval    (alu_xval),
+      .i_alu_wr_valid(alu_wr_valid),
+      .i_alu_wr_addr (alu_wr_addr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job data
+  // ---------------------------------------------------------------------------
+  word64_t mem[4096];
+  int operand_count;
+  string operand_kind[MAX_OPERANDS];
+  int operand_words[MAX_OPERANDS];
+  word64_t operand_data[MAX_OPERANDS][OPERAND_WORDS];
+  int rand_count;
+  word64_t rand_data[64];
+  int result_words;
+  word64_t result_data[OPERAND_WORDS];
+  logic [7:0] expect_status;
+  int next_operand;
+  int next_rand;
+  word64_t stored[OPERAND_WORDS];
+  int stored_words;
+  int stored_count;
+  longint cycle;
+  longint exec_start;
+  logic job_active;
+  logic [7:0] end_status;
+  logic ended;
+  logic job_error;
+  logic [7:0] job_opcode;
+  int unsigned job_n_bytes;
+  int unsigned job_e_bytes;
+  int unsigned exec_count;
+
+  function automatic void report(string text);
+    $display("ERROR: copy %0d: %s", COPY, text);
+    job_error = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Wide helpers
+  // ---------------------------------------------------------------------------
+  function automatic wide_t gather(opaddr_t base, int words);
+    wide_t value = '0;
+    for (int index = 0; index < words && index < WIDE_WORDS; index++) begin
+      value[index*64+:64] = mem[(int'(base)+index)%4096];
+    end
+    return value;
+  endfunction
+
+  function automatic wide_t low_words(wide_t value, int words);
+    wide_t mask;
+    mask = (words >= WIDE_WORDS) ? '1 : ((wide_t'(1) << (64 * words)) - wide_t'(1));
+    return value & mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ALU model
+  // ---------------------------------------------------------------------------
+  logic alu_busy;
+  longint alu_write_at;
+  longint alu_end_at;
+  int alu_write_index;
+  int alu_write_total;
+  opaddr_t alu_dest;
+  wide_t alu_result;
+  logic alu_flag_next;
+  logic [12:0] alu_xval_next;
+
+  task automatic alu_accept(input alu_issue_t op);
+    wide_t a, b, c, d, sum;
+    int words;
+    logic flag;
+    logic [12:0] xval;
+    logic [127:0] inverse, a128;
+    words = int'(op.words);
+    a = gather(op.a_base, words);
+    b = gather(op.b_base, words);
+    c = gather(op.c_base, words);
+    d = '0;
+    flag = alu_flag;
+    xval = alu_xval;
+    alu_write_total = words;
+    case (op.op)
+      ALU_COPY: d = a;
+      ALU_SETW: d = wide_t'(op.imm);
+      ALU_ADD: begin
+        sum  = a + b;
+        d    = low_words(sum, words);
+        flag = sum[64*words];
+      end
+      ALU_SUB: begin
+        d    = low_words(a - b, words);
+        flag = a < b;
+      end
+      ALU_SUBADD: d = low_words(a - b + c, words);
+      ALU_MODADD: begin
+        if (a >= c || b >= c) report($sformatf("MODADD input not below the modulus"));
+        sum = a + b;
+        d   = (sum >= c) ? sum - c : sum;
+      end
+      ALU_MODSUB: begin
+        if (a >= c || b >= c) report($sformatf("MODSUB input not below the modulus"));
+        d = (a >= b) ? a - b : a + c - b;
+      end
+      ALU_MODDBL: begin
+        if (a >= c) report($sformatf("MODDBL input not below the modulus"));
+        sum = a << 1;
+        d   = (sum >= c) ? sum - c : sum;
+      end
+      ALU_HALVE: d = a[0] ? (a + c) >> 1 : a >> 1;
+      ALU_CSUB: d = (a >= c) ? a - c : a;
+      ALU_CMPLT: begin
+        flag = a < b;
+        alu_write_total = 0;
+      end
+      ALU_ISZERO: begin
+        flag = (a == '0);
+        alu_write_total = 0;
+      end
+      ALU_BIT: begin
+        flag = a[op.imm];
+        alu_write_total = 0;
+      end
+      ALU_EXT: begin
+        xval = 13'((a >> op.imm) & ((wide_t'(1) << (int'(op.width) + 1)) - wide_t'(1)));
+        alu_write_total = 0;
+      end
+      ALU_BITLEN: begin
+        xval = '0;
+        for (int bit_index = 0; bit_index < 64 * words; bit_index++) begin
+          if (a[bit_index]) xval = 13'(bit_index + 1);
+        end
+        alu_write_total = 0;
+      end
+      ALU_N0: begin
+        a128 = a[127:0];
+        inverse = 128'd1;
+        for (int step = 0; step < 8; step++) begin
+          inverse = inverse * (128'd2 - a128 * inverse);
+        end
+        d = wide_t'(-inverse);
+        alu_write_total = 2;
+      end
+      ALU_SEL: d = alu_flag ? a : b;
+      default: report($sformatf("ALU op %0d not modelled", op.op));
+    endcase
+    alu_result = low_words(d, words > 2 ? words : 2);
+    alu_flag_next = flag;
+    alu_xval_next = xval;
+    alu_dest = op.d_base;
+    alu_write_index = 0;
+    alu_write_at = cycle + ALU_LAT;
+    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES : cycle + ALU_LAT + (words + 1) / 2;
+    if (op.op == ALU_N0) alu_write_at = cycle + N0_CYCLES - 1;
+    alu_busy = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Array model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    mont_issue_t issue;
+    longint      start_at;
+  } train_t;
+
+  typedef struct {
+    opaddr_t addr;
+    word64_t data;
+    longint  ready_at;
+  } write_t;
+
+  train_t train_queue[$];
+  write_t write_fifo[$];
+  longint rows_free;
+  longint last_array_write;
+  word64_t modulus[4][MONT_WORDS];
+  word64_t modulus_inv[4];
+  int modulus_words[4];
+  word64_t chain_value[MONT_WORDS];
+
+  function automatic longint rows_cycles(mont_issue_t issue);
+    longint rows, cells, count, by_rows, by_cells;
+    rows  = longint'(issue.rows);
+    cells = longint'(issue.words) + 4;
+    count = longint'(issue.count_m1) + 1;
+    if (issue.op == MONT_MLOAD) return 2 * longint'(issue.words);
+    by_rows  = 4 * rows;
+    by_cells = (rows * cells * count + 7) / 8;
+    return (by_rows > by_cells) ? by_rows : by_cells;
+  endfunction
+
+  // Word-serial Montgomery product, A digits over rows, M with m_words words
+  task automatic montgomery(input word64_t a[MONT_WORDS], input word64_t b[MONT_WORDS],
+                            input int rows, input int b_words, input int sel, input logic canonical,
+                            input logic scaled, output word64_t result[MONT_WORDS]);
+    word64_t t[MONT_WORDS+2];
+    logic [129:0] acc;
+    logic [63:0] q;
+    logic [63:0] minv;
+    int m_words, cells;
+    logic borrow;
+    logic [64:0] diff;
+    m_words = modulus_words[sel];
+    // The scaled modulus is -1 modulo 2^128, so its quotient digit needs no multiply.
+    minv = scaled ? 64'd1 : modulus_inv[sel];
+    cells = (b_words > m_words ? b_words : m_words) + 1;
+    for (int index = 0; index < MONT_WORDS + 2; index++) t[index] = '0;
+    for (int row = 0; row < rows; row++) begin
+      acc = 130'(t[0]) + 130'(a[row]) * 130'(b[0]);
+      q   = acc[63:0] * minv;
+      acc = '0;
+      for (int col = 0; col <= cells; col++) begin
+        acc = acc + 130'(t[col]) + 130'(a[row]) * 130'(b[col]) + 130'(q) * 130'(modulus[sel][col]);
+        t[col] = acc[63:0];
+        acc = acc >> 64;
+      end
+      t[cells+1] = acc[63:0];
+      for (int col = 0; col <= cells; col++) t[col] = t[col+1];
+      t[cells+1] = '0;
+    end
+    if (canonical) begin
+      // Subtract N once if the result is not below it
+      borrow = 1'b0;
+      for (int col = cells; col >= 0; col--) begin
+        if (t[col] != modulus[sel][col]) begin
+          borrow = t[col] < modulus[sel][col];
+          break;
+        end
+      end
+      if (!borrow) begin
+        diff = '0;
+        for (int col = 0; col <= cells; col++) begin
+          diff   = 65'(t[col]) - 65'(modulus[sel][col]) - 65'(diff[64]);
+          t[col] = diff[63:0];
+        end
+      end
+    end
+    for (int index = 0; index < MONT_WORDS; index++) result[index] = t[index];
+  endtask
+
+  task automatic array_start(input mont_issue_t issue);
+    word64_t a[MONT_WORDS], b[MONT_WORDS], d[MONT_WORDS];
+    int s, rows, words, written;
+    longint first_at;
+    s = int'(issue.words);
+    rows = int'(issue.rows);
+    words = int'(issue.words);
+    for (int op_index = 0; op_index <= int'(issue.count_m1); op_index++) begin
+      for (int index = 0; index < MONT_WORDS; index++) begin
+        a[index] = '0;
+        b[index] = '0;
+        d[index] = '0;
+      end
+      case (issue.op)
+        MONT_MLOAD: begin
+          for (int index = 0; index < MONT_WORDS; index++) begin
+            modulus[issue.mod_sel][index] =
+                (index < words) ? mem[(int'(issue.a_base[0]) + index) % 4096] : '0;
+          end
+          modulus_words[issue.mod_sel] = words;
+          modulus_inv[issue.mod_sel]   = mem[int'(issue.b_base[0])];
+          return;
+        end
+        MONT_MUL: begin
+          for (int index = 0; index < rows; index++)
+          a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
+          for (int index = 0; index < words; index++)
+          b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
+          for (int row = 0; row < rows; row++) begin
+            logic [127:0] acc;
+            acc = '0;
+            for (int col = 0; col <= words; col++) begin
+              acc = acc + 128'(d[row+col]) + 128'(a[row]) * 128'(b[col]);
+              d[row+col] = acc[63:0];
+              acc = acc >> 64;
+            end
+          end
+          written = rows + words;
+        end
+        default: begin
+          for (int index = 0; index < s + 3; index++) begin
+            a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
+            b[index] = issue.b_chain ? chain_value[index] :
+                mem[(int'(issue.b_base[op_index]) + index) % 4096];
+          end
+          check_bounds(issue, a, b);
+          montgomery(a, b, rows, s + 3, int'(issue.mod_sel), issue.op == MONT_MMX,
+                     issue.op == MONT_MM, d);
+          written = s + 3;
+        end
+      endcase
+      if (op_index == 0) begin
+        for (int index = 0; index < MONT_WORDS; index++) chain_value[index] = d[index];
+      end
+      first_at = cycle + rows_cycles(issue) + ARRAY_PIPE;
+      for (int index = 0; index < written; index++) begin
+        write_t entry;
+        entry.addr = opaddr_t'(int'(issue.d_base[op_index]) + index);
+        entry.data = d[index];
+        entry.ready_at = first_at + ARRAY_WORD * (index * (int'(issue.count_m1) + 1) + op_index);
+        write_fifo.push_back(entry);
+      end
+    end
+  endtask
+
+  // MM inputs must stay below X = 2^(64(s+2)+16); MMX needs B below N.
+  task automatic check_bounds(input mont_issue_t issue, input word64_t a[MONT_WORDS],
+                              input word64_t b[MONT_WORDS]);
+    int   s;
+    logic below;
+    s = int'(issue.words);
+    if (a[s+2][63:16] != '0 || b[s+2][63:16] != '0)
+      report($sformatf("array operand above the redundant bound"));
+    if (issue.op == MONT_MMX) begin
+      below = 1'b0;
+      for (int col = s + 2; col >= 0; col--) begin
+        if (b[col] != modulus[issue.mod_sel][col]) begin
+          below = b[col] < modulus[issue.mod_sel][col];
+          break;
+        end
+      end
+      if (!below) report($sformatf("MMX operand B not below N"));
+      if (int'(issue.rows) == s) begin
+        for (int col = s; col < s + 3; col++) begin
+          if (a[col] != '0) report($sformatf("s-row MMX operand A not canonical"));
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Thread model
+  // ---------------------------------------------------------------------------
+  logic   sys_busy;
+  longint sys_done_at;
+
+  function automatic int kind_bytes(len_kind_e kind, int words);
+    case (kind)
+      LEN_N:    return int'(params.n_bytes);
+      LEN_E:    return int'(params.e_bytes);
+      LEN_HALF: return int'(params.n_bytes) / 2;
+      default:  return 8 * words;
+    endcase
+  endfunction
+
+  task automatic sys_accept(input sys_req_t request);
+    int words;
+    sys_busy = 1'b1;
+    sys_done_at = cycle + SYS_LAT;
+    case (request.op)
+      SYS_LOAD: begin
+        if (next_operand >= operand_count) begin
+          report($sformatf("LOAD beyond the input buffer"));
+        end else begin
+          words = (kind_bytes(request.len_kind, int'(request.words)) + 7) / 8;
+          if (operand_kind[next_operand] != request.len_kind.name().substr(
+                  4, 4
+              ) || operand_words[next_operand] != words)
+            report($sformatf(
+                   "LOAD %s of %0d words, input has %s of %0d",
+                   request.len_kind.name(),
+                   words,
+                   operand_kind[next_operand],
+                   operand_words[next_operand]
+                   ));
+          for (int index = 0; index < operand_words[next_operand]; index++) begin
+            mem[(int'(request.base)+index)%4096] = operand_data[next_operand][index];
+          end
+          next_operand++;
+        end
+        sys_done_at = cycle + SYS_LAT + 32;
+      end
+      SYS_RAND: begin
+        for (int index = 0; index < int'(request.words); index++) begin
+          mem[(int'(request.base)+index)%4096] = rand_data[next_rand];
+          next_rand++;
+        end
+        if (next_rand > rand_count) report($sformatf("entropy beyond the job's words"));
+        sys_done_at = cycle + SYS_LAT + 1;
+      end
+      SYS_STORE: begin
+        words = (kind_bytes(request.len_kind, int'(request.words)) + 7) / 8;
+        for (int index = 0; index < words; index++) begin
+          stored[stored_words+index] = mem[(int'(request.base)+index)%4096];
+        end
+        stored_words += words;
+        stored_count++;
+        sys_done_at = cycle + SYS_LAT + int'(params.words);
+      end
+      SYS_EXEC: begin
+        exec_start = cycle;
+        sys_busy   = 1'b0;
+      end
+      SYS_END: begin
+        exec_count = int'(cycle - exec_start);
+        end_status = request.status;
+        ended      = 1'b1;
+        sys_busy   = 1'b0;
+      end
+      default: report($sformatf("service %0d not modelled", request.op));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model clock
+  // ---------------------------------------------------------------------------
+  // One process owns the memory, so the array, ALU and thread models step in
+  // a fixed order each cycle.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle <= 0;
+      alu_busy = 1'b0;
+      alu_ready <= 1'b0;
+      alu_idle <= 1'b1;
+      alu_flag <= 1'b0;
+      alu_xval <= '0;
+      alu_wr_valid <= '0;
+      alu_wr_addr <= '0;
+      mont_ready <= 1'b0;
+      mont_idle <= 1'b1;
+      arr_wr_valid <= 1'b0;
+      arr_wr_addr <= '0;
+      sys_ready <= 1'b0;
+      sys_done <= 1'b0;
+      sys_busy = 1'b0;
+      rows_free = 0;
+      last_array_write = 0;
+      train_queue.delete();
+      write_fifo.delete();
+    end else begin
+      cycle <= cycle + 1;
+
+      if (trace) begin
+        if (sys_valid && sys_ready)
+          $display("%0d c%0d SYS %s base %0d", cycle, COPY, sys.op.name(), sys.base);
+        if (alu_valid && alu_ready)
+          $display(
+              "%0d c%0d ALU %s w%0d a %0d b %0d c %0d d %0d imm %0d width %0d",
+              cycle,
+              COPY,
+              alu.op.name(),
+              alu.words,
+              alu.a_base,
+              alu.b_base,
+              alu.c_base,
+              alu.d_base,
+              alu.imm,
+              alu.width
+          );
+        if (mont_valid && mont_ready)
+          $display(
+              "%0d c%0d MONT %s w%0d r%0d mod %0d a %0d b %0d d %0d",
+              cycle,
+              COPY,
+              mont.op.name(),
+              mont.words,
+              mont.rows,
+              mont.mod_sel,
+              mont.a_base[0],
+              mont.b_base[0],
+              mont.d_base[0]
+          );
+      end
+
+      // Thread services
+      sys_done <= 1'b0;
+      if (sys_valid && sys_ready) sys_accept(sys);
+      if (sys_busy && cycle >= sys_done_at) begin
+        sys_busy = 1'b0;
+        sys_done <= 1'b1;
+      end
+
+      // ALU lane
+      alu_wr_valid <= '0;
+      if (alu_valid && alu_ready) alu_accept(alu);
+      if (alu_busy && cycle >= alu_write_at && alu_write_index < alu_write_total) begin
+        for (int port = 0; port < 2; port++) begin
+          if (alu_write_index < alu_write_total) begin
+            opaddr_t addr;
+            addr = opaddr_t'(int'(alu_dest) + alu_write_index);
+            mem[addr] = alu_result[alu_write_index*64+:64];
+            alu_wr_valid[port] <= 1'b1;
+            alu_wr_addr[port]  <= addr;
+            alu_write_index++;
+          end
+        end
+      end
+      if (alu_busy && cycle >= alu_end_at && alu_write_index >= alu_write_total) begin
+        alu_busy = 1'b0;
+        alu_flag <= alu_flag_next;
+        alu_xval <= alu_xval_next;
+      end
+
+      // Montgomery array
+      arr_wr_valid <= 1'b0;
+      if (mont_valid && mont_ready) begin
+        train_t entry;
+        entry.issue = mont;
+        entry.start_at = (cycle + ARRAY_START > rows_free) ? cycle + ARRAY_START : rows_free;
+        rows_free = entry.start_at + rows_cycles(mont);
+        train_queue.push_back(entry);
+      end
+      if (train_queue.size() != 0 && train_queue[0].start_at <= cycle) begin
+        array_start(train_queue[0].issue);
+        void'(train_queue.pop_front());
+      end
+      if (write_fifo.size() != 0 && write_fifo[0].ready_at <= cycle &&
+          cycle >= last_array_write + ARRAY_WORD) begin
+        mem[write_fifo[0].addr] = write_fifo[0].data;
+        arr_wr_valid <= 1'b1;
+        arr_wr_addr  <= write_fifo[0].addr;
+        last_array_write = cycle;
+        void'(write_fifo.pop_front());
+      end
+
+      alu_ready  <= !alu_busy && !(alu_valid && alu_ready);
+      alu_idle   <= !alu_busy;
+      mont_ready <= (rows_free <= cycle + 4);
+      mont_idle  <= (train_queue.size() == 0) && (write_fifo.size() == 0) && (rows_free <= cycle);
+      sys_ready  <= !sys_busy;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job loop
+  // ---------------------------------------------------------------------------
+  int fd;
+  string vector_path;
+  logic trace;
+  initial trace = $test$plusargs("trace");
+
+  function automatic int read_hex(int handle);
+    longint unsigned value;
+    int code;
+    code = $fscanf(handle, "%h", value);
+    if (code != 1) $fatal(1, "copy %0d: vector file ends early", COPY);
+    return int'(value);
+  endfunction
+
+  function automatic word64_t read_word(int handle);
+    logic [63:0] value;
+    int code;
+    code = $fscanf(handle, "%h", value);
+    if (code != 1) $fatal(1, "copy %0d: vector file ends early", COPY);
+    return value;
+  endfunction
+
+  // Reads up to the next job of this copy; returns 0 at the end of the file.
+  function automatic logic read_job();
+    string tag;
+    int code, job_copy, count;
+    forever begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "eof") return 1'b0;
+      if (tag != "job") $fatal(1, "copy %0d: unexpected token %s", COPY, tag);
+      job_copy = read_hex(fd);
+      job_opcode = 8'(read_hex(fd));
+      job_n_bytes = read_hex(fd);
+      job_e_bytes = read_hex(fd);
+      expect_status = 8'(read_hex(fd));
+      operand_count = read_hex(fd);
+      rand_count = read_hex(fd);
+      for (int index = 0; index < operand_count; index++) begin
+        code = $fscanf(fd, "%s", tag);
+        code = $fscanf(fd, "%s", operand_kind[index]);
+        operand_words[index] = read_hex(fd);
+        for (int word = 0; word < operand_words[index]; word++) begin
+          operand_data[index][word] = read_word(fd);
+        end
+      end
+      code = $fscanf(fd, "%s", tag);
+      for (int index = 0; index < rand_count; index++) rand_data[index] = read_word(fd);
+      code = $fscanf(fd, "%s", tag);
+      count = read_hex(fd);
+      result_words = count;
+      for (int index = 0; index < count; index++) result_data[index] = read_word(fd);
+      if (job_copy == int'(COPY)) return 1'b1;
+    end
+  endfunction
+
+  initial begin
+    start = 1'b0;
+    params = '0;
+    o_loaded = 1'b0;
+    o_done = 1'b0;
+    o_eof = 1'b0;
+    o_pass = 1'b0;
+    o_exec_cycles = 0;
+    o_status = '0;
+    ended = 1'b0;
+    job_error = 1'b0;
+    if (!$value$plusargs("vectors=%s", vector_path)) $fatal(1, "no +vectors= file given");
+    fd = $fopen(vector_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", vector_path);
+    @(posedge i_clk iff i_rst_n);
+    forever begin
+      if (!read_job()) begin
+        o_eof = 1'b1;
+        break;
+      end
+      o_loaded = 1'b1;
+      @(posedge i_clk iff i_go);
+      o_loaded = 1'b0;
+      o_done   = 1'b0;
+      for (int index = 0; index < 4096; index++) mem[index] = '0;
+      next_operand = 0;
+      next_rand = 0;
+      stored_words = 0;
+      stored_count = 0;
+      ended = 1'b0;
+      job_error = 1'b0;
+      exec_start = cycle;
+      params = '0;
+      params.opcode = job_op_e'(job_opcode);
+      params.n_bytes = nbytes_t'(job_n_bytes);
+      params.e_bytes = nbytes_t'(job_e_bytes);
+      params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
+      start <= 1'b1;
+      @(posedge i_clk);
+      start <= 1'b0;
+      @(posedge i_clk iff ended);
+      o_exec_cycles = exec_count;
+      o_status = end_status;
+      if (end_status != expect_status) begin
+        report($sformatf(
+               "opcode %02x L=%0d E=%0d status %02x, expected %02x",
+               job_opcode,
+               job_n_bytes,
+               job_e_bytes,
+               end_status,
+               expect_status
+               ));
+      end
+      if (expect_status == 8'h00) begin
+        if (stored_words != result_words) begin
+          report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
+        end else begin
+          for (int index = 0; index < result_words; index++) begin
+            if (stored[index] != result_data[index]) begin
+              report($sformatf(
+                     "opcode %02x L=%0d E=%0d result word %0d %h, expected %h",
+                     job_opcode,
+                     job_n_bytes,
+                     job_e_bytes,
+                     index,
+                     stored[index],
+                     result_data[index]
+                     ));
+              break;
+            end
+          end
+        end
+      end
+      if (next_operand != operand_count && expect_status == 8'h00) begin
+        report($sformatf("%0d of %0d operands loaded", next_operand, operand_count));
+      end
+      o_pass = !job_error;
+      o_opcode = job_opcode;
+      o_n_bytes = job_n_bytes;
+      o_e_bytes = job_e_bytes;
+      o_done = 1'b1;
+    end
+  end
+
+endmodule

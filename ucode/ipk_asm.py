@@ -1,0 +1,706 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ipk_asm.py : microcode assembler and static scheduler
+# =============================================================================
+"""Assemble the sequencer microcode into the ROM table.
+
+Usage: ipk_asm.py SOURCE.uc --rom OUT.sv [--report OUT.txt]
+"""
+
+import argparse
+import math
+import re
+import sys
+
+# -----------------------------------------------------------------------------
+# Instruction format (mirrors rtl/ipk_ucode_pkg.sv)
+# -----------------------------------------------------------------------------
+UC_AW = 10
+NUM_REGS = 64
+REGION_IDS = {0: NUM_REGS - 2, 1: NUM_REGS - 1}
+REGION_WORDS = 144
+REGION_BASE = {0: 4096 - 2 * REGION_WORDS, 1: 4096 - REGION_WORDS}
+NUM_BANKS = 16
+
+# Largest register id usable at each stride (registers below the regions)
+STRIDE_LIMIT = {32: 62, 64: (4096 - 2 * REGION_WORDS) // 64,
+                128: (4096 - 2 * REGION_WORDS) // 128}
+
+FIELDS = [  # name, width, most significant first
+    ("cls", 2), ("op", 5), ("len", 4), ("rows", 4),
+    ("a", 15), ("b", 15), ("c", 15), ("d", 15),
+    ("imm", 13), ("aux", 8), ("target", UC_AW)]
+UC_W = sum(width for _, width in FIELDS)
+
+CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
+
+CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
+            "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
+            "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15}
+COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
+
+ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
+           "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
+           "cmplt": 10, "iszero": 11, "bit": 12, "ext": 13, "bitlen": 14,
+           "n0": 15, "sel": 16}
+ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
+
+MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
+SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5}
+LEN_KIND = {"N": 0, "E": 1, "HALF": 2, "WORDS": 3}
+STATUS = {"OK": 0x00, "EVEN_MODULUS": 0x01, "OPERAND_RANGE": 0x02,
+          "INVALID_POINT": 0x03, "SCALAR_RANGE": 0x04, "VERIFY_FAIL": 0x05,
+          "SIG_ZERO": 0x06, "FAULT": 0x07, "UNSUPPORTED": 0x08}
+
+LEN = {"S": 0, "S1": 1, "S2": 2, "S3": 3, "EW": 4, "XW": 5, "1": 6, "2": 7}
+LEN_IMM = 8
+AMODE = {"direct": 0, "window": 1, "pair": 2, "region": 3}
+OFFSET = {"": 0, "SM1": 1, "S3": 2, "S2": 3}
+
+
+class AsmError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Parsing
+# -----------------------------------------------------------------------------
+def read_source(path):
+    lines = []
+    with open(path, encoding="ascii") as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.split(";", 1)[0].strip()
+            if text:
+                lines.append((number, text))
+    return expand_repeats(lines)
+
+
+def expand_repeats(lines):
+    out = []
+    index = 0
+    while index < len(lines):
+        number, text = lines[index]
+        if text.startswith(".rep"):
+            _, var, first, last = text.split()
+            body = []
+            index += 1
+            while not lines[index][1].startswith(".endrep"):
+                body.append(lines[index])
+                index += 1
+            for value in range(int(first), int(last) + 1):
+                for body_number, body_text in body:
+                    expanded = re.sub(
+                        r"\{([^}]*)\}",
+                        lambda m: str(eval(m.group(1), {}, {var: value})),
+                        body_text)
+                    out.append((body_number, expanded))
+        else:
+            out.append((number, text))
+        index += 1
+    return out
+
+
+class Program:
+    def __init__(self):
+        self.regs = {}       # name -> id
+        self.tables = {}     # name -> (first id, entries)
+        self.regions = {}    # name -> region index
+        self.labels = {}
+        self.instrs = []     # dicts
+        self.banks = {}      # node name -> bank
+
+    def node_of(self, reg_id):
+        for name, (first, entries) in self.tables.items():
+            if first <= reg_id < first + entries:
+                return name
+        for name, region in self.regions.items():
+            if REGION_IDS[region] == reg_id:
+                return name
+        for name, value in self.regs.items():
+            if value == reg_id:
+                return name
+        raise AsmError(f"no register {reg_id}")
+
+
+def parse(lines):
+    prog = Program()
+    next_id = 0
+    pending = []
+    for number, text in lines:
+        if text.split()[0] == ".reg":
+            for name in text.split()[1:]:
+                prog.regs[name] = next_id
+                next_id += 1
+        elif text.startswith(".table"):
+            _, name, entries = text.split()
+            prog.tables[name] = (next_id, int(entries))
+            next_id += int(entries)
+        elif text.startswith(".region"):
+            _, name, region = text.split()
+            prog.regions[name] = int(region)
+        elif text.endswith(":"):
+            prog.labels[text[:-1]] = len(prog.instrs)
+        else:
+            words = text.split()
+            prog.instrs.append({"line": number, "mnem": words[0],
+                                "args": words[1:], "text": text})
+    if next_id > REGION_IDS[0]:
+        raise AsmError("register file overflows the region ids")
+    return prog
+
+
+def split_args(args):
+    positional, keyed = [], {}
+    for arg in args:
+        if "=" in arg:
+            key, value = arg.split("=", 1)
+            keyed[key] = value
+        else:
+            positional.append(arg)
+    return positional, keyed
+
+
+def number(text):
+    return int(text, 0)
+
+
+# -----------------------------------------------------------------------------
+# Operands
+# -----------------------------------------------------------------------------
+def operand(prog, text):
+    """Return (mode, id, offset, node) for an operand string."""
+    offset = ""
+    if "+" in text:
+        text, offset = text.split("+", 1)
+        if offset not in OFFSET:
+            raise AsmError(f"bad offset {offset}")
+    match = re.fullmatch(r"(\w+)\[(\w+)\]", text)
+    if match:
+        name, index = match.groups()
+        if name not in prog.tables:
+            raise AsmError(f"unknown table {name}")
+        first, entries = prog.tables[name]
+        if index == "win":
+            return ("window", first, offset, name)
+        if index == "swap":
+            return ("pair", first, offset, name)
+        if not 0 <= int(index) < entries:
+            raise AsmError(f"{name}[{index}] out of range")
+        return ("direct", first + int(index), offset, name)
+    if text in prog.regions:
+        return ("region", REGION_IDS[prog.regions[text]], offset, text)
+    if text in prog.regs:
+        return ("direct", prog.regs[text], offset, text)
+    raise AsmError(f"unknown register {text}")
+
+
+def length(text):
+    if text in LEN:
+        return LEN[text], 0
+    return LEN_IMM, number(text)
+
+
+# -----------------------------------------------------------------------------
+# Decoding into fields
+# -----------------------------------------------------------------------------
+def decode(prog, ins):
+    mnem = ins["mnem"]
+    positional, keyed = split_args(ins["args"])
+    fields = {name: 0 for name, _ in FIELDS}
+    ops = {}
+    ins["fields"] = fields
+    ins["ops"] = ops
+
+    def label(name):
+        if name not in prog.labels:
+            raise AsmError(f"unknown label {name}")
+        return prog.labels[name]
+
+    def set_len(key, default):
+        code, imm = length(keyed.get(key, default))
+        fields[key if key == "rows" else "len"] = code
+        if code == LEN_IMM:
+            fields["imm"] = imm
+
+    if mnem in CTRL_OPS:
+        fields["cls"] = CLS["ctrl"]
+        fields["op"] = CTRL_OPS[mnem]
+        ins["unit"] = "ctrl"
+        if mnem in ("jmp", "call", "jf", "jnf"):
+            fields["target"] = label(positional[0])
+        elif mnem in ("jopc", "jsle"):
+            fields["imm"] = number(positional[0])
+            fields["target"] = label(positional[1])
+        elif mnem == "ldc":
+            counter = int(positional[0][1:])
+            source = COUNT_SRC[positional[1]]
+            fields["aux"] = counter | (source << 2)
+            if len(positional) > 2:
+                fields["imm"] = number(positional[2])
+        elif mnem == "djnz":
+            fields["aux"] = int(positional[0][1:])
+            fields["target"] = label(positional[1])
+        elif mnem == "setwin":
+            fields["imm"] = number(positional[0])
+        elif mnem == "ldpos":
+            fields["aux"] = COUNT_SRC[positional[0]] << 2
+    elif mnem in ALU_OPS:
+        fields["cls"] = CLS["alu"]
+        fields["op"] = ALU_OPS[mnem]
+        ins["unit"] = "alu"
+        set_len("len", "S")
+        aux = 0
+        if keyed.get("width") == "win":
+            aux |= 1
+        elif "width" in keyed:
+            raise AsmError("width must be win")
+        if keyed.get("imm") == "pos":
+            aux |= 2
+        elif "imm" in keyed:
+            if fields["len"] == LEN_IMM:
+                raise AsmError("immediate length and immediate value")
+            fields["imm"] = number(keyed["imm"])
+        fields["aux"] = aux
+        for key in ("a", "b", "c", "d"):
+            if key in keyed:
+                ops[key] = operand(prog, keyed[key])
+        if mnem not in ALU_NO_DEST and "d" not in ops:
+            raise AsmError(f"{mnem} needs d=")
+    elif mnem in MONT_OPS:
+        fields["cls"] = CLS["mont"]
+        fields["op"] = MONT_OPS[mnem]
+        ins["unit"] = "mont"
+        set_len("len", {"mload": "S"}.get(mnem, "S"))
+        set_len("rows", {"mm": "S3", "mmx": "S3", "mul": "2",
+                         "mload": "1"}[mnem])
+        mod = number(keyed.get("mod", "1" if mnem == "mmx" else "0"))
+        aux = mod
+        if keyed.get("chain") == "1":
+            aux |= 4
+        if keyed.get("more") == "1":
+            aux |= 8
+        fields["aux"] = aux
+        for key in ("a", "b", "d"):
+            if key in keyed:
+                ops[key] = operand(prog, keyed[key])
+    elif mnem in SYS_OPS:
+        fields["cls"] = CLS["sys"]
+        fields["op"] = SYS_OPS[mnem]
+        ins["unit"] = "sys"
+        if mnem == "end":
+            fields["imm"] = STATUS[positional[0]]
+        if "kind" in keyed:
+            fields["aux"] = LEN_KIND[keyed["kind"]]
+        if "len" in keyed:
+            set_len("len", keyed["len"])
+        if "offset" in keyed:
+            fields["imm"] = number(keyed["offset"])
+        if "d" in keyed:
+            ops["d"] = operand(prog, keyed["d"])
+    else:
+        raise AsmError(f"unknown mnemonic {mnem}")
+
+    for key, (mode, _, _, _) in ops.items():
+        if key == "d" and mode in ("window", "pair"):
+            raise AsmError("a secret-selected destination is not allowed")
+
+
+# -----------------------------------------------------------------------------
+# Bank allocation
+# -----------------------------------------------------------------------------
+def allocate_banks(prog):
+    """Colour registers so that operands of one instruction, and of array and
+    ALU instructions that can overlap, start in different banks."""
+    nodes = list(prog.regs) + list(prog.tables) + list(prog.regions)
+    weight = {}
+
+    def add(first, second, amount):
+        if first == second:
+            return
+        key = tuple(sorted((first, second)))
+        weight[key] = weight.get(key, 0) + amount
+
+    window = []
+    for ins in prog.instrs:
+        names = [op[3] for op in ins["ops"].values()]
+        for i, first in enumerate(names):
+            for second in names[i + 1:]:
+                add(first, second, 8)
+        if ins["unit"] in ("alu", "mont"):
+            for other_unit, other_names in window:
+                if other_unit != ins["unit"]:
+                    for first in names:
+                        for second in other_names:
+                            add(first, second, 1)
+            window = (window + [(ins["unit"], names)])[-4:]
+
+    degree = {node: 0 for node in nodes}
+    for (first, second), amount in weight.items():
+        degree[first] += amount
+        degree[second] += amount
+    use = [0] * NUM_BANKS
+    for node in sorted(nodes, key=lambda n: (-degree[n], nodes.index(n))):
+        cost = []
+        for bank in range(NUM_BANKS):
+            clash = sum(amount for (first, second), amount in weight.items()
+                        if (first == node and prog.banks.get(second) == bank)
+                        or (second == node and prog.banks.get(first) == bank))
+            cost.append((clash, use[bank], bank))
+        bank = min(cost)[2]
+        prog.banks[node] = bank
+        use[bank] += 1
+
+
+def bank_conflicts(prog):
+    report = []
+    for address, ins in enumerate(prog.instrs):
+        seen = {}
+        for key, (_, _, offset, node) in ins["ops"].items():
+            if offset:
+                report.append(f"{address:4d}  {ins['text']}: operand {key} "
+                              f"offset {offset}, start bank depends on s")
+                continue
+            bank = prog.banks[node]
+            if bank in seen and seen[bank] != node:
+                report.append(f"{address:4d}  {ins['text']}: {seen[bank]} "
+                              f"and {node} start in bank {bank}")
+            seen[bank] = node
+    return report
+
+
+# -----------------------------------------------------------------------------
+# Encoding
+# -----------------------------------------------------------------------------
+def encode_operand(prog, op):
+    mode, reg_id, offset, node = op
+    return ((1 << 14) | (AMODE[mode] << 12) | (reg_id << 6)
+            | (prog.banks[node] << 2) | OFFSET[offset])
+
+
+def encode(prog, ins):
+    fields = dict(ins["fields"])
+    for key, op in ins["ops"].items():
+        fields[key] = encode_operand(prog, op)
+    word = 0
+    for name, width in FIELDS:
+        value = fields[name]
+        if value >= (1 << width):
+            raise AsmError(f"field {name} overflows in {ins['text']}")
+        word = (word << width) | value
+    return word
+
+
+def write_rom(prog, words, path, source):
+    digits = (UC_W + 3) // 4
+    out = []
+    out.append("// " + "=" * 77)
+    out.append("// ipk_ucode_rom.sv : microcode ROM, one read port per thread")
+    out.append("// " + "=" * 77)
+    out.append(f"// Generated by ucode/ipk_asm.py from {source}. Do not edit.")
+    out.append("")
+    out.append("module ipk_ucode_rom")
+    out.append("  import ipk_pkg::*;")
+    out.append("  import ipk_ucode_pkg::*;")
+    out.append("(")
+    out.append("    input  logic                                   i_clk,")
+    out.append("    input  logic      [NUM_THREADS-1:0][UC_AW-1:0] i_addr,")
+    out.append("    output uc_instr_t [NUM_THREADS-1:0]            o_data")
+    out.append(");")
+    out.append("")
+    out.append("  function automatic uc_instr_t rom_word(logic [UC_AW-1:0] addr);")
+    out.append("    logic [UC_W-1:0] word;")
+    out.append("    case (addr)")
+    labels = [f"{UC_AW}'d{address}:" for address in range(len(words))]
+    width = max(len(label) for label in labels + ["default:"]) + 1
+    for address, word in enumerate(words):
+        text = " ".join(prog.instrs[address]["text"].split())
+        out.append(f"      {labels[address]:{width}s}word = {UC_W}'h{word:0{digits}x};"
+                   f"  // {text}")
+    out.append(f"      {'default:':{width}s}word = '0;")
+    out.append("    endcase")
+    out.append("    return uc_instr_t'(word);")
+    out.append("  endfunction")
+    out.append("")
+    out.append("  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_port")
+    out.append("    always_ff @(posedge i_clk) begin")
+    out.append("      o_data[thread] <= rom_word(i_addr[thread]);")
+    out.append("    end")
+    out.append("  end")
+    out.append("")
+    out.append("endmodule")
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
+# -----------------------------------------------------------------------------
+# Static schedule
+# -----------------------------------------------------------------------------
+# Unit timing of the behavioral models; replace with the units' documented
+# cycle formulas when they are known.
+ARRAY_START = 2           # issue to first row
+ARRAY_PIPE = 16           # last row start to first result word
+ARRAY_WORD = 2            # cycles per result word (one thread slot)
+ALU_LAT = 3               # issue to first write
+N0_CYCLES = 130
+SYS_LAT = 8               # thread service latency besides the words
+COUNT_LAT = 3             # write strobe to scoreboard ready
+
+
+def derived(s, e_bytes):
+    ew = (e_bytes + 7) // 8
+    xw = max(ew, s + 1) + 1
+    nbits_e = 8 * e_bytes
+    nbits_x = max(8 * e_bytes, 64 * (s + 1)) + 1
+    v = (s + 6) & -(s + 6)
+    v2 = v.bit_length() - 1
+    odd = (s + 6) >> v2
+    return {"S": s, "S1": s + 1, "S2": s + 2, "S3": s + 3, "EW": ew,
+            "XW": xw, "1": 1, "2": 2, "nbits_e": nbits_e, "nbits_x": nbits_x,
+            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1)}
+
+
+def array_rows_cycles(op, rows, words, count):
+    if op == "mload":
+        return 2 * words
+    cells = words + 4
+    return max(4 * rows, math.ceil(rows * cells * count / 8))
+
+
+def schedule(prog, opcode, s, e_bytes, error=False):
+    """Walk one program through the unit timing models and return the cycle
+    counts of each phase; input checks pass unless error is set."""
+    size = derived(s, e_bytes)
+    inv_len = {code: name for name, code in LEN.items()}
+
+    def words_of(code, imm):
+        return imm if code == LEN_IMM else size[inv_len[code]]
+
+    ready = {}           # register id -> cycle its last write lands
+    array_free = 0       # next row start
+    array_done = 0
+    alu_free = 0
+    alu_done = 0
+    win = 4
+    counters = [0] * 4
+    pos = 0
+    stack = []
+    pc = 0
+    t = 0
+    exec_start = None
+    mm_count = 0
+    steps = 0
+    while True:
+        steps += 1
+        if steps > 10_000_000:
+            raise AsmError("schedule does not terminate")
+        ins = prog.instrs[pc]
+        mnem = ins["mnem"]
+        fields = ins["fields"]
+        ops = ins["ops"]
+        next_pc = pc + 1
+        taken = False
+
+        def src_ready(key):
+            if key not in ops:
+                return 0
+            mode, reg_id, _, _ = ops[key]
+            ids = [reg_id]
+            if mode == "window":
+                ids = range(reg_id, reg_id + (1 << win))
+            elif mode == "pair":
+                ids = [reg_id, reg_id ^ 1]
+            return max(ready.get(i, 0) for i in ids) + COUNT_LAT
+
+        if mnem in CTRL_OPS:
+            if mnem in ("jf", "jnf", "ldwin", "ldswap"):
+                t = max(t, alu_done + 1)
+            if mnem == "wait":
+                t = max(t, alu_done + 1, array_done + 1)
+            if mnem == "jmp":
+                next_pc, taken = fields["target"], True
+            elif mnem == "call":
+                stack.append(pc + 1)
+                next_pc, taken = fields["target"], True
+            elif mnem == "ret":
+                next_pc, taken = stack.pop(), True
+            elif mnem == "jopc":
+                if fields["imm"] == opcode:
+                    next_pc, taken = fields["target"], True
+            elif mnem == "jsle":
+                if s <= fields["imm"]:
+                    next_pc, taken = fields["target"], True
+            elif mnem in ("jf", "jnf"):
+                passed = mnem == "jnf"
+                if error == passed:
+                    next_pc, taken = fields["target"], True
+            elif mnem == "ldc":
+                source = positional_source(fields["aux"] >> 2)
+                counters[fields["aux"] & 3] = count_value(
+                    source, fields["imm"], size, win)
+            elif mnem == "djnz":
+                counters[fields["aux"]] -= 1
+                if counters[fields["aux"]]:
+                    next_pc, taken = fields["target"], True
+            elif mnem == "setwin":
+                win = fields["imm"]
+            elif mnem == "ldpos":
+                source = positional_source(fields["aux"] >> 2)
+                pos = win * (count_value(source, 0, size, win) - 1)
+            t += 1
+        elif mnem in ALU_OPS:
+            words = words_of(fields["len"], fields["imm"])
+            start = max(t, alu_done + 1, *(src_ready(k) for k in "abc"))
+            if "d" in ops:
+                start = max(start, src_ready("d"))
+            cycles = N0_CYCLES if mnem == "n0" else math.ceil(words / 2)
+            alu_done = start + ALU_LAT + cycles
+            if "d" in ops:
+                ready[ops["d"][1]] = alu_done
+            t = start + 1
+        elif mnem in MONT_OPS:
+            rows = words_of(fields["rows"], 0)
+            words = words_of(fields["len"], fields["imm"])
+            start = max(t, array_free - 4, *(src_ready(k) for k in "ab"))
+            if "d" in ops:
+                start = max(start, src_ready("d"))
+            rows_start = max(start + ARRAY_START, array_free)
+            array_free = rows_start + array_rows_cycles(mnem, rows, words, 1)
+            written = rows + words if mnem == "mul" else s + 3
+            if mnem == "mload":
+                array_done = max(array_done, array_free)
+            else:
+                last = array_free + ARRAY_PIPE + ARRAY_WORD * (written - 1)
+                array_done = max(array_done + ARRAY_WORD * written, last)
+                ready[ops["d"][1]] = array_done
+                mm_count += 1
+            t = start + 1
+        else:
+            start = max(t, alu_done + 1, array_done + 1)
+            if mnem == "store":
+                start = max(start, src_ready("d"))
+            if mnem == "exec":
+                exec_start = start
+            if mnem == "end":
+                return {"exec": start - exec_start, "products": mm_count,
+                        "status": positional_status(fields["imm"])}
+            blocking = {"load": 32, "rand": 1, "store": s}.get(mnem, 0)
+            t = start + 1 + (SYS_LAT + blocking if blocking else 0)
+        pc = next_pc
+        if taken:
+            t += 1
+
+
+def positional_source(code):
+    return {value: name for name, value in COUNT_SRC.items()}[code]
+
+
+def positional_status(code):
+    return {value: name for name, value in STATUS.items()}[code]
+
+
+def count_value(source, imm, size, win):
+    if source == "imm":
+        return imm
+    if source == "nwin_e":
+        return -(-size["nbits_e"] // win)
+    if source == "nwin_x":
+        return -(-size["nbits_x"] // win)
+    return size[source]
+
+
+REPORT_CASES = [
+    ("MODEXP", 0x01, [(2, 3), (4, 3), (16, 3), (32, 3), (64, 3), (32, 256)]),
+    ("DH", 0x02, [(2, 16), (4, 32), (16, 128), (32, 256), (64, 512)]),
+    ("MODMUL", 0x04, [(2, 16), (16, 128), (32, 256), (64, 512)]),
+    ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
+    ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),
+    ("MODRED", 0x07, [(2, 32), (32, 512), (64, 512)]),
+]
+
+
+def write_report(prog, path):
+    lines = ["Register map (id, start bank)"]
+    for name, reg_id in prog.regs.items():
+        lines.append(f"  {name:6s} id {reg_id:2d}  bank {prog.banks[name]:2d}")
+    for name, (first, entries) in prog.tables.items():
+        lines.append(f"  {name:6s} ids {first}..{first + entries - 1}  "
+                     f"bank {prog.banks[name]:2d}")
+    for name, region in prog.regions.items():
+        lines.append(f"  {name:6s} region {region} at {REGION_BASE[region]}"
+                     f"+bank  bank {prog.banks[name]:2d}")
+    lines.append("")
+    lines.append("Entry points")
+    for name, address in sorted(prog.labels.items(), key=lambda x: x[1]):
+        lines.append(f"  {address:4d}  {name}")
+    lines.append("")
+    conflicts = bank_conflicts(prog)
+    lines.append(f"Bank conflicts ({len(conflicts)})")
+    lines.extend("  " + text for text in conflicts)
+    lines.append("")
+    lines.append("Static schedule, execute cycles (SYS_EXEC to SYS_END)")
+    lines.append(f"  {'job':8s} {'s':>3s} {'E':>4s} {'cycles':>9s} "
+                 f"{'products':>8s}")
+    for name, opcode, sizes in REPORT_CASES:
+        for s, e_bytes in sizes:
+            result = schedule(prog, opcode, s, e_bytes)
+            lines.append(f"  {name:8s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
+                         f"{result['products']:8d}")
+    text = "\n".join(lines) + "\n"
+    if path:
+        with open(path, "w", encoding="ascii") as handle:
+            handle.write(text)
+    return text
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def assemble(source):
+    prog = parse(read_source(source))
+    for ins in prog.instrs:
+        try:
+            decode(prog, ins)
+        except (AsmError, KeyError, IndexError, ValueError) as error:
+            raise AsmError(f"{source}:{ins['line']}: {error}") from error
+    if len(prog.instrs) > (1 << UC_AW):
+        raise AsmError("program does not fit the ROM")
+    check_register_limits(prog)
+    allocate_banks(prog)
+    return prog
+
+
+def check_register_limits(prog):
+    """Five-bit tables only run at s <= 32 (stride 64 or less); every other
+    register must fit below the regions at the largest stride."""
+    for name, reg_id in prog.regs.items():
+        if reg_id > STRIDE_LIMIT[128] - 1:
+            raise AsmError(f"{name} does not fit at stride 128")
+    for name, (first, entries) in prog.tables.items():
+        if first + min(entries, 16) > STRIDE_LIMIT[128]:
+            raise AsmError(f"{name}[0..15] does not fit at stride 128")
+        if first + entries > STRIDE_LIMIT[64]:
+            raise AsmError(f"{name} does not fit at stride 64")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("source")
+    parser.add_argument("--rom", required=True)
+    parser.add_argument("--report")
+    parser.add_argument("--quiet", action="store_true")
+    args = parser.parse_args()
+    try:
+        prog = assemble(args.source)
+        words = [encode(prog, ins) for ins in prog.instrs]
+        write_rom(prog, words, args.rom, args.source)
+        text = write_report(prog, args.report)
+    except AsmError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    if not args.quiet:
+        print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,293 @@
+; =============================================================================
+; ipk_main.uc : modular exponentiation and arithmetic programs
+; =============================================================================
+
+; -----------------------------------------------------------------------------
+; Registers
+; -----------------------------------------------------------------------------
+.reg     N N0 NH R2 ONE B C ACC0 ACC1 ACC2 RES K K2
+.table   T 32
+.region  X0 0
+.region  X1 1
+
+; -----------------------------------------------------------------------------
+; Dispatch
+; -----------------------------------------------------------------------------
+entry:
+        jopc    0x01 modexp
+        jopc    0x02 dh
+        jopc    0x04 modmul
+        jopc    0x05 modadd
+        jopc    0x06 modsub
+        jopc    0x07 modred
+        exec
+        end     UNSUPPORTED
+
+; -----------------------------------------------------------------------------
+; MODEXP
+; -----------------------------------------------------------------------------
+modexp:
+        load    d=B  kind=N
+        load    d=X0 kind=E
+        load    d=N  kind=N
+        exec
+        call    check_n
+        cmplt   a=B b=N len=S
+        jnf     range_error
+        call    prep
+        call    expo_e
+        store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; DH
+; -----------------------------------------------------------------------------
+dh:
+        load    d=B  kind=N
+        load    d=X0 kind=E
+        load    d=N  kind=N
+        rand    d=K  len=1
+        rand    d=K2 len=1
+        exec
+        call    check_n
+        cmplt   a=B b=N len=S
+        jnf     range_error
+        call    prep
+
+        ; exponent x + k(p-1), x kept for the zero check
+        sub     d=ACC1 a=N b=ONE len=S
+        mul     d=X1 a=K b=ACC1 rows=1 len=S
+        add     d=X1 a=X0 b=X1 len=XW
+
+        ; base b + k'p
+        mul     d=ACC2 a=K2 b=N rows=1 len=S
+        add     d=B a=B b=ACC2 len=S2
+
+        call    expo_x
+
+        ; A zero exponent must give 1 even for base 0, which the blinded
+        ; exponent k(p-1) would not. The flag selects without a branch.
+        iszero  a=X0 len=EW
+        sel     d=ACC0 a=ONE b=RES len=S
+        store   d=ACC0 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; MODMUL
+; -----------------------------------------------------------------------------
+modmul:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        call    prep
+        mm      d=ACC0 a=B b=C
+        mmx     d=RES a=ACC0 b=R2
+        store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; MODADD and MODSUB
+; -----------------------------------------------------------------------------
+modadd:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        modadd  d=RES a=B b=C c=N len=S
+        store   d=RES kind=N
+        end     OK
+
+modsub:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        modsub  d=RES a=B b=C c=N len=S
+        store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; MODRED
+; -----------------------------------------------------------------------------
+; a = c0 + c1 W with W = 2^(64(s+2)), so both parts stay below the redundant
+; bound and a R = c0 R + c1 (W R^2) R^-1. The copy takes c0 into a register
+; whose word s+2 is zero, and B, never loaded here, holds W.
+modred:
+        load    d=X0 kind=E
+        load    d=N  kind=N
+        exec
+        call    check_n
+        call    prep
+        copy    d=ACC0 a=X0 len=S2
+        mmx     d=ACC1 a=ACC0 b=R2
+        setw    d=B+S2 imm=1 len=1
+        mmx     d=C a=B b=R2
+        mmx     d=ACC2 a=C b=R2
+        mmx     d=C a=X0+S2 b=ACC2
+        modadd  d=ACC0 a=ACC1 b=C c=N len=S3
+        mmx     d=RES a=ACC0 b=ONE
+        store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Input checks
+; -----------------------------------------------------------------------------
+check_n:
+        bit     a=N imm=0 len=1
+        jnf     even_error
+        ret
+
+check_bc:
+        cmplt   a=B b=N len=S
+        jnf     range_error
+        cmplt   a=C b=N len=S
+        jnf     range_error
+        ret
+
+even_error:
+        end     EVEN_MODULUS
+
+range_error:
+        end     OPERAND_RANGE
+
+; -----------------------------------------------------------------------------
+; Modulus constants
+; -----------------------------------------------------------------------------
+; R^2 starts from 2^(64(s-1)), which is below N. The doublings and s-row
+; squarings are counted so that the exponent ends at 2 x 64(s+3).
+prep:
+        setw    d=ONE imm=1 len=1
+        n0      d=N0 a=N len=2
+        mul     d=NH a=N0 b=N rows=2 len=S
+        mload   a=NH b=N0 mod=0 len=S2
+        mload   a=N b=N0 mod=1 len=S
+        setw    d=ACC0+SM1 imm=1 len=1
+        ldc     c1 dbl
+prep_dbl:
+        moddbl  d=ACC0 a=ACC0 c=N len=S
+        djnz    c1 prep_dbl
+        ldc     c1 sqr
+prep_sqr:
+        mmx     d=ACC1 a=ACC0 b=ACC0 rows=S
+        mmx     d=ACC0 a=ACC1 b=ACC1 rows=S
+        djnz    c1 prep_sqr
+        copy    d=R2 a=ACC0 len=S3
+        ret
+
+; -----------------------------------------------------------------------------
+; Fixed-window exponentiation of B by X0 (public) or X1 (blinded)
+; -----------------------------------------------------------------------------
+expo_e:
+        setwin  4
+        jsle    32 expo_e5
+        jmp     expo_e_count
+expo_e5:
+        setwin  5
+expo_e_count:
+        ldc     c0 nwin_e
+        ldpos   nwin_e
+        jsle    32 expo5_e
+        jmp     expo4_e
+
+expo_x:
+        setwin  4
+        jsle    32 expo_x5
+        jmp     expo_x_count
+expo_x5:
+        setwin  5
+expo_x_count:
+        ldc     c0 nwin_x
+        ldpos   nwin_x
+        jsle    32 expo5_x
+        jmp     expo4_x
+
+; Four-bit windows above 2048 bits
+expo4_e:
+        call    table4
+loop4_e:
+        ext     a=X0 width=win imm=pos len=XW
+        call    square4
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win]
+        djnz    c0 loop4_e
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+expo4_x:
+        call    table4
+loop4_x:
+        ext     a=X1 width=win imm=pos len=XW
+        call    square4
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win]
+        djnz    c0 loop4_x
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+; Five-bit windows up to 2048 bits
+expo5_e:
+        call    table5
+loop5_e:
+        ext     a=X0 width=win imm=pos len=XW
+        call    square5
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC1 b=T[win]
+        djnz    c0 loop5_e
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+expo5_x:
+        call    table5
+loop5_x:
+        ext     a=X1 width=win imm=pos len=XW
+        call    square5
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC1 b=T[win]
+        djnz    c0 loop5_x
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+; Window tables in Montgomery form, T[0] = R mod N
+table4:
+        mm      d=T[0] a=R2 b=ONE
+        mm      d=T[1] a=B b=R2
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        ret
+
+table5:
+        mm      d=T[0] a=R2 b=ONE
+        mm      d=T[1] a=B b=R2
+.rep i 2 31
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        ret
+
+square4:
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        ret
+
+square5:
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=ACC1 a=ACC2 b=ACC2
+        ret
