@@ -1332,7 +1332,8 @@ Reset
 =====
 
 The engine has one clock domain and one reset. While ``i_rst_n`` is low every
-valid and ready output is low and ``o_irq`` is 0. Reset drops every job in
+valid and ready output is low and ``o_irq`` is 0, so no port accepts a
+transfer. Reset drops every job in
 flight without a record and without further writes. Registers return to the
 reset values of the tables, queues are DISABLED, and slots are EMPTY with
 generation 0. The AXI4 manager port must be reset together with its
