@@ -207,6 +207,7 @@ module ipk_dma_rd_ctx
   logic                del_busy;
   logic                err_done;
   logic                push;
+  logic [         3:0] last_off;
   logic [         4:0] last_hi;
   logic [         3:0] del_off;
   logic [ BYTES_W-1:0] del_len_m1;
@@ -216,7 +217,8 @@ module ipk_dma_rd_ctx
   assign del_off = ent_off_r[del_ptr_r];
   assign del_len_m1 = ent_len_m1_r[del_ptr_r];
   assign del_nbeats = ent_nbeats_r[del_ptr_r];
-  assign last_hi = 5'(4'(del_off + del_len_m1[3:0])) + 5'd1;
+  assign last_off = del_off + del_len_m1[3:0];
+  assign last_hi = {1'b0, last_off} + 5'd1;
   assign rd_region_ok = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == del_ptr_r);
   assign rd_avail = rd_region_ok && (reg_cnt_r[rd_region_r] > BURST_W'(rd_beat_r));
   assign rd_region_end = (rd_beat_r == reg_len_m1_r[rd_region_r]);
@@ -277,7 +279,7 @@ module ipk_dma_rd_ctx
       rel      = QCNT_W'(p) - ins_pos;
       q_ins[p] = 8'h00;
       if ((QCNT_W'(p) >= ins_pos) && (rel < QCNT_W'(ins_len))) begin
-        q_ins[p] = beat_bytes[4'(rel[3:0]+bs_lo_r)];
+        q_ins[p] = beat_bytes[rel[3:0]+bs_lo_r];
       end
     end
   end

@@ -303,7 +303,7 @@ module ipk_dma_wr
       q_ins[p] = 8'h00;
       v_ins[p] = 1'b0;
       if ((QCNT_W'(p) >= ins_pos) && (rel < QCNT_W'(ins_len))) begin
-        q_ins[p] = word_bytes[3'(rel[2:0]+ins_lo)];
+        q_ins[p] = word_bytes[rel[2:0]+ins_lo];
         v_ins[p] = 1'b1;
       end
     end

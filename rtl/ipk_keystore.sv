@@ -61,7 +61,7 @@ module ipk_keystore
     logic policy_ok;
     logic range_ok;
 
-    unique case (opcode)
+    case (opcode)
       OP_DH:         policy_ok = policy[POL_DH];
       OP_RSA_CRT:    policy_ok = policy[POL_RSA_CRT];
       OP_ECDSA_SIGN: policy_ok = policy[POL_ECDSA_SIGN];
@@ -302,7 +302,7 @@ module ipk_keystore
 
     // Root-of-trust commands
     if (i_ks_cmd_valid && !rsweep_r) begin
-      unique case (i_ks_cmd)
+      case (i_ks_cmd)
         KCMD_LOAD: begin
           if (state_r[i_ks_cmd_slot] == SS_EMPTY) begin
             state_nxt[i_ks_cmd_slot] = SS_LOADING;
