@@ -281,13 +281,19 @@ Both units have testbenches of their own. ``make test-thread`` runs
 ``dv/thread/tb_thread.sv`` with models of the queue manager, the DMA read and
 write channels, the key store, the entropy pool, the sequencer (a script per
 job), the operand memory's thread port and the completion unit. Expected data
-come from the bench's packing of the input bytes, expected counts from the
-deadline terms above. ``make test-entropy`` runs ``dv/entropy/tb_entropy.sv``,
-which compares both pools every cycle with a queue model.
+come from the bench's own packing of the input bytes, and expected counts from
+the deadline terms above. The bench ends with twelve random MODEXP-shaped jobs
+(seed ``TB_SEED``), or 200 with ``LONG=1``, at read latencies up to 64 cycles
+with random write and record backpressure. ``make test-entropy`` runs
+``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
+model.
 
-Two cases of the thread bench fail by design of the deadline terms. An operand
-read of 512 bytes at a read latency of B - 1 overruns the load deadline,
-because the word channel carries one word per cycle while the term allows
-ceil(bytes/16) cycles for the data. Two 32-word key reads overrun it too,
+Two cases of the thread bench fail because of the deadline terms themselves.
+An operand read of 512 bytes at a read latency of B - 1 overruns the load
+deadline, because the word channel carries one word per cycle while the term
+allows ceil(bytes/16) cycles for the data. Two 32-word key reads overrun it too,
 because the key store serves a thread every other cycle while the term allows
-one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both.
+one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both. Note
+also that the load terms hold no time for the sequencer's own work between
+requests, so a program that computes in its load phase, or one that sends
+SYS_EXEC without any load, overruns the load deadline.
