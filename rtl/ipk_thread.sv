@@ -150,20 +150,16 @@ module ipk_thread
   // ---------------------------------------------------------------------------
   // Descriptor decode
   // ---------------------------------------------------------------------------
-  logic                     decode_start;
   logic                     decode_valid;
   logic                     decode_malformed;
   wcount_t                  decode_words;
   wcount_t                  words_r;
-
   logic                     decode_go_r;
-
-  assign decode_start = decode_go_r;
 
   ipk_thread_decode u_decode (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_valid           (decode_start),
+      .i_valid           (decode_go_r),
       .i_opcode          (word0_r.opcode),
       .i_flags           (word0_r.flags),
       .i_reserved0       (word0_r.reserved0),
@@ -217,6 +213,9 @@ module ipk_thread
   assign deadline_met  = (slack_r <= 0);
   assign deadline_late = (slack_r < 0);
   assign svc_active    = (job_r == J_RUN) && !error_r;
+
+  // A parity error ends the job at any point of load or execute.
+  assign fault_now = i_perr && (job_r == J_RUN) && seq_running_r;
 
   ipk_thread_svc u_svc (
       .i_clk           (i_clk),
@@ -318,9 +317,6 @@ module ipk_thread
   // ---------------------------------------------------------------------------
   // DMA and key-store requests
   // ---------------------------------------------------------------------------
-  // A parity error ends the job at any point of load or execute.
-  assign fault_now = i_perr && (job_r == J_RUN) && seq_running_r;
-
   always_comb begin
     o_rd_cmd_valid = svc_rd_cmd_valid;
     o_rd_cmd       = svc_rd_cmd;
@@ -348,7 +344,6 @@ module ipk_thread
   // Job sequence
   // ---------------------------------------------------------------------------
   logic phase_overrun;
-
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -391,7 +386,9 @@ module ipk_thread
       if (exec_phase_r && !end_accept) begin
         exec_r <= exec_r + 1'b1;
       end
-      slack_r <= slack_r - slack_t'(1) + slack_t'(load_add);
+      if (job_r != J_IDLE) begin
+        slack_r <= slack_r - slack_t'(1) + slack_t'(load_add);
+      end
 
       // Errors raised while the sequencer runs
       if ((job_r == J_RUN) && !error_r && (svc_error || fault_now)) begin
