@@ -12,7 +12,8 @@ The host port (``ipk_host_regs``) and the root-of-trust port
 accepted AW and an accepted W are each held in a register. In the cycle after
 both are held the write is decoded from the held address, checked against the
 rules of the register map and applied, and B is raised. AWREADY and WREADY stay
-low until B has been taken, so a write takes at least three cycles. A read
+low until B has been taken, so each port completes at most one write and one
+read every three cycles. A read
 address is held for one cycle, the read data are selected from the held address
 in the next cycle and registered with RVALID. Decoding from registered addresses
 keeps the wide read multiplexer and the write checks off the AXI inputs.
@@ -215,7 +216,7 @@ rising edge at which the last channel is accepted.
      - 1
      - plus the key store wait for SLOT_DATA_HI
    * - R raised after a read address
-     - 2
+     - 1
      -
    * - Host pulse after the write
      - 1
