@@ -151,7 +151,6 @@ module ipk_thread_svc
   assign o_exec_accept  = service_accept && (i_sys.op == SYS_EXEC);
   assign o_end_accept   = service_accept && (i_sys.op == SYS_END);
 
-
   // ---------------------------------------------------------------------------
   // Write queue to the thread port
   // ---------------------------------------------------------------------------
@@ -210,6 +209,9 @@ module ipk_thread_svc
 
   assign o_pool_pop = rand_pop;
 
+  // ---------------------------------------------------------------------------
+  // Service sequence
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       svc_r            <= S_IDLE;

@@ -637,6 +637,16 @@ module tb_thread;
     end
   end
 
+  // The pool must not refill while a job holds the thread
+  int unsigned idle_violations;
+
+  always @(posedge clk) begin
+    if (rst_n && (sys_valid || start || rd_cmd_valid || wr_cmd_valid || done_valid) &&
+        (thread_idle || !busy)) begin
+      idle_violations++;
+    end
+  end
+
   // Parity error pulse a fixed time into execute
   initial begin : perr_injector
     forever begin
@@ -1701,6 +1711,7 @@ module tb_thread;
     load_check_armed = 1'b0;
     load_check_ok    = 1'b0;
     perr_on_end      = 1'b0;
+    idle_violations  = 0;
     opmem_clear_left = 0;
     array_clear_left = 0;
     for (int i = 0; i < 4096; i++) begin
@@ -1736,6 +1747,8 @@ module tb_thread;
     test_well_formed();
     test_reset_mid_job();
 
+    check(idle_violations == 0, $sformatf(
+          "%0d cycles of job traffic with the thread shown idle", idle_violations));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "thread testbench failed");
