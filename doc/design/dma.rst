@@ -1,0 +1,202 @@
+===
+DMA
+===
+
+.. sectnum::
+
+Design
+======
+
+The DMA (``ipk_dma``) is the engine's AXI4 manager. It moves big-endian byte
+strings between host memory and 64-bit words on behalf of the two threads,
+and it writes completion records. The read side (``ipk_dma_rd``) holds one
+read context per thread (``ipk_dma_rd_ctx``) and shares the AR and R
+channels between them. The write side (``ipk_dma_wr``) serves the record
+channel and both threads' write channels through one engine on AW, W and B.
+
+Every burst is INCR with 16-byte beats (``arsize`` and ``awsize`` 4),
+``cache`` 4'b0011 and ``prot`` 3'b000. A burst ends at 16 beats, at the end
+of the string or at a 4 KB page, whichever comes first, so a command of up to
+512 bytes takes one to three bursts.
+
+Reads
+-----
+
+A read context accepts up to four commands. Each waits in an entry until its
+words and done have been delivered, so a thread can queue its next command
+while the previous one is still returning data. The contexts issue bursts in
+command order. A burst needs a free read ID of its thread (0 to 3 for thread
+0, 4 to 7 for thread 1). The ID doubles as the index of a 16-beat region in
+the thread's reorder buffer, so the data of a burst always has a place to go
+and R is never held. IDs are allocated and released in order.
+
+The AR channel has one output register. Thread 0 may load it in even cycles
+after reset and thread 1 in odd cycles, whatever the other thread does, so
+neither thread changes the other's issue times. R beats are registered once
+and written into the thread's buffer at the region of their ID, beat by
+beat. The buffer has two single-port banks of 32 x 128 bits per thread, split
+by beat parity. A read that meets a write to the same bank waits one cycle.
+
+The reader takes the beats of the oldest command in issue order as they
+arrive and passes them to a 32-byte packing queue. The queue is preloaded with
+the pad bytes of the top word, drops the bytes of the first and last beats
+that lie outside the string and delivers one 64-bit word per cycle. A region
+is released when its last beat has been read.
+
+Writes
+------
+
+The write engine takes one command at a time, in the order records, thread 0,
+thread 1, and finishes all of its bursts before it picks the next. It pulls
+the thread's words into a 32-byte queue that starts with invalid bytes up to
+the start alignment, drops the pad bytes of the top word, and cuts 16-byte
+beats with one strobe per valid byte. The AW of each burst is issued before
+its first W beat, and W beats of a burst are never interleaved with another
+burst. A record is one beat with all strobes set. Write IDs are 0 for thread
+0, 1 for thread 1 and 2 for records. The done of a command follows the last
+of its write responses.
+
+Ports
+=====
+
+The DMA's ports are listed below. Thread ports are packed arrays indexed by
+thread. ``dma_cmd_t`` holds ``addr``, ``len_m1`` (bytes − 1, 0 to 511) and
+``raw``. ``dma_rec_cmd_t`` holds ``addr`` and 128 bits of ``data``. Every
+ready and valid output is low while ``i_rst_n`` is low.
+
+===================== === ============== =============================================
+Port                  Dir Type           Use
+===================== === ============== =============================================
+``i_clk``             in  1              clock
+``i_rst_n``           in  1              synchronous reset, active low
+``o_rd_cmd_ready``    out [2]            a read command entry is free
+``i_rd_cmd_valid``    in  [2]            read command offered
+``i_rd_cmd``          in  dma_cmd_t [2]  address, length and mode
+``o_rd_word_valid``   out [2]            word offered
+``i_rd_word_ready``   in  [2]            word taken
+``o_rd_word_index``   out [2][6]         index of the word in the string
+``o_rd_word``         out word_t [2]     word
+``o_rd_done``         out [2]            one-cycle pulse, command finished
+``o_rd_resp``         out [2][2]         worst response of the command, with done
+``i_wr_cmd_valid``    in  [2]            write command offered
+``o_wr_cmd_ready``    out [2]            no write of this thread is open
+``i_wr_cmd``          in  dma_cmd_t [2]  address and length (``raw`` unused)
+``o_wr_word_ready``   out [2]            word wanted
+``i_wr_word_valid``   in  [2]            word offered
+``i_wr_word``         in  word_t [2]     word
+``o_wr_done``         out [2]            one-cycle pulse after the last response
+``o_wr_resp``         out [2][2]         worst response, with done
+``i_rec_valid``       in  1              record offered
+``o_rec_ready``       out 1              no record is open
+``i_rec``             in  dma_rec_cmd_t  16-byte aligned address and the record
+``o_rec_done``        out 1              one-cycle pulse after the response
+``o_rec_resp``        out 2              response, with done
+``o_axi_*``           out                AXI4 manager outputs (AW, W, AR, ``bready``,
+                                         ``rready``), 64-bit address, 128-bit data,
+                                         4-bit ID
+``i_axi_*``           in                 AXI4 manager inputs
+===================== === ============== =============================================
+
+Packing
+=======
+
+A string of L bytes at address A is the big-endian integer of bytes A to
+A + L − 1. It is carried in n = ceil(L/8) words. Word k holds bytes
+A + L − 8k − 8 to A + L − 8k − 1, with the byte at the lowest address in bits
+63:56, so word 0 holds the last eight bytes. Bytes below A in the top word
+are zero on reads and ignored on writes. Words are delivered and pulled in the
+order n − 1 down to 0, and ``o_rd_word_index`` gives k.
+
+A raw read (descriptors) needs A a multiple of 8 and L a multiple of 8. Its
+word i is the little-endian 64-bit load of A + 8i, and words come in the order
+0 upward with index i.
+
+A write puts strobes on exactly the bytes A to A + L − 1.
+
+Errors
+======
+
+A read beat with SLVERR or DECERR stops the command. No further burst is
+issued for it and no further word is delivered, including words already in
+the packing queue. Its IDs stay allocated until every burst already issued
+has returned its last beat, and that data is discarded. Done then follows with
+the worst response seen (DECERR above SLVERR). A later command of the same
+thread takes fresh IDs, so it never receives data of the failed one.
+
+A write response with SLVERR or DECERR stops the command at the end of the
+burst under way. No further burst is issued, and done follows the last
+outstanding response with the worst response. Bytes of bursts that were
+issued may already be written.
+
+Reset
+=====
+
+Reset drops every command, entry and queue. The AXI port must be reset with
+its interconnect, because beats of bursts issued before reset are not expected
+afterwards. The command readies are high from the first cycle after reset,
+and ``rready`` and ``bready`` from the second.
+
+Figures
+=======
+
+The figures below were measured by the testbench at a read latency of 64
+cycles without backpressure, or follow from the design.
+
+=========================================== =============================
+Figure                                      Value
+=========================================== =============================
+Reads outstanding                           8 (4 per thread)
+R channel use, back-to-back 512-byte reads  2,048 beats in 2,128 cycles
+on both threads                             (96 %)
+Word rate per thread                        one word per cycle
+Reorder buffer                              4 banks of 32 x 128 bits
+                                            (flops, at the RAM wrapper's
+                                            4,096-bit threshold)
+=========================================== =============================
+
+The R channel use stays below 100 % because each thread takes at most one
+word, half a beat, per cycle, and the command in front of a queue must drain
+before its regions are released.
+
+Verification
+============
+
+``make test-dma`` runs ``dv/dma/tb_dma.sv`` with the command list written by
+``dv/dma/gen_vectors.py`` (seed 5, larger random sets with ``LONG=1``). The
+bench holds a byte-level model of host memory with 64-cycle read latency,
+random ready and valid delays on every channel, reordering of bursts with
+different IDs and SLVERR or DECERR on chosen address ranges. Expected words,
+bytes and responses come from this model. The bench checks every word and
+index, every byte written and the bytes around the string, burst attributes,
+4 KB pages, ID ranges, the issue phase of each thread and that no burst or
+word follows an error.
+
+The test groups are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Group
+     - Content
+   * - Sweep
+     - every length 1 to 64 at every alignment 0 to 15, reads and writes
+   * - Random
+     - lengths 1 to 512, a quarter across a 4 KB page, raw reads
+   * - Descriptors
+     - raw 64-byte reads on 8-byte and 64-byte boundaries
+   * - Throughput
+     - 32 back-to-back 512-byte reads per thread, eight bursts outstanding
+       and at least 95 % R channel use required
+   * - Read errors
+     - SLVERR and DECERR on the first, middle and last burst with all bursts
+       outstanding, then reads of the same thread; an error while the command
+       still waits for IDs; an error under backpressure on a raw read
+   * - Write errors
+     - SLVERR and DECERR on each burst with and without backpressure, then a
+       clean write of the same thread; a failed record
+   * - Concurrent
+     - both threads reading and writing and the record channel at once
+   * - Reset
+     - reset at four points of mixed traffic, a read in the first cycle after
+       reset
