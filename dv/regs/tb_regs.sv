@@ -344,8 +344,8 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // AXI4-Lite manager tasks
   // ---------------------------------------------------------------------------
-  // Drive at the falling edge and sample ready 1 ns later, after a reset
-  // release in the same step has settled. Ready seen there decides the
+  // Drive at the falling edge and sample ready one time unit later, after a
+  // reset release in the same step has settled. Ready seen there decides the
   // handshake at the next rising edge.
   task automatic drive_aw(input bit port, input logic [12:0] addr);
     if (port == HOST) begin
