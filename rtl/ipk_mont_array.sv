@@ -12,7 +12,7 @@ module ipk_mont_array
     parameter int unsigned WORD_W     = 64,
     parameter int unsigned NUM_PE     = 16,
     parameter int unsigned MAX_WORDS  = 64,
-    parameter int unsigned LINK_DEPTH = 20
+    parameter int unsigned LINK_DEPTH = 16
 ) (
     input  logic                                                  i_clk,
     input  logic                                                  i_rst_n,

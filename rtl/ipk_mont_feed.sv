@@ -15,7 +15,7 @@ module ipk_mont_feed
     parameter  int unsigned WORD_W     = 64,
     parameter  int unsigned NUM_PE     = 16,
     parameter  int unsigned MAX_WORDS  = 64,
-    parameter  int unsigned LINK_DEPTH = 20,
+    parameter  int unsigned LINK_DEPTH = 16,
     parameter  bit          THREAD     = 1'b0,
     localparam int unsigned PE_W       = $clog2(NUM_PE)
 ) (

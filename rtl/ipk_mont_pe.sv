@@ -10,7 +10,7 @@ module ipk_mont_pe
   import ipk_mont_pkg::*;
 #(
     parameter int unsigned WORD_W     = 64,
-    parameter int unsigned LINK_DEPTH = 20
+    parameter int unsigned LINK_DEPTH = 16
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
@@ -493,6 +493,11 @@ module ipk_mont_pe
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert ((1 << LINK_AW) == LINK_DEPTH)
+    else $fatal(1, "link queue depth must be a power of two");
+  end
+
   logic [STAMP_W-1:0] head_age;
   assign head_age = i_slot - link_stamp_r[thread][head];
 

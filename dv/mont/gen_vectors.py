@@ -22,6 +22,8 @@ import random
 WORD = 64
 MASK = (1 << WORD) - 1
 MEM_WORDS = 4096
+ROW_ITEMS_MAX = 240
+PRE_CELLS = {0: 1, 1: 6, 2: 0}
 OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
 
 
@@ -336,6 +338,11 @@ def group_dependent(st, words, count, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
+def max_count(op, words):
+    """Largest train whose row fits the link queues of the PEs."""
+    return min(4, ROW_ITEMS_MAX // (PRE_CELLS[op] + words + 4))
+
+
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
@@ -355,6 +362,8 @@ def build(seed, long_run):
                 counts = [1, 2, 3, 4] if op != OP_MUL else [1]
                 if not long_run and words >= 32:
                     counts = [1, 2] if op != OP_MUL else [1]
+                # a row of a train may hold at most 240 items
+                counts = [k for k in counts if k * (PRE_CELLS[op] + words + 4) <= ROW_ITEMS_MAX]
                 for count in counts:
                     if st.next_free + count * 3 * (words + 8) + 200 > MEM_WORDS:
                         st.reset_space()
@@ -365,8 +374,8 @@ def build(seed, long_run):
                 group_train(st, OP_MM, words, 1, kind=kind)
                 group_train(st, OP_MMX, words, 1, kind=kind)
             st.reset_space()
-            group_train(st, OP_MM, words, 4, corners=corner_pairs[:4] if thread == 0
-                        else corner_pairs[2:])
+            group_train(st, OP_MM, words, max_count(OP_MM, words),
+                        corners=corner_pairs[:4] if thread == 0 else corner_pairs[2:])
             group_train(st, OP_MMX, words, 2, corners=corner_pairs[:2])
             group_train(st, OP_MUL, words, 1, corners=True)
             st.reset_space()
@@ -382,7 +391,7 @@ def build(seed, long_run):
                 st.reset_space()
                 group_chain(st, words, 2)
                 st.reset_space()
-                group_chain(st, words, 4)
+                group_chain(st, words, max_count(OP_MM, words))
     for st in streams:
         st.reset_space()
         group_stream(st, 32, 8 if long_run else 5, 1)
