@@ -42,7 +42,6 @@ module ipk_alu
   // ---------------------------------------------------------------------------
   // Issue buffer
   // ---------------------------------------------------------------------------
-  logic       ready_r;
   logic       pend_valid_r;
   alu_issue_t pend_r;
   logic       issue_fire;
@@ -50,17 +49,15 @@ module ipk_alu
   logic       next_valid;
   alu_issue_t next_op;
 
-  assign o_issue_ready = ready_r && !pend_valid_r;
+  assign o_issue_ready = i_rst_n && !pend_valid_r;
   assign issue_fire    = i_issue_valid && o_issue_ready;
   assign next_valid    = pend_valid_r || issue_fire;
   assign next_op       = pend_valid_r ? pend_r : i_issue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ready_r      <= 1'b0;
       pend_valid_r <= 1'b0;
     end else begin
-      ready_r <= 1'b1;
       if (take_op && pend_valid_r) begin
         pend_valid_r <= 1'b0;
       end else if (issue_fire && !take_op) begin
@@ -368,7 +365,7 @@ module ipk_alu
       .o_xval        (o_xval)
   );
 
-  assign o_idle = ready_r && !op_valid_r && !pend_valid_r && inflight_r == '0;
+  assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

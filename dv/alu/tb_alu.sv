@@ -541,6 +541,81 @@ module tb_alu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset in mid-operation
+  // ---------------------------------------------------------------------------
+  // A long MODADD is cut by reset. An operation offered in the first cycle
+  // after reset must be taken and must wait for the sweep, and the lane must
+  // then run normally.
+  task automatic test_reset_mid_op();
+    alu_issue_t  op;
+    int unsigned errors_before;
+    int unsigned cycles;
+    word_t       got_words     [$];
+    word_t       value;
+
+    errors_before = failed;
+    op            = '0;
+    op.op         = ALU_MODADD;
+    op.words      = wcount_t'(67);
+    op.a_base     = 12'd0;
+    op.b_base     = 12'd200;
+    op.c_base     = 12'd400;
+    op.d_base     = 12'd600;
+    write_low     = '0;
+    write_high    = '1;
+    watch_writes  = 1'b1;
+    alu_issue(op);
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!issue_ready && !idle && wr_valid == '0 && mem_wr_grant == '0, "reset_mid_op",
+            "lane active in reset");
+    end
+
+    op        = '0;
+    op.op     = ALU_COPY;
+    op.words  = wcount_t'(5);
+    op.a_base = 12'd1000;
+    op.d_base = 12'd1100;
+    @(negedge clk);
+    rst_n       = 1'b1;
+    issue_valid = 1'b1;
+    issue       = op;
+    @(posedge clk);
+    check(issue_ready, "reset_mid_op", "issue not taken in the first cycle after reset");
+    fire_cycle = cycle;
+    @(negedge clk);
+    issue_valid = 1'b0;
+    alu_wait_idle(cycles);
+    check(!flag && xval == '0, "reset_mid_op", "flag or xval not cleared by reset");
+    check(!clear_busy, "reset_mid_op", "lane finished before the sweep");
+    tp_read_block(12'd1100, 5, got_words);
+    foreach (got_words[index]) begin
+      check(got_words[index] == '0, "reset_mid_op", "copy during the sweep not zero");
+    end
+
+    for (int index = 0; index < 5; index++) begin
+      value = {32'(index), 32'hC0DE_0000};
+      tp_write(opaddr_t'(1000 + index), value);
+    end
+    tp_release();
+    alu_issue(op);
+    alu_wait_idle(cycles);
+    check(cycles == 8, "reset_mid_op", $sformatf("%0d cycles after reset, expected 8", cycles));
+    tp_read_block(12'd1100, 5, got_words);
+    foreach (got_words[index]) begin
+      check(got_words[index] == {32'(index), 32'hC0DE_0000}, "reset_mid_op",
+            "copy after reset wrong");
+    end
+    watch_writes = 1'b0;
+    tp_write(FLAG_ONE_ADDR, word_t'(1));
+    tp_release();
+    if (failed == errors_before) passed++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -581,6 +656,7 @@ module tb_alu;
               "bank %0d holds %h, expected %h", bank, scratch[bank], scratch_shadow[bank]));
       end
     end
+    test_reset_mid_op();
     check(write_stray == 0, "strobes", $sformatf("%0d stray write strobes", write_stray));
     check(perr_count == 0, "parity", $sformatf("%0d parity errors", perr_count));
 
