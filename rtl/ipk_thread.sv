@@ -334,9 +334,10 @@ module ipk_thread
     o_key_req.prep      = 1'b0;
     o_key_req.offset    = svc_key_offset;
     o_key_req.words     = {2'b00, svc_key_words};
+    // The probe reads one word, because the key store refuses empty reads.
     if (job_r == J_PROBE_REQ) begin
       o_key_req.offset = '0;
-      o_key_req.words  = '0;
+      o_key_req.words  = (SLOT_AW + 1)'(1);
     end
   end
 
@@ -472,7 +473,9 @@ module ipk_thread
 
         J_PROBE_WAIT: begin
           if (i_key_done) begin
-            if (!i_key_ok || !slot_type_ok || !slot_size_ok) begin
+            if (i_perr) begin
+              status_r <= ST_FAULT;
+            end else if (!i_key_ok || !slot_type_ok || !slot_size_ok) begin
               key_refused_r <= 1'b1;
             end else begin
               slot_mod_bits_r <= i_key_info.mod_bits;

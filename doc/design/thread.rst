@@ -39,7 +39,7 @@ IDLE           wait for ``i_job_grant_valid``; latch the grant and BUS_BUDGET
 FETCH_CMD      raw DMA read of the 64-byte descriptor at ``desc_addr``
 FETCH_DATA     keep words 0 to 2, note whether words 3 to 7 are zero
 DECODE         descriptor checks (section `Descriptor checks`_)
-PROBE          zero-word key-store request for KEY_SLOT jobs
+PROBE          one-word key-store read for KEY_SLOT jobs
 FETCH_WAIT     wait for the fetch deadline
 RUN            sequencer started, requests served, load then execute
 ABORT          ``o_abort`` sent, wait for ``i_idle_ack`` and open transfers
@@ -54,8 +54,9 @@ holds back with ``o_sys_ready`` until the load deadline. The execute phase ends
 when SYS_END is accepted. With status OK and at least one staged result the
 store phase follows. Otherwise the record is handed over in the next cycle.
 
-KEY_SLOT jobs probe the slot at fetch with a request of zero words. The answer
-gives the slot's sizes to the sequencer in ``o_params``. A refused slot, a slot
+KEY_SLOT jobs probe the slot at fetch with a read of word 0, whose data are
+discarded. A read of one word is used because the key store refuses empty
+reads. The answer gives the slot's sizes to the sequencer in ``o_params``. A refused slot, a slot
 of the wrong key type or a slot whose modulus length in bytes differs from L
 does not end the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or
 SYS_STORE of the job is then refused with KEY_ACCESS, and a SYS_END with any
@@ -162,6 +163,7 @@ Condition                                    Status        Abort   Written
 ===========================================  ============  ======  ==========
 read error on the descriptor                 DMA_ERROR     no      nothing
 descriptor rule broken                       MALFORMED     no      nothing
+parity fault on the probe read               FAULT         no      nothing
 slot refused at the probe                    KEY_ACCESS    yes     nothing
 read error on an operand                     DMA_ERROR     yes     nothing
 key read refused                             KEY_ACCESS    yes     nothing

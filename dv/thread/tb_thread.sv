@@ -229,6 +229,8 @@ module tb_thread;
   int                wr_err_cmd;
   int unsigned       tp_busy_pct;
   int unsigned       wr_busy_pct;
+  bit                key_fault_next;
+  bit                perr_key_pulse;
   bit                slot_allowed;
   key_info_t         slot_info;
   int                perr_after_exec;
@@ -388,7 +390,8 @@ module tb_thread;
   end
 
   // ---------------------------------------------------------------------------
-  // Key store model
+  // Key store model (a parity fault in the slot gives done without ok and a
+  // fault pulse, which the engine routes to the thread's parity input)
   // ---------------------------------------------------------------------------
   function automatic word_t slot_word(int unsigned index);
     return 64'hC0DE_0000_0000_0000 | 64'(index * 32'h0101_0101);
@@ -425,12 +428,19 @@ module tb_thread;
             @(posedge clk);
             key_word_valid <= 1'b0;
           end
-          key_ok <= 1'b1;
+          key_ok <= !key_fault_next;
         end else begin
           key_ok <= 1'b0;
         end
         key_info <= slot_info;
         key_done <= rst_n;
+        if (key_fault_next) begin
+          perr_key_pulse <= 1'b1;
+          key_fault_next = 1'b0;
+          @(posedge clk);
+          key_done       <= 1'b0;
+          perr_key_pulse <= 1'b0;
+        end
       end
     end
   end
@@ -465,7 +475,8 @@ module tb_thread;
   assign tp_rvalid = read_pipe_valid[1];
   assign tp_rdata = opmem[read_pipe_addr[1]];
   assign perr             = (read_pipe_valid[1] && opmem_bad[read_pipe_addr[1]]) ||
-                            perr_pulse || perr_exec_pulse || perr_end_pulse;
+                            perr_pulse || perr_exec_pulse || perr_end_pulse ||
+                            perr_key_pulse;
   assign opmem_clear_busy = (opmem_clear_left != 0);
   assign array_clear_busy = (array_clear_left != 0);
 
@@ -586,6 +597,7 @@ module tb_thread;
     perr_pulse      = 1'b0;
     perr_exec_pulse = 1'b0;
     perr_end_pulse  = 1'b0;
+    perr_key_pulse  = 1'b0;
     forever begin
       @(posedge clk);
       idle_ack <= 1'b0;
@@ -1183,6 +1195,15 @@ module tb_thread;
           "slot key: UNSUPPORTED ranks above KEY_ACCESS (%0h)", result.status));
     slot_script();
 
+    // Parity fault in the probe's word
+    reset_observations();
+    slot_allowed   = 1'b1;
+    key_fault_next = 1'b1;
+    grant_job(16, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_FAULT && start_count == 0 && rd_cmd_count == 1, $sformatf(
+          "slot key: fault in the probe read gives FAULT (%0h)", result.status));
+
     // Slot of another size
     reset_observations();
     slot_allowed = 1'b1;
@@ -1711,6 +1732,7 @@ module tb_thread;
     load_check_armed = 1'b0;
     load_check_ok    = 1'b0;
     perr_on_end      = 1'b0;
+    key_fault_next   = 1'b0;
     idle_violations  = 0;
     opmem_clear_left = 0;
     array_clear_left = 0;
