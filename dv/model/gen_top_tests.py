@@ -118,6 +118,12 @@ def test_regs_access(script):
                    m.Q_DROP_COUNT, m.Q_OWNER_TAG):
         script.host_wr(m.qreg(9, offset), 0xFFFFFFFF)
         script.host_rd(m.qreg(9, offset))
+    script.comment("the two low address bits are ignored")
+    script.host_rd(m.REG_ID + 1)
+    script.host_rd(m.REG_VERSION + 2)
+    script.host_wr(m.REG_BUS_BUDGET + 3, 0x00000077)
+    script.host_rd(m.REG_BUS_BUDGET)
+    script.host_wr(m.REG_BUS_BUDGET, m.BUS_BUDGET_RESET)
     script.comment("undefined addresses")
     for addr in (0x01C, 0x020, 0x100, 0xFFC, m.qreg(0, 0x50), m.qreg(7, 0x7C), m.qreg(15, 0x60),
                  0x1800, 0x1FFC):
@@ -159,13 +165,19 @@ def test_rot_access(script):
         script.rot_wr(addr, 0x1)
         script.rot_rd(addr)
     script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOCK)
+    script.rot_wr(m.ROT_SLOT_CMD, 0)
     script.rot_rd(m.ROT_SLOT_STATUS)
     script.comment("load, lock and zeroize a slot")
     script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOAD)
     script.rot_rd(m.ROT_SLOT_STATUS)
     script.rot_rd(m.ROT_SLOT_ADDR)
     script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOAD)
+    script.rot_wr(m.ROT_SLOT_TYPE, 2)
     script.rot_wr(m.ROT_SLOT_TYPE, 1)
+    script.rot_wr(m.ROT_SLOT_TYPE, 0xFFFFFFFF)
+    script.rot_rd(m.ROT_SLOT_TYPE)
+    script.rot_wr(m.ROT_SLOT_BITS, 0xFFFFFFFF)
+    script.rot_rd(m.ROT_SLOT_BITS)
     script.rot_wr(m.ROT_SLOT_BITS, (256 << 16) | 256)
     script.rot_wr(m.ROT_SLOT_OWNER, 0xBEEF)
     script.rot_wr(m.ROT_SLOT_POLICY, 0x000C)
@@ -291,6 +303,16 @@ def test_modexp_corners(script):
         modexp_job(script, 2, m.OP_MODEXP, n_bytes, modulus - 1, 2, modulus, 1)
         script.doorbell(2)
         script.complete()
+    script.comment("moduli with leading zero bytes")
+    for n_bytes, bits in ((32, 200), (64, 130)):
+        modulus = nums.random_odd_modulus(rng, bits)
+        modexp_job(script, 2, m.OP_MODEXP, n_bytes, nums.random_below(rng, modulus), nums.random_exponent(rng, 8),
+                   modulus, 8)
+        three_operand_job(script, 2, m.OP_MODMUL, n_bytes, nums.random_below(rng, modulus),
+                          nums.random_below(rng, modulus), modulus)
+        three_operand_job(script, 2, m.OP_MODADD, n_bytes, modulus - 1, modulus - 2, modulus)
+    script.doorbell(2)
+    script.complete()
     script.check_queue(2)
 
 
@@ -371,41 +393,56 @@ def test_malformed(script):
         dict(reserved0=1),
         dict(reserved0=0x1000),
         dict(flags=0x04),
+        dict(flags=0x80),
         dict(flags=m.FLAG_KEY_SLOT),
         dict(flags=m.FLAG_GEN_POINT),
         dict(n_bytes=15),
         dict(n_bytes=513),
+        dict(n_bytes=0),
         dict(e_bytes=0),
         dict(e_bytes=513),
         dict(reserved_words=(0, 0, 0, 0, 1)),
         dict(reserved_words=(1 << 63, 0, 0, 0, 0)),
+        dict(opcode=m.OP_DH, flags=m.FLAG_KEY_SLOT, slot=1),
+        dict(opcode=m.OP_MODRED, n_bytes=16, e_bytes=33),
+        dict(opcode=m.OP_MODRED, n_bytes=16, e_bytes=0),
+        dict(opcode=m.OP_RSA_CRT, n_bytes=33, e_bytes=3),
+        dict(opcode=m.OP_RSA_CRT, n_bytes=32, e_bytes=0),
+        dict(opcode=m.OP_MODINV, n_bytes=8, e_bytes=8),
+        dict(opcode=m.OP_ECDSA_SIGN, n_bytes=32, e_bytes=67),
+        dict(opcode=m.OP_ECDSA_VERIFY, n_bytes=67, e_bytes=32),
+        dict(opcode=m.OP_ECDH, n_bytes=23, e_bytes=0),
+        dict(opcode=m.OP_X25519, n_bytes=31, e_bytes=0),
+        dict(opcode=m.OP_X25519, n_bytes=32, e_bytes=0, flags=m.FLAG_KEY_SLOT),
     ]
-    for queue, fields in enumerate(cases):
-        script.setup_queue(queue, sq_size=4, cq_size=4)
+    used = set()
+    for index, fields in enumerate(cases):
+        queue = index % 8
+        if queue in used:
+            script.enable(queue, 0)
+            script.wait_state(queue, m.QS_DISABLED)
+            script.enable(queue, 1)
+        else:
+            script.setup_queue(queue, sq_size=4, cq_size=4)
+            used.add(queue)
         base = dict(opcode=m.OP_MODEXP, n_bytes=n_bytes, e_bytes=1)
         base.update(fields)
         length = base.pop("n_bytes")
         e_len = base.pop("e_bytes")
         opcode = base.pop("opcode")
+        script.comment("case %s" % " ".join("%s=%s" % item for item in sorted(fields.items())))
         desc = script.job(queue, opcode, length, e_len, operands, **base)
-        script.job(queue, m.OP_MODEXP, n_bytes, 1, operands)
+        script.job(queue, m.OP_MODADD, n_bytes, 1, [be(5, n_bytes), be(6, n_bytes), be(modulus, n_bytes)])
         script.doorbell(queue)
-        script.complete(together={queue: 1}, timeout=POLL_TIMEOUT * 4)
+        script.complete(together={queue: 2})
         script.check_noread(desc.src, sum(len(op) for op in operands))
         script.check_queue(queue)
-    script.comment("MODRED with E above 2L, then recovery by disable and enable")
-    queue = 15
-    script.setup_queue(queue, sq_size=4, cq_size=4)
-    desc = script.job(queue, m.OP_MODRED, 16, 33, [bytes(33), be(modulus >> 128, 16)])
-    script.doorbell(queue)
-    script.complete(together={queue: 1})
-    script.check_noread(desc.src, 49)
-    script.check_queue(queue)
-    script.enable(queue, 0)
-    script.wait_state(queue, m.QS_DISABLED)
-    script.enable(queue, 1)
-    script.check_queue(queue)
-    modexp_job(script, queue, m.OP_MODEXP, n_bytes, 9, 11, modulus, 1)
+    script.comment("fields that a job type ignores")
+    queue = 9
+    script.setup_queue(queue, sq_size=8, cq_size=8)
+    for e_bytes in (0, 600, 0xFFFF):
+        script.job(queue, m.OP_MODMUL, n_bytes, e_bytes, [be(7, n_bytes), be(9, n_bytes), be(modulus, n_bytes)])
+    script.job(queue, m.OP_MODEXP, n_bytes, 1, [be(5, n_bytes), be(3, 1), be(modulus, n_bytes)], slot=6)
     script.doorbell(queue)
     script.complete()
     script.check_queue(queue)
@@ -421,6 +458,10 @@ def test_unsupported(script):
     script.job(7, m.OP_ECDSA_VERIFY, 32, 32, [bytes(32)] * 11)
     script.job(7, m.OP_ECDH, 32, 32, [bytes(32)] * 9)
     script.job(7, m.OP_X25519, 32, 32, [bytes(32)] * 2)
+    script.comment("allowed flags of later job types do not reach the key check")
+    script.job(7, m.OP_RSA_CRT, 64, 0, [bytes(64)], flags=m.FLAG_KEY_SLOT, slot=3)
+    script.job(7, m.OP_ECDSA_SIGN, 32, 32, [bytes(32)] * 2, flags=m.FLAG_KEY_SLOT, slot=7)
+    script.job(7, m.OP_ECDH, 32, 0, [bytes(32)] * 7, flags=m.FLAG_GEN_POINT)
     three_operand_job(script, 7, m.OP_MODADD, 32, 5, 6, prime)
     script.doorbell(7)
     script.complete()
@@ -545,8 +586,9 @@ def test_irq(script):
     three_operand_job(script, 10, m.OP_MODADD, 16, 1, 2, modulus)
     script.doorbell(10)
     script.complete()
-    script.host_rd(m.REG_IRQ_STATUS)
+    script.host_poll(m.REG_IRQ_STATUS, 0xFFFF, "EQ", 0x0400, POLL_TIMEOUT)
     script.emit("CHECK_IRQ", "ffff", "0400")
+    script.comment("the level falls with the acknowledging write")
     script.host_wr(m.qreg(10, m.Q_CQ_HEAD), 1)
     script.host_rd(m.REG_IRQ_STATUS)
     script.emit("CHECK_IRQ", "ffff", "0000")
@@ -559,6 +601,8 @@ def test_irq(script):
     script.host_rd(m.REG_IRQ_STATUS)
     script.emit("CHECK_IRQ", "ffff", "0800")
     script.host_wr(m.qreg(11, m.Q_CQ_HEAD), 1)
+    script.host_rd(m.REG_IRQ_STATUS)
+    script.emit("CHECK_IRQ", "ffff", "0000")
     script.host_wr(m.qreg(10, m.Q_CQ_HEAD), 2)
     script.host_rd(m.REG_IRQ_STATUS)
     script.emit("CHECK_IRQ", "ffff", "0000")
@@ -577,8 +621,9 @@ def test_desc_error(script):
         script.err_inject("RD", sq_base, sq_base + 64, resp)
         desc = three_operand_job(script, queue, m.OP_MODADD, 32, 1, 2, modulus)
         three_operand_job(script, queue, m.OP_MODADD, 32, 3, 4, modulus)
+        script.comment("both threads are free, so the second descriptor is taken before the error")
         script.doorbell(queue)
-        script.complete(together={queue: 1})
+        script.complete(together={queue: 2})
         script.check_noread(desc.src, 96)
         script.check_queue(queue)
     script.comment("other queues go on")

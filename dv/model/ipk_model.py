@@ -53,7 +53,7 @@ FLAG_GEN_POINT = 0x02
 # Length range of L per job type, and the flags it accepts
 OP_RULES = {
     OP_MODEXP: (16, 512, 0),
-    OP_DH: (16, 512, FLAG_KEY_SLOT),
+    OP_DH: (16, 512, 0),
     OP_RSA_CRT: (16, 512, FLAG_KEY_SLOT),
     OP_MODMUL: (16, 512, 0),
     OP_MODADD: (16, 512, 0),
@@ -63,7 +63,7 @@ OP_RULES = {
     OP_ECDSA_SIGN: (24, 66, FLAG_KEY_SLOT),
     OP_ECDSA_VERIFY: (24, 66, 0),
     OP_ECDH: (24, 66, FLAG_KEY_SLOT | FLAG_GEN_POINT),
-    OP_X25519: (32, 32, FLAG_KEY_SLOT),
+    OP_X25519: (32, 32, 0),
 }
 
 # Job types computed in this release
@@ -285,7 +285,11 @@ def check_descriptor(desc):
         return ST_MALFORMED
     if desc.opcode in (OP_MODEXP, OP_DH) and not 1 <= desc.e_bytes <= 512:
         return ST_MALFORMED
-    if desc.opcode == OP_MODRED and not 1 <= desc.e_bytes <= 2 * desc.n_bytes:
+    if desc.opcode == OP_MODRED and not 1 <= desc.e_bytes <= min(2 * desc.n_bytes, 512):
+        return ST_MALFORMED
+    if desc.opcode == OP_RSA_CRT and not desc.flags & FLAG_KEY_SLOT and not 1 <= desc.e_bytes <= 512:
+        return ST_MALFORMED
+    if desc.opcode in (OP_ECDSA_SIGN, OP_ECDSA_VERIFY) and not 1 <= desc.e_bytes <= 66:
         return ST_MALFORMED
     return None
 
@@ -401,6 +405,7 @@ class Engine:
     def host_read_masked(self, addr):
         """Value, mask of the bits the model predicts, and response."""
         value, resp = self.host_read(addr)
+        addr &= ~3
         mask = 0xFFFFFFFF
         if QUEUE_PAGE <= addr < QUEUE_PAGE + NUM_QUEUES * QUEUE_STRIDE:
             queue = self.queues[(addr - QUEUE_PAGE) // QUEUE_STRIDE]
@@ -412,6 +417,7 @@ class Engine:
         return value, mask, resp
 
     def host_read(self, addr):
+        addr &= ~3
         if addr < QUEUE_PAGE:
             return self._global_read(addr)
         queue_index = (addr - QUEUE_PAGE) // QUEUE_STRIDE
@@ -461,6 +467,7 @@ class Engine:
         return 0, DECERR
 
     def host_write(self, addr, data, strb=0xF):
+        addr &= ~3
         data &= 0xFFFFFFFF
         if addr < QUEUE_PAGE:
             if addr == REG_BUS_BUDGET:
@@ -534,7 +541,7 @@ class Engine:
         return OKAY
 
     def _ctrl_write(self, queue, data):
-        queue.ctrl = data
+        queue.ctrl = data & 1
         enable = data & 1
         if enable and queue.state == QS_DISABLED:
             queue.state = QS_ACTIVE
@@ -566,6 +573,7 @@ class Engine:
     # Root-of-trust port
     # -------------------------------------------------------------------------
     def rot_read(self, addr):
+        addr &= ~3
         slot = self.slots[self.slot_sel]
         if addr == ROT_SLOT_SEL:
             return self.slot_sel, OKAY
@@ -590,6 +598,7 @@ class Engine:
         return 0, DECERR
 
     def rot_write(self, addr, data, strb=0xF):
+        addr &= ~3
         data &= 0xFFFFFFFF
         slot = self.slots[self.slot_sel]
         loading = slot.state == SS_LOADING
@@ -597,9 +606,11 @@ class Engine:
             self.slot_sel = merge(self.slot_sel, data, strb) & 0x7
             return OKAY
         if addr == ROT_SLOT_CMD:
-            if strb != 0xF or self.sweep_busy:
+            if strb != 0xF or (self.sweep_busy and data & 0x3):
                 return SLVERR
             command = data & 0x3
+            if command == 0:
+                return OKAY
             if command == CMD_LOAD and slot.state == SS_EMPTY:
                 slot.state = SS_LOADING
                 slot.address = 0
@@ -609,8 +620,9 @@ class Engine:
                 slot.state = SS_READY
                 return OKAY
             if command == CMD_ZEROIZE:
-                owner_generation = slot.generation
-                self.slots[self.slot_sel] = Slot(generation=(owner_generation + 1) & 0xFF)
+                # Transaction level: ZEROIZING ends at once.
+                self.slots[self.slot_sel] = Slot(generation=(slot.generation + 1) & 0xFF)
+                self.data_lo = 0
                 return OKAY
             return SLVERR
         if addr == ROT_SLOT_DATA_LO:
@@ -621,6 +633,7 @@ class Engine:
                 return SLVERR
             slot.words[slot.address] = (data << 32) | self.data_lo
             slot.address += 1
+            self.data_lo = 0
             return OKAY
         if addr in (ROT_SLOT_ADDR, ROT_SLOT_TYPE, ROT_SLOT_BITS, ROT_SLOT_OWNER, ROT_SLOT_POLICY):
             if not loading:
@@ -628,7 +641,10 @@ class Engine:
             if addr == ROT_SLOT_ADDR:
                 slot.address = merge(slot.address, data, strb) & 0xFF
             elif addr == ROT_SLOT_TYPE:
-                slot.slot_type = merge(slot.slot_type, data, strb) & 0x3
+                value = merge(slot.slot_type, data, strb)
+                if value > 1:
+                    return SLVERR
+                slot.slot_type = value
             elif addr == ROT_SLOT_BITS:
                 slot.bits = merge(slot.bits, data, strb) & 0x1FFF1FFF
             elif addr == ROT_SLOT_OWNER:
@@ -738,12 +754,12 @@ class Engine:
             result=result,
             result_known=result_known,
         )
-        if queue.dropping:
-            queue.drop_count += 1
-            return record
         queue.job_count += 1
         if status != ST_OK:
             queue.err_count += 1
+        if queue.dropping:
+            queue.drop_count += 1
+            return record
         if self.memory.span_error("WR", address, 16) != OKAY:
             # Later records of the queue are dropped.
             queue.dropping = True

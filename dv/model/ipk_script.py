@@ -21,7 +21,8 @@ def job_cycle_bound(desc):
     words = m.words_of(desc.n_bytes)
     per_product = 8 * (words + 3) * (words + 4) // 16 + 150
     if desc.opcode in (m.OP_MODEXP, m.OP_DH):
-        bits = 8 * desc.e_bytes + (64 if desc.opcode == m.OP_DH else 0)
+        # DH blinds its exponent to the length of p plus 64 bits.
+        bits = 8 * desc.e_bytes if desc.opcode == m.OP_MODEXP else 8 * max(desc.e_bytes, desc.n_bytes) + 64
         products = bits * 5 // 4 + 64 + 4 * words
     else:
         products = 64 + 4 * words

@@ -4,7 +4,7 @@
 
 // Hierarchical path of one operand-memory bank array (thread, bank)
 `ifndef IPK_TB_OPMEM_MEM
-`define IPK_TB_OPMEM_MEM(thread, bank) dut.u_opmem[thread].g_bank[bank].u_ram.mem
+`define IPK_TB_OPMEM_MEM(thread, bank) dut.g_thread[thread].u_opmem.g_bank[bank].u_ram.mem
 `endif
 
 module tb_top;
@@ -338,13 +338,20 @@ module tb_top;
   int unsigned port_errors;
   initial port_errors = 0;
 
-  // Every ready and valid output is low from the first edge of a reset on
+  // Every ready and valid output is low from the first edge of a reset on,
+  // and both register ports take an access in the first cycle after it.
   always @(posedge clk) begin
     if (!rst_n && $past(!rst_n) && cycle > 1) begin
       if (host_awready || host_wready || host_bvalid || host_arready || host_rvalid || rot_awready ||
           rot_wready || rot_bvalid || rot_arready || rot_rvalid || ent_ready || irq != '0) begin
         port_errors++;
         $display("[%0t] port: ready, valid or interrupt high during reset", $time);
+      end
+    end
+    if (rst_n && $past(!rst_n) && cycle > 1) begin
+      if (!(host_awready && host_wready && host_arready && rot_awready && rot_wready && rot_arready)) begin
+        port_errors++;
+        $display("[%0t] port: a register port is not ready in the first cycle after reset", $time);
       end
     end
   end
@@ -633,6 +640,9 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Completion records
   // ---------------------------------------------------------------------------
+  // Registers are read only after the record's write response has settled
+  localparam int unsigned RECORD_SETTLE = 32;
+
   task automatic wait_record(input token_list_t tokens);
     u64_t addr;
     bit   phase;
@@ -648,6 +658,7 @@ module tb_top;
       end
       @(negedge clk);
     end
+    repeat (RECORD_SETTLE) @(negedge clk);
   endtask
 
   task automatic check_record(input token_list_t tokens);
