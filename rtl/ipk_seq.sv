@@ -278,6 +278,17 @@ module ipk_seq
     endcase
   endfunction
 
+  // Every pass of a multi-pass operation writes all of D, so a register is
+  // final only after passes x words write strobes.
+  function automatic tgt_t alu_writes(alu_op_e op, wcount_t words);
+    case (op)
+      ALU_N0: return tgt_t'(2);
+      ALU_SUBADD, ALU_MODSUB, ALU_HALVE, ALU_CSUB: return tgt_t'(words) << 1;
+      ALU_MODADD, ALU_MODDBL: return (tgt_t'(words) << 1) + tgt_t'(words);
+      default: return tgt_t'(words);
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
@@ -350,7 +361,7 @@ module ipk_seq
             operand_mask(dec_in.b.used, dec_in.b.mode, dec_in.b.id, win_nxt) |
             operand_mask(dec_in.c.used, dec_in.c.mode, dec_in.c.id, win_nxt);
         writes = dec_in.d.used;
-        dec.dst_words = (alu_op_e'(dec_in.op) == ALU_N0) ? tgt_t'(2) : tgt_t'(dec.words);
+        dec.dst_words = alu_writes(alu_op_e'(dec_in.op), dec.words);
       end
       UC_MONT: begin
         dec.src_mask = operand_mask(dec_in.a.used, dec_in.a.mode, dec_in.a.id, win_nxt);

@@ -151,6 +151,7 @@ module tb_seq_env
   longint alu_end_at;
   int alu_write_index;
   int alu_write_total;
+  int alu_words;
   opaddr_t alu_dest;
   wide_t alu_result;
   logic alu_flag_next;
@@ -235,12 +236,19 @@ module tb_seq_env
       default: report($sformatf("ALU op %0d not modelled", op.op));
     endcase
     alu_result = low_words(d, words > 2 ? words : 2);
+    alu_words  = (op.op == ALU_N0) ? 2 : words;
+    case (op.op)
+      ALU_SUBADD, ALU_MODSUB, ALU_HALVE, ALU_CSUB: alu_write_total = 2 * alu_write_total;
+      ALU_MODADD, ALU_MODDBL: alu_write_total = 3 * alu_write_total;
+      default: ;
+    endcase
     alu_flag_next = flag;
     alu_xval_next = xval;
     alu_dest = op.d_base;
     alu_write_index = 0;
     alu_write_at = cycle + ALU_LAT;
-    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES : cycle + ALU_LAT + (words + 1) / 2;
+    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES :
+        cycle + ALU_LAT + ((alu_write_total > words ? alu_write_total : words) + 1) / 2;
     if (op.op == ALU_N0) alu_write_at = cycle + N0_CYCLES - 1;
     alu_busy = 1'b1;
   endtask
@@ -567,8 +575,10 @@ module tb_seq_env
         for (int port = 0; port < 2; port++) begin
           if (alu_write_index < alu_write_total) begin
             opaddr_t addr;
-            addr = opaddr_t'(int'(alu_dest) + alu_write_index);
-            mem[addr] = alu_result[alu_write_index*64+:64];
+            // Passes before the last leave a value that is not the result
+            addr = opaddr_t'(int'(alu_dest) + alu_write_index % alu_words);
+            mem[addr] = alu_result[(alu_write_index%alu_words)*64+:64];
+            if (alu_write_index < alu_write_total - alu_words) mem[addr] = ~mem[addr];
             alu_wr_valid[port] <= 1'b1;
             alu_wr_addr[port]  <= addr;
             alu_write_index++;

@@ -21,6 +21,8 @@ test-seq:
 	    --out $(SEQ_BUILD)/vectors.txt
 	$(call sim_run,dv/seq/tb_seq.f,tb_seq,$(SEED),$(SEQ_BUILD)/sim.log,+vectors=$(SEQ_BUILD)/vectors.txt)
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/sim.log
+	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/vectors.txt)
+	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/core.log
 
 ucode:
 	mkdir -p $(SEQ_BUILD)

@@ -1,0 +1,18 @@
+rtl/ipk_pkg.sv
+rtl/ipk_alu_pkg.sv
+rtl/ipk_mont_pkg.sv
+rtl/ipk_ucode_pkg.sv
+rtl/ipk_ram_sp.sv
+rtl/ipk_ucode_rom.sv
+rtl/ipk_seq.sv
+rtl/ipk_mul64.sv
+rtl/ipk_mont_pe.sv
+rtl/ipk_mont_feed.sv
+rtl/ipk_mont_out.sv
+rtl/ipk_mont_array.sv
+rtl/ipk_alu_n0.sv
+rtl/ipk_alu_exec.sv
+rtl/ipk_alu.sv
+rtl/ipk_opmem.sv
+dv/seq/tb_core_thread.sv
+dv/seq/tb_core.sv
