@@ -97,6 +97,9 @@ module ipk_alu
   logic                          lane1;
   logic       [ALU_RD_PORTS-1:0] need;
   beat_t                         lag;
+  beat_t                         next_beats;
+  logic                          late_start_r;
+  logic       [             1:0] late_lag_r;
   logic                          hazard_ok;
   logic                          gate;
   logic       [ALU_RD_PORTS-1:0] req;
@@ -112,6 +115,7 @@ module ipk_alu
 
   always_comb begin
     cfg = pass_config(op_r.op, pass_r);
+    next_beats = beat_t'((next_op.words + 1'b1) >> 1);
     last_beat = beat_r == last_beat_r;
     lane1 = !(last_beat && odd_r);
 
@@ -121,8 +125,17 @@ module ipk_alu
     need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
 
     // A pass that reads D waits until the previous pass has written the
-    // word pair after the one it reads, which the shifting pass needs.
-    lag = last_beat ? last_beat_r : last_beat_r - 1'b1;
+    // word pair after the one it reads, which the shifting pass needs. When
+    // nb is 4 or 5 modulo 8 and at least 6, the pass starts one or two cycles
+    // later still, because its reads of D would otherwise always meet the
+    // previous pass's writes of D in the same banks.
+    if (last_beat) begin
+      lag = last_beat_r;
+    end else if (beat_r == '0 && late_start_r) begin
+      lag = beat_t'(late_lag_r);
+    end else begin
+      lag = last_beat_r - 1'b1;
+    end
     hazard_ok = cfg.xsrc != XS_D || beat_t'(inflight_r) <= lag;
 
     gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok &&
@@ -188,12 +201,15 @@ module ipk_alu
       beat_r      <= '0;
       last_pass_r <= last_pass(next_op.op);
       if (next_op.op == ALU_N0) begin
-        last_beat_r <= '0;
-        odd_r       <= 1'b0;
+        last_beat_r  <= '0;
+        odd_r        <= 1'b0;
+        late_start_r <= 1'b0;
       end else begin
-        last_beat_r <= beat_t'((next_op.words - 1'b1) >> 1);
-        odd_r       <= next_op.words[0];
+        last_beat_r  <= beat_t'((next_op.words - 1'b1) >> 1);
+        odd_r        <= next_op.words[0];
+        late_start_r <= next_beats >= beat_t'(6) && next_beats[2:1] == 2'b10;
       end
+      late_lag_r <= 2'd2 + 2'(next_beats[0]);
       rd_addr_r <= read_base(
           next_op.a_base,
           next_op.b_base,
@@ -395,7 +411,7 @@ module ipk_alu
   inflight_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> inflight_r != '0);
 
-  reads_in_distinct_slots :
+  grants_only_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rd_grant & ~req) == '0);
 `endif
 

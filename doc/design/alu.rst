@@ -234,9 +234,12 @@ Timing
 
 Without bank conflicts the cycle counts follow from the operation and
 ``words`` alone. With nb = ceil(``words``/2) beats per pass and P passes, a
-pass that reads D starts sp cycles after the previous pass, where sp = 5 for
-nb = 1 and sp = max(nb, 6) otherwise. The read stage then spends
-R = (P − 1)·sp + nb cycles on the operation. For N0, R = 38.
+pass that reads D starts sp cycles after the previous pass. For nb = 1,
+sp = 5. Otherwise sp = max(nb, 6), raised by 2 if that value is 4 modulo 8
+and by 1 if it is 5 modulo 8 (nb = 12 gives 14, nb = 13 gives 14). Without
+the raise, the reads of D in such a pass would always meet the previous pass's
+writes of D in the same banks. The read stage then spends R = (P − 1)·sp + nb
+cycles on the operation. For N0, R = 38.
 
 Take cycle S as the first read of an operation. It is the cycle after the
 issue handshake on an idle lane, or S_prev + R_prev for an operation accepted
@@ -300,7 +303,9 @@ reads has been written, which it sees on ``o_wr_valid``.
 Verification
 ============
 
-The lane is tested on one operand memory partition by ``dv/alu/tb_alu.sv``.
+The lane is tested on one operand memory partition by ``dv/alu/tb_alu.sv``,
+which ends with a reset in the middle of an operation and an operation offered
+in the first cycle after reset.
 The vector generator ``dv/alu/gen_vectors.py`` computes every expected result,
 flag, xval, write count and cycle count with Python integers. Register windows
 are placed at random start banks that the generator has checked to be free of
@@ -322,6 +327,8 @@ The cases are listed below.
        size (one of s words, one of full width, all ones)
    * - Short operands
      - every operation at 1 to 4 words
+   * - Pass spacing
+     - multi-pass operations at word counts around each raised spacing
    * - Overlap
      - D = A for COPY, ADD, MODADD, HALVE and MODDBL, D = B for ADD, SUB and
        MODSUB, D three words below A for COPY
@@ -329,5 +336,6 @@ The cases are listed below.
      - sequences of two to seven operations issued without waiting,
        including N0 and SEL after CMPLT or ISZERO, total cycle count checked
    * - Stalls
-     - array reads and writes driven onto the lane's banks, each case run
-       twice with different data, equal counts and correct results required
+     - array reads and writes driven onto the lane's banks, or dense
+       pseudo-random array traffic for every operation, each case run twice
+       with different data, equal counts and correct results required

@@ -57,7 +57,11 @@ def beats(op, words):
 
 
 def pass_spacing(nb):
-    return 5 if nb == 1 else max(nb, 6)
+    """Cycles from the start of one pass to the start of the next that reads D."""
+    if nb == 1:
+        return 5
+    spacing = max(nb, 6)
+    return spacing + {4: 2, 5: 1}.get(spacing % 8, 0)
 
 
 def read_span(op, words):
@@ -396,6 +400,13 @@ def small_cases(out, rng):
                          flag=rng.randrange(2), **kw)
 
 
+def spacing_cases(out, rng):
+    """Word counts whose pass spacing is raised to keep D reads off D writes."""
+    for words in (11, 12, 23, 24, 25, 26, 39, 40, 41, 42, 55, 56, 57, 58):
+        for op in ("SUBADD", "MODADD", "MODSUB", "HALVE", "CSUB"):
+            out.case(f"spacing_{op.lower()}_w{words}", op, words, **operands(rng, op, words))
+
+
 def sequence_bases(rng, plan):
     """Disjoint windows for every operation of a plan, free of bank conflicts."""
     for _ in range(5000):
@@ -456,19 +467,24 @@ def sequence_cases(out, rng, count):
         out.count += 1 - len(plan)
 
 
-def stall_cases(out, rng):
-    """Pairs with the same addresses and different data under array traffic."""
+def stall_cases(out, rng, extra):
+    """Pairs with the same addresses and different data under array traffic.
+
+    Traffic pattern 1 walks the lane's banks and pattern 2 is dense and
+    pseudo-random. The bench derives both from the group number alone.
+    """
     group = 1
-    for s in (2, 9, 64):
-        words = s + 3
-        for op in ("ADD", "MODADD", "HALVE", "SEL", "N0", "CMPLT"):
-            n = random_modulus(rng, WORD * s)
-            bases = out.pick_bases(op, words, None, max(80, words + 2 + BANKS))
-            for rep in range(2):
-                out.case(f"stall_{op}_s{s}_{rep}", op, words, a=rng.randrange(n) | 1,
-                         b=rng.randrange(n), c=n, flag=rep, stall=1, group=group,
-                         bases=bases)
-            group += 1
+    plans = [(op, s + 3, 1) for s in (2, 9, 64)
+             for op in ("ADD", "MODADD", "HALVE", "SEL", "N0", "CMPLT")]
+    plans += [(op, words, 2) for op in sorted(OPS) for words in (1, 4, 7, 12, 19, 67)]
+    plans += [(rng.choice(sorted(OPS)), rng.randint(1, 67), 2) for _ in range(extra)]
+    for op, words, pattern in plans:
+        bases = out.pick_bases(op, words, None, max(80, words + 2 + BANKS))
+        for rep in range(2):
+            kw = operands(rng, op, words)
+            out.case(f"stall{pattern}_{op.lower()}_w{words}_{rep}", op, words,
+                     flag=rep, stall=pattern, group=group, bases=bases, **kw)
+        group += 1
 
 
 def main():
@@ -483,7 +499,8 @@ def main():
     for s in SIZES:
         cases_for_size(out, rng, s, 40 if args.long else 4)
     small_cases(out, rng)
-    stall_cases(out, rng)
+    spacing_cases(out, rng)
+    stall_cases(out, rng, 200 if args.long else 0)
     sequence_cases(out, rng, 200 if args.long else 24)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(out.lines) + "\n")

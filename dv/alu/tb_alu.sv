@@ -12,7 +12,7 @@ module tb_alu;
   localparam opaddr_t FLAG_ONE_ADDR = 12'd4091;
   localparam int unsigned SCRATCH_RD_ROW = 250;
   localparam int unsigned SCRATCH_WR_ROW = 251;
-  localparam int unsigned MAX_GROUPS = 64;
+  localparam int unsigned MAX_GROUPS = 512;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and design
@@ -243,37 +243,66 @@ module tb_alu;
   // ---------------------------------------------------------------------------
   // Array traffic
   // ---------------------------------------------------------------------------
-  // A fixed pattern of array reads and writes on the banks the lane is using,
-  // driven relative to the issue cycle so that repeats see the same pattern.
-  opaddr_t traffic_base   [ 3];
-  word_t   scratch_shadow [16];
-  logic    scratch_written[16] = '{default: 1'b0};
+  // Array reads and writes driven relative to the issue cycle, so that a
+  // repeat sees the same traffic. Pattern 1 walks the lane's own banks, and
+  // pattern 2 is a dense pseudo-random pattern seeded by the case group.
+  opaddr_t     traffic_base   [ 3];
+  int unsigned traffic_mode;
+  int unsigned traffic_group;
+  word_t       scratch_shadow [16];
+  logic        scratch_written[16] = '{default: 1'b0};
 
   function automatic opaddr_t scratch_addr(input int unsigned row, input int unsigned bank);
     return opaddr_t'(row * OPMEM_BANKS + bank);
   endfunction
 
+  function automatic logic [31:0] mix(input int unsigned group, input int unsigned step);
+    logic [31:0] value;
+    value = 32'(group) * 32'h9E37_79B1 ^ 32'(step) * 32'h85EB_CA6B;
+    value = value ^ (value >> 15);
+    value = value * 32'h2C1B_3C6D;
+    value = value ^ (value >> 12);
+    return value;
+  endfunction
+
   always @(negedge clk) begin
-    int unsigned step;
-    int unsigned bank0;
-    int unsigned bank1;
-    int unsigned bank2;
+    int unsigned        step;
+    int unsigned        bank0;
+    int unsigned        bank1;
+    int unsigned        bank2;
+    logic        [31:0] random;
+    logic               want0;
+    logic               want1;
+    logic               want2;
     arr_rd_valid = '0;
     arr_wr_valid = 1'b0;
     if (traffic_on && cycle >= traffic_start) begin
-      step  = cycle - traffic_start;
-      bank0 = (traffic_base[0] + 2 * step) % OPMEM_BANKS;
-      bank1 = (traffic_base[1] + 2 * step + 9) % OPMEM_BANKS;
-      bank2 = (traffic_base[2] + 2 * step + 1) % OPMEM_BANKS;
-      if (step % 3 != 2) begin
+      step = cycle - traffic_start;
+      if (traffic_mode == 1) begin
+        bank0 = (traffic_base[0] + 2 * step) % OPMEM_BANKS;
+        bank1 = (traffic_base[1] + 2 * step + 9) % OPMEM_BANKS;
+        bank2 = (traffic_base[2] + 2 * step + 1) % OPMEM_BANKS;
+        want0 = step % 3 != 2;
+        want1 = step % 4 == 1;
+        want2 = step % 5 == 0;
+      end else begin
+        random = mix(traffic_group, step);
+        bank0  = random[3:0];
+        bank1  = random[7:4];
+        bank2  = random[11:8];
+        want0  = random[13:12] != 2'b00;
+        want1  = random[15:14] == 2'b11;
+        want2  = random[17:16] == 2'b11;
+      end
+      if (want0) begin
         arr_rd_valid[0] = 1'b1;
         arr_rd_addr[0]  = scratch_addr(SCRATCH_RD_ROW, bank0);
       end
-      if (step % 4 == 1 && !(arr_rd_valid[0] && bank1 == bank0)) begin
+      if (want1 && !(arr_rd_valid[0] && bank1 == bank0)) begin
         arr_rd_valid[1] = 1'b1;
         arr_rd_addr[1]  = scratch_addr(SCRATCH_RD_ROW, bank1);
       end
-      if (step % 5 == 0 && !(arr_rd_valid[0] && bank2 == bank0) &&
+      if (want2 && !(arr_rd_valid[0] && bank2 == bank0) &&
           !(arr_rd_valid[1] && bank2 == bank1)) begin
         arr_wr_valid           = 1'b1;
         arr_wr_addr            = scratch_addr(SCRATCH_WR_ROW, bank2);
@@ -287,7 +316,9 @@ module tb_alu;
   // ---------------------------------------------------------------------------
   // Vector runner
   // ---------------------------------------------------------------------------
-  int group_cycles[MAX_GROUPS];
+  int          group_cycles       [MAX_GROUPS];
+  int unsigned random_stalled = 0;
+  int unsigned random_cases = 0;
 
   task automatic check(input logic ok, input string name, input string what);
     if (!ok) begin
@@ -349,6 +380,8 @@ module tb_alu;
       traffic_base[0] = vec.op.a_base;
       traffic_base[1] = vec.op.d_base;
       traffic_base[2] = vec.op.c_base;
+      traffic_mode    = vec.stall;
+      traffic_group   = vec.group;
       traffic_want    = 1'b1;
     end
     xval_before = xval;
@@ -368,7 +401,13 @@ module tb_alu;
     end else begin
       $display("stall case %s: %0d cycles, %0d without array traffic", vec.name, cycles,
                vec.expect_cycles);
-      check(cycles > vec.expect_cycles, vec.name, "array traffic caused no stall");
+      if (vec.stall == 1) begin
+        check(cycles > vec.expect_cycles, vec.name, "aimed array traffic caused no stall");
+      end else begin
+        check(cycles >= vec.expect_cycles, vec.name, "faster than without array traffic");
+        if (cycles > vec.expect_cycles) random_stalled++;
+        random_cases++;
+      end
       if (group_cycles[vec.group] == 0) begin
         group_cycles[vec.group] = cycles;
       end else begin
@@ -657,6 +696,10 @@ module tb_alu;
       end
     end
     test_reset_mid_op();
+    $display("%0d of %0d cases under random array traffic were stalled", random_stalled,
+             random_cases);
+    check(random_stalled * 2 > random_cases, "random_traffic",
+          "random array traffic stalled too few cases");
     check(write_stray == 0, "strobes", $sformatf("%0d stray write strobes", write_stray));
     check(perr_count == 0, "parity", $sformatf("%0d parity errors", perr_count));
 
