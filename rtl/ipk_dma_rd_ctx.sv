@@ -82,6 +82,8 @@ module ipk_dma_rd_ctx
   logic [ ENTRY_W-1:0]               iss_ptr_nxt;
   logic [ ENTRY_W-1:0]               del_ptr_r;
   logic [ ENTRY_W-1:0]               del_ptr_nxt;
+  logic [ ENTRIES-1:0]               ent_rdone_r;
+  logic [ ENTRIES-1:0]               ent_rdone_nxt;
 
   // Reorder regions, one per read ID
   logic [ REGIONS-1:0]               reg_busy_r;
@@ -96,6 +98,8 @@ module ipk_dma_rd_ctx
   logic [REGION_W-1:0]               alloc_ptr_nxt;
 
   // Reader
+  logic [ ENTRY_W-1:0]               rd_ptr_r;
+  logic [ ENTRY_W-1:0]               rd_ptr_nxt;
   logic [REGION_W-1:0]               rd_region_r;
   logic [REGION_W-1:0]               rd_region_nxt;
   logic [  BIDX_W-1:0]               rd_beat_r;
@@ -108,6 +112,8 @@ module ipk_dma_rd_ctx
   logic                              bs_valid_nxt;
   logic                              bs_bank_r;
   logic                              bs_bank_nxt;
+  logic [ ENTRY_W-1:0]               bs_entry_r;
+  logic [ ENTRY_W-1:0]               bs_entry_nxt;
   logic [         3:0]               bs_lo_r;
   logic [         3:0]               bs_lo_nxt;
   logic [         4:0]               bs_hi_r;
@@ -198,71 +204,93 @@ module ipk_dma_rd_ctx
   // ---------------------------------------------------------------------------
   // Reader
   // ---------------------------------------------------------------------------
-  logic                del_err;
+  // The reader runs ahead of the packer by up to one beat, so the first beat
+  // of the next command is waiting when the current one ends.
+  logic                rd_active;
+  logic                rd_err;
   logic                rd_region_ok;
   logic                rd_avail;
   logic                rd_fire;
+  logic                rd_last;
   logic                rd_region_end;
   logic                drain_fire;
-  logic                del_busy;
-  logic                err_done;
+  logic                rd_busy;
+  logic                rd_drained;
   logic                push;
+  logic [         3:0] rd_off;
   logic [         3:0] last_off;
   logic [         4:0] last_hi;
-  logic [         3:0] del_off;
-  logic [ BYTES_W-1:0] del_len_m1;
-  logic [NBEATS_W-1:0] del_nbeats;
+  logic [NBEATS_W-1:0] rd_nbeats;
 
-  assign del_err = ent_err_r[del_ptr_r];
-  assign del_off = ent_off_r[del_ptr_r];
-  assign del_len_m1 = ent_len_m1_r[del_ptr_r];
-  assign del_nbeats = ent_nbeats_r[del_ptr_r];
-  assign last_off = del_off + del_len_m1[3:0];
+  assign rd_active = ent_valid_r[rd_ptr_r] && !ent_rdone_r[rd_ptr_r];
+  assign rd_err = ent_err_r[rd_ptr_r];
+  assign rd_off = ent_off_r[rd_ptr_r];
+  assign rd_nbeats = ent_nbeats_r[rd_ptr_r];
+  assign last_off = rd_off + ent_len_m1_r[rd_ptr_r][3:0];
   assign last_hi = {1'b0, last_off} + 5'd1;
-  assign rd_region_ok = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == del_ptr_r);
+  assign rd_region_ok = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == rd_ptr_r);
   assign rd_avail = rd_region_ok && (reg_cnt_r[rd_region_r] > BURST_W'(rd_beat_r));
   assign rd_region_end = (rd_beat_r == reg_len_m1_r[rd_region_r]);
+  assign rd_last = (rd_cmd_beat_r == rd_nbeats - NBEATS_W'(1));
 
-  assign rd_fire = pk_active_r && !del_err && rd_avail && (rd_cmd_beat_r != del_nbeats) &&
-                   (!bs_valid_r || push) && !(i_r_valid && (wr_bank == rd_beat_r[0]));
+  assign rd_fire = rd_active && !rd_err && rd_avail && (!bs_valid_r || push) &&
+                   !(i_r_valid && (wr_bank == rd_beat_r[0]));
 
   // Regions of a failed command are released only once their last beat is in.
-  assign drain_fire = del_err && rd_region_ok &&
+  assign drain_fire = rd_active && rd_err && rd_region_ok &&
                       (reg_cnt_r[rd_region_r] == BURST_W'(reg_len_m1_r[rd_region_r]) + BURST_W'(1));
 
   always_comb begin
-    del_busy = 1'b0;
+    rd_busy = 1'b0;
     for (int r = 0; r < REGIONS; r++) begin
-      if (reg_busy_r[r] && (reg_entry_r[r] == del_ptr_r)) begin
-        del_busy = 1'b1;
+      if (reg_busy_r[r] && (reg_entry_r[r] == rd_ptr_r)) begin
+        rd_busy = 1'b1;
       end
     end
   end
 
-  assign err_done = ent_valid_r[del_ptr_r] && pk_active_r && del_err &&
-                    !ent_pend_r[del_ptr_r] && !del_busy;
+  assign rd_drained = rd_active && rd_err && !ent_pend_r[rd_ptr_r] && !rd_busy;
 
   // ---------------------------------------------------------------------------
   // Packer
   // ---------------------------------------------------------------------------
-  logic  [AXI_DW-1:0]      bank_rdata [2];
-  logic  [BEAT_B-1:0][7:0] beat_bytes;
-  logic                    pop;
-  logic                    word_done;
-  logic  [QCNT_W-1:0]      ins_pos;
-  logic  [       4:0]      ins_len;
-  logic  [QBYTES-1:0][7:0] q_shift;
-  logic  [QBYTES-1:0][7:0] q_ins;
-  word_t                   word_be;
+  logic  [ AXI_DW-1:0]      bank_rdata [2];
+  logic  [ BEAT_B-1:0][7:0] beat_bytes;
+  logic                     pop;
+  logic                     word_done;
+  logic  [ QCNT_W-1:0]      ins_pos;
+  logic  [        4:0]      ins_len;
+  logic  [ QBYTES-1:0][7:0] q_shift;
+  logic  [ QBYTES-1:0][7:0] q_ins;
+  word_t                    word_be;
 
-  assign beat_bytes   = bs_bank_r ? bank_rdata[1] : bank_rdata[0];
+  logic                     del_err;
+  logic  [BYTES_W-1:0]      del_len_m1;
+  logic  [ENTRY_W-1:0]      next_ptr;
+  logic                     chain;
+  logic  [ENTRY_W-1:0]      pk_entry;
+  logic  [ QCNT_W-1:0]      next_pad;
+  logic                     err_done;
 
-  assign o_word_valid = i_rst_n && pk_active_r && !del_err && (pk_cnt_r >= QCNT_W'(8));
-  assign pop          = o_word_valid && i_word_ready;
-  assign word_done    = pop && (pk_left_r == NWORDS_W'(1));
-  assign push         = bs_valid_r && pk_active_r && !del_err && (pk_cnt_r <= QCNT_W'(16));
-  assign ins_pos      = pop ? pk_cnt_r - QCNT_W'(8) : pk_cnt_r;
-  assign ins_len      = bs_hi_r - 5'(bs_lo_r);
+  assign del_err = ent_err_r[del_ptr_r];
+  assign del_len_m1 = ent_len_m1_r[del_ptr_r];
+  assign next_ptr = del_ptr_r + ENTRY_W'(1);
+  assign next_pad = {3'b000, ~ent_len_m1_r[next_ptr][2:0]};
+  assign beat_bytes = bs_bank_r ? bank_rdata[1] : bank_rdata[0];
+
+  // No word of a command shares a cycle with the done of the one before.
+  assign o_word_valid = i_rst_n && pk_active_r && !del_err && !done_r && (pk_cnt_r >= QCNT_W'(8));
+  assign pop = o_word_valid && i_word_ready;
+  assign word_done = pop && (pk_left_r == NWORDS_W'(1));
+  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r];
+
+  // The next command starts in the cycle the current one delivers its last word.
+  assign chain = word_done && ent_valid_r[next_ptr];
+  assign pk_entry = chain ? next_ptr : del_ptr_r;
+  assign push     = bs_valid_r && (bs_entry_r == pk_entry) && !ent_err_r[pk_entry] &&
+                    (chain || (pk_active_r && (pk_cnt_r <= QCNT_W'(16))));
+  assign ins_pos = chain ? next_pad : (pop ? pk_cnt_r - QCNT_W'(8) : pk_cnt_r);
+  assign ins_len = bs_hi_r - 5'(bs_lo_r);
 
   always_comb begin
     for (int p = 0; p < QBYTES; p++) begin
@@ -321,6 +349,9 @@ module ipk_dma_rd_ctx
     acc_ptr_nxt     = acc_ptr_r;
     iss_ptr_nxt     = iss_ptr_r;
     del_ptr_nxt     = del_ptr_r;
+    ent_rdone_nxt   = ent_rdone_r;
+    rd_ptr_nxt      = rd_ptr_r;
+    bs_entry_nxt    = bs_entry_r;
     reg_busy_nxt    = reg_busy_r;
     reg_len_m1_nxt  = reg_len_m1_r;
     reg_cnt_nxt     = reg_cnt_r;
@@ -352,6 +383,7 @@ module ipk_dma_rd_ctx
       ent_off_nxt[acc_ptr_r]    = i_cmd.addr[3:0];
       ent_len_m1_nxt[acc_ptr_r] = i_cmd.len_m1;
       ent_raw_nxt[acc_ptr_r]    = i_cmd.raw;
+      ent_rdone_nxt[acc_ptr_r]  = 1'b0;
       acc_ptr_nxt               = acc_ptr_r + ENTRY_W'(1);
     end
 
@@ -388,8 +420,9 @@ module ipk_dma_rd_ctx
     if (rd_fire) begin
       bs_valid_nxt    = 1'b1;
       bs_bank_nxt     = rd_beat_r[0];
-      bs_lo_nxt       = (rd_cmd_beat_r == '0) ? del_off : 4'h0;
-      bs_hi_nxt       = (rd_cmd_beat_r == del_nbeats - NBEATS_W'(1)) ? last_hi : 5'd16;
+      bs_entry_nxt    = rd_ptr_r;
+      bs_lo_nxt       = (rd_cmd_beat_r == '0) ? rd_off : 4'h0;
+      bs_hi_nxt       = rd_last ? last_hi : 5'd16;
       rd_cmd_beat_nxt = rd_cmd_beat_r + NBEATS_W'(1);
     end else if (push) begin
       bs_valid_nxt = 1'b0;
@@ -402,6 +435,11 @@ module ipk_dma_rd_ctx
         rd_beat_nxt               = '0;
       end
     end
+    if ((rd_fire && rd_last) || rd_drained) begin
+      ent_rdone_nxt[rd_ptr_r] = 1'b1;
+      rd_ptr_nxt              = rd_ptr_r + ENTRY_W'(1);
+      rd_cmd_beat_nxt         = '0;
+    end
 
     // Packer start
     if (ent_valid_r[del_ptr_r] && !pk_active_r) begin
@@ -413,22 +451,26 @@ module ipk_dma_rd_ctx
 
     // Packer words
     if (pk_active_r) begin
-      pk_q_nxt   = q_shift | (push ? q_ins : '0);
+      pk_q_nxt   = (chain ? '0 : q_shift) | (push ? q_ins : '0);
       pk_cnt_nxt = ins_pos + (push ? QCNT_W'(ins_len) : '0);
       if (pop) begin
         pk_left_nxt = pk_left_r - NWORDS_W'(1);
+      end
+      if (chain) begin
+        pk_left_nxt = NWORDS_W'(ent_len_m1_r[next_ptr][BYTES_W-1:3]) + NWORDS_W'(1);
       end
     end
 
     // Command end
     if (word_done || err_done) begin
       ent_valid_nxt[del_ptr_r] = 1'b0;
-      del_ptr_nxt              = del_ptr_r + ENTRY_W'(1);
-      pk_active_nxt            = 1'b0;
-      bs_valid_nxt             = 1'b0;
-      rd_cmd_beat_nxt          = '0;
+      del_ptr_nxt              = next_ptr;
+      pk_active_nxt            = chain;
       done_nxt                 = 1'b1;
       resp_nxt                 = ent_resp_r[del_ptr_r];
+    end
+    if (err_done && bs_valid_r && (bs_entry_r == del_ptr_r)) begin
+      bs_valid_nxt = 1'b0;
     end
   end
 
@@ -446,6 +488,9 @@ module ipk_dma_rd_ctx
       acc_ptr_r     <= '0;
       iss_ptr_r     <= '0;
       del_ptr_r     <= '0;
+      ent_rdone_r   <= '0;
+      rd_ptr_r      <= '0;
+      bs_entry_r    <= '0;
       reg_busy_r    <= '0;
       reg_len_m1_r  <= '0;
       reg_cnt_r     <= '0;
@@ -476,6 +521,9 @@ module ipk_dma_rd_ctx
       acc_ptr_r     <= acc_ptr_nxt;
       iss_ptr_r     <= iss_ptr_nxt;
       del_ptr_r     <= del_ptr_nxt;
+      ent_rdone_r   <= ent_rdone_nxt;
+      rd_ptr_r      <= rd_ptr_nxt;
+      bs_entry_r    <= bs_entry_nxt;
       reg_busy_r    <= reg_busy_nxt;
       reg_len_m1_r  <= reg_len_m1_nxt;
       reg_cnt_r     <= reg_cnt_nxt;

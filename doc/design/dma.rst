@@ -37,11 +37,14 @@ and written into the thread's buffer at the region of their ID, beat by
 beat. The buffer has two single-port banks of 32 x 128 bits per thread, split
 by beat parity. A read that meets a write to the same bank waits one cycle.
 
-The reader takes the beats of the oldest command in issue order as they
-arrive and passes them to a 32-byte packing queue. The queue is preloaded with
-the pad bytes of the top word, drops the bytes of the first and last beats
-that lie outside the string and delivers one 64-bit word per cycle. A region
-is released when its last beat has been read.
+The reader takes the beats in command order as they arrive and passes them
+through a one-beat stage to a 32-byte packing queue. The queue is preloaded
+with the pad bytes of the top word, drops the bytes of the first and last
+beats that lie outside the string and delivers one 64-bit word per cycle. A
+region is released when its last beat has been read. The reader may run one
+beat into the next command, and the packer starts that command in the cycle
+its predecessor delivers the last word. The first word of a command never
+shares a cycle with the done of the one before.
 
 Writes
 ------
@@ -146,17 +149,17 @@ cycles without backpressure, or follow from the design.
 Figure                                      Value
 =========================================== =============================
 Reads outstanding                           8 (4 per thread)
-R channel use, back-to-back 512-byte reads  2,048 beats in 2,128 cycles
-on both threads                             (96 %)
+R channel use, back-to-back 512-byte reads  2,048 beats in 2,048 cycles
+on both threads                             (100 %)
 Word rate per thread                        one word per cycle
 Reorder buffer                              4 banks of 32 x 128 bits
                                             (flops, at the RAM wrapper's
                                             4,096-bit threshold)
 =========================================== =============================
 
-The R channel use stays below 100 % because each thread takes at most one
-word, half a beat, per cycle, and the command in front of a queue must drain
-before its regions are released.
+Each thread takes at most one word, half a beat, per cycle, so both threads
+must be reading to fill the R channel. Synthesis for ASAP7 at the slow corner
+estimates a period of 1.37 ns for the DMA against the 2.78 ns clock.
 
 Verification
 ============
