@@ -128,7 +128,8 @@ module ipk_alu
     // word pair after the one it reads, which the shifting pass needs. When
     // nb is 4 or 5 modulo 8 and at least 6, the pass starts one or two cycles
     // later still, because its reads of D would otherwise always meet the
-    // previous pass's writes of D in the same banks.
+    // previous pass's writes of D in the same banks. For nb of 4 and 5 this
+    // lag equals the usual one.
     if (last_beat) begin
       lag = last_beat_r;
     end else if (beat_r == '0 && late_start_r) begin
@@ -207,7 +208,7 @@ module ipk_alu
       end else begin
         last_beat_r  <= beat_t'((next_op.words - 1'b1) >> 1);
         odd_r        <= next_op.words[0];
-        late_start_r <= next_beats >= beat_t'(6) && next_beats[2:1] == 2'b10;
+        late_start_r <= next_beats[2:1] == 2'b10;
       end
       late_lag_r <= 2'd2 + 2'(next_beats[0]);
       rd_addr_r <= read_base(

@@ -115,6 +115,8 @@ module ipk_alu_exec
   assign in_tag  = i_beat_tag;
 
   // Operand preparation
+  // Word 1 of a beat past the end of the register reads as zero, which the
+  // bit, window and length probes rely on.
   always_comb begin
     x0 = in_data[0];
     x1 = in_tag.lane1 ? in_data[1] : '0;
@@ -155,7 +157,7 @@ module ipk_alu_exec
     if (in_tag.word == target_word) begin
       bit_found = x0[in_tag.imm[SHIFT_W-1:0]];
     end
-    if (in_tag.lane1 && in_tag.word + 1'b1 == target_word) begin
+    if (in_tag.word + 1'b1 == target_word) begin
       bit_found = x1[in_tag.imm[SHIFT_W-1:0]];
     end
     nonzero0 = |x0;
@@ -218,9 +220,9 @@ module ipk_alu_exec
       a_bitlen0_r  <= bitlen0;
       a_bitlen1_r  <= bitlen1;
       a_low0_r     <= in_tag.word == target_word;
-      a_low1_r     <= in_tag.lane1 && in_tag.word + 1'b1 == target_word;
+      a_low1_r     <= in_tag.word + 1'b1 == target_word;
       a_high0_r    <= {1'b0, in_tag.word} == target_next;
-      a_high1_r    <= in_tag.lane1 && {1'b0, in_tag.word} + 8'd1 == target_next;
+      a_high1_r    <= {1'b0, in_tag.word} + 8'd1 == target_next;
     end
   end
 
@@ -327,10 +329,10 @@ module ipk_alu_exec
       if (a_tag_r.first) begin
         lowbit_r <= a_x0_r[0];
       end
-      if (a_tag_r.last && a_tag_r.pass == pass_t'(0)) begin
+      if (a_tag_r.pass == pass_t'(0)) begin
         pass0_carry_r <= carry_out;
       end
-      if (a_tag_r.last && a_tag_r.pass == pass_t'(1)) begin
+      if (a_tag_r.pass == pass_t'(1)) begin
         pass1_carry_r <= carry_out;
       end
       if (a_tag_r.last) begin

@@ -131,7 +131,9 @@ Read slots 0 and 1 carry the two words of X, and slots 2 and 3 the two words
 of Y. The shifting pass of HALVE reads X word 2k + 2 in slot 2. A request stays
 valid until granted and never depends on a grant of the same cycle.
 ``o_wr_valid`` is the write request ANDed with its grant, so the scoreboard
-sees each word in the cycle it is written.
+sees each word in the cycle it is written. Every pass of an operation with a
+result writes all ``words`` words of D, so the operation gives P·``words``
+strobes (two for N0), and D is final after the last of them.
 
 An operation is accepted whenever ``o_issue_ready`` is high. It waits in the
 issue buffer while the previous one is still reading and starts reading in the
