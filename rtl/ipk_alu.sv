@@ -97,7 +97,7 @@ module ipk_alu
   logic                          lane1;
   logic       [ALU_RD_PORTS-1:0] need;
   beat_t                         lag;
-  beat_t                         next_beats;
+  logic       [             2:0] next_beats_low;
   logic                          late_start_r;
   logic       [             1:0] late_lag_r;
   logic                          hazard_ok;
@@ -115,7 +115,7 @@ module ipk_alu
 
   always_comb begin
     cfg = pass_config(op_r.op, pass_r);
-    next_beats = beat_t'((next_op.words + 1'b1) >> 1);
+    next_beats_low = 3'((next_op.words + 1'b1) >> 1);
     last_beat = beat_r == last_beat_r;
     lane1 = !(last_beat && odd_r);
 
@@ -208,9 +208,9 @@ module ipk_alu
       end else begin
         last_beat_r  <= beat_t'((next_op.words - 1'b1) >> 1);
         odd_r        <= next_op.words[0];
-        late_start_r <= next_beats[2:1] == 2'b10;
+        late_start_r <= next_beats_low[2:1] == 2'b10;
       end
-      late_lag_r <= 2'd2 + 2'(next_beats[0]);
+      late_lag_r <= 2'd2 + 2'(next_beats_low[0]);
       rd_addr_r <= read_base(
           next_op.a_base,
           next_op.b_base,
