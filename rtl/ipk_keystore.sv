@@ -494,4 +494,60 @@ module ipk_keystore
     ram_we && !rsweep_r && !zsweep_now |-> (state_r[ram_addr[RAM_AW-1:SLOT_AW]] == SS_LOADING));
 `endif
 
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Formal properties
+  // ---------------------------------------------------------------------------
+  // Each is one clocked expression, as the formal flow takes them. The owner
+  // check is restated here rather than calling key_access_ok.
+  logic [NUM_THREADS-1:0] f_owned_r;
+
+  // The proof starts in reset. This initial value exists only for the solver.
+  logic                   f_started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    f_started_r <= 1'b1;
+  end
+
+  f_reset_first :
+  assume property (@(posedge i_clk) f_started_r || !i_rst_n);
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!i_rst_n) begin
+        f_owned_r[t] <= 1'b0;
+      end else if (accept[t]) begin
+        f_owned_r[t] <= ((req_state[t] == SS_READY) &&
+                         (i_slot_meta[i_key_req[t].slot].owner_tag == i_key_req[t].owner_tag)) ||
+                        (i_key_req[t].prep && (i_key_req[t].opcode == OP_SLOT_PREP) &&
+                         (req_state[t] == SS_PREPARING));
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_formal
+    f_word_owned :
+    assert property (@(posedge i_clk) !i_rst_n || !o_key_word_valid[t] || f_owned_r[t]);
+
+    f_burst_owned :
+    assert property (@(posedge i_clk) !i_rst_n || !act_r[t] || (busy_r[t] && f_owned_r[t]));
+
+    f_word_in_burst :
+    assert property (@(posedge i_clk) !i_rst_n || !word_r[t] || (busy_r[t] && f_owned_r[t]));
+
+    f_refusal_open :
+    assert property (@(posedge i_clk) !i_rst_n || !refuse_r[t] || (busy_r[t] && !act_r[t]));
+
+    f_quiet_word :
+    assert property (@(posedge i_clk) o_key_word_valid[t] || (o_key_word[t] == '0));
+
+    f_grant_owned :
+    assert property (@(posedge i_clk)
+      !grant[t] ||
+      ((req_state[t] == SS_READY) &&
+       (i_slot_meta[i_key_req[t].slot].owner_tag == i_key_req[t].owner_tag)) ||
+      (i_key_req[t].prep && (req_state[t] == SS_PREPARING)));
+  end
+`endif
+
 endmodule
