@@ -502,8 +502,11 @@ module ipk_keystore
   // check is restated here rather than calling key_access_ok.
   logic [NUM_THREADS-1:0] f_owned_r;
 
-  // The proof starts in reset. This initial value exists only for the solver.
+  // The proof starts in reset. This initial value exists only for the solver,
+  // which has no other way to mark the first cycle.
+  // verilator lint_off PROCASSINIT
   logic                   f_started_r = 1'b0;
+  // verilator lint_on PROCASSINIT
 
   always_ff @(posedge i_clk) begin
     f_started_r <= 1'b1;
