@@ -170,3 +170,12 @@ The cases are listed below.
      - a flipped bit in the RAM gives a fault after the whole burst
    * - Reset
      - reset during a burst, slots EMPTY and the old key swept
+
+With ``FORMAL`` defined the module adds single-expression properties for the
+formal flow: every key word delivered to a thread belongs to a burst whose
+request found the slot READY with an equal owner tag, or PREPARING for a
+SLOT_PREP read, and ``o_key_word`` is zero when not valid. The owner condition
+is restated there rather than taken from ``key_access_ok``. A SymbiYosys prove
+run (smtbmc with yices, k-induction at depth 4, RAM contents free) passes, and
+fails when the owner comparison is removed from ``key_access_ok``. The run is
+not yet part of a make target.
