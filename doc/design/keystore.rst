@@ -176,6 +176,6 @@ formal flow: every key word delivered to a thread belongs to a burst whose
 request found the slot READY with an equal owner tag, or PREPARING for a
 SLOT_PREP read, and ``o_key_word`` is zero when not valid. The owner condition
 is restated there rather than taken from ``key_access_ok``. A SymbiYosys prove
-run (smtbmc with yices, k-induction at depth 4, RAM contents free) passes, and
+run (smtbmc with yices, k-induction at depth 4) passes, and
 fails when the owner comparison is removed from ``key_access_ok``. The run is
 not yet part of a make target.
