@@ -51,6 +51,7 @@ module ipk_seq
   localparam int unsigned ID_W = REG_ID_W;
   localparam int unsigned WIDE_ID_W = ID_W + 1;
   localparam int unsigned RECIP5 = 13108;
+  localparam int unsigned EARLY_WORDS = 2;
 
   typedef logic [NUM_REGS-1:0] reg_mask_t;
   typedef logic [ID_W-1:0] reg_id_t;
@@ -150,6 +151,8 @@ module ipk_seq
   tgt_t count_r[NUM_REGS];
   tgt_t target_r[NUM_REGS];
   reg_mask_t ready_vec;
+  reg_mask_t early_vec;
+  logic stream_r[NUM_REGS];
   reg_mask_t rd_arr_r, rd_alu_r;
   logic [2:0] wr_vld_r;
   reg_id_t wr_id_r[3];
@@ -388,6 +391,7 @@ module ipk_seq
   // Issue conditions
   // ---------------------------------------------------------------------------
   logic srcs_ready;
+  logic mont_stream;
   logic dst_free;
   logic ctrl_taken;
   logic [UC_AW-1:0] ctrl_target;
@@ -396,7 +400,11 @@ module ipk_seq
   count_t cnt_sel;
   count_t cnt_dec;
 
-  assign srcs_ready = &(~x_r.src_mask | ready_vec);
+  // An array operation streams its operands no faster than one word per slot,
+  // which is the rate of a one-operation train's result, so it may start once
+  // the first words of such a source are written.
+  assign mont_stream = (x_r.cls == UC_MONT) && (mont_op_e'(x_r.op[1:0]) != MONT_MLOAD);
+  assign srcs_ready = &(~x_r.src_mask | ready_vec | (mont_stream ? early_vec : '0));
   assign mont_more = x_r.aux[AUX_MORE];
   assign cnt_sel = cnt_r[x_r.aux[AUX_CNT_LSB+:2]];
   assign cnt_dec = cnt_sel - count_t'(1);
@@ -811,6 +819,7 @@ module ipk_seq
   always_comb begin
     for (int index = 0; index < NUM_REGS; index++) begin
       ready_vec[index] = !pend_r[index];
+      early_vec[index] = stream_r[index] && (count_r[index] >= tgt_t'(EARLY_WORDS));
     end
   end
 
@@ -818,6 +827,7 @@ module ipk_seq
     if (!i_rst_n || (state_r == ST_SETUP)) begin
       for (int index = 0; index < NUM_REGS; index++) begin
         pend_r[index]   <= 1'b0;
+        stream_r[index] <= 1'b0;
         count_r[index]  <= '0;
         target_r[index] <= '0;
       end
@@ -832,6 +842,7 @@ module ipk_seq
         end
         if (dst_set && (x_r.dst_id == reg_id_t'(index))) begin
           pend_r[index]   <= (x_r.dst_words != '0);
+          stream_r[index] <= (x_r.cls == UC_MONT) && (train_idx_r == '0);
           count_r[index]  <= '0;
           target_r[index] <= x_r.dst_words;
         end else begin

@@ -435,15 +435,20 @@ def write_rom(prog, words, path, source):
 # -----------------------------------------------------------------------------
 # Static schedule
 # -----------------------------------------------------------------------------
-# Unit timing of the behavioral models; replace with the units' documented
-# cycle formulas when they are known.
-ARRAY_START = 2           # issue to first row
-ARRAY_PIPE = 16           # last row start to first result word
-ARRAY_WORD = 2            # cycles per result word (one thread slot)
-ALU_LAT = 3               # issue to first write
-N0_CYCLES = 130
-SYS_LAT = 8               # thread service latency besides the words
+# ALU lane: passes of each operation, and the lane's documented cycle counts.
+ALU_PASSES = {"subadd": 2, "modsub": 2, "halve": 2, "csub": 2,
+              "modadd": 3, "moddbl": 3}
+
+# Array: row spacing in slots, extra cells of a row and the cycles from the
+# last row start to the first result word, as measured on the array.
+ARRAY_SPACING = {"mm": 3, "mmx": 8, "mul": 2}
+ARRAY_PRE = {"mm": 1, "mmx": 6, "mul": 0}
+ARRAY_LEAD = 2
+ARRAY_PIPE = 24
+EARLY_WORDS = 2           # words of a one-operation train before a consumer
 COUNT_LAT = 3             # write strobe to scoreboard ready
+SYS_LAT = 8               # thread service latency besides the words
+LOAD_WORDS = 32
 
 
 def derived(s, e_bytes):
@@ -459,35 +464,55 @@ def derived(s, e_bytes):
             "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1)}
 
 
-def array_rows_cycles(op, rows, words, count):
+def array_rows_cycles(op, rows, words):
     if op == "mload":
         return 2 * words
-    cells = words + 4
-    return max(4 * rows, math.ceil(rows * cells * count / 8))
+    row_len = ARRAY_PRE[op] + words + 4
+    spacing = max(ARRAY_SPACING[op], -(-row_len // 16))
+    return 2 * spacing * rows
+
+
+def array_pipe(op, words):
+    return 32 + 2 * words if op == "mmx" else ARRAY_PIPE
+
+
+def alu_timing(mnem, words):
+    """Return (read cycles R, offset of the last final write, idle offset)."""
+    if mnem == "n0":
+        return 38, 37, 38
+    beats = -(-words // 2)
+    passes = ALU_PASSES.get(mnem, 1)
+    spacing = 5 if beats == 1 else max(beats, 6)
+    reads = (passes - 1) * spacing + beats
+    last = (passes - 1) * spacing + (words - 1) // 2 + 4
+    return reads, last, reads + 4
 
 
 def schedule(prog, opcode, s, e_bytes, error=False):
-    """Walk one program through the unit timing models and return the cycle
-    counts of each phase; input checks pass unless error is set."""
+    """Walk one program through the unit timing and return the execute cycle
+    count and the number of array products; input checks pass unless error is
+    set."""
     size = derived(s, e_bytes)
     inv_len = {code: name for name, code in LEN.items()}
 
     def words_of(code, imm):
         return imm if code == LEN_IMM else size[inv_len[code]]
 
-    ready = {}           # register id -> cycle its last write lands
-    array_free = 0       # next row start
+    ready = {}           # register id -> cycle it is complete
+    early = {}           # register id -> cycle an array consumer may start
+    rows_free = 0
+    write_free = 0
     array_done = 0
-    alu_free = 0
-    alu_done = 0
+    alu_start = 0        # first read of the last ALU operation
+    alu_reads = 0
+    alu_idle = 0
     win = 4
     counters = [0] * 4
-    pos = 0
     stack = []
     pc = 0
     t = 0
     exec_start = None
-    mm_count = 0
+    products = 0
     steps = 0
     while True:
         steps += 1
@@ -500,7 +525,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
         next_pc = pc + 1
         taken = False
 
-        def src_ready(key):
+        def src_ready(key, stream=False):
             if key not in ops:
                 return 0
             mode, reg_id, _, _ = ops[key]
@@ -509,13 +534,14 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 ids = range(reg_id, reg_id + (1 << win))
             elif mode == "pair":
                 ids = [reg_id, reg_id ^ 1]
-            return max(ready.get(i, 0) for i in ids) + COUNT_LAT
+            table = early if stream else ready
+            return max(min(table.get(i, 0), ready.get(i, 0)) for i in ids)
 
         if mnem in CTRL_OPS:
             if mnem in ("jf", "jnf", "ldwin", "ldswap"):
-                t = max(t, alu_done + 1)
+                t = max(t, alu_idle + 3)
             if mnem == "wait":
-                t = max(t, alu_done + 1, array_done + 1)
+                t = max(t, alu_idle + 3, array_done + 3)
             if mnem == "jmp":
                 next_pc, taken = fields["target"], True
             elif mnem == "call":
@@ -530,8 +556,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 if s <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
-                passed = mnem == "jnf"
-                if error == passed:
+                if error == (mnem == "jnf"):
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":
                 source = positional_source(fields["aux"] >> 2)
@@ -543,47 +568,49 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                     next_pc, taken = fields["target"], True
             elif mnem == "setwin":
                 win = fields["imm"]
-            elif mnem == "ldpos":
-                source = positional_source(fields["aux"] >> 2)
-                pos = win * (count_value(source, 0, size, win) - 1)
             t += 1
         elif mnem in ALU_OPS:
             words = words_of(fields["len"], fields["imm"])
-            start = max(t, alu_done + 1, *(src_ready(k) for k in "abc"))
+            issue = max(t, alu_start, *(src_ready(k) for k in "abcd"))
+            start = max(issue + 1, alu_start + alu_reads)
+            reads, last, idle = alu_timing(mnem, words)
+            alu_start, alu_reads, alu_idle = start, reads, start + idle
             if "d" in ops:
-                start = max(start, src_ready("d"))
-            cycles = N0_CYCLES if mnem == "n0" else math.ceil(words / 2)
-            alu_done = start + ALU_LAT + cycles
-            if "d" in ops:
-                ready[ops["d"][1]] = alu_done
-            t = start + 1
+                ready[ops["d"][1]] = start + last + COUNT_LAT
+                early[ops["d"][1]] = ready[ops["d"][1]]
+            t = issue + 1
         elif mnem in MONT_OPS:
             rows = words_of(fields["rows"], 0)
             words = words_of(fields["len"], fields["imm"])
-            start = max(t, array_free - 4, *(src_ready(k) for k in "ab"))
-            if "d" in ops:
-                start = max(start, src_ready("d"))
-            rows_start = max(start + ARRAY_START, array_free)
-            array_free = rows_start + array_rows_cycles(mnem, rows, words, 1)
-            written = rows + words if mnem == "mul" else s + 3
+            stream = mnem != "mload"
+            issue = max(t, rows_free - 8,
+                        *(src_ready(k, stream) for k in "ab"), src_ready("d"))
+            rows_start = max(issue + ARRAY_LEAD, rows_free)
+            rows_free = rows_start + array_rows_cycles(mnem, rows, words)
             if mnem == "mload":
-                array_done = max(array_done, array_free)
+                array_done = max(array_done, rows_free)
             else:
-                last = array_free + ARRAY_PIPE + ARRAY_WORD * (written - 1)
-                array_done = max(array_done + ARRAY_WORD * written, last)
-                ready[ops["d"][1]] = array_done
-                mm_count += 1
-            t = start + 1
+                written = rows + words if mnem == "mul" else s + 3
+                first = max(rows_free + array_pipe(mnem, words) - ARRAY_LEAD,
+                            write_free)
+                last = first + 2 * (written - 1)
+                write_free = last + 2
+                array_done = max(array_done, last)
+                d_id = ops["d"][1]
+                ready[d_id] = last + COUNT_LAT
+                early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
+                products += 1
+            t = issue + 1
         else:
-            start = max(t, alu_done + 1, array_done + 1)
+            start = max(t, alu_idle + 3, array_done + 3)
             if mnem == "store":
                 start = max(start, src_ready("d"))
             if mnem == "exec":
                 exec_start = start
             if mnem == "end":
-                return {"exec": start - exec_start, "products": mm_count,
+                return {"exec": start - exec_start, "products": products,
                         "status": positional_status(fields["imm"])}
-            blocking = {"load": 32, "rand": 1, "store": s}.get(mnem, 0)
+            blocking = {"load": LOAD_WORDS, "rand": 1, "store": s}.get(mnem, 0)
             t = start + 1 + (SYS_LAT + blocking if blocking else 0)
         pc = next_pc
         if taken:
@@ -609,8 +636,10 @@ def count_value(source, imm, size, win):
 
 
 REPORT_CASES = [
-    ("MODEXP", 0x01, [(2, 3), (4, 3), (16, 3), (32, 3), (64, 3), (32, 256)]),
-    ("DH", 0x02, [(2, 16), (4, 32), (16, 128), (32, 256), (64, 512)]),
+    ("MODEXP", 0x01, [(2, 3), (4, 3), (16, 3), (32, 3), (48, 3), (64, 3),
+                      (32, 256)]),
+    ("DH", 0x02, [(2, 16), (4, 32), (16, 128), (32, 32), (32, 256),
+                  (64, 512)]),
     ("MODMUL", 0x04, [(2, 16), (16, 128), (32, 256), (64, 512)]),
     ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
     ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),

@@ -28,7 +28,7 @@ module tb_seq_env
   // Model timing
   // ---------------------------------------------------------------------------
   localparam int ARRAY_START = 2;
-  localparam int ARRAY_PIPE = 16;
+  localparam int ARRAY_PIPE = 24;
   localparam int ARRAY_WORD = 2;
   localparam int ALU_LAT = 3;
   localparam int N0_CYCLES = 130;
@@ -95,7 +95,11 @@ module tb_seq_env
   // ---------------------------------------------------------------------------
   // Job data
   // ---------------------------------------------------------------------------
+  logic trace;
+  initial trace = $test$plusargs("trace");
+
   word64_t mem[4096];
+  longint last_write[4096];
   int operand_count;
   string operand_kind[MAX_OPERANDS];
   int operand_words[MAX_OPERANDS];
@@ -259,6 +263,7 @@ module tb_seq_env
   typedef struct {
     mont_issue_t issue;
     longint      start_at;
+    longint      compute_at;
   } train_t;
 
   typedef struct {
@@ -276,15 +281,47 @@ module tb_seq_env
   int modulus_words[4];
   word64_t chain_value[MONT_WORDS];
 
+  // Rows start spacing slots apart, bounded by the sixteen PEs for long rows
   function automatic longint rows_cycles(mont_issue_t issue);
-    longint rows, cells, count, by_rows, by_cells;
-    rows  = longint'(issue.rows);
-    cells = longint'(issue.words) + 4;
-    count = longint'(issue.count_m1) + 1;
+    longint spacing, row_len;
     if (issue.op == MONT_MLOAD) return 2 * longint'(issue.words);
-    by_rows  = 4 * rows;
-    by_cells = (rows * cells * count + 7) / 8;
-    return (by_rows > by_cells) ? by_rows : by_cells;
+    case (issue.op)
+      MONT_MM: begin
+        spacing = 3;
+        row_len = 1;
+      end
+      MONT_MMX: begin
+        spacing = 8;
+        row_len = 6;
+      end
+      default: begin
+        spacing = 2;
+        row_len = 0;
+      end
+    endcase
+    row_len = (row_len + longint'(issue.words) + 4) * (longint'(issue.count_m1) + 1);
+    if ((row_len + 15) / 16 > spacing) spacing = (row_len + 15) / 16;
+    return 2 * spacing * longint'(issue.rows);
+  endfunction
+
+  function automatic longint first_word_cycles(mont_issue_t issue);
+    if (issue.op == MONT_MMX) return rows_cycles(issue) + 32 + 2 * longint'(issue.words);
+    return rows_cycles(issue) + ARRAY_PIPE;
+  endfunction
+
+  // Operand words are taken when the array would stream them: B word j in
+  // slot j of row 0 and A digit i at the start of row i.
+  function automatic void check_read(opaddr_t base, int index, longint read_at, string name);
+    int addr;
+    addr = (int'(base) + index) % 4096;
+    if (last_write[addr] > read_at)
+      report($sformatf(
+             "array read %s word %0d at %0d before its write at %0d",
+             name,
+             index,
+             read_at,
+             last_write[addr]
+             ));
   endfunction
 
   // Word-serial Montgomery product, A digits over rows, M with m_words words
@@ -336,10 +373,12 @@ module tb_seq_env
     for (int index = 0; index < MONT_WORDS; index++) result[index] = t[index];
   endtask
 
-  task automatic array_start(input mont_issue_t issue);
+  task automatic array_compute(input mont_issue_t issue, input longint start_at);
     word64_t a[MONT_WORDS], b[MONT_WORDS], d[MONT_WORDS];
     int s, rows, words, written;
     longint first_at;
+    longint row_cycles;
+    row_cycles = rows_cycles(issue) / longint'(issue.rows == '0 ? 1 : issue.rows);
     s = int'(issue.words);
     rows = int'(issue.rows);
     words = int'(issue.words);
@@ -351,6 +390,10 @@ module tb_seq_env
       end
       case (issue.op)
         MONT_MLOAD: begin
+          for (int index = 0; index < words; index++) begin
+            check_read(issue.a_base[0], index, start_at, "modulus");
+          end
+          check_read(issue.b_base[0], 0, start_at, "n0");
           for (int index = 0; index < MONT_WORDS; index++) begin
             modulus[issue.mod_sel][index] =
                 (index < words) ? mem[(int'(issue.a_base[0]) + index) % 4096] : '0;
@@ -360,10 +403,14 @@ module tb_seq_env
           return;
         end
         MONT_MUL: begin
-          for (int index = 0; index < rows; index++)
-          a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
-          for (int index = 0; index < words; index++)
-          b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
+          for (int index = 0; index < rows; index++) begin
+            a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
+            check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
+          end
+          for (int index = 0; index < words; index++) begin
+            b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
+            check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
+          end
           for (int row = 0; row < rows; row++) begin
             logic [127:0] acc;
             acc = '0;
@@ -380,6 +427,12 @@ module tb_seq_env
             a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
             b[index] = issue.b_chain ? chain_value[index] :
                 mem[(int'(issue.b_base[op_index]) + index) % 4096];
+            if (index < rows) begin
+              check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
+            end
+            if (!issue.b_chain) begin
+              check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
+            end
           end
           check_bounds(issue, a, b);
           montgomery(a, b, rows, s + 3, int'(issue.mod_sel), issue.op == MONT_MMX,
@@ -390,7 +443,8 @@ module tb_seq_env
       if (op_index == 0) begin
         for (int index = 0; index < MONT_WORDS; index++) chain_value[index] = d[index];
       end
-      first_at = cycle + rows_cycles(issue) + ARRAY_PIPE;
+      first_at = start_at + first_word_cycles(issue);
+      if (first_at <= cycle) first_at = cycle + 1;
       for (int index = 0; index < written; index++) begin
         write_t entry;
         entry.addr = opaddr_t'(int'(issue.d_base[op_index]) + index);
@@ -463,6 +517,7 @@ module tb_seq_env
                    ));
           for (int index = 0; index < operand_words[next_operand]; index++) begin
             mem[(int'(request.base)+index)%4096] = operand_data[next_operand][index];
+            last_write[(int'(request.base)+index)%4096] = cycle;
           end
           next_operand++;
         end
@@ -471,6 +526,7 @@ module tb_seq_env
       SYS_RAND: begin
         for (int index = 0; index < int'(request.words); index++) begin
           mem[(int'(request.base)+index)%4096] = rand_data[next_rand];
+          last_write[(int'(request.base)+index)%4096] = cycle;
           next_rand++;
         end
         if (next_rand > rand_count) report($sformatf("entropy beyond the job's words"));
@@ -579,6 +635,7 @@ module tb_seq_env
             addr = opaddr_t'(int'(alu_dest) + alu_write_index % alu_words);
             mem[addr] = alu_result[(alu_write_index%alu_words)*64+:64];
             if (alu_write_index < alu_write_total - alu_words) mem[addr] = ~mem[addr];
+            last_write[addr] = cycle;
             alu_wr_valid[port] <= 1'b1;
             alu_wr_addr[port]  <= addr;
             alu_write_index++;
@@ -598,15 +655,19 @@ module tb_seq_env
         entry.issue = mont;
         entry.start_at = (cycle + ARRAY_START > rows_free) ? cycle + ARRAY_START : rows_free;
         rows_free = entry.start_at + rows_cycles(mont);
+        entry.compute_at = entry.start_at + 1 +
+            ((rows_cycles(mont) > 2 * longint'(mont.words) + 6) ? rows_cycles(mont) :
+             2 * longint'(mont.words) + 6);
         train_queue.push_back(entry);
       end
-      if (train_queue.size() != 0 && train_queue[0].start_at <= cycle) begin
-        array_start(train_queue[0].issue);
+      if (train_queue.size() != 0 && train_queue[0].compute_at <= cycle) begin
+        array_compute(train_queue[0].issue, train_queue[0].start_at);
         void'(train_queue.pop_front());
       end
       if (write_fifo.size() != 0 && write_fifo[0].ready_at <= cycle &&
           cycle >= last_array_write + ARRAY_WORD) begin
         mem[write_fifo[0].addr] = write_fifo[0].data;
+        last_write[write_fifo[0].addr] = cycle;
         arr_wr_valid <= 1'b1;
         arr_wr_addr  <= write_fifo[0].addr;
         last_array_write = cycle;
@@ -626,8 +687,7 @@ module tb_seq_env
   // ---------------------------------------------------------------------------
   int fd;
   string vector_path;
-  logic trace;
-  initial trace = $test$plusargs("trace");
+
 
   function automatic int read_hex(int handle);
     longint unsigned value;
@@ -702,7 +762,10 @@ module tb_seq_env
       @(posedge i_clk iff i_go);
       o_loaded = 1'b0;
       o_done   = 1'b0;
-      for (int index = 0; index < 4096; index++) mem[index] = '0;
+      for (int index = 0; index < 4096; index++) begin
+        mem[index] = '0;
+        last_write[index] = 0;
+      end
       next_operand = 0;
       next_rand = 0;
       stored_words = 0;
