@@ -130,7 +130,6 @@ module ipk_thread
   status_e                  status_r;
   logic                     error_r;
   logic                     exec_phase_r;
-  logic                     seq_running_r;
   logic        [      12:0] slot_mod_bits_r;
   logic        [      12:0] slot_aux_bits_r;
   slack_t                   slack_r;
@@ -215,7 +214,7 @@ module ipk_thread
   assign svc_active    = (job_r == J_RUN) && !error_r;
 
   // A parity error ends the job at any point of load or execute.
-  assign fault_now = i_perr && (job_r == J_RUN) && seq_running_r;
+  assign fault_now = i_perr && (job_r == J_RUN);
 
   ipk_thread_svc u_svc (
       .i_clk           (i_clk),
@@ -358,7 +357,6 @@ module ipk_thread
       status_r           <= ST_OK;
       error_r            <= 1'b0;
       exec_phase_r       <= 1'b0;
-      seq_running_r      <= 1'b0;
       slot_mod_bits_r    <= '0;
       slot_aux_bits_r    <= '0;
       words_r            <= '0;
@@ -490,10 +488,9 @@ module ipk_thread
             if (status_r != ST_OK) begin
               job_r <= J_DONE;
             end else begin
-              start_r       <= 1'b1;
-              seq_running_r <= 1'b1;
-              slack_r       <= '0;
-              job_r         <= J_RUN;
+              start_r <= 1'b1;
+              slack_r <= '0;
+              job_r   <= J_RUN;
             end
           end
         end
@@ -505,8 +502,7 @@ module ipk_thread
           end
           // A parity error in the cycle of SYS_END still withholds the result.
           if (end_accept) begin
-            exec_phase_r  <= 1'b0;
-            seq_running_r <= 1'b0;
+            exec_phase_r <= 1'b0;
             if (fault_now) begin
               status_r <= ST_FAULT;
               job_r    <= J_DONE;
@@ -532,8 +528,7 @@ module ipk_thread
 
         J_ABORT: begin
           if (idle_ack_seen_r && service_idle) begin
-            seq_running_r <= 1'b0;
-            job_r         <= J_DONE;
+            job_r <= J_DONE;
           end
         end
 
