@@ -279,17 +279,17 @@ module tb_alu;
     if (traffic_on && cycle >= traffic_start) begin
       step = cycle - traffic_start;
       if (traffic_mode == 1) begin
-        bank0 = (traffic_base[0] + 2 * step) % OPMEM_BANKS;
-        bank1 = (traffic_base[1] + 2 * step + 9) % OPMEM_BANKS;
-        bank2 = (traffic_base[2] + 2 * step + 1) % OPMEM_BANKS;
+        bank0 = (32'(traffic_base[0]) + 2 * step) % OPMEM_BANKS;
+        bank1 = (32'(traffic_base[1]) + 2 * step + 9) % OPMEM_BANKS;
+        bank2 = (32'(traffic_base[2]) + 2 * step + 1) % OPMEM_BANKS;
         want0 = step % 3 != 2;
         want1 = step % 4 == 1;
         want2 = step % 5 == 0;
       end else begin
         random = mix(traffic_group, step);
-        bank0  = random[3:0];
-        bank1  = random[7:4];
-        bank2  = random[11:8];
+        bank0  = 32'(random[3:0]);
+        bank1  = 32'(random[7:4]);
+        bank2  = 32'(random[11:8]);
         want0  = random[13:12] != 2'b00;
         want1  = random[15:14] == 2'b11;
         want2  = random[17:16] == 2'b11;
@@ -374,7 +374,7 @@ module tb_alu;
     set_flag(vec.flag_in[0]);
     write_count  = 0;
     write_low    = vec.op.d_base;
-    write_high   = vec.op.d_base + (vec.op.op == ALU_N0 ? 1 : vec.op.words - 1);
+    write_high   = vec.op.d_base + opaddr_t'(vec.op.op == ALU_N0 ? 1 : 32'(vec.op.words) - 1);
     watch_writes = 1'b1;
     if (vec.stall != 0) begin
       traffic_base[0] = vec.op.a_base;

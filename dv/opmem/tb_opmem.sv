@@ -351,7 +351,7 @@ module tb_opmem;
       alu_wr_valid[1] = $urandom_range(99) < traffic_level;
       tp_addr         = random_addr();
       tp_wdata        = {$urandom, $urandom};
-      tp_we           = $urandom_range(1);
+      tp_we           = 1'($urandom_range(1));
       tp_valid        = $urandom_range(99) < traffic_level;
     end
   end
@@ -456,7 +456,7 @@ module tb_opmem;
     tp_access(1'b1, 12'h5A5, 64'h0123_4567_89AB_CDEF);
     tp_access(1'b0, 12'h5A5, '0);
     for (int word = 0; word < OPMEM_WORDS; word++) begin
-      if (word != 12'h5A5) tp_access(1'b0, opaddr_t'(word), '0);
+      if (word != 32'h5A5) tp_access(1'b0, opaddr_t'(word), '0);
     end
     repeat (4) @(posedge clk);
     check_case("first_access_and_zero_fill", errors_before);
@@ -518,7 +518,7 @@ module tb_opmem;
       alu_rd_addr[req-M_ALU_RD]  = addr;
     end else begin
       tp_valid = 1'b1;
-      tp_we    = $urandom_range(1);
+      tp_we    = 1'($urandom_range(1));
       tp_addr  = addr;
       tp_wdata = data;
     end
