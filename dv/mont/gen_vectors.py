@@ -79,9 +79,10 @@ def check_mmx(a, b, modulus, rows, result):
 # Command writer
 # -----------------------------------------------------------------------------
 class Stream:
-    def __init__(self, thread, rng):
+    def __init__(self, thread, rng, vrng):
         self.thread = thread
         self.rng = rng
+        self.vrng = vrng
         self.lines = []
         self.next_free = 0
         self.expect = {}
@@ -198,13 +199,13 @@ def mmx_b(rng, modulus, corner=None):
 # Groups
 # -----------------------------------------------------------------------------
 def group_train(st, op, words, count, kind="random", corners=None, sync=True, mod=None):
-    rng = st.rng
-    modulus = mod if mod is not None else random_modulus(rng, words, kind)
+    rng, vrng = st.rng, st.vrng
+    modulus = mod if mod is not None else random_modulus(vrng, words, kind)
     regs = words + 3
     if op == OP_MUL:
         rows = rng.randrange(1, words + 5)
-        a_vals = [rng.getrandbits(WORD * rows) for _ in range(count)]
-        b_vals = [rng.getrandbits(WORD * words) for _ in range(count)]
+        a_vals = [vrng.getrandbits(WORD * rows) for _ in range(count)]
+        b_vals = [vrng.getrandbits(WORD * words) for _ in range(count)]
         if corners:
             a_vals = [(1 << (WORD * rows)) - 1] * count
             b_vals = [(1 << (WORD * words)) - 1] * count
@@ -231,27 +232,21 @@ def group_train(st, op, words, count, kind="random", corners=None, sync=True, mo
         corner_a = corner_b = None
         if corners:
             corner_a, corner_b = corners[m % len(corners)]
+        # A squaring reads A and B from one register; for MMX both are below N
+        square = rng.randrange(4) == 0 and not corners
         if op == OP_MM:
-            a_val = mm_operand(rng, modulus, words, corner_a)
-            b_val = mm_operand(rng, modulus, words, corner_b)
+            a_val = mm_operand(vrng, modulus, words, corner_a)
+            b_val = a_val if square else mm_operand(vrng, modulus, words, corner_b)
             result = ref_mm(a_val, b_val, scaled_modulus(modulus), words, rows)
             check_mm(a_val, b_val, modulus, words, result)
         else:
-            a_val = mmx_a(rng, modulus, words, rows, corner_a)
-            b_val = mmx_b(rng, modulus, corner_b)
+            a_val = mmx_b(vrng, modulus) if square else mmx_a(vrng, modulus, words, rows, corner_a)
+            b_val = a_val if square else mmx_b(vrng, modulus, corner_b)
             result = ref_mmx(a_val, b_val, modulus, rows)
             check_mmx(a_val, b_val, modulus, rows, result)
-        square = rng.randrange(4) == 0 and a_val < (1 << (WORD * rows)) and (
-            op == OP_MM or a_val < modulus)
         a_b.append(st.alloc(regs))
         st.load(a_b[-1], a_val, regs)
-        if square and op == OP_MM:
-            b_val = a_val
-            result = ref_mm(a_val, a_val, scaled_modulus(modulus), words, rows)
-            b_b.append(a_b[-1])
-        elif square and a_val < modulus:
-            b_val = a_val
-            result = ref_mmx(a_val, a_val, modulus, rows)
+        if square:
             b_b.append(a_b[-1])
         else:
             b_b.append(st.alloc(regs))
@@ -265,16 +260,16 @@ def group_train(st, op, words, count, kind="random", corners=None, sync=True, mo
 
 def group_chain(st, words, producer_count):
     """A k = 2 or 4 producer feeding k = 1 consumers that read its results."""
-    rng = st.rng
-    modulus = random_modulus(rng, words)
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
     nhat = scaled_modulus(modulus)
     regs = words + 3
     rows = words + 3
     sel = st.mload(modulus, True)
     a_b, b_b, d_b, results = [], [], [], []
     for _ in range(producer_count):
-        a_val = mm_operand(rng, modulus, words)
-        b_val = mm_operand(rng, modulus, words)
+        a_val = mm_operand(vrng, modulus, words)
+        b_val = mm_operand(vrng, modulus, words)
         a_b.append(st.alloc(regs))
         b_b.append(st.alloc(regs))
         d_b.append(st.alloc(regs))
@@ -296,8 +291,8 @@ def group_chain(st, words, producer_count):
 
 def group_stream(st, words, count, ident):
     """Independent MMs back to back, for the completion period."""
-    rng = st.rng
-    modulus = random_modulus(rng, words)
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
     nhat = scaled_modulus(modulus)
     regs = words + 3
     rows = words + 3
@@ -305,8 +300,8 @@ def group_stream(st, words, count, ident):
     st.sync()
     st.lines.append(f"G {st.thread} {ident}")
     for _ in range(count):
-        a_val = mm_operand(rng, modulus, words)
-        b_val = mm_operand(rng, modulus, words)
+        a_val = mm_operand(vrng, modulus, words)
+        b_val = mm_operand(vrng, modulus, words)
         a_base, b_base, d_base = st.alloc(regs), st.alloc(regs), st.alloc(regs)
         st.load(a_base, a_val, regs)
         st.load(b_base, b_val, regs)
@@ -318,13 +313,13 @@ def group_stream(st, words, count, ident):
 
 def group_dependent(st, words, count, ident):
     """Squaring chain, each MM issued once the previous result is written."""
-    rng = st.rng
-    modulus = random_modulus(rng, words)
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
     nhat = scaled_modulus(modulus)
     regs = words + 3
     rows = words + 3
     sel = st.mload(modulus, True)
-    value = mm_operand(rng, modulus, words)
+    value = mm_operand(vrng, modulus, words)
     regs_pair = [st.alloc(regs), st.alloc(regs)]
     st.load(regs_pair[0], value, regs)
     st.sync()
@@ -346,9 +341,10 @@ def max_count(op, words):
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
-def build(seed, long_run):
+def build(seed, values, long_run):
     rng = random.Random(seed)
-    streams = [Stream(0, random.Random(seed * 2 + 1)), Stream(1, random.Random(seed * 2 + 2))]
+    streams = [Stream(t, random.Random(seed * 2 + 1 + t), random.Random(values * 2 + 1 + t))
+               for t in range(2)]
     sizes = [2, 3, 4, 9, 16, 17, 32, 33, 64]
     corner_pairs = [("zero", None), ("one", "one"), ("nm1", "nm1"), ("xm1", "xm1"),
                     ("near_x", "nm1"), (None, "zero")]
@@ -403,12 +399,15 @@ def build(seed, long_run):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--values", type=int, default=1,
+                        help="seed of the operand values; shapes and addresses follow --seed")
     parser.add_argument("--long", type=int, default=0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    streams = build(args.seed, args.long != 0)
+    streams = build(args.seed, args.values, args.long != 0)
     with open(args.out, "w") as handle:
-        handle.write(f"# generated by dv/mont/gen_vectors.py --seed {args.seed} --long {args.long}\n")
+        handle.write(f"# generated by dv/mont/gen_vectors.py --seed {args.seed} "
+                     f"--values {args.values} --long {args.long}\n")
         for st in streams:
             for line in st.lines:
                 handle.write(line + "\n")

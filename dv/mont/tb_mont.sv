@@ -228,6 +228,29 @@ module tb_mont;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Access trace, compared between runs by the make target
+  // ---------------------------------------------------------------------------
+  int trace_fd = 0;
+
+  always @(posedge clk) begin
+    if (trace_fd != 0 && rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        if (issue_valid[t] && issue_ready[t]) begin
+          $fdisplay(trace_fd, "%0d %0d issue", t, cycle);
+        end
+        for (int port = 0; port < 2; port++) begin
+          if (rd_valid[t][port]) begin
+            $fdisplay(trace_fd, "%0d %0d read %03h", t, cycle, rd_addr[t][port]);
+          end
+        end
+        if (wr_valid[t]) begin
+          $fdisplay(trace_fd, "%0d %0d write %03h", t, cycle, wr_addr[t]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Measured streams
   // ---------------------------------------------------------------------------
   int              group_id  [NT];
@@ -375,6 +398,13 @@ module tb_mont;
       $fatal(1, "missing +vectors=FILE");
     end
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("trace=%s", path)) begin
+      trace_fd = $fopen(path, "w");
+      if (trace_fd == 0) begin
+        $fatal(1, "cannot write %s", path);
+      end
+    end
+    void'($value$plusargs("vectors=%s", path));
     read_commands(path);
     issue_valid = '0;
     issue       = '0;
@@ -417,6 +447,9 @@ module tb_mont;
     if (spacing_max != 0) begin
       $display("PERF thread 0: 2048-bit MM row starts %0d to %0d cycles apart", spacing_min,
                spacing_max);
+    end
+    if (trace_fd != 0) begin
+      $fclose(trace_fd);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -4,12 +4,30 @@
 
 MONT_SEED  ?= 11
 MONT_BUILD := $(BUILD)/mont
+MONT_GEN   := $(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG)
 
 UNIT_TESTS += test-mont
 
 .PHONY: test-mont formal-mont
+
+# The second run changes every operand value and the third drops thread 1.
+# Their access traces must match the first run cycle for cycle.
 test-mont:
 	mkdir -p $(MONT_BUILD)
-	$(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG) --out $(MONT_BUILD)/vectors.txt
-	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim.log,+vectors=$(MONT_BUILD)/vectors.txt)
-	@grep -E "^PERF|passed," $(MONT_BUILD)/sim.log
+	$(MONT_GEN) --values 1 --out $(MONT_BUILD)/vectors.txt
+	$(MONT_GEN) --values 2 --out $(MONT_BUILD)/vectors_values.txt
+	grep -v '^[PISEG] 1 ' $(MONT_BUILD)/vectors.txt > $(MONT_BUILD)/vectors_alone.txt
+	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim.log,+vectors=$(MONT_BUILD)/vectors.txt +trace=$(MONT_BUILD)/trace.txt)
+	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_values.log,+vectors=$(MONT_BUILD)/vectors_values.txt +trace=$(MONT_BUILD)/trace_values.txt)
+	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_alone.log,+vectors=$(MONT_BUILD)/vectors_alone.txt +trace=$(MONT_BUILD)/trace_alone.txt)
+	cmp $(MONT_BUILD)/trace.txt $(MONT_BUILD)/trace_values.txt
+	grep '^0 ' $(MONT_BUILD)/trace.txt | cmp - $(MONT_BUILD)/trace_alone.txt
+	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(MONT_BUILD)/sim_fv.log,)
+	@grep -E "^PERF|passed," $(MONT_BUILD)/sim.log $(MONT_BUILD)/sim_values.log \
+	  $(MONT_BUILD)/sim_alone.log $(MONT_BUILD)/sim_fv.log
+	@echo "test-mont: access traces equal across operand values and with thread 1 idle"
+
+# Bounded proofs of the result property at 8-bit words, see doc/design/mont.rst
+formal-mont:
+	mkdir -p $(MONT_BUILD)/formal
+	cd $(MONT_BUILD)/formal && sby -f $(CURDIR)/formal/mont/mont.sby

@@ -1,0 +1,10 @@
+rtl/ipk_pkg.sv
+rtl/ipk_mont_pkg.sv
+rtl/ipk_ram_sp.sv
+rtl/ipk_mul64.sv
+rtl/ipk_mont_pe.sv
+rtl/ipk_mont_feed.sv
+rtl/ipk_mont_out.sv
+rtl/ipk_mont_array.sv
+formal/mont/fv_mont.sv
+dv/mont/tb_mont_fv.sv

@@ -1,0 +1,248 @@
+// =============================================================================
+// fv_mont.sv : Montgomery array result property at small size
+// =============================================================================
+
+module fv_mont
+  import ipk_pkg::*;
+#(
+    parameter  int unsigned FV_WORD_W = 8,
+    parameter  int unsigned FV_NUM_PE = 2,
+    parameter  int unsigned FV_WORDS  = 2,
+    parameter  int unsigned FV_ROWS   = 2,
+    parameter  bit          FV_MMX    = 1'b1,
+    parameter  int unsigned FV_BOUND  = 220,
+    localparam int unsigned W         = FV_WORD_W,
+    localparam int unsigned REG       = FV_WORDS + 3,
+    localparam int unsigned MW        = FV_WORDS + 2
+) (
+    input logic                  i_clk,
+    input logic [FV_WORDS*W-1:0] i_n,
+    input logic [       2*W-1:0] i_n0,
+    input logic [     REG*W-1:0] i_a,
+    input logic [     REG*W-1:0] i_b
+);
+
+  localparam int unsigned X_BITS = W * (FV_WORDS + 2) + W / 4;
+  localparam int unsigned R_BITS = FV_MMX ? W * FV_ROWS : W * (FV_WORDS + 3);
+  localparam int unsigned OUT_BITS = W * (FV_WORDS + 2) + 1;
+  localparam opaddr_t MOD_BASE = 12'h000;
+  localparam opaddr_t N0_BASE = 12'h010;
+  localparam opaddr_t A_BASE = 12'h020;
+  localparam opaddr_t B_BASE = 12'h040;
+  localparam opaddr_t D_BASE = 12'h060;
+
+  typedef logic [W-1:0] fword_t;
+
+  // ---------------------------------------------------------------------------
+  // Operands, held from the first cycle
+  // ---------------------------------------------------------------------------
+  logic [           7:0] cycle_r = '0;
+  logic [FV_WORDS*W-1:0] n_r;
+  logic [       2*W-1:0] n0_r;
+  logic [     REG*W-1:0] a_r;
+  logic [     REG*W-1:0] b_r;
+  logic [      MW*W-1:0] nhat;
+  logic                  rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_r != 8'hff) begin
+      cycle_r <= cycle_r + 8'd1;
+    end
+    if (cycle_r == '0) begin
+      n_r  <= i_n;
+      n0_r <= i_n0;
+      a_r  <= i_a;
+      b_r  <= i_b;
+    end
+  end
+
+  assign rst_n = (cycle_r > 8'd1);
+  assign nhat  = (MW * W)'(n0_r) * (MW * W)'(n_r);
+
+  // ---------------------------------------------------------------------------
+  // Array, thread 0 only
+  // ---------------------------------------------------------------------------
+  logic        [NUM_THREADS-1:0]               issue_valid;
+  logic        [NUM_THREADS-1:0]               issue_ready;
+  mont_issue_t [NUM_THREADS-1:0]               issue;
+  logic        [NUM_THREADS-1:0]               idle;
+  logic        [NUM_THREADS-1:0][  1:0]        rd_valid;
+  opaddr_t     [NUM_THREADS-1:0][  1:0]        rd_addr;
+  logic        [NUM_THREADS-1:0][  1:0][W-1:0] rd_data;
+  logic        [NUM_THREADS-1:0]               wr_valid;
+  opaddr_t     [NUM_THREADS-1:0]               wr_addr;
+  logic        [NUM_THREADS-1:0][W-1:0]        wr_data;
+  logic        [NUM_THREADS-1:0]               clear_busy;
+
+  ipk_mont_array #(
+      .WORD_W    (W),
+      .NUM_PE    (FV_NUM_PE),
+      .MAX_WORDS (FV_WORDS),
+      .LINK_DEPTH(16)
+  ) u_array (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_issue_valid(issue_valid),
+      .o_issue_ready(issue_ready),
+      .i_issue      (issue),
+      .o_idle       (idle),
+      .o_rd_valid   (rd_valid),
+      .o_rd_addr    (rd_addr),
+      .i_rd_data    (rd_data),
+      .o_wr_valid   (wr_valid),
+      .o_wr_addr    (wr_addr),
+      .o_wr_data    (wr_data),
+      .i_clear      ('0),
+      .o_clear_busy (clear_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Operand memory of thread 0
+  // ---------------------------------------------------------------------------
+  function automatic fword_t mem_word(opaddr_t addr);
+    if (addr >= MOD_BASE && addr < MOD_BASE + opaddr_t'(MW)) begin
+      return FV_MMX ? ((addr - MOD_BASE < opaddr_t'(FV_WORDS)) ? n_r[(addr-MOD_BASE)*W+:W] : '0)
+                    : nhat[(addr-MOD_BASE)*W+:W];
+    end
+    if (addr == N0_BASE) begin
+      return n0_r[W-1:0];
+    end
+    if (addr >= A_BASE && addr < A_BASE + opaddr_t'(REG)) begin
+      return a_r[(addr-A_BASE)*W+:W];
+    end
+    if (addr >= B_BASE && addr < B_BASE + opaddr_t'(REG)) begin
+      return b_r[(addr-B_BASE)*W+:W];
+    end
+    return '0;
+  endfunction
+
+  fword_t rd_stage_r[  2];
+  fword_t result_r  [REG];
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < 2; port++) begin
+      rd_stage_r[port] <= mem_word(rd_addr[0][port]);
+      rd_data[0][port] <= rd_stage_r[port];
+      rd_data[1][port] <= '0;
+    end
+    if (wr_valid[0] && wr_addr[0] >= D_BASE && wr_addr[0] < D_BASE + opaddr_t'(REG)) begin
+      result_r[wr_addr[0]-D_BASE] <= wr_data[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue: load the modulus entry, then one operation
+  // ---------------------------------------------------------------------------
+  logic [1:0] step_r;
+  logic       done_r;
+
+  always_comb begin
+    issue_valid = '0;
+    issue       = '0;
+    if (step_r == 2'd0) begin
+      issue_valid[0]     = 1'b1;
+      issue[0].op        = MONT_MLOAD;
+      issue[0].words     = wcount_t'(FV_MMX ? FV_WORDS : MW);
+      issue[0].a_base[0] = MOD_BASE;
+      issue[0].b_base[0] = N0_BASE;
+    end else if (step_r == 2'd1) begin
+      issue_valid[0]     = 1'b1;
+      issue[0].op        = FV_MMX ? MONT_MMX : MONT_MM;
+      issue[0].words     = wcount_t'(FV_WORDS);
+      issue[0].rows      = wcount_t'(FV_ROWS);
+      issue[0].a_base[0] = A_BASE;
+      issue[0].b_base[0] = B_BASE;
+      issue[0].d_base[0] = D_BASE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      step_r <= '0;
+      done_r <= 1'b0;
+    end else begin
+      if (issue_valid[0] && issue_ready[0]) begin
+        step_r <= step_r + 2'd1;
+      end
+      if (step_r == 2'd2 && idle[0]) begin
+        done_r <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Property
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NB = W * FV_WORDS;
+
+  logic [REG*W-1:0] product;
+  logic [   NB-1:0] a_mod;
+  logic [   NB-1:0] b_mod;
+  logic [   NB-1:0] p_mod;
+  logic [   NB-1:0] r_mod;
+  logic [ 2*NB-1:0] left;
+  logic [ 2*NB-1:0] right;
+  logic             input_ok;
+  logic             result_ok;
+
+  always_comb begin
+    for (int i = 0; i < REG; i++) begin
+      product[i*W+:W] = result_r[i];
+    end
+  end
+
+  // P * R and A * B, both reduced modulo N
+  assign a_mod = NB'(a_r % (REG * W)'(n_r));
+  assign b_mod = NB'(b_r % (REG * W)'(n_r));
+  assign p_mod = NB'(product % (REG * W)'(n_r));
+  assign r_mod = NB'(((R_BITS + 1)'(1) << R_BITS) % (R_BITS + 1)'(n_r));
+  assign left  = ((2 * NB)'(p_mod) * (2 * NB)'(r_mod)) % (2 * NB)'(n_r);
+  assign right = ((2 * NB)'(a_mod) * (2 * NB)'(b_mod)) % (2 * NB)'(n_r);
+
+  // Odd modulus, n0 = -N^-1 mod 2^(2W), and the input bounds of the operation
+  always_comb begin
+    input_ok = n_r[0] && (((2 * W)'(n0_r) * (2 * W)'(n_r)) == {(2 * W) {1'b1}});
+    if (FV_MMX) begin
+      input_ok = input_ok && ((REG * W)'(b_r) < (REG * W)'(n_r));
+      if (FV_ROWS == FV_WORDS) begin
+        input_ok = input_ok && ((REG * W)'(a_r) < (REG * W)'(n_r));
+      end else begin
+        input_ok = input_ok && ((REG * W)'(a_r) < ((REG * W)'(1) << X_BITS));
+      end
+    end else begin
+      input_ok = input_ok && ((REG * W)'(a_r) < ((REG * W)'(1) << X_BITS))
+              && ((REG * W)'(b_r) < ((REG * W)'(1) << X_BITS));
+    end
+  end
+
+  always_comb begin
+    if (FV_MMX) begin
+      result_ok = (product < (REG * W)'(n_r)) && (left == right);
+    end else begin
+      result_ok = (product < ((REG * W)'(1) << OUT_BITS)) && (left == right);
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (cycle_r != '0) begin
+      assume (input_ok);
+    end
+    if (rst_n && done_r) begin
+      assert (result_ok);
+    end
+    if (cycle_r >= 8'(FV_BOUND)) begin
+      assert (done_r);
+    end
+  end
+`else
+  a_result :
+  assert property (@(posedge i_clk) done_r |-> result_ok)
+  else $error("array result wrong at small size");
+
+  a_finished :
+  assert property (@(posedge i_clk) (cycle_r >= 8'(FV_BOUND)) |-> done_r)
+  else $error("array did not finish within %0d cycles", FV_BOUND);
+`endif
+
+endmodule
