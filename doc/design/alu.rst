@@ -341,3 +341,28 @@ The cases are listed below.
      - array reads and writes driven onto the lane's banks, or dense
        pseudo-random array traffic for every operation, each case run twice
        with different data, equal counts and correct results required
+
+Results
+=======
+
+The runs below were made on the lane at its current state. Both benches also
+build and pass in Verilator 5 with assertions enabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make test-alu``
+     - 1080 cases passed, 0 failed
+   * - ``make test-alu LONG=1``
+     - 1836 cases passed, 0 failed
+   * - the simulator with random register start values
+     - 1080 cases passed, 0 failed
+   * - synthesis of the lane with one partition, RAM banks as black boxes,
+       slow corner
+     - 2.78 ns met, and 2.4 ns met as well, by the layout estimate
+
+No layout of the lane has been made, and no formal proof covers it.
+

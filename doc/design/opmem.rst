@@ -221,3 +221,30 @@ The cases are listed below.
        port, then healed by a write
    * - ``reset_in_traffic``
      - reset for three cycles during random traffic, then traffic again
+
+Results
+=======
+
+The runs below were made on the partition at its current state. The bench
+also builds and passes in Verilator 5 with assertions enabled, and every line
+of ``ipk_opmem`` is reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - ``make test-opmem``
+     - 10 cases passed, 0 failed
+   * - ``make test-opmem LONG=1``, bench seeds 1 to 5
+     - 10 cases passed, 0 failed, in every run
+   * - the simulator with random register start values
+     - 10 cases passed, 0 failed
+   * - synthesis with the ALU lane, RAM banks as black boxes, slow corner
+     - 2.78 ns met by the layout estimate
+
+The RAM banks have not yet been mapped to the PDK's macros in synthesis, so
+the path from the bank arbitration to the macro pins is timed against an
+assumed macro setup only.
+
