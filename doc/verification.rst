@@ -154,6 +154,9 @@ comment. The commands are listed below.
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
      - flip the bit in every live word of the busy thread's partition
+   * - ``CHECK_ERROR_OVERLAP count``
+     - an error beat since the test began met at least this many other
+       reads of its thread outstanding
    * - ``EXPECT_EQUAL_COUNTS group``
      - both counts equal across the group
    * - ``REPORT_RATE short long products label limit``
@@ -249,9 +252,9 @@ tests are listed below with their seeds.
      - SLVERR and DECERR on a descriptor fetch, other queues go on
    * - operand_error
      - 118
-     - SLVERR and DECERR on the first burst of a 1,536-byte input with later
-       bursts outstanding while the other thread is busy, then a job of
-       another queue on the same thread
+     - SLVERR and DECERR on the first beat of a 1,536-byte input whose base
+       takes three bursts, with the later bursts outstanding while the other
+       thread is busy, then a job of another queue on the same thread
    * - write_error
      - 119
      - SLVERR and DECERR on a result write
@@ -362,7 +365,7 @@ against the running script.
    * - ``wlast``
      - set on the last beat of each write burst only
    * - outstanding reads
-     - at most eight
+     - at most eight, and at most four for the IDs of one thread
    * - reset
      - every valid and ready output and ``o_irq`` low from the first edge of
        a reset, and AWREADY, WREADY and ARREADY of both register ports high in

@@ -645,16 +645,18 @@ def test_operand_error(script):
         busy = busy_job(script, 2, 64, 64)
         script.doorbell(2)
         script.wait_any_busy()
-        script.comment("error on the first burst of a 1,536-byte input, later bursts outstanding")
+        script.comment("error on the first beat of a 1,536-byte input, later bursts outstanding")
         n_bytes = 512
         modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
-        src = script.alloc(3 * n_bytes, align=16, skew=False)
-        script.err_inject("RD", src, src + 256, resp)
+        # The base starts 8 bytes into a beat, so its read takes three bursts.
+        src = script.alloc(3 * n_bytes + 16, align=16, skew=False) + 8
+        script.err_inject("RD", src, src + 8, resp)
         desc = script.job(0, m.OP_MODEXP, n_bytes, n_bytes,
                           [be(3, n_bytes), be(nums.random_exponent(rng, n_bytes), n_bytes), be(modulus, n_bytes)],
                           src=src)
         script.doorbell(0)
         script.complete(together={0: 1}, timeout=POLL_TIMEOUT, queues=[0])
+        script.emit("CHECK_ERROR_OVERLAP", 1)
         script.comment("next job from another queue on the same thread")
         modulus = nums.random_odd_modulus(rng, 8 * 48)
         modexp_job(script, 1, m.OP_MODEXP, 48, nums.random_below(rng, modulus), 0x10001, modulus, 3)
@@ -881,13 +883,13 @@ DEFAULT = [
 ]
 
 LONG = [
+    ("long_mm_rate", 204, "Montgomery product time at 2,048 bits", lambda s: test_mm_rate(s, 2048, 240)),
     ("long_modexp", 201, "MODEXP at 1,536, 2,048, 3,072 and 4,096 bits",
      lambda s: test_modexp(s, (192, 256, 384, 512), 1, {192: 192, 256: 256, 384: 384, 512: 512})),
     ("long_dh", 202, "DH at 1,536, 2,048, 3,072 and 4,096 bits",
      lambda s: test_dh(s, (1536, 2048, 3072, 4096), 1)),
     ("long_dh_timing", 203, "DH cycle counts at 2,048 bits over 50 keys, other thread idle and busy",
      lambda s: test_dh_timing(s, 2048, 50)),
-    ("long_mm_rate", 204, "Montgomery product time at 2,048 bits", lambda s: test_mm_rate(s, 2048, 240)),
 ]
 
 

@@ -77,6 +77,7 @@ module ipk_tb_axi_mem #(
   addr_t        random_state;
   addr_t        cycle;
   int unsigned  protocol_errors;
+  int unsigned  error_overlap;
 
   burst_t       reads        [$];
   burst_t       writes       [$];
@@ -93,6 +94,7 @@ module ipk_tb_axi_mem #(
     cycle           = 0;
     write_count     = 0;
     protocol_errors = 0;
+    error_overlap   = 0;
     current         = -1;
     presented       = -1;
     write_resp      = 2'b00;
@@ -186,6 +188,14 @@ module ipk_tb_axi_mem #(
     return (burst.addr & ~addr_t'(15)) + addr_t'(16 * burst.beat);
   endfunction
 
+  // Reads outstanding for the thread that owns the ID group
+  function automatic int unsigned thread_reads(input logic group);
+    int unsigned count;
+    count = 0;
+    foreach (reads[index]) if (reads[index].id[2] == group) count++;
+    return count;
+  endfunction
+
   // Oldest burst of each ID is eligible once its latency has passed
   function automatic int pick_read();
     int candidates[$];
@@ -234,6 +244,10 @@ module ipk_tb_axi_mem #(
           $display("[%0t] axi: %0d reads outstanding", $time, reads.size());
           protocol_errors++;
         end
+        if (thread_reads(i_arid[2]) > MAX_READS / 2) begin
+          $display("[%0t] axi: more than %0d reads outstanding for one thread", $time, MAX_READS / 2);
+          protocol_errors++;
+        end
       end
       o_arready <= !stall();
 
@@ -258,6 +272,8 @@ module ipk_tb_axi_mem #(
           for (int lane = 0; lane < 16; lane++)
             o_rdata[8*lane+:8] <= (resp == 2'b00) ? peek(line + addr_t'(lane)) : 8'hEE;
           line_read[line] = 1'b1;
+          if (resp != 2'b00 && thread_reads(reads[choice].id[2]) - 1 > error_overlap)
+            error_overlap = thread_reads(reads[choice].id[2]) - 1;
           o_rvalid  <= 1'b1;
           o_rid     <= reads[choice].id;
           o_rresp   <= resp;

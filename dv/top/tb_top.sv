@@ -807,6 +807,7 @@ module tb_top;
     skipping              = 1'b0;
     protocol_errors_start = u_mem.protocol_errors + u_check.failures;
     port_errors_start     = port_errors;
+    u_mem.error_overlap   = 0;
     count_group.delete();
     count_exec.delete();
     count_total.delete();
@@ -877,6 +878,11 @@ module tb_top;
       if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
+      "CHECK_ERROR_OVERLAP": begin
+        $display("  error beat with %0d other reads of its thread outstanding", u_mem.error_overlap);
+        if (u_mem.error_overlap < number(tokens[1]))
+          report($sformatf("no error beat met %s other reads of its thread", tokens[1]));
+      end
       "EXPECT_EQUAL_COUNTS": expect_equal_counts(tokens[1]);
       "REPORT_RATE":   report_rate(tokens);
       default:         parse_error = 1'b1;
