@@ -64,6 +64,7 @@ class Job:
         self.rand = []
         self.status = ST_OK
         self.result = None
+        self.abort = 0
 
     def operand(self, kind, value, length):
         count = max(1, (length + 7) // 8)
@@ -72,7 +73,8 @@ class Job:
 
     def lines(self, copy):
         out = [f"job {copy} {self.op:x} {self.n_bytes:x} {self.e_bytes:x} "
-               f"{self.status:x} {len(self.operands):x} {len(self.rand):x}"]
+               f"{self.status:x} {len(self.operands):x} {len(self.rand):x} "
+               f"{self.abort:x}"]
         for kind, words in self.operands:
             out.append(f"op {kind} {len(words):x} "
                        + " ".join(f"{w:x}" for w in words))
@@ -235,6 +237,18 @@ def build(rng, long_run):
         pairs.append(modexp_pair(rng, n_bytes, 3, base=lambda n: n))
         pairs.append(binary_pair(rng, "MODADD", n_bytes, b=lambda n: n + 1))
         pairs.append(unsupported_pair(n_bytes))
+
+    # Aborts in set-up, in a service, in the ALU and in the array. A bench
+    # that cannot abort runs the job to its end and checks the result.
+    for cycle in (2, 40, 300, 1500):
+        pair = modexp_pair(rng, 30, 3)
+        for job in pair:
+            job.abort = cycle
+        pairs.append(pair)
+    pair = dh_pair(rng, 16, 16)
+    for job in pair:
+        job.abort = 5000
+    pairs.append(pair)
 
     # One 2048-bit DH with a 256-byte exponent for the timing check
     pairs.append(dh_pair(rng, 256, 256 if long_run else 32))

@@ -61,6 +61,7 @@ module tb_core_thread
   int result_words;
   word_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
+  int abort_at;
   logic [7:0] job_opcode;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
@@ -114,6 +115,7 @@ module tb_core_thread
       expect_status = 8'(read_hex(fd));
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
+      abort_at = read_hex(fd);
       for (int index = 0; index < operand_count; index++) begin
         code = $fscanf(fd, "%s", tag);
         code = $fscanf(fd, "%s", operand_kind[index]);

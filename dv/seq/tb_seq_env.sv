@@ -60,6 +60,8 @@ module tb_seq_env
   logic [1:0] alu_wr_valid;
   opaddr_t [1:0] alu_wr_addr;
   logic idle_ack;
+  logic abort;
+  logic aborting;
 
   ipk_seq #(
       .THREAD_ID(COPY)
@@ -70,7 +72,7 @@ module tb_seq_env
       .i_rom_data    (i_rom_data),
       .i_start       (start),
       .i_params      (params),
-      .i_abort       (1'b0),
+      .i_abort       (abort),
       .o_idle_ack    (idle_ack),
       .o_sys_valid   (sys_valid),
       .i_sys_ready   (sys_ready),
@@ -109,6 +111,7 @@ module tb_seq_env
   int result_words;
   word64_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
+  int abort_at;
   int next_operand;
   int next_rand;
   word64_t stored[OPERAND_WORDS];
@@ -618,7 +621,8 @@ module tb_seq_env
 
       // Thread services
       sys_done <= 1'b0;
-      if (sys_valid && sys_ready) sys_accept(sys);
+      if (abort) sys_busy = 1'b0;
+      if (sys_valid && sys_ready && !abort) sys_accept(sys);
       if (sys_busy && cycle >= sys_done_at) begin
         sys_busy = 1'b0;
         sys_done <= 1'b1;
@@ -720,6 +724,7 @@ module tb_seq_env
       expect_status = 8'(read_hex(fd));
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
+      abort_at = read_hex(fd);
       for (int index = 0; index < operand_count; index++) begin
         code = $fscanf(fd, "%s", tag);
         code = $fscanf(fd, "%s", operand_kind[index]);
@@ -738,7 +743,35 @@ module tb_seq_env
     end
   endfunction
 
+  // Abort at a fixed cycle after start, then require the acknowledge within
+  // a bound, quiet units and no further issue.
+  task automatic run_abort();
+    longint start_cycle;
+    start_cycle = cycle;
+    repeat (abort_at - 1) @(posedge i_clk);
+    abort <= 1'b1;
+    aborting = 1'b1;
+    @(posedge i_clk);
+    abort <= 1'b0;
+    while (!idle_ack) begin
+      @(posedge i_clk);
+      if (cycle - start_cycle > abort_at + 20000) begin
+        report("no acknowledge after abort");
+        break;
+      end
+    end
+    exec_count = int'(cycle - start_cycle);
+    repeat (4) begin
+      @(posedge i_clk);
+      if (sys_valid || alu_valid || mont_valid) report("issue after the abort acknowledge");
+    end
+    if (!alu_idle || !mont_idle) report("units busy after the abort acknowledge");
+    aborting = 1'b0;
+  endtask
+
   initial begin
+    abort = 1'b0;
+    aborting = 1'b0;
     start = 1'b0;
     params = '0;
     o_loaded = 1'b0;
@@ -781,6 +814,17 @@ module tb_seq_env
       start <= 1'b1;
       @(posedge i_clk);
       start <= 1'b0;
+      if (abort_at != 0) begin
+        run_abort();
+        o_exec_cycles = exec_count;
+        o_status = '0;
+        o_pass = !job_error;
+        o_opcode = job_opcode;
+        o_n_bytes = job_n_bytes;
+        o_e_bytes = job_e_bytes;
+        o_done = 1'b1;
+        continue;
+      end
       @(posedge i_clk iff ended);
       o_exec_cycles = exec_count;
       o_status = end_status;
