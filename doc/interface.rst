@@ -1191,8 +1191,8 @@ the job was granted.
      - grant + B + 16
    * - load
      - fetch deadline + the sum over the operand reads of
-       (B + ceil(bytes / 16) + 16) + the sum over the key reads of
-       (words + 16)
+       (B + ceil(bytes / 8) + 16) + the sum over the key reads of
+       (2 * words + 16)
    * - execute
      - the end of the job's program, whose length depends only on the job
        type, L and E
