@@ -50,6 +50,9 @@ module ipk_seq
   localparam int unsigned SP_W = $clog2(STACK_DEPTH);
   localparam int unsigned ID_W = REG_ID_W;
   localparam int unsigned WIDE_ID_W = ID_W + 1;
+  localparam int unsigned WIN_MIN = 2;
+  localparam int unsigned WIN_MAX = 5;
+  localparam int unsigned RECIP3 = 21846;
   localparam int unsigned RECIP5 = 13108;
   localparam int unsigned EARLY_WORDS = 2;
 
@@ -100,7 +103,8 @@ module ipk_seq
   wcount_t ew_r, xw_r;
   logic [2:0] stride_log_r;
   logic [12:0] nbits_e_r, nbits_x_r;
-  count_t nwin4_e_r, nwin4_x_r, nwin5_e_r, nwin5_x_r;
+  count_t nwin_e_r[WIN_MIN:WIN_MAX];
+  count_t nwin_x_r[WIN_MIN:WIN_MAX];
   count_t dbl_r, sqr_r;
 
   // Fetch
@@ -157,6 +161,27 @@ module ipk_seq
   logic [2:0] wr_vld_r;
   reg_id_t wr_id_r[3];
 
+  // ceil(bits / width) for widths 2 to 5, by multiplying with a reciprocal
+  // that is exact for every bit count below 2^13
+  function automatic count_t window_count(logic [12:0] bits, logic [2:0] width);
+    case (width)
+      3'd2:    return count_t'((bits + 13'd1) >> 1);
+      3'd3:    return count_t'(((32'(bits) + 32'd2) * RECIP3) >> 16);
+      3'd4:    return count_t'((bits + 13'd3) >> 2);
+      default: return count_t'(((32'(bits) + 32'd4) * RECIP5) >> 16);
+    endcase
+  endfunction
+
+  // Bit position of the top window, (windows - 1) x width
+  function automatic count_t window_top(count_t windows_m1, logic [2:0] width);
+    case (width)
+      3'd2:    return windows_m1 << 1;
+      3'd3:    return (windows_m1 << 1) + windows_m1;
+      3'd4:    return windows_m1 << 2;
+      default: return (windows_m1 << 2) + windows_m1;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Job parameters
   // ---------------------------------------------------------------------------
@@ -194,12 +219,12 @@ module ipk_seq
       stride_log_r <= 3'd5;
       nbits_e_r    <= '0;
       nbits_x_r    <= '0;
-      nwin4_e_r    <= '0;
-      nwin4_x_r    <= '0;
-      nwin5_e_r    <= '0;
-      nwin5_x_r    <= '0;
-      dbl_r        <= '0;
-      sqr_r        <= '0;
+      for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
+        nwin_e_r[width] <= '0;
+        nwin_x_r[width] <= '0;
+      end
+      dbl_r <= '0;
+      sqr_r <= '0;
     end else if (state_r == ST_IDLE) begin
       if (i_start) begin
         opcode_r  <= i_params.opcode;
@@ -215,10 +240,10 @@ module ipk_seq
       sqr_r        <= count_t'(3) + count_t'(s6_tz[2:1]);
       xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
-      nwin4_e_r    <= count_t'((nbits_e_r + 13'd3) >> 2);
-      nwin4_x_r    <= count_t'((nbits_x_r + 13'd3) >> 2);
-      nwin5_e_r    <= count_t'(((32'(nbits_e_r) + 32'd4) * RECIP5) >> 16);
-      nwin5_x_r    <= count_t'(((32'(nbits_x_r) + 32'd4) * RECIP5) >> 16);
+      for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
+        nwin_e_r[width] <= window_count(nbits_e_r, 3'(width));
+        nwin_x_r[width] <= window_count(nbits_x_r, 3'(width));
+      end
     end
   end
 
@@ -449,6 +474,7 @@ module ipk_seq
         end
         CT_JOPC: ctrl_taken = (x_r.imm[7:0] == opcode_r);
         CT_JSLE: ctrl_taken = ({6'b0, s_r} <= x_r.imm);
+        CT_JELE: ctrl_taken = ({3'b0, e_bytes_r} <= x_r.imm);
         CT_JF: ctrl_taken = i_alu_flag;
         CT_JNF: ctrl_taken = !i_alu_flag;
         CT_DJNZ: ctrl_taken = (cnt_dec != '0);
@@ -608,8 +634,8 @@ module ipk_seq
 
   always_comb begin
     case (uc_count_src_e'(x_r.aux[AUX_SRC_LSB+:3]))
-      CS_NWIN_E: nwin_sel = (win_r == 3'd5) ? nwin5_e_r : nwin4_e_r;
-      CS_NWIN_X: nwin_sel = (win_r == 3'd5) ? nwin5_x_r : nwin4_x_r;
+      CS_NWIN_E: nwin_sel = nwin_e_r[win_r];
+      CS_NWIN_X: nwin_sel = nwin_x_r[win_r];
       CS_DBL:    nwin_sel = dbl_r;
       CS_SQR:    nwin_sel = sqr_r;
       default:   nwin_sel = count_t'(x_r.imm);
@@ -623,10 +649,7 @@ module ipk_seq
     wval_nxt = wval_r;
     swap_nxt = swap_r;
     pos_nxt  = pos_r;
-    top      = (nwin_sel - count_t'(1)) << 2;
-    if (win_r == 3'd5) begin
-      top = top + nwin_sel - count_t'(1);
-    end
+    top      = window_top(nwin_sel - count_t'(1), win_r);
     if (ctrl_fire) begin
       case (ctrl_op)
         CT_SETWIN: win_nxt = x_r.imm[WIN_W-1:0];

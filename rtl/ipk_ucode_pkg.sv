@@ -50,7 +50,8 @@ package ipk_ucode_pkg;
     CT_DECPOS = 5'd12,
     CT_LDWIN  = 5'd13,
     CT_LDSWAP = 5'd14,
-    CT_WAIT   = 5'd15
+    CT_WAIT   = 5'd15,
+    CT_JELE   = 5'd16
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS

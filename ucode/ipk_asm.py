@@ -36,7 +36,8 @@ CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
 
 CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
-            "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15}
+            "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
+            "jele": 16}
 COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
@@ -228,7 +229,7 @@ def decode(prog, ins):
         ins["unit"] = "ctrl"
         if mnem in ("jmp", "call", "jf", "jnf"):
             fields["target"] = label(positional[0])
-        elif mnem in ("jopc", "jsle"):
+        elif mnem in ("jopc", "jsle", "jele"):
             fields["imm"] = number(positional[0])
             fields["target"] = label(positional[1])
         elif mnem == "ldc":
@@ -554,6 +555,9 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                     next_pc, taken = fields["target"], True
             elif mnem == "jsle":
                 if s <= fields["imm"]:
+                    next_pc, taken = fields["target"], True
+            elif mnem == "jele":
+                if e_bytes <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
                 if error == (mnem == "jnf"):

@@ -184,17 +184,34 @@ prep_sqr:
 ; -----------------------------------------------------------------------------
 ; Fixed-window exponentiation of B by X0 (public) or X1 (blinded)
 ; -----------------------------------------------------------------------------
+; The public exponent takes the window width with the fewest products for its
+; length. The blinded one always uses five bits up to 2048-bit moduli and four
+; above.
 expo_e:
-        setwin  4
+        jele    3 expo_e2
+        jele    8 expo_e3
+        jele    64 expo_e4
         jsle    32 expo_e5
-        jmp     expo_e_count
-expo_e5:
-        setwin  5
-expo_e_count:
+expo_e4:
+        setwin  4
         ldc     c0 nwin_e
         ldpos   nwin_e
-        jsle    32 expo5_e
         jmp     expo4_e
+expo_e5:
+        setwin  5
+        ldc     c0 nwin_e
+        ldpos   nwin_e
+        jmp     expo5_e
+expo_e2:
+        setwin  2
+        ldc     c0 nwin_e
+        ldpos   nwin_e
+        jmp     expo2_e
+expo_e3:
+        setwin  3
+        ldc     c0 nwin_e
+        ldpos   nwin_e
+        jmp     expo3_e
 
 expo_x:
         setwin  4
@@ -208,7 +225,32 @@ expo_x_count:
         jsle    32 expo5_x
         jmp     expo4_x
 
-; Four-bit windows above 2048 bits
+; Two- and three-bit windows for short public exponents
+expo2_e:
+        call    table2
+loop2_e:
+        ext     a=X0 width=win imm=pos len=XW
+        call    square2
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win]
+        djnz    c0 loop2_e
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+expo3_e:
+        call    table3
+loop3_e:
+        ext     a=X0 width=win imm=pos len=XW
+        call    square3
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC1 b=T[win]
+        djnz    c0 loop3_e
+        mmx     d=RES a=ACC0 b=ONE
+        ret
+
+; Four-bit windows
 expo4_e:
         call    table4
 loop4_e:
@@ -259,6 +301,23 @@ loop5_x:
         ret
 
 ; Window tables in Montgomery form, T[0] = R mod N
+table2:
+        mm      d=T[0] a=R2 b=ONE
+        mm      d=T[1] a=B b=R2
+        mm      d=T[2] a=T[1] b=T[1]
+        mm      d=T[3] a=T[2] b=T[1]
+        copy    d=ACC0 a=T[0] len=S3
+        ret
+
+table3:
+        mm      d=T[0] a=R2 b=ONE
+        mm      d=T[1] a=B b=R2
+.rep i 2 7
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        ret
+
 table4:
         mm      d=T[0] a=R2 b=ONE
         mm      d=T[1] a=B b=R2
@@ -275,6 +334,17 @@ table5:
         mm      d=T[{i}] a=T[{i-1}] b=T[1]
 .endrep
         copy    d=ACC0 a=T[0] len=S3
+        ret
+
+square2:
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=ACC2 a=ACC1 b=ACC1
+        ret
+
+square3:
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=ACC1 a=ACC2 b=ACC2
         ret
 
 square4:

@@ -209,6 +209,10 @@ def build(rng, long_run):
 
         # Exponentiation with a public exponent
         pairs.append(modexp_pair(rng, n_bytes, 3, exponent=65537))
+        pairs.append(modexp_pair(rng, n_bytes, 6))
+        if s <= 4:
+            pairs.append(modexp_pair(rng, n_bytes, 64))
+            pairs.append(modexp_pair(rng, n_bytes, 65))
         if s <= 16 or long_run:
             pairs.append(modexp_pair(rng, n_bytes, n_bytes))
         if s <= 4 or long_run:
