@@ -99,6 +99,9 @@ module ipk_alu
   beat_t                         lag;
   logic       [             2:0] next_beats_low;
   logic                          late_start_r;
+  logic                          fwd_mode_r;
+  logic                          fwd_in;
+  logic                          gap_r;
   logic       [             1:0] late_lag_r;
   logic                          hazard_ok;
   logic                          gate;
@@ -119,9 +122,13 @@ module ipk_alu
     last_beat = beat_r == last_beat_r;
     lane1 = !(last_beat && odd_r);
 
-    need[SLOT_X0] = cfg.xsrc != XS_IMM;
-    need[SLOT_X1] = cfg.xsrc != XS_IMM && lane1;
-    need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat);
+    // Up to five beats a pass, D goes to the next pass through the execution
+    // stages rather than through the memory.
+    fwd_in = fwd_mode_r && cfg.xsrc == XS_D;
+
+    need[SLOT_X0] = cfg.xsrc != XS_IMM && !fwd_in;
+    need[SLOT_X1] = cfg.xsrc != XS_IMM && !fwd_in && lane1;
+    need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat && !fwd_in);
     need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
 
     // A pass that reads D waits until the previous pass has written the
@@ -137,10 +144,10 @@ module ipk_alu
     end else begin
       lag = last_beat_r - 1'b1;
     end
-    hazard_ok = cfg.xsrc != XS_D || beat_t'(inflight_r) <= lag;
+    hazard_ok = cfg.xsrc != XS_D || fwd_mode_r || beat_t'(inflight_r) <= lag;
 
     gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok &&
-                    !(after_n0_r && inflight_r != '0);
+                    !gap_r && !(after_n0_r && inflight_r != '0);
     req = need & ~done_r & {ALU_RD_PORTS{gate}};
     complete = gate && (req & ~i_mem_rd_grant) == '0;
     op_end = complete && last_beat && pass_r == last_pass_r;
@@ -211,6 +218,7 @@ module ipk_alu
         late_start_r <= next_beats_low[2:1] == 2'b10;
       end
       late_lag_r <= 2'd2 + 2'(next_beats_low[0]);
+      fwd_mode_r <= next_op.op != ALU_N0 && next_op.words <= wcount_t'(2 * FWD_BEATS);
       rd_addr_r <= read_base(
           next_op.a_base,
           next_op.b_base,
@@ -239,17 +247,19 @@ module ipk_alu
   end
 
   always_comb begin
-    tag        = '0;
-    tag.cfg    = cfg;
-    tag.pass   = pass_r;
-    tag.first  = beat_r == '0;
-    tag.last   = last_beat;
-    tag.lane1  = lane1;
-    tag.word   = {beat_r, 1'b0};
-    tag.waddr0 = wr_addr_r[0];
-    tag.waddr1 = wr_addr_r[1];
-    tag.imm    = op_r.imm;
-    tag.width  = op_r.width;
+    tag         = '0;
+    tag.cfg     = cfg;
+    tag.pass    = pass_r;
+    tag.first   = beat_r == '0;
+    tag.last    = last_beat;
+    tag.lane1   = lane1;
+    tag.fwd_in  = fwd_in;
+    tag.fwd_out = fwd_mode_r && pass_r != last_pass_r;
+    tag.word    = {beat_r, 1'b0};
+    tag.waddr0  = wr_addr_r[0];
+    tag.waddr1  = wr_addr_r[1];
+    tag.imm     = op_r.imm;
+    tag.width   = op_r.width;
   end
 
   // ---------------------------------------------------------------------------
@@ -336,6 +346,17 @@ module ipk_alu
           queue_tag_r[entry]  <= tag_d2_r;
         end
       end
+    end
+  end
+
+  // A forwarded pass of one beat, or a forwarded shifting pass of two, waits
+  // one cycle so that its first beat finds the words it takes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= 1'b0;
+    end else begin
+      gap_r <= complete && last_beat && pass_r != last_pass_r && fwd_mode_r &&
+               (last_beat_r == '0 || (next_cfg.result == RS_SHIFT && last_beat_r == beat_t'(1)));
     end
   end
 

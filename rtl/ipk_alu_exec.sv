@@ -50,12 +50,21 @@ module ipk_alu_exec
   logic queue_to_a;
   logic load_a;
 
+  localparam int unsigned FWD_COUNT_W = $clog2(FWD_BEATS + 1);
+
+  logic                                      fwd_ok;
+  logic                                      fwd_push;
+  logic                                      fwd_pop;
+  logic  [FWD_COUNT_W-1:0]                   fwd_count_r;
+  logic  [FWD_COUNT_W-1:0]                   fwd_index;
+  word_t [  FWD_BEATS-1:0][ALU_WR_PORTS-1:0] fwd_data_r;
+
   assign a_accept   = !a_valid_r || w_accept;
   assign a_to_w     = a_valid_r && w_accept;
 
   assign n0_start   = i_beat_valid && i_beat_tag.cfg.n0 && !n0_busy;
   assign n0_take    = n0_done && a_accept;
-  assign queue_to_a = i_beat_valid && !i_beat_tag.cfg.n0 && !n0_busy && a_accept;
+  assign queue_to_a = i_beat_valid && !i_beat_tag.cfg.n0 && !n0_busy && a_accept && fwd_ok;
   assign load_a     = queue_to_a || n0_take;
   assign o_beat_pop = n0_start || queue_to_a;
 
@@ -109,10 +118,22 @@ module ipk_alu_exec
     return count;
   endfunction
 
+  // A forwarded pass takes X from the results of the pass before it. The
+  // shifting pass also needs the low word of the following beat.
+  always_comb begin
+    in_data = i_beat_data;
+    if (i_beat_tag.fwd_in) begin
+      in_data[0] = fwd_data_r[0][0];
+      in_data[1] = fwd_data_r[0][1];
+      if (i_beat_tag.cfg.result == RS_SHIFT) begin
+        in_data[2] = fwd_data_r[1][0];
+      end
+    end
+  end
+
   // The n0' result bypasses the adders, which would only add zero to it,
   // to keep the engine's select off the carry path.
-  assign in_data = i_beat_data;
-  assign in_tag  = i_beat_tag;
+  assign in_tag = i_beat_tag;
 
   // Operand preparation
   // Word 1 of a beat past the end of the register reads as zero, which the
@@ -348,6 +369,47 @@ module ipk_alu_exec
   end
 
   // ---------------------------------------------------------------------------
+  // Forwarded results
+  // ---------------------------------------------------------------------------
+  // A pass holds at most five beats, and each beat of the next pass takes its
+  // entry before it adds its own, so five entries never overflow.
+  always_comb begin
+    logic [FWD_COUNT_W-1:0] needed;
+    needed = '0;
+    if (i_beat_tag.fwd_in) begin
+      needed = (i_beat_tag.cfg.result == RS_SHIFT && !i_beat_tag.last) ? FWD_COUNT_W'(2) :
+          FWD_COUNT_W'(1);
+    end
+    fwd_ok    = fwd_count_r >= needed;
+    fwd_push  = a_to_w && a_tag_r.fwd_out;
+    fwd_pop   = queue_to_a && i_beat_tag.fwd_in;
+    fwd_index = fwd_count_r - FWD_COUNT_W'(fwd_pop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_count_r <= '0;
+    end else begin
+      fwd_count_r <= fwd_count_r + FWD_COUNT_W'(fwd_push) - FWD_COUNT_W'(fwd_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fwd_pop) begin
+      for (int entry = 0; entry < FWD_BEATS - 1; entry++) begin
+        fwd_data_r[entry] <= fwd_data_r[entry+1];
+      end
+    end
+    if (fwd_push) begin
+      for (int entry = 0; entry < FWD_BEATS; entry++) begin
+        if (fwd_index == FWD_COUNT_W'(entry)) begin
+          fwd_data_r[entry] <= {res1, res0};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write stage
   // ---------------------------------------------------------------------------
   logic    [ALU_WR_PORTS-1:0] w_pend_r;
@@ -429,6 +491,15 @@ module ipk_alu_exec
 
   writes_only_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |w_pend_r |-> w_valid_r);
+
+  forward_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_count_r <= FWD_COUNT_W'(FWD_BEATS) &&
+      !(fwd_push && !fwd_pop && fwd_count_r == FWD_COUNT_W'(FWD_BEATS)));
+
+  forward_empty_between_operations :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_to_w && a_tag_r.last && !a_tag_r.fwd_out && !fwd_pop |=> fwd_count_r == '0);
 
   n0_not_overtaken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) n0_busy |-> !queue_to_a);

@@ -15,6 +15,7 @@ package ipk_alu_pkg;
   localparam int unsigned N0_BITS = 128;
   localparam int unsigned N0_STEP_BITS = 4;
   localparam int unsigned N0_STEPS = N0_BITS / N0_STEP_BITS;
+  localparam int unsigned FWD_BEATS = 5;
 
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [PASS_W-1:0] pass_t;
@@ -100,6 +101,8 @@ package ipk_alu_pkg;
     logic        first;
     logic        last;
     logic        lane1;
+    logic        fwd_in;
+    logic        fwd_out;
     wcount_t     word;
     opaddr_t     waddr0;
     opaddr_t     waddr1;

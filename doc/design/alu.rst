@@ -40,6 +40,12 @@ chain. A three-entry queue between the read and add stages takes the data of
 beats already requested when the write stage waits for a bank. The read stage
 requests a beat only while the queue has room for it.
 
+A pass that reads D takes it from memory when a pass has more than five
+beats (``words`` above 10). Up to five beats, each result beat of the previous
+pass is also kept in a five-entry buffer behind the resolve stage, and the next
+pass takes X from there and reads only C from memory. The memory still
+receives every write, so D is the same either way.
+
 The n0' operation runs in its own engine (``ipk_alu_n0``). It keeps the value
 (A·y + 1)/2^i in carry-save form and decides four bits of y per cycle, so the
 128 bits take 32 cycles in fixed time. The result enters the pipeline behind
@@ -236,12 +242,16 @@ Timing
 
 Without bank conflicts the cycle counts follow from the operation and
 ``words`` alone. With nb = ceil(``words``/2) beats per pass and P passes, a
-pass that reads D starts sp cycles after the previous pass. For nb = 1,
-sp = 5. Otherwise sp = max(nb, 6), raised by 2 if that value is 4 modulo 8
-and by 1 if it is 5 modulo 8 (nb = 12 gives 14, nb = 13 gives 14). Without
-the raise, the reads of D in such a pass would always meet the previous pass's
-writes of D in the same banks. The read stage then spends R = (P − 1)·sp + nb
-cycles on the operation. For N0, R = 38.
+pass that reads D starts sp cycles after the previous pass.
+
+* For nb up to 5 (D forwarded), sp = nb, except that sp = 2 for nb = 1 and
+  sp = 3 for the shifting pass of HALVE with nb = 2.
+* For nb above 5 (D from memory), sp = nb, raised by 2 if nb is 4 modulo 8
+  and by 1 if nb is 5 modulo 8 (nb = 12 gives 14, nb = 13 gives 14).
+
+Without the raise, the reads of D in such a pass would always meet the
+previous pass's writes of D in the same banks. The read stage then spends
+R = (P − 1)·sp + nb cycles on the operation. For N0, R = 38.
 
 Take cycle S as the first read of an operation. It is the cycle after the
 issue handshake on an idle lane, or S_prev + R_prev for an operation accepted
@@ -272,8 +282,8 @@ usual sizes (``words`` = s + 3) are listed below.
 =====  =====  ====================  ======================  ========================
 s      words  one pass (R, total)   two passes (R, total)   three passes (R, total)
 =====  =====  ====================  ======================  ========================
-2      5      3, 8                  9, 14                   15, 20
-4      7      4, 9                  10, 15                  16, 21
+2      5      3, 8                  6, 11                   9, 14
+4      7      4, 9                  8, 13                   12, 17
 9      12     6, 11                 12, 17                  18, 23
 16     19     10, 15                20, 25                  30, 35
 64     67     34, 39                68, 73                  102, 107
@@ -285,7 +295,8 @@ by the cycles lost. Which requests meet in a bank depends only on the
 addresses and on the array's accesses, so the delay is the same for any data.
 The formulas hold when no access of the lane meets another access in a bank.
 Within one pass the lane reads words 2k and 2k + 1 of X and Y in the cycle in
-which it writes words 2k − 8 and 2k − 7 of D.
+which it writes words 2k − 8 and 2k − 7 of D. A forwarded pass reads no words
+of D.
 
 Register overlap
 ================
@@ -330,7 +341,8 @@ The cases are listed below.
    * - Short operands
      - every operation at 1 to 4 words
    * - Pass spacing
-     - multi-pass operations at word counts around each raised spacing
+     - multi-pass operations at word counts around each raised spacing and
+       around the change from forwarded to memory passes
    * - Overlap
      - D = A for COPY, ADD, MODADD, HALVE and MODDBL, D = B for ADD, SUB and
        MODSUB, D three words below A for COPY
@@ -355,11 +367,11 @@ build and pass in Verilator 5 with assertions enabled.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1080 cases passed, 0 failed
-   * - ``make test-alu LONG=1``
-     - 1836 cases passed, 0 failed
+     - 1090 cases passed, 0 failed
+   * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
+     - 1846 cases passed, 0 failed, in every run
    * - the simulator with random register start values
-     - 1080 cases passed, 0 failed
+     - 1090 cases passed, 0 failed
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate

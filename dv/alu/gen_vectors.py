@@ -20,6 +20,7 @@ SIZES = (2, 4, 9, 16, 64)
 REGION_END = 4000          # registers stay below the bench's scratch rows
 RD_TO_WR = 4               # read grant to write grant of one beat
 N0_CYCLES = 39
+FWD_BEATS = 5
 
 OPS = {
     "COPY": 0, "SETW": 1, "ADD": 2, "SUB": 3, "SUBADD": 4, "MODADD": 5,
@@ -56,20 +57,37 @@ def beats(op, words):
     return 1 if op == "N0" else (words + 1) // 2
 
 
-def pass_spacing(nb):
-    """Cycles from the start of one pass to the start of the next that reads D."""
+def forwarded(op, words):
+    """Passes of at most five beats take D from the pass before, not from memory."""
+    return op != "N0" and words <= 2 * FWD_BEATS
+
+
+def pass_spacing(op, words, ysrc):
+    """Cycles from the start of one pass to the start of the next, which reads D."""
+    nb = beats(op, words)
+    if forwarded(op, words):
+        if nb == 1 or (ysrc == "SHIFT" and nb == 2):
+            return nb + 1
+        return nb
     if nb == 1:
         return 5
     spacing = max(nb, 6)
     return spacing + {4: 2, 5: 1}.get(spacing % 8, 0)
 
 
+def pass_starts(op, words):
+    """Start of each pass relative to the first read of the operation."""
+    starts = [0]
+    for (_, ysrc, _) in PASSES[op][1:]:
+        starts.append(starts[-1] + pass_spacing(op, words, ysrc))
+    return starts
+
+
 def read_span(op, words):
     """Cycles the read stage spends on one operation."""
     if op == "N0":
         return N0_CYCLES - 1
-    nb = beats(op, words)
-    return (len(PASSES[op]) - 1) * pass_spacing(nb) + nb
+    return pass_starts(op, words)[-1] + beats(op, words)
 
 
 def sequence_cycles(ops):
@@ -101,22 +119,23 @@ def accesses(op, words, bases, start, used):
         used.setdefault(start + N0_CYCLES - 2, []).extend([bases["D"], bases["D"] + 1])
         return
     nb = beats(op, words)
-    for (xsrc, ysrc, writes) in PASSES[op]:
+    forward = forwarded(op, words)
+    for (xsrc, ysrc, writes), offset in zip(PASSES[op], pass_starts(op, words)):
         for k in range(nb):
             lanes = [2 * k] + ([2 * k + 1] if 2 * k + 1 < words else [])
             reads = []
-            if xsrc:
+            from_memory = xsrc and not (forward and xsrc == "D")
+            if from_memory:
                 reads += [bases[xsrc] + j for j in lanes]
             if ysrc == "SHIFT":
-                if 2 * k + 2 < words:
+                if 2 * k + 2 < words and from_memory:
                     reads.append(bases[xsrc] + 2 * k + 2)
             elif ysrc:
                 reads += [bases[ysrc] + j for j in lanes]
-            used.setdefault(start + k, []).extend(reads)
+            used.setdefault(start + offset + k, []).extend(reads)
             if writes:
-                used.setdefault(start + k + RD_TO_WR, []).extend(
+                used.setdefault(start + offset + k + RD_TO_WR, []).extend(
                     bases["D"] + j for j in lanes)
-        start += pass_spacing(nb)
 
 
 def has_conflict(used):
@@ -401,8 +420,8 @@ def small_cases(out, rng):
 
 
 def spacing_cases(out, rng):
-    """Word counts whose pass spacing is raised to keep D reads off D writes."""
-    for words in (11, 12, 23, 24, 25, 26, 39, 40, 41, 42, 55, 56, 57, 58):
+    """Word counts around raised pass spacings and around the forwarding limit."""
+    for words in (9, 10, 11, 12, 23, 24, 25, 26, 39, 40, 41, 42, 55, 56, 57, 58):
         for op in ("SUBADD", "MODADD", "MODSUB", "HALVE", "CSUB"):
             out.case(f"spacing_{op.lower()}_w{words}", op, words, **operands(rng, op, words))
 
