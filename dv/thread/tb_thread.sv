@@ -649,8 +649,22 @@ module tb_thread;
     end
   end
 
-  // The pool must not refill while a job holds the thread
+  // The pool must not refill while a job holds the thread, and an aborted
+  // job's record must wait for the sequencer's acknowledgement
   int unsigned idle_violations;
+  int unsigned ack_violations;
+  bit          seq_stopping;
+
+  always @(posedge clk) begin
+    if (!rst_n || idle_ack) begin
+      seq_stopping <= 1'b0;
+    end else if (abort) begin
+      seq_stopping <= 1'b1;
+    end
+    if (rst_n && done_valid && (seq_stopping || abort)) begin
+      ack_violations++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && (sys_valid || start || rd_cmd_valid || wr_cmd_valid || done_valid) &&
@@ -1761,6 +1775,7 @@ module tb_thread;
     perr_on_end      = 1'b0;
     key_fault_next   = 1'b0;
     idle_violations  = 0;
+    ack_violations   = 0;
     opmem_clear_left = 0;
     array_clear_left = 0;
     for (int i = 0; i < 4096; i++) begin
@@ -1796,6 +1811,8 @@ module tb_thread;
     test_well_formed();
     test_reset_mid_job();
 
+    check(ack_violations == 0, $sformatf(
+          "%0d records handed over before the abort was acknowledged", ack_violations));
     check(idle_violations == 0, $sformatf(
           "%0d cycles of job traffic with the thread shown idle", idle_violations));
     $display("%0d passed, %0d failed", passed, failed);
