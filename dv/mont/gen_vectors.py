@@ -12,6 +12,7 @@ Lines of the command file:
   P t addr value        preload a word of thread t's partition
   I t op sel words rows count_m1 b_chain a0..a3 b0..b3 d0..d3
   S t                   wait until thread t's array work has drained
+  A t addr              wait until the word at addr is written after the last issue
   E t addr value        expected word after the last sync
   G t id                start (id > 0) or end (id = 0) of a measured stream
 """
@@ -338,6 +339,38 @@ def max_count(op, words):
     return min(4, ROW_ITEMS_MAX // (PRE_CELLS[op] + words + 4))
 
 
+def group_early(st, words, count, ops, ident):
+    """Squaring chains of one or two operations; each train is issued once word
+    1 of its source is written, as the sequencer's scoreboard allows."""
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    rows = words + 3
+    sel = st.mload(modulus, True)
+    values = [mm_operand(vrng, modulus, words) for _ in range(ops)]
+    pairs = [[st.alloc(regs), st.alloc(regs)] for _ in range(ops)]
+    # Both registers of a pair hold valid inputs, because the issue-time bound
+    # check of the testbench sees the destination before it is written
+    for m in range(ops):
+        st.load(pairs[m][0], values[m], regs)
+        st.load(pairs[m][1], values[m], regs)
+    st.sync()
+    st.lines.append(f"G {st.thread} {ident}")
+    for i in range(count):
+        src = [pairs[m][i % 2] for m in range(ops)]
+        dst = [pairs[m][(i + 1) % 2] for m in range(ops)]
+        if i > 0:
+            st.lines.append(f"A {st.thread} {src[0] + 1:x}")
+        st.issue(OP_MM, sel, words, rows, src, src, dst)
+        for m in range(ops):
+            values[m] = ref_mm(values[m], values[m], nhat, words, rows)
+    for m in range(ops):
+        st.expect_value(pairs[m][count % 2], values[m], regs)
+    st.sync()
+    st.lines.append(f"G {st.thread} 0")
+
+
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
@@ -393,6 +426,10 @@ def build(seed, values, long_run):
         group_stream(st, 32, 8 if long_run else 5, 1)
         st.reset_space()
         group_dependent(st, 32, 4 if long_run else 3, 2)
+        st.reset_space()
+        group_early(st, 32, 6 if long_run else 4, 1, 3)
+        st.reset_space()
+        group_early(st, 16, 6 if long_run else 4, 2, 4)
     return streams
 
 

@@ -144,6 +144,7 @@ module tb_mont;
         "P", "E":
         count = $sscanf(line.substr(2, line.len() - 1), "%d %h %h", t, cmd.v[0], cmd.v[1]);
         "S": count = $sscanf(line.substr(2, line.len() - 1), "%d", t) + 2;
+        "A": count = $sscanf(line.substr(2, line.len() - 1), "%d %h", t, cmd.v[0]) + 1;
         "G": count = $sscanf(line.substr(2, line.len() - 1), "%d %d", t, cmd.v[0]) + 1;
         "I":
         count = $sscanf(
@@ -228,6 +229,20 @@ module tb_mont;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Last write cycle of every word, for issue on partly written sources
+  // ---------------------------------------------------------------------------
+  longint unsigned written_at[NT] [PART_WORDS];
+  longint unsigned issued_at [NT];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NT; t++) begin
+      if (wr_valid[t]) begin
+        written_at[t][wr_addr[t]] <= cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Access trace, compared between runs by the make target
   // ---------------------------------------------------------------------------
   int trace_fd = 0;
@@ -296,9 +311,17 @@ module tb_mont;
       end else begin
         passed++;
       end
+    end else if (id == 2) begin
+      $display(
+          "PERF thread %0d: dependent 2048-bit MM chain, issued after the drain, period mean %0d max %0d cycles",
+          t, mean, worst);
+    end else if (id == 3) begin
+      $display(
+          "PERF thread %0d: dependent 2048-bit MM chain, issued once word 1 is written, period mean %0d max %0d cycles",
+          t, mean, worst);
     end else begin
       $display(
-          "PERF thread %0d: dependent 2048-bit MM chain (issue after drain), period mean %0d max %0d cycles",
+          "PERF thread %0d: dependent 1024-bit MM pair chain, issued once word 1 is written, period mean %0d max %0d cycles",
           t, mean, worst);
     end
     done_cycle[t].delete();
@@ -349,6 +372,9 @@ module tb_mont;
             end
           end
         end
+        "A": begin
+          while (written_at[t][cmd.v[0][11:0]] <= issued_at[t]) @(negedge clk);
+        end
         "S": begin
           @(negedge clk);
           @(negedge clk);
@@ -377,6 +403,7 @@ module tb_mont;
           issue_valid[t] = 1'b1;
           issue[t]       = req;
           while (!issue_ready[t]) @(negedge clk);
+          issued_at[t] = cycle;
           check_bounds(t, req);
           if (group_id[t] != 0 && req.op == MONT_MM) begin
             watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
@@ -410,6 +437,12 @@ module tb_mont;
     issue       = '0;
     clear       = '0;
     group_id    = '{default: 0};
+    issued_at   = '{default: 0};
+    for (int t = 0; t < NT; t++) begin
+      for (int i = 0; i < PART_WORDS; i++) begin
+        written_at[t][i] = 0;
+      end
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 

@@ -16,7 +16,7 @@ test-mont:
 	mkdir -p $(MONT_BUILD)
 	$(MONT_GEN) --values 1 --out $(MONT_BUILD)/vectors.txt
 	$(MONT_GEN) --values 2 --out $(MONT_BUILD)/vectors_values.txt
-	grep -v '^[PISEG] 1 ' $(MONT_BUILD)/vectors.txt > $(MONT_BUILD)/vectors_alone.txt
+	grep -v '^[A-Z] 1 ' $(MONT_BUILD)/vectors.txt > $(MONT_BUILD)/vectors_alone.txt
 	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim.log,+vectors=$(MONT_BUILD)/vectors.txt +trace=$(MONT_BUILD)/trace.txt)
 	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_values.log,+vectors=$(MONT_BUILD)/vectors_values.txt +trace=$(MONT_BUILD)/trace_values.txt)
 	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_alone.log,+vectors=$(MONT_BUILD)/vectors_alone.txt +trace=$(MONT_BUILD)/trace_alone.txt)
