@@ -157,8 +157,12 @@ comment. The commands are listed below.
    * - ``CHECK_ERROR_OVERLAP count``
      - an error beat since the test began met at least this many other
        reads of its thread outstanding
-   * - ``EXPECT_EQUAL_COUNTS group``
-     - both counts equal across the group
+   * - ``EXPECT_EQUAL_COUNTS group members``
+     - the group has exactly this many records, and both counts are equal
+       across it
+   * - ``EXPECT_COUNT_DELTA group group total exec``
+     - differences of the two counts between the first records of two
+       groups
    * - ``REPORT_RATE short long products label limit``
      - print the Montgomery product time from two groups, checked against
        the limit unless it is 0

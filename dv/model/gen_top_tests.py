@@ -608,6 +608,60 @@ def test_irq(script):
     script.emit("CHECK_IRQ", "ffff", "0000")
 
 
+def test_draining(script):
+    script.start()
+    rng = script.rng
+    script.setup_queue(12, sq_size=4, cq_size=4)
+    busy = busy_job(script, 12, 64, 64)
+    script.doorbell(12)
+    script.wait_any_busy()
+    script.engine.grant(12)
+    script.comment("disable with a job in flight")
+    script.enable(12, 0)
+    script.host_rd(m.qreg(12, m.Q_STATE))
+    script.host_rd(m.qreg(12, m.Q_CTRL))
+    script.host_wr(m.qreg(12, m.Q_WEIGHT), 5)
+    script.rot_wr(m.ROT_QUEUE_OWNER + 4 * 12, 0x1234)
+    script.enable(12, 1)
+    script.host_rd(m.qreg(12, m.Q_STATE))
+    modulus = nums.random_odd_modulus(rng, 128)
+    three_operand_job(script, 12, m.OP_MODADD, 16, 1, 2, modulus)
+    script.doorbell(12)
+    script.comment("the record is written, then the queue is disabled and fetches nothing more")
+    script.complete()
+    script.wait_state(12, m.QS_DISABLED)
+    script.check_queue(12)
+    script.rot_wr(m.ROT_QUEUE_OWNER + 4 * 12, 0x1234)
+    script.host_rd(m.qreg(12, m.Q_OWNER_TAG))
+    script.check_queue(12)
+
+
+def test_deadlines(script):
+    """Every phase but execute ends at its deadline, so total_cycles grows
+    by five budgets between two budget settings for a job of three operand
+    reads and one result, and exec_cycles stays."""
+    script.start()
+    script.setup_queue(0, sq_size=4, cq_size=4)
+    prime = dh_prime(script, 256)
+    for budget, group in ((0x60, "b60"), (0x80, "b80"), (0x100, "b100")):
+        script.host_wr(m.REG_BUS_BUDGET, budget)
+        modexp_job(script, 0, m.OP_DH, 32, nums.random_below(script.rng, prime),
+                   nums.random_exponent(script.rng, 32), prime, 32)
+        script.doorbell(0)
+        script.complete(group=group)
+    script.emit("EXPECT_COUNT_DELTA", "b60", "b80", 5 * 0x20, 0)
+    script.emit("EXPECT_COUNT_DELTA", "b60", "b100", 5 * 0xA0, 0)
+    script.host_rd(m.REG_OVERRUN0)
+    script.host_rd(m.REG_OVERRUN1)
+    script.comment("a budget below the bus latency overruns but still completes")
+    script.host_wr(m.REG_BUS_BUDGET, 0x10)
+    script.engine.overrun_known = False
+    modexp_job(script, 0, m.OP_DH, 32, 3, 5, prime, 1)
+    script.doorbell(0)
+    script.complete()
+    script.host_wr(m.REG_BUS_BUDGET, m.BUS_BUDGET_RESET)
+
+
 # -----------------------------------------------------------------------------
 # Bus errors
 # -----------------------------------------------------------------------------
@@ -742,6 +796,19 @@ def test_reset_busy(script):
     script.emit("CHECK_NOWRITE", "%016x" % second.dst, 64)
     for queue in (0, 1):
         script.check_queue(queue)
+    script.comment("reset while operand reads are outstanding")
+    script.setup_queue(2, sq_size=4, cq_size=4)
+    third = busy_job(script, 2, 512, 512)
+    script.doorbell(2)
+    script.wait_any_busy()
+    script.idle(150)
+    script.reset()
+    script.host_wr(m.REG_BUS_BUDGET, 0x70)
+    script.host_rd(m.REG_BUS_BUDGET)
+    script.wait_sweep()
+    script.idle(1000)
+    script.check_nowrite(third.dst, 512)
+    script.check_queue(2)
     script.comment("a fresh job completes")
     script.setup_queue(1, sq_size=4, cq_size=4)
     modulus = nums.random_odd_modulus(script.rng, 256)
@@ -775,10 +842,12 @@ def test_parity_flip(script, bits=512):
 
 def test_dh_timing(script, bits, keys):
     script.start()
-    script.setup_queue(0, sq_size=4, cq_size=4)
-    script.setup_queue(1, sq_size=4, cq_size=4)
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    script.setup_queue(1, sq_size=8, cq_size=8)
     prime = dh_prime(script, bits)
     n_bytes = bits // 8
+    group = "dh%d" % bits
+    members = 0
     for busy in (False, True):
         script.comment("other thread %s" % ("busy" if busy else "idle"))
         for index in range(keys):
@@ -790,10 +859,22 @@ def test_dh_timing(script, bits, keys):
             exponent = script.rng.getrandbits(8 * n_bytes)
             modexp_job(script, 0, m.OP_DH, n_bytes, base, exponent, prime, n_bytes)
             script.doorbell(0)
-            script.complete(group="dh%d" % bits, queues=[0])
+            script.complete(group=group, queues=[0])
+            script.ack(0)
+            members += 1
             if busy:
                 script.complete(queues=[1])
-    script.emit("EXPECT_EQUAL_COUNTS", "dh%d" % bits)
+                script.ack(1)
+    script.comment("entropy stalled, so the second job waits for a pool outside its counts")
+    script.emit("ENTROPY_STALL", job_cycle_bound(m.Descriptor(m.OP_DH, n_bytes, n_bytes, 0, 0)) // 4)
+    for index in range(2):
+        modexp_job(script, 0, m.OP_DH, n_bytes, nums.random_below(script.rng, prime),
+                   script.rng.getrandbits(8 * n_bytes), prime, n_bytes)
+        script.doorbell(0)
+        script.complete(group=group, queues=[0])
+        script.ack(0)
+        members += 1
+    script.emit("EXPECT_EQUAL_COUNTS", group, members)
     script.host_rd(m.REG_OVERRUN0)
     script.host_rd(m.REG_OVERRUN1)
 
@@ -870,6 +951,8 @@ DEFAULT = [
     ("queue_enable", 114, "ring wrap, phase and enable resetting pointers", test_queue_enable),
     ("owner_tag", 115, "owner tag writes while active and disabled", test_owner_tag),
     ("irq", 116, "interrupt count and timer thresholds", test_irq),
+    ("draining", 126, "disable with a job in flight", test_draining),
+    ("deadlines", 127, "phase deadlines against the bus budget", test_deadlines),
     ("desc_error", 117, "bus errors on descriptor fetches", test_desc_error),
     ("operand_error", 118, "operand read error with bursts outstanding", test_operand_error),
     ("write_error", 119, "bus errors on result writes", test_write_error),

@@ -348,6 +348,7 @@ class Queue:
     owner_tag: int = 0
     dropping: bool = False
     tail_known: bool = True
+    granted: int = 0
 
 
 @dataclass
@@ -548,8 +549,13 @@ class Engine:
             self._ring_reset(queue)
             queue.error = 0
         elif not enable and queue.state in (QS_ACTIVE, QS_ERROR):
-            # Transaction level: jobs in flight finish at once, so DRAINING ends here.
-            queue.state = QS_DISABLED
+            # Jobs already granted finish first; the model runs them at settle.
+            queue.state = QS_DRAINING if queue.granted else QS_DISABLED
+
+    def grant(self, index, count=1):
+        """Records that the design has taken jobs of a queue, which the model
+        runs at the next settle whatever the queue's state by then."""
+        self.queues[index].granted += count
 
     @staticmethod
     def _ring_reset(queue):
@@ -684,15 +690,19 @@ class Engine:
         for index, queue in enumerate(self.queues):
             if only is not None and index not in only:
                 continue
+            forced = max(together.get(index, 0), queue.granted)
             granted = 0
             while True:
-                if granted < together.get(index, 0):
+                if granted < forced:
                     if queue.sq_head == queue.sq_tail:
                         break
                 elif not self.eligible(queue):
                     break
                 granted += 1
                 done.append(self._run_job(index, queue))
+            queue.granted = 0
+            if queue.state == QS_DRAINING:
+                queue.state = QS_DISABLED
         return done
 
     def _run_job(self, index, queue):

@@ -228,6 +228,10 @@ class Script:
                 self.check_nowrite(addr, payload)
         return done
 
+    def ack(self, queue):
+        """Acknowledges every record of the queue."""
+        self.host_wr(m.qreg(queue, m.Q_CQ_HEAD), self.engine.queues[queue].cq_tail)
+
     def check_dropped(self, records):
         for record in records:
             if not record.written:

@@ -697,7 +697,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Cycle counts
   // ---------------------------------------------------------------------------
-  task automatic expect_equal_counts(input string group);
+  task automatic expect_equal_counts(input string group, input int expected_members);
     int   members;
     u64_t exec_first;
     u64_t total_first;
@@ -716,8 +716,8 @@ module tb_top;
       if (count_total[index] != total_first) total_differ++;
       members++;
     end
-    if (members < 2) begin
-      report($sformatf("count group %s has %0d members", group, members));
+    if (members < 2 || members != expected_members) begin
+      report($sformatf("count group %s has %0d members, expected %0d", group, members, expected_members));
       return;
     end
     $display("  counts %s: %0d jobs, exec_cycles %0d, total_cycles %0d, %0d and %0d differ", group,
@@ -728,6 +728,31 @@ module tb_top;
           $display("    exec %0d total %0d", count_exec[index], count_total[index]);
       report($sformatf("cycle counts of group %s differ", group));
     end
+  endtask
+
+  // Counts of the first member of each group, which must differ by the given amounts
+  task automatic expect_count_delta(input token_list_t tokens);
+    int   first_a;
+    int   first_b;
+    u64_t total_delta;
+    u64_t exec_delta;
+    first_a = -1;
+    first_b = -1;
+    foreach (count_group[index]) begin
+      if (count_group[index] == tokens[1] && first_a < 0) first_a = index;
+      if (count_group[index] == tokens[2] && first_b < 0) first_b = index;
+    end
+    if (first_a < 0 || first_b < 0) begin
+      report($sformatf("count groups %s and %s need a member each", tokens[1], tokens[2]));
+      return;
+    end
+    total_delta = count_total[first_b] - count_total[first_a];
+    exec_delta  = count_exec[first_b] - count_exec[first_a];
+    $display("  counts %s to %s: total_cycles %0d to %0d, exec_cycles %0d to %0d", tokens[1], tokens[2],
+             count_total[first_a], count_total[first_b], count_exec[first_a], count_exec[first_b]);
+    if (total_delta != number(tokens[3]) || exec_delta != number(tokens[4]))
+      report($sformatf("counts %s to %s: expected differences %s and %s, seen %0d and %0d", tokens[1],
+                       tokens[2], tokens[3], tokens[4], longint'(total_delta), longint'(exec_delta)));
   endtask
 
   function automatic real group_mean(input string group, output int members);
@@ -883,8 +908,9 @@ module tb_top;
         if (u_mem.error_overlap < number(tokens[1]))
           report($sformatf("no error beat met %s other reads of its thread", tokens[1]));
       end
-      "EXPECT_EQUAL_COUNTS": expect_equal_counts(tokens[1]);
+      "EXPECT_EQUAL_COUNTS": expect_equal_counts(tokens[1], int'(number(tokens[2])));
       "REPORT_RATE":   report_rate(tokens);
+      "EXPECT_COUNT_DELTA": expect_count_delta(tokens);
       default:         parse_error = 1'b1;
     endcase
     if (parse_error) abort_test($sformatf("cannot parse command %s", command));
