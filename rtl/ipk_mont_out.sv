@@ -144,6 +144,33 @@ module ipk_mont_out
     logic [CELL_W:0]  top;
   } drain_t;
 
+  // Both words are registered before the buffer write, which keeps the
+  // subtraction out of the path into the RAM macro.
+  logic                  cap_valid_r;
+  logic                  cap_last_r;
+  logic   [  SUB_AW-1:0] cap_addr_r;
+  logic   [2*WORD_W-1:0] cap_data_r;
+  drain_t                cap_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= 1'b0;
+      cap_last_r  <= 1'b0;
+    end else begin
+      cap_valid_r <= capture;
+      cap_last_r  <= capture_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cap_addr_r           <= {i_emit_seg, IDX_W'(i_emit_index)};
+    cap_data_r           <= {difference[WORD_W-1:0], i_emit_word};
+    cap_entry_r.seg      <= i_emit_seg;
+    cap_entry_r.subtract <= !difference[WORD_W];
+    cap_entry_r.base     <= head.d_base[i_emit_seg];
+    cap_entry_r.top      <= top_index;
+  end
+
   drain_t             drain_r            [TRAIN_MAX * 2];
   logic   [  SEG_W:0] drain_head_r;
   logic   [  SEG_W:0] drain_tail_r;
@@ -157,16 +184,13 @@ module ipk_mont_out
   logic               drain_read_gap_r;
 
   always_ff @(posedge i_clk) begin
-    if (capture_last) begin
-      drain_r[drain_tail_r].seg      <= i_emit_seg;
-      drain_r[drain_tail_r].subtract <= !difference[WORD_W];
-      drain_r[drain_tail_r].base     <= head.d_base[i_emit_seg];
-      drain_r[drain_tail_r].top      <= top_index;
+    if (cap_last_r) begin
+      drain_r[drain_tail_r] <= cap_entry_r;
     end
   end
 
   // One buffer read every other cycle, never in a capture cycle
-  assign drain_read = drain_active_r && !capture && !drain_read_gap_r;
+  assign drain_read = drain_active_r && !cap_valid_r && !drain_read_gap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,7 +206,7 @@ module ipk_mont_out
       drain_take = !drain_active_r && (drain_count_r != '0);
       drain_read_d_r   <= drain_read;
       drain_read_gap_r <= drain_read;
-      if (capture_last) begin
+      if (cap_last_r) begin
         drain_tail_r <= drain_tail_r + (SEG_W + 1)'(1);
       end
       if (drain_take) begin
@@ -195,7 +219,7 @@ module ipk_mont_out
           drain_active_r <= 1'b0;
         end
       end
-      drain_count_r <= drain_count_r + (SEG_W + 2)'(capture_last) - (SEG_W + 2)'(drain_take);
+      drain_count_r <= drain_count_r + (SEG_W + 2)'(cap_last_r) - (SEG_W + 2)'(drain_take);
     end
   end
 
@@ -212,11 +236,10 @@ module ipk_mont_out
   logic [2*WORD_W-1:0] sub_wdata;
   logic [2*WORD_W-1:0] sub_rdata;
 
-  assign sub_en = capture || drain_read;
-  assign sub_we = capture;
-  assign sub_addr  = capture ? {i_emit_seg, IDX_W'(i_emit_index)}
-                             : {drain_cur_r.seg, IDX_W'(drain_index_r)};
-  assign sub_wdata = {difference[WORD_W-1:0], i_emit_word};
+  assign sub_en    = cap_valid_r || drain_read;
+  assign sub_we    = cap_valid_r;
+  assign sub_addr  = cap_valid_r ? cap_addr_r : {drain_cur_r.seg, IDX_W'(drain_index_r)};
+  assign sub_wdata = cap_data_r;
 
   ipk_ram_sp #(
       .DEPTH(1 << SUB_AW),
@@ -290,7 +313,7 @@ module ipk_mont_out
   assign o_wr_addr = wq_addr_r[wq_head_r];
   assign o_wr_data = wq_data_r[wq_head_r];
 
-  assign o_busy = (train_count_r != '0) || (drain_count_r != '0) || drain_active_r
+  assign o_busy = (train_count_r != '0) || cap_valid_r || (drain_count_r != '0) || drain_active_r
                || drain_read_d_r || (wq_count_r != '0);
 
   // ---------------------------------------------------------------------------
@@ -312,12 +335,12 @@ module ipk_mont_out
 
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      capture_last |-> (drain_count_r != (SEG_W + 2)'(TRAIN_MAX * 2)))
+      cap_last_r |-> (drain_count_r != (SEG_W + 2)'(TRAIN_MAX * 2)))
   else $error("final subtraction queue overflow");
 
   a_capture_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (capture && drain_active_r) |-> (i_emit_seg != drain_cur_r.seg))
+      (cap_valid_r && drain_active_r) |-> (cap_entry_r.seg != drain_cur_r.seg))
   else $error("capture overwrites words not yet written");
 `endif
 
