@@ -1,0 +1,234 @@
+===============
+Completion Unit
+===============
+
+.. sectnum::
+
+Design
+======
+
+The completion unit (``ipk_cmpl``) holds the completion buffer, the completion
+ring pointers of every queue, the job counters and the interrupt logic. It
+writes the 16-byte records through the record channel of the DMA, one record
+at a time.
+
+Each queue owns two completion-buffer entries, used as a two-entry ring. An
+allocation bit names the entry the next reservation gets
+(``o_next_entry[q]``) and a retire bit names the oldest entry. A reservation
+from the queue manager marks the entry busy and toggles the allocation bit. A
+thread's hand-over marks the entry done and stores the record fields
+(``sq_index``, status, result bytes and both cycle counts). Entries retire in
+the order they were reserved, so records leave in submission order while the
+threads may finish in any order.
+
+Each queue has three completion-ring pointers: the CQ head written by
+software, the CQ tail where the next record is written, and a reservation tail
+that advances with every reservation. The reservation tail stands for the
+records unacknowledged plus the jobs holding an entry. The queue has room
+(``o_room[q]``) when its next entry is free and the reservation tail plus one,
+wrapped at CQ_SIZE, differs from the CQ head. That is the condition
+unacknowledged + reserved < CQ_SIZE - 1 of the specification, computed with an
+increment and two compares. ``o_room`` follows a reservation in the next cycle.
+
+Records
+=======
+
+A record is built and written by a four-state pipeline.
+
+=========  ===================================================================
+State      Work
+=========  ===================================================================
+IDLE       picks the next queue whose oldest entry is done, in round-robin
+           order after the last queue served
+BUILD      forms the address CQ base + 16·CQ tail and the record with the
+           queue's phase; a queue that is dropping retires the entry here
+           instead
+SEND       holds ``o_rec_valid`` until ``i_rec_ready``
+WAIT       waits for ``i_rec_done`` and retires the entry
+=========  ===================================================================
+
+On ``i_rec_done`` with OKAY or EXOKAY the CQ tail advances, and the phase is
+inverted when the tail wraps to 0. On SLVERR or DECERR the record is retired,
+the CQ tail stays at the failed record's index, and the queue starts dropping.
+A dropping queue retires every later entry in BUILD as soon as it is done,
+without a bus write, and counts it in DROP_COUNT. Dropping ends with the next
+``i_ring_reset[q]`` from the queue manager (enable or owner-tag write).
+Records of other queues are not held up.
+
+The counters are listed below. Each counts once per entry at its retirement
+and wraps at 2^32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Counter
+     - Counts
+   * - JOB_COUNT
+     - every retired entry: record written, record failed, or dropped
+   * - ERR_COUNT
+     - retired entries whose status is not OK
+   * - DROP_COUNT
+     - entries dropped after a failed record write
+
+Queue errors
+============
+
+A queue error is reported to the queue manager on ``o_qerr_valid`` with queue,
+code and index. A hand-over whose status is a queue error (0x10 and above)
+reports that status and the job's ``sq_index``, and its record is still
+written. A failed record write reports WRITE_ERROR (0x13) and the ring index of
+the failed record. Each thread and the record pipeline have one slot for a
+pending report, and the slots are sent in the order thread 0, thread 1, record
+pipeline, one per cycle. ``o_done_ready[t]`` is low while thread t's slot is
+full, and the pipeline takes no new record while its own slot is full. A
+report therefore reaches the queue manager at most three cycles after its
+event.
+
+Interrupts
+==========
+
+``o_irq[q]`` is the OR of a count condition and a timer condition. The count
+condition is unacknowledged records >= IRQ_COUNT with IRQ_COUNT not 0. The
+timer counts the cycles since the oldest unacknowledged record was written and
+saturates at 2^24 - 1. The timer condition is age >= IRQ_TIMER with IRQ_TIMER
+not 0. The latencies are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - From
+     - To
+   * - ``i_rec_done`` in cycle c making the count reach IRQ_COUNT
+     - ``o_irq[q]`` high from cycle c + 3
+   * - ``i_rec_done`` in cycle c of the oldest unacknowledged record
+     - ``o_irq[q]`` high from cycle c + IRQ_TIMER + 3
+   * - CQ_HEAD write in cycle h that clears both conditions
+     - ``o_irq[q]`` low from cycle h + 3
+
+The write times of the records behind the oldest one are not kept. A CQ_HEAD
+write that leaves records unacknowledged restarts the timer at 0, so after a
+partial acknowledgement the interrupt comes later than the specification's
+rule, never earlier.
+
+Ports
+=====
+
+The ports are listed below. ``Q`` is the parameter ``QUEUES``. Per-queue and
+per-thread ports are packed arrays indexed by queue or thread.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 24 44
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_reserve_valid``, ``i_reserve_q``
+     - in
+     - logic, queue_id_t
+     - reservation pulse from a grant
+   * - ``i_ring_reset``
+     - in
+     - [Q] logic
+     - CQ head, tail and reservation tail to 0, phase to 1, dropping ends
+   * - ``o_room``
+     - out
+     - [Q] logic
+     - a reservation can be taken
+   * - ``o_next_entry``
+     - out
+     - [Q] logic
+     - entry the next reservation gets
+   * - ``o_q_inflight``
+     - out
+     - [Q] logic
+     - an entry of the queue is busy
+   * - ``o_qerr_valid``, ``o_qerr_q``, ``o_qerr_code``, ``o_qerr_index``
+     - out
+     - logic, queue_id_t, status_e, ring_idx_t
+     - queue error report
+   * - ``i_done_valid``, ``o_done_ready``, ``i_done``
+     - in, out, in
+     - [2] logic, [2] logic, [2] job_done_t
+     - hand-over from each thread
+   * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
+     - out, in, out
+     - logic, logic, dma_rec_cmd_t
+     - record write request
+   * - ``i_rec_done``, ``i_rec_resp``
+     - in
+     - logic, [2]
+     - record write response
+   * - ``i_cq_base``, ``i_cq_size``
+     - in
+     - [Q][64], [Q][13]
+     - completion ring base and entries
+   * - ``i_irq_count``, ``i_irq_timer``
+     - in
+     - [Q][13], [Q][24]
+     - interrupt thresholds
+   * - ``i_cq_head_wr``, ``i_cq_head_q``, ``i_cq_head_val``
+     - in
+     - logic, queue_id_t, ring_idx_t
+     - CQ_HEAD doorbell pulse, value below CQ_SIZE
+   * - ``o_cq_head``, ``o_cq_tail``, ``o_cq_phase``
+     - out
+     - [Q] ring_idx_t, [Q] ring_idx_t, [Q] logic
+     - completion ring pointers and phase
+   * - ``o_job_count``, ``o_err_count``, ``o_drop_count``
+     - out
+     - [Q] cycles_t
+     - counters
+   * - ``o_irq``
+     - out
+     - [Q] logic
+     - interrupt level
+
+Verification
+============
+
+The testbench ``dv/cmpl/tb_cmpl.sv`` drives the unit directly with a
+reservation driver, two thread models and a record channel model with random
+ready and latency. Its reference model keeps every queue's reserved jobs in
+order and checks each record's address, ``sq_index``, status, result bytes,
+cycle counts, phase and reserved bits, ``o_room`` and ``o_q_inflight`` in every
+cycle, every queue error report, and the counters, pointers and phase at the
+end of each case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Checks
+   * - in-order records, out-of-order completion
+     - the second job of a queue finishes first on thread 1, and its record
+       waits for the first
+   * - failed record write with a later record waiting
+     - SLVERR on the first record, the second dropped and counted, entries
+       freed, another queue goes on; DECERR and recovery by ring reset
+   * - queue-error status
+     - DMA_ERROR and KEY_ACCESS hand-overs report queue errors, and their
+       records are written
+   * - phase
+     - eight records on a ring of three entries
+   * - interrupt by count
+     - below, at and after acknowledgement of a threshold of three
+   * - interrupt by timer
+     - one record, threshold 60, then acknowledgement
+   * - interrupt by timer after a partial acknowledgement
+     - the second record becomes the oldest; this case fails because of the
+       timer restart described under Interrupts
+   * - random traffic
+     - 3,000 jobs (20,000 with ``LONG=1``) over ring sizes 2 to 4096 with job
+       and queue errors, failed record writes and recovery, then 1,000 jobs
+       with an always-ready channel
+   * - reset with both threads holding jobs
+     - outputs low in reset, every entry free after it

@@ -1,0 +1,27 @@
+# =============================================================================
+# qmgr.sby : job ordering proof of the queue manager and completion unit
+# =============================================================================
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -DSYNTHESIS --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+prep -top ipk_qmgr_formal
+
+[files]
+rtl/ipk_pkg.sv
+rtl/ipk_wrr_arb.sv
+rtl/ipk_qmgr.sv
+rtl/ipk_cmpl.sv
+formal/qmgr/ipk_qmgr_formal.sv
