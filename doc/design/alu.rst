@@ -350,9 +350,11 @@ The cases are listed below.
      - sequences of two to seven operations issued without waiting,
        including N0 and SEL after CMPLT or ISZERO, total cycle count checked
    * - Stalls
-     - array reads and writes driven onto the lane's banks, or dense
-       pseudo-random array traffic for every operation, each case run twice
-       with different data, equal counts and correct results required
+     - array reads and writes driven onto the lane's banks, dense
+       pseudo-random array traffic for every operation, the banks of D held
+       while the first result beat is written, and the banks of C held when a
+       forwarded pass reads them, each case run twice with different data,
+       equal counts and correct results required
 
 Results
 =======
@@ -367,11 +369,11 @@ build and pass in Verilator 5 with assertions enabled.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1090 cases passed, 0 failed
+     - 1158 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
-     - 1846 cases passed, 0 failed, in every run
+     - 1914 cases passed, 0 failed, in every run
    * - the simulator with random register start values
-     - 1090 cases passed, 0 failed
+     - 1158 cases passed, 0 failed
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate

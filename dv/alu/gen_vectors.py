@@ -489,13 +489,20 @@ def sequence_cases(out, rng, count):
 def stall_cases(out, rng, extra):
     """Pairs with the same addresses and different data under array traffic.
 
-    Traffic pattern 1 walks the lane's banks and pattern 2 is dense and
-    pseudo-random. The bench derives both from the group number alone.
+    Traffic pattern 1 walks the lane's banks, pattern 2 is dense and
+    pseudo-random, pattern 3 holds the first two banks of D while the first
+    beat is written, and pattern 4 holds the first two banks of C in the
+    cycle in which a forwarded second pass of one beat reads them. The bench
+    derives each from the group number.
     """
     group = 1
     plans = [(op, s + 3, 1) for s in (2, 9, 64)
              for op in ("ADD", "MODADD", "HALVE", "SEL", "N0", "CMPLT")]
     plans += [(op, words, 2) for op in sorted(OPS) for words in (1, 4, 7, 12, 19, 67)]
+    plans += [(op, words, 3) for op in ("SUBADD", "MODADD", "MODSUB", "MODDBL", "HALVE", "CSUB")
+              for words in (1, 2, 3, 4)]
+    plans += [(op, words, 4) for op in ("SUBADD", "MODADD", "MODSUB", "MODDBL", "CSUB")
+              for words in (1, 2)]
     plans += [(rng.choice(sorted(OPS)), rng.randint(1, 67), 2) for _ in range(extra)]
     for op, words, pattern in plans:
         bases = out.pick_bases(op, words, None, max(80, words + 2 + BANKS))

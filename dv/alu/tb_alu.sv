@@ -244,8 +244,10 @@ module tb_alu;
   // Array traffic
   // ---------------------------------------------------------------------------
   // Array reads and writes driven relative to the issue cycle, so that a
-  // repeat sees the same traffic. Pattern 1 walks the lane's own banks, and
-  // pattern 2 is a dense pseudo-random pattern seeded by the case group.
+  // repeat sees the same traffic. Pattern 1 walks the lane's own banks,
+  // pattern 2 is a dense pseudo-random pattern seeded by the case group, and
+  // pattern 3 holds the banks of D's first two words for three cycles, and
+  // pattern 4 holds the banks of C's first two words in the third cycle.
   opaddr_t     traffic_base   [ 3];
   int unsigned traffic_mode;
   int unsigned traffic_group;
@@ -285,6 +287,20 @@ module tb_alu;
         want0 = step % 3 != 2;
         want1 = step % 4 == 1;
         want2 = step % 5 == 0;
+      end else if (traffic_mode == 4) begin
+        bank0 = (32'(traffic_base[2]) + 0) % OPMEM_BANKS;
+        bank1 = (32'(traffic_base[2]) + 1) % OPMEM_BANKS;
+        bank2 = 0;
+        want0 = step == 2;
+        want1 = want0;
+        want2 = 1'b0;
+      end else if (traffic_mode == 3) begin
+        bank0 = (32'(traffic_base[1]) + 0) % OPMEM_BANKS;
+        bank1 = (32'(traffic_base[1]) + 1) % OPMEM_BANKS;
+        bank2 = 0;
+        want0 = step >= 4 && step <= 6;
+        want1 = want0;
+        want2 = 1'b0;
       end else begin
         random = mix(traffic_group, step);
         bank0  = 32'(random[3:0]);
@@ -321,7 +337,7 @@ module tb_alu;
   int unsigned random_cases = 0;
 
   task automatic check(input logic ok, input string name, input string what);
-    if (!ok) begin
+    if (ok !== 1'b1) begin
       failed++;
       $display("FAIL %s: %s", name, what);
     end
@@ -401,7 +417,7 @@ module tb_alu;
     end else begin
       $display("stall case %s: %0d cycles, %0d without array traffic", vec.name, cycles,
                vec.expect_cycles);
-      if (vec.stall == 1) begin
+      if (vec.stall != 2) begin
         check(cycles > vec.expect_cycles, vec.name, "aimed array traffic caused no stall");
       end else begin
         check(cycles >= vec.expect_cycles, vec.name, "faster than without array traffic");
