@@ -185,7 +185,7 @@ module tb_opmem;
     for (int req = 0; req < M_REQS; req++) begin
       grant[req] = valid[req] && !taken[bank_of(addr[req])];
       if (valid[req] && taken[bank_of(addr[req])] && !busy) conflict_count[req]++;
-      if (req == M_TP && model_on && tp_ready != !taken[bank_of(addr[req])]) begin
+      if (req == M_TP && model_on && tp_ready !== !taken[bank_of(addr[req])]) begin
         report($sformatf("thread ready %0d, model %0d", tp_ready, !taken[bank_of(addr[req])]));
       end
       if (valid[req]) taken[bank_of(addr[req])] = 1'b1;
@@ -193,9 +193,9 @@ module tb_opmem;
     end
 
     if (model_on) begin
-      if (clear_busy != busy) report($sformatf("clear busy %0d, model %0d", clear_busy, busy));
+      if (clear_busy !== busy) report($sformatf("clear busy %0d, model %0d", clear_busy, busy));
       for (int index = 0; index < ALU_RD_PORTS; index++) begin
-        if (alu_rd_grant[index] != grant[M_ALU_RD+index]) begin
+        if (alu_rd_grant[index] !== grant[M_ALU_RD+index]) begin
           report(
               $sformatf(
               "ALU read %0d grant %0d, model %0d", index, alu_rd_grant[index], grant[M_ALU_RD+index]
@@ -203,7 +203,7 @@ module tb_opmem;
         end
       end
       for (int index = 0; index < ALU_WR_PORTS; index++) begin
-        if (alu_wr_grant[index] != grant[M_ALU_WR+index]) begin
+        if (alu_wr_grant[index] !== grant[M_ALU_WR+index]) begin
           report($sformatf(
                  "ALU write %0d grant %0d, model %0d",
                  index,
