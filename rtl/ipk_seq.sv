@@ -865,7 +865,7 @@ module ipk_seq
         end
         if (dst_set && (x_r.dst_id == reg_id_t'(index))) begin
           pend_r[index]   <= (x_r.dst_words != '0);
-          stream_r[index] <= (x_r.cls == UC_MONT) && (train_idx_r == '0);
+          stream_r[index] <= (x_r.cls == UC_MONT) && !mont_more && (train_idx_r == '0);
           count_r[index]  <= '0;
           target_r[index] <= x_r.dst_words;
         end else begin

@@ -4,7 +4,10 @@
 # =============================================================================
 """Assemble the sequencer microcode into the ROM table.
 
-Usage: ipk_asm.py SOURCE.uc --rom OUT.sv [--report OUT.txt]
+Usage: ipk_asm.py SOURCE.uc [MORE.uc ...] --rom OUT.sv [--report OUT.txt]
+
+Sources are joined in the order given, and the first instruction of the first
+one is the entry point.
 """
 
 import argparse
@@ -126,24 +129,28 @@ class Program:
 def parse(lines):
     prog = Program()
     next_id = 0
-    pending = []
-    for number, text in lines:
+    for source, number, text in lines:
         if text.split()[0] == ".reg":
             for name in text.split()[1:]:
                 prog.regs[name] = next_id
                 next_id += 1
         elif text.startswith(".table"):
             _, name, entries = text.split()
+            # Tables start at an even id so a pair can be selected by bit 0
+            next_id += next_id & 1
             prog.tables[name] = (next_id, int(entries))
             next_id += int(entries)
         elif text.startswith(".region"):
             _, name, region = text.split()
             prog.regions[name] = int(region)
         elif text.endswith(":"):
+            if text[:-1] in prog.labels:
+                raise AsmError(f"{source}:{number}: label {text[:-1]} defined twice")
             prog.labels[text[:-1]] = len(prog.instrs)
         else:
             words = text.split()
-            prog.instrs.append({"line": number, "mnem": words[0],
+            prog.instrs.append({"file": source, "line": number,
+                                "mnem": words[0],
                                 "args": words[1:], "text": text})
     if next_id > REGION_IDS[0]:
         raise AsmError("register file overflows the region ids")
@@ -688,13 +695,17 @@ def write_report(prog, path):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
-def assemble(source):
-    prog = parse(read_source(source))
+def assemble(sources):
+    lines = []
+    for source in sources:
+        lines.extend((source, number, text)
+                     for number, text in read_source(source))
+    prog = parse(lines)
     for ins in prog.instrs:
         try:
             decode(prog, ins)
         except (AsmError, KeyError, IndexError, ValueError) as error:
-            raise AsmError(f"{source}:{ins['line']}: {error}") from error
+            raise AsmError(f"{ins['file']}:{ins['line']}: {error}") from error
     if len(prog.instrs) > (1 << UC_AW):
         raise AsmError("program does not fit the ROM")
     check_register_limits(prog)
@@ -717,7 +728,7 @@ def check_register_limits(prog):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("source")
+    parser.add_argument("source", nargs="+")
     parser.add_argument("--rom", required=True)
     parser.add_argument("--report")
     parser.add_argument("--quiet", action="store_true")
@@ -725,7 +736,7 @@ def main():
     try:
         prog = assemble(args.source)
         words = [encode(prog, ins) for ins in prog.instrs]
-        write_rom(prog, words, args.rom, args.source)
+        write_rom(prog, words, args.rom, ", ".join(args.source))
         text = write_report(prog, args.report)
     except AsmError as error:
         print(f"error: {error}", file=sys.stderr)

@@ -5,7 +5,7 @@
 ; -----------------------------------------------------------------------------
 ; Registers
 ; -----------------------------------------------------------------------------
-.reg     N N0 NH R2 ONE B C ACC0 ACC1 ACC2 RES K K2
+.reg     N N0 NH R2 ONE B C ACC0 ACC1 ACC2 RES K
 .table   T 32
 .region  X0 0
 .region  X1 1
@@ -47,7 +47,7 @@ dh:
         load    d=X0 kind=E
         load    d=N  kind=N
         rand    d=K  len=1
-        rand    d=K2 len=1
+        rand    d=C  len=1
         exec
         call    check_n
         cmplt   a=B b=N len=S
@@ -59,8 +59,8 @@ dh:
         mul     d=X1 a=K b=ACC1 rows=1 len=S
         add     d=X1 a=X0 b=X1 len=XW
 
-        ; base b + k'p
-        mul     d=ACC2 a=K2 b=N rows=1 len=S
+        ; base b + k'p, with k' in C
+        mul     d=ACC2 a=C b=N rows=1 len=S
         add     d=B a=B b=ACC2 len=S2
 
         call    expo_x

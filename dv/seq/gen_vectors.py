@@ -13,7 +13,8 @@ import argparse
 import random
 
 OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
-      "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08}
+      "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
+      "PAIRS": 0x21}
 ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
 
 
@@ -85,8 +86,9 @@ class Job:
         return out
 
 
-def finish(job, value):
-    job.result = words_of(value, max(2, (job.n_bytes + 7) // 8))
+def finish(job, *values):
+    count = max(2, (job.n_bytes + 7) // 8)
+    job.result = [word for value in values for word in words_of(value, count)]
 
 
 # -----------------------------------------------------------------------------
@@ -186,6 +188,43 @@ def unsupported_pair(n_bytes):
     return jobs
 
 
+# Bench programs of the feature ROM
+def trains_pair(rng, n_bytes):
+    n = random_modulus(rng, n_bytes)
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["TRAINS"], n_bytes, n_bytes)
+        a, b = rng.randrange(0, n), rng.randrange(0, n)
+        for value in (a, b, n):
+            job.operand("N", value, n_bytes)
+        finish(job, a * b % n, a * a % n, a * b % n, a * a % n, b * b % n,
+               b * a % n)
+        jobs.append(job)
+    return jobs
+
+
+def pairs_pair(rng, n_bytes):
+    n = random_modulus(rng, n_bytes)
+    a, b = rng.randrange(0, n), rng.randrange(0, n)
+    jobs = []
+    for bit in (0, 1):
+        job = Job(OP["PAIRS"], n_bytes, n_bytes)
+        for value in (a, b, n):
+            job.operand("N", value, n_bytes)
+        job.rand = [rng.getrandbits(64) & ~1 | bit]
+        finish(job, b if bit else a)
+        jobs.append(job)
+    return jobs
+
+
+def build_features(rng):
+    pairs = []
+    for n_bytes in (16, 30, 125, 256):
+        pairs.append(trains_pair(rng, n_bytes))
+        pairs.append(pairs_pair(rng, n_bytes))
+    return pairs
+
+
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
@@ -263,10 +302,15 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--long", type=int, default=0)
+    parser.add_argument("--features", type=int, default=0,
+                        help="jobs of the bench programs in dv/seq/feat.uc")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    pairs = build(rng, bool(args.long))
+    if args.features:
+        pairs = build_features(rng)
+    else:
+        pairs = build(rng, bool(args.long))
     with open(args.out, "w", encoding="ascii") as handle:
         for pair in pairs:
             for copy, job in enumerate(pair):

@@ -23,6 +23,25 @@ test-seq:
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/sim.log
 	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/vectors.txt)
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/core.log
+	$(MAKE) --no-print-directory test-seq-features
+
+# Trains and register pairs, from bench programs assembled ahead of the
+# shipped ones into a ROM of the bench's own
+SEQ_FEAT := $(SEQ_BUILD)/features
+
+.PHONY: test-seq-features
+test-seq-features:
+	mkdir -p $(SEQ_FEAT)
+	$(PYTHON) ucode/ipk_asm.py dv/seq/feat.uc $(SEQ_SOURCE) \
+	    --rom $(SEQ_FEAT)/ipk_ucode_rom.sv --quiet
+	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_FEAT)/ipk_ucode_rom.sv#' dv/seq/tb_seq.f > $(SEQ_FEAT)/tb_seq.f
+	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_FEAT)/ipk_ucode_rom.sv#' dv/seq/tb_core.f > $(SEQ_FEAT)/tb_core.f
+	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --features 1 \
+	    --out $(SEQ_FEAT)/vectors.txt
+	$(call sim_run,$(SEQ_FEAT)/tb_seq.f,tb_seq,$(SEED),$(SEQ_FEAT)/sim.log,+vectors=$(SEQ_FEAT)/vectors.txt)
+	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/sim.log
+	$(call sim_run,$(SEQ_FEAT)/tb_core.f,tb_core,$(SEED),$(SEQ_FEAT)/core.log,+vectors=$(SEQ_FEAT)/vectors.txt)
+	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/core.log
 
 ucode:
 	mkdir -p $(SEQ_BUILD)

@@ -1,0 +1,60 @@
+; =============================================================================
+; feat.uc : bench programs for trains and register pairs
+; =============================================================================
+
+; -----------------------------------------------------------------------------
+; Dispatch
+; -----------------------------------------------------------------------------
+test_entry:
+        jopc    0x20 trains
+        jopc    0x21 pairs
+        jmp     entry
+
+; -----------------------------------------------------------------------------
+; Two- and four-operation trains
+; -----------------------------------------------------------------------------
+trains:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        call    prep
+        mm      d=ACC0 a=B b=C more=1
+        mm      d=ACC1 a=B b=B
+        mmx     d=RES a=ACC0 b=R2 more=1
+        mmx     d=ACC2 a=ACC1 b=R2
+        store   d=RES kind=N
+        store   d=ACC2 kind=N
+        mm      d=T[0] a=B b=C more=1
+        mm      d=T[1] a=B b=B more=1
+        mm      d=T[2] a=C b=C more=1
+        mm      d=T[3] a=C b=B
+        mmx     d=T[4] a=T[0] b=R2 more=1
+        mmx     d=T[5] a=T[1] b=R2 more=1
+        mmx     d=T[6] a=T[2] b=R2 more=1
+        mmx     d=T[7] a=T[3] b=R2
+        store   d=T[4] kind=N
+        store   d=T[5] kind=N
+        store   d=T[6] kind=N
+        store   d=T[7] kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Register pair selected by a secret bit
+; -----------------------------------------------------------------------------
+pairs:
+        load    d=T[0] kind=N
+        load    d=T[1] kind=N
+        load    d=N kind=N
+        rand    d=K len=1
+        exec
+        call    check_n
+        call    prep
+        bit     a=K imm=0 len=1
+        ldswap
+        mmx     d=ACC0 a=T[swap] b=R2
+        mmx     d=RES a=ACC0 b=ONE
+        store   d=RES kind=N
+        end     OK
