@@ -345,7 +345,8 @@ The cases are listed below.
        around the change from forwarded to memory passes
    * - Overlap
      - D = A for COPY, ADD, MODADD, HALVE and MODDBL, D = B for ADD, SUB and
-       MODSUB, D three words below A for COPY
+       MODSUB, D three words below A for COPY, and D = A or D two words below
+       B under random array traffic
    * - Back to back
      - sequences of two to seven operations issued without waiting,
        including N0 and SEL after CMPLT or ISZERO, total cycle count checked
@@ -369,11 +370,11 @@ build and pass in Verilator 5 with assertions enabled.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1158 cases passed, 0 failed
+     - 1218 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
-     - 1914 cases passed, 0 failed, in every run
+     - 1974 cases passed, 0 failed, in every run
    * - the simulator with random register start values
-     - 1158 cases passed, 0 failed
+     - 1218 cases passed, 0 failed
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate

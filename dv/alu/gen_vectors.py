@@ -504,12 +504,17 @@ def stall_cases(out, rng, extra):
     plans += [(op, words, 4) for op in ("SUBADD", "MODADD", "MODSUB", "MODDBL", "CSUB")
               for words in (1, 2)]
     plans += [(rng.choice(sorted(OPS)), rng.randint(1, 67), 2) for _ in range(extra)]
-    for op, words, pattern in plans:
-        bases = out.pick_bases(op, words, None, max(80, words + 2 + BANKS))
+    plans = [(op, words, pattern, None) for (op, words, pattern) in plans]
+    plans += [(op, words, 2, overlap) for op in ("COPY", "ADD", "SUB", "MODADD", "MODSUB", "HALVE")
+              for words in (3, 12, 67) for overlap in (("A", 0), ("B", -2))
+              if not (overlap[0] == "B" and op in ("COPY", "HALVE"))]
+    for op, words, pattern, overlap in plans:
+        bases = out.pick_bases(op, words, overlap, max(80, words + 2 + BANKS))
+        tag = f"_over{overlap[0].lower()}" if overlap else ""
         for rep in range(2):
             kw = operands(rng, op, words)
-            out.case(f"stall{pattern}_{op.lower()}_w{words}_{rep}", op, words,
-                     flag=rep, stall=pattern, group=group, bases=bases, **kw)
+            out.case(f"stall{pattern}_{op.lower()}_w{words}{tag}_{rep}", op, words,
+                     flag=rep, stall=pattern, group=group, bases=bases, overlap=overlap, **kw)
         group += 1
 
 
