@@ -653,7 +653,28 @@ module tb_thread;
   // job's record must wait for the sequencer's acknowledgement
   int unsigned idle_violations;
   int unsigned ack_violations;
+  int unsigned open_violations;
   bit          seq_stopping;
+  bit          rd_open;
+  bit          wr_open;
+  bit          key_open;
+
+  // Every transfer of a job ends before its record is handed over
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_open  <= 1'b0;
+      wr_open  <= 1'b0;
+      key_open <= 1'b0;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready) rd_open <= 1'b1;
+      else if (rd_done) rd_open <= 1'b0;
+      if (wr_cmd_valid && wr_cmd_ready) wr_open <= 1'b1;
+      else if (wr_done) wr_open <= 1'b0;
+      if (key_req_valid && key_req_ready) key_open <= 1'b1;
+      else if (key_done) key_open <= 1'b0;
+      if (done_valid && (rd_open || wr_open || key_open)) open_violations++;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || idle_ack) begin
@@ -1520,6 +1541,44 @@ module tb_thread;
           "parity with SYS_END: status %0h writes %0d", result.status, wr_cmd_count));
   endtask
 
+  // Parity error while an operand read is open, and a store that overruns
+  task automatic test_open_transfers();
+    job_done_t result;
+    int unsigned base_overrun;
+    logic [7:0] expected[$];
+
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 128);
+    fill_random(operand_e, 8);
+    fill_random(operand_n, 128);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 128, 8);
+    place_inputs(128, 1'b1);
+    words_of_job = 19;
+    modexp_script();
+    fork
+      begin
+        while (rd_cmd_count < 2) @(posedge clk);
+        repeat (10) @(posedge clk);
+        perr_pulse <= 1'b1;
+        @(posedge clk);
+        perr_pulse <= 1'b0;
+      end
+    join_none
+    grant_job(47, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_FAULT && abort_count == 1 && rd_cmd_count == 2 && wr_cmd_count == 0,
+          $sformatf("parity during a load: status %0h reads %0d", result.status, rd_cmd_count));
+
+    default_models();
+    tp_busy_pct  = 0;
+    wr_lat       = 300;
+    base_overrun = overrun;
+    run_modexp(128, 8, "store overrun", result);
+    check(overrun - base_overrun == 1, $sformatf(
+          "store overrun: overrun +%0d, expected 1", overrun - base_overrun));
+  endtask
+
   // Slot requests a job may not make
   task automatic test_slot_misuse();
     job_done_t result;
@@ -1642,6 +1701,11 @@ module tb_thread;
     cases.push_back('{8'h02, 8'h00, 64, 513, 13'h0, -1, "DH E 513"});
     cases.push_back('{8'h07, 8'h00, 64, 129, 13'h0, -1, "MODRED E above 2L"});
     cases.push_back('{8'h07, 8'h00, 64, 0, 13'h0, -1, "MODRED E 0"});
+    cases.push_back('{8'h07, 8'h00, 512, 513, 13'h0, -1, "MODRED E 513 under 2L"});
+    cases.push_back('{8'h03, 8'h00, 16, 513, 13'h0, -1, "RSA_CRT inline E 513"});
+    cases.push_back('{8'h10, 8'h00, 67, 32, 13'h0, -1, "ECDSA_SIGN L 67"});
+    cases.push_back('{8'h12, 8'h00, 23, 0, 13'h0, -1, "ECDH L 23"});
+    cases.push_back('{8'h01, 8'h00, 64, 65535, 13'h0, -1, "MODEXP E 65535"});
     cases.push_back('{8'h03, 8'h00, 255, 8, 13'h0, -1, "RSA_CRT odd L"});
     cases.push_back('{8'h03, 8'h00, 256, 0, 13'h0, -1, "RSA_CRT inline E 0"});
     cases.push_back('{8'h10, 8'h00, 23, 32, 13'h0, -1, "ECDSA_SIGN L 23"});
@@ -1687,6 +1751,12 @@ module tb_thread;
     cases.push_back('{8'h12, 8'h02, 66, 0, 13'h0, -1, "ECDH GEN_POINT L 66"});
     cases.push_back('{8'h11, 8'h00, 24, 66, 13'h0, -1, "ECDSA_VERIFY L 24 digest 66"});
     cases.push_back('{8'h13, 8'h00, 32, 0, 13'h0, -1, "X25519 L 32"});
+    cases.push_back('{8'h03, 8'h00, 16, 512, 13'h0, -1, "RSA_CRT inline E 512"});
+    cases.push_back('{8'h03, 8'h01, 512, 0, 13'h0, -1, "RSA_CRT KEY_SLOT E unused"});
+    cases.push_back('{8'h07, 8'h00, 256, 512, 13'h0, -1, "MODRED L 256 E 512"});
+    cases.push_back('{8'h02, 8'h00, 512, 512, 13'h0, -1, "DH L 512 E 512"});
+    cases.push_back('{8'h10, 8'h00, 66, 1, 13'h0, -1, "ECDSA_SIGN L 66 digest 1"});
+    cases.push_back('{8'h12, 8'h00, 24, 0, 13'h0, -1, "ECDH L 24"});
     default_models();
     script.delete();
     script.push_back(step(SYS_EXEC, LEN_N, 0));
@@ -1806,11 +1876,14 @@ module tb_thread;
     test_no_result();
     test_parity_in_services();
     test_slot_misuse();
+    test_open_transfers();
     test_random_jobs(random_jobs);
     test_malformed();
     test_well_formed();
     test_reset_mid_job();
 
+    check(open_violations == 0, $sformatf(
+          "%0d records handed over with a transfer open", open_violations));
     check(ack_violations == 0, $sformatf(
           "%0d records handed over before the abort was acknowledged", ack_violations));
     check(idle_violations == 0, $sformatf(
