@@ -146,10 +146,12 @@ comment. The commands are listed below.
    * - ``WAIT_RECORD addr phase timeout``
      - wait until the engine writes a record with this phase at the address,
        then 32 cycles more for its write response to settle
-   * - ``CHECK_RECORD queue addr index status bytes phase group``
+   * - ``CHECK_RECORD queue addr index status bytes phase group exec``
      - record fields, reserved bits zero, exec_cycles not above
        total_cycles, and written after the previous record of the queue. The
-       counts join the group unless it is ``-``
+       counts join the group unless it is ``-``. ``exec`` is ``ZERO`` for jobs
+       that end before execute (MALFORMED, UNSUPPORTED, KEY_ACCESS,
+       DMA_ERROR), ``POSITIVE`` for OK and WRITE_ERROR, and ``ANY`` otherwise
    * - ``CHECK_IRQ mask value``
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
@@ -268,8 +270,8 @@ tests are listed below with their seeds.
        dropped and counted, another queue goes on, recovery
    * - reset_busy
      - 121
-     - reset with both threads busy, nothing written afterwards, an access in
-       the first cycle, a fresh job
+     - reset with both threads busy and again with operand reads outstanding,
+       nothing written afterwards, an access in the first cycle, a fresh job
    * - parity_flip
      - 122
      - a bit flip in every live operand-memory word in the middle of a 512-bit
@@ -277,7 +279,8 @@ tests are listed below with their seeds.
    * - dh_timing
      - 123
      - DH at 256 bits with three random bases and exponents, the other thread
-       idle and then busy, both counts equal, no overrun
+       idle and then busy, and two more with the entropy source stalled, both
+       counts equal over all eight, no overrun
    * - mm_rate
      - 124
      - Montgomery product time at 512 bits with both threads busy, printed
@@ -285,6 +288,16 @@ tests are listed below with their seeds.
      - 125
      - random stalls on every channel, read interleaving, weights and an
        entropy stall with jobs on three queues
+   * - draining
+     - 126
+     - CTRL.ENABLE = 0 with a job in flight: DRAINING, ring register and
+       owner-tag writes refused, enable ignored, a doorbell held, the record
+       written, then DISABLED with nothing more fetched
+   * - deadlines
+     - 127
+     - DH at 256 bits with BUS_BUDGET at 0x60, 0x80 and 0x100. total_cycles
+       grows by five budgets (one fetch, three operand reads, one result) and
+       exec_cycles stays. A budget below the bus latency still completes
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents
@@ -342,6 +355,12 @@ that reach them are listed below.
      - queue_enable, cq_full
    * - equal cycle counts, other thread idle and busy
      - dh_timing, long_dh_timing
+   * - phase deadlines follow the bus budget
+     - deadlines
+   * - entropy wait outside the counts
+     - dh_timing
+   * - DRAINING with a job in flight
+     - draining
    * - random backpressure and read interleaving
      - backpressure
    * - two 2,048-bit Montgomery products per 240 cycles

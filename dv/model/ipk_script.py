@@ -29,6 +29,16 @@ def job_cycle_bound(desc):
     return products * per_product + 20000
 
 
+def exec_rule(status):
+    """What the record's exec_cycles must be: jobs that end in fetch or
+    load never execute, and a job that completes does."""
+    if status in (m.ST_MALFORMED, m.ST_UNSUPPORTED, m.ST_DMA_ERROR, m.ST_KEY_ACCESS):
+        return "ZERO"
+    if status in (m.ST_OK, m.ST_WRITE_ERROR):
+        return "POSITIVE"
+    return "ANY"
+
+
 class Script:
     def __init__(self, name, seed, summary):
         self.name = name
@@ -211,7 +221,8 @@ class Script:
             if record.written:
                 self.emit("WAIT_RECORD", "%016x" % record.address, record.phase, budget)
                 self.emit("CHECK_RECORD", record.queue, "%016x" % record.address, record.sq_index,
-                          "%02x" % record.status, record.result_bytes, record.phase, group)
+                          "%02x" % record.status, record.result_bytes, record.phase, group,
+                          exec_rule(record.status))
             if record.status == m.ST_OK and check_result and record.result:
                 checks.append(("CHECK_MEM", record.dst, record.result))
                 checks.append(("CHECK_NOWRITE", record.dst - 8, 8))

@@ -681,6 +681,10 @@ module tb_top;
     if (fields.exec_cycles > fields.total_cycles)
       report($sformatf("record %h: exec_cycles %0d above total_cycles %0d", addr,
                        fields.exec_cycles, fields.total_cycles));
+    if ((tokens[8] == "ZERO" && fields.exec_cycles != 0) ||
+        (tokens[8] == "POSITIVE" && fields.exec_cycles == 0))
+      report($sformatf("record %h: exec_cycles %0d, expected %s", addr, fields.exec_cycles, tokens[8]));
+    if (tokens[8] != "ZERO" && tokens[8] != "POSITIVE" && tokens[8] != "ANY") parse_error = 1'b1;
     sequence_number = u_mem.sequence_of(addr);
     if (queue < NUM_QUEUES) begin
       if (sequence_number <= queue_sequence[queue])
