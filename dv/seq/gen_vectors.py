@@ -22,10 +22,14 @@ def words_of(value, count):
     return [(value >> (64 * i)) & ((1 << 64) - 1) for i in range(count)]
 
 
+SMALL_PRIMES = [p for p in range(2, 4000)
+                if all(p % q for q in range(2, int(p ** 0.5) + 1))]
+
+
 def is_probable_prime(n, rng):
     if n < 4:
         return n in (2, 3)
-    for small in (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37):
+    for small in SMALL_PRIMES:
         if n % small == 0:
             return n == small
     d, r = n - 1, 0

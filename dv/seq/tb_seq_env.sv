@@ -27,12 +27,12 @@ module tb_seq_env
   // ---------------------------------------------------------------------------
   // Model timing
   // ---------------------------------------------------------------------------
-  localparam int ARRAY_START = 2;
-  localparam int ARRAY_PIPE = 24;
-  localparam int ARRAY_WORD = 2;
-  localparam int ALU_LAT = 3;
-  localparam int N0_CYCLES = 130;
-  localparam int SYS_LAT = 8;
+  localparam longint ARRAY_START = 2;
+  localparam longint ARRAY_PIPE = 24;
+  localparam longint ARRAY_WORD = 2;
+  localparam longint ALU_LAT = 3;
+  localparam longint N0_CYCLES = 130;
+  localparam longint SYS_LAT = 8;
   localparam int MAX_OPERANDS = 8;
   localparam int OPERAND_WORDS = 144;
   localparam int WIDE_WORDS = 72;
@@ -170,6 +170,7 @@ module tb_seq_env
     logic flag;
     logic [12:0] xval;
     logic [127:0] inverse, a128;
+    int span;
     words = int'(op.words);
     a = gather(op.a_base, words);
     b = gather(op.b_base, words);
@@ -236,7 +237,8 @@ module tb_seq_env
         for (int step = 0; step < 8; step++) begin
           inverse = inverse * (128'd2 - a128 * inverse);
         end
-        d = wide_t'(-inverse);
+        d = '0;
+        d[127:0] = -inverse;
         alu_write_total = 2;
       end
       ALU_SEL: d = alu_flag ? a : b;
@@ -254,8 +256,8 @@ module tb_seq_env
     alu_dest = op.d_base;
     alu_write_index = 0;
     alu_write_at = cycle + ALU_LAT;
-    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES :
-        cycle + ALU_LAT + ((alu_write_total > words ? alu_write_total : words) + 1) / 2;
+    span = (alu_write_total > words) ? alu_write_total : words;
+    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES : cycle + ALU_LAT + longint'(span + 1) / 2;
     if (op.op == ALU_N0) alu_write_at = cycle + N0_CYCLES - 1;
     alu_busy = 1'b1;
   endtask
@@ -381,7 +383,8 @@ module tb_seq_env
     int s, rows, words, written;
     longint first_at;
     longint row_cycles;
-    row_cycles = rows_cycles(issue) / longint'(issue.rows == '0 ? 1 : issue.rows);
+    int slot;
+    row_cycles = rows_cycles(issue) / ((issue.rows == '0) ? 64'd1 : longint'(issue.rows));
     s = int'(issue.words);
     rows = int'(issue.rows);
     words = int'(issue.words);
@@ -452,7 +455,8 @@ module tb_seq_env
         write_t entry;
         entry.addr = opaddr_t'(int'(issue.d_base[op_index]) + index);
         entry.data = d[index];
-        entry.ready_at = first_at + ARRAY_WORD * (index * (int'(issue.count_m1) + 1) + op_index);
+        slot = index * (int'(issue.count_m1) + 1) + op_index;
+        entry.ready_at = first_at + ARRAY_WORD * longint'(slot);
         write_fifo.push_back(entry);
       end
     end
@@ -542,7 +546,7 @@ module tb_seq_env
         end
         stored_words += words;
         stored_count++;
-        sys_done_at = cycle + SYS_LAT + int'(params.words);
+        sys_done_at = cycle + SYS_LAT + longint'(params.words);
       end
       SYS_EXEC: begin
         exec_start = cycle;
@@ -755,7 +759,7 @@ module tb_seq_env
     abort <= 1'b0;
     while (!idle_ack) begin
       @(posedge i_clk);
-      if (cycle - start_cycle > abort_at + 20000) begin
+      if (cycle - start_cycle > longint'(abort_at) + 20000) begin
         report("no acknowledge after abort");
         break;
       end
