@@ -131,12 +131,11 @@ module ipk_alu
     need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat && !fwd_in);
     need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
 
-    // A pass that reads D waits until the previous pass has written the
-    // word pair after the one it reads, which the shifting pass needs. When
-    // nb is 4 or 5 modulo 8 and at least 6, the pass starts one or two cycles
-    // later still, because its reads of D would otherwise always meet the
-    // previous pass's writes of D in the same banks. For nb of 4 and 5 this
-    // lag equals the usual one.
+    // A pass that reads D from memory waits until the previous pass has
+    // written the word pair after the one it reads, which the shifting pass
+    // needs. When nb is 4 or 5 modulo 8 its first beat waits one or two cycles
+    // more, because its reads of D would otherwise always meet the previous
+    // pass's writes of D in the same banks.
     if (last_beat) begin
       lag = last_beat_r;
     end else if (beat_r == '0 && late_start_r) begin
@@ -177,7 +176,7 @@ module ipk_alu
     return addr;
   endfunction
 
-  // Only the operand sources of these two are needed here.
+  // Only a few fields of these two are needed here.
   // verilator lint_off UNUSEDSIGNAL
   pass_cfg_t first_cfg;
   pass_cfg_t next_cfg;

@@ -131,8 +131,6 @@ module ipk_alu_exec
     end
   end
 
-  // The n0' result bypasses the adders, which would only add zero to it,
-  // to keep the engine's select off the carry path.
   assign in_tag = i_beat_tag;
 
   // Operand preparation
@@ -217,6 +215,8 @@ module ipk_alu_exec
     end
   end
 
+  // The n0' result bypasses the adders, which would only add zero to it,
+  // to keep the engine's select off the carry path.
   always_ff @(posedge i_clk) begin
     if (load_a) begin
       a_tag_r   <= n0_done ? n0_tag_r : in_tag;
