@@ -170,7 +170,7 @@ module tb_seq_env
     logic flag;
     logic [12:0] xval;
     logic [127:0] inverse, a128;
-    int span;
+    longint span;
     words = int'(op.words);
     a = gather(op.a_base, words);
     b = gather(op.b_base, words);
@@ -256,8 +256,9 @@ module tb_seq_env
     alu_dest = op.d_base;
     alu_write_index = 0;
     alu_write_at = cycle + ALU_LAT;
-    span = (alu_write_total > words) ? alu_write_total : words;
-    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES : cycle + ALU_LAT + longint'(span + 1) / 2;
+    span = longint'(words);
+    if (alu_write_total > words) span = longint'(alu_write_total);
+    alu_end_at = (op.op == ALU_N0) ? cycle + N0_CYCLES : cycle + ALU_LAT + (span + 1) / 2;
     if (op.op == ALU_N0) alu_write_at = cycle + N0_CYCLES - 1;
     alu_busy = 1'b1;
   endtask
