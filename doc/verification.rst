@@ -220,7 +220,8 @@ tests are listed below with their seeds.
    * - modarith
      - 108
      - MODMUL, MODADD and MODSUB at 16 to 64 bytes with operands 0, 1 and N-1,
-       MODRED with E from 1 to 2L and a equal to N
+       MODRED with E from 1 to 2L, with a equal to N, and with E of 512
+       bytes at L of 300
    * - job_errors
      - 109
      - EVEN_MODULUS and OPERAND_RANGE for every computed job type, nothing
@@ -287,12 +288,17 @@ tests are listed below with their seeds.
    * - backpressure
      - 125
      - random stalls on every channel, read interleaving, weights and an
-       entropy stall with jobs on three queues
+       entropy stall with jobs on three queues, then an operand read error
+       under the same conditions followed by a clean job
    * - draining
      - 126
      - CTRL.ENABLE = 0 with a job in flight: DRAINING, ring register and
        owner-tag writes refused, enable ignored, a doorbell held, the record
        written, then DISABLED with nothing more fetched
+   * - high_address
+     - 128
+     - rings near the top of the 64-bit space, operands and results that
+       cross 4 GB boundaries, 2^63 and the last page
    * - deadlines
      - 127
      - DH at 256 bits with BUS_BUDGET at 0x60, 0x80 and 0x100. total_cycles

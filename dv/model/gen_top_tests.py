@@ -350,6 +350,12 @@ def test_modarith(script):
         script.job(4, m.OP_MODRED, n_bytes, n_bytes, [be(modulus, n_bytes), be(modulus, n_bytes)])
         script.doorbell(4)
         script.complete()
+    script.comment("MODRED with E at its limit of 512 bytes above L")
+    modulus = nums.random_odd_modulus(rng, 8 * 300)
+    a = rng.getrandbits(8 * 512)
+    script.job(4, m.OP_MODRED, 300, 512, [be(a, 512), be(modulus, 300)])
+    script.doorbell(4)
+    script.complete()
     script.check_queue(4)
 
 
@@ -606,6 +612,27 @@ def test_irq(script):
     script.host_wr(m.qreg(10, m.Q_CQ_HEAD), 2)
     script.host_rd(m.REG_IRQ_STATUS)
     script.emit("CHECK_IRQ", "ffff", "0000")
+
+
+def test_high_address(script):
+    script.start()
+    rng = script.rng
+    script.next_ring = 0xFFFF_FFFF_FFC0_0000
+    script.setup_queue(13, sq_size=4, cq_size=4)
+    n_bytes = 64
+    modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
+    script.comment("operands and results across 4 GB and 2^63 boundaries")
+    places = ((0x0000_0003_0000_0000 - 70, 0x0000_0004_0000_0000 - 21),
+              (0x8000_0000_0000_0000 - 100, 0x7FFF_FFFF_FFFF_FFF0),
+              (0xFFFF_FFFF_FFFF_F000 - 150, 0xFFFF_FFFF_FFFF_FFFF - n_bytes - 8))
+    for src, dst in places:
+        base = nums.random_below(rng, modulus)
+        exponent = nums.random_exponent(rng, 4)
+        script.job(13, m.OP_MODEXP, n_bytes, 4, [be(base, n_bytes), be(exponent, 4), be(modulus, n_bytes)],
+                   src=src, dst=dst)
+        script.doorbell(13)
+        script.complete()
+    script.check_queue(13)
 
 
 def test_draining(script):
@@ -926,6 +953,20 @@ def test_backpressure(script):
     script.complete()
     for queue in (0, 1, 2):
         script.check_queue(queue)
+    script.comment("an operand read error under the same conditions, then a clean job")
+    n_bytes = 256
+    modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
+    src = script.alloc(3 * n_bytes + 32, align=16, skew=False) + 5
+    script.err_inject("RD", src + 2 * n_bytes - 40, src + 2 * n_bytes, m.DECERR)
+    script.setup_queue(3, sq_size=4, cq_size=4)
+    script.job(3, m.OP_MODMUL, n_bytes, n_bytes, [be(5, n_bytes), be(7, n_bytes), be(modulus, n_bytes)], src=src)
+    script.doorbell(3)
+    script.complete(together={3: 1})
+    script.check_queue(3)
+    script.err_clear()
+    three_operand_job(script, 0, m.OP_MODMUL, n_bytes, 11, 13, modulus)
+    script.doorbell(0)
+    script.complete()
     script.emit("BACKPRESSURE", "OFF", 0)
     script.emit("INTERLEAVE", "OFF")
 
@@ -952,6 +993,7 @@ DEFAULT = [
     ("owner_tag", 115, "owner tag writes while active and disabled", test_owner_tag),
     ("irq", 116, "interrupt count and timer thresholds", test_irq),
     ("draining", 126, "disable with a job in flight", test_draining),
+    ("high_address", 128, "rings and buffers at high addresses and across 4 GB boundaries", test_high_address),
     ("deadlines", 127, "phase deadlines against the bus budget", test_deadlines),
     ("desc_error", 117, "bus errors on descriptor fetches", test_desc_error),
     ("operand_error", 118, "operand read error with bursts outstanding", test_operand_error),
