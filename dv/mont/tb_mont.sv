@@ -246,9 +246,10 @@ module tb_mont;
   // Access trace, compared between runs by the make target
   // ---------------------------------------------------------------------------
   int trace_fd = 0;
+  bit trace_on = 1'b1;
 
   always @(posedge clk) begin
-    if (trace_fd != 0 && rst_n) begin
+    if (trace_fd != 0 && trace_on && rst_n) begin
       for (int t = 0; t < NT; t++) begin
         if (issue_valid[t] && issue_ready[t]) begin
           $fdisplay(trace_fd, "%0d %0d issue", t, cycle);
@@ -417,6 +418,32 @@ module tb_mont;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset release
+  // ---------------------------------------------------------------------------
+  int reset_after = 30000;
+
+  // The modulus buffers are swept after reset, and the bench forgets the
+  // writes and measurements of the traffic before it.
+  task automatic release_reset();
+    for (int t = 0; t < NT; t++) begin
+      group_id[t]  = 0;
+      issued_at[t] = cycle;
+      watch_addr[t].delete();
+      done_cycle[t].delete();
+    end
+    row_last = -1;
+    rst_n    = 1'b1;
+    @(negedge clk);
+    if (!clear_busy[0] || !clear_busy[1] || issue_ready != '0) begin
+      failed++;
+      $error("modulus buffer sweep not running after reset");
+    end else begin
+      passed++;
+    end
+    while (clear_busy != '0) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -443,17 +470,42 @@ module tb_mont;
         written_at[t][i] = 0;
       end
     end
+    void'($value$plusargs("reset_after=%d", reset_after));
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset();
+    fork
+      play(0);
+      play(1);
+    join
+    trace_on = 1'b0;
 
-    // The modulus buffers are swept after reset
+    // The commands again, cut by a reset while both threads are busy
+    fork
+      begin
+        fork
+          play(0);
+          play(1);
+        join
+      end
+      begin
+        repeat (reset_after) @(negedge clk);
+        while ((idle[0] && cmds[0].size() != 0) || (idle[1] && cmds[1].size() != 0)) begin
+          @(negedge clk);
+        end
+      end
+    join_any
+    disable fork;
+    issue_valid = '0;
+    rst_n       = 1'b0;
     @(negedge clk);
-    if (!clear_busy[0] || !clear_busy[1] || issue_ready != '0) begin
-      failed++;
-      $error("modulus buffer sweep not running after reset");
+    repeat (3) begin
+      @(negedge clk);
+      if (issue_ready != '0 || rd_valid != '0 || wr_valid != '0) begin
+        failed++;
+        $error("ready or valid output high during reset");
+      end
     end
-    while (clear_busy != '0) @(negedge clk);
-
+    release_reset();
     fork
       play(0);
       play(1);
