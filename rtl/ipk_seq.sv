@@ -149,6 +149,8 @@ module ipk_seq
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
   logic alu_quiet, mont_quiet;
+  logic alu_flag_r;
+  logic [ID_W-1:0] alu_xval_r;
 
   // Scoreboard
   logic pend_r[NUM_REGS];
@@ -475,8 +477,8 @@ module ipk_seq
         CT_JOPC: ctrl_taken = (x_r.imm[7:0] == opcode_r);
         CT_JSLE: ctrl_taken = ({6'b0, s_r} <= x_r.imm);
         CT_JELE: ctrl_taken = ({3'b0, e_bytes_r} <= x_r.imm);
-        CT_JF: ctrl_taken = i_alu_flag;
-        CT_JNF: ctrl_taken = !i_alu_flag;
+        CT_JF: ctrl_taken = alu_flag_r;
+        CT_JNF: ctrl_taken = !alu_flag_r;
         CT_DJNZ: ctrl_taken = (cnt_dec != '0);
         default: ;
       endcase
@@ -632,10 +634,35 @@ module ipk_seq
   assign ctrl_fire = x_fire && (x_r.cls == UC_CTRL);
   assign ctrl_op   = uc_ctrl_e'(x_r.op);
 
+  // Widths outside 2 to 5 read the five-bit count
+  count_t nwin_e_sel;
+  count_t nwin_x_sel;
+
+  always_comb begin
+    case (win_r)
+      3'd2: begin
+        nwin_e_sel = nwin_e_r[2];
+        nwin_x_sel = nwin_x_r[2];
+      end
+      3'd3: begin
+        nwin_e_sel = nwin_e_r[3];
+        nwin_x_sel = nwin_x_r[3];
+      end
+      3'd4: begin
+        nwin_e_sel = nwin_e_r[4];
+        nwin_x_sel = nwin_x_r[4];
+      end
+      default: begin
+        nwin_e_sel = nwin_e_r[5];
+        nwin_x_sel = nwin_x_r[5];
+      end
+    endcase
+  end
+
   always_comb begin
     case (uc_count_src_e'(x_r.aux[AUX_SRC_LSB+:3]))
-      CS_NWIN_E: nwin_sel = nwin_e_r[win_r];
-      CS_NWIN_X: nwin_sel = nwin_x_r[win_r];
+      CS_NWIN_E: nwin_sel = nwin_e_sel;
+      CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;
       CS_SQR:    nwin_sel = sqr_r;
       default:   nwin_sel = count_t'(x_r.imm);
@@ -655,8 +682,8 @@ module ipk_seq
         CT_SETWIN: win_nxt = x_r.imm[WIN_W-1:0];
         CT_LDPOS:  pos_nxt = top;
         CT_DECPOS: pos_nxt = pos_r - IMM_W'(win_r);
-        CT_LDWIN:  wval_nxt = i_alu_xval[ID_W-1:0] & ID_W'((1 << win_r) - 1);
-        CT_LDSWAP: swap_nxt = i_alu_flag;
+        CT_LDWIN:  wval_nxt = alu_xval_r & ID_W'((1 << win_r) - 1);
+        CT_LDSWAP: swap_nxt = alu_flag_r;
         default:   ;
       endcase
     end
@@ -796,8 +823,22 @@ module ipk_seq
     end
   end
 
-  assign alu_quiet  = i_alu_idle && (alu_recent_r == '0);
-  assign mont_quiet = i_mont_idle && (mont_recent_r == '0);
+  // The quiet bits, flag and window value are registered, so no unit output
+  // reaches the ROM address in the same cycle. They lag the units by one
+  // cycle, which only delays the instructions that wait for them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alu_quiet  <= 1'b0;
+      mont_quiet <= 1'b0;
+      alu_flag_r <= 1'b0;
+      alu_xval_r <= '0;
+    end else begin
+      alu_quiet  <= i_alu_idle && (alu_recent_r == '0) && !(o_alu_valid && i_alu_ready);
+      mont_quiet <= i_mont_idle && (mont_recent_r == '0) && !(o_mont_valid && i_mont_ready);
+      alu_flag_r <= i_alu_flag;
+      alu_xval_r <= i_alu_xval[ID_W-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Scoreboard
