@@ -152,6 +152,9 @@ comment. The commands are listed below.
        counts join the group unless it is ``-``. ``exec`` is ``ZERO`` for jobs
        that end before execute (MALFORMED, UNSUPPORTED, KEY_ACCESS,
        DMA_ERROR), ``POSITIVE`` for OK and WRITE_ERROR, and ``ANY`` otherwise
+   * - ``WAIT_BUS AW|AR timeout``
+     - wait until the engine drives a write or read address, so that a
+       following ``RESET`` lands in mid-transfer
    * - ``CHECK_IRQ mask value``
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
@@ -256,7 +259,8 @@ tests are listed below with their seeds.
      - interrupt count and timer thresholds and their clearing by CQ_HEAD
    * - desc_error
      - 117
-     - SLVERR and DECERR on a descriptor fetch, other queues go on
+     - SLVERR and DECERR on a descriptor fetch, a doorbell taken in ERROR
+       without a fetch, other queues go on
    * - operand_error
      - 118
      - SLVERR and DECERR on the first beat of a 1,536-byte input whose base
@@ -271,8 +275,9 @@ tests are listed below with their seeds.
        dropped and counted, another queue goes on, recovery
    * - reset_busy
      - 121
-     - reset with both threads busy and again with operand reads outstanding,
-       nothing written afterwards, an access in the first cycle, a fresh job
+     - reset with both threads busy, with operand reads outstanding and as a
+       result write is issued, nothing written afterwards, an access in the
+       first cycle, a fresh job
    * - parity_flip
      - 122
      - a bit flip in every live operand-memory word in the middle of a 512-bit

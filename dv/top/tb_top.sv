@@ -798,6 +798,24 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Reset and fault injection
   // ---------------------------------------------------------------------------
+  // Returns on the falling edge before a rising edge that sees the address valid
+  task automatic wait_bus(input token_list_t tokens);
+    u64_t limit;
+    limit = cycle + number(tokens[2]);
+    forever begin
+      if (tokens[1] == "AW" ? axi_awvalid : axi_arvalid) return;
+      if (tokens[1] != "AW" && tokens[1] != "AR") begin
+        parse_error = 1'b1;
+        return;
+      end
+      if (cycle > limit) begin
+        abort_test($sformatf("no %s request in %s cycles", tokens[1], tokens[2]));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic apply_reset(input int unsigned cycles);
     u_host.idle();
     u_rot.idle();
@@ -915,6 +933,7 @@ module tb_top;
       "EXPECT_EQUAL_COUNTS": expect_equal_counts(tokens[1], int'(number(tokens[2])));
       "REPORT_RATE":   report_rate(tokens);
       "EXPECT_COUNT_DELTA": expect_count_delta(tokens);
+      "WAIT_BUS":      wait_bus(tokens);
       default:         parse_error = 1'b1;
     endcase
     if (parse_error) abort_test($sformatf("cannot parse command %s", command));
