@@ -412,12 +412,16 @@ Readings of the specification
 
 The tests encode the readings below where the specification leaves a choice.
 
-* A record becomes visible to register reads once its write response has
-  arrived, so registers are read 32 cycles after the record lands in memory.
+* A record is counted once its write response has arrived, so registers that
+  depend on it are read 32 cycles after the record lands in memory, and the
+  rise of an interrupt is polled. The fall of an interrupt is checked on the
+  first read after the CQ_HEAD write.
 * An opcode outside the job-type table, including 0x1F, is malformed.
 * After a failed record write CQ_TAIL is not checked until the queue is
   enabled again.
 * The slot address after ZEROIZE is not checked.
+* The Montgomery product count of the rate tests assumes the fixed window of
+  the private exponentiations for MODEXP as well.
 
 Running
 =======

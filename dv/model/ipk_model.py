@@ -549,7 +549,7 @@ class Engine:
             self._ring_reset(queue)
             queue.error = 0
         elif not enable and queue.state in (QS_ACTIVE, QS_ERROR):
-            # Jobs already granted finish first; the model runs them at settle.
+            # Jobs already granted finish first, at the next settle.
             queue.state = QS_DRAINING if queue.granted else QS_DISABLED
 
     def grant(self, index, count=1):
