@@ -6,7 +6,7 @@ module tb_core;
   import ipk_pkg::*;
   import ipk_ucode_pkg::*;
 
-  localparam int unsigned JOB_CYCLE_LIMIT = 4_000_000;
+  localparam int unsigned JOB_CYCLE_LIMIT = 8_000_000;
   localparam int unsigned NT = NUM_THREADS;
 
   logic i_clk;

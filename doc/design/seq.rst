@@ -1,0 +1,434 @@
+=======================
+Sequencer and Microcode
+=======================
+
+.. sectnum::
+
+Design
+======
+
+Each thread has one sequencer (``ipk_seq``, parameter ``THREAD_ID``). It runs
+the thread's microcode program from the shared ROM (``ipk_ucode_rom``, one read
+port per thread) and issues one instruction per cycle, in program order, to the
+Montgomery array, to the thread's ALU lane, to the thread's services or to its
+own control logic. A scoreboard holds an instruction until the words it reads
+have been written and its destination is free. No control decision depends on
+a secret. A secret only selects a window-table entry or one register of a pair,
+and the scoreboard then waits on every register the selection could reach.
+
+The ROM is a constant table produced by the microcode assembler
+(``ucode/ipk_asm.py``) from ``ucode/ipk_main.uc``. The assembler also allocates
+the registers and their start banks and computes each program's static cycle
+schedule.
+
+Ports
+=====
+
+The sequencer's ports are listed below. All are synchronous to ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``o_rom_addr``
+     - out
+     - 10
+     - ROM address, instruction returned in the next cycle
+   * - ``i_rom_data``
+     - in
+     - ``uc_instr_t``
+     - instruction
+   * - ``i_start``
+     - in
+     - 1
+     - pulse, starts a job with ``i_params`` (only while idle)
+   * - ``i_params``
+     - in
+     - ``job_params_t``
+     - opcode, ``n_bytes``, ``e_bytes`` and ``words`` (s) are used
+   * - ``i_abort``
+     - in
+     - 1
+     - pulse, stop issuing and wait for the units
+   * - ``o_idle_ack``
+     - out
+     - 1
+     - pulse, the abort is complete and both units are idle
+   * - ``o_sys_valid``, ``i_sys_ready``, ``o_sys``
+     - out, in, out
+     - ``sys_req_t``
+     - thread service request
+   * - ``i_sys_done``
+     - in
+     - 1
+     - LOAD, KEY, RAND or STORE complete
+   * - ``o_mont_valid``, ``i_mont_ready``, ``o_mont``
+     - out, in, out
+     - ``mont_issue_t``
+     - array train
+   * - ``i_mont_idle``
+     - in
+     - 1
+     - no train of this thread in flight
+   * - ``i_arr_wr_valid``, ``i_arr_wr_addr``
+     - in
+     - 1, 12
+     - array result write, counted by the scoreboard
+   * - ``o_alu_valid``, ``i_alu_ready``, ``o_alu``
+     - out, in, out
+     - ``alu_issue_t``
+     - ALU operation
+   * - ``i_alu_idle``, ``i_alu_flag``, ``i_alu_xval``
+     - in
+     - 1, 1, 13
+     - lane idle, flag and extract value (valid while idle)
+   * - ``i_alu_wr_valid``, ``i_alu_wr_addr``
+     - in
+     - [2], [2][12]
+     - ALU result writes, counted by the scoreboard
+
+A valid output never depends on the matching ready, and it stays asserted with
+a stable payload until accepted. After ``i_abort`` the service request is
+withdrawn, and an ALU or array issue already offered is held until accepted.
+
+Pipeline
+========
+
+The ROM address is registered inside the ROM, so an instruction arrives one
+cycle after its fetch. It is decoded into the issue register in the cycle it
+arrives (or from a one-entry fetch buffer when the issue register is full). The
+decode resolves register addresses, word counts and the scoreboard masks. The
+issue stage checks the scoreboard and the unit's ready and issues.
+
+A taken jump, call or return costs one bubble. An instruction after
+SYS_LOAD, SYS_KEY, SYS_RAND or SYS_STORE waits for ``i_sys_done``. A job starts
+with four set-up cycles in which the public counts below are computed, and then
+fetches address 0.
+
+Instruction format
+==================
+
+An instruction (``uc_instr_t`` in ``ipk_ucode_pkg``) has 106 bits in the fields
+below, most significant first.
+
+========  =====  ============================================================
+Field     Bits   Use
+========  =====  ============================================================
+cls       2      CTRL, ALU, MONT or SYS
+op        5      operation of the class (``uc_ctrl_e``, ``alu_op_e``,
+                 ``mont_op_e``, ``sys_op_e``)
+len       4      word count (``uc_len_e``)
+rows      4      array rows (``uc_len_e``)
+a b c d   4x15   operands
+imm       13     immediate, jump condition value or status
+aux       8      class-specific bits (counter and source, width and position
+                 selects, modulus entry and train continuation, length kind)
+target    10     jump target
+========  =====  ============================================================
+
+Word counts select s, s+1, s+2, s+3, EW = ceil(E/8), XW = max(EW, s+1) + 1,
+1, 2 or the immediate.
+
+An operand holds a used bit, a mode, a register id (6 bits), a start bank and
+an offset of 0, s-1, s+2 or s+3 words. The modes are listed below.
+
+========  ==========================================================  ===========
+Mode      Address                                                     Waits on
+========  ==========================================================  ===========
+DIRECT    id x stride + bank                                          id
+WINDOW    (id + window) x stride + bank                               id to id + 2^w - 1
+PAIR      (id xor swap) x stride + bank, id even                      id and id + 1
+REGION    region base + bank (ids 62 and 63)                          the region
+========  ==========================================================  ===========
+
+The control operations are listed below. JF, JNF, LDWIN and LDSWAP wait until
+the ALU lane is quiet, and WAIT until both units are.
+
+=========  ====================================================================
+Op         Action
+=========  ====================================================================
+JMP        jump
+CALL, RET  call and return, four levels
+JOPC       jump if the job opcode equals ``imm``
+JSLE       jump if s <= ``imm``
+JELE       jump if E <= ``imm`` (exponent bytes)
+JF, JNF    jump if the ALU flag is set or clear (public checks only)
+LDC        load counter c0 to c3 from a count source
+DJNZ       decrement a counter, jump if it is not zero
+SETWIN     set the window width w (2 to 5)
+LDPOS      set the bit position to w x (windows - 1)
+DECPOS     subtract w from the bit position
+LDWIN      take the window value from the ALU extract value
+LDSWAP     take the swap bit from the ALU flag
+WAIT       wait for both units
+=========  ====================================================================
+
+The count sources of LDC and LDPOS are listed below. They depend on public
+sizes only.
+
+=========  ====================================================================
+Source     Value
+=========  ====================================================================
+IMM        ``imm``
+NWIN_E     ceil(8E / w), windows of the public exponent
+NWIN_X     ceil((max(8E, 64(s+1)) + 1) / w), windows of the blinded exponent
+DBL        64 + o x 2^(v mod 2), doublings of the R^2 derivation
+SQR        3 + floor(v / 2), pairs of squarings of the R^2 derivation
+=========  ====================================================================
+
+Here s + 6 = o x 2^v with o odd. The window counts use a reciprocal multiply
+that is exact for every count below 2^13.
+
+An ALU instruction may take its EXT width from w and its immediate from the
+bit position. An array instruction with the train bit set is collected, and the
+train is issued with the next array instruction, up to four operations. The
+instructions of a train must follow each other.
+
+Registers and banks
+===================
+
+Registers are windows of s+3 words at a stride that is the smallest power of
+two not below s+18, so every start bank fits inside the stride. Register id r
+starts at r x stride + bank. Two regions of 144 words at the top of the
+partition hold operands longer than a register (exponents, the double-length
+MODRED input and k(p-1)). The strides and the ids available are listed below.
+
+==========  ======  =================  ======================================
+s           Stride  Ids below regions  Rule
+==========  ======  =================  ======================================
+2 to 14     32      62                 any program
+15 to 46    64      59                 five-bit tables (up to s = 32)
+47 to 64    128     29                 four-bit tables and all other registers
+==========  ======  =================  ======================================
+
+Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
+each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
+id. It refuses a register file in which the first 16 table entries or any
+other register would not fit at stride 128, or a full table at stride 64.
+
+Start banks are chosen by graph colouring. Operands of one instruction weigh
+most, and array and ALU instructions within four instructions of each other,
+which may overlap, weigh less. Every entry of a table has the table's bank, so
+the bank sequence of a window access does not depend on the window. The
+assembler report lists every pair of operands of one instruction with equal
+start banks and every operand whose offset makes its bank depend on s. The
+current programs have no equal-bank pair and three offset operands.
+
+A register that the array reads over s+3 rows must have zero in every word that
+the last writer did not write, which the programs keep by writing s+3 words or
+by using registers that are still clear.
+
+Scoreboard
+==========
+
+The scoreboard keeps, for each of the 64 register ids, a pending bit, a count
+of words written and the target count of its last writer. The array and ALU
+write strobes are registered with their register id and counted one cycle
+later, so a register is seen complete three cycles after its last write.
+Thread services write through the thread port, which is not counted. They block
+and wait for both units to be quiet, so their registers are always complete.
+
+The target of each writer is listed below. Every pass of a multi-pass ALU
+operation writes all of D, so only the last pass leaves the final value.
+
+=============================================  ==============================
+Writer                                         Target (words written)
+=============================================  ==============================
+MM, MMX                                        s + 3
+MUL                                            rows + words
+COPY, SETW, ADD, SUB, SEL                      words
+SUBADD, MODSUB, HALVE, CSUB                    2 x words
+MODADD, MODDBL                                 3 x words
+N0                                             2
+CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
+=============================================  ==============================
+
+An instruction issues when each source register is complete and its
+destination is complete. An ALU destination also waits while an array
+operation issued since the array was last quiet reads it, and an array
+destination likewise for the ALU. Within one unit the order of issue protects
+such registers.
+
+An MM, MMX or MUL may start once two words of a source are written when the
+source's last writer was a one-operation array train. The array streams B at
+one word per slot and A at one digit per row, and such a producer writes one
+word per slot, so the consumer cannot overtake it. Results of ALU operations
+and of multi-operation trains are always waited for in full. A unit counts as
+quiet when its idle output is high and it took no issue in the last three
+cycles. This status, the ALU flag and the extract value are registered before
+any control decision uses them, which adds one cycle.
+
+Programs
+========
+
+Every program begins with its SYS_LOAD requests in input-buffer order and ends
+with SYS_STORE and SYS_END. The entry points are listed below.
+
+========  ========  ==========================================================
+Address   Label     Job
+========  ========  ==========================================================
+0         entry     dispatch on the opcode; other opcodes give UNSUPPORTED
+                    after SYS_EXEC
+8         modexp    MODEXP, base B, exponent in region 0, modulus N
+19        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
+39        modmul    MODMUL, a in B, b in C
+50        modadd    MODADD
+59        modsub    MODSUB
+68        modred    MODRED, a in region 0
+83        check_n   EVEN_MODULUS when bit 0 of N is clear
+86        check_bc  OPERAND_RANGE unless B < N and C < N
+93        prep      n0', N^, both modulus entries, R^2
+108       expo_e    fixed-window exponentiation by the public exponent
+128       expo_x    fixed-window exponentiation by the blinded exponent
+========  ========  ==========================================================
+
+The checks run after SYS_EXEC at a fixed point of each program and end the job
+with SYS_END and the status. MODEXP and DH check the base, MODMUL, MODADD and
+MODSUB both operands, and MODRED only the modulus.
+
+Modulus constants
+-----------------
+
+The prep routine derives n0' with ALU N0, N^ = n0' x N with a two-row MUL, and
+loads N^ into modulus entry 0 (for MM) and N with n0' into entry 1 (for MMX).
+R^2 mod N, with R = 2^(64(s+3)), starts from 2^(64(s-1)), which is below N. DBL
+modular doublings take it to 2^(64s+d) and 2 x SQR s-row MMX squarings then
+double d each time, with d x 2^(2 x SQR) = 64(s+6), so the exponent ends at
+2 x 64(s+3). For s = 16 this is 86 doublings and 6 squarings.
+
+Exponentiation
+--------------
+
+The table holds T[i] = B^i x R mod N (redundant) for i below 2^w, with T[0]
+from MM(R^2, 1). Each window costs w squarings and one MM by T[window], after
+EXT of the window at the current bit position and LDWIN. The accumulator starts
+at T[0], every window is processed, and MMX by 1 gives the canonical result,
+so exponent 0 gives 1 and base 0 gives 0. The public exponent uses w = 2 for E
+up to 3 bytes, 3 up to 8, 4 up to 64 or when s > 32, and 5 otherwise. The
+blinded exponent uses w = 5 up to s = 32 and 4 above.
+
+DH replaces the exponent x by x + k(p-1) in region 1 and the base b by
+b + k'p, with k and k' from SYS_RAND. The result is then correct for a prime p.
+A zero exponent with base 0 would give 0 instead of 1, so ISZERO of x and SEL
+choose 1 without a branch.
+
+MODRED
+------
+
+MODRED splits a (E <= 2L bytes) into c0, the low s+2 words, and c1 above them,
+so both stay below the array's redundant bound. With W = 2^(64(s+2)) it forms
+W R^2 mod N from a register holding W, and then a R mod N = MMX(c0, R^2) +
+MMX(c1, W R^2), and a mod N by MMX with 1.
+
+Static schedule
+===============
+
+The assembler walks each program through the ALU lane's cycle formulas and
+the array's measured row spacing and latency (first result word 2 x rows x
+spacing + 24 cycles after the rows start, 32 + 2s for MMX). The table below
+lists its execute-cycle estimates (SYS_EXEC to SYS_END) next to the counts
+measured on the real array, ALU lane and operand memory by the core testbench.
+
+=========  ===  =====  ========  =========  ========
+Job        s    E      Products  Estimate   Measured
+=========  ===  =====  ========  =========  ========
+MODEXP     32   3      48        19,909     19,692
+MODEXP     16   3      48        10,945     10,690
+MODEXP     32   256    2,500     605,937    not run
+DH         16   32     1,350     197,009    195,457
+DH         32   256    2,580     624,827    622,087 (E = 32, same trace)
+DH         64   512    5,231     3,672,797  not run by default
+MODMUL     32   256    9         10,653     10,539
+MODRED     32   512    12        13,069     12,754
+MODADD     32   256    0         166        171
+=========  ===  =====  ========  =========  ========
+
+A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
+and a 2048-bit DH with a 256-byte exponent about 625,000 cycles, of which
+about 240 cycles per dependent MM are the array's latency. The full table for
+all sizes is written by the assembler to ``build/seq/schedule.txt``.
+
+Assembler
+=========
+
+``ucode/ipk_asm.py SOURCE.uc [MORE.uc ...] --rom OUT.sv [--report FILE]``
+joins its sources, assembles them from address 0, and writes the ROM and the
+report (register map, entry points, bank conflicts and schedule). ``make
+ucode`` regenerates ``rtl/ipk_ucode_rom.sv``, and ``make test-seq`` fails when
+the committed ROM differs from a fresh assembly.
+
+A source line is a label (``name:``), a directive or an instruction with
+``key=value`` operands, and ``;`` starts a comment. The directives are
+``.reg`` names, ``.table`` name entries, ``.region`` name index and
+``.rep`` variable first last ... ``.endrep``, which repeats its lines with
+``{expression}`` replaced. An operand is a register, ``T[i]``, ``T[win]``,
+``T[swap]`` or a region, with an optional ``+SM1``, ``+S2`` or ``+S3`` offset.
+A window or pair destination is refused, because the scoreboard could not
+complete the register that was not written.
+
+Verification
+============
+
+``make test-seq`` runs the benches below with vector seed 7 and simulator seed
+1, about 80 seconds in all. ``LONG=1`` adds s = 64 and the 2048-bit DH with a
+256-byte exponent. Expected results come from Python integers
+(``dv/seq/gen_vectors.py``). Every job runs as a pair with equal public inputs
+on two sequencers started in the same cycle, and the pair must end with equal
+execute counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bench
+     - Content
+   * - ``tb_seq``
+     - both sequencers on behavioral models of the array, ALU lane, memory and
+       thread written from the interface definitions. The array model checks
+       that every operand word was written before the cycle it is streamed,
+       the redundant bound and that MMX's B is below N. The ALU model writes
+       an inverted value in every pass but the last.
+   * - ``tb_core``
+     - both sequencers on the array, both ALU lanes and both operand memories,
+       with a thread model that loads and stores through the thread port
+   * - features
+     - both benches with a ROM assembled from ``dv/seq/feat.uc`` ahead of the
+       shipped programs, for two- and four-operation trains and a register
+       pair selected by a secret bit
+
+The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Content
+   * - Sizes
+     - s = 2, 4, 16 and 32 (L = 16, 30, 125, 256), 64 with ``LONG=1``
+   * - Primitives
+     - MODMUL, MODADD, MODSUB with random operands, N-1 and 0, MODRED with
+       E = 2L, L/2 and a = n(2^64 - 1) - 1
+   * - MODEXP
+     - exponent 65537, random exponents of 1, 6, 64, 65 and L bytes (every
+       window width), exponents 0 and 1, bases 0, 1 and N-1, 0^0
+   * - DH
+     - random prime p and exponent, exponents 0 and 1, bases 0, 1 and p-1,
+       and a 2048-bit pair with different exponents
+   * - Errors
+     - even modulus (MODEXP, MODMUL), base = N, b = N+1, opcode MODINV
+   * - Abort
+     - abort during set-up, during a service, with the ALU busy and with the
+       array busy; acknowledge, quiet units and no later issue required
+   * - Features
+     - 2- and 4-operation MM and MMX trains, a pair selected by bit 0 of an
+       entropy word, both values of the bit within one pair
+
+The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
+both benches also build with Verilator ``--binary --timing --assert``. Not
+covered: SYS_KEY, the HALVE, CSUB, SUBADD and BITLEN operations (no program
+uses them), and abort in the core bench, whose thread model has no abort.
