@@ -673,6 +673,21 @@ module tb_thread;
       if (key_req_valid && key_req_ready) key_open <= 1'b1;
       else if (key_done) key_open <= 1'b0;
       if (done_valid && (rd_open || wr_open || key_open)) open_violations++;
+      if (wr_cmd_valid && wr_cmd.raw) open_violations++;
+    end
+  end
+
+  // Requests are taken only between the start and the end or abort
+  int unsigned ready_violations;
+  bit          seq_window;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_window <= 1'b0;
+    end else begin
+      if (start) seq_window <= 1'b1;
+      else if (abort || (sys_valid && sys_ready && (sys.op == SYS_END))) seq_window <= 1'b0;
+      if (sys_ready && !seq_window && !start) ready_violations++;
     end
   end
 
@@ -1883,7 +1898,9 @@ module tb_thread;
     test_reset_mid_job();
 
     check(open_violations == 0, $sformatf(
-          "%0d records handed over with a transfer open", open_violations));
+          "%0d records handed over with a transfer open, or raw writes", open_violations));
+    check(ready_violations == 0, $sformatf(
+          "%0d cycles of request ready outside a program", ready_violations));
     check(ack_violations == 0, $sformatf(
           "%0d records handed over before the abort was acknowledged", ack_violations));
     check(idle_violations == 0, $sformatf(
