@@ -131,18 +131,13 @@ module ipk_alu
     need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat && !fwd_in);
     need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
 
-    // A pass that reads D from memory waits until the previous pass has
-    // written the word pair after the one it reads, which the shifting pass
-    // needs. When nb is 4 or 5 modulo 8 its first beat waits one or two cycles
-    // more, because its reads of D would otherwise always meet the previous
-    // pass's writes of D in the same banks.
-    if (last_beat) begin
-      lag = last_beat_r;
-    end else if (beat_r == '0 && late_start_r) begin
-      lag = beat_t'(late_lag_r);
-    end else begin
-      lag = last_beat_r - 1'b1;
-    end
+    // A pass that reads D from memory (six beats or more) reads a word pair
+    // only after the previous pass has retired the same pair. The write of
+    // the next pair, which the shifting pass also reads, has then been
+    // requested and wins the bank. When nb is 4 or 5 modulo 8 the first beat
+    // waits one or two cycles more, because its reads of D would otherwise
+    // always meet the previous pass's writes of D in the same banks.
+    lag = (beat_r == '0 && late_start_r) ? beat_t'(late_lag_r) : last_beat_r;
     hazard_ok = cfg.xsrc != XS_D || fwd_mode_r || beat_t'(inflight_r) <= lag;
 
     gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok &&

@@ -354,7 +354,8 @@ The cases are listed below.
      - array reads and writes driven onto the lane's banks, dense
        pseudo-random array traffic for every operation, the banks of D held
        while the first result beat is written, and the banks of C held when a
-       forwarded pass reads them, each case run twice with different data,
+       forwarded pass reads them, or the banks of D's last beat held through
+       most of the second pass, each case run twice with different data,
        equal counts and correct results required
 
 Results
@@ -370,11 +371,11 @@ build and pass in Verilator 5 with assertions enabled.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1218 cases passed, 0 failed
+     - 1258 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
-     - 1974 cases passed, 0 failed, in every run
+     - 2014 cases passed, 0 failed, in every run
    * - the simulator with random register start values
-     - 1218 cases passed, 0 failed
+     - 1258 cases passed, 0 failed
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate

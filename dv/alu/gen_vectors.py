@@ -427,7 +427,7 @@ def spacing_cases(out, rng):
 
 
 def sequence_bases(rng, plan):
-    """Disjoint windows for every operation of a plan, free of bank conflicts."""
+    """Disjoint windows for every operation of a plan, free of bank conflicts, or None."""
     for _ in range(5000):
         taken = []
         all_bases = []
@@ -457,7 +457,7 @@ def sequence_bases(rng, plan):
             start += read_span(op, words)
         if not has_conflict(used):
             return all_bases
-    raise RuntimeError(f"no conflict-free windows for {plan}")
+    return None
 
 
 def sequence_cases(out, rng, count):
@@ -465,14 +465,23 @@ def sequence_cases(out, rng, count):
     plans = [[("CMPLT", 7), ("SEL", 7)], [("ISZERO", 5), ("SEL", 3), ("SEL", 12)],
              [("N0", 7), ("COPY", 5)], [("MODADD", 7), ("ADD", 2), ("HALVE", 1)]]
     choices = sorted(op for op in OPS if op != "N0")
-    for _ in range(count):
+    placed = []
+    for plan in plans:
+        all_bases = sequence_bases(rng, plan)
+        if all_bases is None:
+            raise RuntimeError(f"no conflict-free windows for {plan}")
+        placed.append((plan, all_bases))
+    # A random plan whose windows cannot be placed without a bank conflict is
+    # replaced by the next draw, so the count of sequences stays fixed.
+    while len(placed) < len(plans) + count:
         plan = [(rng.choice(choices), rng.choice((1, 2, 3, 5, 7, 12, 19, 30)))
                 for _ in range(rng.randint(2, 6))]
         if rng.randrange(4) == 0:
             plan.insert(rng.randrange(len(plan) + 1), ("N0", 7))
-        plans.append(plan)
-    for index, plan in enumerate(plans):
         all_bases = sequence_bases(rng, plan)
+        if all_bases is not None:
+            placed.append((plan, all_bases))
+    for index, (plan, all_bases) in enumerate(placed):
         out.lines.append(f"seq seq{index} {len(plan)} {sequence_cycles(plan)}")
         flag = rng.randrange(2)
         xval_seen = -1
@@ -491,9 +500,10 @@ def stall_cases(out, rng, extra):
 
     Traffic pattern 1 walks the lane's banks, pattern 2 is dense and
     pseudo-random, pattern 3 holds the first two banks of D while the first
-    beat is written, and pattern 4 holds the first two banks of C in the
-    cycle in which a forwarded second pass of one beat reads them. The bench
-    derives each from the group number.
+    beat is written, pattern 4 holds the first two banks of C in the cycle in
+    which a forwarded second pass of one beat reads them, and pattern 5 holds
+    the banks of the last beat of D through most of the second pass. The
+    bench derives each from the group number and the word count.
     """
     group = 1
     plans = [(op, s + 3, 1) for s in (2, 9, 64)
@@ -503,6 +513,8 @@ def stall_cases(out, rng, extra):
               for words in (1, 2, 3, 4)]
     plans += [(op, words, 4) for op in ("SUBADD", "MODADD", "MODSUB", "MODDBL", "CSUB")
               for words in (1, 2)]
+    plans += [(op, words, 5) for op in ("SUBADD", "MODADD", "HALVE", "CSUB")
+              for words in (11, 12, 19, 24, 67)]
     plans += [(rng.choice(sorted(OPS)), rng.randint(1, 67), 2) for _ in range(extra)]
     plans = [(op, words, pattern, None) for (op, words, pattern) in plans]
     plans += [(op, words, 2, overlap) for op in ("COPY", "ADD", "SUB", "MODADD", "MODSUB", "HALVE")

@@ -246,11 +246,14 @@ module tb_alu;
   // Array reads and writes driven relative to the issue cycle, so that a
   // repeat sees the same traffic. Pattern 1 walks the lane's own banks,
   // pattern 2 is a dense pseudo-random pattern seeded by the case group, and
-  // pattern 3 holds the banks of D's first two words for three cycles, and
-  // pattern 4 holds the banks of C's first two words in the third cycle.
+  // pattern 3 holds the banks of D's first two words for three cycles,
+  // pattern 4 holds the banks of C's first two words in the third cycle, and
+  // pattern 5 holds the banks of the last beat of D while the first pass
+  // writes it and the second pass reads up to it.
   opaddr_t     traffic_base   [ 3];
   int unsigned traffic_mode;
   int unsigned traffic_group;
+  int unsigned traffic_beats;
   word_t       scratch_shadow [16];
   logic        scratch_written[16] = '{default: 1'b0};
 
@@ -287,6 +290,13 @@ module tb_alu;
         want0 = step % 3 != 2;
         want1 = step % 4 == 1;
         want2 = step % 5 == 0;
+      end else if (traffic_mode == 5) begin
+        bank0 = (32'(traffic_base[1]) + 2 * traffic_beats - 2) % OPMEM_BANKS;
+        bank1 = (32'(traffic_base[1]) + 2 * traffic_beats - 1) % OPMEM_BANKS;
+        bank2 = 0;
+        want0 = step >= traffic_beats + 2 && step < 3 * traffic_beats + 2;
+        want1 = want0;
+        want2 = 1'b0;
       end else if (traffic_mode == 4) begin
         bank0 = (32'(traffic_base[2]) + 0) % OPMEM_BANKS;
         bank1 = (32'(traffic_base[2]) + 1) % OPMEM_BANKS;
@@ -395,6 +405,7 @@ module tb_alu;
     if (vec.stall != 0) begin
       traffic_base[0] = vec.op.a_base;
       traffic_base[1] = vec.op.d_base;
+      traffic_beats   = (32'(vec.op.words) + 1) / 2;
       traffic_base[2] = vec.op.c_base;
       traffic_mode    = vec.stall;
       traffic_group   = vec.group;
@@ -417,7 +428,7 @@ module tb_alu;
     end else begin
       $display("stall case %s: %0d cycles, %0d without array traffic", vec.name, cycles,
                vec.expect_cycles);
-      if (vec.stall != 2) begin
+      if (vec.stall != 2 && vec.stall != 5) begin
         check(cycles > vec.expect_cycles, vec.name, "aimed array traffic caused no stall");
       end else begin
         check(cycles >= vec.expect_cycles, vec.name, "faster than without array traffic");
