@@ -52,6 +52,7 @@ module ipk_mont_feed
   localparam int unsigned MODBUF_W = 2 + MOD_AW;
   localparam int unsigned LEAD = 6;
   localparam int unsigned WRITE_TAIL = 8;
+  localparam int unsigned PICK_N = 1 << $clog2(NUM_PE + 2);
 
   typedef logic [WORD_W-1:0] fword_t;
   typedef logic signed [TIME_W-1:0] stime_t;
@@ -176,19 +177,36 @@ module ipk_mont_feed
 
   logic pick_go;
   stime_t pick_time;
+  stime_t best_r;
   logic stream_start;
 
+  // Earliest start, as a tree of maxima over the constraints
   always_comb begin
-    stime_t best;
-    best = stime_t'(LEAD);
-    best = smax(best, stime_t'(fe_left_r));
+    stime_t level[PICK_N];
+    for (int i = 0; i < PICK_N; i++) begin
+      level[i] = stime_t'(LEAD);
+    end
+    level[0] = stime_t'(fe_left_r);
     if (pend_r.op != MONT_MLOAD) begin
-      best = smax(best, stime_t'(write_left_r) - stime_t'(first_off_r));
+      level[1] = stime_t'(write_left_r) - stime_t'(first_off_r);
       for (int r = 0; r < NUM_PE; r++) begin
-        best = smax(best, cand_r[r]);
+        level[2+r] = cand_r[r];
       end
     end
-    pick_time = best;
+    for (int width = PICK_N / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = smax(level[2*i], level[2*i+1]);
+      end
+    end
+    pick_time = level[0];
+  end
+
+  // The start is settled in the cycle between two steps, so that the step
+  // only adds to it. No counter moves in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!step) begin
+      best_r <= pick_time;
+    end
   end
 
   assign pick_go = step && (state_r == SCH_PICK) && !queued_valid_r
@@ -234,14 +252,14 @@ module ipk_mont_feed
         SCH_PICK: begin
           if (pick_go) begin
             if (pend_r.op == MONT_MLOAD) begin
-              fe_left_r <= rtime_t'(pick_time) + rtime_t'(pend_r.words) + rtime_t'(3);
+              fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(3);
               state_r   <= SCH_IDLE;
             end else begin
-              fe_left_r    <= rtime_t'(pick_time) + rtime_t'(row_len_r) + rtime_t'(3);
-              write_left_r <= rtime_t'(pick_time) + last_off_r + rtime_t'(1);
+              fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r) + rtime_t'(3);
+              write_left_r <= rtime_t'(best_r) + last_off_r + rtime_t'(1);
               pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
               walk_row_r   <= '0;
-              walk_time_r  <= rtime_t'(pick_time) + rtime_t'(row_len_r) - rtime_t'(1);
+              walk_time_r  <= rtime_t'(best_r) + rtime_t'(row_len_r) - rtime_t'(1);
               state_r      <= SCH_UPDATE;
             end
           end
@@ -319,7 +337,7 @@ module ipk_mont_feed
       queued_left_r  <= '0;
     end else if (pick_go) begin
       queued_valid_r <= 1'b1;
-      queued_left_r  <= rtime_t'(pick_time) - rtime_t'(1);
+      queued_left_r  <= rtime_t'(best_r) - rtime_t'(1);
     end else begin
       if (step) begin
         queued_left_r <= dec(queued_left_r);
