@@ -184,9 +184,9 @@ bit of its port kind set in ``o_perr_port``. Reads of several ports in one
 cycle give one pulse with several bits set. A word written again has good
 parity. The data of a bad word are returned unchanged.
 
-A testbench can change one stored bit through the RAM model's array,
-``u_opmem.g_bank[b].u_ram.mem[row][bit]`` with b = addr[3:0], row =
-addr[11:4], and bit 64 for the parity bit.
+A testbench can change one stored bit through the RAM model's array, which
+is ``g_bank[b].u_ram.mem[row][bit]`` below the partition instance, with
+b = addr[3:0], row = addr[11:4], and bit 64 for the parity bit.
 
 Verification
 ============
