@@ -61,6 +61,13 @@ module ipk_seq
   typedef logic [TGT_W-1:0] tgt_t;
   typedef logic [COUNTER_W-1:0] count_t;
 
+  // How the last writer of a register streams its result
+  typedef enum logic [1:0] {
+    STREAM_NONE,
+    STREAM_ONE,
+    STREAM_TWO
+  } stream_e;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_SETUP,
@@ -145,6 +152,7 @@ module ipk_seq
   opaddr_t train_b_r[TRAIN_MAX-1];
   opaddr_t train_d_r[TRAIN_MAX-1];
   reg_mask_t train_mask_r;
+  reg_id_t train_dst0_r;
 
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
@@ -158,7 +166,7 @@ module ipk_seq
   tgt_t target_r[NUM_REGS];
   reg_mask_t ready_vec;
   reg_mask_t early_vec;
-  logic stream_r[NUM_REGS];
+  stream_e stream_r[NUM_REGS];
   reg_mask_t rd_arr_r, rd_alu_r;
   logic [2:0] wr_vld_r;
   reg_id_t wr_id_r[3];
@@ -740,6 +748,7 @@ module ipk_seq
         train_d_r[index] <= '0;
       end
       train_mask_r <= '0;
+      train_dst0_r <= '0;
     end else if (state_r == ST_SETUP) begin
       train_idx_r  <= '0;
       train_mask_r <= '0;
@@ -750,6 +759,9 @@ module ipk_seq
         train_b_r[train_idx_r] <= x_r.b_addr;
         train_d_r[train_idx_r] <= x_r.d_addr;
         train_idx_r            <= train_idx_r + 2'd1;
+        if (train_idx_r == '0) begin
+          train_dst0_r <= x_r.dst_id;
+        end
       end else begin
         train_idx_r  <= '0;
         train_mask_r <= '0;
@@ -878,12 +890,35 @@ module ipk_seq
 
   // Per-register word counts
   logic dst_set;
+  logic train_two_fire;
+  stream_e dst_stream;
   assign dst_set = x_fire && x_r.dst_valid;
+
+  // A train of two writes each result one word every two slots, so its
+  // consumers may start once half of it is written. Longer trains and the
+  // ALU are waited for in full.
+  assign train_two_fire = x_fire && (x_r.cls == UC_MONT) && !mont_more && (train_idx_r == 2'd1);
+
+  always_comb begin
+    dst_stream = STREAM_NONE;
+    if ((x_r.cls == UC_MONT) && !mont_more) begin
+      if (train_idx_r == 2'd0) begin
+        dst_stream = STREAM_ONE;
+      end else if (train_idx_r == 2'd1) begin
+        dst_stream = STREAM_TWO;
+      end
+    end
+  end
 
   always_comb begin
     for (int index = 0; index < NUM_REGS; index++) begin
       ready_vec[index] = !pend_r[index];
-      early_vec[index] = stream_r[index] && (count_r[index] >= tgt_t'(EARLY_WORDS));
+      case (stream_r[index])
+        STREAM_ONE: early_vec[index] = count_r[index] >= tgt_t'(EARLY_WORDS);
+        STREAM_TWO:
+        early_vec[index] = count_r[index] >= (target_r[index] >> 1) + tgt_t'(EARLY_WORDS);
+        default: early_vec[index] = 1'b0;
+      endcase
     end
   end
 
@@ -891,7 +926,7 @@ module ipk_seq
     if (!i_rst_n || (state_r == ST_SETUP)) begin
       for (int index = 0; index < NUM_REGS; index++) begin
         pend_r[index]   <= 1'b0;
-        stream_r[index] <= 1'b0;
+        stream_r[index] <= STREAM_NONE;
         count_r[index]  <= '0;
         target_r[index] <= '0;
       end
@@ -906,13 +941,16 @@ module ipk_seq
         end
         if (dst_set && (x_r.dst_id == reg_id_t'(index))) begin
           pend_r[index]   <= (x_r.dst_words != '0);
-          stream_r[index] <= (x_r.cls == UC_MONT) && !mont_more && (train_idx_r == '0);
+          stream_r[index] <= dst_stream;
           count_r[index]  <= '0;
           target_r[index] <= x_r.dst_words;
         end else begin
           count_r[index] <= count_next;
           if (count_next >= target_r[index]) begin
             pend_r[index] <= 1'b0;
+          end
+          if (train_two_fire && (train_dst0_r == reg_id_t'(index))) begin
+            stream_r[index] <= STREAM_TWO;
           end
         end
       end

@@ -21,24 +21,39 @@ trains:
         call    check_n
         call    check_bc
         call    prep
+        ; two-operation producer, one-operation consumers
         mm      d=ACC0 a=B b=C more=1
         mm      d=ACC1 a=B b=B
-        mmx     d=RES a=ACC0 b=R2 more=1
+        mmx     d=RES a=ACC0 b=R2
         mmx     d=ACC2 a=ACC1 b=R2
         store   d=RES kind=N
         store   d=ACC2 kind=N
+
+        ; four-operation producer, consumers of one and two operations
         mm      d=T[0] a=B b=C more=1
         mm      d=T[1] a=B b=B more=1
         mm      d=T[2] a=C b=C more=1
         mm      d=T[3] a=C b=B
-        mmx     d=T[4] a=T[0] b=R2 more=1
-        mmx     d=T[5] a=T[1] b=R2 more=1
-        mmx     d=T[6] a=T[2] b=R2 more=1
-        mmx     d=T[7] a=T[3] b=R2
+        mmx     d=T[4] a=T[3] b=R2
+        mmx     d=T[5] a=T[0] b=R2 more=1
+        mmx     d=T[6] a=T[1] b=R2
+        mmx     d=T[7] a=T[2] b=R2
         store   d=T[4] kind=N
         store   d=T[5] kind=N
         store   d=T[6] kind=N
         store   d=T[7] kind=N
+
+        ; two-operation producer feeding a two-operation consumer
+        mm      d=ACC0 a=B b=C more=1
+        mm      d=ACC1 a=C b=C
+        mm      d=ACC2 a=ACC0 b=ACC1 more=1
+        mm      d=RES a=ACC1 b=ACC1
+        mmx     d=ACC0 a=ACC2 b=R2 more=1
+        mmx     d=ACC1 a=RES b=R2
+        mmx     d=ACC2 a=ACC0 b=R2
+        mmx     d=RES a=ACC1 b=R2
+        store   d=ACC2 kind=N
+        store   d=RES kind=N
         end     OK
 
 ; -----------------------------------------------------------------------------

@@ -201,8 +201,14 @@ def trains_pair(rng, n_bytes):
         a, b = rng.randrange(0, n), rng.randrange(0, n)
         for value in (a, b, n):
             job.operand("N", value, n_bytes)
-        finish(job, a * b % n, a * a % n, a * b % n, a * a % n, b * b % n,
-               b * a % n)
+        # Montgomery factors cancel: MM gives x y R^-1, and the two MMX by
+        # R^2 that follow each multiply by R.
+        r_inv = pow(1 << (64 * (max(2, (n_bytes + 7) // 8) + 3)), -1, n)
+        p = a * b * r_inv % n
+        q = b * b * r_inv % n
+        finish(job, a * b % n, a * a % n, b * a % n, a * b % n, a * a % n,
+               b * b % n, p * q * r_inv % n * pow(r_inv, -2, n) % n,
+               q * q * r_inv % n * pow(r_inv, -2, n) % n)
         jobs.append(job)
     return jobs
 

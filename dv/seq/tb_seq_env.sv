@@ -381,6 +381,7 @@ module tb_seq_env
 
   task automatic array_compute(input mont_issue_t issue, input longint start_at);
     word64_t a[MONT_WORDS], b[MONT_WORDS], d[MONT_WORDS];
+    word64_t results[TRAIN_MAX][MONT_WORDS];
     int s, rows, words, written;
     longint first_at;
     longint row_cycles;
@@ -450,12 +451,17 @@ module tb_seq_env
       if (op_index == 0) begin
         for (int index = 0; index < MONT_WORDS; index++) chain_value[index] = d[index];
       end
-      first_at = start_at + first_word_cycles(issue);
-      if (first_at <= cycle) first_at = cycle + 1;
-      for (int index = 0; index < written; index++) begin
+      for (int index = 0; index < MONT_WORDS; index++) results[op_index][index] = d[index];
+    end
+
+    // The operations of a train write their words in turn
+    first_at = start_at + first_word_cycles(issue);
+    if (first_at <= cycle) first_at = cycle + 1;
+    for (int index = 0; index < written; index++) begin
+      for (int op_index = 0; op_index <= int'(issue.count_m1); op_index++) begin
         write_t entry;
         entry.addr = opaddr_t'(int'(issue.d_base[op_index]) + index);
-        entry.data = d[index];
+        entry.data = results[op_index][index];
         slot = index * (int'(issue.count_m1) + 1) + op_index;
         entry.ready_at = first_at + ARRAY_WORD * longint'(slot);
         write_fifo.push_back(entry);
