@@ -253,11 +253,15 @@ operation issued since the array was last quiet reads it, and an array
 destination likewise for the ALU. Within one unit the order of issue protects
 such registers.
 
-An MM, MMX or MUL may start once two words of a source are written when the
-source's last writer was a one-operation array train. The array streams B at
-one word per slot and A at one digit per row, and such a producer writes one
-word per slot, so the consumer cannot overtake it. Results of ALU operations
-and of multi-operation trains are always waited for in full. A unit counts as
+An MM, MMX or MUL may start before its sources are complete when their last
+writer was an array train of one or two operations. The array streams B at one
+word per slot and A at one digit per row. A one-operation train writes its
+result at one word per slot, so its consumer may start once two words are
+written. A two-operation train writes each result at one word per two slots,
+so its consumer waits for half the words plus two. Results of ALU operations,
+of longer trains and of the operations collected into a train before its last
+are waited for in full, except that the first result of a two-operation train
+becomes eligible when the train issues. A unit counts as
 quiet when its idle output is high and it took no issue in the last three
 cycles. This status, the ALU flag and the extract value are registered before
 any control decision uses them, which adds one cycle.
