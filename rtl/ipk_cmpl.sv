@@ -239,7 +239,6 @@ module ipk_cmpl
             rec_state_r <= REC_IDLE;
           end
         end
-        default: rec_state_r <= REC_IDLE;
       endcase
     end
   end

@@ -232,7 +232,7 @@ module ipk_qmgr
           err_valid_r[q] <= 1'b1;
         end else if (disable_hit[q]) begin
           state_r[q] <= QS_DRAINING;
-        end else if ((state_r[q] == QS_DRAINING) && !i_q_inflight[q] && !grant_hit[q]) begin
+        end else if ((state_r[q] == QS_DRAINING) && !i_q_inflight[q]) begin
           state_r[q] <= QS_DISABLED;
         end
       end

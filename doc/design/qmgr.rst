@@ -166,8 +166,7 @@ events meet in one cycle.
      - DRAINING
    * - no job in flight
      - DRAINING
-     - DISABLED, when ``i_q_inflight[q]`` is low and no grant of the queue
-       is in the same cycle
+     - DISABLED, when ``i_q_inflight[q]`` is low
    * - owner-tag write
      - DISABLED and idle
      - SQ head and tail set to 0, ``o_ring_reset[q]`` pulsed, state kept
@@ -275,13 +274,30 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
      - tag carried in the grant, no grant while ``i_sweep_busy``, ERROR with
        WRITE_ERROR, all queues DISABLED after reset
 
-The SymbiYosys job ``formal/qmgr/qmgr.sby`` proves, on the queue manager and
-the completion unit with two queues and rings of 2 to 4 entries, that every
-grant takes the next SQ index of an ACTIVE queue, that at most two
-reservations of a queue are outstanding and ``i_q_inflight`` shows exactly
-whether any is, that every retirement ends one reservation, and that every
-record carries the ``sq_index`` of its queue's oldest reservation. The thread
-models, the register writes and the record channel are unconstrained apart from
-the port rules. The same ordering rules are concurrent assertions in
-``ipk_cmpl`` for simulation (``a_retire_in_order``,
-``a_every_reservation_once``). The job runs with ``make formal-qmgr``.
+The SymbiYosys job ``formal/qmgr/qmgr.sby`` checks the queue manager and the
+completion unit together, with two queues, rings of 2 to 4 entries and weights
+of 1 to 3. The threads, the register writes and the record channel are
+unconstrained apart from the port rules (tail and head values below the ring
+size, owner-tag writes only to idle queues, one record in flight, ring sizes
+and weights changed only while both queues are idle). The harness keeps, for
+each queue, the ring indices of its reserved jobs in order and the SQ index
+the next grant must take. It proves the properties below.
+
+* Every grant takes the expected SQ index of an ACTIVE queue, and the SQ head
+  follows it.
+* At most two reservations of a queue are held, ``i_q_inflight`` shows exactly
+  whether any is, every retirement ends one of them, and JOB_COUNT counts each
+  retirement.
+* Every record written carries the ``sq_index`` of its queue's oldest
+  reservation.
+* A DISABLED queue holds no job, so a ring reset never meets one.
+
+The proof is unbounded, by k-induction of depth 4. It holds because of lemmas
+in the harness that tie the shadow to the completion-buffer entries, the
+threads' jobs, the record pipeline and the queue manager's decision registers,
+and each lemma is proved with the properties. A cover task shows that both
+queues reach two reservations, that records are written, dropped and failed,
+and that a queue drains with a job in flight, within 22 cycles. The same
+ordering rules are concurrent assertions in ``ipk_cmpl`` for simulation
+(``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``). Both
+tasks run with ``make formal-qmgr`` in under a minute.

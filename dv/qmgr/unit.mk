@@ -13,8 +13,11 @@ test-qmgr:
 	grep -q "^[0-9]* passed, 0 failed" $(BUILD)/qmgr/sim.log
 	@tail -n 1 $(BUILD)/qmgr/sim.log
 
-# Outside the test set; the proof writes its own folder under build/
+# Unbounded proof by induction, then the reachability covers; sby exits
+# non-zero on a failed, unknown or unreached result
 formal-qmgr:
 	mkdir -p $(BUILD)/qmgr
-	sby -f -d $(BUILD)/qmgr/formal formal/qmgr/qmgr.sby
-	grep -q "DONE (PASS" $(BUILD)/qmgr/formal/status
+	sby -f -d $(BUILD)/qmgr/formal_prove formal/qmgr/qmgr.sby prove
+	sby -f -d $(BUILD)/qmgr/formal_cover formal/qmgr/qmgr.sby cover
+	grep -q "^PASS" $(BUILD)/qmgr/formal_prove/status
+	grep -q "^PASS" $(BUILD)/qmgr/formal_cover/status

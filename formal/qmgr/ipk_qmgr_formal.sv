@@ -228,13 +228,15 @@ module ipk_qmgr_formal
   // Shadow of reservations in order
   // ---------------------------------------------------------------------------
   // Each queue keeps the ring indices of its reserved jobs, oldest first, and
-  // the SQ head it expects the next grant to take.
+  // the SQ head it expects the next grant to take. A retirement is taken from
+  // the completion unit's retire strobe, and the counters must show it one
+  // cycle later.
   logic      [QUEUES-1:0][2:0] count_r;
   ring_idx_t [QUEUES-1:0][1:0] index_r;
   ring_idx_t [QUEUES-1:0]      expect_head_r;
   cycles_t   [QUEUES-1:0]      job_count_r;
   logic      [QUEUES-1:0]      retire;
-  logic      [QUEUES-1:0][2:0] count_now;
+  logic      [QUEUES-1:0]      retired_r;
   logic      [QUEUES-1:0]      reserve;
   record_t                     record;
   logic                        rec_q;
@@ -244,9 +246,8 @@ module ipk_qmgr_formal
 
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      retire[q] = (job_count[q] != job_count_r[q]);
+      retire[q]  = u_cmpl.retire_valid && (int'(u_cmpl.sel_q_r) == q);
       reserve[q] = reserve_valid && (int'(reserve_q) == q);
-      count_now[q] = count_r[q] - {2'b00, retire[q]};
     end
   end
 
@@ -256,8 +257,10 @@ module ipk_qmgr_formal
       index_r       <= '0;
       expect_head_r <= '0;
       job_count_r   <= '0;
+      retired_r     <= '0;
     end else begin
       job_count_r <= job_count;
+      retired_r   <= retire;
       for (int q = 0; q < QUEUES; q++) begin
         case ({
           reserve[q], retire[q]
@@ -335,16 +338,21 @@ module ipk_qmgr_formal
   always_ff @(posedge i_clk) begin
     if (started && i_rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
-        // Every reservation is held until it retires, and at most two are
+        // Every reservation is held until it retires once, at most two are
+        // held, and the counters show every retirement
         assert (count_r[q] <= 3'd2);
-        assert (q_inflight[q] == (count_now[q] != '0));
-        assert (!retire[q] || (job_count[q] == job_count_r[q] + 1'b1));
         assert (!retire[q] || (count_r[q] != '0));
+        assert (q_inflight[q] == (count_r[q] != '0));
+        assert (job_count[q] == job_count_r[q] + {31'd0, retired_r[q]});
 
         // Grants follow the ring without skipping or repeating an index
         assert (!reserve[q] || (grant[0].sq_index == expect_head_r[q]));
         assert (!reserve[q] || (q_state[q] == QS_ACTIVE));
         assert (sq_head[q] == expect_head_r[q]);
+
+        // A disabled queue holds no job, so a ring reset never meets one
+        assert ((q_state[q] != QS_DISABLED) || !q_inflight[q]);
+        assert (!ring_reset[q] || !q_inflight[q]);
       end
 
       // A grant goes to one thread and reserves for its own queue
@@ -354,6 +362,87 @@ module ipk_qmgr_formal
       // Records leave in reservation order
       assert (!(rec_valid && i_rec_ready) || (count_r[rec_q] != '0));
       assert (!(rec_valid && i_rec_ready) || (record.sq_index == 16'(index_r[rec_q][0])));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+  // These tie the shadow to the completion buffer, the threads and the record
+  // pipeline, so that induction closes. Each is proved like the properties.
+  logic [QUEUES-1:0]                  oldest;
+  logic [QUEUES-1:0][1:0]             busy;
+  logic [QUEUES-1:0][1:0]             finished;
+  ring_idx_t [QUEUES-1:0][1:0]        expect_index;
+  logic [QUEUES-1:0][1:0][NUM_THREADS-1:0] holder;
+  logic                               sel;
+
+  assign sel = u_cmpl.sel_q_r[0];
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      oldest[q]   = u_cmpl.retire_r[q];
+      busy[q]     = u_cmpl.busy_r[q];
+      finished[q] = u_cmpl.done_r[q];
+      for (int e = 0; e < 2; e++) begin
+        expect_index[q][e] = (e == int'(oldest[q])) ? index_r[q][0] : index_r[q][1];
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          holder[q][e][t] = holding_r[t] && (int'(job_r[t].queue) == q)
+                         && (int'(job_r[t].cbuf_entry) == e);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        assert (count_r[q] == {2'b00, busy[q][0]} + {2'b00, busy[q][1]});
+        assert (u_cmpl.alloc_r[q] == (oldest[q] ^ (count_r[q] == 3'd1)));
+        assert ((count_r[q] == '0) || busy[q][oldest[q]]);
+        for (int e = 0; e < 2; e++) begin
+          assert (!finished[q][e] || busy[q][e]);
+          assert (!finished[q][e] || (u_cmpl.entry_index_r[q][e] == expect_index[q][e]));
+          assert (!(busy[q][e] && !finished[q][e]) || (holder[q][e] != '0));
+          assert (!(holder[q][e][0] && holder[q][e][1]));
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            assert (!holder[q][e][t] || (busy[q][e] && !finished[q][e]));
+            assert (!holder[q][e][t] || (job_r[t].sq_index == expect_index[q][e]));
+          end
+        end
+        assert (!(u_qmgr.decide_valid_r && (int'(u_qmgr.decide_q_r) == q))
+                || !busy[q][u_cmpl.alloc_r[q]]);
+        assert (!(u_qmgr.decide_valid_r && (int'(u_qmgr.decide_q_r) == q))
+                || !(u_qmgr.decide_valid_rr && (int'(u_qmgr.decide_q_rr) == q)));
+        assert (!(u_qmgr.elig_r[q] && !(u_qmgr.decide_valid_rr && (int'(u_qmgr.decide_q_rr) == q)))
+                || !busy[q][u_cmpl.alloc_r[q]]);
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        assert (!holding_r[t] || (int'(job_r[t].queue) < QUEUES));
+      end
+      assert (int'(u_qmgr.decide_q_r) < QUEUES);
+      assert (int'(u_qmgr.decide_q_rr) < QUEUES);
+      assert (int'(u_cmpl.sel_q_r) < QUEUES);
+      assert ((u_cmpl.rec_state_r == 2'd0) || (busy[sel][oldest[sel]] && finished[sel][oldest[sel]]));
+      assert ((u_cmpl.rec_state_r == 2'd2) == u_cmpl.rec_valid_r);
+      assert ((u_cmpl.rec_state_r == 2'd3) == rec_out_r);
+      assert ((u_cmpl.rec_state_r < 2'd2) || !u_cmpl.drop_r[sel]);
+      assert ((u_cmpl.rec_state_r != 2'd2)
+              || ((u_cmpl.rec_r.addr[21] == sel)
+                  && (u_cmpl.rec_r.data[15:0] == 16'(u_cmpl.entry_index_r[sel][oldest[sel]]))));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (started && i_rst_n) begin
+      cover (count_r[0] == 3'd2 && count_r[1] == 3'd2);
+      cover (rec_valid && i_rec_ready && rec_q && (index_r[1][0] == 2'd3));
+      cover (drop_count[0] != '0);
+      cover (q_state[1] == QS_ERROR && q_err_code[1] == ST_WRITE_ERROR);
+      cover (q_state[0] == QS_DRAINING && q_inflight[0]);
     end
   end
 

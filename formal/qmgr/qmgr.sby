@@ -4,16 +4,16 @@
 
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+prove: depth 4
+cover: mode cover
+cover: depth 40
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
