@@ -11,7 +11,6 @@ one is the entry point.
 """
 
 import argparse
-import math
 import re
 import sys
 
@@ -570,7 +569,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 if error == (mnem == "jnf"):
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":
-                source = positional_source(fields["aux"] >> 2)
+                source = source_name(fields["aux"] >> 2)
                 counters[fields["aux"] & 3] = count_value(
                     source, fields["imm"], size, win)
             elif mnem == "djnz":
@@ -620,7 +619,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 exec_start = start
             if mnem == "end":
                 return {"exec": start - exec_start, "products": products,
-                        "status": positional_status(fields["imm"])}
+                        "status": status_name(fields["imm"])}
             blocking = {"load": LOAD_WORDS, "rand": 1, "store": s}.get(mnem, 0)
             t = start + 1 + (SYS_LAT + blocking if blocking else 0)
         pc = next_pc
@@ -628,11 +627,11 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             t += 1
 
 
-def positional_source(code):
+def source_name(code):
     return {value: name for name, value in COUNT_SRC.items()}[code]
 
 
-def positional_status(code):
+def status_name(code):
     return {value: name for name, value in STATUS.items()}[code]
 
 
