@@ -557,7 +557,6 @@ module ipk_thread
         end
 
         J_CLEAR: begin
-          discard_r <= 1'b0;
           if (settle_r != '0) begin
             settle_r <= settle_r - 1'b1;
           end else if (!i_opmem_clear_busy && !i_array_clear_busy) begin

@@ -1660,6 +1660,35 @@ module tb_thread;
     end
   endtask
 
+  // Parity error while the first of two results is written out
+  task automatic test_parity_in_write_out();
+    job_done_t result;
+    default_models();
+    wr_busy_pct = 50;
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+    slot_script();
+    fork
+      begin
+        while (!(wr_word_valid && wr_word_ready)) @(posedge clk);
+        perr_pulse <= 1'b1;
+        @(posedge clk);
+        perr_pulse <= 1'b0;
+      end
+    join_none
+    grant_job(48, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_FAULT && result.result_bytes == 0 && wr_cmd_count == 1, $sformatf(
+          "parity in write-out: status %0h writes %0d", result.status, wr_cmd_count));
+    check(output_is_zero_from(16, 32) && output_untouched(32, 64 + OUT_GUARD),
+          "parity in write-out: later words zero, second result not written");
+  endtask
+
   // Write error on the first of two results stops the second
 
   task automatic test_write_error_first_of_two();
@@ -1892,6 +1921,7 @@ module tb_thread;
     test_parity_in_services();
     test_slot_misuse();
     test_open_transfers();
+    test_parity_in_write_out();
     test_random_jobs(random_jobs);
     test_malformed();
     test_well_formed();
