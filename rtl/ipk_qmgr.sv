@@ -166,9 +166,10 @@ module ipk_qmgr
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
-  // A decision taken in the cycle of a disable or a queue error is dropped
-  // here, so a queue that has left ACTIVE is never granted.
-  assign grant_ok = decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE);
+  // A decision is dropped here if its queue has left ACTIVE (a disable or a
+  // queue error in the decision cycle) or its thread has withdrawn the request.
+  assign grant_ok = decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE)
+                 && i_job_req[decide_thread_r];
 
   always_comb begin
     grant.queue = decide_q_r;

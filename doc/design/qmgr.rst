@@ -199,6 +199,9 @@ dropped in cycle G, because the queue is then no longer ACTIVE. Its thread
 keeps requesting and is served two cycles later. The grant credit of the
 dropped decision is lost.
 
+A decision is also dropped when its thread's request is low in cycle G, so a
+thread that withdraws its request never receives a grant.
+
 A thread's request is ignored in the cycle after its grant. A thread may
 therefore register its request, provided that ``i_job_req[t]`` is low from the
 third cycle after the grant until the thread is free again.
@@ -257,6 +260,8 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
      - two grants in different cycles, each on its own parity
    * - doorbell and fetch in one cycle
      - doorbell-to-grant latency, the grant sees the old tail
+   * - request withdrawn in the grant cycle
+     - no grant and no reservation, the descriptor is fetched once later
    * - disable with jobs in flight
      - DRAINING, no grant, both records written, then DISABLED and idle
    * - queue error

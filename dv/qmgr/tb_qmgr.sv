@@ -257,11 +257,13 @@ module tb_qmgr;
   // request would.
   bit          req_lag     [NUM_THREADS] = '{1'b0, 1'b1};
   bit          busy_seen   [NUM_THREADS];
+  bit          req_block   [NUM_THREADS] = '{1'b0, 1'b0};
 
   always @(negedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       busy_seen[t] <= thread_busy[t];
-      job_req[t]   <= rst_n && thread_on[t] && !(req_lag[t] ? busy_seen[t] : thread_busy[t])
+      job_req[t]   <= rst_n && thread_on[t] && !req_block[t]
+                   && !(req_lag[t] ? busy_seen[t] : thread_busy[t])
                    && (cycle >= thread_rest[t]);
       if (!thread_busy[t]) begin
         done_valid[t] <= 1'b0;
@@ -744,6 +746,39 @@ module tb_qmgr;
     finish_case("doorbell and fetch in one cycle", start_failures);
   endtask
 
+  // The request falls in exactly the cycle that carries the grant, so the
+  // decision taken one cycle earlier must be dropped.
+  task automatic case_request_withdrawn();
+    int unsigned start_failures;
+    int unsigned grant_cycle;
+    start_failures = failures;
+    foreach (m_grants[q]) m_grants[q] = 0;
+    configure(14, 8, 8, 1);
+    auto_ack[14] = 1'b1;
+    thread_on    = '{1'b1, 1'b0};
+    repeat (10) @(negedge clk);
+    sq_tail_wr  = 1'b1;
+    sq_tail_q   = 14;
+    sq_tail_val = 1;
+    grant_cycle = cycle + FETCH_LATENCY + ((since_reset + FETCH_LATENCY) % 2);
+    @(negedge clk);
+    sq_tail_wr = 1'b0;
+    while (cycle < grant_cycle - 1) @(negedge clk);
+    @(posedge clk);
+    #1;
+    req_block[0] = 1'b1;
+    repeat (4) @(negedge clk);
+    check(m_grants[14] == 0 && sq_head[14] == 0 && !q_inflight[14],
+          "no grant and no reservation without a request");
+    req_block[0] = 1'b0;
+    wait_cond_queue_idle(14, 2000);
+    check(m_grants[14] == 1, "the descriptor was fetched once");
+    thread_on = '{1'b0, 1'b0};
+    auto_ack[14] = 1'b0;
+    shutdown(14);
+    finish_case("request withdrawn in the grant cycle", start_failures);
+  endtask
+
   task automatic case_drain();
     int unsigned start_failures;
     start_failures = failures;
@@ -1026,6 +1061,7 @@ module tb_qmgr;
     case_wrr_shares(long_run ? 200 : 40);
     case_both_threads();
     case_doorbell_and_fetch();
+    case_request_withdrawn();
     case_drain();
     case_queue_error();
     case_error_while_draining();
