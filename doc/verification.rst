@@ -126,6 +126,8 @@ comment. The commands are listed below.
        expected response
    * - ``HOST_RD addr data mask resp``, ``ROT_RD ...``
      - register read, compared under the mask
+   * - ``HOST_WR_RD waddr data wresp raddr rdata rmask rresp``
+     - a write and a read of the host port in progress together
    * - ``HOST_POLL addr mask EQ|NE value timeout``, ``ROT_POLL ...``
      - read until the masked value matches
    * - ``HOST_WR_ABORT addr data order cycles``, ``ROT_WR_ABORT``,
@@ -193,7 +195,8 @@ tests are listed below with their seeds.
        interrupt lines
    * - regs_access
      - 102
-     - the three write orders, read-write fields, the refused values of
+     - the three write orders, a write and a read together, read-write
+       fields, the refused values of
        SQ_SIZE, CQ_SIZE and WEIGHT, partial strobes on plain and side-effect
        registers, writes to read-only registers, undefined addresses, the two
        ignored address bits, doorbells beyond the ring size, ring registers
@@ -248,8 +251,9 @@ tests are listed below with their seeds.
        runs, acknowledgement one record at a time, phase wrap
    * - queue_enable
      - 114
-     - several laps of three-entry rings, disable and enable resetting the
-       pointers and keeping the counters, a doorbell held while disabled
+     - several laps of three-entry rings, rings of two entries, disable and
+       enable resetting the pointers and keeping the counters, a doorbell
+       held while disabled
    * - owner_tag
      - 115
      - owner-tag write refused while active, accepted while disabled and
@@ -293,7 +297,7 @@ tests are listed below with their seeds.
    * - backpressure
      - 125
      - random stalls on every channel, read interleaving, weights and an
-       entropy stall with jobs on three queues, then an operand read error
+       entropy stall with jobs on queues 0, 1 and 15, then an operand read error
        under the same conditions followed by a clean job
    * - draining
      - 126

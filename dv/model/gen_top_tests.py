@@ -118,6 +118,12 @@ def test_regs_access(script):
                    m.Q_DROP_COUNT, m.Q_OWNER_TAG):
         script.host_wr(m.qreg(9, offset), 0xFFFFFFFF)
         script.host_rd(m.qreg(9, offset))
+    script.comment("a write and a read in progress together")
+    script.host_write_read(m.REG_BUS_BUDGET, 0x1234, m.REG_ID)
+    script.host_write_read(m.qreg(2, m.Q_IRQ_TIMER), 0xABCDEF, m.REG_BUS_BUDGET)
+    script.host_write_read(0x0100, 0x1, m.qreg(2, m.Q_IRQ_TIMER))
+    script.host_write_read(m.REG_VERSION, 0x1, 0x0104)
+    script.host_wr(m.REG_BUS_BUDGET, m.BUS_BUDGET_RESET)
     script.comment("the two low address bits are ignored")
     script.host_rd(m.REG_ID + 1)
     script.host_rd(m.REG_VERSION + 2)
@@ -528,6 +534,14 @@ def test_queue_enable(script):
         script.complete()
         script.host_wr(m.qreg(8, m.Q_CQ_HEAD), script.engine.queues[8].cq_tail)
         script.check_queue(8)
+    script.comment("rings of two entries")
+    script.setup_queue(7, sq_size=2, cq_size=2)
+    for index in range(3):
+        three_operand_job(script, 7, m.OP_MODADD, 16, index, index + 1, modulus)
+        script.doorbell(7)
+        script.complete()
+        script.check_queue(7)
+        script.ack(7)
     script.comment("disable and enable resets the pointers and keeps the counters")
     three_operand_job(script, 8, m.OP_MODSUB, 16, 9, 10, modulus)
     script.doorbell(8)
@@ -953,10 +967,10 @@ def test_backpressure(script):
     script.emit("BACKPRESSURE", "ON", 30)
     script.emit("INTERLEAVE", "ON")
     rng = script.rng
-    for queue, weight in ((0, 1), (1, 3), (2, 255)):
+    for queue, weight in ((0, 1), (1, 3), (15, 255)):
         script.setup_queue(queue, sq_size=8, cq_size=8, weight=weight)
     script.engine.overrun_known = False
-    for queue in (0, 1, 2):
+    for queue in (0, 1, 15):
         for index in range(3):
             n_bytes = rng.choice([16, 17, 40, 64, 100])
             modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
@@ -969,7 +983,7 @@ def test_backpressure(script):
         script.doorbell(queue)
     script.emit("ENTROPY_STALL", 3000)
     script.complete()
-    for queue in (0, 1, 2):
+    for queue in (0, 1, 15):
         script.check_queue(queue)
     script.comment("an operand read error under the same conditions, then a clean job")
     n_bytes = 256

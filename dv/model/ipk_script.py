@@ -105,6 +105,13 @@ class Script:
         self.emit("HOST_RD", "%04x" % addr, "%08x" % (value & known), "%08x" % known, m.RESP_NAME[resp])
         return value
 
+    def host_write_read(self, write_addr, data, read_addr):
+        """A write and a read in progress together, on different registers."""
+        value, known, read_resp = self.engine.host_read_masked(read_addr)
+        write_resp = self.engine.host_write(write_addr, data)
+        self.emit("HOST_WR_RD", "%04x" % write_addr, "%08x" % data, m.RESP_NAME[write_resp], "%04x" % read_addr,
+                  "%08x" % (value & known), "%08x" % known, m.RESP_NAME[read_resp])
+
     def host_poll(self, addr, mask, compare, value, timeout):
         self.emit("HOST_POLL", "%04x" % addr, "%08x" % mask, compare, "%08x" % value, timeout)
 

@@ -566,6 +566,29 @@ module tb_top;
                        expected, mask, tokens[4], data, resp_name(resp)));
   endtask
 
+  // A write and a read of the host port in progress together
+  task automatic write_and_read(input token_list_t tokens);
+    logic [31:0] read_data;
+    logic [ 1:0] read_resp;
+    logic [ 1:0] write_resp;
+    bit          read_ok;
+    bit          write_ok;
+    fork
+      u_host.write(HOST_AW'(hex(tokens[1])), 32'(hex(tokens[2])), 4'hF, 0, 0, write_resp, write_ok);
+      u_host.read(HOST_AW'(hex(tokens[4])), 0, read_data, read_resp, read_ok);
+    join
+    if (!write_ok || !read_ok) begin
+      abort_test("write and read together: no response");
+      return;
+    end
+    if (write_resp != resp_code(tokens[3]))
+      report($sformatf("write %s with a read: expected %s, seen %s", tokens[1], tokens[3],
+                       resp_name(write_resp)));
+    if ((read_data & 32'(hex(tokens[6]))) != 32'(hex(tokens[5])) || read_resp != resp_code(tokens[7]))
+      report($sformatf("read %s with a write: expected %s/%s %s, seen %h %s", tokens[4], tokens[5],
+                       tokens[6], tokens[7], read_data, resp_name(read_resp)));
+  endtask
+
   task automatic poll(input bit root, input token_list_t tokens);
     logic [31:0] addr;
     logic [31:0] mask;
@@ -900,6 +923,7 @@ module tb_top;
         bit          ok;
         lite_read(1'b0, 32'(hex(tokens[1])), 32'(number(tokens[2])), data, resp, ok);
       end
+      "HOST_WR_RD":    write_and_read(tokens);
       "HOST_POLL":     poll(1'b0, tokens);
       "ROT_POLL":      poll(1'b1, tokens);
       "MEM":           load_memory(tokens);
