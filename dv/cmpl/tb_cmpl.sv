@@ -470,7 +470,9 @@ module tb_cmpl;
     end
   endtask
 
-  task automatic apply_reset();
+  // A reservation for first_queue (if not negative) comes in the first cycle
+  // after the reset ends, and thread 0 finishes it.
+  task automatic apply_reset(input int first_queue = -1);
     rst_n         = 1'b0;
     reserve_valid = 1'b0;
     reserve_q     = '0;
@@ -495,6 +497,15 @@ module tb_cmpl;
       fail_next[q] = 1'b0;
     end
     expected_qerr.delete();
+    if (first_queue >= 0) begin
+      reserve_valid = 1'b1;
+      reserve_q     = queue_id_t'(first_queue);
+      @(posedge clk);
+      #1;
+      reserve_valid = 1'b0;
+      thread_job[0] = jobs.size() - 1;
+      thread_due[0] = cycle + 3;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -720,14 +731,13 @@ module tb_cmpl;
     reserve(4, 0, 200, ST_OK);
     reserve(4, 1, 3, ST_OK);
     repeat (20) @(negedge clk);
-    apply_reset();
-    check(inflight == '0, "entries busy after reset");
+    apply_reset(4);
     check(job_count[4] == 0, "counters after reset");
-    setup_queue(4, 8);
-    reserve(4, 0, 3, ST_OK);
     wait_idle(300);
+    check(m_tail[4] == 1, "reservation in the first cycle after reset completed");
     check_counters();
-    finish_case("reset with both threads holding jobs", start_failures);
+    finish_case("reset with both threads holding jobs, reservation in the first cycle after",
+                start_failures);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -567,7 +567,9 @@ module tb_qmgr;
     end
   endtask
 
-  task automatic apply_reset();
+  // An enable of first_queue (if not negative) is written in the first cycle
+  // after the reset ends.
+  task automatic apply_reset(input int first_queue = -1);
     rst_n = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_busy[t] = 1'b0;
@@ -596,6 +598,13 @@ module tb_qmgr;
     rec_busy = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
+    if (first_queue >= 0) begin
+      enable_wr  = 1'b1;
+      enable_q   = queue_id_t'(first_queue);
+      enable_val = 1'b1;
+      @(negedge clk);
+      enable_wr = 1'b0;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -997,11 +1006,13 @@ module tb_qmgr;
     thread_on = '{1'b1, 1'b1};
     while (m_grants[2] < 2) @(negedge clk);
     repeat (10) @(negedge clk);
-    apply_reset();
-    @(negedge clk);
-    check(q_state == '0 && q_inflight == '0, "queues disabled and idle after reset");
-    for (int q = 0; q < QUEUES; q++) m_grants[q] = 0;
-    configure(2, 16, 16, 1);
+    apply_reset(2);
+    check(q_state[2] == QS_ACTIVE, "enable in the first cycle after reset");
+    check(q_inflight == '0, "no job in flight after reset");
+    for (int q = 0; q < QUEUES; q++) begin
+      m_grants[q] = 0;
+      if (q != 2) check(q_state[q] == QS_DISABLED, $sformatf("queue %0d disabled after reset", q));
+    end
     auto_ack[2] = 1'b1;
     post(2, 2);
     thread_on = '{1'b1, 1'b1};
@@ -1009,7 +1020,7 @@ module tb_qmgr;
     thread_on = '{1'b0, 1'b0};
     auto_ack[2] = 1'b0;
     shutdown(2);
-    finish_case("reset with both threads busy", start_failures);
+    finish_case("reset with both threads busy, enable in the first cycle after", start_failures);
   endtask
 
   // ---------------------------------------------------------------------------
