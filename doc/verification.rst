@@ -157,6 +157,9 @@ comment. The commands are listed below.
    * - ``WAIT_BUS AW|AR timeout``
      - wait until the engine drives a write or read address, so that a
        following ``RESET`` lands in mid-transfer
+   * - ``CHECK_WRITTEN_BEFORE addr addr``
+     - the 16-byte line of the first address was last written before that of
+       the second
    * - ``CHECK_IRQ mask value``
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
@@ -243,8 +246,8 @@ tests are listed below with their seeds.
        the queue goes on
    * - out_of_order
      - 112
-     - two jobs of one queue on both threads, the second finishing first,
-       records in submission order
+     - two jobs of one queue on both threads, the second finishing first (its
+       result lands first), records in submission order
    * - cq_full
      - 113
      - a completion ring of two entries stalls its queue while another queue

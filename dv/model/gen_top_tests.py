@@ -489,11 +489,13 @@ def test_out_of_order(script):
     rng = script.rng
     for round_index in range(2):
         script.comment("long job first, short job second, one doorbell")
-        busy_job(script, 0, 64, 64)
+        long_job = busy_job(script, 0, 64, 64)
         modulus = nums.random_odd_modulus(rng, 128)
-        three_operand_job(script, 0, m.OP_MODADD, 16, 1, 2, modulus)
+        short_job = three_operand_job(script, 0, m.OP_MODADD, 16, 1, 2, modulus)
         script.doorbell(0)
         script.complete()
+        script.comment("the short job's result landed first")
+        script.emit("CHECK_WRITTEN_BEFORE", "%016x" % (short_job.dst + 15), "%016x" % (long_job.dst + 63))
     script.check_queue(0)
 
 

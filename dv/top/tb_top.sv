@@ -958,6 +958,10 @@ module tb_top;
       "REPORT_RATE":   report_rate(tokens);
       "EXPECT_COUNT_DELTA": expect_count_delta(tokens);
       "WAIT_BUS":      wait_bus(tokens);
+      "CHECK_WRITTEN_BEFORE":
+      if (u_mem.sequence_of(hex(tokens[1])) == 0 || u_mem.sequence_of(hex(tokens[2])) == 0 ||
+          u_mem.sequence_of(hex(tokens[1])) >= u_mem.sequence_of(hex(tokens[2])))
+        report($sformatf("the line of %s was not written before the line of %s", tokens[1], tokens[2]));
       default:         parse_error = 1'b1;
     endcase
     if (parse_error) abort_test($sformatf("cannot parse command %s", command));
