@@ -11,59 +11,126 @@ module ipk_mul64 #(
     output logic [2*WORD_W-1:0] o_p
 );
 
-  localparam int unsigned LIMBS = 8;
-  localparam int unsigned LIMB_W = WORD_W / LIMBS;
-  localparam int unsigned ROW_W = WORD_W + LIMB_W;
-  localparam int unsigned PAIR_W = WORD_W + 2 * LIMB_W;
-  localparam int unsigned QUAD_W = WORD_W + 4 * LIMB_W;
+  // The partial products are reduced in carry-save form over the first two
+  // stages, so that each of the last two holds one half-width add.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = WORD_W / GROUP;
+  localparam int unsigned GROUP_W = WORD_W + GROUP;
+  localparam int unsigned PROD_W = 2 * WORD_W;
+  localparam int unsigned HALF_W = WORD_W;
+  localparam int unsigned VECTORS = 2 * GROUPS;
+
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [PROD_W-1:0] prod_t;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: one row per limb of a
+  // Stage 1: eight bit rows per group reduced to two vectors
   // ---------------------------------------------------------------------------
-  logic [ROW_W-1:0] row_r[LIMBS];
+  group_t group_sum_r  [GROUPS];
+  group_t group_carry_r[GROUPS];
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < LIMBS; i++) begin
-      row_r[i] <= ROW_W'(i_a[i*LIMB_W+:LIMB_W]) * ROW_W'(i_b);
+    for (int g = 0; g < GROUPS; g++) begin
+      group_t row[GROUP];
+      group_t sum_a;
+      group_t carry_a;
+      group_t sum_b;
+      group_t carry_b;
+      group_t sum_c;
+      group_t carry_c;
+      group_t sum_d;
+      group_t carry_d;
+      for (int i = 0; i < GROUP; i++) begin
+        row[i] = i_a[g*GROUP+i] ? (GROUP_W'(i_b) << i) : '0;
+      end
+      // 8 to 6
+      sum_a   = row[0] ^ row[1] ^ row[2];
+      carry_a = ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
+      sum_b   = row[3] ^ row[4] ^ row[5];
+      carry_b = ((row[3] & row[4]) | (row[3] & row[5]) | (row[4] & row[5])) << 1;
+      // 6 to 4
+      sum_c   = sum_a ^ carry_a ^ sum_b;
+      carry_c = ((sum_a & carry_a) | (sum_a & sum_b) | (carry_a & sum_b)) << 1;
+      sum_d   = carry_b ^ row[6] ^ row[7];
+      carry_d = ((carry_b & row[6]) | (carry_b & row[7]) | (row[6] & row[7])) << 1;
+      // 4 to 3 to 2
+      sum_a   = sum_c ^ carry_c ^ sum_d;
+      carry_a = ((sum_c & carry_c) | (sum_c & sum_d) | (carry_c & sum_d)) << 1;
+      group_sum_r[g]   <= sum_a ^ carry_a ^ carry_d;
+      group_carry_r[g] <= ((sum_a & carry_a) | (sum_a & carry_d) | (carry_a & carry_d)) << 1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: pairs of rows
+  // Stage 2: all group vectors reduced to two
   // ---------------------------------------------------------------------------
-  logic [PAIR_W-1:0] pair_r[LIMBS/2];
+  prod_t tree_sum_r;
+  prod_t tree_carry_r;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < LIMBS / 2; i++) begin
-      pair_r[i] <= PAIR_W'(row_r[2*i]) + (PAIR_W'(row_r[2*i+1]) << LIMB_W);
+    prod_t vector[VECTORS];
+    int    count;
+    for (int g = 0; g < GROUPS; g++) begin
+      vector[2*g]   = prod_t'(group_sum_r[g]) << (g * GROUP);
+      vector[2*g+1] = prod_t'(group_carry_r[g]) << (g * GROUP);
     end
+    count = VECTORS;
+    for (int level = 0; level < VECTORS; level++) begin
+      if (count > 2) begin
+        int next;
+        next = 0;
+        for (int i = 0; i + 2 < count; i += 3) begin
+          prod_t first;
+          prod_t second;
+          prod_t third;
+          first          = vector[i];
+          second         = vector[i+1];
+          third          = vector[i+2];
+          vector[next]   = first ^ second ^ third;
+          vector[next+1] = ((first & second) | (first & third) | (second & third)) << 1;
+          next           = next + 2;
+        end
+        for (int i = count - (count % 3); i < count; i++) begin
+          vector[next] = vector[i];
+          next         = next + 1;
+        end
+        count = next;
+      end
+    end
+    tree_sum_r   <= vector[0];
+    tree_carry_r <= (count > 1) ? vector[1] : '0;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: quads of rows
+  // Stage 3: low half
   // ---------------------------------------------------------------------------
-  logic [QUAD_W-1:0] quad_r[LIMBS/4];
+  logic [HALF_W-1:0] low_r;
+  logic              low_carry_r;
+  logic [HALF_W-1:0] high_sum_r;
+  logic [HALF_W-1:0] high_carry_r;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < LIMBS / 4; i++) begin
-      quad_r[i] <= QUAD_W'(pair_r[2*i]) + (QUAD_W'(pair_r[2*i+1]) << (2 * LIMB_W));
-    end
+    {low_carry_r, low_r} <= (HALF_W + 1)'(tree_sum_r[HALF_W-1:0])
+                          + (HALF_W + 1)'(tree_carry_r[HALF_W-1:0]);
+    high_sum_r <= tree_sum_r[PROD_W-1:HALF_W];
+    high_carry_r <= tree_carry_r[PROD_W-1:HALF_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: product
+  // Stage 4: high half
   // ---------------------------------------------------------------------------
-  logic [2*WORD_W-1:0] product_r;
+  prod_t product_r;
 
   always_ff @(posedge i_clk) begin
-    product_r <= (2 * WORD_W)'(quad_r[0]) + ((2 * WORD_W)'(quad_r[1]) << (4 * LIMB_W));
+    product_r[HALF_W-1:0]      <= low_r;
+    product_r[PROD_W-1:HALF_W] <= high_sum_r + high_carry_r + HALF_W'(low_carry_r);
   end
 
   assign o_p = product_r;
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WORD_W % LIMBS == 0)
+    assert (WORD_W % GROUP == 0)
     else $fatal(1, "word width must be a multiple of eight");
   end
 `endif
