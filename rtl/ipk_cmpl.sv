@@ -243,7 +243,9 @@ module ipk_cmpl
     end
   end
 
-  assign o_rec_valid = rec_valid_r;
+  // Valid, ready and interrupt outputs are forced low while the reset is
+  // asserted, including its first cycle, before the flops have been cleared.
+  assign o_rec_valid = rec_valid_r && i_rst_n;
   assign o_rec       = rec_r;
 
   // ---------------------------------------------------------------------------
@@ -373,7 +375,7 @@ module ipk_cmpl
     o_qerr_index = '0;
     for (int s = 0; s < ERR_SLOTS; s++) begin
       if (slot_take[s]) begin
-        o_qerr_valid = 1'b1;
+        o_qerr_valid = i_rst_n;
         o_qerr_q     = slot_q_r[s];
         o_qerr_code  = slot_code_r[s];
         o_qerr_index = slot_index_r[s];
@@ -418,7 +420,7 @@ module ipk_cmpl
     end
   end
 
-  assign o_done_ready = done_ready_r;
+  assign o_done_ready = done_ready_r & {NUM_THREADS{i_rst_n}};
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -447,7 +449,7 @@ module ipk_cmpl
     end
   end
 
-  assign o_irq = count_hit_r | timer_hit_r;
+  assign o_irq = (count_hit_r | timer_hit_r) & {QUEUES{i_rst_n}};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -168,7 +168,8 @@ module ipk_qmgr
   // ---------------------------------------------------------------------------
   // A decision is dropped here if its queue has left ACTIVE (a disable or a
   // queue error in the decision cycle) or its thread has withdrawn the request.
-  assign grant_ok = decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE)
+  // The reset term keeps the grant low in the first cycle of a reset.
+  assign grant_ok = i_rst_n && decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE)
                  && i_job_req[decide_thread_r];
 
   always_comb begin

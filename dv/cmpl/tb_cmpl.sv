@@ -474,6 +474,9 @@ module tb_cmpl;
   // after the reset ends, and thread 0 finishes it.
   task automatic apply_reset(input int first_queue = -1);
     rst_n         = 1'b0;
+    #1;
+    check(!rec_valid && (done_ready == '0) && (irq == '0) && !qerr_valid,
+          "outputs not low in the first cycle of reset");
     reserve_valid = 1'b0;
     reserve_q     = '0;
     ring_reset    = '0;

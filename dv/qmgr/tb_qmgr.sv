@@ -571,6 +571,9 @@ module tb_qmgr;
   // after the reset ends.
   task automatic apply_reset(input int first_queue = -1);
     rst_n = 1'b0;
+    #1;
+    check((grant_valid == '0) && !reserve_valid && !rec_valid && (done_ready == '0) && (irq == '0),
+          "outputs not low in the first cycle of reset");
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_busy[t] = 1'b0;
       thread_on[t]   = 1'b0;
