@@ -167,10 +167,13 @@ module ipk_qmgr
   // Grant
   // ---------------------------------------------------------------------------
   // A decision is dropped here if its queue has left ACTIVE (a disable or a
-  // queue error in the decision cycle) or its thread has withdrawn the request.
-  // The reset term keeps the grant low in the first cycle of a reset.
+  // queue error in the decision cycle), if its thread has withdrawn the
+  // request, or if a doorbell or CQ_HEAD write that moved a pointer backwards
+  // took the descriptor or the room away. The reset term keeps the grant low
+  // in the first cycle of a reset.
   assign grant_ok = i_rst_n && decide_valid_r && (state_r[decide_q_r] == QS_ACTIVE)
-                 && i_job_req[decide_thread_r];
+                 && i_job_req[decide_thread_r] && (head_r[decide_q_r] != tail_r[decide_q_r])
+                 && i_room[decide_q_r];
 
   always_comb begin
     grant.queue = decide_q_r;

@@ -200,7 +200,11 @@ keeps requesting and is served two cycles later. The grant credit of the
 dropped decision is lost.
 
 A decision is also dropped when its thread's request is low in cycle G, so a
-thread that withdraws its request never receives a grant.
+thread that withdraws its request never receives a grant. The same holds when,
+between D and G, an SQ_TAIL write has made the ring empty or a CQ_HEAD write
+has taken the queue's room away. Both writes move a pointer backwards, which
+software must not do, and the check keeps the ring pointers consistent if it
+does.
 
 A thread's request is ignored in the cycle after its grant. A thread may
 therefore register its request, provided that ``i_job_req[t]`` is low from the
@@ -262,6 +266,8 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
      - doorbell-to-grant latency, the grant sees the old tail
    * - request withdrawn in the grant cycle
      - no grant and no reservation, the descriptor is fetched once later
+   * - posting taken back in the decision cycle
+     - an SQ_TAIL write back to the head drops the grant that follows
    * - disable with jobs in flight
      - DRAINING, no grant, both records written, then DISABLED and idle
    * - queue error

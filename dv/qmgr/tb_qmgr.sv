@@ -791,6 +791,40 @@ module tb_qmgr;
     finish_case("request withdrawn in the grant cycle", start_failures);
   endtask
 
+  // Software takes its posting back in the decision cycle; the grant that
+  // follows must be dropped.
+  task automatic case_tail_retracted();
+    int unsigned start_failures;
+    int unsigned grant_cycle;
+    start_failures = failures;
+    foreach (m_grants[q]) m_grants[q] = 0;
+    configure(13, 8, 8, 1);
+    auto_ack[13] = 1'b1;
+    thread_on    = '{1'b1, 1'b0};
+    repeat (10) @(negedge clk);
+    sq_tail_wr  = 1'b1;
+    sq_tail_q   = 13;
+    sq_tail_val = 1;
+    grant_cycle = cycle + FETCH_LATENCY + ((since_reset + FETCH_LATENCY) % 2);
+    @(negedge clk);
+    sq_tail_wr = 1'b0;
+    while (cycle < grant_cycle - 1) @(negedge clk);
+    sq_tail_wr  = 1'b1;
+    sq_tail_val = 0;
+    @(negedge clk);
+    sq_tail_wr = 1'b0;
+    repeat (6) @(negedge clk);
+    check(m_grants[13] == 0 && sq_head[13] == 0 && !q_inflight[13],
+          "no grant after the posting was taken back");
+    post(13, 2);
+    wait_cond_queue_idle(13, 2000);
+    check(m_grants[13] == 2, "later postings fetched");
+    thread_on = '{1'b0, 1'b0};
+    auto_ack[13] = 1'b0;
+    shutdown(13);
+    finish_case("posting taken back in the decision cycle", start_failures);
+  endtask
+
   task automatic case_drain();
     int unsigned start_failures;
     start_failures = failures;
@@ -1076,6 +1110,7 @@ module tb_qmgr;
     case_both_threads();
     case_doorbell_and_fetch();
     case_request_withdrawn();
+    case_tail_retracted();
     case_drain();
     case_queue_error();
     case_error_while_draining();
