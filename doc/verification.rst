@@ -37,6 +37,8 @@ The bench contains the models listed below.
        order of the writes
    * - ``ipk_tb_axi_check``
      - concurrent assertions on the AXI4 manager port
+   * - ``ipk_tb_lite_check``
+     - concurrent assertions on the responses of each register port
    * - ``ipk_tb_entropy``
      - entropy source with valid and ready, and stalls of a given length
 
@@ -403,8 +405,11 @@ against the running script.
        read IDs 0 to 7, write IDs 0 to 2
    * - ``ar_page``, ``aw_page``
      - no burst crosses a 4 KB boundary
-   * - ``wlast``
+   * - ``w_last``
      - set on the last beat of each write burst only
+   * - ``b_hold``, ``r_hold``, ``b_known``
+     - register port responses stay valid and stable until taken, and their
+       valid signals are never unknown
    * - outstanding reads
      - at most eight, and at most four for the IDs of one thread
    * - reset

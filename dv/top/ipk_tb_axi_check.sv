@@ -44,6 +44,34 @@ module ipk_tb_axi_check (
   int unsigned failures;
   initial failures = 0;
 
+  // Beats of the write burst in progress, the oldest accepted address first
+  logic [7:0] write_lens[$];
+  int unsigned write_beat;
+  initial write_beat = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_lens.delete();
+      write_beat = 0;
+    end else begin
+      if (i_awvalid && i_awready) write_lens.push_back(i_awlen);
+      if (i_wvalid && i_wready) begin
+        if (write_beat == 32'(write_lens.size() > 0 ? write_lens[0] : 8'd0)) begin
+          write_beat = 0;
+          if (write_lens.size() > 0) void'(write_lens.pop_front());
+        end else begin
+          write_beat++;
+        end
+      end
+    end
+  end
+
+  // wlast is judged against the burst length once its address has been seen
+  logic expect_last;
+  logic length_known;
+  assign length_known = write_lens.size() > 0 || (i_awvalid && i_awready);
+  assign expect_last  = write_beat == 32'(write_lens.size() > 0 ? write_lens[0] : i_awlen);
+
   // Last byte of a burst of 16-byte beats
   function automatic logic [63:0] burst_end(input logic [63:0] addr, input logic [7:0] len);
     return {addr[63:4], 4'h0} + 64'(len) * 64'd16 + 64'd15;
@@ -111,6 +139,14 @@ module ipk_tb_axi_check (
   else begin
     failures++;
     $display("[%0t] axi: aw_page failed", $time);
+  end
+
+  w_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wvalid && length_known |-> i_wlast == expect_last)
+  else begin
+    failures++;
+    $display("[%0t] axi: w_last failed", $time);
   end
 
   // Outputs are low from the first edge of a reset on

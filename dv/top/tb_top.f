@@ -2,5 +2,6 @@
 dv/top/ipk_tb_lite_master.sv
 dv/top/ipk_tb_axi_mem.sv
 dv/top/ipk_tb_axi_check.sv
+dv/top/ipk_tb_lite_check.sv
 dv/top/ipk_tb_entropy.sv
 dv/top/tb_top.sv

@@ -301,6 +301,30 @@ module tb_top;
       .i_rready (axi_rready)
   );
 
+  ipk_tb_lite_check u_host_check (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_bvalid(host_bvalid),
+      .i_bready(host_bready),
+      .i_bresp (host_bresp),
+      .i_rvalid(host_rvalid),
+      .i_rready(host_rready),
+      .i_rdata (host_rdata),
+      .i_rresp (host_rresp)
+  );
+
+  ipk_tb_lite_check u_rot_check (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_bvalid(rot_bvalid),
+      .i_bready(rot_bready),
+      .i_bresp (rot_bresp),
+      .i_rvalid(rot_rvalid),
+      .i_rready(rot_rready),
+      .i_rdata (rot_rdata),
+      .i_rresp (rot_rresp)
+  );
+
   ipk_tb_entropy u_entropy (
       .i_clk  (clk),
       .o_valid(ent_valid),
@@ -870,12 +894,16 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  function automatic int unsigned protocol_failures();
+    return u_mem.protocol_errors + u_check.failures + u_host_check.failures + u_rot_check.failures;
+  endfunction
+
   task automatic open_test(input string name);
     test_name             = name;
     test_errors           = 0;
     test_open             = 1'b1;
     skipping              = 1'b0;
-    protocol_errors_start = u_mem.protocol_errors + u_check.failures;
+    protocol_errors_start = protocol_failures();
     port_errors_start     = port_errors;
     u_mem.error_overlap   = 0;
     count_group.delete();
@@ -886,8 +914,7 @@ module tb_top;
 
   task automatic close_test();
     int unsigned protocol;
-    protocol = u_mem.protocol_errors + u_check.failures - protocol_errors_start +
-        port_errors - port_errors_start;
+    protocol = protocol_failures() - protocol_errors_start + port_errors - port_errors_start;
     if (protocol != 0) report($sformatf("%0d protocol or reset errors on the ports", protocol));
     if (test_errors == 0) begin
       passed++;
