@@ -93,6 +93,33 @@ class ArithmeticTest(unittest.TestCase):
             self.assertEqual(m.check_descriptor(m.Descriptor(**fields)), m.ST_MALFORMED, change)
 
 
+class RuleTest(unittest.TestCase):
+    def test_status_order(self):
+        later = m.Descriptor(m.OP_RSA_CRT, 64, 3, 0, 0)
+        self.assertIsNone(m.check_descriptor(later))
+        self.assertNotIn(m.OP_RSA_CRT, m.SUPPORTED)
+        for change in (dict(n_bytes=63), dict(e_bytes=0), dict(flags=m.FLAG_GEN_POINT)):
+            fields = dict(later.__dict__)
+            fields.update(change)
+            self.assertEqual(m.check_descriptor(m.Descriptor(**fields)), m.ST_MALFORMED, change)
+        self.assertEqual(m.check_descriptor(m.Descriptor(m.OP_DH, 32, 4, 0, 0, flags=m.FLAG_KEY_SLOT)),
+                         m.ST_MALFORMED)
+        self.assertIsNone(m.check_descriptor(m.Descriptor(m.OP_MODMUL, 32, 0, 0, 0)))
+
+    def test_register_rules(self):
+        engine = m.Engine()
+        self.assertEqual(engine.rot_write(m.ROT_SLOT_CMD, m.CMD_LOAD), m.SLVERR)
+        self.assertEqual(engine.rot_write(m.ROT_SLOT_CMD, 0), m.OKAY)
+        engine.settle_sweep()
+        self.assertEqual(engine.host_write(m.qreg(3, m.Q_CTRL), 0xFFFFFFFF), m.OKAY)
+        self.assertEqual(engine.host_read(m.qreg(3, m.Q_CTRL)), (1, m.OKAY))
+        self.assertEqual(engine.host_write(m.qreg(3, m.Q_CTRL), 1, strb=0x1), m.SLVERR)
+        self.assertEqual(engine.host_write(m.qreg(3, m.Q_SQ_SIZE), 0x10002), m.SLVERR)
+        self.assertEqual(engine.host_read(m.REG_VERSION + 3), (m.VERSION_VALUE, m.OKAY))
+        self.assertEqual(engine.rot_write(m.ROT_QUEUE_OWNER + 12, 0x55), m.SLVERR)
+        self.assertEqual(engine.host_read(0x1800), (0, m.DECERR))
+
+
 class QueueTest(unittest.TestCase):
     def test_ring_wrap_and_phase(self):
         engine = m.Engine()
@@ -137,6 +164,7 @@ class QueueTest(unittest.TestCase):
         self.assertEqual([r.written for r in records], [False, False])
         queue = engine.queues[2]
         self.assertEqual((queue.state, queue.drop_count, queue.sq_head), (m.QS_ERROR, 1, 2))
+        self.assertEqual((queue.job_count, queue.err_count), (2, 0))
         self.assertEqual(queue.error, 0x80000000 | m.ST_WRITE_ERROR)
 
 
