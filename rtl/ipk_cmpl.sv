@@ -82,9 +82,9 @@ module ipk_cmpl
   // ---------------------------------------------------------------------------
   ring_idx_t    [     QUEUES-1:0]                        head_r;
   ring_idx_t    [     QUEUES-1:0]                        tail_r;
-  ring_idx_t    [     QUEUES-1:0]                        resv_tail_r;
+  ring_idx_t    [     QUEUES-1:0]                        resv_next_r;
   ring_idx_t    [     QUEUES-1:0]                        tail_inc;
-  ring_idx_t    [     QUEUES-1:0]                        resv_tail_inc;
+  ring_idx_t    [     QUEUES-1:0]                        resv_next_inc;
   logic         [     QUEUES-1:0]                        phase_r;
   logic         [     QUEUES-1:0]                        drop_r;
   cycles_t      [     QUEUES-1:0]                        job_count_r;
@@ -146,11 +146,11 @@ module ipk_cmpl
     for (int q = 0; q < QUEUES; q++) begin
       logic [RING_SIZE_W-1:0] diff;
       tail_inc[q] = ({1'b0, tail_r[q]} + 1'b1 == i_cq_size[q]) ? '0 : tail_r[q] + 1'b1;
-      resv_tail_inc[q] = ({1'b0, resv_tail_r[q]} + 1'b1 == i_cq_size[q]) ? '0
-                       : resv_tail_r[q] + 1'b1;
+      resv_next_inc[q] = ({1'b0, resv_next_r[q]} + 1'b1 == i_cq_size[q]) ? '0
+                       : resv_next_r[q] + 1'b1;
       diff = {1'b0, tail_r[q]} - {1'b0, head_r[q]};
       unacked[q] = diff[RING_SIZE_W-1] ? diff + i_cq_size[q] : diff;
-      o_room[q] = !busy_r[q][alloc_r[q]] && (resv_tail_inc[q] != head_r[q]);
+      o_room[q] = !busy_r[q][alloc_r[q]] && (resv_next_r[q] != head_r[q]);
       o_next_entry[q] = alloc_r[q];
       o_q_inflight[q] = |busy_r[q];
       ready[q] = busy_r[q][retire_r[q]] && done_r[q][retire_r[q]];
@@ -300,7 +300,7 @@ module ipk_cmpl
     if (!i_rst_n) begin
       head_r       <= '0;
       tail_r       <= '0;
-      resv_tail_r  <= '0;
+      resv_next_r  <= {QUEUES{ring_idx_t'(1)}};
       phase_r      <= '1;
       drop_r       <= '0;
       job_count_r  <= '0;
@@ -311,7 +311,7 @@ module ipk_cmpl
         if (i_ring_reset[q]) begin
           head_r[q]      <= '0;
           tail_r[q]      <= '0;
-          resv_tail_r[q] <= '0;
+          resv_next_r[q] <= ring_idx_t'(1);
           phase_r[q]     <= 1'b1;
           drop_r[q]      <= 1'b0;
         end else begin
@@ -319,7 +319,7 @@ module ipk_cmpl
             head_r[q] <= i_cq_head_val;
           end
           if (i_reserve_valid && (int'(i_reserve_q) == q)) begin
-            resv_tail_r[q] <= resv_tail_inc[q];
+            resv_next_r[q] <= resv_next_inc[q];
           end
           if (retire_written && (int'(sel_q_r) == q)) begin
             tail_r[q] <= tail_inc[q];

@@ -75,6 +75,7 @@ module ipk_qmgr
   queue_id_t                      arb_q;
   logic                           grant_ok;
   job_grant_t                     grant;
+  logic         [     AXI_AW-1:0] grant_base_r;
 
   // ---------------------------------------------------------------------------
   // Queue state
@@ -152,6 +153,7 @@ module ipk_qmgr
       decide_valid_rr <= 1'b0;
       decide_q_rr     <= '0;
       granted_r       <= '0;
+      grant_base_r    <= '0;
     end else begin
       parity_r        <= ~parity_r;
       decide_valid_r  <= arb_valid;
@@ -160,12 +162,15 @@ module ipk_qmgr
       decide_valid_rr <= decide_valid_r;
       decide_q_rr     <= decide_q_r;
       granted_r       <= o_job_grant_valid;
+      grant_base_r    <= i_sq_base[arb_q];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Grant
   // ---------------------------------------------------------------------------
+  // The SQ base of the chosen queue is registered with the decision, so the
+  // descriptor address adder starts from a flop.
   // A decision is dropped here if its queue has left ACTIVE (a disable or a
   // queue error in the decision cycle), if its thread has withdrawn the
   // request, or if a doorbell or CQ_HEAD write that moved a pointer backwards
@@ -178,8 +183,8 @@ module ipk_qmgr
   always_comb begin
     grant.queue = decide_q_r;
     grant.sq_index = head_r[decide_q_r];
-    grant.desc_addr  = i_sq_base[decide_q_r] + {{(AXI_AW - RING_IDX_W - DESC_SHIFT) {1'b0}},
-                                                 head_r[decide_q_r], {DESC_SHIFT{1'b0}}};
+    grant.desc_addr = grant_base_r + {{(AXI_AW - RING_IDX_W - DESC_SHIFT) {1'b0}},
+                                      head_r[decide_q_r], {DESC_SHIFT{1'b0}}};
     grant.owner_tag = i_owner_tag[decide_q_r];
     grant.cbuf_entry = i_next_entry[decide_q_r];
   end

@@ -21,14 +21,16 @@ thread's hand-over marks the entry done and stores the record fields
 the order they were reserved, so records leave in submission order while the
 threads may finish in any order.
 
-Each queue has three completion-ring pointers: the CQ head written by
-software, the CQ tail where the next record is written, and a reservation tail
-that advances with every reservation. The reservation tail stands for the
-records unacknowledged plus the jobs holding an entry. The queue has room
-(``o_room[q]``) when its next entry is free and the reservation tail plus one,
-wrapped at CQ_SIZE, differs from the CQ head. That is the condition
-unacknowledged + reserved < CQ_SIZE - 1 of the specification, computed with an
-increment and two compares. ``o_room`` follows a reservation in the next cycle.
+Each queue has the CQ head written by software, the CQ tail where the next
+record is written, and a reservation pointer. The reservation pointer holds the
+ring index one past the last reserved record, wrapped at CQ_SIZE, and advances
+with every reservation, so the distance from the CQ head to it counts the
+records unacknowledged plus the jobs holding an entry, plus one. The queue has
+room (``o_room[q]``) when its next entry is free and the reservation pointer
+differs from the CQ head. That is the condition unacknowledged + reserved <
+CQ_SIZE - 1 of the specification, computed from flops with one compare.
+``o_room`` follows a reservation or a CQ_HEAD write in the next cycle. A ring
+reset sets the reservation pointer to 1.
 
 Records
 =======

@@ -27,7 +27,7 @@ Cycle     Work
 E         the eligibility vector is registered from the queue state, the
           ring pointers and ``i_room``
 D         the arbiter decides for the thread whose grant slot comes next,
-          and the decision is registered
+          and the decision and the chosen queue's SQ base are registered
 G         the grant pulse, the reservation pulse to the completion unit and
           the SQ head increment
 ========  ==================================================================
