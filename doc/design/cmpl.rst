@@ -43,8 +43,8 @@ State      Work
 IDLE       picks the next queue whose oldest entry is done, in round-robin
            order after the last queue served
 BUILD      forms the address CQ base + 16·CQ tail and the record with the
-           queue's phase; a queue that is dropping retires the entry here
-           instead
+           queue's phase, or retires the entry at once if the queue is
+           dropping
 SEND       holds ``o_rec_valid`` until ``i_rec_ready``
 WAIT       waits for ``i_rec_done`` and retires the entry
 =========  ===================================================================
@@ -215,7 +215,7 @@ end of each case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
        waits for the first
    * - failed record write with a later record waiting
      - SLVERR on the first record, the second dropped and counted, entries
-       freed, another queue goes on; DECERR and recovery by ring reset
+       freed, another queue goes on. Then DECERR, and recovery by ring reset
    * - queue-error status
      - DMA_ERROR and KEY_ACCESS hand-overs report queue errors, and their
        records are written
@@ -226,11 +226,12 @@ end of each case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
    * - interrupt by timer
      - one record, threshold 60, then acknowledgement
    * - interrupt by timer after a partial acknowledgement
-     - the second record becomes the oldest; this case fails because of the
+     - the second record becomes the oldest. This case fails because of the
        timer restart described under Interrupts
    * - random traffic
      - 3,000 jobs (20,000 with ``LONG=1``) over ring sizes 2 to 4096 with job
        and queue errors, failed record writes and recovery, then 1,000 jobs
        with an always-ready channel
    * - reset with both threads holding jobs
-     - outputs low in reset, every entry free after it
+     - outputs low from the first cycle of reset, every entry free after it,
+       and a reservation in the first cycle after it completes

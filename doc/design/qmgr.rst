@@ -257,7 +257,7 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
      - every index fetched once and in order through several wraps, CQ tail
        and phase
    * - weighted round-robin shares
-     - four saturated queues with weights 1, 2, 5 and 3; the grant order
+     - four saturated queues with weights 1, 2, 5 and 3. The grant order
        follows the round-robin rule exactly over 40 rounds (200 with
        ``LONG=1``), and each share is WEIGHT/11
    * - both threads requesting in one cycle
@@ -283,7 +283,8 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
        another queue's job
    * - owner tag, sweep, failed record write, reset with both threads busy
      - tag carried in the grant, no grant while ``i_sweep_busy``, ERROR with
-       WRITE_ERROR, all queues DISABLED after reset
+       WRITE_ERROR, outputs low from the first cycle of reset, all queues
+       DISABLED after it, and an enable in the first cycle after it
 
 The SymbiYosys job ``formal/qmgr/qmgr.sby`` checks the queue manager and the
 completion unit together, with two queues, rings of 2 to 4 entries and weights
