@@ -44,6 +44,7 @@ module ipk_thread_stage
   localparam int unsigned RESULTS_MAX = 4;
   localparam int unsigned RESULT_W = $clog2(RESULTS_MAX);
   localparam int unsigned FILL_W = STAGE_AW + 1;
+  localparam int unsigned ADDR_LOW_W = 12;
 
   typedef logic [STAGE_AW-1:0] stage_addr_t;
   typedef logic [FILL_W-1:0] fill_count_t;
@@ -103,6 +104,8 @@ module ipk_thread_stage
   write_state_e                state_r;
   logic         [  RESULT_W:0] index_r;
   logic         [  AXI_AW-1:0] addr_r;
+  logic                        addr_carry_r;
+  nbytes_t                     bytes_r;
   stage_addr_t                 rd_addr_r;
   wcount_t                     rd_left_r;
   wcount_t                     out_left_r;
@@ -122,6 +125,8 @@ module ipk_thread_stage
       state_r         <= W_IDLE;
       index_r         <= '0;
       addr_r          <= '0;
+      addr_carry_r    <= 1'b0;
+      bytes_r         <= '0;
       rd_addr_r       <= '0;
       rd_left_r       <= '0;
       out_left_r      <= '0;
@@ -155,13 +160,19 @@ module ipk_thread_stage
         end
 
         // No new command is issued once the job has faulted.
+        // The carry of the previous result's address reaches the high half here.
         W_SETUP: begin
+          if (addr_carry_r) begin
+            addr_r[AXI_AW-1:ADDR_LOW_W] <= addr_r[AXI_AW-1:ADDR_LOW_W] + 1'b1;
+            addr_carry_r                <= 1'b0;
+          end
           if ((index_r == result_count_r) || stop_r || i_fault || write_error_r) begin
             state_r <= W_IDLE;
           end else begin
             rd_addr_r  <= result_base_r[index] + stage_addr_t'(result_words_r[index] - 1'b1);
             rd_left_r  <= result_words_r[index];
             out_left_r <= result_words_r[index];
+            bytes_r    <= result_bytes_r[index];
             state_r    <= W_CMD;
           end
         end
@@ -190,9 +201,10 @@ module ipk_thread_stage
             if ((i_wr_resp == RESP_SLVERR) || (i_wr_resp == RESP_DECERR)) begin
               write_error_r <= 1'b1;
             end else begin
-              bytes_written_r <= bytes_written_r + 16'(result_bytes_r[index]);
+              bytes_written_r <= bytes_written_r + 16'(bytes_r);
             end
-            addr_r  <= addr_r + AXI_AW'(result_bytes_r[index]);
+            {addr_carry_r, addr_r[ADDR_LOW_W-1:0]} <= {1'b0, addr_r[ADDR_LOW_W-1:0]} +
+                                                      (ADDR_LOW_W + 1)'(bytes_r);
             index_r <= index_r + 1'b1;
             state_r <= W_SETUP;
           end
@@ -204,7 +216,7 @@ module ipk_thread_stage
   end
 
   assign o_wr_cmd_valid  = (state_r == W_CMD);
-  assign o_wr_cmd        = '{addr: addr_r, len_m1: result_bytes_r[index] - 1'b1, raw: 1'b0};
+  assign o_wr_cmd        = '{addr: addr_r, len_m1: bytes_r - 1'b1, raw: 1'b0};
   assign o_store_busy    = (state_r != W_IDLE) || i_store_start;
   assign o_write_error   = write_error_r;
   assign o_parity_error  = parity_error_r;

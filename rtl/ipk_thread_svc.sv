@@ -85,6 +85,13 @@ module ipk_thread_svc
 
   typedef logic [POOL_COUNT_W-1:0] pool_count_t;
 
+  typedef enum logic [1:0] {
+    TERM_NONE,
+    TERM_LOAD,
+    TERM_KEY,
+    TERM_STORE
+  } term_e;
+
   // ---------------------------------------------------------------------------
   // States and registers
   // ---------------------------------------------------------------------------
@@ -100,30 +107,32 @@ module ipk_thread_svc
     S_DRAIN
   } service_state_e;
 
-  service_state_e                svc_r;
-  opaddr_t                       svc_base_r;
-  logic           [ SLOT_AW-1:0] svc_key_offset_r;
-  nbytes_t                       svc_len_r;
-  wcount_t                       svc_words_r;
-  logic           [  AXI_AW-1:0] svc_addr_r;
-  opaddr_t                       svc_index_r;
-  wcount_t                       issued_r;
-  wcount_t                       returned_r;
-  logic                          sys_done_r;
-  logic                          svc_error;
-  status_e                       svc_error_code;
-  logic           [OFFSET_W-1:0] src_offset_r;
-  pool_count_t                   pool_used_r;
-  cycles_t                       load_add_r;
-  cycles_t                       store_budget_r;
+  service_state_e               svc_r;
+  opaddr_t                      svc_base_r;
+  logic           [SLOT_AW-1:0] svc_key_offset_r;
+  nbytes_t                      svc_len_r;
+  wcount_t                      svc_words_r;
+  logic           [ AXI_AW-1:0] svc_addr_r;
+  opaddr_t                      svc_index_r;
+  wcount_t                      issued_r;
+  wcount_t                      returned_r;
+  logic                         sys_done_r;
+  logic                         svc_error;
+  status_e                      svc_error_code;
+  logic           [ AXI_AW-1:0] next_addr_r;
+  logic                         next_carry_r;
+  pool_count_t                  pool_used_r;
+  cycles_t                      load_add_r;
+  cycles_t                      store_budget_r;
+  term_e                        term_r;
+  nbytes_t                      len_beats;
 
   // ---------------------------------------------------------------------------
   // Service lengths
   // ---------------------------------------------------------------------------
-  nbytes_t                       sys_len;
-  wcount_t                       sys_len_words;
-  nbytes_t                       sys_len_beats;
-  logic                          service_accept;
+  nbytes_t                      sys_len;
+  wcount_t                      sys_len_words;
+  logic                         service_accept;
 
   always_comb begin
     case (i_sys.len_kind)
@@ -135,7 +144,7 @@ module ipk_thread_svc
   end
 
   assign sys_len_words = sys_len[BYTES_W-1:3] + wcount_t'(sys_len[2:0] != '0);
-  assign sys_len_beats = (sys_len >> 4) + nbytes_t'(sys_len[3:0] != '0);
+  assign len_beats     = (svc_len_r >> 4) + nbytes_t'(svc_len_r[3:0] != '0);
 
   always_comb begin
     o_sys_ready = 1'b0;
@@ -226,17 +235,42 @@ module ipk_thread_svc
       sys_done_r       <= 1'b0;
       svc_error        <= 1'b0;
       svc_error_code   <= ST_OK;
-      src_offset_r     <= '0;
+      next_addr_r      <= '0;
+      next_carry_r     <= 1'b0;
       pool_used_r      <= '0;
       load_add_r       <= '0;
       store_budget_r   <= '0;
+      term_r           <= TERM_NONE;
     end else begin
       sys_done_r <= 1'b0;
       svc_error  <= 1'b0;
       load_add_r <= '0;
+      term_r     <= TERM_NONE;
+
+      // The next operand's address is advanced low half first and the carry
+      // into the high half a cycle later, to keep a 64-bit add out of one cycle.
+      if (next_carry_r) begin
+        next_addr_r[AXI_AW-1:OFFSET_W] <= next_addr_r[AXI_AW-1:OFFSET_W] + 1'b1;
+        next_carry_r                   <= 1'b0;
+      end
+
+      // Deadline terms, one cycle after the request from its registered length
+      case (term_r)
+        TERM_LOAD: begin
+          load_add_r <= cycles_t'(i_budget) + cycles_t'(len_beats) + cycles_t'(LOAD_MARGIN);
+          {next_carry_r, next_addr_r[OFFSET_W-1:0]} <= {1'b0, next_addr_r[OFFSET_W-1:0]} +
+                                                       (OFFSET_W + 1)'(svc_len_r);
+        end
+        TERM_KEY: load_add_r <= cycles_t'(svc_words_r) + cycles_t'(KEY_MARGIN);
+        TERM_STORE:
+        store_budget_r <= store_budget_r + cycles_t'(i_budget) + cycles_t'({len_beats, 1'b0}) +
+                          cycles_t'(STORE_MARGIN);
+        default: ;
+      endcase
 
       if (i_job_start) begin
-        src_offset_r   <= '0;
+        next_addr_r    <= i_src_addr;
+        next_carry_r   <= 1'b0;
         pool_used_r    <= '0;
         store_budget_r <= '0;
       end
@@ -260,14 +294,13 @@ module ipk_thread_svc
               case (i_sys.op)
                 SYS_LOAD: begin
                   svc_words_r <= sys_len_words;
-                  svc_addr_r <= i_src_addr + AXI_AW'(src_offset_r);
-                  src_offset_r <= src_offset_r + OFFSET_W'(sys_len);
-                  load_add_r <= cycles_t'(i_budget) + cycles_t'(sys_len_beats) + cycles_t'(LOAD_MARGIN);
+                  svc_addr_r <= next_addr_r;
+                  term_r <= TERM_LOAD;
                   svc_r <= (sys_len == '0) ? S_DRAIN : S_LOAD_CMD;
                 end
                 SYS_KEY: begin
                   svc_words_r <= i_sys.words;
-                  load_add_r  <= cycles_t'(i_sys.words) + cycles_t'(KEY_MARGIN);
+                  term_r      <= TERM_KEY;
                   if (i_key_slot) begin
                     svc_r <= S_KEY_REQ;
                   end else begin
@@ -291,9 +324,8 @@ module ipk_thread_svc
                   if (sys_len == '0) begin
                     svc_r <= S_DRAIN;
                   end else begin
-                    store_budget_r <= store_budget_r + cycles_t'(i_budget) +
-                                    cycles_t'({sys_len_beats, 1'b0}) + cycles_t'(STORE_MARGIN);
-                    svc_r <= S_STORE_OPEN;
+                    term_r <= TERM_STORE;
+                    svc_r  <= S_STORE_OPEN;
                   end
                 end
                 default: ;
@@ -446,6 +478,11 @@ module ipk_thread_svc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    load_word |-> wcount_t'(i_rd_word_index) < svc_words_r)
   else $error("operand word index beyond the operand");
+
+  a_load_address_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   service_accept && (i_sys.op == SYS_LOAD) |-> (term_r == TERM_NONE) && !next_carry_r)
+  else $error("operand address taken before it was advanced");
 
   a_store_reads_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

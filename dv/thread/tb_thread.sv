@@ -13,8 +13,6 @@ module tb_thread;
   localparam int unsigned ARRAY_CLEAR_CYCLES = 24;
   localparam int unsigned IDLE_ACK_DELAY = 6;
   localparam logic [63:0] DESC_ADDR = 64'h0000_0001_0000_0000;
-  localparam logic [63:0] SRC_ADDR = 64'h0000_0002_0000_0013;
-  localparam logic [63:0] DST_ADDR = 64'h0000_0003_0000_0005;
   localparam int unsigned OUT_GUARD = 16;
   localparam logic [63:0] POOL_BASE = 64'h5EED_0000_0000_0000;
 
@@ -30,13 +28,15 @@ module tb_thread;
   // ---------------------------------------------------------------------------
   // Clock, reset, random numbers
   // ---------------------------------------------------------------------------
-  logic        clk;
-  logic        rst_n;
-  int unsigned cycle;
-  int unsigned rng_state;
-  int unsigned passed;
-  int unsigned failed;
-  int unsigned random_jobs;
+  logic               clk;
+  logic               rst_n;
+  int unsigned        cycle;
+  int unsigned        rng_state;
+  int unsigned        passed;
+  int unsigned        failed;
+  int unsigned        random_jobs;
+  logic        [63:0] src_base;
+  logic        [63:0] dst_base;
 
   initial begin
     clk = 1'b0;
@@ -771,8 +771,8 @@ module tb_thread;
                             input int reserved_word = -1);
     word_t words[8];
     words[0] = {16'(e_bytes), 16'(n_bytes), reserved0, slot, flags, opcode};
-    words[1] = SRC_ADDR;
-    words[2] = DST_ADDR;
+    words[1] = src_base;
+    words[2] = dst_base;
     for (int i = 3; i < 8; i++) begin
       words[i] = (i == reserved_word) ? 64'h0000_0100_0000_0000 : '0;
     end
@@ -792,7 +792,7 @@ module tb_thread;
 
   task automatic place_inputs(input int unsigned n_bytes, input bit with_exponent);
     logic [63:0] addr;
-    addr = SRC_ADDR;
+    addr = src_base;
     foreach (operand_a[i]) begin
       host_mem[addr] = operand_a[i];
       addr = addr + 1;
@@ -808,7 +808,7 @@ module tb_thread;
       addr = addr + 1;
     end
     for (int unsigned i = 0; i < 2 * n_bytes + OUT_GUARD; i++) begin
-      host_mem[DST_ADDR+64'(i)] = 8'hEE;
+      host_mem[dst_base+64'(i)] = 8'hEE;
     end
   endtask
 
@@ -878,21 +878,21 @@ module tb_thread;
 
   function automatic bit output_is(int unsigned offset, ref logic [7:0] expected[$]);
     foreach (expected[i]) begin
-      if (host_byte(DST_ADDR + 64'(offset + i)) !== expected[i]) return 1'b0;
+      if (host_byte(dst_base + 64'(offset + i)) !== expected[i]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   function automatic bit output_is_zero_from(int unsigned from, int unsigned to);
     for (int unsigned i = from; i < to; i++) begin
-      if (host_byte(DST_ADDR + 64'(i)) !== 8'h00) return 1'b0;
+      if (host_byte(dst_base + 64'(i)) !== 8'h00) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   function automatic bit output_untouched(int unsigned from, int unsigned to);
     for (int unsigned i = from; i < to; i++) begin
-      if (host_byte(DST_ADDR + 64'(i)) !== 8'hEE) return 1'b0;
+      if (host_byte(dst_base + 64'(i)) !== 8'hEE) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -961,7 +961,7 @@ module tb_thread;
       foreach (load_expect[i]) begin
         for (int unsigned k = 0; k < (load_expect[i].len + 7) / 8; k++) begin
           if (opmem[load_expect[i].base+k] !== string_word(
-                  SRC_ADDR + 64'(load_expect[i].offset), load_expect[i].len, k
+                  src_base + 64'(load_expect[i].offset), load_expect[i].len, k
               )) begin
             load_expect_ok = 1'b0;
           end
@@ -980,9 +980,9 @@ module tb_thread;
     if (load_check_armed && rst_n && sys_valid && sys_ready && (sys.op == SYS_EXEC)) begin
       load_check_ok = 1'b1;
       for (int unsigned k = 0; k < (load_check_bytes + 7) / 8; k++) begin
-        if (opmem[REG_A+k] !== string_word(SRC_ADDR, load_check_bytes, k)) load_check_ok = 1'b0;
+        if (opmem[REG_A+k] !== string_word(src_base, load_check_bytes, k)) load_check_ok = 1'b0;
         if (opmem[REG_N+k] !== string_word(
-                SRC_ADDR + 64'(load_check_bytes + operand_e.size()), load_check_bytes, k
+                src_base + 64'(load_check_bytes + operand_e.size()), load_check_bytes, k
             )) begin
           load_check_ok = 1'b0;
         end
@@ -1207,7 +1207,7 @@ module tb_thread;
     grant_job(8, 16'hA5A5);
     wait_record(result);
     for (int k = 3; k >= 0; k--) begin
-      r_word = string_word(SRC_ADDR, 32, k) ^ slot_word(54 + k);
+      r_word = string_word(src_base, 32, k) ^ slot_word(54 + k);
       for (int b = 7; b >= 0; b--) begin
         expected_r.push_back(r_word[8*b+:8]);
         expected_s.push_back(~r_word[8*b+:8]);
@@ -1689,6 +1689,46 @@ module tb_thread;
           "parity in write-out: later words zero, second result not written");
   endtask
 
+  // Buffers that cross 64 KB and 4 GB lines
+  task automatic test_address_carries();
+    job_done_t result;
+    src_base = 64'h0000_0004_FFFF_FFA0;
+    dst_base = 64'h0000_0005_FFFF_FFE1;
+    default_models();
+    run_modexp(64, 40, "carrying addresses", result);
+    test_slot_key_at_base();
+    src_base = 64'h0000_0002_0000_0013;
+    dst_base = 64'h0000_0003_0000_0005;
+  endtask
+
+  // The slot job alone, at the current buffer addresses
+  task automatic test_slot_key_at_base();
+    job_done_t       result;
+    logic      [7:0] expected_r[$];
+    logic      [7:0] expected_s[$];
+    word_t           r_word;
+    default_models();
+    reset_observations();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+    slot_script();
+    grant_job(49, 16'hA5A5);
+    wait_record(result);
+    for (int k = 3; k >= 0; k--) begin
+      r_word = string_word(src_base, 32, k) ^ slot_word(54 + k);
+      for (int b = 7; b >= 0; b--) begin
+        expected_r.push_back(r_word[8*b+:8]);
+        expected_s.push_back(~r_word[8*b+:8]);
+      end
+    end
+    check(result.status == ST_OK && output_is(0, expected_r) && output_is(32, expected_s),
+          $sformatf("two results from %h: status %0h", dst_base, result.status));
+  endtask
+
   // Write error on the first of two results stops the second
 
   task automatic test_write_error_first_of_two();
@@ -1873,6 +1913,8 @@ module tb_thread;
   // ---------------------------------------------------------------------------
   initial begin : main
     rng_state = TB_SEED;
+    src_base  = 64'h0000_0002_0000_0013;
+    dst_base  = 64'h0000_0003_0000_0005;
     if (!$value$plusargs("jobs=%d", random_jobs)) random_jobs = 12;
     cycle            = 0;
     passed           = 0;
@@ -1922,6 +1964,7 @@ module tb_thread;
     test_slot_misuse();
     test_open_transfers();
     test_parity_in_write_out();
+    test_address_carries();
     test_random_jobs(random_jobs);
     test_malformed();
     test_well_formed();
