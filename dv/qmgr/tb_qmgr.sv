@@ -308,6 +308,19 @@ module tb_qmgr;
   // ---------------------------------------------------------------------------
   // Checks at the clock edge
   // ---------------------------------------------------------------------------
+  // Mostly OK, some job errors and a few queue errors
+  bit          random_status;
+  bit          m_late_error [QUEUES];
+  bit          m_err_unknown[QUEUES];
+  int unsigned m_event_at   [QUEUES];
+  int unsigned m_error_total;
+
+  function automatic status_e pick_status();
+    int unsigned roll;
+    roll = rnd(100);
+    return (roll < 8) ? ST_OPERAND_RANGE : (roll < 11) ? ST_DMA_ERROR : ST_OK;
+  endfunction
+
   task automatic check_grant(input int t);
     int         q;
     job_t       job;
@@ -317,9 +330,9 @@ module tb_qmgr;
     check((since_reset % 2) == t, $sformatf("thread %0d granted on the other parity", t));
     check(thread_on[t] && !thread_busy[t] && job_req[t],
           $sformatf("thread %0d granted while busy or not asking", t));
-    check(m_state[q] == QS_ACTIVE, $sformatf("grant from queue %0d in state %0d", q, m_state[q]));
-    check(!m_error_seen[q] || (cycle <= m_error_at[q] + QERR_WINDOW),
-          $sformatf("grant from queue %0d after its queue error", q));
+    check((m_state[q] == QS_ACTIVE) || ((m_state[q] == QS_ERROR) && m_error_seen[q]
+          && (cycle <= m_error_at[q] + QERR_WINDOW)),
+          $sformatf("grant from queue %0d in state %0d", q, m_state[q]));
     check(sq_pending(q) > 0, $sformatf("grant from empty queue %0d", q));
     check(model_room(q), $sformatf("grant from queue %0d without room", q));
     check(g.sq_index == ring_idx_t'(m_sq_head[q]),
@@ -329,7 +342,8 @@ module tb_qmgr;
     job.queue    = q;
     job.sq_index = g.sq_index;
     job.entry    = g.cbuf_entry;
-    job.status   = (status_script[q].size() > 0) ? status_script[q].pop_front() : ST_OK;
+    job.status   = (status_script[q].size() > 0) ? status_script[q].pop_front()
+                 : random_status ? pick_status() : ST_OK;
     outstanding[q].push_back(job);
     m_sq_head[q] = (m_sq_head[q] + 1) % m_sq_size[q];
     m_grants[q]++;
@@ -368,9 +382,11 @@ module tb_qmgr;
         if (done_valid[t] && done_ready[t]) begin
           int q;
           q = thread_job[t].queue;
+          if (status_is_queue_error(thread_job[t].status)) m_event_at[q] = cycle;
           if (status_is_queue_error(thread_job[t].status)
               && (m_state[q] == QS_ACTIVE || m_state[q] == QS_DRAINING)) begin
             m_state[q]      = QS_ERROR;
+            m_error_total++;
             m_error_seen[q] = 1'b1;
             m_error_at[q]   = cycle;
             m_err_code[q]   = thread_job[t].status;
@@ -403,9 +419,11 @@ module tb_qmgr;
           m_cq_tail[q] = (m_cq_tail[q] + 1) % m_cq_size[q];
           if (m_cq_tail[q] == 0) m_phase[q] = ~m_phase[q];
         end else begin
-          m_drop[q] = 1'b1;
+          m_drop[q]     = 1'b1;
+          m_event_at[q] = cycle;
           if (m_state[q] == QS_ACTIVE || m_state[q] == QS_DRAINING) begin
             m_state[q]      = QS_ERROR;
+            m_error_total++;
             m_error_seen[q] = 1'b1;
             m_error_at[q]   = cycle;
             m_err_code[q]   = ST_WRITE_ERROR;
@@ -436,8 +454,11 @@ module tb_qmgr;
           m_phase[q]      = 1'b1;
           m_drop[q]       = 1'b0;
           m_error_seen[q] = 1'b0;
+          m_err_unknown[q] = 1'b0;
         end else if (!enable_val && (m_state[q] == QS_ACTIVE || m_state[q] == QS_ERROR)) begin
-          m_state[q] = QS_DRAINING;
+          // An error still on its way may land after this write
+          m_late_error[q] = (cycle <= m_event_at[q] + QERR_WINDOW);
+          m_state[q]      = QS_DRAINING;
         end
       end
       if (tag_wr) begin
@@ -460,10 +481,16 @@ module tb_qmgr;
   end
 
   // State and pointers follow the model except in the few cycles an error
-  // takes to reach the queue manager.
+  // takes to reach the queue manager. An ENABLE = 0 written in those cycles
+  // may be overtaken by the error, which then leaves the queue in ERROR.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
+        if (m_late_error[q] && (m_state[q] == QS_DRAINING) && (q_state[q] == QS_ERROR)) begin
+          m_state[q]       = QS_ERROR;
+          m_err_unknown[q] = 1'b1;
+        end
+        if (cycle > m_event_at[q] + QERR_WINDOW) m_late_error[q] = 1'b0;
         check(sq_head[q] == ring_idx_t'(m_sq_head[q]), $sformatf("queue %0d SQ head", q));
         check(sq_tail[q] == ring_idx_t'(m_sq_tail[q]), $sformatf("queue %0d SQ tail", q));
         if (!(m_error_seen[q] && cycle <= m_error_at[q] + QERR_WINDOW)
@@ -472,7 +499,7 @@ module tb_qmgr;
           check(q_state[q] == m_state[q], $sformatf("queue %0d state %0d, expected %0d", q,
                                                     q_state[q], m_state[q]));
         end
-        if (m_state[q] == QS_ERROR && !(cycle <= m_error_at[q] + QERR_WINDOW)) begin
+        if (m_state[q] == QS_ERROR && !(cycle <= m_error_at[q] + QERR_WINDOW) && !m_err_unknown[q]) begin
           check(q_err_valid[q] && q_err_code[q] == m_err_code[q]
                 && q_err_index[q] == m_err_index[q], $sformatf("queue %0d ERROR register", q));
         end
@@ -1032,6 +1059,67 @@ module tb_qmgr;
     finish_case("failed record write stops only its queue", start_failures);
   endtask
 
+  // All queues at once with random sizes and weights, postings, disables,
+  // queue errors, failed record writes and recoveries.
+  task automatic case_random_queues(input int unsigned steps);
+    int unsigned start_failures;
+    int unsigned sq_sizes[5] = '{2, 3, 5, 8, 64};
+    int unsigned cq_sizes[4] = '{2, 3, 4, 16};
+    int unsigned total;
+    int unsigned drops;
+    start_failures = failures;
+    foreach (m_grants[q]) m_grants[q] = 0;
+    for (int q = 0; q < QUEUES; q++) begin
+      configure(q, sq_sizes[rnd(5)], cq_sizes[rnd(4)], 1 + rnd(4));
+      auto_ack[q] = 1'b1;
+    end
+    random_status = 1'b1;
+    dur_min       = 5;
+    dur_max       = 80;
+    thread_on     = '{1'b1, 1'b1};
+    for (int unsigned step = 0; step < steps; step++) begin
+      int q;
+      q = rnd(QUEUES);
+      case (m_state[q])
+        QS_ACTIVE: begin
+          if (rnd(200) == 0) begin
+            write_enable(q, 1'b0);
+          end else if (sq_pending(q) < m_sq_size[q] - 1) begin
+            post(q, 1 + rnd(m_sq_size[q] - 1 - sq_pending(q)));
+          end
+          if (rnd(60) == 0) fail_next[q] = 1'b1;
+        end
+        QS_ERROR: write_enable(q, 1'b0);
+        QS_DISABLED: if (rnd(4) == 0) write_enable(q, 1'b1);
+        default: ;
+      endcase
+      repeat (rnd(12)) @(negedge clk);
+    end
+    random_status = 1'b0;
+    for (int q = 0; q < QUEUES; q++) begin
+      if (m_state[q] == QS_ACTIVE) wait_cond_queue_idle(q, 20000);
+    end
+    thread_on = '{1'b0, 1'b0};
+    repeat (100) @(negedge clk);
+    total = 0;
+    for (int q = 0; q < QUEUES; q++) begin
+      total += m_grants[q];
+      auto_ack[q]  = 1'b0;
+      fail_next[q] = 1'b0;
+      if (m_state[q] != QS_DISABLED) shutdown(q);
+      status_script[q].delete();
+    end
+    drops = 0;
+    for (int q = 0; q < QUEUES; q++) drops += drop_count[q];
+    $display("  %0d grants, %0d queue errors, %0d dropped records over %0d steps", total,
+             m_error_total, drops, steps);
+    check(m_error_total > 0 && drops > 0, "random traffic reached queue errors and drops");
+    check(total > steps / 8, "random traffic made progress");
+    dur_min = 5;
+    dur_max = 40;
+    finish_case("random traffic on all queues", start_failures);
+  endtask
+
   task automatic case_reset_busy();
     int unsigned start_failures;
     start_failures = failures;
@@ -1119,6 +1207,7 @@ module tb_qmgr;
     case_owner_tag();
     case_sweep();
     case_failed_record();
+    case_random_queues(long_run ? 20000 : 3000);
     case_reset_busy();
 
     $display("%0d passed, %0d failed", passed_cases, failed_cases);
