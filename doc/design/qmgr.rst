@@ -174,7 +174,10 @@ events meet in one cycle.
 Every other write has no effect on the state. A queue error that reaches an
 ERROR queue is ignored, so the ERROR register keeps the first error. A queue
 error during DRAINING moves the queue to ERROR, and software then writes
-ENABLE = 0 again to reach DISABLED. An SQ_TAIL doorbell is taken in every
+ENABLE = 0 again to reach DISABLED. A queue error reaches the queue manager up
+to three cycles after the hand-over or failed record write that caused it, so
+an ENABLE = 0 written in those cycles can be overtaken by the error and leave
+the queue in ERROR. An SQ_TAIL doorbell is taken in every
 state. An owner-tag write in the cycle of an SQ_TAIL doorbell of the same
 queue resets the tail, and the doorbell is lost.
 
@@ -281,6 +284,12 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
    * - both entries of a queue busy
      - a finished job waits behind a long one, and the free thread takes
        another queue's job
+   * - random traffic on all queues
+     - 3,000 steps (20,000 with ``LONG=1``) of postings, disables and
+       re-enables on sixteen queues with random ring sizes and weights, job
+       and queue errors and failed record writes, with every grant, record,
+       state and pointer checked. The model accepts ERROR for a disable that
+       a late queue error overtakes
    * - owner tag, sweep, failed record write, reset with both threads busy
      - tag carried in the grant, no grant while ``i_sweep_busy``, ERROR with
        WRITE_ERROR, outputs low from the first cycle of reset, all queues
