@@ -128,8 +128,12 @@ module ipk_mont_out
   logic [WORD_W:0] difference;
   logic            borrow_in;
 
-  assign borrow_in  = (i_emit_index == '0) ? 1'b0 : borrow_r;
-  assign difference = {1'b0, i_emit_word} - {1'b0, i_emit_nword} - (WORD_W + 1)'(borrow_in);
+  // One adder with the borrow as its carry-in; bit WORD_W is the borrow out
+  logic [WORD_W:0] sum_inverted;
+
+  assign borrow_in    = (i_emit_index == '0) ? 1'b0 : borrow_r;
+  assign sum_inverted = {1'b0, i_emit_word} + {1'b0, ~i_emit_nword} + (WORD_W + 1)'(!borrow_in);
+  assign difference   = {!sum_inverted[WORD_W], sum_inverted[WORD_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (capture) begin

@@ -68,7 +68,8 @@ module tb_mont_fv;
           .FV_NUM_PE(2),
           .FV_WORDS (WORDS),
           .FV_ROWS  (SHAPE_ROWS[shape]),
-          .FV_MMX   (SHAPE_MMX[shape])
+          .FV_MMX   (SHAPE_MMX[shape]),
+          .FV_EXACT (SHAPE_MMX[shape] && SHAPE_ROWS[shape] == 2)
       ) u_fv (
           .i_clk(clk),
           .i_n  (n),

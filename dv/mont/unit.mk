@@ -5,6 +5,7 @@
 MONT_SEED  ?= 11
 MONT_BUILD := $(BUILD)/mont
 MONT_GEN   := $(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG)
+MONT_TASKS ?=
 
 UNIT_TESTS += test-mont
 
@@ -30,4 +31,4 @@ test-mont:
 # Bounded proofs of the result property at 8-bit words, see doc/design/mont.rst
 formal-mont:
 	mkdir -p $(MONT_BUILD)/formal
-	cd $(MONT_BUILD)/formal && sby -f $(CURDIR)/formal/mont/mont.sby
+	cd formal/mont && sby -f --prefix $(CURDIR)/$(MONT_BUILD)/formal/mont mont.sby $(MONT_TASKS)

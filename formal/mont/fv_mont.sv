@@ -11,6 +11,7 @@ module fv_mont
     parameter  int unsigned FV_ROWS   = 2,
     parameter  bit          FV_MMX    = 1'b1,
     parameter  int unsigned FV_BOUND  = 220,
+    parameter  bit          FV_EXACT  = 1'b0,
     localparam int unsigned W         = FV_WORD_W,
     localparam int unsigned REG       = FV_WORDS + 3,
     localparam int unsigned MW        = FV_WORDS + 2
@@ -215,8 +216,24 @@ module fv_mont
     end
   end
 
+  // With rows = 2 the Montgomery quotient is A*B*n0 mod 2^(2W), and the
+  // congruence becomes an identity without a division.
+  localparam int unsigned EXACT_W = 4 * NB + 2;
+  logic [2*W-1:0]     exact_q;
+  logic [EXACT_W-1:0] exact_left;
+  logic [EXACT_W-1:0] exact_right;
+  logic               exact_ok;
+
+  assign exact_q     = (2 * W)'((EXACT_W)'(a_r) * (EXACT_W)'(b_r) * (EXACT_W)'(n0_r));
+  assign exact_right = (EXACT_W)'(a_r) * (EXACT_W)'(b_r) + (EXACT_W)'(exact_q) * (EXACT_W)'(n_r);
+  assign exact_left  = (EXACT_W)'(product) << R_BITS;
+  assign exact_ok    = (exact_left == exact_right)
+                    || (exact_left + ((EXACT_W)'(n_r) << R_BITS) == exact_right);
+
   always_comb begin
-    if (FV_MMX) begin
+    if (FV_MMX && FV_EXACT) begin
+      result_ok = (product < (REG * W)'(n_r)) && exact_ok;
+    end else if (FV_MMX) begin
       result_ok = (product < (REG * W)'(n_r)) && (left == right);
     end else begin
       result_ok = (product < ((REG * W)'(1) << OUT_BITS)) && (left == right);
