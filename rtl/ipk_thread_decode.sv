@@ -83,7 +83,6 @@ module ipk_thread_decode
   // The exponent length is checked only where the job type reads it. MODRED
   // is also capped at 512 bytes, the longest string one load can carry.
   always_comb begin
-    e_ok = 1'b1;
     case (opcode)
       OP_MODEXP, OP_DH: e_ok = (e_bytes != '0) && (e_bytes <= 16'd512);
       OP_RSA_CRT: e_ok = key_slot || ((e_bytes != '0) && (e_bytes <= 16'd512));

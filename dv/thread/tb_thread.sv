@@ -677,6 +677,43 @@ module tb_thread;
     end
   end
 
+  // Partition writes only inside a load, key or entropy request, exactly one
+  // per word of the request
+  int unsigned job_n_bytes;
+  int unsigned job_e_bytes;
+  int unsigned write_violations;
+  int unsigned writes_expected;
+  int unsigned writes_seen;
+  bit          write_window;
+
+  function automatic int unsigned request_words(sys_req_t request);
+    case (request.len_kind)
+      LEN_N:    return (job_n_bytes + 7) / 8;
+      LEN_E:    return (job_e_bytes + 7) / 8;
+      LEN_HALF: return (job_n_bytes / 2 + 7) / 8;
+      default:  return request.words;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      write_window <= 1'b0;
+    end else begin
+      if (sys_valid && sys_ready && (sys.op inside {SYS_LOAD, SYS_KEY, SYS_RAND})) begin
+        write_window <= 1'b1;
+        writes_seen     = 0;
+        writes_expected = (sys.op == SYS_LOAD) ? request_words(sys) : sys.words;
+      end else if (sys_done && write_window) begin
+        write_window <= 1'b0;
+        if (writes_seen != writes_expected) write_violations++;
+      end
+      if (tp_valid && tp_ready && tp_we) begin
+        writes_seen++;
+        if (!write_window) write_violations++;
+      end
+    end
+  end
+
   // Requests are taken only between the start and the end or abort
   int unsigned ready_violations;
   bit          seq_window;
@@ -770,7 +807,9 @@ module tb_thread;
                             input int unsigned e_bytes, input logic [12:0] reserved0 = '0,
                             input int reserved_word = -1);
     word_t words[8];
-    words[0] = {16'(e_bytes), 16'(n_bytes), reserved0, slot, flags, opcode};
+    job_n_bytes = n_bytes;
+    job_e_bytes = e_bytes;
+    words[0]    = {16'(e_bytes), 16'(n_bytes), reserved0, slot, flags, opcode};
     words[1] = src_base;
     words[2] = dst_base;
     for (int i = 3; i < 8; i++) begin
@@ -1972,6 +2011,7 @@ module tb_thread;
 
     check(open_violations == 0, $sformatf(
           "%0d records handed over with a transfer open, or raw writes", open_violations));
+    check(write_violations == 0, $sformatf("%0d partition write faults", write_violations));
     check(ready_violations == 0, $sformatf(
           "%0d cycles of request ready outside a program", ready_violations));
     check(ack_violations == 0, $sformatf(
