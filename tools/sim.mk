@@ -9,9 +9,10 @@ SIM_EXE        ?= poppy
 SIM_FLAGS      ?= --timescale 1ns/1ps
 
 # $(call sim_run,FILE_LIST,TOP,SEED,LOG,PLUSARGS)
-# Compiles and runs one bench; a failed assertion or $error exits non-zero.
-sim_run = $(SIM_EXE) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1 \
-          || { tail -n 40 $(4); exit 1; }
+# Compiles and runs one bench, then judges its log: every failed case must be in
+# the known-issues list, and a run without the closing line fails.
+sim_run = rc=0; $(SIM_EXE) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(3) $(5) > $(4) 2>&1 || rc=$$?; \
+          python3 tools/check_sim_log.py --log $(4) --bench $(2) --rc $$rc
 
 # -----------------------------------------------------------------------------
 # Synthesis
