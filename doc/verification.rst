@@ -1,6 +1,6 @@
-==========================
+============================
 Iwanai-PKA Verification Plan
-==========================
+============================
 
 .. sectnum::
 
@@ -42,9 +42,9 @@ The bench contains the models listed below.
    * - ``ipk_tb_entropy``
      - entropy source with valid and ready, and stalls of a given length
 
-The bench drives every input on the falling clock edge, and the models sample
-on the rising edge, so the two simulators that run the bench order events
-alike. Random choices of the memory and entropy models come from their own
+The register masters and the script act on the falling clock edge, and the
+memory and entropy models act on the rising edge as the design does, so the
+two simulators that run the bench order events alike. Random choices of the memory and entropy models come from their own
 xorshift generators, seeded by each script, so a run does not depend on the
 simulator's seed.
 
@@ -70,7 +70,8 @@ Scripts compare them between jobs instead.
 The model runs jobs one at a time, so a script reads a register that depends
 on the progress of jobs only after it has waited for the records that settle
 it. Where two jobs of one queue are taken by both threads before an error
-stops the queue, the script says so, and the model runs both.
+stops the queue, or a job is in flight when its queue is disabled, the script
+tells the model, which then runs those jobs whatever the queue's state.
 
 The script writer (``dv/model/ipk_script.py``) applies each host action to
 the model and writes the command with the model's expected outcome. The
