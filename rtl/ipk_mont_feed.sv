@@ -158,7 +158,7 @@ module ipk_mont_feed
   end
 
   // Start of the last row, relative to the train start
-  assign tail_calc = (rtime_t'(pend_r.rows) - rtime_t'(1)) * rtime_t'(spacing_calc);
+  assign tail_calc = (rtime_t'(pend_r.rows) - rtime_t'(1)) * rtime_t'(spacing_r);
 
   // ---------------------------------------------------------------------------
   // Scheduler
@@ -279,7 +279,8 @@ module ipk_mont_feed
     end
   end
 
-  // Sizes and candidate start times
+  // Sizes, then write offsets and candidate start times one step later, so
+  // that the row multiply does not follow the spacing in one cycle
   always_ff @(posedge i_clk) begin
     if ((state_r == SCH_IDLE) && i_issue_valid && o_issue_ready) begin
       pend_r <= i_issue;
@@ -292,27 +293,35 @@ module ipk_mont_feed
       spacing_r <= spacing_calc;
       unique case (pend_r.op)
         MONT_MM: begin
-          bwords_r    <= cell_t'(pend_r.words) + cell_t'(3);
-          mwords_r    <= cell_t'(pend_r.words) + cell_t'(2);
-          first_off_r <= tail_calc + rtime_t'(pre_calc) + rtime_t'(1);
-          last_off_r  <= tail_calc + rtime_t'(row_len_calc) - rtime_t'(1);
+          bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
+          mwords_r <= cell_t'(pend_r.words) + cell_t'(2);
         end
         MONT_MMX: begin
           bwords_r <= cell_t'(pend_r.words);
           mwords_r <= cell_t'(pend_r.words);
-          first_off_r <= tail_calc + rtime_t'(pre_calc) + rtime_t'(1);
-          last_off_r  <= tail_calc + rtime_t'(row_len_calc) + rtime_t'(pend_r.words)
-                       + rtime_t'(3 + WRITE_TAIL);
         end
         default: begin
-          bwords_r    <= cell_t'(pend_r.words);
-          mwords_r    <= '0;
-          first_off_r <= '0;
-          last_off_r  <= tail_calc + rtime_t'(row_len_calc) - rtime_t'(1);
+          bwords_r <= cell_t'(pend_r.words);
+          mwords_r <= '0;
         end
       endcase
     end
     if ((state_r == SCH_CAND) && step) begin
+      unique case (pend_r.op)
+        MONT_MM: begin
+          first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
+        end
+        MONT_MMX: begin
+          first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_r) + rtime_t'(pend_r.words)
+                       + rtime_t'(3 + WRITE_TAIL);
+        end
+        default: begin
+          first_off_r <= '0;
+          last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
+        end
+      endcase
       for (int r = 0; r < NUM_PE; r++) begin
         if (cell_t'(r) < cell_t'(pend_r.rows)) begin
           cand_r[r] <= stime_t'(busy_left_r[PE_W'(pe_next_r + PE_W'(r))])
