@@ -286,7 +286,12 @@ job), the operand memory's thread port and the completion unit. Expected data
 come from the bench's own packing of the input bytes, and expected counts from
 the deadline terms above. The bench ends with twelve random MODEXP-shaped jobs
 (seed ``TB_SEED``), or 200 with ``LONG=1``, at read latencies up to 64 cycles
-with random write and record backpressure. ``make test-entropy`` runs
+with random record backpressure. Monitors in the bench check on every job that
+the pool is never shown idle while the job moves data, that the partition is
+written only inside a load, key or entropy request and once per word, that
+requests are taken only between ``o_start`` and SYS_END or the abort, and that
+the record waits for every open transfer and for the sequencer's abort
+acknowledgement. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.
 
@@ -298,4 +303,6 @@ because the key store serves a thread every other cycle while the term allows
 one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both. Note
 also that the load terms hold no time for the sequencer's own work between
 requests, so a program that computes in its load phase, or one that sends
-SYS_EXEC without any load, overruns the load deadline.
+SYS_EXEC without any load, overruns the load deadline. The store terms hold no
+time for the other thread's burst on the shared write channel either, so a
+store that follows such a burst can overrun.
