@@ -56,9 +56,9 @@ store phase follows. Otherwise the record is handed over in the next cycle.
 
 KEY_SLOT jobs probe the slot at fetch with a read of word 0, whose data are
 discarded. A read of one word is used because the key store refuses empty
-reads. The answer gives the slot's sizes to the sequencer in ``o_params``. A refused slot, a slot
-of the wrong key type or a slot whose modulus length in bytes differs from L
-does not end the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or
+reads. The answer gives the slot's sizes to the sequencer in ``o_params``. A
+refused slot, a slot of the wrong key type or a slot whose modulus length in
+bytes differs from L does not end the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or
 SYS_STORE of the job is then refused with KEY_ACCESS, and a SYS_END with any
 status except UNSUPPORTED is reported as KEY_ACCESS. An unimplemented job type
 therefore still ends with UNSUPPORTED, which ranks above KEY_ACCESS.
@@ -85,13 +85,13 @@ store      S = sum of B + 2 ceil(bytes/16) + 32 per staged result
 ``o_done_valid`` and is not extended while ``i_done_ready`` is low. With no
 overrun it takes the values below.
 
-===================================================  =====================
-Job                                                  total_cycles
-===================================================  =====================
-results written (status OK)                          F + L + X + S + 4
-ended by SYS_END without results or with an error    F + L + X + 3
-ended at fetch (DMA_ERROR, MALFORMED)                F + 2
-===================================================  =====================
+=========================================================  =================
+Job                                                        total_cycles
+=========================================================  =================
+results written (status OK)                                F + L + X + S + 4
+ended by SYS_END without results or with an error          F + L + X + 3
+ended at fetch (DMA_ERROR, MALFORMED, FAULT on the probe)  F + 2
+=========================================================  =================
 
 A job aborted in load or execute hands its record over once the sequencer has
 acknowledged the abort and every open DMA or key-store transfer has finished.
@@ -135,7 +135,7 @@ their handshake.
 Request     Action
 ==========  =================================================================
 SYS_LOAD    DMA read of the next operand at ``src_addr`` plus the running
-            offset (N: L, E: E, HALF: L/2, WORDS: 8 words bytes); word i is
+            offset (N: L, E: E, HALF: L/2, WORDS: 8 bytes a word); word i is
             written to base + i
 SYS_KEY     key-store read of ``words`` words from ``key_offset`` of the
             job's slot into base; refused without KEY_SLOT
@@ -174,7 +174,9 @@ staging parity error in write-out            FAULT         no      see below
 write response SLVERR or DECERR              WRITE_ERROR   no      see below
 ===========================================  ============  ======  ==========
 
-After a write error no further result is written. After a parity error in the
+A refused slot gives UNSUPPORTED instead when the program ends with that status
+before its first data request. After a write error no further result is
+written. After a parity error in the
 store phase the word in question and the rest of the result go out as zeros and
 no further result is written. The words already sent stay in host memory. The
 record then carries ``result_bytes`` of 0.
