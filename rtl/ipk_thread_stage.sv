@@ -159,8 +159,8 @@ module ipk_thread_stage
           end
         end
 
-        // No new command is issued once the job has faulted.
-        // The carry of the previous result's address reaches the high half here.
+        // The carry of the previous result's address reaches the high half
+        // here. No new command is issued once the job has faulted.
         W_SETUP: begin
           if (addr_carry_r) begin
             addr_r[AXI_AW-1:ADDR_LOW_W] <= addr_r[AXI_AW-1:ADDR_LOW_W] + 1'b1;
