@@ -112,7 +112,7 @@ module ipk_seq
   logic [12:0] nbits_e_r, nbits_x_r;
   count_t nwin_e_r[WIN_MIN:WIN_MAX];
   count_t nwin_x_r[WIN_MIN:WIN_MAX];
-  count_t dbl_r, sqr_r;
+  count_t dbl_r, dbl_z_r, sqr_r;
 
   // Fetch
   logic [UC_AW-1:0] pc_r, pc_nxt;
@@ -233,8 +233,9 @@ module ipk_seq
         nwin_e_r[width] <= '0;
         nwin_x_r[width] <= '0;
       end
-      dbl_r <= '0;
-      sqr_r <= '0;
+      dbl_r   <= '0;
+      dbl_z_r <= '0;
+      sqr_r   <= '0;
     end else if (state_r == ST_IDLE) begin
       if (i_start) begin
         opcode_r  <= i_params.opcode;
@@ -247,6 +248,7 @@ module ipk_seq
       nbits_e_r    <= {e_bytes_r, 3'b000};
       stride_log_r <= (s_r <= 7'd14) ? 3'd5 : (s_r <= 7'd46) ? 3'd6 : 3'd7;
       dbl_r        <= count_t'(64) + (count_t'(s6_odd) << s6_tz[0]);
+      dbl_z_r      <= dbl_r + ((count_t'(s_r) - count_t'(1)) << 6);
       sqr_r        <= count_t'(3) + count_t'(s6_tz[2:1]);
       xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
@@ -672,6 +674,7 @@ module ipk_seq
       CS_NWIN_E: nwin_sel = nwin_e_sel;
       CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;
+      CS_DBL_Z:  nwin_sel = dbl_z_r;
       CS_SQR:    nwin_sel = sqr_r;
       default:   nwin_sel = count_t'(x_r.imm);
     endcase

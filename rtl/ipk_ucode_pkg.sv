@@ -60,7 +60,8 @@ package ipk_ucode_pkg;
     CS_NWIN_E = 3'd1,
     CS_NWIN_X = 3'd2,
     CS_DBL    = 3'd3,
-    CS_SQR    = 3'd4
+    CS_SQR    = 3'd4,
+    CS_DBL_Z  = 3'd5
   } uc_count_src_e;
 
   // Word counts of an operation

@@ -40,7 +40,8 @@ CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
             "jele": 16}
-COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
+COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
+             "dbl_z": 5}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
@@ -468,7 +469,8 @@ def derived(s, e_bytes):
     odd = (s + 6) >> v2
     return {"S": s, "S1": s + 1, "S2": s + 2, "S3": s + 3, "EW": ew,
             "XW": xw, "1": 1, "2": 2, "nbits_e": nbits_e, "nbits_x": nbits_x,
-            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1)}
+            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1),
+            "dbl_z": 64 * s + (odd << (v2 & 1))}
 
 
 def array_rows_cycles(op, rows, words):
@@ -566,7 +568,9 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 if e_bytes <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
-                if error == (mnem == "jnf"):
+                # Flags mark the exceptional case: an input error, or a
+                # modulus with a zero top word
+                if error:
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":
                 source = source_name(fields["aux"] >> 2)

@@ -160,16 +160,24 @@ range_error:
 ; -----------------------------------------------------------------------------
 ; Modulus constants
 ; -----------------------------------------------------------------------------
-; R^2 starts from 2^(64(s-1)), which is below N. The doublings and s-row
-; squarings are counted so that the exponent ends at 2 x 64(s+3).
+; R^2 starts from 2^(64(s-1)), which is below N when the top word of N is
+; not zero. The doublings and s-row squarings are counted so that the
+; exponent ends at 2 x 64(s+3). A modulus with a zero top word starts from 1
+; and takes 64(s-1) more doublings.
 prep:
         setw    d=ONE imm=1 len=1
         n0      d=N0 a=N len=2
         mul     d=NH a=N0 b=N rows=2 len=S
         mload   a=NH b=N0 mod=0 len=S2
         mload   a=N b=N0 mod=1 len=S
+        iszero  a=N+SM1 len=1
+        jf      prep_short
         setw    d=ACC0+SM1 imm=1 len=1
         ldc     c1 dbl
+        jmp     prep_dbl
+prep_short:
+        setw    d=ACC0 imm=1 len=1
+        ldc     c1 dbl_z
 prep_dbl:
         moddbl  d=ACC0 a=ACC0 c=N len=S
         djnz    c1 prep_dbl

@@ -16,6 +16,7 @@ OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
       "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
       "PAIRS": 0x21}
 ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
+MAX_BYTES = 512
 
 
 def words_of(value, count):
@@ -50,9 +51,10 @@ def is_probable_prime(n, rng):
     return True
 
 
-def random_modulus(rng, n_bytes, prime=False, even=False):
+def random_modulus(rng, n_bytes, prime=False, even=False, short=0):
+    """An odd modulus of n_bytes, or with short leading zero bytes."""
     while True:
-        bits = 8 * n_bytes - rng.randrange(0, 8)
+        bits = 8 * (n_bytes - short) - rng.randrange(0, 8)
         value = rng.getrandbits(bits) | (1 << (bits - 1)) | 1
         if even:
             return value & ~1
@@ -99,8 +101,8 @@ def finish(job, *values):
 # Job builders (copy 0 and copy 1 share the public values)
 # -----------------------------------------------------------------------------
 def modexp_pair(rng, n_bytes, e_bytes, base=None, exponent=None,
-                modulus=None, even=False):
-    n = modulus or random_modulus(rng, n_bytes, even=even)
+                modulus=None, even=False, short=0):
+    n = modulus or random_modulus(rng, n_bytes, even=even, short=short)
     jobs = []
     for copy in range(2):
         job = Job(OP["MODEXP"], n_bytes, e_bytes)
@@ -125,8 +127,8 @@ def modexp_pair(rng, n_bytes, e_bytes, base=None, exponent=None,
 
 
 def dh_pair(rng, n_bytes, e_bytes, base=None, exponents=(None, None),
-            prime=None):
-    p = prime or random_modulus(rng, n_bytes, prime=True)
+            prime=None, short=0):
+    p = prime or random_modulus(rng, n_bytes, prime=True, short=short)
     b = base(p) if callable(base) else (rng.randrange(2, p - 1)
                                         if base is None else base)
     jobs = []
@@ -147,8 +149,8 @@ def dh_pair(rng, n_bytes, e_bytes, base=None, exponents=(None, None),
     return jobs
 
 
-def binary_pair(rng, name, n_bytes, a=None, b=None, even=False):
-    n = random_modulus(rng, n_bytes, even=even)
+def binary_pair(rng, name, n_bytes, a=None, b=None, even=False, short=0):
+    n = random_modulus(rng, n_bytes, even=even, short=short)
     jobs = []
     for copy in range(2):
         job = Job(OP[name], n_bytes, n_bytes)
@@ -170,8 +172,8 @@ def binary_pair(rng, name, n_bytes, a=None, b=None, even=False):
     return jobs
 
 
-def modred_pair(rng, n_bytes, e_bytes, a=None):
-    n = random_modulus(rng, n_bytes)
+def modred_pair(rng, n_bytes, e_bytes, a=None, short=0):
+    n = random_modulus(rng, n_bytes, short=short)
     jobs = []
     for copy in range(2):
         job = Job(OP["MODRED"], n_bytes, e_bytes)
@@ -238,7 +240,7 @@ def build_features(rng):
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-def build(rng, long_run):
+def build(rng, long_run, core=False):
     pairs = []
     sizes = [(2, 16), (4, 30), (16, 125), (32, 256)]
     if long_run:
@@ -251,10 +253,12 @@ def build(rng, long_run):
                                      a=lambda n: n - 1, b=lambda n: n - 1))
         pairs.append(binary_pair(rng, "MODSUB", n_bytes, a=lambda n: 0,
                                  b=lambda n: n - 1))
-        pairs.append(modred_pair(rng, n_bytes, 2 * n_bytes))
+        long_e = min(2 * n_bytes, MAX_BYTES)
+        pairs.append(modred_pair(rng, n_bytes, long_e))
         pairs.append(modred_pair(rng, n_bytes, max(1, n_bytes // 2)))
-        pairs.append(modred_pair(rng, n_bytes, 2 * n_bytes,
-                                 a=lambda n: n * ((1 << 64) - 1) - 1))
+        pairs.append(modred_pair(
+            rng, n_bytes, long_e,
+            a=lambda n: min(n * ((1 << 64) - 1) - 1, (1 << (8 * long_e)) - 1)))
 
         # Exponentiation with a public exponent
         pairs.append(modexp_pair(rng, n_bytes, 3, exponent=65537))
@@ -284,6 +288,20 @@ def build(rng, long_run):
                                  base=lambda p: p - 1))
             pairs.append(dh_pair(rng, n_bytes, e_bytes, base=1))
 
+        # Moduli with leading zero bytes: a zero top word, and a 17-byte
+        # modulus in a longer field. Their constants take 64(s-1) more
+        # doublings, so the larger sizes run with LONG only.
+        for short in sorted({9, n_bytes - 17} - {0}):
+            if short < 0 or short >= n_bytes - 1:
+                continue
+            if s > 4 and not long_run:
+                continue
+            pairs.append(binary_pair(rng, "MODMUL", n_bytes, short=short))
+            pairs.append(modexp_pair(rng, n_bytes, 3, short=short))
+            pairs.append(modred_pair(rng, n_bytes, min(2 * n_bytes, MAX_BYTES),
+                                     short=short))
+            pairs.append(dh_pair(rng, n_bytes, min(n_bytes, 32), short=short))
+
         # Input checks
         pairs.append(modexp_pair(rng, n_bytes, 3, even=True))
         pairs.append(binary_pair(rng, "MODMUL", n_bytes, even=True))
@@ -303,8 +321,10 @@ def build(rng, long_run):
         job.abort = 5000
     pairs.append(pair)
 
-    # One 2048-bit DH with a 256-byte exponent for the timing check
-    pairs.append(dh_pair(rng, 256, 256 if long_run else 32))
+    # One 2048-bit DH for the timing check, left out of the short core run
+    dh_2048 = dh_pair(rng, 256, 256 if long_run else 32)
+    if long_run or not core:
+        pairs.append(dh_2048)
     return pairs
 
 
@@ -312,6 +332,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--long", type=int, default=0)
+    parser.add_argument("--core", type=int, default=0,
+                        help="leave out the 2048-bit DH unless --long")
     parser.add_argument("--features", type=int, default=0,
                         help="jobs of the bench programs in dv/seq/feat.uc")
     parser.add_argument("--out", required=True)
@@ -320,7 +342,7 @@ def main():
     if args.features:
         pairs = build_features(rng)
     else:
-        pairs = build(rng, bool(args.long))
+        pairs = build(rng, bool(args.long), bool(args.core))
     with open(args.out, "w", encoding="ascii") as handle:
         for pair in pairs:
             for copy, job in enumerate(pair):

@@ -21,7 +21,9 @@ test-seq:
 	    --out $(SEQ_BUILD)/vectors.txt
 	$(call sim_run,dv/seq/tb_seq.f,tb_seq,$(SEED),$(SEQ_BUILD)/sim.log,+vectors=$(SEQ_BUILD)/vectors.txt)
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/sim.log
-	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/vectors.txt)
+	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --long $(LONG) --core 1 \
+	    --out $(SEQ_BUILD)/core_vectors.txt
+	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/core_vectors.txt)
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/core.log
 	$(MAKE) --no-print-directory test-seq-features
 
