@@ -59,14 +59,18 @@ trains:
 ; -----------------------------------------------------------------------------
 ; Register pair selected by a secret bit
 ; -----------------------------------------------------------------------------
+; T[1] is rewritten just before the secret-selected read, so the read must
+; wait for it whichever register the bit selects.
 pairs:
         load    d=T[0] kind=N
-        load    d=T[1] kind=N
+        load    d=C kind=N
         load    d=N kind=N
         rand    d=K len=1
         exec
         call    check_n
         call    prep
+        mmx     d=ACC2 a=C b=R2
+        mmx     d=T[1] a=ACC2 b=ONE
         bit     a=K imm=0 len=1
         ldswap
         mmx     d=ACC0 a=T[swap] b=R2
