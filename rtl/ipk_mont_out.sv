@@ -35,6 +35,32 @@ module ipk_mont_out
     output logic                     o_busy
 );
 
+  // ---------------------------------------------------------------------------
+  // Result words, registered next to this writer
+  // ---------------------------------------------------------------------------
+  // The words come from a collector fed by every PE across the array, so they
+  // take a cycle of their own before the decode and the subtraction.
+  logic              emit_valid_r;
+  logic [ SEG_W-1:0] emit_seg_r;
+  logic [  CELL_W:0] emit_index_r;
+  logic [WORD_W-1:0] emit_word_r;
+  logic [WORD_W-1:0] emit_nword_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_valid_r <= 1'b0;
+    end else begin
+      emit_valid_r <= i_emit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    emit_seg_r   <= i_emit_seg;
+    emit_index_r <= i_emit_index;
+    emit_word_r  <= i_emit_word;
+    emit_nword_r <= i_emit_nword;
+  end
+
   localparam int unsigned TRAIN_DEPTH = 8;
   localparam int unsigned TRAIN_AW = $clog2(TRAIN_DEPTH);
   localparam int unsigned WQ_DEPTH = 8;
@@ -92,28 +118,28 @@ module ipk_mont_out
 
   assign top_index   = (CELL_W + 1)'(head.words) + (CELL_W + 1)'(2);
   assign mul_words   = (CELL_W + 1)'(head.rows) + (CELL_W + 1)'(head.words);
-  assign last_seg    = (i_emit_seg == head.count_m1);
-  assign direct_addr = head.d_base[i_emit_seg] + opaddr_t'(i_emit_index);
+  assign last_seg    = (emit_seg_r == head.count_m1);
+  assign direct_addr = head.d_base[emit_seg_r] + opaddr_t'(emit_index_r);
 
   always_comb begin
     direct_push  = 1'b0;
     capture      = 1'b0;
     capture_last = 1'b0;
     train_pop    = 1'b0;
-    if (i_emit_valid) begin
+    if (emit_valid_r) begin
       unique case (head.op)
         MONT_MM: begin
           direct_push = 1'b1;
-          train_pop   = last_seg && (i_emit_index == top_index);
+          train_pop   = last_seg && (emit_index_r == top_index);
         end
         MONT_MMX: begin
           capture      = 1'b1;
-          capture_last = (i_emit_index == top_index);
+          capture_last = (emit_index_r == top_index);
           train_pop    = last_seg && capture_last;
         end
         default: begin
-          direct_push = (i_emit_index < mul_words);
-          train_pop   = (i_emit_index == mul_words + (CELL_W + 1)'(2));
+          direct_push = (emit_index_r < mul_words);
+          train_pop   = (emit_index_r == mul_words + (CELL_W + 1)'(2));
         end
       endcase
     end
@@ -128,12 +154,8 @@ module ipk_mont_out
   logic [WORD_W:0] difference;
   logic            borrow_in;
 
-  // One adder with the borrow as its carry-in; bit WORD_W is the borrow out
-  logic [WORD_W:0] sum_inverted;
-
-  assign borrow_in    = (i_emit_index == '0) ? 1'b0 : borrow_r;
-  assign sum_inverted = {1'b0, i_emit_word} + {1'b0, ~i_emit_nword} + (WORD_W + 1)'(!borrow_in);
-  assign difference   = {!sum_inverted[WORD_W], sum_inverted[WORD_W-1:0]};
+  assign borrow_in  = (emit_index_r == '0) ? 1'b0 : borrow_r;
+  assign difference = {1'b0, emit_word_r} - {1'b0, emit_nword_r} - (WORD_W + 1)'(borrow_in);
 
   always_ff @(posedge i_clk) begin
     if (capture) begin
@@ -167,11 +189,11 @@ module ipk_mont_out
   end
 
   always_ff @(posedge i_clk) begin
-    cap_addr_r           <= {i_emit_seg, IDX_W'(i_emit_index)};
-    cap_data_r           <= {difference[WORD_W-1:0], i_emit_word};
-    cap_entry_r.seg      <= i_emit_seg;
+    cap_addr_r           <= {emit_seg_r, IDX_W'(emit_index_r)};
+    cap_data_r           <= {difference[WORD_W-1:0], emit_word_r};
+    cap_entry_r.seg      <= emit_seg_r;
     cap_entry_r.subtract <= !difference[WORD_W];
-    cap_entry_r.base     <= head.d_base[i_emit_seg];
+    cap_entry_r.base     <= head.d_base[emit_seg_r];
     cap_entry_r.top      <= top_index;
   end
 
@@ -275,7 +297,7 @@ module ipk_mont_out
   always_comb begin
     wq_push      = 1'b0;
     wq_push_addr = direct_addr;
-    wq_push_data = i_emit_word;
+    wq_push_data = emit_word_r;
     if (direct_push) begin
       wq_push = 1'b1;
     end else if (drain_read_d_r) begin
@@ -317,7 +339,7 @@ module ipk_mont_out
   assign o_wr_addr = wq_addr_r[wq_head_r];
   assign o_wr_data = wq_data_r[wq_head_r];
 
-  assign o_busy = (train_count_r != '0) || cap_valid_r || (drain_count_r != '0) || drain_active_r
+  assign o_busy = (train_count_r != '0) || emit_valid_r || cap_valid_r || (drain_count_r != '0) || drain_active_r
                || drain_read_d_r || (wq_count_r != '0);
 
   // ---------------------------------------------------------------------------
@@ -325,7 +347,7 @@ module ipk_mont_out
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_emit_train :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_emit_valid |-> (train_count_r != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_valid_r |-> (train_count_r != '0))
   else $error("result word without a train");
 
   a_one_push :
