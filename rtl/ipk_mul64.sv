@@ -12,12 +12,16 @@ module ipk_mul64 #(
 );
 
   // The partial products are reduced in carry-save form over the first two
-  // stages, so that each of the last two holds one half-width add.
+  // stages, and the final add is split over the last three, so that no stage
+  // holds more than a 48-bit add.
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = WORD_W / GROUP;
   localparam int unsigned GROUP_W = WORD_W + GROUP;
   localparam int unsigned PROD_W = 2 * WORD_W;
-  localparam int unsigned HALF_W = WORD_W;
+  localparam int unsigned LOW_W = WORD_W / 2;
+  localparam int unsigned UPPER_W = 2 * WORD_W - LOW_W;
+  localparam int unsigned MID_W = 3 * WORD_W / 4;
+  localparam int unsigned HIGH_W = UPPER_W - MID_W;
   localparam int unsigned VECTORS = 2 * GROUPS;
 
   typedef logic [GROUP_W-1:0] group_t;
@@ -62,13 +66,18 @@ module ipk_mul64 #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: all group vectors reduced to two
+  // Stage 2: all group vectors reduced to two, low quarter added
   // ---------------------------------------------------------------------------
-  prod_t tree_sum_r;
-  prod_t tree_carry_r;
+
+  logic [  LOW_W-1:0] low_r;
+  logic               low_carry_r;
+  logic [UPPER_W-1:0] upper_sum_r;
+  logic [UPPER_W-1:0] upper_carry_r;
 
   always_ff @(posedge i_clk) begin
     prod_t vector[VECTORS];
+    prod_t tree_sum;
+    prod_t tree_carry;
     int    count;
     for (int g = 0; g < GROUPS; g++) begin
       vector[2*g]   = prod_t'(group_sum_r[g]) << (g * GROUP);
@@ -97,33 +106,37 @@ module ipk_mul64 #(
         count = next;
       end
     end
-    tree_sum_r   <= vector[0];
-    tree_carry_r <= (count > 1) ? vector[1] : '0;
+    tree_sum   = vector[0];
+    tree_carry = (count > 1) ? vector[1] : '0;
+    {low_carry_r, low_r} <= (LOW_W + 1)'(tree_sum[LOW_W-1:0]) + (LOW_W + 1)'(tree_carry[LOW_W-1:0]);
+    upper_sum_r <= tree_sum[PROD_W-1:LOW_W];
+    upper_carry_r <= tree_carry[PROD_W-1:LOW_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: low half
+  // Stage 3: middle part
   // ---------------------------------------------------------------------------
-  logic [HALF_W-1:0] low_r;
-  logic              low_carry_r;
-  logic [HALF_W-1:0] high_sum_r;
-  logic [HALF_W-1:0] high_carry_r;
+  logic [ LOW_W-1:0] low_hold_r;
+  logic [ MID_W-1:0] mid_r;
+  logic              mid_carry_r;
+  logic [HIGH_W-1:0] high_sum_r;
+  logic [HIGH_W-1:0] high_carry_r;
 
   always_ff @(posedge i_clk) begin
-    {low_carry_r, low_r} <= (HALF_W + 1)'(tree_sum_r[HALF_W-1:0])
-                          + (HALF_W + 1)'(tree_carry_r[HALF_W-1:0]);
-    high_sum_r <= tree_sum_r[PROD_W-1:HALF_W];
-    high_carry_r <= tree_carry_r[PROD_W-1:HALF_W];
+    low_hold_r <= low_r;
+    {mid_carry_r, mid_r} <= (MID_W + 1)'(upper_sum_r[MID_W-1:0])
+                          + (MID_W + 1)'(upper_carry_r[MID_W-1:0]) + (MID_W + 1)'(low_carry_r);
+    high_sum_r <= upper_sum_r[UPPER_W-1:MID_W];
+    high_carry_r <= upper_carry_r[UPPER_W-1:MID_W];
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: high half
+  // Stage 4: high part
   // ---------------------------------------------------------------------------
   prod_t product_r;
 
   always_ff @(posedge i_clk) begin
-    product_r[HALF_W-1:0]      <= low_r;
-    product_r[PROD_W-1:HALF_W] <= high_sum_r + high_carry_r + HALF_W'(low_carry_r);
+    product_r <= {high_sum_r + high_carry_r + HIGH_W'(mid_carry_r), mid_r, low_hold_r};
   end
 
   assign o_p = product_r;
