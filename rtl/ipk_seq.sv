@@ -45,28 +45,11 @@ module ipk_seq
   // ---------------------------------------------------------------------------
   localparam int unsigned SETUP_CYCLES = 4;
   localparam int unsigned QUIET_CYCLES = 3;
-  localparam int unsigned TGT_W = 8;
-  localparam int unsigned WIN_W = 3;
   localparam int unsigned SP_W = $clog2(STACK_DEPTH);
   localparam int unsigned ID_W = REG_ID_W;
-  localparam int unsigned WIDE_ID_W = ID_W + 1;
   localparam int unsigned WIN_MIN = 2;
   localparam int unsigned WIN_MAX = 5;
-  localparam int unsigned RECIP3 = 21846;
-  localparam int unsigned RECIP5 = 13108;
   localparam int unsigned EARLY_WORDS = 2;
-
-  typedef logic [NUM_REGS-1:0] reg_mask_t;
-  typedef logic [ID_W-1:0] reg_id_t;
-  typedef logic [TGT_W-1:0] tgt_t;
-  typedef logic [COUNTER_W-1:0] count_t;
-
-  // How the last writer of a register streams its result
-  typedef enum logic [1:0] {
-    STREAM_NONE,
-    STREAM_ONE,
-    STREAM_TWO
-  } stream_e;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -75,27 +58,6 @@ module ipk_seq
     ST_SYS_WAIT,
     ST_ABORT
   } state_e;
-
-  // Decoded instruction held for issue
-  typedef struct packed {
-    uc_class_e        cls;
-    logic [4:0]       op;
-    logic [AUX_W-1:0] aux;
-    logic [UC_AW-1:0] pc;
-    logic [UC_AW-1:0] target;
-    logic [IMM_W-1:0] imm;
-    wcount_t          words;
-    wcount_t          rows;
-    opaddr_t          a_addr;
-    opaddr_t          b_addr;
-    opaddr_t          c_addr;
-    opaddr_t          d_addr;
-    logic [2:0]       width;
-    reg_mask_t        src_mask;
-    logic             dst_valid;
-    reg_id_t          dst_id;
-    tgt_t             dst_words;
-  } issue_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -109,10 +71,9 @@ module ipk_seq
   nbytes_t e_bytes_r;
   wcount_t ew_r, xw_r;
   logic [2:0] stride_log_r;
-  logic [12:0] nbits_e_r, nbits_x_r;
-  count_t nwin_e_r[WIN_MIN:WIN_MAX];
-  count_t nwin_x_r[WIN_MIN:WIN_MAX];
-  count_t dbl_r, dbl_z_r, sqr_r;
+  uc_count_t nwin_e_r[WIN_MIN:WIN_MAX];
+  uc_count_t nwin_x_r[WIN_MIN:WIN_MAX];
+  uc_count_t dbl_r, sqr_r;
 
   // Fetch
   logic [UC_AW-1:0] pc_r, pc_nxt;
@@ -128,22 +89,24 @@ module ipk_seq
 
   // Issue stage
   logic x_vld_r;
-  issue_t x_r;
+  uc_issue_t x_r;
   logic x_fire;
+  logic ctrl_fire;
   logic x_take;
   logic x_ok;
   logic load_x;
   uc_instr_t dec_in;
   logic [UC_AW-1:0] dec_pc;
-  issue_t dec;
+  uc_issue_t dec;
 
   // Control state
-  count_t cnt_r[NUM_COUNTERS];
+  uc_count_t cnt_r[NUM_COUNTERS];
   logic [UC_AW-1:0] stack_r[STACK_DEPTH];
-  logic [SP_W-1:0] sp_r;
+  logic [SP_W:0] sp_r;
   logic [WIN_W-1:0] win_r, win_nxt;
   logic [ID_W-1:0] wval_r, wval_nxt;
   logic swap_r, swap_nxt;
+  wcount_t s_eff_r, s_eff_nxt;
   logic [IMM_W-1:0] pos_r, pos_nxt;
 
   // Train collection
@@ -151,39 +114,22 @@ module ipk_seq
   opaddr_t train_a_r[TRAIN_MAX-1];
   opaddr_t train_b_r[TRAIN_MAX-1];
   opaddr_t train_d_r[TRAIN_MAX-1];
-  reg_mask_t train_mask_r;
-  reg_id_t train_dst0_r;
+  uc_reg_mask_t train_mask_r;
+  uc_reg_id_t train_dst0_r;
 
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
   logic alu_quiet, mont_quiet;
   logic alu_flag_r;
-  logic [ID_W-1:0] alu_xval_r;
+  logic [12:0] alu_xval_r;
 
   // Scoreboard
-  logic pend_r[NUM_REGS];
-  tgt_t count_r[NUM_REGS];
-  tgt_t target_r[NUM_REGS];
-  reg_mask_t ready_vec;
-  reg_mask_t early_vec;
-  stream_e stream_r[NUM_REGS];
-  reg_mask_t rd_arr_r, rd_alu_r;
-  logic [2:0] wr_vld_r;
-  reg_id_t wr_id_r[3];
-
-  // ceil(bits / width) for widths 2 to 5, by multiplying with a reciprocal
-  // that is exact for every bit count below 2^13
-  function automatic count_t window_count(logic [12:0] bits, logic [2:0] width);
-    case (width)
-      3'd2:    return count_t'((bits + 13'd1) >> 1);
-      3'd3:    return count_t'(((32'(bits) + 32'd2) * RECIP3) >> 16);
-      3'd4:    return count_t'((bits + 13'd3) >> 2);
-      default: return count_t'(((32'(bits) + 32'd4) * RECIP5) >> 16);
-    endcase
-  endfunction
+  uc_reg_mask_t ready_vec;
+  uc_reg_mask_t early_vec;
+  uc_reg_mask_t rd_arr_r, rd_alu_r;
 
   // Bit position of the top window, (windows - 1) x width
-  function automatic count_t window_top(count_t windows_m1, logic [2:0] width);
+  function automatic uc_count_t window_top(uc_count_t windows_m1, logic [2:0] width);
     case (width)
       3'd2:    return windows_m1 << 1;
       3'd3:    return (windows_m1 << 1) + windows_m1;
@@ -195,234 +141,48 @@ module ipk_seq
   // ---------------------------------------------------------------------------
   // Job parameters
   // ---------------------------------------------------------------------------
-  // The sequencer takes only the opcode and sizes, and windows are at most six
-  // bits wide, so the remaining input bits are left unread.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  assign unused_inputs = ^{i_params, i_alu_xval};
-  // verilator lint_on UNUSEDSIGNAL
-
-  logic [WCOUNT_W:0] s_plus6;
-  logic [2:0] s6_tz;
-  logic [WCOUNT_W:0] s6_odd;
-  logic [12:0] nbits_s1;
-
-  always_comb begin
-    s_plus6 = {1'b0, s_r} + (WCOUNT_W + 1)'(6);
-    s6_tz   = 3'd6;
-    for (int bit_index = 6; bit_index >= 0; bit_index--) begin
-      if (s_plus6[bit_index]) begin
-        s6_tz = 3'(bit_index);
-      end
-    end
-    s6_odd   = s_plus6 >> s6_tz;
-    nbits_s1 = 13'({1'b0, s_r} + 8'd1) << 6;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      opcode_r     <= OP_MODEXP;
-      s_r          <= '0;
-      e_bytes_r    <= '0;
-      ew_r         <= '0;
-      xw_r         <= '0;
-      stride_log_r <= 3'd5;
-      nbits_e_r    <= '0;
-      nbits_x_r    <= '0;
-      for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
-        nwin_e_r[width] <= '0;
-        nwin_x_r[width] <= '0;
-      end
-      dbl_r   <= '0;
-      dbl_z_r <= '0;
-      sqr_r   <= '0;
-    end else if (state_r == ST_IDLE) begin
-      if (i_start) begin
-        opcode_r  <= i_params.opcode;
-        s_r       <= i_params.words;
-        e_bytes_r <= i_params.e_bytes;
-      end
-    end else if (state_r == ST_SETUP) begin
-      // Three registered steps; every value settles within SETUP_CYCLES.
-      ew_r         <= wcount_t'((e_bytes_r + nbytes_t'(7)) >> 3);
-      nbits_e_r    <= {e_bytes_r, 3'b000};
-      stride_log_r <= (s_r <= 7'd14) ? 3'd5 : (s_r <= 7'd46) ? 3'd6 : 3'd7;
-      dbl_r        <= count_t'(64) + (count_t'(s6_odd) << s6_tz[0]);
-      dbl_z_r      <= dbl_r + ((count_t'(s_r) - count_t'(1)) << 6);
-      sqr_r        <= count_t'(3) + count_t'(s6_tz[2:1]);
-      xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
-      nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
-      for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
-        nwin_e_r[width] <= window_count(nbits_e_r, 3'(width));
-        nwin_x_r[width] <= window_count(nbits_x_r, 3'(width));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Operand resolution
-  // ---------------------------------------------------------------------------
-  function automatic opaddr_t operand_addr(
-      uc_amode_e mode, reg_id_t reg_id, logic [OPMEM_BANK_W-1:0] bank, uc_offset_e offset_sel,
-      logic [2:0] stride_log, wcount_t s, reg_id_t wval, logic swap);
-    logic [WIDE_ID_W-1:0] id;
-    opaddr_t base;
-    opaddr_t offset;
-    id = {1'b0, reg_id};
-    case (mode)
-      AM_WINDOW: id = id + {1'b0, wval};
-      AM_PAIR:   id = {1'b0, reg_id[ID_W-1:1], reg_id[0] ^ swap};
-      default:   ;
-    endcase
-    base = opaddr_t'(id) << stride_log;
-    if (mode == AM_REGION) begin
-      base = reg_id[0] ? opaddr_t'(REGION1_BASE) : opaddr_t'(REGION0_BASE);
-    end
-    case (offset_sel)
-      OFS_SM1: offset = opaddr_t'(s) - opaddr_t'(1);
-      OFS_S3:  offset = opaddr_t'(s) + opaddr_t'(3);
-      OFS_S2:  offset = opaddr_t'(s) + opaddr_t'(2);
-      default: offset = '0;
-    endcase
-    return base + opaddr_t'(bank) + offset;
-  endfunction
-
-  // A window operand may select any entry of its table, so it covers them all.
-  function automatic reg_mask_t operand_mask(logic used, uc_amode_e mode, reg_id_t id,
-                                             logic [WIN_W-1:0] win);
-    reg_mask_t one_hot;
-    reg_mask_t span;
-    one_hot = reg_mask_t'(1) << id;
-    case (mode)
-      AM_WINDOW: begin
-        span = (reg_mask_t'(1) << (1 << win)) - reg_mask_t'(1);
-        return used ? (span << id) : '0;
-      end
-      AM_PAIR: return used ? (one_hot | (reg_mask_t'(1) << (id ^ ID_W'(1)))) : '0;
-      default: return used ? one_hot : '0;
-    endcase
-  endfunction
-
-  function automatic wcount_t length_words(uc_len_e len, wcount_t imm, wcount_t s, wcount_t ew,
-                                           wcount_t xw);
-    case (len)
-      WL_S:    return s;
-      WL_S1:   return s + 7'd1;
-      WL_S2:   return s + 7'd2;
-      WL_S3:   return s + 7'd3;
-      WL_EW:   return ew;
-      WL_XW:   return xw;
-      WL_ONE:  return 7'd1;
-      WL_TWO:  return 7'd2;
-      default: return imm;
-    endcase
-  endfunction
-
-  // Every pass of a multi-pass operation writes all of D, so a register is
-  // final only after passes x words write strobes.
-  function automatic tgt_t alu_writes(alu_op_e op, wcount_t words);
-    case (op)
-      ALU_N0: return tgt_t'(2);
-      ALU_SUBADD, ALU_MODSUB, ALU_HALVE, ALU_CSUB: return tgt_t'(words) << 1;
-      ALU_MODADD, ALU_MODDBL: return (tgt_t'(words) << 1) + tgt_t'(words);
-      default: return tgt_t'(words);
-    endcase
-  endfunction
+  ipk_seq_count #(
+      .WIN_MIN(WIN_MIN),
+      .WIN_MAX(WIN_MAX)
+  ) u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_idle      (state_r == ST_IDLE),
+      .i_setup     (state_r == ST_SETUP),
+      .i_start     (i_start),
+      .i_params    (i_params),
+      .o_opcode    (opcode_r),
+      .o_s         (s_r),
+      .o_e_bytes   (e_bytes_r),
+      .o_ew        (ew_r),
+      .o_xw        (xw_r),
+      .o_stride_log(stride_log_r),
+      .o_nwin_e    (nwin_e_r),
+      .o_nwin_x    (nwin_x_r),
+      .i_s_eff     (s_eff_r),
+      .o_dbl       (dbl_r),
+      .o_sqr       (sqr_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
   assign dec_in = fb_vld_r ? fb_r : i_rom_data;
 
-  always_comb begin
-    logic writes;
-    logic [IMM_W-1:0] pos_imm;
-
-    dec = '0;
-    dec.cls = dec_in.cls;
-    dec.op = dec_in.op;
-    dec.aux = dec_in.aux;
-    dec.pc = dec_pc;
-    dec.target = dec_in.target;
-    dec.imm = dec_in.imm;
-    dec.words = length_words(dec_in.len, dec_in.imm[WCOUNT_W-1:0], s_r, ew_r, xw_r);
-    dec.rows = length_words(dec_in.rows, dec_in.imm[WCOUNT_W-1:0], s_r, ew_r, xw_r);
-    dec.a_addr = operand_addr(
-      dec_in.a.mode,
-      dec_in.a.id,
-      dec_in.a.bank,
-      dec_in.a.offset,
-      stride_log_r,
-      s_r,
-      wval_nxt,
-      swap_nxt
-    );
-    dec.b_addr = operand_addr(
-      dec_in.b.mode,
-      dec_in.b.id,
-      dec_in.b.bank,
-      dec_in.b.offset,
-      stride_log_r,
-      s_r,
-      wval_nxt,
-      swap_nxt
-    );
-    dec.c_addr = operand_addr(
-      dec_in.c.mode,
-      dec_in.c.id,
-      dec_in.c.bank,
-      dec_in.c.offset,
-      stride_log_r,
-      s_r,
-      wval_nxt,
-      swap_nxt
-    );
-    dec.d_addr = operand_addr(
-      dec_in.d.mode,
-      dec_in.d.id,
-      dec_in.d.bank,
-      dec_in.d.offset,
-      stride_log_r,
-      s_r,
-      wval_nxt,
-      swap_nxt
-    );
-    dec.width = win_nxt - 3'd1;
-    pos_imm = pos_nxt;
-    if ((dec_in.cls == UC_ALU) && dec_in.aux[AUX_IMM_POS]) begin
-      dec.imm = pos_imm;
-    end
-
-    // Sources, destination and its word count
-    writes = 1'b0;
-    case (dec_in.cls)
-      UC_ALU: begin
-        dec.src_mask = operand_mask(dec_in.a.used, dec_in.a.mode, dec_in.a.id, win_nxt) |
-            operand_mask(dec_in.b.used, dec_in.b.mode, dec_in.b.id, win_nxt) |
-            operand_mask(dec_in.c.used, dec_in.c.mode, dec_in.c.id, win_nxt);
-        writes = dec_in.d.used;
-        dec.dst_words = alu_writes(alu_op_e'(dec_in.op), dec.words);
-      end
-      UC_MONT: begin
-        dec.src_mask = operand_mask(dec_in.a.used, dec_in.a.mode, dec_in.a.id, win_nxt);
-        if (!dec_in.aux[AUX_CHAIN]) begin
-          dec.src_mask = dec.src_mask |
-              operand_mask(dec_in.b.used, dec_in.b.mode, dec_in.b.id, win_nxt);
-        end
-        writes = dec_in.d.used && (mont_op_e'(dec_in.op[1:0]) != MONT_MLOAD);
-        dec.dst_words = (mont_op_e'(dec_in.op[1:0]) == MONT_MUL) ?
-            tgt_t'(dec.rows) + tgt_t'(dec.words) : tgt_t'(s_r) + tgt_t'(3);
-      end
-      UC_SYS: begin
-        // Services write through the thread port, which is not counted, and
-        // block until done, so their register only needs to be settled.
-        dec.src_mask = operand_mask(dec_in.d.used, dec_in.d.mode, dec_in.d.id, win_nxt);
-      end
-      default: ;
-    endcase
-    dec.dst_valid = writes;
-    dec.dst_id = dec_in.d.id;
-  end
+  ipk_seq_decode u_decode (
+      .i_instr     (dec_in),
+      .i_pc        (dec_pc),
+      .i_s         (s_r),
+      .i_s_eff     (s_eff_nxt),
+      .i_ew        (ew_r),
+      .i_xw        (xw_r),
+      .i_stride_log(stride_log_r),
+      .i_win       (win_nxt),
+      .i_wval      (wval_nxt),
+      .i_swap      (swap_nxt),
+      .i_pos       (pos_nxt),
+      .o_issue     (dec)
+  );
 
   // ---------------------------------------------------------------------------
   // Issue conditions
@@ -434,8 +194,8 @@ module ipk_seq
   logic [UC_AW-1:0] ctrl_target;
   logic sys_blocking;
   logic mont_more;
-  count_t cnt_sel;
-  count_t cnt_dec;
+  uc_count_t cnt_sel;
+  uc_count_t cnt_dec;
 
   // An array operation streams its operands no faster than one word per slot,
   // which is the rate of a one-operation train's result, so it may start once
@@ -444,7 +204,7 @@ module ipk_seq
   assign srcs_ready = &(~x_r.src_mask | ready_vec | (mont_stream ? early_vec : '0));
   assign mont_more = x_r.aux[AUX_MORE];
   assign cnt_sel = cnt_r[x_r.aux[AUX_CNT_LSB+:2]];
-  assign cnt_dec = cnt_sel - count_t'(1);
+  assign cnt_dec = cnt_sel - uc_count_t'(1);
 
   always_comb begin
     dst_free = 1'b1;
@@ -464,7 +224,7 @@ module ipk_seq
     case (x_r.cls)
       UC_CTRL: begin
         case (uc_ctrl_e'(x_r.op))
-          CT_JF, CT_JNF, CT_LDWIN, CT_LDSWAP: x_ok = alu_quiet;
+          CT_JF, CT_JNF, CT_LDWIN, CT_LDSWAP, CT_LDSEFF: x_ok = alu_quiet;
           CT_WAIT: x_ok = alu_quiet && mont_quiet;
           default: x_ok = 1'b1;
         endcase
@@ -482,7 +242,7 @@ module ipk_seq
         CT_JMP, CT_CALL: ctrl_taken = 1'b1;
         CT_RET: begin
           ctrl_taken  = 1'b1;
-          ctrl_target = stack_r[sp_r-SP_W'(1)];
+          ctrl_target = stack_r[SP_W'(sp_r-(SP_W+1)'(1))];
         end
         CT_JOPC: ctrl_taken = (x_r.imm[7:0] == opcode_r);
         CT_JSLE: ctrl_taken = ({6'b0, s_r} <= x_r.imm);
@@ -521,7 +281,9 @@ module ipk_seq
   // ---------------------------------------------------------------------------
   // Fetch
   // ---------------------------------------------------------------------------
-  assign redirect = ((state_r == ST_RUN) && x_fire && ctrl_taken) ||
+  // A control instruction fires without a handshake, so no ready input of a
+  // unit reaches the ROM address.
+  assign redirect = (ctrl_fire && ctrl_taken) ||
       ((state_r == ST_SETUP) && (setup_cnt_r == 3'(SETUP_CYCLES - 1)));
   assign redirect_pc = (state_r == ST_SETUP) ? '0 : ctrl_target;
   assign x_take = !x_vld_r || x_fire;
@@ -636,17 +398,16 @@ module ipk_seq
   // ---------------------------------------------------------------------------
   // Control registers
   // ---------------------------------------------------------------------------
-  logic ctrl_fire;
-  uc_ctrl_e ctrl_op;
-  count_t count_load;
-  count_t nwin_sel;
+  uc_ctrl_e  ctrl_op;
+  uc_count_t count_load;
+  uc_count_t nwin_sel;
 
-  assign ctrl_fire = x_fire && (x_r.cls == UC_CTRL);
+  assign ctrl_fire = x_vld_r && (state_r == ST_RUN) && (x_r.cls == UC_CTRL) && x_ok;
   assign ctrl_op   = uc_ctrl_e'(x_r.op);
 
   // Widths outside 2 to 5 read the five-bit count
-  count_t nwin_e_sel;
-  count_t nwin_x_sel;
+  uc_count_t nwin_e_sel;
+  uc_count_t nwin_x_sel;
 
   always_comb begin
     case (win_r)
@@ -674,27 +435,28 @@ module ipk_seq
       CS_NWIN_E: nwin_sel = nwin_e_sel;
       CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;
-      CS_DBL_Z:  nwin_sel = dbl_z_r;
       CS_SQR:    nwin_sel = sqr_r;
-      default:   nwin_sel = count_t'(x_r.imm);
+      default:   nwin_sel = uc_count_t'(x_r.imm);
     endcase
     count_load = nwin_sel;
   end
 
   always_comb begin
-    count_t top;
-    win_nxt  = win_r;
-    wval_nxt = wval_r;
-    swap_nxt = swap_r;
-    pos_nxt  = pos_r;
-    top      = window_top(nwin_sel - count_t'(1), win_r);
+    uc_count_t top;
+    win_nxt   = win_r;
+    wval_nxt  = wval_r;
+    swap_nxt  = swap_r;
+    s_eff_nxt = s_eff_r;
+    pos_nxt   = pos_r;
+    top       = window_top(nwin_sel - uc_count_t'(1), win_r);
     if (ctrl_fire) begin
       case (ctrl_op)
         CT_SETWIN: win_nxt = x_r.imm[WIN_W-1:0];
         CT_LDPOS:  pos_nxt = top;
         CT_DECPOS: pos_nxt = pos_r - IMM_W'(win_r);
-        CT_LDWIN:  wval_nxt = alu_xval_r & ID_W'((1 << win_r) - 1);
+        CT_LDWIN:  wval_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
         CT_LDSWAP: swap_nxt = alu_flag_r;
+        CT_LDSEFF: s_eff_nxt = wcount_t'((alu_xval_r + 13'd63) >> 6);
         default:   ;
       endcase
     end
@@ -702,11 +464,12 @@ module ipk_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_r  <= 3'd4;
-      wval_r <= '0;
-      swap_r <= 1'b0;
-      pos_r  <= '0;
-      sp_r   <= '0;
+      win_r   <= 3'd4;
+      wval_r  <= '0;
+      swap_r  <= 1'b0;
+      s_eff_r <= '0;
+      pos_r   <= '0;
+      sp_r    <= '0;
       for (int index = 0; index < NUM_COUNTERS; index++) begin
         cnt_r[index] <= '0;
       end
@@ -714,25 +477,28 @@ module ipk_seq
         stack_r[index] <= '0;
       end
     end else if (state_r == ST_SETUP) begin
-      win_r  <= 3'd4;
-      wval_r <= '0;
-      swap_r <= 1'b0;
-      pos_r  <= '0;
-      sp_r   <= '0;
+      // The modulus is taken to fill its s words until LDSEFF
+      win_r   <= 3'd4;
+      wval_r  <= '0;
+      swap_r  <= 1'b0;
+      s_eff_r <= s_r;
+      pos_r   <= '0;
+      sp_r    <= '0;
     end else begin
-      win_r  <= win_nxt;
-      wval_r <= wval_nxt;
-      swap_r <= swap_nxt;
-      pos_r  <= pos_nxt;
+      win_r   <= win_nxt;
+      wval_r  <= wval_nxt;
+      swap_r  <= swap_nxt;
+      s_eff_r <= s_eff_nxt;
+      pos_r   <= pos_nxt;
       if (ctrl_fire) begin
         case (ctrl_op)
           CT_LDC:  cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= count_load;
           CT_DJNZ: cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= cnt_dec;
           CT_CALL: begin
-            stack_r[sp_r] <= x_r.pc + UC_AW'(1);
-            sp_r          <= sp_r + SP_W'(1);
+            stack_r[SP_W'(sp_r)] <= x_r.pc + UC_AW'(1);
+            sp_r                 <= sp_r + (SP_W + 1)'(1);
           end
-          CT_RET:  sp_r <= sp_r - SP_W'(1);
+          CT_RET:  sp_r <= sp_r - (SP_W + 1)'(1);
           default: ;
         endcase
       end
@@ -851,50 +617,16 @@ module ipk_seq
       alu_quiet  <= i_alu_idle && (alu_recent_r == '0) && !(o_alu_valid && i_alu_ready);
       mont_quiet <= i_mont_idle && (mont_recent_r == '0) && !(o_mont_valid && i_mont_ready);
       alu_flag_r <= i_alu_flag;
-      alu_xval_r <= i_alu_xval[ID_W-1:0];
+      alu_xval_r <= i_alu_xval;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Scoreboard
   // ---------------------------------------------------------------------------
-  function automatic logic [WIDE_ID_W:0] strobe_id(opaddr_t addr, logic [2:0] stride_log);
-    logic [WIDE_ID_W-1:0] id;
-    if (addr >= opaddr_t'(REGION1_BASE)) begin
-      return {1'b1, WIDE_ID_W'(REGION1_ID)};
-    end
-    if (addr >= opaddr_t'(REGION0_BASE)) begin
-      return {1'b1, WIDE_ID_W'(REGION0_ID)};
-    end
-    id = WIDE_ID_W'(addr >> stride_log);
-    return {(id < WIDE_ID_W'(REGION0_ID)), id};
-  endfunction
-
-  // Decoded write strobes
-  always_ff @(posedge i_clk) begin
-    logic [WIDE_ID_W:0] decoded[3];
-    decoded[0] = strobe_id(i_arr_wr_addr, stride_log_r);
-    decoded[1] = strobe_id(i_alu_wr_addr[0], stride_log_r);
-    decoded[2] = strobe_id(i_alu_wr_addr[1], stride_log_r);
-    if (!i_rst_n) begin
-      wr_vld_r <= '0;
-      for (int index = 0; index < 3; index++) begin
-        wr_id_r[index] <= '0;
-      end
-    end else begin
-      wr_vld_r[0] <= i_arr_wr_valid && decoded[0][WIDE_ID_W];
-      wr_vld_r[1] <= i_alu_wr_valid[0] && decoded[1][WIDE_ID_W];
-      wr_vld_r[2] <= i_alu_wr_valid[1] && decoded[2][WIDE_ID_W];
-      for (int index = 0; index < 3; index++) begin
-        wr_id_r[index] <= decoded[index][ID_W-1:0];
-      end
-    end
-  end
-
-  // Per-register word counts
   logic dst_set;
   logic train_two_fire;
-  stream_e dst_stream;
+  uc_stream_e dst_stream;
   assign dst_set = x_fire && x_r.dst_valid;
 
   // A train of two writes each result one word every two slots, so its
@@ -913,95 +645,39 @@ module ipk_seq
     end
   end
 
-  always_comb begin
-    for (int index = 0; index < NUM_REGS; index++) begin
-      ready_vec[index] = !pend_r[index];
-      case (stream_r[index])
-        STREAM_ONE: early_vec[index] = count_r[index] >= tgt_t'(EARLY_WORDS);
-        STREAM_TWO:
-        early_vec[index] = count_r[index] >= (target_r[index] >> 1) + tgt_t'(EARLY_WORDS);
-        default: early_vec[index] = 1'b0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == ST_SETUP)) begin
-      for (int index = 0; index < NUM_REGS; index++) begin
-        pend_r[index]   <= 1'b0;
-        stream_r[index] <= STREAM_NONE;
-        count_r[index]  <= '0;
-        target_r[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < NUM_REGS; index++) begin
-        tgt_t count_next;
-        count_next = count_r[index];
-        for (int port = 0; port < 3; port++) begin
-          if (wr_vld_r[port] && (wr_id_r[port] == reg_id_t'(index))) begin
-            count_next = count_next + tgt_t'(1);
-          end
-        end
-        if (dst_set && (x_r.dst_id == reg_id_t'(index))) begin
-          pend_r[index]   <= (x_r.dst_words != '0);
-          stream_r[index] <= dst_stream;
-          count_r[index]  <= '0;
-          target_r[index] <= x_r.dst_words;
-        end else begin
-          count_r[index] <= count_next;
-          if (count_next >= target_r[index]) begin
-            pend_r[index] <= 1'b0;
-          end
-          if (train_two_fire && (train_dst0_r == reg_id_t'(index))) begin
-            stream_r[index] <= STREAM_TWO;
-          end
-        end
-      end
-    end
-  end
-
-  // Registers read by issued work, for write-after-read across units
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == ST_SETUP)) begin
-      rd_arr_r <= '0;
-      rd_alu_r <= '0;
-    end else begin
-      if (o_mont_valid && i_mont_ready) begin
-        rd_arr_r <= rd_arr_r | x_r.src_mask | train_mask_r;
-      end else if (mont_quiet) begin
-        rd_arr_r <= '0;
-      end
-      if (o_alu_valid && i_alu_ready) begin
-        rd_alu_r <= rd_alu_r | x_r.src_mask;
-      end else if (alu_quiet) begin
-        rd_alu_r <= '0;
-      end
-    end
-  end
+  ipk_seq_sb #(
+      .EARLY_WORDS(EARLY_WORDS)
+  ) u_sb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (state_r == ST_SETUP),
+      .i_stride_log    (stride_log_r),
+      .i_arr_wr_valid  (i_arr_wr_valid),
+      .i_arr_wr_addr   (i_arr_wr_addr),
+      .i_alu_wr_valid  (i_alu_wr_valid),
+      .i_alu_wr_addr   (i_alu_wr_addr),
+      .i_set           (dst_set),
+      .i_set_id        (x_r.dst_id),
+      .i_set_words     (x_r.dst_words),
+      .i_set_stream    (dst_stream),
+      .i_two_fire      (train_two_fire),
+      .i_two_id        (train_dst0_r),
+      .i_mont_read     (o_mont_valid && i_mont_ready),
+      .i_mont_read_mask(x_r.src_mask | train_mask_r),
+      .i_alu_read      (o_alu_valid && i_alu_ready),
+      .i_alu_read_mask (x_r.src_mask),
+      .i_mont_quiet    (mont_quiet),
+      .i_alu_quiet     (alu_quiet),
+      .o_ready         (ready_vec),
+      .o_early         (early_vec),
+      .o_rd_arr        (rd_arr_r),
+      .o_rd_alu        (rd_alu_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [NUM_REGS-1:0] pend_r_vec;
-  always_comb begin
-    for (int index = 0; index < NUM_REGS; index++) begin
-      pend_r_vec[index] = pend_r[index];
-    end
-  end
-
-  logic [NUM_REGS-1:0] strobe_hit;
-  always_comb begin
-    for (int index = 0; index < NUM_REGS; index++) begin
-      strobe_hit[index] = 1'b0;
-      for (int port = 0; port < 3; port++) begin
-        if (wr_vld_r[port] && (wr_id_r[port] == reg_id_t'(index))) begin
-          strobe_hit[index] = 1'b1;
-        end
-      end
-    end
-  end
-
   a_alu_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alu_valid && !i_alu_ready |=> o_alu_valid && $stable(
@@ -1020,12 +696,12 @@ module ipk_seq
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE)
   else $error("sequencer %0d started while busy", THREAD_ID);
-  a_strobe_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || state_r == ST_SETUP)
-    (strobe_hit & ~pend_r_vec) == '0);
   a_stack_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctrl_fire && (ctrl_op == CT_CALL) |-> sp_r != SP_W'(STACK_DEPTH - 1));
+    ctrl_fire && (ctrl_op == CT_CALL) |-> sp_r != (SP_W + 1)'(STACK_DEPTH));
+  a_stack_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrl_fire && (ctrl_op == CT_RET) |-> sp_r != '0);
   a_setup_params :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_RUN |-> (s_r >= 7'd2) && (s_r <= 7'(MAX_WORDS)));

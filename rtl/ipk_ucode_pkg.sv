@@ -51,7 +51,8 @@ package ipk_ucode_pkg;
     CT_LDWIN  = 5'd13,
     CT_LDSWAP = 5'd14,
     CT_WAIT   = 5'd15,
-    CT_JELE   = 5'd16
+    CT_JELE   = 5'd16,
+    CT_LDSEFF = 5'd17
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
@@ -60,21 +61,21 @@ package ipk_ucode_pkg;
     CS_NWIN_E = 3'd1,
     CS_NWIN_X = 3'd2,
     CS_DBL    = 3'd3,
-    CS_SQR    = 3'd4,
-    CS_DBL_Z  = 3'd5
+    CS_SQR    = 3'd4
   } uc_count_src_e;
 
   // Word counts of an operation
   typedef enum logic [3:0] {
-    WL_S   = 4'd0,
-    WL_S1  = 4'd1,
-    WL_S2  = 4'd2,
-    WL_S3  = 4'd3,
-    WL_EW  = 4'd4,
-    WL_XW  = 4'd5,
+    WL_S = 4'd0,
+    WL_S1 = 4'd1,
+    WL_S2 = 4'd2,
+    WL_S3 = 4'd3,
+    WL_EW = 4'd4,
+    WL_XW = 4'd5,
     WL_ONE = 4'd6,
     WL_TWO = 4'd7,
-    WL_IMM = 4'd8
+    WL_IMM = 4'd8,
+    WL_SEFF = 4'd9
   } uc_len_e;
 
   // ---------------------------------------------------------------------------
@@ -90,7 +91,7 @@ package ipk_ucode_pkg;
   typedef enum logic [1:0] {
     OFS_ZERO = 2'd0,
     OFS_SM1  = 2'd1,
-    OFS_S3   = 2'd2,
+    OFS_E1   = 2'd2,
     OFS_S2   = 2'd3
   } uc_offset_e;
 
@@ -141,5 +142,44 @@ package ipk_ucode_pkg;
   } uc_instr_t;
 
   localparam int unsigned UC_W = $bits(uc_instr_t);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer internals
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SB_WORDS_W = 8;
+  localparam int unsigned WIN_W = 3;
+
+  typedef logic [NUM_REGS-1:0] uc_reg_mask_t;
+  typedef logic [REG_ID_W-1:0] uc_reg_id_t;
+  typedef logic [SB_WORDS_W-1:0] uc_words_t;
+  typedef logic [COUNTER_W-1:0] uc_count_t;
+
+  // How the last writer of a register streams its result
+  typedef enum logic [1:0] {
+    STREAM_NONE,
+    STREAM_ONE,
+    STREAM_TWO
+  } uc_stream_e;
+
+  // Decoded instruction held for issue
+  typedef struct packed {
+    uc_class_e        cls;
+    logic [4:0]       op;
+    logic [AUX_W-1:0] aux;
+    logic [UC_AW-1:0] pc;
+    logic [UC_AW-1:0] target;
+    logic [IMM_W-1:0] imm;
+    ipk_pkg::wcount_t words;
+    ipk_pkg::wcount_t rows;
+    ipk_pkg::opaddr_t a_addr;
+    ipk_pkg::opaddr_t b_addr;
+    ipk_pkg::opaddr_t c_addr;
+    ipk_pkg::opaddr_t d_addr;
+    logic [2:0]       width;
+    uc_reg_mask_t     src_mask;
+    logic             dst_valid;
+    uc_reg_id_t       dst_id;
+    uc_words_t        dst_words;
+  } uc_issue_t;
 
 endpackage

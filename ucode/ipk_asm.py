@@ -39,9 +39,8 @@ CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
 CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
-            "jele": 16}
-COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
-             "dbl_z": 5}
+            "jele": 16, "ldseff": 17}
+COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
@@ -56,10 +55,11 @@ STATUS = {"OK": 0x00, "EVEN_MODULUS": 0x01, "OPERAND_RANGE": 0x02,
           "INVALID_POINT": 0x03, "SCALAR_RANGE": 0x04, "VERIFY_FAIL": 0x05,
           "SIG_ZERO": 0x06, "FAULT": 0x07, "UNSUPPORTED": 0x08}
 
-LEN = {"S": 0, "S1": 1, "S2": 2, "S3": 3, "EW": 4, "XW": 5, "1": 6, "2": 7}
+LEN = {"S": 0, "S1": 1, "S2": 2, "S3": 3, "EW": 4, "XW": 5, "1": 6, "2": 7,
+       "SEFF": 9}
 LEN_IMM = 8
 AMODE = {"direct": 0, "window": 1, "pair": 2, "region": 3}
-OFFSET = {"": 0, "SM1": 1, "S3": 2, "S2": 3}
+OFFSET = {"": 0, "SM1": 1, "E1": 2, "S2": 3}
 
 
 class AsmError(Exception):
@@ -469,8 +469,7 @@ def derived(s, e_bytes):
     odd = (s + 6) >> v2
     return {"S": s, "S1": s + 1, "S2": s + 2, "S3": s + 3, "EW": ew,
             "XW": xw, "1": 1, "2": 2, "nbits_e": nbits_e, "nbits_x": nbits_x,
-            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1),
-            "dbl_z": 64 * s + (odd << (v2 & 1))}
+            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1), "SEFF": s}
 
 
 def array_rows_cycles(op, rows, words):
@@ -547,7 +546,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             return max(min(table.get(i, 0), ready.get(i, 0)) for i in ids)
 
         if mnem in CTRL_OPS:
-            if mnem in ("jf", "jnf", "ldwin", "ldswap"):
+            if mnem in ("jf", "jnf", "ldwin", "ldswap", "ldseff"):
                 t = max(t, alu_idle + 3)
             if mnem == "wait":
                 t = max(t, alu_idle + 3, array_done + 3)
@@ -568,8 +567,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 if e_bytes <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
-                # Flags mark the exceptional case: an input error, or a
-                # modulus with a zero top word
+                # Flags mark an input error in the programs
                 if error:
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":

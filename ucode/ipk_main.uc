@@ -160,31 +160,26 @@ range_error:
 ; -----------------------------------------------------------------------------
 ; Modulus constants
 ; -----------------------------------------------------------------------------
-; R^2 starts from 2^(64(s-1)), which is below N when the top word of N is
-; not zero. The doublings and s-row squarings are counted so that the
-; exponent ends at 2 x 64(s+3). A modulus with a zero top word starts from 1
-; and takes 64(s-1) more doublings.
+; R^2 starts from 2^(64(e-1)), e the word count of the modulus without its
+; leading zero words, which is below N. The doublings and e-row squarings are
+; counted so that the exponent ends at 2 x 64(s+3).
 prep:
         setw    d=ONE imm=1 len=1
         n0      d=N0 a=N len=2
         mul     d=NH a=N0 b=N rows=2 len=S
         mload   a=NH b=N0 mod=0 len=S2
         mload   a=N b=N0 mod=1 len=S
-        iszero  a=N+SM1 len=1
-        jf      prep_short
-        setw    d=ACC0+SM1 imm=1 len=1
+        bitlen  a=N len=S
+        ldseff
+        setw    d=ACC0+E1 imm=1 len=1
         ldc     c1 dbl
-        jmp     prep_dbl
-prep_short:
-        setw    d=ACC0 imm=1 len=1
-        ldc     c1 dbl_z
 prep_dbl:
         moddbl  d=ACC0 a=ACC0 c=N len=S
         djnz    c1 prep_dbl
         ldc     c1 sqr
 prep_sqr:
-        mmx     d=ACC1 a=ACC0 b=ACC0 rows=S
-        mmx     d=ACC0 a=ACC1 b=ACC1 rows=S
+        mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF
+        mmx     d=ACC0 a=ACC1 b=ACC1 rows=SEFF
         djnz    c1 prep_sqr
         copy    d=R2 a=ACC0 len=S3
         ret

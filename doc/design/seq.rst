@@ -16,6 +16,12 @@ have been written and its destination is free. No control decision depends on
 a secret. A secret only selects a window-table entry or one register of a pair,
 and the scoreboard then waits on every register the selection could reach.
 
+The sequencer is built from four modules. ``ipk_seq`` holds the fetch, the
+issue stage and the control registers. ``ipk_seq_decode`` decodes an
+instruction into addresses, word counts and scoreboard masks,
+``ipk_seq_sb`` holds the scoreboard and ``ipk_seq_count`` computes the public
+counts of a job at its start.
+
 The ROM is a constant table produced by the microcode assembler
 (``ucode/ipk_asm.py``) from ``ucode/ipk_main.uc``. The assembler also allocates
 the registers and their start banks and computes each program's static cycle
@@ -131,10 +137,11 @@ target    10     jump target
 ========  =====  ============================================================
 
 Word counts select s, s+1, s+2, s+3, EW = ceil(E/8), XW = max(EW, s+1) + 1,
-1, 2 or the immediate.
+e, 1, 2 or the immediate.
 
 An operand holds a used bit, a mode, a register id (6 bits), a start bank and
-an offset of 0, s-1, s+2 or s+3 words. The modes are listed below.
+an offset of 0, s-1, s+2 or e-1 words, where e is the modulus' own word count
+(below). The modes are listed below.
 
 ========  ==========================================================  ===========
 Mode      Address                                                     Waits on
@@ -145,8 +152,8 @@ PAIR      (id xor swap) x stride + bank, id even                      id and id 
 REGION    region base + bank (ids 62 and 63)                          the region
 ========  ==========================================================  ===========
 
-The control operations are listed below. JF, JNF, LDWIN and LDSWAP wait until
-the ALU lane is quiet, and WAIT until both units are.
+The control operations are listed below. JF, JNF, LDWIN, LDSWAP and LDSEFF wait
+until the ALU lane is quiet, and WAIT until both units are.
 
 =========  ====================================================================
 Op         Action
@@ -164,6 +171,7 @@ LDPOS      set the bit position to w x (windows - 1)
 DECPOS     subtract w from the bit position
 LDWIN      take the window value from the ALU extract value
 LDSWAP     take the swap bit from the ALU flag
+LDSEFF     set e = ceil(b/64) from the ALU extract value b (BITLEN)
 WAIT       wait for both units
 =========  ====================================================================
 
@@ -180,7 +188,7 @@ DBL        64 + o x 2^(v mod 2), doublings of the R^2 derivation
 SQR        3 + floor(v / 2), pairs of squarings of the R^2 derivation
 =========  ====================================================================
 
-Here s + 6 = o x 2^v with o odd. The window counts use a reciprocal multiply
+Here 2s + 6 - e = o x 2^v with o odd, and e is s until LDSEFF sets it. The window counts use a reciprocal multiply
 that is exact for every count below 2^13.
 
 An ALU instruction may take its EXT width from w and its immediate from the
@@ -286,8 +294,8 @@ Address   Label     Job
 83        check_n   EVEN_MODULUS when bit 0 of N is clear
 86        check_bc  OPERAND_RANGE unless B < N and C < N
 93        prep      n0', N^, both modulus entries, R^2
-108       expo_e    fixed-window exponentiation by the public exponent
-128       expo_x    fixed-window exponentiation by the blinded exponent
+110       expo_e    fixed-window exponentiation by the public exponent
+130       expo_x    fixed-window exponentiation by the blinded exponent
 ========  ========  ==========================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
@@ -299,10 +307,12 @@ Modulus constants
 
 The prep routine derives n0' with ALU N0, N^ = n0' x N with a two-row MUL, and
 loads N^ into modulus entry 0 (for MM) and N with n0' into entry 1 (for MMX).
-R^2 mod N, with R = 2^(64(s+3)), starts from 2^(64(s-1)), which is below N. DBL
-modular doublings take it to 2^(64s+d) and 2 x SQR s-row MMX squarings then
-double d each time, with d x 2^(2 x SQR) = 64(s+6), so the exponent ends at
-2 x 64(s+3). For s = 16 this is 86 doublings and 6 squarings.
+R^2 mod N, with R = 2^(64(s+3)), is built at the modulus' own word count
+e = ceil(b/64), b the bit length of N from BITLEN, because the interface allows
+leading zero bytes. It starts from 2^(64(e-1)), which is below N. DBL modular
+doublings take it to 2^(64e+d), and 2 x SQR e-row MMX squarings then double d
+each time, with d x 2^(2 x SQR) = 64(2s+6-e), so the exponent ends at
+2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings.
 
 Exponentiation
 --------------
@@ -340,20 +350,21 @@ measured on the real array, ALU lane and operand memory by the core testbench.
 =========  ===  =====  ========  =========  ========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  ========
-MODEXP     32   3      48        19,909     19,692
-MODEXP     16   3      48        10,945     10,690
-MODEXP     32   256    2,500     605,937    not run
-DH         16   32     1,350     197,009    195,457
-DH         32   256    2,580     624,827    622,087 (E = 32, same trace)
-DH         64   512    5,231     3,672,797  not run by default
-MODMUL     32   256    9         10,653     10,539
-MODRED     32   512    12        13,069     12,754
+MODEXP     32   3      48        19,934     19,797
+MODEXP     16   3      48        10,962     10,789
+MODEXP     32   256    2,500     605,962    not run
+DH         16   32     1,350     197,026    198,156
+DH         32   256    2,580     624,852    627,252
+DH         64   512    5,231     3,672,838  not run
+MODMUL     32   256    9         10,678     10,568
+MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
-and a 2048-bit DH with a 256-byte exponent about 625,000 cycles, of which
-about 240 cycles per dependent MM are the array's latency. The full table for
+and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
+about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
+ran only on the behavioral models (3,683,000 cycles). The full table for
 all sizes is written by the assembler to ``build/seq/schedule.txt``.
 
 Assembler
@@ -378,8 +389,9 @@ Verification
 ============
 
 ``make test-seq`` runs the benches below with vector seed 7 and simulator seed
-1, about 80 seconds in all. ``LONG=1`` adds s = 64 and the 2048-bit DH with a
-256-byte exponent. Expected results come from Python integers
+1, about a minute on an idle machine. The core bench leaves out the 2048-bit
+DH pair by default. ``LONG=1`` adds s = 64 and a 256-byte exponent for the
+2048-bit DH. Expected results come from Python integers
 (``dv/seq/gen_vectors.py``). Every job runs as a pair with equal public inputs
 on two sequencers started in the same cycle, and the pair must end with equal
 execute counts.
@@ -423,16 +435,23 @@ The cases are listed below.
    * - DH
      - random prime p and exponent, exponents 0 and 1, bases 0, 1 and p-1,
        and a 2048-bit pair with different exponents
+   * - Short moduli
+     - a zero top word and a 17-byte modulus in a longer field, for MODMUL,
+       MODEXP, MODRED and DH (DH up to s = 4, all with ``LONG=1``)
    * - Errors
      - even modulus (MODEXP, MODMUL), base = N, b = N+1, opcode MODINV
    * - Abort
      - abort during set-up, during a service, with the ALU busy and with the
        array busy; acknowledge, quiet units and no later issue required
    * - Features
-     - 2- and 4-operation MM and MMX trains, a pair selected by bit 0 of an
-       entropy word, both values of the bit within one pair
+     - 2- and 4-operation MM and MMX trains feeding consumers of one and two
+       operations, and a pair selected by bit 0 of an entropy word whose
+       second register is still being written at the read, with both values
+       of the bit within one pair
 
 The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
-both benches also build with Verilator ``--binary --timing --assert``. Not
+both benches also build with Verilator ``--binary --timing --assert``. The
+behavioral bench also passed once with every register of the sequencer
+started from random values. Not
 covered: SYS_KEY, the HALVE, CSUB, SUBADD and BITLEN operations (no program
 uses them), and abort in the core bench, whose thread model has no abort.

@@ -289,18 +289,17 @@ def build(rng, long_run, core=False):
             pairs.append(dh_pair(rng, n_bytes, e_bytes, base=1))
 
         # Moduli with leading zero bytes: a zero top word, and a 17-byte
-        # modulus in a longer field. Their constants take 64(s-1) more
-        # doublings, so the larger sizes run with LONG only.
+        # modulus in a longer field
         for short in sorted({9, n_bytes - 17} - {0}):
             if short < 0 or short >= n_bytes - 1:
-                continue
-            if s > 4 and not long_run:
                 continue
             pairs.append(binary_pair(rng, "MODMUL", n_bytes, short=short))
             pairs.append(modexp_pair(rng, n_bytes, 3, short=short))
             pairs.append(modred_pair(rng, n_bytes, min(2 * n_bytes, MAX_BYTES),
                                      short=short))
-            pairs.append(dh_pair(rng, n_bytes, min(n_bytes, 32), short=short))
+            if s <= 4 or long_run:
+                pairs.append(dh_pair(rng, n_bytes, min(n_bytes, 32),
+                                     short=short))
 
         # Input checks
         pairs.append(modexp_pair(rng, n_bytes, 3, even=True))

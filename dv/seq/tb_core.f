@@ -4,6 +4,9 @@ rtl/ipk_mont_pkg.sv
 rtl/ipk_ucode_pkg.sv
 rtl/ipk_ram_sp.sv
 rtl/ipk_ucode_rom.sv
+rtl/ipk_seq_count.sv
+rtl/ipk_seq_decode.sv
+rtl/ipk_seq_sb.sv
 rtl/ipk_seq.sv
 rtl/ipk_mul64.sv
 rtl/ipk_mont_pe.sv
