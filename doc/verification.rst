@@ -163,6 +163,10 @@ comment. The commands are listed below.
    * - ``CHECK_WRITTEN_BEFORE addr addr``
      - the 16-byte line of the first address was last written before that of
        the second
+   * - ``CHECK_LATENCY_WITHIN cycles``
+     - no read burst of the test waited longer than this from its address
+       to its first beat, so the bus kept within the budget. The bench prints
+       the longest wait of every test
    * - ``CHECK_IRQ mask value``
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
@@ -296,7 +300,7 @@ tests are listed below with their seeds.
      - 123
      - DH at 256 bits with three random bases and exponents, the other thread
        idle and then busy, and two more with the entropy source stalled, both
-       counts equal over all eight, no overrun
+       counts equal over all eight, read latency within BUS_BUDGET, no overrun
    * - mm_rate
      - 124
      - Montgomery product time at 512 bits with both threads busy, printed

@@ -936,6 +936,7 @@ def test_dh_timing(script, bits, keys):
         script.ack(0)
         members += 1
     script.emit("EXPECT_EQUAL_COUNTS", group, members)
+    script.emit("CHECK_LATENCY_WITHIN", m.BUS_BUDGET_RESET)
     script.host_rd(m.REG_OVERRUN0)
     script.host_rd(m.REG_OVERRUN1)
 

@@ -43,6 +43,7 @@ module ipk_tb_axi_mem #(
     int         len;
     int         beat;
     addr_t      ready_at;
+    addr_t      accepted;
   } burst_t;
 
   typedef struct {
@@ -78,6 +79,7 @@ module ipk_tb_axi_mem #(
   addr_t        cycle;
   int unsigned  protocol_errors;
   int unsigned  error_overlap;
+  addr_t        latency_max;
 
   burst_t       reads        [$];
   burst_t       writes       [$];
@@ -95,6 +97,7 @@ module ipk_tb_axi_mem #(
     write_count     = 0;
     protocol_errors = 0;
     error_overlap   = 0;
+    latency_max     = 0;
     current         = -1;
     presented       = -1;
     write_resp      = 2'b00;
@@ -239,6 +242,7 @@ module ipk_tb_axi_mem #(
         burst.len      = int'(i_arlen);
         burst.beat     = 0;
         burst.ready_at = cycle + READ_LATENCY - 1;
+        burst.accepted = cycle;
         reads.push_back(burst);
         if (reads.size() > MAX_READS) begin
           $display("[%0t] axi: %0d reads outstanding", $time, reads.size());
@@ -272,6 +276,9 @@ module ipk_tb_axi_mem #(
           for (int lane = 0; lane < 16; lane++)
             o_rdata[8*lane+:8] <= (resp == 2'b00) ? peek(line + addr_t'(lane)) : 8'hEE;
           line_read[line] = 1'b1;
+          // Latency from the address handshake to the edge that takes the first beat
+          if (reads[choice].beat == 0 && cycle + 1 - reads[choice].accepted > latency_max)
+            latency_max = cycle + 1 - reads[choice].accepted;
           if (resp != 2'b00 && thread_reads(reads[choice].id[2]) - 1 > error_overlap)
             error_overlap = thread_reads(reads[choice].id[2]) - 1;
           o_rvalid  <= 1'b1;
@@ -294,6 +301,7 @@ module ipk_tb_axi_mem #(
         burst.len      = int'(i_awlen);
         burst.beat     = 0;
         burst.ready_at = 0;
+        burst.accepted = cycle;
         writes.push_back(burst);
       end
       o_awready <= !stall();
