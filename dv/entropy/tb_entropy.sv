@@ -15,7 +15,9 @@ module tb_entropy;
   int unsigned rng_state;
   int unsigned passed;
   int unsigned failed;
+  string       case_name;
   int unsigned mismatches;
+  int unsigned reused;
 
   initial begin
     clk = 1'b0;
@@ -26,6 +28,7 @@ module tb_entropy;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
       $display("watchdog expired at cycle %0d", cycle);
+      $display("FAIL %s (watchdog)", case_name);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
     end
@@ -38,12 +41,38 @@ module tb_entropy;
     return rng_state;
   endfunction
 
+  // A case passes when none of its checks fails and the model agreed on every
+  // cycle of it. Failed checks are printed as errors, cases as PASS or FAIL.
+  int unsigned check_errors;
+  int unsigned case_errors_at_start;
+  int unsigned case_mismatches_at_start;
+  int unsigned case_reused_at_start;
+
   task automatic check(input bit condition, input string what);
-    if (condition) begin
+    if (!condition) begin
+      check_errors++;
+      $display("  error [cycle %0d] %s", cycle, what);
+    end
+  endtask
+
+  task automatic begin_case(input string name);
+    case_name                = name;
+    case_errors_at_start     = check_errors;
+    case_mismatches_at_start = mismatches;
+    case_reused_at_start     = reused;
+  endtask
+
+  task automatic end_case();
+    check(mismatches == case_mismatches_at_start, $sformatf(
+          "%0d cycle mismatches against the model", mismatches - case_mismatches_at_start));
+    check(reused == case_reused_at_start, $sformatf(
+          "%0d words handed out twice", reused - case_reused_at_start));
+    if (check_errors == case_errors_at_start) begin
       passed++;
+      $display("PASS %s", case_name);
     end else begin
       failed++;
-      $display("FAIL [cycle %0d] %s", cycle, what);
+      $display("FAIL %s", case_name);
     end
   endtask
 
@@ -80,7 +109,6 @@ module tb_entropy;
   int unsigned kept          [NUM_THREADS];
   int unsigned dropped;
   bit          used          [logic         [63:0]];
-  int unsigned reused;
   int unsigned valid_pct;
   int unsigned pop_pct;
   bit          pop_when_idle;
@@ -168,6 +196,8 @@ module tb_entropy;
     cycle         = 0;
     passed        = 0;
     failed        = 0;
+    check_errors  = 0;
+    case_name     = "reset";
     mismatches    = 0;
     reused        = 0;
     next_word     = 0;
@@ -181,60 +211,68 @@ module tb_entropy;
     pop_pct       = 0;
     pop_when_idle = 1'b0;
     reset_counts();
+
+    begin_case("ready low in reset");
     run_cycles(4);
-    check(!ent_ready, "ready low in reset");
+    check(!ent_ready, "ready high in reset");
     rst_n = 1'b1;
+    end_case();
 
-    // Both idle: fill both pools, then drop
+    begin_case("both idle: words alternate, fill both pools, then drop");
     run_cycles(40);
-    check(pool_full == '0, "pools not full after 40 cycles");
+    check(pool_full == '0, "pools full after 40 cycles");
     run_cycles(60);
-    check(pool_full == '1, "both pools full");
-    check(kept[0] == POOL_WORDS && kept[1] == POOL_WORDS, "each pool kept exactly its size");
-    check(dropped == offered - 2 * POOL_WORDS, "words beyond full dropped");
+    check(pool_full == '1, "pools not full after 100 cycles");
+    check(kept[0] == POOL_WORDS && kept[1] == POOL_WORDS, "a pool kept more or less than its size");
+    check(dropped == offered - 2 * POOL_WORDS, "words beyond full not dropped");
+    end_case();
 
-    // Thread 0 busy and drawing: its words are dropped, the alternation holds
+    begin_case("busy thread: its words dropped, the other pool kept full");
     reset_counts();
     thread_idle = 2'b10;
     pop_pct     = 60;
     run_cycles(200);
-    check(kept[0] == 0, "busy thread's pool not refilled");
-    check(pool_full[1], "idle thread's pool stays full");
+    check(kept[0] == 0, "busy thread's pool refilled");
+    check(pool_full[1], "idle thread's pool not full");
+    end_case();
 
-    // Thread 0 idle again, thread 1 drawing
+    begin_case("idle again: the drawn pool refills");
     thread_idle = 2'b01;
     run_cycles(400);
-    check(kept[0] > 0, "idle pool refilled");
+    check(kept[0] > 0, "idle pool not refilled");
+    end_case();
 
-    // Sparse input, pops and pushes meeting in one cycle
+    begin_case("sparse input with pops and pushes in one cycle");
     thread_idle   = 2'b11;
     pop_when_idle = 1'b1;
     valid_pct     = 30;
     pop_pct       = 20;
     run_cycles(3000);
     pop_when_idle = 1'b0;
+    end_case();
 
-    // Reset mid-traffic empties both pools
+    begin_case("reset under traffic empties both pools");
     rst_n = 1'b0;
     run_cycles(2);
-    check(!ent_ready, "ready low in reset under traffic");
+    check(!ent_ready, "ready high in reset under traffic");
     rst_n   = 1'b1;
     pop_pct = 0;
     run_cycles(1);
-    check(pool_full == '0 && pool_word[0] == '0 && pool_word[1] == '0, "pools empty after reset");
+    check(pool_full == '0 && pool_word[0] == '0 && pool_word[1] == '0,
+          "pools not empty after reset");
     valid_pct = 100;
     run_cycles(200);
-    check(pool_full == '1, "pools refilled after reset");
+    check(pool_full == '1, "pools not refilled after reset");
+    end_case();
 
-    // Drain both completely
+    begin_case("drain: every word handed out once");
     thread_idle = 2'b00;
     pop_pct     = 100;
     run_cycles(200);
-    check(pool_full == '0 && pool_word[0] == '0 && pool_word[1] == '0, "pools drained");
+    check(pool_full == '0 && pool_word[0] == '0 && pool_word[1] == '0, "pools not drained");
+    check(used.num() > 2 * POOL_WORDS, $sformatf("only %0d distinct words drawn", used.num()));
+    end_case();
 
-    check(mismatches == 0, $sformatf("%0d cycle mismatches against the model", mismatches));
-    check(reused == 0, $sformatf("%0d words handed out twice", reused));
-    check(used.num() > 2 * POOL_WORDS, $sformatf("%0d distinct words drawn", used.num()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "entropy testbench failed");

@@ -7,4 +7,3 @@ UNIT_TESTS += test-entropy
 test-entropy:
 	mkdir -p $(BUILD)/entropy
 	$(call sim_run,dv/entropy/tb_entropy.f,tb_entropy,$(SEED),$(BUILD)/entropy/sim.log,)
-	@grep "^[0-9]* passed, [0-9]* failed" $(BUILD)/entropy/sim.log

@@ -34,6 +34,7 @@ module tb_thread;
   int unsigned        rng_state;
   int unsigned        passed;
   int unsigned        failed;
+  string              case_name;
   int unsigned        random_jobs;
   logic        [63:0] src_base;
   logic        [63:0] dst_base;
@@ -47,6 +48,7 @@ module tb_thread;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
       $display("watchdog expired at cycle %0d", cycle);
+      $display("FAIL %s (watchdog)", case_name);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
     end
@@ -81,12 +83,30 @@ module tb_thread;
     return low + (rnd() % (high - low + 1));
   endfunction
 
+  // A case passes when none of its checks fails. Failed checks are printed as
+  // errors, and cases as PASS or FAIL lines with their names.
+  int unsigned check_errors;
+  int unsigned case_errors_at_start;
+
   task automatic check(input bit condition, input string what);
-    if (condition) begin
+    if (!condition) begin
+      check_errors++;
+      $display("  error [cycle %0d] %s", cycle, what);
+    end
+  endtask
+
+  task automatic begin_case(input string name);
+    case_name            = name;
+    case_errors_at_start = check_errors;
+  endtask
+
+  task automatic end_case();
+    if (check_errors == case_errors_at_start) begin
       passed++;
+      $display("PASS %s", case_name);
     end else begin
       failed++;
-      $display("FAIL [cycle %0d] %s", cycle, what);
+      $display("FAIL %s", case_name);
     end
   endtask
 
@@ -1080,8 +1100,12 @@ module tb_thread;
             ));
     end
     check(overrun == base_overrun, "deadline: no overrun below the budget");
+  endtask
 
-    // Latency just below the budget, largest operand
+  // Latency just below the budget, largest operand
+  task automatic test_deadline_edge();
+    job_done_t   result;
+    int unsigned base_overrun;
     default_models();
     tp_busy_pct  = 0;
     rd_lat_min   = BUDGET - 1;
@@ -1094,8 +1118,12 @@ module tb_thread;
           BUDGET,
           overrun - base_overrun
           ));
+  endtask
 
-    // Above the budget
+  // Above the budget
+  task automatic test_deadline_over();
+    job_done_t   result;
+    int unsigned base_overrun;
     default_models();
     tp_busy_pct  = 0;
     rd_lat_min   = 200;
@@ -1843,6 +1871,7 @@ module tb_thread;
     end
     default_models();
     foreach (cases[i]) begin
+      begin_case($sformatf("malformed: %s", cases[i].name));
       reset_observations();
       write_desc(cases[i].opcode, cases[i].flags, 3'd0, cases[i].n_bytes, cases[i].e_bytes,
                  cases[i].reserved0, cases[i].reserved_word);
@@ -1860,6 +1889,7 @@ module tb_thread;
           ));
       check(result.total_cycles == fetch_deadline() + 2, $sformatf(
             "malformed %s: total %0d", cases[i].name, result.total_cycles));
+      end_case();
     end
   endtask
 
@@ -1885,6 +1915,7 @@ module tb_thread;
     script.push_back(step(SYS_EXEC, LEN_N, 0));
     script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_UNSUPPORTED));
     foreach (cases[i]) begin
+      begin_case($sformatf("well formed: %s", cases[i].name));
       reset_observations();
       write_desc(cases[i].opcode, cases[i].flags, 3'd0, cases[i].n_bytes, cases[i].e_bytes);
       grant_job(60 + i, 16'h1234);
@@ -1895,6 +1926,7 @@ module tb_thread;
           seen_params.words == wcount_t'((cases[i].n_bytes + 7) / 8 < 2 ? 2 :
                                            (cases[i].n_bytes + 7) / 8),
           $sformatf("well formed %s: words %0d", cases[i].name, seen_params.words));
+      end_case();
     end
   endtask
 
@@ -1957,6 +1989,8 @@ module tb_thread;
     if (!$value$plusargs("jobs=%d", random_jobs)) random_jobs = 12;
     cycle            = 0;
     passed           = 0;
+    check_errors     = 0;
+    case_name        = "reset";
     failed           = 0;
     rst_n            = 1'b0;
     job_grant_valid  = 1'b0;
@@ -1982,33 +2016,84 @@ module tb_thread;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
+    begin_case("request only with a full pool, no clear and no sweep");
     check(!job_req, "no request straight after reset");
-
     test_request_gating();
+    end_case();
+
+    begin_case("MODEXP-shaped job: data, record and counts");
     test_modexp();
+    end_case();
+    begin_case("deadline: equal counts at read latencies up to 64");
     test_deadlines();
-    test_read_error_fetch();
-    test_read_error_load();
-    test_parity();
-    test_write_error();
-    test_job_error();
-    test_slot_key();
-    test_key_refused_in_load();
+    end_case();
+    begin_case("deadline: 512-byte operand at read latency B - 1");
+    test_deadline_edge();
+    end_case();
+    begin_case("deadline: overrun count above the budget");
+    test_deadline_over();
+    end_case();
+    begin_case("deadline: two 32-word key reads");
     test_long_key_read();
+    end_case();
+    begin_case("read error on the descriptor");
+    test_read_error_fetch();
+    end_case();
+    begin_case("read error on an operand");
+    test_read_error_load();
+    end_case();
+    begin_case("parity error in execute and in the staging read");
+    test_parity();
+    end_case();
+    begin_case("write error");
+    test_write_error();
+    end_case();
+    begin_case("job error status from the program");
+    test_job_error();
+    end_case();
+    begin_case("slot key: probe, key words, two results and refusals");
+    test_slot_key();
+    end_case();
+    begin_case("slot key refused during load");
+    test_key_refused_in_load();
+    end_case();
+    begin_case("staging parity, pool overdraw, result limits, parity in store");
     test_stage_faults();
+    end_case();
+    begin_case("write error on the first of two results");
     test_write_error_first_of_two();
+    end_case();
+    begin_case("half-length operands and source offsets");
     test_half_loads();
+    end_case();
+    begin_case("program without results");
     test_no_result();
+    end_case();
+    begin_case("parity errors inside requests");
     test_parity_in_services();
+    end_case();
+    begin_case("slot requests a job may not make");
     test_slot_misuse();
+    end_case();
+    begin_case("parity error with a read open, and a store overrun");
     test_open_transfers();
+    end_case();
+    begin_case("parity error during write-out");
     test_parity_in_write_out();
+    end_case();
+    begin_case("buffer addresses crossing 64 KB and 4 GB");
     test_address_carries();
+    end_case();
+    begin_case("random jobs within the budget");
     test_random_jobs(random_jobs);
+    end_case();
     test_malformed();
     test_well_formed();
+    begin_case("reset in the middle of a load");
     test_reset_mid_job();
+    end_case();
 
+    begin_case("monitors over all jobs");
     check(open_violations == 0, $sformatf(
           "%0d records handed over with a transfer open, or raw writes", open_violations));
     check(write_violations == 0, $sformatf("%0d partition write faults", write_violations));
@@ -2018,6 +2103,8 @@ module tb_thread;
           "%0d records handed over before the abort was acknowledged", ack_violations));
     check(idle_violations == 0, $sformatf(
           "%0d cycles of job traffic with the thread shown idle", idle_violations));
+    end_case();
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "thread testbench failed");

@@ -9,4 +9,3 @@ UNIT_TESTS += test-thread
 test-thread:
 	mkdir -p $(BUILD)/thread
 	$(call sim_run,dv/thread/tb_thread.f,tb_thread,$(SEED),$(BUILD)/thread/sim.log,+jobs=$(THREAD_JOBS))
-	@grep "^[0-9]* passed, [0-9]* failed" $(BUILD)/thread/sim.log
