@@ -297,9 +297,11 @@ acknowledgement. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.
 
-Two cases of the thread bench fail because of the deadline terms themselves.
-An operand read of 512 bytes at a read latency of B - 1 overruns the load
-deadline, because the word channel carries one word per cycle while the term
+Both benches print one PASS or FAIL line per named case. Two cases of the
+thread bench, ``deadline: 512-byte operand at read latency B - 1`` and
+``deadline: two 32-word key reads``, fail because of the deadline terms
+themselves. An operand read of 512 bytes at a read latency of B - 1 overruns
+the load deadline, because the word channel carries one word per cycle while the term
 allows ceil(bytes/16) cycles for the data. Two 32-word key reads overrun it too,
 because the key store serves a thread every other cycle while the term allows
 one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both. Note
