@@ -189,6 +189,7 @@ module ipk_thread
   // Services
   // ---------------------------------------------------------------------------
   logic                   deadline_met;
+  logic                   phase_end_ok;
   logic                   deadline_late;
   logic                   service_idle;
   logic                   svc_error;
@@ -210,11 +211,15 @@ module ipk_thread
   logic                   svc_active;
 
   assign deadline_met  = (slack_r <= 0);
+
+  // Phases end only at an even slack, so a late phase still hands over on the
+  // cycle parity it would have had on time, and execute keeps its array slots.
+  assign phase_end_ok  = deadline_met && !slack_r[0];
   assign deadline_late = (slack_r < 0);
   assign svc_active    = (job_r == J_RUN) && !error_r;
 
   // A parity error ends the job at any point of load or execute.
-  assign fault_now = i_perr && (job_r == J_RUN);
+  assign fault_now     = i_perr && (job_r == J_RUN);
 
   ipk_thread_svc u_svc (
       .i_clk           (i_clk),
@@ -223,7 +228,7 @@ module ipk_thread
       .i_active        (svc_active),
       .i_discard       (discard_r),
       .i_refuse        (key_refused_r),
-      .i_deadline_met  (deadline_met),
+      .i_exec_ok       (phase_end_ok),
       .i_n_bytes       (word0_r.n_bytes[BYTES_W-1:0]),
       .i_e_bytes       (word0_r.e_bytes[BYTES_W-1:0]),
       .i_key_slot      (key_slot),
@@ -484,7 +489,7 @@ module ipk_thread
         end
 
         J_FETCH_WAIT: begin
-          if (deadline_met) begin
+          if (phase_end_ok) begin
             if (status_r != ST_OK) begin
               job_r <= J_DONE;
             end else begin
@@ -533,7 +538,7 @@ module ipk_thread
         end
 
         J_STORE: begin
-          if (!stage_busy && deadline_met) begin
+          if (!stage_busy && phase_end_ok) begin
             if (stage_parity_error || (status_r == ST_FAULT)) begin
               status_r <= ST_FAULT;
             end else if (stage_write_error) begin
@@ -575,9 +580,9 @@ module ipk_thread
   always_comb begin
     phase_overrun = 1'b0;
     case (job_r)
-      J_FETCH_WAIT: phase_overrun = deadline_late;
+      J_FETCH_WAIT: phase_overrun = phase_end_ok && deadline_late;
       J_RUN:        phase_overrun = exec_accept && deadline_late;
-      J_STORE:      phase_overrun = !stage_busy && deadline_late;
+      J_STORE:      phase_overrun = !stage_busy && phase_end_ok && deadline_late;
       default:      phase_overrun = 1'b0;
     endcase
   end

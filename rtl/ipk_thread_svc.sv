@@ -13,7 +13,7 @@ module ipk_thread_svc
     input  logic                 i_active,
     input  logic                 i_discard,
     input  logic                 i_refuse,
-    input  logic                 i_deadline_met,
+    input  logic                 i_exec_ok,
     input  nbytes_t              i_n_bytes,
     input  nbytes_t              i_e_bytes,
     input  logic                 i_key_slot,
@@ -150,7 +150,7 @@ module ipk_thread_svc
     o_sys_ready = 1'b0;
     if (i_active && (svc_r == S_IDLE) && !svc_error && !sys_done_r) begin
       case (i_sys.op)
-        SYS_EXEC: o_sys_ready = i_deadline_met;
+        SYS_EXEC: o_sys_ready = i_exec_ok;
         default:  o_sys_ready = 1'b1;
       endcase
     end

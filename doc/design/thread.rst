@@ -67,7 +67,10 @@ Counts and deadlines
 ====================
 
 Each phase ends at its deadline, or later if its work takes longer, in which
-case ``o_overrun`` is incremented once for the phase. The deadline terms are
+case ``o_overrun`` is incremented once for the phase. A late phase ends an even
+number of cycles after its deadline, so the phases that follow keep the cycle
+parity they have on time. Execute then starts on the same array slot, and
+``exec_cycles`` is not changed by an overrun in fetch or load. The deadline terms are
 those of the interface specification (section Cycle counts and deadlines), with
 B the BUS_BUDGET value latched at the grant.
 

@@ -651,6 +651,13 @@ module tb_thread;
         if (aborted || !rst_n) begin
           break;
         end
+        // Execute waits for the thread's array slot, as the array alternates
+        if (script[i].op == SYS_EXEC) begin
+          while (((cycle % 2) != THREAD_ID) && !aborted && rst_n) begin
+            @(posedge clk);
+            aborted |= abort;
+          end
+        end
         if (script[i].op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE}) begin
           do begin
             @(posedge clk);
@@ -1124,16 +1131,20 @@ module tb_thread;
   task automatic test_deadline_over();
     job_done_t   result;
     int unsigned base_overrun;
-    default_models();
-    tp_busy_pct  = 0;
-    rd_lat_min   = 200;
-    rd_lat_max   = 200;
-    base_overrun = overrun;
-    run_modexp(256, 3, "over budget", result);
-    check(overrun - base_overrun == 2, $sformatf(
-          "over budget: overrun +%0d, expected 2", overrun - base_overrun));
-    check(result.total_cycles > ref_total, "over budget: total grows");
-    check(result.exec_cycles == ref_exec, "over budget: exec count unchanged");
+    // Late loads of either parity leave the execute count as it was
+    for (int unsigned latency = 200; latency < 204; latency++) begin
+      default_models();
+      tp_busy_pct  = 0;
+      rd_lat_min   = latency;
+      rd_lat_max   = latency;
+      base_overrun = overrun;
+      run_modexp(256, 3, $sformatf("over budget %0d", latency), result);
+      check(overrun - base_overrun == 2, $sformatf(
+            "over budget %0d: overrun +%0d, expected 2", latency, overrun - base_overrun));
+      check(result.total_cycles > ref_total, "over budget: total grows");
+      check(result.exec_cycles == ref_exec, $sformatf(
+            "over budget %0d: exec %0d, first job %0d", latency, result.exec_cycles, ref_exec));
+    end
   endtask
 
   task automatic test_read_error_load();
