@@ -1,0 +1,384 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : line and branch coverage report of the RTL
+# =============================================================================
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+UNITS = {
+    "ipk_host_regs": "regs",
+    "ipk_rot_regs": "regs",
+    "ipk_reg_pkg": "regs",
+    "ipk_qmgr": "qmgr",
+    "ipk_wrr_arb": "qmgr",
+    "ipk_cmpl": "cmpl",
+    "ipk_dma": "dma",
+    "ipk_dma_rd": "dma",
+    "ipk_dma_rd_ctx": "dma",
+    "ipk_dma_wr": "dma",
+    "ipk_keystore": "keystore",
+    "ipk_entropy": "entropy",
+    "ipk_mul64": "mont",
+    "ipk_mont_pe": "mont",
+    "ipk_mont_feed": "mont",
+    "ipk_mont_out": "mont",
+    "ipk_mont_array": "mont",
+    "ipk_mont_pkg": "mont",
+    "ipk_alu": "alu",
+    "ipk_alu_exec": "alu",
+    "ipk_alu_n0": "alu",
+    "ipk_alu_pkg": "alu",
+    "ipk_opmem": "opmem",
+    "ipk_seq": "seq",
+    "ipk_ucode_rom": "seq",
+    "ipk_ucode_pkg": "seq",
+    "ipk_thread": "thread",
+    "ipk_thread_decode": "thread",
+    "ipk_thread_stage": "thread",
+    "ipk_thread_svc": "thread",
+    "ipk_thread_wrq": "thread",
+    "ipk_top": "top",
+    "ipk_ram_sp": "common",
+    "ipk_pkg": "common",
+}
+
+ERROR_PATTERN = re.compile(r"%Error|%Fatal|\bERROR\b|\bFAIL\b|Error:|error:|Traceback")
+
+
+def fail(message):
+    print(f"error: {message}")
+    print("coverage FAIL")
+    sys.exit(1)
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+def parse_lines(spec, default):
+    if not spec:
+        return [default]
+    lines = []
+    for part in spec.split(","):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path, rtl):
+    """Sum the counts of each point over instances and benches."""
+    points = defaultdict(int)
+    spans = {}
+    with open(path, encoding="latin-1") as data:
+        for number, text in enumerate(data, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                fail(f"{path}:{number}: line not understood")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    name, _, value = item.partition("\x02")
+                    fields[name] = value
+            source = fields.get("f", "")
+            if not (source.startswith(rtl + "/") and source.endswith(".sv")):
+                continue
+            if "/" in source[len(rtl) + 1:]:
+                continue
+            line = int(fields["l"])
+            key = (source, line, int(fields.get("n", 0)), fields["t"], fields["o"])
+            points[key] += int(match.group(2))
+            spans[key] = parse_lines(fields.get("S"), line)
+    return points, spans
+
+
+def is_branch(key):
+    kind, comment = key[3], key[4]
+    return kind == "branch" or (kind == "line" and comment == "case")
+
+
+# -----------------------------------------------------------------------------
+# Exclusions
+# -----------------------------------------------------------------------------
+def read_exclusions(path):
+    """Each entry is FILE | TEXT | REASON, TEXT being * for the whole file."""
+    entries = []
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in text.split("|")]
+        if len(fields) != 3 or not all(fields):
+            fail(f"{path}:{number}: expected FILE | TEXT | REASON")
+        entries.append({"file": fields[0], "text": fields[1], "reason": fields[2],
+                        "where": f"{path}:{number}", "used": 0})
+    return entries
+
+
+def excluded_lines(entries, sources):
+    """Map each file to the line numbers its exclusions cover."""
+    lines = defaultdict(set)
+    for entry in entries:
+        source = sources.get(entry["file"])
+        if source is None:
+            continue
+        for number, text in enumerate(source, 1):
+            if entry["text"] == "*" or entry["text"] in text:
+                lines[entry["file"]].add(number)
+                entry["used"] += 1
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Test status
+# -----------------------------------------------------------------------------
+def test_status(build, test):
+    status_file = Path(build) / "status" / f"{test}.status"
+    log = Path(build) / "status" / f"{test}.log"
+    status = status_file.read_text().strip() if status_file.exists() else "NOT RUN"
+    if status == "PASS":
+        return status, ""
+    detail = "no log"
+    if log.exists():
+        lines = [line for line in log.read_text(errors="replace").splitlines()
+                 if line.strip() and not line.startswith("make")]
+        hits = [line for line in lines if ERROR_PATTERN.search(line)]
+        detail = " / ".join(line.strip()[:120] for line in (hits or lines[-2:])[:3])
+    return status, detail
+
+
+def run_times(build):
+    """Build and run seconds of each simulation, from the runner's list."""
+    listing = Path(build) / "data" / "runs.txt"
+    if not listing.exists():
+        return []
+    return [line.split()[1:6] for line in listing.read_text().splitlines() if line.strip()]
+
+
+# -----------------------------------------------------------------------------
+# Cover points of the verification plan
+# -----------------------------------------------------------------------------
+def plan_cover_points(plan):
+    """Rows of the list table under the plan's Cover points heading."""
+    text = Path(plan).read_text().splitlines()
+    if "Cover points" not in text:
+        fail(f"{plan}: no Cover points section")
+    start = text.index("Cover points") + 2
+    end = next((index - 1 for index in range(start + 1, len(text))
+                if re.match(r"^=+$", text[index])), len(text))
+    rows = []
+    for line in text[start:end]:
+        row = re.match(r"^   \* - (.*)$", line)
+        cell = re.match(r"^     - (.*)$", line)
+        more = re.match(r"^       (\S.*)$", line)
+        if row:
+            rows.append([row.group(1)])
+        elif cell and rows:
+            rows[-1].append(cell.group(1))
+        elif more and rows:
+            rows[-1][-1] += " " + more.group(1)
+    rows = [row for row in rows if len(row) == 2 and row[0] != "Cover point"]
+    if not rows:
+        fail(f"{plan}: cover point table not understood")
+    return [(row[0], [name.strip() for name in row[1].split(",")]) for row in rows]
+
+
+def scripts_in_run(listing):
+    """Test names of the scripts that the top-level run was given."""
+    names = set()
+    listing = Path(listing)
+    if listing.exists():
+        for script in listing.read_text().split():
+            if Path(script).exists():
+                names.update(re.findall(r"^TEST\s+(\S+)", Path(script).read_text(), re.M))
+    return names
+
+
+def script_results(log):
+    results = {}
+    log = Path(log)
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            match = re.match(r"^(PASS|FAIL) (\S+)", line)
+            if match:
+                results[match.group(2)] = match.group(1)
+    return results
+
+
+def cover_state(scripts, listed, results):
+    states = []
+    for script in scripts:
+        if script in results:
+            states.append(results[script])
+        elif script in listed:
+            states.append("FAIL")
+        else:
+            states.append("NOT RUN")
+    if "FAIL" in states:
+        return "UNMET", states
+    if all(state == "PASS" for state in states):
+        return "MET", states
+    if "PASS" in states:
+        return "PARTLY", states
+    return "NOT RUN", states
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--tests", nargs="+", required=True)
+    parser.add_argument("--top-log", required=True)
+    parser.add_argument("--top-scripts", required=True)
+    parser.add_argument("--plan", default="doc/verification.rst")
+    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--limit", type=float, default=90.0)
+    args = parser.parse_args()
+
+    if not Path(args.data).exists():
+        fail(f"{args.data} missing")
+    points, spans = read_points(args.data, args.rtl)
+    if not points:
+        fail(f"no point of {args.rtl}/*.sv in {args.data}")
+
+    rtl_files = sorted(str(path) for path in Path(args.rtl).glob("*.sv"))
+    sources = {name: Path(name).read_text().splitlines() for name in rtl_files}
+    entries = read_exclusions(args.exclude)
+    skipped = excluded_lines(entries, sources)
+
+    # Lines and branches per file
+    line_counts = defaultdict(lambda: defaultdict(list))
+    branches = defaultdict(dict)
+    for key, count in points.items():
+        source = key[0]
+        if key[1] in skipped[source]:
+            continue
+        if key[3] == "line":
+            for line in spans[key]:
+                if line not in skipped[source]:
+                    line_counts[source][line].append(count)
+        if is_branch(key):
+            branches[source][key] = count
+
+    missed = {}
+    rows = []
+    for source in rtl_files:
+        lines = line_counts.get(source, {})
+        line_hit = sum(1 for counts in lines.values() if min(counts) > 0)
+        arms = branches.get(source, {})
+        arm_hit = sum(1 for count in arms.values() if count > 0)
+        unit = UNITS.get(Path(source).stem, "other")
+        rows.append((source, unit, line_hit, len(lines), arm_hit, len(arms)))
+        missed[source] = (sorted(line for line, counts in lines.items() if min(counts) == 0),
+                          sorted((key[1], key[4]) for key, count in arms.items() if count == 0))
+
+    # Tests
+    print(f"{'test':<16}status")
+    failed_tests = []
+    for test in args.tests:
+        status, detail = test_status(args.build, test)
+        print(f"{test:<16}{status} {detail}".rstrip())
+        if status != "PASS":
+            failed_tests.append(test)
+    print()
+    print(f"{'top':<14}{'build':>7}{'run':>7}  result")
+    for top, file_list, result, build_time, run_time in run_times(args.build):
+        print(f"{top:<14}{build_time[6:]:>7}{run_time[4:]:>7}  {result} {file_list}")
+    print()
+
+    # Files
+    header = f"{'file':<28}{'unit':<10}{'lines':>13}{'%':>8}{'branches':>13}{'%':>8}"
+    print(header)
+    for source, unit, line_hit, line_total, arm_hit, arm_total in rows:
+        if line_total == 0 and arm_total == 0:
+            print(f"{source:<28}{unit:<10}{'no points':>13}")
+            continue
+        print(f"{source:<28}{unit:<10}{line_hit:>6}/{line_total:<6}"
+              f"{percent(line_hit, line_total):>8.1f}{arm_hit:>6}/{arm_total:<6}"
+              f"{percent(arm_hit, arm_total):>8.1f}")
+    print()
+
+    # Units
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    for source, unit, line_hit, line_total, arm_hit, arm_total in rows:
+        for name in (unit, "total"):
+            totals[name][0] += line_hit
+            totals[name][1] += line_total
+            totals[name][2] += arm_hit
+            totals[name][3] += arm_total
+    print(f"{'unit':<38}{'lines':>13}{'%':>8}{'branches':>13}{'%':>8}")
+    for name in sorted(totals, key=lambda unit: (unit == "total", unit)):
+        line_hit, line_total, arm_hit, arm_total = totals[name]
+        print(f"{name:<38}{line_hit:>6}/{line_total:<6}{percent(line_hit, line_total):>8.1f}"
+              f"{arm_hit:>6}/{arm_total:<6}{percent(arm_hit, arm_total):>8.1f}")
+    print()
+
+    # Missed points
+    with open(Path(args.build) / "missed.txt", "w") as out:
+        for source in rtl_files:
+            lines, arms = missed[source]
+            if lines or arms:
+                out.write(f"{source}\n  lines    {' '.join(map(str, lines))}\n")
+                out.write(f"  branches {' '.join(f'{line}:{kind}' for line, kind in arms)}\n")
+    print(f"missed lines and branches are listed in {Path(args.build) / 'missed.txt'}")
+
+    # Exclusions
+    stale = [entry for entry in entries if entry["used"] == 0]
+    print(f"{len(entries)} exclusions, {len(stale)} matching no line")
+    for entry in stale:
+        print(f"  stale {entry['where']}: {entry['file']} | {entry['text']}")
+    print()
+
+    # Cover points
+    listed = scripts_in_run(args.top_scripts)
+    results = script_results(args.top_log)
+    unmet = []
+    not_run = []
+    for point, scripts in plan_cover_points(args.plan):
+        state, states = cover_state(scripts, listed, results)
+        if state == "UNMET":
+            unmet.append(point)
+        elif state != "MET":
+            not_run.append(point)
+        runs = ", ".join(f"{script} {result}" for script, result in zip(scripts, states))
+        print(f"cover {state:<8}{point} ({runs})")
+    if not_run:
+        print("scripts NOT RUN are outside this run's script list (LONG=1 adds the long set)")
+    print()
+
+    # Verdict
+    line_hit, line_total, arm_hit, arm_total = totals["total"]
+    line_percent = percent(line_hit, line_total)
+    arm_percent = percent(arm_hit, arm_total)
+    reasons = []
+    if failed_tests:
+        reasons.append(f"tests failed: {' '.join(failed_tests)}")
+    if line_percent < args.limit:
+        reasons.append(f"lines below {args.limit:g}%")
+    if arm_percent < args.limit:
+        reasons.append(f"branches below {args.limit:g}%")
+    if stale:
+        reasons.append("stale exclusions")
+    if unmet:
+        reasons.append(f"{len(unmet)} cover points unmet")
+    summary = (f"lines {line_percent:.1f}%, branches {arm_percent:.1f}%, "
+               f"limit {args.limit:g}%, {len(not_run)} cover points not fully run")
+    if reasons:
+        print(f"coverage FAIL: {summary}; {'; '.join(reasons)}")
+        sys.exit(1)
+    print(f"coverage PASS: {summary}")
+
+
+if __name__ == "__main__":
+    main()
