@@ -22,10 +22,10 @@ SYN_UNITS      ?= ipk_host_regs ipk_rot_regs ipk_qmgr ipk_cmpl ipk_dma ipk_keyst
 # $(call syn_run,TOP,OUT_DIR,SUMMARY)
 # Cell libraries come first so that their picosecond unit holds for the run.
 syn_run = mkdir -p $(2) && \
-          gatesyn tools/synth.tcl $(1) $(RTL_LIST) $(SYN_SDC) $(abspath $(2)) $(SYN_EFFORT) \
-            $(SYN_THREADS) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) > $(2)/$(1).log 2>&1 \
-          || { tail -n 40 $(2)/$(1).log; exit 1; }; \
-          sh tools/syn_summary.sh $(1) $(2)/$(1).log $(3)
+          { gatesyn tools/synth.tcl $(1) $(RTL_LIST) $(SYN_SDC) $(abspath $(2)) $(SYN_EFFORT) \
+              $(SYN_THREADS) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) > $(2)/$(1).log 2>&1; \
+            status=$$?; \
+            sh tools/syn_summary.sh $(1) $(2)/$(1).log $(3) && [ $$status -eq 0 ]; }
 
 SYN_HEADER     := printf '%-18s %8s %8s %10s %8s\n' unit cells regs area slack
 
@@ -61,3 +61,5 @@ synth-units:
 	    || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "failed or missed:$$failed"; exit 1; fi
+
+-include tools/pnr.mk
