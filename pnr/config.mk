@@ -1,0 +1,37 @@
+# =============================================================================
+# config.mk : layout settings of one unit on ASAP7
+# =============================================================================
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= ipk_rot_regs
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(PNR_ROOT)/build/synth_unit/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export SDC_FILE            = $(PNR_ROOT)/syn/ipk.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+PNR_MACROS                := $(shell grep -v '^\#' $(PNR_ROOT)/syn/ram_macros.txt)
+export ADDITIONAL_LEFS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.60
