@@ -21,6 +21,9 @@ rtl/ipk_mont_feed.sv
 rtl/ipk_mont_out.sv
 rtl/ipk_mont_array.sv
 rtl/ipk_ucode_rom.sv
+rtl/ipk_seq_count.sv
+rtl/ipk_seq_decode.sv
+rtl/ipk_seq_sb.sv
 rtl/ipk_seq.sv
 rtl/ipk_alu_n0.sv
 rtl/ipk_alu_exec.sv
