@@ -163,6 +163,8 @@ comment. The commands are listed below.
    * - ``CHECK_WRITTEN_BEFORE addr addr``
      - the 16-byte line of the first address was last written before that of
        the second
+   * - ``CHECK_READS_OUTSTANDING count``
+     - at least this many reads were outstanding at once during the test
    * - ``CHECK_LATENCY_WITHIN cycles``
      - no read burst of the test waited longer than this from its address
        to its first beat, so the bus kept within the budget. The bench prints
@@ -314,6 +316,11 @@ tests are listed below with their seeds.
      - CTRL.ENABLE = 0 with a job in flight: DRAINING, ring register and
        owner-tag writes refused, enable ignored, a doorbell held, the record
        written, then DISABLED with nothing more fetched
+   * - dma_stress
+     - 129
+     - both threads load three 512-byte operands of three bursts each at the
+       same time, with and without read interleaving, at least four reads
+       outstanding together
    * - high_address
      - 128
      - rings near the top of the 64-bit space, operands and results that
@@ -387,7 +394,9 @@ that reach them are listed below.
    * - DRAINING with a job in flight
      - draining
    * - random backpressure and read interleaving
-     - backpressure
+     - backpressure, dma_stress
+   * - reads of both threads outstanding together
+     - dma_stress
    * - two 2,048-bit Montgomery products per 240 cycles
      - long_mm_rate
 

@@ -651,6 +651,32 @@ def test_high_address(script):
     script.check_queue(13)
 
 
+def test_dma_stress(script):
+    """Both threads load 512-byte operands that start 8 bytes into a beat,
+    so each operand takes three bursts, and both threads' reads are
+    outstanding together."""
+    script.start()
+    rng = script.rng
+    n_bytes = 512
+    for interleave in ("OFF", "ON"):
+        script.emit("INTERLEAVE", interleave)
+        for queue in (4, 5):
+            if interleave == "OFF":
+                script.setup_queue(queue, sq_size=4, cq_size=4)
+            modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
+            src = script.alloc(3 * n_bytes + 16, align=16, skew=False) + 8
+            script.job(queue, m.OP_MODMUL, n_bytes, n_bytes,
+                       [be(nums.random_below(rng, modulus), n_bytes), be(nums.random_below(rng, modulus), n_bytes),
+                        be(modulus, n_bytes)], src=src)
+        script.doorbell(4)
+        script.doorbell(5)
+        script.complete()
+        script.ack(4)
+        script.ack(5)
+    script.emit("CHECK_READS_OUTSTANDING", 4)
+    script.emit("INTERLEAVE", "OFF")
+
+
 def test_draining(script):
     script.start()
     rng = script.rng
@@ -1028,6 +1054,7 @@ DEFAULT = [
     ("owner_tag", 115, "owner tag writes while active and disabled", test_owner_tag),
     ("irq", 116, "interrupt count and timer thresholds", test_irq),
     ("draining", 126, "disable with a job in flight", test_draining),
+    ("dma_stress", 129, "both threads loading long operands together", test_dma_stress),
     ("high_address", 128, "rings and buffers at high addresses and across 4 GB boundaries", test_high_address),
     ("deadlines", 127, "phase deadlines against the bus budget", test_deadlines),
     ("desc_error", 117, "bus errors on descriptor fetches", test_desc_error),

@@ -80,6 +80,7 @@ module ipk_tb_axi_mem #(
   int unsigned  protocol_errors;
   int unsigned  error_overlap;
   addr_t        latency_max;
+  int unsigned  reads_max;
 
   burst_t       reads        [$];
   burst_t       writes       [$];
@@ -98,6 +99,7 @@ module ipk_tb_axi_mem #(
     protocol_errors = 0;
     error_overlap   = 0;
     latency_max     = 0;
+    reads_max       = 0;
     current         = -1;
     presented       = -1;
     write_resp      = 2'b00;
@@ -244,6 +246,7 @@ module ipk_tb_axi_mem #(
         burst.ready_at = cycle + READ_LATENCY - 1;
         burst.accepted = cycle;
         reads.push_back(burst);
+        if (reads.size() > reads_max) reads_max = reads.size();
         if (reads.size() > MAX_READS) begin
           $display("[%0t] axi: %0d reads outstanding", $time, reads.size());
           protocol_errors++;

@@ -907,6 +907,7 @@ module tb_top;
     port_errors_start     = port_errors;
     u_mem.error_overlap   = 0;
     u_mem.latency_max     = 0;
+    u_mem.reads_max       = 0;
     count_group.delete();
     count_exec.delete();
     count_total.delete();
@@ -917,7 +918,8 @@ module tb_top;
     int unsigned protocol;
     protocol = protocol_failures() - protocol_errors_start + port_errors - port_errors_start;
     if (protocol != 0) report($sformatf("%0d protocol or reset errors on the ports", protocol));
-    $display("  longest read latency %0d cycles", u_mem.latency_max);
+    $display("  longest read latency %0d cycles, at most %0d reads outstanding", u_mem.latency_max,
+             u_mem.reads_max);
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s (%0d cycles)", test_name, cycle);
@@ -987,6 +989,9 @@ module tb_top;
       "REPORT_RATE":   report_rate(tokens);
       "EXPECT_COUNT_DELTA": expect_count_delta(tokens);
       "WAIT_BUS":      wait_bus(tokens);
+      "CHECK_READS_OUTSTANDING":
+      if (u_mem.reads_max < number(tokens[1]))
+        report($sformatf("at most %0d reads were outstanding, fewer than %s", u_mem.reads_max, tokens[1]));
       "CHECK_LATENCY_WITHIN":
       if (u_mem.latency_max > number(tokens[1]))
         report($sformatf("read latency reached %0d cycles, above %s, so the bus left the budget",
