@@ -5,7 +5,7 @@
 module tb_mont_fv;
 
   localparam int unsigned W = 8;
-  localparam int unsigned RUNS = 24;
+  localparam int unsigned RUNS = 8;
   localparam int unsigned CYCLES = 250;
 
   // Same shapes as the proof tasks

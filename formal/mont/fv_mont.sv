@@ -101,18 +101,24 @@ module fv_mont
   // Operand memory of thread 0
   // ---------------------------------------------------------------------------
   function automatic fword_t mem_word(opaddr_t addr);
-    if (addr >= MOD_BASE && addr < MOD_BASE + opaddr_t'(MW)) begin
-      return FV_MMX ? ((addr - MOD_BASE < opaddr_t'(FV_WORDS)) ? n_r[(addr-MOD_BASE)*W+:W] : '0)
-                    : nhat[(addr-MOD_BASE)*W+:W];
+    int offset;
+    offset = int'(addr);
+    if (offset < int'(MW)) begin
+      if (FV_MMX) begin
+        return (offset < int'(FV_WORDS)) ? n_r[offset*W+:W] : '0;
+      end
+      return nhat[offset*W+:W];
     end
     if (addr == N0_BASE) begin
       return n0_r[W-1:0];
     end
-    if (addr >= A_BASE && addr < A_BASE + opaddr_t'(REG)) begin
-      return a_r[(addr-A_BASE)*W+:W];
+    offset = int'(addr) - int'(A_BASE);
+    if (offset >= 0 && offset < int'(REG)) begin
+      return a_r[offset*W+:W];
     end
-    if (addr >= B_BASE && addr < B_BASE + opaddr_t'(REG)) begin
-      return b_r[(addr-B_BASE)*W+:W];
+    offset = int'(addr) - int'(B_BASE);
+    if (offset >= 0 && offset < int'(REG)) begin
+      return b_r[offset*W+:W];
     end
     return '0;
   endfunction
@@ -126,8 +132,8 @@ module fv_mont
       rd_data[0][port] <= rd_stage_r[port];
       rd_data[1][port] <= '0;
     end
-    if (wr_valid[0] && wr_addr[0] >= D_BASE && wr_addr[0] < D_BASE + opaddr_t'(REG)) begin
-      result_r[wr_addr[0]-D_BASE] <= wr_data[0];
+    if (wr_valid[0] && int'(wr_addr[0]) >= int'(D_BASE) && int'(wr_addr[0]) < int'(D_BASE) + int'(REG)) begin
+      result_r[int'(wr_addr[0])-int'(D_BASE)] <= wr_data[0];
     end
   end
 
@@ -219,14 +225,14 @@ module fv_mont
   // With rows = 2 the Montgomery quotient is A*B*n0 mod 2^(2W), and the
   // congruence becomes an identity without a division.
   localparam int unsigned EXACT_W = 4 * NB + 2;
-  logic [2*W-1:0]     exact_q;
+  logic [    2*W-1:0] exact_q;
   logic [EXACT_W-1:0] exact_left;
   logic [EXACT_W-1:0] exact_right;
   logic               exact_ok;
 
-  assign exact_q     = (2 * W)'((EXACT_W)'(a_r) * (EXACT_W)'(b_r) * (EXACT_W)'(n0_r));
+  assign exact_q = (2 * W)'((EXACT_W)'(a_r) * (EXACT_W)'(b_r) * (EXACT_W)'(n0_r));
   assign exact_right = (EXACT_W)'(a_r) * (EXACT_W)'(b_r) + (EXACT_W)'(exact_q) * (EXACT_W)'(n_r);
-  assign exact_left  = (EXACT_W)'(product) << R_BITS;
+  assign exact_left = (EXACT_W)'(product) << R_BITS;
   assign exact_ok    = (exact_left == exact_right)
                     || (exact_left + ((EXACT_W)'(n_r) << R_BITS) == exact_right);
 
