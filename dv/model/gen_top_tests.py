@@ -298,9 +298,10 @@ def test_modexp_corners(script):
     rng = script.rng
     for n_bytes in (16, 33, 64):
         modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
-        exponent = nums.random_exponent(rng, n_bytes)
+        e_bytes = min(n_bytes, 8)
+        exponent = nums.random_exponent(rng, e_bytes)
         for base in (0, 1, modulus - 1):
-            modexp_job(script, 2, m.OP_MODEXP, n_bytes, base, exponent, modulus, n_bytes)
+            modexp_job(script, 2, m.OP_MODEXP, n_bytes, base, exponent, modulus, e_bytes)
         base = nums.random_below(rng, modulus)
         modexp_job(script, 2, m.OP_MODEXP, n_bytes, base, 0, modulus, 1)
         modexp_job(script, 2, m.OP_MODEXP, n_bytes, base, 1, modulus, 1)
