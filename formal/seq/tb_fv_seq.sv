@@ -61,7 +61,7 @@ module tb_fv_seq;
     sys_go        <= ($urandom_range(3) != 0);
     flag_public   <= 1'b1;
     flag_secret   <= 2'($urandom);
-    xval_public   <= modulus_bits;
+    xval_public   <= ALU_XVAL_W'(modulus_bits);
     xval_secret_0 <= ALU_XVAL_W'($urandom);
     xval_secret_1 <= ALU_XVAL_W'($urandom);
   end
