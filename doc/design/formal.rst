@@ -1,0 +1,156 @@
+=============
+Formal Proofs
+=============
+
+.. sectnum::
+
+Key Store Ownership
+===================
+
+The harness ``fv_keystore`` drives every input of ``ipk_keystore`` without
+constraint: root-of-trust commands and word writes, slot metadata, both thread
+request ports and reset after the first cycle, which is held in reset. The
+RAM wrapper is replaced by a stand-in that returns the address read, with good
+parity, so every delivered word names its slot and word. All eight slots and
+both threads are present.
+
+When a request is accepted the harness evaluates the access rule of the
+interface specification on its own: the slot is READY, its owner tag equals the
+request's latched tag and its policy has the bit of the job type, or the
+request has ``prep`` set with opcode SLOT_PREP and the slot is PREPARING. A
+slot is closed from reset, and from every accepted ZEROIZE, until its next
+accepted LOCK. The properties then state that key words reach a thread only
+for an open request that meets the rule, that they come from the requested
+slot in order and never beyond the requested count, that a successful answer
+follows the last word, that each port holds one request at a time, and that
+a burst under way delivers a word at least every second cycle until it ends,
+whatever command arrives. The key store's own formal section is compiled into
+the same run and is proved with it.
+
+Sequencer Timing Isolation
+==========================
+
+The harness ``fv_seq_pair`` runs two copies of ``ipk_seq``, scoreboard
+included, on one microcode ROM. Both start the smallest DH job (16-byte
+modulus, s = 2) with equal job parameters. Each copy has its own models of the
+ALU lane, the array and the thread services, whose timing depends only on the
+issued operation and on pacing inputs shared by the two copies. The ALU model
+takes one operation at a time and writes two words a cycle for every pass of
+the operation. The array model takes one train at a time and writes one result
+word a cycle after one cycle of latency. Blocking services end one cycle after
+they are taken.
+
+A secret bit is kept for every scoreboard register. It is set by a load of the
+exponent or a half-length key part, by a key read and by entropy, and every
+ALU or array result inherits it from its sources (SEL also from the flag). The
+flag and window value seen by a copy come from one shared input when the
+operation that produced them read only public registers, and from a separate
+input for each copy otherwise. The secrets are therefore free and independent
+in the two copies.
+
+On every cycle the two copies must show the same ROM address, the same valid
+on each issue port, the same public fields of each issued operation (opcode,
+word and row counts, train size, chain bit, modulus entry, width, immediate
+and the bank of every operand address), the same service request and the same
+job end. Full operand addresses are not compared, because a window value
+chooses a table entry. The three tasks listed below differ in the public
+inputs.
+
+======= ========================================================================
+Task    Public inputs
+======= ========================================================================
+fixed   no stalls, 1-byte exponent, 128-bit modulus, public checks pass
+stalls  unit stalls from a shared LFSR (about one cycle in four), 16-byte
+        exponent, 64-bit modulus, public checks pass
+bmc     all free: stalls, abort, exponent length 1 to 16, public flags, and
+        modulus bit length 1 to 128 as returned by BITLEN
+======= ========================================================================
+
+In the fixed and stalls tasks the job must also end before cycle 2,450 and
+2,650, so the depth covers the whole job including SYS_END.
+
+Results
+=======
+
+The results below were obtained with SymbiYosys on the committed RTL. Every
+run is limited to 10 minutes, and a time-out or an undecided result fails the
+make target. The simulation assertions are the same properties written as
+concurrent SVA in bind files, run by random benches in the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 16 10 24
+
+   * - Property
+     - Unit
+     - Engine
+     - Depth
+     - Result
+     - Simulation assertion
+   * - Key words only for an owned, open request, from its slot, in order
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_word_owned``, ``a_word_counted``, ``a_word_from_slot``, ``a_word_quiet``
+   * - Successful answer only after every word of an owned request
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_ok_complete``, ``a_done_held``
+   * - One request per port, and a burst under way runs to its end
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_one_request``, ``a_burst_runs``
+   * - Same fetch, issue and job end with different secrets (fixed)
+     - sequencer
+     - abc bmc3
+     - 2,500 cycles (whole job)
+     - pass
+     - ``a_same_fetch``, ``a_same_issue``, ``a_alu_public``, ``a_mont_public``, ``a_sys_public``, ``a_same_end``
+   * - The same (stalls)
+     - sequencer
+     - abc bmc3
+     - 2,700 cycles (whole job)
+     - pass
+     - as above
+   * - The same (bmc, free public inputs)
+     - sequencer
+     - abc bmc3
+     - 26 cycles
+     - pass
+     - as above
+
+``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
+benches. Neither target is part of ``make test``.
+
+Limits
+======
+
+The key store stand-in always returns good parity, so the fault answer is not
+covered by the proof. It does not hold data either, so the rule that a sweep
+never overwrites a slot under read is left to the key store's own assertion
+``a_no_sweep_under_read``. A key request carries no generation, so any request
+with ``prep`` set and opcode SLOT_PREP is granted on a PREPARING slot, not only
+that slot's own preparation job. In this release a slot is PREPARING for one
+cycle only.
+
+The sequencer proof is bounded. The fixed and stalls tasks cover the whole
+job for all secret values, but for one choice of public inputs each. The bmc
+task leaves every public input free but reaches only the setup and the first
+services, well before the first window value is read at about cycle 750.
+The unit models take one operation at a time, and only the DH program at
+s = 2 is run. Its window table is complete before the first window value is
+read, so a scoreboard that waited only on the chosen entry would not change
+the timing of this program, and that hazard is not exercised here.
+
+Both harnesses were checked against faults placed in copies of the RTL. With
+the owner comparison removed from the key store, ``a_word_owned`` fails in
+simulation. With the bank of a window operand made to depend on the low bit of
+the window value, the fixed task fails at cycle 756 and ``a_mont_public``
+fails in simulation. The key store fault was not run formally, because no
+request is taken before the 2,048-cycle reset sweep ends and the search did
+not reach that depth within the time limit.

@@ -1,0 +1,23 @@
+# =============================================================================
+# dv/formal/unit.mk : key store and sequencer proofs
+# =============================================================================
+
+SBY          ?= sby
+FORMAL_LIMIT ?= 600
+SEQ_TASKS    ?= fixed stalls bmc
+
+.PHONY: formal-keystore formal-seq
+
+formal-keystore:
+	mkdir -p $(BUILD)/formal
+	timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/keystore formal/keystore/keystore.sby prove
+	$(call sim_run,formal/keystore/tb_fv_keystore.f,tb_fv_keystore,$(SEED),$(BUILD)/formal/keystore_sim.log,)
+	@tail -n 1 $(BUILD)/formal/keystore_sim.log
+
+formal-seq:
+	mkdir -p $(BUILD)/formal
+	for task in $(SEQ_TASKS); do \
+	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/seq_$$task formal/seq/seq.sby $$task || exit 1; \
+	done
+	$(call sim_run,formal/seq/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
+	@tail -n 1 $(BUILD)/formal/seq_sim.log
