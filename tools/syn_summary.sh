@@ -25,10 +25,13 @@ area=$(echo "$result" | sed -n 's/.* area \([0-9.]*\);.*/\1/p')
 spare=$(echo "$result" | sed -n 's/.* met with \([0-9]*\) ps to spare.*/\1/p')
 missed=$(echo "$result" | sed -n 's/.* missed by \([0-9]*\) ps.*/\1/p')
 
+# A miss of under 1 ps is printed as -0 and still fails.
 if [ -n "$spare" ]; then
   slack=$spare
+  met=1
 elif [ -n "$missed" ]; then
   slack=-$missed
+  met=0
 else
   echo "$top: slack not found in: $result"
   [ -n "$summary" ] && printf '%-18s %s\n' "$top" "slack not parsed" >> "$summary"
@@ -43,4 +46,4 @@ echo "$line"
 echo "  latest path: $latest"
 [ -n "$summary" ] && echo "$line  $latest" >> "$summary"
 
-[ "$slack" -ge 0 ]
+[ "$met" -eq 1 ]
