@@ -35,3 +35,16 @@ export GDS_ALLOW_EMPTY     = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION   ?= 40
 export PLACE_DENSITY      ?= 0.60
+
+# The key store macros are 167 um tall, so its core is made twice as tall as
+# it is wide.
+ifeq ($(DESIGN_NAME),ipk_keystore)
+export CORE_ASPECT_RATIO   = 2
+endif
+
+# The host register port has over 6,000 pins towards the other units, so it
+# is laid out at a lower utilization with a pin on every track.
+ifeq ($(DESIGN_NAME),ipk_host_regs)
+export CORE_UTILIZATION    = 25
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
