@@ -63,3 +63,4 @@ synth-units:
 	if [ -n "$$failed" ]; then echo "failed or missed:$$failed"; exit 1; fi
 
 -include tools/pnr.mk
+-include tools/eq.mk

@@ -39,7 +39,11 @@ set_design_rules -same_polarity -no_loops
 # Build
 # -----------------------------------------------------------------------------
 read_sdc $sdc_file
-synthesize -effort $effort
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  synthesize -effort $effort -stages $::env(SYN_STAGES)
+} else {
+  synthesize -effort $effort
+}
 
 # -----------------------------------------------------------------------------
 # Reports and netlist
