@@ -149,19 +149,11 @@ module ipk_mont_out
   // Final subtraction of MMX results
   // ---------------------------------------------------------------------------
   // Both P and P - N are kept until the final borrow is known, then one of
-  // them is written without a branch on the value.
-  logic            borrow_r;
-  logic [WORD_W:0] difference;
-  logic            borrow_in;
-
-  assign borrow_in  = (emit_index_r == '0) ? 1'b0 : borrow_r;
-  assign difference = {1'b0, emit_word_r} - {1'b0, emit_nword_r} - (WORD_W + 1)'(borrow_in);
-
-  always_ff @(posedge i_clk) begin
-    if (capture) begin
-      borrow_r <= difference[WORD_W];
-    end
-  end
+  // them is written without a branch on the value. The subtraction takes the
+  // low half in one cycle and the high half in the next. The borrow of a word
+  // is ready for the next word, which comes at least two cycles later.
+  localparam int unsigned LOW_W = WORD_W / 2;
+  localparam int unsigned HIGH_W = WORD_W - LOW_W;
 
   typedef struct packed {
     logic [SEG_W-1:0] seg;
@@ -169,6 +161,55 @@ module ipk_mont_out
     opaddr_t          base;
     logic [CELL_W:0]  top;
   } drain_t;
+
+  logic           borrow_r;
+  logic           borrow_in;
+  logic [LOW_W:0] low_difference;
+
+  assign borrow_in = (emit_index_r == '0) ? 1'b0 : borrow_r;
+  assign low_difference = {1'b0, emit_word_r[LOW_W-1:0]} - {1'b0, emit_nword_r[LOW_W-1:0]}
+                        - (LOW_W + 1)'(borrow_in);
+
+  logic                half_valid_r;
+  logic                half_last_r;
+  logic   [SUB_AW-1:0] half_addr_r;
+  logic   [WORD_W-1:0] half_word_r;
+  logic   [HIGH_W-1:0] half_nword_r;
+  logic   [ LOW_W-1:0] half_low_r;
+  logic                half_borrow_r;
+  drain_t              half_entry_r;
+  logic   [  HIGH_W:0] high_difference;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_valid_r <= 1'b0;
+      half_last_r  <= 1'b0;
+    end else begin
+      half_valid_r <= capture;
+      half_last_r  <= capture_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half_addr_r           <= {emit_seg_r, IDX_W'(emit_index_r)};
+    half_word_r           <= emit_word_r;
+    half_nword_r          <= emit_nword_r[WORD_W-1:LOW_W];
+    half_low_r            <= low_difference[LOW_W-1:0];
+    half_borrow_r         <= low_difference[LOW_W];
+    half_entry_r.seg      <= emit_seg_r;
+    half_entry_r.subtract <= 1'b0;
+    half_entry_r.base     <= head.d_base[emit_seg_r];
+    half_entry_r.top      <= top_index;
+  end
+
+  assign high_difference = {1'b0, half_word_r[WORD_W-1:LOW_W]} - {1'b0, half_nword_r}
+                         - (HIGH_W + 1)'(half_borrow_r);
+
+  always_ff @(posedge i_clk) begin
+    if (half_valid_r) begin
+      borrow_r <= high_difference[HIGH_W];
+    end
+  end
 
   // Both words are registered before the buffer write, which keeps the
   // subtraction out of the path into the RAM macro.
@@ -183,18 +224,16 @@ module ipk_mont_out
       cap_valid_r <= 1'b0;
       cap_last_r  <= 1'b0;
     end else begin
-      cap_valid_r <= capture;
-      cap_last_r  <= capture_last;
+      cap_valid_r <= half_valid_r;
+      cap_last_r  <= half_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cap_addr_r           <= {emit_seg_r, IDX_W'(emit_index_r)};
-    cap_data_r           <= {difference[WORD_W-1:0], emit_word_r};
-    cap_entry_r.seg      <= emit_seg_r;
-    cap_entry_r.subtract <= !difference[WORD_W];
-    cap_entry_r.base     <= head.d_base[emit_seg_r];
-    cap_entry_r.top      <= top_index;
+    cap_addr_r           <= half_addr_r;
+    cap_data_r           <= {high_difference[HIGH_W-1:0], half_low_r, half_word_r};
+    cap_entry_r          <= half_entry_r;
+    cap_entry_r.subtract <= !high_difference[HIGH_W];
   end
 
   drain_t             drain_r            [TRAIN_MAX * 2];
@@ -339,7 +378,7 @@ module ipk_mont_out
   assign o_wr_addr = wq_addr_r[wq_head_r];
   assign o_wr_data = wq_data_r[wq_head_r];
 
-  assign o_busy = (train_count_r != '0) || emit_valid_r || cap_valid_r || (drain_count_r != '0) || drain_active_r
+  assign o_busy = (train_count_r != '0) || emit_valid_r || half_valid_r || cap_valid_r || (drain_count_r != '0) || drain_active_r
                || drain_read_d_r || (wq_count_r != '0);
 
   // ---------------------------------------------------------------------------
