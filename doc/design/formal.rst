@@ -62,12 +62,14 @@ Task    Public inputs
 fixed   no stalls, 1-byte exponent, 128-bit modulus, public checks pass
 stalls  unit stalls from a shared LFSR (about one cycle in four), 16-byte
         exponent, 64-bit modulus, public checks pass
+abort   as fixed, with an abort at cycle 900, during the exponentiation
 bmc     all free: stalls, abort, exponent length 1 to 16, public flags, and
         modulus bit length 1 to 128 as returned by BITLEN
 ======= ========================================================================
 
 In the fixed and stalls tasks the job must also end before cycle 2,450 and
-2,650, so the depth covers the whole job including SYS_END.
+2,650, so the depth covers the whole job including SYS_END. In the abort task
+the idle acknowledge must come before cycle 1,000.
 
 Results
 =======
@@ -115,6 +117,12 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - sequencer
      - abc bmc3
      - 2,700 cycles (whole job)
+     - pass
+     - as above
+   * - The same, with the abort and its idle acknowledge (abort)
+     - sequencer
+     - abc bmc3
+     - 1,100 cycles (to idle)
      - pass
      - as above
    * - The same (bmc, free public inputs)

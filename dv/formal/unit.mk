@@ -4,7 +4,7 @@
 
 SBY          ?= sby
 FORMAL_LIMIT ?= 600
-SEQ_TASKS    ?= fixed stalls bmc
+SEQ_TASKS    ?= fixed stalls abort bmc
 
 .PHONY: formal-keystore formal-seq
 

@@ -11,6 +11,7 @@ module fv_seq_pair
     parameter int unsigned E_BYTES   = 1,
     parameter int unsigned N_BITS    = 128,
     parameter int unsigned END_BOUND = 2450,
+    parameter int unsigned ABORT_AT  = 0,
     parameter int unsigned MONT_LAT  = 1,
     parameter int unsigned SYS_LAT   = 1
 ) (
@@ -50,9 +51,17 @@ module fv_seq_pair
   assign rst_n = step_r[1];
   assign start = (step_r == 2'd2);
 
+  logic [11:0] cycle_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_r != '1) begin
+      cycle_r <= cycle_r + 12'd1;
+    end
+  end
+
   // With FIXED set, every public input takes one value and only the secrets
-  // stay free: no abort, passing checks, a modulus of N_BITS bits, and stalls
-  // from a shared LFSR if any.
+  // stay free: passing checks, a modulus of N_BITS bits, stalls from a shared
+  // LFSR if any, and an abort at cycle ABORT_AT if not zero.
   logic [15:0] lfsr_r = 16'hACE1;
 
   always_ff @(posedge i_clk) begin
@@ -68,7 +77,7 @@ module fv_seq_pair
   logic    [ALU_XVAL_W-1:0] xval_public;
 
   assign e_bytes     = FIXED ? nbytes_t'(E_BYTES) : i_e_bytes;
-  assign abort       = i_abort && !FIXED;
+  assign abort       = FIXED ? (ABORT_AT != 0) && (cycle_r == 12'(ABORT_AT)) : i_abort;
   assign alu_go      = FIXED ? !STALLS || lfsr_r[0] || lfsr_r[1] : i_alu_go;
   assign mont_go     = FIXED ? !STALLS || lfsr_r[2] || lfsr_r[3] : i_mont_go;
   assign sys_go      = FIXED ? !STALLS || lfsr_r[4] || lfsr_r[5] : i_sys_go;
@@ -184,15 +193,11 @@ module fv_seq_pair
     sys_same = (sys[0] == sys[1]);
   end
 
-  // Job end seen, for the bound on its length with fixed public inputs
-  logic [11:0] cycle_r = '0;
-  logic        ended_r = 1'b0;
+  // Job end or abort seen, for the bound on the job length
+  logic ended_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
-    if (cycle_r != '1) begin
-      cycle_r <= cycle_r + 12'd1;
-    end
-    if (job_end[0]) begin
+    if (job_end[0] || idle_ack[0]) begin
       ended_r <= 1'b1;
     end
   end
