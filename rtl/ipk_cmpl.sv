@@ -301,7 +301,7 @@ module ipk_cmpl
       head_r       <= '0;
       tail_r       <= '0;
       resv_next_r  <= {QUEUES{ring_idx_t'(1)}};
-      phase_r      <= '1;
+      phase_r      <= '0;
       drop_r       <= '0;
       job_count_r  <= '0;
       err_count_r  <= '0;

@@ -493,6 +493,7 @@ module tb_cmpl;
     for (int q = 0; q < QUEUES; q++) begin
       pending[q].delete();
       model_ring_reset(q);
+      m_phase[q]   = 1'b0;
       m_alloc[q]   = 1'b0;
       m_jobs[q]    = 0;
       m_errs[q]    = 0;
