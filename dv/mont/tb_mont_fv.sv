@@ -5,7 +5,7 @@
 module tb_mont_fv;
 
   localparam int unsigned W = 8;
-  localparam int unsigned RUNS = 8;
+  localparam int unsigned RUNS = 16;
   localparam int unsigned CYCLES = 250;
 
   // Same shapes as the proof tasks
@@ -15,8 +15,10 @@ module tb_mont_fv;
   localparam bit SHAPE_MMX[SHAPES] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b0};
 
   logic clk = 1'b0;
+  logic restart = 1'b0;
   int   passed = 0;
   int   failed = 0;
+  int   finished = 0;
 
   always #1 clk = !clk;
 
@@ -35,16 +37,33 @@ module tb_mont_fv;
     localparam int unsigned REG = WORDS + 3;
     localparam int unsigned X_BITS = W * (WORDS + 2) + W / 4;
 
-    for (genvar run = 0; run < RUNS; run++) begin : g_run
-      logic [WORDS*W-1:0] n;
-      logic [    2*W-1:0] n0;
-      logic [  REG*W-1:0] a;
-      logic [  REG*W-1:0] b;
+    logic [WORDS*W-1:0] n;
+    logic [    2*W-1:0] n0;
+    logic [  REG*W-1:0] a;
+    logic [  REG*W-1:0] b;
 
-      // Corner operands in the first runs, random ones after
-      initial begin
-        logic [REG*W-1:0] a_limit;
-        void'($urandom(1000 * shape + run + 7));
+    fv_mont #(
+        .FV_WORD_W(W),
+        .FV_NUM_PE(2),
+        .FV_WORDS (WORDS),
+        .FV_ROWS  (SHAPE_ROWS[shape]),
+        .FV_MMX   (SHAPE_MMX[shape]),
+        .FV_EXACT (SHAPE_MMX[shape] && SHAPE_ROWS[shape] == 2)
+    ) u_fv (
+        .i_clk    (clk),
+        .i_restart(restart),
+        .i_n      (n),
+        .i_n0     (n0),
+        .i_a      (a),
+        .i_b      (b)
+    );
+
+    // Corner operands in the first runs, random ones after
+    initial begin
+      logic [REG*W-1:0] a_limit;
+      void'($urandom(1000 * shape + 7));
+      for (int run = 0; run < RUNS; run++) begin
+        @(negedge clk);
         for (int i = 0; i < WORDS; i++) begin
           n[i*W+:W] = W'($urandom);
         end
@@ -61,26 +80,7 @@ module tb_mont_fv;
         if (run == 4) a = a_limit - 1;
         if (run == 5) b = SHAPE_MMX[shape] ? (REG * W)'(n) - 1 : ((REG * W)'(1) << X_BITS) - 1;
         if (run == 6) b = 1;
-      end
-
-      fv_mont #(
-          .FV_WORD_W(W),
-          .FV_NUM_PE(2),
-          .FV_WORDS (WORDS),
-          .FV_ROWS  (SHAPE_ROWS[shape]),
-          .FV_MMX   (SHAPE_MMX[shape]),
-          .FV_EXACT (SHAPE_MMX[shape] && SHAPE_ROWS[shape] == 2)
-      ) u_fv (
-          .i_clk(clk),
-          .i_n  (n),
-          .i_n0 (n0),
-          .i_a  (a),
-          .i_b  (b)
-      );
-
-      initial begin
-        repeat (CYCLES) @(posedge clk);
-        @(negedge clk);
+        repeat (CYCLES) @(negedge clk);
         if (u_fv.done_r && u_fv.result_ok && u_fv.input_ok) begin
           passed++;
         end else begin
@@ -89,11 +89,28 @@ module tb_mont_fv;
                  u_fv.result_ok, u_fv.input_ok);
         end
       end
+      finished++;
     end
   end
 
+  // Every instance restarts together, one run every CYCLES cycles
   initial begin
-    repeat (CYCLES + 20) @(posedge clk);
+    for (int run = 0; run < RUNS; run++) begin
+      @(negedge clk);
+      restart = 1'b1;
+      @(negedge clk);
+      restart = 1'b0;
+      repeat (CYCLES - 1) @(negedge clk);
+    end
+  end
+
+  // Watchdog and closing line
+  initial begin
+    repeat (RUNS * (CYCLES + 4) + 100) @(posedge clk);
+    if (finished != int'(SHAPES)) begin
+      failed++;
+      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "small-size array property failed");

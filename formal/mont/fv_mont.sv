@@ -17,6 +17,7 @@ module fv_mont
     localparam int unsigned MW        = FV_WORDS + 2
 ) (
     input logic                  i_clk,
+    input logic                  i_restart,
     input logic [FV_WORDS*W-1:0] i_n,
     input logic [       2*W-1:0] i_n0,
     input logic [     REG*W-1:0] i_a,
@@ -45,8 +46,11 @@ module fv_mont
   logic [      MW*W-1:0] nhat;
   logic                  rst_n;
 
+  // A restart lets the simulation run several operand sets on one instance
   always_ff @(posedge i_clk) begin
-    if (cycle_r != 8'hff) begin
+    if (i_restart) begin
+      cycle_r <= '0;
+    end else if (cycle_r != 8'hff) begin
       cycle_r <= cycle_r + 8'd1;
     end
     if (cycle_r == '0) begin
@@ -135,6 +139,11 @@ module fv_mont
     if (wr_valid[0] && int'(wr_addr[0]) >= int'(D_BASE) && int'(wr_addr[0]) < int'(D_BASE) + int'(REG)) begin
       result_r[int'(wr_addr[0])-int'(D_BASE)] <= wr_data[0];
     end
+    if (i_restart) begin
+      for (int i = 0; i < REG; i++) begin
+        result_r[i] <= 'x;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -164,7 +173,7 @@ module fv_mont
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
+    if (!rst_n || i_restart) begin
       step_r <= '0;
       done_r <= 1'b0;
     end else begin
@@ -248,6 +257,7 @@ module fv_mont
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
+    assume (!i_restart);
     if (cycle_r != '0) begin
       assume (input_ok);
     end
