@@ -6,9 +6,13 @@
 #include "verilated_cov.h"
 #include "Vtop.h"
 
+#include <cstdio>
 #include <memory>
 
 int main(int argc, char** argv) {
+    // Line buffering keeps the log whole when a run is stopped by a time-out
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
     const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
     context->threads(1);
     context->commandArgs(argc, argv);

@@ -9,41 +9,16 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-UNITS = {
-    "ipk_host_regs": "regs",
-    "ipk_rot_regs": "regs",
-    "ipk_reg_pkg": "regs",
-    "ipk_qmgr": "qmgr",
-    "ipk_wrr_arb": "qmgr",
-    "ipk_cmpl": "cmpl",
-    "ipk_dma": "dma",
-    "ipk_dma_rd": "dma",
-    "ipk_dma_rd_ctx": "dma",
-    "ipk_dma_wr": "dma",
-    "ipk_keystore": "keystore",
-    "ipk_entropy": "entropy",
-    "ipk_mul64": "mont",
-    "ipk_mont_pe": "mont",
-    "ipk_mont_feed": "mont",
-    "ipk_mont_out": "mont",
-    "ipk_mont_array": "mont",
-    "ipk_mont_pkg": "mont",
-    "ipk_alu": "alu",
-    "ipk_alu_exec": "alu",
-    "ipk_alu_n0": "alu",
-    "ipk_alu_pkg": "alu",
-    "ipk_opmem": "opmem",
-    "ipk_seq": "seq",
-    "ipk_ucode_rom": "seq",
-    "ipk_ucode_pkg": "seq",
-    "ipk_thread": "thread",
-    "ipk_thread_decode": "thread",
-    "ipk_thread_stage": "thread",
-    "ipk_thread_svc": "thread",
-    "ipk_thread_wrq": "thread",
-    "ipk_top": "top",
-    "ipk_ram_sp": "common",
-    "ipk_pkg": "common",
+# Unit of a file, by the word after ipk_ where it is not the unit's own name
+UNIT_WORDS = {
+    "host": "regs",
+    "rot": "regs",
+    "reg": "regs",
+    "wrr": "qmgr",
+    "mul64": "mont",
+    "ucode": "seq",
+    "ram": "common",
+    "pkg": "common",
 }
 
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|\bERROR\b|\bFAIL\b|Error:|error:|Traceback")
@@ -278,7 +253,8 @@ def main():
         line_hit = sum(1 for counts in lines.values() if min(counts) > 0)
         arms = branches.get(source, {})
         arm_hit = sum(1 for count in arms.values() if count > 0)
-        unit = UNITS.get(Path(source).stem, "other")
+        word = Path(source).stem.split("_")[1]
+        unit = UNIT_WORDS.get(word, word)
         rows.append((source, unit, line_hit, len(lines), arm_hit, len(arms)))
         missed[source] = (sorted(line for line, counts in lines.items() if min(counts) == 0),
                           sorted((key[1], key[4]) for key, count in arms.items() if count == 0))

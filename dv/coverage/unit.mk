@@ -5,7 +5,7 @@
 COV_BUILD     := $(BUILD)/cov
 COV_JOBS      ?= 3
 COV_LIMIT     ?= 90
-COV_OPTIMIZE  ?= tb_top,tb_core
+COV_OPTIMIZE  ?= tb_top,tb_core,tb_seq
 COV_FIRST     := test-top test-thread test-seq
 COV_TESTS      = $(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS)))
 
