@@ -221,8 +221,22 @@ def main():
     parser.add_argument("--limit", type=float, default=90.0)
     args = parser.parse_args()
 
+    # Tests
+    print(f"{'test':<16}status")
+    failed_tests = []
+    for test in args.tests:
+        status, detail = test_status(args.build, test)
+        print(f"{test:<16}{status} {detail}".rstrip())
+        if status != "PASS":
+            failed_tests.append(test)
+    print()
+    print(f"{'top':<14}{'build':>7}{'run':>7}  result")
+    for top, file_list, result, build_time, run_time in run_times(args.build):
+        print(f"{top:<14}{build_time[6:]:>7}{run_time[4:]:>7}  {result} {file_list}")
+    print()
+
     if not Path(args.data).exists():
-        fail(f"{args.data} missing")
+        fail(f"{args.data} missing, no run left coverage data")
     points, spans = read_points(args.data, args.rtl)
     if not points:
         fail(f"no point of {args.rtl}/*.sv in {args.data}")
@@ -258,20 +272,6 @@ def main():
         rows.append((source, unit, line_hit, len(lines), arm_hit, len(arms)))
         missed[source] = (sorted(line for line, counts in lines.items() if min(counts) == 0),
                           sorted((key[1], key[4]) for key, count in arms.items() if count == 0))
-
-    # Tests
-    print(f"{'test':<16}status")
-    failed_tests = []
-    for test in args.tests:
-        status, detail = test_status(args.build, test)
-        print(f"{test:<16}{status} {detail}".rstrip())
-        if status != "PASS":
-            failed_tests.append(test)
-    print()
-    print(f"{'top':<14}{'build':>7}{'run':>7}  result")
-    for top, file_list, result, build_time, run_time in run_times(args.build):
-        print(f"{top:<14}{build_time[6:]:>7}{run_time[4:]:>7}  {result} {file_list}")
-    print()
 
     # Files
     header = f"{'file':<28}{'unit':<10}{'lines':>13}{'%':>8}{'branches':>13}{'%':>8}"
