@@ -366,7 +366,7 @@ mm_s3        3   6    137 cycles 140   not run
 ============ === ==== ========== ===== ==========
 
 The solver did not decide the last step of ``mmx_s2`` or ``mmx_s2_exact``
-within an hour each, and an undecided proof counts as a failure. The other
+within 45 minutes each, and an undecided proof counts as a failure. The other
 tasks are larger and were not run. The arithmetic property at the end of a
 deep pipeline is hard for a bit-level solver. ``tb_mont_fv`` runs the same
 property on the same shapes in simulation, sixteen operand sets per shape,
