@@ -42,9 +42,12 @@ ifeq ($(DESIGN_NAME),ipk_keystore)
 export CORE_ASPECT_RATIO   = 2
 endif
 
-# The host register port has over 6,000 pins towards the other units, so it
-# is laid out at a lower utilization with a pin on every track.
+# Units with thousands of pins towards the other units take a pin on every
+# track, and the host register port, with over 6,000, a lower utilization.
+ifneq ($(filter $(DESIGN_NAME),ipk_host_regs ipk_qmgr ipk_cmpl),)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+
 ifeq ($(DESIGN_NAME),ipk_host_regs)
 export CORE_UTILIZATION    = 25
-export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
