@@ -1,0 +1,342 @@
+=========
+Synthesis
+=========
+
+.. sectnum::
+
+Design
+======
+
+The engine is synthesized flat at the slow corner of ASAP7 (SS, RVT standard
+cells) against one clock of 2.78 ns (360 MHz). Every unit is also synthesized
+alone with the same constraints, so that a unit's own paths can be judged
+before the top level is assembled. The commands, options and tool versions are
+described in ``tools/README.rst``.
+
+Slack is taken from the synthesis result, which times the netlist with
+estimated wires, an estimated clock tree and buffers at the ports. Hold is not
+timed in synthesis and is left to layout.
+
+Constraints
+===========
+
+The constraints in ``syn/ipk.sdc`` are listed below. Every port but the clock
+is timed, and no timing exception is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 2780 ps
+     - ``i_clk`` (``core_clk``)
+   * - Clock uncertainty, setup
+     - 100 ps
+     - ``core_clk``
+   * - Clock uncertainty, hold
+     - 20 ps
+     - ``core_clk``
+   * - Input delay, maximum
+     - 1112 ps
+     - every input but ``i_clk`` and ``i_rst_n``
+   * - Input delay, maximum
+     - 556 ps
+     - ``i_rst_n``
+   * - Input delay, minimum
+     - 50 ps
+     - every input but ``i_clk``
+   * - Output delay, maximum
+     - 1112 ps
+     - every output
+   * - Output delay, minimum
+     - 0 ps
+     - every output
+
+Data ports get 40% of the period on each side. The reset gets 20%, the budget
+of a register output, because it comes from the reset synchronizer of the chip
+and not through logic of a neighbouring block. Every valid, ready and interrupt
+output is gated by the reset in the same cycle, as the interface requires, so
+the reset reaches the outputs through one gate. With 40% on the reset, these
+paths missed the clock at the top level by 160 ps.
+
+The port budgets hold for a unit synthesized alone as well, so a path from an
+input of a unit to one of its outputs has 456 ps. Such paths are shorter at
+the top level, where the neighbouring unit launches or captures them in a
+register.
+
+RAM macros
+==========
+
+Synthesis defines ``IPK_RAM_MACROS``, and the RAM wrapper (``ipk_ram_sp``) then
+builds every array of more than 4,096 bits from the ASAP7 fakeram macros
+listed in ``syn/ram_macros.txt``. Smaller arrays, and every array in
+simulation and in formal proofs, use the wrapper's register model. The macros
+are single-port and have no write mask, so a word is always written whole and
+unused columns are written with zero. An array deeper than its macro is split
+into rows, and a register loaded on each read selects the row whose output is
+returned.
+
+The arrays of the engine and their macros are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 22 14 22
+
+   * - Array
+     - Words x bits
+     - Macro
+     - Macros
+     - Instances
+   * - Operand memory bank
+     - 256 x 65
+     - ``fakeram7_256x34``
+     - 2 columns
+     - 16 per thread
+   * - Key store
+     - 2048 x 65
+     - ``fakeram7_2048x39``
+     - 2 columns
+     - 1
+   * - Array result buffer
+     - 512 x 128
+     - ``fakeram_256x128``
+     - 2 rows
+     - 1 per thread
+   * - Array modulus buffer
+     - 512 x 64
+     - ``fakeram_256x64``
+     - 2 rows
+     - 1 per thread
+   * - Result staging buffer
+     - 64 x 65
+     - ``fakeram_64x22``
+     - 3 columns
+     - 1 per thread
+   * - DMA read buffer bank
+     - 32 x 128
+     - registers
+     -
+     - 2 per read context
+
+The wrapper returns read data one cycle after a read and holds them until the
+next read. A macro must therefore keep its output through idle and write
+cycles. The simulation models in ``syn/models`` behave that way, and a real
+memory compiler must be configured to match, or the wrapper needs a holding
+register. The fakeram Liberty models are characterized at the typical corner
+only (218 ps from clock to data), and synthesis uses them unchanged beside the
+slow-corner cells.
+
+Results
+=======
+
+Synthesis
+---------
+
+The figures below come from ``make synth-units`` for the units and
+``make synth`` for the top level, at high effort. Areas are in square
+micrometres and include the RAM macros. Slack is the worst setup slack of the
+synthesis estimate at the slow corner, against the 2.78 ns clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 12 36
+
+   * - Unit
+     - Cells
+     - Area
+     - Slack (ps)
+     - Target
+   * - ``ipk_host_regs``
+     - 16,642
+     - 1,968
+     - 5
+     - ``make synth-unit SYN_UNIT=ipk_host_regs``
+   * - ``ipk_rot_regs``
+     - 3,997
+     - 511
+     - 10
+     - ``make synth-unit SYN_UNIT=ipk_rot_regs``
+   * - ``ipk_qmgr``
+     - 5,374
+     - 605
+     - 2
+     - ``make synth-unit SYN_UNIT=ipk_qmgr``
+   * - ``ipk_cmpl``
+     - 24,248
+     - 3,436
+     - 1
+     - ``make synth-unit SYN_UNIT=ipk_cmpl``
+   * - ``ipk_dma``
+     - 56,794
+     - 8,932
+     - 10
+     - ``make synth-unit SYN_UNIT=ipk_dma``
+   * - ``ipk_keystore``
+     - 2,240
+     - 6,941
+     - 13
+     - ``make synth-unit SYN_UNIT=ipk_keystore``
+   * - ``ipk_entropy``
+     - 11,361
+     - 1,832
+     - 12
+     - ``make synth-unit SYN_UNIT=ipk_entropy``
+   * - ``ipk_thread``
+     - 5,734
+     - 955
+     - 37
+     - ``make synth-unit SYN_UNIT=ipk_thread``
+   * - ``ipk_seq``
+     - 12,240
+     - 1,453
+     - 7
+     - ``make synth-unit SYN_UNIT=ipk_seq``
+   * - ``ipk_alu``
+     - 14,066
+     - 2,022
+     - 8
+     - ``make synth-unit SYN_UNIT=ipk_alu``
+   * - ``ipk_opmem``
+     - 10,095
+     - 12,718
+     - 25
+     - ``make synth-unit SYN_UNIT=ipk_opmem``
+   * - ``ipk_mont_pe``
+     - 57,317
+     - 8,679
+     - 0
+     - ``make synth-unit SYN_UNIT=ipk_mont_pe``
+   * - ``ipk_mont_array``
+     - 1,000,444
+     - 154,663
+     - -185
+     - ``make synth-unit SYN_UNIT=ipk_mont_array``
+   * - ``ipk_top``
+     - 1,203,569
+     - 213,445
+     - -0.1
+     - ``make synth``
+
+A unit that is synthesized alone sees the 40% port budgets on its own ports,
+so its figure is a bound for paths that start or end at those ports. The
+estimate leaves the clock to the netlist and trades spare time for area, so a
+small positive slack is the usual result of a met clock.
+
+The top level misses the clock by 0.1 ps, on one path inside the array's
+result writer (``ipk_mont_out``), from ``u_out.emit_index_r`` to
+``u_out.borrow_r`` of thread 0. ``ipk_mont_array`` misses it by 185 ps when it
+is synthesized alone. Its latest paths lie in the schedule of the operand feed
+(``ipk_mont_feed``), each of them within one thread's copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Start
+     - End
+   * - ``u_feed.write_left_r``, ``u_feed.pend_r``
+     - ``u_feed.best_r``, through the tree of maxima that picks the earliest
+       start
+   * - ``u_feed.pe_next_r``
+     - ``u_feed.cand_r``, through the busy-time read of the next processing
+       element
+   * - ``u_feed.pend_r``
+     - ``u_feed.last_off_r``
+
+The timing report of the netlist with ideal clocks and unrepaired wires
+(``TOP.paths``) is more pessimistic than the estimate, because it drives each
+wide select from a single gate. At the top level it lists up to 348 ps of
+negative slack, on ``u_feed.best_r`` and on the scoreboard counters of the
+sequencer (``u_seq.u_sb.count_r``). For the ALU lane alone it lists 327 ps of
+negative slack on the add stage, which the layout below meets by 144 ps, so
+the estimate is the figure that is judged.
+
+Layout
+------
+
+Units are placed and routed alone with ``make pnr-unit PNR_UNIT=unit``, from
+the settings in ``pnr/config.mk`` and the same constraints. Slack is the worst
+over the slow (WC) and fast (BC) corners, and the last column counts slew,
+fan-out, capacitance, setup and hold violations and the router's DRC
+violations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 18 40
+
+   * - Unit
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Violations
+   * - ``ipk_host_regs``
+     - 841.9
+     - 14.8
+     - none
+   * - ``ipk_rot_regs``
+     - 139.9
+     - 11.3
+     - none
+   * - ``ipk_qmgr``
+     - 177.1
+     - 12.8
+     - none
+   * - ``ipk_cmpl``
+     - 212.7
+     - 12.5
+     - none
+   * - ``ipk_dma``
+     - 539.0
+     - 10.4
+     - none
+   * - ``ipk_keystore``
+     - 431.4
+     - 13.0
+     - none
+   * - ``ipk_entropy``
+     - 805.6
+     - 2.9
+     - none
+   * - ``ipk_thread``
+     - 297.4
+     - 8.0
+     - none
+   * - ``ipk_seq``
+     - 522.0
+     - 9.5
+     - none
+   * - ``ipk_alu``
+     - 143.9
+     - 5.9
+     - none
+   * - ``ipk_opmem``
+     - 21.4
+     - -7.1
+     - 1 hold
+
+The operand memory misses hold by 7 ps at the fast corner, from the input
+``i_alu_rd_addr`` to the address pins of a bank macro. Alone, the unit's
+address inputs arrive 50 ps after an ideal clock edge, while the macros are
+clocked about 125 ps late through the clock tree, so every input that reaches
+a macro needs hold buffers. The hold repair stopped at its limit of 3,526
+buffers. At the top level these inputs come from registers on the same clock
+tree. The path is listed as open until the operand memory is laid out inside
+the engine.
+
+Equivalence
+-----------
+
+``make eq-unit EQ_UNIT=unit`` proves the synthesized netlist and the routed
+netlist of a unit equal to its RTL, with the RAM macros compared at their
+pins. Both netlists of every unit listed under `Layout`_ were proved equal.
+
+Not run
+-------
+
+The whole engine has not been placed and routed, because it holds about 1.2
+million cells, and neither has the Montgomery array. The units not listed
+under `Layout`_ have not been laid out or proved equal. No netlist has been
+simulated. The RAM wrapper relies on each macro holding its read data between
+reads, which the models in ``syn/models`` assume and nothing checks.
