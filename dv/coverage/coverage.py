@@ -80,16 +80,20 @@ def is_branch(key):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """Each entry is FILE | TEXT | REASON, TEXT being * for the whole file."""
+    """Each entry is FILE | PATTERN | REASON, PATTERN being * for the whole file."""
     entries = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.lstrip().startswith("#"):
             continue
-        fields = [field.strip() for field in text.split("|")]
+        fields = [field.strip() for field in text.split(" | ", 2)]
         if len(fields) != 3 or not all(fields):
-            fail(f"{path}:{number}: expected FILE | TEXT | REASON")
-        entries.append({"file": fields[0], "text": fields[1], "reason": fields[2],
-                        "where": f"{path}:{number}", "used": 0})
+            fail(f"{path}:{number}: expected FILE | PATTERN | REASON")
+        try:
+            pattern = None if fields[1] == "*" else re.compile(fields[1])
+        except re.error as error:
+            fail(f"{path}:{number}: {error}")
+        entries.append({"file": fields[0], "text": fields[1], "pattern": pattern,
+                        "reason": fields[2], "where": f"{path}:{number}", "used": 0})
     return entries
 
 
@@ -101,7 +105,7 @@ def excluded_lines(entries, sources):
         if source is None:
             continue
         for number, text in enumerate(source, 1):
-            if entry["text"] == "*" or entry["text"] in text:
+            if entry["pattern"] is None or entry["pattern"].search(text):
                 lines[entry["file"]].add(number)
                 entry["used"] += 1
     return lines
@@ -312,8 +316,9 @@ def main():
     # Exclusions
     stale = [entry for entry in entries if entry["used"] == 0]
     print(f"{len(entries)} exclusions, {len(stale)} matching no line")
-    for entry in stale:
-        print(f"  stale {entry['where']}: {entry['file']} | {entry['text']}")
+    for entry in entries:
+        state = "stale" if entry["used"] == 0 else f"{entry['used']} lines"
+        print(f"  {entry['file']} | {entry['text']} : {state}")
     print()
 
     # Cover points
