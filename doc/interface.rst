@@ -363,8 +363,10 @@ this section hold for both.
   taken. A write and a read can be in progress together.
 * B and R are held, with their data and response, until they are taken.
 * A read issued after the B response of a write has been taken returns a value
-  that includes every effect of that write. Between a write and a read in
-  progress together the order is free.
+  that includes every effect of that write, the interrupt lines and
+  IRQ_STATUS included. To give this, the B response of a CTRL, SQ_TAIL or
+  CQ_HEAD write comes six cycles later than that of other writes. Between a
+  write and a read in progress together the order is free.
 * Bytes whose ``WSTRB`` bit is low are not written. A write to a register
   marked "side effect" in the tables needs all four strobes, and otherwise it
   is refused. A write with no strobe set to a register without side effects

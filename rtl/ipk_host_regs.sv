@@ -129,8 +129,10 @@ module ipk_host_regs
   logic                w_fire;
   logic                write_go;
 
-  assign o_host_awready = i_rst_n && !aw_held_r && !bvalid_r;
-  assign o_host_wready = i_rst_n && !w_held_r && !bvalid_r;
+  logic                settle_wait_r;
+
+  assign o_host_awready = i_rst_n && !aw_held_r && !bvalid_r && !settle_wait_r;
+  assign o_host_wready = i_rst_n && !w_held_r && !bvalid_r && !settle_wait_r;
   assign o_host_bvalid = i_rst_n && bvalid_r;
   assign o_host_bresp = bresp_r;
 
@@ -371,23 +373,35 @@ module ipk_host_regs
   // ---------------------------------------------------------------------------
   // Pulses and write response
   // ---------------------------------------------------------------------------
-  logic      enable_wr_r;
-  logic      enable_val_r;
-  logic      sq_tail_wr_r;
-  logic      cq_head_wr_r;
-  queue_id_t pulse_q_r;
-  ring_idx_t pulse_val_r;
+  // Enable and doorbell writes act in the queue manager and completion unit a
+  // few cycles after they are applied. Their write response waits that long, so
+  // a read issued after the response sees every effect of the write.
+  localparam int unsigned SETTLE_CYCLES = 6;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  logic                     settle_write;
+  logic      [SETTLE_W-1:0] settle_r;
+  logic      [         1:0] settle_resp_r;
+  logic                     enable_wr_r;
+  logic                     enable_val_r;
+  logic                     sq_tail_wr_r;
+  logic                     cq_head_wr_r;
+  queue_id_t                pulse_q_r;
+  ring_idx_t                pulse_val_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bvalid_r     <= 1'b0;
-      bresp_r      <= RESP_OKAY;
-      enable_wr_r  <= 1'b0;
-      enable_val_r <= 1'b0;
-      sq_tail_wr_r <= 1'b0;
-      cq_head_wr_r <= 1'b0;
-      pulse_q_r    <= '0;
-      pulse_val_r  <= '0;
+      bvalid_r      <= 1'b0;
+      bresp_r       <= RESP_OKAY;
+      settle_wait_r <= 1'b0;
+      settle_r      <= '0;
+      settle_resp_r <= RESP_OKAY;
+      enable_wr_r   <= 1'b0;
+      enable_val_r  <= 1'b0;
+      sq_tail_wr_r  <= 1'b0;
+      cq_head_wr_r  <= 1'b0;
+      pulse_q_r     <= '0;
+      pulse_val_r   <= '0;
     end else begin
       enable_wr_r  <= write_apply && (wtarget == WR_CTRL);
       sq_tail_wr_r <= write_apply && (wtarget == WR_SQ_TAIL);
@@ -397,14 +411,28 @@ module ipk_host_regs
         pulse_val_r  <= w_data_r[RING_IDX_W-1:0];
         enable_val_r <= w_data_r[QUEUE_CTRL_ENABLE_BIT];
       end
-      if (write_go) begin
+      if (write_go && settle_write) begin
+        settle_wait_r <= 1'b1;
+        settle_r      <= SETTLE_W'(SETTLE_CYCLES);
+        settle_resp_r <= wresp;
+      end else if (settle_wait_r) begin
+        settle_r <= settle_r - 1'b1;
+        if (settle_r == SETTLE_W'(1)) begin
+          settle_wait_r <= 1'b0;
+          bvalid_r      <= 1'b1;
+          bresp_r       <= settle_resp_r;
+        end
+      end
+      if (write_go && !settle_write) begin
         bvalid_r <= 1'b1;
         bresp_r  <= wresp;
-      end else if (i_host_bready) begin
+      end else if (bvalid_r && i_host_bready) begin
         bvalid_r <= 1'b0;
       end
     end
   end
+
+  assign settle_write = (wtarget == WR_CTRL) || (wtarget == WR_SQ_TAIL) || (wtarget == WR_CQ_HEAD);
 
   assign o_enable_wr   = i_rst_n && enable_wr_r;
   assign o_enable_q    = pulse_q_r;
