@@ -51,7 +51,7 @@ OPERATORS = [
 
 CONTROL_HINT = re.compile(r"\bif\b|\bcase\b|state|_valid|_ready|==|!=|&&|\|\||\bgrant|_busy|_done")
 ASSIGN_HINT = re.compile(r"(<=|=)\s*[^=]|\bif \(")
-SKIP_HINT = re.compile(r"^\s*(//|`|import|localparam|parameter|input|output|logic|typedef|assert|assume|cover|\$)")
+SKIP_HINT = re.compile(r"^\s*(//|`|import|localparam|parameter|input|output|logic|typedef|assert|assume|cover|for \(|\$)")
 
 
 def unit_of(path):
@@ -77,7 +77,7 @@ def candidate_lines(rtl):
                 continue
             if SKIP_HINT.match(text) or not ASSIGN_HINT.search(text):
                 continue
-            if not any(re.search(op[1], text) for op in OPERATORS):
+            if not any(first_match(op[1], text) for op in OPERATORS):
                 continue
             key = f"{path.name}:{number}"
             (control if CONTROL_HINT.search(text) else data).append(key)
@@ -94,10 +94,27 @@ def shuf(keys, count, seed):
     return result.stdout.split()
 
 
+def outside_brackets(text, start):
+    """True where a match does not sit inside a bit select or a width cast."""
+    depth = 0
+    for char in text[:start]:
+        depth += char == "["
+        depth -= char == "]"
+    return depth == 0 and not re.search(r"\d'\($|[A-Z_]+'\($", text[:start])
+
+
+def first_match(pattern, text):
+    for match in re.finditer(pattern, text):
+        if outside_brackets(text, match.start()):
+            return match
+    return None
+
+
 def apply_operator(text):
     for name, pattern, replacement in OPERATORS:
-        if re.search(pattern, text):
-            return name, re.sub(pattern, replacement, text, count=1)
+        match = first_match(pattern, text)
+        if match:
+            return name, text[:match.start()] + match.expand(replacement) + text[match.end():]
     return None, None
 
 
