@@ -315,6 +315,10 @@ violations.
      - 21.4
      - -7.1
      - 1 hold
+   * - ``ipk_mont_pe``
+     - 184.0
+     - 2.9
+     - none
 
 The operand memory misses hold by 7 ps at the fast corner, from the input
 ``i_alu_rd_addr`` to the address pins of a bank macro. Alone, the unit's
@@ -336,7 +340,7 @@ Not run
 -------
 
 The whole engine has not been placed and routed, because it holds about 1.2
-million cells, and neither has the Montgomery array. The units not listed
+million cells, and neither has the Montgomery array as a whole. The units not listed
 under `Layout`_ have not been laid out or proved equal. No netlist has been
 simulated. The RAM wrapper relies on each macro holding its read data between
 reads, which the models in ``syn/models`` assume and nothing checks.
