@@ -127,7 +127,8 @@ def main():
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
-    rows = table.read_text().splitlines() if table.exists() else []
+    banner = "# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the design itself."
+    rows = [r for r in table.read_text().splitlines() if not r.startswith("#")] if table.exists() else []
     header = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\treason"
     if not rows:
         rows = [header]
@@ -151,7 +152,7 @@ def main():
                                text.strip(), mutated.strip(), test, "drawn", ""]))
         next_id += 1
 
-    table.write_text("\n".join(rows) + "\n")
+    table.write_text("\n".join([banner] + rows) + "\n")
     print(f"{len(rows) - 1} rows in {table}")
     return 0
 
