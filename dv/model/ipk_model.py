@@ -348,6 +348,7 @@ class Queue:
     owner_tag: int = 0
     dropping: bool = False
     tail_known: bool = True
+    timer_fired: bool = False
     granted: int = 0
 
 
@@ -399,6 +400,14 @@ class Engine:
 
     def settle_sweep(self):
         self.sweep_busy = False
+
+    def elapse(self, cycles):
+        """Idle time on the bus side: a timer threshold that the oldest
+        unacknowledged record has passed raises its interrupt."""
+        for queue in self.queues:
+            pending = (queue.cq_tail - queue.cq_head) % queue.cq_size
+            if queue.irq_timer and pending and cycles >= queue.irq_timer:
+                queue.timer_fired = True
 
     # -------------------------------------------------------------------------
     # Host port
@@ -504,6 +513,7 @@ class Engine:
                 if data >= queue.cq_size:
                     return SLVERR
                 queue.cq_head = data
+                queue.timer_fired = False
             return OKAY
         if offset == Q_IRQ_COUNT:
             queue.irq_count = merge(queue.irq_count, data, strb) & 0x1FFF
@@ -566,12 +576,15 @@ class Engine:
         queue.phase = 1
         queue.dropping = False
         queue.tail_known = True
+        queue.timer_fired = False
 
     def irq_status(self):
         level = 0
         for index, queue in enumerate(self.queues):
             pending = (queue.cq_tail - queue.cq_head) % queue.cq_size
             if queue.irq_count and pending >= queue.irq_count:
+                level |= 1 << index
+            if queue.timer_fired and pending:
                 level |= 1 << index
         return level
 

@@ -82,6 +82,7 @@ class Script:
         self.emit("TRACK_CLEAR")
 
     def idle(self, cycles):
+        self.engine.elapse(cycles)
         self.emit("IDLE", cycles)
 
     def start(self):
