@@ -11,7 +11,8 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-PACKAGES = ["rtl/ipk_pkg.sv", "rtl/ipk_reg_pkg.sv", "rtl/ipk_ucode_pkg.sv"]
+PACKAGES = ["rtl/ipk_pkg.sv", "rtl/ipk_reg_pkg.sv", "rtl/ipk_alu_pkg.sv", "rtl/ipk_mont_pkg.sv",
+            "rtl/ipk_ucode_pkg.sv"]
 TIME_LIMIT_S = 900
 
 
