@@ -34,8 +34,9 @@ The findings of the review of the plan are listed below.
      - The modulus is scaled by -N^-1 mod 2^128, so the two low words of N^
        are all ones and the quotient loop needs no multiply. R^2 is built by a
        few doublings and s-row squarings.
-     - planned: top-level RSA-2048 CRT cycle count with a slot key and with an
-       inline key; array row spacing test
+     - test-mont (row spacing printed; rows start three slots apart, see
+       the known-issues list); planned: top-level RSA-2048 CRT cycle count
+       with a slot key and with an inline key
    * - 2
      - A P-256 ladder step needs 27 products and about 50 additions. On a
        one-word ALU whose two reads share a bank it takes 395 to 620 cycles, so
@@ -44,16 +45,18 @@ The findings of the review of the plan are listed below.
      - The ALU lane handles two words per cycle. Sixteen banks with start banks
        chosen by the assembler, which reports the remaining conflicts. The ECC
        budget comes from the assembler's static schedule.
-     - planned: assembler schedule report of the ladder step; top-level P-256
-       ECDSA sign cycle count
+     - not built: the ECC programs are not in this release; planned:
+       assembler schedule report of the ladder step and top-level P-256 ECDSA
+       sign cycle count
    * - 3
      - The ladder bit selects which register the next step reads. The two
        registers finish at different cycles, so a scoreboard wait on the
        selected one reveals adjacent bits of the nonce.
      - high
      - The scoreboard waits on every register a secret address can select.
-     - planned: two-copy sequencer proof with the scoreboard; top-level
-       equal-count test over 50 scalars
+     - formal-seq (two copies, DH at the smallest size, bounded) and
+       test-seq (every job run as a pair with equal end cycles); planned:
+       ladder program and top-level equal-count test over 50 scalars
    * - 4
      - The complete formulas sum up to about 15 Montgomery results before the
        next product (for example brainpoolP256t1), which exceeds a bound of
@@ -61,8 +64,9 @@ The findings of the review of the plan are listed below.
      - medium
      - The redundant bound is 2^(64(s+2)+16) in s+3 words, so sums of up to
        2^15 results are valid inputs. The array asserts the bound at issue.
-     - planned: array proof of the bound; brainpoolP256t1 vectors with the
-       issue assertion on
+     - test-mont (issue-time bound check, values near X); planned: array
+       proof of the bound (formal-mont is undecided, see the known-issues
+       list) and brainpoolP256t1 vectors
    * - 5
      - Identical counts were checked on the execute phase only. A key read or
        burst of the other thread delays the load phase, so the count from
@@ -72,15 +76,17 @@ The findings of the review of the plan are listed below.
        a bus budget. Each thread owns four read IDs and alternate issue
        cycles, and the key store alternates by cycle. Both counts are
        reported.
-     - planned: top-level timing test, 50 keys per private job type and size,
-       other thread idle and busy
+     - test-top script top_dh_timing (256-bit DH, other thread idle and
+       busy) passes. top_long_dh_timing (2,048-bit DH, 50 keys, LONG=1)
+       fails, see the known-issues list
    * - 6
      - A train of k operations writes a result word every k slots, so a
        consumer started after the first word overtakes the producer.
      - medium
      - The scoreboard counts the words written to each destination, and a
        consumer waits word by word.
-     - planned: array and sequencer test with k = 2 and k = 4 producers
+     - test-mont (k = 2 and k = 4 producers feeding k = 1 consumers) and
+       test-seq (feature program with multi-operation trains)
    * - 7
      - After SLVERR on the first of several bursts, the next job reuses the
        read ID and receives the old job's remaining beats as operands. A record
@@ -89,8 +95,9 @@ The findings of the review of the plan are listed below.
      - After a read error the thread keeps its IDs until every outstanding
        burst has returned and discards the data. The record follows the last
        write response and carries the worst response.
-     - planned: DMA test of a read error with bursts outstanding; top-level
-       write error on a result
+     - test-dma (SLVERR and DECERR on first, middle and last bursts with
+       bursts outstanding, then a command of the same thread); test-top
+       scripts top_operand_error and top_write_error
    * - 8
      - A failed record write holds every later record of the queue and leaks
        completion-buffer entries, until no queue is eligible and the engine
@@ -98,8 +105,8 @@ The findings of the review of the plan are listed below.
      - high
      - A failed write retires the record. Later records of the queue are
        dropped, counted and free their entries. ERROR keeps the ring index.
-     - planned: top-level DECERR on a record write with a later record
-       waiting
+     - test-cmpl (failed record write with a later record waiting); test-top
+       script top_record_error
    * - 9
      - ZEROIZE during SLOT_PREP lets the old job write constants of the erased
        key or mark a new key READY. ZEROIZE during a key read mixes key words
@@ -108,15 +115,18 @@ The findings of the review of the plan are listed below.
      - Each slot has a generation count. Constants and READY are accepted only
        in PREPARING with the current generation. ZEROIZE closes the read port,
        lets a read under way finish and aborts SLOT_PREP.
-     - planned: key store test of both races; top-level zeroize races
+     - test-keystore (ZEROIZE during a read burst and during PREPARING) and
+       formal-keystore; planned: top-level zeroize races once a slot job type
+       is built
    * - 10
      - SLOT_PREP must read its slot in PREPARING, but the read port opens only
        for READY slots owned by the job's queue, so no slot reaches READY.
      - high
      - The slot's own SLOT_PREP job may read the slot and write its constants
        in PREPARING. The ownership proof states the exception.
-     - planned: key store ownership proof; top-level load, lock and use of an
-       RSA slot
+     - formal-keystore (ownership, unbounded); SLOT_PREP is not built yet and
+       PREPARING moves to READY by itself, see the known-issues list;
+       planned: top-level load, lock and use of an RSA slot
    * - 11
      - A queue's owner tag is rewritten while its descriptors wait, so a
        waiting job runs with the new tenant's key.
@@ -125,15 +135,16 @@ The findings of the review of the plan are listed below.
        in flight, reset the ring pointers, and each job latches its tag at
        fetch.
      - test-regs (owner-tag writes refused while the queue is not idle);
-       planned: top-level re-tag test
+       test-qmgr (owner tag latched at grant); test-top script top_owner_tag
    * - 12
      - A parity error found while the result streams out leaves the first
        burst in host memory.
      - medium
      - The result is read once into a staging buffer with parity checked
        before the first write address.
-     - planned: top-level bit flip in the result words, status FAULT and
-       nothing written
+     - test-thread (parity error in the staging read and during write-out);
+       test-top script top_parity_flip (a flip in live words mid-DH, FAULT
+       and nothing written)
 
 The findings of the review of the second version are listed below.
 
@@ -152,21 +163,25 @@ The findings of the review of the second version are listed below.
      - high
      - With KEY_SLOT the curve is taken only from the slot, and the
        descriptor supplies none.
-     - planned: top-level KEY_SLOT job with a curve in the input buffer
+     - not built: no ECC job type runs in this release (test-top script
+       top_unsupported); planned: top-level KEY_SLOT job with a curve in the
+       input buffer
    * - 14
      - One queue fills the shared completion buffer with finished jobs held
        behind a slow one, and every other queue stops.
      - high
      - Two completion-buffer entries are reserved for each queue, and
        eligibility depends only on the queue's own entries.
-     - planned: queue manager test of a stalled queue beside active ones
+     - test-qmgr (queue with both entries busy does not block others; full
+       completion ring stalls only its own queue); test-top script
+       top_cq_full
    * - 15
      - The ring pointers after error recovery are undefined, so software and
        the engine disagree on where the next descriptor and record lie.
      - medium
      - Enabling a queue sets both rings' pointers to 0 and the phase to 1.
        Software clears its completion ring and reposts unfinished jobs first.
-     - planned: queue manager test of enable after ERROR
+     - test-top script top_queue_enable
    * - 16
      - X25519 has no scalar blinding and no check of its result.
      - high
@@ -174,7 +189,7 @@ The findings of the review of the second version are listed below.
        for it is recorded in the interface specification: the scalar is
        blinded by a multiple of the order of the point's group and the result
        is checked with the x-only relation.
-     - planned: top-level X25519 job answers UNSUPPORTED
+     - test-top script top_unsupported
    * - 17
      - A job waiting for entropy inside its counts waits longer while the
        other thread's pool is refilled, so its counts depend on the other
@@ -182,8 +197,8 @@ The findings of the review of the second version are listed below.
      - medium
      - Entropy words are dealt to the two pools in fixed alternation, and a
        thread takes a job only with a full pool.
-     - planned: entropy test of the alternation; top-level timing test with
-       the other thread busy
+     - test-entropy (alternation, drop when full); test-top script
+       top_dh_timing (other thread busy)
 
 Reviewed and found sound
 ========================
