@@ -121,6 +121,9 @@ module tb_keystore;
   key_info_t got_info   [T];
   longint    done_cycle [T];
   int        prep_pulses[S];
+  longint    release_cycle;
+  int        parity_words;
+  int        parity_wrong;
 
   always @(posedge clk) begin
     #2;
@@ -128,6 +131,14 @@ module tb_keystore;
       if (word_valid[t]) begin
         got_words[t].push_back(word[t]);
         got_cycle[t].push_back(cyc);
+        // Cycle 0 is the first with i_rst_n high. Thread 0 reads the RAM in
+        // even cycles, so its words are valid in odd ones.
+        parity_words++;
+        if ((cyc - release_cycle) % 2 != longint'(1 - t)) begin
+          if (parity_wrong == 0)
+            $display("  thread %0d word valid %0d cycles after reset", t, cyc - release_cycle);
+          parity_wrong++;
+        end
       end else if (word[t] != '0) begin
         check(0, $sformatf("thread %0d key word bus not zero while idle", t));
       end
@@ -280,6 +291,7 @@ module tb_keystore;
     tick(3);
     check(!(|req_ready) && !wr_ready, "readies low in reset");
     rst_n = 1'b1;
+    release_cycle = cyc;
     #1;
     check(sweep_busy && !(|req_ready) && !wr_ready, "ports closed in the first cycle after reset");
   endtask
@@ -306,6 +318,9 @@ module tb_keystore;
     meta      = '0;
     req_valid = '0;
     req       = '0;
+    release_cycle = 0;
+    parity_words = 0;
+    parity_wrong = 0;
     for (int s = 0; s < S; s++) prep_pulses[s] = 0;
     for (int t = 0; t < T; t++) clear_got(t);
     for (int s = 0; s < S; s++) zero_model(s);
@@ -538,6 +553,11 @@ module tb_keystore;
     meta = '0;
     load_slot(0, 1, 80, 16'h1234, ALL_POLICY);
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 0, 256), 1, "reset sweep cleared the old key");
+
+    // Thread phases counted from the release of reset
+    $display("test: read cycle parity after reset");
+    check(parity_words > 0 && parity_wrong == 0, $sformatf(
+          "%0d of %0d key words off their thread's cycle parity", parity_wrong, parity_words));
 
     tick(4);
     $display("%0d passed, %0d failed", passed, failed);
