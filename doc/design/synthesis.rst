@@ -210,14 +210,14 @@ synthesis estimate at the slow corner, against the 2.78 ns clock.
      - 0
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,000,444
-     - 154,663
-     - -185
+     - 1,001,732
+     - 154,833
+     - -235
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,203,569
-     - 213,445
-     - -0.1
+     - 1,203,897
+     - 213,504
+     - 41
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -225,11 +225,13 @@ so its figure is a bound for paths that start or end at those ports. The
 estimate leaves the clock to the netlist and trades spare time for area, so a
 small positive slack is the usual result of a met clock.
 
-The top level misses the clock by 0.1 ps, on one path inside the array's
-result writer (``ipk_mont_out``), from ``u_out.emit_index_r`` to
-``u_out.borrow_r`` of thread 0. ``ipk_mont_array`` misses it by 185 ps when it
-is synthesized alone. Its latest paths lie in the schedule of the operand feed
-(``ipk_mont_feed``), each of them within one thread's copy.
+The top level meets the clock, and its latest path lies in the array's
+result writer (``ipk_mont_out``). ``ipk_mont_array`` misses the clock by
+235 ps when it is synthesized alone, where the whole array is timed again with
+longer wires. Its latest paths, listed below, lie in the schedule of the
+operand feed (``ipk_mont_feed``), each of them within one thread's copy. The
+same paths head the top-level timing report below, so they remain a risk for
+the layout of the engine.
 
 .. list-table::
    :header-rows: 1
@@ -248,9 +250,10 @@ is synthesized alone. Its latest paths lie in the schedule of the operand feed
 
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
-wide select from a single gate. At the top level it lists up to 348 ps of
-negative slack, on ``u_feed.best_r`` and on the scoreboard counters of the
-sequencer (``u_seq.u_sb.count_r``). For the ALU lane alone it lists 327 ps of
+wide select from a single gate. At the top level it lists up to 354 ps of
+negative slack, on ``u_feed.best_r``, on the sequencer's issue register
+(``u_seq.x_r``) and on the DMA read contexts (``u_ctx.ent_baddr_r``). The DMA
+and the sequencer meet the clock by 539 ps and 522 ps when laid out alone. For the ALU lane alone it lists 327 ps of
 negative slack on the add stage, which the layout below meets by 144 ps, so
 the estimate is the figure that is judged.
 
