@@ -135,10 +135,11 @@ Results
 Synthesis
 ---------
 
-The figures below come from ``make synth-units`` for the units and
-``make synth`` for the top level, at high effort. Areas are in square
-micrometres and include the RAM macros. Slack is the worst setup slack of the
-synthesis estimate at the slow corner, against the 2.78 ns clock.
+The figures below come from ``make synth-unit`` for the units (all of them in
+turn with ``make synth-units``) and ``make synth`` for the top level, at high
+effort. Areas are in square micrometres and include the RAM macros. Slack is
+the worst setup slack of the synthesis estimate at the slow corner, against
+the 2.78 ns clock.
 
 .. list-table::
    :header-rows: 1
