@@ -164,10 +164,12 @@ Test plan cover points
 The cover points of the verification plan are reached by top-level scripts.
 The report reads the plan's table and the top-level log. A cover point is met
 when every script named for it passed in the coverage run, and unmet when one
-of them failed or was listed but printed no result. It is partly met, or not
-run, when some or all of its scripts are outside the run's script list (the
-long set, which runs with ``LONG=1``). An unmet cover point fails the target,
-and the others are listed with the scripts that were not run.
+of them failed, was listed but printed no result, or is not among the
+committed scripts (``dv/tests/cases``). It is partly met, or not run, when
+some or all of its scripts are committed but outside the run's script list
+(the long set, which runs with ``LONG=1``). Without a top-level script list
+every cover point is unmet. An unmet cover point fails the target, and the
+others are listed with the scripts that were not run.
 
 In the run of the previous section 12 of the 17 cover points were met. Two
 were unmet because regs_reset, reset_traffic and reset_busy failed (reset with

@@ -176,6 +176,14 @@ def scripts_in_run(listing):
     return names
 
 
+def known_scripts(folder):
+    """Test names of every committed script, the long set included."""
+    names = set()
+    for script in sorted(Path(folder).glob("*.txt")):
+        names.update(re.findall(r"^TEST\s+(\S+)", script.read_text(), re.M))
+    return names
+
+
 def script_results(log):
     results = {}
     log = Path(log)
@@ -187,12 +195,13 @@ def script_results(log):
     return results
 
 
-def cover_state(scripts, listed, results):
+def cover_state(scripts, listed, results, known):
+    """A script outside this run counts as not run only if it is a known one."""
     states = []
     for script in scripts:
         if script in results:
             states.append(results[script])
-        elif script in listed:
+        elif script in listed or not listed or script not in known:
             states.append("FAIL")
         else:
             states.append("NOT RUN")
@@ -221,6 +230,7 @@ def main():
     parser.add_argument("--top-log", required=True)
     parser.add_argument("--top-scripts", required=True)
     parser.add_argument("--plan", default="doc/verification.rst")
+    parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--limit", type=float, default=90.0)
     args = parser.parse_args()
@@ -300,6 +310,9 @@ def main():
     print(f"{'unit':<38}{'lines':>13}{'%':>8}{'branches':>13}{'%':>8}")
     for name in sorted(totals, key=lambda unit: (unit == "total", unit)):
         line_hit, line_total, arm_hit, arm_total = totals[name]
+        if line_total == 0 and arm_total == 0:
+            print(f"{name:<38}{'no points':>13}")
+            continue
         print(f"{name:<38}{line_hit:>6}/{line_total:<6}{percent(line_hit, line_total):>8.1f}"
               f"{arm_hit:>6}/{arm_total:<6}{percent(arm_hit, arm_total):>8.1f}")
     print()
@@ -324,10 +337,13 @@ def main():
     # Cover points
     listed = scripts_in_run(args.top_scripts)
     results = script_results(args.top_log)
+    known = known_scripts(args.cases)
+    if not listed:
+        print(f"no top-level script list in {args.top_scripts}, so no cover point is measured")
     unmet = []
     not_run = []
     for point, scripts in plan_cover_points(args.plan):
-        state, states = cover_state(scripts, listed, results)
+        state, states = cover_state(scripts, listed, results, known)
         if state == "UNMET":
             unmet.append(point)
         elif state != "MET":
@@ -335,7 +351,8 @@ def main():
         runs = ", ".join(f"{script} {result}" for script, result in zip(scripts, states))
         print(f"cover {state:<8}{point} ({runs})")
     if not_run:
-        print("scripts NOT RUN are outside this run's script list (LONG=1 adds the long set)")
+        print("scripts NOT RUN are committed scripts outside this run's list "
+              "(LONG=1 adds the long set)")
     print()
 
     # Verdict
