@@ -134,7 +134,7 @@ def run_times(build):
     listing = Path(build) / "data" / "runs.txt"
     if not listing.exists():
         return []
-    return [line.split()[1:6] for line in listing.read_text().splitlines() if line.strip()]
+    return [line.split()[:6] for line in listing.read_text().splitlines() if line.strip()]
 
 
 # -----------------------------------------------------------------------------
@@ -245,7 +245,11 @@ def main():
             failed_tests.append(test)
     print()
     print(f"{'top':<14}{'build':>7}{'run':>7}  result")
-    for top, file_list, result, build_time, run_time in run_times(args.build):
+    no_data = []
+    for name, top, file_list, result, build_time, run_time in run_times(args.build):
+        if not (Path(args.build) / "data" / f"{name}.dat").exists():
+            no_data.append(name)
+            result += " no data"
         print(f"{top:<14}{build_time[6:]:>7}{run_time[4:]:>7}  {result} {file_list}")
     print()
 
@@ -368,6 +372,8 @@ def main():
         reasons.append(f"branches below {args.limit:g}%")
     if stale:
         reasons.append("stale exclusions")
+    if no_data:
+        reasons.append(f"runs without coverage data: {' '.join(no_data)}")
     if unmet:
         reasons.append(f"{len(unmet)} cover points unmet")
     summary = (f"lines {line_percent:.1f}%, branches {arm_percent:.1f}%, "
