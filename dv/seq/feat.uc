@@ -5,9 +5,14 @@
 ; -----------------------------------------------------------------------------
 ; Dispatch
 ; -----------------------------------------------------------------------------
+; The count is taken in the first cycles of every job, so it must be complete
+; when the set-up cycles end.
 test_entry:
+        setwin  5
+        ldc     c2 nwin_x
         jopc    0x20 trains
         jopc    0x21 pairs
+        jopc    0x22 counts
         jmp     entry
 
 ; -----------------------------------------------------------------------------
@@ -76,4 +81,17 @@ pairs:
         mmx     d=ACC0 a=T[swap] b=R2
         mmx     d=RES a=ACC0 b=ONE
         store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Blinded window count from the first cycles of the job
+; -----------------------------------------------------------------------------
+counts:
+        exec
+        setw    d=ACC0 imm=0 len=S
+        setw    d=ONE imm=1 len=S
+counts_loop:
+        add     d=ACC0 a=ACC0 b=ONE len=S
+        djnz    c2 counts_loop
+        store   d=ACC0 kind=N
         end     OK

@@ -14,7 +14,7 @@ import random
 
 OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
       "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
-      "PAIRS": 0x21}
+      "PAIRS": 0x21, "COUNTS": 0x22}
 ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
 MAX_BYTES = 512
 
@@ -149,6 +149,23 @@ def dh_pair(rng, n_bytes, e_bytes, base=None, exponents=(None, None),
     return jobs
 
 
+def full_prime(rng, n_bytes):
+    """A prime whose top bit is the top bit of its n_bytes."""
+    while True:
+        value = rng.getrandbits(8 * n_bytes) | (1 << (8 * n_bytes - 1)) | 1
+        if is_probable_prime(value, rng):
+            return value
+
+
+def blind_max_pair(rng, n_bytes, e_bytes):
+    """DH with both blinding factors 2^64 - 1, the first exponent all ones."""
+    pair = dh_pair(rng, n_bytes, e_bytes, prime=full_prime(rng, n_bytes),
+                   exponents=((1 << (8 * e_bytes)) - 1, None))
+    for job in pair:
+        job.rand = [(1 << 64) - 1, (1 << 64) - 1]
+    return pair
+
+
 def binary_pair(rng, name, n_bytes, a=None, b=None, even=False, short=0):
     n = random_modulus(rng, n_bytes, even=even, short=short)
     jobs = []
@@ -229,11 +246,26 @@ def pairs_pair(rng, n_bytes):
     return jobs
 
 
+def counts_pair(n_bytes, e_bytes):
+    s = max(2, (n_bytes + 7) // 8)
+    windows = -(-(max(8 * e_bytes, 64 * (s + 1)) + 1) // 5)
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["COUNTS"], n_bytes, e_bytes)
+        finish(job, windows)
+        jobs.append(job)
+    return jobs
+
+
 def build_features(rng):
     pairs = []
     for n_bytes in (16, 30, 125, 256):
         pairs.append(trains_pair(rng, n_bytes))
         pairs.append(pairs_pair(rng, n_bytes))
+    # Sizes change from job to job, so a count left from the previous job
+    # would show in the result
+    for n_bytes, e_bytes in ((16, 16), (30, 100), (125, 8), (256, 512)):
+        pairs.append(counts_pair(n_bytes, e_bytes))
     return pairs
 
 
@@ -324,6 +356,15 @@ def build(rng, long_run, core=False):
     dh_2048 = dh_pair(rng, 256, 256 if long_run else 32)
     if long_run or not core:
         pairs.append(dh_2048)
+
+    # Largest blinding factors, so x + k(p-1) fills its bit count. For
+    # these sizes the top window would be lost with two bits fewer.
+    if not core:
+        blind_sizes = [(16, 32), (24, 16), (32, 40), (64, 32), (104, 32)]
+        if long_run:
+            blind_sizes.append((320, 328))
+        for n_bytes, e_bytes in blind_sizes:
+            pairs.append(blind_max_pair(rng, n_bytes, e_bytes))
     return pairs
 
 

@@ -48,6 +48,8 @@ module tb_seq_env
   // ---------------------------------------------------------------------------
   logic start;
   job_params_t params;
+  job_params_t job_params;
+  logic params_noise;
   logic sys_valid, sys_ready, sys_done;
   sys_req_t sys;
   logic mont_valid, mont_ready, mont_idle;
@@ -502,9 +504,9 @@ module tb_seq_env
 
   function automatic int kind_bytes(len_kind_e kind, int words);
     case (kind)
-      LEN_N:    return int'(params.n_bytes);
-      LEN_E:    return int'(params.e_bytes);
-      LEN_HALF: return int'(params.n_bytes) / 2;
+      LEN_N:    return int'(job_params.n_bytes);
+      LEN_E:    return int'(job_params.e_bytes);
+      LEN_HALF: return int'(job_params.n_bytes) / 2;
       default:  return 8 * words;
     endcase
   endfunction
@@ -553,7 +555,7 @@ module tb_seq_env
         end
         stored_words += words;
         stored_count++;
-        sys_done_at = cycle + SYS_LAT + longint'(params.words);
+        sys_done_at = cycle + SYS_LAT + longint'(job_params.words);
       end
       SYS_EXEC: begin
         exec_start = cycle;
@@ -698,6 +700,24 @@ module tb_seq_env
   end
 
   // ---------------------------------------------------------------------------
+  // Parameter noise
+  // ---------------------------------------------------------------------------
+  // The parameters are sampled with the start pulse, so every other cycle of
+  // a job carries random values on the port. The model keeps its own copy.
+  function automatic job_params_t random_params();
+    logic [$bits(job_params_t)-1:0] value;
+    value = '0;
+    for (int index = 0; index < $bits(job_params_t); index += 32) begin
+      value = (value << 32) | $bits(job_params_t)'($urandom);
+    end
+    return job_params_t'(value);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (params_noise) params <= random_params();
+  end
+
+  // ---------------------------------------------------------------------------
   // Job loop
   // ---------------------------------------------------------------------------
   int fd;
@@ -785,6 +805,8 @@ module tb_seq_env
     aborting = 1'b0;
     start = 1'b0;
     params = '0;
+    job_params = '0;
+    params_noise = 1'b0;
     o_loaded = 1'b0;
     o_done = 1'b0;
     o_eof = 1'b0;
@@ -817,16 +839,19 @@ module tb_seq_env
       ended = 1'b0;
       job_error = 1'b0;
       exec_start = cycle;
-      params = '0;
-      params.opcode = job_op_e'(job_opcode);
-      params.n_bytes = nbytes_t'(job_n_bytes);
-      params.e_bytes = nbytes_t'(job_e_bytes);
-      params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
+      job_params = '0;
+      job_params.opcode = job_op_e'(job_opcode);
+      job_params.n_bytes = nbytes_t'(job_n_bytes);
+      job_params.e_bytes = nbytes_t'(job_e_bytes);
+      job_params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
+      params = job_params;
       start <= 1'b1;
       @(posedge i_clk);
       start <= 1'b0;
+      params_noise = 1'b1;
       if (abort_at != 0) begin
         run_abort();
+        params_noise = 1'b0;
         o_exec_cycles = exec_count;
         o_status = '0;
         o_pass = !job_error;
@@ -837,6 +862,7 @@ module tb_seq_env
         continue;
       end
       @(posedge i_clk iff ended);
+      params_noise = 1'b0;
       o_exec_cycles = exec_count;
       o_status = end_status;
       if (end_status != expect_status) begin
