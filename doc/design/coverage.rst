@@ -132,21 +132,21 @@ total      2174 / 2203     98.7      1591 / 1632     97.5
 Without exclusions the totals are 97.4% of lines and 95.6% of branches. The
 files with the lowest branch figures are listed below with what they miss.
 
-====================  ========  ==============================================
-File                  Branches  Missed
-====================  ========  ==============================================
-``ipk_mul64.sv``      83.3%     the zero arm of ``tree_carry``, which the fixed
-                                tree size never selects
-``ipk_seq_decode.sv`` 85.7%     register-pair and E-1 addressing and chained
-                                products, which the feature runs reach
-``ipk_seq_sb.sv``     91.3%     the early start of two-operation trains, also
-                                a feature-run case
-``ipk_wrr_arb.sv``    91.7%     a grant to a queue of weight 0
-``ipk_seq.sv``        91.8%     the WAIT, JF and LDSWAP controls and the
-                                train paths
-``ipk_thread_svc.sv`` 92.8%     a discard while a store is open or draining,
-                                and stalls of the read and key requests
-====================  ========  ==============================================
+======================  ========  ==============================================
+File                    Branches  Missed
+======================  ========  ==============================================
+``ipk_mul64.sv``        83.3%     the zero arm of ``tree_carry``, which the fixed
+                                  tree size never selects
+``ipk_seq_decode.sv``   85.7%     register-pair and E-1 addressing and chained
+                                  products, which the feature runs reach
+``ipk_seq_sb.sv``       91.3%     the early start of two-operation trains, also
+                                  a feature-run case
+``ipk_wrr_arb.sv``      91.7%     a grant to a queue of weight 0
+``ipk_seq.sv``          91.8%     the WAIT, JF and LDSWAP controls and the
+                                  train paths
+``ipk_thread_svc.sv``   92.8%     a discard while a store is open or draining,
+                                  and stalls of the read and key requests
+======================  ========  ==============================================
 
 The microcode ROM (``ipk_ucode_rom.sv``) is counted like the rest, so its
 case items show which microcode words ran. The eight words of the four-bit
