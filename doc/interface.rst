@@ -1193,16 +1193,19 @@ the job was granted.
      - grant + B + 16
    * - load
      - fetch deadline + the sum over the operand reads of
-       (B + ceil(bytes / 8) + 16) + the sum over the key reads of
+       (B + ceil(bytes / 8) + 80) + the sum over the key reads of
        (2 * words + 16)
    * - execute
      - the end of the job's program, whose length depends only on the job
        type, L and E
    * - store
      - end of execute + the sum over the results of
-       (B + 2 * ceil(bytes / 16) + 32)
+       (B + 2 * ceil(bytes / 16) + 96)
 
-The record is handed over when the store phase ends. A phase that overruns its
+The constants of the load and store terms hold 64 cycles for the other
+thread's traffic, which can be ahead of the job's own on the shared read data
+or write channel (four 16-beat bursts, or a result write and a record). The
+record is handed over when the store phase ends. A phase that overruns its
 deadline still completes, late, and increments OVERRUN0 or OVERRUN1 of its
 thread. On a bus whose read latency stays within B and that applies no
 backpressure, no phase overruns, and both counts then depend only on the job

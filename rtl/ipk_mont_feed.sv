@@ -276,6 +276,12 @@ module ipk_mont_feed
         end
         default: state_r <= SCH_IDLE;
       endcase
+
+      // Every job starts its first train on PE 0, so its timing does not depend
+      // on where the thread's previous job left the ring.
+      if (i_clear) begin
+        pe_next_r <= '0;
+      end
     end
   end
 

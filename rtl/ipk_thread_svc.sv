@@ -80,6 +80,10 @@ module ipk_thread_svc
   localparam int unsigned LOAD_MARGIN = 16;
   localparam int unsigned KEY_MARGIN = 16;
   localparam int unsigned STORE_MARGIN = 32;
+
+  // The other thread can hold four 16-beat bursts ahead of ours on the read
+  // data channel, or a write command and a record ahead on the write channel.
+  localparam int unsigned SHARE_MARGIN = 64;
   localparam int unsigned POOL_COUNT_W = $clog2(POOL_WORDS) + 1;
   localparam int unsigned OFFSET_W = 16;
 
@@ -126,6 +130,7 @@ module ipk_thread_svc
   cycles_t                      store_budget_r;
   term_e                        term_r;
   nbytes_t                      len_beats;
+  nbytes_t                      len_words;
 
   // ---------------------------------------------------------------------------
   // Service lengths
@@ -145,6 +150,7 @@ module ipk_thread_svc
 
   assign sys_len_words = sys_len[BYTES_W-1:3] + wcount_t'(sys_len[2:0] != '0);
   assign len_beats     = (svc_len_r >> 4) + nbytes_t'(svc_len_r[3:0] != '0);
+  assign len_words     = (svc_len_r >> 3) + nbytes_t'(svc_len_r[2:0] != '0);
 
   always_comb begin
     o_sys_ready = 1'b0;
@@ -257,14 +263,15 @@ module ipk_thread_svc
       // Deadline terms, one cycle after the request from its registered length
       case (term_r)
         TERM_LOAD: begin
-          load_add_r <= cycles_t'(i_budget) + cycles_t'(len_beats) + cycles_t'(LOAD_MARGIN);
+          load_add_r <= cycles_t'(i_budget) + cycles_t'(len_words) +
+                        cycles_t'(LOAD_MARGIN + SHARE_MARGIN);
           {next_carry_r, next_addr_r[OFFSET_W-1:0]} <= {1'b0, next_addr_r[OFFSET_W-1:0]} +
                                                        (OFFSET_W + 1)'(svc_len_r);
         end
-        TERM_KEY: load_add_r <= cycles_t'(svc_words_r) + cycles_t'(KEY_MARGIN);
+        TERM_KEY: load_add_r <= cycles_t'({svc_words_r, 1'b0}) + cycles_t'(KEY_MARGIN);
         TERM_STORE:
         store_budget_r <= store_budget_r + cycles_t'(i_budget) + cycles_t'({len_beats, 1'b0}) +
-                          cycles_t'(STORE_MARGIN);
+                          cycles_t'(STORE_MARGIN + SHARE_MARGIN);
         default: ;
       endcase
 

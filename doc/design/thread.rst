@@ -78,10 +78,10 @@ B the BUS_BUDGET value latched at the grant.
 Phase      Length when nothing overruns
 =========  ==================================================================
 fetch      F = B + 16
-load       L = sum of B + ceil(bytes/16) + 16 per SYS_LOAD and words + 16 per
+load       L = sum of B + ceil(bytes/8) + 80 per SYS_LOAD and 2 words + 16 per
            SYS_KEY
 execute    X = ``exec_cycles``, from SYS_EXEC accepted to SYS_END accepted
-store      S = sum of B + 2 ceil(bytes/16) + 32 per staged result
+store      S = sum of B + 2 ceil(bytes/16) + 96 per staged result
 =========  ==================================================================
 
 ``total_cycles`` runs from the grant cycle to the first cycle of
@@ -300,15 +300,8 @@ acknowledgement. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.
 
-Both benches print one PASS or FAIL line per named case. Two cases of the
-thread bench, ``deadline: 512-byte operand at read latency B - 1`` and
-``deadline: two 32-word key reads``, fail because of the deadline terms
-themselves. An operand read of 512 bytes at a read latency of B - 1 overruns
-the load deadline, because the word channel carries one word per cycle while the term
-allows ceil(bytes/16) cycles for the data. Two 32-word key reads overrun it too,
-because the key store serves a thread every other cycle while the term allows
-one cycle per word. Terms of ceil(bytes/8) and 2 words would cover both. Note
-also that the load terms hold no time for the sequencer's own work between
+Both benches print one PASS or FAIL line per named case. The deadline cases check these terms at their edges.
+Note that the load terms hold no time for the sequencer's own work between
 requests, so a program that computes in its load phase, or one that sends
 SYS_EXEC without any load, overruns the load deadline. The store terms hold no
 time for the other thread's burst on the shared write channel either, so a

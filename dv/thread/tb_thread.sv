@@ -934,12 +934,18 @@ module tb_thread;
     return BUDGET + 16;
   endfunction
 
+  // Deadline terms of the specification; 64 cycles cover the other thread's
+  // traffic ahead on a shared channel
   function automatic int unsigned load_term(int unsigned bytes);
-    return BUDGET + beats(bytes) + 16;
+    return BUDGET + (bytes + 7) / 8 + 16 + 64;
+  endfunction
+
+  function automatic int unsigned key_term(int unsigned words);
+    return 2 * words + 16;
   endfunction
 
   function automatic int unsigned store_term(int unsigned bytes);
-    return BUDGET + 2 * beats(bytes) + 32;
+    return BUDGET + 2 * beats(bytes) + 32 + 64;
   endfunction
 
   function automatic bit output_is(int unsigned offset, ref logic [7:0] expected[$]);
@@ -1299,7 +1305,7 @@ module tb_thread;
           "slot key: slot sizes handed to the sequencer");
     check(key_req_count == 2, $sformatf("slot key: %0d key requests", key_req_count));
     check(result.total_cycles == fetch_deadline() + load_term(32
-          ) + 4 + 16 + result.exec_cycles + 2 * store_term(32) + 4, $sformatf(
+          ) + key_term(4) + result.exec_cycles + 2 * store_term(32) + 4, $sformatf(
           "slot key: total %0d", result.total_cycles));
 
     // Refused by the key store: ends at the first data request
