@@ -303,6 +303,4 @@ model.
 Both benches print one PASS or FAIL line per named case. The deadline cases check these terms at their edges.
 Note that the load terms hold no time for the sequencer's own work between
 requests, so a program that computes in its load phase, or one that sends
-SYS_EXEC without any load, overruns the load deadline. The store terms hold no
-time for the other thread's burst on the shared write channel either, so a
-store that follows such a burst can overrun.
+SYS_EXEC without any load, overruns the load deadline.
