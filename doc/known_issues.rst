@@ -7,21 +7,132 @@ Known Issues
 Open Items
 ==========
 
-This list holds every failing test case, missed target and feature not yet
-built, with its reason. A failing case is written as ``BENCH: CASE`` exactly as
-the bench names it, and the bench's make target accepts that failure and no
-other. A case that passes again must leave the list.
+This list holds every failing test case, missed target, unfinished check and
+feature not yet built, with its reason. A failing case is written as
+``BENCH: CASE`` exactly as the bench names it, and the bench's make target
+accepts that failure and no other. A case that passes again must leave the list.
+
+Failing test cases
+------------------
+
+The cases below fail and stay in their benches.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 40 48
+   :widths: 40 60
 
-   * - Kind
-     - Item
+   * - Case
      - Reason
-   * - failing test
-     - ``tb_cmpl: interrupt by timer after a partial acknowledgement``
+   * - ``tb_cmpl: interrupt by timer after a partial acknowledgement``
      - The timer restarts when a CQ_HEAD write leaves records unacknowledged,
        so the interrupt comes late after a partial acknowledgement. The rule of
        the specification needs the write time of every unacknowledged record,
        up to 4,095 per queue, which the completion unit does not keep.
+
+Missed targets and unfinished checks
+------------------------------------
+
+The targets and checks below are not met or did not finish. Each names the
+make target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason and best figure
+   * - 360 MHz for ``ipk_mont_array`` synthesized alone
+     - ``make synth-unit SYN_UNIT=ipk_mont_array`` misses by 235 ps on the
+       scheduler's search for the earliest start (``ipk_mont_feed``,
+       ``best_r``). The whole design meets the clock by 41 ps in ``make
+       synth``, which trades area differently. Four RTL fixes were made on
+       this path and its neighbours, and the miss moved each time.
+   * - Hold at the fast corner in the operand-memory layout
+     - ``make pnr-unit PNR_UNIT=ipk_opmem`` ends with one hold violation of
+       -7.1 ps from an input to a RAM macro address pin, because the unit is
+       laid out alone with ideal input timing. The whole engine has not been
+       laid out.
+   * - Array proof ``formal-mont``
+     - The MMX task at 8-bit words, two PEs and depth 112 stayed undecided for
+       50 minutes and counts as failed. The property holds in simulation
+       (``tb_mont_fv`` in ``make test-mont``).
+   * - Coverage target ``make coverage``
+     - 98.7 % of lines and 97.5 % of branches were measured, but the target
+       fails: the run takes about an hour, over its budget, the sequencer's
+       ``tb_core`` bench ends a MODMUL with OPERAND_RANGE under Verilator while
+       it passes in the simulator, and two cover points of the plan need the
+       long set. Coverage and formal proofs are not yet part of the CI set.
+   * - Equal cycle counts for 2,048-bit DH with the other thread busy
+     - ``top_long_dh_timing`` (``make test-top LONG=1``) found total_cycles
+       differing by up to 10 and exec_cycles by 2 across 50 keys. The load and
+       store deadlines now hold room for the other thread's traffic and every
+       job starts its first train on PE 0. The full long test has not been
+       run again since.
+   * - Eight reads outstanding at the top level
+     - A thread reads one operand at a time, so at most six reads were seen
+       outstanding in ``top_dma_stress``. The DMA alone keeps eight in flight
+       (``make test-dma``).
+   * - Row spacing of the array
+     - Rows of one MM start three slots apart and MMX rows eight, against two
+       and five in the architecture. The 2,048-bit rate target is met
+       regardless (236.9 cycles per product per thread in
+       ``top_long_mm_rate``, 188 in ``make test-mont``, limit 240).
+   * - RSA-2048 CRT within 160,000 cycles
+     - Not built. At the measured 144 cycles per pair of 1,024-bit products
+       the pair products alone come to about 192,000 cycles, so the array
+       needs shorter row spacing and B forwarding between trains first.
+   * - P-256 ECDSA signature within 150,000 cycles
+     - Not built.
+
+Features not yet built
+----------------------
+
+The features below are specified but not built in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Current behaviour
+   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+     - The job answers UNSUPPORTED after its descriptor checks.
+   * - SLOT_PREP
+     - A locked slot moves from PREPARING to READY by itself one cycle later,
+       and its prepared-constants area stays zero.
+   * - B forwarding between trains (``b_chain``)
+     - Not supported by the array; an assertion flags it, and the assembler
+       never issues it.
+   * - Verify-after-sign, curve checks and scalar blinding
+     - Belong to the job types above.
+
+Weaknesses
+----------
+
+The points below were found by reasoning or probes and have no failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Detail
+   * - MUL consumers
+     - A MUL writes its low words one per D slots. The sequencer starts a
+       consumer after two result words, so a consumer of a MUL with more than
+       about eight rows could read words too early. The programs use MUL only
+       with two rows.
+   * - Key requests carry no generation
+     - The key store grants any request marked as slot preparation on a
+       PREPARING slot and relies on the thread never marking a host job so.
+   * - Parity error during write-out
+     - Once the first result write has started, words already sent stay in
+       host memory and the rest go out as zeros with status FAULT.
+   * - Sequencer timing proof
+     - ``formal-seq`` covers DH at the smallest size with fixed public inputs
+       to full depth, and with free public inputs only to depth 26.
+   * - Reset to outputs
+     - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
+       low in the first cycle of reset. The reset input therefore has a budget
+       of 20 % of the period in ``syn/ipk.sdc``, on the ground that it comes
+       from the chip's reset synchronizer.
