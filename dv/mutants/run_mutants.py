@@ -31,11 +31,11 @@ def make_copy(row, build):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved since the draw; take it only where it is unique
+        # The line may have moved since the draw; take the nearest copy of it
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None, "line gone"
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
