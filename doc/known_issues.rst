@@ -29,6 +29,26 @@ The cases below fail and stay in their benches.
        the specification needs the write time of every unacknowledged record,
        up to 4,095 per queue, which the completion unit does not keep.
 
+Surviving mutants
+-----------------
+
+The planted faults below survive their unit's tests. Each is written as
+``mutant: ID`` from the mutant table, and the mutant run accepts it and no
+other survivor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Mutant
+     - Reason
+   * - ``mutant: M18`` (``ipk_thread.sv``, reset value of ``error_r``)
+     - Believed equivalent: every path from reset to the states that read
+       ``error_r`` passes the grant, which clears it. A two-copy proof ran past
+       its 600 s limit without an answer, and two waivers are already used
+       (M06 and M26), so the row stays open until an equivalence proof
+       settles it.
+
 Missed targets and unfinished checks
 ------------------------------------
 

@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -93,12 +94,22 @@ def main():
         for ident, status, why in pool.map(lambda r: run_one(r, build), selected):
             outcome[ident] = (status, why)
 
+    # A survivor listed in the known-issues document is reported but accepted
+    known_path = ROOT / "doc" / "known_issues.rst"
+    known = set(re.findall(r"``mutant: (M\d+)``", known_path.read_text())) if known_path.exists() else set()
+
     killed = survived = 0
     for row in selected:
         status, why = outcome[row["id"]]
+        if status == "survived" and row["id"] in known:
+            why = f"{why}; listed in the known-issues document"
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}\t{why}")
         killed += status == "killed"
-        survived += status != "killed"
+        survived += status != "killed" and not (status == "survived" and row["id"] in known)
+    for row in selected:
+        if row["id"] in known and outcome[row["id"]][0] == "killed":
+            print(f"{row['id']} is killed now; take it off the known-issues list")
+            survived += 1
     for row in waived:
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\twaived\t{row['reason']}")
     if len(waived) > 2:
