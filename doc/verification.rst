@@ -350,6 +350,37 @@ whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
 extra products. It counts one squaring per bit and one multiplication per
 window of five bits (four above 2,048 bits).
 
+Planned tests
+=============
+
+The tests below belong to job types that are not built in this release. Each
+is written into the reference model and the script generator when its job
+type lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case
+   * - slot_curve
+     - An ECDH or ECDSA_SIGN job names a slot scalar, and the input buffer
+       holds a curve over the same p with another b, whose order has a small
+       factor, and a point of that small order. The job must run on the
+       slot's own curve, so the result reveals nothing of the scalar modulo
+       the small factor.
+   * - x25519_blinding
+     - X25519 jobs with one static scalar give results that match the
+       cryptography package, on points of the curve and of the twist, and
+       both cycle counts stay equal over 50 scalars. A bit flip in a ladder
+       register gives FAULT and nothing written.
+   * - rsa_crt_timing
+     - RSA-2048 CRT with a slot key and with an inline key, at most 160,000
+       cycles, equal counts over 50 keys and messages.
+   * - ecdsa_sign_timing
+     - P-256 ECDSA signatures, at most 150,000 cycles, equal counts over 50
+       keys and digests, verified by the cryptography package.
+
 Cover points
 ============
 
