@@ -38,7 +38,7 @@ lint-verilator:
 
 lint-slang:
 	mkdir -p $(BUILD)/lint
-	slang --top $(TOP) -f $(RTL_LIST) --error-limit 50 -Wextra
+	slang --top $(TOP) -f $(RTL_LIST) --error-limit 50 -Wextra -Werror
 
 # -----------------------------------------------------------------------------
 # Mutants

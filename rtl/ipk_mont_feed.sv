@@ -131,7 +131,7 @@ module ipk_mont_feed
   rtime_t                  tail_calc;
 
   always_comb begin
-    unique case (pend_r.op)
+    case (pend_r.op)
       MONT_MM: begin
         pre_calc   = cell_t'(PRE_MM);
         spacing_op = spacing_t'(SPACING_MM);
@@ -147,7 +147,7 @@ module ipk_mont_feed
     endcase
     cells_calc   = cell_t'(pend_r.words) + cell_t'(EXTRA_CELLS);
     seg_len_calc = pre_calc + cells_calc;
-    unique case (pend_r.count_m1)
+    case (pend_r.count_m1)
       2'd0:    row_len_calc = 9'(seg_len_calc);
       2'd1:    row_len_calc = 9'(seg_len_calc) << 1;
       2'd2:    row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
@@ -233,7 +233,7 @@ module ipk_mont_feed
           busy_left_r[p] <= dec(busy_left_r[p]);
         end
       end
-      unique case (state_r)
+      case (state_r)
         SCH_IDLE: begin
           if (i_issue_valid && o_issue_ready) begin
             state_r <= SCH_PREP;
@@ -266,7 +266,7 @@ module ipk_mont_feed
         end
         SCH_UPDATE: begin
           if (step) begin
-            busy_left_r[PE_W'(queued_pe_r+PE_W'(walk_row_r))] <= dec(walk_time_r);
+            busy_left_r[queued_pe_r+PE_W'(walk_row_r)] <= dec(walk_time_r);
             walk_time_r <= dec(walk_time_r) + rtime_t'(spacing_r);
             walk_row_r <= walk_row_r + cell_t'(1);
             if (walk_row_r == cell_t'(pend_r.rows - wcount_t'(1))) begin
@@ -297,7 +297,7 @@ module ipk_mont_feed
       seg_len_r <= seg_len_calc;
       row_len_r <= row_len_calc;
       spacing_r <= spacing_calc;
-      unique case (pend_r.op)
+      case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
           mwords_r <= cell_t'(pend_r.words) + cell_t'(2);
@@ -313,7 +313,7 @@ module ipk_mont_feed
       endcase
     end
     if ((state_r == SCH_CAND) && step) begin
-      unique case (pend_r.op)
+      case (pend_r.op)
         MONT_MM: begin
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
           last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
@@ -330,7 +330,7 @@ module ipk_mont_feed
       endcase
       for (int r = 0; r < NUM_PE; r++) begin
         if (cell_t'(r) < cell_t'(pend_r.rows)) begin
-          cand_r[r] <= stime_t'(busy_left_r[PE_W'(pe_next_r + PE_W'(r))])
+          cand_r[r] <= stime_t'(busy_left_r[pe_next_r+PE_W'(r)])
                      - stime_t'(r * int'(spacing_r)) - stime_t'(1);
         end else begin
           cand_r[r] <= '0;

@@ -127,7 +127,7 @@ module ipk_mont_out
     capture_last = 1'b0;
     train_pop    = 1'b0;
     if (emit_valid_r) begin
-      unique case (head.op)
+      case (head.op)
         MONT_MM: begin
           direct_push = 1'b1;
           train_pop   = last_seg && (emit_index_r == top_index);
