@@ -290,7 +290,11 @@ module tb_core;
       @(posedge i_clk);
       go <= 1'b0;
       @(posedge i_clk);
+      // Results are read one edge after done rises. They arrive over port
+      // connections of their own, and Verilator resumed the wait before
+      // those had settled.
       wait (&done);
+      @(posedge i_clk);
       for (int copy = 0; copy < NUM_THREADS; copy++) begin
         if (pass[copy]) passed++;
         else failed++;

@@ -137,6 +137,9 @@ module tb_core_thread
   // ---------------------------------------------------------------------------
   // Thread port access
   // ---------------------------------------------------------------------------
+  // Valid stays high between back-to-back accesses and the caller drops it
+  // after the burst. Verilator let the drop of one access win over the raise
+  // of the next in the same time step, so every second word was lost.
   task automatic port_write(input opaddr_t addr, input word_t data);
     o_tp_valid <= 1'b1;
     o_tp_we    <= 1'b1;
@@ -144,7 +147,6 @@ module tb_core_thread
     o_tp_wdata <= data;
     @(posedge i_clk);
     while (!i_tp_ready) @(posedge i_clk);
-    o_tp_valid <= 1'b0;
   endtask
 
   task automatic port_read(input opaddr_t addr);
@@ -153,7 +155,6 @@ module tb_core_thread
     o_tp_addr  <= addr;
     @(posedge i_clk);
     while (!i_tp_ready) @(posedge i_clk);
-    o_tp_valid <= 1'b0;
   endtask
 
   function automatic int kind_bytes(len_kind_e kind, int words);
@@ -196,6 +197,7 @@ module tb_core_thread
             for (int index = 0; index < words; index++) begin
               port_write(opaddr_t'(int'(request.base) + index), operand_data[next_operand][index]);
             end
+            o_tp_valid <= 1'b0;
           end
           next_operand++;
           o_sys_done <= 1'b1;
@@ -205,6 +207,7 @@ module tb_core_thread
             port_write(opaddr_t'(int'(request.base) + index), rand_data[next_rand]);
             next_rand++;
           end
+          o_tp_valid <= 1'b0;
           o_sys_done <= 1'b1;
         end
         SYS_STORE: begin
@@ -213,6 +216,7 @@ module tb_core_thread
           for (int index = 0; index < words; index++) begin
             port_read(opaddr_t'(int'(request.base) + index));
           end
+          o_tp_valid <= 1'b0;
           while (stored_words < expected) @(posedge i_clk);
           o_sys_done <= 1'b1;
         end
