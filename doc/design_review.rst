@@ -76,9 +76,9 @@ The findings of the review of the plan are listed below.
        a bus budget. Each thread owns four read IDs and alternate issue
        cycles, and the key store alternates by cycle. Both counts are
        reported.
-     - test-top script top_dh_timing (256-bit DH, other thread idle and
-       busy) passes. top_long_dh_timing (2,048-bit DH, 50 keys, LONG=1)
-       fails, see the known-issues list
+     - test-top scripts top_dh_timing (256-bit DH, other thread idle and
+       busy) and top_long_dh_timing (2,048-bit DH, 50 keys, LONG=1), both
+       counts equal over every job
    * - 6
      - A train of k operations writes a result word every k slots, so a
        consumer started after the first word overtakes the producer.

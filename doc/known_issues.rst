@@ -78,16 +78,11 @@ make target that measured it.
        (``tb_mont_fv`` in ``make test-mont``).
    * - Coverage target ``make coverage``
      - 98.7 % of lines and 97.5 % of branches were measured, but the target
-       fails: the run takes about an hour, over its budget, the sequencer's
-       ``tb_core`` bench ends a MODMUL with OPERAND_RANGE under Verilator while
-       it passes in the simulator, and two cover points of the plan need the
-       long set. Coverage and formal proofs are not yet part of the CI set.
-   * - Equal cycle counts for 2,048-bit DH with the other thread busy
-     - ``top_long_dh_timing`` (``make test-top LONG=1``) found total_cycles
-       differing by up to 10 and exec_cycles by 2 across 50 keys. The load and
-       store deadlines now hold room for the other thread's traffic and every
-       job starts its first train on PE 0. The full long test has not been
-       run again since.
+       failed: the run took about an hour, over its budget, the sequencer's
+       ``tb_core`` bench failed under Verilator through a race in the bench
+       (fixed since, not yet measured again in a full run), and two cover
+       points of the plan need the long set. Coverage and formal proofs are
+       not yet part of the CI set.
    * - Eight reads outstanding at the top level
      - A thread reads one operand at a time, so at most six reads were seen
        outstanding in ``top_dma_stress``. The DMA alone keeps eight in flight
