@@ -12,8 +12,6 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-PACKAGES = ["rtl/ipk_pkg.sv", "rtl/ipk_reg_pkg.sv", "rtl/ipk_alu_pkg.sv", "rtl/ipk_mont_pkg.sv",
-            "rtl/ipk_ucode_pkg.sv"]
 TIME_LIMIT_S = 900
 
 
@@ -43,9 +41,10 @@ def make_copy(row, build):
     return work, ""
 
 
-def builds(work, row):
-    packages = [p for p in PACKAGES if (work / p).exists()]
-    result = subprocess.run(["slang", "--ignore-unknown-modules", "-q", *packages, f"rtl/{row['file']}"],
+def builds(work):
+    """The whole design elaborates with the mutant in place, so a failing test is
+    a kill and not a build error."""
+    result = subprocess.run(["slang", "-q", "--top", "ipk_top", "-f", "rtl/ipk.f"],
                             cwd=work, capture_output=True, text=True)
     return result.returncode == 0
 
@@ -54,8 +53,8 @@ def run_one(row, build):
     work, why = make_copy(row, build)
     if work is None:
         return row["id"], "not-applied", why
-    if not builds(work, row):
-        return row["id"], "no-build", "mutated file does not elaborate"
+    if not builds(work):
+        return row["id"], "no-build", "mutated design does not elaborate"
     try:
         result = subprocess.run(["make", row["test"], "BUILD=build"], cwd=work,
                                 capture_output=True, text=True, timeout=TIME_LIMIT_S)
