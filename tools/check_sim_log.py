@@ -37,6 +37,9 @@ def main():
         print(f"{args.bench}: no closing line, the run did not finish")
         return 1
     passed, failed = int(closing[-1].group(1)), int(closing[-1].group(2))
+    if passed + failed == 0:
+        print(f"{args.bench}: the run checked nothing")
+        return 1
 
     known_text = pathlib.Path(args.known).read_text() if pathlib.Path(args.known).exists() else ""
     known = set(re.findall(r"``" + re.escape(args.bench) + r": (.+?)``", known_text))
