@@ -431,7 +431,7 @@ module ipk_seq
   end
 
   always_comb begin
-    case (uc_count_src_e'(x_r.aux[AUX_SRC_LSB+:3]))
+    case (uc_count_src_e'(x_r.aux[AUX_SRC_LSB+:4]))
       CS_NWIN_E: nwin_sel = nwin_e_sel;
       CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;

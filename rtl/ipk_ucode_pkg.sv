@@ -7,7 +7,7 @@ package ipk_ucode_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned UC_AW = 10;
+  localparam int unsigned UC_AW = 11;
   localparam int unsigned REG_ID_W = 6;
   localparam int unsigned NUM_REGS = 1 << REG_ID_W;
   localparam int unsigned NUM_COUNTERS = 4;
@@ -56,12 +56,12 @@ package ipk_ucode_pkg;
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
-  typedef enum logic [2:0] {
-    CS_IMM    = 3'd0,
-    CS_NWIN_E = 3'd1,
-    CS_NWIN_X = 3'd2,
-    CS_DBL    = 3'd3,
-    CS_SQR    = 3'd4
+  typedef enum logic [3:0] {
+    CS_IMM    = 4'd0,
+    CS_NWIN_E = 4'd1,
+    CS_NWIN_X = 4'd2,
+    CS_DBL    = 4'd3,
+    CS_SQR    = 4'd4
   } uc_count_src_e;
 
   // Word counts of an operation

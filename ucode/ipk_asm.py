@@ -17,7 +17,7 @@ import sys
 # -----------------------------------------------------------------------------
 # Instruction format (mirrors rtl/ipk_ucode_pkg.sv)
 # -----------------------------------------------------------------------------
-UC_AW = 10
+UC_AW = 11
 NUM_REGS = 64
 REGION_IDS = {0: NUM_REGS - 2, 1: NUM_REGS - 1}
 REGION_WORDS = 144
@@ -112,6 +112,13 @@ class Program:
         self.labels = {}
         self.instrs = []     # dicts
         self.banks = {}      # node name -> bank
+        self.scopes = {}     # scope name -> (first local id, end id, largest s)
+
+    def lookup(self, scope, name):
+        """Scoped name of a register, the scope's own first."""
+        if scope and f"{scope}.{name}" in self.regs.keys() | self.tables.keys():
+            return f"{scope}.{name}"
+        return name
 
     def node_of(self, reg_id):
         for name, (first, entries) in self.tables.items():
@@ -127,18 +134,47 @@ class Program:
 
 
 def parse(lines):
+    """Registers declared inside .scope NAME [smax=S] ... .endscope belong to
+    that scope and share their ids with every other scope. They follow the
+    shared registers, and S, the largest s the scope runs at, sets the
+    stride their limit is checked at."""
     prog = Program()
     next_id = 0
+    shared_end = 0
+    scope = ""
+    scope_smax = 64
     for source, number, text in lines:
-        if text.split()[0] == ".reg":
+        if text.split()[0] == ".scope":
+            words = text.split()
+            if scope or len(words) not in (2, 3):
+                raise AsmError(f"{source}:{number}: bad .scope")
+            scope = words[1]
+            if scope in prog.scopes:
+                raise AsmError(f"{source}:{number}: scope {scope} defined twice")
+            scope_smax = 64
+            if len(words) == 3:
+                key, value = words[2].split("=")
+                if key != "smax":
+                    raise AsmError(f"{source}:{number}: bad .scope option")
+                scope_smax = int(value)
+            shared_end = next_id
+            prog.scopes[scope] = (next_id, next_id, scope_smax)
+        elif text == ".endscope":
+            if not scope:
+                raise AsmError(f"{source}:{number}: .endscope outside a scope")
+            first, _, smax = prog.scopes[scope]
+            prog.scopes[scope] = (first, next_id, smax)
+            next_id = shared_end
+            scope = ""
+        elif text.split()[0] == ".reg":
             for name in text.split()[1:]:
-                prog.regs[name] = next_id
+                prog.regs[f"{scope}.{name}" if scope else name] = next_id
                 next_id += 1
         elif text.startswith(".table"):
             _, name, entries = text.split()
             # Tables start at an even id so a pair can be selected by bit 0
             next_id += next_id & 1
-            prog.tables[name] = (next_id, int(entries))
+            prog.tables[f"{scope}.{name}" if scope else name] = (next_id, int(entries))
             next_id += int(entries)
         elif text.startswith(".region"):
             _, name, region = text.split()
@@ -150,9 +186,12 @@ def parse(lines):
         else:
             words = text.split()
             prog.instrs.append({"file": source, "line": number,
-                                "mnem": words[0],
+                                "scope": scope, "mnem": words[0],
                                 "args": words[1:], "text": text})
-    if next_id > REGION_IDS[0]:
+    if scope:
+        raise AsmError(f"scope {scope} not closed")
+    ends = [end for _, end, _ in prog.scopes.values()] + [next_id]
+    if max(ends) > REGION_IDS[0]:
         raise AsmError("register file overflows the region ids")
     return prog
 
@@ -175,7 +214,7 @@ def number(text):
 # -----------------------------------------------------------------------------
 # Operands
 # -----------------------------------------------------------------------------
-def operand(prog, text):
+def operand(prog, text, scope=""):
     """Return (mode, id, offset, node) for an operand string."""
     offset = ""
     if "+" in text:
@@ -185,6 +224,7 @@ def operand(prog, text):
     match = re.fullmatch(r"(\w+)\[(\w+)\]", text)
     if match:
         name, index = match.groups()
+        name = prog.lookup(scope, name)
         if name not in prog.tables:
             raise AsmError(f"unknown table {name}")
         first, entries = prog.tables[name]
@@ -197,6 +237,7 @@ def operand(prog, text):
         return ("direct", first + int(index), offset, name)
     if text in prog.regions:
         return ("region", REGION_IDS[prog.regions[text]], offset, text)
+    text = prog.lookup(scope, text)
     if text in prog.regs:
         return ("direct", prog.regs[text], offset, text)
     raise AsmError(f"unknown register {text}")
@@ -271,7 +312,7 @@ def decode(prog, ins):
         fields["aux"] = aux
         for key in ("a", "b", "c", "d"):
             if key in keyed:
-                ops[key] = operand(prog, keyed[key])
+                ops[key] = operand(prog, keyed[key], ins["scope"])
         if mnem not in ALU_NO_DEST and "d" not in ops:
             raise AsmError(f"{mnem} needs d=")
     elif mnem in MONT_OPS:
@@ -290,7 +331,7 @@ def decode(prog, ins):
         fields["aux"] = aux
         for key in ("a", "b", "d"):
             if key in keyed:
-                ops[key] = operand(prog, keyed[key])
+                ops[key] = operand(prog, keyed[key], ins["scope"])
     elif mnem in SYS_OPS:
         fields["cls"] = CLS["sys"]
         fields["op"] = SYS_OPS[mnem]
@@ -304,7 +345,7 @@ def decode(prog, ins):
         if "offset" in keyed:
             fields["imm"] = number(keyed["offset"])
         if "d" in keyed:
-            ops["d"] = operand(prog, keyed["d"])
+            ops["d"] = operand(prog, keyed["d"], ins["scope"])
     else:
         raise AsmError(f"unknown mnemonic {mnem}")
 
@@ -714,17 +755,30 @@ def assemble(sources):
     return prog
 
 
+def stride_of(s):
+    stride = 32
+    while stride < s + 18:
+        stride *= 2
+    return stride
+
+
 def check_register_limits(prog):
     """Five-bit tables only run at s <= 32 (stride 64 or less); every other
-    register must fit below the regions at the largest stride."""
+    register must fit below the regions at the largest stride its scope runs
+    at."""
+    def smax_of(name):
+        return prog.scopes[name.split(".")[0]][2] if "." in name else 64
+
     for name, reg_id in prog.regs.items():
-        if reg_id > STRIDE_LIMIT[128] - 1:
-            raise AsmError(f"{name} does not fit at stride 128")
+        limit = STRIDE_LIMIT[stride_of(smax_of(name))]
+        if reg_id > limit - 1:
+            raise AsmError(f"{name} does not fit at stride {stride_of(smax_of(name))}")
     for name, (first, entries) in prog.tables.items():
-        if first + min(entries, 16) > STRIDE_LIMIT[128]:
-            raise AsmError(f"{name}[0..15] does not fit at stride 128")
-        if first + entries > STRIDE_LIMIT[64]:
-            raise AsmError(f"{name} does not fit at stride 64")
+        largest = stride_of(smax_of(name))
+        if first + min(entries, 16) > STRIDE_LIMIT[largest]:
+            raise AsmError(f"{name}[0..15] does not fit at stride {largest}")
+        if first + entries > STRIDE_LIMIT[min(largest, 64)]:
+            raise AsmError(f"{name} does not fit at stride {min(largest, 64)}")
 
 
 def main():

@@ -42,7 +42,7 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
      - Use
    * - ``o_rom_addr``
      - out
-     - 10
+     - 11
      - ROM address, instruction returned in the next cycle
    * - ``i_rom_data``
      - in
@@ -118,7 +118,7 @@ fetches address 0.
 Instruction format
 ==================
 
-An instruction (``uc_instr_t`` in ``ipk_ucode_pkg``) has 106 bits in the fields
+An instruction (``uc_instr_t`` in ``ipk_ucode_pkg``) has 107 bits in the fields
 below, most significant first.
 
 ========  =====  ============================================================
@@ -133,7 +133,7 @@ a b c d   4x15   operands
 imm       13     immediate, jump condition value or status
 aux       8      class-specific bits (counter and source, width and position
                  selects, modulus entry and train continuation, length kind)
-target    10     jump target
+target    11     jump target
 ========  =====  ============================================================
 
 Word counts select s, s+1, s+2, s+3, EW = ceil(E/8), XW = max(EW, s+1) + 1,
@@ -217,6 +217,13 @@ Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
 id. It refuses a register file in which the first 16 table entries or any
 other register would not fit at stride 128, or a full table at stride 64.
+
+A program's own registers are declared between ``.scope NAME`` and
+``.endscope``. They take ids after the shared registers, and every scope
+starts again at the same id, because only one program runs on a thread at a
+time. A name inside a scope is looked up there first and then among the shared
+registers. ``.scope NAME smax=S`` states the largest s the program runs at, and
+the limits above are then checked at the stride of that s.
 
 Start banks are chosen by graph colouring. Operands of one instruction weigh
 most, and array and ALU instructions within four instructions of each other,
