@@ -847,10 +847,19 @@ submission order.
 Interrupts
 ----------
 
+Each queue has one interrupt timer. It starts at 0 when a record is written
+while no record of the queue is unacknowledged, restarts at 0 when a CQ_HEAD
+write leaves records unacknowledged, and stops when a CQ_HEAD write
+acknowledges every record. It counts one per cycle while it runs. After a
+partial acknowledgement the timer therefore measures the age of the
+acknowledgement, not of the oldest remaining record, so an interrupt is never
+later than IRQ_TIMER cycles after the last CQ_HEAD write that left records
+waiting.
+
 The interrupt ``o_irq[q]`` is high while the number of unacknowledged records
-is at least IRQ_COUNT and IRQ_COUNT is not 0, or while the oldest
-unacknowledged record was written IRQ_TIMER or more cycles ago and IRQ_TIMER is
-not 0. It falls once a CQ_HEAD write makes both conditions false.
+is at least IRQ_COUNT and IRQ_COUNT is not 0, or while the timer runs and has
+reached IRQ_TIMER and IRQ_TIMER is not 0. It falls once a CQ_HEAD write makes
+both conditions false.
 
 Descriptor
 ==========

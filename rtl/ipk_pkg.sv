@@ -332,7 +332,8 @@ package ipk_pkg;
     SYS_RAND   = 3'd2,
     SYS_EXEC   = 3'd3,
     SYS_STORE  = 3'd4,
-    SYS_END    = 3'd5
+    SYS_END    = 3'd5,
+    SYS_KPUT   = 3'd6
   } sys_op_e;
 
   typedef enum logic [1:0] {
@@ -360,6 +361,7 @@ package ipk_pkg;
     wcount_t    words;
     logic [12:0] slot_mod_bits;
     logic [12:0] slot_aux_bits;
+    slot_type_e  slot_type;
   } job_params_t;
 
 endpackage

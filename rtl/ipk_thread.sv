@@ -613,6 +613,7 @@ module ipk_thread
     o_params.words         = words_r;
     o_params.slot_mod_bits = slot_mod_bits_r;
     o_params.slot_aux_bits = slot_aux_bits_r;
+    o_params.slot_type     = slot_type_e'('0);
   end
 
   assign o_done_valid = (job_r == J_DONE);
