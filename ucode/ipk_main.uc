@@ -20,6 +20,7 @@ entry:
         jopc    0x05 modadd
         jopc    0x06 modsub
         jopc    0x07 modred
+        jopc    0x1F slot_prep_stub
         exec
         end     UNSUPPORTED
 
@@ -364,3 +365,8 @@ square5:
         mm      d=ACC2 a=ACC1 b=ACC1
         mm      d=ACC1 a=ACC2 b=ACC2
         ret
+
+; stub until the slot preparation program lands
+slot_prep_stub:
+        exec
+        end     OK
