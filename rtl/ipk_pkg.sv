@@ -221,11 +221,17 @@ package ipk_pkg;
   // ---------------------------------------------------------------------------
   // Key store read port
   // ---------------------------------------------------------------------------
+  // A probe reads under any generation and reports it. Every later request of
+  // the job, and every write, names the generation it was granted under.
   typedef struct packed {
     slot_id_t                slot;
     owner_tag_t              owner_tag;
     job_op_e                 opcode;
+    nbytes_t                 n_bytes;
+    logic [GEN_W-1:0]        generation;
+    logic                    probe;
     logic                    prep;
+    logic                    write;
     logic [SLOT_AW-1:0]      offset;
     logic [SLOT_AW:0]        words;
   } key_req_t;
@@ -252,6 +258,15 @@ package ipk_pkg;
     logic [12:0] aux_bits;
     logic [GEN_W-1:0] generation;
   } key_info_t;
+
+  // Slot preparation job handed from the key store to a free thread
+  typedef struct packed {
+    slot_id_t         slot;
+    logic [GEN_W-1:0] generation;
+    slot_type_e       slot_type;
+    logic [12:0]      mod_bits;
+    logic [12:0]      aux_bits;
+  } prep_grant_t;
 
   // ---------------------------------------------------------------------------
   // Montgomery array issue

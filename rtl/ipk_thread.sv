@@ -15,6 +15,13 @@ module ipk_thread
     input  logic       i_job_grant_valid,
     input  job_grant_t i_job_grant,
 
+    // Key store preparation jobs
+    input  logic        i_prep_grant_valid,
+    input  prep_grant_t i_prep_grant,
+    input  logic        i_prep_abort,
+    output logic        o_prep_end,
+    output logic        o_prep_ok,
+
     // DMA read channel
     output logic           o_rd_cmd_valid,
     input  logic           i_rd_cmd_ready,
@@ -44,10 +51,14 @@ module ipk_thread
     input  word_t     i_key_word,
     input  logic      i_key_done,
     input  logic      i_key_ok,
-    // The generation count matters only to slot preparation.
+    // The slot type comes with the probe from the slot metadata as well, and
+    // the job keeps the one it was granted with.
     // verilator lint_off UNUSEDSIGNAL
     input  key_info_t i_key_info,
     // verilator lint_on UNUSEDSIGNAL
+    output logic      o_kput_valid,
+    input  logic      i_kput_ready,
+    output word_t     o_kput_word,
 
     // Entropy pool
     input  logic  i_pool_full,
@@ -95,6 +106,7 @@ module ipk_thread
   localparam int unsigned DESC_WORDS = 8;
   localparam int unsigned FETCH_MARGIN = 16;
   localparam int unsigned CLEAR_SETTLE = 2;
+  localparam int unsigned PREP_BYTES_MAX = 512;
 
   typedef logic signed [SLACK_W-1:0] slack_t;
 
@@ -132,6 +144,11 @@ module ipk_thread
   logic                     exec_phase_r;
   logic        [      12:0] slot_mod_bits_r;
   logic        [      12:0] slot_aux_bits_r;
+  slot_type_e               slot_type_r;
+  logic        [ GEN_W-1:0] slot_gen_r;
+  logic                     prep_job_r;
+  logic                     prep_abort_r;
+  logic                     prep_end_r;
   slack_t                   slack_r;
   cycles_t                  total_r;
   cycles_t                  exec_r;
@@ -171,19 +188,24 @@ module ipk_thread
   );
 
   // ---------------------------------------------------------------------------
-  // Slot check at fetch
+  // Slot jobs
   // ---------------------------------------------------------------------------
-  // A slot key must match the job's family and its length must be the slot's.
-  logic        key_slot;
-  logic        slot_type_ok;
-  logic [12:0] slot_bytes;
-  logic        slot_size_ok;
+  // The key store checks key type and size against L itself. A preparation job
+  // takes L from SLOT_BITS, held to the largest register, and refuses nothing.
+  logic           key_slot;
+  logic           prep_abort_now;
+  logic    [10:0] prep_bytes_full;
+  nbytes_t        prep_bytes;
+  wcount_t        prep_words;
 
   assign key_slot = word0_r.flags[FLAG_KEY_SLOT];
-  assign slot_type_ok = (word0_r.opcode == OP_RSA_CRT) ? (i_key_info.slot_type == SLOT_RSA_CRT) :
-                                                         (i_key_info.slot_type == SLOT_ECC);
-  assign slot_bytes = {3'b000, i_key_info.mod_bits[12:3]} + 13'(i_key_info.mod_bits[2:0] != '0);
-  assign slot_size_ok = (word0_r.n_bytes == {3'b000, slot_bytes});
+  assign prep_abort_now = prep_job_r && (i_prep_abort || prep_abort_r);
+  assign prep_bytes_full = {1'b0, i_prep_grant.mod_bits[12:3]} +
+                           11'(i_prep_grant.mod_bits[2:0] != '0);
+  assign prep_bytes      = (prep_bytes_full > 11'(PREP_BYTES_MAX)) ? nbytes_t'(PREP_BYTES_MAX) :
+                                                                     prep_bytes_full[BYTES_W-1:0];
+  assign prep_words      = (prep_bytes <= nbytes_t'(16)) ? wcount_t'(2) :
+                           (prep_bytes[BYTES_W-1:3] + wcount_t'(prep_bytes[2:0] != '0));
 
   // ---------------------------------------------------------------------------
   // Services
@@ -201,6 +223,7 @@ module ipk_thread
   logic                   svc_rd_cmd_valid;
   dma_cmd_t               svc_rd_cmd;
   logic                   svc_key_req_valid;
+  logic                   svc_key_write;
   logic     [SLOT_AW-1:0] svc_key_offset;
   wcount_t                svc_key_words;
   logic                   stage_open;
@@ -221,6 +244,8 @@ module ipk_thread
   // A parity error ends the job at any point of load or execute.
   assign fault_now     = i_perr && (job_r == J_RUN);
 
+  // A preparation job takes nothing from host memory and writes nothing there.
+
   ipk_thread_svc u_svc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -232,6 +257,7 @@ module ipk_thread
       .i_n_bytes       (word0_r.n_bytes[BYTES_W-1:0]),
       .i_e_bytes       (word0_r.e_bytes[BYTES_W-1:0]),
       .i_key_slot      (key_slot),
+      .i_prep          (prep_job_r),
       .i_src_addr      (src_addr_r),
       .i_budget        (budget_r),
       .o_idle          (service_idle),
@@ -256,12 +282,16 @@ module ipk_thread
       .i_rd_resp       (i_rd_resp),
       .o_key_req_valid (svc_key_req_valid),
       .i_key_req_ready (i_key_req_ready),
+      .o_key_write     (svc_key_write),
       .o_key_offset    (svc_key_offset),
       .o_key_words     (svc_key_words),
       .i_key_word_valid(i_key_word_valid),
       .i_key_word      (i_key_word),
       .i_key_done      (i_key_done),
       .i_key_ok        (i_key_ok),
+      .o_kput_valid    (o_kput_valid),
+      .i_kput_ready    (i_kput_ready),
+      .o_kput_word     (o_kput_word),
       .o_pool_pop      (o_pool_pop),
       .i_pool_word     (i_pool_word),
       .o_tp_valid      (o_tp_valid),
@@ -270,6 +300,7 @@ module ipk_thread
       .o_tp_addr       (o_tp_addr),
       .o_tp_wdata      (o_tp_wdata),
       .i_tp_rvalid     (i_tp_rvalid),
+      .i_tp_rdata      (i_tp_rdata),
       .o_stage_open    (stage_open),
       .o_stage_bytes   (stage_open_bytes),
       .o_stage_words   (stage_open_words),
@@ -331,15 +362,20 @@ module ipk_thread
   end
 
   always_comb begin
-    o_key_req_valid     = (job_r == J_PROBE_REQ) || svc_key_req_valid;
-    o_key_req.slot      = word0_r.slot;
-    o_key_req.owner_tag = grant_r.owner_tag;
-    o_key_req.opcode    = job_op_e'(word0_r.opcode);
-    o_key_req.prep      = 1'b0;
-    o_key_req.offset    = svc_key_offset;
-    o_key_req.words     = {2'b00, svc_key_words};
+    o_key_req_valid      = (job_r == J_PROBE_REQ) || svc_key_req_valid;
+    o_key_req.slot       = word0_r.slot;
+    o_key_req.owner_tag  = grant_r.owner_tag;
+    o_key_req.opcode     = job_op_e'(word0_r.opcode);
+    o_key_req.n_bytes    = word0_r.n_bytes[BYTES_W-1:0];
+    o_key_req.generation = slot_gen_r;
+    o_key_req.probe      = 1'b0;
+    o_key_req.prep       = prep_job_r;
+    o_key_req.write      = svc_key_write;
+    o_key_req.offset     = svc_key_offset;
+    o_key_req.words      = {2'b00, svc_key_words};
     // The probe reads one word, because the key store refuses empty reads.
     if (job_r == J_PROBE_REQ) begin
+      o_key_req.probe  = 1'b1;
       o_key_req.offset = '0;
       o_key_req.words  = (SLOT_AW + 1)'(1);
     end
@@ -364,6 +400,11 @@ module ipk_thread
       exec_phase_r       <= 1'b0;
       slot_mod_bits_r    <= '0;
       slot_aux_bits_r    <= '0;
+      slot_type_r        <= SLOT_RSA_CRT;
+      slot_gen_r         <= '0;
+      prep_job_r         <= 1'b0;
+      prep_abort_r       <= 1'b0;
+      prep_end_r         <= 1'b0;
       words_r            <= '0;
       slack_r            <= '0;
       total_r            <= '0;
@@ -382,6 +423,11 @@ module ipk_thread
       abort_r     <= 1'b0;
       clear_r     <= 1'b0;
       decode_go_r <= 1'b0;
+      prep_end_r  <= 1'b0;
+
+      if (prep_job_r && i_prep_abort) begin
+        prep_abort_r <= 1'b1;
+      end
 
       // Counts
       if ((job_r != J_IDLE) && (job_r != J_DONE) && (job_r != J_CLEAR)) begin
@@ -395,9 +441,9 @@ module ipk_thread
       end
 
       // Errors raised while the sequencer runs
-      if ((job_r == J_RUN) && !error_r && (svc_error || fault_now)) begin
+      if ((job_r == J_RUN) && !error_r && (svc_error || fault_now || prep_abort_now)) begin
         error_r  <= 1'b1;
-        status_r <= fault_now ? ST_FAULT : svc_error_code;
+        status_r <= fault_now ? ST_FAULT : (svc_error ? svc_error_code : ST_KEY_ACCESS);
       end
 
       if (i_idle_ack) begin
@@ -406,7 +452,37 @@ module ipk_thread
 
       case (job_r)
         J_IDLE: begin
-          if (i_job_grant_valid && o_job_req) begin
+          // A preparation job has no descriptor, so it starts without a fetch
+          // phase, on the next even slack.
+          if (i_prep_grant_valid && o_job_req) begin
+            grant_r            <= '0;
+            budget_r           <= i_bus_budget;
+            slack_r            <= '0;
+            total_r            <= cycles_t'(1);
+            exec_r             <= '0;
+            status_r           <= ST_OK;
+            error_r            <= 1'b0;
+            word0_r            <= '0;
+            word0_r.opcode     <= OP_SLOT_PREP;
+            word0_r.flags      <= 8'(1) << FLAG_KEY_SLOT;
+            word0_r.slot       <= i_prep_grant.slot;
+            word0_r.n_bytes    <= 16'(prep_bytes);
+            src_addr_r         <= '0;
+            dst_addr_r         <= '0;
+            reserved_nonzero_r <= 1'b0;
+            slot_mod_bits_r    <= i_prep_grant.mod_bits;
+            slot_aux_bits_r    <= i_prep_grant.aux_bits;
+            slot_type_r        <= i_prep_grant.slot_type;
+            slot_gen_r         <= i_prep_grant.generation;
+            words_r            <= prep_words;
+            prep_job_r         <= 1'b1;
+            prep_abort_r       <= 1'b0;
+            idle_ack_seen_r    <= 1'b0;
+            discard_r          <= 1'b0;
+            key_refused_r      <= 1'b0;
+            result_bytes_r     <= '0;
+            job_r              <= J_FETCH_WAIT;
+          end else if (i_job_grant_valid && o_job_req) begin
             grant_r            <= i_job_grant;
             budget_r           <= i_bus_budget;
             slack_r            <= slack_t'(i_bus_budget) + slack_t'(FETCH_MARGIN);
@@ -420,6 +496,10 @@ module ipk_thread
             reserved_nonzero_r <= 1'b0;
             slot_mod_bits_r    <= '0;
             slot_aux_bits_r    <= '0;
+            slot_type_r        <= SLOT_RSA_CRT;
+            slot_gen_r         <= '0;
+            prep_job_r         <= 1'b0;
+            prep_abort_r       <= 1'b0;
             idle_ack_seen_r    <= 1'b0;
             discard_r          <= 1'b0;
             key_refused_r      <= 1'b0;
@@ -478,19 +558,24 @@ module ipk_thread
           if (i_key_done) begin
             if (i_perr) begin
               status_r <= ST_FAULT;
-            end else if (!i_key_ok || !slot_type_ok || !slot_size_ok) begin
+            end else if (!i_key_ok) begin
               key_refused_r <= 1'b1;
             end else begin
               slot_mod_bits_r <= i_key_info.mod_bits;
               slot_aux_bits_r <= i_key_info.aux_bits;
+              slot_type_r     <= i_key_info.slot_type;
+              slot_gen_r      <= i_key_info.generation;
             end
             job_r <= J_FETCH_WAIT;
           end
         end
 
         J_FETCH_WAIT: begin
+          if (prep_abort_now) begin
+            status_r <= ST_KEY_ACCESS;
+          end
           if (phase_end_ok) begin
-            if (status_r != ST_OK) begin
+            if ((status_r != ST_OK) || prep_abort_now) begin
               job_r <= J_DONE;
             end else begin
               start_r <= 1'b1;
@@ -553,11 +638,13 @@ module ipk_thread
           end
         end
 
+        // A preparation job hands its end to the key store, not a record.
         J_DONE: begin
-          if (i_done_ready) begin
-            clear_r  <= 1'b1;
-            settle_r <= 2'(CLEAR_SETTLE);
-            job_r    <= J_CLEAR;
+          if (i_done_ready || prep_job_r) begin
+            prep_end_r <= prep_job_r;
+            clear_r    <= 1'b1;
+            settle_r   <= 2'(CLEAR_SETTLE);
+            job_r      <= J_CLEAR;
           end
         end
 
@@ -613,10 +700,12 @@ module ipk_thread
     o_params.words         = words_r;
     o_params.slot_mod_bits = slot_mod_bits_r;
     o_params.slot_aux_bits = slot_aux_bits_r;
-    o_params.slot_type     = slot_type_e'('0);
+    o_params.slot_type     = slot_type_r;
   end
 
-  assign o_done_valid = (job_r == J_DONE);
+  assign o_done_valid = (job_r == J_DONE) && !prep_job_r;
+  assign o_prep_end   = prep_end_r;
+  assign o_prep_ok    = (status_r == ST_OK);
 
   always_comb begin
     o_done              = '0;
@@ -665,6 +754,20 @@ module ipk_thread
   a_clear_only_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_opmem_clear |-> job_r == J_CLEAR)
   else $error("clear outside the clear state");
+
+  a_one_grant_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_job_grant_valid && i_prep_grant_valid))
+  else $error("host and preparation grants in one cycle");
+
+  a_prep_no_host_traffic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prep_job_r && (job_r != J_IDLE) |-> !o_rd_cmd_valid && !o_wr_cmd_valid)
+  else $error("preparation job on the DMA");
+
+  a_prep_no_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !prep_job_r)
+  else $error("preparation job handed over a record");
 `endif
 
 endmodule

@@ -46,6 +46,12 @@ module ipk_thread_stage
   localparam int unsigned FILL_W = STAGE_AW + 1;
   localparam int unsigned ADDR_LOW_W = 12;
 
+  // A parity result of the operand memory arrives three cycles after its read
+  // is granted. The first write command waits this long after SYS_END, so a
+  // fault of any read the job made stops the store before anything leaves.
+  localparam int unsigned PERR_SETTLE = 4;
+  localparam int unsigned SETTLE_W = $clog2(PERR_SETTLE + 1);
+
   typedef logic [STAGE_AW-1:0] stage_addr_t;
   typedef logic [FILL_W-1:0] fill_count_t;
 
@@ -113,6 +119,7 @@ module ipk_thread_stage
   logic                        parity_error_r;
   logic                        stop_r;
   logic         [        15:0] bytes_written_r;
+  logic         [SETTLE_W-1:0] settle_r;
   logic         [RESULT_W-1:0] index;
   logic                        word_pop;
   logic                        rd_issue;
@@ -134,6 +141,7 @@ module ipk_thread_stage
       parity_error_r  <= 1'b0;
       stop_r          <= 1'b0;
       bytes_written_r <= '0;
+      settle_r        <= '0;
     end else begin
       if (i_job_start) begin
         write_error_r   <= 1'b0;
@@ -153,9 +161,10 @@ module ipk_thread_stage
       case (state_r)
         W_IDLE: begin
           if (i_store_start) begin
-            index_r <= '0;
-            addr_r  <= i_dst_addr;
-            state_r <= W_SETUP;
+            index_r  <= '0;
+            addr_r   <= i_dst_addr;
+            settle_r <= SETTLE_W'(PERR_SETTLE);
+            state_r  <= W_SETUP;
           end
         end
 
@@ -168,6 +177,8 @@ module ipk_thread_stage
           end
           if ((index_r == result_count_r) || stop_r || i_fault || write_error_r) begin
             state_r <= W_IDLE;
+          end else if (settle_r != '0) begin
+            settle_r <= settle_r - 1'b1;
           end else begin
             rd_addr_r  <= result_base_r[index] + stage_addr_t'(result_words_r[index] - 1'b1);
             rd_left_r  <= result_words_r[index];

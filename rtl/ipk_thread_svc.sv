@@ -17,6 +17,7 @@ module ipk_thread_svc
     input  nbytes_t              i_n_bytes,
     input  nbytes_t              i_e_bytes,
     input  logic                 i_key_slot,
+    input  logic                 i_prep,
     input  logic    [AXI_AW-1:0] i_src_addr,
     input  logic    [      15:0] i_budget,
     output logic                 o_idle,
@@ -50,12 +51,16 @@ module ipk_thread_svc
     // Key store read port
     output logic                  o_key_req_valid,
     input  logic                  i_key_req_ready,
+    output logic                  o_key_write,
     output logic    [SLOT_AW-1:0] o_key_offset,
     output wcount_t               o_key_words,
     input  logic                  i_key_word_valid,
     input  word_t                 i_key_word,
     input  logic                  i_key_done,
     input  logic                  i_key_ok,
+    output logic                  o_kput_valid,
+    input  logic                  i_kput_ready,
+    output word_t                 o_kput_word,
 
     // Entropy pool
     output logic  o_pool_pop,
@@ -68,6 +73,7 @@ module ipk_thread_svc
     output opaddr_t o_tp_addr,
     output word_t   o_tp_wdata,
     input  logic    i_tp_rvalid,
+    input  word_t   i_tp_rdata,
 
     // Staging buffer
     output logic    o_stage_open,
@@ -108,6 +114,9 @@ module ipk_thread_svc
     S_RAND,
     S_STORE_OPEN,
     S_STORE_READ,
+    S_PUT_REQ,
+    S_PUT_DATA,
+    S_PUT_WAIT,
     S_DRAIN
   } service_state_e;
 
@@ -182,6 +191,12 @@ module ipk_thread_svc
   logic    key_word;
   logic    rand_pop;
   logic    read_issue;
+  logic    store_issue;
+  logic    put_issue;
+  logic    put_take;
+  logic    put_pending_r;
+  logic    put_full_r;
+  word_t   put_word_r;
 
   assign load_word = (svc_r == S_LOAD_DATA) && i_rd_word_valid && o_rd_word_ready && !i_discard;
   assign key_word  = (svc_r == S_KEY_DATA) && i_key_word_valid && !i_discard;
@@ -214,12 +229,19 @@ module ipk_thread_svc
       .o_empty    (wrq_empty)
   );
 
-  assign read_issue = (svc_r == S_STORE_READ) && !i_discard && (issued_r != svc_words_r);
-  assign wrq_pop    = wrq_valid && i_tp_ready;
+  // Constants words are read one at a time and held for the key store, which
+  // takes one every second cycle. After an abort the burst is still filled,
+  // with zeros, because a granted write burst always runs to its end.
+  assign store_issue = (svc_r == S_STORE_READ) && !i_discard && (issued_r != svc_words_r);
+  assign put_issue   = (svc_r == S_PUT_DATA) && !i_discard && (issued_r != svc_words_r) &&
+                       !put_pending_r && !put_full_r;
+  assign read_issue = store_issue || put_issue;
+  assign put_take = o_kput_valid && i_kput_ready;
+  assign wrq_pop = wrq_valid && i_tp_ready;
 
   assign o_tp_valid = wrq_valid || read_issue;
-  assign o_tp_we    = wrq_valid;
-  assign o_tp_addr  = wrq_valid ? wrq_addr : (svc_base_r + opaddr_t'(issued_r));
+  assign o_tp_we = wrq_valid;
+  assign o_tp_addr = wrq_valid ? wrq_addr : (svc_base_r + opaddr_t'(issued_r));
   assign o_tp_wdata = wrq_data;
 
   assign o_pool_pop = rand_pop;
@@ -247,6 +269,9 @@ module ipk_thread_svc
       load_add_r       <= '0;
       store_budget_r   <= '0;
       term_r           <= TERM_NONE;
+      put_pending_r    <= 1'b0;
+      put_full_r       <= 1'b0;
+      put_word_r       <= '0;
     end else begin
       sys_done_r <= 1'b0;
       svc_error  <= 1'b0;
@@ -275,6 +300,10 @@ module ipk_thread_svc
         default: ;
       endcase
 
+      if (i_tp_rvalid) begin
+        put_pending_r <= 1'b0;
+      end
+
       if (i_job_start) begin
         next_addr_r    <= i_src_addr;
         next_carry_r   <= 1'b0;
@@ -297,6 +326,10 @@ module ipk_thread_svc
             if (i_refuse && (i_sys.op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE})) begin
               svc_error      <= 1'b1;
               svc_error_code <= ST_KEY_ACCESS;
+            end else if ((i_prep && (i_sys.op inside {SYS_LOAD, SYS_STORE})) ||
+                         (!i_prep && (i_sys.op == SYS_KPUT))) begin
+              svc_error      <= 1'b1;
+              svc_error_code <= ST_FAULT;
             end else begin
               case (i_sys.op)
                 SYS_LOAD: begin
@@ -334,6 +367,10 @@ module ipk_thread_svc
                     term_r <= TERM_STORE;
                     svc_r  <= S_STORE_OPEN;
                   end
+                end
+                SYS_KPUT: begin
+                  svc_words_r <= i_sys.words;
+                  svc_r       <= S_PUT_REQ;
                 end
                 default: ;
               endcase
@@ -421,6 +458,50 @@ module ipk_thread_svc
           end
         end
 
+        S_PUT_REQ: begin
+          if (i_key_req_ready) begin
+            svc_r <= S_PUT_DATA;
+          end
+        end
+
+        // A write refused by the key store ends with done and no words taken.
+        S_PUT_DATA: begin
+          if (put_issue && i_tp_ready && !wrq_valid) begin
+            issued_r      <= issued_r + 1'b1;
+            put_pending_r <= 1'b1;
+          end
+          if (i_tp_rvalid && put_pending_r) begin
+            put_full_r <= 1'b1;
+            put_word_r <= i_tp_rdata;
+          end
+          if (put_take) begin
+            put_full_r <= 1'b0;
+            returned_r <= returned_r + 1'b1;
+            if (returned_r + 1'b1 == svc_words_r) begin
+              svc_r <= S_PUT_WAIT;
+            end
+          end
+          if (i_key_done) begin
+            put_full_r     <= 1'b0;
+            svc_error      <= !i_discard;
+            svc_error_code <= ST_KEY_ACCESS;
+            svc_r          <= S_IDLE;
+          end
+        end
+
+        S_PUT_WAIT: begin
+          if (i_key_done) begin
+            if (!i_key_ok) begin
+              svc_error      <= !i_discard;
+              svc_error_code <= ST_KEY_ACCESS;
+              svc_r          <= S_IDLE;
+            end else begin
+              sys_done_r <= !i_discard;
+              svc_r      <= S_IDLE;
+            end
+          end
+        end
+
         S_DRAIN: begin
           if (i_discard) begin
             svc_r <= S_IDLE;
@@ -444,7 +525,10 @@ module ipk_thread_svc
   assign o_rd_cmd        = '{addr: svc_addr_r, len_m1: svc_len_r - 1'b1, raw: 1'b0};
   assign o_rd_word_ready = !((svc_r == S_LOAD_DATA) && !i_discard && wrq_full);
 
-  assign o_key_req_valid = (svc_r == S_KEY_REQ);
+  assign o_key_req_valid = (svc_r == S_KEY_REQ) || (svc_r == S_PUT_REQ);
+  assign o_key_write     = (svc_r == S_PUT_REQ);
+  assign o_kput_valid    = (svc_r == S_PUT_DATA) && (put_full_r || (i_discard && !put_pending_r));
+  assign o_kput_word     = (put_full_r && !i_discard) ? put_word_r : '0;
   assign o_key_offset    = svc_key_offset_r;
   assign o_key_words     = svc_words_r;
 

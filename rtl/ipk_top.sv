@@ -168,11 +168,16 @@ module ipk_top
   slot_meta_t   [      NUM_SLOTS-1:0]             slot_meta;
   slot_state_e  [      NUM_SLOTS-1:0]             slot_state;
   logic         [      NUM_SLOTS-1:0][GEN_W-1:0]  slot_gen;
-  // SLOT_PREP requests wait for the slot-preparation program
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [      NUM_SLOTS-1:0]             prep_req;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                           keystore_sweep_busy;
+  logic                                           prep_pending;
+  logic         [    NUM_THREADS-1:0]             prep_grant_valid;
+  prep_grant_t                                    prep_grant;
+  logic         [    NUM_THREADS-1:0]             prep_abort;
+  logic         [    NUM_THREADS-1:0]             prep_end;
+  logic         [    NUM_THREADS-1:0]             prep_ok;
+  logic         [    NUM_THREADS-1:0]             kput_valid;
+  logic         [    NUM_THREADS-1:0]             kput_ready;
+  word_t        [    NUM_THREADS-1:0]             kput_word;
 
   // Per-thread channels
   logic         [NUM_THREADS-1:0]                 job_req;
@@ -274,10 +279,31 @@ module ipk_top
   // ---------------------------------------------------------------------------
   // Post-reset sweep
   // ---------------------------------------------------------------------------
-  // Jobs wait until the key store, both partitions and the modulus buffers are clear.
+  // Jobs wait until the key store, both partitions and the modulus buffers are
+  // clear. The clears at the end of every job use the same busy signals, so the
+  // register ports see the sweep end the first time all are quiet after reset.
+  // Otherwise a slot command would be refused while a thread clears after a job.
   logic sweep_busy;
+  logic reset_sweep_busy;
+  logic sweep_done_r;
 
   assign sweep_busy = keystore_sweep_busy | (|opmem_clear_busy) | (|array_clear_busy);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_done_r <= 1'b0;
+    end else if (!sweep_busy) begin
+      sweep_done_r <= 1'b1;
+    end
+  end
+
+  assign reset_sweep_busy = !sweep_done_r;
+
+  // The queue manager makes no new decision while a slot preparation waits, so
+  // the next free thread takes the preparation ahead of host jobs.
+  logic arb_hold;
+
+  assign arb_hold = sweep_busy || prep_pending;
 
   // ---------------------------------------------------------------------------
   // Register ports
@@ -335,7 +361,7 @@ module ipk_top
       .i_drop_count  (drop_count),
       .i_irq         (o_irq),
       .i_owner_tag   (owner_tag),
-      .i_sweep_busy  (sweep_busy),
+      .i_sweep_busy  (reset_sweep_busy),
       .i_thread_busy (thread_busy),
       .i_overrun     (overrun)
   );
@@ -372,7 +398,7 @@ module ipk_top
       .o_ks_wr_data (ks_wr_data),
       .i_slot_state (slot_state),
       .i_slot_gen   (slot_gen),
-      .i_sweep_busy (sweep_busy),
+      .i_sweep_busy (reset_sweep_busy),
       .o_slot_meta  (slot_meta),
       .o_owner_tag  (owner_tag),
       .o_tag_wr     (tag_wr),
@@ -386,7 +412,7 @@ module ipk_top
   ipk_qmgr u_qmgr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sweep_busy     (sweep_busy),
+      .i_sweep_busy     (arb_hold),
       .i_job_req        (job_req),
       .o_job_grant_valid(job_grant_valid),
       .o_job_grant      (job_grant),
@@ -539,7 +565,14 @@ module ipk_top
       .o_slot_state    (slot_state),
       .o_slot_gen      (slot_gen),
       .o_sweep_busy    (keystore_sweep_busy),
-      .o_prep_req      (prep_req),
+      .i_job_free      (job_req),
+      .i_host_grant    (job_grant_valid),
+      .o_prep_pending  (prep_pending),
+      .o_prep_grant_valid(prep_grant_valid),
+      .o_prep_grant    (prep_grant),
+      .o_prep_abort    (prep_abort),
+      .i_prep_end      (prep_end),
+      .i_prep_ok       (prep_ok),
       .i_key_req_valid (key_req_valid),
       .o_key_req_ready (key_req_ready),
       .i_key_req       (key_req),
@@ -548,7 +581,10 @@ module ipk_top
       .o_key_done      (key_done),
       .o_key_ok        (key_ok),
       .o_key_fault     (key_fault),
-      .o_key_info      (key_info)
+      .o_key_info      (key_info),
+      .i_kput_valid    (kput_valid),
+      .o_kput_ready    (kput_ready),
+      .i_kput_word     (kput_word)
   );
 
   ipk_entropy u_entropy (
@@ -604,6 +640,11 @@ module ipk_top
         .o_job_req         (job_req[t]),
         .i_job_grant_valid (job_grant_valid[t]),
         .i_job_grant       (job_grant[t]),
+        .i_prep_grant_valid(prep_grant_valid[t]),
+        .i_prep_grant      (prep_grant),
+        .i_prep_abort      (prep_abort[t]),
+        .o_prep_end        (prep_end[t]),
+        .o_prep_ok         (prep_ok[t]),
         .o_rd_cmd_valid    (rd_cmd_valid[t]),
         .i_rd_cmd_ready    (rd_cmd_ready[t]),
         .o_rd_cmd          (rd_cmd[t]),
@@ -629,6 +670,9 @@ module ipk_top
         .i_key_done        (key_done[t]),
         .i_key_ok          (key_ok[t]),
         .i_key_info        (key_info[t]),
+        .o_kput_valid      (kput_valid[t]),
+        .i_kput_ready      (kput_ready[t]),
+        .o_kput_word       (kput_word[t]),
         .i_pool_full       (pool_full[t]),
         .o_pool_pop        (pool_pop[t]),
         .i_pool_word       (pool_word[t]),

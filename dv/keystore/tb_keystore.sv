@@ -62,7 +62,17 @@ module tb_keystore;
   slot_state_e [      S-1:0]            state;
   logic        [      S-1:0][GEN_W-1:0] gen;
   logic                                 sweep_busy;
-  logic        [      S-1:0]            prep_req;
+  logic        [      T-1:0]            job_free;
+  logic        [      T-1:0]            host_grant;
+  logic                                 prep_pending;
+  logic        [      T-1:0]            prep_grant_valid;
+  prep_grant_t                          prep_grant;
+  logic        [      T-1:0]            prep_abort;
+  logic        [      T-1:0]            prep_end;
+  logic        [      T-1:0]            prep_ok;
+  logic        [      T-1:0]            kput_valid;
+  logic        [      T-1:0]            kput_ready;
+  word_t       [      T-1:0]            kput_word;
   logic        [      T-1:0]            req_valid;
   logic        [      T-1:0]            req_ready;
   key_req_t    [      T-1:0]            req;
@@ -88,7 +98,14 @@ module tb_keystore;
       .o_slot_state    (state),
       .o_slot_gen      (gen),
       .o_sweep_busy    (sweep_busy),
-      .o_prep_req      (prep_req),
+      .i_job_free      (job_free),
+      .i_host_grant    (host_grant),
+      .o_prep_pending  (prep_pending),
+      .o_prep_grant_valid(prep_grant_valid),
+      .o_prep_grant    (prep_grant),
+      .o_prep_abort    (prep_abort),
+      .i_prep_end      (prep_end),
+      .i_prep_ok       (prep_ok),
       .i_key_req_valid (req_valid),
       .o_key_req_ready (req_ready),
       .i_key_req       (req),
@@ -97,7 +114,10 @@ module tb_keystore;
       .o_key_done      (done),
       .o_key_ok        (ok),
       .o_key_fault     (fault),
-      .o_key_info      (info)
+      .o_key_info      (info),
+      .i_kput_valid    (kput_valid),
+      .o_kput_ready    (kput_ready),
+      .i_kput_word     (kput_word)
   );
 
   // ---------------------------------------------------------------------------
@@ -120,7 +140,8 @@ module tb_keystore;
   bit        got_fault  [T];
   key_info_t got_info   [T];
   longint    done_cycle [T];
-  int        prep_pulses[S];
+  int        prep_grants[S];
+  int        abort_pulses[T];
   longint    release_cycle;
   int        parity_words;
   int        parity_wrong;
@@ -150,7 +171,10 @@ module tb_keystore;
         done_cycle[t] = cyc;
       end
     end
-    for (int s = 0; s < S; s++) if (prep_req[s]) prep_pulses[s]++;
+    for (int t = 0; t < T; t++) begin
+      if (prep_grant_valid[t]) prep_grants[prep_grant.slot]++;
+      if (prep_abort[t]) abort_pulses[t]++;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -185,12 +209,38 @@ module tb_keystore;
     wr_valid = 1'b0;
   endtask
 
+  // Offer thread t as free until it is handed the preparation of the slot
+  task automatic take_prep(int t, int slot);
+    longint start = cyc;
+    job_free[t] = 1'b1;
+    #1;
+    while (!prep_grant_valid[t] && cyc - start < 100) begin
+      tick();
+      #1;
+    end
+    check(prep_grant_valid[t] && prep_grant.slot == slot_id_t'(slot) &&
+            prep_grant.generation == gen[slot] && prep_grant.mod_bits == meta[slot].mod_bits &&
+            prep_grant.slot_type == meta[slot].slot_type,
+          $sformatf("thread %0d takes the preparation of slot %0d", t, slot));
+    tick();
+    job_free[t] = 1'b0;
+  endtask
+
+  task automatic end_prep(int t, bit good);
+    prep_end[t] = 1'b1;
+    prep_ok[t]  = good;
+    tick();
+    prep_end[t] = 1'b0;
+    prep_ok[t]  = 1'b0;
+  endtask
+
   // Load words 0..count-1 and set the metadata as the root-of-trust port would
   task automatic load_slot(int slot, int count, int seed, owner_tag_t owner,
-                           logic [POLICY_W-1:0] policy, bit lock = 1'b1);
+                           logic [POLICY_W-1:0] policy, bit lock = 1'b1,
+                           slot_type_e kind = slot_type_e'(slot % 2));
     command(slot, KCMD_LOAD);
     check(state[slot] == SS_LOADING, $sformatf("slot %0d LOADING after LOAD", slot));
-    meta[slot].slot_type = slot_type_e'(slot % 2);
+    meta[slot].slot_type = kind;
     meta[slot].mod_bits  = 13'(1024 + slot);
     meta[slot].aux_bits  = 13'(17 + slot);
     meta[slot].owner_tag = owner;
@@ -202,8 +252,10 @@ module tb_keystore;
     if (lock) begin
       command(slot, KCMD_LOCK);
       check(state[slot] == SS_PREPARING, $sformatf("slot %0d PREPARING after LOCK", slot));
-      tick();
-      check(state[slot] == SS_READY, $sformatf("slot %0d READY one cycle after LOCK", slot));
+      take_prep(slot % 2, slot);
+      check(state[slot] == SS_PREPARING, $sformatf("slot %0d PREPARING while prepared", slot));
+      end_prep(slot % 2, 1'b1);
+      check(state[slot] == SS_READY, $sformatf("slot %0d READY at the preparation end", slot));
     end
   endtask
 
@@ -211,17 +263,56 @@ module tb_keystore;
     for (int a = 0; a < SLOT_WORDS; a++) model[slot][a] = '0;
   endtask
 
+  // L defaults to the slot's key size and the generation to the current one
   function automatic key_req_t make_req(int slot, owner_tag_t owner, job_op_e op, int offset,
-                                        int words, bit prep = 1'b0);
+                                        int words, bit prep = 1'b0, bit write = 1'b0);
     key_req_t r;
-    r.slot      = slot_id_t'(slot);
-    r.owner_tag = owner;
-    r.opcode    = op;
-    r.prep      = prep;
-    r.offset    = SLOT_AW'(offset);
-    r.words     = (SLOT_AW + 1)'(words);
+    r.slot       = slot_id_t'(slot);
+    r.owner_tag  = owner;
+    r.opcode     = op;
+    r.n_bytes    = nbytes_t'((int'(meta[slot].mod_bits) + 7) / 8);
+    r.generation = gen[slot];
+    r.probe      = 1'b0;
+    r.prep       = prep;
+    r.write      = write;
+    r.offset     = SLOT_AW'(offset);
+    r.words      = (SLOT_AW + 1)'(words);
     return r;
   endfunction
+
+  function automatic bit type_suits(job_op_e op, slot_type_e kind);
+    case (op)
+      OP_RSA_CRT:             return kind == SLOT_RSA_CRT;
+      OP_ECDSA_SIGN, OP_ECDH: return kind == SLOT_ECC;
+      default:                return 1'b0;
+    endcase
+  endfunction
+
+  // Write words into the constants area as a preparation job would; the
+  // model follows only when the key store is expected to keep them.
+  task automatic kput(int t, key_req_t r, int seed, bit want_ok, string what);
+    longint start;
+    int     sent;
+    request(t, r);
+    sent  = 0;
+    start = cyc;
+    while (sent < int'(r.words) && got_done[t] == 0 && cyc - start < 2000) begin
+      kput_valid[t] = 1'b1;
+      kput_word[t]  = key_word(int'(r.slot), 192 + int'(r.offset) + sent, seed);
+      #1;
+      if (kput_ready[t]) begin
+        if (want_ok) model[r.slot][192+int'(r.offset)+sent] = kput_word[t];
+        sent++;
+      end
+      tick();
+    end
+    kput_valid[t] = 1'b0;
+    kput_word[t]  = '0;
+    wait_done(t);
+    check(got_ok[t] == want_ok && got_words[t].size() == 0, $sformatf(
+          "%s: ok %0d, expected %0d", what, got_ok[t], want_ok));
+    check(!want_ok || sent == int'(r.words), {what, ": every word taken"});
+  endtask
 
   task automatic clear_got(int t);
     got_words[t].delete();
@@ -318,10 +409,17 @@ module tb_keystore;
     meta      = '0;
     req_valid = '0;
     req       = '0;
+    job_free   = '0;
+    host_grant = '0;
+    prep_end   = '0;
+    prep_ok    = '0;
+    kput_valid = '0;
+    kput_word  = '0;
+    for (int t = 0; t < T; t++) abort_pulses[t] = 0;
     release_cycle = 0;
     parity_words = 0;
     parity_wrong = 0;
-    for (int s = 0; s < S; s++) prep_pulses[s] = 0;
+    for (int s = 0; s < S; s++) prep_grants[s] = 0;
     for (int t = 0; t < T; t++) clear_got(t);
     for (int s = 0; s < S; s++) zero_model(s);
     tick(4);
@@ -341,10 +439,10 @@ module tb_keystore;
     // Load, lock and read
     $display("test: load, lock and read");
     load_slot(0, KEY_WORDS, 1, 16'h1234, ALL_POLICY);
-    check(prep_pulses[0] == 1, "preparation requested once on LOCK");
+    check(prep_grants[0] == 1 && !prep_pending, "one preparation job per LOCK");
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 0, 256), 1, "full slot read");
     read_check(1, make_req(0, 16'h1234, OP_RSA_CRT, 32, 32), 1, "part read on thread 1");
-    read_check(0, make_req(0, 16'h1234, OP_DH, 255, 1), 1, "last word");
+    read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 255, 1), 1, "last word");
 
     // Tag, policy and range checks
     $display("test: tag, policy and range checks");
@@ -358,10 +456,14 @@ module tb_keystore;
     begin
       automatic job_op_e ops [5] = '{OP_DH, OP_RSA_CRT, OP_ECDSA_SIGN, OP_ECDH, OP_X25519};
       automatic int      bits[5] = '{POL_DH, POL_RSA_CRT, POL_ECDSA_SIGN, POL_ECDH, POL_X25519};
+      // Each slot gets the key type its policy bit's job needs where there is
+      // one, so the policy rule is seen granting as well as refusing.
       for (int p = 0; p < 5; p++) begin
-        load_slot(1 + p, 4, 10 + p, 16'h0A00 + 16'(p), 16'(1) << bits[p]);
+        automatic slot_type_e kind = (ops[p] == OP_RSA_CRT) ? SLOT_RSA_CRT : SLOT_ECC;
+        load_slot(1 + p, 4, 10 + p, 16'h0A00 + 16'(p), 16'(1) << bits[p], 1'b1, kind);
         for (int q = 0; q < 5; q++) begin
-          read_check(p % 2, make_req(1 + p, 16'h0A00 + 16'(p), ops[q], 0, 4), p == q, $sformatf(
+          read_check(p % 2, make_req(1 + p, 16'h0A00 + 16'(p), ops[q], 0, 4),
+                     (p == q) && type_suits(ops[q], kind), $sformatf(
                      "policy bit %0d, job %s", bits[p], ops[q].name()));
         end
       end
@@ -376,12 +478,18 @@ module tb_keystore;
 
     // Unprepared and empty slots
     $display("test: unprepared, loading and empty slots");
-    read_check(0, make_req(7, 16'h0000, OP_DH, 0, 1), 0, "EMPTY slot");
+    read_check(0, make_req(7, 16'h0000, OP_ECDH, 0, 1), 0, "EMPTY slot");
     load_slot(7, 4, 20, 16'h7777, ALL_POLICY, 1'b0);
-    read_check(0, make_req(7, 16'h7777, OP_DH, 0, 1), 0, "LOADING slot");
-    // Request presented in the one PREPARING cycle
+    read_check(0, make_req(7, 16'h7777, OP_ECDH, 0, 1), 0, "LOADING slot");
+    read_check(1, make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1), 0,
+               "preparation read of a LOADING slot");
+
+    // Host read and the slot's own preparation read in one cycle
     command(7, KCMD_LOCK);
-    req[0] = make_req(7, 16'h7777, OP_DH, 0, 4);
+    read_check(1, make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1), 0,
+               "preparation read before the job is dispatched");
+    take_prep(1, 7);
+    req[0] = make_req(7, 16'h7777, OP_ECDH, 0, 4);
     req[1] = make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1);
     clear_got(0);
     clear_got(1);
@@ -393,8 +501,26 @@ module tb_keystore;
     wait_done(1);
     check(!got_ok[0] && got_words[0].size() == 0, "host read of a PREPARING slot refused");
     check(got_ok[1] && got_words[1].size() == 4 && got_words[1][3] == model[7][3],
-          "preparation read of a PREPARING slot");
-    check(state[7] == SS_READY, "slot READY after PREPARING");
+          "preparation read by the slot's own job");
+    read_check(0, make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1), 0,
+               "preparation read from the other thread");
+    begin
+      automatic key_req_t r = make_req(7, 16'h7777, OP_SLOT_PREP, 0, 4, 1);
+      r.generation = gen[7] + 1'b1;
+      read_check(1, r, 0, "preparation read under another generation");
+    end
+    kput(1, make_req(7, 16'h7777, OP_SLOT_PREP, 3, 5, 1, 1), 21, 1, "constants write");
+    kput(1, make_req(7, 16'h7777, OP_SLOT_PREP, 60, 5, 1, 1), 21, 0,
+         "constants write past the area");
+    kput(0, make_req(7, 16'h7777, OP_SLOT_PREP, 0, 2, 1, 1), 21, 0,
+         "constants write from the other thread");
+    check(state[7] == SS_PREPARING, "slot PREPARING until its job ends");
+    end_prep(0, 1'b1);
+    check(state[7] == SS_PREPARING, "end of another thread's job ignored");
+    end_prep(1, 1'b1);
+    check(state[7] == SS_READY, "slot READY at its own job's OK end");
+    read_check(0, make_req(7, 16'h7777, OP_ECDH, 192, 64), 1,
+               "constants area holds the words written");
 
     // Both threads in one cycle
     $display("test: both threads in one cycle");
@@ -414,7 +540,7 @@ module tb_keystore;
       alone  = done_cycle[0] - c0;
 
       req[0] = make_req(0, 16'h1234, OP_RSA_CRT, 0, 64);
-      req[1] = make_req(0, 16'h1234, OP_DH, 64, 64);
+      req[1] = make_req(0, 16'h1234, OP_RSA_CRT, 64, 64);
       while (cyc % 2 != 0) tick();
       clear_got(0);
       clear_got(1);
@@ -450,12 +576,12 @@ module tb_keystore;
     write_word(6, 0, 64'hDEAD);
     check(state[6] == SS_EMPTY, "write to an EMPTY slot is ignored");
     load_slot(6, 2, 31, 16'h0606, ALL_POLICY);
-    read_check(1, make_req(6, 16'h0606, OP_DH, 0, 256), 1,
+    read_check(1, make_req(6, 16'h0606, OP_RSA_CRT, 0, 256), 1,
                "zeroized slot reads back zero beyond the new key");
     g = int'(gen[6]);
     command(6, KCMD_ZEROIZE);
     check(state[6] == SS_ZEROIZING && int'(gen[6]) == g + 1, "zeroize READY slot");
-    read_check(0, make_req(6, 16'h0606, OP_DH, 0, 1), 0, "ZEROIZING slot refused");
+    read_check(0, make_req(6, 16'h0606, OP_RSA_CRT, 0, 1), 0, "ZEROIZING slot refused");
     g = int'(gen[6]);
     command(6, KCMD_ZEROIZE);
     check(state[6] == SS_ZEROIZING && int'(gen[6]) == g + 1, "zeroize ZEROIZING slot");
@@ -467,23 +593,190 @@ module tb_keystore;
     load_slot(5, 8, 40, 16'h0505, ALL_POLICY, 1'b0);
     g = int'(gen[5]);
     command(5, KCMD_LOCK);
-    check(state[5] == SS_PREPARING, "slot PREPARING");
+    check(state[5] == SS_PREPARING && prep_pending, "slot PREPARING, job pending");
     command(5, KCMD_ZEROIZE);
-    check(state[5] == SS_ZEROIZING && int'(gen[5]) == g + 1, "zeroize wins over the move to READY");
-    tick(3);
-    check(state[5] == SS_ZEROIZING, "slot never READY after zeroize");
+    check(state[5] == SS_ZEROIZING && int'(gen[5]) == g + 1 && !prep_pending,
+          "zeroize withdraws a pending preparation");
+    job_free = '1;
+    tick(4);
+    check(!(|prep_grant_valid), "no job for a zeroized slot");
+    job_free = '0;
     zero_model(5);
     wait_empty(5);
+
+    // Zeroize while the preparation job runs, and the old job's late requests
+    load_slot(5, 8, 41, 16'h0505, ALL_POLICY, 1'b0);
+    command(5, KCMD_LOCK);
+    take_prep(1, 5);
+    abort_pulses[1] = 0;
+    begin
+      automatic key_req_t old_read = make_req(5, 16'h0505, OP_SLOT_PREP, 0, 4, 1);
+      automatic key_req_t old_put  = make_req(5, 16'h0505, OP_SLOT_PREP, 0, 4, 1, 1);
+      g = int'(gen[5]);
+      command(5, KCMD_ZEROIZE);
+      tick();
+      check(abort_pulses[1] == 1 && abort_pulses[0] == 0, "running preparation job aborted");
+      read_check(1, old_read, 0, "preparation read after zeroize");
+      kput(1, old_put, 41, 0, "constants write after zeroize");
+      end_prep(1, 1'b1);
+      check(state[5] == SS_ZEROIZING && int'(gen[5]) == g + 1,
+            "aborted job's OK end leaves the slot zeroizing");
+      zero_model(5);
+      wait_empty(5);
+
+      // The next key in the slot is prepared by a new job; the old one's
+      // generation no longer opens it.
+      load_slot(5, 8, 42, 16'h0505, ALL_POLICY, 1'b0);
+      command(5, KCMD_LOCK);
+      take_prep(0, 5);
+      read_check(0, old_read, 0, "preparation read from a stale generation");
+      kput(0, old_put, 42, 0, "constants write from a stale generation");
+      kput(0, make_req(5, 16'h0505, OP_SLOT_PREP, 0, 4, 1, 1), 42, 1,
+           "constants write of the new key");
+      end_prep(0, 1'b1);
+      check(state[5] == SS_READY && int'(gen[5]) == g + 1, "new key READY");
+      read_check(1, make_req(5, 16'h0505, OP_ECDH, 0, 256), 1, "new key and constants read back");
+    end
+
+    // A preparation that fails zeroizes the slot
+    $display("test: failed preparation");
+    g = int'(gen[5]);
+    command(5, KCMD_ZEROIZE);
+    zero_model(5);
+    wait_empty(5);
+    load_slot(5, 8, 43, 16'h0505, ALL_POLICY, 1'b0);
+    command(5, KCMD_LOCK);
+    take_prep(1, 5);
+    kput(1, make_req(5, 16'h0505, OP_SLOT_PREP, 0, 4, 1, 1), 43, 1, "constants write");
+    end_prep(1, 1'b0);
+    check(state[5] == SS_ZEROIZING && int'(gen[5]) == g + 2, "failed preparation zeroizes");
+    zero_model(5);
+    wait_empty(5);
+    load_slot(5, 0, 44, 16'h0505, ALL_POLICY);
+    read_check(0, make_req(5, 16'h0505, OP_ECDH, 0, 256), 1,
+               "failed key and its constants swept");
+
+    // Zeroize in the middle of a constants write
+    $display("test: zeroize during a constants write");
+    load_slot(2, 8, 45, 16'h0202, ALL_POLICY, 1'b0, SLOT_RSA_CRT);
+    command(2, KCMD_LOCK);
+    take_prep(0, 2);
+    begin
+      automatic key_req_t r = make_req(2, 16'h0202, OP_SLOT_PREP, 0, 64, 1, 1);
+      automatic int sent = 0;
+      request(0, r);
+      while (sent < 64) begin
+        kput_valid[0] = 1'b1;
+        kput_word[0]  = 64'hA5A5_0000_0000_0000 | 64'(sent);
+        #1;
+        if (kput_ready[0]) sent++;
+        if (sent == 20) begin
+          cmd_valid = 1'b1;
+          cmd_slot  = 3'd2;
+          cmd       = KCMD_ZEROIZE;
+        end
+        tick();
+        cmd_valid = 1'b0;
+        cmd       = KCMD_NONE;
+      end
+      kput_valid[0] = 1'b0;
+      wait_done(0);
+      check(!got_ok[0], "constants write cut by zeroize ends without ok");
+      check(state[2] == SS_ZEROIZING, "slot zeroizing after the burst");
+      zero_model(2);
+      wait_empty(2);
+      load_slot(2, 0, 46, 16'h0202, ALL_POLICY, 1'b1, SLOT_RSA_CRT);
+      read_check(1, make_req(2, 16'h0202, OP_RSA_CRT, 192, 64), 1,
+                 "no constants word of the zeroized key remains");
+      command(2, KCMD_ZEROIZE);
+      zero_model(2);
+      wait_empty(2);
+    end
+
+    // Dispatch order against host grants and thread phases
+    $display("test: preparation dispatch");
+    load_slot(3, 2, 47, 16'h0303, ALL_POLICY, 1'b0);
+    load_slot(4, 2, 48, 16'h0404, ALL_POLICY, 1'b0);
+    command(4, KCMD_LOCK);
+    command(3, KCMD_LOCK);
+    host_grant = '1;
+    job_free   = '1;
+    tick(4);
+    check(!(|prep_grant_valid) && prep_pending, "a host grant in the cycle wins");
+    host_grant = '0;
+    #1;
+    check($onehot(prep_grant_valid) && prep_grant.slot == 3'd3,
+          "lowest pending slot offered to one thread");
+    begin
+      automatic int first = prep_grant_valid[1] ? 1 : 0;
+      tick();
+      job_free[first] = 1'b0;
+      #1;
+      check(!prep_grant_valid[first], "thread that took a job is not offered another");
+      while (!prep_grant_valid[1-first]) begin
+        tick();
+        #1;
+      end
+      check(prep_grant.slot == 3'd4, "second slot to the other thread");
+      tick();
+      job_free = '0;
+      check(!prep_pending, "nothing pending after both dispatches");
+      end_prep(first, 1'b1);
+      end_prep(1 - first, 1'b1);
+      check(state[3] == SS_READY && state[4] == SS_READY, "both slots READY");
+    end
+
+    // Rules on type, size, generation and writes of host jobs
+    $display("test: key type, size and generation");
+    begin
+      automatic key_req_t r;
+      read_check(0, make_req(3, 16'h0303, OP_ECDH, 0, 2), 1, "ECC slot for ECDH");
+      read_check(0, make_req(3, 16'h0303, OP_RSA_CRT, 0, 2), 0, "ECC slot for RSA_CRT");
+      read_check(1, make_req(4, 16'h0404, OP_RSA_CRT, 0, 2), 1, "RSA slot for RSA_CRT");
+      read_check(1, make_req(4, 16'h0404, OP_ECDSA_SIGN, 0, 2), 0, "RSA slot for ECDSA_SIGN");
+      r = make_req(4, 16'h0404, OP_RSA_CRT, 0, 2);
+      r.n_bytes = r.n_bytes - 1'b1;
+      read_check(1, r, 0, "L one below the key size");
+      r.n_bytes = r.n_bytes + 2'd2;
+      read_check(1, r, 0, "L one above the key size");
+      r = make_req(4, 16'h0404, OP_RSA_CRT, 0, 2);
+      r.generation = r.generation - 1'b1;
+      read_check(0, r, 0, "host read under another generation");
+      r.probe = 1'b1;
+      read_check(0, r, 1, "probe reads under any generation");
+      check(got_info[0].generation == gen[4], "probe reports the generation");
+      kput(1, make_req(4, 16'h0404, OP_RSA_CRT, 0, 2, 0, 1), 49, 0, "write from a host job");
+      kput(1, make_req(4, 16'h0404, OP_SLOT_PREP, 0, 2, 1, 1), 49, 0,
+           "constants write to a READY slot");
+    end
+
+    // Reuse of a slot: the old generation does not open the new key
+    $display("test: slot reuse");
+    begin
+      automatic key_req_t old_req = make_req(4, 16'h0404, OP_RSA_CRT, 0, 2);
+      command(4, KCMD_ZEROIZE);
+      zero_model(4);
+      wait_empty(4);
+      load_slot(4, 4, 50, 16'h0404, ALL_POLICY);
+      read_check(0, old_req, 0, "request granted under the old key refused");
+      read_check(0, make_req(4, 16'h0404, OP_RSA_CRT, 0, 4), 1, "new key read");
+      command(3, KCMD_ZEROIZE);
+      command(4, KCMD_ZEROIZE);
+      zero_model(3);
+      zero_model(4);
+      wait_empty(3);
+      wait_empty(4);
+    end
 
     // Zeroize during a read burst
     $display("test: zeroize during a read burst");
     load_slot(4, KEY_WORDS, 50, 16'h0404, ALL_POLICY);
-    request(0, make_req(4, 16'h0404, OP_ECDH, 0, 256));
+    request(0, make_req(4, 16'h0404, OP_RSA_CRT, 0, 256));
     tick(40);
     g = int'(gen[4]);
     command(4, KCMD_ZEROIZE);
     check(got_done[0] == 0, "zeroize lands inside the burst");
-    req[1] = make_req(4, 16'h0404, OP_ECDH, 0, 4);
+    req[1] = make_req(4, 16'h0404, OP_RSA_CRT, 0, 4);
     clear_got(1);
     req_valid[1] = 1'b1;
     tick();
@@ -501,12 +794,12 @@ module tb_keystore;
     zero_model(4);
     wait_empty(4);
     load_slot(4, 1, 51, 16'h0404, ALL_POLICY);
-    read_check(0, make_req(4, 16'h0404, OP_ECDH, 0, 256), 1, "slot swept after the burst");
+    read_check(0, make_req(4, 16'h0404, OP_RSA_CRT, 0, 256), 1, "slot swept after the burst");
 
     // Zeroize in the cycle a request is taken
     $display("test: zeroize and request in one cycle");
     load_slot(3, 4, 60, 16'h0303, ALL_POLICY);
-    req[0] = make_req(3, 16'h0303, OP_DH, 0, 4);
+    req[0] = make_req(3, 16'h0303, OP_ECDH, 0, 4);
     clear_got(0);
     req_valid[0] = 1'b1;
     cmd_valid    = 1'b1;
@@ -528,7 +821,8 @@ module tb_keystore;
     load_slot(2, 2, 70, 16'h0202, ALL_POLICY, 1'b0);
     write_word(2, 200, 64'hFFFF_0000_FFFF_0000);
     command(2, KCMD_LOCK);
-    tick();
+    take_prep(0, 2);
+    end_prep(0, 1'b1);
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 5, 1), 1, "write to a READY slot ignored");
     read_check(1, make_req(2, 16'h0202, OP_RSA_CRT, 200, 1), 1,
                "write to the constants area ignored");

@@ -172,6 +172,14 @@ module tb_thread;
   logic               busy;
   cycles_t            overrun;
   logic               thread_idle;
+  logic               prep_grant_valid;
+  prep_grant_t        prep_grant;
+  logic               prep_abort;
+  logic               prep_end;
+  logic               prep_ok;
+  logic               kput_valid;
+  logic               kput_ready;
+  word_t              kput_word;
 
   ipk_thread #(
       .THREAD_ID(THREAD_ID)
@@ -181,6 +189,11 @@ module tb_thread;
       .o_job_req         (job_req),
       .i_job_grant_valid (job_grant_valid),
       .i_job_grant       (job_grant),
+      .i_prep_grant_valid(prep_grant_valid),
+      .i_prep_grant      (prep_grant),
+      .i_prep_abort      (prep_abort),
+      .o_prep_end        (prep_end),
+      .o_prep_ok         (prep_ok),
       .o_rd_cmd_valid    (rd_cmd_valid),
       .i_rd_cmd_ready    (rd_cmd_ready),
       .o_rd_cmd          (rd_cmd),
@@ -206,6 +219,9 @@ module tb_thread;
       .i_key_done        (key_done),
       .i_key_ok          (key_ok),
       .i_key_info        (key_info),
+      .o_kput_valid      (kput_valid),
+      .i_kput_ready      (kput_ready),
+      .o_kput_word       (kput_word),
       .i_pool_full       (pool_full),
       .o_pool_pop        (pool_pop),
       .i_pool_word       (pool_word),
@@ -413,18 +429,46 @@ module tb_thread;
   // Key store model (a parity fault in the slot gives done without ok and a
   // fault pulse, which the engine routes to the thread's parity input)
   // ---------------------------------------------------------------------------
+  // Slot 5 with owner tag A5A5 is the only slot. Its rules are written from
+  // the specification: READY for host jobs with a suitable key type, L equal
+  // to the key size and the probe's generation, and PREPARING for the slot's
+  // own preparation job under the generation it was started with.
+  bit       prep_live;
+  key_req_t key_requests[$];
+  word_t    kput_got    [int unsigned];
+  int       kput_taken;
+
   function automatic word_t slot_word(int unsigned index);
     return 64'hC0DE_0000_0000_0000 | 64'(index * 32'h0101_0101);
   endfunction
 
+  function automatic bit slot_rules(key_req_t request);
+    bit kind_ok;
+    if (request.slot != 3'd5) return 1'b0;
+    if (request.prep) begin
+      return prep_live && (request.opcode == OP_SLOT_PREP) &&
+             (request.generation == slot_info.generation);
+    end
+    case (request.opcode)
+      OP_RSA_CRT:             kind_ok = (slot_info.slot_type == SLOT_RSA_CRT);
+      OP_ECDSA_SIGN, OP_ECDH: kind_ok = (slot_info.slot_type == SLOT_ECC);
+      default:                kind_ok = 1'b0;
+    endcase
+    return slot_allowed && !request.write && (request.owner_tag == 16'hA5A5) && kind_ok &&
+           (int'(request.n_bytes) == (int'(slot_info.mod_bits) + 7) / 8) &&
+           (request.probe || (request.generation == slot_info.generation));
+  endfunction
+
   initial begin : key_store_model
     key_req_t request;
+    bit       allowed;
     key_req_ready  = 1'b0;
     key_word_valid = 1'b0;
     key_word       = '0;
     key_done       = 1'b0;
     key_ok         = 1'b0;
     key_info       = '0;
+    kput_ready     = 1'b0;
     forever begin
       @(posedge clk);
       key_done       <= 1'b0;
@@ -436,11 +480,27 @@ module tb_thread;
       key_req_ready <= 1'b1;
       if (key_req_valid && key_req_ready) begin
         request = key_req;
+        allowed = slot_rules(request);
+        key_requests.push_back(request);
         key_req_ready <= 1'b0;
         key_req_count++;
         repeat (2) @(posedge clk);
         key_word_valid <= 1'b0;
-        if (slot_allowed && (request.owner_tag == 16'hA5A5) && (request.slot == 3'd5)) begin
+        if (allowed && request.write) begin
+          for (int unsigned k = 0; k < int'(request.words) && rst_n;) begin
+            while ((cycle % 2) != THREAD_ID) @(posedge clk);
+            kput_ready <= 1'b1;
+            @(posedge clk);
+            kput_ready <= 1'b0;
+            if (kput_valid) begin
+              kput_got[192+int'(request.offset)+k] = kput_word;
+              kput_taken++;
+              k++;
+            end
+          end
+          @(posedge clk);
+          key_ok <= !key_fault_next;
+        end else if (allowed) begin
           for (int unsigned k = 0; k < int'(request.words) && rst_n; k++) begin
             while ((cycle % 2) != THREAD_ID) @(posedge clk);
             key_word_valid <= 1'b1;
@@ -452,7 +512,7 @@ module tb_thread;
         end else begin
           key_ok <= 1'b0;
         end
-        key_info <= slot_info;
+        key_info <= allowed ? slot_info : '0;
         key_done <= rst_n;
         if (key_fault_next) begin
           perr_key_pulse <= 1'b1;
@@ -464,6 +524,39 @@ module tb_thread;
       end
     end
   end
+
+  // Preparation job hand-over and its end
+  int unsigned prep_end_count;
+  bit          prep_end_ok;
+
+  always @(posedge clk) begin
+    if (rst_n && prep_end) begin
+      prep_end_count++;
+      prep_end_ok = prep_ok;
+      prep_live   = 1'b0;
+    end
+  end
+
+  task automatic grant_prep(input logic [12:0] mod_bits, input slot_type_e kind);
+    do @(posedge clk); while (!(job_req && ((cycle % 2) == THREAD_ID)));
+    slot_info.slot_type     = kind;
+    slot_info.mod_bits      = mod_bits;
+    slot_info.aux_bits      = 13'd17;
+    prep_live               = 1'b1;
+    prep_grant_valid       <= 1'b1;
+    prep_grant.slot        <= 3'd5;
+    prep_grant.generation  <= slot_info.generation;
+    prep_grant.slot_type   <= kind;
+    prep_grant.mod_bits    <= mod_bits;
+    prep_grant.aux_bits    <= 13'd17;
+    @(posedge clk);
+    prep_grant_valid <= 1'b0;
+  endtask
+
+  task automatic wait_prep_end();
+    while (prep_end_count == 0) @(posedge clk);
+    while (!thread_idle || busy) @(posedge clk);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Entropy pool model
@@ -658,7 +751,7 @@ module tb_thread;
             aborted |= abort;
           end
         end
-        if (script[i].op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE}) begin
+        if (script[i].op inside {SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE, SYS_KPUT}) begin
           do begin
             @(posedge clk);
             aborted |= abort;
@@ -882,6 +975,11 @@ module tb_thread;
     rd_cmd_count      = 0;
     wr_cmd_count      = 0;
     key_req_count     = 0;
+    prep_end_count    = 0;
+    prep_end_ok       = 1'b0;
+    kput_taken        = 0;
+    key_requests.delete();
+    kput_got.delete();
     start_count       = 0;
     abort_count       = 0;
     opmem_clear_count = 0;
@@ -1437,6 +1535,236 @@ module tb_thread;
     check(result.status == ST_UNSUPPORTED, "long key read: job completes");
     check(overrun == base_overrun, $sformatf(
           "long key read: two 32-word key reads overran %0d phase(s)", overrun - base_overrun));
+  endtask
+
+  // Slot preparation job: no descriptor, no host traffic, no record
+  task automatic test_prep_job();
+    bit keys_ok;
+    bit puts_ok;
+    default_models();
+    reset_observations();
+    slot_info.generation = 8'd7;
+    script.delete();
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 10));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_KPUT, LEN_WORDS, REG_KEY, 4, 3, ST_OK, 40));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_prep(13'd1024, SLOT_RSA_CRT);
+    wait_prep_end();
+    check(prep_end_count == 1 && prep_end_ok, $sformatf(
+          "preparation: one OK end (%0d, %0d)", prep_end_count, prep_end_ok));
+    check(records.size() == 0 && rd_cmd_count == 0 && wr_cmd_count == 0,
+          "preparation: no record and no host memory traffic");
+    check(seen_params.opcode == OP_SLOT_PREP && seen_params.n_bytes == 10'd128 &&
+            seen_params.words == 7'd16 && seen_params.slot_type == SLOT_RSA_CRT &&
+            seen_params.slot_mod_bits == 13'd1024 && seen_params.slot_aux_bits == 13'd17,
+          "preparation: job parameters from the slot");
+    keys_ok = (key_requests.size() == 2);
+    foreach (key_requests[i]) begin
+      keys_ok &= key_requests[i].prep && (key_requests[i].opcode == OP_SLOT_PREP) &&
+                 (key_requests[i].generation == 8'd7) && !key_requests[i].probe &&
+                 (key_requests[i].write == (i == 1));
+    end
+    check(keys_ok, "preparation: key read and write marked with the job's generation");
+    puts_ok = (kput_taken == 4);
+    for (int unsigned k = 0; k < 4; k++) begin
+      puts_ok &= kput_got.exists(195 + k) && (kput_got[195+k] == slot_word(10 + k));
+    end
+    check(puts_ok, "preparation: constants written from the register at word 192 + offset");
+    check(opmem_clear_count == 1 && array_clear_count == 1, "preparation: clears at its end");
+  endtask
+
+  // Sizes handed to the program, held to the largest register
+  task automatic test_prep_sizes();
+    int unsigned bits [4] = '{521, 100, 8191, 0};
+    int unsigned bytes[4] = '{66, 13, 512, 0};
+    int unsigned words[4] = '{9, 2, 64, 2};
+    default_models();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    for (int i = 0; i < 4; i++) begin
+      reset_observations();
+      grant_prep(13'(bits[i]), SLOT_ECC);
+      wait_prep_end();
+      check(seen_params.n_bytes == 10'(bytes[i]) && seen_params.words == 7'(words[i]) &&
+              seen_params.slot_type == SLOT_ECC && prep_end_ok, $sformatf(
+            "preparation of %0d bits: %0d bytes, %0d words", bits[i], seen_params.n_bytes,
+            seen_params.words));
+    end
+  endtask
+
+  // Ends other than OK, and the key store's abort
+  task automatic test_prep_failures();
+    default_models();
+
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_FAULT));
+    grant_prep(13'd256, SLOT_ECC);
+    wait_prep_end();
+    check(prep_end_count == 1 && !prep_end_ok && records.size() == 0,
+          "preparation ending FAULT reported without OK");
+
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_N, REG_A));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_prep(13'd256, SLOT_ECC);
+    wait_prep_end();
+    check(!prep_end_ok && rd_cmd_count == 0 && abort_count == 1,
+          "preparation: operand load refused");
+
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_STORE, LEN_WORDS, REG_R0, 2));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_prep(13'd256, SLOT_ECC);
+    wait_prep_end();
+    check(!prep_end_ok && wr_cmd_count == 0 && abort_count == 1,
+          "preparation: result store refused");
+
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_KEY, LEN_WORDS, REG_KEY, 4, 0));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 400));
+    fork
+      begin
+        while (!(sys_valid && sys_ready && (sys.op == SYS_EXEC))) @(posedge clk);
+        repeat (50) @(posedge clk);
+        prep_abort <= 1'b1;
+        @(posedge clk);
+        prep_abort <= 1'b0;
+      end
+    join_none
+    grant_prep(13'd256, SLOT_ECC);
+    wait_prep_end();
+    check(!prep_end_ok && abort_count == 1 && records.size() == 0,
+          "preparation aborted by the key store ends without OK");
+
+    // Zeroize between LOCK and the constants write: the write's generation is stale
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_KPUT, LEN_WORDS, REG_KEY, 4, 0, ST_OK, 40));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    fork
+      begin
+        while (!(sys_valid && sys_ready && (sys.op == SYS_EXEC))) @(posedge clk);
+        slot_info.generation = slot_info.generation + 1'b1;
+      end
+    join_none
+    grant_prep(13'd256, SLOT_ECC);
+    wait_prep_end();
+    check(!prep_end_ok && kput_taken == 0 && abort_count == 1,
+          "constants write from a stale generation refused");
+  endtask
+
+  // A host job may neither write a slot nor read under a changed generation
+  task automatic test_slot_generation();
+    job_done_t result;
+    default_models();
+    fill_random(operand_e, 32);
+    write_desc(OP_ECDSA_SIGN, 8'h01, 3'd5, 32, 32);
+    operand_a.delete();
+    operand_n.delete();
+    place_inputs(32, 1'b1);
+    words_of_job = 4;
+
+    reset_observations();
+    slot_script();
+    script.insert(3, step(SYS_KPUT, LEN_WORDS, REG_KEY, 4, 0));
+    grant_job(20, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_FAULT && kput_taken == 0 && abort_count == 1 &&
+            wr_cmd_count == 0, $sformatf("constants write from a host job: status %0h",
+            result.status));
+
+    // Zeroize and reload after the probe
+    reset_observations();
+    slot_script();
+    fork
+      begin
+        while (start_count == 0) @(posedge clk);
+        slot_info.generation = slot_info.generation + 1'b1;
+      end
+    join_none
+    grant_job(21, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_KEY_ACCESS && abort_count == 1 && wr_cmd_count == 0 &&
+            key_requests.size() == 2 && key_requests[0].probe &&
+            key_requests[1].generation == slot_info.generation - 1'b1, $sformatf(
+          "key read from a stale generation: status %0h", result.status));
+
+    // Zeroize between jobs: the next probe finds the new generation
+    reset_observations();
+    slot_script();
+    grant_job(22, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_OK && key_requests[1].generation == slot_info.generation,
+          $sformatf("job after a zeroize between jobs: status %0h", result.status));
+
+    // Zeroize in the middle of a key read: the read under way completes
+    reset_observations();
+    slot_script();
+    fork
+      begin
+        while (!(key_word_valid && (start_count != 0))) @(posedge clk);
+        slot_info.generation = slot_info.generation + 1'b1;
+      end
+    join_none
+    grant_job(23, 16'hA5A5);
+    wait_record(result);
+    check(result.status == ST_OK && result.result_bytes == 64, $sformatf(
+          "zeroize during a key read: the job runs on its copy (%0h)", result.status));
+  endtask
+
+  // Parity error in the last word the store reads, and just after SYS_END
+  task automatic test_store_parity();
+    job_done_t result;
+    default_models();
+    fill_random(operand_a, 64);
+    fill_random(operand_e, 2);
+    fill_random(operand_n, 64);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 2);
+    place_inputs(64, 1'b1);
+    words_of_job = 11;
+
+    reset_observations();
+    modexp_script();
+    corrupt_addr = REG_R0 + 7;
+    grant_job(40, 16'h1234);
+    wait_record(result);
+    corrupt_addr = -1;
+    opmem_bad[REG_R0+7] = 1'b0;
+    check(result.status == ST_FAULT && wr_cmd_count == 0 && output_untouched(0, 64 + OUT_GUARD),
+          $sformatf("parity in the last result word: status %0h writes %0d", result.status,
+          wr_cmd_count));
+
+    for (int k = 1; k <= 4; k++) begin
+      reset_observations();
+      place_inputs(64, 1'b1);
+      modexp_script();
+      fork
+        begin
+          while (!(sys_valid && sys_ready && (sys.op == SYS_END))) @(posedge clk);
+          repeat (k - 1) @(posedge clk);
+          perr_pulse <= 1'b1;
+          @(posedge clk);
+          perr_pulse <= 1'b0;
+        end
+      join_none
+      grant_job(41 + k, 16'h1234);
+      wait_record(result);
+      check(result.status == ST_FAULT && wr_cmd_count == 0 &&
+              output_untouched(0, 64 + OUT_GUARD), $sformatf(
+            "parity %0d cycles after SYS_END: status %0h writes %0d", k, result.status,
+            wr_cmd_count));
+    end
   endtask
 
   // Faults found in the staging buffer, the pool and the result table
@@ -2012,6 +2340,10 @@ module tb_thread;
     rst_n            = 1'b0;
     job_grant_valid  = 1'b0;
     job_grant        = '0;
+    prep_grant_valid = 1'b0;
+    prep_grant       = '0;
+    prep_abort       = 1'b0;
+    prep_live        = 1'b0;
     pool_full        = 1'b0;
     sweep_busy       = 1'b1;
     bus_budget       = 16'(BUDGET);
@@ -2073,6 +2405,21 @@ module tb_thread;
     end_case();
     begin_case("slot key refused during load");
     test_key_refused_in_load();
+    end_case();
+    begin_case("slot preparation job");
+    test_prep_job();
+    end_case();
+    begin_case("slot preparation sizes");
+    test_prep_sizes();
+    end_case();
+    begin_case("slot preparation failures and abort");
+    test_prep_failures();
+    end_case();
+    begin_case("slot generation and constants writes of host jobs");
+    test_slot_generation();
+    end_case();
+    begin_case("parity error in the last stored word and after SYS_END");
+    test_store_parity();
     end_case();
     begin_case("staging parity, pool overdraw, result limits, parity in store");
     test_stage_faults();

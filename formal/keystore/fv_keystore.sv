@@ -16,7 +16,13 @@ module fv_keystore
     input word_t                        i_ks_wr_data,
     input slot_meta_t [  NUM_SLOTS-1:0] i_slot_meta,
     input logic       [NUM_THREADS-1:0] i_key_req_valid,
-    input key_req_t   [NUM_THREADS-1:0] i_key_req
+    input key_req_t   [NUM_THREADS-1:0] i_key_req,
+    input logic       [NUM_THREADS-1:0] i_job_free,
+    input logic       [NUM_THREADS-1:0] i_host_grant,
+    input logic       [NUM_THREADS-1:0] i_prep_end,
+    input logic       [NUM_THREADS-1:0] i_prep_ok,
+    input logic       [NUM_THREADS-1:0] i_kput_valid,
+    input word_t      [NUM_THREADS-1:0] i_kput_word
 );
 
   localparam int unsigned LEFT_W = SLOT_AW + 1;
@@ -30,7 +36,11 @@ module fv_keystore
   slot_state_e [  NUM_SLOTS-1:0]            slot_state;
   logic        [  NUM_SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic                                     sweep_busy;
-  logic        [  NUM_SLOTS-1:0]            prep_req;
+  logic                                     prep_pending;
+  logic        [NUM_THREADS-1:0]            prep_grant_valid;
+  prep_grant_t                              prep_grant;
+  logic        [NUM_THREADS-1:0]            prep_abort;
+  logic        [NUM_THREADS-1:0]            kput_ready;
   logic        [NUM_THREADS-1:0]            key_req_ready;
   logic        [NUM_THREADS-1:0]            key_word_valid;
   word_t       [NUM_THREADS-1:0]            key_word;
@@ -54,7 +64,14 @@ module fv_keystore
       .o_slot_state    (slot_state),
       .o_slot_gen      (slot_gen),
       .o_sweep_busy    (sweep_busy),
-      .o_prep_req      (prep_req),
+      .i_job_free      (i_job_free),
+      .i_host_grant    (i_host_grant),
+      .o_prep_pending  (prep_pending),
+      .o_prep_grant_valid(prep_grant_valid),
+      .o_prep_grant    (prep_grant),
+      .o_prep_abort    (prep_abort),
+      .i_prep_end      (i_prep_end),
+      .i_prep_ok       (i_prep_ok),
       .i_key_req_valid (i_key_req_valid),
       .o_key_req_ready (key_req_ready),
       .i_key_req       (i_key_req),
@@ -63,12 +80,15 @@ module fv_keystore
       .o_key_done      (key_done),
       .o_key_ok        (key_ok),
       .o_key_fault     (key_fault),
-      .o_key_info      (key_info)
+      .o_key_info      (key_info),
+      .i_kput_valid    (i_kput_valid),
+      .o_kput_ready    (kput_ready),
+      .i_kput_word     (i_kput_word)
   );
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_outputs;
-  assign unused_outputs = ^{ks_wr_ready, slot_gen, prep_req, key_fault, key_info};
+  assign unused_outputs = ^{ks_wr_ready, prep_pending, prep_abort, key_fault, key_info};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -86,13 +106,18 @@ module fv_keystore
     endcase
   endfunction
 
-  function automatic logic ref_allowed(slot_state_e state, slot_meta_t meta, key_req_t req);
+  // A preparation request is allowed only from the thread running that slot's
+  // own preparation job, under the generation the job was started with, which
+  // must still be the slot's.
+  function automatic logic ref_allowed(slot_state_e state, slot_meta_t meta,
+                                       logic [GEN_W-1:0] generation, logic own_job,
+                                       logic [GEN_W-1:0] job_gen, key_req_t req);
     if (req.prep) begin
-      return (req.opcode == OP_SLOT_PREP) && (state == SS_PREPARING);
+      return (req.opcode == OP_SLOT_PREP) && (state == SS_PREPARING) && own_job &&
+             (req.generation == job_gen) && (req.generation == generation);
     end
-    return (state == SS_READY) && (meta.owner_tag == req.owner_tag) && policy_allows(
-        meta.policy, req.opcode
-    );
+    return (state == SS_READY) && !req.write && (meta.owner_tag == req.owner_tag) &&
+           policy_allows(meta.policy, req.opcode) && (req.probe || (req.generation == generation));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -132,10 +157,42 @@ module fv_keystore
   end
 
   // ---------------------------------------------------------------------------
+  // Preparation jobs as the threads see them
+  // ---------------------------------------------------------------------------
+  logic     [NUM_THREADS-1:0]            job_r;
+  slot_id_t [NUM_THREADS-1:0]            job_slot_r;
+  logic     [NUM_THREADS-1:0][GEN_W-1:0] job_gen_r;
+  logic     [NUM_THREADS-1:0]            own_job;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      own_job[t] = job_r[t] && (job_slot_r[t] == i_key_req[t].slot);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!i_rst_n) begin
+        job_r[t]      <= 1'b0;
+        job_slot_r[t] <= '0;
+        job_gen_r[t]  <= '0;
+      end else if (prep_grant_valid[t]) begin
+        job_r[t]      <= 1'b1;
+        job_slot_r[t] <= prep_grant.slot;
+        job_gen_r[t]  <= prep_grant.generation;
+      end else if (i_prep_end[t] || zeroize_now[job_slot_r[t]]) begin
+        job_r[t] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Request trackers
   // ---------------------------------------------------------------------------
   logic     [NUM_THREADS-1:0]              accept;
   logic     [NUM_THREADS-1:0]              hold_r;
+  logic     [NUM_THREADS-1:0]              write_r;
+  logic     [NUM_THREADS-1:0]              put;
   logic     [NUM_THREADS-1:0]              allowed_r;
   logic     [NUM_THREADS-1:0]              closed_r;
   slot_id_t [NUM_THREADS-1:0]              slot_r;
@@ -147,6 +204,7 @@ module fv_keystore
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       accept[t]      = i_key_req_valid[t] && key_req_ready[t];
+      put[t]         = i_kput_valid[t] && kput_ready[t];
       expect_word[t] = WORD_W'({slot_r[t], next_r[t]});
     end
   end
@@ -155,6 +213,7 @@ module fv_keystore
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!i_rst_n) begin
         hold_r[t]    <= 1'b0;
+        write_r[t]   <= 1'b0;
         allowed_r[t] <= 1'b0;
         closed_r[t]  <= 1'b0;
         slot_r[t]    <= '0;
@@ -162,11 +221,11 @@ module fv_keystore
         left_r[t]    <= '0;
         gap_r[t]     <= '0;
       end else begin
-        if (key_word_valid[t]) begin
+        if (key_word_valid[t] || put[t]) begin
           next_r[t] <= next_r[t] + SLOT_AW'(1);
           left_r[t] <= left_r[t] - LEFT_W'(1);
         end
-        if (key_word_valid[t] || !hold_r[t]) begin
+        if (key_word_valid[t] || !hold_r[t] || write_r[t]) begin
           gap_r[t] <= '0;
         end else if (gap_r[t] != '1) begin
           gap_r[t] <= gap_r[t] + GAP_W'(1);
@@ -176,8 +235,14 @@ module fv_keystore
         end
         if (accept[t]) begin
           hold_r[t] <= 1'b1;
+          write_r[t] <= i_key_req[t].write;
           allowed_r[t] <= ref_allowed(
-              slot_state[i_key_req[t].slot], i_slot_meta[i_key_req[t].slot], i_key_req[t]
+              slot_state[i_key_req[t].slot],
+              i_slot_meta[i_key_req[t].slot],
+              slot_gen[i_key_req[t].slot],
+              own_job[t],
+              job_gen_r[t],
+              i_key_req[t]
           );
           closed_r[t] <= closed_now[i_key_req[t].slot];
           slot_r[t] <= i_key_req[t].slot;
@@ -210,6 +275,9 @@ module fv_keystore
         assert (!key_word_valid[t] || (left_r[t] != '0));
         assert (!key_word_valid[t] || (key_word[t] == expect_word[t]));
         assert (key_word_valid[t] || (key_word[t] == '0));
+
+        // Constants words taken only for the slot's own preparation job
+        assert (!kput_ready[t] || (hold_r[t] && write_r[t] && allowed_r[t] && (left_r[t] != '0)));
 
         // A good answer only after every requested word
         assert (!(key_done[t] && key_ok[t]) || (allowed_r[t] && !closed_r[t] && (left_r[t] == '0)));

@@ -17,6 +17,8 @@ module fv_keystore_sva
     input logic  [NUM_THREADS-1:0]             key_done,
     input logic  [NUM_THREADS-1:0]             key_ok,
     input logic  [NUM_THREADS-1:0]             hold_r,
+    input logic  [NUM_THREADS-1:0]             write_r,
+    input logic  [NUM_THREADS-1:0]             kput_ready,
     input logic  [NUM_THREADS-1:0]             allowed_r,
     input logic  [NUM_THREADS-1:0]             closed_r,
     input logic  [NUM_THREADS-1:0][LEFT_W-1:0] left_r,
@@ -40,6 +42,10 @@ module fv_keystore_sva
     a_word_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !key_word_valid[t] |-> (key_word[t] == '0));
+
+    a_put_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kput_ready[t] |-> hold_r[t] && write_r[t] && allowed_r[t] && (left_r[t] != '0));
 
     a_ok_complete :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

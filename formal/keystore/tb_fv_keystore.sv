@@ -28,6 +28,12 @@ module tb_fv_keystore;
   slot_meta_t [  NUM_SLOTS-1:0] meta;
   logic       [NUM_THREADS-1:0] req_valid;
   key_req_t   [NUM_THREADS-1:0] req;
+  logic       [NUM_THREADS-1:0] job_free;
+  logic       [NUM_THREADS-1:0] host_grant;
+  logic       [NUM_THREADS-1:0] prep_end;
+  logic       [NUM_THREADS-1:0] prep_ok;
+  logic       [NUM_THREADS-1:0] kput_valid;
+  word_t      [NUM_THREADS-1:0] kput_word;
 
   initial begin
     clk = 1'b0;
@@ -46,7 +52,13 @@ module tb_fv_keystore;
       .i_ks_wr_data   (wr_data),
       .i_slot_meta    (meta),
       .i_key_req_valid(req_valid),
-      .i_key_req      (req)
+      .i_key_req      (req),
+      .i_job_free     (job_free),
+      .i_host_grant   (host_grant),
+      .i_prep_end     (prep_end),
+      .i_prep_ok      (prep_ok),
+      .i_kput_valid   (kput_valid),
+      .i_kput_word    (kput_word)
   );
 
   // ---------------------------------------------------------------------------
@@ -80,6 +92,7 @@ module tb_fv_keystore;
       if ($urandom_range(200) == 0) begin
         meta[s].owner_tag <= owner_tag_t'($urandom_range(1));
         meta[s].policy    <= POLICY_W'($urandom);
+        meta[s].slot_type <= slot_type_e'($urandom_range(1));
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -88,6 +101,17 @@ module tb_fv_keystore;
       req[t].owner_tag <= owner_tag_t'($urandom_range(1));
       req[t].opcode <= pick_op();
       req[t].prep <= ($urandom_range(5) == 0);
+      req[t].write <= ($urandom_range(7) == 0);
+      req[t].n_bytes <= ($urandom_range(7) == 0) ? nbytes_t'($urandom) : '0;
+      req[t].probe <= ($urandom_range(7) == 0);
+      req[t].generation <= ($urandom_range(3) == 0) ? GEN_W'($urandom) :
+                                                      u_harness.slot_gen[req[t].slot];
+      job_free[t] <= ($urandom_range(3) == 0) && !u_harness.job_r[t];
+      host_grant[t] <= ($urandom_range(7) == 0);
+      prep_end[t] <= ($urandom_range(60) == 0);
+      prep_ok[t] <= ($urandom_range(5) != 0);
+      kput_valid[t] <= ($urandom_range(2) != 0);
+      kput_word[t] <= {$urandom, $urandom};
       req[t].offset <= ($urandom_range(3) == 0) ? SLOT_AW'($urandom) : SLOT_AW'($urandom_range(16));
       req[t].words <= ($urandom_range(
           7
@@ -96,15 +120,30 @@ module tb_fv_keystore;
       ));
     end
 
-    // A slot stays in PREPARING for one cycle, so aim a preparation read at it
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if ((u_harness.slot_state[s] == SS_PREPARING) && ($urandom_range(1) == 0)) begin
-        req_valid[0]  <= 1'b1;
-        req[0].slot   <= slot_id_t'(s);
-        req[0].opcode <= OP_SLOT_PREP;
-        req[0].prep   <= 1'b1;
-        req[0].offset <= SLOT_AW'(192);
-        req[0].words  <= (SLOT_AW + 1)'(4);
+    // Aim host reads at READY slots with the fields that suit them, and
+    // preparation reads and writes of a running job at its own slot
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      automatic slot_id_t s = slot_id_t'($urandom);
+      if ((u_harness.slot_state[s] == SS_READY) && ($urandom_range(1) == 0)) begin
+        req_valid[t]      <= 1'b1;
+        req[t].slot       <= s;
+        req[t].opcode     <= (meta[s].slot_type == SLOT_ECC) ? OP_ECDH : OP_RSA_CRT;
+        req[t].owner_tag  <= meta[s].owner_tag;
+        req[t].generation <= u_harness.slot_gen[s];
+        req[t].n_bytes    <= '0;
+        req[t].prep       <= 1'b0;
+        req[t].write      <= 1'b0;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (u_harness.job_r[t] && ($urandom_range(1) == 0)) begin
+        req_valid[t]      <= 1'b1;
+        req[t].slot       <= u_harness.job_slot_r[t];
+        req[t].opcode     <= OP_SLOT_PREP;
+        req[t].prep       <= 1'b1;
+        req[t].generation <= ($urandom_range(3) == 0) ? GEN_W'($urandom) : u_harness.job_gen_r[t];
+        req[t].offset     <= SLOT_AW'($urandom_range(60));
+        req[t].words      <= (SLOT_AW + 1)'($urandom_range(4, 1));
       end
     end
   end
@@ -115,6 +154,7 @@ module tb_fv_keystore;
   int granted;
   int refused;
   int prep_granted;
+  int host_granted;
   int zeroize_in_burst;
 
   always @(posedge clk) begin
@@ -130,9 +170,22 @@ module tb_fv_keystore;
       if (rst_n && u_harness.accept[t] && u_harness.i_key_req[t].prep && u_harness.ref_allowed(
               u_harness.slot_state[u_harness.i_key_req[t].slot],
               meta[u_harness.i_key_req[t].slot],
+              u_harness.slot_gen[u_harness.i_key_req[t].slot],
+              u_harness.own_job[t],
+              u_harness.job_gen_r[t],
               u_harness.i_key_req[t]
           )) begin
         prep_granted <= prep_granted + 1;
+      end
+      if (rst_n && u_harness.accept[t] && !u_harness.i_key_req[t].prep && u_harness.ref_allowed(
+              u_harness.slot_state[u_harness.i_key_req[t].slot],
+              meta[u_harness.i_key_req[t].slot],
+              u_harness.slot_gen[u_harness.i_key_req[t].slot],
+              u_harness.own_job[t],
+              u_harness.job_gen_r[t],
+              u_harness.i_key_req[t]
+          )) begin
+        host_granted <= host_granted + 1;
       end
       if (rst_n && u_harness.hold_r[t] && u_harness.allowed_r[t] && !u_harness.closed_r[t] &&
           u_harness.zeroize_now[u_harness.slot_r[t]]) begin
@@ -163,8 +216,17 @@ module tb_fv_keystore;
     granted          = 0;
     refused          = 0;
     prep_granted     = 0;
+    host_granted     = 0;
     zeroize_in_burst = 0;
     meta             = '0;
+    req              = '0;
+    req_valid        = '0;
+    job_free         = '0;
+    host_grant       = '0;
+    prep_end         = '0;
+    prep_ok          = '0;
+    kput_valid       = '0;
+    kput_word        = '0;
     rst_n            = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -173,12 +235,14 @@ module tb_fv_keystore;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     wait (cyc == CYCLES);
-    $display("granted %0d, refused %0d, preparation reads %0d, ZEROIZE during a burst %0d",
-             granted, refused, prep_granted, zeroize_in_burst);
+    $display("granted %0d, refused %0d, host reads %0d, preparation requests %0d",
+             granted, refused, host_granted, prep_granted);
+    $display("ZEROIZE during a burst %0d", zeroize_in_burst);
     check(granted != 0, "no request was granted");
     check(refused != 0, "no request was refused");
     check(zeroize_in_burst != 0, "no ZEROIZE met a burst");
-    check(prep_granted != 0, "no preparation read was granted");
+    check(prep_granted != 0, "no preparation request was granted");
+    check(host_granted != 0, "no host read was granted");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "harness not exercised");
     $finish;
