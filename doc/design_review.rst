@@ -115,18 +115,27 @@ The findings of the review of the plan are listed below.
      - Each slot has a generation count. Constants and READY are accepted only
        in PREPARING with the current generation. ZEROIZE closes the read port,
        lets a read under way finish and aborts SLOT_PREP.
-     - test-keystore (ZEROIZE during a read burst and during PREPARING) and
-       formal-keystore; planned: top-level zeroize races once a slot job type
-       is built
+     - test-keystore (ZEROIZE during a read burst, while a preparation is
+       pending, while it runs and in the middle of a constants write; stale
+       generation against the next key; failed preparation); test-thread
+       (key read after the generation changed, ZEROIZE during a key read and
+       between jobs, constants write under a stale generation, abort from
+       the key store); formal-keystore (constants writes and READY only for
+       the slot's own job under the current generation, unbounded);
+       planned: top-level zeroize races once a slot job type is built
    * - 10
      - SLOT_PREP must read its slot in PREPARING, but the read port opens only
        for READY slots owned by the job's queue, so no slot reaches READY.
      - high
      - The slot's own SLOT_PREP job may read the slot and write its constants
        in PREPARING. The ownership proof states the exception.
-     - formal-keystore (ownership, unbounded); SLOT_PREP is not built yet and
-       PREPARING moves to READY by itself, see the known-issues list;
-       planned: top-level load, lock and use of an RSA slot
+     - formal-keystore (ownership with the preparation exception and its
+       generation, unbounded); test-keystore (preparation rights and
+       dispatch); test-thread (preparation job, SYS_KPUT refused for a host
+       job); test-top script top_rot_access (LOCK reaches READY through the
+       preparation job). The preparation program is a stub, see the
+       known-issues list; planned: top-level load, lock and use of an RSA
+       slot
    * - 11
      - A queue's owner tag is rewritten while its descriptors wait, so a
        waiting job runs with the new tenant's key.
@@ -135,16 +144,21 @@ The findings of the review of the plan are listed below.
        in flight, reset the ring pointers, and each job latches its tag at
        fetch.
      - test-regs (owner-tag writes refused while the queue is not idle);
-       test-qmgr (owner tag latched at grant); test-top script top_owner_tag
+       test-qmgr (owner tag latched at grant); test-top scripts top_owner_tag
+       and top_rot_access; test-keystore and formal-keystore (the latched
+       tag is the one compared)
    * - 12
      - A parity error found while the result streams out leaves the first
        burst in host memory.
      - medium
      - The result is read once into a staging buffer with parity checked
-       before the first write address.
-     - test-thread (parity error in the staging read and during write-out);
-       test-top script top_parity_flip (a flip in live words mid-DH, FAULT
-       and nothing written)
+       before the first write address, which also waits for the parity
+       report of the last operand-memory read of the job.
+     - test-thread (parity error in the last stored word and one to four
+       cycles after SYS_END, FAULT and nothing written; staging RAM flip
+       during write-out, the listed exception); test-top script
+       top_parity_flip (a flip in live words mid-DH, FAULT and nothing
+       written)
 
 The findings of the review of the second version are listed below.
 

@@ -700,7 +700,8 @@ STATUS.SWEEP_BUSY is 1.
    * - 2
      - LOCK
      - LOADING
-     - PREPARING. The slot's prepared constants are computed, then READY
+     - PREPARING. A slot preparation job computes the prepared constants,
+       then READY
    * - 3
      - ZEROIZE
      - every state
@@ -710,12 +711,25 @@ STATUS.SWEEP_BUSY is 1.
 
 A command refused in the slot's current state returns SLVERR. Words of a slot
 are cleared to 0 by ZEROIZE and by reset, so a word that was not written during
-LOADING reads as 0 to a job. In this release the prepared constants are not
-computed and the slot moves from PREPARING to READY one cycle after LOCK.
+LOADING reads as 0 to a job. In this release the slot preparation program only
+ends with OK, so the prepared-constants area stays 0.
+
+LOCK starts a slot preparation job on the next free thread, ahead of host jobs
+(section `Arbitration`_). The job has no descriptor, reads nothing from host
+memory, writes no record and counts in no queue. It reads the slot and writes
+words 192 to 255, and it is the only job that may do so, only while the slot is
+PREPARING and only under the generation the slot had when the job started. The
+slot becomes READY when that job ends with status OK. A preparation that ends
+with any other status zeroizes the slot as ZEROIZE does, so it returns to EMPTY
+with its generation incremented and a key that cannot be prepared is never
+used.
 
 While a slot is ZEROIZING its read port is closed at once. A job whose key read
 had started before the ZEROIZE completes that read and runs to completion on
-its copy. A job whose key read starts later ends with KEY_ACCESS.
+its copy. A job whose key read starts later ends with KEY_ACCESS. A job reads
+a slot only under the generation the slot had at the job's first read of it,
+so a read after a ZEROIZE also ends with KEY_ACCESS when the slot has been
+loaded and locked again in between.
 
 Slot word layout
 ----------------
@@ -843,6 +857,11 @@ weighted round-robin order, with WEIGHT descriptors per queue per round. A
 thread is free when it holds no job and its entropy pool is full. Jobs of one
 queue can run on both threads at once, and their records are still written in
 submission order.
+
+A slot preparation job takes precedence over host jobs. While one is pending,
+no new host job is chosen, and the preparation goes to the first free thread
+in the cycle order of section `Where requests meet`_. Pending preparations of
+several slots are started in slot order.
 
 Interrupts
 ----------
@@ -1316,8 +1335,15 @@ below.
      - The read already started completes and the job runs on its copy.
        Later reads are refused
    * - ZEROIZE while the slot is PREPARING
-     - The preparation of the old key is aborted and writes nothing to the
-       slot
+     - A preparation not yet started is withdrawn. A running one is aborted,
+       and its later reads, constants writes and end are refused, so it never
+       makes the slot READY. Constants it wrote are swept with the slot
+   * - LOCK while both threads are free and a host job is eligible
+     - The preparation starts first. A host job chosen in the cycle before
+       the LOCK took effect is granted, and the preparation goes to the
+       other thread or waits for the next free one
+   * - Slot preparation of one slot and a host job's read of another
+     - Independent. Each thread uses the key store in its own cycles
    * - LOCK while a thread reads the slot
      - Cannot happen, because reads need READY and LOCK needs LOADING
    * - CQ_HEAD doorbell and a record write of the same queue in one cycle
@@ -1353,6 +1379,9 @@ reset values of the tables, queues are DISABLED, and slots are EMPTY with
 generation 0. The AXI4 manager port must be reset together with its
 interconnect, because beats of transfers issued before the reset are not
 expected afterwards.
+
+A slot preparation job in flight is dropped with its slot, which is EMPTY
+after reset.
 
 Both register ports accept an access in the first cycle in which ``i_rst_n`` is
 high. In that cycle ``AWREADY``, ``WREADY`` and ``ARREADY`` of both ports are

@@ -112,9 +112,11 @@ The features below are specified but not built in this release.
      - Current behaviour
    * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
      - The job answers UNSUPPORTED after its descriptor checks.
-   * - SLOT_PREP
-     - A locked slot moves from PREPARING to READY by itself one cycle later,
-       and its prepared-constants area stays zero.
+   * - Slot preparation program
+     - LOCK starts a preparation job that runs a stub program ending OK, so
+       the slot becomes READY with its prepared-constants area zero. The job,
+       its dispatch, the constants write service and the access rules are
+       built.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
@@ -137,12 +139,28 @@ The points below were found by reasoning or probes and have no failing test.
        consumer after two result words, so a consumer of a MUL with more than
        about eight rows could read words too early. The programs use MUL only
        with two rows.
-   * - Key requests carry no generation
-     - The key store grants any request marked as slot preparation on a
-       PREPARING slot and relies on the thread never marking a host job so.
-   * - Parity error during write-out
-     - Once the first result write has started, words already sent stay in
-       host memory and the rest go out as zeros with status FAULT.
+   * - Parity error in the staging RAM during write-out
+     - A bit that flips in the staging RAM after its word was checked on the
+       way in is found only when the word is read for the write channel. The
+       words already sent stay in host memory and the rest go out as zeros,
+       with status FAULT. Operand-memory parity errors end the job before the
+       first write.
+   * - Metadata after a failed preparation
+     - A preparation that ends with a status other than OK zeroizes its slot
+       in the key store, but the root-of-trust port clears the slot's
+       metadata registers only on a ZEROIZE command, so SLOT_TYPE, SLOT_BITS,
+       SLOT_OWNER and SLOT_POLICY keep their values until the next LOAD
+       rewrites them. The port needs the key store's zeroize event as an
+       input.
+   * - SYS_KPUT in the sequencer
+     - The sequencer does not yet count SYS_KPUT among its blocking requests,
+       so a program could change the register a constants write is still
+       reading. The thread completes SYS_KPUT with ``o_sys_done`` already.
+   * - Job grants during another thread's clear
+     - The queue manager makes no decision while either thread clears its
+       partition after a job, which is stricter than the definition of a free
+       thread in the specification. The top-level scripts depend on this
+       timing.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.

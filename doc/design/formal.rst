@@ -9,23 +9,36 @@ Key Store Ownership
 
 The harness ``fv_keystore`` drives every input of ``ipk_keystore`` without
 constraint: root-of-trust commands and word writes, slot metadata, both thread
-request ports and reset after the first cycle, which is held in reset. The
+request ports with every field (generation, probe, prep and write marks
+included), the threads' free and host-grant signals, preparation ends,
+constants words and reset after the first cycle, which is held in reset. The
 RAM wrapper is replaced by a stand-in that returns the address read, with good
 parity, so every delivered word names its slot and word. All eight slots and
 both threads are present.
 
-When a request is accepted the harness evaluates the access rule of the
-interface specification on its own: the slot is READY, its owner tag equals the
-request's latched tag and its policy has the bit of the job type, or the
-request has ``prep`` set with opcode SLOT_PREP and the slot is PREPARING. A
-slot is closed from reset, and from every accepted ZEROIZE, until its next
-accepted LOCK. The properties then state that key words reach a thread only
-for an open request that meets the rule, that they come from the requested
-slot in order and never beyond the requested count, that a successful answer
-follows the last word, that each port holds one request at a time, and that
-a burst under way delivers a word at least every second cycle until it ends,
-whatever command arrives. The key store's own formal section is compiled into
-the same run and is proved with it.
+The harness follows each thread's preparation job on its own: it starts with
+a preparation grant, which gives its slot and generation, and ends with the
+thread's end pulse or an accepted ZEROIZE of its slot. When a request is
+accepted the harness evaluates the access rule of the interface specification:
+a host read needs a READY slot whose owner tag equals the request's latched
+tag, whose policy has the bit of the job type, and whose generation is the
+request's unless it is a probe. A preparation request needs a PREPARING slot,
+opcode SLOT_PREP, the thread's own running preparation job of that slot, and
+a generation equal to both the job's and the slot's. A slot is closed from
+reset, and from every accepted ZEROIZE, until its next accepted LOCK. The
+properties then state that key words reach a thread only for an open request
+that meets the rule, that they come from the requested slot in order and
+never beyond the requested count, that constants words are taken only for an
+open write that meets the rule, that a successful answer follows the last
+word, that each port holds one request at a time, and that a read burst under
+way delivers a word at least every second cycle until it ends, whatever
+command arrives.
+
+The key store's own formal section is compiled into the same run and is
+proved with it. It adds that a word is stored in the constants area only for
+the slot's own running preparation job while the slot is PREPARING under the
+job's generation, and that a slot becomes READY only in the cycle after its
+preparation job ended with status OK under that generation.
 
 Sequencer Timing Isolation
 ==========================
@@ -95,6 +108,20 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - unbounded
      - pass
      - ``a_word_owned``, ``a_word_counted``, ``a_word_from_slot``, ``a_word_quiet``
+   * - Grants and constants words only for an owned host read or the slot's
+       own preparation job in PREPARING under the current generation
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_put_owned`` (bench), ``a_grant_owned``, ``a_put_owned`` and
+       ``a_write_owned_area`` (key store)
+   * - READY only at the own preparation job's OK end under its generation
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_ready_by_prep``, ``a_run_in_preparing``
    * - Successful answer only after every word of an owned request
      - key store
      - abc pdr
@@ -133,7 +160,8 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - as above
 
 ``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
-benches. Neither target is part of ``make test``.
+benches. Neither target is part of ``make test``. The key-store proof took 327
+s of its 600 s limit.
 
 Limits
 ======
@@ -141,10 +169,9 @@ Limits
 The key store stand-in always returns good parity, so the fault answer is not
 covered by the proof. It does not hold data either, so the rule that a sweep
 never overwrites a slot under read is left to the key store's own assertion
-``a_no_sweep_under_read``. A key request carries no generation, so any request
-with ``prep`` set and opcode SLOT_PREP is granted on a PREPARING slot, not only
-that slot's own preparation job. In this release a slot is PREPARING for one
-cycle only.
+``a_no_sweep_under_read``. Key type and key size are checked by the key
+store but are not part of the harness rule, which is about ownership. The
+preparation program itself is outside the proof.
 
 The sequencer proof is bounded. The fixed and stalls tasks cover the whole
 job for all secret values, but for one choice of public inputs each. The bmc
@@ -157,7 +184,9 @@ the timing of this program, and that hazard is not exercised here.
 
 Both harnesses were checked against faults placed in copies of the RTL. With
 the owner comparison removed from the key store, ``a_word_owned`` fails in
-simulation. With the bank of a window operand made to depend on the low bit of
+simulation. With the generation comparison removed from its preparation rule,
+``a_word_owned`` and the key store's ``a_grant_owned`` fail in simulation, and
+``make test-keystore`` reports the stale-generation cases. With the bank of a window operand made to depend on the low bit of
 the window value, the fixed task fails at cycle 756 and ``a_mont_public``
 fails in simulation. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did

@@ -30,12 +30,14 @@ Job sequence
 
 A job passes through the states below. The controller requests a job
 (``o_job_req``) only in IDLE, while its entropy pool is full, both clears are
-finished and the reset sweep is over.
+finished and the reset sweep is over. The request is answered either by a host
+grant from the queue manager or by a preparation grant from the key store
+(section `Slot preparation jobs`_), never both in one cycle.
 
 =============  ==============================================================
 State          Action
 =============  ==============================================================
-IDLE           wait for ``i_job_grant_valid``; latch the grant and BUS_BUDGET
+IDLE           wait for a grant; latch it and BUS_BUDGET
 FETCH_CMD      raw DMA read of the 64-byte descriptor at ``desc_addr``
 FETCH_DATA     keep words 0 to 2, note whether words 3 to 7 are zero
 DECODE         descriptor checks (section `Descriptor checks`_)
@@ -56,12 +58,42 @@ store phase follows. Otherwise the record is handed over in the next cycle.
 
 KEY_SLOT jobs probe the slot at fetch with a read of word 0, whose data are
 discarded. A read of one word is used because the key store refuses empty
-reads. The answer gives the slot's sizes to the sequencer in ``o_params``. A
-refused slot, a slot of the wrong key type or a slot whose modulus length in
-bytes differs from L does not end the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or
-SYS_STORE of the job is then refused with KEY_ACCESS, and a SYS_END with any
-status except UNSUPPORTED is reported as KEY_ACCESS. An unimplemented job type
-therefore still ends with UNSUPPORTED, which ranks above KEY_ACCESS.
+reads. The key store checks state, owner tag, policy, key type and L on the
+probe as on every read, and returns the slot's generation with its sizes and
+type. The sizes and the type go to the sequencer in ``o_params``, and every
+later key request of the job names the generation. A refused slot does not end
+the job at once. The first SYS_LOAD, SYS_KEY, SYS_RAND or SYS_STORE of the job
+is then refused with KEY_ACCESS, and a SYS_END with any status except
+UNSUPPORTED is reported as KEY_ACCESS. An unimplemented job type therefore
+still ends with UNSUPPORTED, which ranks above KEY_ACCESS.
+
+Slot preparation jobs
+=====================
+
+A preparation grant (``i_prep_grant_valid``) carries the slot, its generation,
+its key type and SLOT_BITS. The job has no descriptor and no fetch phase. It
+starts the sequencer in the first cycle of even slack after the grant, with
+the parameters below, and its load and execute phases run as for a host job.
+
+=================  ==========================================================
+Parameter          Value
+=================  ==========================================================
+``opcode``         SLOT_PREP (0x1F)
+``flags``          KEY_SLOT
+``n_bytes``        ceil(SLOT_BITS[12:0] / 8), held at 512 for larger values
+``words``          max(2, ceil(n_bytes / 8))
+``slot_mod_bits``  SLOT_BITS[12:0]
+``slot_aux_bits``  SLOT_BITS[28:16]
+``slot_type``      the slot's key type
+=================  ==========================================================
+
+Its key requests are marked ``prep`` with the grant's generation. SYS_LOAD
+and SYS_STORE are refused with FAULT, so the job reads nothing from host
+memory and writes nothing there. It counts in no queue and hands over no
+record. At its end it clears the partition and the modulus buffer like any
+job and pulses ``o_prep_end`` with ``o_prep_ok`` high for status OK. An
+``i_prep_abort`` from the key store ends the job as an error with KEY_ACCESS,
+through the abort sequence if the sequencer runs.
 
 Counts and deadlines
 ====================
@@ -147,6 +179,9 @@ SYS_RAND    ``words`` words popped from the pool into base; more than 32
 SYS_STORE   ceil(len/8) words read from base into the staging RAM and a
             result of len bytes appended; more than four results or 64
             words give FAULT
+SYS_KPUT    ``words`` words read from base one at a time and written to the
+            slot at 192 + ``key_offset``; FAULT for a host job, KEY_ACCESS
+            when the key store refuses or drops a word
 SYS_EXEC    accepted at the load deadline; starts ``exec_cycles``
 SYS_END     ends execute with the request's status
 ==========  =================================================================
@@ -154,6 +189,14 @@ SYS_END     ends execute with the request's status
 Results are written back to back from ``dst_addr``, one DMA write command
 each, and the write channel pulls their words most significant first. The
 staging RAM stores a parity bit with every word.
+
+Every result word passes the operand memory's parity check when SYS_STORE
+reads it into the staging RAM, before SYS_END. The first write command is
+issued no earlier than the sixth cycle after SYS_END is accepted, after the
+operand memory has reported the parity of every read granted up to the SYS_END
+cycle (three cycles). An operand-memory parity error anywhere in the job
+therefore ends it with FAULT and nothing written. These cycles lie inside the
+store term, which is unchanged.
 
 Errors
 ======
@@ -172,17 +215,17 @@ read error on an operand                     DMA_ERROR     yes     nothing
 key read refused                             KEY_ACCESS    yes     nothing
 ``i_perr`` from start to SYS_END             FAULT         yes     nothing
 ``i_perr`` in store before the first write   FAULT         no      nothing
-``i_perr`` in store after the first write    FAULT         no      see below
 staging parity error in write-out            FAULT         no      see below
+SYS_KPUT in a host job                       FAULT         yes     nothing
 write response SLVERR or DECERR              WRITE_ERROR   no      see below
 ===========================================  ============  ======  ==========
 
 A refused slot gives UNSUPPORTED instead when the program ends with that status
 before its first data request. After a write error no further result is
-written. After a parity error in the
-store phase the word in question and the rest of the result go out as zeros and
-no further result is written. The words already sent stay in host memory. The
-record then carries ``result_bytes`` of 0.
+written. A parity error in the staging RAM itself is found only as the word
+is read for the write channel. That word and the rest of the result then go
+out as zeros and no further result is written. The words already sent stay in
+host memory, and the record carries ``result_bytes`` of 0.
 
 On an abort the controller stops serving the sequencer, lets a started DMA read
 or key read finish and discards its words, and flushes its write queue.
@@ -198,6 +241,11 @@ Port                      Dir  Type           Use
 ``o_job_req``             out  logic          ready for a job (level)
 ``i_job_grant_valid``     in   logic          grant pulse
 ``i_job_grant``           in   job_grant_t    queue, index, address, tag
+``i_prep_grant_valid``    in   logic          preparation grant pulse
+``i_prep_grant``          in   prep_grant_t   slot, generation, type, bits
+``i_prep_abort``          in   logic          preparation void (ZEROIZE)
+``o_prep_end``            out  logic          preparation ended, pulse
+``o_prep_ok``             out  logic          its status was OK, with end
 ``o_rd_cmd_valid``        out  logic          DMA read command
 ``i_rd_cmd_ready``        in   logic
 ``o_rd_cmd``              out  dma_cmd_t
@@ -222,7 +270,10 @@ Port                      Dir  Type           Use
 ``i_key_word``            in   word_t
 ``i_key_done``            in   logic          end of the key read
 ``i_key_ok``              in   logic          read allowed
-``i_key_info``            in   key_info_t     slot sizes, valid with done
+``i_key_info``            in   key_info_t     slot sizes, type, generation
+``o_kput_valid``          out  logic          constants word
+``i_kput_ready``          in   logic
+``o_kput_word``           out  word_t
 ``i_pool_full``           in   logic          pool holds 32 words
 ``o_pool_pop``            out  logic          take the head word
 ``i_pool_word``           in   word_t         head word
@@ -287,7 +338,9 @@ Verification
 Both units have testbenches of their own. ``make test-thread`` runs
 ``dv/thread/tb_thread.sv`` with models of the queue manager, the DMA read and
 write channels, the key store, the entropy pool, the sequencer (a script per
-job), the operand memory's thread port and the completion unit. Expected data
+job), the operand memory's thread port and the completion unit. The key store
+model applies the access rules of the specification itself, so the bench sees
+what the thread sends: L, generation, probe, prep and write marks. Expected data
 come from the bench's own packing of the input bytes, and expected counts from
 the deadline terms above. The bench ends with twelve random MODEXP-shaped jobs
 (seed ``TB_SEED``), or 200 with ``LONG=1``, at read latencies up to 64 cycles
@@ -299,6 +352,15 @@ the record waits for every open transfer and for the sequencer's abort
 acknowledgement. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.
+
+Slot cases cover the probe, key words and refusals, a preparation job (no
+record, no DMA traffic, parameters, marked key read and constants write),
+preparation sizes of 0, 100, 521 and 8,191 bits, preparation ends other than
+OK (FAULT status, refused load and store, abort from the key store, a constants
+write under a stale generation), SYS_KPUT from a host job, a key read after
+the generation changed following the probe, a job after a ZEROIZE between
+jobs, a ZEROIZE during a key read, and a parity error in the last stored word
+and one to four cycles after SYS_END (FAULT and nothing written).
 
 Both benches print one PASS or FAIL line per named case. The deadline cases check these terms at their edges.
 Note that the load terms hold no time for the sequencer's own work between
