@@ -416,7 +416,7 @@ module ipk_thread
       clear_r            <= 1'b0;
       settle_r           <= '0;
       discard_r          <= 1'b0;
-      key_refused_r      <= 1'b0;
+      key_refused_r      <= '0;
       result_bytes_r     <= '0;
     end else begin
       start_r     <= 1'b0;
@@ -479,7 +479,7 @@ module ipk_thread
             prep_abort_r       <= 1'b0;
             idle_ack_seen_r    <= 1'b0;
             discard_r          <= 1'b0;
-            key_refused_r      <= 1'b0;
+            key_refused_r      <= '0;
             result_bytes_r     <= '0;
             job_r              <= J_FETCH_WAIT;
           end else if (i_job_grant_valid && o_job_req) begin
