@@ -711,8 +711,7 @@ STATUS.SWEEP_BUSY is 1.
 
 A command refused in the slot's current state returns SLVERR. Words of a slot
 are cleared to 0 by ZEROIZE and by reset, so a word that was not written during
-LOADING reads as 0 to a job. In this release the slot preparation program only
-ends with OK, so the prepared-constants area stays 0.
+LOADING reads as 0 to a job.
 
 LOCK starts a slot preparation job on the next free thread, ahead of host jobs
 (section `Arbitration`_). The job has no descriptor, reads nothing from host

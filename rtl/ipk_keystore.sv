@@ -265,7 +265,7 @@ module ipk_keystore
   assign rd_thread = phase_r;
   assign rd_now = act_r[rd_thread] && !wr_r[rd_thread];
   assign put_now = act_r[rd_thread] && wr_r[rd_thread] && i_kput_valid[rd_thread];
-  assign port_taken = rd_now || put_now;
+  assign port_taken = act_r[rd_thread];
   assign o_ks_wr_ready = i_rst_n && !rsweep_r && !port_taken;
   assign wr_take = i_ks_wr_valid && o_ks_wr_ready;
   assign wr_keep       = wr_take && (state_r[i_ks_wr_slot] == SS_LOADING) &&
@@ -366,8 +366,8 @@ module ipk_keystore
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      dispatch[t] = i_rst_n && !rsweep_r && pend_any && !zeroize_hit[pend_slot] &&
-                    (rd_thread == 1'(t)) && i_job_free[t] && !i_host_grant[t];
+      dispatch[t] = i_rst_n && !rsweep_r && pend_any && (rd_thread == 1'(t)) && i_job_free[t] &&
+                    !i_host_grant[t];
     end
   end
 
@@ -500,6 +500,13 @@ module ipk_keystore
           run_nxt[i_ks_cmd_slot]   = 1'b0;
           if (run_r[i_ks_cmd_slot]) begin
             abort_nxt[run_thread_r[i_ks_cmd_slot]] = 1'b1;
+          end
+          // The command does not gate the offer, to keep it off the grant path.
+          // A preparation handed out in the same cycle is aborted instead.
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (dispatch[t] && (pend_slot == i_ks_cmd_slot)) begin
+              abort_nxt[t] = 1'b1;
+            end
           end
         end
         default: begin

@@ -160,8 +160,9 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - as above
 
 ``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
-benches. Neither target is part of ``make test``. The key-store proof took 327
-s of its 600 s limit.
+benches. Neither target is part of ``make test``. The key-store proof took
+327 s, 542 s and 370 s in three runs of ``make formal-keystore`` on a shared
+machine, so its margin to the 600 s limit is small.
 
 Limits
 ======

@@ -59,9 +59,10 @@ store then records the thread and the generation of the job. Several pending
 slots are prepared in slot order, one dispatch per cycle.
 
 The job reports its end on ``i_prep_end`` with ``i_prep_ok`` for status OK.
-ZEROIZE of a slot whose preparation runs pulses ``o_prep_abort`` of that
-thread one cycle later. An end reported after the ZEROIZE, or by another
-thread, changes nothing.
+ZEROIZE of a slot whose preparation runs, or is handed out in the same cycle,
+pulses ``o_prep_abort`` of that thread one cycle later. The command does not
+withdraw an offer made in its own cycle, which keeps it off the grant path. An
+end reported after the ZEROIZE, or by another thread, changes nothing.
 
 Access rules
 ============
@@ -102,7 +103,7 @@ Read and write bursts
 The RAM does one access per cycle. Thread 0 owns the even cycles after reset
 and thread 1 the odd cycles, so a burst proceeds at one word every two cycles
 whatever the other thread does. In the other cycles, and in a thread's cycles
-while it moves no word, the port serves, in this order, the reset sweep, a
+while it has no burst open, the port serves, in this order, the reset sweep, a
 root-of-trust word write and the sweep of a zeroized slot.
 ``o_ks_wr_ready`` is low while the port is taken by a thread or the reset
 sweep.
@@ -219,7 +220,8 @@ slot and compares every word read with it. A monitor checks that
        other thread refused, another thread's end ignored, constants read
        back after READY
    * - Preparation races
-     - ZEROIZE while pending (no dispatch) and while running (abort pulse,
+     - ZEROIZE while pending (no dispatch), in the cycle of the hand-over
+       (abort pulse, read refused, OK end ignored) and while running (abort pulse,
        later read, write and OK end refused), a stale generation against the
        slot's next key, a failed preparation zeroizing the slot, ZEROIZE in
        the middle of a constants write (no word of the old key remains)

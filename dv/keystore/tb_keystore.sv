@@ -638,6 +638,36 @@ module tb_keystore;
       read_check(1, make_req(5, 16'h0505, OP_ECDH, 0, 256), 1, "new key and constants read back");
     end
 
+    // Zeroize in the cycle the preparation is handed out
+    command(5, KCMD_ZEROIZE);
+    zero_model(5);
+    wait_empty(5);
+    load_slot(5, 2, 52, 16'h0505, ALL_POLICY, 1'b0);
+    command(5, KCMD_LOCK);
+    abort_pulses[0] = 0;
+    job_free[0] = 1'b1;
+    #1;
+    while (!prep_grant_valid[0]) begin
+      tick();
+      #1;
+    end
+    cmd_valid = 1'b1;
+    cmd_slot  = 3'd5;
+    cmd       = KCMD_ZEROIZE;
+    tick();
+    job_free[0] = 1'b0;
+    cmd_valid   = 1'b0;
+    cmd         = KCMD_NONE;
+    tick();
+    check(abort_pulses[0] == 1, "preparation handed out with a zeroize is aborted");
+    read_check(0, make_req(5, 16'h0505, OP_SLOT_PREP, 0, 2, 1), 0,
+               "its preparation read refused");
+    end_prep(0, 1'b1);
+    check(state[5] == SS_ZEROIZING || state[5] == SS_EMPTY, "its OK end ignored");
+    zero_model(5);
+    wait_empty(5);
+    load_slot(5, 8, 41, 16'h0505, ALL_POLICY);
+
     // A preparation that fails zeroizes the slot
     $display("test: failed preparation");
     g = int'(gen[5]);

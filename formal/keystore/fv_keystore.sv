@@ -246,7 +246,9 @@ module fv_keystore
           );
           closed_r[t] <= closed_now[i_key_req[t].slot];
           slot_r[t] <= i_key_req[t].slot;
-          next_r[t] <= i_key_req[t].offset;
+          // A write burst counts from the constants area, as the key store's address does.
+          next_r[t] <= i_key_req[t].write ? (SLOT_AW'(192) + i_key_req[t].offset) :
+                                             i_key_req[t].offset;
           left_r[t] <= i_key_req[t].words;
           gap_r[t] <= '0;
         end
