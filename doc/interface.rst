@@ -1177,7 +1177,8 @@ output buffer are not defined. The codes are listed below.
      - queue
      - the slot is not READY, its owner tag differs from the queue's, its
        policy does not allow the job type, its key type does not suit the job
-       type, or L differs from its key size
+       type, L differs from its key size, or the slot was zeroized after the
+       job's first read of it
    * - 0x12
      - DMA_ERROR
      - queue
