@@ -51,11 +51,7 @@ module ipk_thread
     input  word_t     i_key_word,
     input  logic      i_key_done,
     input  logic      i_key_ok,
-    // The slot type comes with the probe from the slot metadata as well, and
-    // the job keeps the one it was granted with.
-    // verilator lint_off UNUSEDSIGNAL
     input  key_info_t i_key_info,
-    // verilator lint_on UNUSEDSIGNAL
     output logic      o_kput_valid,
     input  logic      i_kput_ready,
     output word_t     o_kput_word,
@@ -243,8 +239,6 @@ module ipk_thread
 
   // A parity error ends the job at any point of load or execute.
   assign fault_now     = i_perr && (job_r == J_RUN);
-
-  // A preparation job takes nothing from host memory and writes nothing there.
 
   ipk_thread_svc u_svc (
       .i_clk           (i_clk),
