@@ -84,6 +84,7 @@ module ipk_keystore
     logic        size_ok;
     logic        range_ok;
     logic [12:0] key_bytes;
+    logic        prep;
 
     case (req.opcode)
       OP_DH:         policy_ok = meta.policy[POL_DH];
@@ -109,7 +110,8 @@ module ipk_keystore
       range_ok = (req.words != '0) && ({1'b0, req.offset} + req.words <= LEFT_W'(SLOT_WORDS));
     end
 
-    if (req.prep) begin
+    prep = req.prep;
+    if (prep) begin
       return range_ok && (req.opcode == OP_SLOT_PREP) && (state == SS_PREPARING) && own_job &&
              (req.generation == generation);
     end
