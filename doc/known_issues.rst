@@ -156,11 +156,6 @@ The points below were found by reasoning or probes and have no failing test.
      - The sequencer does not yet count SYS_KPUT among its blocking requests,
        so a program could change the register a constants write is still
        reading. The thread completes SYS_KPUT with ``o_sys_done`` already.
-   * - Run time of ``formal-keystore``
-     - The key-store proof passes, but it took 327 s to 542 s of its 600 s
-       limit on a shared machine. The slowest properties are the word order
-       and the complete answer of a burst, which abc pdr proves only after
-       more than 100 frames.
    * - Job grants during another thread's clear
      - The queue manager makes no decision while either thread clears its
        partition after a job, which is stricter than the definition of a free

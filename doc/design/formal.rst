@@ -122,6 +122,12 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - unbounded
      - pass
      - ``a_ready_by_prep``, ``a_run_in_preparing``
+   * - Burst registers of the key store follow the harness tracker
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_dut_tracked``, ``a_dut_echo``, ``a_dut_held``, ``a_dut_kind``
    * - Successful answer only after every word of an owned request
      - key store
      - abc pdr
@@ -160,9 +166,15 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - as above
 
 ``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
-benches. Neither target is part of ``make test``. The key-store proof took
-327 s, 542 s and 370 s in three runs of ``make formal-keystore`` on a shared
-machine, so its margin to the 600 s limit is small.
+benches. Neither target is part of ``make test``.
+
+The key-store harness also states how the key store's burst registers follow
+its own tracker: slot, next address and words left of a read burst, the word
+in the RAM output register, and the burst kind. These relations are proved
+with the rest and let abc pdr close the word-order and complete-answer
+properties early. Without them the proof took 327 s to 542 s of its 600 s
+limit in three runs of ``make formal-keystore`` on a shared machine, and with
+them it took 24 s and 80 s in two runs.
 
 Limits
 ======

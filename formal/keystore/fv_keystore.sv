@@ -257,6 +257,31 @@ module fv_keystore
   end
 
   // ---------------------------------------------------------------------------
+  // Relations to the key store's burst registers
+  // ---------------------------------------------------------------------------
+  // Proved with the rest. Without them the solver needs over 100 frames to
+  // find these relations itself and comes close to the time limit.
+  logic [NUM_THREADS-1:0] dut_tracked;
+  logic [NUM_THREADS-1:0] dut_echo;
+  logic [NUM_THREADS-1:0] dut_held;
+  logic [NUM_THREADS-1:0] dut_kind;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      dut_tracked[t] = !(hold_r[t] && allowed_r[t] && !write_r[t] &&
+                         (u_dut.act_r[t] || u_dut.word_r[t])) ||
+          ((u_dut.rd_slot_r[t] == slot_r[t]) &&
+           (u_dut.rd_addr_r[t] == next_r[t] + SLOT_AW'(u_dut.word_r[t])) &&
+           (u_dut.rd_left_r[t] == left_r[t] - LEFT_W'(u_dut.word_r[t])));
+      dut_echo[t] = !u_dut.word_r[t] ||
+          (u_dut.ram_rdata[WORD_W-1:0] ==
+           WORD_W'({u_dut.rd_slot_r[t], u_dut.rd_addr_r[t] - SLOT_AW'(1)}));
+      dut_held[t] = !u_dut.act_r[t] || hold_r[t];
+      dut_kind[t] = !u_dut.act_r[t] || (u_dut.wr_r[t] == write_r[t]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -284,6 +309,12 @@ module fv_keystore
         // A good answer only after every requested word
         assert (!(key_done[t] && key_ok[t]) || (allowed_r[t] && !closed_r[t] && (left_r[t] == '0)));
         assert (!key_done[t] || hold_r[t]);
+
+        // Key store bursts agree with the tracker
+        assert (dut_tracked[t]);
+        assert (dut_echo[t]);
+        assert (dut_held[t]);
+        assert (dut_kind[t]);
 
         // One request at a time, and every burst runs to its end
         assert (!(hold_r[t] && !key_done[t]) || !key_req_ready[t]);

@@ -23,7 +23,11 @@ module fv_keystore_sva
     input logic  [NUM_THREADS-1:0]             closed_r,
     input logic  [NUM_THREADS-1:0][LEFT_W-1:0] left_r,
     input logic  [NUM_THREADS-1:0][ GAP_W-1:0] gap_r,
-    input word_t [NUM_THREADS-1:0]             expect_word
+    input word_t [NUM_THREADS-1:0]             expect_word,
+    input logic  [NUM_THREADS-1:0]             dut_tracked,
+    input logic  [NUM_THREADS-1:0]             dut_echo,
+    input logic  [NUM_THREADS-1:0]             dut_held,
+    input logic  [NUM_THREADS-1:0]             dut_kind
 );
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
@@ -53,6 +57,18 @@ module fv_keystore_sva
 
     a_done_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) key_done[t] |-> hold_r[t]);
+
+    a_dut_tracked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dut_tracked[t]);
+
+    a_dut_echo :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dut_echo[t]);
+
+    a_dut_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dut_held[t]);
+
+    a_dut_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dut_kind[t]);
 
     a_one_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
