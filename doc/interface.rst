@@ -713,8 +713,10 @@ A command refused in the slot's current state returns SLVERR. Words of a slot
 are cleared to 0 by ZEROIZE and by reset, so a word that was not written during
 LOADING reads as 0 to a job.
 
-LOCK starts a slot preparation job on the next free thread, ahead of host jobs
-(section `Arbitration`_). The job has no descriptor, reads nothing from host
+LOCK starts a slot preparation job on the next free thread, ahead of host jobs.
+While a preparation is pending, no new host job is chosen, and pending
+preparations of several slots are started in slot order. The job has no
+descriptor, reads nothing from host
 memory, writes no record and counts in no queue. It reads the slot and writes
 words 192 to 255, and it is the only job that may do so, only while the slot is
 PREPARING and only under the generation the slot had when the job started. The
@@ -856,11 +858,6 @@ weighted round-robin order, with WEIGHT descriptors per queue per round. A
 thread is free when it holds no job and its entropy pool is full. Jobs of one
 queue can run on both threads at once, and their records are still written in
 submission order.
-
-A slot preparation job takes precedence over host jobs. While one is pending,
-no new host job is chosen, and the preparation goes to the first free thread
-in the cycle order of section `Where requests meet`_. Pending preparations of
-several slots are started in slot order.
 
 Interrupts
 ----------
@@ -1177,8 +1174,7 @@ output buffer are not defined. The codes are listed below.
      - queue
      - the slot is not READY, its owner tag differs from the queue's, its
        policy does not allow the job type, its key type does not suit the job
-       type, L differs from its key size, or the slot was zeroized after the
-       job's first read of it
+       type, or L differs from its key size
    * - 0x12
      - DMA_ERROR
      - queue
@@ -1339,9 +1335,10 @@ below.
        and its later reads, constants writes and end are refused, so it never
        makes the slot READY. Constants it wrote are swept with the slot
    * - LOCK while both threads are free and a host job is eligible
-     - The preparation starts first. A host job chosen in the cycle before
-       the LOCK took effect is granted, and the preparation goes to the
-       other thread or waits for the next free one
+     - The preparation starts first, on thread 0 in even cycles and on
+       thread 1 in odd cycles. A host job chosen in the cycle before the LOCK
+       took effect is granted, and the preparation goes to the other thread
+       or waits for the next free one
    * - Slot preparation of one slot and a host job's read of another
      - Independent. Each thread uses the key store in its own cycles
    * - LOCK while a thread reads the slot
