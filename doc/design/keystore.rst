@@ -243,7 +243,9 @@ slot and compares every word read with it. A monitor checks that
    * - Parity
      - a flipped bit in the RAM gives a fault after the whole burst
    * - Reset
-     - reset during a burst, slots EMPTY and the old key swept
+     - reset during a burst with one preparation running and one pending,
+       nothing offered in the first cycle after it, slots EMPTY, the old key
+       swept, and the old job's end ignored
 
 With ``FORMAL`` defined the module adds single-expression properties for the
 formal flow, and the same rules are concurrent assertions in simulation:

@@ -865,15 +865,27 @@ module tb_keystore;
     check(!got_ok[1] && got_fault[1], "parity error gives a fault");
     check(got_words[1].size() == 16, "burst runs to its end");
 
-    // Reset in mid-traffic
-    $display("test: reset during a burst");
+    // Reset in mid-traffic, with one preparation running and one pending
+    $display("test: reset during a burst and during preparations");
+    load_slot(6, 2, 81, 16'h0606, ALL_POLICY, 1'b0);
+    load_slot(1, 2, 82, 16'h0101, ALL_POLICY, 1'b0, SLOT_ECC);
+    command(6, KCMD_LOCK);
+    command(1, KCMD_LOCK);
+    take_prep(1, 1);
+    check(prep_pending, "second preparation still pending");
     request(0, make_req(0, 16'h1234, OP_RSA_CRT, 0, 256));
     tick(30);
     do_reset();
     clear_got(0);
+    check(!prep_pending && !(|prep_grant_valid) && !(|kput_ready),
+          "no preparation offered or written in the first cycle after reset");
     while (sweep_busy) tick();
     for (int s = 0; s < S; s++) zero_model(s);
     check(state[0] == SS_EMPTY && got_done[0] == 0, "reset drops the burst and empties slots");
+    check(state[6] == SS_EMPTY && state[1] == SS_EMPTY && !prep_pending,
+          "reset drops the running and the pending preparation");
+    end_prep(1, 1'b1);
+    check(state[1] == SS_EMPTY, "end of a preparation from before the reset ignored");
     meta = '0;
     load_slot(0, 1, 80, 16'h1234, ALL_POLICY);
     read_check(0, make_req(0, 16'h1234, OP_RSA_CRT, 0, 256), 1, "reset sweep cleared the old key");
