@@ -716,8 +716,8 @@ LOADING reads as 0 to a job.
 LOCK starts a slot preparation job on the next free thread, ahead of host jobs.
 While a preparation is pending, no new host job is chosen, and pending
 preparations of several slots are started in slot order. The job has no
-descriptor, reads nothing from host
-memory, writes no record and counts in no queue. It reads the slot and writes
+descriptor, reads nothing from host memory, writes no record, and counts
+neither in a queue nor in OVERRUN0 or OVERRUN1. It reads the slot and writes
 words 192 to 255, and it is the only job that may do so, only while the slot is
 PREPARING and only under the generation the slot had when the job started. The
 slot becomes READY when that job ends with status OK. A preparation that ends

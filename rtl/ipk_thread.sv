@@ -658,6 +658,7 @@ module ipk_thread
   // ---------------------------------------------------------------------------
   // Overrun counter
   // ---------------------------------------------------------------------------
+  // A preparation job has no deadlines the host can see, so it never counts.
   always_comb begin
     phase_overrun = 1'b0;
     case (job_r)
@@ -671,7 +672,7 @@ module ipk_thread
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       overrun_r <= '0;
-    end else if (phase_overrun) begin
+    end else if (phase_overrun && !prep_job_r) begin
       overrun_r <= overrun_r + 1'b1;
     end
   end

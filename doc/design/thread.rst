@@ -89,8 +89,8 @@ Parameter          Value
 
 Its key requests are marked ``prep`` with the grant's generation. SYS_LOAD
 and SYS_STORE are refused with FAULT, so the job reads nothing from host
-memory and writes nothing there. It counts in no queue and hands over no
-record. At its end it clears the partition and the modulus buffer like any
+memory and writes nothing there. It counts in no queue, hands over no record
+and does not increment ``o_overrun``. At its end it clears the partition and the modulus buffer like any
 job and pulses ``o_prep_end`` with ``o_prep_ok`` high for status OK. An
 ``i_prep_abort`` from the key store ends the job as an error with KEY_ACCESS,
 through the abort sequence if the sequencer runs.

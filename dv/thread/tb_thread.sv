@@ -1572,6 +1572,21 @@ module tb_thread;
     end
     check(puts_ok, "preparation: constants written from the register at word 192 + offset");
     check(opmem_clear_count == 1 && array_clear_count == 1, "preparation: clears at its end");
+
+    // A constants write in the load phase makes it late, which counts nowhere
+    begin
+      automatic cycles_t base_overrun = overrun;
+      reset_observations();
+      script.delete();
+      script.push_back(step(SYS_KPUT, LEN_WORDS, REG_KEY, 64, 0));
+      script.push_back(step(SYS_EXEC, LEN_N, 0));
+      script.push_back(step(SYS_END, LEN_N, 0));
+      grant_prep(13'd4096, SLOT_RSA_CRT);
+      wait_prep_end();
+      check(prep_end_ok && kput_taken == 64 && overrun == base_overrun, $sformatf(
+            "preparation: late load phase not counted (%0d taken, overrun %0d to %0d)",
+            kput_taken, base_overrun, overrun));
+    end
   endtask
 
   // Sizes handed to the program, held to the largest register
