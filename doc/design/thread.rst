@@ -359,8 +359,10 @@ preparation sizes of 0, 100, 521 and 8,191 bits, preparation ends other than
 OK (FAULT status, refused load and store, abort from the key store, a constants
 write under a stale generation), SYS_KPUT from a host job, a key read after
 the generation changed following the probe, a job after a ZEROIZE between
-jobs, a ZEROIZE during a key read, and a parity error in the last stored word
-and one to four cycles after SYS_END (FAULT and nothing written).
+jobs, a ZEROIZE during a key read, a reset during a constants write, a late
+load phase of a preparation job (not counted as an overrun), and a parity error
+in the last stored word and one to four cycles after SYS_END (FAULT and
+nothing written).
 
 Both benches print one PASS or FAIL line per named case. The deadline cases check these terms at their edges.
 Note that the load terms hold no time for the sequencer's own work between

@@ -2337,6 +2337,24 @@ module tb_thread;
     check(records.size() == 0 && !busy && overrun == 0, "reset: job dropped, counters cleared");
     repeat (5) @(posedge clk);
     run_modexp(64, 8, "after reset", result);
+
+    // Reset in the middle of a preparation's constants write
+    reset_observations();
+    script.delete();
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_KPUT, LEN_WORDS, REG_KEY, 32, 0));
+    script.push_back(step(SYS_END, LEN_N, 0));
+    grant_prep(13'd2048, SLOT_RSA_CRT);
+    while (kput_taken < 5) @(posedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(!kput_valid && !key_req_valid && !prep_end && !tp_valid,
+          "reset: preparation requests low while in reset");
+    rst_n = 1'b1;
+    prep_live = 1'b0;
+    repeat (40) @(posedge clk);
+    check(prep_end_count == 0 && !busy && !kput_valid, "reset: preparation dropped without an end");
+    run_modexp(64, 8, "after reset in a preparation", result);
   endtask
 
   // ---------------------------------------------------------------------------
