@@ -149,6 +149,16 @@ SS_ZEROIZING = 4
 
 SLOT_KEY_WORDS = 192
 
+# Policy bit and key type that a job naming a slot needs
+POLICY_BIT = {OP_DH: 0, OP_RSA_CRT: 1, OP_ECDSA_SIGN: 2, OP_ECDH: 3, OP_X25519: 4}
+SLOT_TYPE_OF = {OP_RSA_CRT: 0, OP_ECDSA_SIGN: 1, OP_ECDH: 1}
+RSA_SLOT_FIELDS = {"p": (0, 32), "q": (32, 32), "dp": (64, 32), "dq": (96, 32), "qinv": (128, 32),
+                   "e": (160, 1)}
+
+
+def slot_field(slot, base, words):
+    return sum(slot.words.get(base + index, 0) << (64 * index) for index in range(words))
+
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -266,6 +276,10 @@ def input_layout(desc):
         return [n_len, n_len, n_len]
     if desc.opcode == OP_MODRED:
         return [e_len, n_len]
+    if desc.opcode == OP_RSA_CRT:
+        if desc.flags & FLAG_KEY_SLOT:
+            return [n_len]
+        return [n_len] + [n_len // 2] * 5 + [e_len]
     return []
 
 
@@ -322,6 +336,27 @@ def compute(opcode, operands):
     return ST_UNSUPPORTED, None
 
 
+def compute_rsa_crt(operands, key=None):
+    """RSA_CRT from an inline key or a slot key, with the check against the
+    public exponent."""
+    if key is None:
+        message, p, q, dp, dq, qinv, e = operands
+    else:
+        (message,) = operands
+        p, q, dp, dq, qinv, e = (key[name] for name in ("p", "q", "dp", "dq", "qinv", "e"))
+    if p % 2 == 0 or q % 2 == 0:
+        return ST_EVEN_MODULUS, None
+    modulus = p * q
+    if message >= modulus:
+        return ST_OPERAND_RANGE, None
+    sp = pow(message % p, dp, p)
+    sq = pow(message % q, dq, q)
+    signature = sq + q * ((qinv * (sp - sq)) % p)
+    if pow(signature, e, modulus) != message:
+        return ST_FAULT, None
+    return ST_OK, signature
+
+
 # -----------------------------------------------------------------------------
 # Queues and slots
 # -----------------------------------------------------------------------------
@@ -348,7 +383,9 @@ class Queue:
     owner_tag: int = 0
     dropping: bool = False
     tail_known: bool = True
-    timer_fired: bool = False
+    timer_running: bool = False
+    timer_low: int = 0
+    timer_high: object = 0
     granted: int = 0
 
 
@@ -384,8 +421,9 @@ class Completion:
 # Engine
 # -----------------------------------------------------------------------------
 class Engine:
-    def __init__(self, memory=None):
+    def __init__(self, memory=None, supported=SUPPORTED):
         self.memory = memory if memory is not None else HostMemory()
+        self.supported = set(supported)
         self.reset()
 
     def reset(self):
@@ -402,12 +440,12 @@ class Engine:
         self.sweep_busy = False
 
     def elapse(self, cycles):
-        """Idle time on the bus side: a timer threshold that the oldest
-        unacknowledged record has passed raises its interrupt."""
+        """Idle time, which every running interrupt timer counts."""
         for queue in self.queues:
-            pending = (queue.cq_tail - queue.cq_head) % queue.cq_size
-            if queue.irq_timer and pending and cycles >= queue.irq_timer:
-                queue.timer_fired = True
+            if queue.timer_running:
+                queue.timer_low += cycles
+                if queue.timer_high is not None:
+                    queue.timer_high += cycles
 
     # -------------------------------------------------------------------------
     # Host port
@@ -424,6 +462,8 @@ class Engine:
                 mask = 0
         if addr in (REG_OVERRUN0, REG_OVERRUN1) and not self.overrun_known:
             mask = 0
+        if addr == REG_IRQ_STATUS:
+            mask = self.irq_known()
         return value, mask, resp
 
     def host_read(self, addr):
@@ -513,7 +553,9 @@ class Engine:
                 if data >= queue.cq_size:
                     return SLVERR
                 queue.cq_head = data
-                queue.timer_fired = False
+                queue.timer_running = self.pending(queue) > 0
+                queue.timer_low = 0
+                queue.timer_high = 0
             return OKAY
         if offset == Q_IRQ_COUNT:
             queue.irq_count = merge(queue.irq_count, data, strb) & 0x1FFF
@@ -576,17 +618,43 @@ class Engine:
         queue.phase = 1
         queue.dropping = False
         queue.tail_known = True
-        queue.timer_fired = False
+        queue.timer_running = False
+
+    @staticmethod
+    def pending(queue):
+        return (queue.cq_tail - queue.cq_head) % queue.cq_size
+
+    # The model keeps a lower bound of each timer, and an upper bound only
+    # while no job has run since the timer last restarted. Register accesses
+    # are not counted, so the upper bound gets a margin.
+    TIMER_MARGIN = 500
+
+    def _timer_level(self, queue):
+        """True, False, or None where the model cannot tell."""
+        if not queue.irq_timer or not queue.timer_running:
+            return False
+        if queue.timer_low >= queue.irq_timer:
+            return True
+        if queue.timer_high is not None and queue.timer_high + self.TIMER_MARGIN < queue.irq_timer:
+            return False
+        return None
 
     def irq_status(self):
         level = 0
         for index, queue in enumerate(self.queues):
-            pending = (queue.cq_tail - queue.cq_head) % queue.cq_size
-            if queue.irq_count and pending >= queue.irq_count:
+            if queue.irq_count and self.pending(queue) >= queue.irq_count:
                 level |= 1 << index
-            if queue.timer_fired and pending:
+            if self._timer_level(queue):
                 level |= 1 << index
         return level
+
+    def irq_known(self):
+        known = 0xFFFFFFFF
+        for index, queue in enumerate(self.queues):
+            counted = queue.irq_count and self.pending(queue) >= queue.irq_count
+            if not counted and self._timer_level(queue) is None:
+                known &= ~(1 << index)
+        return known
 
     # -------------------------------------------------------------------------
     # Root-of-trust port
@@ -700,6 +768,8 @@ class Engine:
         second."""
         done = []
         together = together or {}
+        for queue in self.queues:
+            queue.timer_high = None
         for index, queue in enumerate(self.queues):
             if only is not None and index not in only:
                 continue
@@ -722,7 +792,7 @@ class Engine:
         sq_index = queue.sq_head
         queue.sq_head = (queue.sq_head + 1) % queue.sq_size
         desc_addr = queue.sq_base + 64 * sq_index
-        status, dst, result = self._execute(desc_addr)
+        status, dst, result = self._execute(desc_addr, queue)
         if status == ST_OK and index in self.fault_queues:
             self.fault_queues.discard(index)
             status, result = ST_FAULT, b""
@@ -741,15 +811,20 @@ class Engine:
             queue.error = (1 << 31) | (sq_index << 16) | status
         return self._complete(index, queue, sq_index, status, written_result, dst, result_known)
 
-    def _execute(self, desc_addr):
+    def _execute(self, desc_addr, queue):
         if self.memory.span_error("RD", desc_addr, 64) != OKAY:
             return ST_DMA_ERROR, 0, b""
         desc = Descriptor.unpack(self.memory.read(desc_addr, 64))
         malformed = check_descriptor(desc)
         if malformed is not None:
             return malformed, desc.dst, b""
-        if desc.opcode not in SUPPORTED:
+        if desc.opcode not in self.supported:
             return ST_UNSUPPORTED, desc.dst, b""
+        key = None
+        if desc.flags & FLAG_KEY_SLOT:
+            key = self._slot_key(desc, queue.owner_tag)
+            if key is None:
+                return ST_KEY_ACCESS, desc.dst, b""
         lengths = input_layout(desc)
         if self.memory.span_error("RD", desc.src, sum(lengths)) != OKAY:
             return ST_DMA_ERROR, desc.dst, b""
@@ -758,10 +833,27 @@ class Engine:
         for length in lengths:
             operands.append(from_bytes(self.memory.read(desc.src + offset, length)))
             offset += length
-        status, value = compute(desc.opcode, operands)
+        if desc.opcode == OP_RSA_CRT:
+            status, value = compute_rsa_crt(operands, key)
+        else:
+            status, value = compute(desc.opcode, operands)
         if status != ST_OK:
             return status, desc.dst, b""
         return ST_OK, desc.dst, to_bytes(value, desc.n_bytes)
+
+    def _slot_key(self, desc, owner_tag):
+        """The slot's key fields when the job may use them, or None."""
+        slot = self.slots[desc.slot]
+        usable = (
+            slot.state == SS_READY
+            and slot.owner == owner_tag
+            and slot.policy >> POLICY_BIT.get(desc.opcode, 15) & 1
+            and slot.slot_type == SLOT_TYPE_OF.get(desc.opcode)
+            and desc.n_bytes == (slot.bits & 0x1FFF) // 8 + bool(slot.bits & 7)
+        )
+        if not usable:
+            return None
+        return {name: slot_field(slot, base, words) for name, (base, words) in RSA_SLOT_FIELDS.items()}
 
     def _complete(self, index, queue, sq_index, status, result, dst, result_known):
         address = queue.cq_base + 16 * queue.cq_tail
@@ -792,6 +884,10 @@ class Engine:
         else:
             record.written = True
             self.memory.write(address, pack_record(record))
+            if not self.pending(queue):
+                queue.timer_running = True
+                queue.timer_low = 0
+                queue.timer_high = None
         queue.cq_tail = (queue.cq_tail + 1) % queue.cq_size
         if queue.cq_tail == 0:
             queue.phase ^= 1

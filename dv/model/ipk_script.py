@@ -236,7 +236,7 @@ class Script:
                 checks.append(("CHECK_MEM", record.dst, record.result))
                 checks.append(("CHECK_NOWRITE", record.dst - 8, 8))
                 checks.append(("CHECK_NOWRITE", record.dst + len(record.result), 8))
-            elif record.result_known and record.dst:
+            elif record.status != m.ST_OK and record.result_known and record.dst:
                 checks.append(("CHECK_NOWRITE", record.dst, 64))
         # A failed record write shows only in the queue's ERROR register.
         for queue in sorted({r.queue for r in done if not r.written}):
