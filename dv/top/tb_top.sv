@@ -414,6 +414,23 @@ module tb_top;
 `endif
 
   // ---------------------------------------------------------------------------
+  // Descriptor fetches by queue
+  // ---------------------------------------------------------------------------
+  u64_t ring_low    [NUM_QUEUES];
+  u64_t ring_high   [NUM_QUEUES];
+  int   fetch_queue [$];
+
+  initial foreach (ring_high[queue]) ring_high[queue] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_arvalid && axi_arready) begin
+      foreach (ring_low[queue])
+        if (u64_t'(axi_araddr) >= ring_low[queue] && u64_t'(axi_araddr) < ring_high[queue])
+          fetch_queue.push_back(queue);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Script state
   // ---------------------------------------------------------------------------
   string       test_name;
@@ -613,6 +630,30 @@ module tb_top;
                        tokens[6], tokens[7], read_data, resp_name(read_resp)));
   endtask
 
+  // Reads of both ports started on the same edge
+  task automatic read_both_ports(input token_list_t tokens);
+    logic [31:0] host_data;
+    logic [31:0] rot_data;
+    logic [ 1:0] host_resp;
+    logic [ 1:0] rot_resp;
+    bit          host_ok;
+    bit          rot_ok;
+    fork
+      u_host.read(HOST_AW'(hex(tokens[1])), 0, host_data, host_resp, host_ok);
+      u_rot.read(ROT_AW'(hex(tokens[5])), 0, rot_data, rot_resp, rot_ok);
+    join
+    if (!host_ok || !rot_ok) begin
+      abort_test("reads of both ports: no response");
+      return;
+    end
+    if ((host_data & 32'(hex(tokens[3]))) != 32'(hex(tokens[2])) || host_resp != resp_code(tokens[4]))
+      report($sformatf("host read %s beside a rot read: expected %s/%s %s, seen %h %s", tokens[1], tokens[2],
+                       tokens[3], tokens[4], host_data, resp_name(host_resp)));
+    if ((rot_data & 32'(hex(tokens[7]))) != 32'(hex(tokens[6])) || rot_resp != resp_code(tokens[8]))
+      report($sformatf("rot read %s beside a host read: expected %s/%s %s, seen %h %s", tokens[5], tokens[6],
+                       tokens[7], tokens[8], rot_data, resp_name(rot_resp)));
+  endtask
+
   task automatic poll(input bit root, input token_list_t tokens);
     logic [31:0] addr;
     logic [31:0] mask;
@@ -743,6 +784,31 @@ module tb_top;
       count_exec.push_back(u64_t'(fields.exec_cycles));
       count_total.push_back(u64_t'(fields.total_cycles));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Arbitration shares
+  // ---------------------------------------------------------------------------
+  task automatic check_fetch_share(input token_list_t tokens);
+    int   first;
+    int   count;
+    int   queue;
+    int   taken;
+    first = int'(number(tokens[1]));
+    count = int'(number(tokens[2]));
+    queue = int'(number(tokens[3]));
+    taken = 0;
+    if (fetch_queue.size() < first + count) begin
+      report($sformatf("shares: %0d descriptor fetches logged, fewer than %0d", fetch_queue.size(),
+                       first + count));
+      return;
+    end
+    for (int index = first; index < first + count; index++) if (fetch_queue[index] == queue) taken++;
+    $display("  share of queue %0d: %0d of %0d fetches (allowed %s to %s)", queue, taken, count, tokens[4],
+             tokens[5]);
+    if (taken < int'(number(tokens[4])) || taken > int'(number(tokens[5])))
+      report($sformatf("queue %0d took %0d of %0d fetches, outside %s to %s", queue, taken, count,
+                       tokens[4], tokens[5]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -912,6 +978,8 @@ module tb_top;
     count_exec.delete();
     count_total.delete();
     foreach (queue_sequence[queue]) queue_sequence[queue] = 0;
+    foreach (ring_high[queue]) ring_high[queue] = 0;
+    fetch_queue.delete();
   endtask
 
   task automatic close_test();
@@ -996,6 +1064,13 @@ module tb_top;
       if (u_mem.latency_max > number(tokens[1]))
         report($sformatf("read latency reached %0d cycles, above %s, so the bus left the budget",
                          u_mem.latency_max, tokens[1]));
+      "PORTS_RD":      read_both_ports(tokens);
+      "FETCH_RING": begin
+        ring_low[number(tokens[1])]  = hex(tokens[2]);
+        ring_high[number(tokens[1])] = hex(tokens[2]) + number(tokens[3]);
+      end
+      "FETCH_CLEAR":   fetch_queue.delete();
+      "CHECK_FETCH_SHARE": check_fetch_share(tokens);
       "CHECK_WRITTEN_BEFORE":
       if (u_mem.sequence_of(hex(tokens[1])) == 0 || u_mem.sequence_of(hex(tokens[2])) == 0 ||
           u_mem.sequence_of(hex(tokens[1])) >= u_mem.sequence_of(hex(tokens[2])))
