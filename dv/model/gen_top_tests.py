@@ -8,6 +8,7 @@ import difflib
 import os
 import sys
 
+import gen_top_queues
 import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
@@ -1097,7 +1098,9 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    entries = DEFAULT + (LONG if args.long else [])
+    entries = DEFAULT + gen_top_queues.DEFAULT
+    if args.long:
+        entries += LONG + gen_top_queues.LONG
     paths = []
     mismatches = 0
     for entry in entries:
