@@ -135,7 +135,10 @@ The findings of the review of the plan are listed below.
        in flight, reset the ring pointers, and each job latches its tag at
        fetch.
      - test-regs (owner-tag writes refused while the queue is not idle);
-       test-qmgr (owner tag latched at grant); test-top script top_owner_tag
+       test-qmgr (owner tag latched at grant); test-top scripts
+       top_owner_tag and top_queues_isolation (tag write refused while
+       DRAINING with a job in flight, a tag written just before enable used
+       by the first job, another tenant's slot giving KEY_ACCESS)
    * - 12
      - A parity error found while the result streams out leaves the first
        burst in host memory.
@@ -173,15 +176,18 @@ The findings of the review of the second version are listed below.
      - Two completion-buffer entries are reserved for each queue, and
        eligibility depends only on the queue's own entries.
      - test-qmgr (queue with both entries busy does not block others; full
-       completion ring stalls only its own queue); test-top script
-       top_cq_full
+       completion ring stalls only its own queue); test-top scripts
+       top_cq_full, top_queues_mixed (sixteen queues with rings of two and
+       three entries on both threads) and top_queues_error (a long job whose
+       record is held while fifteen queues keep running)
    * - 15
      - The ring pointers after error recovery are undefined, so software and
        the engine disagree on where the next descriptor and record lie.
      - medium
      - Enabling a queue sets both rings' pointers to 0 and the phase to 1.
        Software clears its completion ring and reposts unfinished jobs first.
-     - test-top script top_queue_enable
+     - test-top scripts top_queue_enable and top_queues_error (recovery
+       from MALFORMED, DMA_ERROR and WRITE_ERROR beside running queues)
    * - 16
      - X25519 has no scalar blinding and no check of its result.
      - high

@@ -67,6 +67,18 @@ of every record, the order of the records of each queue, the result bytes, the
 queue registers and the error handling. It does not predict cycle counts.
 Scripts compare them between jobs instead.
 
+Interrupt timers are kept as a lower bound of their age, from the idle time
+of the script, and an upper bound that holds only from a CQ_HEAD write that
+restarts the timer until the next job runs. A timer level that the two bounds
+do not settle, with a margin of 500 cycles for register accesses, is left out
+of the checks of ``IRQ_STATUS`` and ``o_irq``.
+
+The job types computed by the model are a set of each model instance. It
+holds the job types of this release by default, and the isolation script adds
+RSA_CRT, which the model computes from an inline or a slot key with the check
+against the public exponent. Jobs that name a slot are checked for KEY_ACCESS
+in the order of the specification's status rules.
+
 The model runs jobs one at a time, so a script reads a register that depends
 on the progress of jobs only after it has waited for the records that settle
 it. Where two jobs of one queue are taken by both threads before an error
@@ -76,7 +88,9 @@ tells the model, which then runs those jobs whatever the queue's state.
 The script writer (``dv/model/ipk_script.py``) applies each host action to
 the model and writes the command with the model's expected outcome. The
 generator (``dv/model/gen_top_tests.py``) holds the tests, each with a fixed
-seed, and writes ``dv/tests/cases/top_*.txt``. ``make test-top`` writes the
+seed, and writes ``dv/tests/cases/top_*.txt``. The tests of many queues,
+isolation and interrupts are in ``dv/model/gen_top_queues.py``, which the
+generator imports. ``make test-top`` writes the
 default set again, fails if any script differs from the committed one, and
 runs the scripts. ``make top-scripts`` rewrites the committed scripts.
 
@@ -100,6 +114,11 @@ against code outside the model, as listed below.
      - ``openssl prime``
    * - MODMUL, MODADD, MODSUB, MODRED, job errors, malformed descriptors,
        ring wrap and phase, dropped records
+     - values written in the test
+   * - RSA_CRT from a slot key at 512 bits
+     - m^d mod N, with the CRT parameters from the cryptography package
+   * - KEY_ACCESS rules, UNSUPPORTED ahead of KEY_ACCESS, owner-tag writes,
+       the interrupt timer and count rules
      - values written in the test
 
 Script format
@@ -185,6 +204,14 @@ comment. The commands are listed below.
    * - ``REPORT_RATE short long products label limit``
      - print the Montgomery product time from two groups, checked against
        the limit unless it is 0
+   * - ``FETCH_RING queue addr bytes``, ``FETCH_CLEAR``
+     - log every read address in the range as a descriptor fetch of the
+       queue, and empty the log
+   * - ``CHECK_FETCH_SHARE first count queue low high``
+     - of the logged fetches from index ``first`` on, ``count`` are taken
+       and the queue's number among them must lie from ``low`` to ``high``
+   * - ``PORTS_RD haddr data mask resp raddr data mask resp``
+     - a read of each register port, both started on the same edge
 
 Tests
 =====
@@ -330,6 +357,46 @@ tests are listed below with their seeds.
      - DH at 256 bits with BUS_BUDGET at 0x60, 0x80 and 0x100. total_cycles
        grows by five budgets (one fetch, three operand reads, one result) and
        exec_cycles stays. A budget below the bus latency still completes
+   * - queues_mixed
+     - 301
+     - all sixteen queues on both threads with weights from 1 to 255, rings
+       of 2 to 64 entries that wrap, MODEXP, DH, MODMUL, MODADD, MODSUB and
+       MODRED of 16 to 64 bytes, five rounds, every record in order
+   * - queues_wrr
+     - 302
+     - sixteen queues of weights 1 to 8 kept eligible over a window of eight
+       rounds (576 fetches), the share of each queue within 2w of its
+       weight's part
+   * - queues_error
+     - 303
+     - a malformed descriptor, an operand read error and a failed record
+       write with a later record dropped, each on its own queue while the
+       other queues finish every job, recovery of the three queues, DRAINING
+       on two queues with jobs in flight on both threads, doorbell held,
+       ring-register and owner-tag writes refused
+   * - queues_isolation
+     - 304
+     - RSA_CRT jobs of two tenants on their own slots, a slot of the other
+       tenant, a slot without the policy bit, an owner-tag write refused
+       while DRAINING and accepted once DISABLED, a tag written just before
+       enable, ZEROIZE of the slot a waiting job names, other queues' jobs
+       checked each time
+   * - queues_irq
+     - 305
+     - count and timer interrupts on six queues at once, partial
+       acknowledgements restarting the timer, an acknowledgement written at
+       six offsets around the record write of the next job
+   * - queues_reads
+     - 306
+     - both threads load 1,536-byte unaligned inputs together, eight reads
+       outstanding, both counts equal to those of the same job alone, no
+       overrun
+   * - queues_reset
+     - 307
+     - reset with both threads busy and sixteen queues holding jobs, reads of
+       both ports in the first cycle after it, nothing written afterwards,
+       registers at their reset values, a second reset as a write is
+       issued, then a job on every queue
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents
@@ -344,6 +411,13 @@ tests are listed below with their seeds.
      - 204
      - Montgomery product time at 2,048 bits with both threads busy, at most
        240 cycles
+   * - long_queues_wrr
+     - 401
+     - queues_wrr with weights from 1 to 255 over six rounds (2,670
+       fetches), then the ring of 4,096 entries of queue 0 wraps
+   * - long_queues_mixed
+     - 402
+     - queues_mixed over forty rounds
 
 The product time is the difference in exec_cycles between two MODEXP jobs
 whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
@@ -430,6 +504,24 @@ that reach them are listed below.
      - dma_stress
    * - two 2,048-bit Montgomery products per 240 cycles
      - long_mm_rate
+   * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
+     - queues_mixed, long_queues_wrr
+   * - weighted round-robin shares over a long window
+     - queues_wrr, long_queues_wrr
+   * - queue error beside running queues, recovery, DRAINING with jobs in
+       flight
+     - queues_error
+   * - another tenant's slot, missing policy bit, owner-tag write refused,
+       ZEROIZE against a waiting job
+     - queues_isolation
+   * - interrupts of several queues, partial acknowledgement, acknowledgement
+       beside a record write
+     - queues_irq
+   * - eight reads outstanding with equal counts
+     - queues_reads
+   * - reset in mid-traffic on sixteen queues, access on both ports in the
+       first cycle
+     - queues_reset
 
 Port assertions
 ===============
@@ -479,6 +571,15 @@ The tests encode the readings below where the specification leaves a choice.
 * The slot address after ZEROIZE is not checked.
 * The Montgomery product count of the rate tests assumes the fixed window of
   the private exponentiations for MODEXP as well.
+* A queue that is skipped by the arbiter while its turn lasts loses no share
+  in the long run, so every queue kept eligible gets its weight's part of the
+  fetches to within two partial rounds.
+* A CQ_HEAD write that leaves records unacknowledged restarts the timer even
+  when it acknowledges nothing new.
+* A job is in flight from its grant, so CTRL.ENABLE = 0 while its descriptor
+  is being fetched gives DRAINING, and the job's record is written.
+* The read latency bound of the timing tests is not checked where eight reads
+  are outstanding, because the bursts queue on the one read data channel.
 
 Running
 =======
