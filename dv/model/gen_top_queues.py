@@ -443,6 +443,20 @@ def test_queues_irq(script):
     check_irq(script)
     script.emit("CHECK_IRQ", "ffff", "0000")
 
+    script.comment("a record written while another waits leaves the timer running")
+    script.host_wr(m.qreg(2, m.Q_IRQ_TIMER), 3000)
+    short_job(script, 2)
+    script.doorbell(2)
+    script.complete()
+    script.idle(2000)
+    short_job(script, 2)
+    script.doorbell(2)
+    script.complete()
+    script.idle(1500)
+    check_irq(script)
+    script.ack(2)
+    check_irq(script)
+
 
 # -----------------------------------------------------------------------------
 # Reads outstanding and reset
