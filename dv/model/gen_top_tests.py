@@ -464,7 +464,7 @@ def test_malformed(script):
 
 def test_unsupported(script):
     script.start()
-    script.setup_queue(7, sq_size=8, cq_size=8)
+    script.setup_queue(7, sq_size=16, cq_size=16)
     rng = script.rng
     prime = nums.random_odd_modulus(rng, 256)
     script.job(7, m.OP_MODINV, 32, 32, [be(5, 32), be(prime, 32)])
