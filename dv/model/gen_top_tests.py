@@ -8,10 +8,11 @@ import difflib
 import os
 import sys
 
-import gen_top_queues
 import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
+
+import gen_top_queues
 
 GLOBAL_REGS = [m.REG_ID, m.REG_VERSION, m.REG_STATUS, m.REG_BUS_BUDGET, m.REG_IRQ_STATUS,
                m.REG_OVERRUN0, m.REG_OVERRUN1]

@@ -10,7 +10,7 @@ UNIT_TESTS += test-top
 .PHONY: test-top top-scripts
 test-top:
 	mkdir -p $(TOP_BUILD) $(BUILD)/model
-	cd dv/model && $(PYTHON) -m unittest -q test_model
+	cd dv/model && $(PYTHON) -m unittest -q test_model test_queues
 	$(PYTHON) dv/model/gen_top_tests.py --out $(BUILD)/model/cases $(TOP_LONG) \
 	  --check $(TOP_CASES) --list $(TOP_BUILD)/scripts.txt
 	$(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(TOP_BUILD)/sim.log,+scripts=$(TOP_BUILD)/scripts.txt)
