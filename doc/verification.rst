@@ -374,6 +374,11 @@ tests are listed below with their seeds.
        other queues finish every job, recovery of the three queues, DRAINING
        on two queues with jobs in flight on both threads, doorbell held,
        ring-register and owner-tag writes refused
+   * - queues_drain_load
+     - 308
+     - CTRL.ENABLE = 0 at 0 to 1,000 cycles into a job, on a fresh queue and
+       on queues with earlier records: DRAINING, owner-tag write refused, the
+       record written, then DISABLED
    * - queues_isolation
      - 304
      - RSA_CRT jobs of two tenants on their own slots, a slot of the other
@@ -510,7 +515,7 @@ that reach them are listed below.
      - queues_wrr, long_queues_wrr
    * - queue error beside running queues, recovery, DRAINING with jobs in
        flight
-     - queues_error
+     - queues_error, queues_drain_load
    * - another tenant's slot, missing policy bit, owner-tag write refused,
        ZEROIZE against a waiting job
      - queues_isolation
@@ -576,8 +581,8 @@ The tests encode the readings below where the specification leaves a choice.
   fetches to within two partial rounds.
 * A CQ_HEAD write that leaves records unacknowledged restarts the timer even
   when it acknowledges nothing new.
-* A job is in flight from its grant, so CTRL.ENABLE = 0 while its descriptor
-  is being fetched gives DRAINING, and the job's record is written.
+* A job is in flight from its grant, so CTRL.ENABLE = 0 while the job
+  fetches or loads gives DRAINING, and the job's record is written.
 * The read latency bound of the timing tests is not checked where eight reads
   are outstanding, because the bursts queue on the one read data channel.
 

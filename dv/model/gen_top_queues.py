@@ -234,6 +234,31 @@ def test_queues_error(script):
     check_queues(script, (3, 4, 6, 7, 8))
 
 
+def test_queues_drain_load(script):
+    """CTRL.ENABLE = 0 while a job is still in fetch or load, on a fresh
+    queue and on queues that have written records before."""
+    script.start()
+    for queue, earlier, delay in ((0, 0, 0), (1, 1, 0), (2, 2, 200), (3, 1, 400), (4, 3, 1000)):
+        script.comment("queue %d: %d earlier records, disabled %d cycles into the job" % (queue, earlier, delay))
+        script.setup_queue(queue, sq_size=8, cq_size=8)
+        if earlier:
+            for _ in range(earlier):
+                short_job(script, queue)
+            script.doorbell(queue)
+            script.complete()
+        long_job(script, queue, 64, 16)
+        script.doorbell(queue)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.engine.grant(queue)
+        script.enable(queue, 0)
+        script.host_rd(m.qreg(queue, m.Q_STATE))
+        script.rot_wr(m.ROT_QUEUE_OWNER + 4 * queue, TENANT_A)
+        script.complete()
+        script.wait_state(queue, m.QS_DISABLED)
+        script.check_queue(queue)
+
+
 # -----------------------------------------------------------------------------
 # Tenant isolation
 # -----------------------------------------------------------------------------
@@ -554,6 +579,7 @@ DEFAULT = [
     ("queues_mixed", 301, "sixteen queues, small rings, mixed jobs", lambda s: test_queues_mixed(s, 5)),
     ("queues_wrr", 302, "arbitration shares of sixteen queues", lambda s: test_queues_wrr(s, CI_WEIGHTS, 8)),
     ("queues_error", 303, "queue errors and draining beside running queues", test_queues_error),
+    ("queues_drain_load", 308, "disable while a job fetches or loads", test_queues_drain_load),
     ("queues_isolation", 304, "owner tags, slot policy and zeroize against waiting jobs", test_isolation),
     ("queues_irq", 305, "interrupts of several queues, partial acknowledgements", test_queues_irq),
     ("queues_reads", 306, "eight reads outstanding with equal counts", test_queues_reads),
