@@ -590,8 +590,8 @@ Running
 =======
 
 The default set runs with ``make test-top`` and the long set with
-``make test-top LONG=1``. The default set simulates about 3.6 million cycles
-and finishes in about two and a half minutes. The long set adds about 172
+``make test-top LONG=1``. The default set simulates about 3.8 million cycles
+and finishes in about three minutes. The long set adds about 172
 million cycles, most of them in long_dh_timing, and takes about an hour. Of
 these, long_queues_wrr and long_queues_mixed take 6.8 million cycles and four
 minutes together. It is not part of
