@@ -127,7 +127,6 @@ def test_queues_wrr(script, weights, rounds, sizes=None):
     weight w must get within 2w of its share, the most that two partial
     rounds at the ends of the window can move it."""
     script.start()
-    rng = script.rng
     total_weight = sum(weights)
     window = rounds * total_weight
     for queue, weight in enumerate(weights):
