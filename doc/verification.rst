@@ -90,12 +90,12 @@ the model and writes the command with the model's expected outcome. The
 generator (``dv/model/gen_top_tests.py``) holds the tests, each with a fixed
 seed, and writes ``dv/tests/cases/top_*.txt``. The tests of many queues,
 isolation and interrupts are in ``dv/model/gen_top_queues.py``, which the
-generator imports. ``make test-top`` writes the
-default set again, fails if any script differs from the committed one, and
-runs the scripts. ``make top-scripts`` rewrites the committed scripts.
+generator imports. ``make test-top`` writes the default set again, fails if
+any script differs from the committed one, and runs the scripts. ``make top-scripts`` rewrites the committed scripts.
 
 The model's arithmetic is checked by its self-test (``dv/model/test_model.py``)
-against code outside the model, as listed below.
+against code outside the model, and its slot, owner-tag and interrupt rules by
+``dv/model/test_queues.py``, as listed below.
 
 .. list-table::
    :header-rows: 1
