@@ -12,6 +12,8 @@ import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
 
+import gen_top_queues
+
 GLOBAL_REGS = [m.REG_ID, m.REG_VERSION, m.REG_STATUS, m.REG_BUS_BUDGET, m.REG_IRQ_STATUS,
                m.REG_OVERRUN0, m.REG_OVERRUN1]
 QUEUE_REGS = [m.Q_SQ_BASE_LO, m.Q_SQ_BASE_HI, m.Q_CQ_BASE_LO, m.Q_CQ_BASE_HI, m.Q_SQ_SIZE,
@@ -463,7 +465,7 @@ def test_malformed(script):
 
 def test_unsupported(script):
     script.start()
-    script.setup_queue(7, sq_size=8, cq_size=8)
+    script.setup_queue(7, sq_size=16, cq_size=16)
     rng = script.rng
     prime = nums.random_odd_modulus(rng, 256)
     script.job(7, m.OP_MODINV, 32, 32, [be(5, 32), be(prime, 32)])
@@ -1097,7 +1099,9 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    entries = DEFAULT + (LONG if args.long else [])
+    entries = DEFAULT + gen_top_queues.DEFAULT
+    if args.long:
+        entries += LONG + gen_top_queues.LONG
     paths = []
     mismatches = 0
     for entry in entries:
