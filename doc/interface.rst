@@ -435,7 +435,8 @@ tables below are undefined. The registers of the global page are listed below.
      - RO
      - 0x00000001
      - [0] SWEEP_BUSY, the reset sweeps are running. [1] THREAD0_BUSY and
-       [2] THREAD1_BUSY, the thread holds a job
+       [2] THREAD1_BUSY, the thread holds a job, from its grant until its
+       record is handed to the completion unit
    * - 0x00C
      - BUS_BUDGET
      - RW

@@ -715,7 +715,7 @@ module ipk_thread
 
   assign o_opmem_clear = clear_r;
   assign o_array_clear = clear_r;
-  assign o_busy        = (job_r != J_IDLE);
+  assign o_busy        = (job_r != J_IDLE) && (job_r != J_CLEAR);
   assign o_overrun     = overrun_r;
   assign o_thread_idle = (job_r == J_IDLE) || (job_r == J_CLEAR);
 

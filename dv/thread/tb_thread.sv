@@ -555,7 +555,7 @@ module tb_thread;
 
   task automatic wait_prep_end();
     while (prep_end_count == 0) @(posedge clk);
-    while (!thread_idle || busy) @(posedge clk);
+    wait_clears();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1021,7 +1021,15 @@ module tb_thread;
   task automatic wait_record(output job_done_t record);
     while (records.size() == 0) @(posedge clk);
     record = records.pop_front();
+    wait_clears();
+  endtask
+
+  // STATUS busy falls at the record hand-over, before the clears start
+  task automatic wait_clears();
     while (!thread_idle || busy) @(posedge clk);
+    repeat (4) @(posedge clk);
+    while (opmem_clear_busy || array_clear_busy) @(posedge clk);
+    @(posedge clk);
   endtask
 
   function automatic int unsigned beats(int unsigned bytes);
