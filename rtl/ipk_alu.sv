@@ -126,8 +126,8 @@ module ipk_alu
     // stages rather than through the memory.
     fwd_in = fwd_mode_r && cfg.xsrc == XS_D;
 
-    need[SLOT_X0] = cfg.xsrc != XS_IMM && !fwd_in;
-    need[SLOT_X1] = cfg.xsrc != XS_IMM && !fwd_in && lane1;
+    need[SLOT_X0] = !(cfg.xsrc inside {XS_IMM, XS_CONST}) && !fwd_in;
+    need[SLOT_X1] = !(cfg.xsrc inside {XS_IMM, XS_CONST}) && !fwd_in && lane1;
     need[SLOT_Y0] = y_from_memory(cfg.ysrc) || (cfg.ysrc == YS_SHIFT && !last_beat && !fwd_in);
     need[SLOT_Y1] = y_from_memory(cfg.ysrc) && lane1;
 
@@ -409,7 +409,8 @@ module ipk_alu
       i_issue.words != '0 && i_issue.words <= wcount_t'(REG_WORDS_MAX));
 
   issue_op_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |-> i_issue.op <= ALU_SEL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |->
+      i_issue.op <= ALU_SEL || i_issue.op inside {ALU_AND, ALU_OR, ALU_XOR, ALU_XCONST});
 
   issue_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -143,6 +143,10 @@ module ipk_alu_exec
       x0 = (in_tag.word == '0) ? word_t'(in_tag.imm) : '0;
       x1 = '0;
     end
+    if (in_tag.cfg.xsrc == XS_CONST) begin
+      x0 = xconst_word(in_tag.imm[3:0], in_tag.word);
+      x1 = in_tag.lane1 ? xconst_word(in_tag.imm[3:0], in_tag.word + 1'b1) : '0;
+    end
     if (in_tag.cfg.result == RS_SHIFT) begin
       x0 = {in_tag.lane1 & in_data[1][0], in_data[0][WORD_W-1:1]};
       x1 = in_tag.lane1 ? {~in_tag.last & in_data[2][0], in_data[1][WORD_W-1:1]} : '0;
@@ -293,6 +297,22 @@ module ipk_alu_exec
       RS_SEL: begin
         res0 = flag_r ? a_x0_r : a_y0_r;
         res1 = flag_r ? a_x1_r : a_y1_r;
+      end
+      RS_LOGIC: begin
+        case (a_tag_r.cfg.logic_fn)
+          LF_AND: begin
+            res0 = a_x0_r & a_y0_r;
+            res1 = a_x1_r & a_y1_r;
+          end
+          LF_OR: begin
+            res0 = a_x0_r | a_y0_r;
+            res1 = a_x1_r | a_y1_r;
+          end
+          default: begin
+            res0 = a_x0_r ^ a_y0_r;
+            res1 = a_x1_r ^ a_y1_r;
+          end
+        endcase
       end
       RS_SHIFT: begin
         res0 = a_x0_r;

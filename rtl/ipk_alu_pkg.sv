@@ -27,7 +27,8 @@ package ipk_alu_pkg;
   typedef enum logic [1:0] {
     XS_A   = 2'd0,
     XS_D   = 2'd1,
-    XS_IMM = 2'd2
+    XS_IMM = 2'd2,
+    XS_CONST = 2'd3
   } xsrc_e;
 
   typedef enum logic [2:0] {
@@ -49,8 +50,15 @@ package ipk_alu_pkg;
   typedef enum logic [1:0] {
     RS_SUM   = 2'd0,
     RS_SEL   = 2'd1,
-    RS_SHIFT = 2'd2
+    RS_SHIFT = 2'd2,
+    RS_LOGIC = 2'd3
   } result_e;
+
+  typedef enum logic [1:0] {
+    LF_AND = 2'd0,
+    LF_OR  = 2'd1,
+    LF_XOR = 2'd2
+  } logic_fn_e;
 
   typedef enum logic [2:0] {
     FS_NONE   = 3'd0,
@@ -73,6 +81,7 @@ package ipk_alu_pkg;
     logic    cin;
     mask_e   mask;
     result_e result;
+    logic_fn_e logic_fn;
     logic    write;
     flag_e   flag;
     xval_e   xval;
@@ -86,11 +95,54 @@ package ipk_alu_pkg;
       cin: 1'b0,
       mask: MS_ONE,
       result: RS_SUM,
+      logic_fn: LF_AND,
       write: 1'b1,
       flag: FS_NONE,
       xval: VS_NONE,
       n0: 1'b0
   };
+
+  // ---------------------------------------------------------------------------
+  // Curve25519 constants of XCONST
+  // ---------------------------------------------------------------------------
+  localparam int unsigned XCONST_WORDS = 7;
+  localparam int unsigned XCONST_W = XCONST_WORDS * WORD_W;
+
+  typedef logic [XCONST_W-1:0] xconst_t;
+
+  localparam xconst_t XC_P = xconst_t'(
+      256'h7fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffed);
+  localparam xconst_t XC_P_SHIFTED = XC_P << 131;
+  localparam xconst_t XC_A24 = xconst_t'(121665);
+  localparam xconst_t XC_A = xconst_t'(486662);
+  localparam xconst_t XC_ORDER_CURVE = xconst_t'(
+      256'h80000000000000000000000000000000a6f7cef517bce6b2c09318d2e7ae9f68);
+  localparam xconst_t XC_ORDER_TWIST = xconst_t'(
+      256'h7fffffffffffffffffffffffffffffff5908310ae843194d3f6ce72d18516074);
+  localparam xconst_t XC_SCALAR_MASK = xconst_t'(
+      256'h7ffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff8);
+  localparam xconst_t XC_SCALAR_TOP = xconst_t'(1) << 254;
+  localparam xconst_t XC_U_MASK = (xconst_t'(1) << 255) - xconst_t'(1);
+
+  function automatic word_t xconst_word(logic [3:0] index, wcount_t word);
+    xconst_t value;
+    case (index)
+      4'd0:    value = XC_P;
+      4'd1:    value = XC_P_SHIFTED;
+      4'd2:    value = XC_A24;
+      4'd3:    value = XC_A;
+      4'd4:    value = XC_ORDER_CURVE;
+      4'd5:    value = XC_ORDER_TWIST;
+      4'd6:    value = XC_SCALAR_MASK;
+      4'd7:    value = XC_SCALAR_TOP;
+      4'd8:    value = XC_U_MASK;
+      default: value = '0;
+    endcase
+    if (word >= wcount_t'(XCONST_WORDS)) begin
+      return '0;
+    end
+    return value[word[2:0]*WORD_W+:WORD_W];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Beat tag carried from the read stage to the write stage
@@ -222,6 +274,14 @@ package ipk_alu_pkg;
         cfg.ysrc   = YS_B;
         cfg.result = RS_SEL;
       end
+
+      ALU_AND, ALU_OR, ALU_XOR: begin
+        cfg.ysrc   = YS_B;
+        cfg.result = RS_LOGIC;
+        cfg.logic_fn = (op == ALU_AND) ? LF_AND : (op == ALU_OR) ? LF_OR : LF_XOR;
+      end
+
+      ALU_XCONST: cfg.xsrc = XS_CONST;
 
       default: ;
     endcase

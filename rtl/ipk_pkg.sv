@@ -297,7 +297,11 @@ package ipk_pkg;
     ALU_EXT    = 5'd13,
     ALU_BITLEN = 5'd14,
     ALU_N0     = 5'd15,
-    ALU_SEL    = 5'd16
+    ALU_SEL    = 5'd16,
+    ALU_AND    = 5'd27,
+    ALU_OR     = 5'd28,
+    ALU_XOR    = 5'd29,
+    ALU_XCONST = 5'd30
   } alu_op_e;
 
   // Operand memory ports of one partition

@@ -28,6 +28,18 @@ OPS = {
     "ISZERO": 11, "BIT": 12, "EXT": 13, "BITLEN": 14, "N0": 15, "SEL": 16,
 }
 
+# Bitwise and constant operations of the X25519 program, kept apart so the
+# random draws over OPS stay as they were
+X25519_OPS = {"AND": 27, "OR": 28, "XOR": 29, "XCONST": 30}
+CODES = {**OPS, **X25519_OPS}
+
+# XCONST entries by index, from their definitions
+P25519 = 2 ** 255 - 19
+ORDER_L = 2 ** 252 + 27742317777372353535851937790883648493
+XCONST_TABLE = [P25519, P25519 << 131, 121665, 486662, 8 * ORDER_L,
+                2 * (P25519 + 1) - 8 * ORDER_L, 2 ** 255 - 8, 2 ** 254,
+                2 ** 255 - 1]
+
 # Passes of each operation: (X source, Y source, writes)
 PASSES = {
     "COPY": [("A", None, True)],
@@ -47,6 +59,10 @@ PASSES = {
     "BITLEN": [("A", None, False)],
     "N0": [("A", None, True)],
     "SEL": [("A", "B", True)],
+    "AND": [("A", "B", True)],
+    "OR": [("A", "B", True)],
+    "XOR": [("A", "B", True)],
+    "XCONST": [(None, None, True)],
 }
 
 
@@ -202,6 +218,15 @@ def reference(op, words, a, b, c, imm, width, flag):
         return d, 2, flag, xval
     elif op == "SEL":
         d = a if flag else b
+    elif op == "AND":
+        d = a & b
+    elif op == "OR":
+        d = a | b
+    elif op == "XOR":
+        d = a ^ b
+    elif op == "XCONST":
+        index = imm % 16
+        d = (XCONST_TABLE[index] if index < len(XCONST_TABLE) else 0) % top
     return d, (words if d is not None else 0), flag, xval
 
 
@@ -247,7 +272,7 @@ class Writer:
         writes = expected_writes(op, words) if d is not None else 0
         self.count += 1
         self.lines.append(
-            f"case {name} {OPS[op]} {words} {bases['A']} {bases['B']} {bases['C']} "
+            f"case {name} {CODES[op]} {words} {bases['A']} {bases['B']} {bases['C']} "
             f"{bases['D']} {imm} {width} {flag} {stall} {group}")
 
         # Memory image: D window with random fill, sources, then guards
@@ -392,6 +417,26 @@ def cases_for_size(out, rng, s, extra):
         n = random_modulus(rng, WORD * s)
         c(f"rand{index}", op, a=rng.randrange(n) | (op == "N0"), b=rng.randrange(n), c=n,
           imm=rng.randrange(8192), width=rng.randrange(8), flag=rng.randrange(2))
+
+
+def x25519_cases(out, rng):
+    """Bitwise operations and every constant at the program's and other sizes."""
+    for words in (1, 2, 3, 4, 5, 7, 12, 19, 67):
+        top = 1 << (WORD * words)
+        ones = top - 1
+        rand = lambda: rng.getrandbits(WORD * words)
+        for op in ("AND", "OR", "XOR"):
+            name = op.lower()
+            out.case(f"{name}_rand_w{words}", op, words, a=rand(), b=rand())
+            out.case(f"{name}_ones_w{words}", op, words, a=ones, b=rand())
+            out.case(f"{name}_zero_w{words}", op, words, a=0, b=rand(), flag=1)
+            out.case(f"{name}_over_a_w{words}", op, words, a=rand(), b=rand(),
+                     overlap=("A", 0))
+            out.case(f"{name}_over_b_w{words}", op, words, a=rand(), b=rand(),
+                     overlap=("B", 0))
+        for index in (0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 15, 16 + 1):
+            out.case(f"xconst_{index}_w{words}", "XCONST", words, imm=index,
+                     flag=rng.randrange(2))
 
 
 def operands(rng, op, words):
@@ -545,6 +590,7 @@ def main():
     spacing_cases(out, rng)
     stall_cases(out, rng, 200 if args.long else 0)
     sequence_cases(out, rng, 200 if args.long else 24)
+    x25519_cases(out, rng)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(out.lines) + "\n")
         handle.write("done\n")
