@@ -45,7 +45,8 @@ COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
            "cmplt": 10, "iszero": 11, "bit": 12, "ext": 13, "bitlen": 14,
-           "n0": 15, "sel": 16}
+           "n0": 15, "sel": 16,
+           "and": 27, "or": 28, "xor": 29, "xconst": 30}
 ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
 
 MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
@@ -54,6 +55,11 @@ LEN_KIND = {"N": 0, "E": 1, "HALF": 2, "WORDS": 3}
 STATUS = {"OK": 0x00, "EVEN_MODULUS": 0x01, "OPERAND_RANGE": 0x02,
           "INVALID_POINT": 0x03, "SCALAR_RANGE": 0x04, "VERIFY_FAIL": 0x05,
           "SIG_ZERO": 0x06, "FAULT": 0x07, "UNSUPPORTED": 0x08}
+
+# Entries of the lane's Curve25519 constant table (XCONST imm)
+XCONST = {"P25519": 0, "P25519_SHIFTED": 1, "A24": 2, "A25519": 3,
+          "ORDER_CURVE": 4, "ORDER_TWIST": 5, "SCALAR_MASK": 6,
+          "SCALAR_TOP": 7, "U_MASK": 8}
 
 LEN = {"S": 0, "S1": 1, "S2": 2, "S3": 3, "EW": 4, "XW": 5, "1": 6, "2": 7,
        "SEFF": 9}
@@ -221,7 +227,7 @@ def operand(prog, text, scope=""):
         text, offset = text.split("+", 1)
         if offset not in OFFSET:
             raise AsmError(f"bad offset {offset}")
-    match = re.fullmatch(r"(\w+)\[(\w+)\]", text)
+    match = re.fullmatch(r"(\w+)\[(~?\w+)\]", text)
     if match:
         name, index = match.groups()
         name = prog.lookup(scope, name)
@@ -232,6 +238,8 @@ def operand(prog, text, scope=""):
             return ("window", first, offset, name)
         if index == "swap":
             return ("pair", first, offset, name)
+        if index == "~swap":
+            return ("pair", first + 1, offset, name)
         if not 0 <= int(index) < entries:
             raise AsmError(f"{name}[{index}] out of range")
         return ("direct", first + int(index), offset, name)
@@ -308,7 +316,8 @@ def decode(prog, ins):
         elif "imm" in keyed:
             if fields["len"] == LEN_IMM:
                 raise AsmError("immediate length and immediate value")
-            fields["imm"] = number(keyed["imm"])
+            fields["imm"] = (XCONST[keyed["imm"]] if mnem == "xconst"
+                             else number(keyed["imm"]))
         fields["aux"] = aux
         for key in ("a", "b", "c", "d"):
             if key in keyed:
@@ -513,10 +522,10 @@ def derived(s, e_bytes):
             "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1), "SEFF": s}
 
 
-def array_rows_cycles(op, rows, words):
+def array_rows_cycles(op, rows, words, count=1):
     if op == "mload":
         return 2 * words
-    row_len = ARRAY_PRE[op] + words + 4
+    row_len = (ARRAY_PRE[op] + words + 4) * count
     spacing = max(ARRAY_SPACING[op], -(-row_len // 16))
     return 2 * spacing * rows
 
@@ -561,6 +570,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
     pc = 0
     t = 0
     exec_start = None
+    train = []
     products = 0
     steps = 0
     while True:
@@ -636,23 +646,41 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             rows = words_of(fields["rows"], 0)
             words = words_of(fields["len"], fields["imm"])
             stream = mnem != "mload"
-            issue = max(t, rows_free - 8,
-                        *(src_ready(k, stream) for k in "ab"), src_ready("d"))
+            issue = max(t, *(src_ready(k, stream) for k in "ab"),
+                        src_ready("d"))
+            if fields["aux"] & 8:
+                # Collected into a train, which issues with its last operation
+                train.append(ops["d"][1])
+                t = issue + 1
+                pc = next_pc
+                continue
+            issue = max(issue, rows_free - 8)
+            count = len(train) + 1
             rows_start = max(issue + ARRAY_LEAD, rows_free)
-            rows_free = rows_start + array_rows_cycles(mnem, rows, words)
+            rows_free = rows_start + array_rows_cycles(mnem, rows, words, count)
             if mnem == "mload":
                 array_done = max(array_done, rows_free)
             else:
                 written = rows + words if mnem == "mul" else s + 3
                 first = max(rows_free + array_pipe(mnem, words) - ARRAY_LEAD,
                             write_free)
-                last = first + 2 * (written - 1)
+                # The operations of a train write their words in turn
+                last = first + 2 * (count * written - 1)
                 write_free = last + 2
                 array_done = max(array_done, last)
-                d_id = ops["d"][1]
-                ready[d_id] = last + COUNT_LAT
-                early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
-                products += 1
+                for index, d_id in enumerate(train + [ops["d"][1]]):
+                    op_last = first + 2 * ((written - 1) * count + index)
+                    ready[d_id] = op_last + COUNT_LAT
+                    if count == 1:
+                        early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
+                    elif count == 2:
+                        half = written // 2 + EARLY_WORDS
+                        early[d_id] = (first + 2 * ((half - 1) * count + index)
+                                       + COUNT_LAT)
+                    else:
+                        early[d_id] = ready[d_id]
+                products += count
+            train = []
             t = issue + 1
         else:
             start = max(t, alu_idle + 3, array_done + 3)
@@ -697,6 +725,7 @@ REPORT_CASES = [
     ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
     ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),
     ("MODRED", 0x07, [(2, 32), (32, 512), (64, 512)]),
+    ("X25519", 0x13, [(4, 0)]),
 ]
 
 

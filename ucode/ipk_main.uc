@@ -20,6 +20,7 @@ entry:
         jopc    0x05 modadd
         jopc    0x06 modsub
         jopc    0x07 modred
+        jopc    0x13 x25519
         exec
         end     UNSUPPORTED
 

@@ -12,6 +12,8 @@ require both copies to end on the same cycle.
 import argparse
 import random
 
+import gen_x25519
+
 OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
       "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
       "PAIRS": 0x21, "COUNTS": 0x22}
@@ -365,6 +367,8 @@ def build(rng, long_run, core=False):
             blind_sizes.append((320, 328))
         for n_bytes, e_bytes in blind_sizes:
             pairs.append(blind_max_pair(rng, n_bytes, e_bytes))
+
+    pairs.extend(gen_x25519.build(Job, rng, long_run, core))
     return pairs
 
 

@@ -114,6 +114,8 @@ module tb_seq_env
   word64_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
   int abort_at;
+  int fault_at;
+  int array_writes;
   int next_operand;
   int next_rand;
   word64_t stored[OPERAND_WORDS];
@@ -165,6 +167,27 @@ module tb_seq_env
   wide_t alu_result;
   logic alu_flag_next;
   logic [12:0] alu_xval_next;
+
+  // Curve25519 constants, written from their definitions rather than the
+  // lane's table
+  function automatic wide_t xconst_value(logic [3:0] index);
+    wide_t p;
+    wide_t l;
+    p = (wide_t'(1) << 255) - wide_t'(19);
+    l = (wide_t'(1) << 252) + wide_t'(128'd27742317777372353535851937790883648493);
+    case (index)
+      4'd0:    return p;
+      4'd1:    return p << 131;
+      4'd2:    return wide_t'(121665);
+      4'd3:    return wide_t'(486662);
+      4'd4:    return l << 3;
+      4'd5:    return ((p + wide_t'(1)) << 1) - (l << 3);
+      4'd6:    return (wide_t'(1) << 255) - wide_t'(8);
+      4'd7:    return wide_t'(1) << 254;
+      4'd8:    return (wide_t'(1) << 255) - wide_t'(1);
+      default: return '0;
+    endcase
+  endfunction
 
   task automatic alu_accept(input alu_issue_t op);
     wide_t a, b, c, d, sum;
@@ -244,6 +267,10 @@ module tb_seq_env
         alu_write_total = 2;
       end
       ALU_SEL: d = alu_flag ? a : b;
+      ALU_AND: d = a & b;
+      ALU_OR: d = a | b;
+      ALU_XOR: d = a ^ b;
+      ALU_XCONST: d = xconst_value(op.imm[3:0]);
       default: report($sformatf("ALU op %0d not modelled", op.op));
     endcase
     alu_result = low_words(d, words > 2 ? words : 2);
@@ -684,6 +711,8 @@ module tb_seq_env
       if (write_fifo.size() != 0 && write_fifo[0].ready_at <= cycle &&
           cycle >= last_array_write + ARRAY_WORD) begin
         mem[write_fifo[0].addr] = write_fifo[0].data;
+        array_writes++;
+        if (array_writes == fault_at) mem[write_fifo[0].addr][0] = !mem[write_fifo[0].addr][0];
         last_write[write_fifo[0].addr] = cycle;
         arr_wr_valid <= 1'b1;
         arr_wr_addr  <= write_fifo[0].addr;
@@ -756,6 +785,12 @@ module tb_seq_env
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
+      // Bit 30 turns the field into an array fault at that result word
+      fault_at = 0;
+      if (abort_at[30]) begin
+        fault_at = abort_at & 32'h3fff_ffff;
+        abort_at = 0;
+      end
       for (int index = 0; index < operand_count; index++) begin
         code = $fscanf(fd, "%s", tag);
         code = $fscanf(fd, "%s", operand_kind[index]);
@@ -834,6 +869,7 @@ module tb_seq_env
       end
       next_operand = 0;
       next_rand = 0;
+      array_writes = 0;
       stored_words = 0;
       stored_count = 0;
       ended = 1'b0;
