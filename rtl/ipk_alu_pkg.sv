@@ -105,7 +105,7 @@ package ipk_alu_pkg;
   // ---------------------------------------------------------------------------
   // Curve25519 constants of XCONST
   // ---------------------------------------------------------------------------
-  localparam int unsigned XCONST_WORDS = 7;
+  localparam int unsigned XCONST_WORDS = 8;
   localparam int unsigned XCONST_W = XCONST_WORDS * WORD_W;
 
   typedef logic [XCONST_W-1:0] xconst_t;
