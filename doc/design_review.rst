@@ -185,11 +185,18 @@ The findings of the review of the second version are listed below.
    * - 16
      - X25519 has no scalar blinding and no check of its result.
      - high
-     - X25519 is not built in this release and answers UNSUPPORTED. The rule
-       for it is recorded in the interface specification: the scalar is
-       blinded by a multiple of the order of the point's group and the result
-       is checked with the x-only relation.
-     - test-top script top_unsupported
+     - The scalar is blinded as k + t·h with a fresh 64-bit t, h the order of
+       the curve group or of the twist group as a fixed-trace Legendre symbol
+       of u^3 + A·u^2 + u decides, and the ladder runs over 320 bits. The
+       start point gets a random projective Z. Before release the ladder
+       outputs kP and (k+1)P must be proper points that satisfy the x-only
+       addition relation with u, otherwise the job ends with FAULT.
+     - test-seq, ``tb_seq`` and ``tb_core``: RFC 7748 vectors, points on the
+       curve and the twist with t = 2^64-1 and t = 0 giving the RFC result,
+       u = 0, 1, p-1 and points of order 8, equal counts for different
+       scalars and entropy; ``tb_seq``: inverted array result words in the
+       ladder ending with FAULT and no store; test-alu: XCONST of both
+       group orders
    * - 17
      - A job waiting for entropy inside its counts waits longer while the
        other thread's pool is refilled, so its counts depend on the other

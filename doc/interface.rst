@@ -942,9 +942,9 @@ internal register is zero-extended, and a modulus can have leading zero bytes.
 Job types of this release
 -------------------------
 
-The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB and MODRED.
-Every other job type in the table answers UNSUPPORTED, and its format is kept
-so that later releases implement it without change. None of the job types of
+The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB, MODRED
+and X25519. Every other job type in the table answers UNSUPPORTED, and its
+format is kept so that later releases implement it without change. None of the job types of
 this release allows KEY_SLOT or GEN_POINT.
 
 The job types are listed below. In the inputs column every length is L unless
@@ -1053,10 +1053,30 @@ The rules below complete the table.
 * ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
   length of n as in FIPS 186-5. The nonce is drawn from the entropy port.
 * An X25519 scalar and u-coordinate are big-endian integers, so software
-  reverses the byte order of RFC 7748. The engine clamps k and clears bit 255
-  of u as RFC 7748 does. When X25519 is built, its scalar is blinded by a
-  multiple of the order of the point's group and its result is checked with the
-  x-only relation.
+  reverses the byte order of RFC 7748 (Elliptic Curves for Security, section
+  5). The engine clamps k and clears bit 255 of u as RFC 7748 does, and then
+  reduces u modulo p = 2^255 - 19, so u from p to 2^255 - 1 is accepted. The
+  result is the canonical u-coordinate of kP, below p. It is zero where RFC
+  7748 gives an all-zero output (u = 0, points of small order and the point
+  at infinity), and the job still ends with OK.
+* X25519 draws two entropy words. The scalar is blinded as k + t·h with t
+  the first word. The group order h is 8·l, the order of the curve group, when
+  the Legendre symbol of u^3 + 486662·u^2 + u is 0 or 1, and 4·l', the order
+  of the twist group, when it is -1 (l and l' are the prime factors of the two
+  orders). The ladder runs over 320 scalar bits whatever k and t are. The
+  second word, with bit 0 forced to 1, is the projective Z of the ladder's
+  start point.
+* Before release the ladder outputs (X2 : Z2) = kP and (X3 : Z3) = (k+1)P of
+  the blinded scalar are checked against u. The job ends with FAULT and writes
+  nothing unless neither output is (0 : 0) and, modulo p and with A = 486662,
+
+  (u·Z2 - X2)^2·X3^2 + (u·X2 - Z2)^2·Z3^2
+  - 2·((u·X2 + Z2)·(u·Z2 + X2) + 2A·u·X2·Z2)·X3·Z3 = 0.
+
+  The relation holds exactly when x((k+1)P) is one of the roots x(kP ± P), and
+  correct outputs satisfy it for every u other than 0, including points of
+  small order, points on the twist and kP at infinity. For u = 0 the result is
+  0 without the check, because the ladder's sum step then gives (0 : 0).
 
 Completion record
 =================

@@ -110,15 +110,23 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH
      - The job answers UNSUPPORTED after its descriptor checks.
+   * - X25519 in the reference model and the top-level tests
+     - The sequencer runs X25519, but the reference model still answers
+       UNSUPPORTED for it, so no top-level test checks an X25519 result or its
+       counts. The script ``top_unsupported`` still expects UNSUPPORTED for
+       its X25519 job and still passes, because it ends about 3,000 cycles
+       after its doorbell, long before an X25519 job can finish, so that
+       job's record is never checked.
    * - SLOT_PREP
      - A locked slot moves from PREPARING to READY by itself one cycle later,
        and its prepared-constants area stays zero.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
-   * - Verify-after-sign, curve checks and scalar blinding
+   * - Verify-after-sign, curve checks and scalar blinding of RSA_CRT and
+       the Weierstrass curves
      - Belong to the job types above.
 
 Weaknesses
@@ -146,6 +154,13 @@ The points below were found by reasoning or probes and have no failing test.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.
+   * - X25519 counts with the other thread idle
+     - The core testbench runs both threads on the same X25519 job, so the
+       counts were compared with the other thread busy only. The array's fixed
+       alternation of thread slots is what makes them independent.
+   * - X25519 faults in the core testbench
+     - Only the behavioral array model can corrupt a result word, so the
+       forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

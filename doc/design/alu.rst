@@ -229,6 +229,33 @@ Values have ``words`` words, and results are taken modulo 2^(64·words).
      - D = f ? A : B
      - D = f ? A : B
      - unchanged
+   * - AND, OR, XOR
+     - D = A op B, bit by bit
+     - D = A op B
+     - unchanged
+   * - XCONST
+     - D = constant ``imm`` mod 2^(64·``words``)
+     - D = constant, zero above it
+     - unchanged
+
+The constants of XCONST are held in ``ipk_alu_pkg`` and selected by bits 3:0
+of ``imm``. Indices 9 to 15 give zero. They serve the X25519 program and are
+listed below, with p = 2^255 − 19 and l = 2^252 +
+27742317777372353535851937790883648493.
+
+=====  ==================  ===================================================
+Index  Name                Value
+=====  ==================  ===================================================
+0      ``P25519``          p
+1      ``P25519_SHIFTED``  2^131·p, added by SUBADD to keep differences positive
+2      ``A24``             121665
+3      ``A25519``          486662
+4      ``ORDER_CURVE``     8·l, the order of the curve group
+5      ``ORDER_TWIST``     2(p + 1) − 8·l, the order of the twist group
+6      ``SCALAR_MASK``     2^255 − 8
+7      ``SCALAR_TOP``      2^254
+8      ``U_MASK``          2^255 − 1
+=====  ==================  ===================================================
 
 The results are exact under these conditions: A and B below C for MODADD,
 MODSUB and MODDBL, C odd and A below C for HALVE (the result is then below
@@ -347,6 +374,10 @@ The cases are listed below.
      - D = A for COPY, ADD, MODADD, HALVE and MODDBL, D = B for ADD, SUB and
        MODSUB, D three words below A for COPY, and D = A or D two words below
        B under random array traffic
+   * - Bitwise and constants
+     - AND, OR and XOR at 1 to 5, 7, 12, 19 and 67 words with random, all-ones
+       and zero operands and with D = A and D = B, and XCONST of every index,
+       of two unused indices and of an index above 15 at the same word counts
    * - Back to back
      - sequences of two to seven operations issued without waiting,
        including N0 and SEL after CMPLT or ISZERO, total cycle count checked
@@ -371,7 +402,7 @@ build and pass in Verilator 5 with assertions enabled.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1258 cases passed, 0 failed
+     - 1501 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
      - 2014 cases passed, 0 failed, in every run
    * - the simulator with random register start values

@@ -23,7 +23,8 @@ instruction into addresses, word counts and scoreboard masks,
 counts of a job at its start.
 
 The ROM is a constant table produced by the microcode assembler
-(``ucode/ipk_asm.py``) from ``ucode/ipk_main.uc``. The assembler also allocates
+(``ucode/ipk_asm.py``) from the sources in ``SEQ_SOURCE`` of
+``dv/seq/unit.mk``, ``ucode/ipk_main.uc`` first. The assembler also allocates
 the registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -292,17 +293,20 @@ Address   Label     Job
 ========  ========  ==========================================================
 0         entry     dispatch on the opcode; other opcodes give UNSUPPORTED
                     after SYS_EXEC
-8         modexp    MODEXP, base B, exponent in region 0, modulus N
-19        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
-39        modmul    MODMUL, a in B, b in C
-50        modadd    MODADD
-59        modsub    MODSUB
-68        modred    MODRED, a in region 0
-83        check_n   EVEN_MODULUS when bit 0 of N is clear
-86        check_bc  OPERAND_RANGE unless B < N and C < N
-93        prep      n0', N^, both modulus entries, R^2
-110       expo_e    fixed-window exponentiation by the public exponent
-130       expo_x    fixed-window exponentiation by the blinded exponent
+9         modexp    MODEXP, base B, exponent in region 0, modulus N
+20        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
+40        modmul    MODMUL, a in B, b in C
+51        modadd    MODADD
+60        modsub    MODSUB
+69        modred    MODRED, a in region 0
+84        check_n   EVEN_MODULUS when bit 0 of N is clear
+87        check_bc  OPERAND_RANGE unless B < N and C < N
+94        prep      n0', N^, both modulus entries, R^2
+111       expo_e    fixed-window exponentiation by the public exponent
+131       expo_x    fixed-window exponentiation by the blinded exponent
+279       x25519    X25519 (``ucode/ipk_x25519.uc``), k then u, two SYS_RAND
+                    words (t and the projective Z)
+408       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
 ========  ========  ==========================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
@@ -345,6 +349,44 @@ so both stay below the array's redundant bound. With W = 2^(64(s+2)) it forms
 W R^2 mod N from a register holding W, and then a R mod N = MMX(c0, R^2) +
 MMX(c1, W R^2), and a mod N by MMX with 1.
 
+X25519
+------
+
+The program works at s = 4 with p = 2^255 - 19 loaded by XCONST into N, so
+the shared prep routine sets up both modulus entries and R^2. Every value of
+the ladder and of the check stays redundant below 2^386. A subtraction adds
+M = 2^131·p (``P25519_SHIFTED``) with SUBADD, because M exceeds every MM
+result. The steps of the program are listed below.
+
+#. The scalar is clamped with AND and OR against XCONST masks. Bit 255 of u
+   is cleared and u is reduced below p with CSUB.
+#. u, a24 = 121665, A = 486662 and the projective Z (the second entropy word
+   ORed with 1) are taken into Montgomery form in one four-operation train.
+#. v = u^3 + A·u^2 + u is raised to (p-1)/2 by the fixed power chain. CMPLT of
+   the canonical symbol against 2 and SEL pick the group order h (8·l or
+   4·l') from XCONST.
+#. The blinded scalar k + t·h (a one-row MUL and an ADD, 320 bits in region
+   X0) is turned into its Gray code by HALVE and XOR. HALVE is exact here
+   without its precondition A < C, because the blinded scalar is even and no
+   modulus is added.
+#. The ladder runs 320 steps. Each step is four ALU operations on the pair,
+   a train of AA, BB, DA and CB, three ALU operations, a train of the doubled
+   X, the sum X, (DA-CB)^2 and a24·E, one ALU operation and a train of the
+   two Z values. An ADD of X0 to itself shifts out the next Gray bit as its
+   carry, and LDSWAP takes it as the swap bit.
+#. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
+   x-only relation is evaluated in four trains. Seven MMX by 1 give the
+   canonical values that the checks and the result need.
+#. ISZERO and SEL fold the checks into one word in 1-word registers, so the
+   only branch is the final JNF to FAULT. For u = 0 SEL forces the result to 0
+   and clears the fault word.
+
+The ladder pair is XP and ZP, tables of two entries. Entry 0 holds the doubled
+point of the last step and entry 1 the sum. With swap = k_i xor k_(i+1), the
+doubling input of step i is ``XP[swap]`` and the other point is
+``XP[~swap]``, so no register is copied or swapped. The blinded scalar is a
+multiple of 4, so after the last step kP is in entry 0.
+
 Static schedule
 ===============
 
@@ -366,12 +408,16 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
+X25519     4    0      3,769     174,664    179,654
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). The full table for
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 179,654
+cycles in the core testbench and 178,031 on the behavioral models, for every
+scalar, point and entropy word run. The assembler models the trains of up to
+four operations, which the programs before X25519 did not use. The full table for
 all sizes is written by the assembler to ``build/seq/schedule.txt``.
 
 Assembler
@@ -388,7 +434,11 @@ A source line is a label (``name:``), a directive or an instruction with
 ``.reg`` names, ``.table`` name entries, ``.region`` name index and
 ``.rep`` variable first last ... ``.endrep``, which repeats its lines with
 ``{expression}`` replaced. An operand is a register, ``T[i]``, ``T[win]``,
-``T[swap]`` or a region, with an optional ``+SM1``, ``+S2`` or ``+S3`` offset.
+``T[swap]``, ``T[~swap]`` (the other entry of the pair) or a region, with an
+optional ``+SM1``, ``+S2`` or ``+S3`` offset. The immediate of XCONST is the
+name of a constant of the ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``,
+``A25519``, ``ORDER_CURVE``, ``ORDER_TWIST``, ``SCALAR_MASK``,
+``SCALAR_TOP``, ``U_MASK``).
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
 
@@ -398,10 +448,13 @@ Verification
 ``make test-seq`` runs the benches below with vector seed 7 and simulator seed
 1, about a minute on an idle machine. The core bench leaves out the 2048-bit
 DH pair by default. ``LONG=1`` adds s = 64 and a 256-byte exponent for the
-2048-bit DH. Expected results come from Python integers
-(``dv/seq/gen_vectors.py``). Every job runs as a pair with equal public inputs
-on two sequencers started in the same cycle, and the pair must end with equal
-execute counts.
+2048-bit DH and the 1,000th call of the iterated X25519 vector. Expected
+results come from Python integers (``dv/seq/gen_vectors.py``, and
+``dv/seq/gen_x25519.py`` for X25519, which also checks every X25519 result
+against the cryptography package). Every job runs as a pair with equal public
+inputs on two sequencers started in the same cycle, and the pair must end with
+equal execute counts. For X25519 the two copies of a pair have different
+scalars and entropy words and the same u.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +467,9 @@ execute counts.
        thread written from the interface definitions. The array model checks
        that every operand word was written before the cycle it is streamed,
        the redundant bound and that MMX's B is below N. The ALU model writes
-       an inverted value in every pass but the last.
+       an inverted value in every pass but the last. A job whose abort field
+       has bit 30 set is run to its end, and the array model inverts bit 0 of
+       the result word whose number the low 30 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port
@@ -450,6 +505,18 @@ The cases are listed below.
    * - Abort
      - abort during set-up, during a service, with the ALU busy and with the
        array busy; acknowledge, quiet units and no later issue required
+   * - X25519
+     - the two single-call vectors of RFC 7748, section 5.2, and its iterated
+       vector after 1 call (after 1,000 with ``LONG=1``, the bench running the
+       last call), typed into ``dv/tests/fixtures/rfc7748_x25519.txt``. Random
+       u on the curve and on the twist, u = 0, 1, p-1 and both points of order
+       8, u = p, p+1, 2^255-1, 2^255+9 and 2^256-1, scalars 0 and all ones,
+       t = 2^64-1 against t = 0 on a curve point and on a twist point, and
+       random scalars and u
+   * - X25519 faults
+     - a result word of a ladder product inverted early, in the middle and
+       late in the ladder, on a curve point and a twist point (``tb_seq``
+       only), with FAULT and no store required
    * - Features
      - 2- and 4-operation MM and MMX trains feeding consumers of one and two
        operations, and a pair selected by bit 0 of an entropy word whose
@@ -460,5 +527,6 @@ The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
 both benches also build with Verilator ``--binary --timing --assert``. The
 behavioral bench also passed once with every register of the sequencer
 started from random values. Not
-covered: SYS_KEY, the HALVE, CSUB, SUBADD and BITLEN operations (no program
-uses them), and abort in the core bench, whose thread model has no abort.
+covered: SYS_KEY, abort in the core bench, whose thread
+model has no abort, and the X25519 faults in the core bench. The X25519 counts
+were compared only with the other thread running the same job type.
