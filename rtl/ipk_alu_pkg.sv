@@ -25,9 +25,9 @@ package ipk_alu_pkg;
   // Pass configuration
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    XS_A   = 2'd0,
-    XS_D   = 2'd1,
-    XS_IMM = 2'd2,
+    XS_A     = 2'd0,
+    XS_D     = 2'd1,
+    XS_IMM   = 2'd2,
     XS_CONST = 2'd3
   } xsrc_e;
 
@@ -276,8 +276,8 @@ package ipk_alu_pkg;
       end
 
       ALU_AND, ALU_OR, ALU_XOR: begin
-        cfg.ysrc   = YS_B;
-        cfg.result = RS_LOGIC;
+        cfg.ysrc     = YS_B;
+        cfg.result   = RS_LOGIC;
         cfg.logic_fn = (op == ALU_AND) ? LF_AND : (op == ALU_OR) ? LF_OR : LF_XOR;
       end
 
