@@ -1068,7 +1068,8 @@ The rules below complete the table.
   start point.
 * Before release the ladder outputs (X2 : Z2) = kP and (X3 : Z3) = (k+1)P of
   the blinded scalar are checked against u. The job ends with FAULT and writes
-  nothing unless neither output is (0 : 0) and, modulo p and with A = 486662,
+  nothing unless the Legendre symbol came out as 0, 1 or p - 1, neither output
+  is (0 : 0), and, modulo p and with A = 486662,
 
   (u·Z2 - X2)^2·X3^2 + (u·X2 - Z2)^2·Z3^2
   - 2·((u·X2 + Z2)·(u·Z2 + X2) + 2A·u·X2·Z2)·X3·Z3 = 0.

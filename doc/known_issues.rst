@@ -154,10 +154,11 @@ The points below were found by reasoning or probes and have no failing test.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.
-   * - X25519 counts with the other thread idle
-     - The core testbench runs both threads on the same X25519 job, so the
-       counts were compared with the other thread busy only. The array's fixed
-       alternation of thread slots is what makes them independent.
+   * - X25519 faults in the scalar path
+     - A fault that changes the clamped scalar, the blinding product t·h, its
+       Gray code or a swap bit gives a consistent ladder for another scalar,
+       which the x-only check cannot see. A wrong choice of h with a valid
+       symbol would do the same. Only a disturbed symbol is caught.
    * - X25519 faults in the core testbench
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.

@@ -35,6 +35,7 @@ x25519:
         or      d=SA a=SA b=BB len=S3
         and     d=SB a=SB b=DA len=S3
         csub    d=SS a=SB c=N len=S3
+        copy    d=X1 a=SS len=S3
 
         ; An odd lambda is never zero mod p.
         or      d=SD a=SD b=ONE len=1
@@ -62,6 +63,19 @@ x25519:
         call    x_square_pairs
         mm      d=ACC1 a=ACC0 b=T[15]
         mmx     d=ACC2 a=ACC1 b=ONE
+
+        ; A disturbed power chain leaves a symbol other than 0, 1 or p-1. K
+        ; keeps a validity word for the final check.
+        sub     d=TT a=ACC2 b=ONE len=S
+        add     d=SS a=ACC2 b=ONE len=S
+        sub     d=SS a=SS b=N len=S
+        setw    d=K imm=0 len=1
+        iszero  a=ACC2 len=S
+        sel     d=K a=ONE b=K len=1
+        iszero  a=TT len=S
+        sel     d=K a=ONE b=K len=1
+        iszero  a=SS len=S
+        sel     d=K a=ONE b=K len=1
 
         ; The symbol is 0, 1 or p-1. Below 2 the point is on the curve (or is
         ; (0,0), which both orders kill), otherwise on the twist.
@@ -123,17 +137,19 @@ x25519_step:
         call    x_square_pairs
         mm      d=T[16] a=ACC0 b=T[5]
 
-        ; x(kP) and 2A, both in Montgomery form
+        ; x(kP), 2A and u in Montgomery form. The check takes u afresh from
+        ; region X1, so that a fault in XU is not repeated in both.
         xconst  d=T[17] imm=A25519 len=S3
         add     d=T[17] a=T[17] b=T[17] len=S3
         mm      d=T[18] a=XP[0] b=T[16] more=1
-        mm      d=T[19] a=T[17] b=R2
+        mm      d=T[19] a=T[17] b=R2 more=1
+        mm      d=T[15] a=X1 b=R2
 
         ; x-only relation of kP, (k+1)P and P:
         ; (u Z2 - X2)^2 X3^2 + (u X2 - Z2)^2 Z3^2
         ;   - 2 [(u X2 + Z2)(u Z2 + X2) + 2A u X2 Z2] X3 Z3 = 0
-        mm      d=T[20] a=XU b=ZP[0] more=1
-        mm      d=T[21] a=XU b=XP[0] more=1
+        mm      d=T[20] a=T[15] b=ZP[0] more=1
+        mm      d=T[21] a=T[15] b=XP[0] more=1
         mm      d=T[22] a=XP[0] b=ZP[0] more=1
         mm      d=T[23] a=XP[1] b=ZP[1]
         subadd  d=T[24] a=T[20] b=XP[0] c=MP len=S3
@@ -143,7 +159,7 @@ x25519_step:
         mm      d=T[28] a=T[24] b=XP[1] more=1
         mm      d=T[29] a=T[25] b=ZP[1] more=1
         mm      d=T[30] a=T[26] b=T[27] more=1
-        mm      d=T[31] a=XU b=T[22]
+        mm      d=T[31] a=T[15] b=T[22]
         mm      d=AA a=T[28] b=T[28] more=1
         mm      d=BB a=T[29] b=T[29] more=1
         mm      d=DA a=T[31] b=T[19]
@@ -159,11 +175,11 @@ x25519_step:
         mmx     d=ACC0 a=XP[1] b=ONE more=1
         mmx     d=ACC1 a=ZP[1] b=ONE
         mmx     d=ACC2 a=SB b=ONE more=1
-        mmx     d=RES a=T[18] b=ONE more=1
-        mmx     d=CB a=XU b=ONE
+        mmx     d=RES a=T[18] b=ONE
 
-        ; Fault unless both points are proper, (X, Z) not (0, 0), and the
-        ; relation holds. Flags are kept as words to avoid branching.
+        ; Fault unless both points are proper, (X, Z) not (0, 0), the
+        ; relation holds and the symbol was valid. Flags are kept as words to
+        ; avoid branching.
         setw    d=A24 imm=0 len=S3
         iszero  a=SC len=S
         sel     d=B a=ONE b=A24 len=1
@@ -177,10 +193,12 @@ x25519_step:
         sel     d=B a=B b=ONE len=1
         iszero  a=C len=1
         sel     d=B a=B b=ONE len=1
+        iszero  a=K len=1
+        sel     d=B a=ONE b=B len=1
 
         ; u = 0 gives zero without the check, because the sum formula then
         ; degenerates to (0 : 0).
-        iszero  a=CB len=S
+        iszero  a=X1 len=S
         sel     d=B a=A24 b=B len=1
         sel     d=ACC0 a=A24 b=RES len=S
         iszero  a=B len=1

@@ -392,8 +392,10 @@ The cases are listed below.
 Results
 =======
 
-The runs below were made on the lane at its current state. Both benches also
-build and pass in Verilator 5 with assertions enabled.
+The runs below were made on the lane. The rows that give 2014 and 1258 cases
+and the synthesis with one partition were made before the bitwise and
+constant operations were added, and were not repeated since. The bench also
+built and passed in Verilator 5 with assertions enabled before that change.
 
 .. list-table::
    :header-rows: 1
@@ -403,10 +405,16 @@ build and pass in Verilator 5 with assertions enabled.
      - Result
    * - ``make test-alu``
      - 1501 cases passed, 0 failed
+   * - ``make test-alu LONG=1``
+     - 2257 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
      - 2014 cases passed, 0 failed, in every run
    * - the simulator with random register start values
      - 1258 cases passed, 0 failed
+   * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the bitwise
+       and constant operations
+     - 2.78 ns met with 1 ps of slack, 14,765 cells. The worst path runs from
+       a read grant to the read address register and is not in the new logic.
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate

@@ -306,7 +306,7 @@ Address   Label     Job
 131       expo_x    fixed-window exponentiation by the blinded exponent
 279       x25519    X25519 (``ucode/ipk_x25519.uc``), k then u, two SYS_RAND
                     words (t and the projective Z)
-408       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
+421       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
 ========  ========  ==========================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
@@ -364,7 +364,8 @@ result. The steps of the program are listed below.
    ORed with 1) are taken into Montgomery form in one four-operation train.
 #. v = u^3 + A·u^2 + u is raised to (p-1)/2 by the fixed power chain. CMPLT of
    the canonical symbol against 2 and SEL pick the group order h (8·l or
-   4·l') from XCONST.
+   4·l') from XCONST. A word in K records whether the symbol was 0, 1 or p-1,
+   which a fault in the chain would upset.
 #. The blinded scalar k + t·h (a one-row MUL and an ADD, 320 bits in region
    X0) is turned into its Gray code by HALVE and XOR. HALVE is exact here
    without its precondition A < C, because the blinded scalar is even and no
@@ -375,9 +376,11 @@ result. The steps of the program are listed below.
    two Z values. An ADD of X0 to itself shifts out the next Gray bit as its
    carry, and LDSWAP takes it as the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
-   x-only relation is evaluated in four trains. Seven MMX by 1 give the
-   canonical values that the checks and the result need.
-#. ISZERO and SEL fold the checks into one word in 1-word registers, so the
+   x-only relation is evaluated in four trains. The relation takes u·R afresh
+   from the copy of u in region X1, so a fault in XU, which the ladder used,
+   shows as a mismatch. Six MMX by 1 give the canonical values that the
+   checks and the result need.
+#. ISZERO and SEL fold the checks and the word in K into one word, so the
    only branch is the final JNF to FAULT. For u = 0 SEL forces the result to 0
    and clears the fault word.
 
@@ -408,17 +411,18 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
-X25519     4    0      3,769     174,664    179,654
+X25519     4    0      3,769     174,797    181,681
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 179,654
-cycles in the core testbench and 178,031 on the behavioral models, for every
-scalar, point and entropy word run. The assembler models the trains of up to
-four operations, which the programs before X25519 did not use. The full table for
-all sizes is written by the assembler to ``build/seq/schedule.txt``.
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 181,681
+cycles in the core testbench and 178,193 on the behavioral models, for every
+scalar, point and entropy word run, and the same 181,681 with the other
+thread idle. The assembler models trains of up to four operations, which no
+program before X25519 used. The full table for all sizes is written by the
+assembler to ``build/seq/schedule.txt``.
 
 Assembler
 =========
@@ -454,7 +458,8 @@ results come from Python integers (``dv/seq/gen_vectors.py``, and
 against the cryptography package). Every job runs as a pair with equal public
 inputs on two sequencers started in the same cycle, and the pair must end with
 equal execute counts. For X25519 the two copies of a pair have different
-scalars and entropy words and the same u.
+scalars and entropy words and the same u. A job that ends with a status other
+than OK must store nothing.
 
 .. list-table::
    :header-rows: 1
@@ -472,7 +477,9 @@ scalars and entropy words and the same u.
        the result word whose number the low 30 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
-       with a thread model that loads and stores through the thread port
+       with a thread model that loads and stores through the thread port. A
+       copy whose abort field has bit 29 set stays idle, and the other copy
+       must then take as many cycles as the pair before it.
    * - features
      - both benches with a ROM assembled from ``dv/seq/feat.uc`` ahead of the
        shipped programs, for two- and four-operation trains and a register
@@ -514,9 +521,13 @@ The cases are listed below.
        t = 2^64-1 against t = 0 on a curve point and on a twist point, and
        random scalars and u
    * - X25519 faults
-     - a result word of a ladder product inverted early, in the middle and
-       late in the ladder, on a curve point and a twist point (``tb_seq``
-       only), with FAULT and no store required
+     - a result word inverted early, in the middle and late in the ladder,
+       in u·R before the ladder and in the power chain of the Legendre
+       symbol, on curve and twist points (``tb_seq`` only), with FAULT and no
+       store required
+   * - X25519 alone
+     - each thread running X25519 with the other idle (``tb_core`` only), with
+       the count of the pair before required
    * - Features
      - 2- and 4-operation MM and MMX trains feeding consumers of one and two
        operations, and a pair selected by bit 0 of an entropy word whose
@@ -528,5 +539,4 @@ both benches also build with Verilator ``--binary --timing --assert``. The
 behavioral bench also passed once with every register of the sequencer
 started from random values. Not
 covered: SYS_KEY, abort in the core bench, whose thread
-model has no abort, and the X25519 faults in the core bench. The X25519 counts
-were compared only with the other thread running the same job type.
+model has no abort, and the X25519 faults in the core bench.

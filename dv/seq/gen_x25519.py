@@ -27,6 +27,10 @@ ST_OK, ST_FAULT = 0x00, 0x07
 # set: the array model inverts bit 0 of its Nth result word of the job.
 FAULT_FLAG = 1 << 30
 
+# With this bit in the abort field the core bench leaves the copy idle, and
+# the other copy's count must equal that of the pair before it.
+IDLE_FLAG = 1 << 29
+
 FIXTURE = os.path.join(os.path.dirname(__file__), "..", "tests", "fixtures",
                        "rfc7748_x25519.txt")
 
@@ -207,8 +211,17 @@ def build(job_class, rng, long_run, core):
     for _ in range(2 if core else 4):
         pairs.append(pair(job_class, rng, rng.getrandbits(256)))
 
-    # A word of a ladder product inverted, early and late in the ladder
+    # The same count with the other thread idle, each thread alone once
+    if core:
+        for idle in (1, 0):
+            alone = pair(job_class, rng, twist_u(rng))
+            alone[idle].abort = IDLE_FLAG
+            pairs.append(alone)
+
+    # A word of a ladder product inverted, early and late in the ladder, and
+    # before it in u x R (write 49) and in the power chain of the symbol
     if not core:
         pairs.append(pair(job_class, rng, curve_u(rng), fault=(4000, 20000)))
         pairs.append(pair(job_class, rng, twist_u(rng), fault=(12001, 12001)))
+        pairs.append(pair(job_class, rng, curve_u(rng), fault=(49, 300)))
     return pairs

@@ -18,6 +18,9 @@ module tb_core;
   logic [7:0] opcode[NT];
   int unsigned n_bytes[NT];
   int unsigned e_bytes[NT];
+  logic [NT-1:0] skipped;
+  int unsigned paired_exec;
+  string paired_job;
   int passed;
   int failed;
   longint job_cycles;
@@ -187,6 +190,7 @@ module tb_core;
         .o_opcode          (opcode[t]),
         .o_n_bytes         (n_bytes[t]),
         .o_e_bytes         (e_bytes[t]),
+        .o_skipped         (skipped[t]),
         .o_start           (seq_start[t]),
         .o_params          (seq_params[t]),
         .i_sys_valid       (sys_valid[t]),
@@ -303,8 +307,22 @@ module tb_core;
                n_bytes[0], e_bytes[0], status[0], status[1], exec_cycles[0], exec_cycles[1],
                (pass == '1) ? "ok" : "FAIL");
 
-      // Equal public inputs must give equal execute times
-      if (exec_cycles[0] == exec_cycles[1]) begin
+      // Equal public inputs must give equal execute times. A job run alone
+      // must take as long as the last pair of its opcode and sizes.
+      if (|skipped) begin
+        int unsigned alone;
+        alone = skipped[0] ? exec_cycles[1] : exec_cycles[0];
+        if (paired_job == $sformatf("%02x %0d %0d", opcode[0], n_bytes[0], e_bytes[0]) &&
+            alone == paired_exec) begin
+          passed++;
+        end else begin
+          $display("ERROR: alone %0d cycles, paired %s %0d cycles", alone, paired_job,
+                   paired_exec);
+          failed++;
+        end
+      end else if (exec_cycles[0] == exec_cycles[1]) begin
+        paired_job  = $sformatf("%02x %0d %0d", opcode[0], n_bytes[0], e_bytes[0]);
+        paired_exec = exec_cycles[0];
         passed++;
       end else begin
         $display("ERROR: copies ended %0d cycles apart",

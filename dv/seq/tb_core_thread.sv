@@ -20,6 +20,7 @@ module tb_core_thread
     output logic        [7:0] o_opcode,
     output int unsigned       o_n_bytes,
     output int unsigned       o_e_bytes,
+    output logic              o_skipped,
     // Sequencer
     output logic              o_start,
     output job_params_t       o_params,
@@ -256,6 +257,7 @@ module tb_core_thread
     o_opcode = '0;
     o_n_bytes = 0;
     o_e_bytes = 0;
+    o_skipped = 1'b0;
     stored_words = 0;
     job_error = 1'b0;
     if (!$value$plusargs("vectors=%s", vector_path)) $fatal(1, "no +vectors= file given");
@@ -274,6 +276,20 @@ module tb_core_thread
       job_error = 1'b0;
       ended = 1'b0;
       stored_words = 0;
+
+      // Bit 29 of the abort field leaves this thread idle for the job, so the
+      // other one runs alone
+      o_skipped = abort_at[29];
+      if (o_skipped) begin
+        o_exec_cycles = 0;
+        o_status = expect_status;
+        o_opcode = job_opcode;
+        o_n_bytes = job_n_bytes;
+        o_e_bytes = job_e_bytes;
+        o_pass = 1'b1;
+        o_done = 1'b1;
+        continue;
+      end
 
       // The partition and the modulus buffer start clear, as after a job.
       o_opmem_clear <= 1'b1;
@@ -308,6 +324,9 @@ module tb_core_thread
                end_status,
                expect_status
                ));
+      end
+      if (expect_status != 8'h00 && stored_words != 0) begin
+        report($sformatf("%0d result words stored with status %02x", stored_words, end_status));
       end
       if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin

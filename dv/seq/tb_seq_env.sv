@@ -911,6 +911,9 @@ module tb_seq_env
                expect_status
                ));
       end
+      if (expect_status != 8'h00 && stored_words != 0) begin
+        report($sformatf("%0d result words stored with status %02x", stored_words, end_status));
+      end
       if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin
           report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
