@@ -1074,6 +1074,8 @@ The rules below complete the table.
   (u·Z2 - X2)^2·X3^2 + (u·X2 - Z2)^2·Z3^2
   - 2·((u·X2 + Z2)·(u·Z2 + X2) + 2A·u·X2·Z2)·X3·Z3 = 0.
 
+  The result x must also satisfy x·Z2 = X2 modulo p, or be 0 where Z2 = 0
+  modulo p, which covers the inversion and the conversion to canonical form.
   The relation holds exactly when x((k+1)P) is one of the roots x(kP ± P), and
   correct outputs satisfy it for every u other than 0, including points of
   small order, points on the twist and kP at infinity. For u = 0 the result is

@@ -38,7 +38,7 @@ module ipk_ucode_rom
       11'd20:  word = 107'h600000000000000415c00000000;  // load d=B kind=N
       11'd21:  word = 107'h6000000000000007fbc00000800;  // load d=X0 kind=E
       11'd22:  word = 107'h600000000000000402400000000;  // load d=N kind=N
-      11'd23:  word = 107'h62600000000000042f000000000;  // rand d=K len=1
+      11'd23:  word = 107'h62600000000000042c000000000;  // rand d=K len=1
       11'd24:  word = 107'h62600000000000041b800000000;  // rand d=C len=1
       11'd25:  word = 107'h630000000000000000000000000;  // exec
       11'd26:  word = 107'h020000000000000000000000054;  // call check_n
@@ -46,7 +46,7 @@ module ipk_ucode_rom
       11'd28:  word = 107'h07000000000000000000000005d;  // jnf range_error
       11'd29:  word = 107'h02000000000000000000000005e;  // call prep
       11'd30:  word = 107'h230080490430000420800000000;  // sub d=ACC1 a=N b=ONE len=S
-      11'd31:  word = 107'h420685e108200007fe800000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
+      11'd31:  word = 107'h4206858108200007fe800000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
       11'd32:  word = 107'h2250ff79ffa00007fe800000000;  // add d=X1 a=X0 b=X1 len=XW
       11'd33:  word = 107'h420683710090000425400000000;  // mul d=ACC2 a=C b=N rows=1 len=S
       11'd34:  word = 107'h222082b90950000415c00000000;  // add d=B a=B b=ACC2 len=S2
@@ -110,10 +110,10 @@ module ipk_ucode_rom
       11'd92:  word = 107'h650000000000000000000080000;  // end EVEN_MODULUS
       11'd93:  word = 107'h650000000000000000000100000;  // end OPERAND_RANGE
       11'd94:  word = 107'h216000000000000410c00080000;  // setw d=ONE imm=1 len=1
-      11'd95:  word = 107'h2f7080480000000407400000000;  // n0 d=N0 a=N len=2
-      11'd96:  word = 107'h420780e9009000040bc00000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd97:  word = 107'h4326817901d0000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd98:  word = 107'h4306804901d0000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd95:  word = 107'h2f7080480000000407000000000;  // n0 d=N0 a=N len=2
+      11'd96:  word = 107'h420780e1009000040b400000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd97:  word = 107'h4326816901c0000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd98:  word = 107'h4306804901c0000000000000800;  // mload a=N b=N0 mod=1 len=S
       11'd99:  word = 107'h2e0080480000000000000000000;  // bitlen a=N len=S
       11'd100: word = 107'h110000000000000000000000000;  // ldseff
       11'd101: word = 107'h21600000000000041c600080000;  // setw d=ACC0+E1 imm=1 len=1
@@ -295,8 +295,8 @@ module ipk_ucode_rom
       11'd277: word = 107'h400384a90950000420800000000;  // mm d=ACC1 a=ACC2 b=ACC2
       11'd278: word = 107'h030000000000000000000000000;  // ret
       11'd279: word = 107'h6000000000000004cf400000000;  // load d=SA kind=N
-      11'd280: word = 107'h6000000000000004d1800000000;  // load d=SB kind=N
-      11'd281: word = 107'h6260000000000004d4000000000;  // rand d=SC len=1
+      11'd280: word = 107'h6000000000000004d2c00000000;  // load d=SB kind=N
+      11'd281: word = 107'h6260000000000004d5800000000;  // rand d=SC len=1
       11'd282: word = 107'h6260000000000004db800000000;  // rand d=SD len=1
       11'd283: word = 107'h630000000000000000000000000;  // exec
       11'd284: word = 107'h3e3000000000000402400000000;  // xconst d=N imm=P25519 len=S3
@@ -307,80 +307,80 @@ module ipk_ucode_rom
       11'd289: word = 107'h3e30000000000004c9400080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
       11'd290: word = 107'h3b3099e937700004cf400000000;  // and d=SA a=SA b=AA len=S3
       11'd291: word = 107'h3c3099e938c00004cf400000000;  // or d=SA a=SA b=BB len=S3
-      11'd292: word = 107'h3b309a3139100004d1800000000;  // and d=SB a=SB b=DA len=S3
-      11'd293: word = 107'h29309a3000020124f2000000000;  // csub d=SS a=SB c=N len=S3
+      11'd292: word = 107'h3b309a5939100004d2c00000000;  // and d=SB a=SB b=DA len=S3
+      11'd293: word = 107'h29309a5800020124f2000000000;  // csub d=SS a=SB c=N len=S3
       11'd294: word = 107'h20309e4000000007fe800000000;  // copy d=X1 a=SS len=S3
       11'd295: word = 107'h3c609b7104300004db800000000;  // or d=SD a=SD b=ONE len=1
       11'd296: word = 107'h3e30000000000004ddc00100000;  // xconst d=AA imm=A24 len=S3
       11'd297: word = 107'h3e30000000000004e3000180000;  // xconst d=BB imm=A25519 len=S3
-      11'd298: word = 107'h40039e4103600004c2c00004000;  // mm d=XU a=SS b=R2 more=1
+      11'd298: word = 107'h40039e4103600004c1400004000;  // mm d=XU a=SS b=R2 more=1
       11'd299: word = 107'h40039bb903600004c5000004000;  // mm d=A24 a=AA b=R2 more=1
       11'd300: word = 107'h40039c6103600004e8800004000;  // mm d=CB a=BB b=R2 more=1
       11'd301: word = 107'h40039b7103600004e4400000000;  // mm d=DA a=SD b=R2
-      11'd302: word = 107'h223098593a200004f6800000000;  // add d=TT a=XU b=CB len=S3
+      11'd302: word = 107'h223098293a200004f6800000000;  // add d=TT a=XU b=CB len=S3
       11'd303: word = 107'h400381b104300004ee400004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd304: word = 107'h400398593da00004e3000000000;  // mm d=BB a=XU b=TT
+      11'd304: word = 107'h400398293da00004e3000000000;  // mm d=BB a=XU b=TT
       11'd305: word = 107'h22309c613b900004f6800000000;  // add d=TT a=BB b=EE len=S3
-      11'd306: word = 107'h400398593da0000430000000000;  // mm d=T[0] a=XU b=TT
-      11'd307: word = 107'h0200000000000000000000001a5;  // call x_chain
+      11'd306: word = 107'h400398293da0000430000000000;  // mm d=T[0] a=XU b=TT
+      11'd307: word = 107'h0200000000000000000000001b1;  // call x_chain
       11'd308: word = 107'h40038d011a00000420800000000;  // mm d=ACC1 a=T[14] b=T[14]
       11'd309: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd310: word = 107'h080000000000000000000080800;  // ldc c1 imm 1
-      11'd311: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
+      11'd311: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
       11'd312: word = 107'h400383891b00000420800000000;  // mm d=ACC1 a=ACC0 b=T[15]
       11'd313: word = 107'h410384110430000425400000800;  // mmx d=ACC2 a=ACC1 b=ONE
       11'd314: word = 107'h230084a904300004f6800000000;  // sub d=TT a=ACC2 b=ONE len=S
       11'd315: word = 107'h220084a904300004f2000000000;  // add d=SS a=ACC2 b=ONE len=S
       11'd316: word = 107'h23009e4100900004f2000000000;  // sub d=SS a=SS b=N len=S
-      11'd317: word = 107'h21600000000000042f000000000;  // setw d=K imm=0 len=1
+      11'd317: word = 107'h21600000000000042c000000000;  // setw d=K imm=0 len=1
       11'd318: word = 107'h2b0084a80000000000000000000;  // iszero a=ACC2 len=S
-      11'd319: word = 107'h306082190bc000042f000000000;  // sel d=K a=ONE b=K len=1
+      11'd319: word = 107'h306082190b0000042c000000000;  // sel d=K a=ONE b=K len=1
       11'd320: word = 107'h2b009ed00000000000000000000;  // iszero a=TT len=S
-      11'd321: word = 107'h306082190bc000042f000000000;  // sel d=K a=ONE b=K len=1
+      11'd321: word = 107'h306082190b0000042c000000000;  // sel d=K a=ONE b=K len=1
       11'd322: word = 107'h2b009e400000000000000000000;  // iszero a=SS len=S
-      11'd323: word = 107'h306082190bc000042f000000000;  // sel d=K a=ONE b=K len=1
+      11'd323: word = 107'h306082190b0000042c000000000;  // sel d=K a=ONE b=K len=1
       11'd324: word = 107'h2130000000000004ee400100000;  // setw d=EE imm=2 len=S3
       11'd325: word = 107'h3e30000000000004ddc00200000;  // xconst d=AA imm=ORDER_CURVE len=S3
       11'd326: word = 107'h3e30000000000004e3000280000;  // xconst d=BB imm=ORDER_TWIST len=S3
       11'd327: word = 107'h2a0084a93b90000000000000000;  // cmplt a=ACC2 b=EE len=S
       11'd328: word = 107'h30009bb938c00004e8800000000;  // sel d=CB a=AA b=BB len=S
-      11'd329: word = 107'h42069a813a200004f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd329: word = 107'h42069ab13a200004f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
       11'd330: word = 107'h221099e93da00007fbc00000000;  // add d=X0 a=SA b=TT len=S1
       11'd331: word = 107'h2810ff7800020124e8800000000;  // halve d=CB a=X0 c=N len=S1
       11'd332: word = 107'h3d10ff793a200007fbc00000000;  // xor d=X0 a=X0 b=CB len=S1
       11'd333: word = 107'h20309c8800000004b1000000000;  // copy d=XP[0] a=DA len=S3
       11'd334: word = 107'h2130000000000004ba000000000;  // setw d=ZP[0] imm=0 len=S3
       11'd335: word = 107'h20309c8800000004be000000000;  // copy d=ZP[1] a=DA len=S3
-      11'd336: word = 107'h4003985939100004b5000000000;  // mm d=XP[1] a=XU b=DA
+      11'd336: word = 107'h4003982939100004b5000000000;  // mm d=XP[1] a=XU b=DA
       11'd337: word = 107'h2210ff79fef00007fbc00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd338: word = 107'h0e0000000000000000000000000;  // ldswap
       11'd339: word = 107'h08000000000000000000a000000;  // ldc c0 imm 320
       11'd340: word = 107'h2230d621ae800004cf400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd341: word = 107'h2430d621ae8264a4d1800000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
-      11'd342: word = 107'h2230d6a1af800004d4000000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
+      11'd341: word = 107'h2430d621ae8264a4d2c00000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd342: word = 107'h2230d6a1af800004d5800000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
       11'd343: word = 107'h2430d6a1af8264a4db800000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
       11'd344: word = 107'h400399e933d00004ddc00004000;  // mm d=AA a=SA b=SA more=1
-      11'd345: word = 107'h40039a3134600004e3000004000;  // mm d=BB a=SB b=SB more=1
+      11'd345: word = 107'h40039a5934b00004e3000004000;  // mm d=BB a=SB b=SB more=1
       11'd346: word = 107'h40039b7133d00004e4400004000;  // mm d=DA a=SD b=SA more=1
-      11'd347: word = 107'h40039a8134600004e8800000000;  // mm d=CB a=SC b=SB
+      11'd347: word = 107'h40039ab134b00004e8800000000;  // mm d=CB a=SC b=SB
       11'd348: word = 107'h24309bb938c264a4ee400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
       11'd349: word = 107'h22309c893a200004f2000000000;  // add d=SS a=DA b=CB len=S3
       11'd350: word = 107'h24309c893a2264a4f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
       11'd351: word = 107'h40039bb938c00004b1000004000;  // mm d=XP[0] a=AA b=BB more=1
       11'd352: word = 107'h40039e413c800004b5000004000;  // mm d=XP[1] a=SS b=SS more=1
       11'd353: word = 107'h40039ed13da00004db800004000;  // mm d=SD a=TT b=TT more=1
-      11'd354: word = 107'h400398a13b900004d4000000000;  // mm d=SC a=A24 b=EE
-      11'd355: word = 107'h22309bb935000004cf400000000;  // add d=SA a=AA b=SC len=S3
+      11'd354: word = 107'h400398a13b900004d5800000000;  // mm d=SC a=A24 b=EE
+      11'd355: word = 107'h22309bb935600004cf400000000;  // add d=SA a=AA b=SC len=S3
       11'd356: word = 107'h2210ff79fef00007fbc00000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd357: word = 107'h4003985936e00004be000004000;  // mm d=ZP[1] a=XU b=SD more=1
+      11'd357: word = 107'h4003982936e00004be000004000;  // mm d=ZP[1] a=XU b=SD more=1
       11'd358: word = 107'h40039dc933d00004ba000000000;  // mm d=ZP[0] a=EE b=SA
       11'd359: word = 107'h0e0000000000000000000000000;  // ldswap
       11'd360: word = 107'h090000000000000000000000154;  // djnz c0 x25519_step
       11'd361: word = 107'h203097400000000430000000000;  // copy d=T[0] a=ZP[0] len=S3
-      11'd362: word = 107'h0200000000000000000000001a5;  // call x_chain
+      11'd362: word = 107'h0200000000000000000000001b1;  // call x_chain
       11'd363: word = 107'h40038d011a0000041c400000000;  // mm d=ACC0 a=T[14] b=T[14]
       11'd364: word = 107'h080000000000000000000100800;  // ldc c1 imm 2
-      11'd365: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
+      11'd365: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
       11'd366: word = 107'h400383891100000470000000000;  // mm d=T[16] a=ACC0 b=T[5]
       11'd367: word = 107'h3e3000000000000474000180000;  // xconst d=T[17] imm=A25519 len=S3
       11'd368: word = 107'h22308e811d00000474000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
@@ -406,83 +406,95 @@ module ipk_ucode_rom
       11'd388: word = 107'h22309dc93b900004f2000000000;  // add d=SS a=EE b=EE len=S3
       11'd389: word = 107'h40039e4123000004f6800000000;  // mm d=TT a=SS b=T[23]
       11'd390: word = 107'h22309bb938c00004cf400000000;  // add d=SA a=AA b=BB len=S3
-      11'd391: word = 107'h243099e93da264a4d1800000000;  // subadd d=SB a=SA b=TT c=MP len=S3
-      11'd392: word = 107'h4103962104300004d4000004800;  // mmx d=SC a=XP[0] b=ONE more=1
+      11'd391: word = 107'h243099e93da264a4d2c00000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd392: word = 107'h4103962104300004d5800004800;  // mmx d=SC a=XP[0] b=ONE more=1
       11'd393: word = 107'h4103974104300004db800004800;  // mmx d=SD a=ZP[0] b=ONE more=1
       11'd394: word = 107'h410396a1043000041c400004800;  // mmx d=ACC0 a=XP[1] b=ONE more=1
       11'd395: word = 107'h410397c10430000420800000800;  // mmx d=ACC1 a=ZP[1] b=ONE
-      11'd396: word = 107'h41039a310430000425400004800;  // mmx d=ACC2 a=SB b=ONE more=1
+      11'd396: word = 107'h41039a590430000425400004800;  // mmx d=ACC2 a=SB b=ONE more=1
       11'd397: word = 107'h41038f01043000042ac00000800;  // mmx d=RES a=T[18] b=ONE
-      11'd398: word = 107'h2130000000000004c5000000000;  // setw d=A24 imm=0 len=S3
-      11'd399: word = 107'h2b009a800000000000000000000;  // iszero a=SC len=S
-      11'd400: word = 107'h306082193140000415c00000000;  // sel d=B a=ONE b=A24 len=1
-      11'd401: word = 107'h2b009b700000000000000000000;  // iszero a=SD len=S
-      11'd402: word = 107'h306082b93140000415c00000000;  // sel d=B a=B b=A24 len=1
-      11'd403: word = 107'h2b0083880000000000000000000;  // iszero a=ACC0 len=S
-      11'd404: word = 107'h30608219314000041b800000000;  // sel d=C a=ONE b=A24 len=1
-      11'd405: word = 107'h2b0084100000000000000000000;  // iszero a=ACC1 len=S
-      11'd406: word = 107'h30608371314000041b800000000;  // sel d=C a=C b=A24 len=1
-      11'd407: word = 107'h2b0084a80000000000000000000;  // iszero a=ACC2 len=S
-      11'd408: word = 107'h306082b90430000415c00000000;  // sel d=B a=B b=ONE len=1
-      11'd409: word = 107'h2b6083700000000000000000000;  // iszero a=C len=1
-      11'd410: word = 107'h306082b90430000415c00000000;  // sel d=B a=B b=ONE len=1
-      11'd411: word = 107'h2b6085e00000000000000000000;  // iszero a=K len=1
-      11'd412: word = 107'h306082190570000415c00000000;  // sel d=B a=ONE b=B len=1
-      11'd413: word = 107'h2b00ffd00000000000000000000;  // iszero a=X1 len=S
-      11'd414: word = 107'h306098a10570000415c00000000;  // sel d=B a=A24 b=B len=1
-      11'd415: word = 107'h300098a10ab000041c400000000;  // sel d=ACC0 a=A24 b=RES len=S
-      11'd416: word = 107'h2b6082b80000000000000000000;  // iszero a=B len=1
-      11'd417: word = 107'h0700000000000000000000001a4;  // jnf x25519_fault
-      11'd418: word = 107'h64000000000000041c400000000;  // store d=ACC0 kind=N
-      11'd419: word = 107'h650000000000000000000000000;  // end OK
-      11'd420: word = 107'h650000000000000000000380000;  // end FAULT
-      11'd421: word = 107'h400386010c00000434000000000;  // mm d=T[1] a=T[0] b=T[0]
-      11'd422: word = 107'h400386810d00000438000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd423: word = 107'h400387010e0000043c000000000;  // mm d=T[3] a=T[2] b=T[2]
-      11'd424: word = 107'h400387810c00000440000000000;  // mm d=T[4] a=T[3] b=T[0]
-      11'd425: word = 107'h400388010d00000444000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
-      11'd426: word = 107'h400387010d0000046c000000000;  // mm d=T[15] a=T[2] b=T[1]
-      11'd427: word = 107'h400388811100000448000000000;  // mm d=T[6] a=T[5] b=T[5]
-      11'd428: word = 107'h40038901100000044c000000000;  // mm d=T[7] a=T[6] b=T[4]
-      11'd429: word = 107'h40038981130000041c400000000;  // mm d=ACC0 a=T[7] b=T[7]
-      11'd430: word = 107'h080000000000000000000100800;  // ldc c1 imm 2
-      11'd431: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd432: word = 107'h400383891300000450000000000;  // mm d=T[8] a=ACC0 b=T[7]
-      11'd433: word = 107'h40038a011400000420800000000;  // mm d=ACC1 a=T[8] b=T[8]
-      11'd434: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd435: word = 107'h080000000000000000000200800;  // ldc c1 imm 4
-      11'd436: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd437: word = 107'h400383891400000454000000000;  // mm d=T[9] a=ACC0 b=T[8]
-      11'd438: word = 107'h40038a811500000420800000000;  // mm d=ACC1 a=T[9] b=T[9]
-      11'd439: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd440: word = 107'h080000000000000000000480800;  // ldc c1 imm 9
-      11'd441: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd442: word = 107'h400383891500000458000000000;  // mm d=T[10] a=ACC0 b=T[9]
-      11'd443: word = 107'h40038b011600000420800000000;  // mm d=ACC1 a=T[10] b=T[10]
-      11'd444: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd445: word = 107'h080000000000000000000200800;  // ldc c1 imm 4
-      11'd446: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd447: word = 107'h40038389140000045c000000000;  // mm d=T[11] a=ACC0 b=T[8]
-      11'd448: word = 107'h40038b811700000420800000000;  // mm d=ACC1 a=T[11] b=T[11]
-      11'd449: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd450: word = 107'h080000000000000000000c00800;  // ldc c1 imm 24
-      11'd451: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd452: word = 107'h400383891700000460000000000;  // mm d=T[12] a=ACC0 b=T[11]
-      11'd453: word = 107'h40038c011800000420800000000;  // mm d=ACC1 a=T[12] b=T[12]
-      11'd454: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd455: word = 107'h080000000000000000001880800;  // ldc c1 imm 49
-      11'd456: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd457: word = 107'h400383891800000464000000000;  // mm d=T[13] a=ACC0 b=T[12]
-      11'd458: word = 107'h40038c811900000420800000000;  // mm d=ACC1 a=T[13] b=T[13]
-      11'd459: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd460: word = 107'h080000000000000000000c00800;  // ldc c1 imm 24
-      11'd461: word = 107'h0200000000000000000000001d0;  // call x_square_pairs
-      11'd462: word = 107'h400383891700000468000000000;  // mm d=T[14] a=ACC0 b=T[11]
-      11'd463: word = 107'h030000000000000000000000000;  // ret
-      11'd464: word = 107'h400383890710000420800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd465: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd466: word = 107'h0900000000000000000000009d0;  // djnz c1 x_square_pairs
-      11'd467: word = 107'h030000000000000000000000000;  // ret
+      11'd398: word = 107'h400385592e80000470000000000;  // mm d=T[16] a=RES b=ZP[0]
+      11'd399: word = 107'h41038e010430000474000004800;  // mmx d=T[17] a=T[16] b=ONE more=1
+      11'd400: word = 107'h41039ab1043000047c000000800;  // mmx d=T[19] a=SC b=ONE
+      11'd401: word = 107'h2130000000000004c5000000000;  // setw d=A24 imm=0 len=S3
+      11'd402: word = 107'h2b009ab00000000000000000000;  // iszero a=SC len=S
+      11'd403: word = 107'h306082193140000415c00000000;  // sel d=B a=ONE b=A24 len=1
+      11'd404: word = 107'h2b009b700000000000000000000;  // iszero a=SD len=S
+      11'd405: word = 107'h306082b93140000415c00000000;  // sel d=B a=B b=A24 len=1
+      11'd406: word = 107'h2b0083880000000000000000000;  // iszero a=ACC0 len=S
+      11'd407: word = 107'h30608219314000041b800000000;  // sel d=C a=ONE b=A24 len=1
+      11'd408: word = 107'h2b0084100000000000000000000;  // iszero a=ACC1 len=S
+      11'd409: word = 107'h30608371314000041b800000000;  // sel d=C a=C b=A24 len=1
+      11'd410: word = 107'h2b0084a80000000000000000000;  // iszero a=ACC2 len=S
+      11'd411: word = 107'h306082b90430000415c00000000;  // sel d=B a=B b=ONE len=1
+      11'd412: word = 107'h2b6083700000000000000000000;  // iszero a=C len=1
+      11'd413: word = 107'h306082b90430000415c00000000;  // sel d=B a=B b=ONE len=1
+      11'd414: word = 107'h2b6085800000000000000000000;  // iszero a=K len=1
+      11'd415: word = 107'h306082190570000415c00000000;  // sel d=B a=ONE b=B len=1
+      11'd416: word = 107'h23008e811f00000480000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
+      11'd417: word = 107'h2b0085580000000000000000000;  // iszero a=RES len=S
+      11'd418: word = 107'h306082193140000484000000000;  // sel d=T[21] a=ONE b=A24 len=1
+      11'd419: word = 107'h2b0090000000000000000000000;  // iszero a=T[20] len=S
+      11'd420: word = 107'h306082193140000488000000000;  // sel d=T[22] a=ONE b=A24 len=1
+      11'd421: word = 107'h2b009b700000000000000000000;  // iszero a=SD len=S
+      11'd422: word = 107'h306090812200000488000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
+      11'd423: word = 107'h2b6091000000000000000000000;  // iszero a=T[22] len=1
+      11'd424: word = 107'h306082190570000415c00000000;  // sel d=B a=ONE b=B len=1
+      11'd425: word = 107'h2b00ffd00000000000000000000;  // iszero a=X1 len=S
+      11'd426: word = 107'h306098a10570000415c00000000;  // sel d=B a=A24 b=B len=1
+      11'd427: word = 107'h300098a10ab000041c400000000;  // sel d=ACC0 a=A24 b=RES len=S
+      11'd428: word = 107'h2b6082b80000000000000000000;  // iszero a=B len=1
+      11'd429: word = 107'h0700000000000000000000001b0;  // jnf x25519_fault
+      11'd430: word = 107'h64000000000000041c400000000;  // store d=ACC0 kind=N
+      11'd431: word = 107'h650000000000000000000000000;  // end OK
+      11'd432: word = 107'h650000000000000000000380000;  // end FAULT
+      11'd433: word = 107'h400386010c00000434000000000;  // mm d=T[1] a=T[0] b=T[0]
+      11'd434: word = 107'h400386810d00000438000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd435: word = 107'h400387010e0000043c000000000;  // mm d=T[3] a=T[2] b=T[2]
+      11'd436: word = 107'h400387810c00000440000000000;  // mm d=T[4] a=T[3] b=T[0]
+      11'd437: word = 107'h400388010d00000444000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
+      11'd438: word = 107'h400387010d0000046c000000000;  // mm d=T[15] a=T[2] b=T[1]
+      11'd439: word = 107'h400388811100000448000000000;  // mm d=T[6] a=T[5] b=T[5]
+      11'd440: word = 107'h40038901100000044c000000000;  // mm d=T[7] a=T[6] b=T[4]
+      11'd441: word = 107'h40038981130000041c400000000;  // mm d=ACC0 a=T[7] b=T[7]
+      11'd442: word = 107'h080000000000000000000100800;  // ldc c1 imm 2
+      11'd443: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd444: word = 107'h400383891300000450000000000;  // mm d=T[8] a=ACC0 b=T[7]
+      11'd445: word = 107'h40038a011400000420800000000;  // mm d=ACC1 a=T[8] b=T[8]
+      11'd446: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd447: word = 107'h080000000000000000000200800;  // ldc c1 imm 4
+      11'd448: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd449: word = 107'h400383891400000454000000000;  // mm d=T[9] a=ACC0 b=T[8]
+      11'd450: word = 107'h40038a811500000420800000000;  // mm d=ACC1 a=T[9] b=T[9]
+      11'd451: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd452: word = 107'h080000000000000000000480800;  // ldc c1 imm 9
+      11'd453: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd454: word = 107'h400383891500000458000000000;  // mm d=T[10] a=ACC0 b=T[9]
+      11'd455: word = 107'h40038b011600000420800000000;  // mm d=ACC1 a=T[10] b=T[10]
+      11'd456: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd457: word = 107'h080000000000000000000200800;  // ldc c1 imm 4
+      11'd458: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd459: word = 107'h40038389140000045c000000000;  // mm d=T[11] a=ACC0 b=T[8]
+      11'd460: word = 107'h40038b811700000420800000000;  // mm d=ACC1 a=T[11] b=T[11]
+      11'd461: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd462: word = 107'h080000000000000000000c00800;  // ldc c1 imm 24
+      11'd463: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd464: word = 107'h400383891700000460000000000;  // mm d=T[12] a=ACC0 b=T[11]
+      11'd465: word = 107'h40038c011800000420800000000;  // mm d=ACC1 a=T[12] b=T[12]
+      11'd466: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd467: word = 107'h080000000000000000001880800;  // ldc c1 imm 49
+      11'd468: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd469: word = 107'h400383891800000464000000000;  // mm d=T[13] a=ACC0 b=T[12]
+      11'd470: word = 107'h40038c811900000420800000000;  // mm d=ACC1 a=T[13] b=T[13]
+      11'd471: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd472: word = 107'h080000000000000000000c00800;  // ldc c1 imm 24
+      11'd473: word = 107'h0200000000000000000000001dc;  // call x_square_pairs
+      11'd474: word = 107'h400383891700000468000000000;  // mm d=T[14] a=ACC0 b=T[11]
+      11'd475: word = 107'h030000000000000000000000000;  // ret
+      11'd476: word = 107'h400383890710000420800000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd477: word = 107'h40038411082000041c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd478: word = 107'h0900000000000000000000009dc;  // djnz c1 x_square_pairs
+      11'd479: word = 107'h030000000000000000000000000;  // ret
       default: word = '0;
     endcase
     return uc_instr_t'(word);

@@ -177,9 +177,15 @@ x25519_step:
         mmx     d=ACC2 a=SB b=ONE more=1
         mmx     d=RES a=T[18] b=ONE
 
+        ; The inversion and the result are checked by x Z2 = X2, or by x = 0
+        ; where Z2 is 0.
+        mm      d=T[16] a=RES b=ZP[0]
+        mmx     d=T[17] a=T[16] b=ONE more=1
+        mmx     d=T[19] a=SC b=ONE
+
         ; Fault unless both points are proper, (X, Z) not (0, 0), the
-        ; relation holds and the symbol was valid. Flags are kept as words to
-        ; avoid branching.
+        ; relation holds, the symbol was valid and the result matches. Flags
+        ; are kept as words to avoid branching.
         setw    d=A24 imm=0 len=S3
         iszero  a=SC len=S
         sel     d=B a=ONE b=A24 len=1
@@ -194,6 +200,15 @@ x25519_step:
         iszero  a=C len=1
         sel     d=B a=B b=ONE len=1
         iszero  a=K len=1
+        sel     d=B a=ONE b=B len=1
+        sub     d=T[20] a=T[17] b=T[19] len=S
+        iszero  a=RES len=S
+        sel     d=T[21] a=ONE b=A24 len=1
+        iszero  a=T[20] len=S
+        sel     d=T[22] a=ONE b=A24 len=1
+        iszero  a=SD len=S
+        sel     d=T[22] a=T[21] b=T[22] len=1
+        iszero  a=T[22] len=1
         sel     d=B a=ONE b=B len=1
 
         ; u = 0 gives zero without the check, because the sum formula then

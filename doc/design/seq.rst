@@ -306,7 +306,7 @@ Address   Label     Job
 131       expo_x    fixed-window exponentiation by the blinded exponent
 279       x25519    X25519 (``ucode/ipk_x25519.uc``), k then u, two SYS_RAND
                     words (t and the projective Z)
-421       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
+433       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
 ========  ========  ==========================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
@@ -379,7 +379,9 @@ result. The steps of the program are listed below.
    x-only relation is evaluated in four trains. The relation takes u·R afresh
    from the copy of u in region X1, so a fault in XU, which the ladder used,
    shows as a mismatch. Six MMX by 1 give the canonical values that the
-   checks and the result need.
+   checks and the result need. The canonical result x is multiplied by Z2 and
+   compared with X2 (or required to be 0 where Z2 is 0), which covers the
+   inversion and the last conversions.
 #. ISZERO and SEL fold the checks and the word in K into one word, so the
    only branch is the final JNF to FAULT. For u = 0 SEL forces the result to 0
    and clears the fault word.
@@ -411,15 +413,15 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
-X25519     4    0      3,769     174,797    181,681
+X25519     4    0      3,772     175,054    182,624
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 181,681
-cycles in the core testbench and 178,193 on the behavioral models, for every
-scalar, point and entropy word run, and the same 181,681 with the other
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 182,624
+cycles in the core testbench and 178,463 on the behavioral models, for every
+scalar, point and entropy word run, and the same 182,624 with the other
 thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
@@ -522,9 +524,9 @@ The cases are listed below.
        random scalars and u
    * - X25519 faults
      - a result word inverted early, in the middle and late in the ladder,
-       in u·R before the ladder and in the power chain of the Legendre
-       symbol, on curve and twist points (``tb_seq`` only), with FAULT and no
-       store required
+       in u·R before the ladder, in the power chain of the Legendre symbol,
+       in the inversion chain, in x·R and in the canonical result, on curve
+       and twist points (``tb_seq`` only), with FAULT and no store required
    * - X25519 alone
      - each thread running X25519 with the other idle (``tb_core`` only), with
        the count of the pair before required

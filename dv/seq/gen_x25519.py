@@ -219,9 +219,13 @@ def build(job_class, rng, long_run, core):
             pairs.append(alone)
 
     # A word of a ladder product inverted, early and late in the ladder, and
-    # before it in u x R (write 49) and in the power chain of the symbol
+    # before it in u x R (write 49) and in the power chain of the symbol.
+    # After the ladder, in the inversion chain, in x R (write 26235) and in
+    # the canonical result (write 26370).
     if not core:
         pairs.append(pair(job_class, rng, curve_u(rng), fault=(4000, 20000)))
         pairs.append(pair(job_class, rng, twist_u(rng), fault=(12001, 12001)))
         pairs.append(pair(job_class, rng, curve_u(rng), fault=(49, 300)))
+        pairs.append(pair(job_class, rng, curve_u(rng), fault=(25000, 26235)))
+        pairs.append(pair(job_class, rng, twist_u(rng), fault=(26370, 24500)))
     return pairs
