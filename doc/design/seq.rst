@@ -536,6 +536,13 @@ The cases are listed below.
        second register is still being written at the read, with both values
        of the bit within one pair
 
+The last ``make test-seq`` gave 480 checks passed in ``tb_seq``, 447 in
+``tb_core`` and 36 in each features run, none failed. The X25519 jobs of the
+generator's seeds 3 and 5 also passed in ``tb_seq``. Of the ``LONG=1`` set only
+the 1,000th call of the iterated X25519 vector was run since X25519 was added,
+in both benches. The core bench with its X25519 jobs also passed in a
+Verilator build, with an earlier version of the program.
+
 The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
 both benches also build with Verilator ``--binary --timing --assert``. The
 behavioral bench also passed once with every register of the sequencer
