@@ -1066,10 +1066,11 @@ The rules below complete the table.
   orders). The ladder runs over 320 scalar bits whatever k and t are. The
   second word, with bit 0 forced to 1, is the projective Z of the ladder's
   start point.
-* Before release the ladder outputs (X2 : Z2) = kP and (X3 : Z3) = (k+1)P of
-  the blinded scalar are checked against u. The job ends with FAULT and writes
-  nothing unless the Legendre symbol came out as 0, 1 or p - 1, neither output
-  is (0 : 0), and, modulo p and with A = 486662,
+* The ladder over the blinded scalar ends with (X2 : Z2) = kP and
+  (X3 : Z3) = (k+1)P, and these are checked against the reduced u before
+  release. The job ends with FAULT and writes nothing unless the Legendre
+  symbol came out as 0, 1 or p - 1, neither output is (0 : 0), and, modulo p
+  and with A = 486662,
 
   (u·Z2 - X2)^2·X3^2 + (u·X2 - Z2)^2·Z3^2
   - 2·((u·X2 + Z2)·(u·Z2 + X2) + 2A·u·X2·Z2)·X3·Z3 = 0.

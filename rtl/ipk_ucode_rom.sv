@@ -366,10 +366,10 @@ module ipk_ucode_rom
       11'd348: word = 107'h24309bb938c264a4ee400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
       11'd349: word = 107'h22309c893a200004f2000000000;  // add d=SS a=DA b=CB len=S3
       11'd350: word = 107'h24309c893a2264a4f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
-      11'd351: word = 107'h40039bb938c00004b1000004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd352: word = 107'h40039e413c800004b5000004000;  // mm d=XP[1] a=SS b=SS more=1
-      11'd353: word = 107'h40039ed13da00004db800004000;  // mm d=SD a=TT b=TT more=1
-      11'd354: word = 107'h400398a13b900004d5800000000;  // mm d=SC a=A24 b=EE
+      11'd351: word = 107'h40039ed13da00004db800004000;  // mm d=SD a=TT b=TT more=1
+      11'd352: word = 107'h400398a13b900004d5800000000;  // mm d=SC a=A24 b=EE
+      11'd353: word = 107'h40039bb938c00004b1000004000;  // mm d=XP[0] a=AA b=BB more=1
+      11'd354: word = 107'h40039e413c800004b5000000000;  // mm d=XP[1] a=SS b=SS
       11'd355: word = 107'h22309bb935600004cf400000000;  // add d=SA a=AA b=SC len=S3
       11'd356: word = 107'h2210ff79fef00007fbc00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd357: word = 107'h4003982936e00004be000004000;  // mm d=ZP[1] a=XU b=SD more=1

@@ -115,10 +115,10 @@ x25519_step:
         subadd  d=EE a=AA b=BB c=MP len=S3
         add     d=SS a=DA b=CB len=S3
         subadd  d=TT a=DA b=CB c=MP len=S3
-        mm      d=XP[0] a=AA b=BB more=1
-        mm      d=XP[1] a=SS b=SS more=1
         mm      d=SD a=TT b=TT more=1
         mm      d=SC a=A24 b=EE
+        mm      d=XP[0] a=AA b=BB more=1
+        mm      d=XP[1] a=SS b=SS
         add     d=SA a=AA b=SC len=S3
         add     d=X0 a=X0 b=X0 len=S1
         mm      d=ZP[1] a=XU b=SD more=1

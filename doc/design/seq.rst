@@ -371,9 +371,10 @@ result. The steps of the program are listed below.
    without its precondition A < C, because the blinded scalar is even and no
    modulus is added.
 #. The ladder runs 320 steps. Each step is four ALU operations on the pair,
-   a train of AA, BB, DA and CB, three ALU operations, a train of the doubled
-   X, the sum X, (DA-CB)^2 and a24·E, one ALU operation and a train of the
-   two Z values. An ADD of X0 to itself shifts out the next Gray bit as its
+   a train of AA, BB, DA and CB, three ALU operations, a train of (DA-CB)^2
+   and a24·E, a train of the doubled X and the sum X, one ALU operation and a
+   train of the two Z values. The X values go in a train of their own so that
+   the Z values, which the next step waits for, follow sooner. An ADD of X0 to itself shifts out the next Gray bit as its
    carry, and LDSWAP takes it as the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
    x-only relation is evaluated in four trains. The relation takes u·R afresh
@@ -413,15 +414,15 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
-X25519     4    0      3,772     175,054    182,624
+X25519     4    0      3,772     166,094    171,104
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 182,624
-cycles in the core testbench and 178,463 on the behavioral models, for every
-scalar, point and entropy word run, and the same 182,624 with the other
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 171,104
+cycles in the core testbench and 169,503 on the behavioral models, for every
+scalar, point and entropy word run, and the same 171,104 with the other
 thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
