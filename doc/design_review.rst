@@ -190,12 +190,15 @@ The findings of the review of the second version are listed below.
        of u^3 + A·u^2 + u decides, and the ladder runs over 320 bits. The
        start point gets a random projective Z. Before release the ladder
        outputs kP and (k+1)P must be proper points that satisfy the x-only
-       addition relation with u, otherwise the job ends with FAULT.
+       addition relation with u, the symbol must be 0, 1 or p-1 and the
+       result must satisfy x·Z2 = X2, otherwise the job ends with FAULT.
      - test-seq, ``tb_seq`` and ``tb_core``: RFC 7748 vectors, points on the
        curve and the twist with t = 2^64-1 and t = 0 giving the RFC result,
        u = 0, 1, p-1 and points of order 8, equal counts for different
-       scalars and entropy; ``tb_seq``: inverted array result words in the
-       ladder ending with FAULT and no store; test-alu: XCONST of both
+       scalars and entropy; ``tb_core``: the same count with the other
+       thread idle; ``tb_seq``: inverted array result words in the ladder,
+       in u·R, in the symbol's power chain, in the inversion and in the
+       result, each ending with FAULT and no store; test-alu: XCONST of both
        group orders
    * - 17
      - A job waiting for entropy inside its counts waits longer while the
