@@ -541,9 +541,9 @@ The last ``make test-seq`` gave 480 checks passed in ``tb_seq``, 447 in
 ``tb_core`` and 36 in each features run, none failed. The X25519 jobs of the
 generator's seeds 3 and 5 also passed in ``tb_seq``. Of the ``LONG=1`` set only
 the 1,000th call of the iterated X25519 vector was run since X25519 was added,
-in both benches. The core bench with its X25519 jobs also passed in a
-Verilator build. Of ``make formal-seq`` the tasks bmc and fixed passed with
-the X25519 program in the ROM, and the tasks stalls and abort were not run.
+in both benches. Both benches also passed their X25519 jobs in a Verilator
+build, and every task of ``make formal-seq`` passed with the X25519 program in
+the ROM.
 
 The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
 both benches also build with Verilator ``--binary --timing --assert``. The
