@@ -110,17 +110,25 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH
      - The job answers UNSUPPORTED after its descriptor checks.
    * - Slot preparation program
      - LOCK starts a preparation job that runs a stub program ending OK, so
        the slot becomes READY with its prepared-constants area zero. The job,
        its dispatch, the constants write service and the access rules are
        built.
+   * - X25519 in the reference model and the top-level tests
+     - The sequencer runs X25519, but the reference model still answers
+       UNSUPPORTED for it, so no top-level test checks an X25519 result or its
+       counts. The script ``top_unsupported`` still expects UNSUPPORTED for
+       its X25519 job and still passes, because it ends about 3,000 cycles
+       after its doorbell, long before an X25519 job can finish, so that
+       job's record is never checked.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
-   * - Verify-after-sign, curve checks and scalar blinding
+   * - Verify-after-sign, curve checks and scalar blinding of RSA_CRT and
+       the Weierstrass curves
      - Belong to the job types above.
 
 Weaknesses
@@ -164,6 +172,14 @@ The points below were found by reasoning or probes and have no failing test.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.
+   * - X25519 faults in the scalar path
+     - A fault that changes the clamped scalar, the blinding product t·h, its
+       Gray code or a swap bit gives a consistent ladder for another scalar,
+       which the x-only check cannot see. A wrong choice of h with a valid
+       symbol would do the same. Only a disturbed symbol is caught.
+   * - X25519 faults in the core testbench
+     - Only the behavioral array model can corrupt a result word, so the
+       forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

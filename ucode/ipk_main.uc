@@ -21,6 +21,7 @@ entry:
         jopc    0x06 modsub
         jopc    0x07 modred
         jopc    0x1F slot_prep_stub
+        jopc    0x13 x25519
         exec
         end     UNSUPPORTED
 
