@@ -23,11 +23,6 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
-   * - ``tb_cmpl: interrupt by timer after a partial acknowledgement``
-     - The timer restarts when a CQ_HEAD write leaves records unacknowledged,
-       so the interrupt comes late after a partial acknowledgement. The rule of
-       the specification needs the write time of every unacknowledged record,
-       up to 4,095 per queue, which the completion unit does not keep.
 
 Surviving mutants
 -----------------

@@ -133,9 +133,12 @@ module ipk_cmpl
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
-  logic         [     QUEUES-1:0][RING_SIZE_W-1:0]       unacked_r;
   logic         [     QUEUES-1:0][RING_SIZE_W-1:0]       unacked;
-  logic         [     QUEUES-1:0][    TIMER_W-1:0]       age_r;
+  logic         [     QUEUES-1:0]                        timer_run_r;
+  logic         [     QUEUES-1:0][    TIMER_W-1:0]       timer_r;
+  logic         [     QUEUES-1:0]                        head_hit;
+  logic         [     QUEUES-1:0]                        record_hit;
+  logic         [     QUEUES-1:0]                        left_unacked;
   logic         [     QUEUES-1:0]                        count_hit_r;
   logic         [     QUEUES-1:0]                        timer_hit_r;
 
@@ -425,25 +428,39 @@ module ipk_cmpl
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
-  // The age restarts at every CQ_HEAD write that leaves records behind, since
-  // the write times of later records are not kept. The interrupt can then come
-  // late but never early.
+  // A record written in the cycle of a CQ_HEAD write counts against the new
+  // head, so the tail it leaves decides whether the timer restarts or stops.
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      head_hit[q]     = i_cq_head_wr && (int'(i_cq_head_q) == q);
+      record_hit[q]   = retire_written && (int'(sel_q_r) == q);
+      left_unacked[q] = i_cq_head_val != (record_hit[q] ? tail_inc[q] : tail_r[q]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unacked_r   <= '0;
-      age_r       <= '0;
+      timer_run_r <= '0;
+      timer_r     <= '0;
       count_hit_r <= '0;
       timer_hit_r <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
-        unacked_r[q]   <= unacked[q];
-        count_hit_r[q] <= (i_irq_count[q] != '0) && (unacked_r[q] >= i_irq_count[q]);
-        timer_hit_r[q] <= (i_irq_timer[q] != '0) && (age_r[q] >= i_irq_timer[q]);
-        if (i_ring_reset[q] || (unacked_r[q] == '0)
-            || (i_cq_head_wr && (int'(i_cq_head_q) == q))) begin
-          age_r[q] <= '0;
-        end else if (age_r[q] != '1) begin
-          age_r[q] <= age_r[q] + 1'b1;
+        count_hit_r[q] <= (i_irq_count[q] != '0) && (unacked[q] >= i_irq_count[q]);
+        timer_hit_r[q] <= timer_run_r[q] && (i_irq_timer[q] != '0)
+                          && (timer_r[q] >= i_irq_timer[q]);
+
+        if (i_ring_reset[q]) begin
+          timer_run_r[q] <= 1'b0;
+          timer_r[q]     <= '0;
+        end else if (head_hit[q]) begin
+          timer_run_r[q] <= left_unacked[q];
+          timer_r[q]     <= '0;
+        end else if (record_hit[q] && !timer_run_r[q]) begin
+          timer_run_r[q] <= 1'b1;
+          timer_r[q]     <= '0;
+        end else if (timer_run_r[q] && (timer_r[q] != '1)) begin
+          timer_r[q] <= timer_r[q] + 1'b1;
         end
       end
     end
@@ -527,6 +544,12 @@ module ipk_cmpl
   a_reset_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_ring_reset != '0) |-> (i_ring_reset & o_q_inflight) == '0);
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_timer
+    a_timer_runs_with_records :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        timer_run_r[q] == (tail_r[q] != head_r[q]));
+  end
 
   a_head_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

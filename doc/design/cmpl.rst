@@ -91,10 +91,14 @@ Interrupts
 ==========
 
 ``o_irq[q]`` is the OR of a count condition and a timer condition. The count
-condition is unacknowledged records >= IRQ_COUNT with IRQ_COUNT not 0. The
-timer counts the cycles since the oldest unacknowledged record was written and
-saturates at 2^24 - 1. The timer condition is age >= IRQ_TIMER with IRQ_TIMER
-not 0. The latencies are listed below.
+condition is unacknowledged records >= IRQ_COUNT with IRQ_COUNT not 0. Each
+queue has one timer of 24 bits with a run flag (``timer_run_r``). A record
+written while none is unacknowledged starts it at 0. A CQ_HEAD write restarts
+it at 0 when records stay unacknowledged and stops it when none do, and a
+record written in the same cycle counts against the new head. The timer
+saturates at 2^24 - 1, and its condition is timer >= IRQ_TIMER with the timer
+running and IRQ_TIMER not 0. Both conditions are registered, so the line
+follows them one cycle later. The latencies are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -103,16 +107,19 @@ not 0. The latencies are listed below.
    * - From
      - To
    * - ``i_rec_done`` in cycle c making the count reach IRQ_COUNT
-     - ``o_irq[q]`` high from cycle c + 3
-   * - ``i_rec_done`` in cycle c of the oldest unacknowledged record
-     - ``o_irq[q]`` high from cycle c + IRQ_TIMER + 3
-   * - CQ_HEAD write in cycle h that clears both conditions
-     - ``o_irq[q]`` low from cycle h + 3
+     - ``o_irq[q]`` high from cycle c + 2
+   * - ``i_rec_done`` in cycle c with no record unacknowledged, or
+       ``i_cq_head_wr`` in cycle c leaving records unacknowledged
+     - ``o_irq[q]`` high from cycle c + IRQ_TIMER + 2, unless a later CQ_HEAD
+       write restarts or stops the timer
+   * - ``i_cq_head_wr`` in cycle h that clears both conditions
+     - ``o_irq[q]`` low from cycle h + 2
 
-The write times of the records behind the oldest one are not kept. A CQ_HEAD
-write that leaves records unacknowledged restarts the timer at 0, so after a
-partial acknowledgement the interrupt comes later than the specification's
-rule, never earlier.
+The run flag equals ``tail_r != head_r`` in every cycle, which an assertion
+checks. The count condition is taken from the ring pointers directly rather
+than from a registered count, so that both conditions have the same latency
+and the line does not drop for a cycle when a CQ_HEAD write restarts the timer
+while the count condition holds.
 
 Ports
 =====
@@ -202,7 +209,9 @@ ready and latency. Its reference model keeps every queue's reserved jobs in
 order and checks each record's address, ``sq_index``, status, result bytes,
 cycle counts, phase and reserved bits, ``o_room`` and ``o_q_inflight`` in every
 cycle, every queue error report, and the counters, pointers and phase at the
-end of each case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
+end of each case. It also runs the interrupt timer of every queue by the rule
+of the specification and compares each ``o_irq`` bit with it, one cycle later,
+in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -226,8 +235,16 @@ end of each case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
    * - interrupt by timer
      - one record, threshold 60, then acknowledgement
    * - interrupt by timer after a partial acknowledgement
-     - the second record becomes the oldest. This case fails because of the
-       timer restart described under Interrupts
+     - the second record does not restart the timer, the partial
+       acknowledgement does, and the line drops and rises one threshold after
+       it. The full acknowledgement stops the timer
+   * - acknowledgement racing a new record
+     - a CQ_HEAD write in the cycle a record lands, acknowledging the older
+       records, acknowledging nothing, and with a count threshold of two
+   * - interrupts of all queues under random traffic
+     - 2,000 jobs on all sixteen queues with random count and timer
+       thresholds and random partial acknowledgements. Every queue with a
+       threshold raises its line at least once
    * - random traffic
      - 3,000 jobs (20,000 with ``LONG=1``) over ring sizes 2 to 4096 with job
        and queue errors, failed record writes and recovery, then 1,000 jobs

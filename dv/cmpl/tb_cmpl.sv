@@ -10,7 +10,7 @@ module tb_cmpl;
   localparam int unsigned QUEUES = NUM_QUEUES;
   localparam int unsigned DEFAULT_SEED = 7;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
-  localparam int unsigned IRQ_LATENCY = 4;
+  localparam int unsigned IRQ_LATENCY = 1;
   localparam logic [AXI_AW-1:0] CQ_REGION = 64'hA5C0_0000_0000_0000;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +161,10 @@ module tb_cmpl;
   logic [1:0]  fail_resp     [QUEUES];
   qerr_t       expected_qerr [$];
   int unsigned record_cycle  [QUEUES]  [$];
+  bit          timer_run     [QUEUES];
+  int unsigned timer_value   [QUEUES];
+  int unsigned timer_start   [QUEUES];
+  logic [IRQ_LATENCY:0] irq_history[QUEUES];
 
   function automatic int unsigned unacked(input int q);
     return (m_tail[q] + m_size[q] - m_head[q]) % m_size[q];
@@ -178,6 +182,9 @@ module tb_cmpl;
     m_drop[q]  = 1'b0;
     m_sq[q]    = 0;
     record_cycle[q].delete();
+    timer_run[q]   = 1'b0;
+    timer_value[q] = 0;
+    irq_history[q][0] = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -348,6 +355,26 @@ module tb_cmpl;
         m_head[q] = cq_head_val;
       end
 
+      // Interrupt timer, one per queue
+      for (int q = 0; q < QUEUES; q++) begin
+        bit head_write;
+        bit record_write;
+        head_write   = cq_head_wr && (int'(cq_head_q) == q);
+        record_write = rec_done && (rec_resp == RESP_OKAY) && (rec_queue == q);
+        if (head_write) begin
+          timer_run[q]   = unacked(q) != 0;
+          timer_value[q] = 0;
+          timer_start[q] = cycle;
+        end else if (record_write && !timer_run[q]) begin
+          timer_run[q]   = 1'b1;
+          timer_value[q] = 0;
+          timer_start[q] = cycle;
+        end else if (timer_run[q]) begin
+          timer_value[q]++;
+        end
+        irq_history[q] = {irq_history[q][IRQ_LATENCY-1:0], model_irq(q)};
+      end
+
       // Queue errors
       if (qerr_valid) begin
         int found;
@@ -375,6 +402,32 @@ module tb_cmpl;
           check(room[q] == model_room(q), $sformatf("queue %0d room %0d, expected %0d", q,
                                                     room[q], model_room(q)));
           check(inflight[q] == (pending[q].size() > 0), $sformatf("queue %0d inflight", q));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt monitor
+  // ---------------------------------------------------------------------------
+  // The line follows the model exactly IRQ_LATENCY cycles later
+
+  function automatic bit model_irq(input int q);
+    bit by_count;
+    bit by_timer;
+    by_count = (irq_count[q] != 0) && (unacked(q) >= irq_count[q]);
+    by_timer = timer_run[q] && (irq_timer[q] != 0) && (timer_value[q] >= irq_timer[q]);
+    return by_count || by_timer;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (irq_history[q][IRQ_LATENCY] && !irq[q]) begin
+          check(1'b0, $sformatf("queue %0d interrupt missing", q));
+        end
+        if (!irq_history[q][IRQ_LATENCY] && irq[q]) begin
+          check(1'b0, $sformatf("queue %0d interrupt without cause", q));
         end
       end
     end
@@ -493,6 +546,7 @@ module tb_cmpl;
     for (int q = 0; q < QUEUES; q++) begin
       pending[q].delete();
       model_ring_reset(q);
+      irq_history[q] = '0;
       m_phase[q]   = 1'b0;
       m_alloc[q]   = 1'b0;
       m_jobs[q]    = 0;
@@ -595,15 +649,15 @@ module tb_cmpl;
       reserve(8, i % 2, 5, ST_OK);
       wait_idle(300);
     end
-    repeat (IRQ_LATENCY) @(negedge clk);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
     check(!irq[8], "count interrupt below the threshold");
     reserve(8, 0, 5, ST_OK);
     wait (record_cycle[8].size() == 3);
-    repeat (IRQ_LATENCY) @(negedge clk);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
     check(irq[8], "count interrupt at the threshold");
     check(irq == 16'h0100, "interrupt of another queue");
     ack(8, 1);
-    repeat (IRQ_LATENCY) @(negedge clk);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
     check(!irq[8], "count interrupt after the acknowledgement");
     ack(8, 3);
     irq_count[8] = 0;
@@ -611,57 +665,134 @@ module tb_cmpl;
     finish_case("interrupt by count", start_failures);
   endtask
 
-  // The timer follows the oldest unacknowledged record.
-  task automatic watch_timer(input int q, input int unsigned threshold, input string what);
-    int unsigned oldest;
-    int unsigned limit;
-    oldest = record_cycle[q][0];
-    while (cycle < oldest + threshold) begin
+  // The line must stay low until the model timer reaches its threshold and
+  // rise within the latency after.
+  task automatic watch_timer(input int q, input string what);
+    int unsigned due;
+    due = timer_start[q] + irq_timer[q];
+    while (cycle <= due) begin
       check(!irq[q], $sformatf("timer interrupt early (%s)", what));
       @(negedge clk);
     end
-    limit = oldest + threshold + IRQ_LATENCY;
-    while (!irq[q] && (cycle < limit)) @(negedge clk);
+    while (!irq[q] && (cycle <= due + IRQ_LATENCY + 1)) @(negedge clk);
     check(irq[q], $sformatf("timer interrupt missing (%s)", what));
+  endtask
+
+  // The record of the job on queue q lands at the next clock edge
+  task automatic wait_record_edge(input int q);
+    do @(negedge clk); while (!(rec_busy && (rec_queue == q) && (cycle >= rec_due)));
   endtask
 
   task automatic case_irq_timer();
     int unsigned start_failures;
+    int unsigned ack_cycle;
     start_failures = failures;
     setup_queue(9, 16);
     irq_timer[9] = 60;
     reserve(9, 0, 5, ST_OK);
     wait (record_cycle[9].size() == 1);
-    watch_timer(9, 60, "one record");
+    watch_timer(9, "one record");
     ack(9, m_tail[9]);
-    repeat (IRQ_LATENCY) @(negedge clk);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
     check(!irq[9], "timer interrupt after the acknowledgement");
     finish_case("interrupt by timer", start_failures);
 
-    // Partial acknowledgement: the second record becomes the oldest
+    // A partial acknowledgement restarts the timer, so the line drops and
+    // rises again one threshold after the CQ_HEAD write.
     start_failures = failures;
     reserve(9, 0, 5, ST_OK);
     wait (record_cycle[9].size() == 1);
     repeat (20) @(negedge clk);
     reserve(9, 1, 5, ST_OK);
     wait (record_cycle[9].size() == 2);
-    watch_timer(9, 60, "two records");
+    check(timer_start[9] < record_cycle[9][1], "second record restarted the timer");
+    watch_timer(9, "two records");
     ack(9, (m_head[9] + 1) % m_size[9]);
-    repeat (IRQ_LATENCY) @(negedge clk);
-    check(!irq[9] || (cycle >= record_cycle[9][0] + 60), "timer interrupt stays after ack");
-    watch_timer(9, 60, "second record after a partial acknowledgement");
+    ack_cycle = cycle;
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[9], "timer interrupt stays after a partial acknowledgement");
+    check(timer_run[9] && (timer_start[9] + 1 == ack_cycle), "timer restarted by CQ_HEAD");
+    watch_timer(9, "second record after a partial acknowledgement");
     ack(9, m_tail[9]);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[9] && !timer_run[9], "timer stopped by the full acknowledgement");
     irq_timer[9] = 0;
     check_counters();
     finish_case("interrupt by timer after a partial acknowledgement", start_failures);
   endtask
 
-  task automatic case_random(input int unsigned job_total);
+  // CQ_HEAD writes that meet a record write of the same queue in one cycle
+  task automatic case_irq_race();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(10, 8);
+    irq_timer[10] = 50;
+
+    // Full acknowledgement of the old record as the new one lands
+    reserve(10, 0, 5, ST_OK);
+    wait (record_cycle[10].size() == 1);
+    watch_timer(10, "first record");
+    reserve(10, 1, 20, ST_OK);
+    wait_record_edge(10);
+    cq_head_wr  = 1'b1;
+    cq_head_q   = queue_id_t'(10);
+    cq_head_val = ring_idx_t'(m_tail[10]);
+    @(posedge clk);
+    #1;
+    cq_head_wr = 1'b0;
+    check(unacked(10) == 1, "raced record counts as unacknowledged");
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[10], "timer restarted by the raced acknowledgement");
+    watch_timer(10, "record raced by an acknowledgement");
+
+    // A CQ_HEAD write that acknowledges nothing, with nothing waiting
+    ack(10, m_tail[10]);
+    reserve(10, 0, 10, ST_OK);
+    wait_record_edge(10);
+    cq_head_wr  = 1'b1;
+    cq_head_q   = queue_id_t'(10);
+    cq_head_val = ring_idx_t'(m_head[10]);
+    @(posedge clk);
+    #1;
+    cq_head_wr = 1'b0;
+    check(timer_run[10] && (unacked(10) == 1), "timer started by a record beside an empty write");
+    watch_timer(10, "record beside an empty acknowledgement");
+
+    // Count threshold reached by the raced record
+    irq_count[10] = 2;
+    reserve(10, 1, 10, ST_OK);
+    wait_record_edge(10);
+    cq_head_wr  = 1'b1;
+    cq_head_q   = queue_id_t'(10);
+    cq_head_val = ring_idx_t'(m_head[10]);
+    @(posedge clk);
+    #1;
+    cq_head_wr = 1'b0;
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(irq[10] && (unacked(10) == 2), "count interrupt from the raced record");
+    ack(10, m_tail[10]);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[10], "interrupt after the final acknowledgement");
+    irq_count[10] = 0;
+    irq_timer[10] = 0;
+    check_counters();
+    finish_case("acknowledgement racing a new record", start_failures);
+  endtask
+
+  task automatic case_random(input int unsigned job_total, input bit with_irq = 1'b0);
     int unsigned start_failures;
     int unsigned issued;
     int unsigned sizes[7] = '{2, 3, 4, 5, 8, 16, 4096};
+    logic [QUEUES-1:0] irq_seen;
     start_failures = failures;
     for (int q = 0; q < QUEUES; q++) setup_queue(q, sizes[rnd(7)]);
+    irq_seen = '0;
+    if (with_irq) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        irq_count[q] = RING_SIZE_W'((rnd(3) == 0) ? 0 : 1 + rnd(m_size[q] > 4 ? 4 : m_size[q] - 1));
+        irq_timer[q] = 24'((rnd(4) == 0) ? 0 : 1 + rnd(120));
+      end
+    end
     issued = 0;
     while (issued < job_total) begin
       int thread;
@@ -701,6 +832,7 @@ module tb_cmpl;
       @(posedge clk);
       #1;
       cq_head_wr = 1'b0;
+      irq_seen |= irq;
       for (int q = 0; q < QUEUES; q++) begin
         if (ring_reset[q]) begin
           ring_reset[q] = 1'b0;
@@ -725,7 +857,20 @@ module tb_cmpl;
     end
     wait_idle(5000);
     check_counters();
-    finish_case($sformatf("random traffic, %0d jobs", job_total), start_failures);
+    if (with_irq) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if ((irq_count[q] != 0) || (irq_timer[q] != 0)) begin
+          check(irq_seen[q], $sformatf("queue %0d never raised its interrupt", q));
+        end
+        ack(q, m_tail[q]);
+        irq_count[q] = '0;
+        irq_timer[q] = '0;
+      end
+      finish_case($sformatf("interrupts of all queues under random traffic, %0d jobs", job_total),
+                  start_failures);
+    end else begin
+      finish_case($sformatf("random traffic, %0d jobs", job_total), start_failures);
+    end
   endtask
 
   task automatic case_reset_in_traffic();
@@ -777,7 +922,9 @@ module tb_cmpl;
     case_phase();
     case_irq_count();
     case_irq_timer();
+    case_irq_race();
     case_random(long_run ? 20000 : 3000);
+    case_random(2000, 1'b1);
     rec_ready_pct   = 100;
     rec_latency_max = 1;
     case_random(1000);
