@@ -4,6 +4,7 @@ rtl/ipk_alu_pkg.sv
 rtl/ipk_mont_pkg.sv
 rtl/ipk_ucode_pkg.sv
 rtl/ipk_ram_sp.sv
+rtl/ipk_lite_sub.sv
 rtl/ipk_host_regs.sv
 rtl/ipk_rot_regs.sv
 rtl/ipk_wrr_arb.sv

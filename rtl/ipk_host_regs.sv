@@ -92,13 +92,8 @@ module ipk_host_regs
     logic [HOST_AW-1:0] global_offset;
   } host_addr_t;
 
-  // The two low address bits select a byte and are ignored.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic host_addr_t decode_addr(logic [HOST_AW-1:0] addr);
-    // verilator lint_on UNUSEDSIGNAL
+  function automatic host_addr_t decode_addr(logic [HOST_AW-1:0] word_addr);
     host_addr_t decoded;
-    logic [HOST_AW-1:0] word_addr;
-    word_addr             = {addr[HOST_AW-1:2], 2'b00};
     decoded.queue_page    = word_addr[HOST_AW-1];
     decoded.outside       = word_addr[HOST_AW-1] && word_addr[HOST_AW-2];
     decoded.queue_index   = word_addr[PAGE_AW+QUEUE_W-1:PAGE_AW];
@@ -107,62 +102,57 @@ module ipk_host_regs
     return decoded;
   endfunction
 
-  function automatic data_t strobe_mask(logic [STRB_W-1:0] strb);
-    data_t mask;
-    for (int b = 0; b < STRB_W; b++) begin
-      mask[8*b+:8] = {8{strb[b]}};
-    end
-    return mask;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Write channels
+  // AXI4-Lite channels
   // ---------------------------------------------------------------------------
-  logic                aw_held_r;
-  logic  [HOST_AW-1:0] aw_addr_r;
-  logic                w_held_r;
+  logic                write_go;
+  logic  [HOST_AW-1:0] write_addr;
   data_t               w_data_r;
   logic  [ STRB_W-1:0] w_strb_r;
-  logic                bvalid_r;
-  logic  [        1:0] bresp_r;
-  logic                aw_fire;
-  logic                w_fire;
-  logic                write_go;
+  data_t               wmask;
+  logic  [        1:0] wresp;
+  logic                settle_write;
+  logic                settle_done;
+  logic  [HOST_AW-1:0] read_addr;
+  data_t               rdata_nxt;
+  logic  [        1:0] rresp_nxt;
 
-  logic                settle_wait_r;
-
-  assign o_host_awready = i_rst_n && !aw_held_r && !bvalid_r && !settle_wait_r;
-  assign o_host_wready = i_rst_n && !w_held_r && !bvalid_r && !settle_wait_r;
-  assign o_host_bvalid = i_rst_n && bvalid_r;
-  assign o_host_bresp = bresp_r;
-
-  assign aw_fire = i_host_awvalid && o_host_awready;
-  assign w_fire = i_host_wvalid && o_host_wready;
-  assign write_go = aw_held_r && w_held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      aw_addr_r <= '0;
-      w_held_r  <= 1'b0;
-      w_data_r  <= '0;
-      w_strb_r  <= '0;
-    end else begin
-      if (aw_fire) begin
-        aw_held_r <= 1'b1;
-        aw_addr_r <= i_host_awaddr;
-      end else if (write_go) begin
-        aw_held_r <= 1'b0;
-      end
-      if (w_fire) begin
-        w_held_r <= 1'b1;
-        w_data_r <= i_host_wdata;
-        w_strb_r <= i_host_wstrb;
-      end else if (write_go) begin
-        w_held_r <= 1'b0;
-      end
-    end
-  end
+  ipk_lite_sub #(
+      .ADDR_W(HOST_AW)
+  ) u_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_awvalid   (i_host_awvalid),
+      .o_awready   (o_host_awready),
+      .i_awaddr    (i_host_awaddr),
+      .i_awprot    (i_host_awprot),
+      .i_wvalid    (i_host_wvalid),
+      .o_wready    (o_host_wready),
+      .i_wdata     (i_host_wdata),
+      .i_wstrb     (i_host_wstrb),
+      .o_bvalid    (o_host_bvalid),
+      .i_bready    (i_host_bready),
+      .o_bresp     (o_host_bresp),
+      .i_arvalid   (i_host_arvalid),
+      .o_arready   (o_host_arready),
+      .i_araddr    (i_host_araddr),
+      .i_arprot    (i_host_arprot),
+      .o_rvalid    (o_host_rvalid),
+      .i_rready    (i_host_rready),
+      .o_rdata     (o_host_rdata),
+      .o_rresp     (o_host_rresp),
+      .o_wr_valid  (write_go),
+      .o_wr_addr   (write_addr),
+      .o_wr_data   (w_data_r),
+      .o_wr_strb   (w_strb_r),
+      .o_wr_mask   (wmask),
+      .i_wr_resp   (wresp),
+      .i_wr_hold   (settle_write),
+      .i_wr_release(settle_done),
+      .o_rd_addr   (read_addr),
+      .i_rd_data   (rdata_nxt),
+      .i_rd_resp   (rresp_nxt)
+  );
 
   // ---------------------------------------------------------------------------
   // Register storage
@@ -193,13 +183,11 @@ module ipk_host_regs
   // ---------------------------------------------------------------------------
   host_addr_t       waddr;
   queue_id_t        wq;
-  data_t            wmask;
   data_t            old_value;
   data_t            new_value;
   logic             full_strobe;
   logic             queue_disabled;
   logic       [1:0] decode_resp;
-  logic       [1:0] wresp;
 
   typedef enum logic [4:0] {
     WR_NONE,
@@ -220,9 +208,8 @@ module ipk_host_regs
 
   write_target_e wtarget;
 
-  assign waddr          = decode_addr(aw_addr_r);
+  assign waddr          = decode_addr(write_addr);
   assign wq             = waddr.queue_index;
-  assign wmask          = strobe_mask(w_strb_r);
   assign new_value      = (old_value & ~wmask) | (w_data_r & wmask);
   assign full_strobe    = &w_strb_r;
   assign queue_disabled = (i_q_state[wq] == QS_DISABLED);
@@ -379,9 +366,7 @@ module ipk_host_regs
   localparam int unsigned SETTLE_CYCLES = 6;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  logic                     settle_write;
   logic      [SETTLE_W-1:0] settle_r;
-  logic      [         1:0] settle_resp_r;
   logic                     enable_wr_r;
   logic                     enable_val_r;
   logic                     sq_tail_wr_r;
@@ -391,17 +376,13 @@ module ipk_host_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bvalid_r      <= 1'b0;
-      bresp_r       <= RESP_OKAY;
-      settle_wait_r <= 1'b0;
-      settle_r      <= '0;
-      settle_resp_r <= RESP_OKAY;
-      enable_wr_r   <= 1'b0;
-      enable_val_r  <= 1'b0;
-      sq_tail_wr_r  <= 1'b0;
-      cq_head_wr_r  <= 1'b0;
-      pulse_q_r     <= '0;
-      pulse_val_r   <= '0;
+      settle_r     <= '0;
+      enable_wr_r  <= 1'b0;
+      enable_val_r <= 1'b0;
+      sq_tail_wr_r <= 1'b0;
+      cq_head_wr_r <= 1'b0;
+      pulse_q_r    <= '0;
+      pulse_val_r  <= '0;
     end else begin
       enable_wr_r  <= write_apply && (wtarget == WR_CTRL);
       sq_tail_wr_r <= write_apply && (wtarget == WR_SQ_TAIL);
@@ -412,26 +393,14 @@ module ipk_host_regs
         enable_val_r <= w_data_r[QUEUE_CTRL_ENABLE_BIT];
       end
       if (write_go && settle_write) begin
-        settle_wait_r <= 1'b1;
-        settle_r      <= SETTLE_W'(SETTLE_CYCLES);
-        settle_resp_r <= wresp;
-      end else if (settle_wait_r) begin
+        settle_r <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (settle_r != '0) begin
         settle_r <= settle_r - 1'b1;
-        if (settle_r == SETTLE_W'(1)) begin
-          settle_wait_r <= 1'b0;
-          bvalid_r      <= 1'b1;
-          bresp_r       <= settle_resp_r;
-        end
-      end
-      if (write_go && !settle_write) begin
-        bvalid_r <= 1'b1;
-        bresp_r  <= wresp;
-      end else if (bvalid_r && i_host_bready) begin
-        bvalid_r <= 1'b0;
       end
     end
   end
 
+  assign settle_done  = (settle_r == SETTLE_W'(1));
   assign settle_write = (wtarget == WR_CTRL) || (wtarget == WR_SQ_TAIL) || (wtarget == WR_CQ_HEAD);
 
   assign o_enable_wr   = i_rst_n && enable_wr_r;
@@ -445,27 +414,12 @@ module ipk_host_regs
   assign o_cq_head_val = pulse_val_r;
 
   // ---------------------------------------------------------------------------
-  // Read channel
+  // Read decode
   // ---------------------------------------------------------------------------
-  logic                ar_held_r;
-  logic  [HOST_AW-1:0] ar_addr_r;
-  logic                rvalid_r;
-  data_t               rdata_r;
-  logic  [        1:0] rresp_r;
-  logic                ar_fire;
+  host_addr_t raddr;
+  queue_id_t  rq;
 
-  assign o_host_arready = i_rst_n && !ar_held_r && !rvalid_r;
-  assign o_host_rvalid  = i_rst_n && rvalid_r;
-  assign o_host_rdata   = rdata_r;
-  assign o_host_rresp   = rresp_r;
-  assign ar_fire        = i_host_arvalid && o_host_arready;
-
-  host_addr_t       raddr;
-  queue_id_t        rq;
-  data_t            rdata_nxt;
-  logic       [1:0] rresp_nxt;
-
-  assign raddr = decode_addr(ar_addr_r);
+  assign raddr = decode_addr(read_addr);
   assign rq    = raddr.queue_index;
 
   always_comb begin
@@ -526,64 +480,12 @@ module ipk_host_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_held_r <= 1'b0;
-      ar_addr_r <= '0;
-      rvalid_r  <= 1'b0;
-      rdata_r   <= '0;
-      rresp_r   <= RESP_OKAY;
-    end else begin
-      if (ar_fire) begin
-        ar_held_r <= 1'b1;
-        ar_addr_r <= i_host_araddr;
-      end else if (ar_held_r) begin
-        ar_held_r <= 1'b0;
-      end
-      if (ar_held_r) begin
-        rvalid_r <= 1'b1;
-        rdata_r  <= rdata_nxt;
-        rresp_r  <= rresp_nxt;
-      end else if (i_host_rready) begin
-        rvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Protection bits carry no meaning for this port.
-  logic unused_prot;
-  assign unused_prot = ^{i_host_awprot, i_host_arprot};
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_idle_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |->
-      !(o_host_awready || o_host_wready || o_host_arready || o_host_bvalid ||
-        o_host_rvalid || o_enable_wr || o_sq_tail_wr || o_cq_head_wr));
-
-  a_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_host_bvalid && !i_host_bready |=> o_host_bvalid && $stable(
-      o_host_bresp
-  ));
-
-  a_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_host_rvalid && !i_host_rready |=>
-      o_host_rvalid && $stable(
-      o_host_rdata
-  ) && $stable(
-      o_host_rresp
-  ));
-
-  a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_host_bvalid |-> !o_host_awready && !o_host_wready);
-
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_rvalid |-> !o_host_arready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_enable_wr || o_sq_tail_wr || o_cq_head_wr));
 
   a_one_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -58,21 +58,6 @@ module ipk_rot_regs
 
   typedef logic [LITE_DW-1:0] data_t;
 
-  // The two low address bits select a byte and are ignored.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [ROT_AW-1:0] word_address(logic [ROT_AW-1:0] addr);
-    // verilator lint_on UNUSEDSIGNAL
-    return {addr[ROT_AW-1:2], 2'b00};
-  endfunction
-
-  function automatic data_t strobe_mask(logic [STRB_W-1:0] strb);
-    data_t mask;
-    for (int b = 0; b < STRB_W; b++) begin
-      mask[8*b+:8] = {8{strb[b]}};
-    end
-    return mask;
-  endfunction
-
   // Queue owner tags occupy 0x040 to 0x07C
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic is_owner_addr(logic [ROT_AW-1:0] addr);
@@ -81,54 +66,59 @@ module ipk_rot_regs
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Write channels
+  // AXI4-Lite channels
   // ---------------------------------------------------------------------------
-  logic               aw_held_r;
-  logic  [ROT_AW-1:0] aw_addr_r;
-  logic               w_held_r;
+  logic               write_go;
+  logic  [ROT_AW-1:0] waddr;
   data_t              w_data_r;
   logic  [STRB_W-1:0] w_strb_r;
-  logic               bvalid_r;
-  logic  [       1:0] bresp_r;
+  data_t              wmask;
+  logic  [       1:0] wresp;
+  logic               word_write;
   logic               ks_wr_valid_r;
-  logic               aw_fire;
-  logic               w_fire;
-  logic               write_go;
   logic               ks_wr_done;
+  logic  [ROT_AW-1:0] raddr;
+  data_t              rdata_nxt;
+  logic  [       1:0] rresp_nxt;
 
-  assign o_rot_awready = i_rst_n && !aw_held_r && !bvalid_r && !ks_wr_valid_r;
-  assign o_rot_wready  = i_rst_n && !w_held_r && !bvalid_r && !ks_wr_valid_r;
-  assign o_rot_bvalid  = i_rst_n && bvalid_r;
-  assign o_rot_bresp   = bresp_r;
+  ipk_lite_sub #(
+      .ADDR_W(ROT_AW)
+  ) u_port (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_awvalid   (i_rot_awvalid),
+      .o_awready   (o_rot_awready),
+      .i_awaddr    (i_rot_awaddr),
+      .i_awprot    (i_rot_awprot),
+      .i_wvalid    (i_rot_wvalid),
+      .o_wready    (o_rot_wready),
+      .i_wdata     (i_rot_wdata),
+      .i_wstrb     (i_rot_wstrb),
+      .o_bvalid    (o_rot_bvalid),
+      .i_bready    (i_rot_bready),
+      .o_bresp     (o_rot_bresp),
+      .i_arvalid   (i_rot_arvalid),
+      .o_arready   (o_rot_arready),
+      .i_araddr    (i_rot_araddr),
+      .i_arprot    (i_rot_arprot),
+      .o_rvalid    (o_rot_rvalid),
+      .i_rready    (i_rot_rready),
+      .o_rdata     (o_rot_rdata),
+      .o_rresp     (o_rot_rresp),
+      .o_wr_valid  (write_go),
+      .o_wr_addr   (waddr),
+      .o_wr_data   (w_data_r),
+      .o_wr_strb   (w_strb_r),
+      .o_wr_mask   (wmask),
+      .i_wr_resp   (wresp),
+      .i_wr_hold   (word_write),
+      .i_wr_release(ks_wr_done),
+      .o_rd_addr   (raddr),
+      .i_rd_data   (rdata_nxt),
+      .i_rd_resp   (rresp_nxt)
+  );
 
-  assign aw_fire       = i_rot_awvalid && o_rot_awready;
-  assign w_fire        = i_rot_wvalid && o_rot_wready;
-  assign write_go      = aw_held_r && w_held_r;
-  assign ks_wr_done    = ks_wr_valid_r && i_ks_wr_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      aw_addr_r <= '0;
-      w_held_r  <= 1'b0;
-      w_data_r  <= '0;
-      w_strb_r  <= '0;
-    end else begin
-      if (aw_fire) begin
-        aw_held_r <= 1'b1;
-        aw_addr_r <= i_rot_awaddr;
-      end else if (write_go) begin
-        aw_held_r <= 1'b0;
-      end
-      if (w_fire) begin
-        w_held_r <= 1'b1;
-        w_data_r <= i_rot_wdata;
-        w_strb_r <= i_rot_wstrb;
-      end else if (write_go) begin
-        w_held_r <= 1'b0;
-      end
-    end
-  end
+  assign ks_wr_done = ks_wr_valid_r && i_ks_wr_ready;
 
   // ---------------------------------------------------------------------------
   // Register storage
@@ -163,22 +153,17 @@ module ipk_rot_regs
     WR_QUEUE_OWNER
   } write_target_e;
 
-  write_target_e              wtarget;
-  logic          [ROT_AW-1:0] waddr;
-  queue_id_t                  wq;
-  data_t                      wmask;
-  data_t                      old_value;
-  data_t                      new_value;
-  data_t                      type_value;
-  logic                       full_strobe;
-  logic                       loading;
-  logic          [       1:0] wresp;
-  key_cmd_e                   command;
-  logic                       command_forward;
+  write_target_e wtarget;
+  queue_id_t     wq;
+  data_t         old_value;
+  data_t         new_value;
+  data_t         type_value;
+  logic          full_strobe;
+  logic          loading;
+  key_cmd_e      command;
+  logic          command_forward;
 
-  assign waddr       = word_address(aw_addr_r);
   assign wq          = waddr[QUEUE_W+1:2];
-  assign wmask       = strobe_mask(w_strb_r);
   assign new_value   = (old_value & ~wmask) | (w_data_r & wmask);
   assign full_strobe = &w_strb_r;
   assign loading     = (sel_state == SS_LOADING);
@@ -268,6 +253,7 @@ module ipk_rot_regs
   logic zeroize_apply;
 
   assign write_apply   = write_go && (wresp == RESP_OKAY);
+  assign word_write    = write_apply && (wtarget == WR_DATA_HI);
   assign zeroize_apply = write_apply && (wtarget == WR_CMD) && (command == KCMD_ZEROIZE);
 
   // ---------------------------------------------------------------------------
@@ -340,7 +326,7 @@ module ipk_rot_regs
       ks_wr_addr_r  <= '0;
       ks_wr_data_r  <= '0;
     end else begin
-      if (write_apply && (wtarget == WR_DATA_HI)) begin
+      if (word_write) begin
         ks_wr_valid_r <= 1'b1;
         ks_wr_slot_r  <= slot_sel_r;
         ks_wr_addr_r  <= slot_addr_r[slot_sel_r];
@@ -358,46 +344,11 @@ module ipk_rot_regs
   assign o_ks_wr_data  = ks_wr_data_r;
 
   // ---------------------------------------------------------------------------
-  // Write response
+  // Read decode
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-      bresp_r  <= RESP_OKAY;
-    end else begin
-      if (write_go && !(write_apply && (wtarget == WR_DATA_HI))) begin
-        bvalid_r <= 1'b1;
-        bresp_r  <= wresp;
-      end else if (ks_wr_done) begin
-        bvalid_r <= 1'b1;
-        bresp_r  <= RESP_OKAY;
-      end else if (i_rot_bready) begin
-        bvalid_r <= 1'b0;
-      end
-    end
-  end
+  queue_id_t rq;
 
-  // ---------------------------------------------------------------------------
-  // Read channel
-  // ---------------------------------------------------------------------------
-  logic                   ar_held_r;
-  logic      [ROT_AW-1:0] ar_addr_r;
-  logic                   rvalid_r;
-  data_t                  rdata_r;
-  logic      [       1:0] rresp_r;
-  logic                   ar_fire;
-  logic      [ROT_AW-1:0] raddr;
-  queue_id_t              rq;
-  data_t                  rdata_nxt;
-  logic      [       1:0] rresp_nxt;
-
-  assign o_rot_arready = i_rst_n && !ar_held_r && !rvalid_r;
-  assign o_rot_rvalid  = i_rst_n && rvalid_r;
-  assign o_rot_rdata   = rdata_r;
-  assign o_rot_rresp   = rresp_r;
-  assign ar_fire       = i_rot_arvalid && o_rot_arready;
-  assign raddr         = word_address(ar_addr_r);
-  assign rq            = raddr[QUEUE_W+1:2];
+  assign rq = raddr[QUEUE_W+1:2];
 
   always_comb begin
     rdata_nxt = '0;
@@ -426,57 +377,12 @@ module ipk_rot_regs
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_held_r <= 1'b0;
-      ar_addr_r <= '0;
-      rvalid_r  <= 1'b0;
-      rdata_r   <= '0;
-      rresp_r   <= RESP_OKAY;
-    end else begin
-      if (ar_fire) begin
-        ar_held_r <= 1'b1;
-        ar_addr_r <= i_rot_araddr;
-      end else if (ar_held_r) begin
-        ar_held_r <= 1'b0;
-      end
-      if (ar_held_r) begin
-        rvalid_r <= 1'b1;
-        rdata_r  <= rdata_nxt;
-        rresp_r  <= rresp_nxt;
-      end else if (i_rot_rready) begin
-        rvalid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Protection bits carry no meaning for this port.
-  logic unused_prot;
-  assign unused_prot = ^{i_rot_awprot, i_rot_arprot};
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_idle_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |->
-      !(o_rot_awready || o_rot_wready || o_rot_arready || o_rot_bvalid || o_rot_rvalid ||
-        o_ks_cmd_valid || o_ks_wr_valid || o_tag_wr));
-
-  a_b_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rot_bvalid && !i_rot_bready |=> o_rot_bvalid && $stable(
-      o_rot_bresp
-  ));
-
-  a_r_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rot_rvalid && !i_rot_rready |=>
-      o_rot_rvalid && $stable(
-      o_rot_rdata
-  ) && $stable(
-      o_rot_rresp
-  ));
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_ks_cmd_valid || o_ks_wr_valid || o_tag_wr));
 
   a_ks_wr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
