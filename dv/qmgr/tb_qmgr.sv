@@ -461,7 +461,8 @@ module tb_qmgr;
           m_state[q]      = QS_DRAINING;
         end
       end
-      if (tag_wr) begin
+      if (tag_wr && (m_state[int'(tag_q)] == QS_DISABLED) && (outstanding[int'(tag_q)].size() == 0))
+      begin
         int q;
         q = int'(tag_q);
         m_sq_head[q] = 0;
@@ -1013,6 +1014,68 @@ module tb_qmgr;
     finish_case("owner tag latched at grant", start_failures);
   endtask
 
+  task automatic tag_write(input int q, input owner_tag_t tag);
+    @(negedge clk);
+    owner_tag[q] = tag;
+    tag_wr       = 1'b1;
+    tag_q        = queue_id_t'(q);
+    @(negedge clk);
+    tag_wr = 1'b0;
+  endtask
+
+  // The port accepts a tag write only while o_q_idle is high, so the flag must
+  // stay low from enable until the last job of the queue has its record.
+  task automatic case_owner_tag_busy();
+    int unsigned start_failures;
+    start_failures = failures;
+    foreach (m_grants[q]) m_grants[q] = 0;
+    tag_write(9, 16'h0A0A);
+    configure(9, 16, 16, 1);
+    post(9, 5);
+    repeat (4) @(negedge clk);
+    check(!q_idle[9] && q_state[9] == QS_ACTIVE, "ACTIVE queue is not idle");
+
+    // Draining with a job in flight, then waiting for its record
+    dur_script[9].push_back(400);
+    thread_on = '{1'b1, 1'b0};
+    while (m_grants[9] < 1) @(negedge clk);
+    thread_on = '{1'b0, 1'b0};
+    write_enable(9, 1'b0);
+    while (q_state[9] != QS_DISABLED) begin
+      check(!q_idle[9], "queue idle while DRAINING");
+      check(!(q_idle[9] && outstanding[9].size() != 0), "queue idle with a job in flight");
+      @(negedge clk);
+    end
+    check(outstanding[9].size() == 0 && m_records[9] > 0, "DISABLED only after the last record");
+
+    // Idle: the write resets both rings as an enable does
+    check(q_idle[9], "disabled queue is idle");
+    tag_write(9, 16'h0C0C);
+    repeat (2) @(negedge clk);
+    check(sq_head[9] == 0 && sq_tail[9] == 0 && q_state[9] == QS_DISABLED,
+          "tag write while idle reset the SQ pointers");
+
+    // Tag write and enable in one cycle, then a job carries the new tag
+    @(negedge clk);
+    owner_tag[9] = 16'h0D0D;
+    tag_wr       = 1'b1;
+    tag_q        = queue_id_t'(9);
+    enable_wr    = 1'b1;
+    enable_q     = queue_id_t'(9);
+    enable_val   = 1'b1;
+    @(negedge clk);
+    tag_wr    = 1'b0;
+    enable_wr = 1'b0;
+    check(q_state[9] == QS_ACTIVE, "enable beside a tag write");
+    post(9, 1);
+    thread_on = '{1'b1, 1'b1};
+    wait_cond_queue_idle(9, 2000);
+    thread_on = '{1'b0, 1'b0};
+    auto_ack[9] = 1'b0;
+    shutdown(9);
+    finish_case("owner tag write only while idle, and beside an enable", start_failures);
+  endtask
+
   task automatic case_sweep();
     int unsigned start_failures;
     start_failures = failures;
@@ -1205,6 +1268,7 @@ module tb_qmgr;
     case_full_cq();
     case_entries_busy();
     case_owner_tag();
+    case_owner_tag_busy();
     case_sweep();
     case_failed_record();
     case_random_queues(long_run ? 20000 : 3000);
