@@ -10,6 +10,7 @@ rtl/ipk_rot_regs.sv
 rtl/ipk_wrr_arb.sv
 rtl/ipk_qmgr.sv
 rtl/ipk_cmpl.sv
+rtl/ipk_dma_burst.sv
 rtl/ipk_dma_rd_ctx.sv
 rtl/ipk_dma_rd.sv
 rtl/ipk_dma_wr.sv

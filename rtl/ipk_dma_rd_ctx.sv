@@ -50,7 +50,6 @@ module ipk_dma_rd_ctx
   localparam int unsigned QBYTES = 32;
   localparam int unsigned QCNT_W = 6;
   localparam int unsigned NWORDS_W = 7;
-  localparam int unsigned PAGE_BEATS = 256;
 
   // ---------------------------------------------------------------------------
   // State
@@ -148,38 +147,28 @@ module ipk_dma_rd_ctx
   // ---------------------------------------------------------------------------
   // Burst sizing
   // ---------------------------------------------------------------------------
-  // A burst stops at 16 beats, at the end of the string and at a 4 KB page.
   logic [ BADDR_W-1:0] iss_baddr;
   logic [NBEATS_W-1:0] iss_rem;
-  logic [         8:0] to_page;
-  logic [ BADDR_W-9:0] page_next;
   logic [ BADDR_W-1:0] next_baddr;
   logic [ BURST_W-1:0] burst_beats;
   logic                iss_last;
 
   assign iss_baddr = ent_baddr_r[iss_ptr_r];
   assign iss_rem   = ent_rem_r[iss_ptr_r];
-  assign to_page   = 9'(PAGE_BEATS) - {1'b0, iss_baddr[7:0]};
 
-  always_comb begin
-    burst_beats = BURST_W'(AXI_MAX_BEATS);
-    if (iss_rem < NBEATS_W'(AXI_MAX_BEATS)) begin
-      burst_beats = BURST_W'(iss_rem);
-    end
-    if (to_page < 9'(burst_beats)) begin
-      burst_beats = BURST_W'(to_page);
-    end
-  end
+  ipk_dma_burst #(
+      .BADDR_W (BADDR_W),
+      .NBEATS_W(NBEATS_W),
+      .BURST_W (BURST_W)
+  ) u_burst (
+      .i_baddr     (iss_baddr),
+      .i_rem       (iss_rem),
+      .o_beats     (burst_beats),
+      .o_next_baddr(next_baddr),
+      .o_last      (iss_last)
+  );
 
-  // Only the beat within the page needs the burst length, so the page number
-  // is incremented in parallel and picked when the burst ends the page.
-  assign page_next = iss_baddr[BADDR_W-1:8] + (BADDR_W - 8)'(1);
-  assign next_baddr = {
-    (to_page == 9'(burst_beats)) ? page_next : iss_baddr[BADDR_W-1:8],
-    iss_baddr[7:0] + 8'(burst_beats)
-  };
 
-  assign iss_last = (iss_rem == NBEATS_W'(burst_beats));
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
                        !ent_err_r[iss_ptr_r] && !reg_busy_r[alloc_ptr_r];
   assign o_ar_region = alloc_ptr_r;

@@ -66,7 +66,6 @@ module ipk_dma_wr
   localparam int unsigned QBYTES = 32;
   localparam int unsigned QCNT_W = 6;
   localparam int unsigned NWORDS_W = 7;
-  localparam int unsigned PAGE_BEATS = 256;
   localparam logic [AXI_IDW-1:0] REC_ID = AXI_IDW'(NUM_THREADS);
 
   // Write ID of each client: threads use their own number, records the next
@@ -200,10 +199,9 @@ module ipk_dma_wr
   // ---------------------------------------------------------------------------
   // Burst sizing
   // ---------------------------------------------------------------------------
-  logic [        8:0] to_page;
-  logic [BADDR_W-9:0] page_next;
   logic [BADDR_W-1:0] next_baddr;
   logic [BURST_W-1:0] burst_beats;
+  logic               unused_burst_last;
   logic [CLIENTS-1:0] eng_sel;
   logic [CLIENTS-1:0] b_sel;
   logic               eng_rec;
@@ -219,25 +217,18 @@ module ipk_dma_wr
     end
   end
 
-  assign to_page = 9'(PAGE_BEATS) - {1'b0, eng_baddr_r[7:0]};
-
-  always_comb begin
-    burst_beats = BURST_W'(AXI_MAX_BEATS);
-    if (eng_rem_r < NBEATS_W'(AXI_MAX_BEATS)) begin
-      burst_beats = BURST_W'(eng_rem_r);
-    end
-    if (to_page < 9'(burst_beats)) begin
-      burst_beats = BURST_W'(to_page);
-    end
-  end
-
-  // Only the beat within the page needs the burst length, so the page number
-  // is incremented in parallel and picked when the burst ends the page.
-  assign page_next = eng_baddr_r[BADDR_W-1:8] + (BADDR_W - 8)'(1);
-  assign next_baddr = {
-    (to_page == 9'(burst_beats)) ? page_next : eng_baddr_r[BADDR_W-1:8],
-    eng_baddr_r[7:0] + 8'(burst_beats)
-  };
+  // The engine ends a command on its remaining beat count, not on o_last
+  ipk_dma_burst #(
+      .BADDR_W (BADDR_W),
+      .NBEATS_W(NBEATS_W),
+      .BURST_W (BURST_W)
+  ) u_burst (
+      .i_baddr     (eng_baddr_r),
+      .i_rem       (eng_rem_r),
+      .o_beats     (burst_beats),
+      .o_next_baddr(next_baddr),
+      .o_last      (unused_burst_last)
+  );
 
   assign eng_rec = (eng_client_r == CLIENT_W'(CL_REC));
   assign eng_err = |(err_r & eng_sel);
