@@ -135,7 +135,9 @@ The findings of the review of the plan are listed below.
        in flight, reset the ring pointers, and each job latches its tag at
        fetch.
      - test-regs (owner-tag writes refused while the queue is not idle);
-       test-qmgr (owner tag latched at grant); test-top script top_owner_tag
+       test-qmgr (owner tag latched at grant; owner tag write only while
+       idle, and beside an enable); formal-qmgr (a ring reset never meets a
+       held job); test-top script top_owner_tag
    * - 12
      - A parity error found while the result streams out leaves the first
        burst in host memory.
@@ -173,15 +175,20 @@ The findings of the review of the second version are listed below.
      - Two completion-buffer entries are reserved for each queue, and
        eligibility depends only on the queue's own entries.
      - test-qmgr (queue with both entries busy does not block others; full
-       completion ring stalls only its own queue); test-top script
-       top_cq_full
+       completion ring stalls only its own queue); test-cmpl (room of every
+       queue checked against the model in every cycle of the random cases);
+       formal-qmgr (at most two reservations per queue, each retired once);
+       test-top script top_cq_full
    * - 15
      - The ring pointers after error recovery are undefined, so software and
        the engine disagree on where the next descriptor and record lie.
      - medium
      - Enabling a queue sets both rings' pointers to 0 and the phase to 1.
        Software clears its completion ring and reposts unfinished jobs first.
-     - test-top script top_queue_enable
+     - test-top script top_queue_enable; test-cmpl (failed record write
+       with a later record waiting, recovered by a ring reset; the interrupt
+       timer stops at a ring reset); test-qmgr (SQ and CQ pointers checked
+       after every enable and owner-tag write in every case)
    * - 16
      - X25519 has no scalar blinding and no check of its result.
      - high

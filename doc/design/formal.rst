@@ -71,6 +71,21 @@ In the fixed and stalls tasks the job must also end before cycle 2,450 and
 2,650, so the depth covers the whole job including SYS_END. In the abort task
 the idle acknowledge must come before cycle 1,000.
 
+Queue Manager Ordering
+======================
+
+The harness ``ipk_qmgr_formal`` connects ``ipk_qmgr`` and ``ipk_cmpl`` with two
+queues (``QUEUES = 2``). Every submission and completion ring is 2 to 4 entries
+long, and the weights are 1 to 3. The sizes and weights are free, and they
+change only while both queues are idle. The threads, the register writes and
+the record channel are otherwise unconstrained apart from the port rules: ring
+indices below the ring size, owner-tag writes only to an idle queue, and one
+record in flight. The harness keeps each queue's reserved ring indices in
+order, so the proof shows that no job is lost, duplicated or completed out of
+order, and that a DISABLED queue, which alone takes a ring reset, holds no
+job. The properties and their lemmas are listed in the queue manager's own
+document.
+
 Results
 =======
 
@@ -131,9 +146,17 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - 26 cycles
      - pass
      - as above
+   * - No job lost, duplicated or completed out of order, and no ring reset
+       with a job held (2 queues, rings of 2 to 4 entries)
+     - queue manager and completion unit
+     - smtbmc yices
+     - unbounded (k-induction, depth 4)
+     - pass
+     - ``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``
 
 ``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
-benches. Neither target is part of ``make test``.
+benches, and ``make formal-qmgr`` runs the queue-manager proof and its cover
+task in under a minute. None of these targets is part of ``make test``.
 
 Limits
 ======

@@ -181,6 +181,14 @@ the queue in ERROR. An SQ_TAIL doorbell is taken in every
 state. An owner-tag write in the cycle of an SQ_TAIL doorbell of the same
 queue resets the tail, and the doorbell is lost.
 
+``o_q_idle[q]`` is the only condition the root-of-trust port checks before it
+accepts an owner-tag write. It is high while the queue is DISABLED and
+``i_q_inflight[q]`` is low. A job holds its completion-buffer entry from its
+grant until its record is written, failed or dropped, and a DRAINING queue
+becomes DISABLED only once no entry is held, so a tag write never meets a job
+in flight or a job waiting for its record. The write resets both rings as an
+enable does, and a job granted later carries the new tag.
+
 Arbitration
 ===========
 
@@ -290,6 +298,11 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
        and queue errors and failed record writes, with every grant, record,
        state and pointer checked. The model accepts ERROR for a disable that
        a late queue error overtakes
+   * - owner tag write only while idle, and beside an enable
+     - ``o_q_idle`` low while ACTIVE, while DRAINING with a job in flight and
+       until its record is written. A tag write while idle resets the SQ
+       pointers, and a tag write in the cycle of an enable gives the new tag
+       to the first grant
    * - owner tag, sweep, failed record write, reset with both threads busy
      - tag carried in the grant, no grant while ``i_sweep_busy``, ERROR with
        WRITE_ERROR, outputs low from the first cycle of reset, all queues

@@ -8,15 +8,69 @@ Design
 ======
 
 The host port (``ipk_host_regs``) and the root-of-trust port
-(``ipk_rot_regs``) are AXI4-Lite subordinates with the same channel logic. An
-accepted AW and an accepted W are each held in a register. In the cycle after
-both are held the write is decoded from the held address, checked against the
-rules of the register map and applied, and B is raised. AWREADY and WREADY stay
-low until B has been taken, so each port completes at most one write and one
-read every three cycles. A read
-address is held for one cycle, the read data are selected from the held address
-in the next cycle and registered with RVALID. Decoding from registered addresses
-keeps the wide read multiplexer and the write checks off the AXI inputs.
+(``ipk_rot_regs``) are AXI4-Lite subordinates built around one channel module,
+``ipk_lite_sub``, with the address width as its parameter. An accepted AW and an
+accepted W are each held in a register. In the cycle after both are held the
+subordinate presents the write to its register block (``o_wr_valid`` with the
+word address, data, strobes and the strobe mask), which decodes it, checks it
+against the rules of the register map and returns the response on
+``i_wr_resp``. The response is registered with BVALID in the next cycle. AWREADY
+and WREADY stay low until B has been taken, so each port completes at most one
+write and one read every three cycles. A read address is held for one cycle,
+the register block selects the read data from the held address in the next
+cycle, and the subordinate registers them with RVALID. Decoding from registered
+addresses keeps the wide read multiplexer and the write checks off the AXI
+inputs.
+
+A register block can hold a write response by asserting ``i_wr_hold`` with the
+write. The subordinate then keeps the response, and both write channels stay
+closed, until ``i_wr_release`` is asserted. B is raised in the cycle after the
+release. The host port holds CTRL, SQ_TAIL and CQ_HEAD writes for six cycles
+this way, and the root-of-trust port holds a SLOT_DATA_HI write until the key
+store takes the word.
+
+The ports of ``ipk_lite_sub`` on the register side are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``o_wr_valid``
+     - out
+     - 1
+     - AW and W both held, one cycle per write
+   * - ``o_wr_addr``
+     - out
+     - ADDR_W
+     - write address with bits 1:0 cleared
+   * - ``o_wr_data``, ``o_wr_strb``, ``o_wr_mask``
+     - out
+     - 32, 4, 32
+     - write data, strobes, and strobes widened to a bit mask
+   * - ``i_wr_resp``
+     - in
+     - 2
+     - response of the write, valid with ``o_wr_valid``
+   * - ``i_wr_hold``
+     - in
+     - 1
+     - hold the response of this write
+   * - ``i_wr_release``
+     - in
+     - 1
+     - release a held response
+   * - ``o_rd_addr``
+     - out
+     - ADDR_W
+     - held read address with bits 1:0 cleared
+   * - ``i_rd_data``, ``i_rd_resp``
+     - in
+     - 32, 2
+     - read data and response, taken in the cycle after the address
 
 Every ready and valid output is gated with ``i_rst_n``, so all of them are low
 during reset, and the ports accept a transfer in the first cycle after it.
@@ -32,8 +86,9 @@ indexed by queue. The ring registers are checked against the queue's state
 from the queue manager, and the doorbells against the port's own ring sizes.
 Status registers are read straight from the inputs. An accepted CTRL, SQ_TAIL
 or CQ_HEAD write gives a one-cycle pulse with the queue and the written value,
-registered so that it appears in the cycle after the write is applied, together
-with B.
+registered so that it appears in the cycle after the write is applied. Its B
+response is held for six more cycles, by which time the queue manager and the
+completion unit have acted on the pulse.
 
 The ports beside the AXI4-Lite subordinate are listed below. Arrays are packed
 and indexed [queue] or [thread].
@@ -215,12 +270,15 @@ rising edge at which the last channel is accepted.
    * - B raised after a write
      - 1
      - plus the key store wait for SLOT_DATA_HI
+   * - B raised after a CTRL, SQ_TAIL or CQ_HEAD write
+     - 7
+     -
    * - R raised after a read address
      - 1
      -
    * - Host pulse after the write
      - 1
-     - together with B
+     -
    * - Root-of-trust command or tag pulse after the write
      - 0
      - in the cycle before B
