@@ -79,9 +79,15 @@ make target that measured it.
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
    * - Eight reads outstanding at the top level
-     - A thread reads one operand at a time, so at most six reads were seen
-       outstanding in ``top_dma_stress``. The DMA alone keeps eight in flight
-       (``make test-dma``).
+     - Not built. A thread reads one operand at a time, so ``make test-top``
+       saw at most six reads outstanding (in ``top_draining``). The DMA alone
+       keeps eight in flight at 64-cycle latency (``make test-dma``), and its
+       read context already ends the commands queued behind a failed one. To
+       overlap loads, the load service must end once the DMA has taken its
+       command and write the words after that, while every other service waits
+       for the loads in flight. The thread's own testbench requires every word
+       of a service to be written before the service ends, so that contract
+       and its check have to change together with the load path.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met

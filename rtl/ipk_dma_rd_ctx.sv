@@ -187,6 +187,21 @@ module ipk_dma_rd_ctx
   assign r_cnt   = reg_cnt_r[i_r_region];
   assign r_entry = reg_entry_r[i_r_region];
   assign r_error = i_r_valid && i_r_resp[1];
+
+  // A command accepted while an earlier one has failed is failed as well
+  logic       poison;
+  logic [1:0] poison_resp;
+
+  always_comb begin
+    poison      = r_error;
+    poison_resp = r_error ? i_r_resp : RESP_OKAY;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ent_valid_r[e] && ent_err_r[e]) begin
+        poison      = 1'b1;
+        poison_resp = poison_resp | ent_resp_r[e];
+      end
+    end
+  end
   assign wr_bank = r_cnt[0];
   assign wr_addr = {i_r_region, r_cnt[BIDX_W-1:1]};
 
@@ -401,8 +416,28 @@ module ipk_dma_rd_ctx
       end
       ent_pend_nxt[r_entry] = 1'b0;
     end
-    if ((i_ar_take && iss_last) || (r_error && ent_pend_r[r_entry])) begin
+    if (i_ar_take && iss_last) begin
       iss_ptr_nxt = iss_ptr_r + ENTRY_W'(1);
+    end
+
+    // A read error ends every later command of the context as well, because
+    // they belong to the job it ends. No burst of theirs is issued after it.
+    if (r_error) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ent_valid_r[e] && (ENTRY_W'(e) - del_ptr_r > r_entry - del_ptr_r)) begin
+          ent_err_nxt[e]  = 1'b1;
+          ent_pend_nxt[e] = 1'b0;
+          ent_resp_nxt[e] = ent_resp_r[e] | i_r_resp;
+        end
+      end
+    end
+    if (accept && poison) begin
+      ent_err_nxt[acc_ptr_r]  = 1'b1;
+      ent_pend_nxt[acc_ptr_r] = 1'b0;
+      ent_resp_nxt[acc_ptr_r] = poison_resp;
+    end
+    if (r_error || (accept && poison)) begin
+      iss_ptr_nxt = acc_ptr_nxt;
     end
 
     // Reader

@@ -17,7 +17,12 @@ channel and both threads' write channels through one engine on AW, W and B.
 Every burst is INCR with 16-byte beats (``arsize`` and ``awsize`` 4),
 ``cache`` 4'b0011 and ``prot`` 3'b000. A burst ends at 16 beats, at the end
 of the string or at a 4 KB page, whichever comes first, so a command of up to
-512 bytes takes one to three bursts.
+512 bytes takes one to three bursts. Both sides size their bursts with one
+module, ``ipk_dma_burst``, which takes the beat address and the beats left and
+gives the burst length, the beat address after the burst and whether the
+burst is the last of the command. It holds no state. The page number of the
+next address is incremented in parallel and selected when the burst ends the
+page, so that only the low eight bits of the beat address see the length.
 
 Reads
 -----
@@ -123,8 +128,15 @@ A read beat with SLVERR or DECERR stops the command. No further burst is
 issued for it and no further word is delivered, including words already in
 the packing queue. Its IDs stay allocated until every burst already issued
 has returned its last beat, and that data is discarded. Done then follows with
-the worst response seen (DECERR above SLVERR). A later command of the same
-thread takes fresh IDs, so it never receives data of the failed one.
+the worst response seen (DECERR above SLVERR).
+
+A thread's queued commands belong to the job that the error ends, so the
+error also stops every command of the context behind the failed one, and every
+command accepted while a failed command is still in the context. Such a
+command issues no further burst, delivers no word, drains the bursts it has
+already issued and ends with SLVERR or DECERR. A command accepted after the
+done of the last failed command is served normally, with fresh IDs, so it
+never receives data of a failed one.
 
 A write response with SLVERR or DECERR stops the command at the end of the
 burst under way. No further burst is issued, and done follows the last
@@ -158,7 +170,9 @@ Reorder buffer                              4 banks of 32 x 128 bits
 =========================================== =============================
 
 Each thread takes at most one word, half a beat, per cycle, so both threads
-must be reading to fill the R channel. Synthesis for ASAP7 at the slow corner
+must be reading to fill the R channel. At the top level a thread has one
+operand load open at a time, so eight reads are outstanding only in the DMA's
+own bench (Known Issues, section Missed targets and unfinished checks). Synthesis for ASAP7 at the slow corner
 estimates a period of 1.37 ns for the DMA against the 2.78 ns clock.
 
 Verification
@@ -194,7 +208,9 @@ The test groups are listed below.
    * - Read errors
      - SLVERR and DECERR on the first, middle and last burst with all bursts
        outstanding, then reads of the same thread; an error while the command
-       still waits for IDs; an error under backpressure on a raw read
+       still waits for IDs; an error under backpressure on a raw read. A
+       command queued behind a failed one must end with an error and no
+       word, and at least one such command must occur
    * - Write errors
      - SLVERR and DECERR on each burst with and without backpressure, then a
        clean write of the same thread; a failed record

@@ -209,12 +209,14 @@ module tb_dma;
     int              len;
     bit              raw;
     int              resp;
+    bit              poisoned;
     int              got;
     word_t           words[64];
   } rexp_t;
 
   cmd_t  rcmd_q[T][$];
   rexp_t rexp_q[T][$];
+  int    poisoned_total = 0;
 
   // ---------------------------------------------------------------------------
   // Read subordinate
@@ -279,7 +281,8 @@ module tb_dma;
         // A failed command issues nothing once its error is back
         if (arid < 4'd8 && r_err_cyc[arid/4] != 0 && cyc > r_err_cyc[arid/4] + 3) begin
           for (int i = 0; i < rexp_q[arid/4].size(); i++) begin
-            if (rexp_q[arid/4][i].resp != 0 && araddr >= (rexp_q[arid/4][i].addr & ~64'hF) &&
+            if ((rexp_q[arid/4][i].resp != 0 || rexp_q[arid/4][i].poisoned) &&
+                araddr >= (rexp_q[arid/4][i].addr & ~64'hF) &&
                 araddr < rexp_q[arid/4][i].addr + 64'(rexp_q[arid/4][i].len))
               fail("read burst issued after the error came back");
           end
@@ -419,6 +422,7 @@ module tb_dma;
     e.raw  = c.raw;
     e.got  = 0;
     e.resp = span_resp(c.addr, c.addr + 64'(c.len));
+    e.poisoned = 1'b0;
     for (int k = 0; k < n; k++) begin
       word_t w = '0;
       for (int j = 0; j < 8; j++) begin
@@ -436,6 +440,9 @@ module tb_dma;
   endfunction
 
   for (genvar t = 0; t < T; t++) begin : g_rd_client
+    bit   accepted;
+    cmd_t accepted_cmd;
+
     always @(posedge clk) begin
       if (!rst_n) begin
         rd_cmd_valid[t]  <= 1'b0;
@@ -451,9 +458,9 @@ module tb_dma;
       end else begin
         rd_word_ready[t] <= (bp == 0) || chance(60);
 
-        if (rd_cmd_valid[t] && rd_cmd_ready[t]) begin
-          automatic cmd_t c = rcmd_q[t].pop_front();
-          rexp_q[t].push_back(read_expect(c));
+        accepted = rd_cmd_valid[t] && rd_cmd_ready[t];
+        if (accepted) begin
+          accepted_cmd = rcmd_q[t].pop_front();
         end
         if (!rd_cmd_valid[t] || rd_cmd_ready[t]) begin
           rd_cmd_valid[t] <= 1'b0;
@@ -471,7 +478,9 @@ module tb_dma;
           end else begin
             automatic int n = (rexp_q[t][0].len + 7) / 8;
             automatic int k = rexp_q[t][0].raw ? rexp_q[t][0].got : n - 1 - rexp_q[t][0].got;
-            if (rexp_q[t][0].got >= n) begin
+            if (rexp_q[t][0].poisoned) begin
+              fail($sformatf("thread %0d read word of a command ended by an earlier error", t));
+            end else if (rexp_q[t][0].got >= n) begin
               fail($sformatf("thread %0d read word beyond the string", t));
             end else if (int'(rd_word_index[t]) != k) begin
               fail($sformatf("thread %0d word index %0d, expected %0d", t, rd_word_index[t], k));
@@ -499,7 +508,15 @@ module tb_dma;
             automatic rexp_t e = rexp_q[t].pop_front();
             automatic int n = (e.len + 7) / 8;
             automatic bit ok = 1'b1;
-            if (int'(rd_resp[t]) != e.resp) begin
+            if (e.poisoned) begin
+              poisoned_total++;
+              if (rd_resp[t] != RESP_SLVERR && rd_resp[t] != RESP_DECERR) begin
+                fail($sformatf("thread %0d read addr %h behind a failed one ended with resp %0d",
+                               t, e.addr, rd_resp[t]));
+                ok = 1'b0;
+              end
+              e.resp = int'(rd_resp[t]);
+            end else if (int'(rd_resp[t]) != e.resp) begin
               fail($sformatf(
                    "thread %0d read addr %h len %0d resp %0d, expected %0d",
                    t,
@@ -534,6 +551,16 @@ module tb_dma;
             end
             if (ok) passed++;
           end
+        end
+
+        // A command accepted behind a failed one that is not yet done is
+        // ended by that failure
+        if (accepted) begin
+          automatic rexp_t e = read_expect(accepted_cmd);
+          foreach (rexp_q[t][i]) begin
+            if (rexp_q[t][i].resp != 0 || rexp_q[t][i].poisoned) e.poisoned = 1'b1;
+          end
+          rexp_q[t].push_back(e);
         end
       end
     end
@@ -821,6 +848,9 @@ module tb_dma;
     wait_idle();
 
     $display("most read bursts outstanding: %0d", rq_max);
+    $display("%0d reads ended by an earlier failed read of their thread", poisoned_total);
+    if (poisoned_total == 0) fail("no read was ended by an earlier failed read");
+    else passed++;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "DMA testbench failed");
     $finish;
