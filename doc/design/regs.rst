@@ -296,8 +296,11 @@ values, every access type, refused writes, undefined addresses, partial
 strobes, AW before W and W before AW, back-to-back writes, a read and a write
 in flight together, responses held while not taken, an access in the first
 cycle after reset, reset in the middle of register traffic, the slot command
-sequence with key words and ZEROIZE, and owner-tag writes refused while the
-queue is not idle. It ends with random register traffic checked against a
+sequence with key words and ZEROIZE, owner-tag writes refused while the
+queue is not idle, and held responses. For those it offers the next write
+while a doorbell or a key word holds B, checks that AWREADY and WREADY stay
+low and that a read completes meanwhile, and measures B at 7 cycles after a
+SQ_TAIL write and at the key store's delay plus 2 after a SLOT_DATA_HI write. It ends with random register traffic checked against a
 shadow of the map, on the seed given by ``SEED``.
 
 The target ``make test-regs`` first checks that ``sw/include/ipk_regs.h`` and

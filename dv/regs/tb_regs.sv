@@ -1133,6 +1133,129 @@ module tb_regs;
     expect_read(ROT, 13'h028, 32'h0, OKAY, "STATUS sweep done");
   endtask
 
+  // A held write response keeps both write channels of its port closed while
+  // a read goes on. The next write waits with its AW and W already offered.
+  task automatic test_held_responses();
+    logic [1:0] resp;
+    logic [1:0] read_resp;
+    logic [31:0] data;
+    int waited;
+    int read_finished;
+
+    for (int held = 0; held < 2; held++) begin
+      host_awvalid = 1'b1;
+      host_awaddr  = held ? qreg(3, 'h24) : qreg(3, 'h34);
+      host_wvalid  = 1'b1;
+      host_wdata   = held ? 32'd0 : 32'd1;
+      host_wstrb   = 4'hF;
+      host_bready  = 1'b0;
+      #1;
+      while (!(host_awready && host_wready)) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      host_awaddr   = qreg(3, 'h34);
+      host_wdata    = 32'd2;
+      read_finished = 0;
+      fork
+        begin
+          read_reg(HOST, qreg(3, 'h34), data, read_resp);
+          read_finished = cycle;
+        end
+      join_none
+      #1;
+      waited = 0;
+      while (!host_bvalid) begin
+        check(!host_awready && !host_wready, "write channels closed until B");
+        @(negedge clk);
+        #1;
+        waited++;
+      end
+      check(waited == (held ? 7 : 1), $sformatf("B %0d cycles after the write, expected %0d",
+                                                waited, held ? 7 : 1));
+      check(host_bresp == OKAY, "held write answered OKAY");
+      if (held) begin
+        check(read_finished != 0 && read_resp == OKAY, "read completed while B was held");
+      end
+      host_bready = 1'b1;
+      @(negedge clk);
+      #1;
+      while (!(host_awready && host_wready)) begin
+        check(!host_bvalid, "no second B before the next write");
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      host_awvalid = 1'b0;
+      host_wvalid  = 1'b0;
+      #1;
+      while (!host_bvalid) begin
+        @(negedge clk);
+        #1;
+      end
+      check(host_bresp == OKAY, "write behind the held one answered");
+      @(negedge clk);
+      host_bready = 1'b0;
+      wait (read_finished != 0);
+    end
+    shadow[3][rw_index('h34)] = 32'd2;
+    expect_read(HOST, qreg(3, 'h34), 32'd2, OKAY, "IRQ_COUNT after the writes behind B");
+
+    // Root-of-trust: a key word held by the key store for five cycles
+    expect_write(ROT, 13'h000, 32'd6, OKAY, "select slot 6");
+    expect_write(ROT, 13'h004, 32'd1, OKAY, "LOAD slot 6");
+    ks_ready_delay = 5;
+    key_words.delete();
+    rot_awvalid = 1'b1;
+    rot_awaddr  = 12'h00C;
+    rot_wvalid  = 1'b1;
+    rot_wdata   = 32'h600D_F00D;
+    rot_wstrb   = 4'hF;
+    rot_bready  = 1'b1;
+    #1;
+    while (!(rot_awready && rot_wready)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    rot_awaddr = 12'h000;
+    rot_wdata  = 32'd6;
+    #1;
+    waited = 0;
+    while (!rot_bvalid) begin
+      check(!rot_awready && !rot_wready, "root-of-trust write channels closed until B");
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(key_words.size() == 1, "key word taken before B");
+    // The word is offered one cycle after the write, taken after the key
+    // store's delay, and B follows one cycle later
+    check(waited == ks_ready_delay + 2, $sformatf("key word B after %0d cycles, expected %0d",
+                                                  waited, ks_ready_delay + 2));
+    @(negedge clk);
+    #1;
+    while (!(rot_awready && rot_wready)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    rot_awvalid = 1'b0;
+    rot_wvalid  = 1'b0;
+    #1;
+    while (!rot_bvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    check(rot_bresp == OKAY, "write behind the key word answered");
+    @(negedge clk);
+    rot_bready     = 1'b0;
+    ks_ready_delay = 0;
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE slot 6");
+    repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
+  endtask
+
   task automatic test_owner_tags();
     logic [1:0] resp;
     pulses.delete();
@@ -1362,6 +1485,7 @@ module tb_regs;
     test_rot_undefined();
     test_rot_slot_flow();
     test_owner_tags();
+    test_held_responses();
     test_first_cycle_after_reset();
     test_reset_mid_traffic();
     test_random(random_count);
