@@ -168,7 +168,6 @@ module ipk_dma_rd_ctx
       .o_last      (iss_last)
   );
 
-
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
                        !ent_err_r[iss_ptr_r] && !reg_busy_r[alloc_ptr_r];
   assign o_ar_region = alloc_ptr_r;
@@ -202,6 +201,7 @@ module ipk_dma_rd_ctx
       end
     end
   end
+
   assign wr_bank = r_cnt[0];
   assign wr_addr = {i_r_region, r_cnt[BIDX_W-1:1]};
 
