@@ -107,8 +107,8 @@ module ipk_host_regs
   // ---------------------------------------------------------------------------
   logic                write_go;
   logic  [HOST_AW-1:0] write_addr;
-  data_t               w_data_r;
-  logic  [ STRB_W-1:0] w_strb_r;
+  data_t               write_data;
+  logic  [ STRB_W-1:0] write_strb;
   data_t               wmask;
   logic  [        1:0] wresp;
   logic                settle_write;
@@ -143,8 +143,8 @@ module ipk_host_regs
       .o_rresp     (o_host_rresp),
       .o_wr_valid  (write_go),
       .o_wr_addr   (write_addr),
-      .o_wr_data   (w_data_r),
-      .o_wr_strb   (w_strb_r),
+      .o_wr_data   (write_data),
+      .o_wr_strb   (write_strb),
       .o_wr_mask   (wmask),
       .i_wr_resp   (wresp),
       .i_wr_hold   (settle_write),
@@ -210,8 +210,8 @@ module ipk_host_regs
 
   assign waddr          = decode_addr(write_addr);
   assign wq             = waddr.queue_index;
-  assign new_value      = (old_value & ~wmask) | (w_data_r & wmask);
-  assign full_strobe    = &w_strb_r;
+  assign new_value      = (old_value & ~wmask) | (write_data & wmask);
+  assign full_strobe    = &write_strb;
   assign queue_disabled = (i_q_state[wq] == QS_DISABLED);
 
   function automatic logic size_ok(data_t value);
@@ -309,10 +309,10 @@ module ipk_host_regs
       end
       WR_CTRL:                                   wresp = full_strobe ? RESP_OKAY : RESP_SLVERR;
       WR_SQ_TAIL: begin
-        wresp = (full_strobe && (w_data_r < data_t'(sq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
+        wresp = (full_strobe && (write_data < data_t'(sq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
       end
       WR_CQ_HEAD: begin
-        wresp = (full_strobe && (w_data_r < data_t'(cq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
+        wresp = (full_strobe && (write_data < data_t'(cq_size_r[wq]))) ? RESP_OKAY : RESP_SLVERR;
       end
       WR_BUS_BUDGET, WR_IRQ_COUNT, WR_IRQ_TIMER: wresp = RESP_OKAY;
       default:                                   ;
@@ -349,7 +349,7 @@ module ipk_host_regs
         WR_SQ_SIZE: sq_size_r[wq] <= new_value[RING_SIZE_W-1:0];
         WR_CQ_SIZE: cq_size_r[wq] <= new_value[RING_SIZE_W-1:0];
         WR_WEIGHT: weight_r[wq] <= new_value[QUEUE_WEIGHT_WIDTH-1:0];
-        WR_CTRL: ctrl_enable_r[wq] <= w_data_r[QUEUE_CTRL_ENABLE_BIT];
+        WR_CTRL: ctrl_enable_r[wq] <= write_data[QUEUE_CTRL_ENABLE_BIT];
         WR_IRQ_COUNT: irq_count_r[wq] <= new_value[QUEUE_IRQ_COUNT_WIDTH-1:0];
         WR_IRQ_TIMER: irq_timer_r[wq] <= new_value[QUEUE_IRQ_TIMER_WIDTH-1:0];
         default: ;
@@ -389,8 +389,8 @@ module ipk_host_regs
       cq_head_wr_r <= write_apply && (wtarget == WR_CQ_HEAD);
       if (write_apply) begin
         pulse_q_r    <= wq;
-        pulse_val_r  <= w_data_r[RING_IDX_W-1:0];
-        enable_val_r <= w_data_r[QUEUE_CTRL_ENABLE_BIT];
+        pulse_val_r  <= write_data[RING_IDX_W-1:0];
+        enable_val_r <= write_data[QUEUE_CTRL_ENABLE_BIT];
       end
       if (write_go && settle_write) begin
         settle_r <= SETTLE_W'(SETTLE_CYCLES);

@@ -70,8 +70,8 @@ module ipk_rot_regs
   // ---------------------------------------------------------------------------
   logic               write_go;
   logic  [ROT_AW-1:0] waddr;
-  data_t              w_data_r;
-  logic  [STRB_W-1:0] w_strb_r;
+  data_t              write_data;
+  logic  [STRB_W-1:0] write_strb;
   data_t              wmask;
   logic  [       1:0] wresp;
   logic               word_write;
@@ -107,8 +107,8 @@ module ipk_rot_regs
       .o_rresp     (o_rot_rresp),
       .o_wr_valid  (write_go),
       .o_wr_addr   (waddr),
-      .o_wr_data   (w_data_r),
-      .o_wr_strb   (w_strb_r),
+      .o_wr_data   (write_data),
+      .o_wr_strb   (write_strb),
       .o_wr_mask   (wmask),
       .i_wr_resp   (wresp),
       .i_wr_hold   (word_write),
@@ -164,11 +164,11 @@ module ipk_rot_regs
   logic          command_forward;
 
   assign wq          = waddr[QUEUE_W+1:2];
-  assign new_value   = (old_value & ~wmask) | (w_data_r & wmask);
-  assign full_strobe = &w_strb_r;
+  assign new_value   = (old_value & ~wmask) | (write_data & wmask);
+  assign full_strobe = &write_strb;
   assign loading     = (sel_state == SS_LOADING);
-  assign command     = key_cmd_e'(w_data_r[ROT_SLOT_CMD_WIDTH-1:0]);
-  assign type_value  = (data_t'(sel_meta.slot_type) & ~wmask) | (w_data_r & wmask);
+  assign command     = key_cmd_e'(write_data[ROT_SLOT_CMD_WIDTH-1:0]);
+  assign type_value  = (data_t'(sel_meta.slot_type) & ~wmask) | (write_data & wmask);
 
   always_comb begin
     wtarget         = WR_NONE;
@@ -330,7 +330,7 @@ module ipk_rot_regs
         ks_wr_valid_r <= 1'b1;
         ks_wr_slot_r  <= slot_sel_r;
         ks_wr_addr_r  <= slot_addr_r[slot_sel_r];
-        ks_wr_data_r  <= {w_data_r, data_lo_r};
+        ks_wr_data_r  <= {write_data, data_lo_r};
       end else if (ks_wr_done) begin
         ks_wr_valid_r <= 1'b0;
         ks_wr_data_r  <= '0;
