@@ -250,5 +250,6 @@ in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are liste
        and queue errors, failed record writes and recovery, then 1,000 jobs
        with an always-ready channel
    * - reset with both threads holding jobs
-     - outputs low from the first cycle of reset, every entry free after it,
-       and a reservation in the first cycle after it completes
+     - an interrupt is high when the reset starts, outputs are low from the
+       first cycle of reset, every entry is free after it, and a reservation
+       in the first cycle after it completes and raises the interrupt again
