@@ -1159,8 +1159,20 @@ module tb_qmgr;
       repeat (rnd(12)) @(negedge clk);
     end
     random_status = 1'b0;
+
+    // A record write failed by the last steps can stop a queue while it
+    // drains, so a queue that reaches ERROR is not waited for
+    for (int q = 0; q < QUEUES; q++) fail_next[q] = 1'b0;
     for (int q = 0; q < QUEUES; q++) begin
-      if (m_state[q] == QS_ACTIVE) wait_cond_queue_idle(q, 20000);
+      int unsigned start;
+      start = cycle;
+      while ((m_state[q] == QS_ACTIVE) && !(sq_pending(q) == 0 && outstanding[q].size() == 0)
+             && (cycle - start < 20000)) begin
+        @(negedge clk);
+      end
+      check((m_state[q] != QS_ACTIVE) || (sq_pending(q) == 0 && outstanding[q].size() == 0),
+            $sformatf("queue %0d did not drain (pending %0d, outstanding %0d)", q, sq_pending(q),
+                      outstanding[q].size()));
     end
     thread_on = '{1'b0, 1'b0};
     repeat (100) @(negedge clk);
