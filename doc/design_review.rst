@@ -105,8 +105,9 @@ The findings of the review of the plan are listed below.
      - high
      - A failed write retires the record. Later records of the queue are
        dropped, counted and free their entries. ERROR keeps the ring index.
-     - test-cmpl (failed record write with a later record waiting); test-top
-       script top_record_error
+     - test-cmpl (failed record write with a later record waiting; failed
+       record write reported behind two thread errors); test-top script
+       top_record_error
    * - 9
      - ZEROIZE during SLOT_PREP lets the old job write constants of the erased
        key or mark a new key READY. ZEROIZE during a key read mixes key words

@@ -129,6 +129,7 @@ module ipk_cmpl
   logic         [  ERR_SLOTS-1:0]                        slot_take;
   logic         [NUM_THREADS-1:0]                        done_ready_r;
   logic         [NUM_THREADS-1:0]                        done_accept;
+  logic         [     QUEUES-1:0]                        err_pending;
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -155,7 +156,7 @@ module ipk_cmpl
       unacked[q] = diff[RING_SIZE_W-1] ? diff + i_cq_size[q] : diff;
       o_room[q] = !busy_r[q][alloc_r[q]] && (resv_next_r[q] != head_r[q]);
       o_next_entry[q] = alloc_r[q];
-      o_q_inflight[q] = |busy_r[q];
+      o_q_inflight[q] = (|busy_r[q]) || err_pending[q];
       ready[q] = busy_r[q][retire_r[q]] && done_r[q][retire_r[q]];
     end
   end
@@ -359,6 +360,18 @@ module ipk_cmpl
   // ---------------------------------------------------------------------------
   // Queue errors
   // ---------------------------------------------------------------------------
+  // A queue counts as in flight until its error has been reported, because
+  // a report waiting behind others would otherwise reach a queue that has
+  // already drained to DISABLED, or been enabled again.
+  always_comb begin
+    err_pending = '0;
+    for (int s = 0; s < ERR_SLOTS; s++) begin
+      if (slot_valid_r[s]) begin
+        err_pending[slot_q_r[s]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     logic taken;
     taken     = 1'b0;

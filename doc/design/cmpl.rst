@@ -87,6 +87,13 @@ full, and the pipeline takes no new record while its own slot is full. A
 report therefore reaches the queue manager at most three cycles after its
 event.
 
+``o_q_inflight[q]`` stays high while a report of queue q waits in a slot, not
+only while an entry of q is busy. A failed record write frees the last entry
+of a DRAINING queue in the cycle its report is loaded, and when both thread
+slots are full at that moment the report waits two cycles. Without this term
+the queue manager would move the queue to DISABLED first and drop the report,
+or deliver it to the queue after a new enable.
+
 Interrupts
 ==========
 
@@ -158,7 +165,7 @@ per-thread ports are packed arrays indexed by queue or thread.
    * - ``o_q_inflight``
      - out
      - [Q] logic
-     - an entry of the queue is busy
+     - an entry of the queue is busy or its queue error waits in a slot
    * - ``o_qerr_valid``, ``o_qerr_q``, ``o_qerr_code``, ``o_qerr_index``
      - out
      - logic, queue_id_t, status_e, ring_idx_t
@@ -208,8 +215,9 @@ reservation driver, two thread models and a record channel model with random
 ready and latency. Its reference model keeps every queue's reserved jobs in
 order and checks each record's address, ``sq_index``, status, result bytes,
 cycle counts, phase and reserved bits, ``o_room`` and ``o_q_inflight`` in every
-cycle, every queue error report, and the counters, pointers and phase at the
-end of each case. It also runs the interrupt timer of every queue by the rule
+cycle, every queue error report, that a queue never shows nothing in flight
+before its error has been reported, and the counters, pointers and phase at
+the end of each case. It also runs the interrupt timer of every queue by the rule
 of the specification and compares each ``o_irq`` bit with it, one cycle later,
 in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
 
@@ -225,6 +233,10 @@ in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are liste
    * - failed record write with a later record waiting
      - SLVERR on the first record, the second dropped and counted, entries
        freed, another queue goes on. Then DECERR, and recovery by ring reset
+   * - failed record write reported behind two thread errors
+     - the last record of a queue fails in the cycle both threads hand over
+       queue errors of two other queues, and ``o_q_inflight`` of the first
+       stays high until its WRITE_ERROR is reported two cycles later
    * - queue-error status
      - DMA_ERROR and KEY_ACCESS hand-overs report queue errors, and their
        records are written

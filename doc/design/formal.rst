@@ -83,7 +83,7 @@ indices below the ring size, owner-tag writes only to an idle queue, and one
 record in flight. The harness keeps each queue's reserved ring indices in
 order, so the proof shows that no job is lost, duplicated or completed out of
 order, and that a DISABLED queue, which alone takes a ring reset, holds no
-job. The properties and their lemmas are listed in the queue manager's own
+job and has no queue error waiting to be reported. The properties and their lemmas are listed in the queue manager's own
 document.
 
 Results

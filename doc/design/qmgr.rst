@@ -184,9 +184,10 @@ queue resets the tail, and the doorbell is lost.
 ``o_q_idle[q]`` is the only condition the root-of-trust port checks before it
 accepts an owner-tag write. It is high while the queue is DISABLED and
 ``i_q_inflight[q]`` is low. A job holds its completion-buffer entry from its
-grant until its record is written, failed or dropped, and a DRAINING queue
-becomes DISABLED only once no entry is held, so a tag write never meets a job
-in flight or a job waiting for its record. The write resets both rings as an
+grant until its record is written, failed or dropped, and the completion unit
+keeps ``i_q_inflight[q]`` high until the queue's pending error has been
+reported. A DRAINING queue becomes DISABLED only after both, so a tag write
+never meets a job in flight, a job waiting for its record or a late error. The write resets both rings as an
 enable does, and a job granted later carries the new tag.
 
 Arbitration
@@ -320,18 +321,20 @@ the next grant must take. It proves the properties below.
 * Every grant takes the expected SQ index of an ACTIVE queue, and the SQ head
   follows it.
 * At most two reservations of a queue are held, ``i_q_inflight`` shows exactly
-  whether any is, every retirement ends one of them, and JOB_COUNT counts each
-  retirement.
+  whether any is or a queue error of the queue waits to be reported, every
+  retirement ends one of them, and JOB_COUNT counts each retirement.
 * Every record written carries the ``sq_index`` of its queue's oldest
   reservation.
-* A DISABLED queue holds no job, so a ring reset never meets one.
+* A DISABLED queue holds no job and no waiting queue error, so a ring reset
+  never meets one.
 
 The proof is unbounded, by k-induction of depth 4. It holds because of lemmas
 in the harness that tie the shadow to the completion-buffer entries, the
 threads' jobs, the record pipeline and the queue manager's decision registers,
 and each lemma is proved with the properties. A cover task shows that both
 queues reach two reservations, that records are written, dropped and failed,
-and that a queue drains with a job in flight, within 22 cycles. The same
+that a queue drains with a job in flight, and that a DRAINING queue with no
+reservation left still waits for its error report, within 22 cycles. The same
 ordering rules are concurrent assertions in ``ipk_cmpl`` for simulation
 (``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``). Both
 tasks run with ``make formal-qmgr`` in under a minute.

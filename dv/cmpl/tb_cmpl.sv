@@ -170,6 +170,13 @@ module tb_cmpl;
     return (m_tail[q] + m_size[q] - m_head[q]) % m_size[q];
   endfunction
 
+  function automatic bit error_pending(input int q);
+    foreach (expected_qerr[i]) begin
+      if (expected_qerr[i].queue == q) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit model_room(input int q);
     return (pending[q].size() < CBUF_PER_QUEUE)
         && (unacked(q) + pending[q].size() < m_size[q] - 1);
@@ -401,7 +408,14 @@ module tb_cmpl;
         if (!m_drop[q]) begin
           check(room[q] == model_room(q), $sformatf("queue %0d room %0d, expected %0d", q,
                                                     room[q], model_room(q)));
-          check(inflight[q] == (pending[q].size() > 0), $sformatf("queue %0d inflight", q));
+          check(inflight[q] == ((pending[q].size() > 0) || error_pending(q)),
+                $sformatf("queue %0d inflight", q));
+        end
+
+        // The queue manager may disable a queue once it shows nothing in
+        // flight, and it takes a queue error ahead of that in the same cycle
+        if (error_pending(q) && !(qerr_valid && (int'(qerr_q) == q))) begin
+          check(inflight[q], $sformatf("queue %0d idle before its queue error was reported", q));
         end
       end
     end
@@ -612,6 +626,41 @@ module tb_cmpl;
     check(m_tail[5] == 1, "queue did not recover after the ring reset");
     check_counters();
     finish_case("failed record write with a later record waiting", start_failures);
+  endtask
+
+  // A failed record write retires the last job of its queue in the cycle in
+  // which both threads hand over queue errors of other queues, so its own
+  // report waits two cycles behind theirs.
+  task automatic case_error_behind_others();
+    int unsigned start_failures;
+    start_failures = failures;
+    setup_queue(12, 16);
+    setup_queue(13, 16);
+    setup_queue(14, 16);
+    rec_ready_pct   = 0;
+    rec_latency_max = 1;
+    fail_next[12]   = 1'b1;
+    fail_resp[12]   = RESP_SLVERR;
+    reserve(12, 0, 3, ST_OK);
+    reserve(13, 1, 100000, ST_DMA_ERROR);
+    reserve(14, 0, 100000, ST_KEY_ACCESS);
+    rec_ready_pct = 100;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!(rec_valid && rec_ready));
+    check(int'(rec.addr[23:20]) == 12, "record of queue 12 offered");
+    thread_due[0] = cycle + 1;
+    thread_due[1] = cycle + 1;
+    @(negedge clk);
+    #1;
+    check(rec_done && (done_valid == 2'b11), "record failure and both hand-overs in one cycle");
+    wait_idle(500);
+    check(m_drops[12] == 0 && !inflight[12], "queue 12 idle after its report");
+    check_counters();
+    rec_ready_pct   = 70;
+    rec_latency_max = 12;
+    finish_case("failed record write reported behind two thread errors", start_failures);
   endtask
 
   task automatic case_queue_error_status();
@@ -927,6 +976,7 @@ module tb_cmpl;
     case_out_of_order();
     case_failed_write();
     case_queue_error_status();
+    case_error_behind_others();
     case_phase();
     case_irq_count();
     case_irq_timer();

@@ -342,7 +342,7 @@ module ipk_qmgr_formal
         // held, and the counters show every retirement
         assert (count_r[q] <= 3'd2);
         assert (!retire[q] || (count_r[q] != '0));
-        assert (q_inflight[q] == (count_r[q] != '0));
+        assert (q_inflight[q] == ((count_r[q] != '0) || u_cmpl.err_pending[q]));
         assert (job_count[q] == job_count_r[q] + {31'd0, retired_r[q]});
 
         // Grants follow the ring without skipping or repeating an index
@@ -420,6 +420,10 @@ module ipk_qmgr_formal
       for (int t = 0; t < NUM_THREADS; t++) begin
         assert (!holding_r[t] || (int'(job_r[t].queue) < QUEUES));
       end
+      for (int s = 0; s < NUM_THREADS + 1; s++) begin
+        assert (!u_cmpl.slot_valid_r[s] || (int'(u_cmpl.slot_q_r[s]) < QUEUES));
+        assert (!u_cmpl.slot_valid_r[s] || (q_state[u_cmpl.slot_q_r[s][0]] != QS_DISABLED));
+      end
       assert (int'(u_qmgr.decide_q_r) < QUEUES);
       assert (int'(u_qmgr.decide_q_rr) < QUEUES);
       assert (int'(u_cmpl.sel_q_r) < QUEUES);
@@ -443,6 +447,7 @@ module ipk_qmgr_formal
       cover (drop_count[0] != '0);
       cover (q_state[1] == QS_ERROR && q_err_code[1] == ST_WRITE_ERROR);
       cover (q_state[0] == QS_DRAINING && q_inflight[0]);
+      cover (q_state[0] == QS_DRAINING && u_cmpl.err_pending[0] && (count_r[0] == '0));
     end
   end
 
