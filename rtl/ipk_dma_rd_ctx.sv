@@ -286,7 +286,9 @@ module ipk_dma_rd_ctx
   assign o_word_valid = i_rst_n && pk_active_r && !del_err && !done_r && (pk_cnt_r >= QCNT_W'(8));
   assign pop = o_word_valid && i_word_ready;
   assign word_done = pop && (pk_left_r == NWORDS_W'(1));
-  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r];
+  // A failed command chained behind a finished one waits a cycle, so that
+  // the two done pulses stay apart.
+  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r] && !done_r;
 
   // The next command starts in the cycle the current one delivers its last word.
   assign chain = word_done && ent_valid_r[next_ptr];

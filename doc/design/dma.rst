@@ -128,7 +128,9 @@ A read beat with SLVERR or DECERR stops the command. No further burst is
 issued for it and no further word is delivered, including words already in
 the packing queue. Its IDs stay allocated until every burst already issued
 has returned its last beat, and that data is discarded. Done then follows with
-the worst response seen (DECERR above SLVERR).
+the worst response seen (DECERR above SLVERR). When a failed command has
+already drained as the command before it delivers its last word, its done
+waits one cycle, so two done pulses never fall in consecutive cycles.
 
 A thread's queued commands belong to the job that the error ends, so the
 error also stops every command of the context behind the failed one, and every
@@ -210,7 +212,9 @@ The test groups are listed below.
        outstanding, then reads of the same thread; an error while the command
        still waits for IDs; an error under backpressure on a raw read. A
        command queued behind a failed one must end with an error and no
-       word, and at least one such command must occur
+       word, and at least one such command must occur. A short failed read
+       queued behind a long clean one under backpressure, whose done follows
+       the clean one's in the next possible cycle
    * - Write errors
      - SLVERR and DECERR on each burst with and without backpressure, then a
        clean write of the same thread; a failed record

@@ -150,6 +150,17 @@ def read_errors(w):
         w.op("R", thread, base + 0x3004, 300, 0)
         w.sync()
         w.op("X")
+    # A short failed read queued behind a long clean one is drained before
+    # the long one delivers its last word
+    w.op("B", 1)
+    for thread in range(THREADS):
+        base = ERROR_BASE + 0x0140_0000 + thread * 0x10000
+        w.op("E", base + 0x2000, base + 0x2010, 3)
+        w.op("R", thread, base + 0x100, 512, 0)
+        w.op("R", thread, base + 0x2004, 8, 0)
+        w.op("R", thread, base + 0x3000, 40, 0)
+        w.sync()
+        w.op("X")
     # Error with backpressure and a raw read
     w.op("B", 1)
     for thread in range(THREADS):
