@@ -87,7 +87,13 @@ make target that measured it.
        command and write the words after that, while every other service waits
        for the loads in flight. The thread's own testbench requires every word
        of a service to be written before the service ends, so that contract
-       and its check have to change together with the load path.
+       and its check have to change together with the load path. A trial of
+       that load path passed the 29 scripts of ``make test-top`` with eight
+       reads outstanding. With ``LONG=1`` the 102 jobs of
+       ``top_long_dh_timing`` kept equal counts, but the read latency seen by
+       the bench rose to 141 cycles against the script's limit of 96, because
+       eight 16-beat bursts are more than the read data channel returns in 64
+       cycles.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met
