@@ -105,8 +105,9 @@ The findings of the review of the plan are listed below.
      - high
      - A failed write retires the record. Later records of the queue are
        dropped, counted and free their entries. ERROR keeps the ring index.
-     - test-cmpl (failed record write with a later record waiting); test-top
-       script top_record_error
+     - test-cmpl (failed record write with a later record waiting; failed
+       record write reported behind two thread errors); test-top script
+       top_record_error
    * - 9
      - ZEROIZE during SLOT_PREP lets the old job write constants of the erased
        key or mark a new key READY. ZEROIZE during a key read mixes key words
@@ -144,12 +145,13 @@ The findings of the review of the plan are listed below.
        in flight, reset the ring pointers, and each job latches its tag at
        fetch.
      - test-regs (owner-tag writes refused while the queue is not idle);
-       test-qmgr (owner tag latched at grant); test-top scripts
-       top_owner_tag, top_rot_access and top_queues_isolation (tag write
-       refused while DRAINING with a job in flight, a tag written just before
-       enable used by the first job, another tenant's slot giving
-       KEY_ACCESS); test-keystore and formal-keystore (the latched tag is the
-       one compared)
+       test-qmgr (owner tag latched at grant; owner tag write only while
+       idle, and beside an enable); formal-qmgr (a ring reset never meets a
+       held job); test-top scripts top_owner_tag, top_rot_access and
+       top_queues_isolation (tag write refused while DRAINING with a job in
+       flight, a tag written just before enable used by the first job,
+       another tenant's slot giving KEY_ACCESS); test-keystore and
+       formal-keystore (the latched tag is the one compared)
    * - 12
      - A parity error found while the result streams out leaves the first
        burst in host memory.
@@ -190,10 +192,12 @@ The findings of the review of the second version are listed below.
      - Two completion-buffer entries are reserved for each queue, and
        eligibility depends only on the queue's own entries.
      - test-qmgr (queue with both entries busy does not block others; full
-       completion ring stalls only its own queue); test-top scripts
-       top_cq_full, top_queues_mixed (sixteen queues with rings of two and
-       three entries on both threads) and top_queues_error (a long job whose
-       record is held while fifteen queues keep running)
+       completion ring stalls only its own queue); test-cmpl (room of every
+       queue checked against the model in every cycle of the random cases);
+       formal-qmgr (at most two reservations per queue, each retired once);
+       test-top scripts top_cq_full, top_queues_mixed (sixteen queues with
+       rings of two and three entries on both threads) and top_queues_error
+       (a long job whose record is held while fifteen queues keep running)
    * - 15
      - The ring pointers after error recovery are undefined, so software and
        the engine disagree on where the next descriptor and record lie.
@@ -201,7 +205,11 @@ The findings of the review of the second version are listed below.
      - Enabling a queue sets both rings' pointers to 0 and the phase to 1.
        Software clears its completion ring and reposts unfinished jobs first.
      - test-top scripts top_queue_enable and top_queues_error (recovery
-       from MALFORMED, DMA_ERROR and WRITE_ERROR beside running queues)
+       from MALFORMED, DMA_ERROR and WRITE_ERROR beside running queues);
+       test-cmpl (failed record write with a later record waiting, recovered
+       by a ring reset; the interrupt timer stops at a ring reset); test-qmgr
+       (SQ and CQ pointers checked after every enable and owner-tag write in
+       every case)
    * - 16
      - X25519 has no scalar blinding and no check of its result.
      - high

@@ -23,11 +23,6 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
-   * - ``tb_cmpl: interrupt by timer after a partial acknowledgement``
-     - The timer restarts when a CQ_HEAD write leaves records unacknowledged,
-       so the interrupt comes late after a partial acknowledgement. The rule of
-       the specification needs the write time of every unacknowledged record,
-       up to 4,095 per queue, which the completion unit does not keep.
 
 Surviving mutants
 -----------------
@@ -84,9 +79,21 @@ make target that measured it.
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
    * - Eight reads outstanding at the top level
-     - A thread reads one operand at a time, so at most six reads were seen
-       outstanding in ``top_dma_stress``. The DMA alone keeps eight in flight
-       (``make test-dma``).
+     - Not built. A thread reads one operand at a time, so ``make test-top``
+       saw at most six reads outstanding (in ``top_draining``). The DMA alone
+       keeps eight in flight at 64-cycle latency (``make test-dma``), and its
+       read context already ends the commands queued behind a failed one. To
+       overlap loads, the load service must end once the DMA has taken its
+       command and write the words after that, while every other service waits
+       for the loads in flight. The thread's own testbench requires every word
+       of a service to be written before the service ends, so that contract
+       and its check have to change together with the load path. A trial of
+       that load path passed the 29 scripts of ``make test-top`` with eight
+       reads outstanding. With ``LONG=1`` the 102 jobs of
+       ``top_long_dh_timing`` kept equal counts, but the read latency seen by
+       the bench rose to 141 cycles against the script's limit of 96, because
+       eight 16-beat bursts are more than the read data channel returns in 64
+       cycles.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met

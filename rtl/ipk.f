@@ -4,11 +4,13 @@ rtl/ipk_alu_pkg.sv
 rtl/ipk_mont_pkg.sv
 rtl/ipk_ucode_pkg.sv
 rtl/ipk_ram_sp.sv
+rtl/ipk_lite_sub.sv
 rtl/ipk_host_regs.sv
 rtl/ipk_rot_regs.sv
 rtl/ipk_wrr_arb.sv
 rtl/ipk_qmgr.sv
 rtl/ipk_cmpl.sv
+rtl/ipk_dma_burst.sv
 rtl/ipk_dma_rd_ctx.sv
 rtl/ipk_dma_rd.sv
 rtl/ipk_dma_wr.sv

@@ -50,7 +50,6 @@ module ipk_dma_rd_ctx
   localparam int unsigned QBYTES = 32;
   localparam int unsigned QCNT_W = 6;
   localparam int unsigned NWORDS_W = 7;
-  localparam int unsigned PAGE_BEATS = 256;
 
   // ---------------------------------------------------------------------------
   // State
@@ -148,38 +147,27 @@ module ipk_dma_rd_ctx
   // ---------------------------------------------------------------------------
   // Burst sizing
   // ---------------------------------------------------------------------------
-  // A burst stops at 16 beats, at the end of the string and at a 4 KB page.
   logic [ BADDR_W-1:0] iss_baddr;
   logic [NBEATS_W-1:0] iss_rem;
-  logic [         8:0] to_page;
-  logic [ BADDR_W-9:0] page_next;
   logic [ BADDR_W-1:0] next_baddr;
   logic [ BURST_W-1:0] burst_beats;
   logic                iss_last;
 
   assign iss_baddr = ent_baddr_r[iss_ptr_r];
   assign iss_rem   = ent_rem_r[iss_ptr_r];
-  assign to_page   = 9'(PAGE_BEATS) - {1'b0, iss_baddr[7:0]};
 
-  always_comb begin
-    burst_beats = BURST_W'(AXI_MAX_BEATS);
-    if (iss_rem < NBEATS_W'(AXI_MAX_BEATS)) begin
-      burst_beats = BURST_W'(iss_rem);
-    end
-    if (to_page < 9'(burst_beats)) begin
-      burst_beats = BURST_W'(to_page);
-    end
-  end
+  ipk_dma_burst #(
+      .BADDR_W (BADDR_W),
+      .NBEATS_W(NBEATS_W),
+      .BURST_W (BURST_W)
+  ) u_burst (
+      .i_baddr     (iss_baddr),
+      .i_rem       (iss_rem),
+      .o_beats     (burst_beats),
+      .o_next_baddr(next_baddr),
+      .o_last      (iss_last)
+  );
 
-  // Only the beat within the page needs the burst length, so the page number
-  // is incremented in parallel and picked when the burst ends the page.
-  assign page_next = iss_baddr[BADDR_W-1:8] + (BADDR_W - 8)'(1);
-  assign next_baddr = {
-    (to_page == 9'(burst_beats)) ? page_next : iss_baddr[BADDR_W-1:8],
-    iss_baddr[7:0] + 8'(burst_beats)
-  };
-
-  assign iss_last = (iss_rem == NBEATS_W'(burst_beats));
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
                        !ent_err_r[iss_ptr_r] && !reg_busy_r[alloc_ptr_r];
   assign o_ar_region = alloc_ptr_r;
@@ -198,6 +186,22 @@ module ipk_dma_rd_ctx
   assign r_cnt   = reg_cnt_r[i_r_region];
   assign r_entry = reg_entry_r[i_r_region];
   assign r_error = i_r_valid && i_r_resp[1];
+
+  // A command accepted while an earlier one has failed is failed as well
+  logic       poison;
+  logic [1:0] poison_resp;
+
+  always_comb begin
+    poison      = r_error;
+    poison_resp = r_error ? i_r_resp : RESP_OKAY;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ent_valid_r[e] && ent_err_r[e]) begin
+        poison      = 1'b1;
+        poison_resp = poison_resp | ent_resp_r[e];
+      end
+    end
+  end
+
   assign wr_bank = r_cnt[0];
   assign wr_addr = {i_r_region, r_cnt[BIDX_W-1:1]};
 
@@ -282,7 +286,9 @@ module ipk_dma_rd_ctx
   assign o_word_valid = i_rst_n && pk_active_r && !del_err && !done_r && (pk_cnt_r >= QCNT_W'(8));
   assign pop = o_word_valid && i_word_ready;
   assign word_done = pop && (pk_left_r == NWORDS_W'(1));
-  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r];
+  // A failed command chained behind a finished one waits a cycle, so that
+  // the two done pulses stay apart.
+  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r] && !done_r;
 
   // The next command starts in the cycle the current one delivers its last word.
   assign chain = word_done && ent_valid_r[next_ptr];
@@ -412,8 +418,28 @@ module ipk_dma_rd_ctx
       end
       ent_pend_nxt[r_entry] = 1'b0;
     end
-    if ((i_ar_take && iss_last) || (r_error && ent_pend_r[r_entry])) begin
+    if (i_ar_take && iss_last) begin
       iss_ptr_nxt = iss_ptr_r + ENTRY_W'(1);
+    end
+
+    // A read error ends every later command of the context as well, because
+    // they belong to the job it ends. No burst of theirs is issued after it.
+    if (r_error) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ent_valid_r[e] && (ENTRY_W'(e) - del_ptr_r > r_entry - del_ptr_r)) begin
+          ent_err_nxt[e]  = 1'b1;
+          ent_pend_nxt[e] = 1'b0;
+          ent_resp_nxt[e] = ent_resp_r[e] | i_r_resp;
+        end
+      end
+    end
+    if (accept && poison) begin
+      ent_err_nxt[acc_ptr_r]  = 1'b1;
+      ent_pend_nxt[acc_ptr_r] = 1'b0;
+      ent_resp_nxt[acc_ptr_r] = poison_resp;
+    end
+    if (r_error || (accept && poison)) begin
+      iss_ptr_nxt = acc_ptr_nxt;
     end
 
     // Reader
