@@ -68,6 +68,11 @@ module ipk_seq
   // Job parameters and derived public counts
   job_op_e opcode_r;
   wcount_t s_r;
+  wcount_t h_r;
+  wcount_t e_h_r;
+  logic [7:0] flags_r;
+  slot_type_e slot_type_r;
+  uc_count_t nwin_p_r[WIN_MIN:WIN_MAX];
   nbytes_t e_bytes_r;
   wcount_t ew_r, xw_r;
   logic [2:0] stride_log_r;
@@ -105,6 +110,9 @@ module ipk_seq
   logic [SP_W:0] sp_r;
   logic [WIN_W-1:0] win_r, win_nxt;
   logic [ID_W-1:0] wval_r, wval_nxt;
+  logic [ID_W-1:0] wval2_r, wval2_nxt;
+  logic half_r, half_nxt;
+  wcount_t s_work_r, s_work_nxt;
   logic swap_r, swap_nxt;
   wcount_t s_eff_r, s_eff_nxt;
   logic [IMM_W-1:0] pos_r, pos_nxt;
@@ -153,12 +161,18 @@ module ipk_seq
       .i_params    (i_params),
       .o_opcode    (opcode_r),
       .o_s         (s_r),
+      .o_h         (h_r),
+      .o_e_h       (e_h_r),
       .o_e_bytes   (e_bytes_r),
+      .o_flags     (flags_r),
+      .o_slot_type (slot_type_r),
       .o_ew        (ew_r),
       .o_xw        (xw_r),
       .o_stride_log(stride_log_r),
       .o_nwin_e    (nwin_e_r),
       .o_nwin_x    (nwin_x_r),
+      .o_nwin_p    (nwin_p_r),
+      .i_half      (half_r),
       .i_s_eff     (s_eff_r),
       .o_dbl       (dbl_r),
       .o_sqr       (sqr_r)
@@ -172,13 +186,15 @@ module ipk_seq
   ipk_seq_decode u_decode (
       .i_instr     (dec_in),
       .i_pc        (dec_pc),
-      .i_s         (s_r),
+      .i_s         (s_work_nxt),
+      .i_h         (h_r),
       .i_s_eff     (s_eff_nxt),
       .i_ew        (ew_r),
       .i_xw        (xw_r),
       .i_stride_log(stride_log_r),
       .i_win       (win_nxt),
       .i_wval      (wval_nxt),
+      .i_wval2     (wval2_nxt),
       .i_swap      (swap_nxt),
       .i_pos       (pos_nxt),
       .o_issue     (dec)
@@ -250,6 +266,8 @@ module ipk_seq
         CT_JF: ctrl_taken = alu_flag_r;
         CT_JNF: ctrl_taken = !alu_flag_r;
         CT_DJNZ: ctrl_taken = (cnt_dec != '0);
+        CT_JSLOT: ctrl_taken = (x_r.imm[1:0] == slot_type_r);
+        CT_JFLAG: ctrl_taken = flags_r[x_r.imm[2:0]];
         default: ;
       endcase
     end
@@ -257,7 +275,7 @@ module ipk_seq
 
   assign sys_blocking = (sys_op_e'(x_r.op[2:0]) == SYS_LOAD) ||
       (sys_op_e'(x_r.op[2:0]) == SYS_KEY) || (sys_op_e'(x_r.op[2:0]) == SYS_RAND) ||
-      (sys_op_e'(x_r.op[2:0]) == SYS_STORE);
+      (sys_op_e'(x_r.op[2:0]) == SYS_STORE) || (sys_op_e'(x_r.op[2:0]) == SYS_KPUT);
 
   // Handshakes
   assign o_alu_valid = (state_r inside {ST_RUN, ST_ABORT}) && x_vld_r && (x_r.cls == UC_ALU) && x_ok;
@@ -408,24 +426,29 @@ module ipk_seq
   // Widths outside 2 to 5 read the five-bit count
   uc_count_t nwin_e_sel;
   uc_count_t nwin_x_sel;
+  uc_count_t nwin_p_sel;
 
   always_comb begin
     case (win_r)
       3'd2: begin
         nwin_e_sel = nwin_e_r[2];
         nwin_x_sel = nwin_x_r[2];
+        nwin_p_sel = nwin_p_r[2];
       end
       3'd3: begin
         nwin_e_sel = nwin_e_r[3];
         nwin_x_sel = nwin_x_r[3];
+        nwin_p_sel = nwin_p_r[3];
       end
       3'd4: begin
         nwin_e_sel = nwin_e_r[4];
         nwin_x_sel = nwin_x_r[4];
+        nwin_p_sel = nwin_p_r[4];
       end
       default: begin
         nwin_e_sel = nwin_e_r[5];
         nwin_x_sel = nwin_x_r[5];
+        nwin_p_sel = nwin_p_r[5];
       end
     endcase
   end
@@ -436,6 +459,7 @@ module ipk_seq
       CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;
       CS_SQR:    nwin_sel = sqr_r;
+      CS_NWIN_P: nwin_sel = nwin_p_sel;
       default:   nwin_sel = uc_count_t'(x_r.imm);
     endcase
     count_load = nwin_sel;
@@ -443,11 +467,14 @@ module ipk_seq
 
   always_comb begin
     uc_count_t top;
-    win_nxt   = win_r;
-    wval_nxt  = wval_r;
-    swap_nxt  = swap_r;
-    s_eff_nxt = s_eff_r;
-    pos_nxt   = pos_r;
+    win_nxt    = win_r;
+    wval_nxt   = wval_r;
+    wval2_nxt  = wval2_r;
+    swap_nxt   = swap_r;
+    s_eff_nxt  = s_eff_r;
+    half_nxt   = half_r;
+    s_work_nxt = s_work_r;
+    pos_nxt    = pos_r;
     top       = window_top(nwin_sel - uc_count_t'(1), win_r);
     if (ctrl_fire) begin
       case (ctrl_op)
@@ -455,6 +482,12 @@ module ipk_seq
         CT_LDPOS:  pos_nxt = top;
         CT_DECPOS: pos_nxt = pos_r - IMM_W'(win_r);
         CT_LDWIN:  wval_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
+        CT_LDWIN2: wval2_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
+        CT_SETS: begin
+          half_nxt   = x_r.imm[0];
+          s_work_nxt = x_r.imm[0] ? h_r : s_r;
+          s_eff_nxt  = x_r.imm[0] ? e_h_r : s_r;
+        end
         CT_LDSWAP: swap_nxt = alu_flag_r;
         CT_LDSEFF: s_eff_nxt = wcount_t'((alu_xval_r + 13'd63) >> 6);
         default:   ;
@@ -464,12 +497,15 @@ module ipk_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      win_r   <= 3'd4;
-      wval_r  <= '0;
-      swap_r  <= 1'b0;
-      s_eff_r <= '0;
-      pos_r   <= '0;
-      sp_r    <= '0;
+      win_r    <= 3'd4;
+      wval_r   <= '0;
+      wval2_r  <= '0;
+      swap_r   <= 1'b0;
+      s_eff_r  <= '0;
+      half_r   <= 1'b0;
+      s_work_r <= '0;
+      pos_r    <= '0;
+      sp_r     <= '0;
       for (int index = 0; index < NUM_COUNTERS; index++) begin
         cnt_r[index] <= '0;
       end
@@ -478,18 +514,24 @@ module ipk_seq
       end
     end else if (state_r == ST_SETUP) begin
       // The modulus is taken to fill its s words until LDSEFF
-      win_r   <= 3'd4;
-      wval_r  <= '0;
-      swap_r  <= 1'b0;
-      s_eff_r <= s_r;
-      pos_r   <= '0;
-      sp_r    <= '0;
+      win_r    <= 3'd4;
+      wval_r   <= '0;
+      wval2_r  <= '0;
+      swap_r   <= 1'b0;
+      s_eff_r  <= s_r;
+      half_r   <= 1'b0;
+      s_work_r <= s_r;
+      pos_r    <= '0;
+      sp_r     <= '0;
     end else begin
-      win_r   <= win_nxt;
-      wval_r  <= wval_nxt;
-      swap_r  <= swap_nxt;
-      s_eff_r <= s_eff_nxt;
-      pos_r   <= pos_nxt;
+      win_r    <= win_nxt;
+      wval_r   <= wval_nxt;
+      wval2_r  <= wval2_nxt;
+      swap_r   <= swap_nxt;
+      s_eff_r  <= s_eff_nxt;
+      half_r   <= half_nxt;
+      s_work_r <= s_work_nxt;
+      pos_r    <= pos_nxt;
       if (ctrl_fire) begin
         case (ctrl_op)
           CT_LDC:  cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= count_load;

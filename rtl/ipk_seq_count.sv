@@ -17,12 +17,18 @@ module ipk_seq_count
     input  job_params_t       i_params,
     output job_op_e           o_opcode,
     output wcount_t           o_s,
+    output wcount_t           o_h,
+    output wcount_t           o_e_h,
     output nbytes_t           o_e_bytes,
+    output logic        [7:0] o_flags,
+    output slot_type_e        o_slot_type,
     output wcount_t           o_ew,
     output wcount_t           o_xw,
     output logic        [2:0] o_stride_log,
     output uc_count_t         o_nwin_e    [WIN_MIN:WIN_MAX],
     output uc_count_t         o_nwin_x    [WIN_MIN:WIN_MAX],
+    output uc_count_t         o_nwin_p    [WIN_MIN:WIN_MAX],
+    input  logic              i_half,
     input  wcount_t           i_s_eff,
     output uc_count_t         o_dbl,
     output uc_count_t         o_sqr
@@ -30,10 +36,19 @@ module ipk_seq_count
 
   localparam int unsigned RECIP3 = 21846;
   localparam int unsigned RECIP5 = 13108;
+  localparam int unsigned SLOT_E_BYTES_MAX = 8;
 
   job_op_e opcode_r;
   wcount_t s_r;
+  wcount_t h_r;
+  wcount_t e_h_r;
+  nbytes_t n_bytes_r;
   nbytes_t e_bytes_r;
+  logic [7:0] flags_r;
+  slot_type_e slot_type_r;
+  logic [12:0] nbits_pf_r, nbits_ph_r;
+  uc_count_t nwin_pf_r[WIN_MIN:WIN_MAX];
+  uc_count_t nwin_ph_r[WIN_MIN:WIN_MAX];
   wcount_t ew_r, xw_r;
   logic [2:0] stride_log_r;
   logic [12:0] nbits_e_r, nbits_x_r;
@@ -54,11 +69,37 @@ module ipk_seq_count
   // ---------------------------------------------------------------------------
   // Latched sizes and derived counts
   // ---------------------------------------------------------------------------
-  // Only the opcode and the sizes are used here.
+  // Only the opcode, the flags, the slot metadata and the sizes are used here.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_params;
   assign unused_params = ^i_params;
   // verilator lint_on UNUSEDSIGNAL
+
+  // A slot's public exponent is one key word whose bit count is in the slot
+  // metadata, so the descriptor's E is ignored for an RSA_CRT job with a slot.
+  logic    slot_exponent;
+  nbytes_t slot_e_bytes;
+
+  assign slot_exponent = (i_params.opcode == OP_RSA_CRT) && i_params.flags[FLAG_KEY_SLOT];
+
+  always_comb begin
+    slot_e_bytes = nbytes_t'((i_params.slot_aux_bits + 13'd7) >> 3);
+    if (slot_e_bytes == '0) begin
+      slot_e_bytes = nbytes_t'(1);
+    end else if (slot_e_bytes > nbytes_t'(SLOT_E_BYTES_MAX)) begin
+      slot_e_bytes = nbytes_t'(SLOT_E_BYTES_MAX);
+    end
+  end
+
+  // The CRT programs keep full-length values in the regions only, so their
+  // stride follows the half length h.
+  logic    half_stride;
+  wcount_t stride_words;
+  wcount_t s_work;
+
+  assign half_stride  = (opcode_r == OP_RSA_CRT) || (opcode_r == OP_SLOT_PREP);
+  assign stride_words = half_stride ? h_r : s_r;
+  assign s_work       = i_half ? h_r : s_r;
 
   // The R^2 derivation doubles up from 2^(64(e-1)), e the modulus' own word
   // count, and squares with e-row products, so u = 2s + 6 - e fixes both
@@ -70,7 +111,7 @@ module ipk_seq_count
   logic [12:0] nbits_s1;
 
   always_comb begin
-    u_value = ({1'b0, s_r} << 1) + (WCOUNT_W + 1)'(6) - {1'b0, i_s_eff};
+    u_value = ({1'b0, s_work} << 1) + (WCOUNT_W + 1)'(6) - {1'b0, i_s_eff};
     u_tz    = 3'd7;
     for (int bit_index = 7; bit_index >= 0; bit_index--) begin
       if (u_value[bit_index]) begin
@@ -88,43 +129,72 @@ module ipk_seq_count
     if (!i_rst_n) begin
       opcode_r     <= OP_MODEXP;
       s_r          <= '0;
+      h_r          <= '0;
+      e_h_r        <= '0;
+      n_bytes_r    <= '0;
       e_bytes_r    <= '0;
+      flags_r      <= '0;
+      slot_type_r  <= SLOT_RSA_CRT;
+      nbits_pf_r   <= '0;
+      nbits_ph_r   <= '0;
       ew_r         <= '0;
       xw_r         <= '0;
       stride_log_r <= 3'd5;
       nbits_e_r    <= '0;
       nbits_x_r    <= '0;
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
-        nwin_e_r[width] <= '0;
-        nwin_x_r[width] <= '0;
+        nwin_e_r[width]  <= '0;
+        nwin_x_r[width]  <= '0;
+        nwin_pf_r[width] <= '0;
+        nwin_ph_r[width] <= '0;
       end
     end else if (i_idle) begin
       if (i_start) begin
-        opcode_r  <= i_params.opcode;
-        s_r       <= i_params.words;
-        e_bytes_r <= i_params.e_bytes;
+        opcode_r    <= i_params.opcode;
+        s_r         <= i_params.words;
+        n_bytes_r   <= i_params.n_bytes;
+        e_bytes_r   <= slot_exponent ? slot_e_bytes : i_params.e_bytes;
+        flags_r     <= i_params.flags;
+        slot_type_r <= i_params.slot_type;
       end
     end else if (i_setup) begin
-      // Three registered steps; every value settles within SETUP_CYCLES.
+      // Four registered steps; every value settles within SETUP_CYCLES.
       ew_r         <= wcount_t'((e_bytes_r + nbytes_t'(7)) >> 3);
       nbits_e_r    <= {e_bytes_r, 3'b000};
-      stride_log_r <= (s_r <= 7'd14) ? 3'd5 : (s_r <= 7'd46) ? 3'd6 : 3'd7;
+      e_h_r        <= wcount_t'((n_bytes_r + nbytes_t'(15)) >> 4);
+      h_r          <= (e_h_r < 7'd2) ? 7'd2 : e_h_r;
+      stride_log_r <= (stride_words <= 7'd14) ? 3'd5 : (stride_words <= 7'd46) ? 3'd6 : 3'd7;
       xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
+      nbits_pf_r   <= nbits_s1;
+      nbits_ph_r   <= 13'({1'b0, h_r} + 8'd1) << 6;
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
-        nwin_e_r[width] <= window_count(nbits_e_r, 3'(width));
-        nwin_x_r[width] <= window_count(nbits_x_r, 3'(width));
+        nwin_e_r[width]  <= window_count(nbits_e_r, 3'(width));
+        nwin_x_r[width]  <= window_count(nbits_x_r, 3'(width));
+        nwin_pf_r[width] <= window_count(nbits_pf_r, 3'(width));
+        nwin_ph_r[width] <= window_count(nbits_ph_r, 3'(width));
       end
     end
   end
 
   assign o_opcode     = opcode_r;
   assign o_s          = s_r;
+  assign o_h          = h_r;
+  assign o_e_h        = (e_h_r == '0) ? wcount_t'(1) : e_h_r;
   assign o_e_bytes    = e_bytes_r;
+  assign o_flags      = flags_r;
+  assign o_slot_type  = slot_type_r;
   assign o_ew         = ew_r;
   assign o_xw         = xw_r;
   assign o_stride_log = stride_log_r;
   assign o_nwin_e     = nwin_e_r;
   assign o_nwin_x     = nwin_x_r;
+
+  // Windows of an exponent of 64(s+1) bits at the working length
+  always_comb begin
+    for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
+      o_nwin_p[width] = i_half ? nwin_ph_r[width] : nwin_pf_r[width];
+    end
+  end
 
 endmodule

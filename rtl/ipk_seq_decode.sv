@@ -9,12 +9,14 @@ module ipk_seq_decode
     input  uc_instr_t              i_instr,
     input  logic       [UC_AW-1:0] i_pc,
     input  wcount_t                i_s,
+    input  wcount_t                i_h,
     input  wcount_t                i_s_eff,
     input  wcount_t                i_ew,
     input  wcount_t                i_xw,
     input  logic       [      2:0] i_stride_log,
     input  logic       [WIN_W-1:0] i_win,
     input  uc_reg_id_t             i_wval,
+    input  uc_reg_id_t             i_wval2,
     input  logic                   i_swap,
     input  logic       [IMM_W-1:0] i_pos,
     output uc_issue_t              o_issue
@@ -64,8 +66,8 @@ module ipk_seq_decode
     endcase
   endfunction
 
-  function automatic wcount_t length_words(uc_len_e len, wcount_t imm, wcount_t s, wcount_t s_eff,
-                                           wcount_t ew, wcount_t xw);
+  function automatic wcount_t length_words(uc_len_e len, wcount_t imm, wcount_t s, wcount_t h,
+                                           wcount_t s_eff, wcount_t ew, wcount_t xw);
     case (len)
       WL_S:    return s;
       WL_S1:   return s + 7'd1;
@@ -76,6 +78,7 @@ module ipk_seq_decode
       WL_ONE:  return 7'd1;
       WL_TWO:  return 7'd2;
       WL_SEFF: return s_eff;
+      WL_H:    return h;
       default: return imm;
     endcase
   endfunction
@@ -97,6 +100,7 @@ module ipk_seq_decode
   always_comb begin
     logic writes;
     logic [IMM_W-1:0] pos_imm;
+    uc_reg_id_t wval;
 
     o_issue = '0;
     o_issue.cls = i_instr.cls;
@@ -105,8 +109,17 @@ module ipk_seq_decode
     o_issue.pc = i_pc;
     o_issue.target = i_instr.target;
     o_issue.imm = i_instr.imm;
-    o_issue.words = length_words(i_instr.len, i_instr.imm[WCOUNT_W-1:0], i_s, i_s_eff, i_ew, i_xw);
-    o_issue.rows = length_words(i_instr.rows, i_instr.imm[WCOUNT_W-1:0], i_s, i_s_eff, i_ew, i_xw);
+    o_issue.words = length_words(i_instr.len, i_instr.imm[WCOUNT_W-1:0], i_s, i_h, i_s_eff, i_ew,
+                                 i_xw);
+    o_issue.rows = length_words(i_instr.rows, i_instr.imm[WCOUNT_W-1:0], i_s, i_h, i_s_eff, i_ew,
+                                i_xw);
+
+    // Second window value, for two tables read side by side
+    wval = i_wval;
+    if ((i_instr.cls inside {UC_ALU, UC_MONT}) && i_instr.aux[AUX_WIN2]) begin
+      wval = i_wval2;
+    end
+
     o_issue.a_addr = operand_addr(
       i_instr.a.mode,
       i_instr.a.id,
@@ -115,7 +128,7 @@ module ipk_seq_decode
       i_stride_log,
       i_s,
       i_s_eff,
-      i_wval,
+      wval,
       i_swap
     );
     o_issue.b_addr = operand_addr(
@@ -126,7 +139,7 @@ module ipk_seq_decode
       i_stride_log,
       i_s,
       i_s_eff,
-      i_wval,
+      wval,
       i_swap
     );
     o_issue.c_addr = operand_addr(
@@ -137,7 +150,7 @@ module ipk_seq_decode
       i_stride_log,
       i_s,
       i_s_eff,
-      i_wval,
+      wval,
       i_swap
     );
     o_issue.d_addr = operand_addr(
@@ -148,7 +161,7 @@ module ipk_seq_decode
       i_stride_log,
       i_s,
       i_s_eff,
-      i_wval,
+      wval,
       i_swap
     );
     o_issue.width = i_win - 3'd1;

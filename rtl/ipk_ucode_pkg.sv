@@ -52,7 +52,11 @@ package ipk_ucode_pkg;
     CT_LDSWAP = 5'd14,
     CT_WAIT   = 5'd15,
     CT_JELE   = 5'd16,
-    CT_LDSEFF = 5'd17
+    CT_LDSEFF = 5'd17,
+    CT_SETS   = 5'd18,
+    CT_LDWIN2 = 5'd19,
+    CT_JSLOT  = 5'd20,
+    CT_JFLAG  = 5'd21
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
@@ -61,7 +65,8 @@ package ipk_ucode_pkg;
     CS_NWIN_E = 4'd1,
     CS_NWIN_X = 4'd2,
     CS_DBL    = 4'd3,
-    CS_SQR    = 4'd4
+    CS_SQR    = 4'd4,
+    CS_NWIN_P = 4'd5
   } uc_count_src_e;
 
   // Word counts of an operation
@@ -75,7 +80,8 @@ package ipk_ucode_pkg;
     WL_ONE = 4'd6,
     WL_TWO = 4'd7,
     WL_IMM = 4'd8,
-    WL_SEFF = 4'd9
+    WL_SEFF = 4'd9,
+    WL_H = 4'd10
   } uc_len_e;
 
   // ---------------------------------------------------------------------------
@@ -115,6 +121,9 @@ package ipk_ucode_pkg;
   // ALU: width from the window register, immediate from the position register
   localparam int unsigned AUX_WIDTH_WIN = 0;
   localparam int unsigned AUX_IMM_POS = 1;
+
+  // ALU and array: a window operand is indexed by the second window value
+  localparam int unsigned AUX_WIN2 = 4;
 
   // Array: modulus entry, chained B, train continues in the next instruction
   localparam int unsigned AUX_MOD_LSB = 0;

@@ -39,8 +39,11 @@ CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
 CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
-            "jele": 16, "ldseff": 17}
-COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
+            "jele": 16, "ldseff": 17, "sets": 18, "ldwin2": 19, "jslot": 20,
+            "jflag": 21}
+COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
+             "nwin_p": 5}
+SETS_ARG = {"full": 0, "half": 1}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
@@ -49,16 +52,18 @@ ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
 ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
 
 MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
-SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5}
+SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5,
+           "kput": 6}
 LEN_KIND = {"N": 0, "E": 1, "HALF": 2, "WORDS": 3}
 STATUS = {"OK": 0x00, "EVEN_MODULUS": 0x01, "OPERAND_RANGE": 0x02,
           "INVALID_POINT": 0x03, "SCALAR_RANGE": 0x04, "VERIFY_FAIL": 0x05,
           "SIG_ZERO": 0x06, "FAULT": 0x07, "UNSUPPORTED": 0x08}
 
 LEN = {"S": 0, "S1": 1, "S2": 2, "S3": 3, "EW": 4, "XW": 5, "1": 6, "2": 7,
-       "SEFF": 9}
+       "SEFF": 9, "H": 10}
 LEN_IMM = 8
-AMODE = {"direct": 0, "window": 1, "pair": 2, "region": 3}
+AMODE = {"direct": 0, "window": 1, "window2": 1, "pair": 2, "region": 3}
+AUX_WIN2 = 16
 OFFSET = {"": 0, "SM1": 1, "E1": 2, "S2": 3}
 
 
@@ -217,19 +222,26 @@ def number(text):
 def operand(prog, text, scope=""):
     """Return (mode, id, offset, node) for an operand string."""
     offset = ""
-    if "+" in text:
-        text, offset = text.split("+", 1)
+    tail = text[text.find("]") + 1:] if "]" in text else text
+    if "+" in tail:
+        text, offset = text.rsplit("+", 1)
         if offset not in OFFSET:
             raise AsmError(f"bad offset {offset}")
-    match = re.fullmatch(r"(\w+)\[(\w+)\]", text)
+    match = re.fullmatch(r"(\w+)\[(?:(\d+)\+)?(\w+)\]", text)
     if match:
-        name, index = match.groups()
+        name, base, index = match.groups()
         name = prog.lookup(scope, name)
         if name not in prog.tables:
             raise AsmError(f"unknown table {name}")
         first, entries = prog.tables[name]
-        if index == "win":
-            return ("window", first, offset, name)
+        if index in ("win", "win2"):
+            base = int(base or 0)
+            if base % 16 or base >= entries:
+                raise AsmError(f"{name}[{base}+{index}]: base must be 0 or 16")
+            mode = "window" if index == "win" else "window2"
+            return (mode, first + base, offset, name)
+        if base is not None:
+            raise AsmError(f"{name}[{base}+{index}]: only a window index takes a base")
         if index == "swap":
             return ("pair", first, offset, name)
         if not 0 <= int(index) < entries:
@@ -277,7 +289,7 @@ def decode(prog, ins):
         ins["unit"] = "ctrl"
         if mnem in ("jmp", "call", "jf", "jnf"):
             fields["target"] = label(positional[0])
-        elif mnem in ("jopc", "jsle", "jele"):
+        elif mnem in ("jopc", "jsle", "jele", "jslot", "jflag"):
             fields["imm"] = number(positional[0])
             fields["target"] = label(positional[1])
         elif mnem == "ldc":
@@ -291,6 +303,8 @@ def decode(prog, ins):
             fields["target"] = label(positional[1])
         elif mnem == "setwin":
             fields["imm"] = number(positional[0])
+        elif mnem == "sets":
+            fields["imm"] = SETS_ARG[positional[0]]
         elif mnem == "ldpos":
             fields["aux"] = COUNT_SRC[positional[0]] << 2
     elif mnem in ALU_OPS:
@@ -350,8 +364,14 @@ def decode(prog, ins):
         raise AsmError(f"unknown mnemonic {mnem}")
 
     for key, (mode, _, _, _) in ops.items():
-        if key == "d" and mode in ("window", "pair"):
+        if key == "d" and mode in ("window", "window2", "pair"):
             raise AsmError("a secret-selected destination is not allowed")
+        if mode == "window2":
+            if any(other[0] == "window" for other in ops.values()):
+                raise AsmError("both window values in one instruction")
+            if ins["unit"] not in ("alu", "mont"):
+                raise AsmError("a second window index needs an ALU or array operation")
+            fields["aux"] |= AUX_WIN2
 
 
 # -----------------------------------------------------------------------------
@@ -500,17 +520,24 @@ SYS_LAT = 8               # thread service latency besides the words
 LOAD_WORDS = 32
 
 
-def derived(s, e_bytes):
+def derived(s, e_bytes, n_bytes, half=False):
+    """Word counts at the working length: the job's s, or the half length h
+    of the CRT programs with the prime's own word count as SEFF."""
+    e_h = max(1, (n_bytes + 15) // 16)
+    h = max(2, e_h)
+    work, seff = (h, e_h) if half else (s, s)
     ew = (e_bytes + 7) // 8
-    xw = max(ew, s + 1) + 1
+    xw = max(ew, work + 1) + 1
     nbits_e = 8 * e_bytes
     nbits_x = max(8 * e_bytes, 64 * (s + 1)) + 1
-    v = (s + 6) & -(s + 6)
-    v2 = v.bit_length() - 1
-    odd = (s + 6) >> v2
-    return {"S": s, "S1": s + 1, "S2": s + 2, "S3": s + 3, "EW": ew,
-            "XW": xw, "1": 1, "2": 2, "nbits_e": nbits_e, "nbits_x": nbits_x,
-            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1), "SEFF": s}
+    u = 2 * work + 6 - seff
+    v2 = (u & -u).bit_length() - 1
+    odd = u >> v2
+    return {"S": work, "S1": work + 1, "S2": work + 2, "S3": work + 3,
+            "EW": ew, "XW": xw, "1": 1, "2": 2, "H": h, "nbits_e": nbits_e,
+            "nbits_x": nbits_x, "nbits_p": 64 * (work + 1),
+            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1),
+            "SEFF": seff}
 
 
 def array_rows_cycles(op, rows, words):
@@ -537,11 +564,14 @@ def alu_timing(mnem, words):
     return reads, last, reads + 4
 
 
-def schedule(prog, opcode, s, e_bytes, error=False):
+def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
+             n_bytes=None):
     """Walk one program through the unit timing and return the execute cycle
     count and the number of array products; input checks pass unless error is
     set."""
-    size = derived(s, e_bytes)
+    if n_bytes is None:
+        n_bytes = 8 * s
+    size = derived(s, e_bytes, n_bytes)
     inv_len = {code: name for name, code in LEN.items()}
 
     def words_of(code, imm):
@@ -579,7 +609,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 return 0
             mode, reg_id, _, _ = ops[key]
             ids = [reg_id]
-            if mode == "window":
+            if mode in ("window", "window2"):
                 ids = range(reg_id, reg_id + (1 << win))
             elif mode == "pair":
                 ids = [reg_id, reg_id ^ 1]
@@ -587,7 +617,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             return max(min(table.get(i, 0), ready.get(i, 0)) for i in ids)
 
         if mnem in CTRL_OPS:
-            if mnem in ("jf", "jnf", "ldwin", "ldswap", "ldseff"):
+            if mnem in ("jf", "jnf", "ldwin", "ldwin2", "ldswap", "ldseff"):
                 t = max(t, alu_idle + 3)
             if mnem == "wait":
                 t = max(t, alu_idle + 3, array_done + 3)
@@ -621,6 +651,14 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                     next_pc, taken = fields["target"], True
             elif mnem == "setwin":
                 win = fields["imm"]
+            elif mnem == "sets":
+                size = derived(s, e_bytes, n_bytes, bool(fields["imm"]))
+            elif mnem == "jslot":
+                if fields["imm"] == slot_type:
+                    next_pc, taken = fields["target"], True
+            elif mnem == "jflag":
+                if (flags >> fields["imm"]) & 1:
+                    next_pc, taken = fields["target"], True
             t += 1
         elif mnem in ALU_OPS:
             words = words_of(fields["len"], fields["imm"])
@@ -643,7 +681,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             if mnem == "mload":
                 array_done = max(array_done, rows_free)
             else:
-                written = rows + words if mnem == "mul" else s + 3
+                written = rows + words if mnem == "mul" else size["S"] + 3
                 first = max(rows_free + array_pipe(mnem, words) - ARRAY_LEAD,
                             write_free)
                 last = first + 2 * (written - 1)
@@ -663,7 +701,10 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             if mnem == "end":
                 return {"exec": start - exec_start, "products": products,
                         "status": status_name(fields["imm"])}
-            blocking = {"load": LOAD_WORDS, "rand": 1, "store": s}.get(mnem, 0)
+            blocking = {"load": LOAD_WORDS, "rand": 1, "store": s,
+                        "key": 2 * words_of(fields["len"], fields["imm"]),
+                        "kput": words_of(fields["len"], fields["imm"])
+                        }.get(mnem, 0)
             t = start + 1 + (SYS_LAT + blocking if blocking else 0)
         pc = next_pc
         if taken:
@@ -685,6 +726,8 @@ def count_value(source, imm, size, win):
         return -(-size["nbits_e"] // win)
     if source == "nwin_x":
         return -(-size["nbits_x"] // win)
+    if source == "nwin_p":
+        return -(-size["nbits_p"] // win)
     return size[source]
 
 
@@ -697,7 +740,15 @@ REPORT_CASES = [
     ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
     ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),
     ("MODRED", 0x07, [(2, 32), (32, 512), (64, 512)]),
+    ("RSA_CRT", 0x03, [(2, 3), (8, 3), (24, 3), (32, 3), (32, 256),
+                       (64, 3)]),
+    ("RSA_SLOT", 0x03, [(2, 3), (8, 3), (24, 3), (32, 3), (64, 3)]),
+    ("SLOTPREP", 0x1F, [(2, 0), (32, 0), (64, 0)]),
+    ("MODINV", 0x08, [(2, 0), (16, 0), (32, 0), (64, 0)]),
 ]
+
+# Descriptor flags of a report case: RSA_SLOT is RSA_CRT with KEY_SLOT
+REPORT_FLAGS = {"RSA_SLOT": 1}
 
 
 def write_report(prog, path):
@@ -724,7 +775,8 @@ def write_report(prog, path):
                  f"{'products':>8s}")
     for name, opcode, sizes in REPORT_CASES:
         for s, e_bytes in sizes:
-            result = schedule(prog, opcode, s, e_bytes)
+            result = schedule(prog, opcode, s, e_bytes,
+                              flags=REPORT_FLAGS.get(name, 0))
             lines.append(f"  {name:8s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
                          f"{result['products']:8d}")
     text = "\n".join(lines) + "\n"

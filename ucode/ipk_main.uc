@@ -20,6 +20,9 @@ entry:
         jopc    0x05 modadd
         jopc    0x06 modsub
         jopc    0x07 modred
+        jopc    0x03 rsa_crt
+        jopc    0x08 modinv
+        jopc    0x1F slot_prep
         exec
         end     UNSUPPORTED
 

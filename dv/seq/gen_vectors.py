@@ -10,12 +10,17 @@ require both copies to end on the same cycle.
 """
 
 import argparse
+import math
 import random
 
-OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
-      "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
-      "PAIRS": 0x21, "COUNTS": 0x22}
-ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
+OP = {"MODEXP": 0x01, "DH": 0x02, "RSA_CRT": 0x03, "MODMUL": 0x04,
+      "MODADD": 0x05, "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08,
+      "UNDEFINED": 0x09, "SLOT_PREP": 0x1F, "TRAINS": 0x20, "PAIRS": 0x21,
+      "COUNTS": 0x22}
+ST_OK, ST_EVEN, ST_RANGE, ST_FAULT, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x07, 0x08
+FLAG_KEY_SLOT = 1
+SLOT_WORDS = 256
+PREP_BASE = 192
 MAX_BYTES = 512
 
 
@@ -72,6 +77,10 @@ class Job:
         self.status = ST_OK
         self.result = None
         self.abort = 0
+        self.flags = 0
+        self.slot_type = 0
+        self.aux_bits = 0
+        self.slot = []       # empty: keep the previous slot image
 
     def operand(self, kind, value, length):
         count = max(1, (length + 7) // 8)
@@ -81,7 +90,8 @@ class Job:
     def lines(self, copy):
         out = [f"job {copy} {self.op:x} {self.n_bytes:x} {self.e_bytes:x} "
                f"{self.status:x} {len(self.operands):x} {len(self.rand):x} "
-               f"{self.abort:x}"]
+               f"{self.abort:x} {self.flags:x} {self.slot_type:x} "
+               f"{self.aux_bits:x}"]
         for kind, words in self.operands:
             out.append(f"op {kind} {len(words):x} "
                        + " ".join(f"{w:x}" for w in words))
@@ -89,6 +99,8 @@ class Job:
                    if self.rand else "rand")
         result = self.result or []
         out.append(f"res {len(result):x} " + " ".join(f"{w:x}" for w in result))
+        out.append(f"slot {len(self.slot):x} "
+                   + " ".join(f"{w:x}" for w in self.slot))
         return out
 
 
@@ -205,10 +217,207 @@ def modred_pair(rng, n_bytes, e_bytes, a=None, short=0):
 def unsupported_pair(n_bytes):
     jobs = []
     for _ in range(2):
-        job = Job(OP["MODINV"], n_bytes, n_bytes)
+        job = Job(OP["UNDEFINED"], n_bytes, n_bytes)
         job.status = ST_UNSUPPORTED
         jobs.append(job)
     return jobs
+
+
+def modinv_pair(rng, n_bytes, a=None, even=False):
+    p = random_modulus(rng, n_bytes, prime=not even, even=even)
+    jobs = []
+    for copy in range(2):
+        job = Job(OP["MODINV"], n_bytes, 0)
+        x = a(p) if callable(a) and copy == 0 else rng.randrange(0, p)
+        job.operand("N", x, n_bytes)
+        job.operand("N", p, n_bytes)
+        if even:
+            job.status = ST_EVEN
+        elif x >= p:
+            job.status = ST_RANGE
+        else:
+            finish(job, pow(x, p - 2, p))
+        jobs.append(job)
+    if jobs[0].status != jobs[1].status:
+        jobs[1] = jobs[0]
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# RSA with the Chinese remainder theorem
+# -----------------------------------------------------------------------------
+def rsa_prime(rng, n_bytes, e, bits=None):
+    """A prime of bits bits (8 n_bytes by default) with gcd(e, p-1) = 1."""
+    bits = bits or 8 * n_bytes
+    while True:
+        value = rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+        if (e % 2 == 0 or math.gcd(e, value - 1) == 1) and \
+                is_probable_prime(value, rng):
+            return value
+
+
+class RsaKey:
+    def __init__(self, rng, n_bytes, e, q_bits=None):
+        half = n_bytes // 2
+        self.e = e
+        while True:
+            self.p = rsa_prime(rng, half, e)
+            self.q = rsa_prime(rng, half, e, q_bits)
+            if self.p != self.q:
+                break
+        self.n = self.p * self.q
+        self.qinv = pow(self.q, -1, self.p)
+        if e % 2 and e > 1:
+            self.dp = pow(e, -1, self.p - 1)
+            self.dq = pow(e, -1, self.q - 1)
+        else:
+            self.dp = rng.randrange(1, self.p - 1)
+            self.dq = rng.randrange(1, self.q - 1)
+
+    def sign(self, m):
+        sp = pow(m, self.dp, self.p)
+        sq = pow(m, self.dq, self.q)
+        return sq + self.q * ((sp - sq) * self.qinv % self.p)
+
+    def slot(self):
+        image = [0] * SLOT_WORDS
+        for base, value in ((0, self.p), (32, self.q), (64, self.dp),
+                            (96, self.dq), (128, self.qinv), (160, self.e)):
+            for index, word in enumerate(words_of(value, 32)):
+                image[base + index] = word
+        return image
+
+
+def rsa_job(rng, key, n_bytes, e_bytes, m, slot=False, status=None,
+            p=None, qinv=None, dp=None):
+    half = n_bytes // 2
+    p = key.p if p is None else p
+    qinv = key.qinv if qinv is None else qinv
+    dp = key.dp if dp is None else dp
+    if slot:
+        job = Job(OP["RSA_CRT"], n_bytes, 0)
+        job.flags = FLAG_KEY_SLOT
+        job.aux_bits = key.e.bit_length()
+        job.operand("N", m, n_bytes)
+    else:
+        job = Job(OP["RSA_CRT"], n_bytes, e_bytes)
+        job.operand("N", m, n_bytes)
+        for value in (p, key.q, dp, key.dq, qinv):
+            job.operand("H", value, half)
+        job.operand("E", key.e, e_bytes)
+    job.rand = [rng.getrandbits(64) for _ in range(4)]
+    if status is not None:
+        job.status = status
+    elif p % 2 == 0 or key.q % 2 == 0:
+        job.status = ST_EVEN
+    elif key.e < 3 or key.e % 2 == 0 or m >= p * key.q or qinv >= p:
+        job.status = ST_RANGE
+    elif min(p, key.q).bit_length() <= 64 * (-(-half // 8) - 1):
+        job.status = ST_RANGE
+    else:
+        finish(job, key.sign(m))
+    return job
+
+
+def rsa_pair(rng, n_bytes, e=65537, message=None, q_bits=None, slot=False,
+             change=None):
+    """Two keys with the same public exponent and lengths. change(key, job
+    arguments) may alter the inputs of both jobs the same way."""
+    e_bytes = max(1, (e.bit_length() + 7) // 8)
+    jobs = []
+    for copy in range(2):
+        key = RsaKey(rng, n_bytes, e, q_bits)
+        m = message(key.n) if callable(message) else rng.randrange(0, key.n)
+        kwargs = {}
+        if change:
+            change(key, kwargs)
+        jobs.append(rsa_job(rng, key, n_bytes, e_bytes, m, slot=slot,
+                            **kwargs))
+        jobs[-1].key = key
+    return jobs
+
+
+def prepared_words(key, n_bytes):
+    h = max(2, -(-n_bytes // 16))
+    r = 1 << (64 * (h + 3))
+    area = [0] * 64
+    for base, prime in ((0, key.p), (32, key.q)):
+        for index, word in enumerate(words_of(r * r % prime, h)):
+            area[base + index] = word
+    return area
+
+
+def rsa_slot_pairs(rng, n_bytes, e=65537, flip_dp=False):
+    """A slot preparation on a fresh image, then a signature with that slot.
+    With flip_dp a word of dp in the image is inverted after the
+    preparation, so verify-after-sign must end the job with FAULT."""
+    keys = [RsaKey(rng, n_bytes, e) for _ in range(2)]
+    prep, sign = [], []
+    for key in keys:
+        job = Job(OP["SLOT_PREP"], n_bytes, 0)
+        job.aux_bits = e.bit_length()
+        job.slot = key.slot()
+        job.result = prepared_words(key, n_bytes)
+        prep.append(job)
+        m = rng.randrange(0, key.n)
+        job = rsa_job(rng, key, n_bytes, 0, m, slot=True,
+                      status=ST_FAULT if flip_dp else None)
+        if flip_dp:
+            image = key.slot()
+            image[64] ^= (1 << 64) - 1
+            image[PREP_BASE:] = prepared_words(key, n_bytes)
+            job.slot = image
+        sign.append(job)
+    return [prep, sign]
+
+
+def build_rsa(rng, long_run, core=False):
+    pairs = []
+    sizes = [16, 64, 192, 256]
+    if long_run:
+        sizes += [384, 512]
+    for n_bytes in sizes:
+        pairs.append(rsa_pair(rng, n_bytes))
+        pairs.extend(rsa_slot_pairs(rng, n_bytes))
+        if n_bytes > 64:
+            continue
+        pairs.append(rsa_pair(rng, n_bytes, message=lambda n: 0))
+        pairs.append(rsa_pair(rng, n_bytes, message=lambda n: 1))
+        pairs.append(rsa_pair(rng, n_bytes, message=lambda n: n - 1))
+        pairs.append(rsa_pair(rng, n_bytes, e=3))
+        pairs.append(rsa_pair(rng, n_bytes,
+                              e=rng.getrandbits(4 * n_bytes) | 1))
+        # q shorter than p, still filling its top word
+        pairs.append(rsa_pair(rng, n_bytes,
+                              q_bits=8 * (n_bytes // 2) - 24))
+
+        # Input checks
+        pairs.append(rsa_pair(rng, n_bytes, message=lambda n: n))
+        pairs.append(rsa_pair(rng, n_bytes,
+                              change=lambda key, kw: kw.update(p=key.p + 1)))
+        pairs.append(rsa_pair(rng, n_bytes,
+                              change=lambda key, kw: kw.update(qinv=key.p)))
+        pairs.append(rsa_pair(rng, n_bytes, e=1))
+        pairs.append(rsa_pair(rng, n_bytes, e=65538))
+        if n_bytes >= 32:
+            pairs.append(rsa_pair(rng, n_bytes,
+                                  q_bits=8 * (n_bytes // 2) - 64 - 8))
+        pairs.extend(rsa_slot_pairs(rng, n_bytes, flip_dp=True)[1:])
+    for n_bytes in (16, 64, 192) + ((384, 512) if long_run else ()):
+        if core and n_bytes > 64:
+            continue
+        pairs.append(modinv_pair(rng, n_bytes))
+        pairs.append(modinv_pair(rng, n_bytes, a=lambda p: 0))
+        pairs.append(modinv_pair(rng, n_bytes, a=lambda p: 1))
+        pairs.append(modinv_pair(rng, n_bytes, a=lambda p: p - 1))
+        pairs.append(modinv_pair(rng, n_bytes, a=lambda p: p))
+        pairs.append(modinv_pair(rng, n_bytes, even=True))
+
+    # Exponents 0 and 1 at the RSA half lengths
+    for n_bytes in (64, 192):
+        pairs.append(modexp_pair(rng, n_bytes, 1, exponent=0))
+        pairs.append(modexp_pair(rng, n_bytes, 1, exponent=1))
+    return pairs
 
 
 # Bench programs of the feature ROM
@@ -365,6 +574,7 @@ def build(rng, long_run, core=False):
             blind_sizes.append((320, 328))
         for n_bytes, e_bytes in blind_sizes:
             pairs.append(blind_max_pair(rng, n_bytes, e_bytes))
+    pairs.extend(build_rsa(rng, long_run, core))
     return pairs
 
 

@@ -46,6 +46,8 @@ module tb_core_thread
 
   localparam int MAX_OPERANDS = 8;
   localparam int OPERAND_WORDS = 144;
+  localparam int PREP_BASE = 192;
+  localparam int PREP_WORDS = 64;
 
   // ---------------------------------------------------------------------------
   // Job data
@@ -65,6 +67,11 @@ module tb_core_thread
   logic [7:0] job_opcode;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
+  logic [7:0] job_flags;
+  slot_type_e job_slot_type;
+  int unsigned job_aux_bits;
+  word_t slot_image[SLOT_WORDS];
+  int kput_ptr;
   word_t stored[OPERAND_WORDS];
   int stored_words;
   longint cycle;
@@ -83,8 +90,13 @@ module tb_core_thread
     if (!i_rst_n) cycle <= 0;
     else cycle <= cycle + 1;
     if (i_tp_rvalid) begin
-      stored[stored_words] = i_tp_rdata;
-      stored_words++;
+      if (kput_ptr >= 0) begin
+        slot_image[kput_ptr%SLOT_WORDS] = i_tp_rdata;
+        kput_ptr++;
+      end else begin
+        stored[stored_words] = i_tp_rdata;
+        stored_words++;
+      end
     end
     if (i_perr && i_rst_n) report("parity error");
   end
@@ -116,6 +128,9 @@ module tb_core_thread
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
+      job_flags = 8'(read_hex(fd));
+      job_slot_type = slot_type_e'(read_hex(fd));
+      job_aux_bits = read_hex(fd);
       for (int index = 0; index < operand_count; index++) begin
         code = $fscanf(fd, "%s", tag);
         code = $fscanf(fd, "%s", operand_kind[index]);
@@ -130,6 +145,18 @@ module tb_core_thread
       count = read_hex(fd);
       result_words = count;
       for (int index = 0; index < count; index++) result_data[index] = read_word(fd);
+
+      // A slot image of 0 words keeps the image of the previous job
+      code = $fscanf(fd, "%s", tag);
+      count = read_hex(fd);
+      if (job_copy == int'(COPY) && count != 0) begin
+        for (int index = 0; index < SLOT_WORDS; index++) slot_image[index] = '0;
+      end
+      for (int index = 0; index < count; index++) begin
+        word_t value;
+        value = read_word(fd);
+        if (job_copy == int'(COPY)) slot_image[index] = value;
+      end
       if (job_copy == int'(COPY)) return 1'b1;
     end
   endfunction
@@ -220,6 +247,28 @@ module tb_core_thread
           while (stored_words < expected) @(posedge i_clk);
           o_sys_done <= 1'b1;
         end
+        SYS_KEY: begin
+          for (int index = 0; index < int'(request.words); index++) begin
+            port_write(opaddr_t'(int'(request.base) + index),
+                       slot_image[(int'(request.key_offset)+index)%SLOT_WORDS]);
+          end
+          o_tp_valid <= 1'b0;
+          o_sys_done <= 1'b1;
+        end
+        SYS_KPUT: begin
+          if (int'(request.key_offset) + int'(request.words) > PREP_WORDS) begin
+            report("KPUT beyond the prepared-constants area");
+          end
+          kput_ptr = PREP_BASE + int'(request.key_offset);
+          expected = kput_ptr + int'(request.words);
+          for (int index = 0; index < int'(request.words); index++) begin
+            port_read(opaddr_t'(int'(request.base) + index));
+          end
+          o_tp_valid <= 1'b0;
+          while (kput_ptr < expected) @(posedge i_clk);
+          kput_ptr = -1;
+          o_sys_done <= 1'b1;
+        end
         SYS_EXEC: exec_start = cycle;
         SYS_END: begin
           exec_count = int'(cycle - exec_start);
@@ -257,6 +306,7 @@ module tb_core_thread
     o_n_bytes = 0;
     o_e_bytes = 0;
     stored_words = 0;
+    kput_ptr = -1;
     job_error = 1'b0;
     if (!$value$plusargs("vectors=%s", vector_path)) $fatal(1, "no +vectors= file given");
     fd = $fopen(vector_path, "r");
@@ -293,6 +343,9 @@ module tb_core_thread
       o_params.n_bytes <= nbytes_t'(job_n_bytes);
       o_params.e_bytes <= nbytes_t'(job_e_bytes);
       o_params.words <= wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
+      o_params.flags <= job_flags;
+      o_params.slot_type <= job_slot_type;
+      o_params.slot_aux_bits <= 13'(job_aux_bits);
       o_start <= 1'b1;
       @(posedge i_clk);
       o_start <= 1'b0;
@@ -309,7 +362,19 @@ module tb_core_thread
                expect_status
                ));
       end
-      if (expect_status == 8'h00) begin
+      if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
+        for (int index = 0; index < result_words; index++) begin
+          if (slot_image[PREP_BASE+index] != result_data[index]) begin
+            report($sformatf(
+                   "prepared word %0d %h, expected %h",
+                   index,
+                   slot_image[PREP_BASE+index],
+                   result_data[index]
+                   ));
+            break;
+          end
+        end
+      end else if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin
           report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
         end else begin

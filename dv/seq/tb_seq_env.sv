@@ -39,6 +39,8 @@ module tb_seq_env
   localparam int WIDE = WIDE_WORDS * 64;
   localparam int MONT_WORDS = 72;
   localparam int FIFO_DEPTH = 1024;
+  localparam int PREP_BASE = 192;
+  localparam int PREP_WORDS = 64;
 
   typedef logic [WIDE-1:0] wide_t;
   typedef logic [63:0] word64_t;
@@ -118,6 +120,10 @@ module tb_seq_env
   int next_rand;
   word64_t stored[OPERAND_WORDS];
   int stored_words;
+  logic [7:0] job_flags;
+  slot_type_e job_slot_type;
+  int unsigned job_aux_bits;
+  word64_t slot_image[SLOT_WORDS];
   int stored_count;
   longint cycle;
   longint exec_start;
@@ -557,6 +563,24 @@ module tb_seq_env
         stored_count++;
         sys_done_at = cycle + SYS_LAT + longint'(job_params.words);
       end
+      SYS_KEY: begin
+        for (int index = 0; index < int'(request.words); index++) begin
+          mem[(int'(request.base)+index)%4096] =
+              slot_image[(int'(request.key_offset)+index)%SLOT_WORDS];
+          last_write[(int'(request.base)+index)%4096] = cycle;
+        end
+        sys_done_at = cycle + SYS_LAT + 2 * longint'(request.words);
+      end
+      SYS_KPUT: begin
+        if (int'(request.key_offset) + int'(request.words) > PREP_WORDS) begin
+          report("KPUT beyond the prepared-constants area");
+        end
+        for (int index = 0; index < int'(request.words); index++) begin
+          slot_image[(PREP_BASE+int'(request.key_offset)+index)%SLOT_WORDS] =
+              mem[(int'(request.base)+index)%4096];
+        end
+        sys_done_at = cycle + SYS_LAT + longint'(request.words);
+      end
       SYS_EXEC: begin
         exec_start = cycle;
         sys_busy   = 1'b0;
@@ -756,6 +780,9 @@ module tb_seq_env
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
+      job_flags = 8'(read_hex(fd));
+      job_slot_type = slot_type_e'(read_hex(fd));
+      job_aux_bits = read_hex(fd);
       for (int index = 0; index < operand_count; index++) begin
         code = $fscanf(fd, "%s", tag);
         code = $fscanf(fd, "%s", operand_kind[index]);
@@ -770,6 +797,18 @@ module tb_seq_env
       count = read_hex(fd);
       result_words = count;
       for (int index = 0; index < count; index++) result_data[index] = read_word(fd);
+
+      // A slot image of 0 words keeps the image of the previous job
+      code = $fscanf(fd, "%s", tag);
+      count = read_hex(fd);
+      if (job_copy == int'(COPY) && count != 0) begin
+        for (int index = 0; index < SLOT_WORDS; index++) slot_image[index] = '0;
+      end
+      for (int index = 0; index < count; index++) begin
+        word64_t value;
+        value = read_word(fd);
+        if (job_copy == int'(COPY)) slot_image[index] = value;
+      end
       if (job_copy == int'(COPY)) return 1'b1;
     end
   endfunction
@@ -844,6 +883,9 @@ module tb_seq_env
       job_params.n_bytes = nbytes_t'(job_n_bytes);
       job_params.e_bytes = nbytes_t'(job_e_bytes);
       job_params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
+      job_params.flags = job_flags;
+      job_params.slot_type = job_slot_type;
+      job_params.slot_aux_bits = 13'(job_aux_bits);
       params = job_params;
       start <= 1'b1;
       @(posedge i_clk);
@@ -875,7 +917,19 @@ module tb_seq_env
                expect_status
                ));
       end
-      if (expect_status == 8'h00) begin
+      if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
+        for (int index = 0; index < result_words; index++) begin
+          if (slot_image[PREP_BASE+index] != result_data[index]) begin
+            report($sformatf(
+                   "prepared word %0d %h, expected %h",
+                   index,
+                   slot_image[PREP_BASE+index],
+                   result_data[index]
+                   ));
+            break;
+          end
+        end
+      end else if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin
           report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
         end else begin

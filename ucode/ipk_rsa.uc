@@ -1,0 +1,336 @@
+; =============================================================================
+; ipk_rsa.uc : RSA CRT, modular inverse and RSA slot preparation
+; =============================================================================
+
+; -----------------------------------------------------------------------------
+; Registers
+; -----------------------------------------------------------------------------
+; The CRT programs run at the half length h and keep p in N, its n0' in N0,
+; its N^ in NH and its R^2 in R2, so the shared routines serve the p side.
+; Full-length values live in the regions: the message, and later the
+; signature, in X1, N and later sq in X0, and e at X0+S2 of the full length. The scope limit is checked at h,
+; because the stride of these jobs follows h.
+.scope rsa smax=32
+.reg     Q Q0 QH R2Q XP XQ AQ0 AQ1 AQ2 MP MQ QINV WRP WRQ DIFF
+
+; -----------------------------------------------------------------------------
+; RSA_CRT
+; -----------------------------------------------------------------------------
+; T[0..15] is the p table and T[16..31] the q table. Until the tables are
+; built, T[14], T[15], T[30] and T[31] hold the four blinding factors.
+rsa_crt:
+        jflag   0 rsa_crt_slot
+
+        ; inline key
+        load    d=X1 kind=N
+        sets    half
+        load    d=N    kind=HALF
+        load    d=Q    kind=HALF
+        load    d=XP   kind=HALF
+        load    d=XQ   kind=HALF
+        load    d=QINV kind=HALF
+        sets    full
+        load    d=X0+S2 kind=E
+        call    crt_rand
+        exec
+        call    crt_check
+        call    crt_const
+        call    crt_r2
+        jmp     crt_run
+
+        ; slot key with its prepared R^2 constants
+rsa_crt_slot:
+        load    d=X1 kind=N
+        sets    half
+        key     d=N    offset=0   len=S
+        key     d=Q    offset=32  len=S
+        key     d=XP   offset=64  len=S
+        key     d=XQ   offset=96  len=S
+        key     d=QINV offset=128 len=S
+        key     d=R2   offset=192 len=S
+        key     d=R2Q  offset=224 len=S
+        sets    full
+        key     d=X0+S2 offset=160 len=1
+        call    crt_rand
+        exec
+        call    crt_check
+        call    crt_const
+
+crt_run:
+        ; W R^2 per prime, W = 2^(64(h+2)) in B
+        setw    d=B+S2 imm=1 len=1
+        mmx     d=C    a=B b=R2
+        mmx     d=DIFF a=B b=R2Q mod=3
+        mmx     d=WRP  a=C    b=R2
+        mmx     d=WRQ  a=DIFF b=R2Q mod=3
+
+        ; m mod p and m mod q
+        call    crt_reduce
+        copy    d=MP a=ACC1 len=S3
+        copy    d=MQ a=AQ1  len=S3
+
+        ; exponents dp + kp(p-1) and dq + kq(q-1)
+        sub     d=ACC1 a=N b=ONE len=S
+        sub     d=AQ1  a=Q b=ONE len=S
+        mul     d=ACC0 a=T[15] b=ACC1 rows=1 len=S
+        mul     d=AQ0  a=T[31] b=AQ1  rows=1 len=S
+        add     d=XP a=XP b=ACC0 len=S2
+        add     d=XQ a=XQ b=AQ0  len=S2
+
+        ; bases m_p + k p and m_q + k' q
+        mul     d=ACC2 a=T[14] b=N rows=1 len=S
+        mul     d=AQ2  a=T[30] b=Q rows=1 len=S
+        add     d=C    a=MP b=ACC2 len=S2
+        add     d=DIFF a=MQ b=AQ2  len=S2
+
+        ; window tables
+        mm      d=T[0]  a=R2  b=ONE
+        mm      d=T[16] a=R2Q b=ONE mod=2
+        mm      d=T[1]  a=C    b=R2
+        mm      d=T[17] a=DIFF b=R2Q mod=2
+.rep i 2 15
+        mm      d=T[{i}]    a=T[{i-1}]  b=T[1]
+        mm      d=T[{i+16}] a=T[{i+15}] b=T[17] mod=2
+.endrep
+        copy    d=ACC0 a=T[0]  len=S3
+        copy    d=AQ0  a=T[16] len=S3
+
+        ; both halves side by side, one window of each per pass
+        setwin  4
+        ldc     c0 nwin_p
+        ldpos   nwin_p
+crt_loop:
+        ext     a=XP width=win imm=pos len=S2
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=AQ1  a=AQ0  b=AQ0 mod=2
+        ldwin
+        ext     a=XQ width=win imm=pos len=S2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=AQ2  a=AQ1  b=AQ1 mod=2
+        ldwin2
+        decpos
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=AQ1  a=AQ2  b=AQ2 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=AQ2  a=AQ1  b=AQ1 mod=2
+        mm      d=ACC0 a=ACC2 b=T[win]
+        mm      d=AQ0  a=AQ2  b=T[16+win2] mod=2
+        djnz    c0 crt_loop
+
+        ; sp and sq
+        mmx     d=RES a=ACC0 b=ONE
+        mmx     d=AQ1 a=AQ0  b=ONE mod=3
+
+        ; Garner: S = sq + q ((sp - sq) qinv mod p)
+        mmx     d=ACC1 a=AQ1 b=R2
+        mmx     d=ACC2 a=RES b=R2
+        modsub  d=ACC0 a=ACC2 b=ACC1 c=N len=S3
+        mmx     d=ACC1 a=ACC0 b=QINV
+        mul     d=X1 a=ACC1 b=Q rows=S len=S
+        sets    full
+        setw    d=X0 imm=0 len=S
+        sets    half
+        copy    d=X0 a=AQ1 len=S
+        sets    full
+        add     d=X1 a=X1 b=X0 len=S
+        sets    half
+
+        ; verify S^e against m mod p and mod q with two-bit windows
+        call    crt_reduce
+        mm      d=T[0]  a=R2  b=ONE
+        mm      d=T[16] a=R2Q b=ONE mod=2
+        mm      d=T[1]  a=ACC1 b=R2
+        mm      d=T[17] a=AQ1  b=R2Q mod=2
+        mm      d=T[2]  a=T[1]  b=T[1]
+        mm      d=T[18] a=T[17] b=T[17] mod=2
+        mm      d=T[3]  a=T[2]  b=T[1]
+        mm      d=T[19] a=T[18] b=T[17] mod=2
+        copy    d=ACC0 a=T[0]  len=S3
+        copy    d=AQ0  a=T[16] len=S3
+        setwin  2
+        ldc     c0 nwin_e
+        ldpos   nwin_e
+crt_verify:
+        sets    full
+        ext     a=X0+S2 width=win imm=pos len=XW
+        sets    half
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=AQ1  a=AQ0  b=AQ0 mod=2
+        ldwin
+        decpos
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=AQ2  a=AQ1  b=AQ1 mod=2
+        mm      d=ACC0 a=ACC2 b=T[win]
+        mm      d=AQ0  a=AQ2  b=T[16+win] mod=2
+        djnz    c0 crt_verify
+        mmx     d=ACC1 a=ACC0 b=ONE
+        mmx     d=AQ1  a=AQ0  b=ONE mod=3
+
+        ; A mismatch depends on the key, so it is taken only here, once,
+        ; and ends the job before the result is staged.
+        sub     d=ACC2 a=ACC1 b=MP len=S
+        iszero  a=ACC2 len=S
+        jnf     crt_fault
+        sub     d=AQ2 a=AQ1 b=MQ len=S
+        iszero  a=AQ2 len=S
+        jnf     crt_fault
+        sets    full
+        store   d=X1 kind=N
+        end     OK
+
+crt_fault:
+        end     FAULT
+
+; -----------------------------------------------------------------------------
+; CRT routines
+; -----------------------------------------------------------------------------
+crt_rand:
+        rand    d=T[15] len=1
+        rand    d=T[31] len=1
+        rand    d=T[14] len=1
+        rand    d=T[30] len=1
+        ret
+
+; Entered at the full length, left at the half length. Parity and range
+; of p, q and qinv are key checks, each taken once at this fixed point.
+crt_check:
+        sets    half
+        bit     a=N imm=0 len=1
+        jnf     even_error
+        bit     a=Q imm=0 len=1
+        jnf     even_error
+        sets    full
+
+        ; e odd and at least 3
+        bit     a=X0+S2 imm=0 len=1
+        jnf     range_error
+        setw    d=X1+S2 imm=3 len=1
+        cmplt   a=X0+S2 b=X1+S2 len=EW
+        jf      range_error
+        setw    d=X1+S2 imm=0 len=1
+
+        ; m below N
+        mul     d=X0 a=N b=Q rows=H len=H
+        cmplt   a=X1 b=X0 len=S
+        jnf     range_error
+
+        ; qinv below p, and the top word of each prime set
+        sets    half
+        cmplt   a=QINV b=N len=S
+        jnf     range_error
+        iszero  a=N+E1 len=1
+        jf      range_error
+        iszero  a=Q+E1 len=1
+        jf      range_error
+        ret
+
+; n0', N^ and the four modulus entries: N^ of p, p, N^ of q, q
+crt_const:
+        setw    d=ONE imm=1 len=1
+        n0      d=N0 a=N len=2
+        n0      d=Q0 a=Q len=2
+        mul     d=NH a=N0 b=N rows=2 len=S
+        mul     d=QH a=Q0 b=Q rows=2 len=S
+        mload   a=NH b=N0 mod=0 len=S2
+        mload   a=N  b=N0 mod=1 len=S
+        mload   a=QH b=Q0 mod=2 len=S2
+        mload   a=Q  b=Q0 mod=3 len=S
+        ret
+
+; R^2 of both primes. SEFF is the word count of L/2 bytes, and the check
+; has made sure that each prime fills it, so 2^(64(SEFF-1)) is below both.
+crt_r2:
+        setw    d=ACC0+E1 imm=1 len=1
+        setw    d=AQ0+E1  imm=1 len=1
+        ldc     c1 dbl
+crt_dbl:
+        moddbl  d=ACC0 a=ACC0 c=N len=S
+        moddbl  d=AQ0  a=AQ0  c=Q len=S
+        djnz    c1 crt_dbl
+        ldc     c1 sqr
+crt_sqr:
+        mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF
+        mmx     d=AQ1  a=AQ0  b=AQ0  rows=SEFF mod=3
+        mmx     d=ACC0 a=ACC1 b=ACC1 rows=SEFF
+        mmx     d=AQ0  a=AQ1  b=AQ1  rows=SEFF mod=3
+        djnz    c1 crt_sqr
+        copy    d=R2  a=ACC0 len=S3
+        copy    d=R2Q a=AQ0  len=S3
+        ret
+
+; X1 mod p into ACC1 and mod q into AQ1, canonical. X1 holds at most 2h
+; words with zeros above, split at W as c0 + c1 W.
+crt_reduce:
+        copy    d=C a=X1    len=S2
+        copy    d=K a=X1+S2 len=S
+        mmx     d=ACC1 a=C b=R2
+        mmx     d=AQ1  a=C b=R2Q mod=3
+        mmx     d=ACC2 a=K b=WRP
+        mmx     d=AQ2  a=K b=WRQ mod=3
+        modadd  d=ACC0 a=ACC1 b=ACC2 c=N len=S3
+        modadd  d=AQ0  a=AQ1  b=AQ2  c=Q len=S3
+        mmx     d=ACC1 a=ACC0 b=ONE
+        mmx     d=AQ1  a=AQ0  b=ONE mod=3
+        ret
+
+; -----------------------------------------------------------------------------
+; RSA slot preparation
+; -----------------------------------------------------------------------------
+; Writes R^2 mod p to prepared word 0 and R^2 mod q to prepared word 32.
+; A key that fails the prime checks gets no constants.
+slot_prep:
+        jslot   1 slot_prep_ecc
+        sets    half
+        key     d=N offset=0  len=S
+        key     d=Q offset=32 len=S
+        exec
+        bit     a=N imm=0 len=1
+        jnf     even_error
+        bit     a=Q imm=0 len=1
+        jnf     even_error
+        iszero  a=N+E1 len=1
+        jf      range_error
+        iszero  a=Q+E1 len=1
+        jf      range_error
+        call    crt_const
+        call    crt_r2
+        kput    d=R2  offset=0  len=S
+        kput    d=R2Q offset=32 len=S
+        end     OK
+.endscope
+
+; -----------------------------------------------------------------------------
+; MODINV
+; -----------------------------------------------------------------------------
+; a^(p-2) by the fixed-window loop of the blinded exponent, over every
+; window of a (s+1)-word exponent, so a = 0 gives 0.
+modinv:
+        load    d=B kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        cmplt   a=B b=N len=S
+        jnf     range_error
+        call    prep
+        setw    d=C imm=2 len=1
+        sub     d=X1 a=N b=C len=S
+        setwin  4
+        jsle    32 modinv_w5
+        jmp     modinv_count
+modinv_w5:
+        setwin  5
+modinv_count:
+        ldc     c0 nwin_p
+        ldpos   nwin_p
+        jsle    32 modinv_expo5
+        call    expo4_x
+        jmp     modinv_store
+modinv_expo5:
+        call    expo5_x
+modinv_store:
+        store   d=RES kind=N
+        end     OK
+
+; stub until the ECC programs land
+slot_prep_ecc:
+        end     OK
