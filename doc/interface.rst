@@ -750,6 +750,19 @@ field are 0. The layout of an RSA_CRT slot is listed below.
    * - 160
      - 1
      - public exponent e
+   * - 192
+     - 32
+     - prepared: R^2 mod p with R = 2^(64(h+3)), canonical
+   * - 224
+     - 32
+     - prepared: R^2 mod q, canonical
+
+In the RSA_CRT layout h = max(2, ceil(K/16)), where K is the key size in bytes
+below. The slot-preparation job writes the two prepared fields from p and q.
+It writes nothing when p or q is even or shorter than the rule of the job
+type RSA_CRT allows (section `Job types`_), and then ends with EVEN_MODULUS
+or OPERAND_RANGE. The other constants of a prime (n0' and N^) are derived by
+every RSA_CRT job.
 
 The layout of an ECC slot is listed below. The curve is y^2 = x^3 + ax + b over
 the prime field of p, with generator (Gx, Gy) of prime order n.
@@ -942,10 +955,11 @@ internal register is zero-extended, and a modulus can have leading zero bytes.
 Job types of this release
 -------------------------
 
-The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB and MODRED.
-Every other job type in the table answers UNSUPPORTED, and its format is kept
-so that later releases implement it without change. None of the job types of
-this release allows KEY_SLOT or GEN_POINT.
+The job types of this release are MODEXP, DH, RSA_CRT, MODMUL, MODADD, MODSUB,
+MODRED and MODINV. Every other job type in the table answers UNSUPPORTED, and
+its format is kept so that later releases implement it without change. Of the
+job types of this release only RSA_CRT allows KEY_SLOT, and none allows
+GEN_POINT.
 
 The job types are listed below. In the inputs column every length is L unless
 given, and "curve" stands for p, a, b, n, Gx and Gy of L bytes each, in that
@@ -1043,8 +1057,28 @@ The rules below complete the table.
   a and b of MODMUL, MODADD and MODSUB, a of MODINV and m of RSA_CRT.
   Otherwise the job ends with OPERAND_RANGE.
 * An even modulus or prime ends the job with EVEN_MODULUS.
-* RSA_CRT computes the private exponent from the key and checks its result
-  against the public exponent before release.
+* RSA_CRT computes m^dp mod p and m^dq mod q, recombines them with qinv and
+  checks the result S against the public exponent before release. The key
+  must satisfy the rules below, which are checked in this order after m is
+  loaded.
+
+  * p or q even gives EVEN_MODULUS.
+  * e even or below 3 gives OPERAND_RANGE. This covers e = 0 and e = 1.
+  * m not below N = pq gives OPERAND_RANGE.
+  * qinv not below p gives OPERAND_RANGE.
+  * p and q may have different bit lengths, but each must have a nonzero
+    most significant 64-bit word within ceil(L/16) words, that is more than
+    64(ceil(L/16) - 1) bits. A shorter prime gives OPERAND_RANGE.
+
+  The engine does not check that p and q are prime or that dp, dq and qinv
+  belong to them. A key that is not consistent fails the check against e,
+  and so does any fault in the computation: S^e must equal m mod p and mod
+  q, otherwise the job ends with FAULT and nothing is written.
+* With KEY_SLOT, E of the descriptor is ignored for RSA_CRT. The public
+  exponent is slot word 160, and its length in bytes is
+  ceil(SLOT_BITS[28:16] / 8), limited to 1 to 8.
+* MODINV gives a^(p-2) mod p, the inverse of a when p is prime, and 0 for
+  a = 0. The engine does not check that p is prime.
 * KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN and ECDH, and GEN_POINT for
   ECDH only. No job format reads a slot for DH or X25519, so policy bits 0
   and 4 have no effect. With KEY_SLOT the curve is taken only from the slot,

@@ -93,9 +93,22 @@ make target that measured it.
        regardless (236.9 cycles per product per thread in
        ``top_long_mm_rate``, 188 in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - Not built. At the measured 144 cycles per pair of 1,024-bit products
-       the pair products alone come to about 192,000 cycles, so the array
-       needs shorter row spacing and B forwarding between trains first.
+     - ``make test-seq`` measured 216,529 execute cycles with an inline key
+       and 210,146 with a slot key (``tb_core``), before the load and store
+       deadlines. The exponentiation runs 1,360 dependent products per half,
+       and each waits about 150 cycles for the product before it, so the
+       array's latency for dependent products sets the figure. The array
+       also takes one modulus entry per train, so the p and q products go as
+       separate trains rather than as one two-operation train.
+   * - Five-bit windows for RSA_CRT up to 2,048-bit N
+     - RSA_CRT uses four-bit windows at every size. Two 32-entry tables and
+       the working registers need about 80 register ids, and the sequencer
+       has 62 below the regions. Five-bit windows would save about 36 of the
+       1,375 dependent products per half at RSA-2048.
+   * - RSA_CRT in ``formal-seq``
+     - Not run. The smallest RSA_CRT job takes about 21,600 cycles, far past
+       the depth at which the bounded two-copy proof decides. The two-copy
+       equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
      - Not built.
 
@@ -110,7 +123,7 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
      - The job answers UNSUPPORTED after its descriptor checks.
    * - SLOT_PREP
      - A locked slot moves from PREPARING to READY by itself one cycle later,
@@ -118,7 +131,7 @@ The features below are specified but not built in this release.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
-   * - Verify-after-sign, curve checks and scalar blinding
+   * - Curve checks and scalar blinding
      - Belong to the job types above.
 
 Weaknesses
@@ -137,6 +150,13 @@ The points below were found by reasoning or probes and have no failing test.
        consumer after two result words, so a consumer of a MUL with more than
        about eight rows could read words too early. The programs use MUL only
        with two rows.
+   * - Key-dependent input checks of RSA_CRT
+     - Parity of p and q, qinv below p and the top word of each prime are
+       checked on key values. Each check is taken once at a fixed point and
+       only ends the job, so its status tells the caller about the key it
+       supplied and nothing more. A slot whose key fails them still becomes
+       usable if the key store marks it READY, and every job with it then
+       ends with the same status.
    * - Key requests carry no generation
      - The key store grants any request marked as slot preparation on a
        PREPARING slot and relies on the thread never marking a host job so.

@@ -23,7 +23,9 @@ instruction into addresses, word counts and scoreboard masks,
 counts of a job at its start.
 
 The ROM is a constant table produced by the microcode assembler
-(``ucode/ipk_asm.py``) from ``ucode/ipk_main.uc``. The assembler also allocates
+(``ucode/ipk_asm.py``) from ``ucode/ipk_main.uc``, which holds the dispatch
+and the modular programs, and ``ucode/ipk_rsa.uc``, which holds RSA_CRT,
+MODINV and the RSA slot preparation. The assembler also allocates
 the registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -55,7 +57,8 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
    * - ``i_params``
      - in
      - ``job_params_t``
-     - opcode, ``n_bytes``, ``e_bytes`` and ``words`` (s) are used
+     - opcode, flags, ``n_bytes``, ``e_bytes``, ``words`` (s),
+       ``slot_type`` and ``slot_aux_bits`` are used
    * - ``i_abort``
      - in
      - 1
@@ -71,7 +74,7 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
    * - ``i_sys_done``
      - in
      - 1
-     - LOAD, KEY, RAND or STORE complete
+     - LOAD, KEY, RAND, STORE or KPUT complete
    * - ``o_mont_valid``, ``i_mont_ready``, ``o_mont``
      - out, in, out
      - ``mont_issue_t``
@@ -111,7 +114,8 @@ decode resolves register addresses, word counts and the scoreboard masks. The
 issue stage checks the scoreboard and the unit's ready and issues.
 
 A taken jump, call or return costs one bubble. An instruction after
-SYS_LOAD, SYS_KEY, SYS_RAND or SYS_STORE waits for ``i_sys_done``. A job starts
+SYS_LOAD, SYS_KEY, SYS_RAND, SYS_STORE or SYS_KPUT waits for ``i_sys_done``.
+A job starts
 with four set-up cycles in which the public counts below are computed, and then
 fetches address 0.
 
@@ -137,7 +141,9 @@ target    11     jump target
 ========  =====  ============================================================
 
 Word counts select s, s+1, s+2, s+3, EW = ceil(E/8), XW = max(EW, s+1) + 1,
-e, 1, 2 or the immediate.
+e, h, 1, 2 or the immediate. Here s is the working length, which SETS switches
+between the job's word count and the half length h = max(2, ceil(L/16)) of
+the CRT programs, and the count H always gives h.
 
 An operand holds a used bit, a mode, a register id (6 bits), a start bank and
 an offset of 0, s-1, s+2 or e-1 words, where e is the modulus' own word count
@@ -147,13 +153,15 @@ an offset of 0, s-1, s+2 or e-1 words, where e is the modulus' own word count
 Mode      Address                                                     Waits on
 ========  ==========================================================  ===========
 DIRECT    id x stride + bank                                          id
-WINDOW    (id + window) x stride + bank                               id to id + 2^w - 1
+WINDOW    (id + window) x stride + bank, with the second window        id to id + 2^w - 1
+          value when aux bit 4 (WIN2) of an ALU or array
+          instruction is set
 PAIR      (id xor swap) x stride + bank, id even                      id and id + 1
 REGION    region base + bank (ids 62 and 63)                          the region
 ========  ==========================================================  ===========
 
-The control operations are listed below. JF, JNF, LDWIN, LDSWAP and LDSEFF wait
-until the ALU lane is quiet, and WAIT until both units are.
+The control operations are listed below. JF, JNF, LDWIN, LDWIN2, LDSWAP and
+LDSEFF wait until the ALU lane is quiet, and WAIT until both units are.
 
 =========  ====================================================================
 Op         Action
@@ -173,6 +181,11 @@ LDWIN      take the window value from the ALU extract value
 LDSWAP     take the swap bit from the ALU flag
 LDSEFF     set e = ceil(b/64) from the ALU extract value b (BITLEN)
 WAIT       wait for both units
+SETS       ``imm`` 1: working length h and e = ceil(L/16); ``imm`` 0: working
+           length s and e = s
+LDWIN2     take the second window value from the ALU extract value
+JSLOT      jump if the job's ``slot_type`` equals ``imm``
+JFLAG      jump if bit ``imm`` of the job's flags is set
 =========  ====================================================================
 
 The count sources of LDC and LDPOS are listed below. They depend on public
@@ -186,9 +199,12 @@ NWIN_E     ceil(8E / w), windows of the public exponent
 NWIN_X     ceil((max(8E, 64(s+1)) + 1) / w), windows of the blinded exponent
 DBL        64 + o x 2^(v mod 2), doublings of the R^2 derivation
 SQR        3 + floor(v / 2), pairs of squarings of the R^2 derivation
+NWIN_P     ceil(64(s+1) / w), windows of an exponent one word longer than
+           the working modulus
 =========  ====================================================================
 
-Here 2s + 6 - e = o x 2^v with o odd, and e is s until LDSEFF sets it. The window counts use a reciprocal multiply
+Here s is the working length, 2s + 6 - e = o x 2^v with o odd, and e is s
+until LDSEFF or SETS sets it. The window counts use a reciprocal multiply
 that is exact for every count below 2^13.
 
 An ALU instruction may take its EXT width from w and its immediate from the
@@ -200,18 +216,24 @@ Registers and banks
 ===================
 
 Registers are windows of s+3 words at a stride that is the smallest power of
-two not below s+18, so every start bank fits inside the stride. Register id r
+two not below s+18, so every start bank fits inside the stride. For RSA_CRT
+and SLOT_PREP jobs the stride follows the half length h instead of s, because
+these programs keep every full-length value in the regions. Register id r
 starts at r x stride + bank. Two regions of 144 words at the top of the
 partition hold operands longer than a register (exponents, the double-length
 MODRED input and k(p-1)). The strides and the ids available are listed below.
 
 ==========  ======  =================  ======================================
-s           Stride  Ids below regions  Rule
+s or h      Stride  Ids below regions  Rule
 ==========  ======  =================  ======================================
 2 to 14     32      62                 any program
 15 to 46    64      59                 five-bit tables (up to s = 32)
 47 to 64    128     29                 four-bit tables and all other registers
 ==========  ======  =================  ======================================
+
+The RSA scope is declared with ``smax=32``, the largest h, so its registers
+are checked at stride 64 and the two 16-entry tables of the CRT programs
+(``T[0..15]`` and ``T[16..31]``) fit up to RSA-4096.
 
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
@@ -287,23 +309,29 @@ Programs
 Every program begins with its SYS_LOAD requests in input-buffer order and ends
 with SYS_STORE and SYS_END. The entry points are listed below.
 
-========  ========  ==========================================================
-Address   Label     Job
-========  ========  ==========================================================
-0         entry     dispatch on the opcode; other opcodes give UNSUPPORTED
-                    after SYS_EXEC
-8         modexp    MODEXP, base B, exponent in region 0, modulus N
-19        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
-39        modmul    MODMUL, a in B, b in C
-50        modadd    MODADD
-59        modsub    MODSUB
-68        modred    MODRED, a in region 0
-83        check_n   EVEN_MODULUS when bit 0 of N is clear
-86        check_bc  OPERAND_RANGE unless B < N and C < N
-93        prep      n0', N^, both modulus entries, R^2
-110       expo_e    fixed-window exponentiation by the public exponent
-130       expo_x    fixed-window exponentiation by the blinded exponent
-========  ========  ==========================================================
+============  ==============  ==================================================
+Address       Label           Job
+============  ==============  ==================================================
+0             entry           dispatch on the opcode; other opcodes give
+                              UNSUPPORTED after SYS_EXEC
+11            modexp          MODEXP, base B, exponent in region 0, modulus N
+22            dh              DH, as MODEXP plus two SYS_RAND words (k into K,
+                              k' into C)
+42            modmul          MODMUL, a in B, b in C
+53            modadd          MODADD
+62            modsub          MODSUB
+71            modred          MODRED, a in region 0
+86            check_n         EVEN_MODULUS when bit 0 of N is clear
+89            check_bc        OPERAND_RANGE unless B < N and C < N
+96            prep            n0', N^, both modulus entries, R^2
+113           expo_e          fixed-window exponentiation by the public exponent
+133           expo_x          fixed-window exponentiation by the blinded exponent
+281           rsa_crt         RSA_CRT with an inline key
+297           rsa_crt_slot    RSA_CRT with a slot key
+499           slot_prep       SLOT_PREP of an RSA slot
+517           modinv          MODINV
+538           slot_prep_ecc   SLOT_PREP of an ECC slot (placeholder, ends OK)
+============  ==============  ==================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
 with SYS_END and the status. MODEXP and DH check the base, MODMUL, MODADD and
@@ -337,6 +365,63 @@ b + k'p, with k and k' from SYS_RAND. The result is then correct for a prime p.
 A zero exponent with base 0 would give 0 instead of 1, so ISZERO of x and SEL
 choose 1 without a branch.
 
+RSA_CRT
+-------
+
+The program runs at the half length h and keeps the two halves side by side.
+The p side uses the shared registers (N, N0, NH, R2 and ACC0 to ACC2) and
+modulus entries 0 and 1. The q side uses the registers of scope ``rsa`` and
+modulus entries 2 and 3. The full-length values stay in the regions. The
+message, and later the signature, is held in X1. N = pq, and later sq, is held
+in X0, and e is held at X0+S2 of the full length. The steps are listed below.
+
+1. Loads, or key reads from the slot, and four SYS_RAND words (kp, kq, k, k'),
+   which wait in ``T[15]``, ``T[31]``, ``T[14]`` and ``T[30]`` until the tables
+   are built.
+2. Checks in the order of the specification: p or q even gives EVEN_MODULUS,
+   and e even or below 3, m not below N, qinv not below p, or a prime whose
+   top word of ceil(L/16) words is zero gives OPERAND_RANGE.
+3. n0' and N^ of both primes, and R^2 of both by the derivation of the prep
+   routine with e = ceil(L/16). A slot key reads both R^2 values from the
+   prepared area instead.
+4. m mod p and m mod q, split as c0 + c1 W with W = 2^(64(h+2)) as in MODRED,
+   the exponents dp + kp(p-1) and dq + kq(q-1), and the bases m_p + k p and
+   m_q + k'q.
+5. Two 16-entry tables, ``T[0..15]`` and ``T[16..31]``, and the exponentiation
+   loop, which extracts the p window into the window value and the q window
+   into the second window value at the same bit position. Each pass issues
+   four squarings and one table product per half, and the two halves
+   alternate instruction by instruction. The loop runs NWIN_P times.
+6. Garner recombination S = sq + q((sp - sq) qinv mod p). The difference is
+   formed in Montgomery form with MODSUB, MMX by qinv gives the factor, a MUL
+   by q writes 2h words into X1, and sq is added at the full length.
+7. Verify-after-sign. S is reduced mod p and mod q, raised to e with two-bit
+   windows and compared with m mod p and m mod q. A mismatch ends the job with
+   FAULT before SYS_STORE, so nothing is written.
+
+The prime checks of step 2 and the comparison of step 7 depend on the key.
+Each is taken once, at a fixed point, and only ends the job. Every other
+decision depends on L, E, the flags and the slot metadata. With a slot key,
+E is ceil(``slot_aux_bits`` / 8), limited to 1 to 8, because the slot holds
+e in one word. Four-bit windows are used at every size because two 32-entry
+tables and the working registers do not fit in 62 register ids.
+
+The array accepts one modulus entry per train, so every product of step 5 is
+a train of its own. Once trains can take a modulus entry per operation, each
+p instruction and the q instruction after it form one two-operation train
+(``more=1`` on the p instruction), and the squaring trains, whose A and B are
+the previous train's results, can carry ``chain=1``.
+
+MODINV and SLOT_PREP
+--------------------
+
+MODINV computes a^(p-2) with the prep routine and the loop of the blinded
+exponent, with p-2 in region 1 and NWIN_P windows at the full length, so the
+trace depends on L alone and a = 0 gives 0. SLOT_PREP of an RSA slot reads p
+and q with SYS_KEY, makes the parity and top-word checks of RSA_CRT, derives
+R^2 mod p and R^2 mod q as in step 3, and writes them with SYS_KPUT to words 0
+and 32 of the prepared area. JSLOT sends an ECC slot to ``slot_prep_ecc``.
+
 MODRED
 ------
 
@@ -366,6 +451,13 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
+RSA_CRT    32   3      2,875     338,809    216,529
+RSA_CRT    24   3      2,235     209,557    141,527
+RSA_CRT    8    3      955       44,698     37,623
+RSA_CRT    2    3      635       22,373     21,572
+RSA slot   32   3      2,863     331,530    210,146
+SLOT_PREP  32   0      14        7,619      6,764
+MODINV     8    0      276       17,707     17,492
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
@@ -373,6 +465,12 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). The full table for
 all sizes is written by the assembler to ``build/seq/schedule.txt``.
+
+The RSA_CRT estimates are high because the assembler lets each train start
+only after the rows of the one before, while the array starts the next
+independent train on the PEs that are free. The measured RSA-2048 figure
+comes to about 150 cycles per pair of dependent 1,024-bit products. RSA-4096
+ran only on the behavioral models.
 
 Assembler
 =========
@@ -388,7 +486,9 @@ A source line is a label (``name:``), a directive or an instruction with
 ``.reg`` names, ``.table`` name entries, ``.region`` name index and
 ``.rep`` variable first last ... ``.endrep``, which repeats its lines with
 ``{expression}`` replaced. An operand is a register, ``T[i]``, ``T[win]``,
-``T[swap]`` or a region, with an optional ``+SM1``, ``+S2`` or ``+S3`` offset.
+``T[win2]``, ``T[16+win]``, ``T[16+win2]``, ``T[swap]`` or a region, with an
+optional ``+SM1``, ``+E1`` or ``+S2`` offset. ``win2`` sets the WIN2 bit, and
+one instruction cannot use both window values.
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
 
@@ -445,8 +545,21 @@ The cases are listed below.
    * - Short moduli
      - a zero top word and a 17-byte modulus in a longer field, for MODMUL,
        MODEXP, MODRED and DH (DH up to s = 4, all with ``LONG=1``)
+   * - RSA_CRT
+     - L = 16, 64, 192 and 256 (384 and 512 with ``LONG=1``) with an inline
+       key and with a slot key after a SLOT_PREP job on the same slot image,
+       whose prepared words are compared. At L = 16 and 64 also m = 0, 1 and
+       N-1, e = 3, a random e of L/2 bytes, and a q 24 bits shorter than p
+   * - RSA_CRT errors
+     - m = N, p even, qinv = p, e = 1, e = 65538 and a q whose top word is
+       zero (L = 64), and a slot image with word 0 of dp inverted after
+       preparation, which must end with FAULT and no SYS_STORE
+   * - MODINV
+     - L = 16, 64 and 192 (384 and 512 with ``LONG=1``, the core bench up to
+       64) with a random a, a = 0, 1 and p-1, a = p and an even p, and
+       MODEXP exponents 0 and 1 at L = 64 and 192
    * - Errors
-     - even modulus (MODEXP, MODMUL), base = N, b = N+1, opcode MODINV
+     - even modulus (MODEXP, MODMUL), base = N, b = N+1, opcode 0x09
    * - Abort
      - abort during set-up, during a service, with the ALU busy and with the
        array busy; acknowledge, quiet units and no later issue required
@@ -456,9 +569,11 @@ The cases are listed below.
        second register is still being written at the read, with both values
        of the bit within one pair
 
-The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
-both benches also build with Verilator ``--binary --timing --assert``. The
-behavioral bench also passed once with every register of the sequencer
-started from random values. Not
-covered: SYS_KEY, the HALVE, CSUB, SUBADD and BITLEN operations (no program
-uses them), and abort in the core bench, whose thread model has no abort.
+Both thread models serve SYS_KEY from a slot image given with the job, or kept
+from the job before, and SYS_KPUT into its prepared area. The RTL passes
+Verilator ``--lint-only -Wall`` and slang without warnings. The earlier
+release's benches also built with Verilator ``--binary --timing --assert``
+and passed once with every register of the sequencer started from random
+values. Neither was repeated for the RSA programs. Not covered: the HALVE,
+CSUB and SUBADD operations (no program uses them), and abort in the core
+bench, whose thread model has no abort.
