@@ -91,8 +91,9 @@ module ipk_seq_count
     end
   end
 
-  // The CRT programs keep full-length values in the regions only, so their
-  // stride follows the half length h.
+  // The stride is the smallest power of two not below s + 16, because start
+  // banks run from 0 to 13. The CRT programs keep full-length values in the
+  // regions only, so their stride follows the half length h.
   logic    half_stride;
   wcount_t stride_words;
   wcount_t s_work;
@@ -163,7 +164,7 @@ module ipk_seq_count
       nbits_e_r    <= {e_bytes_r, 3'b000};
       e_h_r        <= wcount_t'((n_bytes_r + nbytes_t'(15)) >> 4);
       h_r          <= (e_h_r < 7'd2) ? 7'd2 : e_h_r;
-      stride_log_r <= (stride_words <= 7'd14) ? 3'd5 : (stride_words <= 7'd46) ? 3'd6 : 3'd7;
+      stride_log_r <= (stride_words <= 7'd16) ? 3'd5 : (stride_words <= 7'd48) ? 3'd6 : 3'd7;
       xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
       nbits_pf_r   <= nbits_s1;

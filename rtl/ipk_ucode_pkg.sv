@@ -8,7 +8,7 @@ package ipk_ucode_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned UC_AW = 11;
-  localparam int unsigned REG_ID_W = 6;
+  localparam int unsigned REG_ID_W = 7;
   localparam int unsigned NUM_REGS = 1 << REG_ID_W;
   localparam int unsigned NUM_COUNTERS = 4;
   localparam int unsigned COUNTER_W = 13;

@@ -18,19 +18,24 @@ import sys
 # Instruction format (mirrors rtl/ipk_ucode_pkg.sv)
 # -----------------------------------------------------------------------------
 UC_AW = 11
-NUM_REGS = 64
+NUM_REGS = 128
+REG_ID_W = 7
 REGION_IDS = {0: NUM_REGS - 2, 1: NUM_REGS - 1}
 REGION_WORDS = 144
 REGION_BASE = {0: 4096 - 2 * REGION_WORDS, 1: 4096 - REGION_WORDS}
 NUM_BANKS = 16
+# Start banks stop short of the last two, so a register of s+3 words fits a
+# stride of s+16
+START_BANKS = 14
 
-# Largest register id usable at each stride (registers below the regions)
-STRIDE_LIMIT = {32: 62, 64: (4096 - 2 * REGION_WORDS) // 64,
-                128: (4096 - 2 * REGION_WORDS) // 128}
+# Register ids usable at each stride (registers below the regions)
+STRIDE_LIMIT = {stride: (4096 - 2 * REGION_WORDS) // stride
+                for stride in (32, 64, 128)}
 
 FIELDS = [  # name, width, most significant first
     ("cls", 2), ("op", 5), ("len", 4), ("rows", 4),
-    ("a", 15), ("b", 15), ("c", 15), ("d", 15),
+    ("a", REG_ID_W + 9), ("b", REG_ID_W + 9), ("c", REG_ID_W + 9),
+    ("d", REG_ID_W + 9),
     ("imm", 13), ("aux", 8), ("target", UC_AW)]
 UC_W = sum(width for _, width in FIELDS)
 
@@ -118,6 +123,7 @@ class Program:
         self.instrs = []     # dicts
         self.banks = {}      # node name -> bank
         self.scopes = {}     # scope name -> (first local id, end id, largest s)
+        self.table_smax = {} # table name -> largest s it is used at
 
     def lookup(self, scope, name):
         """Scoped name of a register, the scope's own first."""
@@ -176,10 +182,19 @@ def parse(lines):
                 prog.regs[f"{scope}.{name}" if scope else name] = next_id
                 next_id += 1
         elif text.startswith(".table"):
-            _, name, entries = text.split()
+            words = text.split()
+            if len(words) not in (3, 4):
+                raise AsmError(f"{source}:{number}: bad .table")
+            name, entries = words[1], words[2]
+            full = f"{scope}.{name}" if scope else name
+            if len(words) == 4:
+                key, value = words[3].split("=")
+                if key != "smax":
+                    raise AsmError(f"{source}:{number}: bad .table option")
+                prog.table_smax[full] = int(value)
             # Tables start at an even id so a pair can be selected by bit 0
             next_id += next_id & 1
-            prog.tables[f"{scope}.{name}" if scope else name] = (next_id, int(entries))
+            prog.tables[full] = (next_id, int(entries))
             next_id += int(entries)
         elif text.startswith(".region"):
             _, name, region = text.split()
@@ -407,10 +422,10 @@ def allocate_banks(prog):
     for (first, second), amount in weight.items():
         degree[first] += amount
         degree[second] += amount
-    use = [0] * NUM_BANKS
+    use = [0] * START_BANKS
     for node in sorted(nodes, key=lambda n: (-degree[n], nodes.index(n))):
         cost = []
-        for bank in range(NUM_BANKS):
+        for bank in range(START_BANKS):
             clash = sum(amount for (first, second), amount in weight.items()
                         if (first == node and prog.banks.get(second) == bank)
                         or (second == node and prog.banks.get(first) == bank))
@@ -442,8 +457,8 @@ def bank_conflicts(prog):
 # -----------------------------------------------------------------------------
 def encode_operand(prog, op):
     mode, reg_id, offset, node = op
-    return ((1 << 14) | (AMODE[mode] << 12) | (reg_id << 6)
-            | (prog.banks[node] << 2) | OFFSET[offset])
+    return ((1 << (REG_ID_W + 8)) | (AMODE[mode] << (REG_ID_W + 6))
+            | (reg_id << 6) | (prog.banks[node] << 2) | OFFSET[offset])
 
 
 def encode(prog, ins):
@@ -809,7 +824,7 @@ def assemble(sources):
 
 def stride_of(s):
     stride = 32
-    while stride < s + 18:
+    while stride < s + 16:
         stride *= 2
     return stride
 
@@ -817,7 +832,7 @@ def stride_of(s):
 def check_register_limits(prog):
     """Five-bit tables only run at s <= 32 (stride 64 or less); every other
     register must fit below the regions at the largest stride its scope runs
-    at."""
+    at. A table declared with its own smax must fit whole at that length."""
     def smax_of(name):
         return prog.scopes[name.split(".")[0]][2] if "." in name else 64
 
@@ -826,6 +841,11 @@ def check_register_limits(prog):
         if reg_id > limit - 1:
             raise AsmError(f"{name} does not fit at stride {stride_of(smax_of(name))}")
     for name, (first, entries) in prog.tables.items():
+        if name in prog.table_smax:
+            stride = stride_of(prog.table_smax[name])
+            if first + entries > STRIDE_LIMIT[stride]:
+                raise AsmError(f"{name} does not fit at stride {stride}")
+            continue
         largest = stride_of(smax_of(name))
         if first + min(entries, 16) > STRIDE_LIMIT[largest]:
             raise AsmError(f"{name}[0..15] does not fit at stride {largest}")

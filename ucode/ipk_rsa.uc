@@ -12,12 +12,17 @@
 ; because the stride of these jobs follows h.
 .scope rsa smax=32
 .reg     Q Q0 QH R2Q XP XQ AQ0 AQ1 AQ2 MP MQ QINV WRP WRQ DIFF
+.table   TQ 32 smax=16
 
 ; -----------------------------------------------------------------------------
 ; RSA_CRT
 ; -----------------------------------------------------------------------------
-; T[0..15] is the p table and T[16..31] the q table. Until the tables are
-; built, T[14], T[15], T[30] and T[31] hold the four blinding factors.
+; For L from 130 to 256 bytes the p table is T and the q table TQ, with
+; five-bit windows. At other sizes T[0..15] is the p table and T[16..31] the
+; q table, because four-bit windows cost fewer products below and TQ does
+; not fit above. Until
+; the tables are built, T[14], T[15], T[30] and T[31] hold the four blinding
+; factors.
 rsa_crt:
         jflag   0 rsa_crt_slot
 
@@ -83,7 +88,11 @@ crt_run:
         add     d=C    a=MP b=ACC2 len=S2
         add     d=DIFF a=MQ b=AQ2  len=S2
 
-        ; window tables
+        jsle    16 crt_w4
+        jsle    32 crt_w5
+
+        ; four-bit window tables
+crt_w4:
         mm      d=T[0]  a=R2  b=ONE
         mm      d=T[16] a=R2Q b=ONE mod=2
         mm      d=T[1]  a=C    b=R2
@@ -116,8 +125,46 @@ crt_loop:
         mm      d=ACC0 a=ACC2 b=T[win]
         mm      d=AQ0  a=AQ2  b=T[16+win2] mod=2
         djnz    c0 crt_loop
+        jmp     crt_garner
+
+        ; five-bit window tables
+crt_w5:
+        mm      d=T[0]  a=R2  b=ONE
+        mm      d=TQ[0] a=R2Q b=ONE mod=2
+        mm      d=T[1]  a=C    b=R2
+        mm      d=TQ[1] a=DIFF b=R2Q mod=2
+.rep i 2 31
+        mm      d=T[{i}]  a=T[{i-1}]  b=T[1]
+        mm      d=TQ[{i}] a=TQ[{i-1}] b=TQ[1] mod=2
+.endrep
+        copy    d=ACC0 a=T[0]  len=S3
+        copy    d=AQ0  a=TQ[0] len=S3
+
+        setwin  5
+        ldc     c0 nwin_p
+        ldpos   nwin_p
+crt_loop5:
+        ext     a=XP width=win imm=pos len=S2
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=AQ1  a=AQ0  b=AQ0 mod=2
+        ldwin
+        ext     a=XQ width=win imm=pos len=S2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=AQ2  a=AQ1  b=AQ1 mod=2
+        ldwin2
+        decpos
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=AQ1  a=AQ2  b=AQ2 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=AQ2  a=AQ1  b=AQ1 mod=2
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=AQ1  a=AQ2  b=AQ2 mod=2
+        mm      d=ACC0 a=ACC1 b=T[win]
+        mm      d=AQ0  a=AQ1  b=TQ[win2] mod=2
+        djnz    c0 crt_loop5
 
         ; sp and sq
+crt_garner:
         mmx     d=RES a=ACC0 b=ONE
         mmx     d=AQ1 a=AQ0  b=ONE mod=3
 

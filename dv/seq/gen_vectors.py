@@ -224,7 +224,10 @@ def unsupported_pair(n_bytes):
 
 
 def modinv_pair(rng, n_bytes, a=None, even=False):
-    p = random_modulus(rng, n_bytes, prime=not even, even=even)
+    # The result a^(p-2) mod p does not need a prime, and primes above 192
+    # bytes take minutes to find here, so longer moduli are only odd.
+    p = random_modulus(rng, n_bytes, prime=not even and n_bytes <= 192,
+                       even=even)
     jobs = []
     for copy in range(2):
         job = Job(OP["MODINV"], n_bytes, 0)
