@@ -93,18 +93,13 @@ make target that measured it.
        regardless (236.9 cycles per product per thread in
        ``top_long_mm_rate``, 188 in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 216,529 execute cycles with an inline key
-       and 210,146 with a slot key (``tb_core``), before the load and store
-       deadlines. The exponentiation runs 1,360 dependent products per half,
+     - ``make test-seq`` measured 212,585 execute cycles with an inline key
+       and 204,932 with a slot key (``tb_core``), before the load and store
+       deadlines. The exponentiation runs 1,308 dependent products per half,
        and each waits about 150 cycles for the product before it, so the
        array's latency for dependent products sets the figure. The array
        also takes one modulus entry per train, so the p and q products go as
        separate trains rather than as one two-operation train.
-   * - Five-bit windows for RSA_CRT up to 2,048-bit N
-     - RSA_CRT uses four-bit windows at every size. Two 32-entry tables and
-       the working registers need about 80 register ids, and the sequencer
-       has 62 below the regions. Five-bit windows would save about 36 of the
-       1,375 dependent products per half at RSA-2048.
    * - RSA_CRT in ``formal-seq``
      - Not run. The smallest RSA_CRT job takes about 21,600 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy

@@ -122,7 +122,7 @@ fetches address 0.
 Instruction format
 ==================
 
-An instruction (``uc_instr_t`` in ``ipk_ucode_pkg``) has 107 bits in the fields
+An instruction (``uc_instr_t`` in ``ipk_ucode_pkg``) has 111 bits in the fields
 below, most significant first.
 
 ========  =====  ============================================================
@@ -133,7 +133,7 @@ op        5      operation of the class (``uc_ctrl_e``, ``alu_op_e``,
                  ``mont_op_e``, ``sys_op_e``)
 len       4      word count (``uc_len_e``)
 rows      4      array rows (``uc_len_e``)
-a b c d   4x15   operands
+a b c d   4x16   operands
 imm       13     immediate, jump condition value or status
 aux       8      class-specific bits (counter and source, width and position
                  selects, modulus entry and train continuation, length kind)
@@ -145,7 +145,7 @@ e, h, 1, 2 or the immediate. Here s is the working length, which SETS switches
 between the job's word count and the half length h = max(2, ceil(L/16)) of
 the CRT programs, and the count H always gives h.
 
-An operand holds a used bit, a mode, a register id (6 bits), a start bank and
+An operand holds a used bit, a mode, a register id (7 bits), a start bank and
 an offset of 0, s-1, s+2 or e-1 words, where e is the modulus' own word count
 (below). The modes are listed below.
 
@@ -157,7 +157,7 @@ WINDOW    (id + window) x stride + bank, with the second window        id to id 
           value when aux bit 4 (WIN2) of an ALU or array
           instruction is set
 PAIR      (id xor swap) x stride + bank, id even                      id and id + 1
-REGION    region base + bank (ids 62 and 63)                          the region
+REGION    region base + bank (ids 126 and 127)                        the region
 ========  ==========================================================  ===========
 
 The control operations are listed below. JF, JNF, LDWIN, LDWIN2, LDSWAP and
@@ -216,7 +216,8 @@ Registers and banks
 ===================
 
 Registers are windows of s+3 words at a stride that is the smallest power of
-two not below s+18, so every start bank fits inside the stride. For RSA_CRT
+two not below s+16. Start banks run from 0 to 13, so every register fits
+inside the stride. For RSA_CRT
 and SLOT_PREP jobs the stride follows the half length h instead of s, because
 these programs keep every full-length value in the regions. Register id r
 starts at r x stride + bank. Two regions of 144 words at the top of the
@@ -226,19 +227,22 @@ MODRED input and k(p-1)). The strides and the ids available are listed below.
 ==========  ======  =================  ======================================
 s or h      Stride  Ids below regions  Rule
 ==========  ======  =================  ======================================
-2 to 14     32      62                 any program
-15 to 46    64      59                 five-bit tables (up to s = 32)
-47 to 64    128     29                 four-bit tables and all other registers
+2 to 16     32      119                any program
+17 to 48    64      59                 five-bit tables (up to s = 32)
+49 to 64    128     29                 four-bit tables and all other registers
 ==========  ======  =================  ======================================
 
 The RSA scope is declared with ``smax=32``, the largest h, so its registers
-are checked at stride 64 and the two 16-entry tables of the CRT programs
-(``T[0..15]`` and ``T[16..31]``) fit up to RSA-4096.
+are checked at stride 64, and ``T[0..15]`` with ``T[16..31]`` serve as the
+two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
+declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
+which is the stride of the five-bit CRT programs (h from 9 to 16).
 
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
 id. It refuses a register file in which the first 16 table entries or any
-other register would not fit at stride 128, or a full table at stride 64.
+other register would not fit at stride 128, or a full table at stride 64,
+unless the table states its own ``smax``.
 
 A program's own registers are declared between ``.scope NAME`` and
 ``.endscope``. They take ids after the shared registers, and every scope
@@ -247,7 +251,7 @@ time. A name inside a scope is looked up there first and then among the shared
 registers. ``.scope NAME smax=S`` states the largest s the program runs at, and
 the limits above are then checked at the stride of that s.
 
-Start banks are chosen by graph colouring. Operands of one instruction weigh
+Start banks are chosen among banks 0 to 13 by graph colouring. Operands of one instruction weigh
 most, and array and ALU instructions within four instructions of each other,
 which may overlap, weigh less. Every entry of a table has the table's bank, so
 the bank sequence of a window access does not depend on the window. The
@@ -262,7 +266,7 @@ by using registers that are still clear.
 Scoreboard
 ==========
 
-The scoreboard keeps, for each of the 64 register ids, a pending bit, a count
+The scoreboard keeps, for each of the 128 register ids, a pending bit, a count
 of words written and the target count of its last writer. The array and ALU
 write strobes are registered with their register id and counted one cycle
 later, so a register is seen complete three cycles after its last write.
@@ -387,11 +391,14 @@ in X0, and e is held at X0+S2 of the full length. The steps are listed below.
 4. m mod p and m mod q, split as c0 + c1 W with W = 2^(64(h+2)) as in MODRED,
    the exponents dp + kp(p-1) and dq + kq(q-1), and the bases m_p + k p and
    m_q + k'q.
-5. Two 16-entry tables, ``T[0..15]`` and ``T[16..31]``, and the exponentiation
-   loop, which extracts the p window into the window value and the q window
-   into the second window value at the same bit position. Each pass issues
-   four squarings and one table product per half, and the two halves
-   alternate instruction by instruction. The loop runs NWIN_P times.
+5. Two window tables and the exponentiation loop, which extracts the p window
+   into the window value and the q window into the second window value at
+   the same bit position. From L = 130 to 256 (s from 17 to 32) the windows
+   have five bits and the tables are ``T`` and ``TQ``. At other lengths they
+   have four bits and the tables are ``T[0..15]`` and ``T[16..31]``, because
+   five bits cost more products below and ``TQ`` does not fit above. Each
+   pass issues w squarings and one table product per half, and the two
+   halves alternate instruction by instruction. The loop runs NWIN_P times.
 6. Garner recombination S = sq + q((sp - sq) qinv mod p). The difference is
    formed in Montgomery form with MODSUB, MMX by qinv gives the factor, a MUL
    by q writes 2h words into X1, and sq is added at the full length.
@@ -403,8 +410,7 @@ The prime checks of step 2 and the comparison of step 7 depend on the key.
 Each is taken once, at a fixed point, and only ends the job. Every other
 decision depends on L, E, the flags and the slot metadata. With a slot key,
 E is ceil(``slot_aux_bits`` / 8), limited to 1 to 8, because the slot holds
-e in one word. Four-bit windows are used at every size because two 32-entry
-tables and the working registers do not fit in 62 register ids.
+e in one word.
 
 The array accepts one modulus entry per train, so every product of step 5 is
 a train of its own. Once trains can take a modulus entry per operation, each
@@ -442,22 +448,22 @@ measured on the real array, ALU lane and operand memory by the core testbench.
 =========  ===  =====  ========  =========  ========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  ========
-MODEXP     32   3      48        19,934     19,797
-MODEXP     16   3      48        10,962     10,789
+MODEXP     32   3      48        19,934     19,796
+MODEXP     16   3      48        10,962     10,788
 MODEXP     32   256    2,500     605,962    not run
-DH         16   32     1,350     197,026    198,156
+DH         16   32     1,350     197,026    198,157
 DH         32   256    2,580     624,852    627,252
 DH         64   512    5,231     3,672,838  not run
-MODMUL     32   256    9         10,678     10,568
-MODRED     32   512    12        13,094     12,787
-MODADD     32   256    0         166        171
-RSA_CRT    32   3      2,875     338,809    216,529
-RSA_CRT    24   3      2,235     209,557    141,527
-RSA_CRT    8    3      955       44,698     37,623
-RSA_CRT    2    3      635       22,373     21,572
-RSA slot   32   3      2,863     331,530    210,146
-SLOT_PREP  32   0      14        7,619      6,764
-MODINV     8    0      276       17,707     17,492
+MODMUL     32   256    9         10,678     10,567
+MODRED     32   512    12        13,094     12,802
+MODADD     32   256    0         166        179
+RSA_CRT    32   3      2,803     330,604    212,585
+RSA_CRT    24   3      2,191     205,600    139,825
+RSA_CRT    8    3      955       44,700     37,329
+RSA_CRT    2    3      635       22,375     21,344
+RSA slot   32   3      2,791     323,325    204,932
+SLOT_PREP  32   0      14        7,619      8,034
+MODINV     2    0      276       17,707     17,492
 =========  ===  =====  ========  =========  ========
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
