@@ -7,9 +7,10 @@
 ; -----------------------------------------------------------------------------
 ; The CRT programs run at the half length h and keep p in N, its n0' in N0,
 ; its N^ in NH and its R^2 in R2, so the shared routines serve the p side.
-; Full-length values live in the regions: the message, and later the
-; signature, in X1, N and later sq in X0, and e at X0+S2 of the full length. The scope limit is checked at h,
-; because the stride of these jobs follows h.
+; Full-length values live in the regions. X1 holds the message and later the
+; signature, X0 holds N and later sq, and e sits at X0+S2 of the full
+; length. The scope limit is checked at h, because the stride of these jobs
+; follows h.
 .scope rsa smax=32
 .reg     Q Q0 QH R2Q XP XQ AQ0 AQ1 AQ2 MP MQ QINV WRP WRQ DIFF
 .table   TQ 32 smax=16
@@ -20,9 +21,8 @@
 ; For L from 130 to 256 bytes the p table is T and the q table TQ, with
 ; five-bit windows. At other sizes T[0..15] is the p table and T[16..31] the
 ; q table, because four-bit windows cost fewer products below and TQ does
-; not fit above. Until
-; the tables are built, T[14], T[15], T[30] and T[31] hold the four blinding
-; factors.
+; not fit above. Until the tables are built, T[14], T[15], T[30] and T[31]
+; hold the four blinding factors.
 rsa_crt:
         jflag   0 rsa_crt_slot
 
