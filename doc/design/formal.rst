@@ -151,7 +151,10 @@ job for all secret values, but for one choice of public inputs each. The bmc
 task leaves every public input free but reaches only the setup and the first
 services, well before the first window value is read at about cycle 750.
 The unit models take one operation at a time, and only the DH program at
-s = 2 is run. Its window table is complete before the first window value is
+s = 2 is run. RSA_CRT, MODINV and SLOT_PREP are not in the proof, because the
+smallest RSA_CRT job lasts about 21,000 cycles, so the second window value
+and the half working length are covered only by the two-copy checks of the
+sequencer benches. Its window table is complete before the first window value is
 read, so a scoreboard that waited only on the chosen entry would not change
 the timing of this program, and that hazard is not exercised here.
 

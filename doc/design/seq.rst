@@ -557,9 +557,10 @@ The cases are listed below.
        whose prepared words are compared. At L = 16 and 64 also m = 0, 1 and
        N-1, e = 3, a random e of L/2 bytes, and a q 24 bits shorter than p
    * - RSA_CRT errors
-     - m = N, p even, qinv = p, e = 1, e = 65538 and a q whose top word is
-       zero (L = 64), and a slot image with word 0 of dp inverted after
-       preparation, which must end with FAULT and no SYS_STORE
+     - m = N, p even, q even, qinv = p, e = 1, e = 65538, a q whose top word
+       is zero (L = 64), and a slot image with correct prepared words and
+       word 0 of dp inverted, which must end with FAULT. Both benches fail
+       any job that stores a result and ends with a status other than OK
    * - MODINV
      - L = 16, 64 and 192 (384 and 512 with ``LONG=1``, the core bench up to
        64) with a random a, a = 0, 1 and p-1, a = p and an even p, and

@@ -292,9 +292,10 @@ class RsaKey:
 
 
 def rsa_job(rng, key, n_bytes, e_bytes, m, slot=False, status=None,
-            p=None, qinv=None, dp=None):
+            p=None, q=None, qinv=None, dp=None):
     half = n_bytes // 2
     p = key.p if p is None else p
+    q = key.q if q is None else q
     qinv = key.qinv if qinv is None else qinv
     dp = key.dp if dp is None else dp
     if slot:
@@ -305,17 +306,17 @@ def rsa_job(rng, key, n_bytes, e_bytes, m, slot=False, status=None,
     else:
         job = Job(OP["RSA_CRT"], n_bytes, e_bytes)
         job.operand("N", m, n_bytes)
-        for value in (p, key.q, dp, key.dq, qinv):
+        for value in (p, q, dp, key.dq, qinv):
             job.operand("H", value, half)
         job.operand("E", key.e, e_bytes)
     job.rand = [rng.getrandbits(64) for _ in range(4)]
     if status is not None:
         job.status = status
-    elif p % 2 == 0 or key.q % 2 == 0:
+    elif p % 2 == 0 or q % 2 == 0:
         job.status = ST_EVEN
-    elif key.e < 3 or key.e % 2 == 0 or m >= p * key.q or qinv >= p:
+    elif key.e < 3 or key.e % 2 == 0 or m >= p * q or qinv >= p:
         job.status = ST_RANGE
-    elif min(p, key.q).bit_length() <= 64 * (-(-half // 8) - 1):
+    elif min(p, q).bit_length() <= 64 * (-(-half // 8) - 1):
         job.status = ST_RANGE
     else:
         finish(job, key.sign(m))
@@ -398,6 +399,8 @@ def build_rsa(rng, long_run, core=False):
         pairs.append(rsa_pair(rng, n_bytes, message=lambda n: n))
         pairs.append(rsa_pair(rng, n_bytes,
                               change=lambda key, kw: kw.update(p=key.p + 1)))
+        pairs.append(rsa_pair(rng, n_bytes,
+                              change=lambda key, kw: kw.update(q=key.q - 1)))
         pairs.append(rsa_pair(rng, n_bytes,
                               change=lambda key, kw: kw.update(qinv=key.p)))
         pairs.append(rsa_pair(rng, n_bytes, e=1))

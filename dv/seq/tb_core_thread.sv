@@ -362,6 +362,9 @@ module tb_core_thread
                expect_status
                ));
       end
+      if (end_status != 8'h00 && stored_words != 0) begin
+        report($sformatf("%0d result words stored before status %02x", stored_words, end_status));
+      end
       if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
         for (int index = 0; index < result_words; index++) begin
           if (slot_image[PREP_BASE+index] != result_data[index]) begin
