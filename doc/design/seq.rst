@@ -423,10 +423,11 @@ MODINV and SLOT_PREP
 
 MODINV computes a^(p-2) with the prep routine and the loop of the blinded
 exponent, with p-2 in region 1 and NWIN_P windows at the full length, so the
-trace depends on L alone and a = 0 gives 0. SLOT_PREP of an RSA slot reads p
-and q with SYS_KEY, makes the parity and top-word checks of RSA_CRT, derives
-R^2 mod p and R^2 mod q as in step 3, and writes them with SYS_KPUT to words 0
-and 32 of the prepared area. JSLOT sends an ECC slot to ``slot_prep_ecc``.
+trace depends only on public values, and a = 0 gives 0. SLOT_PREP of an RSA slot
+reads p and q with SYS_KEY, makes the parity and top-word checks of RSA_CRT,
+derives R^2 mod p and R^2 mod q as in step 3, and writes them with SYS_KPUT to
+words 0 and 32 of the prepared area. JSLOT sends an ECC slot to
+``slot_prep_ecc``.
 
 MODRED
 ------
