@@ -453,11 +453,12 @@ MODEXP     32   3      48        19,934     19,796
 MODEXP     16   3      48        10,962     10,788
 MODEXP     32   256    2,500     605,962    not run
 DH         16   32     1,350     197,026    198,157
-DH         32   256    2,580     624,852    627,252
+DH         32   256    2,580     624,852    627,251
 DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,567
 MODRED     32   512    12        13,094     12,802
 MODADD     32   256    0         166        179
+RSA_CRT    64   3      5,435     1,164,115  1,044,911
 RSA_CRT    32   3      2,803     330,604    212,585
 RSA_CRT    24   3      2,191     205,600    139,825
 RSA_CRT    8    3      955       44,700     37,329
@@ -476,8 +477,9 @@ all sizes is written by the assembler to ``build/seq/schedule.txt``.
 The RSA_CRT estimates are high because the assembler lets each train start
 only after the rows of the one before, while the array starts the next
 independent train on the PEs that are free. The measured RSA-2048 figure
-comes to about 150 cycles per pair of dependent 1,024-bit products. RSA-4096
-ran only on the behavioral models.
+comes to about 150 cycles per pair of dependent 1,024-bit products. The DH
+row with E = 256 and the RSA_CRT row with s = 64 were measured with
+``LONG=1``, in which the RSA-4096 job with a slot key took 1,027,450 cycles.
 
 Assembler
 =========
