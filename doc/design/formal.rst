@@ -127,7 +127,7 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - as above
    * - The same (bmc, free public inputs)
      - sequencer
-     - abc bmc3
+     - smtbmc yices
      - 26 cycles
      - pass
      - as above
@@ -154,7 +154,9 @@ The unit models take one operation at a time, and only the DH program at
 s = 2 is run. RSA_CRT, MODINV and SLOT_PREP are not in the proof, because the
 smallest RSA_CRT job lasts about 21,000 cycles, so the second window value
 and the half working length are covered only by the two-copy checks of the
-sequencer benches. Its window table is complete before the first window value is
+sequencer benches. With the larger ROM and 128 register ids the bmc task
+took 634 s with abc bmc3 on a loaded machine, over the 600 s limit, and
+453 s with smtbmc and yices, which it now uses. Its window table is complete before the first window value is
 read, so a scoreboard that waited only on the chosen entry would not change
 the timing of this program, and that hazard is not exercised here.
 

@@ -19,7 +19,7 @@ abort: mode bmc
 abort: depth 1100
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 fixed: abc bmc3
 stalls: abc bmc3
 abort: abc bmc3
