@@ -581,9 +581,11 @@ The cases are listed below.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The RTL passes
-Verilator ``--lint-only -Wall`` and slang without warnings. The earlier
-release's benches also built with Verilator ``--binary --timing --assert``
-and passed once with every register of the sequencer started from random
-values. Neither was repeated for the RSA programs. Not covered: the HALVE,
+Verilator ``--lint-only -Wall`` and slang without warnings. Both benches
+also build with Verilator ``--binary --timing --assert``, and gave the
+simulator's counts for RSA_CRT, SLOT_PREP and MODINV jobs at L = 16 (both
+benches) and 64 (``tb_seq``). The behavioral bench passed once with every
+register of the sequencer started from random values before the RSA programs
+were added, and that run was not repeated. Not covered: the HALVE,
 CSUB and SUBADD operations (no program uses them), and abort in the core
 bench, whose thread model has no abort.
