@@ -584,8 +584,8 @@ from the job before, and SYS_KPUT into its prepared area. The RTL passes
 Verilator ``--lint-only -Wall`` and slang without warnings. Both benches
 also build with Verilator ``--binary --timing --assert``, and gave the
 simulator's counts for RSA_CRT, SLOT_PREP and MODINV jobs at L = 16 (both
-benches) and 64 (``tb_seq``). The behavioral bench passed once with every
-register of the sequencer started from random values before the RSA programs
-were added, and that run was not repeated. Not covered: the HALVE,
+benches) and 64 (``tb_seq``). The behavioral bench also passed the RSA_CRT,
+SLOT_PREP and MODINV jobs at L = 16, 64 and 256 with every register of the
+sequencer started from random values (random seed 5). Not covered: the HALVE,
 CSUB and SUBADD operations (no program uses them), and abort in the core
 bench, whose thread model has no abort.
