@@ -101,7 +101,7 @@ make target that measured it.
        also takes one modulus entry per train, so the p and q products go as
        separate trains rather than as one two-operation train.
    * - RSA_CRT in ``formal-seq``
-     - Not run. The smallest RSA_CRT job takes about 21,600 cycles, far past
+     - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
@@ -143,8 +143,10 @@ The points below were found by reasoning or probes and have no failing test.
    * - MUL consumers
      - A MUL writes its low words one per D slots. The sequencer starts a
        consumer after two result words, so a consumer of a MUL with more than
-       about eight rows could read words too early. The programs use MUL only
-       with two rows.
+       about eight rows could read words too early. The programs feed an
+       array operation only from MULs of two rows. The longer MULs of the
+       CRT programs (pq and the Garner product) are read only by ALU
+       operations, which wait for the whole result.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
        checked on key values. Each check is taken once at a fixed point and
