@@ -100,9 +100,17 @@ make target that measured it.
        regardless (236.9 cycles per product per thread in
        ``top_long_mm_rate``, 188 in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - Not built. At the measured 144 cycles per pair of 1,024-bit products
-       the pair products alone come to about 192,000 cycles, so the array
-       needs shorter row spacing and B forwarding between trains first.
+     - ``make test-seq`` measured 212,585 execute cycles with an inline key
+       and 204,932 with a slot key (``tb_core``), before the load and store
+       deadlines. The exponentiation runs 1,308 dependent products per half,
+       and each waits about 150 cycles for the product before it, so the
+       array's latency for dependent products sets the figure. The array
+       also takes one modulus entry per train, so the p and q products go as
+       separate trains rather than as one two-operation train.
+   * - RSA_CRT in ``formal-seq``
+     - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
+       the depth at which the bounded two-copy proof decides. The two-copy
+       equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
      - Not built.
 
@@ -117,7 +125,7 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH
+   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH
      - The job answers UNSUPPORTED after its descriptor checks.
    * - Slot preparation program
      - LOCK starts a preparation job that runs a stub program ending OK, so
@@ -134,8 +142,7 @@ The features below are specified but not built in this release.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
-   * - Verify-after-sign, curve checks and scalar blinding of RSA_CRT and
-       the Weierstrass curves
+   * - Curve checks and scalar blinding
      - Belong to the job types above.
 
 Weaknesses
@@ -152,8 +159,17 @@ The points below were found by reasoning or probes and have no failing test.
    * - MUL consumers
      - A MUL writes its low words one per D slots. The sequencer starts a
        consumer after two result words, so a consumer of a MUL with more than
-       about eight rows could read words too early. The programs use MUL only
-       with two rows.
+       about eight rows could read words too early. The programs feed an
+       array operation only from MULs of two rows. The longer MULs of the
+       CRT programs (pq and the Garner product) are read only by ALU
+       operations, which wait for the whole result.
+   * - Key-dependent input checks of RSA_CRT
+     - Parity of p and q, qinv below p and the top word of each prime are
+       checked on key values. Each check is taken once at a fixed point and
+       only ends the job, so its status tells the caller about the key it
+       supplied and nothing more. A slot whose key fails them still becomes
+       usable if the key store marks it READY, and every job with it then
+       ends with the same status.
    * - Parity error in the staging RAM during write-out
      - A bit that flips in the staging RAM after its word was checked on the
        way in is found only when the word is read for the write channel. The
@@ -167,10 +183,6 @@ The points below were found by reasoning or probes and have no failing test.
        SLOT_OWNER and SLOT_POLICY keep their values until the next LOAD
        rewrites them. The port needs the key store's zeroize event as an
        input.
-   * - SYS_KPUT in the sequencer
-     - The sequencer does not yet count SYS_KPUT among its blocking requests,
-       so a program could change the register a constants write is still
-       reading. The thread completes SYS_KPUT with ``o_sys_done`` already.
    * - Job grants during another thread's clear
      - The queue manager makes no decision while either thread clears its
        partition after a job, which is stricter than the definition of a free

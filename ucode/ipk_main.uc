@@ -20,7 +20,9 @@ entry:
         jopc    0x05 modadd
         jopc    0x06 modsub
         jopc    0x07 modred
-        jopc    0x1F slot_prep_stub
+        jopc    0x03 rsa_crt
+        jopc    0x08 modinv
+        jopc    0x1F slot_prep
         jopc    0x13 x25519
         exec
         end     UNSUPPORTED
@@ -366,8 +368,3 @@ square5:
         mm      d=ACC2 a=ACC1 b=ACC1
         mm      d=ACC1 a=ACC2 b=ACC2
         ret
-
-; stub until the slot preparation program lands
-slot_prep_stub:
-        exec
-        end     OK
