@@ -339,23 +339,27 @@ Address       Label           Job
 ============  ==============  ==================================================
 0             entry           dispatch on the opcode; other opcodes give
                               UNSUPPORTED after SYS_EXEC
-11            modexp          MODEXP, base B, exponent in region 0, modulus N
-22            dh              DH, as MODEXP plus two SYS_RAND words (k into K,
+12            modexp          MODEXP, base B, exponent in region 0, modulus N
+23            dh              DH, as MODEXP plus two SYS_RAND words (k into K,
                               k' into C)
-42            modmul          MODMUL, a in B, b in C
-53            modadd          MODADD
-62            modsub          MODSUB
-71            modred          MODRED, a in region 0
-86            check_n         EVEN_MODULUS when bit 0 of N is clear
-89            check_bc        OPERAND_RANGE unless B < N and C < N
-96            prep            n0', N^, both modulus entries, R^2
-113           expo_e          fixed-window exponentiation by the public exponent
-133           expo_x          fixed-window exponentiation by the blinded exponent
-281           rsa_crt         RSA_CRT with an inline key
-297           rsa_crt_slot    RSA_CRT with a slot key
-499           slot_prep       SLOT_PREP of an RSA slot
-517           modinv          MODINV
-538           slot_prep_ecc   SLOT_PREP of an ECC slot (placeholder, ends OK)
+43            modmul          MODMUL, a in B, b in C
+54            modadd          MODADD
+63            modsub          MODSUB
+72            modred          MODRED, a in region 0
+87            check_n         EVEN_MODULUS when bit 0 of N is clear
+90            check_bc        OPERAND_RANGE unless B < N and C < N
+97            prep            n0', N^, both modulus entries, R^2
+114           expo_e          fixed-window exponentiation by the public exponent
+134           expo_x          fixed-window exponentiation by the blinded exponent
+282           rsa_crt         RSA_CRT with an inline key
+298           rsa_crt_slot    RSA_CRT with a slot key
+590           slot_prep       SLOT_PREP of an RSA slot
+608           modinv          MODINV
+629           slot_prep_ecc   SLOT_PREP of an ECC slot (placeholder, ends OK)
+630           x25519          X25519, k then u, two SYS_RAND words (t and the
+                              projective Z)
+784           x_chain         z^(2^250 - 1) and its by-products for Fermat and
+                              Euler
 ============  ==============  ==================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
