@@ -28,6 +28,13 @@ The cases below fail and stay in their benches.
        so the interrupt comes late after a partial acknowledgement. The rule of
        the specification needs the write time of every unacknowledged record,
        up to 4,095 per queue, which the completion unit does not keep.
+   * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
+     - A dependent chain of two-operation 1,024-bit MM trains takes 144
+       cycles per pair with both threads busy. Rows of one MM start three
+       slots apart and every row carries a quotient pre-cell, and the array
+       has no B forwarding, so a train waits for its source to be written
+       back. Section Row schedule of the array's design document gives the
+       pipeline limit.
 
 Surviving mutants
 -----------------

@@ -52,7 +52,8 @@ module ipk_mont_feed
   localparam int unsigned MODBUF_W = 2 + MOD_AW;
   localparam int unsigned LEAD = 6;
   localparam int unsigned WRITE_TAIL = 8;
-  localparam int unsigned PICK_N = 1 << $clog2(NUM_PE + 2);
+  localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
+  localparam int unsigned GROUPS = NUM_PE / GROUP_N;
 
   typedef logic [WORD_W-1:0] fword_t;
   typedef logic signed [TIME_W-1:0] stime_t;
@@ -60,8 +61,8 @@ module ipk_mont_feed
     SCH_IDLE,
     SCH_PREP,
     SCH_CAND,
-    SCH_PICK,
-    SCH_UPDATE
+    SCH_GROUP,
+    SCH_PICK
   } sched_state_e;
 
   logic step;
@@ -117,8 +118,10 @@ module ipk_mont_feed
   rtime_t                  fe_left_r;
   rtime_t                  write_left_r;
   stime_t                  cand_r       [NUM_PE];
-  cell_t                   walk_row_r;
-  rtime_t                  walk_time_r;
+  rtime_t                  busy_rot_r   [NUM_PE];
+  stime_t                  group_r      [GROUPS];
+  rtime_t                  busy_off_r   [NUM_PE];
+  logic         [NUM_PE-1:0] busy_upd_r;
 
   // Train sizes
   cell_t                   pre_calc;
@@ -175,30 +178,46 @@ module ipk_mont_feed
   cell_t queued_bwords_r;
   cell_t queued_mwords_r;
 
-  logic pick_go;
+  logic   pick_go;
   stime_t pick_time;
   stime_t best_r;
-  logic stream_start;
+  logic   stream_start;
 
-  // Earliest start, as a tree of maxima over the constraints
+  // Earliest start, in two registered halves. Every term counts down by one
+  // per step, so the PE candidates and the feeder and writer terms are reduced
+  // to group maxima in the cycle after CAND and then only count down. The
+  // groups meet LEAD in the cycle before each PICK step. A saturated feeder
+  // or writer count differs from its group term only below LEAD.
+  always_ff @(posedge i_clk) begin
+    if (!step && (state_r == SCH_GROUP)) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        stime_t top;
+        top = stime_t'(LEAD);
+        if (g == 0) begin
+          top = smax(top, stime_t'(fe_left_r));
+        end
+        if (pend_r.op != MONT_MLOAD) begin
+          if (g == GROUPS - 1) begin
+            top = smax(top, stime_t'(write_left_r) - stime_t'(first_off_r));
+          end
+          for (int i = 0; i < GROUP_N; i++) begin
+            top = smax(top, cand_r[g*GROUP_N+i]);
+          end
+        end
+        group_r[g] <= top;
+      end
+    end else if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_r[g] <= group_r[g] - stime_t'(1);
+      end
+    end
+  end
+
   always_comb begin
-    stime_t level[PICK_N];
-    for (int i = 0; i < PICK_N; i++) begin
-      level[i] = stime_t'(LEAD);
+    pick_time = stime_t'(LEAD);
+    for (int g = 0; g < GROUPS; g++) begin
+      pick_time = smax(pick_time, group_r[g]);
     end
-    level[0] = stime_t'(fe_left_r);
-    if (pend_r.op != MONT_MLOAD) begin
-      level[1] = stime_t'(write_left_r) - stime_t'(first_off_r);
-      for (int r = 0; r < NUM_PE; r++) begin
-        level[2+r] = cand_r[r];
-      end
-    end
-    for (int width = PICK_N / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        level[i] = smax(level[2*i], level[2*i+1]);
-      end
-    end
-    pick_time = level[0];
   end
 
   // The start is settled in the cycle between two steps, so that the step
@@ -216,12 +235,10 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= SCH_IDLE;
-      pe_next_r  <= '0;
-      fe_left_r  <= '0;
+      state_r      <= SCH_IDLE;
+      pe_next_r    <= '0;
+      fe_left_r    <= '0;
       write_left_r <= '0;
-      walk_row_r <= '0;
-      walk_time_r <= '0;
       for (int p = 0; p < NUM_PE; p++) begin
         busy_left_r[p] <= '0;
       end
@@ -240,37 +257,32 @@ module ipk_mont_feed
           end
         end
         SCH_PREP: begin
-          if (step) begin
-            state_r <= (pend_r.op == MONT_MLOAD) ? SCH_PICK : SCH_CAND;
-          end
+          state_r <= SCH_CAND;
         end
         SCH_CAND: begin
+          if (step) begin
+            state_r <= SCH_GROUP;
+          end
+        end
+        SCH_GROUP: begin
           if (step) begin
             state_r <= SCH_PICK;
           end
         end
         SCH_PICK: begin
           if (pick_go) begin
+            state_r <= SCH_IDLE;
             if (pend_r.op == MONT_MLOAD) begin
               fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(3);
-              state_r   <= SCH_IDLE;
             end else begin
               fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r) + rtime_t'(3);
               write_left_r <= rtime_t'(best_r) + last_off_r + rtime_t'(1);
               pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
-              walk_row_r   <= '0;
-              walk_time_r  <= rtime_t'(best_r) + rtime_t'(row_len_r) - rtime_t'(1);
-              state_r      <= SCH_UPDATE;
-            end
-          end
-        end
-        SCH_UPDATE: begin
-          if (step) begin
-            busy_left_r[queued_pe_r+PE_W'(walk_row_r)] <= dec(walk_time_r);
-            walk_time_r <= dec(walk_time_r) + rtime_t'(spacing_r);
-            walk_row_r <= walk_row_r + cell_t'(1);
-            if (walk_row_r == cell_t'(pend_r.rows - wcount_t'(1))) begin
-              state_r <= SCH_IDLE;
+              for (int p = 0; p < NUM_PE; p++) begin
+                if (busy_upd_r[p]) begin
+                  busy_left_r[p] <= rtime_t'(best_r) + busy_off_r[p];
+                end
+              end
             end
           end
         end
@@ -285,13 +297,26 @@ module ipk_mont_feed
     end
   end
 
-  // Sizes, then write offsets and candidate start times one step later, so
-  // that the row multiply does not follow the spacing in one cycle
+  // The busy times, turned to start at the next PE, are sampled between steps.
+  // Neither the times nor the next PE change before the following step, where
+  // CAND reads them.
+  always_ff @(posedge i_clk) begin
+    if (!step) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        busy_rot_r[r] <= busy_left_r[pe_next_r+PE_W'(r)];
+      end
+    end
+  end
+
+  // Sizes in the cycle after the issue, then write offsets, candidate start
+  // times and the busy time of every PE at the next step, so that no multiply
+  // follows the spacing in one cycle. A PE keeps the busy time of the last row
+  // of the train it holds.
   always_ff @(posedge i_clk) begin
     if ((state_r == SCH_IDLE) && i_issue_valid && o_issue_ready) begin
       pend_r <= i_issue;
     end
-    if ((state_r == SCH_PREP) && step) begin
+    if (state_r == SCH_PREP) begin
       pre_r     <= pre_calc;
       cells_r   <= cells_calc;
       seg_len_r <= seg_len_calc;
@@ -325,20 +350,27 @@ module ipk_mont_feed
         end
         default: begin
           first_off_r <= '0;
-          last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_r) + rtime_t'(pend_r.rows)
+                       + rtime_t'(3 + WRITE_TAIL);
         end
       endcase
       for (int r = 0; r < NUM_PE; r++) begin
         if (cell_t'(r) < cell_t'(pend_r.rows)) begin
-          cand_r[r] <= stime_t'(busy_left_r[pe_next_r+PE_W'(r)])
-                     - stime_t'(r * int'(spacing_r)) - stime_t'(1);
+          cand_r[r] <= stime_t'(busy_rot_r[r]) - stime_t'(r * int'(spacing_r)) - stime_t'(1);
         end else begin
           cand_r[r] <= '0;
         end
       end
-    end else if ((state_r == SCH_PICK) && step) begin
-      for (int r = 0; r < NUM_PE; r++) begin
-        cand_r[r] <= cand_r[r] - stime_t'(1);
+      for (int p = 0; p < NUM_PE; p++) begin
+        logic [PE_W-1:0] position;
+        cell_t           offset;
+        cell_t           last_row;
+        position = PE_W'(p) - pe_next_r;
+        offset = cell_t'(position);
+        last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
+        busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
+        busy_off_r[p] <= rtime_t'(last_row) * rtime_t'(spacing_r) + rtime_t'(row_len_r)
+                       - rtime_t'(1);
       end
     end
   end

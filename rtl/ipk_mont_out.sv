@@ -8,6 +8,7 @@ module ipk_mont_out
   import ipk_pkg::OPMEM_BANK_W;
   import ipk_pkg::MONT_MM;
   import ipk_pkg::MONT_MMX;
+  import ipk_pkg::MONT_MUL;
   import ipk_mont_pkg::*;
 #(
     parameter int unsigned WORD_W    = 64,
@@ -138,8 +139,9 @@ module ipk_mont_out
           train_pop    = last_seg && capture_last;
         end
         default: begin
-          direct_push = (emit_index_r < mul_words);
-          train_pop   = (emit_index_r == mul_words + (CELL_W + 1)'(2));
+          capture      = (emit_index_r < mul_words);
+          capture_last = (emit_index_r == (CELL_W + 1)'(head.rows) - (CELL_W + 1)'(1));
+          train_pop    = (emit_index_r == mul_words + (CELL_W + 1)'(2));
         end
       endcase
     end
@@ -152,11 +154,17 @@ module ipk_mont_out
   // them is written without a branch on the value. The subtraction takes the
   // low half in one cycle and the high half in the next. The borrow of a word
   // is ready for the next word, which comes at least two cycles later.
+  //
+  // MUL words take the same buffer, addressed by their index alone, and are
+  // written from the first word of the last row on at one word per slot. A
+  // MUL result therefore reaches memory at the rate of an MM result, and the
+  // consumers of both follow one early-start rule.
   localparam int unsigned LOW_W = WORD_W / 2;
   localparam int unsigned HIGH_W = WORD_W - LOW_W;
 
   typedef struct packed {
     logic [SEG_W-1:0] seg;
+    logic             linear;
     logic             subtract;
     opaddr_t          base;
     logic [CELL_W:0]  top;
@@ -191,15 +199,17 @@ module ipk_mont_out
   end
 
   always_ff @(posedge i_clk) begin
-    half_addr_r           <= {emit_seg_r, IDX_W'(emit_index_r)};
+    half_addr_r           <= (head.op == MONT_MUL) ? SUB_AW'(emit_index_r)
+                                                   : {emit_seg_r, IDX_W'(emit_index_r)};
     half_word_r           <= emit_word_r;
     half_nword_r          <= emit_nword_r[WORD_W-1:LOW_W];
     half_low_r            <= low_difference[LOW_W-1:0];
     half_borrow_r         <= low_difference[LOW_W];
     half_entry_r.seg      <= emit_seg_r;
+    half_entry_r.linear   <= (head.op == MONT_MUL);
     half_entry_r.subtract <= 1'b0;
     half_entry_r.base     <= head.d_base[emit_seg_r];
-    half_entry_r.top      <= top_index;
+    half_entry_r.top      <= (head.op == MONT_MUL) ? mul_words - (CELL_W + 1)'(1) : top_index;
   end
 
   assign high_difference = {1'b0, half_word_r[WORD_W-1:LOW_W]} - {1'b0, half_nword_r}
@@ -233,7 +243,7 @@ module ipk_mont_out
     cap_addr_r           <= half_addr_r;
     cap_data_r           <= {high_difference[HIGH_W-1:0], half_low_r, half_word_r};
     cap_entry_r          <= half_entry_r;
-    cap_entry_r.subtract <= !high_difference[HIGH_W];
+    cap_entry_r.subtract <= !high_difference[HIGH_W] && !half_entry_r.linear;
   end
 
   drain_t             drain_r            [TRAIN_MAX * 2];
@@ -303,7 +313,9 @@ module ipk_mont_out
 
   assign sub_en    = cap_valid_r || drain_read;
   assign sub_we    = cap_valid_r;
-  assign sub_addr  = cap_valid_r ? cap_addr_r : {drain_cur_r.seg, IDX_W'(drain_index_r)};
+  assign sub_addr  = cap_valid_r ? cap_addr_r
+                   : drain_cur_r.linear ? SUB_AW'(drain_index_r)
+                   : {drain_cur_r.seg, IDX_W'(drain_index_r)};
   assign sub_wdata = cap_data_r;
 
   ipk_ram_sp #(
@@ -405,8 +417,14 @@ module ipk_mont_out
 
   a_capture_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cap_valid_r && drain_active_r) |-> (cap_entry_r.seg != drain_cur_r.seg))
+      (cap_valid_r && drain_active_r && !drain_cur_r.linear) |-> (cap_entry_r.seg != drain_cur_r.seg))
   else $error("capture overwrites words not yet written");
+
+  a_mul_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cap_valid_r && drain_active_r && drain_cur_r.linear)
+      |-> (cap_entry_r.linear && (cap_addr_r >= SUB_AW'(drain_index_r))))
+  else $error("MUL word read from the buffer before it was captured");
 `endif
 
 endmodule

@@ -371,6 +371,56 @@ def group_early(st, words, count, ops, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
+def group_mul_consumer(st, words, rows):
+    """A MUL whose result is squared by an MM issued once word 1 of the product
+    is written. The MM reads the rows + words product words at one per slot."""
+    rng, vrng = st.rng, st.vrng
+    size = rows + words - 3
+    modulus = random_modulus(vrng, size)
+    nhat = scaled_modulus(modulus)
+    sel = st.mload(modulus, True)
+    a_val = vrng.getrandbits(WORD * (rows - 1) + 15)
+    b_val = vrng.getrandbits(WORD * words)
+    if rng.randrange(2):
+        a_val |= (1 << (WORD * (rows - 1) + 14)) | 1
+    product = a_val * b_val
+    a_base, b_base = st.alloc(rows), st.alloc(words)
+    product_base, dest = st.alloc(rows + words), st.alloc(size + 3)
+    st.load(a_base, a_val, rows)
+    st.load(b_base, b_val, words)
+    # The bound check at issue reads the product register before it is written
+    st.load(product_base, 0, rows + words)
+    st.issue(OP_MUL, 0, words, rows, [a_base], [b_base], [product_base])
+    st.lines.append(f"A {st.thread} {product_base + 1:x}")
+    value = ref_mm(product, product, nhat, size, size + 3)
+    check_mm(product, product, modulus, size, value)
+    st.issue(OP_MM, sel, size, size + 3, [product_base], [product_base], [dest])
+    st.expect_value(product_base, product, rows + words)
+    st.expect_value(dest, value, size + 3)
+    st.sync()
+
+
+def group_latency(st, words, count, ident):
+    """Single MMs issued on an idle thread, for the latency of one product."""
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    sel = st.mload(modulus, True)
+    st.sync()
+    st.lines.append(f"G {st.thread} {ident}")
+    for _ in range(count):
+        a_val = mm_operand(vrng, modulus, words)
+        b_val = mm_operand(vrng, modulus, words)
+        a_base, b_base, d_base = st.alloc(regs), st.alloc(regs), st.alloc(regs)
+        st.load(a_base, a_val, regs)
+        st.load(b_base, b_val, regs)
+        st.issue(OP_MM, sel, words, regs, [a_base], [b_base], [d_base])
+        st.expect_value(d_base, ref_mm(a_val, b_val, nhat, words, regs), regs)
+        st.sync()
+    st.lines.append(f"G {st.thread} 0")
+
+
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
@@ -430,6 +480,11 @@ def build(seed, values, long_run):
         group_early(st, 32, 6 if long_run else 4, 1, 3)
         st.reset_space()
         group_early(st, 16, 6 if long_run else 4, 2, 4)
+        st.reset_space()
+        group_latency(st, 4, 3, 5)
+        st.reset_space()
+        for words, rows in ((4, 8), (9, 12), (16, 20)):
+            group_mul_consumer(st, words, rows)
     return streams
 
 

@@ -11,6 +11,7 @@ module tb_mont;
   localparam int unsigned W = 64;
   localparam int unsigned PART_WORDS = 4096;
   localparam int unsigned TARGET_2048 = 240;
+  localparam int unsigned TARGET_PAIR = 110;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -272,6 +273,17 @@ module tb_mont;
   int              group_id  [NT];
   opaddr_t         watch_addr[NT] [$];
   longint unsigned done_cycle[NT] [$];
+  longint unsigned start_cycle[NT] [$];
+
+  task automatic judge(string name, bit ok);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
 
   always @(posedge clk) begin
     for (int t = 0; t < NT; t++) begin
@@ -291,6 +303,18 @@ module tb_mont;
     worst = 0;
     total = 0;
     n     = done_cycle[t].size();
+    if (id == 5) begin
+      for (int i = 0; i < n; i++) begin
+        gap = done_cycle[t][i] - start_cycle[t][i];
+        if (gap > worst) worst = gap;
+      end
+      $display("PERF thread %0d: single 256-bit MM (s = 4) on an idle thread, latency %0d cycles",
+               t, worst);
+      passed++;
+      done_cycle[t].delete();
+      start_cycle[t].delete();
+      return;
+    end
     if (n < 3) begin
       failed++;
       $error("thread %0d group %0d: only %0d completions seen", t, id, n);
@@ -306,12 +330,8 @@ module tb_mont;
       $display(
           "PERF thread %0d: independent 2048-bit MM, %0d completions, steady period mean %0d max %0d cycles (limit %0d)",
           t, n, mean, worst, TARGET_2048);
-      if (worst > longint'(TARGET_2048)) begin
-        failed++;
-        $error("thread %0d: 2048-bit MM period %0d exceeds %0d cycles", t, worst, TARGET_2048);
-      end else begin
-        passed++;
-      end
+      judge($sformatf("2048-bit MM period within %0d cycles", TARGET_2048),
+            worst <= longint'(TARGET_2048));
     end else if (id == 2) begin
       $display(
           "PERF thread %0d: dependent 2048-bit MM chain, issued after the drain, period mean %0d max %0d cycles",
@@ -322,10 +342,13 @@ module tb_mont;
           t, mean, worst);
     end else begin
       $display(
-          "PERF thread %0d: dependent 1024-bit MM pair chain, issued once word 1 is written, period mean %0d max %0d cycles",
-          t, mean, worst);
+          "PERF thread %0d: dependent 1024-bit MM pair chain, issued once word 1 is written, period mean %0d max %0d cycles (limit %0d)",
+          t, mean, worst, TARGET_PAIR);
+      judge($sformatf("1024-bit MM pair chain period within %0d cycles", TARGET_PAIR),
+            worst <= longint'(TARGET_PAIR));
     end
     done_cycle[t].delete();
+    start_cycle[t].delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -408,6 +431,7 @@ module tb_mont;
           check_bounds(t, req);
           if (group_id[t] != 0 && req.op == MONT_MM) begin
             watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
+            start_cycle[t].push_back(cycle);
           end
           @(negedge clk);
           issue_valid[t] = 1'b0;
@@ -430,6 +454,7 @@ module tb_mont;
       issued_at[t] = cycle;
       watch_addr[t].delete();
       done_cycle[t].delete();
+      start_cycle[t].delete();
     end
     row_last = -1;
     rst_n    = 1'b1;
