@@ -149,6 +149,9 @@ module ipk_mont_array
   logic       [NUM_PE-1:0]            tlink_valid;
   logic       [NUM_PE-1:0]            tlink_thread;
   aword_t     [NUM_PE-1:0]            tlink_word;
+  logic       [NUM_PE-1:0]            qlink_valid;
+  logic       [NUM_PE-1:0]            qlink_thread;
+  aword_t     [NUM_PE-1:0]            qlink_word;
   logic       [NUM_PE-1:0]            emit_valid;
   logic       [NUM_PE-1:0]            emit_thread;
   logic       [NUM_PE-1:0][SEG_W-1:0] emit_seg;
@@ -166,6 +169,7 @@ module ipk_mont_array
 
     ipk_mont_pe #(
         .WORD_W    (WORD_W),
+        .NUM_PE    (NUM_PE),
         .LINK_DEPTH(LINK_DEPTH)
     ) u_pe (
         .i_clk            (i_clk),
@@ -198,6 +202,12 @@ module ipk_mont_array
         .o_tlink_valid    (tlink_valid[p]),
         .o_tlink_thread   (tlink_thread[p]),
         .o_tlink_word     (tlink_word[p]),
+        .i_qlink_valid    (qlink_valid[PREV]),
+        .i_qlink_thread   (qlink_thread[PREV]),
+        .i_qlink_word     (qlink_word[PREV]),
+        .o_qlink_valid    (qlink_valid[p]),
+        .o_qlink_thread   (qlink_thread[p]),
+        .o_qlink_word     (qlink_word[p]),
         .o_emit_valid     (emit_valid[p]),
         .o_emit_thread    (emit_thread[p]),
         .o_emit_seg       (emit_seg[p]),

@@ -52,6 +52,7 @@ module ipk_mont_feed
   localparam int unsigned MODBUF_W = 2 + MOD_AW;
   localparam int unsigned LEAD = 6;
   localparam int unsigned WRITE_TAIL = 8;
+  localparam int unsigned GAP_LIMIT = LINK_DEPTH - 1;
   localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
   localparam int unsigned GROUPS = NUM_PE / GROUP_N;
 
@@ -109,6 +110,8 @@ module ipk_mont_feed
   cell_t                   seg_len_r;
   logic         [     8:0] row_len_r;
   spacing_t                spacing_r;
+  spacing_t                gap_r;
+  logic         [     8:0] period_r;
   cell_t                   bwords_r;
   cell_t                   mwords_r;
   rtime_t                  first_off_r;
@@ -131,6 +134,9 @@ module ipk_mont_feed
   spacing_t                spacing_op;
   spacing_t                spacing_fill;
   spacing_t                spacing_calc;
+  logic         [     8:0] period_calc;
+  spacing_t                gap_calc;
+  cell_t                   tail_row;
   rtime_t                  tail_calc;
 
   always_comb begin
@@ -156,12 +162,33 @@ module ipk_mont_feed
       2'd2:    row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
       default: row_len_calc = 9'(seg_len_calc) << 2;
     endcase
-    spacing_fill = spacing_t'((row_len_calc + 9'(NUM_PE - 1)) >> PE_W);
+    // Least spacing that keeps the wait of a row that wraps onto a PE still
+    // busy with the row NUM_PE places before within the PE queues
+    spacing_fill = spacing_t'(LINK_DEPTH - 1);
+    for (int d = LINK_DEPTH - 2; d >= 1; d--) begin
+      if (int'(row_len_calc) <= (NUM_PE - 1) * d + GAP_LIMIT) begin
+        spacing_fill = spacing_t'(d);
+      end
+    end
     spacing_calc = (spacing_fill > spacing_op) ? spacing_fill : spacing_op;
+    period_calc  = 9'(spacing_calc) << PE_W;
+    if (row_len_calc > period_calc) begin
+      period_calc = row_len_calc;
+    end
+    gap_calc = spacing_t'(period_calc - 9'(spacing_calc) * 9'(NUM_PE - 1));
   end
 
-  // Start of the last row, relative to the train start
-  assign tail_calc = (rtime_t'(pend_r.rows) - rtime_t'(1)) * rtime_t'(spacing_r);
+  // Start of the last row, relative to the train start. Rows of one pass over
+  // the ring are spacing_r apart, and each pass starts period_r after the
+  // previous one.
+  cell_t tail_pass;
+  cell_t tail_place;
+
+  assign tail_row   = cell_t'(pend_r.rows) - cell_t'(1);
+  assign tail_pass  = tail_row >> PE_W;
+  assign tail_place = tail_row & cell_t'(NUM_PE - 1);
+  assign tail_calc  = rtime_t'(tail_pass) * rtime_t'(period_r)
+                    + rtime_t'(tail_place) * rtime_t'(spacing_r);
 
   // ---------------------------------------------------------------------------
   // Scheduler
@@ -175,6 +202,7 @@ module ipk_mont_feed
   cell_t queued_seg_len_r;
   logic [8:0] queued_row_len_r;
   spacing_t queued_spacing_r;
+  spacing_t queued_gap_r;
   cell_t queued_bwords_r;
   cell_t queued_mwords_r;
 
@@ -322,6 +350,8 @@ module ipk_mont_feed
       seg_len_r <= seg_len_calc;
       row_len_r <= row_len_calc;
       spacing_r <= spacing_calc;
+      period_r  <= period_calc;
+      gap_r     <= gap_calc;
       case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
@@ -365,12 +395,14 @@ module ipk_mont_feed
         logic [PE_W-1:0] position;
         cell_t           offset;
         cell_t           last_row;
+        cell_t           last_pass;
         position = PE_W'(p) - pe_next_r;
         offset = cell_t'(position);
         last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
         busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
-        busy_off_r[p] <= rtime_t'(last_row) * rtime_t'(spacing_r) + rtime_t'(row_len_r)
-                       - rtime_t'(1);
+        last_pass = last_row >> PE_W;
+        busy_off_r[p] <= rtime_t'(last_pass) * rtime_t'(period_r)
+                       + rtime_t'(offset) * rtime_t'(spacing_r) + rtime_t'(row_len_r) - rtime_t'(1);
       end
     end
   end
@@ -404,6 +436,7 @@ module ipk_mont_feed
       queued_seg_len_r <= seg_len_r;
       queued_row_len_r <= row_len_r;
       queued_spacing_r <= spacing_r;
+      queued_gap_r     <= gap_r;
       queued_bwords_r  <= bwords_r;
       queued_mwords_r  <= mwords_r;
     end
@@ -445,6 +478,7 @@ module ipk_mont_feed
   cell_t                    cur_seg_len_r;
   logic        [       8:0] cur_row_len_r;
   spacing_t                 cur_spacing_r;
+  spacing_t                 cur_gap_r;
   cell_t                    cur_bwords_r;
   cell_t                    cur_mwords_r;
   logic                     gen_active_r;
@@ -537,6 +571,7 @@ module ipk_mont_feed
       cur_seg_len_r <= queued_seg_len_r;
       cur_row_len_r <= queued_row_len_r;
       cur_spacing_r <= queued_spacing_r;
+      cur_gap_r     <= queued_gap_r;
       cur_bwords_r  <= queued_bwords_r;
       cur_mwords_r  <= queued_mwords_r;
     end
@@ -709,6 +744,7 @@ module ipk_mont_feed
       o_feed_ctrl.last_row <= cell_t'(cur_issue_r.rows) - cell_t'(1);
       o_feed_ctrl.cells_m1 <= cur_cells_r - cell_t'(1);
       o_feed_ctrl.spacing <= cur_spacing_r;
+      o_feed_ctrl.gap <= cur_gap_r;
       o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
       o_feed_m <= stage3_r.pre ? n0_r[cur_issue_r.mod_sel] : (m_from_ram_r ? ram_rdata : '0);
       o_feed_digit <= digit_old_r;
@@ -748,7 +784,7 @@ module ipk_mont_feed
 
   a_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == SCH_CAND) |-> (int'(spacing_r) < LINK_DEPTH))
+      (state_r == SCH_CAND) |-> ((int'(spacing_r) < LINK_DEPTH) && (int'(gap_r) <= GAP_LIMIT)))
   else $error("row spacing exceeds the link queue");
 
   a_start_missed :

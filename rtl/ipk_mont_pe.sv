@@ -10,6 +10,7 @@ module ipk_mont_pe
   import ipk_mont_pkg::*;
 #(
     parameter int unsigned WORD_W     = 64,
+    parameter int unsigned NUM_PE     = 16,
     parameter int unsigned LINK_DEPTH = 16
 ) (
     input  logic                                     i_clk,
@@ -46,6 +47,13 @@ module ipk_mont_pe
     output logic                                     o_tlink_valid,
     output logic                                     o_tlink_thread,
     output logic       [     WORD_W-1:0]             o_tlink_word,
+    // MM quotient of the next row, from the previous PE and to the next PE
+    input  logic                                     i_qlink_valid,
+    input  logic                                     i_qlink_thread,
+    input  logic       [     WORD_W-1:0]             i_qlink_word,
+    output logic                                     o_qlink_valid,
+    output logic                                     o_qlink_thread,
+    output logic       [     WORD_W-1:0]             o_qlink_word,
     // Result words
     output logic                                     o_emit_valid,
     output logic                                     o_emit_thread,
@@ -59,6 +67,9 @@ module ipk_mont_pe
   localparam int unsigned LINK_AW = $clog2(LINK_DEPTH);
   localparam int unsigned ACC_W = WORD_W + 3;
   localparam int unsigned MUL_PIPE = 4;
+  localparam int unsigned PE_W = $clog2(NUM_PE);
+  localparam int unsigned QQ_DEPTH = 4;
+  localparam int unsigned QQ_AW = $clog2(QQ_DEPTH);
 
   typedef logic [WORD_W-1:0] pword_t;
   typedef logic [LINK_AW-1:0] lptr_t;
@@ -98,6 +109,17 @@ module ipk_mont_pe
   pword_t           hi_qm_r     [NT];
   logic       [2:0] carry_r     [NT];
   pword_t           nprev_r     [NT];
+  pword_t           next_part_r [NT];
+  pword_t           zpart_r     [NT];
+  pword_t           qhold_r     [NT];
+
+  // ---------------------------------------------------------------------------
+  // MM quotients from the previous PE
+  // ---------------------------------------------------------------------------
+  pword_t           qq_word_r   [NT] [QQ_DEPTH];
+  logic [QQ_AW-1:0] qq_head_r   [NT];
+  logic [QQ_AW-1:0] qq_tail_r   [NT];
+  logic [QQ_AW:0]   qq_count_r  [NT];
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -106,6 +128,7 @@ module ipk_mont_pe
   lptr_t            head;
   lptr_t            second;
   logic             feed_take;
+  spacing_t         head_spacing;
   logic             link_due;
   logic             issue;
   mont_ctrl_t       item_ctrl;
@@ -126,9 +149,11 @@ module ipk_mont_pe
   assign head = link_head_r[thread];
   assign second = ptr_inc(head);
   assign feed_take = i_feed_valid[thread];
+  // A row that wraps onto the PE waits the longer gap behind its predecessor
+  assign head_spacing = (link_ctrl_r[thread][head].row[PE_W-1:0] == '0)
+                      ? link_ctrl_r[thread][head].gap : link_ctrl_r[thread][head].spacing;
   assign link_due   = (link_count_r[thread] != '0)
-                    && (spacing_t'(i_slot - link_stamp_r[thread][head])
-                        == link_ctrl_r[thread][head].spacing);
+                    && (spacing_t'(i_slot - link_stamp_r[thread][head]) == head_spacing);
   assign issue = feed_take || link_due;
 
   always_comb begin
@@ -152,14 +177,35 @@ module ipk_mont_pe
   assign row_last  = (item_ctrl.row == item_ctrl.last_row);
   assign digit_use = seg_first ? item_digit : digit_r[thread];
 
-  // Operand selection
+  // Quotient of an MM row after row 0, formed by the previous PE. It is taken
+  // at cell 2, straight from the link when it arrives in the same cycle.
+  logic   mm_item;
+  logic   q_take;
+  logic   q_bypass;
+  pword_t q_in;
+  pword_t q_use;
+
+  assign mm_item  = (item_ctrl.op == MONT_MM) && !item_ctrl.pre;
+  assign q_take   = issue && mm_item && (item_ctrl.row != '0) && (item_ctrl.idx == cell_t'(2));
+  assign q_bypass = (qq_count_r[thread] == '0);
+  assign q_in     = q_bypass ? i_qlink_word : qq_word_r[thread][qq_head_r[thread]];
+  assign q_use    = !mm_item || (item_ctrl.row == '0) ? quot_r[thread]
+                  : (item_ctrl.idx == cell_t'(2)) ? q_in : qhold_r[thread];
+
+  // Operand selection. The q·m multiplier of an MM pre-cell forms
+  // a_(i+1)·b_0 for the quotient of the next row.
   always_comb begin
     mul_a_in = digit_use;
     mul_b_in = item_b;
-    mul_q_in = quot_r[thread];
+    mul_q_in = q_use;
     mul_m_in = item_m;
     if (item_ctrl.pre) begin
-      mul_q_in = qpart_r[thread];
+      if (item_ctrl.op == MONT_MM) begin
+        mul_q_in = digit_next;
+        mul_m_in = item_b;
+      end else begin
+        mul_q_in = qpart_r[thread];
+      end
     end else if ((item_ctrl.op == MONT_MUL)
                  || ((item_ctrl.op == MONT_MM) && (item_ctrl.idx < cell_t'(2)))) begin
       mul_q_in = '0;
@@ -188,7 +234,7 @@ module ipk_mont_pe
   always_ff @(posedge i_clk) begin
     iss_thread_r <= thread;
     iss_ctrl_r   <= item_ctrl;
-    iss_quot_r   <= quot_r[thread];
+    iss_quot_r   <= q_use;
     iss_m_r      <= item_m;
     mul_a_r      <= mul_a_in;
     mul_b_r      <= mul_b_in;
@@ -196,6 +242,9 @@ module ipk_mont_pe
     mul_m_r      <= mul_m_in;
     if (issue && seg_first) begin
       digit_r[thread] <= item_digit;
+    end
+    if (q_take) begin
+      qhold_r[thread] <= q_in;
     end
   end
 
@@ -318,6 +367,33 @@ module ipk_mont_pe
   assign hi_ab_in = (cmp_ctrl.idx == '0) ? '0 : hi_ab_r[cmp_thread];
   assign hi_qm_in = (cmp_ctrl.idx == '0) ? '0 : hi_qm_r[cmp_thread];
 
+  // Quotient of the next MM row, from cell 1 of this one: word 0 of the next
+  // partial result is T_1 + a_i·b_1 + hi(a_i·b_0) + carry, and zpart_r holds
+  // a_(i+1)·b_0 + hi(a_i·b_0). The add runs in the compress cycle, so that the
+  // next PE has the quotient at cell 2 with rows two slots apart.
+  logic   cmp_row_last;
+  logic   q_send;
+  pword_t quot_next;
+
+  assign cmp_row_last = (cmp_ctrl.row == cmp_ctrl.last_row);
+  assign q_send = cmp_cell && (cmp_ctrl.op == MONT_MM) && (cmp_ctrl.idx == cell_t'(1))
+                && !cmp_row_last;
+  assign quot_next = t_in + prod_ab[WORD_W-1:0] + zpart_r[cmp_thread]
+                   + WORD_W'(carry_r[cmp_thread]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_qlink_valid <= 1'b0;
+    end else begin
+      o_qlink_valid <= q_send;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_qlink_thread <= cmp_thread;
+    o_qlink_word   <= quot_next;
+  end
+
   always_comb begin
     logic [ACC_W-1:0] sum_a;
     logic [ACC_W-1:0] carry_a;
@@ -374,7 +450,10 @@ module ipk_mont_pe
     end
     if (cmp_pre && (cmp_ctrl.idx == '0)) begin
       if (cmp_ctrl.op == MONT_MM) begin
-        quot_r[cmp_thread] <= quot_guess;
+        next_part_r[cmp_thread] <= prod_qm[WORD_W-1:0];
+        if (cmp_row_first) begin
+          quot_r[cmp_thread] <= quot_guess;
+        end
       end else begin
         qpart_r[cmp_thread] <= quot_guess;
       end
@@ -404,6 +483,9 @@ module ipk_mont_pe
     if (acc_valid_r) begin
       carry_r[acc_thread_r] <= cell_carry;
       nprev_r[acc_thread_r] <= acc_m_r;
+    end
+    if (acc_valid_r && (acc_ctrl_r.op == MONT_MM) && (acc_ctrl_r.idx == '0)) begin
+      zpart_r[acc_thread_r] <= next_part_r[acc_thread_r] + hi_ab_r[acc_thread_r];
     end
   end
 
@@ -447,6 +529,9 @@ module ipk_mont_pe
         tq_head_r[t]    <= '0;
         tq_tail_r[t]    <= '0;
         tq_count_r[t]   <= '0;
+        qq_head_r[t]    <= '0;
+        qq_tail_r[t]    <= '0;
+        qq_count_r[t]   <= '0;
       end
     end else begin
       for (int t = 0; t < NT; t++) begin
@@ -454,6 +539,8 @@ module ipk_mont_pe
         logic link_take;
         logic tq_push;
         logic tq_take;
+        logic qq_push;
+        logic qq_take;
         link_push = i_link_valid && (i_link_thread == t[0]);
         link_take = link_pop && (thread == t[0]);
         tq_push   = i_tlink_valid && (i_tlink_thread == t[0]);
@@ -472,6 +559,16 @@ module ipk_mont_pe
           tq_head_r[t] <= ptr_inc(tq_head_r[t]);
         end
         tq_count_r[t] <= tq_count_r[t] + lcount_t'(tq_push) - lcount_t'(tq_take);
+        qq_take = q_take && (thread == t[0]) && !q_bypass;
+        qq_push = i_qlink_valid && (i_qlink_thread == t[0])
+                && !(q_take && (thread == t[0]) && q_bypass);
+        if (qq_push) begin
+          qq_tail_r[t] <= qq_tail_r[t] + QQ_AW'(1);
+        end
+        if (qq_take) begin
+          qq_head_r[t] <= qq_head_r[t] + QQ_AW'(1);
+        end
+        qq_count_r[t] <= qq_count_r[t] + (QQ_AW + 1)'(qq_push) - (QQ_AW + 1)'(qq_take);
       end
     end
   end
@@ -486,6 +583,9 @@ module ipk_mont_pe
     end
     if (i_tlink_valid) begin
       tq_word_r[i_tlink_thread][tq_tail_r[i_tlink_thread]] <= i_tlink_word;
+    end
+    if (i_qlink_valid) begin
+      qq_word_r[i_qlink_thread][qq_tail_r[i_qlink_thread]] <= i_qlink_word;
     end
   end
 
@@ -507,7 +607,7 @@ module ipk_mont_pe
 
   a_link_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (link_count_r[thread] != '0) |-> (head_age <= STAMP_W'(link_ctrl_r[thread][head].spacing)))
+      (link_count_r[thread] != '0) |-> (head_age <= STAMP_W'(head_spacing)))
   else $error("queued item missed its slot");
 
   a_link_room :
@@ -522,7 +622,7 @@ module ipk_mont_pe
 
   a_tq_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (tq_pop || (cmp_pre && (cmp_ctrl.idx == '0) && !cmp_row_first))
+      (tq_pop || (cmp_pre && (cmp_ctrl.op == MONT_MMX) && (cmp_ctrl.idx == '0) && !cmp_row_first))
       |-> (tq_count_r[cmp_thread] != '0))
   else $error("partial result word not ready");
 
@@ -530,6 +630,16 @@ module ipk_mont_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (link_pop && !seg_last) |-> (link_count_r[thread] > lcount_t'(1)))
   else $error("next item of the row not queued");
+
+  a_q_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (q_take && q_bypass) |-> (i_qlink_valid && (i_qlink_thread == thread)))
+  else $error("MM quotient of the row not ready at cell 2");
+
+  a_qq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_qlink_valid |-> (qq_count_r[i_qlink_thread] != (QQ_AW + 1)'(QQ_DEPTH)))
+  else $error("MM quotient queue overflow");
 
   a_top_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,13 +18,14 @@ package ipk_mont_pkg;
   // ---------------------------------------------------------------------------
   // Row schedule per operation
   // ---------------------------------------------------------------------------
-  // Pre-cells run ahead of cell 0 of every operation in a row and produce its
-  // quotient digit. SPACING_* is the shortest distance in slots between the
+  // Pre-cells run ahead of cell 0 of every operation in a row. The MM pre-cell
+  // forms the quotient of row 0 and the product a_(i+1)·b_0 for the quotient
+  // of the next row. SPACING_* is the shortest distance in slots between the
   // starts of two consecutive rows.
   localparam int unsigned PRE_MM = 1;
   localparam int unsigned PRE_MMX = 6;
   localparam int unsigned PRE_MUL = 0;
-  localparam int unsigned SPACING_MM = 3;
+  localparam int unsigned SPACING_MM = 2;
   localparam int unsigned SPACING_MMX = 8;
   localparam int unsigned SPACING_MUL = 2;
   localparam int unsigned MMX_Q_PRE = 3;
@@ -47,6 +48,7 @@ package ipk_mont_pkg;
     cell_t            last_row;
     cell_t            cells_m1;
     spacing_t         spacing;
+    spacing_t         gap;
   } mont_ctrl_t;
 
   // ---------------------------------------------------------------------------

@@ -121,7 +121,9 @@ Issue
 
 A train is taken while ``o_issue_ready`` is high. Ready is low during reset,
 while the modulus buffer is cleared and while the scheduler places the
-previous train, which takes three slots plus one slot per row. ``count_m1`` + 1 operations share
+previous train. Placing takes seven or eight cycles whatever the number of
+rows, and it is held only while an earlier train waits for its start or the
+result writer has eight trains queued. ``count_m1`` + 1 operations share
 ``op``, ``mod_sel``, ``words`` and ``rows``. Operation *m* uses
 ``a_base[m]``, ``b_base[m]`` and ``d_base[m]``. The fields are used as below.
 
@@ -156,25 +158,38 @@ The array checks the following rules with assertions in simulation.
 Row schedule
 ============
 
-The pre-cells of a row form the operation's quotient digit ahead of its cells,
-and the spacing *D* between row starts is the shortest that brings the
-previous row's partial result in time. Both are fixed per operation as listed
-below.
+The pre-cells of a row run ahead of each operation's cells and prepare its
+quotient digit. The least spacing between row starts is set by the quotient
+loop and by the partial result of the previous row. Both are fixed per
+operation as listed below.
 
 ========= ========= ============= =============================================
 Operation Pre-cells Least spacing Quotient path
 ========= ========= ============= =============================================
-MM        1         3 slots       pre-cell multiplies a_i·b_0, adds T_0
+MM        1         2 slots       row 0: pre-cell multiplies a_0·b_0; later
+                                  rows: cell 1 of the previous row adds its
+                                  partial result word to a_i·b_0
 MMX       6         8 slots       pre-cell 0 forms y = T_0 + a_i·b_0,
                                   pre-cell 3 multiplies y·n0'
 MUL       0         2 slots       none
 ========= ========= ============= =============================================
 
-A row has *L* = (count_m1 + 1)·(pre-cells + *s* + 4) items. The spacing is
-*D* = max(least spacing, ceil(*L*/16)), so a row is done on its PE before
-row *i* + 16 reaches it, and every PE-to-PE queue holds at most *D* items.
-Rows start at *T*, *T* + *D*, *T* + 2*D* and so on, row *i* on PE
-(*p0* + *i*) mod 16, where *p0* is the PE after the previous train's last row.
+A row has *L* = (count_m1 + 1)·(pre-cells + *s* + 4) items, and row *i* runs
+on PE (*p0* + *i*) mod 16, where *p0* is the PE after the previous train's
+last row. The first sixteen rows start *D* slots apart. Row *i* + 16 then
+finds its PE busy with row *i* until *L* slots after that row started, so the
+rows of each later pass over the ring start a period *P* after those of the
+pass before. Row *i* starts at
+
+   *T* + floor(*i*/16)·*P* + (*i* mod 16)·*D*, with *P* = max(*L*, 16·*D*).
+
+A row that wraps onto a busy PE therefore starts *G* = *P* − 15·*D* slots
+after its predecessor, and its items wait that long in the PE queue. *D* is
+the least spacing of the operation, raised where needed so that *G* stays
+below the queue depth of 16 (*L* ≤ 15·*D* + 15). A short train keeps the
+least spacing, and a row of up to 240 items still fits. For the two-operation
+1,024-bit MM (*L* = 42) this gives *D* = 2 and *G* = 12, and for one 2,048-bit
+MM (*L* = 37) *D* = 2 and *G* = 7.
 
 The scheduler keeps, per thread, the slot at which each PE is next free, the
 slot at which the feeder is free and the slot after the thread's last result
@@ -184,12 +199,51 @@ the previous train have ended. All of these figures follow from the sizes and
 the order of issue alone, so the timing of a thread never depends on operand
 values or on the other thread.
 
+The scheduler is a pipeline of four steps, listed below. A train is placed
+once its start is known, and the next issue is taken in the following cycle.
+
+========= ====== ==============================================================
+Step      When   Work
+========= ====== ==============================================================
+PREP      cycle  row length, spacing, period and gap from the issue
+          after
+          issue
+CAND      slot   one candidate start per PE from its busy time, the busy time
+                 every PE will have after this train, write offsets
+GROUP     slot   candidates, feeder and writer terms reduced to four group
+                 maxima
+PICK      slot   maximum of the groups and the six-slot lead, start taken,
+                 busy times of all PEs written at once
+========= ====== ==============================================================
+
+Every term counts down by one per slot, so a group maximum stays valid while
+the train waits in PICK. The busy time a PE gets is that of the last row of
+the train it holds, row *i* = *r* + 16·floor((rows − 1 − *r*)/16) for the PE
+*r* places after *p0*, which is free *L* − 1 slots after that row starts.
+
+Quotient loop
+-------------
+
+With N^ = −1 mod 2^128, word 0 of the partial result of row *i* + 1 is
+T_1 + a_i·b_1 + hi(a_i·b_0) + carry, taken from cell 1 of row *i*, and its
+quotient is the low word of that sum plus a_(i+1)·b_0. The q·m multiplier of
+the MM pre-cell, otherwise idle, forms a_(i+1)·b_0 from the digit of the next
+row. The add stage of cell 0 adds hi(a_i·b_0) to it, and the compress stage of
+cell 1 adds the rest in the same cycle and passes the quotient to the next PE
+beside the partial result words. Row *i* + 1 takes it at cell 2, four cycles
+after cell 0 issued, straight from the link when rows are two slots apart.
+The loop from a quotient through q·m_2 to the quotient two rows later takes
+eight cycles, which is what rows two slots apart allow.
+
+The pre-cell stays for row 0, whose quotient a_0·b_0 has no earlier row to
+form it. Every row carries the same items, so each pays the pre-cell. Dropping
+it would shorten the pair-chain row from 42 items to 40.
+
 Processing element
 ==================
 
 A PE takes an item for a thread in that thread's cycle, either from the
-feeder (row 0) or from its queue from the previous PE once the item is *D*
-slots old. The item passes through the stages below.
+feeder (row 0) or from its queue from the previous PE once the item is due. The item passes through the stages below.
 
 ======== ======= ==============================================================
 Stage    Cycle   Work
@@ -198,15 +252,17 @@ Issue    0       operand selection for a·b and q·m, digit of the next row
 Multiply 1 to 4  both products: bit rows reduced in carry-save form in stages
                  1 and 2, the final add split over stages 2 to 4
 Compress 5       six words (T, two product low words, two high words of the
-                 previous cell, +q of MM cell 2) to two in carry-save form
+                 previous cell, +q of MM cell 2) to two in carry-save form,
+                 quotient of the next row in MM cell 1
 Add      6       64-bit add with the carry of the previous cell, word to the
                  next PE's queue or to the result writer
 ======== ======= ==============================================================
 
 The compress stage of row *i* + 1 takes T_j in the cycle after the add stage of
-row *i* has written it, which needs *D* ≥ 2. The quotient of an MM row is
-formed in the compress stage of its pre-cell from the low product word and
-T_0, and it reaches cell 2 in time with *D* = 3.
+row *i* has written it, which needs *D* ≥ 2. An item of row *i* + 1 is due
+*D* slots after the previous PE passed it on, or *G* slots for the first row of
+a pass. Each PE queues up to four MM quotients per thread from the previous
+PE, and cell 2 of each operation takes the oldest.
 
 Feeder, modulus buffer and results
 ==================================
@@ -219,9 +275,9 @@ modulus buffer, a single-port RAM of 4 x 128 words behind the RAM wrapper,
 with four n0' registers. MLOAD reads its words on port 0 at one per slot.
 ``i_clear`` and reset sweep the buffer in 512 cycles.
 
-The result writer writes MM and MUL words as they come. MUL writes word *i*
-from the first cell of row *i*, one word every *D* slots, and then the high
-words of the last row at one per slot. MMX keeps P and P − N of every word in
+The result writer writes MM words as they come. MUL words go into the
+final-subtraction buffer at their index, and from the arrival of word
+rows − 1 on they are written at one per slot, ahead of the later words. MMX keeps P and P − N of every word in
 a 512 x 128 RAM until the final borrow is known, and then writes one of them,
 chosen by the borrow without a branch, at one word per slot. Every write goes
 through an eight-entry queue, which holds a word while a read of the same
@@ -245,38 +301,49 @@ train.
 A train may be issued before its sources are completely written, as long as
 every word is written before the array reads it. Let *n* be the pre-cells
 plus *s* + 4. Digit *x* of operation *m* is read no earlier than
-10 + 2(*m*·*n* + *x*) cycles after the cycle in which the train is taken, and
-B word *j* no earlier than 13 + 2(*m*·*n* + pre-cells + *j*) cycles after it.
-An MLOAD reads its n0' word no earlier than 6 cycles after it is taken and
-modulus word *j* no earlier than 7 + 2*j* cycles after it. An MM or MMX result of a
-one-operation train is written at one word per slot after its first word. A
-MUL result is written at one word every *D* slots up to word rows − 1, so a
-consumer that starts on its first words can overrun it.
+11 + 2(*m*·*n* + *x*) cycles after the cycle in which the train is taken, and
+B word *j* no earlier than 14 + 2(*m*·*n* + pre-cells + *j*) cycles after it.
+An MLOAD reads its n0' word no earlier than 9 cycles after it is taken and
+modulus word *j* no earlier than 10 + 2*j* cycles after it.
+
+Every result is written at one word per slot after its first word, for each
+operation and row count, apart from the delays of the write queue described
+in section Feeder, modulus buffer and results. A MUL produces word *i* from the first
+cell of row *i*, one word every *D* slots, so the result writer keeps its words
+in the final-subtraction buffer and writes them from the first word of the
+last row on. A consumer that starts once two words of a one-operation result
+are written therefore never overruns it.
 
 Performance
 ===========
 
-The figures below were measured by the testbench with both threads busy.
-Periods are in cycles between the last result words of consecutive trains of
-one thread. A dependent train reads the previous result as A and B.
+The figures below were measured by ``make test-mont`` with both threads
+running the same streams. Periods are in cycles between the last result words
+of consecutive trains of one thread. A dependent train reads the previous
+result as A and B and is issued once word 1 of that result is written, as the
+sequencer's scoreboard allows. The bench fails when a figure with a limit is
+missed.
 
-================================================= ======== ===========
-Case                                              Measured Requirement
-================================================= ======== ===========
+================================================= ======== =========
+Case                                              Measured Limit
+================================================= ======== =========
 2048-bit MM, independent trains, per thread       188      240
-2048-bit MM, dependent, issued when word 1 of     240      none
-the previous result is written
-2048-bit MM, dependent, issued after the previous 306      none
+1024-bit MM pair chain (two-operation trains),    144      110
+dependent, per pair
+2048-bit MM chain, dependent                      240      none
+2048-bit MM chain, issued after the previous      306      none
 train has drained
-Two 1024-bit MMs in one train, dependent, issued  144      none
-when word 1 is written
+256-bit MM (*s* = 4), one product on an idle      80       none
+thread, from issue to the last result word
 Row start spacing, 2048-bit MM                    6        none
-================================================= ======== ===========
+================================================= ======== =========
 
-The architecture document estimates 164 cycles for a dependent 2048-bit chain
-and 99 cycles for a CRT pair with ``b_chain``. This array starts rows three
-slots apart rather than two and has no ``b_chain``, so dependent chains are
-slower than that estimate.
+The limit of the pair chain follows from the RSA-2048 CRT budget of the
+requirements. About 1,334 dependent pair products and 4,000 to 6,000 cycles of
+load, recombination, verification and store must fit in 160,000 cycles. The
+architecture document estimates 99 cycles per pair with rows two slots apart
+and B forwarding. This array starts rows three slots apart (section Pre-cell
+and spacing limit) and has no B forwarding, so the pair chain misses its limit.
 
 Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
 RAM wrappers kept as black boxes, gave the results below. A clock margin of
