@@ -13,6 +13,7 @@ test_entry:
         jopc    0x20 trains
         jopc    0x21 pairs
         jopc    0x22 counts
+        jopc    0x23 muls
         jmp     entry
 
 ; -----------------------------------------------------------------------------
@@ -94,4 +95,24 @@ counts_loop:
         add     d=ACC0 a=ACC0 b=ONE len=S
         djnz    c2 counts_loop
         store   d=ACC0 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Array consumer of a long MUL
+; -----------------------------------------------------------------------------
+; The MM streams the s+3 low words of the product as its digits and is issued
+; as soon as the scoreboard lets it start on the MUL's first words. C is kept
+; below 2^143, so the product lies below the redundant bound.
+muls:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        call    prep
+        mul     d=X0 a=B b=C rows=S len=S
+        mm      d=ACC1 a=X0 b=R2
+        mmx     d=RES a=ACC1 b=ONE
+        store   d=RES kind=N
         end     OK

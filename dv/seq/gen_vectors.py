@@ -14,7 +14,7 @@ import random
 
 OP = {"MODEXP": 0x01, "DH": 0x02, "MODMUL": 0x04, "MODADD": 0x05,
       "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08, "TRAINS": 0x20,
-      "PAIRS": 0x21, "COUNTS": 0x22}
+      "PAIRS": 0x21, "COUNTS": 0x22, "MULS": 0x23}
 ST_OK, ST_EVEN, ST_RANGE, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x08
 MAX_BYTES = 512
 
@@ -246,6 +246,20 @@ def pairs_pair(rng, n_bytes):
     return jobs
 
 
+def muls_pair(rng, n_bytes):
+    n = random_modulus(rng, n_bytes)
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["MULS"], n_bytes, n_bytes)
+        b = rng.randrange(0, n)
+        c = rng.randrange(0, min(n, 1 << 143))
+        for value in (b, c, n):
+            job.operand("N", value, n_bytes)
+        finish(job, b * c % n)
+        jobs.append(job)
+    return jobs
+
+
 def counts_pair(n_bytes, e_bytes):
     s = max(2, (n_bytes + 7) // 8)
     windows = -(-(max(8 * e_bytes, 64 * (s + 1)) + 1) // 5)
@@ -262,6 +276,9 @@ def build_features(rng):
     for n_bytes in (16, 30, 125, 256):
         pairs.append(trains_pair(rng, n_bytes))
         pairs.append(pairs_pair(rng, n_bytes))
+        if n_bytes > 24:
+            # 2s product words cover the s + 3 words the MM reads from s = 3 on
+            pairs.append(muls_pair(rng, n_bytes))
     # Sizes change from job to job, so a count left from the previous job
     # would show in the result
     for n_bytes, e_bytes in ((16, 16), (30, 100), (125, 8), (256, 512)):
