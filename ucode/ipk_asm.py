@@ -490,7 +490,7 @@ ALU_PASSES = {"subadd": 2, "modsub": 2, "halve": 2, "csub": 2,
 
 # Array: row spacing in slots, extra cells of a row and the cycles from the
 # last row start to the first result word, as measured on the array.
-ARRAY_SPACING = {"mm": 3, "mmx": 8, "mul": 2}
+ARRAY_SPACING = {"mm": 2, "mmx": 8, "mul": 2}
 ARRAY_PRE = {"mm": 1, "mmx": 6, "mul": 0}
 ARRAY_LEAD = 2
 ARRAY_PIPE = 24
@@ -514,11 +514,15 @@ def derived(s, e_bytes):
 
 
 def array_rows_cycles(op, rows, words):
+    """Cycles from the first row start of a train to one spacing past its
+    last; rows of each later pass over the 16 PEs wait for their PE."""
     if op == "mload":
         return 2 * words
     row_len = ARRAY_PRE[op] + words + 4
-    spacing = max(ARRAY_SPACING[op], -(-row_len // 16))
-    return 2 * spacing * rows
+    spacing = max(ARRAY_SPACING[op], -(-max(row_len - 15, 0) // 15))
+    period = max(row_len, 16 * spacing)
+    last = rows - 1
+    return 2 * ((last // 16) * period + (last % 16) * spacing + spacing)
 
 
 def array_pipe(op, words):
