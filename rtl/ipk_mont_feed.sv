@@ -175,8 +175,9 @@ module ipk_mont_feed
     if (row_len_calc > period_calc) begin
       period_calc = row_len_calc;
     end
-    gap_calc = spacing_t'(period_calc - 9'(spacing_calc) * 9'(NUM_PE - 1));
   end
+
+  assign gap_calc = spacing_t'(period_r - 9'(spacing_r) * 9'(NUM_PE - 1));
 
   // Start of the last row, relative to the train start. Rows of one pass over
   // the ring are spacing_r apart, and each pass starts period_r after the
@@ -212,37 +213,40 @@ module ipk_mont_feed
   logic   stream_start;
 
   // Earliest start, in two registered halves. Every term counts down by one
-  // per step, so the PE candidates and the feeder and writer terms are reduced
-  // to group maxima in the cycle after CAND and then only count down. The
-  // groups meet LEAD in the cycle before each PICK step. A saturated feeder
-  // or writer count differs from its group term only below LEAD.
+  // per step, so the PE candidates are reduced to group maxima, and the feeder
+  // and writer terms registered beside them, in the cycle after CAND. From
+  // then on they only count down, and they meet LEAD in the cycle before each
+  // PICK step. A saturated feeder or writer count differs from its term only
+  // below LEAD.
+  stime_t fe_term_r;
+  stime_t write_term_r;
+
   always_ff @(posedge i_clk) begin
     if (!step && (state_r == SCH_GROUP)) begin
       for (int g = 0; g < GROUPS; g++) begin
         stime_t top;
         top = stime_t'(LEAD);
-        if (g == 0) begin
-          top = smax(top, stime_t'(fe_left_r));
-        end
         if (pend_r.op != MONT_MLOAD) begin
-          if (g == GROUPS - 1) begin
-            top = smax(top, stime_t'(write_left_r) - stime_t'(first_off_r));
-          end
           for (int i = 0; i < GROUP_N; i++) begin
             top = smax(top, cand_r[g*GROUP_N+i]);
           end
         end
         group_r[g] <= top;
       end
+      fe_term_r    <= stime_t'(fe_left_r);
+      write_term_r <= (pend_r.op == MONT_MLOAD) ? stime_t'(LEAD)
+                    : stime_t'(write_left_r) - stime_t'(first_off_r);
     end else if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
       for (int g = 0; g < GROUPS; g++) begin
         group_r[g] <= group_r[g] - stime_t'(1);
       end
+      fe_term_r    <= fe_term_r - stime_t'(1);
+      write_term_r <= write_term_r - stime_t'(1);
     end
   end
 
   always_comb begin
-    pick_time = stime_t'(LEAD);
+    pick_time = smax(stime_t'(LEAD), smax(fe_term_r, write_term_r));
     for (int g = 0; g < GROUPS; g++) begin
       pick_time = smax(pick_time, group_r[g]);
     end
@@ -351,7 +355,6 @@ module ipk_mont_feed
       row_len_r <= row_len_calc;
       spacing_r <= spacing_calc;
       period_r  <= period_calc;
-      gap_r     <= gap_calc;
       case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
@@ -368,6 +371,7 @@ module ipk_mont_feed
       endcase
     end
     if ((state_r == SCH_CAND) && step) begin
+      gap_r <= gap_calc;
       case (pend_r.op)
         MONT_MM: begin
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
@@ -784,7 +788,7 @@ module ipk_mont_feed
 
   a_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == SCH_CAND) |-> ((int'(spacing_r) < LINK_DEPTH) && (int'(gap_r) <= GAP_LIMIT)))
+      (state_r == SCH_GROUP) |-> ((int'(spacing_r) < LINK_DEPTH) && (int'(gap_r) <= GAP_LIMIT)))
   else $error("row spacing exceeds the link queue");
 
   a_start_missed :

@@ -370,7 +370,8 @@ module ipk_mont_pe
   // Quotient of the next MM row, from cell 1 of this one: word 0 of the next
   // partial result is T_1 + a_i·b_1 + hi(a_i·b_0) + carry, and zpart_r holds
   // a_(i+1)·b_0 + hi(a_i·b_0). The add runs in the compress cycle, so that the
-  // next PE has the quotient at cell 2 with rows two slots apart.
+  // next PE has the quotient at cell 2 with rows two slots apart. The carry of
+  // cell 0 is a single bit, because its high words and q·m product are zero.
   logic   cmp_row_last;
   logic   q_send;
   pword_t quot_next;
@@ -379,7 +380,7 @@ module ipk_mont_pe
   assign q_send = cmp_cell && (cmp_ctrl.op == MONT_MM) && (cmp_ctrl.idx == cell_t'(1))
                 && !cmp_row_last;
   assign quot_next = t_in + prod_ab[WORD_W-1:0] + zpart_r[cmp_thread]
-                   + WORD_W'(carry_r[cmp_thread]);
+                   + WORD_W'(carry_r[cmp_thread][0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -484,8 +485,15 @@ module ipk_mont_pe
       carry_r[acc_thread_r] <= cell_carry;
       nprev_r[acc_thread_r] <= acc_m_r;
     end
-    if (acc_valid_r && (acc_ctrl_r.op == MONT_MM) && (acc_ctrl_r.idx == '0)) begin
-      zpart_r[acc_thread_r] <= next_part_r[acc_thread_r] + hi_ab_r[acc_thread_r];
+  end
+
+  // One adder per thread keeps the thread select out of the add
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NT; t++) begin
+      if (acc_valid_r && (acc_thread_r == t[0]) && (acc_ctrl_r.op == MONT_MM)
+          && (acc_ctrl_r.idx == '0)) begin
+        zpart_r[t] <= next_part_r[t] + hi_ab_r[t];
+      end
     end
   end
 
@@ -640,6 +648,11 @@ module ipk_mont_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_qlink_valid |-> (qq_count_r[i_qlink_thread] != (QQ_AW + 1)'(QQ_DEPTH)))
   else $error("MM quotient queue overflow");
+
+  a_cell0_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (acc_valid_r && (acc_ctrl_r.op == MONT_MM) && (acc_ctrl_r.idx == '0)) |-> (cell_carry <= 3'd1))
+  else $error("carry of MM cell 0 above one");
 
   a_top_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
