@@ -29,12 +29,15 @@ The cases below fail and stay in their benches.
        the specification needs the write time of every unacknowledged record,
        up to 4,095 per queue, which the completion unit does not keep.
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
-     - A dependent chain of two-operation 1,024-bit MM trains takes 144
-       cycles per pair with both threads busy. Rows of one MM start three
-       slots apart and every row carries a quotient pre-cell, and the array
-       has no B forwarding, so a train waits for its source to be written
-       back. Section Row schedule of the array's design document gives the
-       pipeline limit.
+     - A dependent chain of two-operation 1,024-bit MM trains takes 128
+       cycles per pair with both threads busy. The last of the 19 rows
+       starts 46 slots after the first, and the next train then waits about
+       18 slots for the result to be written back, read and fed again,
+       because the array has no B forwarding. Forwarding alone would still
+       leave about 116 cycles, because the rows of the next train meet PEs
+       that are busy until the wrap of the ring. Meeting the limit also needs
+       each row to wait for its own PE rather than for the whole pass, or
+       rows without the pre-cell.
 
 Surviving mutants
 -----------------
@@ -68,12 +71,6 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
-   * - 360 MHz for ``ipk_mont_array`` synthesized alone
-     - ``make synth-unit SYN_UNIT=ipk_mont_array`` misses by 235 ps on the
-       scheduler's search for the earliest start (``ipk_mont_feed``,
-       ``best_r``). The whole design meets the clock by 41 ps in ``make
-       synth``, which trades area differently. Four RTL fixes were made on
-       this path and its neighbours, and the miss moved each time.
    * - Hold at the fast corner in the operand-memory layout
      - ``make pnr-unit PNR_UNIT=ipk_opmem`` ends with one hold violation of
        -7.1 ps from an input to a RAM macro address pin, because the unit is
@@ -95,14 +92,16 @@ make target that measured it.
        outstanding in ``top_dma_stress``. The DMA alone keeps eight in flight
        (``make test-dma``).
    * - Row spacing of the array
-     - Rows of one MM start three slots apart and MMX rows eight, against two
-       and five in the architecture. The 2,048-bit rate target is met
-       regardless (236.9 cycles per product per thread in
-       ``top_long_mm_rate``, 188 in ``make test-mont``, limit 240).
+     - MM rows start two slots apart, as in the architecture, but every MM
+       row still carries a quotient pre-cell, and MMX rows start eight slots
+       apart against five. Rows of a pass over the ring wait for the PEs
+       together (``make test-mont``, 4 to 14 cycles apart in the 2,048-bit
+       stream). The 2,048-bit rate target is met (170 cycles in ``make
+       test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - Not built. At the measured 144 cycles per pair of 1,024-bit products
-       the pair products alone come to about 192,000 cycles, so the array
-       needs shorter row spacing and B forwarding between trains first.
+     - Not built. At the measured 128 cycles per pair of 1,024-bit products
+       (``make test-mont``) the pair products alone come to about 171,000
+       cycles, so the array needs B forwarding and a finer PE wait first.
    * - P-256 ECDSA signature within 150,000 cycles
      - Not built.
 
@@ -123,8 +122,9 @@ The features below are specified but not built in this release.
      - A locked slot moves from PREPARING to READY by itself one cycle later,
        and its prepared-constants area stays zero.
    * - B forwarding between trains (``b_chain``)
-     - Not supported by the array; an assertion flags it, and the assembler
-       never issues it.
+     - Not supported by the array; an assertion flags it, and no program
+       issues it. The sequencer's decode still waits for A of a chained
+       train, so forwarding also needs A to be exempt there.
    * - Verify-after-sign, curve checks and scalar blinding
      - Belong to the job types above.
 
@@ -139,11 +139,6 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
-   * - MUL consumers
-     - A MUL writes its low words one per D slots. The sequencer starts a
-       consumer after two result words, so a consumer of a MUL with more than
-       about eight rows could read words too early. The programs use MUL only
-       with two rows.
    * - Key requests carry no generation
      - The key store grants any request marked as slot preparation on a
        PREPARING slot and relies on the thread never marking a host job so.

@@ -327,42 +327,44 @@ missed.
 ================================================= ======== =========
 Case                                              Measured Limit
 ================================================= ======== =========
-2048-bit MM, independent trains, per thread       188      240
-1024-bit MM pair chain (two-operation trains),    144      110
+2048-bit MM, independent trains, per thread       170      240
+1024-bit MM pair chain (two-operation trains),    128      110
 dependent, per pair
-2048-bit MM chain, dependent                      240      none
-2048-bit MM chain, issued after the previous      306      none
+2048-bit MM chain, dependent                      192      none
+2048-bit MM chain, issued after the previous      258      none
 train has drained
-256-bit MM (*s* = 4), one product on an idle      80       none
+256-bit MM (*s* = 4), one product on an idle      68       none
 thread, from issue to the last result word
-Row start spacing, 2048-bit MM                    6        none
+Row start spacing, 2048-bit MM, in cycles         4 to 14  none
 ================================================= ======== =========
 
 The limit of the pair chain follows from the RSA-2048 CRT budget of the
 requirements. About 1,334 dependent pair products and 4,000 to 6,000 cycles of
 load, recombination, verification and store must fit in 160,000 cycles. The
-architecture document estimates 99 cycles per pair with rows two slots apart
-and B forwarding. This array starts rows three slots apart (section Pre-cell
-and spacing limit) and has no B forwarding, so the pair chain misses its limit.
+architecture document estimates 99 cycles per pair with B forwarding. In this
+array the last row of a pair train starts 46 slots after its first, and the
+next train starts about 18 slots later, once the result has been written,
+read and fed again. The array has no B forwarding, so the pair chain misses
+its limit.
 
 Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
-RAM wrappers kept as black boxes, gave the results below. A clock margin of
-200 ps stands for what layout adds.
+RAM wrappers mapped to macros, gave the results below. Slack is that of the
+synthesis estimate of the layout.
 
-=============== ========= ====== ============================================ =========
-Block           Cells     Margin Latest path                                  Slack
-=============== ========= ====== ============================================ =========
-``ipk_mont_pe`` 57,000    none   last add of a multiplier                     +12 ps
-``ipk_mont_pe`` 58,000    200 ps MM quotient add into the thread context      +45 ps
-array, 16 PEs   978,000   200 ps start-time maximum in the scheduler           −185 ps
-=============== ========= ====== ============================================ =========
+=============== ========= ======= ======================================= ===================================
+Block           Cells     Slack   Latest path                             Make target
+=============== ========= ======= ======================================= ===================================
+``ipk_mont_pe`` 61,266    0 ps    quotient partial sum (``zpart_r``)      ``make synth-unit
+                                                                          SYN_UNIT=ipk_mont_pe``
+array, 16 PEs   1,067,365 +21 ps  MMX final subtraction in the result     ``make synth-unit
+                                  writer                                  SYN_UNIT=ipk_mont_array``
+=============== ========= ======= ======================================= ===================================
 
-A PE built for speed would have about 0.95 ns to spare. The miss of the
-whole array comes from synthesis trading slack for area under the longer
-wires of a large block. Its latest path has moved from one run to the next
-between the last multiplier adds, the MMX borrow add and the scheduler, each
-within about 200 ps of the period. The array's timing is therefore not yet
-met.
+The start search of the scheduler, which missed the clock by 235 ps in one
+cycle, now spans two. The whole array stays within about 100 ps of the period
+on several paths (multiplier adds, the quotient of the next row, the MMX
+subtraction), and synthesis runs of nearly equal RTL have ranged from −75 ps
+to +97 ps, so the figure is not a firm margin for layout.
 
 Reset
 =====
@@ -385,13 +387,15 @@ N, the bound of the result or the exact product. The vectors cover *s* = 2, 3,
 4, 9, 16, 17, 32, 33 and 64 for all operations, trains of one to four
 operations, both threads at once, trains back to back, corner operands (0, 1,
 N − 1, X − 1 and values near X), moduli whose n0' low word is 1 or whose n0'
-is 2^128 − 1, and trains of two and four operations whose results feed
-one-operation trains. ``LONG=1`` adds larger trains at every size.
+is 2^128 − 1, trains of two and four operations whose results feed
+one-operation trains, and MUL results of 8, 12 and 20 rows squared by an MM
+that is issued once word 1 of the product is written. ``LONG=1`` adds larger trains at every size.
 
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks. At issue it checks that MM inputs
 lie below X and that MMX inputs B lie below N. It measures the figures of the
-performance section and fails if the 2048-bit period exceeds 240 cycles.
+performance section and names a failed case when the 2,048-bit period exceeds
+240 cycles or the pair chain 110 cycles.
 After the vectors have run once, they run again and are cut by a reset while
 both threads are busy. The bench checks the outputs during the reset and the
 sweep after it, and then runs every vector a third time.

@@ -269,11 +269,13 @@ destination likewise for the ALU. Within one unit the order of issue protects
 such registers.
 
 An MM, MMX or MUL may start before its sources are complete when their last
-writer was an array train of one or two operations. The array streams B at one
-word per slot and A at one digit per row. A one-operation train writes its
-result at one word per slot, so its consumer may start once two words are
-written. A two-operation train writes each result at one word per two slots,
-so its consumer waits for half the words plus two. Results of ALU operations,
+writer was an array train of one or two operations. The array reads its
+sources no faster than one word per slot. A one-operation train writes its
+result at one word per slot after the first, whatever its operation and row
+count, so its consumer may start once two words are written. A MUL holds its
+early words back for this (the array's design document, section Register
+placement rules). A two-operation train writes its two results one after the
+other, and its consumers wait for half the words plus two. Results of ALU operations,
 of longer trains and of the operations collected into a train before its last
 are waited for in full, except that the first result of a two-operation train
 becomes eligible when the train issues. A unit counts as

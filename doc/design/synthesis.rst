@@ -206,14 +206,14 @@ the 2.78 ns clock.
      - 25
      - ``make synth-unit SYN_UNIT=ipk_opmem``
    * - ``ipk_mont_pe``
-     - 57,317
-     - 8,679
+     - 61,266
+     - 9,299
      - 0
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,001,732
-     - 154,833
-     - -235
+     - 1,067,365
+     - 165,310
+     - 21
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
      - 1,203,897
@@ -227,12 +227,15 @@ estimate leaves the clock to the netlist and trades spare time for area, so a
 small positive slack is the usual result of a met clock.
 
 The top level meets the clock, and its latest path lies in the array's
-result writer (``ipk_mont_out``). ``ipk_mont_array`` misses the clock by
-235 ps when it is synthesized alone, where the whole array is timed again with
-longer wires. Its latest paths, listed below, lie in the schedule of the
-operand feed (``ipk_mont_feed``), each of them within one thread's copy. The
-same paths head the top-level timing report below, so they remain a risk for
-the layout of the engine.
+result writer (``ipk_mont_out``). The figures of ``ipk_mont_pe`` and
+``ipk_mont_array`` were measured after the array's rows were brought to two
+slots apart, and the top level has not been synthesized again since. The
+array alone now meets the clock. Its start search, which missed by 235 ps,
+takes two cycles, and the latest path of the array lies in the MMX final
+subtraction of the result writer. Runs of nearly equal array RTL have ranged
+from −75 ps to +97 ps, with the latest path moving between the multiplier
+adds, the quotient of the next row and the result writer. The paths below head
+the timing report of the array netlist.
 
 .. list-table::
    :header-rows: 1
@@ -240,14 +243,15 @@ the layout of the engine.
 
    * - Start
      - End
-   * - ``u_feed.write_left_r``, ``u_feed.pend_r``
-     - ``u_feed.best_r``, through the tree of maxima that picks the earliest
-       start
-   * - ``u_feed.pe_next_r``
-     - ``u_feed.cand_r``, through the busy-time read of the next processing
-       element
    * - ``u_feed.pend_r``
-     - ``u_feed.last_off_r``
+     - ``u_feed.period_r``, through the search for the least spacing
+   * - ``u_feed.fe_term_r``, ``u_feed.group_r``
+     - ``u_feed.best_r``, through the maximum of the group terms
+   * - ``u_feed.pend_r``
+     - ``u_feed.last_off_r`` and ``u_feed.busy_off_r``, through the row
+       start products
+   * - ``u_out.train_head_r``
+     - ``u_out.wq_addr_r``, through the result address add
 
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
