@@ -103,41 +103,41 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Pending issue and derived sizes
   // ---------------------------------------------------------------------------
-  sched_state_e            state_r;
-  mont_issue_t             pend_r;
-  cell_t                   pre_r;
-  cell_t                   cells_r;
-  cell_t                   seg_len_r;
-  logic         [     8:0] row_len_r;
-  spacing_t                spacing_r;
-  spacing_t                gap_r;
-  logic         [     8:0] period_r;
-  cell_t                   bwords_r;
-  cell_t                   mwords_r;
-  rtime_t                  first_off_r;
-  rtime_t                  last_off_r;
-  logic         [PE_W-1:0] pe_next_r;
-  rtime_t                  busy_left_r  [NUM_PE];
-  rtime_t                  fe_left_r;
-  rtime_t                  write_left_r;
-  stime_t                  cand_r       [NUM_PE];
-  rtime_t                  busy_rot_r   [NUM_PE];
-  stime_t                  group_r      [GROUPS];
-  rtime_t                  busy_off_r   [NUM_PE];
+  sched_state_e              state_r;
+  mont_issue_t               pend_r;
+  cell_t                     pre_r;
+  cell_t                     cells_r;
+  cell_t                     seg_len_r;
+  logic         [       8:0] row_len_r;
+  spacing_t                  spacing_r;
+  spacing_t                  gap_r;
+  logic         [       8:0] period_r;
+  cell_t                     bwords_r;
+  cell_t                     mwords_r;
+  rtime_t                    first_off_r;
+  rtime_t                    last_off_r;
+  logic         [  PE_W-1:0] pe_next_r;
+  rtime_t                    busy_left_r  [NUM_PE];
+  rtime_t                    fe_left_r;
+  rtime_t                    write_left_r;
+  stime_t                    cand_r       [NUM_PE];
+  rtime_t                    busy_rot_r   [NUM_PE];
+  stime_t                    group_r      [GROUPS];
+  rtime_t                    busy_off_r   [NUM_PE];
   logic         [NUM_PE-1:0] busy_upd_r;
 
   // Train sizes
-  cell_t                   pre_calc;
-  cell_t                   cells_calc;
-  cell_t                   seg_len_calc;
-  logic         [     8:0] row_len_calc;
-  spacing_t                spacing_op;
-  spacing_t                spacing_fill;
-  spacing_t                spacing_calc;
-  logic         [     8:0] period_calc;
-  spacing_t                gap_calc;
-  cell_t                   tail_row;
-  rtime_t                  tail_calc;
+  cell_t                     pre_calc;
+  cell_t                     cells_calc;
+  cell_t                     seg_len_calc;
+  logic         [       8:0] row_len_calc;
+  spacing_t                  spacing_op;
+  spacing_t                  spacing_fill;
+  spacing_t                  spacing_calc;
+  logic         [       8:0] period_calc;
+  spacing_t                  gap_calc;
+  cell_t                     tail_row;
+  rtime_t                    tail_calc;
 
   always_comb begin
     case (pend_r.op)
@@ -185,8 +185,8 @@ module ipk_mont_feed
   cell_t tail_pass;
   cell_t tail_place;
 
-  assign tail_row   = cell_t'(pend_r.rows) - cell_t'(1);
-  assign tail_pass  = tail_row >> PE_W;
+  assign tail_row = cell_t'(pend_r.rows) - cell_t'(1);
+  assign tail_pass = tail_row >> PE_W;
   assign tail_place = tail_row & cell_t'(NUM_PE - 1);
   assign tail_calc  = rtime_t'(tail_pass) * rtime_t'(period_r)
                     + rtime_t'(tail_place) * rtime_t'(spacing_r);
@@ -207,10 +207,10 @@ module ipk_mont_feed
   cell_t queued_bwords_r;
   cell_t queued_mwords_r;
 
-  logic   pick_go;
+  logic pick_go;
   stime_t pick_time;
   stime_t best_r;
-  logic   stream_start;
+  logic stream_start;
 
   // Earliest start, in two registered halves. Every term counts down by one
   // per step, so the PE candidates are reduced to group maxima, and the feeder
@@ -233,7 +233,7 @@ module ipk_mont_feed
         end
         group_r[g] <= top;
       end
-      fe_term_r    <= stime_t'(fe_left_r);
+      fe_term_r <= stime_t'(fe_left_r);
       write_term_r <= (pend_r.op == MONT_MLOAD) ? stime_t'(LEAD)
                     : stime_t'(write_left_r) - stime_t'(first_off_r);
     end else if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
@@ -396,12 +396,12 @@ module ipk_mont_feed
         end
       end
       for (int p = 0; p < NUM_PE; p++) begin
-        logic [PE_W-1:0] position;
-        cell_t           offset;
-        cell_t           last_row;
-        cell_t           last_pass;
+        logic  [PE_W-1:0] position;
+        cell_t            offset;
+        cell_t            last_row;
+        cell_t            last_pass;
         position = PE_W'(p) - pe_next_r;
-        offset = cell_t'(position);
+        offset   = cell_t'(position);
         last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
         busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
         last_pass = last_row >> PE_W;

@@ -187,6 +187,13 @@ module ipk_mont_out
   logic                half_borrow_r;
   drain_t              half_entry_r;
   logic   [  HIGH_W:0] high_difference;
+  logic   [SUB_AW-1:0] half_addr;
+  logic   [  CELL_W:0] half_top;
+
+  assign half_top = (head.op == MONT_MUL) ? mul_words - (CELL_W + 1)'(1) : top_index;
+
+  assign half_addr = (head.op == MONT_MUL) ? SUB_AW'(emit_index_r)
+                                           : {emit_seg_r, IDX_W'(emit_index_r)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,8 +206,7 @@ module ipk_mont_out
   end
 
   always_ff @(posedge i_clk) begin
-    half_addr_r           <= (head.op == MONT_MUL) ? SUB_AW'(emit_index_r)
-                                                   : {emit_seg_r, IDX_W'(emit_index_r)};
+    half_addr_r           <= half_addr;
     half_word_r           <= emit_word_r;
     half_nword_r          <= emit_nword_r[WORD_W-1:LOW_W];
     half_low_r            <= low_difference[LOW_W-1:0];
@@ -209,7 +215,7 @@ module ipk_mont_out
     half_entry_r.linear   <= (head.op == MONT_MUL);
     half_entry_r.subtract <= 1'b0;
     half_entry_r.base     <= head.d_base[emit_seg_r];
-    half_entry_r.top      <= (head.op == MONT_MUL) ? mul_words - (CELL_W + 1)'(1) : top_index;
+    half_entry_r.top      <= half_top;
   end
 
   assign high_difference = {1'b0, half_word_r[WORD_W-1:LOW_W]} - {1'b0, half_nword_r}
@@ -311,11 +317,14 @@ module ipk_mont_out
   logic [2*WORD_W-1:0] sub_wdata;
   logic [2*WORD_W-1:0] sub_rdata;
 
-  assign sub_en    = cap_valid_r || drain_read;
-  assign sub_we    = cap_valid_r;
-  assign sub_addr  = cap_valid_r ? cap_addr_r
-                   : drain_cur_r.linear ? SUB_AW'(drain_index_r)
-                   : {drain_cur_r.seg, IDX_W'(drain_index_r)};
+  logic [  SUB_AW-1:0] drain_addr;
+
+  assign drain_addr = drain_cur_r.linear ? SUB_AW'(drain_index_r)
+                                         : {drain_cur_r.seg, IDX_W'(drain_index_r)};
+
+  assign sub_en = cap_valid_r || drain_read;
+  assign sub_we = cap_valid_r;
+  assign sub_addr = cap_valid_r ? cap_addr_r : drain_addr;
   assign sub_wdata = cap_data_r;
 
   ipk_ram_sp #(

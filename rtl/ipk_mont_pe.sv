@@ -82,68 +82,68 @@ module ipk_mont_pe
   // ---------------------------------------------------------------------------
   // Item queue from the previous PE
   // ---------------------------------------------------------------------------
-  mont_ctrl_t       link_ctrl_r [NT] [LINK_DEPTH];
-  stamp_t           link_stamp_r[NT] [LINK_DEPTH];
-  pword_t           link_b_r    [NT] [LINK_DEPTH];
-  pword_t           link_m_r    [NT] [LINK_DEPTH];
-  pword_t           link_digit_r[NT] [LINK_DEPTH];
-  lptr_t            link_head_r [NT];
-  lptr_t            link_tail_r [NT];
-  lcount_t          link_count_r[NT];
+  mont_ctrl_t             link_ctrl_r  [NT] [LINK_DEPTH];
+  stamp_t                 link_stamp_r [NT] [LINK_DEPTH];
+  pword_t                 link_b_r     [NT] [LINK_DEPTH];
+  pword_t                 link_m_r     [NT] [LINK_DEPTH];
+  pword_t                 link_digit_r [NT] [LINK_DEPTH];
+  lptr_t                  link_head_r  [NT];
+  lptr_t                  link_tail_r  [NT];
+  lcount_t                link_count_r [NT];
 
   // ---------------------------------------------------------------------------
   // Partial result queue from the previous PE
   // ---------------------------------------------------------------------------
-  pword_t           tq_word_r   [NT] [LINK_DEPTH];
-  lptr_t            tq_head_r   [NT];
-  lptr_t            tq_tail_r   [NT];
-  lcount_t          tq_count_r  [NT];
+  pword_t                 tq_word_r    [NT] [LINK_DEPTH];
+  lptr_t                  tq_head_r    [NT];
+  lptr_t                  tq_tail_r    [NT];
+  lcount_t                tq_count_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Thread contexts
   // ---------------------------------------------------------------------------
-  pword_t           digit_r     [NT];
-  pword_t           quot_r      [NT];
-  pword_t           qpart_r     [NT];
-  pword_t           hi_ab_r     [NT];
-  pword_t           hi_qm_r     [NT];
-  logic       [2:0] carry_r     [NT];
-  pword_t           nprev_r     [NT];
-  pword_t           next_part_r [NT];
-  pword_t           zpart_r     [NT];
-  pword_t           qhold_r     [NT];
+  pword_t                 digit_r      [NT];
+  pword_t                 quot_r       [NT];
+  pword_t                 qpart_r      [NT];
+  pword_t                 hi_ab_r      [NT];
+  pword_t                 hi_qm_r      [NT];
+  logic       [      2:0] carry_r      [NT];
+  pword_t                 nprev_r      [NT];
+  pword_t                 next_part_r  [NT];
+  pword_t                 zpart_r      [NT];
+  pword_t                 qhold_r      [NT];
 
   // ---------------------------------------------------------------------------
   // MM quotients from the previous PE
   // ---------------------------------------------------------------------------
-  pword_t           qq_word_r   [NT] [QQ_DEPTH];
-  logic [QQ_AW-1:0] qq_head_r   [NT];
-  logic [QQ_AW-1:0] qq_tail_r   [NT];
-  logic [QQ_AW:0]   qq_count_r  [NT];
+  pword_t                 qq_word_r    [NT] [  QQ_DEPTH];
+  logic       [QQ_AW-1:0] qq_head_r    [NT];
+  logic       [QQ_AW-1:0] qq_tail_r    [NT];
+  logic       [  QQ_AW:0] qq_count_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
-  logic             thread;
-  lptr_t            head;
-  lptr_t            second;
-  logic             feed_take;
-  spacing_t         head_spacing;
-  logic             link_due;
-  logic             issue;
-  mont_ctrl_t       item_ctrl;
-  pword_t           item_b;
-  pword_t           item_m;
-  pword_t           item_digit;
-  pword_t           digit_next;
-  logic             seg_first;
-  logic             seg_last;
-  logic             row_last;
-  pword_t           digit_use;
-  pword_t           mul_a_in;
-  pword_t           mul_b_in;
-  pword_t           mul_q_in;
-  pword_t           mul_m_in;
+  logic                   thread;
+  lptr_t                  head;
+  lptr_t                  second;
+  logic                   feed_take;
+  spacing_t               head_spacing;
+  logic                   link_due;
+  logic                   issue;
+  mont_ctrl_t             item_ctrl;
+  pword_t                 item_b;
+  pword_t                 item_m;
+  pword_t                 item_digit;
+  pword_t                 digit_next;
+  logic                   seg_first;
+  logic                   seg_last;
+  logic                   row_last;
+  pword_t                 digit_use;
+  pword_t                 mul_a_in;
+  pword_t                 mul_b_in;
+  pword_t                 mul_q_in;
+  pword_t                 mul_m_in;
 
   assign thread = i_phase;
   assign head = link_head_r[thread];
@@ -185,11 +185,11 @@ module ipk_mont_pe
   pword_t q_in;
   pword_t q_use;
 
-  assign mm_item  = (item_ctrl.op == MONT_MM) && !item_ctrl.pre;
-  assign q_take   = issue && mm_item && (item_ctrl.row != '0) && (item_ctrl.idx == cell_t'(2));
+  assign mm_item = (item_ctrl.op == MONT_MM) && !item_ctrl.pre;
+  assign q_take = issue && mm_item && (item_ctrl.row != '0) && (item_ctrl.idx == cell_t'(2));
   assign q_bypass = (qq_count_r[thread] == '0);
-  assign q_in     = q_bypass ? i_qlink_word : qq_word_r[thread][qq_head_r[thread]];
-  assign q_use    = !mm_item || (item_ctrl.row == '0) ? quot_r[thread]
+  assign q_in = q_bypass ? i_qlink_word : qq_word_r[thread][qq_head_r[thread]];
+  assign q_use    = (!mm_item || (item_ctrl.row == '0)) ? quot_r[thread]
                   : (item_ctrl.idx == cell_t'(2)) ? q_in : qhold_r[thread];
 
   // Operand selection. The q·m multiplier of an MM pre-cell forms

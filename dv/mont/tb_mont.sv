@@ -270,9 +270,9 @@ module tb_mont;
   // ---------------------------------------------------------------------------
   // Measured streams
   // ---------------------------------------------------------------------------
-  int              group_id  [NT];
-  opaddr_t         watch_addr[NT] [$];
-  longint unsigned done_cycle[NT] [$];
+  int              group_id   [NT];
+  opaddr_t         watch_addr [NT] [$];
+  longint unsigned done_cycle [NT] [$];
   longint unsigned start_cycle[NT] [$];
 
   task automatic judge(string name, bit ok);
