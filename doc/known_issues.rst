@@ -97,7 +97,8 @@ make target that measured it.
        apart against five. Rows of a pass over the ring wait for the PEs
        together (``make test-mont``, 4 to 14 cycles apart in the 2,048-bit
        stream). The 2,048-bit rate target is met (170 cycles in ``make
-       test-mont``, limit 240).
+       test-mont`` and 189.5 in ``top_long_mm_rate`` of ``make test-top
+       LONG=1``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
      - Not built. At the measured 128 cycles per pair of 1,024-bit products
        (``make test-mont``) the pair products alone come to about 171,000

@@ -242,8 +242,9 @@ it would shorten the pair-chain row from 42 items to 40.
 Processing element
 ==================
 
-A PE takes an item for a thread in that thread's cycle, either from the
-feeder (row 0) or from its queue from the previous PE once the item is due. The item passes through the stages below.
+A PE takes an item for a thread in that thread's cycle, either from the feeder
+(row 0) or from its queue from the previous PE once the item is due. The item
+passes through the stages below.
 
 ======== ======= ==============================================================
 Stage    Cycle   Work
@@ -276,12 +277,12 @@ with four n0' registers. MLOAD reads its words on port 0 at one per slot.
 ``i_clear`` and reset sweep the buffer in 512 cycles.
 
 The result writer writes MM words as they come. MUL words go into the
-final-subtraction buffer at their index, and from the arrival of word
-rows − 1 on they are written at one per slot, ahead of the later words. MMX keeps P and P − N of every word in
-a 512 x 128 RAM until the final borrow is known, and then writes one of them,
-chosen by the borrow without a branch, at one word per slot. Every write goes
-through an eight-entry queue, which holds a word while a read of the same
-cycle uses its bank.
+final-subtraction buffer at their index, and from the arrival of word rows − 1
+on they are written at one per slot, ahead of the later words. MMX keeps P and
+P − N of every word in a 512 x 128 RAM until the final borrow is known, and
+then writes one of them, chosen by the borrow without a branch, at one word
+per slot. Every write goes through an eight-entry queue, which holds a word
+while a read of the same cycle uses its bank.
 
 Register placement rules
 ========================
@@ -307,12 +308,12 @@ An MLOAD reads its n0' word no earlier than 9 cycles after it is taken and
 modulus word *j* no earlier than 10 + 2*j* cycles after it.
 
 Every result is written at one word per slot after its first word, for each
-operation and row count, apart from the delays of the write queue described
-in section Feeder, modulus buffer and results. A MUL produces word *i* from the first
-cell of row *i*, one word every *D* slots, so the result writer keeps its words
-in the final-subtraction buffer and writes them from the first word of the
-last row on. A consumer that starts once two words of a one-operation result
-are written therefore never overruns it.
+operation and row count, apart from the delays of the write queue described in
+section Feeder, modulus buffer and results. A MUL produces word *i* from the
+first cell of row *i*, one word every *D* slots, so the result writer keeps
+its words in the final-subtraction buffer and writes them from the first word
+of the last row on. A consumer that starts once two words of a one-operation
+result are written therefore never overruns it.
 
 Performance
 ===========
@@ -360,8 +361,7 @@ array, 16 PEs   1,067,365 +21 ps  MMX final subtraction in the result     ``make
                                   writer                                  SYN_UNIT=ipk_mont_array``
 =============== ========= ======= ======================================= ===================================
 
-The start search of the scheduler, which missed the clock by 235 ps in one
-cycle, now spans two. The whole array stays within about 100 ps of the period
+The start search of the scheduler spans two cycles. The whole array stays within about 100 ps of the period
 on several paths (multiplier adds, the quotient of the next row, the MMX
 subtraction), and synthesis runs of nearly equal RTL have ranged from −75 ps
 to +97 ps, so the figure is not a firm margin for layout.
@@ -380,16 +380,17 @@ Verification
 ============
 
 ``make test-mont`` runs the testbench ``tb_mont`` three times and the small
-property bench ``tb_mont_fv`` once, in about a minute on an idle machine. The vectors come from
-``dv/mont/gen_vectors.py`` (seed 11). It computes every expected word with
-Python integers from the row recurrences and checks each against A·B·R^-1 mod
-N, the bound of the result or the exact product. The vectors cover *s* = 2, 3,
-4, 9, 16, 17, 32, 33 and 64 for all operations, trains of one to four
-operations, both threads at once, trains back to back, corner operands (0, 1,
-N − 1, X − 1 and values near X), moduli whose n0' low word is 1 or whose n0'
-is 2^128 − 1, trains of two and four operations whose results feed
-one-operation trains, and MUL results of 8, 12 and 20 rows squared by an MM
-that is issued once word 1 of the product is written. ``LONG=1`` adds larger trains at every size.
+property bench ``tb_mont_fv`` once, in about a minute on an idle machine. The
+vectors come from ``dv/mont/gen_vectors.py`` (seed 11). It computes every
+expected word with Python integers from the row recurrences and checks each
+against A·B·R^-1 mod N, the bound of the result or the exact product. The
+vectors cover *s* = 2, 3, 4, 9, 16, 17, 32, 33 and 64 for all operations,
+trains of one to four operations, both threads at once, trains back to back,
+corner operands (0, 1, N − 1, X − 1 and values near X), moduli whose n0' low
+word is 1 or whose n0' is 2^128 − 1, trains of two and four operations whose
+results feed one-operation trains, and MUL results of 8, 12 and 20 rows
+squared by an MM that is issued once word 1 of the product is written.
+``LONG=1`` adds larger trains at every size.
 
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks. At issue it checks that MM inputs
