@@ -52,7 +52,9 @@ module ipk_mont_feed
   localparam int unsigned MODBUF_W = 2 + MOD_AW;
   localparam int unsigned LEAD = 6;
   localparam int unsigned WRITE_TAIL = 8;
-  localparam int unsigned PICK_N = 1 << $clog2(NUM_PE + 2);
+  localparam int unsigned GAP_LIMIT = LINK_DEPTH - 1;
+  localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
+  localparam int unsigned GROUPS = NUM_PE / GROUP_N;
 
   typedef logic [WORD_W-1:0] fword_t;
   typedef logic signed [TIME_W-1:0] stime_t;
@@ -60,8 +62,8 @@ module ipk_mont_feed
     SCH_IDLE,
     SCH_PREP,
     SCH_CAND,
-    SCH_PICK,
-    SCH_UPDATE
+    SCH_GROUP,
+    SCH_PICK
   } sched_state_e;
 
   logic step;
@@ -101,34 +103,41 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Pending issue and derived sizes
   // ---------------------------------------------------------------------------
-  sched_state_e            state_r;
-  mont_issue_t             pend_r;
-  cell_t                   pre_r;
-  cell_t                   cells_r;
-  cell_t                   seg_len_r;
-  logic         [     8:0] row_len_r;
-  spacing_t                spacing_r;
-  cell_t                   bwords_r;
-  cell_t                   mwords_r;
-  rtime_t                  first_off_r;
-  rtime_t                  last_off_r;
-  logic         [PE_W-1:0] pe_next_r;
-  rtime_t                  busy_left_r  [NUM_PE];
-  rtime_t                  fe_left_r;
-  rtime_t                  write_left_r;
-  stime_t                  cand_r       [NUM_PE];
-  cell_t                   walk_row_r;
-  rtime_t                  walk_time_r;
+  sched_state_e              state_r;
+  mont_issue_t               pend_r;
+  cell_t                     pre_r;
+  cell_t                     cells_r;
+  cell_t                     seg_len_r;
+  logic         [       8:0] row_len_r;
+  spacing_t                  spacing_r;
+  spacing_t                  gap_r;
+  logic         [       8:0] period_r;
+  cell_t                     bwords_r;
+  cell_t                     mwords_r;
+  rtime_t                    first_off_r;
+  rtime_t                    last_off_r;
+  logic         [  PE_W-1:0] pe_next_r;
+  rtime_t                    busy_left_r  [NUM_PE];
+  rtime_t                    fe_left_r;
+  rtime_t                    write_left_r;
+  stime_t                    cand_r       [NUM_PE];
+  rtime_t                    busy_rot_r   [NUM_PE];
+  stime_t                    group_r      [GROUPS];
+  rtime_t                    busy_off_r   [NUM_PE];
+  logic         [NUM_PE-1:0] busy_upd_r;
 
   // Train sizes
-  cell_t                   pre_calc;
-  cell_t                   cells_calc;
-  cell_t                   seg_len_calc;
-  logic         [     8:0] row_len_calc;
-  spacing_t                spacing_op;
-  spacing_t                spacing_fill;
-  spacing_t                spacing_calc;
-  rtime_t                  tail_calc;
+  cell_t                     pre_calc;
+  cell_t                     cells_calc;
+  cell_t                     seg_len_calc;
+  logic         [       8:0] row_len_calc;
+  spacing_t                  spacing_op;
+  spacing_t                  spacing_fill;
+  spacing_t                  spacing_calc;
+  logic         [       8:0] period_calc;
+  spacing_t                  gap_calc;
+  cell_t                     tail_row;
+  rtime_t                    tail_calc;
 
   always_comb begin
     case (pend_r.op)
@@ -153,12 +162,34 @@ module ipk_mont_feed
       2'd2:    row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
       default: row_len_calc = 9'(seg_len_calc) << 2;
     endcase
-    spacing_fill = spacing_t'((row_len_calc + 9'(NUM_PE - 1)) >> PE_W);
+    // Least spacing that keeps the wait of a row that wraps onto a PE still
+    // busy with the row NUM_PE places before within the PE queues
+    spacing_fill = spacing_t'(LINK_DEPTH - 1);
+    for (int d = LINK_DEPTH - 2; d >= 1; d--) begin
+      if (int'(row_len_calc) <= (NUM_PE - 1) * d + GAP_LIMIT) begin
+        spacing_fill = spacing_t'(d);
+      end
+    end
     spacing_calc = (spacing_fill > spacing_op) ? spacing_fill : spacing_op;
+    period_calc  = 9'(spacing_calc) << PE_W;
+    if (row_len_calc > period_calc) begin
+      period_calc = row_len_calc;
+    end
   end
 
-  // Start of the last row, relative to the train start
-  assign tail_calc = (rtime_t'(pend_r.rows) - rtime_t'(1)) * rtime_t'(spacing_r);
+  assign gap_calc = spacing_t'(period_r - 9'(spacing_r) * 9'(NUM_PE - 1));
+
+  // Start of the last row, relative to the train start. Rows of one pass over
+  // the ring are spacing_r apart, and each pass starts period_r after the
+  // previous one.
+  cell_t tail_pass;
+  cell_t tail_place;
+
+  assign tail_row = cell_t'(pend_r.rows) - cell_t'(1);
+  assign tail_pass = tail_row >> PE_W;
+  assign tail_place = tail_row & cell_t'(NUM_PE - 1);
+  assign tail_calc  = rtime_t'(tail_pass) * rtime_t'(period_r)
+                    + rtime_t'(tail_place) * rtime_t'(spacing_r);
 
   // ---------------------------------------------------------------------------
   // Scheduler
@@ -172,6 +203,7 @@ module ipk_mont_feed
   cell_t queued_seg_len_r;
   logic [8:0] queued_row_len_r;
   spacing_t queued_spacing_r;
+  spacing_t queued_gap_r;
   cell_t queued_bwords_r;
   cell_t queued_mwords_r;
 
@@ -180,25 +212,44 @@ module ipk_mont_feed
   stime_t best_r;
   logic stream_start;
 
-  // Earliest start, as a tree of maxima over the constraints
+  // Earliest start, in two registered halves. Every term counts down by one
+  // per step, so the PE candidates are reduced to group maxima, and the feeder
+  // and writer terms registered beside them, in the cycle after CAND. From
+  // then on they only count down, and they meet LEAD in the cycle before each
+  // PICK step. A saturated feeder or writer count differs from its term only
+  // below LEAD.
+  stime_t fe_term_r;
+  stime_t write_term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!step && (state_r == SCH_GROUP)) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        stime_t top;
+        top = stime_t'(LEAD);
+        if (pend_r.op != MONT_MLOAD) begin
+          for (int i = 0; i < GROUP_N; i++) begin
+            top = smax(top, cand_r[g*GROUP_N+i]);
+          end
+        end
+        group_r[g] <= top;
+      end
+      fe_term_r <= stime_t'(fe_left_r);
+      write_term_r <= (pend_r.op == MONT_MLOAD) ? stime_t'(LEAD)
+                    : stime_t'(write_left_r) - stime_t'(first_off_r);
+    end else if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_r[g] <= group_r[g] - stime_t'(1);
+      end
+      fe_term_r    <= fe_term_r - stime_t'(1);
+      write_term_r <= write_term_r - stime_t'(1);
+    end
+  end
+
   always_comb begin
-    stime_t level[PICK_N];
-    for (int i = 0; i < PICK_N; i++) begin
-      level[i] = stime_t'(LEAD);
+    pick_time = smax(stime_t'(LEAD), smax(fe_term_r, write_term_r));
+    for (int g = 0; g < GROUPS; g++) begin
+      pick_time = smax(pick_time, group_r[g]);
     end
-    level[0] = stime_t'(fe_left_r);
-    if (pend_r.op != MONT_MLOAD) begin
-      level[1] = stime_t'(write_left_r) - stime_t'(first_off_r);
-      for (int r = 0; r < NUM_PE; r++) begin
-        level[2+r] = cand_r[r];
-      end
-    end
-    for (int width = PICK_N / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        level[i] = smax(level[2*i], level[2*i+1]);
-      end
-    end
-    pick_time = level[0];
   end
 
   // The start is settled in the cycle between two steps, so that the step
@@ -216,12 +267,10 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= SCH_IDLE;
-      pe_next_r  <= '0;
-      fe_left_r  <= '0;
+      state_r      <= SCH_IDLE;
+      pe_next_r    <= '0;
+      fe_left_r    <= '0;
       write_left_r <= '0;
-      walk_row_r <= '0;
-      walk_time_r <= '0;
       for (int p = 0; p < NUM_PE; p++) begin
         busy_left_r[p] <= '0;
       end
@@ -240,37 +289,32 @@ module ipk_mont_feed
           end
         end
         SCH_PREP: begin
-          if (step) begin
-            state_r <= (pend_r.op == MONT_MLOAD) ? SCH_PICK : SCH_CAND;
-          end
+          state_r <= SCH_CAND;
         end
         SCH_CAND: begin
+          if (step) begin
+            state_r <= SCH_GROUP;
+          end
+        end
+        SCH_GROUP: begin
           if (step) begin
             state_r <= SCH_PICK;
           end
         end
         SCH_PICK: begin
           if (pick_go) begin
+            state_r <= SCH_IDLE;
             if (pend_r.op == MONT_MLOAD) begin
               fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(3);
-              state_r   <= SCH_IDLE;
             end else begin
               fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r) + rtime_t'(3);
               write_left_r <= rtime_t'(best_r) + last_off_r + rtime_t'(1);
               pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
-              walk_row_r   <= '0;
-              walk_time_r  <= rtime_t'(best_r) + rtime_t'(row_len_r) - rtime_t'(1);
-              state_r      <= SCH_UPDATE;
-            end
-          end
-        end
-        SCH_UPDATE: begin
-          if (step) begin
-            busy_left_r[queued_pe_r+PE_W'(walk_row_r)] <= dec(walk_time_r);
-            walk_time_r <= dec(walk_time_r) + rtime_t'(spacing_r);
-            walk_row_r <= walk_row_r + cell_t'(1);
-            if (walk_row_r == cell_t'(pend_r.rows - wcount_t'(1))) begin
-              state_r <= SCH_IDLE;
+              for (int p = 0; p < NUM_PE; p++) begin
+                if (busy_upd_r[p]) begin
+                  busy_left_r[p] <= rtime_t'(best_r) + busy_off_r[p];
+                end
+              end
             end
           end
         end
@@ -285,18 +329,32 @@ module ipk_mont_feed
     end
   end
 
-  // Sizes, then write offsets and candidate start times one step later, so
-  // that the row multiply does not follow the spacing in one cycle
+  // The busy times, turned to start at the next PE, are sampled between steps.
+  // Neither the times nor the next PE change before the following step, where
+  // CAND reads them.
+  always_ff @(posedge i_clk) begin
+    if (!step) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        busy_rot_r[r] <= busy_left_r[pe_next_r+PE_W'(r)];
+      end
+    end
+  end
+
+  // Sizes in the cycle after the issue, then write offsets, candidate start
+  // times and the busy time of every PE at the next step, so that no multiply
+  // follows the spacing in one cycle. A PE keeps the busy time of the last row
+  // of the train it holds.
   always_ff @(posedge i_clk) begin
     if ((state_r == SCH_IDLE) && i_issue_valid && o_issue_ready) begin
       pend_r <= i_issue;
     end
-    if ((state_r == SCH_PREP) && step) begin
+    if (state_r == SCH_PREP) begin
       pre_r     <= pre_calc;
       cells_r   <= cells_calc;
       seg_len_r <= seg_len_calc;
       row_len_r <= row_len_calc;
       spacing_r <= spacing_calc;
+      period_r  <= period_calc;
       case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
@@ -313,6 +371,7 @@ module ipk_mont_feed
       endcase
     end
     if ((state_r == SCH_CAND) && step) begin
+      gap_r <= gap_calc;
       case (pend_r.op)
         MONT_MM: begin
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
@@ -325,20 +384,29 @@ module ipk_mont_feed
         end
         default: begin
           first_off_r <= '0;
-          last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
+          last_off_r  <= tail_calc + rtime_t'(row_len_r) + rtime_t'(pend_r.rows)
+                       + rtime_t'(3 + WRITE_TAIL);
         end
       endcase
       for (int r = 0; r < NUM_PE; r++) begin
         if (cell_t'(r) < cell_t'(pend_r.rows)) begin
-          cand_r[r] <= stime_t'(busy_left_r[pe_next_r+PE_W'(r)])
-                     - stime_t'(r * int'(spacing_r)) - stime_t'(1);
+          cand_r[r] <= stime_t'(busy_rot_r[r]) - stime_t'(r * int'(spacing_r)) - stime_t'(1);
         end else begin
           cand_r[r] <= '0;
         end
       end
-    end else if ((state_r == SCH_PICK) && step) begin
-      for (int r = 0; r < NUM_PE; r++) begin
-        cand_r[r] <= cand_r[r] - stime_t'(1);
+      for (int p = 0; p < NUM_PE; p++) begin
+        logic  [PE_W-1:0] position;
+        cell_t            offset;
+        cell_t            last_row;
+        cell_t            last_pass;
+        position = PE_W'(p) - pe_next_r;
+        offset   = cell_t'(position);
+        last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
+        busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
+        last_pass = last_row >> PE_W;
+        busy_off_r[p] <= rtime_t'(last_pass) * rtime_t'(period_r)
+                       + rtime_t'(offset) * rtime_t'(spacing_r) + rtime_t'(row_len_r) - rtime_t'(1);
       end
     end
   end
@@ -372,6 +440,7 @@ module ipk_mont_feed
       queued_seg_len_r <= seg_len_r;
       queued_row_len_r <= row_len_r;
       queued_spacing_r <= spacing_r;
+      queued_gap_r     <= gap_r;
       queued_bwords_r  <= bwords_r;
       queued_mwords_r  <= mwords_r;
     end
@@ -413,6 +482,7 @@ module ipk_mont_feed
   cell_t                    cur_seg_len_r;
   logic        [       8:0] cur_row_len_r;
   spacing_t                 cur_spacing_r;
+  spacing_t                 cur_gap_r;
   cell_t                    cur_bwords_r;
   cell_t                    cur_mwords_r;
   logic                     gen_active_r;
@@ -505,6 +575,7 @@ module ipk_mont_feed
       cur_seg_len_r <= queued_seg_len_r;
       cur_row_len_r <= queued_row_len_r;
       cur_spacing_r <= queued_spacing_r;
+      cur_gap_r     <= queued_gap_r;
       cur_bwords_r  <= queued_bwords_r;
       cur_mwords_r  <= queued_mwords_r;
     end
@@ -677,6 +748,7 @@ module ipk_mont_feed
       o_feed_ctrl.last_row <= cell_t'(cur_issue_r.rows) - cell_t'(1);
       o_feed_ctrl.cells_m1 <= cur_cells_r - cell_t'(1);
       o_feed_ctrl.spacing <= cur_spacing_r;
+      o_feed_ctrl.gap <= cur_gap_r;
       o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
       o_feed_m <= stage3_r.pre ? n0_r[cur_issue_r.mod_sel] : (m_from_ram_r ? ram_rdata : '0);
       o_feed_digit <= digit_old_r;
@@ -716,7 +788,7 @@ module ipk_mont_feed
 
   a_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == SCH_CAND) |-> (int'(spacing_r) < LINK_DEPTH))
+      (state_r == SCH_GROUP) |-> ((int'(spacing_r) < LINK_DEPTH) && (int'(gap_r) <= GAP_LIMIT)))
   else $error("row spacing exceeds the link queue");
 
   a_start_missed :
