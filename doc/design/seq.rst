@@ -169,7 +169,7 @@ Op         Action
 JMP        jump
 CALL, RET  call and return, four levels
 JOPC       jump if the job opcode equals ``imm``
-JSLE       jump if s <= ``imm``
+JSLE       jump if the job's s <= ``imm``, whatever the working length
 JELE       jump if E <= ``imm`` (exponent bytes)
 JF, JNF    jump if the ALU flag is set or clear (public checks only)
 LDC        load counter c0 to c3 from a count source
