@@ -156,7 +156,7 @@ smallest RSA_CRT job lasts about 21,000 cycles, so the second window value
 and the half working length are covered only by the two-copy checks of the
 sequencer benches. With the larger ROM and 128 register ids the bmc task
 took 634 s with abc bmc3 on a loaded machine, over the 600 s limit, and
-453 s with smtbmc and yices, which it now uses. Its window table is complete before the first window value is
+413 s in ``make formal-seq`` with smtbmc and yices, which it now uses. Its window table is complete before the first window value is
 read, so a scoreboard that waited only on the chosen entry would not change
 the timing of this program, and that hazard is not exercised here.
 
