@@ -2,17 +2,19 @@
 # test_model.py : self-test of the reference model against outside code
 # =============================================================================
 
+import hashlib
 import os
 import random
 import subprocess
 import tempfile
 import unittest
 
-from cryptography.hazmat.primitives import serialization
-from cryptography.hazmat.primitives.asymmetric import dh, rsa
+from cryptography.hazmat.primitives import hashes, serialization
+from cryptography.hazmat.primitives.asymmetric import dh, ec, padding, rsa, utils, x25519
 
 import ipk_model as m
 import ipk_numbers as nums
+import ipk_pk as pk
 
 SEED = 7001
 
@@ -226,6 +228,350 @@ class IndependentCheckTest(unittest.TestCase):
             e_bytes = (exponent.bit_length() + 7) // 8
             operands = [m.to_bytes(message, 128), m.to_bytes(exponent, e_bytes), m.to_bytes(n, 128)]
             self.assertEqual(run_job(self.engine, m.OP_MODEXP, 128, e_bytes, operands), (m.ST_OK, outputs[action]))
+
+
+
+# -----------------------------------------------------------------------------
+# Public-key job types
+# -----------------------------------------------------------------------------
+FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
+OPENSSL_CURVE = {"P-192": "prime192v1", "P-224": "secp224r1", "P-256": "prime256v1", "P-384": "secp384r1",
+                 "P-521": "secp521r1", "secp256k1": "secp256k1", "brainpoolP256r1": "brainpoolP256r1"}
+PACKAGE_CURVE = {"P-192": ec.SECP192R1, "P-224": ec.SECP224R1, "P-256": ec.SECP256R1, "P-384": ec.SECP384R1,
+                 "P-521": ec.SECP521R1, "secp256k1": ec.SECP256K1, "brainpoolP256r1": ec.BrainpoolP256R1}
+DIGEST_FOR = {"P-192": hashes.SHA256, "P-224": hashes.SHA256, "P-256": hashes.SHA256, "P-384": hashes.SHA384,
+              "P-521": hashes.SHA512, "secp256k1": hashes.SHA256, "brainpoolP256r1": hashes.SHA256}
+
+
+def der_items(data):
+    """Top-level items of a DER sequence body as (tag, body)."""
+    items, index = [], 0
+    while index < len(data):
+        tag, length = data[index], data[index + 1]
+        index += 2
+        if length & 0x80:
+            count = length & 0x7F
+            length = int.from_bytes(data[index: index + count], "big")
+            index += count
+        items.append((tag, data[index: index + length]))
+        index += length
+    return items
+
+
+def openssl_curve(name):
+    """p, a, b, n, Gx, Gy from openssl's explicit parameters."""
+    der = subprocess.run(["openssl", "ecparam", "-name", OPENSSL_CURVE[name], "-param_enc", "explicit",
+                          "-outform", "DER"], capture_output=True, check=True).stdout
+    _, field_id, curve, base, order = der_items(der_items(der)[0][1])[:5]
+    prime = int.from_bytes(der_items(field_id[1])[1][1], "big")
+    a, b = (int.from_bytes(item[1], "big") for item in der_items(curve[1])[:2])
+    point = base[1]
+    size = (len(point) - 1) // 2
+    return (prime, a, b, int.from_bytes(order[1], "big"), int.from_bytes(point[1: 1 + size], "big"),
+            int.from_bytes(point[1 + size:], "big"))
+
+
+def pk_engine():
+    return pk.PkEngine()
+
+
+def run_pk_job(engine, desc, operands, keep_state=False):
+    """Runs one job through queue 0 of a fresh or kept engine."""
+    if not keep_state:
+        engine.reset()
+        engine.settle_sweep()
+    memory = engine.memory
+    if engine.queues[0].state == m.QS_DISABLED:
+        engine.host_write(m.qreg(0, m.Q_SQ_BASE_LO), 0x1000)
+        engine.host_write(m.qreg(0, m.Q_CQ_BASE_LO), 0x2000)
+        engine.host_write(m.qreg(0, m.Q_SQ_SIZE), 64)
+        engine.host_write(m.qreg(0, m.Q_CQ_SIZE), 64)
+        engine.host_write(m.qreg(0, m.Q_CTRL), 1)
+    queue = engine.queues[0]
+    desc.src, desc.dst = 0x10000, 0x20000
+    memory.write(desc.src, b"".join(operands))
+    memory.write(queue.sq_base + 64 * queue.sq_tail, desc.pack())
+    engine.host_write(m.qreg(0, m.Q_SQ_TAIL), (queue.sq_tail + 1) % queue.sq_size)
+    record = engine.settle()[0]
+    return record.status, record.result
+
+
+def load_slot(engine, index, slot_type, bits, owner, policy, words):
+    engine.rot_write(m.ROT_SLOT_SEL, index)
+    assert engine.rot_write(m.ROT_SLOT_CMD, m.CMD_LOAD) == m.OKAY
+    engine.rot_write(m.ROT_SLOT_TYPE, slot_type)
+    engine.rot_write(m.ROT_SLOT_BITS, bits)
+    engine.rot_write(m.ROT_SLOT_OWNER, owner)
+    engine.rot_write(m.ROT_SLOT_POLICY, policy)
+    for address in sorted(words):
+        engine.rot_write(m.ROT_SLOT_ADDR, address)
+        engine.rot_write(m.ROT_SLOT_DATA_LO, words[address] & 0xFFFFFFFF)
+        assert engine.rot_write(m.ROT_SLOT_DATA_HI, words[address] >> 32) == m.OKAY
+    assert engine.rot_write(m.ROT_SLOT_CMD, m.CMD_LOCK) == m.OKAY
+
+
+def curve_operands(curve):
+    return [m.to_bytes(value, curve.n_bytes) for value in (curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy)]
+
+
+class CurveTest(unittest.TestCase):
+    def test_parameters_match_openssl(self):
+        for name, curve in pk.CURVES.items():
+            self.assertEqual((curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy), openssl_curve(name), name)
+            self.assertTrue(pk.on_curve(curve, curve.generator))
+            self.assertIsNone(pk.point_mul(curve, curve.n, curve.generator))
+
+
+class RsaCrtTest(unittest.TestCase):
+    def setUp(self):
+        self.rng = random.Random(SEED + 2)
+        self.engine = pk_engine()
+
+    def crt_job(self, key, message, n_bytes):
+        half = n_bytes // 2
+        e_bytes = (key.e.bit_length() + 7) // 8
+        operands = [m.to_bytes(message, n_bytes)] + [m.to_bytes(v, half) for v in
+                                                     (key.p, key.q, key.dp, key.dq, key.qinv)]
+        operands.append(m.to_bytes(key.e, e_bytes))
+        desc = m.Descriptor(m.OP_RSA_CRT, n_bytes, e_bytes, 0, 0)
+        return run_pk_job(self.engine, desc, operands)
+
+    def package_key(self, key):
+        d = pow(key.e, -1, (key.p - 1) * (key.q - 1))
+        return rsa.RSAPrivateNumbers(key.p, key.q, d, key.dp, key.dq, key.qinv,
+                                     rsa.RSAPublicNumbers(key.e, key.modulus)).private_key()
+
+    def test_signature_against_package(self):
+        for bits in (512, 1024):
+            key = pk.rsa_key(self.rng, bits)
+            private = self.package_key(key)
+            message = b"iwanai %d" % bits
+            signature = private.sign(message, padding.PKCS1v15(), hashes.SHA256())
+            digest = hashlib.sha256(message).digest()
+            info = bytes.fromhex("3031300d060960864801650304020105000420") + digest
+            size = bits // 8
+            encoded = b"\x00\x01" + b"\xff" * (size - len(info) - 3) + b"\x00" + info
+            status, result = self.crt_job(key, m.from_bytes(encoded), size)
+            self.assertEqual((status, result), (m.ST_OK, signature))
+
+    def test_decryption_against_package(self):
+        key = pk.rsa_key(self.rng, 1024)
+        private = self.package_key(key)
+        secret = bytes(self.rng.getrandbits(8) for _ in range(32))
+        ciphertext = private.public_key().encrypt(secret, padding.PKCS1v15())
+        status, result = self.crt_job(key, m.from_bytes(ciphertext), 128)
+        self.assertEqual(status, m.ST_OK)
+        self.assertEqual(result[:2], b"\x00\x02")
+        self.assertEqual(result[-33:], b"\x00" + secret)
+
+    def test_decryption_with_openssl(self):
+        key = pk.rsa_key(self.rng, 1024)
+        message = self.rng.randrange(key.modulus)
+        with tempfile.TemporaryDirectory() as folder:
+            key_path = os.path.join(folder, "key.pem")
+            with open(key_path, "wb") as handle:
+                handle.write(self.package_key(key).private_bytes(
+                    serialization.Encoding.PEM, serialization.PrivateFormat.PKCS8, serialization.NoEncryption()))
+            message_path = os.path.join(folder, "message.bin")
+            with open(message_path, "wb") as handle:
+                handle.write(m.to_bytes(message, 128))
+            expected = subprocess.run(["openssl", "pkeyutl", "-decrypt", "-inkey", key_path, "-pkeyopt",
+                                       "rsa_padding_mode:none", "-in", message_path], capture_output=True,
+                                      check=True).stdout
+        self.assertEqual(self.crt_job(key, message, 128), (m.ST_OK, expected))
+
+    def test_status_rules(self):
+        key = pk.rsa_key(self.rng, 256)
+        self.assertEqual(self.crt_job(key, key.modulus, 32)[0], m.ST_OPERAND_RANGE)
+        self.assertEqual(self.crt_job(key, key.modulus - 1, 32)[0], m.ST_OK)
+        self.assertEqual(self.crt_job(key, 0, 32), (m.ST_OK, bytes(32)))
+        even = pk.RsaKey(key.p + 1, key.q, key.dp, key.dq, key.qinv, key.e)
+        self.assertEqual(self.crt_job(even, 5, 32)[0], m.ST_EVEN_MODULUS)
+        flipped = pk.RsaKey(key.p, key.q, key.dp ^ 1 << 40, key.dq, key.qinv, key.e)
+        self.assertEqual(self.crt_job(flipped, 12345, 32)[0], m.ST_FAULT)
+
+    def test_modinv(self):
+        prime = nums.random_prime(self.rng, 256)
+        for a in (0, 1, 2, prime - 1, self.rng.randrange(prime)):
+            desc = m.Descriptor(m.OP_MODINV, 32, 0, 0, 0)
+            status, result = run_pk_job(self.engine, desc, [m.to_bytes(a, 32), m.to_bytes(prime, 32)])
+            self.assertEqual(status, m.ST_OK)
+            self.assertEqual(m.from_bytes(result), pow(a, -1, prime) if a else 0)
+        desc = m.Descriptor(m.OP_MODINV, 32, 0, 0, 0)
+        self.assertEqual(run_pk_job(self.engine, desc, [m.to_bytes(prime, 32), m.to_bytes(prime, 32)])[0],
+                         m.ST_OPERAND_RANGE)
+        self.assertEqual(run_pk_job(self.engine, desc, [m.to_bytes(3, 32), m.to_bytes(prime + 1, 32)])[0],
+                         m.ST_EVEN_MODULUS)
+
+
+class EccTest(unittest.TestCase):
+    def setUp(self):
+        self.rng = random.Random(SEED + 3)
+        self.engine = pk_engine()
+
+    def sign_job(self, curve, d, digest):
+        desc = m.Descriptor(m.OP_ECDSA_SIGN, curve.n_bytes, len(digest), 0, 0)
+        return run_pk_job(self.engine, desc, curve_operands(curve) + [digest, m.to_bytes(d, curve.n_bytes)])
+
+    def test_ecdsa_against_package_and_openssl(self):
+        for name, curve in pk.CURVES.items():
+            d = self.rng.randrange(1, curve.n)
+            hash_type = DIGEST_FOR[name]
+            digest = hashlib.new(hash_type.name, b"message %s" % name.encode()).digest()
+            status, result = self.sign_job(curve, d, digest)
+            self.assertEqual(status, m.ST_OK, name)
+            size = curve.n_bytes
+            r, s = m.from_bytes(result[:size]), m.from_bytes(result[size:])
+            public = pk.point_mul(curve, d, curve.generator)
+            self.assertTrue(pk.ecdsa_verify(curve, public, digest, r, s))
+            key = ec.EllipticCurvePublicNumbers(public[0], public[1], PACKAGE_CURVE[name]()).public_key()
+            signature = utils.encode_dss_signature(r, s)
+            key.verify(signature, digest, ec.ECDSA(utils.Prehashed(hash_type())))
+            with tempfile.TemporaryDirectory() as folder:
+                paths = {part: os.path.join(folder, part) for part in ("key.pem", "digest.bin", "sig.der")}
+                with open(paths["key.pem"], "wb") as handle:
+                    handle.write(key.public_bytes(serialization.Encoding.PEM,
+                                                  serialization.PublicFormat.SubjectPublicKeyInfo))
+                with open(paths["digest.bin"], "wb") as handle:
+                    handle.write(digest)
+                with open(paths["sig.der"], "wb") as handle:
+                    handle.write(signature)
+                answer = subprocess.run(["openssl", "pkeyutl", "-verify", "-pubin", "-inkey", paths["key.pem"],
+                                         "-in", paths["digest.bin"], "-sigfile", paths["sig.der"]],
+                                        capture_output=True, text=True)
+                self.assertIn("Signature Verified Successfully", answer.stdout, name)
+            desc = m.Descriptor(m.OP_ECDSA_VERIFY, size, len(digest), 0, 0)
+            verify = curve_operands(curve) + [digest] + [m.to_bytes(v, size) for v in (*public, r, s)]
+            self.assertEqual(run_pk_job(self.engine, desc, verify)[0], m.ST_OK)
+            verify[-1] = m.to_bytes(s ^ 1, size)
+            self.assertEqual(run_pk_job(self.engine, desc, verify)[0], m.ST_VERIFY_FAIL)
+
+    def test_package_signature_verifies_in_model(self):
+        curve = pk.CURVES["P-256"]
+        private = ec.generate_private_key(ec.SECP256R1())
+        digest = hashlib.sha256(b"from the package").digest()
+        r, s = utils.decode_dss_signature(private.sign(digest, ec.ECDSA(utils.Prehashed(hashes.SHA256()))))
+        numbers = private.public_key().public_numbers()
+        self.assertTrue(pk.ecdsa_verify(curve, (numbers.x, numbers.y), digest, r, s))
+
+    def test_ecdh_against_package(self):
+        for name, curve in pk.CURVES.items():
+            own = ec.generate_private_key(PACKAGE_CURVE[name]())
+            peer = ec.generate_private_key(PACKAGE_CURVE[name]())
+            shared = own.exchange(ec.ECDH(), peer.public_key())
+            numbers = peer.public_key().public_numbers()
+            d = own.private_numbers().private_value
+            size = curve.n_bytes
+            desc = m.Descriptor(m.OP_ECDH, size, 0, 0, 0)
+            operands = curve_operands(curve) + [m.to_bytes(v, size) for v in (numbers.x, numbers.y, d)]
+            status, result = run_pk_job(self.engine, desc, operands)
+            self.assertEqual(status, m.ST_OK, name)
+            self.assertEqual(result[:size], shared)
+            self.assertTrue(pk.on_curve(curve, (m.from_bytes(result[:size]), m.from_bytes(result[size:]))))
+            desc = m.Descriptor(m.OP_ECDH, size, 0, 0, 0, flags=m.FLAG_GEN_POINT)
+            status, result = run_pk_job(self.engine, desc, curve_operands(curve) + [m.to_bytes(d, size)])
+            own_numbers = own.public_key().public_numbers()
+            self.assertEqual(result, m.to_bytes(own_numbers.x, size) + m.to_bytes(own_numbers.y, size))
+
+    def test_status_rules(self):
+        curve = pk.CURVES["P-256"]
+        size = curve.n_bytes
+        digest = bytes(range(32))
+        for d in (0, curve.n):
+            self.assertEqual(self.sign_job(curve, d, digest)[0], m.ST_SCALAR_RANGE)
+        self.assertEqual(self.sign_job(curve, curve.n - 1, digest)[0], m.ST_OK)
+        desc = m.Descriptor(m.OP_ECDH, size, 0, 0, 0)
+        off = [m.to_bytes(v, size) for v in (curve.gx, curve.gy ^ 1, 5)]
+        self.assertEqual(run_pk_job(self.engine, desc, curve_operands(curve) + off)[0], m.ST_INVALID_POINT)
+
+    def test_zero_signatures_on_order_three_curves(self):
+        for curve, d, digest in zero_signature_cases(self.rng):
+            for _ in range(4):
+                self.assertEqual(self.sign_job(curve, d, digest)[0], m.ST_SIG_ZERO)
+
+
+def zero_signature_cases(rng):
+    """Curves y^2 = x^3 + b whose generator has order 3, so that both
+    nonces in {1, 2} give the same r: x = 0 gives r = 0, and otherwise d is
+    chosen so that e + r * d = 0 mod 3, giving s = 0."""
+    import gen_pk_tests as gen
+    return [(gen.order_three_curve(rng, 192, zero_x=True), 1, bytes(24)),
+            gen.s_zero_case(rng, 192)]
+
+
+class X25519Test(unittest.TestCase):
+    def setUp(self):
+        self.rng = random.Random(SEED + 4)
+        self.engine = pk_engine()
+
+    def test_rfc7748_vectors(self):
+        le = lambda text: int.from_bytes(bytes.fromhex(text), "little")
+        vectors = iterations = 0
+        with open(os.path.join(FIXTURES, "x25519_rfc7748.txt")) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and fields[0] == "VECTOR":
+                    self.assertEqual(pk.x25519(le(fields[1]), le(fields[2])), le(fields[3]))
+                    vectors += 1
+                elif fields and fields[0] == "ITERATE":
+                    k = u = 9
+                    for _ in range(int(fields[1])):
+                        k, u = pk.x25519(k, u), k
+                    self.assertEqual(k, le(fields[2]))
+                    iterations += 1
+        self.assertEqual((vectors, iterations), (2, 2))
+
+    def test_against_package(self):
+        for _ in range(6):
+            scalar = self.rng.getrandbits(256)
+            u = self.rng.getrandbits(255)
+            expected = x25519.X25519PrivateKey.from_private_bytes(scalar.to_bytes(32, "little")).exchange(
+                x25519.X25519PublicKey.from_public_bytes(u.to_bytes(32, "little")))
+            desc = m.Descriptor(m.OP_X25519, 32, 0, 0, 0)
+            status, result = run_pk_job(self.engine, desc, [m.to_bytes(scalar, 32), m.to_bytes(u, 32)])
+            self.assertEqual((status, result), (m.ST_OK, expected[::-1]))
+            self.assertEqual(pk.x25519(scalar, u | 1 << 255), pk.x25519(scalar, u))
+        self.assertEqual(pk.x25519(5, 0), 0)
+        self.assertEqual(pk.x25519(5, pk.P25519 + 1), pk.x25519(5, 1))
+
+
+class SlotRuleTest(unittest.TestCase):
+    def setUp(self):
+        self.rng = random.Random(SEED + 5)
+        self.engine = pk_engine()
+        self.engine.settle_sweep()
+
+    def test_key_access_rules(self):
+        engine = self.engine
+        curve = pk.CURVES["P-256"]
+        d = self.rng.randrange(1, curve.n)
+        engine.rot_write(m.ROT_QUEUE_OWNER, 0x77)
+        load_slot(engine, 2, pk.SLOT_TYPE_ECC, 256 | 256 << 16, 0x77, 0x8, pk.ecc_slot_image(curve, d))
+        gen_desc = lambda **f: m.Descriptor(m.OP_ECDH, 32, 0, 0, 0, flags=m.FLAG_KEY_SLOT | m.FLAG_GEN_POINT,
+                                            slot=2, **f)
+        status, result = run_pk_job(engine, gen_desc(), [], keep_state=True)
+        point = pk.point_mul(curve, d, curve.generator)
+        self.assertEqual((status, result), (m.ST_OK, m.to_bytes(point[0], 32) + m.to_bytes(point[1], 32)))
+        sign = m.Descriptor(m.OP_ECDSA_SIGN, 32, 32, 0, 0, flags=m.FLAG_KEY_SLOT, slot=2)
+        self.assertEqual(run_pk_job(engine, sign, [bytes(32)], keep_state=True)[0], m.ST_KEY_ACCESS)
+        self.assertEqual(engine.queues[0].state, m.QS_ERROR)
+
+    def test_zeroize_and_owner(self):
+        engine = self.engine
+        key = pk.rsa_key(self.rng, 256)
+        load_slot(engine, 5, pk.SLOT_TYPE_RSA, 256 | 17 << 16, 0, 0x2, pk.rsa_slot_image(key))
+        desc = lambda: m.Descriptor(m.OP_RSA_CRT, 32, 0, 0, 0, flags=m.FLAG_KEY_SLOT, slot=5)
+        message = self.rng.randrange(key.modulus)
+        self.assertEqual(run_pk_job(engine, desc(), [m.to_bytes(message, 32)], keep_state=True),
+                         (m.ST_OK, m.to_bytes(pk.rsa_crt(key, message)[1], 32)))
+        engine.rot_write(m.ROT_SLOT_CMD, m.CMD_ZEROIZE)
+        self.assertEqual(engine.rot_read(m.ROT_SLOT_STATUS), (1 << 8, m.OKAY))
+        self.assertEqual(run_pk_job(engine, desc(), [m.to_bytes(message, 32)], keep_state=True)[0], m.ST_KEY_ACCESS)
+        engine.host_write(m.qreg(0, m.Q_CTRL), 0)
+        engine.host_write(m.qreg(0, m.Q_CTRL), 1)
+        load_slot(engine, 5, pk.SLOT_TYPE_RSA, 256 | 17 << 16, 0x12, 0x2, pk.rsa_slot_image(key))
+        self.assertEqual(run_pk_job(engine, desc(), [m.to_bytes(message, 32)], keep_state=True)[0],
+                         m.ST_KEY_ACCESS)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,864 @@
+# =============================================================================
+# gen_pk_tests.py : top-level scripts of the public-key job types
+# =============================================================================
+
+import os
+from dataclasses import dataclass
+
+import ipk_model as m
+import ipk_numbers as nums
+import ipk_pk as pk
+from ipk_script import POLL_TIMEOUT, exec_rule, job_cycle_bound
+
+FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
+
+SLOT_POLL = 400000
+RSA_CRT_LIMIT = 160000
+ECDSA_SIGN_LIMIT = 150000
+ALL_POLICY = 0x1F
+
+
+def be(value, length):
+    return m.to_bytes(value, length)
+
+
+def hexint(value):
+    return "%x" % value
+
+
+@dataclass
+class JobInfo:
+    desc: m.Descriptor
+    curve: pk.Curve = None
+    public: tuple = None
+    digest: bytes = b""
+
+
+# -----------------------------------------------------------------------------
+# Cycle bounds for time-outs
+# -----------------------------------------------------------------------------
+def pk_bound(desc):
+    bits = 8 * desc.n_bytes
+    if desc.opcode == m.OP_RSA_CRT:
+        return int(3 * RSA_CRT_LIMIT * (bits / 2048) ** 3) + 150000
+    if desc.opcode == m.OP_MODINV:
+        return 2 * job_cycle_bound(m.Descriptor(m.OP_MODEXP, desc.n_bytes, desc.n_bytes, 0, 0))
+    if desc.opcode in pk.PK_OPCODES:
+        return int(3 * ECDSA_SIGN_LIMIT * (bits / 256) ** 2) + 100000
+    return job_cycle_bound(desc)
+
+
+# -----------------------------------------------------------------------------
+# Posting jobs
+# -----------------------------------------------------------------------------
+def prepare(script):
+    script.engine = pk.PkEngine()
+    script.pk_jobs = {}
+    script.start()
+
+
+def post(script, queue, opcode, n_bytes, e_bytes, operands, flags=0, slot=0, src=None, info=None):
+    total = sum(len(op) for op in operands)
+    src = src if src is not None else script.alloc(max(total, 1))
+    dst = script.alloc(2 * n_bytes + 16)
+    desc = m.Descriptor(opcode=opcode, n_bytes=n_bytes, e_bytes=e_bytes, src=src, dst=dst, flags=flags, slot=slot)
+    script.post(queue, desc, operands, bound=pk_bound(desc))
+    job = info or JobInfo(desc)
+    job.desc = desc
+    script.pk_jobs[dst] = job
+    return desc
+
+
+def curve_operands(curve):
+    size = curve.n_bytes
+    return [be(value, size) for value in (curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy)]
+
+
+def rsa_inline(script, queue, key, message, n_bytes):
+    half = n_bytes // 2
+    e_bytes = max(1, (key.e.bit_length() + 7) // 8)
+    operands = [be(message, n_bytes)] + [be(v, half) for v in (key.p, key.q, key.dp, key.dq, key.qinv)]
+    return post(script, queue, m.OP_RSA_CRT, n_bytes, e_bytes, operands + [be(key.e, e_bytes)])
+
+
+def rsa_slot(script, queue, slot, message, n_bytes):
+    return post(script, queue, m.OP_RSA_CRT, n_bytes, 0, [be(message, n_bytes)], flags=m.FLAG_KEY_SLOT, slot=slot)
+
+
+def modinv(script, queue, a, prime, n_bytes):
+    return post(script, queue, m.OP_MODINV, n_bytes, 0, [be(a, n_bytes), be(prime, n_bytes)])
+
+
+def modexp(script, queue, base, exponent, modulus, n_bytes, e_bytes=None):
+    e_bytes = e_bytes or max(1, (exponent.bit_length() + 7) // 8)
+    return post(script, queue, m.OP_MODEXP, n_bytes, e_bytes,
+                [be(base, n_bytes), be(exponent, e_bytes), be(modulus, n_bytes)])
+
+
+def sign(script, queue, curve, d, digest, slot=None, trailer=b"", src=None):
+    size = curve.n_bytes
+    public = pk.point_mul(curve, d, curve.generator) if 1 <= d < curve.n else None
+    info = JobInfo(None, curve, public, digest)
+    if slot is None:
+        return post(script, queue, m.OP_ECDSA_SIGN, size, len(digest), curve_operands(curve) + [digest, be(d, size)],
+                    info=info)
+    return post(script, queue, m.OP_ECDSA_SIGN, size, len(digest), [digest + trailer], flags=m.FLAG_KEY_SLOT,
+                slot=slot, src=src, info=info)
+
+
+def verify(script, queue, curve, digest, public, r, s):
+    size = curve.n_bytes
+    operands = curve_operands(curve) + [digest] + [be(v, size) for v in (public[0], public[1], r, s)]
+    return post(script, queue, m.OP_ECDSA_VERIFY, size, len(digest), operands)
+
+
+def ecdh(script, queue, curve, d, point=None, slot=None, trailer=b"", src=None):
+    size = curve.n_bytes
+    flags = 0 if point is not None else m.FLAG_GEN_POINT
+    operands = [] if slot is not None else curve_operands(curve)
+    if point is not None:
+        operands += [be(point[0], size), be(point[1], size)]
+    if slot is None:
+        operands.append(be(d, size))
+    else:
+        flags |= m.FLAG_KEY_SLOT
+    return post(script, queue, m.OP_ECDH, size, 0, [b"".join(operands) + trailer] if operands or trailer else [],
+                flags=flags, slot=slot or 0, src=src)
+
+
+def x25519_job(script, queue, k, u):
+    return post(script, queue, m.OP_X25519, 32, 0, [be(k, 32), be(u, 32)])
+
+
+# -----------------------------------------------------------------------------
+# Completion and checks
+# -----------------------------------------------------------------------------
+def finish(script, group="-", together=None, queues=None):
+    """Runs the model and checks every record, result and untouched buffer.
+    Signatures are checked by verification, because the nonce comes from the
+    engine's own entropy."""
+    done = script.engine.settle(together, queues)
+    chosen = script.pending_bound if queues is None else {q: script.pending_bound.get(q, 0) for q in queues}
+    budget = sum(chosen.values()) or POLL_TIMEOUT
+    for queue in list(chosen):
+        script.pending_bound.pop(queue, None)
+    for record in done:
+        script.emit("WAIT_RECORD", "%016x" % record.address, record.phase, budget)
+        script.emit("CHECK_RECORD", record.queue, "%016x" % record.address, record.sq_index,
+                    "%02x" % record.status, record.result_bytes, record.phase, group, exec_rule(record.status))
+    for record in done:
+        job = script.pk_jobs.get(record.dst)
+        size = 2 * job.desc.n_bytes if job else 64
+        if record.status != m.ST_OK:
+            script.check_nowrite(record.dst, size)
+            continue
+        if job and job.desc.opcode == m.OP_ECDSA_SIGN:
+            check_signature(script, job)
+        elif record.result:
+            script.check_mem(record.dst, record.result)
+        if record.result:
+            script.check_nowrite(record.dst - 8, 8)
+            script.check_nowrite(record.dst + len(record.result), 8)
+        else:
+            script.check_nowrite(record.dst, size)
+    return done
+
+
+def check_signature(script, job):
+    curve = job.curve
+    e = pk.digest_integer(curve, job.digest)
+    script.emit("CHECK_ECDSA", "%016x" % job.desc.dst, curve.n_bytes, hexint(curve.n), hexint(curve.p),
+                hexint(curve.a), hexint(curve.gx), hexint(curve.gy), hexint(job.public[0]), hexint(job.public[1]),
+                hexint(e))
+
+
+def run_one(script, queue, group="-", latency=None):
+    script.emit("MARK")
+    script.doorbell(queue)
+    done = finish(script, group=group, queues=[queue])
+    if latency:
+        script.emit("REPORT_LATENCY", *latency)
+    script.ack(queue)
+    return done
+
+
+# -----------------------------------------------------------------------------
+# Key slots
+# -----------------------------------------------------------------------------
+def load_slot(script, index, slot_type, bits, aux_bits, owner, policy, words, lock=True, wait=True):
+    script.rot_wr(m.ROT_SLOT_SEL, index)
+    script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOAD, expect=m.OKAY)
+    script.rot_wr(m.ROT_SLOT_TYPE, slot_type)
+    script.rot_wr(m.ROT_SLOT_BITS, bits | aux_bits << 16)
+    script.rot_wr(m.ROT_SLOT_OWNER, owner)
+    script.rot_wr(m.ROT_SLOT_POLICY, policy)
+    address = 0
+    for word_address in sorted(words):
+        if word_address != address:
+            script.rot_wr(m.ROT_SLOT_ADDR, word_address)
+        script.rot_wr(m.ROT_SLOT_DATA_LO, words[word_address] & 0xFFFFFFFF)
+        script.rot_wr(m.ROT_SLOT_DATA_HI, words[word_address] >> 32, expect=m.OKAY)
+        address = word_address + 1
+    if lock:
+        script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOCK, expect=m.OKAY)
+    if lock and wait:
+        script.rot_poll(m.ROT_SLOT_STATUS, 0x7, "EQ", m.SS_READY, SLOT_POLL)
+        script.rot_rd(m.ROT_SLOT_STATUS)
+
+
+def load_rsa_slot(script, index, key, bits, owner=0, policy=ALL_POLICY, words=None, **options):
+    load_slot(script, index, pk.SLOT_TYPE_RSA, bits, key.e.bit_length(), owner, policy,
+              words or pk.rsa_slot_image(key), **options)
+
+
+def load_ecc_slot(script, index, curve, d, owner=0, policy=ALL_POLICY, **options):
+    load_slot(script, index, pk.SLOT_TYPE_ECC, curve.p.bit_length(), curve.n.bit_length(), owner, policy,
+              pk.ecc_slot_image(curve, d), **options)
+
+
+def zeroize(script, index):
+    script.rot_wr(m.ROT_SLOT_SEL, index)
+    script.rot_wr(m.ROT_SLOT_CMD, m.CMD_ZEROIZE, expect=m.OKAY)
+    script.rot_poll(m.ROT_SLOT_STATUS, 0x7, "EQ", m.SS_EMPTY, SLOT_POLL)
+    script.rot_rd(m.ROT_SLOT_STATUS)
+
+
+def setup_owned_queue(script, queue, tag, **options):
+    script.rot_wr(m.ROT_QUEUE_OWNER + 4 * queue, tag, expect=m.OKAY)
+    script.setup_queue(queue, **options)
+
+
+# -----------------------------------------------------------------------------
+# Test curves
+# -----------------------------------------------------------------------------
+def prime_3_mod_4(rng, bits):
+    while True:
+        candidate = nums.random_prime(rng, bits)
+        if candidate % 4 == 3:
+            return candidate
+
+
+def square_root(value, prime):
+    root = pow(value, (prime + 1) // 4, prime)
+    return root if root * root % prime == value % prime else None
+
+
+def order_three_curve(rng, bits, zero_x):
+    """y^2 = x^3 + b with a generator of order 3. With x = 0 the generator
+    and its negative both have x = 0, so every nonce gives r = 0."""
+    prime = prime_3_mod_4(rng, bits)
+    while True:
+        if zero_x:
+            gy = rng.randrange(1, prime)
+            curve = pk.Curve("order3", prime, 0, gy * gy % prime, 3, 0, gy)
+        else:
+            # Order-3 points of y^2 = x^3 + b satisfy x^3 = -4b and y^2 = -3b.
+            gx = rng.randrange(4, prime)
+            if gx % 3 == 0:
+                continue
+            b = -pow(gx, 3, prime) * pow(4, -1, prime) % prime
+            gy = square_root(-3 * b % prime, prime)
+            if gy is None:
+                continue
+            curve = pk.Curve("order3", prime, 0, b, 3, gx, gy)
+        assert pk.on_curve(curve, curve.generator)
+        assert pk.point_mul(curve, 3, curve.generator) is None
+        return curve
+
+
+def s_zero_case(rng, bits):
+    """Curve, d and digest for which both nonces give s = 0."""
+    curve = order_three_curve(rng, bits, zero_x=False)
+    r = curve.gx % 3
+    digest = bytes([0x40]) + bytes(23)
+    e = pk.digest_integer(curve, digest)
+    d = -e * pow(r, -1, 3) % 3
+    assert d != 0
+    return curve, d, digest
+
+
+def weak_point(curve, rng):
+    """A point of order 2 on y^2 = x^3 + ax + b' over the same field."""
+    x0 = rng.randrange(1, curve.p)
+    b_weak = -(x0 ** 3 + curve.a * x0) % curve.p
+    weak = pk.Curve("weak", curve.p, curve.a, b_weak, 2, x0, 0)
+    return weak, (x0, 0)
+
+
+def twist_u(rng):
+    while True:
+        u = rng.randrange(2, pk.P25519)
+        rhs = (u ** 3 + 486662 * u * u + u) % pk.P25519
+        if pow(rhs, (pk.P25519 - 1) // 2, pk.P25519) == pk.P25519 - 1:
+            return u
+
+
+def rfc7748_vectors():
+    vectors = []
+    with open(os.path.join(FIXTURES, "x25519_rfc7748.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "VECTOR":
+                vectors.append(tuple(int.from_bytes(bytes.fromhex(f), "little") for f in fields[1:4]))
+    return vectors
+
+
+# -----------------------------------------------------------------------------
+# RSA_CRT, MODINV and MODEXP
+# -----------------------------------------------------------------------------
+def test_rsa_crt(script, sizes, slot_sizes):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=16, cq_size=16)
+    script.setup_queue(1, sq_size=16, cq_size=16)
+    for bits in sizes:
+        n_bytes = bits // 8
+        key = pk.rsa_key(rng, bits)
+        script.comment("RSA_CRT at %d bits, inline key" % bits)
+        for message in (0, 1, key.modulus - 1, rng.randrange(key.modulus)):
+            rsa_inline(script, 0, key, message, n_bytes)
+        rsa_inline(script, 1, key, key.modulus, n_bytes)
+        rsa_inline(script, 1, key, (1 << (8 * n_bytes)) - 1, n_bytes)
+        rsa_inline(script, 1, pk.RsaKey(key.p + 1, key.q, key.dp, key.dq, key.qinv, key.e), 5, n_bytes)
+        rsa_inline(script, 1, pk.RsaKey(key.p, key.q - 1, key.dp, key.dq, key.qinv, key.e), 5, n_bytes)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+        script.comment("MODEXP with exponents 0 and 1, MODINV with inputs 0, 1 and p-1 at %d bits" % bits)
+        prime = nums.random_prime(rng, bits)
+        for exponent in (0, 1):
+            modexp(script, 0, rng.randrange(key.modulus), exponent, key.modulus, n_bytes, n_bytes if exponent else 1)
+        for a in (0, 1, prime - 1, rng.randrange(prime)):
+            modinv(script, 1, a, prime, n_bytes)
+        modinv(script, 1, prime, prime, n_bytes)
+        modinv(script, 1, 3, prime + 1, n_bytes)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+    for bits in slot_sizes:
+        n_bytes = bits // 8
+        key = pk.rsa_key(rng, bits)
+        script.comment("RSA_CRT at %d bits, key from slot 1" % bits)
+        load_rsa_slot(script, 1, key, bits)
+        for index, message in enumerate((0, 1, key.modulus - 1, rng.randrange(key.modulus), key.modulus)):
+            rsa_slot(script, index % 2, 1, message, n_bytes)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+        zeroize(script, 1)
+
+
+def test_rsa_latency(script, bits):
+    prepare(script)
+    rng = script.rng
+    n_bytes = bits // 8
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    key = pk.rsa_key(rng, bits)
+    script.comment("inline key, doorbell to record")
+    rsa_inline(script, 0, key, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0, latency=("rsa%d_inline" % bits, RSA_CRT_LIMIT))
+    script.comment("slot key, doorbell to record")
+    load_rsa_slot(script, 2, key, bits)
+    rsa_slot(script, 0, 2, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0, latency=("rsa%d_slot" % bits, RSA_CRT_LIMIT))
+    script.emit("CHECK_LATENCY_WITHIN", m.BUS_BUDGET_RESET)
+
+
+# -----------------------------------------------------------------------------
+# Slot life
+# -----------------------------------------------------------------------------
+def test_rsa_slot_life(script):
+    prepare(script)
+    rng = script.rng
+    bits, n_bytes = 512, 64
+    key = pk.rsa_key(rng, bits)
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    script.comment("load, lock, preparation and use")
+    load_rsa_slot(script, 3, key, bits, policy=0x2)
+    rsa_slot(script, 0, 3, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0)
+
+    script.comment("ZEROIZE between jobs, then the slot refuses the job")
+    zeroize(script, 3)
+    setup_owned_queue(script, 4, 0, sq_size=4, cq_size=4)
+    rsa_slot(script, 4, 3, 7, n_bytes)
+    run_one(script, 4)
+    script.check_queue(4)
+
+    script.comment("reuse with a new key")
+    key = pk.rsa_key(rng, bits)
+    load_rsa_slot(script, 3, key, bits, policy=0x2)
+    rsa_slot(script, 0, 3, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0)
+
+    script.comment("queue whose tag differs from the slot's owner")
+    setup_owned_queue(script, 5, 0x0042, sq_size=4, cq_size=4)
+    rsa_slot(script, 5, 3, 9, n_bytes)
+    rsa_slot(script, 5, 3, 10, n_bytes)
+    run_one(script, 5)
+    script.check_queue(5)
+
+    script.comment("policy bit of RSA_CRT clear")
+    load_rsa_slot(script, 4, key, bits, policy=ALL_POLICY & ~0x2)
+    setup_owned_queue(script, 6, 0, sq_size=4, cq_size=4)
+    rsa_slot(script, 6, 4, 9, n_bytes)
+    run_one(script, 6)
+    script.check_queue(6)
+
+    script.comment("L not equal to the key size")
+    setup_owned_queue(script, 7, 0, sq_size=4, cq_size=4)
+    rsa_slot(script, 7, 3, 9, n_bytes + 2)
+    run_one(script, 7)
+    script.check_queue(7)
+
+    script.comment("wrong key type, an ECDSA_SIGN job on an RSA slot")
+    setup_owned_queue(script, 8, 0, sq_size=4, cq_size=4)
+    post(script, 8, m.OP_ECDSA_SIGN, n_bytes, 32, [bytes(32)], flags=m.FLAG_KEY_SLOT, slot=3)
+    run_one(script, 8)
+    script.check_queue(8)
+
+    script.comment("slot still LOADING")
+    load_rsa_slot(script, 5, key, bits, lock=False)
+    setup_owned_queue(script, 9, 0, sq_size=4, cq_size=4)
+    rsa_slot(script, 9, 5, 9, n_bytes)
+    run_one(script, 9)
+    script.check_queue(9)
+
+    script.comment("ZEROIZE while the slot is PREPARING")
+    zeroize(script, 5)
+    key = pk.rsa_key(rng, bits)
+    load_rsa_slot(script, 5, key, bits, wait=False)
+    zeroize(script, 5)
+    setup_owned_queue(script, 10, 0, sq_size=4, cq_size=4)
+    rsa_slot(script, 10, 5, 9, n_bytes)
+    run_one(script, 10)
+    script.comment("the aborted preparation left nothing behind for the next key")
+    key = pk.rsa_key(rng, bits)
+    load_rsa_slot(script, 5, key, bits)
+    rsa_slot(script, 0, 5, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0)
+
+    script.comment("a flipped word of dp in the slot image fails the check against e")
+    words = pk.rsa_slot_image(key)
+    words[64 + 2] ^= 1 << 17
+    load_rsa_slot(script, 6, key, bits, words=words)
+    rsa_slot(script, 0, 6, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0)
+    rsa_slot(script, 0, 5, rng.randrange(key.modulus), n_bytes)
+    run_one(script, 0)
+    script.check_queue(0)
+
+    for delay, queue in ((0, 11), (160, 12)):
+        zeroize_during_read(script, queue, key, bits, delay)
+
+
+def zeroize_during_read(script, queue, key, bits, delay):
+    """ZEROIZE lands while the thread takes the job. If its key read had
+    started, the job completes on its copy, and otherwise it ends with
+    KEY_ACCESS, so the record may carry either outcome."""
+    n_bytes = bits // 8
+    script.comment("ZEROIZE %d cycles after the thread takes a slot job" % delay)
+    load_rsa_slot(script, 7, key, bits)
+    setup_owned_queue(script, queue, 0, sq_size=4, cq_size=4)
+    message = script.rng.randrange(key.modulus)
+    desc = rsa_slot(script, queue, 7, message, n_bytes)
+    script.doorbell(queue)
+    script.wait_any_busy()
+    if delay:
+        script.idle(delay)
+    script.rot_wr(m.ROT_SLOT_SEL, 7)
+    script.rot_wr(m.ROT_SLOT_CMD, m.CMD_ZEROIZE, expect=m.OKAY)
+    done = script.engine.settle(None, [queue])
+    script.pending_bound.pop(queue, None)
+    record = done[0]
+    result = be(pk.rsa_crt(key, message)[1], n_bytes)
+    script.emit("WAIT_RECORD", "%016x" % record.address, record.phase, pk_bound(desc))
+    script.emit("CHECK_RECORD", queue, "%016x" % record.address, record.sq_index,
+                "%02x|%02x" % (m.ST_OK, m.ST_KEY_ACCESS), "%d|0" % n_bytes, record.phase, "-", "ANY")
+    for offset in range(0, n_bytes, 256):
+        script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % (desc.dst + offset),
+                    result[offset: offset + 256].hex())
+    script.emit("IF_STATUS", "%02x" % m.ST_KEY_ACCESS, "CHECK_NOWRITE", "%016x" % desc.dst, n_bytes)
+    script.rot_poll(m.ROT_SLOT_STATUS, 0x7, "EQ", m.SS_EMPTY, SLOT_POLL)
+    script.comment("recover the queue whichever way the job ended")
+    script.host_wr(m.qreg(queue, m.Q_CTRL), 0)
+    script.wait_state(queue, m.QS_DISABLED)
+    script.enable(queue)
+    script.host_rd(m.qreg(queue, m.Q_STATE))
+
+
+# -----------------------------------------------------------------------------
+# ECDSA and ECDH
+# -----------------------------------------------------------------------------
+def test_ecdsa(script, names):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=32, cq_size=32)
+    script.setup_queue(1, sq_size=32, cq_size=32)
+    for name in names:
+        curve = pk.CURVES[name]
+        size = curve.n_bytes
+        script.comment("%s signatures, scalars 1, n-1 and random, digests short, equal and long" % name)
+        digests = [bytes([rng.getrandbits(8) for _ in range(length)]) for length in (1, size, min(66, size + 20))]
+        for index, d in enumerate((1, curve.n - 1, rng.randrange(1, curve.n))):
+            sign(script, index % 2, curve, d, digests[index])
+        sign(script, 1, curve, 0, digests[1])
+        sign(script, 1, curve, curve.n, digests[1])
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+
+        script.comment("%s verification" % name)
+        d = rng.randrange(1, curve.n)
+        public = pk.point_mul(curve, d, curve.generator)
+        digest = digests[1]
+        r, s = pk.ecdsa_sign(curve, d, digest, rng.randrange(1, curve.n))
+        verify(script, 0, curve, digest, public, r, s)
+        verify(script, 0, curve, digests[2], public, *pk.ecdsa_sign(curve, d, digests[2], rng.randrange(1, curve.n)))
+        verify(script, 0, curve, digest, public, r, s ^ 1)
+        verify(script, 0, curve, digest, public, s, r)
+        verify(script, 1, curve, digest, public, 0, s)
+        verify(script, 1, curve, digest, public, r, curve.n)
+        verify(script, 1, curve, digest, public, curve.n, s)
+        verify(script, 1, curve, digest, (public[0], public[1] ^ 1), r, s)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+
+
+def test_ecdh(script, names):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=32, cq_size=32)
+    script.setup_queue(1, sq_size=32, cq_size=32)
+    for name in names:
+        curve = pk.CURVES[name]
+        script.comment("%s ECDH with an input point and with the generator" % name)
+        peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+        for index, d in enumerate((1, curve.n - 1, rng.randrange(1, curve.n))):
+            ecdh(script, index % 2, curve, d, peer)
+            ecdh(script, (index + 1) % 2, curve, d)
+        script.comment("scalars 0 and n and two points off the curve")
+        ecdh(script, 0, curve, 0, peer)
+        ecdh(script, 0, curve, curve.n)
+        ecdh(script, 1, curve, 5, (peer[0], (peer[1] + 1) % curve.p))
+        ecdh(script, 1, curve, 5, (0, 0))
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+
+
+def test_ecc_slot(script, names):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=32, cq_size=32)
+    script.setup_queue(1, sq_size=32, cq_size=32)
+    for index, name in enumerate(names):
+        curve = pk.CURVES[name]
+        size = curve.n_bytes
+        slot = index % 8
+        d = rng.randrange(1, curve.n)
+        script.comment("%s scalar from slot %d for ECDSA_SIGN and ECDH" % (name, slot))
+        load_ecc_slot(script, slot, curve, d, policy=0xC)
+        peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+        sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(size)]), slot=slot)
+        ecdh(script, 1, curve, d, peer, slot=slot)
+        ecdh(script, 1, curve, d, slot=slot)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+
+        script.comment("a curve over the same p in the input buffer is not read")
+        weak, weak_pt = weak_point(curve, rng)
+        trailer = b"".join(curve_operands(weak))
+        src = script.alloc(2 * size + len(trailer) + 64, align=16, skew=False)
+        ecdh(script, 0, curve, d, peer, slot=slot, trailer=trailer, src=src)
+        script.doorbell(0)
+        finish(script)
+        script.ack(0)
+        script.check_noread(src + m.align_up(2 * size, 16), len(trailer) - (m.align_up(2 * size, 16) - 2 * size))
+        script.comment("a point of order 2 on that curve is refused")
+        ecdh(script, 0, curve, d, weak_pt, slot=slot, trailer=trailer)
+        digest = bytes([rng.getrandbits(8) for _ in range(32)])
+        src = script.alloc(32 + len(trailer) + 64, align=16, skew=False)
+        sign(script, 0, curve, d, digest, slot=slot, trailer=trailer, src=src)
+        script.doorbell(0)
+        finish(script)
+        script.ack(0)
+        script.check_noread(src + 32, len(trailer))
+        zeroize(script, slot)
+
+
+def test_ecc_slot_access(script):
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    d = rng.randrange(1, curve.n)
+    load_ecc_slot(script, 6, curve, d, owner=0x0300, policy=0x8)
+    script.comment("owner matches, ECDH allowed")
+    setup_owned_queue(script, 3, 0x0300, sq_size=8, cq_size=8)
+    ecdh(script, 3, curve, d, slot=6)
+    run_one(script, 3)
+    script.comment("policy bit of ECDSA_SIGN clear")
+    sign(script, 3, curve, d, bytes(32), slot=6)
+    run_one(script, 3)
+    script.check_queue(3)
+    script.comment("queue of another tenant")
+    setup_owned_queue(script, 4, 0x0301, sq_size=8, cq_size=8)
+    ecdh(script, 4, curve, d, slot=6)
+    run_one(script, 4)
+    script.check_queue(4)
+    script.comment("RSA_CRT on an ECC slot")
+    setup_owned_queue(script, 5, 0x0300, sq_size=8, cq_size=8)
+    rsa_slot(script, 5, 6, 3, 32)
+    run_one(script, 5)
+    script.check_queue(5)
+    script.comment("empty slot")
+    setup_owned_queue(script, 6, 0x0000, sq_size=8, cq_size=8)
+    ecdh(script, 6, curve, d, slot=2)
+    run_one(script, 6)
+    script.check_queue(6)
+    script.comment("a slot scalar of zero")
+    load_ecc_slot(script, 2, curve, 0)
+    setup_owned_queue(script, 7, 0x0000, sq_size=8, cq_size=8)
+    ecdh(script, 7, curve, 0, slot=2)
+    run_one(script, 7)
+    script.check_queue(7)
+
+
+def test_sig_zero(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=16, cq_size=16)
+    script.comment("generator with x = 0 and order 3, so every nonce gives r = 0")
+    curve = order_three_curve(rng, 192, zero_x=True)
+    for d in (1, 2):
+        sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(24)]))
+    script.comment("order 3 and d = -e/r mod n, so every nonce gives s = 0")
+    for bits in (192, 256):
+        curve, d, digest = s_zero_case(rng, bits)
+        sign(script, 0, curve, d, digest)
+        sign(script, 0, curve, d, digest)
+    script.doorbell(0)
+    finish(script)
+    script.check_queue(0)
+
+
+# -----------------------------------------------------------------------------
+# X25519
+# -----------------------------------------------------------------------------
+def test_x25519(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=32, cq_size=32)
+    script.setup_queue(1, sq_size=32, cq_size=32)
+    script.comment("RFC 7748 section 5.2 vectors, byte order reversed")
+    for scalar, u, _ in rfc7748_vectors():
+        x25519_job(script, 0, scalar, u)
+    script.comment("u on the twist, 0, 1, p, p+1, 2^255-1 and with bit 255 set")
+    for u in (twist_u(rng), twist_u(rng), 0, 1, pk.P25519, pk.P25519 + 1, (1 << 255) - 1,
+              rng.getrandbits(255) | 1 << 255, 9):
+        x25519_job(script, 1, rng.getrandbits(256), u)
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+
+
+# -----------------------------------------------------------------------------
+# Faults and reset
+# -----------------------------------------------------------------------------
+def test_pk_faults(script):
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    script.setup_queue(2, sq_size=8, cq_size=8)
+    for delay, where in ((2000, "early in the ladder"), (40000, "in the middle of the ladder")):
+        script.comment("bit flip in operand memory %s of ECDSA_SIGN" % where)
+        sign(script, 2, curve, rng.randrange(1, curve.n), bytes(32))
+        script.doorbell(2)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.emit("FLIP_OPMEM", "BUSY", rng.randrange(64))
+        script.engine.fault_queues.add(2)
+        finish(script)
+        script.ack(2)
+    script.comment("bit flip during RSA_CRT at 512 bits")
+    key = pk.rsa_key(rng, 512)
+    rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
+    script.doorbell(2)
+    script.wait_any_busy()
+    script.idle(3000)
+    script.emit("FLIP_OPMEM", "BUSY", 0)
+    script.engine.fault_queues.add(2)
+    finish(script)
+    script.ack(2)
+    script.comment("the queue goes on with a clean signature")
+    sign(script, 2, curve, rng.randrange(1, curve.n), bytes(range(32)))
+    run_one(script, 2)
+    script.check_queue(2)
+
+
+def test_pe_force(script):
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    script.setup_queue(2, sq_size=8, cq_size=8)
+    script.comment("PE result inverted during the ECDH ladder")
+    ecdh(script, 2, curve, rng.randrange(1, curve.n))
+    script.doorbell(2)
+    script.wait_any_busy()
+    script.idle(20000)
+    script.emit("FORCE_PE", 4)
+    script.engine.fault_queues.add(2)
+    finish(script)
+    script.ack(2)
+    script.comment("the queue goes on")
+    ecdh(script, 2, curve, rng.randrange(1, curve.n))
+    run_one(script, 2)
+    script.check_queue(2)
+
+
+def test_pk_reset(script):
+    prepare(script)
+    rng = script.rng
+    key = pk.rsa_key(rng, 512)
+    curve = pk.CURVES["P-256"]
+    for kind in ("RSA_CRT", "ECC"):
+        script.comment("reset with both threads in %s jobs" % kind)
+        script.setup_queue(0, sq_size=4, cq_size=4)
+        script.setup_queue(1, sq_size=4, cq_size=4)
+        if kind == "RSA_CRT":
+            jobs = [rsa_inline(script, queue, key, rng.randrange(key.modulus), 64) for queue in (0, 1)]
+        else:
+            jobs = [sign(script, 0, curve, rng.randrange(1, curve.n), bytes(32)),
+                    ecdh(script, 1, curve, rng.randrange(1, curve.n))]
+        script.doorbell(0)
+        script.doorbell(1)
+        script.wait_busy(0x6)
+        script.idle(5000)
+        script.reset()
+        script.host_rd(m.REG_STATUS, mask=0x7)
+        script.wait_sweep()
+        script.idle(2000)
+        for desc in jobs:
+            script.check_nowrite(desc.dst, 2 * desc.n_bytes)
+        for queue in (0, 1):
+            script.check_queue(queue)
+    script.comment("a fresh signature after reset")
+    script.setup_queue(0, sq_size=4, cq_size=4)
+    sign(script, 0, curve, rng.randrange(1, curve.n), bytes(32))
+    run_one(script, 0)
+
+
+# -----------------------------------------------------------------------------
+# Timing identity
+# -----------------------------------------------------------------------------
+def test_timing(script, kind, idle_keys, busy_pairs, limit=None):
+    """Both counts of every job of a kind are equal over fresh keys and
+    messages, first with the other thread idle, then with the same job type
+    started on the other thread at the same time."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    script.setup_queue(1, sq_size=8, cq_size=8)
+    group = kind.replace("-", "").lower()
+    members = 0
+
+    def one(queue):
+        if kind.startswith("RSA"):
+            bits = int(kind.split("-")[1])
+            key = pk.rsa_key(rng, bits)
+            return rsa_inline(script, queue, key, rng.randrange(key.modulus), bits // 8)
+        if kind == "X25519":
+            return x25519_job(script, queue, rng.getrandbits(256), rng.getrandbits(255))
+        job, name = kind.split(":")
+        curve = pk.CURVES[name]
+        d = rng.randrange(1, curve.n)
+        if job == "ECDSA_SIGN":
+            return sign(script, queue, curve, d, bytes([rng.getrandbits(8) for _ in range(curve.n_bytes)]))
+        return ecdh(script, queue, curve, d, pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator))
+
+    script.comment("other thread idle")
+    for _ in range(idle_keys):
+        one(0)
+        run_one(script, 0, group=group, latency=(group, limit) if limit else None)
+        members += 1
+    script.comment("other thread busy with the same job type")
+    for _ in range(busy_pairs):
+        one(1)
+        one(0)
+        script.doorbell(1)
+        script.doorbell(0)
+        finish(script, group=group)
+        script.ack(0)
+        script.ack(1)
+        members += 2
+    script.emit("EXPECT_EQUAL_COUNTS", group, members)
+    script.emit("CHECK_LATENCY_WITHIN", m.BUS_BUDGET_RESET)
+    script.host_rd(m.REG_OVERRUN0)
+    script.host_rd(m.REG_OVERRUN1)
+
+
+# -----------------------------------------------------------------------------
+# Test lists
+# -----------------------------------------------------------------------------
+SMALL_CURVES = ("P-192", "P-256", "secp256k1")
+LARGE_CURVES = ("P-224", "P-384", "P-521", "brainpoolP256r1")
+
+DEFAULT = [
+    ("rsa_crt", 301, "RSA_CRT, MODEXP and MODINV at 128 and 512 bits with corner operands",
+     lambda s: test_rsa_crt(s, (128, 512), (512,))),
+    ("rsa_slot_life", 302, "RSA key slot load, lock, use, refusals and ZEROIZE races", test_rsa_slot_life),
+    ("ecdsa", 303, "ECDSA_SIGN and ECDSA_VERIFY on P-192, P-256 and secp256k1",
+     lambda s: test_ecdsa(s, SMALL_CURVES)),
+    ("ecdh", 304, "ECDH with input points and the generator on P-192, P-256 and secp256k1",
+     lambda s: test_ecdh(s, SMALL_CURVES)),
+    ("ecc_slot", 305, "ECC scalars from slots, with an inline curve that must not be read",
+     lambda s: test_ecc_slot(s, ("P-256",))),
+    ("ecc_slot_access", 306, "KEY_ACCESS on ECC slots and a slot scalar of zero", test_ecc_slot_access),
+    ("sig_zero", 307, "nonces giving r or s of zero", test_sig_zero),
+    ("x25519", 308, "X25519 on RFC 7748 vectors, twist points and non-canonical u", test_x25519),
+    ("pk_faults", 309, "operand-memory bit flips during ECDSA_SIGN and RSA_CRT", test_pk_faults),
+    ("pe_force", 310, "a PE result inverted during an ECDH ladder", test_pe_force),
+    ("pk_reset", 311, "reset with both threads in RSA_CRT and in ECC jobs", test_pk_reset),
+    ("rsa_crt_timing", 312, "RSA_CRT cycle counts at 512 bits over 10 keys",
+     lambda s: test_timing(s, "RSA-512", 4, 3)),
+    ("ecdsa_timing", 313, "P-256 ECDSA_SIGN cycle counts over 10 scalars and the signature time",
+     lambda s: test_timing(s, "ECDSA_SIGN:P-256", 4, 3, ECDSA_SIGN_LIMIT)),
+]
+
+LONG = [
+    ("long_rsa_crt", 401, "RSA_CRT, MODEXP and MODINV at 1,536 to 4,096 bits, inline and slot keys",
+     lambda s: test_rsa_crt(s, (1536, 2048, 3072, 4096), (1536, 2048, 3072, 4096))),
+    ("long_rsa_latency", 402, "RSA-2048 CRT time from doorbell to record, inline and slot keys",
+     lambda s: test_rsa_latency(s, 2048)),
+    ("long_ecdsa", 403, "ECDSA on P-224, P-384, P-521 and brainpoolP256r1", lambda s: test_ecdsa(s, LARGE_CURVES)),
+    ("long_ecdh", 404, "ECDH on P-224, P-384, P-521 and brainpoolP256r1", lambda s: test_ecdh(s, LARGE_CURVES)),
+    ("long_ecc_slot", 405, "ECC slot scalars on every other curve",
+     lambda s: test_ecc_slot(s, SMALL_CURVES[:1] + SMALL_CURVES[2:] + LARGE_CURVES)),
+    ("long_rsa_crt_timing", 406, "RSA-2048 CRT cycle counts over 50 keys",
+     lambda s: test_timing(s, "RSA-2048", 20, 15, RSA_CRT_LIMIT)),
+    ("long_ecdsa_timing_p256", 407, "P-256 ECDSA_SIGN cycle counts over 50 scalars",
+     lambda s: test_timing(s, "ECDSA_SIGN:P-256", 20, 15, ECDSA_SIGN_LIMIT)),
+    ("long_ecdsa_timing_p521", 408, "P-521 ECDSA_SIGN cycle counts over 50 scalars",
+     lambda s: test_timing(s, "ECDSA_SIGN:P-521", 20, 15)),
+    ("long_ecdh_timing_p256", 409, "P-256 ECDH cycle counts over 50 scalars",
+     lambda s: test_timing(s, "ECDH:P-256", 20, 15)),
+    ("long_ecdh_timing_p521", 410, "P-521 ECDH cycle counts over 50 scalars",
+     lambda s: test_timing(s, "ECDH:P-521", 20, 15)),
+    ("long_x25519_timing", 411, "X25519 cycle counts over 50 scalars", lambda s: test_timing(s, "X25519", 20, 15)),
+]
