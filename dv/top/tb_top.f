@@ -4,4 +4,5 @@ dv/top/ipk_tb_axi_mem.sv
 dv/top/ipk_tb_axi_check.sv
 dv/top/ipk_tb_lite_check.sv
 dv/top/ipk_tb_entropy.sv
+dv/top/ipk_tb_ecc_pkg.sv
 dv/top/tb_top.sv

@@ -9,6 +9,7 @@
 
 module tb_top;
   import ipk_pkg::*;
+  import ipk_tb_ecc_pkg::*;
 
   typedef longint unsigned u64_t;
   typedef string token_list_t[$];
@@ -427,6 +428,10 @@ module tb_top;
   int unsigned protocol_errors_start;
   int unsigned port_errors_start;
 
+  logic [ 7:0] last_status;
+  u64_t        mark_cycle;
+  u64_t        record_cycle;
+
   string       count_group           [$];
   u64_t        count_exec            [$];
   u64_t        count_total           [$];
@@ -531,6 +536,28 @@ module tb_top;
 
   function automatic int byte_count(input string text);
     return (text == "-") ? 0 : text.len() / 2;
+  endfunction
+
+  function automatic token_list_t split_choices(input string text);
+    token_list_t choices;
+    int          start;
+    start = 0;
+    for (int index = 0; index <= text.len(); index++) begin
+      if (index == text.len() || text.getc(index) == "|") begin
+        choices.push_back(text.substr(start, index - 1));
+        start = index + 1;
+      end
+    end
+    return choices;
+  endfunction
+
+  function automatic wide_t wide_hex(input string text);
+    wide_t value;
+    value = 0;
+    if (text.len() > WIDE_W / 4) parse_error = 1'b1;
+    for (int index = 0; index < text.len(); index++)
+      value = (value << 4) | wide_t'(hex_digit(text.getc(index)));
+    return value;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -705,8 +732,26 @@ module tb_top;
       end
       @(negedge clk);
     end
+    record_cycle = cycle;
     repeat (RECORD_SETTLE) @(negedge clk);
   endtask
+
+  // A status field may list outcomes as 00|11, with the byte counts as 64|0
+  function automatic bit status_allowed(input record_t fields, input string statuses, input string counts);
+    token_list_t status_list;
+    token_list_t count_list;
+    status_list = split_choices(statuses);
+    count_list  = split_choices(counts);
+    if (status_list.size() != count_list.size()) begin
+      parse_error = 1'b1;
+      return 1'b0;
+    end
+    foreach (status_list[index])
+      if (fields.status == status_e'(hex(status_list[index])) &&
+          fields.result_bytes == 16'(number(count_list[index])))
+        return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic check_record(input token_list_t tokens);
     int unsigned queue;
@@ -718,9 +763,9 @@ module tb_top;
     addr  = hex(tokens[2]);
     for (int index = 0; index < 16; index++) record[8*index+:8] = u_mem.peek(addr + u64_t'(index));
     fields = record_t'(record);
-    if (fields.sq_index != 16'(number(tokens[3])) || fields.status != status_e'(hex(tokens[4])) ||
-        fields.result_bytes != 16'(number(tokens[5])) || fields.phase != 1'(number(tokens[6])) ||
-        fields.reserved != '0 || fields.reserved1 != '0)
+    last_status = 8'(fields.status);
+    if (fields.sq_index != 16'(number(tokens[3])) || !status_allowed(fields, tokens[4], tokens[5]) ||
+        fields.phase != 1'(number(tokens[6])) || fields.reserved != '0 || fields.reserved1 != '0)
       report($sformatf("record %h: expected index %s status %s bytes %s phase %s, seen %0d %h %0d %0d (reserved %h %h)",
                        addr, tokens[3], tokens[4], tokens[5], tokens[6], fields.sq_index,
                        fields.status, fields.result_bytes, fields.phase, fields.reserved,
@@ -842,6 +887,48 @@ module tb_top;
       report($sformatf("rate %s: %0.1f cycles above the limit %0d", tokens[4], rate, limit));
   endtask
 
+  task automatic report_latency(input token_list_t tokens);
+    u64_t latency;
+    u64_t limit;
+    latency = record_cycle - mark_cycle;
+    limit   = number(tokens[2]);
+    $display("  latency %s: %0d cycles from the doorbell write to the record in host memory (limit %0d)",
+             tokens[1], latency, limit);
+    if (record_cycle <= mark_cycle) report($sformatf("latency %s: no record after the mark", tokens[1]));
+    else if (latency > limit)
+      report($sformatf("latency %s: %0d cycles, above the limit %0d", tokens[1], latency, limit));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Signatures
+  // ---------------------------------------------------------------------------
+  // CHECK_ECDSA dst bytes n p a gx gy qx qy e
+  task automatic check_ecdsa(input token_list_t tokens);
+    u64_t   addr;
+    int     size;
+    int     unwritten;
+    wide_t  r;
+    wide_t  s;
+    curve_t curve;
+    addr      = hex(tokens[1]);
+    size      = int'(number(tokens[2]));
+    r         = 0;
+    s         = 0;
+    unwritten = 0;
+    for (int index = 0; index < 2 * size; index++) begin
+      if (!u_mem.was_written(addr + u64_t'(index))) unwritten++;
+      if (index < size) r = (r << 8) | wide_t'(u_mem.peek(addr + u64_t'(index)));
+      else s = (s << 8) | wide_t'(u_mem.peek(addr + u64_t'(index)));
+    end
+    curve.n = wide_hex(tokens[3]);
+    curve.p = wide_hex(tokens[4]);
+    curve.a = wide_hex(tokens[5]);
+    if (unwritten != 0) report($sformatf("signature %h: %0d bytes not written", addr, unwritten));
+    else if (!ecdsa_verify(curve, wide_hex(tokens[6]), wide_hex(tokens[7]), wide_hex(tokens[8]),
+                           wide_hex(tokens[9]), wide_hex(tokens[10]), r, s))
+      report($sformatf("signature %h: r %h s %h does not verify", addr, r, s));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Reset and fault injection
   // ---------------------------------------------------------------------------
@@ -891,6 +978,20 @@ module tb_top;
     if (flip_words == 0) report("flip: no live operand-memory word found");
   endtask
 
+  // The force holds the inverted result for the given cycles, so that any
+  // product leaving a PE in that window is wrong.
+  task automatic force_pe_result(input token_list_t tokens);
+`ifdef IPK_TB_PE_RESULT
+    automatic logic [$bits(`IPK_TB_PE_RESULT)-1:0] held = `IPK_TB_PE_RESULT;
+    force `IPK_TB_PE_RESULT = ~held;
+    repeat (number(tokens[1])) @(negedge clk);
+    release `IPK_TB_PE_RESULT;
+    $display("  force: PE result inverted for %s cycles", tokens[1]);
+`else
+    report("force: no PE result signal is defined (IPK_TB_PE_RESULT)");
+`endif
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -908,6 +1009,9 @@ module tb_top;
     u_mem.error_overlap   = 0;
     u_mem.latency_max     = 0;
     u_mem.reads_max       = 0;
+    last_status           = 8'hFF;
+    mark_cycle            = cycle;
+    record_cycle          = 0;
     count_group.delete();
     count_exec.delete();
     count_total.delete();
@@ -980,6 +1084,16 @@ module tb_top;
       if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
+      "FORCE_PE":      force_pe_result(tokens);
+      "CHECK_ECDSA":   check_ecdsa(tokens);
+      "MARK":          mark_cycle = cycle;
+      "REPORT_LATENCY": report_latency(tokens);
+      "IF_STATUS": begin
+        token_list_t rest;
+        for (int index = 2; index < tokens.size(); index++) rest.push_back(tokens[index]);
+        if (rest.size() == 0) parse_error = 1'b1;
+        else if (last_status == 8'(hex(tokens[1]))) run_line(rest);
+      end
       "CHECK_ERROR_OVERLAP": begin
         $display("  error beat with %0d other reads of its thread outstanding", u_mem.error_overlap);
         if (u_mem.error_overlap < number(tokens[1]))
