@@ -28,6 +28,55 @@ The cases below fail and stay in their benches.
        so the interrupt comes late after a partial acknowledgement. The rule of
        the specification needs the write time of every unacknowledged record,
        up to 4,095 per queue, which the completion unit does not keep.
+   * - ``tb_top: rsa_crt``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: rsa_slot_life``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: ecdsa``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: ecdh``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: ecc_slot``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: ecc_slot_access``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: sig_zero``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: x25519``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: pk_faults``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: pk_reset``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: rsa_crt_timing``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: ecdsa_timing``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_rsa_crt``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_rsa_latency``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdsa``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdh``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecc_slot``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_rsa_crt_timing``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdsa_timing_p256``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdsa_timing_p521``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdh_timing_p256``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_ecdh_timing_p521``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: long_x25519_timing``
+     - The job types it runs answer UNSUPPORTED in this release.
+   * - ``tb_top: pe_force``
+     - No PE result signal is named for ``IPK_TB_PE_RESULT``, so the force
+       cannot run. The job types it runs also answer UNSUPPORTED.
 
 Surviving mutants
 -----------------
@@ -146,6 +195,13 @@ The points below were found by reasoning or probes and have no failing test.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.
+   * - Slot commands refused after a job
+     - After a job ends, STATUS.SWEEP_BUSY is 1 on both ports for some
+       hundreds of cycles, and LOAD and ZEROIZE then answer SLVERR. The
+       specification sets SWEEP_BUSY only for the sweeps after reset and
+       accepts ZEROIZE in every state. Seen by a probe after UNSUPPORTED slot
+       jobs (``top_ecc_slot`` and ``top_ecc_slot_access``, which also fail for
+       the reason above).
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

@@ -706,6 +706,15 @@ def test_pk_faults(script):
     script.engine.fault_queues.add(2)
     finish(script)
     script.ack(2)
+    script.comment("bit flip in the X25519 ladder")
+    x25519_job(script, 2, rng.getrandbits(256), 9)
+    script.doorbell(2)
+    script.wait_any_busy()
+    script.idle(20000)
+    script.emit("FLIP_OPMEM", "BUSY", rng.randrange(64))
+    script.engine.fault_queues.add(2)
+    finish(script)
+    script.ack(2)
     script.comment("the queue goes on with a clean signature")
     sign(script, 2, curve, rng.randrange(1, curve.n), bytes(range(32)))
     run_one(script, 2)
@@ -832,7 +841,7 @@ DEFAULT = [
     ("ecc_slot_access", 306, "KEY_ACCESS on ECC slots and a slot scalar of zero", test_ecc_slot_access),
     ("sig_zero", 307, "nonces giving r or s of zero", test_sig_zero),
     ("x25519", 308, "X25519 on RFC 7748 vectors, twist points and non-canonical u", test_x25519),
-    ("pk_faults", 309, "operand-memory bit flips during ECDSA_SIGN and RSA_CRT", test_pk_faults),
+    ("pk_faults", 309, "operand-memory bit flips during ECDSA_SIGN, RSA_CRT and X25519", test_pk_faults),
     ("pe_force", 310, "a PE result inverted during an ECDH ladder", test_pe_force),
     ("pk_reset", 311, "reset with both threads in RSA_CRT and in ECC jobs", test_pk_reset),
     ("rsa_crt_timing", 312, "RSA_CRT cycle counts at 512 bits over 10 keys",

@@ -8,6 +8,7 @@ import difflib
 import os
 import sys
 
+import gen_pk_tests
 import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
@@ -1079,6 +1080,9 @@ LONG = [
     ("long_dh_timing", 203, "DH cycle counts at 2,048 bits over 50 keys, other thread idle and busy",
      lambda s: test_dh_timing(s, 2048, 50)),
 ]
+
+DEFAULT += gen_pk_tests.DEFAULT
+LONG += gen_pk_tests.LONG
 
 
 def build(entry):
