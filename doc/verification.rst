@@ -51,6 +51,15 @@ simulator's seed.
 The operand-memory bit flip reaches the bank arrays of a partition through the
 macro ``IPK_TB_OPMEM_MEM(thread, bank)`` at the top of ``tb_top.sv``. Defining
 ``IPK_TB_NO_OPMEM`` leaves the flip out, and a test that needs it then fails.
+The PE fault is forced on the signal named by the macro ``IPK_TB_PE_RESULT``,
+which the design documents do not yet name. Without it ``FORCE_PE`` fails the
+test.
+
+ECDSA signatures are checked in the bench by verification, because the engine
+draws its nonce from its own entropy words and the specification does not fix
+which words it uses. The package ``ipk_tb_ecc_pkg`` verifies r and s on 1,152-bit
+integers against the curve, the digest and the public point Q = d·G that the
+model writes into the script.
 
 Reference model
 ===============
@@ -66,6 +75,12 @@ model predicts status, ``sq_index``, ``result_bytes``, phase and ring position
 of every record, the order of the records of each queue, the result bytes, the
 queue registers and the error handling. It does not predict cycle counts.
 Scripts compare them between jobs instead.
+
+The public-key job types (RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH and
+X25519) are computed by a subclass of the engine model in
+``dv/model/ipk_pk.py``, which also holds the curve table, the slot word layout
+and the key-slot access rules. The model's own ECDSA nonce comes from a seeded
+generator, so its signature bytes are never compared with the design's.
 
 The model runs jobs one at a time, so a script reads a register that depends
 on the progress of jobs only after it has waited for the records that settle
@@ -100,6 +115,28 @@ against code outside the model, as listed below.
      - ``openssl prime``
    * - MODMUL, MODADD, MODSUB, MODRED, job errors, malformed descriptors,
        ring wrap and phase, dropped records
+     - values written in the test
+   * - parameters of the seven curves
+     - ``openssl ecparam -param_enc explicit``
+   * - RSA_CRT PKCS #1 v1.5 signatures at 512 and 1,024 bits and decryption
+       at 1,024 bits
+     - the cryptography package, and ``openssl pkeyutl`` without padding
+   * - RSA_CRT and MODINV status rules, a flipped dp giving FAULT
+     - values written in the test
+   * - ECDSA_SIGN and ECDSA_VERIFY on all seven curves, digests truncated to
+       the bits of n
+     - the cryptography package and ``openssl pkeyutl -verify``
+   * - ECDH with an input point and with the generator on all seven curves
+     - the cryptography package's ECDH exchange and public keys
+   * - SIG_ZERO on curves whose generator has order 3
+     - every nonce checked in the test
+   * - X25519 on random scalars and u-coordinates, u with bit 255 set and not
+       below p
+     - the cryptography package
+   * - X25519 vectors and iterations of RFC 7748, section 5.2
+     - ``dv/tests/fixtures/x25519_rfc7748.txt``
+   * - KEY_ACCESS for another owner, a clear policy bit, a wrong key type, a
+       wrong L, an empty slot, and after ZEROIZE
      - values written in the test
 
 Script format
@@ -176,6 +213,20 @@ comment. The commands are listed below.
    * - ``CHECK_ERROR_OVERLAP count``
      - an error beat since the test began met at least this many other
        reads of its thread outstanding
+   * - ``CHECK_RECORD`` with ``00|11`` as status and ``64|0`` as bytes
+     - the record may carry either outcome, for a race whose winner the
+       specification leaves open
+   * - ``IF_STATUS code command ...``
+     - run the command only if the last checked record had this status
+   * - ``CHECK_ECDSA addr bytes n p a Gx Gy Qx Qy e``
+     - r and s at the address, each of the given bytes, were written by the
+       engine and verify for the truncated digest e
+   * - ``MARK``, ``REPORT_LATENCY label limit``
+     - print the cycles from the mark (placed before a doorbell write) to
+       the arrival of the last record waited for, checked against the limit
+       unless it is 0
+   * - ``FORCE_PE cycles``
+     - invert the PE result signal for the given cycles
    * - ``EXPECT_EQUAL_COUNTS group members``
      - the group has exactly this many records, and both counts are equal
        across it
@@ -344,42 +395,99 @@ tests are listed below with their seeds.
      - 204
      - Montgomery product time at 2,048 bits with both threads busy, at most
        240 cycles
+   * - rsa_crt
+     - 301
+     - RSA_CRT at 128 and 512 bits with m of 0, 1 and N-1, m equal to N and
+       above it, even p and even q, a 512-bit slot key. MODEXP with exponents
+       0 and 1 and MODINV with a of 0, 1 and p-1, a equal to p, an even prime
+   * - rsa_slot_life
+     - 302
+     - load, lock, preparation and use of a 512-bit RSA slot. KEY_ACCESS after
+       ZEROIZE, for another owner, a clear policy bit, L not equal to the key
+       size, a wrong key type and a slot still LOADING, each on its own queue,
+       which goes to ERROR with nothing written. ZEROIZE while PREPARING,
+       reuse with a new key, a flipped dp word giving FAULT, and ZEROIZE at
+       two delays after the thread takes a job (either outcome, then recovery)
+   * - ecdsa
+     - 303
+     - ECDSA_SIGN on P-192, P-256 and secp256k1 with d of 1, n-1 and random,
+       digests of 1, L and L+20 bytes, d of 0 and n. ECDSA_VERIFY with good
+       and bad signatures, r of 0, s equal to n, and Q off the curve
+   * - ecdh
+     - 304
+     - ECDH on the same curves with an input point and with GEN_POINT, d of 1,
+       n-1, 0 and n, two points off the curve
+   * - ecc_slot
+     - 305
+     - P-256 slot scalar for ECDSA_SIGN and ECDH. A curve over the same p with
+       another b placed after the operands is not read, and its point of
+       order 2 is refused with INVALID_POINT
+   * - ecc_slot_access
+     - 306
+     - KEY_ACCESS on an ECC slot for a clear policy bit, another owner, an
+       RSA_CRT job and an empty slot, and SCALAR_RANGE for a slot scalar of 0
+   * - sig_zero
+     - 307
+     - SIG_ZERO with nothing written on curves y^2 = x^3 + b whose generator
+       has order 3, one with x = 0 (r = 0 for every nonce) and two with
+       d = -e/r mod 3 (s = 0 for every nonce)
+   * - x25519
+     - 308
+     - the two vectors of RFC 7748, section 5.2, u on the twist, u of 0, 1,
+       p, p+1 and 2^255-1, and u with bit 255 set
+   * - pk_faults
+     - 309
+     - an operand-memory bit flip early and in the middle of a P-256
+       signature, in a 512-bit RSA_CRT and in an X25519 ladder, each ending
+       in FAULT with nothing written, then a clean signature
+   * - pe_force
+     - 310
+     - a PE result inverted for four cycles during a P-256 ECDH ladder ends
+       in FAULT with nothing written, and the queue goes on
+   * - pk_reset
+     - 311
+     - reset with both threads in 512-bit RSA_CRT jobs and with both in P-256
+       ECC jobs, nothing written afterwards, then a fresh signature
+   * - rsa_crt_timing
+     - 312
+     - RSA_CRT at 512 bits over 10 keys, four with the other thread idle and
+       three pairs started together on both threads, both counts equal over
+       all ten jobs
+   * - ecdsa_timing
+     - 313
+     - P-256 ECDSA_SIGN over 10 scalars in the same way, and each of the first
+       four at most 150,000 cycles from the doorbell write to the record
+   * - long_rsa_crt
+     - 401
+     - rsa_crt at 1,536, 2,048, 3,072 and 4,096 bits, inline and slot keys
+   * - long_rsa_latency
+     - 402
+     - RSA-2048 CRT with an inline key and with a slot key, each at most
+       160,000 cycles from the doorbell write to the record
+   * - long_ecdsa, long_ecdh
+     - 403, 404
+     - ecdsa and ecdh on P-224, P-384, P-521 and brainpoolP256r1
+   * - long_ecc_slot
+     - 405
+     - ecc_slot on the six other curves
+   * - long_rsa_crt_timing
+     - 406
+     - RSA-2048 CRT over 50 keys (20 with the other thread idle, 15 pairs on
+       both threads), both counts equal, at most 160,000 cycles
+   * - long_ecdsa_timing_p256, long_ecdsa_timing_p521
+     - 407, 408
+     - ECDSA_SIGN on P-256 and P-521 over 50 scalars in the same way
+   * - long_ecdh_timing_p256, long_ecdh_timing_p521
+     - 409, 410
+     - ECDH on P-256 and P-521 over 50 scalars in the same way
+   * - long_x25519_timing
+     - 411
+     - X25519 over 50 scalars in the same way
 
 The product time is the difference in exec_cycles between two MODEXP jobs
 whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
 extra products. It counts one squaring per bit and one multiplication per
 window of five bits (four above 2,048 bits).
-
-Planned tests
-=============
-
-The tests below belong to job types that are not built in this release. Each
-is written into the reference model and the script generator when its job
-type lands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Test
-     - Case
-   * - slot_curve
-     - An ECDH or ECDSA_SIGN job names a slot scalar, and the input buffer
-       holds a curve over the same p with another b, whose order has a small
-       factor, and a point of that small order. The job must run on the
-       slot's own curve, so the result reveals nothing of the scalar modulo
-       the small factor.
-   * - x25519_blinding
-     - X25519 jobs with one static scalar give results that match the
-       cryptography package, on points of the curve and of the twist, and
-       both cycle counts stay equal over 50 scalars. A bit flip in a ladder
-       register gives FAULT and nothing written.
-   * - rsa_crt_timing
-     - RSA-2048 CRT with a slot key and with an inline key, at most 160,000
-       cycles, equal counts over 50 keys and messages.
-   * - ecdsa_sign_timing
-     - P-256 ECDSA signatures, at most 150,000 cycles, equal counts over 50
-       keys and digests, verified by the cryptography package.
 
 Cover points
 ============
@@ -430,6 +538,29 @@ that reach them are listed below.
      - dma_stress
    * - two 2,048-bit Montgomery products per 240 cycles
      - long_mm_rate
+   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
+     - rsa_crt, long_rsa_crt
+   * - P-521's nine-word field
+     - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
+   * - ECC scalars 0, 1 and n-1, points off the curve
+     - ecdsa, ecdh, ecc_slot, ecc_slot_access
+   * - nonce giving r or s of zero
+     - sig_zero
+   * - bit flip during a signature, PE fault during a ladder, failed
+       verify-after-sign
+     - pk_faults, pe_force, rsa_slot_life
+   * - reset with both threads in RSA_CRT and in ECC jobs
+     - pk_reset
+   * - slot life, ZEROIZE races, key isolation between tenants
+     - rsa_slot_life, ecc_slot, ecc_slot_access
+   * - inline curve beside a slot scalar never read
+     - ecc_slot, long_ecc_slot
+   * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
+       150,000 cycles
+     - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
+   * - equal counts of private jobs over 50 keys, other thread idle and busy
+     - long_rsa_crt_timing, long_ecdsa_timing_p256, long_ecdsa_timing_p521,
+       long_ecdh_timing_p256, long_ecdh_timing_p521, long_x25519_timing
 
 Port assertions
 ===============
@@ -479,12 +610,30 @@ The tests encode the readings below where the specification leaves a choice.
 * The slot address after ZEROIZE is not checked.
 * The Montgomery product count of the rate tests assumes the fixed window of
   the private exponentiations for MODEXP as well.
+* RSA_CRT ends with FAULT when its result raised to e differs from m, which is
+  how a wrong dp, dq or qinv shows. EVEN_MODULUS covers an even p or q, and
+  OPERAND_RANGE m not below p·q.
+* An ECC job with an even field prime ends with EVEN_MODULUS. The curve
+  coefficients and the generator are not range-checked.
+* ECDSA_VERIFY with r or s of 0 or not below n ends with VERIFY_FAIL, as in
+  FIPS 186-5, and not with SCALAR_RANGE. Q off the curve, or with a coordinate
+  not below p, ends with INVALID_POINT.
+* ECDH checks the point before the scalar. The tests never break both.
+* ECDSA_SIGN with any nonce whose point has x = 0 mod n, or whose s is 0,
+  ends with SIG_ZERO, also when the nonce is 0 mod n on a curve of order 3.
+* X25519 has no error status. u of 0 gives a result of 0 with status OK.
+* A slot's key size is ceil(SLOT_BITS[12:0] / 8) and L must equal it for
+  RSA_CRT too, so an RSA slot job has L = ceil(bits(N) / 8).
+* The time of a job from the doorbell is counted from the start of the
+  doorbell write on the register port.
 
 Running
 =======
 
 The default set runs with ``make test-top`` and the long set with
-``make test-top LONG=1``. The default set simulates about two million cycles
+``make test-top LONG=1``. The public-key scripts add to both. Their cycle
+counts on a design that computes those job types have not been measured, and
+writing the long set's keys takes the model about five minutes. The default set simulates about two million cycles
 and finishes in about two minutes. The long set adds about 165 million cycles,
 most of them in long_dh_timing, and takes about an hour. It is not part of
 continuous integration. Verilator runs the bench about five times slower than
