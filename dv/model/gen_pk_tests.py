@@ -172,10 +172,10 @@ def check_signature(script, job):
                 hexint(e))
 
 
-def run_one(script, queue, group="-", latency=None):
+def run_one(script, queue, group="-", latency=None, together=None):
     script.emit("MARK")
     script.doorbell(queue)
-    done = finish(script, group=group, queues=[queue])
+    done = finish(script, group=group, together=together, queues=[queue])
     if latency:
         script.emit("REPORT_LATENCY", *latency)
     script.ack(queue)
@@ -185,7 +185,12 @@ def run_one(script, queue, group="-", latency=None):
 # -----------------------------------------------------------------------------
 # Key slots
 # -----------------------------------------------------------------------------
+def wait_sweep_done(script):
+    script.rot_poll(m.ROT_STATUS, 0x1, "EQ", 0, POLL_TIMEOUT)
+
+
 def load_slot(script, index, slot_type, bits, aux_bits, owner, policy, words, lock=True, wait=True):
+    wait_sweep_done(script)
     script.rot_wr(m.ROT_SLOT_SEL, index)
     script.rot_wr(m.ROT_SLOT_CMD, m.CMD_LOAD, expect=m.OKAY)
     script.rot_wr(m.ROT_SLOT_TYPE, slot_type)
@@ -216,7 +221,9 @@ def load_ecc_slot(script, index, curve, d, owner=0, policy=ALL_POLICY, **options
               pk.ecc_slot_image(curve, d), **options)
 
 
-def zeroize(script, index):
+def zeroize(script, index, poll=True):
+    if poll:
+        wait_sweep_done(script)
     script.rot_wr(m.ROT_SLOT_SEL, index)
     script.rot_wr(m.ROT_SLOT_CMD, m.CMD_ZEROIZE, expect=m.OKAY)
     script.rot_poll(m.ROT_SLOT_STATUS, 0x7, "EQ", m.SS_EMPTY, SLOT_POLL)
@@ -321,6 +328,13 @@ def test_rsa_crt(script, sizes, slot_sizes):
         rsa_inline(script, 1, key, (1 << (8 * n_bytes)) - 1, n_bytes)
         rsa_inline(script, 1, pk.RsaKey(key.p + 1, key.q, key.dp, key.dq, key.qinv, key.e), 5, n_bytes)
         rsa_inline(script, 1, pk.RsaKey(key.p, key.q - 1, key.dp, key.dq, key.qinv, key.e), 5, n_bytes)
+        script.comment("e of 1 and 2, qinv not below p, a prime shorter than the key allows")
+        for e in (1, 2):
+            rsa_inline(script, 1, pk.RsaKey(key.p, key.q, key.dp, key.dq, key.qinv, e), 5, n_bytes)
+        rsa_inline(script, 1, pk.RsaKey(key.p, key.q, key.dp, key.dq, key.p, key.e), 5, n_bytes)
+        if n_bytes >= 32:
+            short = nums.random_prime(rng, 64 * ((n_bytes + 15) // 16 - 1))
+            rsa_inline(script, 1, pk.RsaKey(short, key.q, key.dp, key.dq, key.qinv, key.e), 5, n_bytes)
         script.doorbell(0)
         script.doorbell(1)
         finish(script)
@@ -384,8 +398,9 @@ def test_rsa_slot_life(script):
     rsa_slot(script, 0, 3, rng.randrange(key.modulus), n_bytes)
     run_one(script, 0)
 
-    script.comment("ZEROIZE between jobs, then the slot refuses the job")
-    zeroize(script, 3)
+    script.comment("ZEROIZE right after a job, with no sweep running, then the slot refuses the job")
+    script.rot_rd(m.ROT_STATUS)
+    zeroize(script, 3, poll=False)
     setup_owned_queue(script, 4, 0, sq_size=4, cq_size=4)
     rsa_slot(script, 4, 3, 7, n_bytes)
     run_one(script, 4)
@@ -397,11 +412,11 @@ def test_rsa_slot_life(script):
     rsa_slot(script, 0, 3, rng.randrange(key.modulus), n_bytes)
     run_one(script, 0)
 
-    script.comment("queue whose tag differs from the slot's owner")
+    script.comment("queue whose tag differs from the slot's owner, both jobs taken before the first ends")
     setup_owned_queue(script, 5, 0x0042, sq_size=4, cq_size=4)
     rsa_slot(script, 5, 3, 9, n_bytes)
     rsa_slot(script, 5, 3, 10, n_bytes)
-    run_one(script, 5)
+    run_one(script, 5, together={5: 2})
     script.check_queue(5)
 
     script.comment("policy bit of RSA_CRT clear")
@@ -444,6 +459,13 @@ def test_rsa_slot_life(script):
     rsa_slot(script, 0, 5, rng.randrange(key.modulus), n_bytes)
     run_one(script, 0)
 
+    script.comment("LOCK of a key with an even p: the preparation refuses it and the slot returns to EMPTY")
+    words = pk.rsa_slot_image(key)
+    words[0] ^= 1
+    load_rsa_slot(script, 6, key, bits, words=words, wait=False)
+    script.rot_poll(m.ROT_SLOT_STATUS, 0x7, "EQ", m.SS_EMPTY, SLOT_POLL)
+    script.rot_rd(m.ROT_SLOT_STATUS)
+
     script.comment("a flipped word of dp in the slot image fails the check against e")
     words = pk.rsa_slot_image(key)
     words[64 + 2] ^= 1 << 17
@@ -454,7 +476,7 @@ def test_rsa_slot_life(script):
     run_one(script, 0)
     script.check_queue(0)
 
-    for delay, queue in ((0, 11), (160, 12)):
+    for delay, queue in ((0, 11), (160, 12), (320, 13), (640, 14)):
         zeroize_during_read(script, queue, key, bits, delay)
 
 

@@ -237,11 +237,19 @@ class RsaKey:
         return self.p * self.q
 
 
-def rsa_crt(key, message):
-    """Status and result, with the check against the public exponent."""
+def short_prime(prime, n_bytes):
+    """A prime whose top 64-bit word lies below word ceil(L/16) - 1."""
+    return prime.bit_length() <= 64 * ((n_bytes + 15) // 16 - 1)
+
+
+def rsa_crt(key, message, n_bytes=16):
+    """Status and result, with the key rules and the check against the
+    public exponent."""
     if key.p % 2 == 0 or key.q % 2 == 0:
         return m.ST_EVEN_MODULUS, None
-    if message >= key.modulus:
+    if key.e % 2 == 0 or key.e < 3 or message >= key.modulus or key.qinv >= key.p:
+        return m.ST_OPERAND_RANGE, None
+    if short_prime(key.p, n_bytes) or short_prime(key.q, n_bytes):
         return m.ST_OPERAND_RANGE, None
     mp = pow(message, key.dp, key.p)
     mq = pow(message, key.dq, key.q)
@@ -332,8 +340,19 @@ def slot_rsa_key(slot, n_bytes):
     half = n_bytes // 2
     mask = (1 << (8 * half)) - 1
     values = {name: read_field(slot, start, count) for name, start, count in RSA_FIELDS}
+    e_bytes = min(8, max(1, ((slot.bits >> 16 & 0x1FFF) + 7) // 8))
     return RsaKey(values["p"] & mask, values["q"] & mask, values["dp"] & mask, values["dq"] & mask,
-                  values["qinv"] & mask, values["e"])
+                  values["qinv"] & mask, values["e"] & ((1 << (8 * e_bytes)) - 1))
+
+
+def slot_prepares(slot):
+    """False when the preparation job refuses the key, which then zeroizes
+    the slot: an RSA prime that is even or too short."""
+    if slot.slot_type != SLOT_TYPE_RSA:
+        return True
+    size = slot_key_size(slot)
+    key = slot_rsa_key(slot, size)
+    return not any(prime % 2 == 0 or short_prime(prime, size) for prime in (key.p, key.q))
 
 
 def slot_curve(slot, n_bytes):
@@ -409,7 +428,7 @@ def run_rsa_crt(engine, desc, values, slot):
         key = slot_rsa_key(slot, desc.n_bytes)
     else:
         key = RsaKey(values["p"], values["q"], values["dp"], values["dq"], values["qinv"], values["e"])
-    status, result = rsa_crt(key, values["m"])
+    status, result = rsa_crt(key, values["m"], desc.n_bytes)
     return status, m.to_bytes(result, desc.n_bytes) if status == m.ST_OK else b""
 
 
@@ -488,6 +507,14 @@ class PkEngine(m.Engine):
                 status, result = execute(self, desc, self._owner_tag(desc_addr))
                 return status, desc.dst, result
         return super()._execute(desc_addr, *args)
+
+    def rot_write(self, addr, data, strb=0xF):
+        slot = self.slots[self.slot_sel]
+        locking = (addr & ~3 == m.ROT_SLOT_CMD and data & 3 == m.CMD_LOCK and slot.state == m.SS_LOADING)
+        resp = super().rot_write(addr, data, strb)
+        if locking and resp == m.OKAY and not slot_prepares(slot):
+            self.slots[self.slot_sel] = m.Slot(generation=(slot.generation + 1) & 0xFF)
+        return resp
 
     def _owner_tag(self, desc_addr):
         """Owner tag of the queue whose submission ring holds the descriptor."""

@@ -389,6 +389,13 @@ class RsaCrtTest(unittest.TestCase):
         self.assertEqual(self.crt_job(even, 5, 32)[0], m.ST_EVEN_MODULUS)
         flipped = pk.RsaKey(key.p, key.q, key.dp ^ 1 << 40, key.dq, key.qinv, key.e)
         self.assertEqual(self.crt_job(flipped, 12345, 32)[0], m.ST_FAULT)
+        for change in (dict(e=1), dict(e=2), dict(qinv=key.p)):
+            fields = dict(key.__dict__)
+            fields.update(change)
+            self.assertEqual(self.crt_job(pk.RsaKey(**fields), 5, 32)[0], m.ST_OPERAND_RANGE, change)
+        wide = pk.rsa_key(self.rng, 512)
+        short = pk.RsaKey(nums.random_prime(self.rng, 192), wide.q, wide.dp, wide.dq, wide.qinv, wide.e)
+        self.assertEqual(self.crt_job(short, 5, 64)[0], m.ST_OPERAND_RANGE)
 
     def test_modinv(self):
         prime = nums.random_prime(self.rng, 256)
@@ -572,6 +579,14 @@ class SlotRuleTest(unittest.TestCase):
         load_slot(engine, 5, pk.SLOT_TYPE_RSA, 256 | 17 << 16, 0x12, 0x2, pk.rsa_slot_image(key))
         self.assertEqual(run_pk_job(engine, desc(), [m.to_bytes(message, 32)], keep_state=True)[0],
                          m.ST_KEY_ACCESS)
+
+    def test_preparation_refuses_even_prime(self):
+        engine = self.engine
+        key = pk.rsa_key(self.rng, 256)
+        words = pk.rsa_slot_image(key)
+        words[32] ^= 1
+        load_slot(engine, 1, pk.SLOT_TYPE_RSA, 256 | 17 << 16, 0, 0x2, words)
+        self.assertEqual(engine.rot_read(m.ROT_SLOT_STATUS), (m.SS_EMPTY | 1 << 8, m.OKAY))
 
 
 if __name__ == "__main__":
