@@ -764,6 +764,8 @@ module tb_top;
     for (int index = 0; index < 16; index++) record[8*index+:8] = u_mem.peek(addr + u64_t'(index));
     fields = record_t'(record);
     last_status = 8'(fields.status);
+    if (split_choices(tokens[4]).size() > 1)
+      $display("  record %h: status %h of the outcomes %s", addr, fields.status, tokens[4]);
     if (fields.sq_index != 16'(number(tokens[3])) || !status_allowed(fields, tokens[4], tokens[5]) ||
         fields.phase != 1'(number(tokens[6])) || fields.reserved != '0 || fields.reserved1 != '0)
       report($sformatf("record %h: expected index %s status %s bytes %s phase %s, seen %0d %h %0d %0d (reserved %h %h)",
