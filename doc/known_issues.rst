@@ -200,8 +200,9 @@ The points below were found by reasoning or probes and have no failing test.
        hundreds of cycles, and LOAD and ZEROIZE then answer SLVERR. The
        specification sets SWEEP_BUSY only for the sweeps after reset and
        accepts ZEROIZE in every state. Seen by a probe after UNSUPPORTED slot
-       jobs (``top_ecc_slot`` and ``top_ecc_slot_access``, which also fail for
-       the reason above).
+       jobs. ``top_rsa_slot_life`` reads STATUS and writes ZEROIZE right after
+       a record, and the other public-key scripts wait for SWEEP_BUSY to fall
+       before a slot command.
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

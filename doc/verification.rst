@@ -398,16 +398,19 @@ tests are listed below with their seeds.
    * - rsa_crt
      - 301
      - RSA_CRT at 128 and 512 bits with m of 0, 1 and N-1, m equal to N and
-       above it, even p and even q, a 512-bit slot key. MODEXP with exponents
+       above it, even p and even q, e of 1 and 2, qinv equal to p, a prime
+       shorter than the key allows, a 512-bit slot key. MODEXP with exponents
        0 and 1 and MODINV with a of 0, 1 and p-1, a equal to p, an even prime
    * - rsa_slot_life
      - 302
      - load, lock, preparation and use of a 512-bit RSA slot. KEY_ACCESS after
        ZEROIZE, for another owner, a clear policy bit, L not equal to the key
        size, a wrong key type and a slot still LOADING, each on its own queue,
-       which goes to ERROR with nothing written. ZEROIZE while PREPARING,
-       reuse with a new key, a flipped dp word giving FAULT, and ZEROIZE at
-       two delays after the thread takes a job (either outcome, then recovery)
+       which goes to ERROR with nothing written. LOCK of a key with an even p,
+       which the preparation refuses so the slot returns to EMPTY. ZEROIZE
+       right after a record and while PREPARING, reuse with a new key, a
+       flipped dp word giving FAULT, and ZEROIZE at four delays after the
+       thread takes a job (either outcome, then recovery)
    * - ecdsa
      - 303
      - ECDSA_SIGN on P-192, P-256 and secp256k1 with d of 1, n-1 and random,
@@ -612,7 +615,12 @@ The tests encode the readings below where the specification leaves a choice.
   the private exponentiations for MODEXP as well.
 * RSA_CRT ends with FAULT when its result raised to e differs from m, which is
   how a wrong dp, dq or qinv shows. EVEN_MODULUS covers an even p or q, and
-  OPERAND_RANGE m not below p·q.
+  OPERAND_RANGE e even or below 3, m not below p·q, qinv not below p, and a
+  prime of 64(ceil(L/16) - 1) bits or fewer. With a slot key, e is the low
+  ceil(SLOT_BITS[28:16] / 8) bytes of word 160, at least 1 and at most 8.
+* A LOCK whose RSA key has an even or short prime leaves the slot EMPTY with
+  its generation incremented, because the preparation refuses the key. The
+  model assumes that ECC keys are always prepared.
 * An ECC job with an even field prime ends with EVEN_MODULUS. The curve
   coefficients and the generator are not range-checked.
 * ECDSA_VERIFY with r or s of 0 or not below n ends with VERIFY_FAIL, as in
@@ -626,6 +634,11 @@ The tests encode the readings below where the specification leaves a choice.
   RSA_CRT too, so an RSA slot job has L = ceil(bits(N) / 8).
 * The time of a job from the doorbell is counted from the start of the
   doorbell write on the register port.
+* SWEEP_BUSY rises only for the sweeps after reset. The public-key scripts
+  still wait for it to fall before a slot command, as software would, and
+  rsa_slot_life checks it and writes ZEROIZE right after a record.
+* Two jobs of one queue posted with one doorbell are both taken before the
+  first can end with KEY_ACCESS, so both get records.
 
 Running
 =======
