@@ -6,6 +6,7 @@ import random
 from dataclasses import dataclass
 
 import ipk_model as m
+from ipk_numbers import random_prime
 
 
 # -----------------------------------------------------------------------------
@@ -261,7 +262,6 @@ def rsa_crt(key, message, n_bytes=16):
 
 
 def rsa_key(rng, bits, e=65537):
-    from ipk_numbers import random_prime
     while True:
         p = random_prime(rng, bits // 2)
         q = random_prime(rng, bits // 2)
