@@ -325,10 +325,11 @@ tests are listed below with their seeds.
      - every descriptor rule, including the formats of later job types, with a
        second job of the queue already taken, nothing read beyond the
        descriptor, recovery by disable and enable, fields ignored by a job type
-   * - unsupported
+   * - later_formats
      - 111
-     - later job types answer UNSUPPORTED, also with their allowed flags, and
-       the queue goes on
+     - descriptors of MODINV, RSA_CRT, ECDSA_VERIFY, ECDH (with and without
+       GEN_POINT) and X25519 with zero or small operands, each ending with the
+       model's status, beside a MODADD, and the queue goes on
    * - out_of_order
      - 112
      - two jobs of one queue on both threads, the second finishing first (its

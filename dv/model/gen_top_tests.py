@@ -464,23 +464,24 @@ def test_malformed(script):
     script.check_queue(queue)
 
 
-def test_unsupported(script):
-    script.start()
+def test_later_formats(script):
+    """Descriptors of every job type beyond the modular ones, with zero or
+    small operands, each ending as the model computes it."""
+    gen_pk_tests.prepare(script)
     script.setup_queue(7, sq_size=16, cq_size=16)
     rng = script.rng
     prime = nums.random_odd_modulus(rng, 256)
-    script.job(7, m.OP_MODINV, 32, 32, [be(5, 32), be(prime, 32)])
-    script.job(7, m.OP_RSA_CRT, 64, 3, [bytes(64)] + [bytes(32)] * 5 + [bytes(3)])
-    script.job(7, m.OP_ECDSA_VERIFY, 32, 32, [bytes(32)] * 11)
-    script.job(7, m.OP_ECDH, 32, 32, [bytes(32)] * 9)
-    script.job(7, m.OP_X25519, 32, 32, [bytes(32)] * 2)
-    script.comment("allowed flags of later job types do not reach the key check")
-    script.job(7, m.OP_RSA_CRT, 64, 0, [bytes(64)], flags=m.FLAG_KEY_SLOT, slot=3)
-    script.job(7, m.OP_ECDSA_SIGN, 32, 32, [bytes(32)] * 2, flags=m.FLAG_KEY_SLOT, slot=7)
-    script.job(7, m.OP_ECDH, 32, 0, [bytes(32)] * 7, flags=m.FLAG_GEN_POINT)
+    post = gen_pk_tests.post
+    post(script, 7, m.OP_MODINV, 32, 32, [be(5, 32), be(prime, 32)])
+    post(script, 7, m.OP_RSA_CRT, 64, 3, [bytes(64)] + [bytes(32)] * 5 + [bytes(3)])
+    post(script, 7, m.OP_ECDSA_VERIFY, 32, 32, [bytes(32)] * 11)
+    post(script, 7, m.OP_ECDH, 32, 32, [bytes(32)] * 9)
+    post(script, 7, m.OP_X25519, 32, 32, [bytes(32)] * 2)
+    script.comment("GEN_POINT with a zero curve")
+    post(script, 7, m.OP_ECDH, 32, 0, [bytes(32)] * 7, flags=m.FLAG_GEN_POINT)
     three_operand_job(script, 7, m.OP_MODADD, 32, 5, 6, prime)
     script.doorbell(7)
-    script.complete()
+    gen_pk_tests.finish(script)
     script.check_queue(7)
 
 
@@ -1051,7 +1052,7 @@ DEFAULT = [
     ("modarith", 108, "MODMUL, MODADD, MODSUB and MODRED", test_modarith),
     ("job_errors", 109, "even modulus and operands not below the modulus", test_job_errors),
     ("malformed", 110, "malformed descriptors", test_malformed),
-    ("unsupported", 111, "job types outside this release", test_unsupported),
+    ("later_formats", 111, "descriptors of the public-key job types", test_later_formats),
     ("out_of_order", 112, "two jobs of one queue finishing out of order", test_out_of_order),
     ("cq_full", 113, "a full completion ring stalls only its queue", test_cq_full),
     ("queue_enable", 114, "ring wrap, phase and enable resetting pointers", test_queue_enable),
