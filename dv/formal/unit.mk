@@ -1,12 +1,15 @@
 # =============================================================================
-# dv/formal/unit.mk : key store and sequencer proofs
+# dv/formal/unit.mk : key store and sequencer proofs, all proofs
 # =============================================================================
 
 SBY          ?= sby
 FORMAL_LIMIT ?= 600
 SEQ_TASKS    ?= fixed stalls abort bmc
 
-.PHONY: formal-keystore formal-seq
+.PHONY: formal formal-keystore formal-seq
+
+# Every proof of the project, outside the CI set
+formal: formal-keystore formal-seq formal-qmgr formal-mont
 
 formal-keystore:
 	mkdir -p $(BUILD)/formal

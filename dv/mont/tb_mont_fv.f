@@ -6,5 +6,10 @@ rtl/ipk_mont_pe.sv
 rtl/ipk_mont_feed.sv
 rtl/ipk_mont_out.sv
 rtl/ipk_mont_array.sv
+formal/mont/fv_mont_cells.sv
+formal/mont/fv_mont_row.sv
+formal/mont/fv_mont_ref.sv
 formal/mont/fv_mont.sv
+formal/mont/fv_mont_step.sv
+formal/mont/fv_mul.sv
 dv/mont/tb_mont_fv.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_mont_fv.sv : small-size array property run in simulation
+// tb_mont_fv.sv : small-size array proofs run in simulation
 // =============================================================================
 
 module tb_mont_fv;
@@ -9,10 +9,11 @@ module tb_mont_fv;
   localparam int unsigned CYCLES = 250;
 
   // Same shapes as the proof tasks
-  localparam int unsigned SHAPES = 5;
-  localparam int unsigned SHAPE_WORDS[SHAPES] = '{2, 2, 2, 3, 3};
-  localparam int unsigned SHAPE_ROWS[SHAPES] = '{2, 5, 5, 3, 6};
-  localparam bit SHAPE_MMX[SHAPES] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b0};
+  localparam int unsigned SHAPES = 6;
+  localparam int unsigned SHAPE_WORDS[SHAPES] = '{2, 2, 2, 3, 3, 3};
+  localparam int unsigned SHAPE_ROWS[SHAPES] = '{2, 5, 5, 3, 6, 6};
+  localparam bit SHAPE_MMX[SHAPES] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
+  localparam int unsigned SHAPE_BOUND[SHAPES] = '{113, 161, 106, 151, 199, 134};
 
   logic clk = 1'b0;
   logic restart = 1'b0;
@@ -48,7 +49,7 @@ module tb_mont_fv;
         .FV_WORDS (WORDS),
         .FV_ROWS  (SHAPE_ROWS[shape]),
         .FV_MMX   (SHAPE_MMX[shape]),
-        .FV_EXACT (SHAPE_MMX[shape] && SHAPE_ROWS[shape] == 2)
+        .FV_BOUND (SHAPE_BOUND[shape])
     ) u_fv (
         .i_clk    (clk),
         .i_restart(restart),
@@ -104,12 +105,128 @@ module tb_mont_fv;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Row step of the recurrence, random inputs within its bounds
+  // ---------------------------------------------------------------------------
+  localparam int unsigned STEPS = 2000;
+
+  for (genvar kind = 0; kind < 4; kind++) begin : g_step
+    localparam int unsigned WORDS = 2 + kind / 2;
+    localparam bit MMX = kind[0];
+    localparam int unsigned REG = WORDS + 3;
+    localparam int unsigned MW = WORDS + 2;
+    localparam int unsigned X_BITS = W * (WORDS + 2) + W / 4;
+
+    logic [REG*W-1:0]          t = '0;
+    logic [    W-1:0]          digit = '0;
+    logic [REG*W-1:0]          b = '0;
+    logic [ MW*W-1:0]          m = '0;
+    logic [    W-1:0]          n0 = '0;
+    logic [    W-1:0]          quot = '0;
+    logic [WORDS+3:0][2*W-1:0] ab = '0;
+    logic [WORDS+3:0][2*W-1:0] qm = '0;
+
+    fv_mont_step #(
+        .FV_WORD_W(W),
+        .FV_WORDS (WORDS),
+        .FV_MMX   (MMX)
+    ) u_step (
+        .i_clk  (clk),
+        .i_t    (t),
+        .i_digit(digit),
+        .i_b    (b),
+        .i_m    (m),
+        .i_n0   (n0),
+        .i_quot (quot),
+        .i_ab   (ab),
+        .i_qm   (qm)
+    );
+
+    initial begin
+      logic [63:0] limit;
+      void'($urandom(500 + kind));
+      for (int step = 0; step < STEPS; step++) begin
+        @(negedge clk);
+        m = MW'({$urandom, $urandom});
+        if (MMX) begin
+          m[MW*W-1:WORDS*W] = '0;
+          m[0] = 1'b1;
+          n0 = W'(neg_inverse((2 * W)'(m)));
+          b = (REG * W)'({$urandom, $urandom}) % (REG * W)'(m);
+        end else begin
+          m[2*W-1:0] = '1;
+          n0 = W'($urandom);
+          b = (REG * W)'({$urandom, $urandom}) % ((REG * W)'(1) << X_BITS);
+        end
+        if (step % 4 == 1) b = '0;
+        limit = 64'(b) + 64'(m);
+        t = (REG * W)'(64'({$urandom, $urandom}) % limit);
+        if (step % 4 == 2) t = (REG * W)'(limit - 1);
+        digit = (step % 3 == 0) ? W'($urandom % (1 << (W / 4))) : W'($urandom);
+        if (step % 5 == 3) digit = '1;
+        quot = (step % 7 == 4) ? '1 : W'($urandom);
+
+        // Word products within their bounds, and every fourth set at its bound
+        for (int column = 0; column < int'(WORDS) + 4; column++) begin
+          logic [2*W-1:0] b_part;
+          logic [2*W-1:0] m_part;
+          b_part = (column < int'(REG)) ? (2 * W)'(b[column*W+:W]) : '0;
+          m_part = (column < int'(MW)) ? (2 * W)'(m[column*W+:W]) : '0;
+          ab[column] = (2 * W)'(digit) * b_part;
+          qm[column] = (2 * W)'(quot) * m_part;
+          if (step % 4 == 3) begin
+            ab[column] = (digit < W'(1 << (W / 4))) ? (2 * W)'((1 << (W / 4)) - 1) * b_part
+                                                     : (2 * W)'((1 << W) - 1) * b_part;
+            qm[column] = (2 * W)'((1 << W) - 1) * m_part;
+          end
+        end
+        @(posedge clk);
+        #0;
+        if (u_step.modulus_ok && u_step.operand_ok && u_step.product_ok && u_step.word_ok
+            && u_step.exact_ok && u_step.low_ok && u_step.bound_ok && u_step.last_ok
+            && u_step.result_ok) begin
+          passed++;
+        end else begin
+          failed++;
+          $error("row step %0d of kind %0d: inputs %0d %0d %0d words %0d exact %0d low %0d bound %0d %0d result %0d",
+                 step, kind, u_step.modulus_ok, u_step.operand_ok, u_step.product_ok,
+                 u_step.word_ok, u_step.exact_ok, u_step.low_ok, u_step.bound_ok,
+                 u_step.last_ok, u_step.result_ok);
+        end
+      end
+      finished++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiplier against a·b four cycles earlier
+  // ---------------------------------------------------------------------------
+  logic [W-1:0] mul_a = '0;
+  logic [W-1:0] mul_b = '0;
+
+  fv_mul #(
+      .FV_WORD_W(W)
+  ) u_mul (
+      .i_clk(clk),
+      .i_a  (mul_a),
+      .i_b  (mul_b)
+  );
+
+  initial begin
+    void'($urandom(900));
+    for (int step = 0; step < STEPS; step++) begin
+      @(negedge clk);
+      mul_a = (step < 256) ? W'(step) : W'($urandom);
+      mul_b = (step < 256) ? ~W'(step) : W'($urandom);
+    end
+  end
+
   // Watchdog and closing line
   initial begin
     repeat (RUNS * (CYCLES + 4) + 100) @(posedge clk);
-    if (finished != int'(SHAPES)) begin
+    if (finished != int'(SHAPES) + 4) begin
       failed++;
-      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES);
+      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES + 4);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

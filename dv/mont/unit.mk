@@ -5,7 +5,9 @@
 MONT_SEED  ?= 11
 MONT_BUILD := $(BUILD)/mont
 MONT_GEN   := $(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG)
-MONT_TASKS ?=
+MONT_LIMIT ?= 1800
+MONT_TASKS ?= mul exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm \
+              bound_mmx_s2 bound_mm_s2 bound_mmx_s3 bound_mm_s3 mmx_s2 mm_s2 mmx_s3 mm_s3
 
 UNIT_TESTS += test-mont
 
@@ -28,7 +30,12 @@ test-mont:
 	  $(MONT_BUILD)/sim_alone.log $(MONT_BUILD)/sim_fv.log
 	@echo "test-mont: access traces equal across operand values and with thread 1 idle"
 
-# Bounded proofs of the result property at 8-bit words, see doc/design/mont.rst
+# Array lemmas, row-step lemmas and the multiplier, one task at a time. A task
+# that fails, stays undecided or runs past MONT_LIMIT seconds stops the target.
 formal-mont:
 	mkdir -p $(MONT_BUILD)/formal
-	cd formal/mont && sby -f --prefix $(CURDIR)/$(MONT_BUILD)/formal/mont mont.sby $(MONT_TASKS)
+	cd formal/mont && for task in $(MONT_TASKS); do \
+	  timeout $(MONT_LIMIT) $(SBY) -f --prefix $(CURDIR)/$(MONT_BUILD)/formal/mont mont.sby $$task || exit 1; \
+	done
+	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(MONT_BUILD)/formal/sim_fv.log,)
+	@tail -n 1 $(MONT_BUILD)/formal/sim_fv.log

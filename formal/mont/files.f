@@ -6,4 +6,9 @@ ipk_mont_pe.sv
 ipk_mont_feed.sv
 ipk_mont_out.sv
 ipk_mont_array.sv
+fv_mont_cells.sv
+fv_mont_row.sv
+fv_mont_ref.sv
 fv_mont.sv
+fv_mont_step.sv
+fv_mul.sv

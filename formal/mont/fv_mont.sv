@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_mont.sv : Montgomery array result property at small size
+// fv_mont.sv : Montgomery array against its row recurrence
 // =============================================================================
 
 module fv_mont
@@ -11,7 +11,6 @@ module fv_mont
     parameter  int unsigned FV_ROWS   = 2,
     parameter  bit          FV_MMX    = 1'b1,
     parameter  int unsigned FV_BOUND  = 220,
-    parameter  bit          FV_EXACT  = 1'b0,
     localparam int unsigned W         = FV_WORD_W,
     localparam int unsigned REG       = FV_WORDS + 3,
     localparam int unsigned MW        = FV_WORDS + 2
@@ -25,8 +24,9 @@ module fv_mont
 );
 
   localparam int unsigned X_BITS = W * (FV_WORDS + 2) + W / 4;
-  localparam int unsigned R_BITS = FV_MMX ? W * FV_ROWS : W * (FV_WORDS + 3);
-  localparam int unsigned OUT_BITS = W * (FV_WORDS + 2) + 1;
+  localparam int unsigned R_BITS = W * FV_ROWS;
+  localparam int unsigned MM_BITS = W * (FV_WORDS + 1) + W / 2;
+  localparam int unsigned CELLS = FV_WORDS + 4;
   localparam opaddr_t MOD_BASE = 12'h000;
   localparam opaddr_t N0_BASE = 12'h010;
   localparam opaddr_t A_BASE = 12'h020;
@@ -34,16 +34,19 @@ module fv_mont
   localparam opaddr_t D_BASE = 12'h060;
 
   typedef logic [W-1:0] fword_t;
+  typedef logic [W+2:0] fcell_t;
+  typedef logic [2*W-1:0] fprod_t;
 
   // ---------------------------------------------------------------------------
-  // Operands, held from the first cycle
+  // Operands, taken in the first cycle
   // ---------------------------------------------------------------------------
   logic [           7:0] cycle_r = '0;
   logic [FV_WORDS*W-1:0] n_r;
   logic [       2*W-1:0] n0_r;
   logic [     REG*W-1:0] a_r;
   logic [     REG*W-1:0] b_r;
-  logic [      MW*W-1:0] nhat;
+  logic [      MW*W-1:0] nhat_r;
+  logic [      MW*W-1:0] m_r;
   logic                  rst_n;
 
   // A restart lets the simulation run several operand sets on one instance
@@ -54,15 +57,16 @@ module fv_mont
       cycle_r <= cycle_r + 8'd1;
     end
     if (cycle_r == '0) begin
-      n_r  <= i_n;
-      n0_r <= i_n0;
-      a_r  <= i_a;
-      b_r  <= i_b;
+      n_r    <= i_n;
+      n0_r   <= i_n0;
+      a_r    <= i_a;
+      b_r    <= i_b;
+      nhat_r <= (MW * W)'(i_n0) * (MW * W)'(i_n);
+      m_r    <= FV_MMX ? (MW * W)'(i_n) : (MW * W)'(i_n0) * (MW * W)'(i_n);
     end
   end
 
   assign rst_n = (cycle_r > 8'd1);
-  assign nhat  = (MW * W)'(n0_r) * (MW * W)'(n_r);
 
   // ---------------------------------------------------------------------------
   // Array, thread 0 only
@@ -108,10 +112,7 @@ module fv_mont
     int offset;
     offset = int'(addr);
     if (offset < int'(MW)) begin
-      if (FV_MMX) begin
-        return (offset < int'(FV_WORDS)) ? n_r[offset*W+:W] : '0;
-      end
-      return nhat[offset*W+:W];
+      return m_r[offset*W+:W];
     end
     if (addr == N0_BASE) begin
       return n0_r[W-1:0];
@@ -129,6 +130,11 @@ module fv_mont
 
   fword_t rd_stage_r[  2];
   fword_t result_r  [REG];
+  logic   write_hit;
+  int     write_index;
+
+  assign write_index = int'(wr_addr[0]) - int'(D_BASE);
+  assign write_hit   = wr_valid[0] && write_index >= 0 && write_index < int'(REG);
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < 2; port++) begin
@@ -136,8 +142,8 @@ module fv_mont
       rd_data[0][port] <= rd_stage_r[port];
       rd_data[1][port] <= '0;
     end
-    if (wr_valid[0] && int'(wr_addr[0]) >= int'(D_BASE) && int'(wr_addr[0]) < int'(D_BASE) + int'(REG)) begin
-      result_r[int'(wr_addr[0])-int'(D_BASE)] <= wr_data[0];
+    if (write_hit) begin
+      result_r[write_index] <= wr_data[0];
     end
     if (i_restart) begin
       for (int i = 0; i < REG; i++) begin
@@ -187,35 +193,12 @@ module fv_mont
   end
 
   // ---------------------------------------------------------------------------
-  // Property
+  // Input bounds
   // ---------------------------------------------------------------------------
-  localparam int unsigned NB = W * FV_WORDS;
+  // n0 = -N^-1 mod 2^(2W), N odd. MMX takes B below N, and A below N when it
+  // runs s rows. Every other operand is below X.
+  logic input_ok;
 
-  logic [REG*W-1:0] product;
-  logic [   NB-1:0] a_mod;
-  logic [   NB-1:0] b_mod;
-  logic [   NB-1:0] p_mod;
-  logic [   NB-1:0] r_mod;
-  logic [ 2*NB-1:0] left;
-  logic [ 2*NB-1:0] right;
-  logic             input_ok;
-  logic             result_ok;
-
-  always_comb begin
-    for (int i = 0; i < REG; i++) begin
-      product[i*W+:W] = result_r[i];
-    end
-  end
-
-  // P * R and A * B, both reduced modulo N
-  assign a_mod = NB'(a_r % (REG * W)'(n_r));
-  assign b_mod = NB'(b_r % (REG * W)'(n_r));
-  assign p_mod = NB'(product % (REG * W)'(n_r));
-  assign r_mod = NB'(((R_BITS + 1)'(1) << R_BITS) % (R_BITS + 1)'(n_r));
-  assign left  = ((2 * NB)'(p_mod) * (2 * NB)'(r_mod)) % (2 * NB)'(n_r);
-  assign right = ((2 * NB)'(a_mod) * (2 * NB)'(b_mod)) % (2 * NB)'(n_r);
-
-  // Odd modulus, n0 = -N^-1 mod 2^(2W), and the input bounds of the operation
   always_comb begin
     input_ok = n_r[0] && (((2 * W)'(n0_r) * (2 * W)'(n_r)) == {(2 * W) {1'b1}});
     if (FV_MMX) begin
@@ -231,51 +214,278 @@ module fv_mont
     end
   end
 
-  // With rows = 2 the Montgomery quotient is A*B*n0 mod 2^(2W), and the
-  // congruence becomes an identity without a division.
-  localparam int unsigned EXACT_W = 4 * NB + 2;
-  logic [    2*W-1:0] exact_q;
-  logic [EXACT_W-1:0] exact_left;
-  logic [EXACT_W-1:0] exact_right;
-  logic               exact_ok;
+  // ---------------------------------------------------------------------------
+  // Reference rows
+  // ---------------------------------------------------------------------------
+  logic   [FV_ROWS-1:0][CELLS-1:0][W-1:0] ref_word;
+  logic   [FV_ROWS-1:0][CELLS-1:0][  2:0] ref_carry;
+  logic   [FV_ROWS-1:0][CELLS-1:0][2*W-1:0] ref_ab;
+  logic   [FV_ROWS-1:0][CELLS-1:0][2*W-1:0] ref_qm;
+  logic   [FV_ROWS-1:0][    W-1:0]        ref_guess;
+  logic   [FV_ROWS-1:0][  2*W-1:0]        ref_guess_n0;
+  logic   [FV_ROWS-1:0][    W-1:0]        ref_quot;
+  logic   [  REG*W-1:0]                   ref_sum;
+  logic   [  REG*W-1:0]                   ref_result;
+  fcell_t                                 ref_cell_r  [FV_ROWS][CELLS];
+  fword_t                                 ref_quot_r  [FV_ROWS];
+  fword_t                                 ref_guess_r [FV_ROWS];
+  fprod_t                                 ref_ab_r    [FV_ROWS][CELLS];
+  fprod_t                                 ref_qm_r    [FV_ROWS][CELLS];
+  fprod_t                                 ref_guess_n0_r[FV_ROWS];
+  logic   [  REG*W-1:0]                   ref_result_r;
 
-  assign exact_q = (2 * W)'((EXACT_W)'(a_r) * (EXACT_W)'(b_r) * (EXACT_W)'(n0_r));
-  assign exact_right = (EXACT_W)'(a_r) * (EXACT_W)'(b_r) + (EXACT_W)'(exact_q) * (EXACT_W)'(n_r);
-  assign exact_left = (EXACT_W)'(product) << R_BITS;
-  assign exact_ok    = (exact_left == exact_right)
-                    || (exact_left + ((EXACT_W)'(n_r) << R_BITS) == exact_right);
+  fv_mont_ref #(
+      .WORD_W(W),
+      .WORDS (FV_WORDS),
+      .ROWS  (FV_ROWS),
+      .MMX   (FV_MMX)
+  ) u_ref (
+      .i_t       ('0),
+      .i_a       (a_r),
+      .i_b       (b_r),
+      .i_m       (m_r),
+      .i_n0      (n0_r[W-1:0]),
+      .o_word    (ref_word),
+      .o_carry   (ref_carry),
+      .o_ab      (ref_ab),
+      .o_qm      (ref_qm),
+      .o_guess   (ref_guess),
+      .o_guess_n0(ref_guess_n0),
+      .o_quot    (ref_quot),
+      .o_sum     (ref_sum),
+      .o_result  (ref_result)
+  );
 
-  always_comb begin
-    if (FV_MMX && FV_EXACT) begin
-      result_ok = (product < (REG * W)'(n_r)) && exact_ok;
-    end else if (FV_MMX) begin
-      result_ok = (product < (REG * W)'(n_r)) && (left == right);
-    end else begin
-      result_ok = (product < ((REG * W)'(1) << OUT_BITS)) && (left == right);
+  // Taken once, so that the unrolled steps share one copy of the rows
+  always_ff @(posedge i_clk) begin
+    if (cycle_r == 8'd1) begin
+      for (int row = 0; row < int'(FV_ROWS); row++) begin
+        ref_quot_r[row]     <= ref_quot[row];
+        ref_guess_r[row]    <= ref_guess[row];
+        ref_guess_n0_r[row] <= ref_guess_n0[row];
+        for (int column = 0; column < int'(CELLS); column++) begin
+          ref_cell_r[row][column] <= {ref_carry[row][column], ref_word[row][column]};
+          ref_ab_r[row][column]   <= ref_ab[row][column];
+          ref_qm_r[row][column]   <= ref_qm[row][column];
+        end
+      end
+      ref_result_r <= ref_result;
     end
   end
 
+  function automatic fword_t ref_digit(int row);
+    return (row < int'(FV_ROWS)) ? a_r[row*W+:W] : '0;
+  endfunction
+
+  function automatic fword_t ref_b(int index);
+    return (index < int'(REG)) ? b_r[index*W+:W] : '0;
+  endfunction
+
+  function automatic fword_t ref_m(int index);
+    return (index < int'(MW)) ? m_r[index*W+:W] : '0;
+  endfunction
+
+  function automatic fword_t ref_q(int row);
+    return (row < int'(FV_ROWS)) ? ref_quot_r[row] : '0;
+  endfunction
+
+  function automatic fword_t ref_y(int row);
+    return (row < int'(FV_ROWS)) ? ref_guess_r[row] : '0;
+  endfunction
+
+  function automatic fprod_t ref_product_ab(int row, int column);
+    return (row < int'(FV_ROWS) && column < int'(CELLS)) ? ref_ab_r[row][column] : '0;
+  endfunction
+
+  function automatic fprod_t ref_product_qm(int row, int column);
+    return (row < int'(FV_ROWS) && column < int'(CELLS)) ? ref_qm_r[row][column] : '0;
+  endfunction
+
+  function automatic fprod_t ref_product_yn(int row);
+    return (row < int'(FV_ROWS)) ? ref_guess_n0_r[row] : '0;
+  endfunction
+
+  function automatic fcell_t ref_cell(int row, int column);
+    return (row < int'(FV_ROWS) && column < int'(CELLS)) ? ref_cell_r[row][column] : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cut points in every PE
+  // ---------------------------------------------------------------------------
+  // The multiplier operands of every item are compared at issue, and the word
+  // and carry of every cell at the add stage. Pre-cells are compared on the
+  // operands whose products are used: a_i·b_0 and, for MM, a_(i+1)·b_0, and
+  // for MMX y·n0 at the quotient pre-cell.
+  logic [FV_NUM_PE-1:0] issue_cell;
+  logic [FV_NUM_PE-1:0] issue_ok;
+  logic [FV_NUM_PE-1:0] add_cell;
+  logic [FV_NUM_PE-1:0] add_ok;
+  logic [FV_NUM_PE-1:0] product_cell;
+  logic [FV_NUM_PE-1:0] product_ok;
+  logic                 write_ok;
+
+  for (genvar p = 0; p < FV_NUM_PE; p++) begin : g_pe_check
+    ipk_mont_pkg::mont_ctrl_t iss_ctrl;
+    ipk_mont_pkg::mont_ctrl_t cmp_ctrl;
+    ipk_mont_pkg::mont_ctrl_t acc_ctrl;
+    int                       iss_row;
+    int                       iss_index;
+    int                       cmp_row;
+    int                       cmp_index;
+    logic                     qm_off;
+    logic                     a_ok;
+    logic                     b_ok;
+    logic                     q_ok;
+    logic                     m_ok;
+    logic                     ab_ok;
+    logic                     qm_ok;
+
+    assign iss_ctrl  = u_array.g_pe[p].u_pe.iss_ctrl_r;
+    assign cmp_ctrl  = u_array.g_pe[p].u_pe.cmp_ctrl;
+    assign acc_ctrl  = u_array.g_pe[p].u_pe.acc_ctrl_r;
+    assign iss_row   = int'(iss_ctrl.row);
+    assign iss_index = int'(iss_ctrl.idx);
+    assign cmp_row   = int'(cmp_ctrl.row);
+    assign cmp_index = int'(cmp_ctrl.idx);
+    assign qm_off    = !FV_MMX && iss_index < 2;
+
+    // Operands at issue
+    always_comb begin
+      a_ok = u_array.g_pe[p].u_pe.mul_a_r == ref_digit(iss_row);
+      b_ok = u_array.g_pe[p].u_pe.mul_b_r == ref_b(iss_ctrl.pre ? 0 : iss_index);
+      q_ok = u_array.g_pe[p].u_pe.mul_q_r == (qm_off ? '0 : ref_q(iss_row));
+      m_ok = u_array.g_pe[p].u_pe.mul_m_r == (qm_off ? '0 : ref_m(iss_index));
+      if (iss_ctrl.pre && !FV_MMX) begin
+        q_ok = (iss_row + 1 >= int'(FV_ROWS))
+            || (u_array.g_pe[p].u_pe.mul_q_r == ref_digit(iss_row + 1));
+        m_ok = (iss_row + 1 >= int'(FV_ROWS)) || (u_array.g_pe[p].u_pe.mul_m_r == ref_b(0));
+      end else if (iss_ctrl.pre) begin
+        a_ok = a_ok || (iss_index != 0);
+        b_ok = b_ok || (iss_index != 0);
+        q_ok = (iss_index != int'(ipk_mont_pkg::MMX_Q_PRE))
+            || (u_array.g_pe[p].u_pe.mul_q_r == ref_y(iss_row));
+        m_ok = (iss_index != int'(ipk_mont_pkg::MMX_Q_PRE))
+            || (u_array.g_pe[p].u_pe.mul_m_r == n0_r[W-1:0]);
+      end
+    end
+
+    assign issue_cell[p] = u_array.g_pe[p].u_pe.iss_valid_r && !u_array.g_pe[p].u_pe.iss_thread_r;
+    assign issue_ok[p] = iss_row < int'(FV_ROWS) && iss_index < int'(CELLS)
+                      && a_ok && b_ok && q_ok && m_ok;
+
+    // Products at the compress stage, as the operands checked at issue give
+    always_comb begin
+      ab_ok = u_array.g_pe[p].u_pe.prod_ab
+           == ref_product_ab(cmp_row, cmp_ctrl.pre ? 0 : cmp_index);
+      qm_ok = u_array.g_pe[p].u_pe.prod_qm == ref_product_qm(cmp_row, cmp_index);
+      if (cmp_ctrl.pre && !FV_MMX) begin
+        qm_ok = (cmp_row + 1 >= int'(FV_ROWS))
+             || (u_array.g_pe[p].u_pe.prod_qm == ref_product_ab(cmp_row + 1, 0));
+      end else if (cmp_ctrl.pre) begin
+        ab_ok = ab_ok || (cmp_index != 0);
+        qm_ok = (cmp_index != int'(ipk_mont_pkg::MMX_Q_PRE))
+             || (u_array.g_pe[p].u_pe.prod_qm == ref_product_yn(cmp_row));
+      end
+    end
+
+    assign product_cell[p] = u_array.g_pe[p].u_pe.cmp_valid && !u_array.g_pe[p].u_pe.cmp_thread;
+    assign product_ok[p] = ab_ok && qm_ok;
+
+    // Word and carry at the add stage
+    assign add_cell[p] = u_array.g_pe[p].u_pe.acc_valid_r && !u_array.g_pe[p].u_pe.acc_thread_r;
+    assign add_ok[p] = int'(acc_ctrl.row) < int'(FV_ROWS) && int'(acc_ctrl.idx) < int'(CELLS)
+                    && ({u_array.g_pe[p].u_pe.cell_carry, u_array.g_pe[p].u_pe.cell_word}
+                        == ref_cell(int'(acc_ctrl.row), int'(acc_ctrl.idx)));
+  end
+
+  assign write_ok = write_index >= 0 && write_index < int'(REG)
+                 && (wr_data[0] == ref_result_r[write_index*W+:W]);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     assume (!i_restart);
-    if (cycle_r != '0) begin
+    if (cycle_r == 8'd1) begin
       assume (input_ok);
     end
-    if (rst_n && done_r) begin
-      assert (result_ok);
+    if (rst_n) begin
+      for (int p = 0; p < FV_NUM_PE; p++) begin
+`ifdef FV_MUL_CUT
+        if (product_cell[p]) begin
+          assume (product_ok[p]);
+        end
+`endif
+        if (issue_cell[p]) begin
+          assert (issue_ok[p]);
+        end
+        if (add_cell[p]) begin
+          assert (add_ok[p]);
+        end
+      end
+      if (write_hit) begin
+        assert (write_ok);
+      end
     end
     if (cycle_r >= 8'(FV_BOUND)) begin
       assert (done_r);
     end
   end
 `else
-  a_result :
-  assert property (@(posedge i_clk) done_r |-> result_ok)
-  else $error("array result wrong at small size");
+  // The composed property: P·R ≡ A·B (mod N) and P below its bound
+  localparam int unsigned NB = W * FV_WORDS;
+  localparam int unsigned RB = W * REG;
+
+  logic [RB-1:0] product;
+  logic [NB-1:0] a_mod;
+  logic [NB-1:0] b_mod;
+  logic [NB-1:0] p_mod;
+  logic [NB-1:0] r_mod;
+  logic [2*NB-1:0] left;
+  logic [2*NB-1:0] right;
+  logic            result_ok;
+
+  always_comb begin
+    for (int i = 0; i < REG; i++) begin
+      product[i*W+:W] = result_r[i];
+    end
+  end
+
+  assign a_mod = NB'(a_r % RB'(n_r));
+  assign b_mod = NB'(b_r % RB'(n_r));
+  assign p_mod = NB'(product % RB'(n_r));
+  assign r_mod = NB'(((RB + 1)'(1) << (FV_MMX ? R_BITS : RB)) % (RB + 1)'(n_r));
+  assign left  = ((2 * NB)'(p_mod) * (2 * NB)'(r_mod)) % (2 * NB)'(n_r);
+  assign right = ((2 * NB)'(a_mod) * (2 * NB)'(b_mod)) % (2 * NB)'(n_r);
+  assign result_ok = (left == right)
+                  && (FV_MMX ? (product < RB'(n_r)) : (product < (RB'(1) << MM_BITS) + RB'(nhat_r)));
+
+  for (genvar p = 0; p < FV_NUM_PE; p++) begin : g_pe_sva
+    a_product :
+    assert property (@(posedge i_clk) disable iff (!rst_n) product_cell[p] |-> product_ok[p])
+    else $error("PE %0d multiplier product differs from the reference", p);
+
+    a_issue_operands :
+    assert property (@(posedge i_clk) disable iff (!rst_n) issue_cell[p] |-> issue_ok[p])
+    else $error("PE %0d issued an operand that differs from the reference", p);
+
+    a_cell_word :
+    assert property (@(posedge i_clk) disable iff (!rst_n) add_cell[p] |-> add_ok[p])
+    else $error("PE %0d added a cell that differs from the reference", p);
+  end
+
+  a_write_word :
+  assert property (@(posedge i_clk) disable iff (!rst_n) write_hit |-> write_ok)
+  else $error("result word %0d differs from the reference", write_index);
 
   a_finished :
   assert property (@(posedge i_clk) (cycle_r >= 8'(FV_BOUND)) |-> done_r)
   else $error("array did not finish within %0d cycles", FV_BOUND);
+
+  a_result :
+  assert property (@(posedge i_clk) done_r |-> result_ok)
+  else $error("array result wrong at small size");
 `endif
 
 endmodule

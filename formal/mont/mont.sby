@@ -1,39 +1,64 @@
 [tasks]
-mmx_s2
-mmx_s2_exact
-mmx_s2_full
-mm_s2
-mmx_s3
-mm_s3
+mul
+exact_mmx_s2 step
+exact_mm_s2 step
+exact_mmx_s3 step
+exact_mm_s3 step
+low_mmx step
+low_mm step
+bound_mmx_s2 step
+bound_mm_s2 step
+bound_mmx_s3 step
+bound_mm_s3 step
+mmx_s2 array
+mmx_s2_full array
+mm_s2 array
+mmx_s3 array
+mmx_s3_full array
+mm_s3 array
 
 [options]
-mode bmc
-mmx_s2: depth 112
-mmx_s2_exact: depth 112
-mmx_s2_full: depth 160
-mm_s2: depth 112
-mmx_s3: depth 150
-mm_s3: depth 140
-mmx_s2: skip 108
-mmx_s2_exact: skip 108
-mmx_s2_full: skip 156
-mm_s2: skip 108
-mmx_s3: skip 146
-mm_s3: skip 136
+mul: mode prove
+mul: depth 6
+step: mode bmc
+step: depth 2
+array: mode bmc
+mmx_s2: depth 116
+mmx_s2_full: depth 164
+mm_s2: depth 109
+mmx_s3: depth 154
+mmx_s3_full: depth 202
+mm_s3: depth 137
 
 [engines]
-smtbmc --nopresat bitwuzla
+mul: smtbmc bitwuzla
+step: smtbmc bitwuzla
+array: smtbmc --nopresat bitwuzla
 
 [script]
-mmx_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_BOUND=110
-mmx_s2_exact: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_BOUND=110 -G FV_EXACT=1
-mmx_s2_full: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=1 -G FV_BOUND=158
-mm_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=0 -G FV_BOUND=110
-mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=3 -G FV_MMX=1 -G FV_BOUND=148
-mm_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_BOUND=137
-prep -top fv_mont
-memory_map
-opt -fast
+mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
+exact_mmx_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=1 -G FV_CHECK=0
+exact_mm_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=0
+exact_mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=1 -G FV_CHECK=0
+exact_mm_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=0 -G FV_CHECK=0
+low_mmx: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=1 -G FV_CHECK=1
+low_mm: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=1
+bound_mmx_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=1 -G FV_CHECK=2
+bound_mm_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=2
+bound_mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=1 -G FV_CHECK=2
+bound_mm_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=0 -G FV_CHECK=2
+mmx_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_CHECK=213
+mmx_s2_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=1 -G FV_CHECK=261
+mm_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=0 -G FV_CHECK=206
+mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=3 -G FV_MMX=1 -G FV_CHECK=251
+mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_CHECK=299
+mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_CHECK=234
+mul: prep -top fv_mul
+step: prep -top fv_mont_step
+array: prep -top fv_mont
+array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
+array: memory_map
+array: opt -fast
 
 [files]
 files.f
@@ -45,4 +70,9 @@ files.f
 ../../rtl/ipk_mont_feed.sv
 ../../rtl/ipk_mont_out.sv
 ../../rtl/ipk_mont_array.sv
+fv_mont_cells.sv
+fv_mont_row.sv
+fv_mont_ref.sv
 fv_mont.sv
+fv_mont_step.sv
+fv_mul.sv
