@@ -11,4 +11,5 @@ fv_mont_row.sv
 fv_mont_ref.sv
 fv_mont.sv
 fv_mont_step.sv
+fv_mont_sum.sv
 fv_mul.sv

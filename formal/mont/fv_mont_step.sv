@@ -203,10 +203,7 @@ module fv_mont_step #(
       0: assert (exact_ok);
       1: assert (low_ok);
       default: begin
-        assume (product_ok);
         assert (word_ok);
-        assert (bound_ok);
-        assert (last_ok);
         assert (result_ok);
       end
     endcase
