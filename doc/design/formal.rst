@@ -71,6 +71,303 @@ In the fixed and stalls tasks the job must also end before cycle 2,450 and
 2,650, so the depth covers the whole job including SYS_END. In the abort task
 the idle acknowledge must come before cycle 1,000.
 
+Montgomery Array
+================
+
+The array proof is split into three parts, each proved on its own, whose
+composition gives the property of the architecture: MMX returns
+A·B·R^-1 mod N below N and MM a congruent value below its bound, for every odd
+modulus. All parts use 8-bit words, so n0' is the 16-bit value −N^-1 mod 2^16,
+X is 2^(8(s+2)+2) and R is 2^(8·rows).
+
+Array against its recurrence
+----------------------------
+
+The harness ``fv_mont`` runs ``ipk_mont_array`` itself with ``WORD_W`` = 8,
+``NUM_PE`` = 2, ``MAX_WORDS`` = *s* and ``LINK_DEPTH`` = 16. Thread 0 loads one
+modulus entry and issues one train of one operation on a symbolic odd N, n0',
+A and B that meet the input bounds. Thread 1 issues nothing, and ``i_clear`` is
+held low. The operand memory is a model that returns a word two cycles after
+its read and keeps every result word.
+
+The word-level reference ``fv_mont_ref`` computes the rows of the recurrence
+from the same operands, one row per A digit. For every row it gives the
+quotient digit, the word products a_i·b_j and q_i·m_j, and the word and 3-bit
+carry of every cell, with the terms arranged as the array adds them (the high
+words of a cell's products go to the next cell, and MM replaces q·m of cells 0
+and 1 by +q at cell 2). It also gives the result and, for MMX, the final
+subtraction.
+
+The harness compares the array with the reference at three points in every PE
+for every item of thread 0:
+
+- the four multiplier operands at issue (for pre-cells only the operands whose
+  products are used, a_i·b_0, a_(i+1)·b_0 for MM and y·n0' for MMX),
+- the word and carry of every cell at the add stage,
+- every result word written to the destination.
+
+It also asserts that the array is idle again by a fixed cycle. A bounded check
+keeps each assertion it has proved as an assumption for the later steps, so
+the solver works across one pipeline stage at a time.
+
+The outputs of both multipliers of every PE are cut. At the compress stage the
+harness assumes that each product equals the reference's product for the row
+and cell at that stage. The assumption holds because the task ``mul`` proves
+that ``ipk_mul64`` with 8-bit words returns a·b of its inputs four cycles
+earlier for every input sequence, and the array tasks prove that the operands
+issued four cycles earlier were the reference's.
+
+Row step
+--------
+
+The harness ``fv_mont_step`` takes one row of the reference from a free
+partial result T, digit a, B, M, n0' and quotient q. Its tasks check the
+facts below.
+
+- ``exact``: every cell's sum fits its word and 3-bit carry for any word
+  products, so the row's words and last carry are T plus the shifted word
+  products (and q·2^16 for MM).
+- ``low``: the low word of an MMX row is zero when n0'·N ≡ −1 (mod 2^8), and
+  that of an MM row is q.
+- ``words``: every word product is at most 255 times its B or M word, and at
+  most 3 times its B word when the digit is below 4. The MMX subtraction of a
+  value below 2N leaves a value below N and congruent to it.
+
+The harness ``fv_mont_sum`` bounds S = T + a·B + q·M from free word products
+within the bounds of ``words``. It holds its operands and adds one column per
+step, so that each step extends a bound proved at the step before. The last
+steps add T and compare S with 2^8·(B + M) when T is below B + M, and for MM
+with a last digit below 4 and B below X with 2^8·(2^(8(s+1)+4) + M).
+
+Composition
+-----------
+
+By ``exact`` and ``low`` every row gives T_(i+1)·2^8 = T_i + a_i·B + q_i·M,
+with M = N for MMX and M = N^ = n0'·N for MM. For MM the dropped low word q and
+the +q at word 2 add q·(2^16 − 1), the share of the two all-ones low words of
+N^. Summed over the rows, P·R = A·B + Q·M, so P·R ≡ A·B (mod N). By
+``words`` and ``fv_mont_sum`` every partial result stays below B + M, which
+also keeps the last carry of every row at zero. An MMX result is therefore
+below B + N < 2N before and below N after its subtraction. The last digit of an MM
+operand A below X is below 4, so an MM result is below
+2^(8(s+1)+4) + N^ < 2^(8(s+2)+1). The array tasks show that the array writes
+the reference's result. The sum over the rows and the splitting of a·B and
+q·M into word products are ordinary algebra and are not checked by a tool.
+
+Array results
+-------------
+
+``make formal-mont`` runs the tasks of ``formal/mont/mont.sby`` listed below
+one at a time, each under a limit of 30 minutes (``MONT_LIMIT``). It stops at
+the first task that fails, stays undecided or runs past the limit, and when
+every task has passed it runs ``tb_mont_fv``. The row-step tasks have no
+state, so their two steps cover every input. Every task uses the smtbmc engine
+with bitwuzla. Times are wall-clock times on the shared build machine with
+other jobs running.
+
+The last step of ``sum_s2``, which adds T to the proved bound of the products
+and compares the sum with the bound, was not decided within the four minutes
+it was given, so the other ``sum`` tasks were not started. The MMX tasks with
+*s* + 3 rows were not run to the end in this release. The results of every
+task are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 6 6 14 14 10 16
+
+   * - Task
+     - Part
+     - s
+     - Rows
+     - Mode
+     - Depth
+     - Time
+     - Result
+   * - ``mul``
+     - multiplier
+     -
+     -
+     - k-induction
+     - 6
+     - 12 s
+     - pass
+   * - ``exact_mmx_s2``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``exact_mm_s2``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``exact_mmx_s3``
+     - row step
+     - 3
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``exact_mm_s3``
+     - row step
+     - 3
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``low_mmx``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``low_mm``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 1 s
+     - pass
+   * - ``words_mmx_s2``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 5 s
+     - pass
+   * - ``words_mm_s2``
+     - row step
+     - 2
+     - 1
+     - bmc
+     - 2
+     - 4 s
+     - pass
+   * - ``words_mmx_s3``
+     - row step
+     - 3
+     - 1
+     - bmc
+     - 2
+     - 9 s
+     - pass
+   * - ``words_mm_s3``
+     - row step
+     - 3
+     - 1
+     - bmc
+     - 2
+     - 4 s
+     - pass
+   * - ``sum_s2``
+     - row bound
+     - 2
+     - 1
+     - bmc
+     - 12
+     - stopped at 4 min
+     - undecided
+   * - ``sum_small_s2``
+     - row bound
+     - 2
+     - 1
+     - bmc
+     - 12
+     -
+     - not run
+   * - ``sum_s3``
+     - row bound
+     - 3
+     - 1
+     - bmc
+     - 13
+     -
+     - not run
+   * - ``sum_small_s3``
+     - row bound
+     - 3
+     - 1
+     - bmc
+     - 13
+     -
+     - not run
+   * - ``mmx_s2``
+     - array
+     - 2
+     - 2
+     - bmc
+     - 116
+     - 588 s
+     - pass
+   * - ``mm_s2``
+     - array
+     - 2
+     - 5
+     - bmc
+     - 109
+     - 686 s
+     - pass
+   * - ``mmx_s3``
+     - array
+     - 3
+     - 3
+     - bmc
+     - 154
+     - 821 s
+     - pass
+   * - ``mm_s3``
+     - array
+     - 3
+     - 6
+     - bmc
+     - 137
+     - 788 s
+     - pass
+   * - ``mmx_s2_full``
+     - array
+     - 2
+     - 5
+     - bmc
+     - 164
+     -
+     - not run
+   * - ``mmx_s3_full``
+     - array
+     - 3
+     - 6
+     - bmc
+     - 202
+     -
+     - not run
+
+The same properties run as concurrent SVA in ``tb_mont_fv``, in
+``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
+of the six array shapes of the tasks (MMX with *s* rows and with *s* + 3 rows,
+and MM, at *s* = 2 and 3) on sixteen operand sets, corner values included, and
+checks the composed property P·R ≡ A·B (mod N) and its bound directly
+(``a_result``) beside ``a_issue_operands``, ``a_product``, ``a_cell_word``,
+``a_write_word`` and ``a_finished``. It drives each row-step shape with 2,000
+random rows within the bounds (``a_row_exact``, ``a_row_low``,
+``a_row_words``, ``a_row_bound``) and the multiplier with 2,000 operand pairs
+(``a_product`` of ``fv_mul``). With the +q of MM cell 2 changed in a copy of
+``ipk_mont_pe``, the bench fails on ``a_cell_word``, ``a_issue_operands`` and
+``a_result``.
+
+``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr`` and
+``formal-mont`` in turn. It is not part of ``make check``.
+
 Results
 =======
 
@@ -162,3 +459,9 @@ the window value, the fixed task fails at cycle 756 and ``a_mont_public``
 fails in simulation. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did
 not reach that depth within the time limit.
+
+The array tasks cover one operation of one train on thread 0 with thread 1
+idle, two PEs, a modulus entry loaded just before and no clear. Trains of two
+to four operations, dependent trains, both threads at once and the sixteen-PE
+ring are left to ``tb_mont``. Each array task is bounded, and its depth covers
+the whole operation up to the idle cycle. The row-step tasks run at *s* = 2 and 3 only.

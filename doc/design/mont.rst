@@ -409,32 +409,31 @@ second      the same shapes and addresses,       the first, cycle for
 third       the first, thread 1 removed          thread 0 of the first
 =========== ==================================== =========================
 
-``make formal-mont`` runs the SymbiYosys job ``formal/mont/mont.sby`` with
-8-bit words and two PEs. Each task loads a modulus entry and runs one
-operation on a symbolic odd N, n0', A and B within the input bounds. It
-asserts that the operation ends within a given number of cycles, that an MMX
-result P is below N and that every result P satisfies P·R ≡ A·B (mod N), with
-R = 2^(8·rows) for MMX and 2^(8(s+3)) for MM. With 8-bit words X is
-2^(8(s+2)+2), the same share of a word as 2^16 is of a 64-bit word. The task
-``mmx_s2_exact`` states the congruence without a division, as P·2^16 (or
-(P + N)·2^16) equal to A·B + Q·N with Q = A·B·n0' mod 2^16. The tasks are
-listed below. Each is a bounded check of depth ``depth``, which covers the
-whole operation.
+``make formal-mont`` proves the array with 8-bit words and two PEs in three
+parts, described in the formal proofs document, section Montgomery Array. The
+array tasks run the RTL on one symbolic operation and compare every
+multiplier operand, every cell word and carry and every result word with a
+word-level reference of the rows. The row-step tasks prove that every row of
+the reference adds up exactly and clears its low word, which gives
+P·R ≡ A·B (mod N), and the task ``mul`` proves the multiplier. With 8-bit words X is 2^(8(s+2)+2), the same share of a word as
+2^16 is of a 64-bit word. The array tasks are listed below. Each is a bounded
+check whose depth covers the whole operation, and each must find the array
+idle again by the cycle given.
 
 ============ === ==== ========== ===== ==========
-Task         s   rows Ends by    Depth Result
+Task         s   rows Idle by    Depth Result
 ============ === ==== ========== ===== ==========
-mmx_s2       2   2    110 cycles 112   undecided
-mmx_s2_exact 2   2    110 cycles 112   undecided
-mmx_s2_full  2   5    158 cycles 160   not run
-mm_s2        2   5    110 cycles 112   not run
-mmx_s3       3   3    148 cycles 150   not run
-mm_s3        3   6    137 cycles 140   not run
+mmx_s2       2   2    113 cycles 116   pass
+mm_s2        2   5    106 cycles 109   pass
+mmx_s3       3   3    151 cycles 154   pass
+mm_s3        3   6    134 cycles 137   pass
+mmx_s2_full  2   5    161 cycles 164   not run
+mmx_s3_full  3   6    199 cycles 202   not run
 ============ === ==== ========== ===== ==========
 
-The solver did not decide the last step of ``mmx_s2`` or ``mmx_s2_exact``
-within 45 minutes each, and an undecided proof counts as a failure. The other
-tasks are larger and were not run. The arithmetic property at the end of a
-deep pipeline is hard for a bit-level solver. ``tb_mont_fv`` runs the same
-property on the same shapes in simulation, sixteen operand sets per shape,
-and it passes.
+``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes
+in simulation, sixteen operand sets per shape, together with the composed
+property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is not yet
+decided by a tool, and the MMX tasks with *s* + 3 rows were not run, so
+``make formal-mont`` fails in this release. The array, multiplier and
+row-step tasks that ran all pass.

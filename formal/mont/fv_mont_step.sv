@@ -146,10 +146,11 @@ module fv_mont_step #(
   // Bounds
   // ---------------------------------------------------------------------------
   // Every word product is at most (2^W - 1) times its B or M word, or
-  // (2^(W/4) - 1) times for a last MM digit below 2^(W/4). With word products
-  // so bounded, S = T + a·B + q·M stays below 2^W·(B + M), and below
-  // 2^W·(2^(W(s+1)+W/2) + M) after a small last digit. An MMX sum T' below 2N
-  // leaves the subtraction below N and congruent.
+  // (2^(W/4) - 1) times for a last MM digit below 2^(W/4), both written as
+  // (x << bits) - x. With word products so bounded, S = T + a·B + q·M stays
+  // below 2^W·(B + M), and below 2^W·(2^(W(s+1)+W/2) + M) after a small last
+  // digit. An MMX sum T' below 2N leaves the subtraction below N and
+  // congruent.
   localparam int unsigned SMALL = 1 << (W / 4);
 
   typedef logic [2*W-1:0] wprod_t;
@@ -177,12 +178,12 @@ module fv_mont_step #(
       m_part  = (column < int'(MW)) ? wprod_t'(i_m[column*W+:W]) : '0;
       ab_real = wprod_t'(i_digit) * b_part;
       qm_real = wprod_t'(i_quot) * m_part;
-      word_ok = word_ok && (ab_real <= wprod_t'((1 << W) - 1) * b_part)
-             && (qm_real <= wprod_t'((1 << W) - 1) * m_part)
-             && (!small_digit || (ab_real <= wprod_t'(SMALL - 1) * b_part));
-      product_ok = product_ok && (i_ab[column] <= wprod_t'((1 << W) - 1) * b_part)
-                && (i_qm[column] <= wprod_t'((1 << W) - 1) * m_part)
-                && (!small_digit || (i_ab[column] <= wprod_t'(SMALL - 1) * b_part));
+      word_ok = word_ok && (ab_real <= (b_part << W) - b_part)
+             && (qm_real <= (m_part << W) - m_part)
+             && (!small_digit || (ab_real <= (b_part << (W / 4)) - b_part));
+      product_ok = product_ok && (i_ab[column] <= (b_part << W) - b_part)
+                && (i_qm[column] <= (m_part << W) - m_part)
+                && (!small_digit || (i_ab[column] <= (b_part << (W / 4)) - b_part));
       row_value = row_value + (sum_t'(i_ab[column]) << (W * column))
                 + (sum_t'(i_qm[column]) << (W * column));
     end

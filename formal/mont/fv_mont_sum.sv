@@ -20,15 +20,19 @@ module fv_mont_sum #(
 );
 
   // A small last MM digit is below 2^(W/4), so its products are at most
-  // (2^(W/4) - 1) times their B word
-  localparam int unsigned A_MAX = FV_SMALL ? (1 << (W / 4)) - 1 : (1 << W) - 1;
-  localparam int unsigned Q_MAX = (1 << W) - 1;
+  // (2^(W/4) - 1) times their B word. Every bound is written as
+  // (x << bits) - x, which the solver adds up far more easily than a product.
+  localparam int unsigned A_BITS = FV_SMALL ? W / 4 : W;
   localparam int unsigned X_BITS = W * (FV_WORDS + 2) + W / 4;
   localparam int unsigned MM_BITS = W * (FV_WORDS + 1) + W / 2;
   localparam int unsigned SUM_W = W * (CELLS + 1) + 4;
 
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [2*W-1:0] wprod_t;
+
+  function automatic sum_t scaled(sum_t value, int bits);
+    return (value << bits) - value;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Operands, taken in the first cycle
@@ -73,8 +77,8 @@ module fv_mont_sum #(
       wprod_t m_part;
       b_part = (column < int'(REG)) ? wprod_t'(b_r[column*W+:W]) : '0;
       m_part = (column < int'(MW)) ? wprod_t'(m_r[column*W+:W]) : '0;
-      product_ok = product_ok && (ab_r[column] <= wprod_t'(A_MAX) * b_part)
-                && (qm_r[column] <= wprod_t'(Q_MAX) * m_part);
+      product_ok = product_ok && (sum_t'(ab_r[column]) <= scaled(sum_t'(b_part), A_BITS))
+                && (sum_t'(qm_r[column]) <= scaled(sum_t'(m_part), W));
       ab_sum[column+1] = ab_sum[column] + (sum_t'(ab_r[column]) << (W * column));
       qm_sum[column+1] = qm_sum[column] + (sum_t'(qm_r[column]) << (W * column));
       b_low[column+1] = b_low[column] | (sum_t'(b_part) << (W * column));
@@ -100,24 +104,26 @@ module fv_mont_sum #(
     column_ok = 1'b1;
     for (int column = 0; column <= int'(CELLS); column++) begin
       if (int'(column_r) == column + 1) begin
-        column_ok = (ab_sum[column] <= sum_t'(A_MAX) * b_low[column])
-                 && (qm_sum[column] <= sum_t'(Q_MAX) * m_low[column]);
+        column_ok = (ab_sum[column] <= scaled(b_low[column], A_BITS))
+                 && (qm_sum[column] <= scaled(m_low[column], W));
       end
     end
   end
 
   assign products     = ab_sum[CELLS] + qm_sum[CELLS];
-  assign products_max = sum_t'(A_MAX) * sum_t'(b_r) + sum_t'(Q_MAX) * sum_t'(m_r);
+  assign products_max = scaled(sum_t'(b_r), A_BITS) + scaled(sum_t'(m_r), W);
   assign total        = sum_t'(t_r) + products;
   assign limit        = sum_t'(b_r) + sum_t'(m_r);
   assign t_below      = sum_t'(t_r) < limit;
 
+  // The bounds are sums of shifted operands, so that the solver sees them as
+  // products_max + limit with the subtracted terms cancelled
   always_comb begin
     if (FV_SMALL) begin
-      total_ok = (total < (((sum_t'(1) << MM_BITS) + sum_t'(m_r)) << W))
+      total_ok = (total < (sum_t'(1) << (MM_BITS + W)) + (sum_t'(m_r) << W))
               || !(sum_t'(b_r) < (sum_t'(1) << X_BITS));
     end else begin
-      total_ok = total < ((sum_t'(b_r) + sum_t'(m_r)) << W);
+      total_ok = total < (sum_t'(b_r) << W) + (sum_t'(m_r) << W);
     end
     total_ok = total_ok || !t_below;
   end
