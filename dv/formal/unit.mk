@@ -1,5 +1,5 @@
 # =============================================================================
-# dv/formal/unit.mk : key store and sequencer proofs, all proofs
+# dv/formal/unit.mk : key store, sequencer and combined proof targets
 # =============================================================================
 
 SBY          ?= sby
