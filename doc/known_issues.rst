@@ -80,13 +80,13 @@ make target that measured it.
        laid out alone with ideal input timing. The whole engine has not been
        laid out.
    * - Array proof ``formal-mont``
-     - The array tasks (MMX with *s* rows and MM, at *s* = 2 and 3), the
-       multiplier and the exact, low-word and word-product row-step tasks
-       pass. The bound of the row sum (``sum_s2``) proves every column but
-       its last step, which adds T and compares with 2^8·(B + M), stayed
-       undecided, and the other three ``sum`` tasks were not run. The MMX
-       tasks with *s* + 3 rows (``mmx_s2_full``, ``mmx_s3_full``) were not
-       run. The target therefore fails. The bounds hold in simulation
+     - The array tasks (MMX with *s* rows and MM at *s* = 2 and 3, MMX with
+       *s* + 3 rows at *s* = 2), the multiplier and the exact, low-word and
+       word-product row-step tasks pass. The bound of the row sum
+       (``sum_s2``) is proved for every column, but its last step, which adds
+       T and compares the sum with 2^8·(B + M), stayed undecided, and the
+       other three ``sum`` tasks were not run. ``mmx_s3_full`` was not run.
+       The target therefore fails. The bounds hold in simulation
        (``tb_mont_fv`` in ``make test-mont``).
    * - Coverage target ``make coverage``
      - 98.7 % of lines and 97.5 % of branches were measured, but the target

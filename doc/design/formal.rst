@@ -167,9 +167,9 @@ other jobs running.
 
 The last step of ``sum_s2``, which adds T to the proved bound of the products
 and compares the sum with the bound, was not decided within the four minutes
-it was given, so the other ``sum`` tasks were not started. The MMX tasks with
-*s* + 3 rows were not run to the end in this release. The results of every
-task are listed below.
+it was given, so the other ``sum`` tasks were not started. The MMX task with
+*s* + 3 rows at *s* = 3 (``mmx_s3_full``) was not run in this release. The
+results of every task are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +333,7 @@ task are listed below.
      - 6
      - bmc
      - 137
-     - 788 s
+     - 682 s
      - pass
    * - ``mmx_s2_full``
      - array
@@ -341,8 +341,8 @@ task are listed below.
      - 5
      - bmc
      - 164
-     -
-     - not run
+     - 771 s
+     - pass
    * - ``mmx_s3_full``
      - array
      - 3

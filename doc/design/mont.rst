@@ -427,13 +427,13 @@ mmx_s2       2   2    113 cycles 116   pass
 mm_s2        2   5    106 cycles 109   pass
 mmx_s3       3   3    151 cycles 154   pass
 mm_s3        3   6    134 cycles 137   pass
-mmx_s2_full  2   5    161 cycles 164   not run
+mmx_s2_full  2   5    161 cycles 164   pass
 mmx_s3_full  3   6    199 cycles 202   not run
 ============ === ==== ========== ===== ==========
 
 ``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes
 in simulation, sixteen operand sets per shape, together with the composed
 property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is not yet
-decided by a tool, and the MMX tasks with *s* + 3 rows were not run, so
+decided by a tool, and ``mmx_s3_full`` was not run, so
 ``make formal-mont`` fails in this release. The array, multiplier and
 row-step tasks that ran all pass.
