@@ -74,6 +74,7 @@ module ipk_seq
   uc_count_t nwin_e_r[WIN_MIN:WIN_MAX];
   uc_count_t nwin_x_r[WIN_MIN:WIN_MAX];
   uc_count_t dbl_r, sqr_r;
+  uc_count_t ladder_r, lpairs_r, fermat_r, ebits_r;
 
   // Fetch
   logic [UC_AW-1:0] pc_r, pc_nxt;
@@ -106,6 +107,7 @@ module ipk_seq
   logic [WIN_W-1:0] win_r, win_nxt;
   logic [ID_W-1:0] wval_r, wval_nxt;
   logic swap_r, swap_nxt;
+  logic bit_r, bit_nxt;
   wcount_t s_eff_r, s_eff_nxt;
   logic [IMM_W-1:0] pos_r, pos_nxt;
 
@@ -131,6 +133,7 @@ module ipk_seq
   // Bit position of the top window, (windows - 1) x width
   function automatic uc_count_t window_top(uc_count_t windows_m1, logic [2:0] width);
     case (width)
+      3'd1:    return windows_m1;
       3'd2:    return windows_m1 << 1;
       3'd3:    return (windows_m1 << 1) + windows_m1;
       3'd4:    return windows_m1 << 2;
@@ -161,7 +164,11 @@ module ipk_seq
       .o_nwin_x    (nwin_x_r),
       .i_s_eff     (s_eff_r),
       .o_dbl       (dbl_r),
-      .o_sqr       (sqr_r)
+      .o_sqr       (sqr_r),
+      .o_ladder    (ladder_r),
+      .o_lpairs    (lpairs_r),
+      .o_fermat    (fermat_r),
+      .o_ebits     (ebits_r)
   );
 
   // ---------------------------------------------------------------------------
@@ -225,6 +232,7 @@ module ipk_seq
       UC_CTRL: begin
         case (uc_ctrl_e'(x_r.op))
           CT_JF, CT_JNF, CT_LDWIN, CT_LDSWAP, CT_LDSEFF: x_ok = alu_quiet;
+          CT_XSWAP, CT_LDCX: x_ok = alu_quiet;
           CT_WAIT: x_ok = alu_quiet && mont_quiet;
           default: x_ok = 1'b1;
         endcase
@@ -436,6 +444,10 @@ module ipk_seq
       CS_NWIN_X: nwin_sel = nwin_x_sel;
       CS_DBL:    nwin_sel = dbl_r;
       CS_SQR:    nwin_sel = sqr_r;
+      CS_LADDER: nwin_sel = ladder_r;
+      CS_LPAIRS: nwin_sel = lpairs_r;
+      CS_FERMAT: nwin_sel = fermat_r;
+      CS_EBITS:  nwin_sel = ebits_r;
       default:   nwin_sel = uc_count_t'(x_r.imm);
     endcase
     count_load = nwin_sel;
@@ -446,6 +458,7 @@ module ipk_seq
     win_nxt   = win_r;
     wval_nxt  = wval_r;
     swap_nxt  = swap_r;
+    bit_nxt   = bit_r;
     s_eff_nxt = s_eff_r;
     pos_nxt   = pos_r;
     top       = window_top(nwin_sel - uc_count_t'(1), win_r);
@@ -455,7 +468,15 @@ module ipk_seq
         CT_LDPOS:  pos_nxt = top;
         CT_DECPOS: pos_nxt = pos_r - IMM_W'(win_r);
         CT_LDWIN:  wval_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
-        CT_LDSWAP: swap_nxt = alu_flag_r;
+        CT_LDSWAP: begin
+          swap_nxt = alu_flag_r;
+          bit_nxt  = alu_flag_r;
+        end
+        // The ladder swaps by its bit xor the bit of the step before
+        CT_XSWAP: begin
+          swap_nxt = alu_flag_r ^ bit_r;
+          bit_nxt  = alu_flag_r;
+        end
         CT_LDSEFF: s_eff_nxt = wcount_t'((alu_xval_r + 13'd63) >> 6);
         default:   ;
       endcase
@@ -467,6 +488,7 @@ module ipk_seq
       win_r   <= 3'd4;
       wval_r  <= '0;
       swap_r  <= 1'b0;
+      bit_r   <= 1'b0;
       s_eff_r <= '0;
       pos_r   <= '0;
       sp_r    <= '0;
@@ -481,6 +503,7 @@ module ipk_seq
       win_r   <= 3'd4;
       wval_r  <= '0;
       swap_r  <= 1'b0;
+      bit_r   <= 1'b0;
       s_eff_r <= s_r;
       pos_r   <= '0;
       sp_r    <= '0;
@@ -488,12 +511,18 @@ module ipk_seq
       win_r   <= win_nxt;
       wval_r  <= wval_nxt;
       swap_r  <= swap_nxt;
+      bit_r   <= bit_nxt;
       s_eff_r <= s_eff_nxt;
       pos_r   <= pos_nxt;
       if (ctrl_fire) begin
         case (ctrl_op)
           CT_LDC:  cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= count_load;
           CT_DJNZ: cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= cnt_dec;
+          // Never below one, so a DJNZ ahead of the loop body runs it zero times
+          CT_LDCX: begin
+            cnt_r[x_r.aux[AUX_CNT_LSB+:2]] <= (count_load > uc_count_t'(alu_xval_r)) ?
+                count_load - uc_count_t'(alu_xval_r) : uc_count_t'(1);
+          end
           CT_CALL: begin
             stack_r[SP_W'(sp_r)] <= x_r.pc + UC_AW'(1);
             sp_r                 <= sp_r + (SP_W + 1)'(1);

@@ -25,7 +25,11 @@ module ipk_seq_count
     output uc_count_t         o_nwin_x    [WIN_MIN:WIN_MAX],
     input  wcount_t           i_s_eff,
     output uc_count_t         o_dbl,
-    output uc_count_t         o_sqr
+    output uc_count_t         o_sqr,
+    output uc_count_t         o_ladder,
+    output uc_count_t         o_lpairs,
+    output uc_count_t         o_fermat,
+    output uc_count_t         o_ebits
 );
 
   localparam int unsigned RECIP3 = 21846;
@@ -39,6 +43,7 @@ module ipk_seq_count
   logic [12:0] nbits_e_r, nbits_x_r;
   uc_count_t nwin_e_r[WIN_MIN:WIN_MAX];
   uc_count_t nwin_x_r[WIN_MIN:WIN_MAX];
+  uc_count_t ladder_r, lpairs_r, fermat_r, ebits_r;
 
   // ceil(bits / width) for widths 2 to 5, by multiplying with a reciprocal
   // that is exact for every bit count below 2^13
@@ -94,6 +99,10 @@ module ipk_seq_count
       stride_log_r <= 3'd5;
       nbits_e_r    <= '0;
       nbits_x_r    <= '0;
+      ladder_r     <= '0;
+      lpairs_r     <= '0;
+      fermat_r     <= '0;
+      ebits_r      <= '0;
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
         nwin_e_r[width] <= '0;
         nwin_x_r[width] <= '0;
@@ -111,6 +120,10 @@ module ipk_seq_count
       stride_log_r <= (s_r <= 7'd14) ? 3'd5 : (s_r <= 7'd46) ? 3'd6 : 3'd7;
       xw_r         <= ((ew_r > s_r) ? ew_r : (s_r + 7'd1)) + 7'd1;
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
+      ladder_r     <= uc_count_t'(nbits_s1);
+      lpairs_r     <= uc_count_t'(nbits_s1 >> 1);
+      fermat_r     <= uc_count_t'(s_r) << 4;
+      ebits_r      <= uc_count_t'(nbits_e_r) + uc_count_t'(1);
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
         nwin_e_r[width] <= window_count(nbits_e_r, 3'(width));
         nwin_x_r[width] <= window_count(nbits_x_r, 3'(width));
@@ -126,5 +139,9 @@ module ipk_seq_count
   assign o_stride_log = stride_log_r;
   assign o_nwin_e     = nwin_e_r;
   assign o_nwin_x     = nwin_x_r;
+  assign o_ladder     = ladder_r;
+  assign o_lpairs     = lpairs_r;
+  assign o_fermat     = fermat_r;
+  assign o_ebits      = ebits_r;
 
 endmodule

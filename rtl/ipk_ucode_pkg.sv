@@ -52,7 +52,9 @@ package ipk_ucode_pkg;
     CT_LDSWAP = 5'd14,
     CT_WAIT   = 5'd15,
     CT_JELE   = 5'd16,
-    CT_LDSEFF = 5'd17
+    CT_LDSEFF = 5'd17,
+    CT_XSWAP  = 5'd22,
+    CT_LDCX   = 5'd23
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
@@ -61,7 +63,11 @@ package ipk_ucode_pkg;
     CS_NWIN_E = 4'd1,
     CS_NWIN_X = 4'd2,
     CS_DBL    = 4'd3,
-    CS_SQR    = 4'd4
+    CS_SQR    = 4'd4,
+    CS_LADDER = 4'd8,
+    CS_LPAIRS = 4'd9,
+    CS_FERMAT = 4'd10,
+    CS_EBITS  = 4'd11
   } uc_count_src_e;
 
   // Word counts of an operation

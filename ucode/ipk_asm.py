@@ -39,8 +39,9 @@ CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
 CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
-            "jele": 16, "ldseff": 17}
-COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4}
+            "jele": 16, "ldseff": 17, "xswap": 22, "ldcx": 23}
+COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
+             "ladder": 8, "lpairs": 9, "fermat": 10, "ebits": 11}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
@@ -280,7 +281,7 @@ def decode(prog, ins):
         elif mnem in ("jopc", "jsle", "jele"):
             fields["imm"] = number(positional[0])
             fields["target"] = label(positional[1])
-        elif mnem == "ldc":
+        elif mnem in ("ldc", "ldcx"):
             counter = int(positional[0][1:])
             source = COUNT_SRC[positional[1]]
             fields["aux"] = counter | (source << 2)
@@ -510,13 +511,15 @@ def derived(s, e_bytes):
     odd = (s + 6) >> v2
     return {"S": s, "S1": s + 1, "S2": s + 2, "S3": s + 3, "EW": ew,
             "XW": xw, "1": 1, "2": 2, "nbits_e": nbits_e, "nbits_x": nbits_x,
-            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1), "SEFF": s}
+            "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1), "SEFF": s,
+            "ladder": 64 * (s + 1), "lpairs": 32 * (s + 1), "fermat": 16 * s,
+            "ebits": 8 * e_bytes + 1}
 
 
-def array_rows_cycles(op, rows, words):
+def array_rows_cycles(op, rows, words, count=1):
     if op == "mload":
         return 2 * words
-    row_len = ARRAY_PRE[op] + words + 4
+    row_len = (ARRAY_PRE[op] + words + 4) * count
     spacing = max(ARRAY_SPACING[op], -(-row_len // 16))
     return 2 * spacing * rows
 
@@ -563,6 +566,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
     exec_start = None
     products = 0
     steps = 0
+    train = []
     while True:
         steps += 1
         if steps > 10_000_000:
@@ -587,7 +591,7 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             return max(min(table.get(i, 0), ready.get(i, 0)) for i in ids)
 
         if mnem in CTRL_OPS:
-            if mnem in ("jf", "jnf", "ldwin", "ldswap", "ldseff"):
+            if mnem in ("jf", "jnf", "ldwin", "ldswap", "xswap", "ldcx", "ldseff"):
                 t = max(t, alu_idle + 3)
             if mnem == "wait":
                 t = max(t, alu_idle + 3, array_done + 3)
@@ -615,6 +619,12 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 source = source_name(fields["aux"] >> 2)
                 counters[fields["aux"] & 3] = count_value(
                     source, fields["imm"], size, win)
+            elif mnem == "ldcx":
+                # The extract value is taken as the bit length of a modulus
+                # that fills its s words.
+                source = source_name(fields["aux"] >> 2)
+                counters[fields["aux"] & 3] = max(1, count_value(
+                    source, fields["imm"], size, win) - 64 * s)
             elif mnem == "djnz":
                 counters[fields["aux"]] -= 1
                 if counters[fields["aux"]]:
@@ -636,23 +646,43 @@ def schedule(prog, opcode, s, e_bytes, error=False):
             rows = words_of(fields["rows"], 0)
             words = words_of(fields["len"], fields["imm"])
             stream = mnem != "mload"
-            issue = max(t, rows_free - 8,
-                        *(src_ready(k, stream) for k in "ab"), src_ready("d"))
+            collect = bool(fields["aux"] & 8)
+            # Operations with the train bit are collected and start with the
+            # last one of their train, sharing its rows.
+            wait = max(t, *(src_ready(k, stream) for k in "ab"),
+                       src_ready("d"))
+            train.append(ops.get("d"))
+            if collect:
+                t = wait + 1
+                pc = next_pc
+                continue
+            count = len(train)
+            issue = max(wait, rows_free - 8)
             rows_start = max(issue + ARRAY_LEAD, rows_free)
-            rows_free = rows_start + array_rows_cycles(mnem, rows, words)
+            rows_free = rows_start + array_rows_cycles(mnem, rows, words,
+                                                       count)
             if mnem == "mload":
                 array_done = max(array_done, rows_free)
             else:
                 written = rows + words if mnem == "mul" else s + 3
                 first = max(rows_free + array_pipe(mnem, words) - ARRAY_LEAD,
                             write_free)
-                last = first + 2 * (written - 1)
+                last = first + 2 * (count * written - 1)
                 write_free = last + 2
                 array_done = max(array_done, last)
-                d_id = ops["d"][1]
-                ready[d_id] = last + COUNT_LAT
-                early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
-                products += 1
+                for index, dest in enumerate(train):
+                    d_id = dest[1]
+                    done = last - 2 * (count - 1 - index)
+                    ready[d_id] = done + COUNT_LAT
+                    if count == 1:
+                        early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
+                    elif count == 2:
+                        early[d_id] = (first + 2 * (written + 2) + COUNT_LAT
+                                       if index else done + COUNT_LAT)
+                    else:
+                        early[d_id] = ready[d_id]
+                products += count
+            train = []
             t = issue + 1
         else:
             start = max(t, alu_idle + 3, array_done + 3)
@@ -697,6 +727,7 @@ REPORT_CASES = [
     ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
     ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),
     ("MODRED", 0x07, [(2, 32), (32, 512), (64, 512)]),
+    ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
 ]
 
 
