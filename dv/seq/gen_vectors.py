@@ -376,13 +376,22 @@ def main():
                         help="leave out the 2048-bit DH unless --long")
     parser.add_argument("--features", type=int, default=0,
                         help="jobs of the bench programs in dv/seq/feat.uc")
+    parser.add_argument("--ecc", type=int, default=1,
+                        help="0 leaves out the elliptic-curve jobs")
+    parser.add_argument("--ecc-only", type=int, default=0,
+                        help="only the elliptic-curve jobs")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     if args.features:
         pairs = build_features(rng)
     else:
-        pairs = build(rng, bool(args.long), bool(args.core))
+        pairs = [] if args.ecc_only else build(rng, bool(args.long),
+                                               bool(args.core))
+        if args.ecc or args.ecc_only:
+            import gen_ecc
+            pairs += gen_ecc.build(random.Random(args.seed), bool(args.long),
+                                   bool(args.core))
     with open(args.out, "w", encoding="ascii") as handle:
         for pair in pairs:
             for copy, job in enumerate(pair):

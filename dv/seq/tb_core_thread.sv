@@ -44,7 +44,7 @@ module tb_core_thread
     input  logic              i_perr
 );
 
-  localparam int MAX_OPERANDS = 8;
+  localparam int MAX_OPERANDS = 12;
   localparam int OPERAND_WORDS = 144;
 
   // ---------------------------------------------------------------------------
@@ -308,6 +308,10 @@ module tb_core_thread
                end_status,
                expect_status
                ));
+      end
+      if (expect_status != 8'h00 && stored_words != 0) begin
+        report($sformatf("%0d words stored by a job ending with status %02x", stored_words,
+                         end_status));
       end
       if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin

@@ -33,12 +33,14 @@ module tb_seq_env
   localparam longint ALU_LAT = 3;
   localparam longint N0_CYCLES = 130;
   localparam longint SYS_LAT = 8;
-  localparam int MAX_OPERANDS = 8;
+  localparam int MAX_OPERANDS = 12;
   localparam int OPERAND_WORDS = 144;
   localparam int WIDE_WORDS = 72;
   localparam int WIDE = WIDE_WORDS * 64;
   localparam int MONT_WORDS = 72;
   localparam int FIFO_DEPTH = 1024;
+  // An abort field from this value up flips bit 0 of one array result word
+  localparam int FAULT_FLAG = 1 << 24;
 
   typedef logic [WIDE-1:0] wide_t;
   typedef logic [63:0] word64_t;
@@ -114,6 +116,8 @@ module tb_seq_env
   word64_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
   int abort_at;
+  longint fault_at;
+  longint job_start;
   int next_operand;
   int next_rand;
   word64_t stored[OPERAND_WORDS];
@@ -683,6 +687,10 @@ module tb_seq_env
       end
       if (write_fifo.size() != 0 && write_fifo[0].ready_at <= cycle &&
           cycle >= last_array_write + ARRAY_WORD) begin
+        if (fault_at != 0 && cycle >= job_start + fault_at) begin
+          write_fifo[0].data[0] = !write_fifo[0].data[0];
+          fault_at = 0;
+        end
         mem[write_fifo[0].addr] = write_fifo[0].data;
         last_write[write_fifo[0].addr] = cycle;
         arr_wr_valid <= 1'b1;
@@ -845,11 +853,13 @@ module tb_seq_env
       job_params.e_bytes = nbytes_t'(job_e_bytes);
       job_params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
       params = job_params;
+      fault_at = (abort_at >= FAULT_FLAG) ? longint'(abort_at - FAULT_FLAG) : 0;
+      job_start = cycle;
       start <= 1'b1;
       @(posedge i_clk);
       start <= 1'b0;
       params_noise = 1'b1;
-      if (abort_at != 0) begin
+      if (abort_at != 0 && abort_at < FAULT_FLAG) begin
         run_abort();
         params_noise = 1'b0;
         o_exec_cycles = exec_count;
@@ -874,6 +884,10 @@ module tb_seq_env
                end_status,
                expect_status
                ));
+      end
+      if (expect_status != 8'h00 && stored_words != 0) begin
+        report($sformatf("%0d words stored by a job ending with status %02x", stored_words,
+                         end_status));
       end
       if (expect_status == 8'h00) begin
         if (stored_words != result_words) begin

@@ -6,7 +6,7 @@ UNIT_TESTS += test-seq
 
 SEQ_BUILD  := $(BUILD)/seq
 SEQ_VSEED  ?= 7
-SEQ_SOURCE := ucode/ipk_main.uc
+SEQ_SOURCE := ucode/ipk_main.uc ucode/ipk_ecc.uc
 
 .PHONY: test-seq ucode
 

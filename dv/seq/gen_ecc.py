@@ -1,0 +1,269 @@
+# =============================================================================
+# gen_ecc.py : elliptic-curve job pairs for the sequencer bench
+# =============================================================================
+"""ECDH and ECDSA jobs with results from affine arithmetic on Python
+integers. The cryptography package checks the results on the curves it has.
+"""
+
+from ecc_curves import CURVES
+from gen_vectors import Job, finish
+
+OP_ECDSA_SIGN = 0x10
+OP_ECDSA_VERIFY = 0x11
+OP_ECDH = 0x12
+ST_OK = 0x00
+ST_EVEN = 0x01
+ST_INVALID_POINT = 0x03
+ST_SCALAR_RANGE = 0x04
+ST_VERIFY_FAIL = 0x05
+ST_SIG_ZERO = 0x06
+ST_FAULT = 0x07
+
+
+# -----------------------------------------------------------------------------
+# Affine arithmetic
+# -----------------------------------------------------------------------------
+def point_add(curve, first, second):
+    p = curve.p
+    if first is None:
+        return second
+    if second is None:
+        return first
+    (x1, y1), (x2, y2) = first, second
+    if x1 == x2 and (y1 + y2) % p == 0:
+        return None
+    if first == second:
+        slope = (3 * x1 * x1 + curve.a) * pow(2 * y1, -1, p) % p
+    else:
+        slope = (y2 - y1) * pow(x2 - x1, -1, p) % p
+    x3 = (slope * slope - x1 - x2) % p
+    return (x3, (slope * (x1 - x3) - y1) % p)
+
+
+def point_mul(curve, scalar, point):
+    result = None
+    for bit in bin(scalar)[2:]:
+        result = point_add(curve, result, result)
+        if bit == "1":
+            result = point_add(curve, result, point)
+    return result
+
+
+def on_curve(curve, point):
+    x, y = point
+    return (y * y - x ** 3 - curve.a * x - curve.b) % curve.p == 0
+
+
+def field_bytes(curve):
+    return (curve.p.bit_length() + 7) // 8
+
+
+def field_words(curve):
+    return max(2, (field_bytes(curve) + 7) // 8)
+
+
+# -----------------------------------------------------------------------------
+# Independent check
+# -----------------------------------------------------------------------------
+try:
+    from cryptography.hazmat.primitives.asymmetric import ec
+    LIBRARY_CURVES = {
+        "P-192": ec.SECP192R1, "P-224": ec.SECP224R1, "P-256": ec.SECP256R1,
+        "P-384": ec.SECP384R1, "P-521": ec.SECP521R1,
+        "secp256k1": ec.SECP256K1, "brainpoolP256r1": ec.BrainpoolP256R1}
+except ImportError:
+    ec = None
+    LIBRARY_CURVES = {}
+
+
+def library_check_ecdh(curve, scalar, point, result):
+    """Shared point from the library, for curves and points it takes."""
+    if curve.name not in LIBRARY_CURVES or point is None:
+        return
+    library_curve = LIBRARY_CURVES[curve.name]()
+    private = ec.derive_private_key(scalar, library_curve)
+    if point == (curve.gx, curve.gy):
+        numbers = private.public_key().public_numbers()
+        assert (numbers.x, numbers.y) == result, curve.name
+        return
+    peer = ec.EllipticCurvePublicNumbers(point[0], point[1], library_curve)
+    shared = private.exchange(ec.ECDH(), peer.public_key())
+    assert int.from_bytes(shared, "big") == result[0], curve.name
+
+
+# -----------------------------------------------------------------------------
+# Job builders
+# -----------------------------------------------------------------------------
+def curve_operands(job, curve):
+    length = field_bytes(curve)
+    for value in (curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy):
+        job.operand("N", value, length)
+
+
+def entropy(rng, curve, extra=0):
+    """t, then Z of s words, then the words of the nonce if any."""
+    s = field_words(curve)
+    return [rng.getrandbits(64) for _ in range(1 + s + extra)]
+
+
+def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None):
+    """Equal curve and point on both copies, scalars and entropy of their
+    own. A scalar given as a function takes n."""
+    length = field_bytes(curve)
+    if point is None:
+        point = point_mul(curve, rng.randrange(1, curve.n), (curve.gx, curve.gy))
+    jobs = []
+    for copy in range(2):
+        scalar = scalars[copy]
+        if scalar is None:
+            scalar = rng.randrange(1, curve.n)
+        elif callable(scalar):
+            scalar = scalar(curve.n)
+        job = Job(OP_ECDH, length, 0)
+        curve_operands(job, curve)
+        job.operand("N", point[0], length)
+        job.operand("N", point[1], length)
+        job.operand("N", scalar, length)
+        job.rand = entropy(rng, curve)
+        if status is not None:
+            job.status = status
+        elif point[0] >= curve.p or point[1] >= curve.p or not on_curve(curve, point):
+            job.status = ST_INVALID_POINT
+        elif not 1 <= scalar < curve.n:
+            job.status = ST_SCALAR_RANGE
+        else:
+            result = point_mul(curve, scalar, point)
+            if result is None:
+                job.status = ST_INVALID_POINT
+            else:
+                library_check_ecdh(curve, scalar, point, result)
+                finish(job, *result)
+        jobs.append(job)
+    return jobs
+
+
+# -----------------------------------------------------------------------------
+# ECDSA signature
+# -----------------------------------------------------------------------------
+HASH_BY_SIZE = {}
+if ec is not None:
+    from cryptography.hazmat.primitives import hashes
+    from cryptography.hazmat.primitives.asymmetric import utils
+    HASH_BY_SIZE = {28: hashes.SHA224, 32: hashes.SHA256,
+                    48: hashes.SHA384, 64: hashes.SHA512}
+
+# Job.abort values from this one up mark a bit flip in an array result word
+# that many cycles (less the flag) after the job starts, not an abort.
+FAULT_FLAG = 1 << 24
+
+
+def truncated_digest(curve, digest, e_bytes):
+    """The digest's leftmost bits, as many as n has."""
+    excess = 8 * e_bytes - curve.n.bit_length()
+    return digest >> excess if excess > 0 else digest
+
+
+def library_check_sign(curve, key, digest, e_bytes, r, s):
+    if curve.name not in LIBRARY_CURVES or e_bytes not in HASH_BY_SIZE:
+        return
+    public = ec.derive_private_key(key, LIBRARY_CURVES[curve.name]()).public_key()
+    public.verify(utils.encode_dss_signature(r, s),
+                  digest.to_bytes(e_bytes, "big"),
+                  ec.ECDSA(utils.Prehashed(HASH_BY_SIZE[e_bytes]())))
+
+
+def nonce_words(value, count):
+    return [(value >> (64 * i)) & ((1 << 64) - 1) for i in range(count)]
+
+
+def ecdsa_pair(rng, curve, e_bytes, keys=(None, None), nonces=(None, None),
+               blind=None, status=None, key_for_zero_s=False):
+    """Equal curve and E on both copies; digests, keys and entropy of their
+    own. A nonce gives the s+1 entropy words of k, blind the factor t."""
+    length = field_bytes(curve)
+    words = field_words(curve)
+    jobs = []
+    for copy in range(2):
+        digest = rng.getrandbits(8 * e_bytes)
+        nonce = nonces[copy]
+        if nonce is None:
+            nonce = rng.getrandbits(64 * (words + 1))
+        t_word = rng.getrandbits(64) if blind is None else blind
+        z_words = [rng.getrandbits(64) for _ in range(words)]
+        k = nonce % curve.n
+        e = truncated_digest(curve, digest, e_bytes) % curve.n
+        point = point_mul(curve, k, (curve.gx, curve.gy)) if k else None
+        r = point[0] % curve.n if point else 0
+        key = keys[copy]
+        if key_for_zero_s:
+            key = (-e * pow(r, -1, curve.n)) % curve.n
+        elif key is None:
+            key = rng.randrange(1, curve.n)
+        elif callable(key):
+            key = key(curve.n)
+        job = Job(OP_ECDSA_SIGN, length, e_bytes)
+        curve_operands(job, curve)
+        job.operand("E", digest, e_bytes)
+        job.operand("N", key, length)
+        job.rand = [t_word] + z_words + nonce_words(nonce, words + 1)
+        if status is not None:
+            job.status = status
+        elif not 1 <= key < curve.n:
+            job.status = ST_SCALAR_RANGE
+        elif r == 0:
+            job.status = ST_SIG_ZERO
+        else:
+            sig_s = pow(k, -1, curve.n) * (e + r * key) % curve.n
+            if sig_s == 0:
+                job.status = ST_SIG_ZERO
+            else:
+                library_check_sign(curve, key, digest, e_bytes, r, sig_s)
+                finish(job, r, sig_s)
+        jobs.append(job)
+    return jobs
+
+
+def zero_x_curve(rng):
+    """P-256's field with b chosen so that G = (0, y) lies on the curve. n is
+    not the order of G, so the bench takes t = 0 and k = 1, whose product is
+    G itself, and r = 0."""
+    base = CURVES["P-256"]
+    y = rng.randrange(1, base.p)
+    return base._replace(name="zero-x", b=y * y % base.p, gx=0, gy=y)
+
+
+def off_curve_point(rng, curve):
+    while True:
+        point = (rng.randrange(curve.p), rng.randrange(curve.p))
+        if not on_curve(curve, point):
+            return point
+
+
+def build(rng, long_run, core=False):
+    """CI runs P-256 and P-521, LONG=1 adds the other curves."""
+    names = ["P-256", "P-521"]
+    if long_run:
+        names += ["P-192", "P-224", "P-384", "secp256k1", "brainpoolP256r1"]
+    pairs = []
+    for name in names:
+        curve = CURVES[name]
+        n_bytes = (curve.n.bit_length() + 7) // 8
+        pairs.append(ecdh_pair(rng, curve))
+        pairs.append(ecdh_pair(rng, curve, scalars=(1, lambda n: n - 1)))
+        pairs.append(ecdh_pair(rng, curve, scalars=(0, lambda n: n)))
+        pairs.append(ecdh_pair(rng, curve, point=off_curve_point(rng, curve)))
+        pairs.append(ecdh_pair(rng, curve, point=(curve.p + 1, curve.gy)))
+        pairs.append(ecdsa_pair(rng, curve, n_bytes))
+        pairs.append(ecdsa_pair(rng, curve, 66 if n_bytes < 66 else 20))
+        pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(1, lambda n: n - 1)))
+        pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(0, lambda n: n)))
+    curve = CURVES["P-256"]
+    pairs.append(ecdsa_pair(rng, curve, 32, key_for_zero_s=True))
+    pairs.append(ecdsa_pair(rng, zero_x_curve(rng), 32, nonces=(1, 1), blind=0))
+    if not core:
+        # A flipped bit in the ladder ends with FAULT from the curve check
+        pair = ecdsa_pair(rng, curve, 32, status=ST_FAULT)
+        for job in pair:
+            job.abort = FAULT_FLAG + 100_000
+        pairs.append(pair)
+    return pairs

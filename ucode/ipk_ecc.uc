@@ -1,0 +1,489 @@
+; =============================================================================
+; ipk_ecc.uc : short Weierstrass curve programs
+; =============================================================================
+
+; -----------------------------------------------------------------------------
+; Registers
+; -----------------------------------------------------------------------------
+; The ladder pairs and the formula temporaries are the scope's own. Curve
+; values live in the upper half of the shared table, whose lower half serves
+; as spare temporaries in the ladder and as the window table of the
+; inversions.
+.scope ecc smax=9
+.table  XA 2
+.table  YA 2
+.table  ZA 2
+.table  XB 2
+.table  YB 2
+.table  ZB 2
+.reg    U0 U1 U2 U3 AM B3
+
+; T[16]  a            T[24]  multiple of p for subtraction
+; T[17]  b            T[25]  blinded scalar
+; T[18]  Gx or Px     T[26]  Fermat exponent
+; T[19]  Gy or Py     T[27]  blinding factor t
+; T[20]  n            T[28]  b in Montgomery form
+; T[21]  n0' of n     T[29]  private scalar
+; T[22]  n^           T[30]  random Z
+; T[23]  R^2 mod n    T[31]  nonce
+
+; -----------------------------------------------------------------------------
+; ECDH
+; -----------------------------------------------------------------------------
+ecdh:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=T[18] kind=N
+        load    d=T[19] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        load    d=T[29] kind=N
+        rand    d=T[27] len=1
+        rand    d=T[30] len=S
+        exec
+        call    check_n
+        call    prep
+
+        ; point below p
+        cmplt   a=B b=N len=S
+        jnf     point_error
+        cmplt   a=C b=N len=S
+        jnf     point_error
+
+        ; d - 1 < n - 1 wraps for d = 0, so one compare covers both bounds
+        sub     d=ACC0 a=T[29] b=ONE len=S
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     scalar_error
+
+        call    curve_setup
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+        call    ladder
+
+        ; an infinite product has no affine form
+        mmx     d=ACC1 a=ZA[swap] b=ONE
+        iszero  a=ACC1 len=S
+        jf      point_error
+        call    to_affine
+        call    on_curve
+        jnf     fault_error
+        mmx     d=RES a=U0 b=ONE more=1
+        mmx     d=ACC2 a=U1 b=ONE
+        store   d=RES kind=N
+        store   d=ACC2 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; ECDSA signature
+; -----------------------------------------------------------------------------
+; The nonce is s+1 entropy words reduced mod n, so it has at least 64 bits
+; more than n. Its blinded multiple of G gives r, and s = k^-1 (e + r d).
+ecdsa_sign:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        load    d=X0    kind=E
+        load    d=T[31] kind=N
+        rand    d=T[27] len=1
+        rand    d=T[30] len=S
+        rand    d=T[29] len=S1
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+
+        sub     d=ACC0 a=T[31] b=ONE len=S
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     scalar_error
+
+        call    curve_setup
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+        call    truncate
+
+        ; k R mod n into T[17], k into T[29]
+        mmx     d=T[17] a=T[29] b=T[23] mod=3
+        mmx     d=T[29] a=T[17] b=ONE mod=3
+        call    ladder
+        mmx     d=ACC1 a=ZA[swap] b=ONE
+        iszero  a=ACC1 len=S
+        jf      sig_zero
+        call    to_affine
+        call    on_curve
+        jnf     fault_error
+
+        ; r, and r R mod n in T[16]
+        mmx     d=ACC0 a=U0 b=ONE
+        mmx     d=T[16] a=ACC0 b=T[23] mod=3
+        mmx     d=RES a=T[16] b=ONE mod=3
+
+        ; k^-1 R mod n into U1
+        copy    d=U0 a=T[17] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=T[20] b=ACC0 len=S
+        call    fermat_n
+        copy    d=U1 a=ACC0 len=S3
+
+        ; s = k^-1 (e + r d)
+        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC2 a=T[31] b=T[23] mod=3
+        mm      d=ACC0 a=T[16] b=ACC2 mod=2
+        add     d=ACC0 a=ACC0 b=ACC1 len=S3
+        mm      d=ACC1 a=U1 b=ACC0 mod=2
+        mmx     d=ACC2 a=ACC1 b=ONE mod=3
+
+        iszero  a=RES len=S
+        jf      sig_zero
+        iszero  a=ACC2 len=S
+        jf      sig_zero
+        store   d=RES kind=N
+        store   d=ACC2 kind=N
+        end     OK
+
+; Leftmost bits of the digest in X0, as many as n has. X1 stays zero, so each
+; HALVE is a plain shift right by one bit.
+truncate:
+        setw    d=X1 imm=0 len=EW
+        bitlen  a=T[20] len=S
+        ldcx    c2 ebits
+truncate_loop:
+        djnz    c2 truncate_shift
+        ret
+truncate_shift:
+        halve   d=X0 a=X0 c=X1 len=EW
+        jmp     truncate_loop
+
+; -----------------------------------------------------------------------------
+; Group order constants
+; -----------------------------------------------------------------------------
+; As prep for p, with n in T[20], n0' in T[21], n^ in T[22], R^2 mod n in
+; T[23] and modulus entries 2 (scaled) and 3
+prep_n:
+        n0      d=T[21] a=T[20] len=2
+        mul     d=T[22] a=T[21] b=T[20] rows=2 len=S
+        mload   a=T[22] b=T[21] mod=2 len=S2
+        mload   a=T[20] b=T[21] mod=3 len=S
+        bitlen  a=T[20] len=S
+        ldseff
+        setw    d=ACC0 imm=0 len=S3
+        setw    d=ACC0+E1 imm=1 len=1
+        ldc     c1 dbl
+prep_n_dbl:
+        moddbl  d=ACC0 a=ACC0 c=T[20] len=S
+        djnz    c1 prep_n_dbl
+        ldc     c1 sqr
+prep_n_sqr:
+        mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
+        mmx     d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
+        djnz    c1 prep_n_sqr
+        copy    d=T[23] a=ACC0 len=S3
+        ret
+
+; -----------------------------------------------------------------------------
+; Curve constants
+; -----------------------------------------------------------------------------
+; The subtraction constant is 2^(64(s+2)+8) rounded down to a multiple of p.
+; It lies above every value a formula subtracts, and a difference plus it
+; stays far below the redundant bound.
+curve_setup:
+        mm      d=AM a=T[16] b=R2 more=1
+        mm      d=T[28] a=T[17] b=R2
+        add     d=B3 a=T[28] b=T[28] len=S3
+        add     d=B3 a=B3 b=T[28] len=S3
+        setw    d=T[24] imm=0 len=S3
+        setw    d=T[24]+S2 imm=256 len=1
+        mmx     d=ACC0 a=T[24] b=R2
+        mmx     d=ACC1 a=ACC0 b=ONE
+        sub     d=T[24] a=T[24] b=ACC1 len=S3
+        ret
+
+; y^2 - x^3 - ax - b for x in U0 and y in U1, both in Montgomery form. The
+; flag is set when the point is on the curve.
+on_curve:
+        mm      d=ACC0 a=U1 b=U1 more=1
+        mm      d=ACC1 a=U0 b=U0 more=1
+        mm      d=ACC2 a=AM b=U0
+        mm      d=RES a=ACC1 b=U0
+        add     d=ACC2 a=ACC2 b=T[28] len=S3
+        add     d=RES a=RES b=ACC2 len=S3
+        subadd  d=ACC0 a=ACC0 b=RES c=T[24] len=S3
+        mmx     d=ACC1 a=ACC0 b=ONE
+        iszero  a=ACC1 len=S
+        ret
+
+; -----------------------------------------------------------------------------
+; Montgomery ladder
+; -----------------------------------------------------------------------------
+; Scalar blinded by t n in T[25], base point (U2, U3) in Montgomery form.
+; R0 = (0 : Z : 0) and R1 = (x Z : y Z : Z) with Z from the entropy words.
+; A step doubles the pair member that the bit selects into entry 0 of the
+; other pair and adds both members into entry 1. The bit therefore picks the
+; new R0 relative to the last one, so each step swaps by the xor of its bit
+; and the previous one, and the steps alternate between pairs A and B.
+ladder:
+        mul     d=T[25] a=T[27] b=T[20] rows=1 len=S
+        add     d=T[25] a=T[25] b=T[29] len=S2
+        mm      d=ZA[1] a=T[30] b=R2
+        mm      d=XA[1] a=U2 b=ZA[1] more=1
+        mm      d=YA[1] a=U3 b=ZA[1]
+        setw    d=XA[0] imm=0 len=S3
+        setw    d=ZA[0] imm=0 len=S3
+        copy    d=YA[0] a=ZA[1] len=S3
+
+        iszero  a=ONE len=1
+        ldswap
+        setwin  1
+        ldpos   ladder
+        ldc     c0 lpairs
+ladder_loop:
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        add     d=U0 a=XA[0] b=YA[0] len=S3
+        add     d=U1 a=XA[1] b=YA[1] len=S3
+        add     d=U2 a=XA[0] b=ZA[0] len=S3
+        add     d=U3 a=XA[1] b=ZA[1] len=S3
+        add     d=ACC0 a=YA[0] b=ZA[0] len=S3
+        add     d=ACC1 a=YA[1] b=ZA[1] len=S3
+        mm      d=ACC2 a=XA[swap] b=XA[swap] more=1
+        mm      d=RES a=YA[swap] b=YA[swap] more=1
+        mm      d=B a=ZA[swap] b=ZA[swap] more=1
+        mm      d=C a=XA[swap] b=YA[swap]
+        mm      d=K a=XA[swap] b=ZA[swap] more=1
+        mm      d=T[0] a=YA[swap] b=ZA[swap] more=1
+        mm      d=T[1] a=XA[0] b=XA[1] more=1
+        mm      d=T[2] a=YA[0] b=YA[1]
+        add     d=C a=C b=C len=S3
+        add     d=K a=K b=K len=S3
+        add     d=T[0] a=T[0] b=T[0] len=S3
+        mm      d=T[3] a=ZA[0] b=ZA[1] more=1
+        mm      d=T[4] a=U0 b=U1 more=1
+        mm      d=T[5] a=U2 b=U3 more=1
+        mm      d=T[6] a=ACC0 b=ACC1
+        mm      d=U0 a=AM b=K more=1
+        mm      d=U1 a=B3 b=B more=1
+        mm      d=U2 a=AM b=B more=1
+        mm      d=U3 a=B3 b=K
+        add     d=ACC0 a=T[1] b=T[2] len=S3
+        subadd  d=ACC0 a=T[4] b=ACC0 c=T[24] len=S3
+        add     d=ACC1 a=T[1] b=T[3] len=S3
+        subadd  d=ACC1 a=T[5] b=ACC1 c=T[24] len=S3
+        add     d=B a=T[2] b=T[3] len=S3
+        subadd  d=B a=T[6] b=B c=T[24] len=S3
+        mm      d=K a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=T[3] more=1
+        mm      d=T[5] a=AM b=T[3] more=1
+        mm      d=T[6] a=B3 b=ACC1
+        add     d=U0 a=U0 b=U1 len=S3
+        subadd  d=U1 a=RES b=U0 c=T[24] len=S3
+        add     d=U0 a=RES b=U0 len=S3
+        subadd  d=ACC1 a=ACC2 b=U2 c=T[24] len=S3
+        mm      d=T[3] a=U1 b=U0 more=1
+        mm      d=T[7] a=C b=U1 more=1
+        mm      d=T[8] a=AM b=ACC1
+        add     d=U0 a=T[4] b=K len=S3
+        subadd  d=U1 a=T[2] b=U0 c=T[24] len=S3
+        add     d=U0 a=T[2] b=U0 len=S3
+        add     d=ACC1 a=T[1] b=T[1] len=S3
+        add     d=ACC1 a=ACC1 b=T[1] len=S3
+        add     d=ACC1 a=ACC1 b=T[5] len=S3
+        subadd  d=C a=T[1] b=T[5] c=T[24] len=S3
+        mm      d=K a=U1 b=U0 more=1
+        mm      d=T[1] a=AM b=C
+        add     d=U3 a=T[8] b=U3 len=S3
+        add     d=C a=ACC2 b=ACC2 len=S3
+        add     d=ACC2 a=C b=ACC2 len=S3
+        add     d=U2 a=ACC2 b=U2 len=S3
+        add     d=ACC2 a=T[6] b=T[1] len=S3
+        mm      d=C a=U2 b=U3 more=1
+        mm      d=T[1] a=T[0] b=U3 more=1
+        mm      d=T[2] a=T[0] b=RES more=1
+        mm      d=T[4] a=ACC1 b=ACC2
+        mm      d=U2 a=B b=ACC2 more=1
+        mm      d=U3 a=ACC0 b=U1 more=1
+        mm      d=RES a=ACC0 b=ACC1 more=1
+        mm      d=T[0] a=B b=U0
+        add     d=YB[0] a=T[3] b=C len=S3
+        subadd  d=XB[0] a=T[7] b=T[1] c=T[24] len=S3
+        add     d=U0 a=T[2] b=T[2] len=S3
+        add     d=ZB[0] a=U0 b=U0 len=S3
+        add     d=YB[1] a=K b=T[4] len=S3
+        subadd  d=XB[1] a=U3 b=U2 c=T[24] len=S3
+        add     d=ZB[1] a=T[0] b=RES len=S3
+
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        add     d=U0 a=XB[0] b=YB[0] len=S3
+        add     d=U1 a=XB[1] b=YB[1] len=S3
+        add     d=U2 a=XB[0] b=ZB[0] len=S3
+        add     d=U3 a=XB[1] b=ZB[1] len=S3
+        add     d=ACC0 a=YB[0] b=ZB[0] len=S3
+        add     d=ACC1 a=YB[1] b=ZB[1] len=S3
+        mm      d=ACC2 a=XB[swap] b=XB[swap] more=1
+        mm      d=RES a=YB[swap] b=YB[swap] more=1
+        mm      d=B a=ZB[swap] b=ZB[swap] more=1
+        mm      d=C a=XB[swap] b=YB[swap]
+        mm      d=K a=XB[swap] b=ZB[swap] more=1
+        mm      d=T[0] a=YB[swap] b=ZB[swap] more=1
+        mm      d=T[1] a=XB[0] b=XB[1] more=1
+        mm      d=T[2] a=YB[0] b=YB[1]
+        add     d=C a=C b=C len=S3
+        add     d=K a=K b=K len=S3
+        add     d=T[0] a=T[0] b=T[0] len=S3
+        mm      d=T[3] a=ZB[0] b=ZB[1] more=1
+        mm      d=T[4] a=U0 b=U1 more=1
+        mm      d=T[5] a=U2 b=U3 more=1
+        mm      d=T[6] a=ACC0 b=ACC1
+        mm      d=U0 a=AM b=K more=1
+        mm      d=U1 a=B3 b=B more=1
+        mm      d=U2 a=AM b=B more=1
+        mm      d=U3 a=B3 b=K
+        add     d=ACC0 a=T[1] b=T[2] len=S3
+        subadd  d=ACC0 a=T[4] b=ACC0 c=T[24] len=S3
+        add     d=ACC1 a=T[1] b=T[3] len=S3
+        subadd  d=ACC1 a=T[5] b=ACC1 c=T[24] len=S3
+        add     d=B a=T[2] b=T[3] len=S3
+        subadd  d=B a=T[6] b=B c=T[24] len=S3
+        mm      d=K a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=T[3] more=1
+        mm      d=T[5] a=AM b=T[3] more=1
+        mm      d=T[6] a=B3 b=ACC1
+        add     d=U0 a=U0 b=U1 len=S3
+        subadd  d=U1 a=RES b=U0 c=T[24] len=S3
+        add     d=U0 a=RES b=U0 len=S3
+        subadd  d=ACC1 a=ACC2 b=U2 c=T[24] len=S3
+        mm      d=T[3] a=U1 b=U0 more=1
+        mm      d=T[7] a=C b=U1 more=1
+        mm      d=T[8] a=AM b=ACC1
+        add     d=U0 a=T[4] b=K len=S3
+        subadd  d=U1 a=T[2] b=U0 c=T[24] len=S3
+        add     d=U0 a=T[2] b=U0 len=S3
+        add     d=ACC1 a=T[1] b=T[1] len=S3
+        add     d=ACC1 a=ACC1 b=T[1] len=S3
+        add     d=ACC1 a=ACC1 b=T[5] len=S3
+        subadd  d=C a=T[1] b=T[5] c=T[24] len=S3
+        mm      d=K a=U1 b=U0 more=1
+        mm      d=T[1] a=AM b=C
+        add     d=U3 a=T[8] b=U3 len=S3
+        add     d=C a=ACC2 b=ACC2 len=S3
+        add     d=ACC2 a=C b=ACC2 len=S3
+        add     d=U2 a=ACC2 b=U2 len=S3
+        add     d=ACC2 a=T[6] b=T[1] len=S3
+        mm      d=C a=U2 b=U3 more=1
+        mm      d=T[1] a=T[0] b=U3 more=1
+        mm      d=T[2] a=T[0] b=RES more=1
+        mm      d=T[4] a=ACC1 b=ACC2
+        mm      d=U2 a=B b=ACC2 more=1
+        mm      d=U3 a=ACC0 b=U1 more=1
+        mm      d=RES a=ACC0 b=ACC1 more=1
+        mm      d=T[0] a=B b=U0
+        add     d=YA[0] a=T[3] b=C len=S3
+        subadd  d=XA[0] a=T[7] b=T[1] c=T[24] len=S3
+        add     d=U0 a=T[2] b=T[2] len=S3
+        add     d=ZA[0] a=U0 b=U0 len=S3
+        add     d=YA[1] a=K b=T[4] len=S3
+        subadd  d=XA[1] a=U3 b=U2 c=T[24] len=S3
+        add     d=ZA[1] a=T[0] b=RES len=S3
+        djnz    c0 ladder_loop
+
+        ; R0 is the pair A member the last bit names
+        iszero  a=ONE len=1
+        xswap
+        ret
+
+; -----------------------------------------------------------------------------
+; Affine conversion
+; -----------------------------------------------------------------------------
+; x and y of R0 into U0 and U1, Montgomery form
+to_affine:
+        copy    d=U0 a=ZA[swap] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=N b=ACC0 len=S
+        call    fermat_p
+        mm      d=U0 a=XA[swap] b=ACC0 more=1
+        mm      d=U1 a=YA[swap] b=ACC0
+        ret
+
+; -----------------------------------------------------------------------------
+; Fermat inversion modulo p
+; -----------------------------------------------------------------------------
+; U0^(T[26]) in Montgomery form into ACC0, with four-bit windows over all s
+; words of the exponent, so the trace depends on s alone
+fermat_p:
+        mm      d=T[0] a=R2 b=ONE
+        copy    d=T[1] a=U0 len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+fermat_p_loop:
+        ext     a=T[26] width=win imm=pos len=S
+        call    square4
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win]
+        djnz    c1 fermat_p_loop
+        ret
+
+; -----------------------------------------------------------------------------
+; Fermat inversion modulo n
+; -----------------------------------------------------------------------------
+fermat_n:
+        mm      d=T[0] a=T[23] b=ONE mod=2
+        copy    d=T[1] a=U0 len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1] mod=2
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+fermat_n_loop:
+        ext     a=T[26] width=win imm=pos len=S
+        mm      d=ACC1 a=ACC0 b=ACC0 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1 mod=2
+        mm      d=ACC1 a=ACC2 b=ACC2 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1 mod=2
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win] mod=2
+        djnz    c1 fermat_n_loop
+        ret
+
+; -----------------------------------------------------------------------------
+; Errors
+; -----------------------------------------------------------------------------
+point_error:
+        end     INVALID_POINT
+
+scalar_error:
+        end     SCALAR_RANGE
+
+fault_error:
+        end     FAULT
+
+sig_zero:
+        end     SIG_ZERO
+
+.endscope
