@@ -46,10 +46,15 @@ ecdh:
         call    check_n
         call    prep
 
-        ; point below p
+        ; point below p and on the curve
         cmplt   a=B b=N len=S
         jnf     point_error
         cmplt   a=C b=N len=S
+        jnf     point_error
+        call    curve_setup
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
         jnf     point_error
 
         ; d - 1 < n - 1 wraps for d = 0, so one compare covers both bounds
@@ -58,19 +63,14 @@ ecdh:
         cmplt   a=ACC0 b=ACC1 len=S
         jnf     scalar_error
 
-        call    curve_setup
-        mm      d=U0 a=B b=R2 more=1
-        mm      d=U1 a=C b=R2
-        call    on_curve
-        jnf     point_error
         copy    d=U2 a=U0 len=S3
         copy    d=U3 a=U1 len=S3
         call    ladder
 
-        ; an infinite product has no affine form
+        ; a product at infinity has no affine form
         mmx     d=ACC1 a=ZA[swap] b=ONE
         iszero  a=ACC1 len=S
-        jf      point_error
+        jf      fault_error
         call    to_affine
         call    on_curve
         jnf     fault_error
@@ -155,6 +155,113 @@ ecdsa_sign:
         jf      sig_zero
         store   d=RES kind=N
         store   d=ACC2 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; ECDSA verification
+; -----------------------------------------------------------------------------
+; Every input is public, so the ladders run unblinded with Z = 1. The sum
+; u1 G + u2 Q is one complete addition, taken from a ladder step with
+; swap 0, which covers equal points and a sum at infinity.
+ecdsa_verify:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        load    d=X0    kind=E
+        load    d=T[18] kind=N
+        load    d=T[19] kind=N
+        load    d=T[31] kind=N
+        load    d=T[29] kind=N
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+
+        ; Q below p and on the curve, then G on the curve
+        cmplt   a=T[18] b=N len=S
+        jnf     point_error
+        cmplt   a=T[19] b=N len=S
+        jnf     point_error
+        call    curve_setup
+        mm      d=U0 a=T[18] b=R2 more=1
+        mm      d=U1 a=T[19] b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=T[18] a=U0 len=S3
+        copy    d=T[19] a=U1 len=S3
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+
+        ; r and s in [1, n-1]
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        sub     d=ACC0 a=T[31] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     verify_fail
+        sub     d=ACC0 a=T[29] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     verify_fail
+        call    truncate
+
+        ; w = s^-1, u1 = e w and u2 = r w, all mod n
+        mmx     d=U0 a=T[29] b=T[23] mod=3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=T[20] b=ACC0 len=S
+        call    fermat_n
+        copy    d=U1 a=ACC0 len=S3
+        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC2 a=T[31] b=T[23] mod=3
+        mm      d=ACC0 a=ACC1 b=U1 mod=2 more=1
+        mm      d=RES a=ACC2 b=U1 mod=2
+        mmx     d=T[29] a=ACC0 b=ONE mod=3 more=1
+        mmx     d=T[21] a=RES b=ONE mod=3
+
+        ; u1 G into T[16], T[17] and T[22]
+        setw    d=T[27] imm=0 len=1
+        setw    d=T[30] imm=1 len=S
+        call    ladder
+        copy    d=T[16] a=XA[swap] len=S3
+        copy    d=T[17] a=YA[swap] len=S3
+        copy    d=T[22] a=ZA[swap] len=S3
+
+        ; u2 Q, then the sum into pair A entry 1
+        copy    d=T[29] a=T[21] len=S
+        copy    d=U2 a=T[18] len=S3
+        copy    d=U3 a=T[19] len=S3
+        call    ladder
+        copy    d=XB[1] a=XA[swap] len=S3
+        copy    d=YB[1] a=YA[swap] len=S3
+        copy    d=ZB[1] a=ZA[swap] len=S3
+        copy    d=XB[0] a=T[16] len=S3
+        copy    d=YB[0] a=T[17] len=S3
+        copy    d=ZB[0] a=T[22] len=S3
+        iszero  a=ONE len=1
+        ldswap
+        call    step_ba
+
+        ; x of the sum mod n against r
+        mmx     d=ACC1 a=ZA[1] b=ONE
+        iszero  a=ACC1 len=S
+        jf      verify_fail
+        copy    d=U0 a=ZA[1] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=N b=ACC0 len=S
+        call    fermat_p
+        mm      d=U0 a=XA[1] b=ACC0
+        mmx     d=ACC1 a=U0 b=ONE
+        mmx     d=ACC2 a=ACC1 b=T[23] mod=3
+        mmx     d=ACC1 a=ACC2 b=ONE mod=3
+        sub     d=ACC0 a=ACC1 b=T[31] len=S
+        iszero  a=ACC0 len=S
+        jnf     verify_fail
         end     OK
 
 ; Leftmost bits of the digest in X0, as many as n has. X1 stays zero, so each
@@ -256,6 +363,21 @@ ladder_loop:
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
+        call    step_ab
+
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        call    step_ba
+        djnz    c0 ladder_loop
+
+        ; R0 is the pair A member the last bit names
+        iszero  a=ONE len=1
+        xswap
+        ret
+
+; One ladder step from pair A into pair B, and one back
+step_ab:
         add     d=U0 a=XA[0] b=YA[0] len=S3
         add     d=U1 a=XA[1] b=YA[1] len=S3
         add     d=U2 a=XA[0] b=ZA[0] len=S3
@@ -327,10 +449,9 @@ ladder_loop:
         add     d=YB[1] a=K b=T[4] len=S3
         subadd  d=XB[1] a=U3 b=U2 c=T[24] len=S3
         add     d=ZB[1] a=T[0] b=RES len=S3
+        ret
 
-        bit     a=T[25] imm=pos len=S2
-        xswap
-        decpos
+step_ba:
         add     d=U0 a=XB[0] b=YB[0] len=S3
         add     d=U1 a=XB[1] b=YB[1] len=S3
         add     d=U2 a=XB[0] b=ZB[0] len=S3
@@ -402,11 +523,6 @@ ladder_loop:
         add     d=YA[1] a=K b=T[4] len=S3
         subadd  d=XA[1] a=U3 b=U2 c=T[24] len=S3
         add     d=ZA[1] a=T[0] b=RES len=S3
-        djnz    c0 ladder_loop
-
-        ; R0 is the pair A member the last bit names
-        iszero  a=ONE len=1
-        xswap
         ret
 
 ; -----------------------------------------------------------------------------
@@ -485,5 +601,8 @@ fault_error:
 
 sig_zero:
         end     SIG_ZERO
+
+verify_fail:
+        end     VERIFY_FAIL
 
 .endscope

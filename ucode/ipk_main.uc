@@ -21,6 +21,7 @@ entry:
         jopc    0x06 modsub
         jopc    0x07 modred
         jopc    0x10 ecdsa_sign
+        jopc    0x11 ecdsa_verify
         jopc    0x12 ecdh
         exec
         end     UNSUPPORTED

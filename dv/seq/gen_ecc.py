@@ -134,7 +134,7 @@ def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None):
         else:
             result = point_mul(curve, scalar, point)
             if result is None:
-                job.status = ST_INVALID_POINT
+                job.status = ST_FAULT
             else:
                 library_check_ecdh(curve, scalar, point, result)
                 finish(job, *result)
@@ -223,6 +223,81 @@ def ecdsa_pair(rng, curve, e_bytes, keys=(None, None), nonces=(None, None),
     return jobs
 
 
+# -----------------------------------------------------------------------------
+# ECDSA verification
+# -----------------------------------------------------------------------------
+def library_check_verify(curve, point, digest, e_bytes, r, s, valid):
+    if curve.name not in LIBRARY_CURVES or e_bytes not in HASH_BY_SIZE:
+        return
+    if not (1 <= r < curve.n and 1 <= s < curve.n) or not on_curve(curve, point):
+        return
+    public = ec.EllipticCurvePublicNumbers(
+        point[0], point[1], LIBRARY_CURVES[curve.name]()).public_key()
+    try:
+        public.verify(utils.encode_dss_signature(r, s),
+                      digest.to_bytes(e_bytes, "big"),
+                      ec.ECDSA(utils.Prehashed(HASH_BY_SIZE[e_bytes]())))
+        library_valid = True
+    except Exception:
+        library_valid = False
+    assert library_valid == valid, curve.name
+
+
+def verify_expect(curve, point, digest, e_bytes, r, s):
+    if point[0] >= curve.p or point[1] >= curve.p or not on_curve(curve, point):
+        return ST_INVALID_POINT
+    if not (1 <= r < curve.n and 1 <= s < curve.n):
+        return ST_VERIFY_FAIL
+    w = pow(s, -1, curve.n)
+    e = truncated_digest(curve, digest, e_bytes) % curve.n
+    total = point_add(curve, point_mul(curve, e * w % curve.n, (curve.gx, curve.gy)),
+                      point_mul(curve, r * w % curve.n, point))
+    if total is None or total[0] % curve.n != r:
+        return ST_VERIFY_FAIL
+    return ST_OK
+
+
+def verify_pair(rng, curve, e_bytes, case="valid"):
+    """Both copies run the same job, since every input is public.
+
+    valid: a signature of the digest; wrong: the digest changed after
+    signing; double: e = r d, so u1 G = u2 Q and the sum is a doubling;
+    infinity: e = -r d with a random s, so the sum is the point at infinity;
+    range: s = n; off: Q off the curve."""
+    length = field_bytes(curve)
+    key = rng.randrange(1, curve.n)
+    point = point_mul(curve, key, (curve.gx, curve.gy))
+    k = rng.randrange(1, curve.n)
+    r = point_mul(curve, k, (curve.gx, curve.gy))[0] % curve.n
+    digest = rng.getrandbits(8 * e_bytes)
+    if case == "double":
+        digest = r * key % curve.n
+    if case == "infinity":
+        digest = -r * key % curve.n
+    e = truncated_digest(curve, digest, e_bytes) % curve.n
+    s = pow(k, -1, curve.n) * (e + r * key) % curve.n
+    if case == "infinity":
+        s = rng.randrange(1, curve.n)
+    if case == "wrong":
+        digest ^= 1 << (8 * e_bytes - 1)
+    if case == "range":
+        s = curve.n
+    if case == "off":
+        point = off_curve_point(rng, curve)
+    status = verify_expect(curve, point, digest, e_bytes, r, s)
+    library_check_verify(curve, point, digest, e_bytes, r, s, status == ST_OK)
+    jobs = []
+    for _ in range(2):
+        job = Job(OP_ECDSA_VERIFY, length, e_bytes)
+        curve_operands(job, curve)
+        job.operand("E", digest, e_bytes)
+        for value in (point[0], point[1], r, s):
+            job.operand("N", value, length)
+        job.status = status
+        jobs.append(job)
+    return jobs
+
+
 def zero_x_curve(rng):
     """P-256's field with b chosen so that G = (0, y) lies on the curve. n is
     not the order of G, so the bench takes t = 0 and k = 1, whose product is
@@ -249,14 +324,20 @@ def build(rng, long_run, core=False):
         curve = CURVES[name]
         n_bytes = (curve.n.bit_length() + 7) // 8
         pairs.append(ecdh_pair(rng, curve))
+        pairs.append(ecdsa_pair(rng, curve, n_bytes))
+        pairs.append(verify_pair(rng, curve, n_bytes, "valid"))
+        # The core bench takes the edge cases at P-256 only, to keep its time
+        if core and name != "P-256" and not long_run:
+            continue
         pairs.append(ecdh_pair(rng, curve, scalars=(1, lambda n: n - 1)))
         pairs.append(ecdh_pair(rng, curve, scalars=(0, lambda n: n)))
         pairs.append(ecdh_pair(rng, curve, point=off_curve_point(rng, curve)))
         pairs.append(ecdh_pair(rng, curve, point=(curve.p + 1, curve.gy)))
-        pairs.append(ecdsa_pair(rng, curve, n_bytes))
         pairs.append(ecdsa_pair(rng, curve, 66 if n_bytes < 66 else 20))
         pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(1, lambda n: n - 1)))
         pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(0, lambda n: n)))
+        for case in ("wrong", "double", "infinity", "range", "off"):
+            pairs.append(verify_pair(rng, curve, n_bytes, case))
     curve = CURVES["P-256"]
     pairs.append(ecdsa_pair(rng, curve, 32, key_for_zero_s=True))
     pairs.append(ecdsa_pair(rng, zero_x_curve(rng), 32, nonces=(1, 1), blind=0))
