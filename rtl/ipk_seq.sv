@@ -67,6 +67,7 @@ module ipk_seq
 
   // Job parameters and derived public counts
   job_op_e opcode_r;
+  logic [7:0] flags_r;
   wcount_t s_r;
   nbytes_t e_bytes_r;
   wcount_t ew_r, xw_r;
@@ -155,6 +156,7 @@ module ipk_seq
       .i_start     (i_start),
       .i_params    (i_params),
       .o_opcode    (opcode_r),
+      .o_flags     (flags_r),
       .o_s         (s_r),
       .o_e_bytes   (e_bytes_r),
       .o_ew        (ew_r),
@@ -253,6 +255,7 @@ module ipk_seq
           ctrl_target = stack_r[SP_W'(sp_r-(SP_W+1)'(1))];
         end
         CT_JOPC: ctrl_taken = (x_r.imm[7:0] == opcode_r);
+        CT_JFLAG: ctrl_taken = ((x_r.imm[7:0] & flags_r) != '0);
         CT_JSLE: ctrl_taken = ({6'b0, s_r} <= x_r.imm);
         CT_JELE: ctrl_taken = ({3'b0, e_bytes_r} <= x_r.imm);
         CT_JF: ctrl_taken = alu_flag_r;

@@ -16,6 +16,7 @@ module ipk_seq_count
     input  logic              i_start,
     input  job_params_t       i_params,
     output job_op_e           o_opcode,
+    output logic        [7:0] o_flags,
     output wcount_t           o_s,
     output nbytes_t           o_e_bytes,
     output wcount_t           o_ew,
@@ -36,6 +37,7 @@ module ipk_seq_count
   localparam int unsigned RECIP5 = 13108;
 
   job_op_e opcode_r;
+  logic [7:0] flags_r;
   wcount_t s_r;
   nbytes_t e_bytes_r;
   wcount_t ew_r, xw_r;
@@ -59,7 +61,7 @@ module ipk_seq_count
   // ---------------------------------------------------------------------------
   // Latched sizes and derived counts
   // ---------------------------------------------------------------------------
-  // Only the opcode and the sizes are used here.
+  // Only the opcode, the flags and the sizes are used here.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_params;
   assign unused_params = ^i_params;
@@ -92,6 +94,7 @@ module ipk_seq_count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       opcode_r     <= OP_MODEXP;
+      flags_r      <= '0;
       s_r          <= '0;
       e_bytes_r    <= '0;
       ew_r         <= '0;
@@ -110,6 +113,7 @@ module ipk_seq_count
     end else if (i_idle) begin
       if (i_start) begin
         opcode_r  <= i_params.opcode;
+        flags_r   <= i_params.flags;
         s_r       <= i_params.words;
         e_bytes_r <= i_params.e_bytes;
       end
@@ -132,6 +136,7 @@ module ipk_seq_count
   end
 
   assign o_opcode     = opcode_r;
+  assign o_flags      = flags_r;
   assign o_s          = s_r;
   assign o_e_bytes    = e_bytes_r;
   assign o_ew         = ew_r;

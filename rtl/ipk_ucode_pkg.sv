@@ -54,7 +54,8 @@ package ipk_ucode_pkg;
     CT_JELE   = 5'd16,
     CT_LDSEFF = 5'd17,
     CT_XSWAP  = 5'd22,
-    CT_LDCX   = 5'd23
+    CT_LDCX   = 5'd23,
+    CT_JFLAG  = 5'd24
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
