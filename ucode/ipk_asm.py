@@ -39,7 +39,7 @@ CLS = {"ctrl": 0, "alu": 1, "mont": 2, "sys": 3}
 CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
-            "jele": 16, "ldseff": 17, "xswap": 22, "ldcx": 23}
+            "jele": 16, "ldseff": 17, "xswap": 22, "ldcx": 23, "jflag": 24}
 COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
              "ladder": 8, "lpairs": 9, "fermat": 10, "ebits": 11}
 
@@ -278,7 +278,7 @@ def decode(prog, ins):
         ins["unit"] = "ctrl"
         if mnem in ("jmp", "call", "jf", "jnf"):
             fields["target"] = label(positional[0])
-        elif mnem in ("jopc", "jsle", "jele"):
+        elif mnem in ("jopc", "jsle", "jele", "jflag"):
             fields["imm"] = number(positional[0])
             fields["target"] = label(positional[1])
         elif mnem in ("ldc", "ldcx"):
@@ -540,10 +540,11 @@ def alu_timing(mnem, words):
     return reads, last, reads + 4
 
 
-def schedule(prog, opcode, s, e_bytes, error=False):
+def schedule(prog, opcode, s, e_bytes, error=False, branches=()):
     """Walk one program through the unit timing and return the execute cycle
     count and the number of array products; input checks pass unless error is
-    set."""
+    set, and flag jumps to the labels in branches are taken."""
+    taken_targets = {prog.labels[name] for name in branches if name in prog.labels}
     size = derived(s, e_bytes)
     inv_len = {code: name for name, code in LEN.items()}
 
@@ -612,8 +613,9 @@ def schedule(prog, opcode, s, e_bytes, error=False):
                 if e_bytes <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
-                # Flags mark an input error in the programs
-                if error:
+                # Flags mark an input error in the programs, or a public
+                # choice of the curve
+                if error or fields["target"] in taken_targets:
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":
                 source = source_name(fields["aux"] >> 2)
@@ -732,6 +734,13 @@ REPORT_CASES = [
     ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
 ]
 
+# The ECC programs again on curves with a = -3
+REPORT_BRANCHES = ("ladder_m3_loop",)
+REPORT_CASES_M3 = [
+    ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 64)]),
+    ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
+]
+
 
 def write_report(prog, path):
     lines = ["Register map (id, start bank)"]
@@ -753,13 +762,21 @@ def write_report(prog, path):
     lines.extend("  " + text for text in conflicts)
     lines.append("")
     lines.append("Static schedule, execute cycles (SYS_EXEC to SYS_END)")
-    lines.append(f"  {'job':8s} {'s':>3s} {'E':>4s} {'cycles':>9s} "
+    lines.append(f"  {'job':12s} {'s':>3s} {'E':>4s} {'cycles':>9s} "
                  f"{'products':>8s}")
     for name, opcode, sizes in REPORT_CASES:
         for s, e_bytes in sizes:
             result = schedule(prog, opcode, s, e_bytes)
-            lines.append(f"  {name:8s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
+            lines.append(f"  {name:12s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
                          f"{result['products']:8d}")
+    if "ladder_m3_loop" in prog.labels:
+        for name, opcode, sizes in REPORT_CASES_M3:
+            for s, e_bytes in sizes:
+                result = schedule(prog, opcode, s, e_bytes,
+                                  branches=REPORT_BRANCHES)
+                label = name + " -3"
+                lines.append(f"  {label:12s} {s:3d} {e_bytes:4d} "
+                             f"{result['exec']:9d} {result['products']:8d}")
     text = "\n".join(lines) + "\n"
     if path:
         with open(path, "w", encoding="ascii") as handle:

@@ -31,6 +31,8 @@
 ; ECDH
 ; -----------------------------------------------------------------------------
 ecdh:
+        jflag   0x01 unsupported
+        jflag   0x02 ecdh_generator
         load    d=N     kind=N
         load    d=T[16] kind=N
         load    d=T[17] kind=N
@@ -39,6 +41,17 @@ ecdh:
         load    d=T[19] kind=N
         load    d=B     kind=N
         load    d=C     kind=N
+        jmp     ecdh_scalar
+
+ecdh_generator:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+
+ecdh_scalar:
         load    d=T[29] kind=N
         rand    d=T[27] len=1
         rand    d=T[30] len=S
@@ -86,6 +99,7 @@ ecdh:
 ; The nonce is s+1 entropy words reduced mod n, so it has at least 64 bits
 ; more than n. Its blinded multiple of G gives r, and s = k^-1 (e + r d).
 ecdsa_sign:
+        jflag   0x01 unsupported
         load    d=N     kind=N
         load    d=T[16] kind=N
         load    d=T[17] kind=N
@@ -598,6 +612,11 @@ scalar_error:
 
 fault_error:
         end     FAULT
+
+; Slot keys are not served yet, so KEY_SLOT stops before the first load
+unsupported:
+        exec
+        end     UNSUPPORTED
 
 sig_zero:
         end     SIG_ZERO

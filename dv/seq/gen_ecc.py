@@ -18,6 +18,9 @@ ST_SCALAR_RANGE = 0x04
 ST_VERIFY_FAIL = 0x05
 ST_SIG_ZERO = 0x06
 ST_FAULT = 0x07
+ST_UNSUPPORTED = 0x08
+FLAG_KEY_SLOT = 0x01
+FLAG_GEN_POINT = 0x02
 
 
 # -----------------------------------------------------------------------------
@@ -106,11 +109,15 @@ def entropy(rng, curve, extra=0):
     return [rng.getrandbits(64) for _ in range(1 + s + extra)]
 
 
-def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None):
+def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None,
+              generator=False):
     """Equal curve and point on both copies, scalars and entropy of their
-    own. A scalar given as a function takes n."""
+    own. A scalar given as a function takes n. With generator set the job
+    has GEN_POINT and no point operands."""
     length = field_bytes(curve)
-    if point is None:
+    if generator:
+        point = (curve.gx, curve.gy)
+    elif point is None:
         point = point_mul(curve, rng.randrange(1, curve.n), (curve.gx, curve.gy))
     jobs = []
     for copy in range(2):
@@ -119,10 +126,12 @@ def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None):
             scalar = rng.randrange(1, curve.n)
         elif callable(scalar):
             scalar = scalar(curve.n)
-        job = Job(OP_ECDH, length, 0)
+        # The bench takes bits 15:8 of the opcode field as the flags
+        job = Job(OP_ECDH | (FLAG_GEN_POINT << 8 if generator else 0), length, 0)
         curve_operands(job, curve)
-        job.operand("N", point[0], length)
-        job.operand("N", point[1], length)
+        if not generator:
+            job.operand("N", point[0], length)
+            job.operand("N", point[1], length)
         job.operand("N", scalar, length)
         job.rand = entropy(rng, curve)
         if status is not None:
@@ -307,6 +316,17 @@ def zero_x_curve(rng):
     return base._replace(name="zero-x", b=y * y % base.p, gx=0, gy=y)
 
 
+def key_slot_pair(curve, opcode):
+    """KEY_SLOT is not served yet and must end before any load."""
+    jobs = []
+    for _ in range(2):
+        job = Job(opcode | (FLAG_KEY_SLOT << 8), field_bytes(curve),
+                  32 if opcode == OP_ECDSA_SIGN else 0)
+        job.status = ST_UNSUPPORTED
+        jobs.append(job)
+    return jobs
+
+
 def off_curve_point(rng, curve):
     while True:
         point = (rng.randrange(curve.p), rng.randrange(curve.p))
@@ -324,6 +344,7 @@ def build(rng, long_run, core=False):
         curve = CURVES[name]
         n_bytes = (curve.n.bit_length() + 7) // 8
         pairs.append(ecdh_pair(rng, curve))
+        pairs.append(ecdh_pair(rng, curve, generator=True))
         pairs.append(ecdsa_pair(rng, curve, n_bytes))
         pairs.append(verify_pair(rng, curve, n_bytes, "valid"))
         # The core bench takes the edge cases at P-256 only, to keep its time
@@ -339,6 +360,8 @@ def build(rng, long_run, core=False):
         for case in ("wrong", "double", "infinity", "range", "off"):
             pairs.append(verify_pair(rng, curve, n_bytes, case))
     curve = CURVES["P-256"]
+    pairs.append(key_slot_pair(curve, OP_ECDSA_SIGN))
+    pairs.append(key_slot_pair(curve, OP_ECDH))
     pairs.append(ecdsa_pair(rng, curve, 32, key_for_zero_s=True))
     pairs.append(ecdsa_pair(rng, zero_x_curve(rng), 32, nonces=(1, 1), blind=0))
     if not core:

@@ -63,6 +63,8 @@ module tb_core_thread
   logic [7:0] expect_status;
   int abort_at;
   logic [7:0] job_opcode;
+  logic [7:0] job_flags;
+  int job_code;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
   word_t stored[OPERAND_WORDS];
@@ -109,7 +111,10 @@ module tb_core_thread
       if (code != 1 || tag == "eof") return 1'b0;
       if (tag != "job") $fatal(1, "thread %0d: unexpected token %s", COPY, tag);
       job_copy = read_hex(fd);
-      job_opcode = 8'(read_hex(fd));
+      // Bits 15:8 of the opcode field carry the descriptor flags
+      job_code = read_hex(fd);
+      job_opcode = 8'(job_code);
+      job_flags = 8'(job_code >> 8);
       job_n_bytes = read_hex(fd);
       job_e_bytes = read_hex(fd);
       expect_status = 8'(read_hex(fd));
@@ -290,6 +295,7 @@ module tb_core_thread
 
       o_params <= '0;
       o_params.opcode <= job_op_e'(job_opcode);
+      o_params.flags <= job_flags;
       o_params.n_bytes <= nbytes_t'(job_n_bytes);
       o_params.e_bytes <= nbytes_t'(job_e_bytes);
       o_params.words <= wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);

@@ -130,6 +130,8 @@ module tb_seq_env
   logic ended;
   logic job_error;
   logic [7:0] job_opcode;
+  logic [7:0] job_flags;
+  int job_code;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
   int unsigned exec_count;
@@ -757,7 +759,10 @@ module tb_seq_env
       if (code != 1 || tag == "eof") return 1'b0;
       if (tag != "job") $fatal(1, "copy %0d: unexpected token %s", COPY, tag);
       job_copy = read_hex(fd);
-      job_opcode = 8'(read_hex(fd));
+      // Bits 15:8 of the opcode field carry the descriptor flags
+      job_code = read_hex(fd);
+      job_opcode = 8'(job_code);
+      job_flags = 8'(job_code >> 8);
       job_n_bytes = read_hex(fd);
       job_e_bytes = read_hex(fd);
       expect_status = 8'(read_hex(fd));
@@ -849,6 +854,7 @@ module tb_seq_env
       exec_start = cycle;
       job_params = '0;
       job_params.opcode = job_op_e'(job_opcode);
+      job_params.flags = job_flags;
       job_params.n_bytes = nbytes_t'(job_n_bytes);
       job_params.e_bytes = nbytes_t'(job_e_bytes);
       job_params.words = wcount_t'((job_n_bytes + 7) / 8 < 2 ? 2 : (job_n_bytes + 7) / 8);
