@@ -50,7 +50,8 @@ ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
 ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
 
 MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
-SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5}
+SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5,
+           "kput": 6}
 LEN_KIND = {"N": 0, "E": 1, "HALF": 2, "WORDS": 3}
 STATUS = {"OK": 0x00, "EVEN_MODULUS": 0x01, "OPERAND_RANGE": 0x02,
           "INVALID_POINT": 0x03, "SCALAR_RANGE": 0x04, "VERIFY_FAIL": 0x05,
@@ -540,11 +541,12 @@ def alu_timing(mnem, words):
     return reads, last, reads + 4
 
 
-def schedule(prog, opcode, s, e_bytes, error=False, branches=()):
+def schedule(prog, opcode, s, e_bytes, error=False, mark=None):
     """Walk one program through the unit timing and return the execute cycle
     count and the number of array products; input checks pass unless error is
-    set, and flag jumps to the labels in branches are taken."""
-    taken_targets = {prog.labels[name] for name in branches if name in prog.labels}
+    set. The cycles at which the walk reaches label mark are returned too."""
+    mark_pc = prog.labels.get(mark)
+    marks = []
     size = derived(s, e_bytes)
     inv_len = {code: name for name, code in LEN.items()}
 
@@ -572,6 +574,8 @@ def schedule(prog, opcode, s, e_bytes, error=False, branches=()):
         steps += 1
         if steps > 10_000_000:
             raise AsmError("schedule does not terminate")
+        if pc == mark_pc:
+            marks.append(t)
         ins = prog.instrs[pc]
         mnem = ins["mnem"]
         fields = ins["fields"]
@@ -613,9 +617,8 @@ def schedule(prog, opcode, s, e_bytes, error=False, branches=()):
                 if e_bytes <= fields["imm"]:
                     next_pc, taken = fields["target"], True
             elif mnem in ("jf", "jnf"):
-                # Flags mark an input error in the programs, or a public
-                # choice of the curve
-                if error or fields["target"] in taken_targets:
+                # Flags mark an input error in the programs
+                if error:
                     next_pc, taken = fields["target"], True
             elif mnem == "ldc":
                 source = source_name(fields["aux"] >> 2)
@@ -694,8 +697,9 @@ def schedule(prog, opcode, s, e_bytes, error=False, branches=()):
                 exec_start = start
             if mnem == "end":
                 return {"exec": start - exec_start, "products": products,
-                        "status": status_name(fields["imm"])}
-            blocking = {"load": LOAD_WORDS, "rand": 1, "store": s}.get(mnem, 0)
+                        "status": status_name(fields["imm"]), "marks": marks}
+            blocking = {"load": LOAD_WORDS, "key": s, "rand": 1,
+                        "store": s}.get(mnem, 0)
             t = start + 1 + (SYS_LAT + blocking if blocking else 0)
         pc = next_pc
         if taken:
@@ -729,15 +733,8 @@ REPORT_CASES = [
     ("MODADD", 0x05, [(2, 16), (32, 256), (64, 512)]),
     ("MODSUB", 0x06, [(2, 16), (32, 256), (64, 512)]),
     ("MODRED", 0x07, [(2, 32), (32, 512), (64, 512)]),
-    ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 64)]),
-    ("ECDSA_VERIFY", 0x11, [(3, 24), (4, 32), (6, 48), (9, 64)]),
-    ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
-]
-
-# The ECC programs again on curves with a = -3
-REPORT_BRANCHES = ("ladder_m3_loop",)
-REPORT_CASES_M3 = [
-    ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 64)]),
+    ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 66)]),
+    ("ECDSA_VERIFY", 0x11, [(3, 24), (4, 32), (6, 48), (9, 66)]),
     ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
 ]
 
@@ -769,14 +766,14 @@ def write_report(prog, path):
             result = schedule(prog, opcode, s, e_bytes)
             lines.append(f"  {name:12s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
                          f"{result['products']:8d}")
-    if "ladder_m3_loop" in prog.labels:
-        for name, opcode, sizes in REPORT_CASES_M3:
-            for s, e_bytes in sizes:
-                result = schedule(prog, opcode, s, e_bytes,
-                                  branches=REPORT_BRANCHES)
-                label = name + " -3"
-                lines.append(f"  {label:12s} {s:3d} {e_bytes:4d} "
-                             f"{result['exec']:9d} {result['products']:8d}")
+    if "ladder_loop" in prog.labels:
+        lines.append("")
+        lines.append("Ladder step of ECDH, cycles")
+        for s in (3, 4, 6, 9):
+            marks = schedule(prog, 0x12, s, 0, mark="ladder_loop")["marks"]
+            # Each pass of the loop is two steps; the first pass is left out.
+            step = (marks[-1] - marks[1]) / (2 * (len(marks) - 2))
+            lines.append(f"  s = {s}  {step:7.1f}")
     text = "\n".join(lines) + "\n"
     if path:
         with open(path, "w", encoding="ascii") as handle:

@@ -18,20 +18,20 @@
 .table  ZB 2
 .reg    U0 U1 U2 U3 AM B3
 
-; T[16]  a            T[24]  multiple of p for subtraction
+; T[16]  a            T[24]  multiple of p
 ; T[17]  b            T[25]  blinded scalar
-; T[18]  Gx or Px     T[26]  Fermat exponent
-; T[19]  Gy or Py     T[27]  blinding factor t
-; T[20]  n            T[28]  b in Montgomery form
-; T[21]  n0' of n     T[29]  private scalar
+; T[18]  Gx or Qx     T[26]  Fermat exponent
+; T[19]  Gy or Qy     T[27]  blinding factor t
+; T[20]  n            T[28]  b R mod p
+; T[21]  n0', k R     T[29]  ladder scalar
 ; T[22]  n^           T[30]  random Z
-; T[23]  R^2 mod n    T[31]  nonce
+; T[23]  R^2 mod n    T[31]  d, or r to verify
 
 ; -----------------------------------------------------------------------------
 ; ECDH
 ; -----------------------------------------------------------------------------
 ecdh:
-        jflag   0x01 unsupported
+        jflag   0x01 ecdh_slot
         jflag   0x02 ecdh_generator
         load    d=N     kind=N
         load    d=T[16] kind=N
@@ -53,6 +53,25 @@ ecdh_generator:
 
 ecdh_scalar:
         load    d=T[29] kind=N
+        jmp     ecdh_entropy
+
+; With KEY_SLOT the curve and d come from the slot alone
+ecdh_slot:
+        key     d=N     offset=0  len=S
+        key     d=T[16] offset=9  len=S
+        key     d=T[17] offset=18 len=S
+        key     d=T[20] offset=27 len=S
+        key     d=T[29] offset=54 len=S
+        jflag   0x02 ecdh_slot_generator
+        load    d=B     kind=N
+        load    d=C     kind=N
+        jmp     ecdh_entropy
+
+ecdh_slot_generator:
+        key     d=B     offset=36 len=S
+        key     d=C     offset=45 len=S
+
+ecdh_entropy:
         rand    d=T[27] len=1
         rand    d=T[30] len=S
         exec
@@ -99,7 +118,7 @@ ecdh_scalar:
 ; The nonce is s+1 entropy words reduced mod n, so it has at least 64 bits
 ; more than n. Its blinded multiple of G gives r, and s = k^-1 (e + r d).
 ecdsa_sign:
-        jflag   0x01 unsupported
+        jflag   0x01 ecdsa_sign_slot
         load    d=N     kind=N
         load    d=T[16] kind=N
         load    d=T[17] kind=N
@@ -108,6 +127,19 @@ ecdsa_sign:
         load    d=C     kind=N
         load    d=X0    kind=E
         load    d=T[31] kind=N
+        jmp     ecdsa_sign_entropy
+
+ecdsa_sign_slot:
+        key     d=N     offset=0  len=S
+        key     d=T[16] offset=9  len=S
+        key     d=T[17] offset=18 len=S
+        key     d=T[20] offset=27 len=S
+        key     d=B     offset=36 len=S
+        key     d=C     offset=45 len=S
+        key     d=T[31] offset=54 len=S
+        load    d=X0    kind=E
+
+ecdsa_sign_entropy:
         rand    d=T[27] len=1
         rand    d=T[30] len=S
         rand    d=T[29] len=S1
@@ -132,9 +164,9 @@ ecdsa_sign:
         copy    d=U3 a=U1 len=S3
         call    truncate
 
-        ; k R mod n into T[17], k into T[29]
-        mmx     d=T[17] a=T[29] b=T[23] mod=3
-        mmx     d=T[29] a=T[17] b=ONE mod=3
+        ; k R mod n into T[21], k into T[29]
+        mmx     d=T[21] a=T[29] b=T[23] mod=3
+        mmx     d=T[29] a=T[21] b=ONE mod=3
         call    ladder
         mmx     d=ACC1 a=ZA[swap] b=ONE
         iszero  a=ACC1 len=S
@@ -149,7 +181,7 @@ ecdsa_sign:
         mmx     d=RES a=T[16] b=ONE mod=3
 
         ; k^-1 R mod n into U1
-        copy    d=U0 a=T[17] len=S3
+        copy    d=U0 a=T[21] len=S3
         setw    d=ACC0 imm=2 len=S
         sub     d=T[26] a=T[20] b=ACC0 len=S
         call    fermat_n
@@ -238,13 +270,13 @@ ecdsa_verify:
         mmx     d=T[29] a=ACC0 b=ONE mod=3 more=1
         mmx     d=T[21] a=RES b=ONE mod=3
 
-        ; u1 G into T[16], T[17] and T[22]
+        ; u1 G into T[16], T[22] and T[26]
         setw    d=T[27] imm=0 len=1
         setw    d=T[30] imm=1 len=S
         call    ladder
         copy    d=T[16] a=XA[swap] len=S3
-        copy    d=T[17] a=YA[swap] len=S3
-        copy    d=T[22] a=ZA[swap] len=S3
+        copy    d=T[22] a=YA[swap] len=S3
+        copy    d=T[26] a=ZA[swap] len=S3
 
         ; u2 Q, then the sum into pair A entry 1
         copy    d=T[29] a=T[21] len=S
@@ -255,8 +287,8 @@ ecdsa_verify:
         copy    d=YB[1] a=YA[swap] len=S3
         copy    d=ZB[1] a=ZA[swap] len=S3
         copy    d=XB[0] a=T[16] len=S3
-        copy    d=YB[0] a=T[17] len=S3
-        copy    d=ZB[0] a=T[22] len=S3
+        copy    d=YB[0] a=T[22] len=S3
+        copy    d=ZB[0] a=T[26] len=S3
         iszero  a=ONE len=1
         ldswap
         call    step_ba
@@ -316,6 +348,26 @@ prep_n_sqr:
         djnz    c1 prep_n_sqr
         copy    d=T[23] a=ACC0 len=S3
         ret
+
+; -----------------------------------------------------------------------------
+; Slot preparation
+; -----------------------------------------------------------------------------
+; n0' and R^2 of p and of n into the prepared area, at words 192, 194, 206
+; and 208 of the slot
+slot_prep_ecc:
+        key     d=N     offset=0  len=S
+        key     d=T[20] offset=27 len=S
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+        kput    d=N0    offset=0  len=2
+        kput    d=R2    offset=2  len=S3
+        kput    d=T[21] offset=14 len=2
+        kput    d=T[23] offset=16 len=S3
+        end     OK
 
 ; -----------------------------------------------------------------------------
 ; Curve constants
@@ -384,7 +436,6 @@ ladder_loop:
         decpos
         call    step_ba
         djnz    c0 ladder_loop
-
         ; R0 is the pair A member the last bit names
         iszero  a=ONE len=1
         xswap
@@ -392,151 +443,151 @@ ladder_loop:
 
 ; One ladder step from pair A into pair B, and one back
 step_ab:
-        add     d=U0 a=XA[0] b=YA[0] len=S3
-        add     d=U1 a=XA[1] b=YA[1] len=S3
+        mm      d=U0 a=ZA[swap] b=ZA[swap] more=1
+        mm      d=U1 a=ZA[0] b=ZA[1]
         add     d=U2 a=XA[0] b=ZA[0] len=S3
         add     d=U3 a=XA[1] b=ZA[1] len=S3
-        add     d=ACC0 a=YA[0] b=ZA[0] len=S3
-        add     d=ACC1 a=YA[1] b=ZA[1] len=S3
-        mm      d=ACC2 a=XA[swap] b=XA[swap] more=1
-        mm      d=RES a=YA[swap] b=YA[swap] more=1
-        mm      d=B a=ZA[swap] b=ZA[swap] more=1
-        mm      d=C a=XA[swap] b=YA[swap]
-        mm      d=K a=XA[swap] b=ZA[swap] more=1
-        mm      d=T[0] a=YA[swap] b=ZA[swap] more=1
-        mm      d=T[1] a=XA[0] b=XA[1] more=1
-        mm      d=T[2] a=YA[0] b=YA[1]
-        add     d=C a=C b=C len=S3
-        add     d=K a=K b=K len=S3
-        add     d=T[0] a=T[0] b=T[0] len=S3
-        mm      d=T[3] a=ZA[0] b=ZA[1] more=1
-        mm      d=T[4] a=U0 b=U1 more=1
-        mm      d=T[5] a=U2 b=U3 more=1
-        mm      d=T[6] a=ACC0 b=ACC1
-        mm      d=U0 a=AM b=K more=1
-        mm      d=U1 a=B3 b=B more=1
-        mm      d=U2 a=AM b=B more=1
-        mm      d=U3 a=B3 b=K
-        add     d=ACC0 a=T[1] b=T[2] len=S3
-        subadd  d=ACC0 a=T[4] b=ACC0 c=T[24] len=S3
-        add     d=ACC1 a=T[1] b=T[3] len=S3
-        subadd  d=ACC1 a=T[5] b=ACC1 c=T[24] len=S3
-        add     d=B a=T[2] b=T[3] len=S3
-        subadd  d=B a=T[6] b=B c=T[24] len=S3
-        mm      d=K a=AM b=ACC1 more=1
-        mm      d=T[4] a=B3 b=T[3] more=1
-        mm      d=T[5] a=AM b=T[3] more=1
-        mm      d=T[6] a=B3 b=ACC1
-        add     d=U0 a=U0 b=U1 len=S3
-        subadd  d=U1 a=RES b=U0 c=T[24] len=S3
-        add     d=U0 a=RES b=U0 len=S3
-        subadd  d=ACC1 a=ACC2 b=U2 c=T[24] len=S3
-        mm      d=T[3] a=U1 b=U0 more=1
-        mm      d=T[7] a=C b=U1 more=1
-        mm      d=T[8] a=AM b=ACC1
-        add     d=U0 a=T[4] b=K len=S3
-        subadd  d=U1 a=T[2] b=U0 c=T[24] len=S3
+        mm      d=ACC0 a=XA[0] b=XA[1] more=1
+        mm      d=ACC1 a=XA[swap] b=ZA[swap] more=1
+        mm      d=ACC2 a=U2 b=U3
+        mm      d=U2 a=XA[swap] b=XA[swap] more=1
+        mm      d=U3 a=AM b=U0 more=1
+        mm      d=RES a=AM b=U1
+        add     d=B a=ACC0 b=U1 len=S3
+        add     d=ACC1 a=ACC1 b=ACC1 len=S3
+        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
+        add     d=B a=XA[0] b=YA[0] len=S3
+        add     d=C a=XA[1] b=YA[1] len=S3
+        add     d=K a=YA[0] b=ZA[0] len=S3
+        add     d=T[0] a=YA[1] b=ZA[1] len=S3
+        mm      d=T[1] a=YA[swap] b=ZA[swap] more=1
+        mm      d=T[2] a=YA[0] b=YA[1] more=1
+        mm      d=T[3] a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=U0
+        mm      d=U0 a=AM b=ACC2 more=1
+        mm      d=T[5] a=B3 b=U1
+        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
+        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
+        mm      d=T[8] a=YA[swap] b=YA[swap] more=1
+        mm      d=T[9] a=XA[swap] b=YA[swap] more=1
+        mm      d=T[10] a=B b=C more=1
+        mm      d=T[11] a=K b=T[0]
+        mm      d=B a=B3 b=ACC1 more=1
+        mm      d=C a=B3 b=ACC2 more=1
+        mm      d=K a=AM b=T[6] more=1
+        mm      d=T[0] a=AM b=T[7]
+        add     d=ACC1 a=U2 b=U2 len=S3
+        add     d=ACC2 a=ACC0 b=ACC0 len=S3
+        add     d=T[1] a=T[1] b=T[1] len=S3
+        add     d=T[6] a=ACC0 b=T[2] len=S3
+        add     d=U1 a=T[2] b=U1 len=S3
+        add     d=T[3] a=T[3] b=T[4] len=S3
+        add     d=U0 a=T[5] b=U0 len=S3
+        add     d=ACC0 a=ACC2 b=ACC0 len=S3
+        add     d=U2 a=ACC1 b=U2 len=S3
+        add     d=ACC1 a=T[9] b=T[9] len=S3
+        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
+        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+        add     d=T[3] a=T[8] b=T[3] len=S3
+        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
         add     d=U0 a=T[2] b=U0 len=S3
-        add     d=ACC1 a=T[1] b=T[1] len=S3
-        add     d=ACC1 a=ACC1 b=T[1] len=S3
-        add     d=ACC1 a=ACC1 b=T[5] len=S3
-        subadd  d=C a=T[1] b=T[5] c=T[24] len=S3
-        mm      d=K a=U1 b=U0 more=1
-        mm      d=T[1] a=AM b=C
-        add     d=U3 a=T[8] b=U3 len=S3
-        add     d=C a=ACC2 b=ACC2 len=S3
-        add     d=ACC2 a=C b=ACC2 len=S3
-        add     d=U2 a=ACC2 b=U2 len=S3
-        add     d=ACC2 a=T[6] b=T[1] len=S3
-        mm      d=C a=U2 b=U3 more=1
-        mm      d=T[1] a=T[0] b=U3 more=1
-        mm      d=T[2] a=T[0] b=RES more=1
-        mm      d=T[4] a=ACC1 b=ACC2
-        mm      d=U2 a=B b=ACC2 more=1
-        mm      d=U3 a=ACC0 b=U1 more=1
-        mm      d=RES a=ACC0 b=ACC1 more=1
-        mm      d=T[0] a=B b=U0
-        add     d=YB[0] a=T[3] b=C len=S3
-        subadd  d=XB[0] a=T[7] b=T[1] c=T[24] len=S3
-        add     d=U0 a=T[2] b=T[2] len=S3
+        add     d=ACC0 a=ACC0 b=RES len=S3
+        add     d=RES a=K b=B len=S3
+        add     d=U2 a=U2 b=U3 len=S3
+        add     d=U3 a=C b=T[0] len=S3
+        mm      d=B a=T[1] b=T[8] more=1
+        mm      d=C a=T[4] b=T[3] more=1
+        mm      d=K a=ACC1 b=T[4] more=1
+        mm      d=T[0] a=T[5] b=U0
+        mm      d=ACC1 a=U2 b=RES more=1
+        mm      d=T[2] a=T[1] b=RES more=1
+        mm      d=T[3] a=ACC0 b=U3 more=1
+        mm      d=T[4] a=U1 b=U3
+        mm      d=U2 a=ACC2 b=T[5] more=1
+        mm      d=U3 a=ACC2 b=ACC0 more=1
+        mm      d=RES a=U1 b=U0
+        add     d=U0 a=B b=B len=S3
         add     d=ZB[0] a=U0 b=U0 len=S3
-        add     d=YB[1] a=K b=T[4] len=S3
-        subadd  d=XB[1] a=U3 b=U2 c=T[24] len=S3
-        add     d=ZB[1] a=T[0] b=RES len=S3
+        add     d=YB[0] a=C b=ACC1 len=S3
+        subadd  d=XB[0] a=K b=T[2] c=T[24] len=S3
+        add     d=YB[1] a=T[0] b=T[3] len=S3
+        subadd  d=XB[1] a=U2 b=T[4] c=T[24] len=S3
+        add     d=ZB[1] a=RES b=U3 len=S3
         ret
 
 step_ba:
-        add     d=U0 a=XB[0] b=YB[0] len=S3
-        add     d=U1 a=XB[1] b=YB[1] len=S3
+        mm      d=U0 a=ZB[swap] b=ZB[swap] more=1
+        mm      d=U1 a=ZB[0] b=ZB[1]
         add     d=U2 a=XB[0] b=ZB[0] len=S3
         add     d=U3 a=XB[1] b=ZB[1] len=S3
-        add     d=ACC0 a=YB[0] b=ZB[0] len=S3
-        add     d=ACC1 a=YB[1] b=ZB[1] len=S3
-        mm      d=ACC2 a=XB[swap] b=XB[swap] more=1
-        mm      d=RES a=YB[swap] b=YB[swap] more=1
-        mm      d=B a=ZB[swap] b=ZB[swap] more=1
-        mm      d=C a=XB[swap] b=YB[swap]
-        mm      d=K a=XB[swap] b=ZB[swap] more=1
-        mm      d=T[0] a=YB[swap] b=ZB[swap] more=1
-        mm      d=T[1] a=XB[0] b=XB[1] more=1
-        mm      d=T[2] a=YB[0] b=YB[1]
-        add     d=C a=C b=C len=S3
-        add     d=K a=K b=K len=S3
-        add     d=T[0] a=T[0] b=T[0] len=S3
-        mm      d=T[3] a=ZB[0] b=ZB[1] more=1
-        mm      d=T[4] a=U0 b=U1 more=1
-        mm      d=T[5] a=U2 b=U3 more=1
-        mm      d=T[6] a=ACC0 b=ACC1
-        mm      d=U0 a=AM b=K more=1
-        mm      d=U1 a=B3 b=B more=1
-        mm      d=U2 a=AM b=B more=1
-        mm      d=U3 a=B3 b=K
-        add     d=ACC0 a=T[1] b=T[2] len=S3
-        subadd  d=ACC0 a=T[4] b=ACC0 c=T[24] len=S3
-        add     d=ACC1 a=T[1] b=T[3] len=S3
-        subadd  d=ACC1 a=T[5] b=ACC1 c=T[24] len=S3
-        add     d=B a=T[2] b=T[3] len=S3
-        subadd  d=B a=T[6] b=B c=T[24] len=S3
-        mm      d=K a=AM b=ACC1 more=1
-        mm      d=T[4] a=B3 b=T[3] more=1
-        mm      d=T[5] a=AM b=T[3] more=1
-        mm      d=T[6] a=B3 b=ACC1
-        add     d=U0 a=U0 b=U1 len=S3
-        subadd  d=U1 a=RES b=U0 c=T[24] len=S3
-        add     d=U0 a=RES b=U0 len=S3
-        subadd  d=ACC1 a=ACC2 b=U2 c=T[24] len=S3
-        mm      d=T[3] a=U1 b=U0 more=1
-        mm      d=T[7] a=C b=U1 more=1
-        mm      d=T[8] a=AM b=ACC1
-        add     d=U0 a=T[4] b=K len=S3
-        subadd  d=U1 a=T[2] b=U0 c=T[24] len=S3
+        mm      d=ACC0 a=XB[0] b=XB[1] more=1
+        mm      d=ACC1 a=XB[swap] b=ZB[swap] more=1
+        mm      d=ACC2 a=U2 b=U3
+        mm      d=U2 a=XB[swap] b=XB[swap] more=1
+        mm      d=U3 a=AM b=U0 more=1
+        mm      d=RES a=AM b=U1
+        add     d=B a=ACC0 b=U1 len=S3
+        add     d=ACC1 a=ACC1 b=ACC1 len=S3
+        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
+        add     d=B a=XB[0] b=YB[0] len=S3
+        add     d=C a=XB[1] b=YB[1] len=S3
+        add     d=K a=YB[0] b=ZB[0] len=S3
+        add     d=T[0] a=YB[1] b=ZB[1] len=S3
+        mm      d=T[1] a=YB[swap] b=ZB[swap] more=1
+        mm      d=T[2] a=YB[0] b=YB[1] more=1
+        mm      d=T[3] a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=U0
+        mm      d=U0 a=AM b=ACC2 more=1
+        mm      d=T[5] a=B3 b=U1
+        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
+        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
+        mm      d=T[8] a=YB[swap] b=YB[swap] more=1
+        mm      d=T[9] a=XB[swap] b=YB[swap] more=1
+        mm      d=T[10] a=B b=C more=1
+        mm      d=T[11] a=K b=T[0]
+        mm      d=B a=B3 b=ACC1 more=1
+        mm      d=C a=B3 b=ACC2 more=1
+        mm      d=K a=AM b=T[6] more=1
+        mm      d=T[0] a=AM b=T[7]
+        add     d=ACC1 a=U2 b=U2 len=S3
+        add     d=ACC2 a=ACC0 b=ACC0 len=S3
+        add     d=T[1] a=T[1] b=T[1] len=S3
+        add     d=T[6] a=ACC0 b=T[2] len=S3
+        add     d=U1 a=T[2] b=U1 len=S3
+        add     d=T[3] a=T[3] b=T[4] len=S3
+        add     d=U0 a=T[5] b=U0 len=S3
+        add     d=ACC0 a=ACC2 b=ACC0 len=S3
+        add     d=U2 a=ACC1 b=U2 len=S3
+        add     d=ACC1 a=T[9] b=T[9] len=S3
+        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
+        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+        add     d=T[3] a=T[8] b=T[3] len=S3
+        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
         add     d=U0 a=T[2] b=U0 len=S3
-        add     d=ACC1 a=T[1] b=T[1] len=S3
-        add     d=ACC1 a=ACC1 b=T[1] len=S3
-        add     d=ACC1 a=ACC1 b=T[5] len=S3
-        subadd  d=C a=T[1] b=T[5] c=T[24] len=S3
-        mm      d=K a=U1 b=U0 more=1
-        mm      d=T[1] a=AM b=C
-        add     d=U3 a=T[8] b=U3 len=S3
-        add     d=C a=ACC2 b=ACC2 len=S3
-        add     d=ACC2 a=C b=ACC2 len=S3
-        add     d=U2 a=ACC2 b=U2 len=S3
-        add     d=ACC2 a=T[6] b=T[1] len=S3
-        mm      d=C a=U2 b=U3 more=1
-        mm      d=T[1] a=T[0] b=U3 more=1
-        mm      d=T[2] a=T[0] b=RES more=1
-        mm      d=T[4] a=ACC1 b=ACC2
-        mm      d=U2 a=B b=ACC2 more=1
-        mm      d=U3 a=ACC0 b=U1 more=1
-        mm      d=RES a=ACC0 b=ACC1 more=1
-        mm      d=T[0] a=B b=U0
-        add     d=YA[0] a=T[3] b=C len=S3
-        subadd  d=XA[0] a=T[7] b=T[1] c=T[24] len=S3
-        add     d=U0 a=T[2] b=T[2] len=S3
+        add     d=ACC0 a=ACC0 b=RES len=S3
+        add     d=RES a=K b=B len=S3
+        add     d=U2 a=U2 b=U3 len=S3
+        add     d=U3 a=C b=T[0] len=S3
+        mm      d=B a=T[1] b=T[8] more=1
+        mm      d=C a=T[4] b=T[3] more=1
+        mm      d=K a=ACC1 b=T[4] more=1
+        mm      d=T[0] a=T[5] b=U0
+        mm      d=ACC1 a=U2 b=RES more=1
+        mm      d=T[2] a=T[1] b=RES more=1
+        mm      d=T[3] a=ACC0 b=U3 more=1
+        mm      d=T[4] a=U1 b=U3
+        mm      d=U2 a=ACC2 b=T[5] more=1
+        mm      d=U3 a=ACC2 b=ACC0 more=1
+        mm      d=RES a=U1 b=U0
+        add     d=U0 a=B b=B len=S3
         add     d=ZA[0] a=U0 b=U0 len=S3
-        add     d=YA[1] a=K b=T[4] len=S3
-        subadd  d=XA[1] a=U3 b=U2 c=T[24] len=S3
-        add     d=ZA[1] a=T[0] b=RES len=S3
+        add     d=YA[0] a=C b=ACC1 len=S3
+        subadd  d=XA[0] a=K b=T[2] c=T[24] len=S3
+        add     d=YA[1] a=T[0] b=T[3] len=S3
+        subadd  d=XA[1] a=U2 b=T[4] c=T[24] len=S3
+        add     d=ZA[1] a=RES b=U3 len=S3
         ret
 
 ; -----------------------------------------------------------------------------
@@ -612,11 +663,6 @@ scalar_error:
 
 fault_error:
         end     FAULT
-
-; Slot keys are not served yet, so KEY_SLOT stops before the first load
-unsupported:
-        exec
-        end     UNSUPPORTED
 
 sig_zero:
         end     SIG_ZERO

@@ -13,6 +13,7 @@ test_entry:
         jopc    0x20 trains
         jopc    0x21 pairs
         jopc    0x22 counts
+        jopc    0x1f slot_prep_ecc
         jmp     entry
 
 ; -----------------------------------------------------------------------------

@@ -11,6 +11,7 @@ from gen_vectors import Job, finish
 OP_ECDSA_SIGN = 0x10
 OP_ECDSA_VERIFY = 0x11
 OP_ECDH = 0x12
+OP_SLOT_PREP = 0x1F
 ST_OK = 0x00
 ST_EVEN = 0x01
 ST_INVALID_POINT = 0x03
@@ -18,7 +19,6 @@ ST_SCALAR_RANGE = 0x04
 ST_VERIFY_FAIL = 0x05
 ST_SIG_ZERO = 0x06
 ST_FAULT = 0x07
-ST_UNSUPPORTED = 0x08
 FLAG_KEY_SLOT = 0x01
 FLAG_GEN_POINT = 0x02
 
@@ -103,6 +103,15 @@ def curve_operands(job, curve):
         job.operand("N", value, length)
 
 
+def slot_image(curve, key):
+    """Words 0 to 62 of an ECC key slot: p, a, b, n, Gx, Gy and d, nine words
+    each."""
+    image = []
+    for value in (curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy, key):
+        image += [(value >> (64 * i)) & ((1 << 64) - 1) for i in range(9)]
+    return image
+
+
 def entropy(rng, curve, extra=0):
     """t, then Z of s words, then the words of the nonce if any."""
     s = field_words(curve)
@@ -110,10 +119,11 @@ def entropy(rng, curve, extra=0):
 
 
 def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None,
-              generator=False):
+              generator=False, slot=False):
     """Equal curve and point on both copies, scalars and entropy of their
     own. A scalar given as a function takes n. With generator set the job
-    has GEN_POINT and no point operands."""
+    has GEN_POINT and no point operands, and with slot the curve and scalar
+    come from a slot image."""
     length = field_bytes(curve)
     if generator:
         point = (curve.gx, curve.gy)
@@ -127,12 +137,17 @@ def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None,
         elif callable(scalar):
             scalar = scalar(curve.n)
         # The bench takes bits 15:8 of the opcode field as the flags
-        job = Job(OP_ECDH | (FLAG_GEN_POINT << 8 if generator else 0), length, 0)
-        curve_operands(job, curve)
+        flags = (FLAG_GEN_POINT if generator else 0) | (FLAG_KEY_SLOT if slot else 0)
+        job = Job(OP_ECDH | (flags << 8), length, 0)
+        if not slot:
+            curve_operands(job, curve)
         if not generator:
             job.operand("N", point[0], length)
             job.operand("N", point[1], length)
-        job.operand("N", scalar, length)
+        if slot:
+            job.slot = slot_image(curve, scalar)
+        else:
+            job.operand("N", scalar, length)
         job.rand = entropy(rng, curve)
         if status is not None:
             job.status = status
@@ -186,7 +201,7 @@ def nonce_words(value, count):
 
 
 def ecdsa_pair(rng, curve, e_bytes, keys=(None, None), nonces=(None, None),
-               blind=None, status=None, key_for_zero_s=False):
+               blind=None, status=None, key_for_zero_s=False, slot=False):
     """Equal curve and E on both copies; digests, keys and entropy of their
     own. A nonce gives the s+1 entropy words of k, blind the factor t."""
     length = field_bytes(curve)
@@ -210,10 +225,14 @@ def ecdsa_pair(rng, curve, e_bytes, keys=(None, None), nonces=(None, None),
             key = rng.randrange(1, curve.n)
         elif callable(key):
             key = key(curve.n)
-        job = Job(OP_ECDSA_SIGN, length, e_bytes)
-        curve_operands(job, curve)
-        job.operand("E", digest, e_bytes)
-        job.operand("N", key, length)
+        job = Job(OP_ECDSA_SIGN | ((FLAG_KEY_SLOT << 8) if slot else 0), length, e_bytes)
+        if slot:
+            job.operand("E", digest, e_bytes)
+            job.slot = slot_image(curve, key)
+        else:
+            curve_operands(job, curve)
+            job.operand("E", digest, e_bytes)
+            job.operand("N", key, length)
         job.rand = [t_word] + z_words + nonce_words(nonce, words + 1)
         if status is not None:
             job.status = status
@@ -316,15 +335,28 @@ def zero_x_curve(rng):
     return base._replace(name="zero-x", b=y * y % base.p, gx=0, gy=y)
 
 
-def key_slot_pair(curve, opcode):
-    """KEY_SLOT is not served yet and must end before any load."""
+def slot_prep_pair(curve):
+    """The ECC branch of slot preparation, run from the feature ROM's
+    dispatch. The constants it writes are checked as result words."""
+    s = field_words(curve)
+    r = 1 << (64 * (s + 3))
+    words = []
+    for modulus in (curve.p, curve.n):
+        n0 = -pow(modulus, -1, 1 << 128) % (1 << 128)
+        words += [n0 & ((1 << 64) - 1), n0 >> 64]
+        square = r * r % modulus
+        words += [(square >> (64 * i)) & ((1 << 64) - 1) for i in range(s + 3)]
     jobs = []
     for _ in range(2):
-        job = Job(opcode | (FLAG_KEY_SLOT << 8), field_bytes(curve),
-                  32 if opcode == OP_ECDSA_SIGN else 0)
-        job.status = ST_UNSUPPORTED
+        job = Job(OP_SLOT_PREP, field_bytes(curve), 0)
+        job.slot = slot_image(curve, 1)
+        job.result = words
         jobs.append(job)
     return jobs
+
+
+def build_features():
+    return [slot_prep_pair(CURVES[name]) for name in ("P-256", "P-521", "secp256k1")]
 
 
 def off_curve_point(rng, curve):
@@ -346,10 +378,13 @@ def build(rng, long_run, core=False):
         pairs.append(ecdh_pair(rng, curve))
         pairs.append(ecdh_pair(rng, curve, generator=True))
         pairs.append(ecdsa_pair(rng, curve, n_bytes))
-        pairs.append(verify_pair(rng, curve, n_bytes, "valid"))
-        # The core bench takes the edge cases at P-256 only, to keep its time
+        # The core bench takes the other cases at P-256 only, to keep its time
         if core and name != "P-256" and not long_run:
             continue
+        pairs.append(ecdh_pair(rng, curve, slot=True))
+        pairs.append(ecdh_pair(rng, curve, slot=True, generator=True))
+        pairs.append(ecdsa_pair(rng, curve, n_bytes, slot=True))
+        pairs.append(verify_pair(rng, curve, n_bytes, "valid"))
         pairs.append(ecdh_pair(rng, curve, scalars=(1, lambda n: n - 1)))
         pairs.append(ecdh_pair(rng, curve, scalars=(0, lambda n: n)))
         pairs.append(ecdh_pair(rng, curve, point=off_curve_point(rng, curve)))
@@ -360,8 +395,11 @@ def build(rng, long_run, core=False):
         for case in ("wrong", "double", "infinity", "range", "off"):
             pairs.append(verify_pair(rng, curve, n_bytes, case))
     curve = CURVES["P-256"]
-    pairs.append(key_slot_pair(curve, OP_ECDSA_SIGN))
-    pairs.append(key_slot_pair(curve, OP_ECDH))
+    pairs.append(ecdh_pair(rng, curve, slot=True, scalars=(0, lambda n: n)))
+    even = curve._replace(name="even", p=curve.p + 1)
+    pairs.append(ecdh_pair(rng, even, point=(curve.gx, curve.gy), status=ST_EVEN))
+    pairs.append(ecdsa_pair(rng, curve._replace(name="even", n=curve.n + 1), 32,
+                            status=ST_EVEN))
     pairs.append(ecdsa_pair(rng, curve, 32, key_for_zero_s=True))
     pairs.append(ecdsa_pair(rng, zero_x_curve(rng), 32, nonces=(1, 1), blind=0))
     if not core:

@@ -72,6 +72,7 @@ class Job:
         self.status = ST_OK
         self.result = None
         self.abort = 0
+        self.slot = []
 
     def operand(self, kind, value, length):
         count = max(1, (length + 7) // 8)
@@ -87,6 +88,9 @@ class Job:
                        + " ".join(f"{w:x}" for w in words))
         out.append("rand " + " ".join(f"{w:x}" for w in self.rand)
                    if self.rand else "rand")
+        if self.slot:
+            out.append(f"slot {len(self.slot):x} "
+                       + " ".join(f"{w:x}" for w in self.slot))
         result = self.result or []
         out.append(f"res {len(result):x} " + " ".join(f"{w:x}" for w in result))
         return out
@@ -266,6 +270,8 @@ def build_features(rng):
     # would show in the result
     for n_bytes, e_bytes in ((16, 16), (30, 100), (125, 8), (256, 512)):
         pairs.append(counts_pair(n_bytes, e_bytes))
+    import gen_ecc
+    pairs += gen_ecc.build_features()
     return pairs
 
 

@@ -58,6 +58,9 @@ module tb_core_thread
   word_t operand_data[MAX_OPERANDS][OPERAND_WORDS];
   int rand_count;
   word_t rand_data[64];
+  // Key slot image of the job, served by SYS_KEY
+  int slot_words;
+  word_t slot_data[256];
   int result_words;
   word_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
@@ -132,6 +135,12 @@ module tb_core_thread
       code = $fscanf(fd, "%s", tag);
       for (int index = 0; index < rand_count; index++) rand_data[index] = read_word(fd);
       code = $fscanf(fd, "%s", tag);
+      slot_words = 0;
+      if (tag == "slot") begin
+        slot_words = read_hex(fd);
+        for (int index = 0; index < slot_words; index++) slot_data[index] = read_word(fd);
+        code = $fscanf(fd, "%s", tag);
+      end
       count = read_hex(fd);
       result_words = count;
       for (int index = 0; index < count; index++) result_data[index] = read_word(fd);
@@ -207,6 +216,17 @@ module tb_core_thread
           next_operand++;
           o_sys_done <= 1'b1;
         end
+        SYS_KEY: begin
+          for (int index = 0; index < int'(request.words); index++) begin
+            if (int'(request.key_offset) + index >= slot_words)
+              report($sformatf("KEY beyond the slot image at word %0d",
+                               int'(request.key_offset) + index));
+            port_write(opaddr_t'(int'(request.base) + index),
+                       slot_data[(int'(request.key_offset)+index)%256]);
+          end
+          o_tp_valid <= 1'b0;
+          o_sys_done <= 1'b1;
+        end
         SYS_RAND: begin
           for (int index = 0; index < int'(request.words); index++) begin
             port_write(opaddr_t'(int'(request.base) + index), rand_data[next_rand]);
@@ -219,6 +239,16 @@ module tb_core_thread
           words = (kind_bytes(request.len_kind, int'(request.words)) + 7) / 8;
           expected = stored_words + words;
           for (int index = 0; index < words; index++) begin
+            port_read(opaddr_t'(int'(request.base) + index));
+          end
+          o_tp_valid <= 1'b0;
+          while (stored_words < expected) @(posedge i_clk);
+          o_sys_done <= 1'b1;
+        end
+        // The prepared constants are checked as result words
+        SYS_KPUT: begin
+          expected = stored_words + int'(request.words);
+          for (int index = 0; index < int'(request.words); index++) begin
             port_read(opaddr_t'(int'(request.base) + index));
           end
           o_tp_valid <= 1'b0;

@@ -112,6 +112,9 @@ module tb_seq_env
   word64_t operand_data[MAX_OPERANDS][OPERAND_WORDS];
   int rand_count;
   word64_t rand_data[64];
+  // Key slot image of the job, served by SYS_KEY
+  int slot_words;
+  word64_t slot_data[256];
   int result_words;
   word64_t result_data[OPERAND_WORDS];
   logic [7:0] expect_status;
@@ -545,6 +548,16 @@ module tb_seq_env
         end
         sys_done_at = cycle + SYS_LAT + 32;
       end
+      SYS_KEY: begin
+        for (int index = 0; index < int'(request.words); index++) begin
+          if (int'(request.key_offset) + index >= slot_words)
+            report($sformatf("KEY beyond the slot image at word %0d",
+                             int'(request.key_offset) + index));
+          mem[(int'(request.base)+index)%4096] = slot_data[(int'(request.key_offset)+index)%256];
+          last_write[(int'(request.base)+index)%4096] = cycle;
+        end
+        sys_done_at = cycle + SYS_LAT + longint'(request.words);
+      end
       SYS_RAND: begin
         for (int index = 0; index < int'(request.words); index++) begin
           mem[(int'(request.base)+index)%4096] = rand_data[next_rand];
@@ -562,6 +575,14 @@ module tb_seq_env
         stored_words += words;
         stored_count++;
         sys_done_at = cycle + SYS_LAT + longint'(job_params.words);
+      end
+      // The prepared constants are checked as result words
+      SYS_KPUT: begin
+        for (int index = 0; index < int'(request.words); index++) begin
+          stored[stored_words+index] = mem[(int'(request.base)+index)%4096];
+        end
+        stored_words += int'(request.words);
+        sys_done_at = cycle + SYS_LAT + longint'(request.words);
       end
       SYS_EXEC: begin
         exec_start = cycle;
@@ -780,6 +801,12 @@ module tb_seq_env
       code = $fscanf(fd, "%s", tag);
       for (int index = 0; index < rand_count; index++) rand_data[index] = read_word(fd);
       code = $fscanf(fd, "%s", tag);
+      slot_words = 0;
+      if (tag == "slot") begin
+        slot_words = read_hex(fd);
+        for (int index = 0; index < slot_words; index++) slot_data[index] = read_word(fd);
+        code = $fscanf(fd, "%s", tag);
+      end
       count = read_hex(fd);
       result_words = count;
       for (int index = 0; index < count; index++) result_data[index] = read_word(fd);
