@@ -45,9 +45,10 @@ The findings of the review of the plan are listed below.
      - The ALU lane handles two words per cycle. Sixteen banks with start banks
        chosen by the assembler, which reports the remaining conflicts. The ECC
        budget comes from the assembler's static schedule.
-     - not built: the ECC programs are not in this release; planned:
-       assembler schedule report of the ladder step and top-level P-256 ECDSA
-       sign cycle count
+     - make ucode (the assembler's schedule of ECDH and ECDSA at s = 3, 4, 6
+       and 9) and test-seq (tb_core measures ECDSA_SIGN and ECDH on the real
+       array and ALU lane). The P-256 signature misses its limit, see the
+       known-issues list. Planned: top-level P-256 ECDSA sign cycle count
    * - 3
      - The ladder bit selects which register the next step reads. The two
        registers finish at different cycles, so a scoreboard wait on the
@@ -55,8 +56,11 @@ The findings of the review of the plan are listed below.
      - high
      - The scoreboard waits on every register a secret address can select.
      - formal-seq (two copies, DH at the smallest size, bounded) and
-       test-seq (every job run as a pair with equal end cycles); planned:
-       ladder program and top-level equal-count test over 50 scalars
+       test-seq (every job run as a pair with equal end cycles, including
+       ECDH and ECDSA_SIGN pairs with different scalars, digests and entropy
+       on the behavioral models and on the real units). formal-seq does not
+       take the ladder yet. Planned: top-level equal-count test over 50
+       scalars
    * - 4
      - The complete formulas sum up to about 15 Montgomery results before the
        next product (for example brainpoolP256t1), which exceeds a bound of
@@ -64,9 +68,10 @@ The findings of the review of the plan are listed below.
      - medium
      - The redundant bound is 2^(64(s+2)+16) in s+3 words, so sums of up to
        2^15 results are valid inputs. The array asserts the bound at issue.
-     - test-mont (issue-time bound check, values near X); planned: array
-       proof of the bound (formal-mont is undecided, see the known-issues
-       list) and brainpoolP256t1 vectors
+     - test-mont (issue-time bound check, values near X); test-seq, whose
+       array model checks the bound at every product of the ECC programs,
+       with brainpoolP256r1 and secp256k1 under LONG=1. Planned: array proof
+       of the bound (formal-mont is undecided, see the known-issues list)
    * - 5
      - Identical counts were checked on the execute phase only. A key read or
        burst of the other thread delays the load phase, so the count from
@@ -163,9 +168,10 @@ The findings of the review of the second version are listed below.
      - high
      - With KEY_SLOT the curve is taken only from the slot, and the
        descriptor supplies none.
-     - not built: no ECC job type runs in this release (test-top script
-       top_unsupported); planned: top-level KEY_SLOT job with a curve in the
-       input buffer
+     - test-seq (ECDH and ECDSA_SIGN with KEY_SLOT take the curve and d only
+       from the slot image by SYS_KEY, and their input buffers hold no
+       curve); planned: top-level KEY_SLOT job with a curve in the input
+       buffer
    * - 14
      - One queue fills the shared completion buffer with finished jobs held
        behind a slow one, and every other queue stops.

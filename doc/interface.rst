@@ -783,6 +783,29 @@ the prime field of p, with generator (Gx, Gy) of prime order n.
      - 9
      - private scalar d
 
+The prepared-constants area of an ECC slot is laid out as listed below. R^2
+is taken with R = 2^(64(s+3)) and is below its modulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Word address
+     - Words
+     - Field
+   * - 192
+     - 2
+     - n0' of p, -p^-1 mod 2^128
+   * - 194
+     - 12
+     - R^2 mod p
+   * - 206
+     - 2
+     - n0' of n
+   * - 208
+     - 12
+     - R^2 mod n
+
 The size of a slot's key in bytes is ceil(SLOT_BITS[12:0] / 8). A job that uses
 a slot must have L equal to this size.
 
@@ -942,10 +965,11 @@ internal register is zero-extended, and a modulus can have leading zero bytes.
 Job types of this release
 -------------------------
 
-The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB and MODRED.
-Every other job type in the table answers UNSUPPORTED, and its format is kept
-so that later releases implement it without change. None of the job types of
-this release allows KEY_SLOT or GEN_POINT.
+The job types of this release are MODEXP, DH, MODMUL, MODADD, MODSUB, MODRED,
+ECDSA_SIGN, ECDSA_VERIFY and ECDH. Every other job type in the table answers
+UNSUPPORTED, and its format is kept so that later releases implement it
+without change. Of the job types of this release, ECDSA_SIGN and ECDH allow
+KEY_SLOT, and ECDH allows GEN_POINT.
 
 The job types are listed below. In the inputs column every length is L unless
 given, and "curve" stands for p, a, b, n, Gx and Gy of L bytes each, in that
@@ -1052,6 +1076,29 @@ The rules below complete the table.
   slot and is left out of the input buffer.
 * ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
   length of n as in FIPS 186-5. The nonce is drawn from the entropy port.
+* The curve y^2 = x^3 + ax + b must have an odd prime p and a generator G of
+  odd prime order n. Every ECC job checks that p is odd, and ECDSA_SIGN and
+  ECDSA_VERIFY check n as well (EVEN_MODULUS, p first). a and b may take any
+  value below 2^(8L) and are used modulo p. The engine
+  does not check that p and n are prime or that n is the order of G, and a
+  curve that breaks these rules gives undefined results or FAULT.
+* Point coordinates (Px, Py, Qx, Qy) must be below p and satisfy the curve
+  equation, and G must satisfy it. Otherwise the job ends with INVALID_POINT.
+  The point at infinity has no encoding as an input.
+* The scalar d of ECDH and ECDSA_SIGN must lie in [1, n-1], otherwise the job
+  ends with SCALAR_RANGE. n-1 is valid.
+* After EVEN_MODULUS, ECDH checks the point and then d, ECDSA_SIGN checks d
+  and then G, and ECDSA_VERIFY checks Q and G and then r and s.
+* An ECDH job whose product is the point at infinity ends with FAULT, as does
+  every result that fails its check on the curve before release.
+* An ECDSA nonce takes s + 1 entropy words (64 bits or more beyond n) reduced
+  mod n. When it gives kG at infinity, r = 0 or s = 0, the job ends with
+  SIG_ZERO and software submits it again.
+* ECDSA_VERIFY ends with VERIFY_FAIL when r or s lies outside [1, n-1], when
+  u1 G + u2 Q is the point at infinity, or when its x-coordinate mod n
+  differs from r.
+* Each ECDH job takes s + 1 entropy words and each ECDSA_SIGN job 2s + 2
+  (s = ceil(L/8)). ECDSA_VERIFY takes none.
 * An X25519 scalar and u-coordinate are big-endian integers, so software
   reverses the byte order of RFC 7748. The engine clamps k and clears bit 255
   of u as RFC 7748 does. When X25519 is built, its scalar is blinded by a

@@ -97,7 +97,19 @@ make target that measured it.
        the pair products alone come to about 192,000 cycles, so the array
        needs shorter row spacing and B forwarding between trains first.
    * - P-256 ECDSA signature within 150,000 cycles
-     - Not built.
+     - 385,748 execute cycles on the real array and ALU lane (``make
+       test-seq``, ``tb_core``), and 278,644 in the assembler's schedule. A
+       ladder step takes about 1,000 cycles against about 300 planned. Its
+       ten trains form four waves of dependent products, each wave waits
+       about 100 cycles at s = 4 for the results of the one before and for
+       the additions between them, and the lane loses banks to the array,
+       which the schedule leaves out. Shorter MM rows and B forwarding are
+       needed first. The squarings of the Fermat inversions and of the R^2
+       derivation are the trains that could take ``chain=1``. The count from doorbell to record was not
+       measured, since no top-level ECC test runs in this release.
+   * - Sequencer timing proof of the ladder
+     - Not done. ``formal-seq`` does not take an ECC program, so the equal
+       timing of the ladder rests on the paired runs of ``make test-seq``.
 
 Features not yet built
 ----------------------
@@ -110,15 +122,24 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - RSA_CRT, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH, X25519
+   * - RSA_CRT, MODINV, X25519
      - The job answers UNSUPPORTED after its descriptor checks.
+   * - ECC branch of SLOT_PREP (``slot_prep_ecc``)
+     - The program is in the ROM and runs in the sequencer benches from the
+       feature ROM's dispatch. The shipped dispatch of SLOT_PREP on the slot
+       type is not yet in the ROM, and the ECC jobs derive their constants
+       themselves instead of reading the prepared area.
+   * - Complete formulas for a = -3
+     - The formulas for any a serve every curve. A schedule of the a = -3
+       formulas came out 3 % shorter in the assembler's estimate but about
+       40 % longer on the real units, so it was left out.
    * - SLOT_PREP
      - A locked slot moves from PREPARING to READY by itself one cycle later,
        and its prepared-constants area stays zero.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and the assembler
        never issues it.
-   * - Verify-after-sign, curve checks and scalar blinding
+   * - Verify-after-sign of RSA and the X25519 checks and blinding
      - Belong to the job types above.
 
 Weaknesses
@@ -146,6 +167,15 @@ The points below were found by reasoning or probes and have no failing test.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
        to full depth, and with free public inputs only to depth 26.
+   * - Schedule estimate of the ECC programs
+     - The assembler models no bank conflicts between the ALU lane and the
+       array, so its ECC estimates lie about a quarter below the counts of the
+       real units, and a schedule tuned against it can run slower there.
+   * - SIG_ZERO at two points
+     - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
+       and at the end when r or s is zero, so the count tells the two cases
+       apart. Both need a nonce of negligible probability or a curve that
+       breaks the specification's rules.
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

@@ -232,7 +232,8 @@ Values have ``words`` words, and results are taken modulo 2^(64·words).
 
 The results are exact under these conditions: A and B below C for MODADD,
 MODSUB and MODDBL, C odd and A below C for HALVE (the result is then below
-C), and A odd for N0. Bits at or above 64·``words`` read as zero for BIT, EXT
+C), and A odd for N0. With C = 0, HALVE gives floor(A/2), which the ECDSA
+programs use to shift a digest right. Bits at or above 64·``words`` read as zero for BIT, EXT
 and BITLEN. SEL uses the flag as it stands after the previous operation, so
 CMPLT, ISZERO or BIT followed at once by SEL needs no wait. ``words`` must
 be 1 to 67, which is asserted, and N0 ignores it.

@@ -152,8 +152,8 @@ PAIR      (id xor swap) x stride + bank, id even                      id and id 
 REGION    region base + bank (ids 62 and 63)                          the region
 ========  ==========================================================  ===========
 
-The control operations are listed below. JF, JNF, LDWIN, LDSWAP and LDSEFF wait
-until the ALU lane is quiet, and WAIT until both units are.
+The control operations are listed below. JF, JNF, LDWIN, LDSWAP, XSWAP, LDSEFF
+and LDCX wait until the ALU lane is quiet, and WAIT until both units are.
 
 =========  ====================================================================
 Op         Action
@@ -166,13 +166,18 @@ JELE       jump if E <= ``imm`` (exponent bytes)
 JF, JNF    jump if the ALU flag is set or clear (public checks only)
 LDC        load counter c0 to c3 from a count source
 DJNZ       decrement a counter, jump if it is not zero
-SETWIN     set the window width w (2 to 5)
+SETWIN     set the window width w (1 to 5)
 LDPOS      set the bit position to w x (windows - 1)
 DECPOS     subtract w from the bit position
 LDWIN      take the window value from the ALU extract value
 LDSWAP     take the swap bit from the ALU flag
 LDSEFF     set e = ceil(b/64) from the ALU extract value b (BITLEN)
 WAIT       wait for both units
+XSWAP      set the swap bit to the ALU flag xor the flag taken by the last
+           LDSWAP or XSWAP, and keep the flag for the next one
+LDCX       load a counter with a count source less the ALU extract value,
+           at least 1
+JFLAG      jump if the descriptor flags and ``imm`` share a set bit
 =========  ====================================================================
 
 The count sources of LDC and LDPOS are listed below. They depend on public
@@ -186,6 +191,10 @@ NWIN_E     ceil(8E / w), windows of the public exponent
 NWIN_X     ceil((max(8E, 64(s+1)) + 1) / w), windows of the blinded exponent
 DBL        64 + o x 2^(v mod 2), doublings of the R^2 derivation
 SQR        3 + floor(v / 2), pairs of squarings of the R^2 derivation
+LADDER     64(s + 1), ladder bits
+LPAIRS     32(s + 1), pairs of ladder steps
+FERMAT     16s, four-bit windows of an s-word exponent
+EBITS      8E + 1, bits of the digest plus one
 =========  ====================================================================
 
 Here 2s + 6 - e = o x 2^v with o odd, and e is s until LDSEFF sets it. The window counts use a reciprocal multiply
@@ -287,23 +296,31 @@ Programs
 Every program begins with its SYS_LOAD requests in input-buffer order and ends
 with SYS_STORE and SYS_END. The entry points are listed below.
 
-========  ========  ==========================================================
-Address   Label     Job
-========  ========  ==========================================================
-0         entry     dispatch on the opcode; other opcodes give UNSUPPORTED
-                    after SYS_EXEC
-8         modexp    MODEXP, base B, exponent in region 0, modulus N
-19        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
-39        modmul    MODMUL, a in B, b in C
-50        modadd    MODADD
-59        modsub    MODSUB
-68        modred    MODRED, a in region 0
-83        check_n   EVEN_MODULUS when bit 0 of N is clear
-86        check_bc  OPERAND_RANGE unless B < N and C < N
-93        prep      n0', N^, both modulus entries, R^2
-110       expo_e    fixed-window exponentiation by the public exponent
-130       expo_x    fixed-window exponentiation by the blinded exponent
-========  ========  ==========================================================
+========  =============  =====================================================
+Address   Label          Job
+========  =============  =====================================================
+0         entry          dispatch on the opcode; other opcodes give
+                         UNSUPPORTED after SYS_EXEC
+11        modexp         MODEXP, base B, exponent in region 0, modulus N
+22        dh             DH, as MODEXP plus two SYS_RAND words (k into K, k'
+                         into C)
+42        modmul         MODMUL, a in B, b in C
+53        modadd         MODADD
+62        modsub         MODSUB
+71        modred         MODRED, a in region 0
+86        check_n        EVEN_MODULUS when bit 0 of N is clear
+89        check_bc       OPERAND_RANGE unless B < N and C < N
+96        prep           n0', N^, both modulus entries, R^2
+113       expo_e         fixed-window exponentiation by the public exponent
+133       expo_x         fixed-window exponentiation by the blinded exponent
+281       ecdh           ECDH, inline curve or KEY_SLOT, input point or
+                         GEN_POINT
+343       ecdsa_sign     ECDSA_SIGN, inline curve and key or KEY_SLOT
+412       ecdsa_verify   ECDSA_VERIFY
+523       slot_prep_ecc  ECC branch of SLOT_PREP
+556       ladder         blinded Montgomery ladder over pairs A and B
+732       fermat_p       inversion mod p, fermat_n (759) mod n
+========  =============  =====================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
 with SYS_END and the status. MODEXP and DH check the base, MODMUL, MODADD and
@@ -345,6 +362,84 @@ so both stay below the array's redundant bound. With W = 2^(64(s+2)) it forms
 W R^2 mod N from a register holding W, and then a R mod N = MMX(c0, R^2) +
 MMX(c1, W R^2), and a mod N by MMX with 1.
 
+Elliptic curves
+---------------
+
+ECDH, ECDSA_SIGN and ECDSA_VERIFY share one source file (``ucode/ipk_ecc.uc``,
+scope ``ecc``). Field elements are kept in Montgomery form for p in redundant
+form below X, and values modulo n use modulus entries 2 (scaled, for MM) and
+3 (for MMX). The constants of n come from a copy of the prep routine
+(``prep_n``).
+
+A scalar multiplication is a Montgomery ladder over projective coordinates
+with the complete formulas for any a of Renes, Costello and Batina (Complete
+addition formulas for prime order elliptic curves, section 3.1, algorithms 1
+and 3). One step doubles one ladder point and adds both, with 33 products and
+38 additions or subtractions. The products are packed into ten trains of up
+to four, in an order chosen by list scheduling along the critical path and
+then improved against the assembler's schedule. The ladder takes 64(s+1)
+steps, enough for k + tn with a 64-bit t from one entropy word, and starts
+from R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words.
+The same step serves every curve. A variant with the a = -3 formulas
+(algorithms 4 and 6) was scheduled as well and ran slower on the real units,
+so it is not in the ROM.
+
+The two ladder points are held in two register pairs per coordinate (XA, YA,
+ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
+one pair and writes the double into entry 0 and the sum into entry 1 of the
+other pair, so the steps alternate between the pairs. After a step with bit
+b, R0 is entry b of the new pair. The next step must therefore double entry
+b xor b' for its own bit b', which XSWAP provides from the flag of BIT. No
+register is written through a secret address, and every secret read waits on
+both registers of its pair.
+
+A difference A - B is taken as A - B + M with SUBADD, where M is 2^(64(s+2)+8)
+rounded down to a multiple of p. M lies above every value a formula subtracts
+(below 8 MM results), and the step's outputs stay below 129 MM results, far
+inside the bound of 2^15 results. This was checked by interval arithmetic over
+the step's operation list.
+
+ECDH takes its point from the input buffer, or G with GEN_POINT. With
+KEY_SLOT, ECDH and ECDSA_SIGN read p, a, b, n, Gx, Gy and d with SYS_KEY at
+the word offsets of the ECC slot layout and load only the other operands.
+They still derive the constants of p and n themselves. The ECDSA nonce takes
+s + 1 entropy words reduced mod n, and a signature keeps the blinding, the
+random Z and the curve check with a slot key as well. ECDSA_VERIFY runs two
+unblinded ladders with Z = 1, for u1 G and u2 Q, and adds the results with
+one step from pair B with swap 0, whose sum output covers equal points and
+the point at infinity.
+
+The ECC branch of slot preparation (``slot_prep_ecc``) reads p and n from
+the slot, runs prep and prep_n, and writes n0' and R^2 of both with SYS_KPUT
+into the prepared area at words 192, 194, 206 and 208.
+
+Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
+s words of p - 2 or n - 2, so the trace depends on s alone. The ECDSA digest
+is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
+against a zero register. LDCX loads the shift count from BITLEN of n.
+
+The checks of each program are listed below, in the order they run. Each ends
+the job with SYS_END and writes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Job
+     - Checks and status
+   * - ECDH
+     - p odd (EVEN_MODULUS), then Px and Py below p and on the curve
+       (INVALID_POINT), then d in [1, n-1] (SCALAR_RANGE), then the product
+       not at infinity and on the curve (FAULT)
+   * - ECDSA_SIGN
+     - p and n odd (EVEN_MODULUS), then d in [1, n-1] (SCALAR_RANGE), then G
+       on the curve (INVALID_POINT), then kG not at infinity (SIG_ZERO), then
+       kG on the curve (FAULT), then r and s not zero (SIG_ZERO)
+   * - ECDSA_VERIFY
+     - p and n odd (EVEN_MODULUS), then Q below p and on the curve and G on
+       the curve (INVALID_POINT), then r and s in [1, n-1], the sum not at
+       infinity and its x equal to r mod n (VERIFY_FAIL)
+
 Static schedule
 ===============
 
@@ -366,7 +461,19 @@ DH         64   512    5,231     3,672,838  not run
 MODMUL     32   256    9         10,678     10,568
 MODRED     32   512    12        13,094     12,787
 MODADD     32   256    0         166        171
+ECDH       4    0      10,927    251,498    358,709
+ECDSA_S    4    32     11,277    278,644    385,748
+ECDSA_V    4    32     21,875    502,835    717,797
+ECDH       9    0      21,887    840,247    1,111,467
+ECDSA_S    9    66     22,637    919,390    1,191,265
+ECDSA_V    9    66     43,795    1,680,402  2,223,446
 =========  ===  =====  ========  =========  ========
+
+The ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
+ECDSA_VERIFY). The assembler puts one ladder step at 611, 698, 866 and 1,187
+cycles for s = 3, 4, 6 and 9, and the real units take about 1,000 cycles at
+s = 4, because the estimate leaves out the banks the lane loses to the array.
+A P-256 signature therefore takes about 386,000 execute cycles.
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
@@ -399,7 +506,8 @@ Verification
 1, about a minute on an idle machine. The core bench leaves out the 2048-bit
 DH pair by default. ``LONG=1`` adds s = 64 and a 256-byte exponent for the
 2048-bit DH. Expected results come from Python integers
-(``dv/seq/gen_vectors.py``). Every job runs as a pair with equal public inputs
+(``dv/seq/gen_vectors.py``), and for the curves it has also from the
+cryptography package. Every job runs as a pair with equal public inputs
 on two sequencers started in the same cycle, and the pair must end with equal
 execute counts.
 
@@ -454,11 +562,26 @@ The cases are listed below.
      - 2- and 4-operation MM and MMX trains feeding consumers of one and two
        operations, and a pair selected by bit 0 of an entropy word whose
        second register is still being written at the read, with both values
-       of the bit within one pair
+       of the bit within one pair, and ``slot_prep_ecc`` on P-256, P-521 and
+       secp256k1 slot images, whose SYS_KPUT words are checked
+   * - Elliptic curves
+     - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
+       and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
+       and brainpoolP256r1 (``dv/seq/gen_ecc.py``, curves typed in
+       ``dv/seq/ecc_curves.py``). Scalars 1, n-1, 0 and n, points off the
+       curve or with x = p + 1, digests longer and shorter than n, a nonce
+       giving r = 0 (G = (0, y) on a curve over the field of P-256, with t = 0
+       and k = 1 from the bench's entropy) and one giving s = 0 (d = -e/r),
+       a flipped bit in an array result during the ladder (FAULT, behavioral
+       bench only), signatures that verify, fail, sum to a doubling or to
+       infinity, s = n, Q off the curve, and ECDH and ECDSA_SIGN with
+       KEY_SLOT, whose curve and scalar the thread models serve by SYS_KEY
+       from a slot image. A job with an error status must store nothing. The core bench runs the edge
+       cases at P-256 only.
 
 The RTL passes Verilator ``--lint-only -Wall`` and slang without warnings, and
 both benches also build with Verilator ``--binary --timing --assert``. The
 behavioral bench also passed once with every register of the sequencer
-started from random values. Not
-covered: SYS_KEY, the HALVE, CSUB, SUBADD and BITLEN operations (no program
-uses them), and abort in the core bench, whose thread model has no abort.
+started from random values (before the ECC programs). Not covered: the CSUB
+operation (no program uses it) and abort in the core bench, whose thread
+model has no abort.
