@@ -503,9 +503,10 @@ Verification
 ============
 
 ``make test-seq`` runs the benches below with vector seed 7 and simulator seed
-1, about a minute on an idle machine. The core bench leaves out the 2048-bit
-DH pair by default. ``LONG=1`` adds s = 64 and a 256-byte exponent for the
-2048-bit DH. Expected results come from Python integers
+1, in about six minutes on a shared machine, most of them in the ECC jobs of
+the core bench. The core bench leaves out the 2048-bit DH pair by default.
+``LONG=1`` adds s = 64, a 256-byte exponent for the 2048-bit DH and five
+more curves. Expected results come from Python integers
 (``dv/seq/gen_vectors.py``), and for the curves it has also from the
 cryptography package. Every job runs as a pair with equal public inputs
 on two sequencers started in the same cycle, and the pair must end with equal
