@@ -45,7 +45,7 @@ module tb_core_thread
     input  logic              i_perr
 );
 
-  localparam int MAX_OPERANDS = 8;
+  localparam int MAX_OPERANDS = 12;
   localparam int OPERAND_WORDS = 144;
   localparam int PREP_BASE = 192;
   localparam int PREP_WORDS = 64;

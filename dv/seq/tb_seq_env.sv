@@ -33,7 +33,7 @@ module tb_seq_env
   localparam longint ALU_LAT = 3;
   localparam longint N0_CYCLES = 130;
   localparam longint SYS_LAT = 8;
-  localparam int MAX_OPERANDS = 8;
+  localparam int MAX_OPERANDS = 12;
   localparam int OPERAND_WORDS = 144;
   localparam int WIDE_WORDS = 72;
   localparam int WIDE = WIDE_WORDS * 64;

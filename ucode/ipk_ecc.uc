@@ -1,0 +1,673 @@
+; =============================================================================
+; ipk_ecc.uc : short Weierstrass curve programs
+; =============================================================================
+
+; -----------------------------------------------------------------------------
+; Registers
+; -----------------------------------------------------------------------------
+; The ladder pairs and the formula temporaries are the scope's own. Curve
+; values live in the upper half of the shared table, whose lower half serves
+; as spare temporaries in the ladder and as the window table of the
+; inversions.
+.scope ecc smax=9
+.table  XA 2
+.table  YA 2
+.table  ZA 2
+.table  XB 2
+.table  YB 2
+.table  ZB 2
+.reg    U0 U1 U2 U3 AM B3
+
+; T[16]  a            T[24]  multiple of p
+; T[17]  b            T[25]  blinded scalar
+; T[18]  Gx or Qx     T[26]  Fermat exponent
+; T[19]  Gy or Qy     T[27]  blinding factor t
+; T[20]  n            T[28]  b R mod p
+; T[21]  n0', k R     T[29]  ladder scalar
+; T[22]  n^           T[30]  random Z
+; T[23]  R^2 mod n    T[31]  d, or r to verify
+
+; -----------------------------------------------------------------------------
+; ECDH
+; -----------------------------------------------------------------------------
+ecdh:
+        jflag   0 ecdh_slot
+        jflag   1 ecdh_generator
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=T[18] kind=N
+        load    d=T[19] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        jmp     ecdh_scalar
+
+ecdh_generator:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+
+ecdh_scalar:
+        load    d=T[29] kind=N
+        jmp     ecdh_entropy
+
+; With KEY_SLOT the curve and d come from the slot alone
+ecdh_slot:
+        key     d=N     offset=0  len=S
+        key     d=T[16] offset=9  len=S
+        key     d=T[17] offset=18 len=S
+        key     d=T[20] offset=27 len=S
+        key     d=T[29] offset=54 len=S
+        jflag   1 ecdh_slot_generator
+        load    d=B     kind=N
+        load    d=C     kind=N
+        jmp     ecdh_entropy
+
+ecdh_slot_generator:
+        key     d=B     offset=36 len=S
+        key     d=C     offset=45 len=S
+
+ecdh_entropy:
+        rand    d=T[27] len=1
+        rand    d=T[30] len=S
+        exec
+        call    check_n
+        call    prep
+
+        ; point below p and on the curve
+        cmplt   a=B b=N len=S
+        jnf     point_error
+        cmplt   a=C b=N len=S
+        jnf     point_error
+        call    curve_setup
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+
+        ; d - 1 < n - 1 wraps for d = 0, so one compare covers both bounds
+        sub     d=ACC0 a=T[29] b=ONE len=S
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     scalar_error
+
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+        call    ladder
+
+        ; a product at infinity has no affine form
+        mmx     d=ACC1 a=ZA[swap] b=ONE
+        iszero  a=ACC1 len=S
+        jf      fault_error
+        call    to_affine
+        call    on_curve
+        jnf     fault_error
+        mmx     d=RES a=U0 b=ONE more=1
+        mmx     d=ACC2 a=U1 b=ONE
+        store   d=RES kind=N
+        store   d=ACC2 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; ECDSA signature
+; -----------------------------------------------------------------------------
+; The nonce is s+1 entropy words reduced mod n, so it has at least 64 bits
+; more than n. Its blinded multiple of G gives r, and s = k^-1 (e + r d).
+ecdsa_sign:
+        jflag   0 ecdsa_sign_slot
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        load    d=X0    kind=E
+        load    d=T[31] kind=N
+        jmp     ecdsa_sign_entropy
+
+ecdsa_sign_slot:
+        key     d=N     offset=0  len=S
+        key     d=T[16] offset=9  len=S
+        key     d=T[17] offset=18 len=S
+        key     d=T[20] offset=27 len=S
+        key     d=B     offset=36 len=S
+        key     d=C     offset=45 len=S
+        key     d=T[31] offset=54 len=S
+        load    d=X0    kind=E
+
+ecdsa_sign_entropy:
+        rand    d=T[27] len=1
+        rand    d=T[30] len=S
+        rand    d=T[29] len=S1
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+
+        sub     d=ACC0 a=T[31] b=ONE len=S
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     scalar_error
+
+        call    curve_setup
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+        call    truncate
+
+        ; k R mod n into T[21], k into T[29]
+        mmx     d=T[21] a=T[29] b=T[23] mod=3
+        mmx     d=T[29] a=T[21] b=ONE mod=3
+        call    ladder
+        mmx     d=ACC1 a=ZA[swap] b=ONE
+        iszero  a=ACC1 len=S
+        jf      sig_zero
+        call    to_affine
+        call    on_curve
+        jnf     fault_error
+
+        ; r, and r R mod n in T[16]
+        mmx     d=ACC0 a=U0 b=ONE
+        mmx     d=T[16] a=ACC0 b=T[23] mod=3
+        mmx     d=RES a=T[16] b=ONE mod=3
+
+        ; k^-1 R mod n into U1
+        copy    d=U0 a=T[21] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=T[20] b=ACC0 len=S
+        call    fermat_n
+        copy    d=U1 a=ACC0 len=S3
+
+        ; s = k^-1 (e + r d)
+        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC2 a=T[31] b=T[23] mod=3
+        mm      d=ACC0 a=T[16] b=ACC2 mod=2
+        add     d=ACC0 a=ACC0 b=ACC1 len=S3
+        mm      d=ACC1 a=U1 b=ACC0 mod=2
+        mmx     d=ACC2 a=ACC1 b=ONE mod=3
+
+        iszero  a=RES len=S
+        jf      sig_zero
+        iszero  a=ACC2 len=S
+        jf      sig_zero
+        store   d=RES kind=N
+        store   d=ACC2 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; ECDSA verification
+; -----------------------------------------------------------------------------
+; Every input is public, so the ladders run unblinded with Z = 1. The sum
+; u1 G + u2 Q is one complete addition, taken from a ladder step with
+; swap 0, which covers equal points and a sum at infinity.
+ecdsa_verify:
+        load    d=N     kind=N
+        load    d=T[16] kind=N
+        load    d=T[17] kind=N
+        load    d=T[20] kind=N
+        load    d=B     kind=N
+        load    d=C     kind=N
+        load    d=X0    kind=E
+        load    d=T[18] kind=N
+        load    d=T[19] kind=N
+        load    d=T[31] kind=N
+        load    d=T[29] kind=N
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+
+        ; Q below p and on the curve, then G on the curve
+        cmplt   a=T[18] b=N len=S
+        jnf     point_error
+        cmplt   a=T[19] b=N len=S
+        jnf     point_error
+        call    curve_setup
+        mm      d=U0 a=T[18] b=R2 more=1
+        mm      d=U1 a=T[19] b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=T[18] a=U0 len=S3
+        copy    d=T[19] a=U1 len=S3
+        mm      d=U0 a=B b=R2 more=1
+        mm      d=U1 a=C b=R2
+        call    on_curve
+        jnf     point_error
+        copy    d=U2 a=U0 len=S3
+        copy    d=U3 a=U1 len=S3
+
+        ; r and s in [1, n-1]
+        sub     d=ACC1 a=T[20] b=ONE len=S
+        sub     d=ACC0 a=T[31] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     verify_fail
+        sub     d=ACC0 a=T[29] b=ONE len=S
+        cmplt   a=ACC0 b=ACC1 len=S
+        jnf     verify_fail
+        call    truncate
+
+        ; w = s^-1, u1 = e w and u2 = r w, all mod n
+        mmx     d=U0 a=T[29] b=T[23] mod=3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=T[20] b=ACC0 len=S
+        call    fermat_n
+        copy    d=U1 a=ACC0 len=S3
+        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC2 a=T[31] b=T[23] mod=3
+        mm      d=ACC0 a=ACC1 b=U1 mod=2 more=1
+        mm      d=RES a=ACC2 b=U1 mod=2
+        mmx     d=T[29] a=ACC0 b=ONE mod=3 more=1
+        mmx     d=T[21] a=RES b=ONE mod=3
+
+        ; u1 G into T[16], T[22] and T[26]
+        setw    d=T[27] imm=0 len=1
+        setw    d=T[30] imm=1 len=S
+        call    ladder
+        copy    d=T[16] a=XA[swap] len=S3
+        copy    d=T[22] a=YA[swap] len=S3
+        copy    d=T[26] a=ZA[swap] len=S3
+
+        ; u2 Q, then the sum into pair A entry 1
+        copy    d=T[29] a=T[21] len=S
+        copy    d=U2 a=T[18] len=S3
+        copy    d=U3 a=T[19] len=S3
+        call    ladder
+        copy    d=XB[1] a=XA[swap] len=S3
+        copy    d=YB[1] a=YA[swap] len=S3
+        copy    d=ZB[1] a=ZA[swap] len=S3
+        copy    d=XB[0] a=T[16] len=S3
+        copy    d=YB[0] a=T[22] len=S3
+        copy    d=ZB[0] a=T[26] len=S3
+        iszero  a=ONE len=1
+        ldswap
+        call    step_ba
+
+        ; x of the sum mod n against r
+        mmx     d=ACC1 a=ZA[1] b=ONE
+        iszero  a=ACC1 len=S
+        jf      verify_fail
+        copy    d=U0 a=ZA[1] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=N b=ACC0 len=S
+        call    fermat_p
+        mm      d=U0 a=XA[1] b=ACC0
+        mmx     d=ACC1 a=U0 b=ONE
+        mmx     d=ACC2 a=ACC1 b=T[23] mod=3
+        mmx     d=ACC1 a=ACC2 b=ONE mod=3
+        sub     d=ACC0 a=ACC1 b=T[31] len=S
+        iszero  a=ACC0 len=S
+        jnf     verify_fail
+        end     OK
+
+; Leftmost bits of the digest in X0, as many as n has. X1 stays zero, so each
+; HALVE is a plain shift right by one bit.
+truncate:
+        setw    d=X1 imm=0 len=EW
+        bitlen  a=T[20] len=S
+        ldcx    c2 ebits
+truncate_loop:
+        djnz    c2 truncate_shift
+        ret
+truncate_shift:
+        halve   d=X0 a=X0 c=X1 len=EW
+        jmp     truncate_loop
+
+; -----------------------------------------------------------------------------
+; Group order constants
+; -----------------------------------------------------------------------------
+; As prep for p, with n in T[20], n0' in T[21], n^ in T[22], R^2 mod n in
+; T[23] and modulus entries 2 (scaled) and 3
+prep_n:
+        n0      d=T[21] a=T[20] len=2
+        mul     d=T[22] a=T[21] b=T[20] rows=2 len=S
+        mload   a=T[22] b=T[21] mod=2 len=S2
+        mload   a=T[20] b=T[21] mod=3 len=S
+        bitlen  a=T[20] len=S
+        ldseff
+        setw    d=ACC0 imm=0 len=S3
+        setw    d=ACC0+E1 imm=1 len=1
+        ldc     c1 dbl
+prep_n_dbl:
+        moddbl  d=ACC0 a=ACC0 c=T[20] len=S
+        djnz    c1 prep_n_dbl
+        ldc     c1 sqr
+prep_n_sqr:
+        mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
+        mmx     d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
+        djnz    c1 prep_n_sqr
+        copy    d=T[23] a=ACC0 len=S3
+        ret
+
+; -----------------------------------------------------------------------------
+; Slot preparation
+; -----------------------------------------------------------------------------
+; n0' and R^2 of p and of n into the prepared area, at words 192, 194, 206
+; and 208 of the slot
+slot_prep_ecc:
+        key     d=N     offset=0  len=S
+        key     d=T[20] offset=27 len=S
+        exec
+        call    check_n
+        bit     a=T[20] imm=0 len=1
+        jnf     even_error
+        call    prep
+        call    prep_n
+        kput    d=N0    offset=0  len=2
+        kput    d=R2    offset=2  len=S3
+        kput    d=T[21] offset=14 len=2
+        kput    d=T[23] offset=16 len=S3
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Curve constants
+; -----------------------------------------------------------------------------
+; The subtraction constant is 2^(64(s+2)+8) rounded down to a multiple of p.
+; It lies above every value a formula subtracts, and a difference plus it
+; stays far below the redundant bound.
+curve_setup:
+        mm      d=AM a=T[16] b=R2 more=1
+        mm      d=T[28] a=T[17] b=R2
+        add     d=B3 a=T[28] b=T[28] len=S3
+        add     d=B3 a=B3 b=T[28] len=S3
+        setw    d=T[24] imm=0 len=S3
+        setw    d=T[24]+S2 imm=256 len=1
+        mmx     d=ACC0 a=T[24] b=R2
+        mmx     d=ACC1 a=ACC0 b=ONE
+        sub     d=T[24] a=T[24] b=ACC1 len=S3
+        ret
+
+; y^2 - x^3 - ax - b for x in U0 and y in U1, both in Montgomery form. The
+; flag is set when the point is on the curve.
+on_curve:
+        mm      d=ACC0 a=U1 b=U1 more=1
+        mm      d=ACC1 a=U0 b=U0 more=1
+        mm      d=ACC2 a=AM b=U0
+        mm      d=RES a=ACC1 b=U0
+        add     d=ACC2 a=ACC2 b=T[28] len=S3
+        add     d=RES a=RES b=ACC2 len=S3
+        subadd  d=ACC0 a=ACC0 b=RES c=T[24] len=S3
+        mmx     d=ACC1 a=ACC0 b=ONE
+        iszero  a=ACC1 len=S
+        ret
+
+; -----------------------------------------------------------------------------
+; Montgomery ladder
+; -----------------------------------------------------------------------------
+; Scalar blinded by t n in T[25], base point (U2, U3) in Montgomery form.
+; R0 = (0 : Z : 0) and R1 = (x Z : y Z : Z) with Z from the entropy words.
+; A step doubles the pair member that the bit selects into entry 0 of the
+; other pair and adds both members into entry 1. The bit therefore picks the
+; new R0 relative to the last one, so each step swaps by the xor of its bit
+; and the previous one, and the steps alternate between pairs A and B.
+ladder:
+        mul     d=T[25] a=T[27] b=T[20] rows=1 len=S
+        add     d=T[25] a=T[25] b=T[29] len=S2
+        mm      d=ZA[1] a=T[30] b=R2
+        mm      d=XA[1] a=U2 b=ZA[1] more=1
+        mm      d=YA[1] a=U3 b=ZA[1]
+        setw    d=XA[0] imm=0 len=S3
+        setw    d=ZA[0] imm=0 len=S3
+        copy    d=YA[0] a=ZA[1] len=S3
+
+        iszero  a=ONE len=1
+        ldswap
+        setwin  1
+        ldpos   ladder
+        ldc     c0 lpairs
+ladder_loop:
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        call    step_ab
+
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        call    step_ba
+        djnz    c0 ladder_loop
+        ; R0 is the pair A member the last bit names
+        iszero  a=ONE len=1
+        xswap
+        ret
+
+; One ladder step from pair A into pair B, and one back
+step_ab:
+        mm      d=U0 a=ZA[swap] b=ZA[swap] more=1
+        mm      d=U1 a=ZA[0] b=ZA[1]
+        add     d=U2 a=XA[0] b=ZA[0] len=S3
+        add     d=U3 a=XA[1] b=ZA[1] len=S3
+        mm      d=ACC0 a=XA[0] b=XA[1] more=1
+        mm      d=ACC1 a=XA[swap] b=ZA[swap] more=1
+        mm      d=ACC2 a=U2 b=U3
+        mm      d=U2 a=XA[swap] b=XA[swap] more=1
+        mm      d=U3 a=AM b=U0 more=1
+        mm      d=RES a=AM b=U1
+        add     d=B a=ACC0 b=U1 len=S3
+        add     d=ACC1 a=ACC1 b=ACC1 len=S3
+        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
+        add     d=B a=XA[0] b=YA[0] len=S3
+        add     d=C a=XA[1] b=YA[1] len=S3
+        add     d=K a=YA[0] b=ZA[0] len=S3
+        add     d=T[0] a=YA[1] b=ZA[1] len=S3
+        mm      d=T[1] a=YA[swap] b=ZA[swap] more=1
+        mm      d=T[2] a=YA[0] b=YA[1] more=1
+        mm      d=T[3] a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=U0
+        mm      d=U0 a=AM b=ACC2 more=1
+        mm      d=T[5] a=B3 b=U1
+        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
+        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
+        mm      d=T[8] a=YA[swap] b=YA[swap] more=1
+        mm      d=T[9] a=XA[swap] b=YA[swap] more=1
+        mm      d=T[10] a=B b=C more=1
+        mm      d=T[11] a=K b=T[0]
+        mm      d=B a=B3 b=ACC1 more=1
+        mm      d=C a=B3 b=ACC2 more=1
+        mm      d=K a=AM b=T[6] more=1
+        mm      d=T[0] a=AM b=T[7]
+        add     d=ACC1 a=U2 b=U2 len=S3
+        add     d=ACC2 a=ACC0 b=ACC0 len=S3
+        add     d=T[1] a=T[1] b=T[1] len=S3
+        add     d=T[6] a=ACC0 b=T[2] len=S3
+        add     d=U1 a=T[2] b=U1 len=S3
+        add     d=T[3] a=T[3] b=T[4] len=S3
+        add     d=U0 a=T[5] b=U0 len=S3
+        add     d=ACC0 a=ACC2 b=ACC0 len=S3
+        add     d=U2 a=ACC1 b=U2 len=S3
+        add     d=ACC1 a=T[9] b=T[9] len=S3
+        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
+        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+        add     d=T[3] a=T[8] b=T[3] len=S3
+        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
+        add     d=U0 a=T[2] b=U0 len=S3
+        add     d=ACC0 a=ACC0 b=RES len=S3
+        add     d=RES a=K b=B len=S3
+        add     d=U2 a=U2 b=U3 len=S3
+        add     d=U3 a=C b=T[0] len=S3
+        mm      d=B a=T[1] b=T[8] more=1
+        mm      d=C a=T[4] b=T[3] more=1
+        mm      d=K a=ACC1 b=T[4] more=1
+        mm      d=T[0] a=T[5] b=U0
+        mm      d=ACC1 a=U2 b=RES more=1
+        mm      d=T[2] a=T[1] b=RES more=1
+        mm      d=T[3] a=ACC0 b=U3 more=1
+        mm      d=T[4] a=U1 b=U3
+        mm      d=U2 a=ACC2 b=T[5] more=1
+        mm      d=U3 a=ACC2 b=ACC0 more=1
+        mm      d=RES a=U1 b=U0
+        add     d=U0 a=B b=B len=S3
+        add     d=ZB[0] a=U0 b=U0 len=S3
+        add     d=YB[0] a=C b=ACC1 len=S3
+        subadd  d=XB[0] a=K b=T[2] c=T[24] len=S3
+        add     d=YB[1] a=T[0] b=T[3] len=S3
+        subadd  d=XB[1] a=U2 b=T[4] c=T[24] len=S3
+        add     d=ZB[1] a=RES b=U3 len=S3
+        ret
+
+step_ba:
+        mm      d=U0 a=ZB[swap] b=ZB[swap] more=1
+        mm      d=U1 a=ZB[0] b=ZB[1]
+        add     d=U2 a=XB[0] b=ZB[0] len=S3
+        add     d=U3 a=XB[1] b=ZB[1] len=S3
+        mm      d=ACC0 a=XB[0] b=XB[1] more=1
+        mm      d=ACC1 a=XB[swap] b=ZB[swap] more=1
+        mm      d=ACC2 a=U2 b=U3
+        mm      d=U2 a=XB[swap] b=XB[swap] more=1
+        mm      d=U3 a=AM b=U0 more=1
+        mm      d=RES a=AM b=U1
+        add     d=B a=ACC0 b=U1 len=S3
+        add     d=ACC1 a=ACC1 b=ACC1 len=S3
+        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
+        add     d=B a=XB[0] b=YB[0] len=S3
+        add     d=C a=XB[1] b=YB[1] len=S3
+        add     d=K a=YB[0] b=ZB[0] len=S3
+        add     d=T[0] a=YB[1] b=ZB[1] len=S3
+        mm      d=T[1] a=YB[swap] b=ZB[swap] more=1
+        mm      d=T[2] a=YB[0] b=YB[1] more=1
+        mm      d=T[3] a=AM b=ACC1 more=1
+        mm      d=T[4] a=B3 b=U0
+        mm      d=U0 a=AM b=ACC2 more=1
+        mm      d=T[5] a=B3 b=U1
+        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
+        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
+        mm      d=T[8] a=YB[swap] b=YB[swap] more=1
+        mm      d=T[9] a=XB[swap] b=YB[swap] more=1
+        mm      d=T[10] a=B b=C more=1
+        mm      d=T[11] a=K b=T[0]
+        mm      d=B a=B3 b=ACC1 more=1
+        mm      d=C a=B3 b=ACC2 more=1
+        mm      d=K a=AM b=T[6] more=1
+        mm      d=T[0] a=AM b=T[7]
+        add     d=ACC1 a=U2 b=U2 len=S3
+        add     d=ACC2 a=ACC0 b=ACC0 len=S3
+        add     d=T[1] a=T[1] b=T[1] len=S3
+        add     d=T[6] a=ACC0 b=T[2] len=S3
+        add     d=U1 a=T[2] b=U1 len=S3
+        add     d=T[3] a=T[3] b=T[4] len=S3
+        add     d=U0 a=T[5] b=U0 len=S3
+        add     d=ACC0 a=ACC2 b=ACC0 len=S3
+        add     d=U2 a=ACC1 b=U2 len=S3
+        add     d=ACC1 a=T[9] b=T[9] len=S3
+        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
+        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+        add     d=T[3] a=T[8] b=T[3] len=S3
+        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
+        add     d=U0 a=T[2] b=U0 len=S3
+        add     d=ACC0 a=ACC0 b=RES len=S3
+        add     d=RES a=K b=B len=S3
+        add     d=U2 a=U2 b=U3 len=S3
+        add     d=U3 a=C b=T[0] len=S3
+        mm      d=B a=T[1] b=T[8] more=1
+        mm      d=C a=T[4] b=T[3] more=1
+        mm      d=K a=ACC1 b=T[4] more=1
+        mm      d=T[0] a=T[5] b=U0
+        mm      d=ACC1 a=U2 b=RES more=1
+        mm      d=T[2] a=T[1] b=RES more=1
+        mm      d=T[3] a=ACC0 b=U3 more=1
+        mm      d=T[4] a=U1 b=U3
+        mm      d=U2 a=ACC2 b=T[5] more=1
+        mm      d=U3 a=ACC2 b=ACC0 more=1
+        mm      d=RES a=U1 b=U0
+        add     d=U0 a=B b=B len=S3
+        add     d=ZA[0] a=U0 b=U0 len=S3
+        add     d=YA[0] a=C b=ACC1 len=S3
+        subadd  d=XA[0] a=K b=T[2] c=T[24] len=S3
+        add     d=YA[1] a=T[0] b=T[3] len=S3
+        subadd  d=XA[1] a=U2 b=T[4] c=T[24] len=S3
+        add     d=ZA[1] a=RES b=U3 len=S3
+        ret
+
+; -----------------------------------------------------------------------------
+; Affine conversion
+; -----------------------------------------------------------------------------
+; x and y of R0 into U0 and U1, Montgomery form
+to_affine:
+        copy    d=U0 a=ZA[swap] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=N b=ACC0 len=S
+        call    fermat_p
+        mm      d=U0 a=XA[swap] b=ACC0 more=1
+        mm      d=U1 a=YA[swap] b=ACC0
+        ret
+
+; -----------------------------------------------------------------------------
+; Fermat inversion modulo p
+; -----------------------------------------------------------------------------
+; U0^(T[26]) in Montgomery form into ACC0, with four-bit windows over all s
+; words of the exponent, so the trace depends on s alone
+fermat_p:
+        mm      d=T[0] a=R2 b=ONE
+        copy    d=T[1] a=U0 len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+fermat_p_loop:
+        ext     a=T[26] width=win imm=pos len=S
+        call    square4
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win]
+        djnz    c1 fermat_p_loop
+        ret
+
+; -----------------------------------------------------------------------------
+; Fermat inversion modulo n
+; -----------------------------------------------------------------------------
+fermat_n:
+        mm      d=T[0] a=T[23] b=ONE mod=2
+        copy    d=T[1] a=U0 len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1] mod=2
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+fermat_n_loop:
+        ext     a=T[26] width=win imm=pos len=S
+        mm      d=ACC1 a=ACC0 b=ACC0 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1 mod=2
+        mm      d=ACC1 a=ACC2 b=ACC2 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1 mod=2
+        ldwin
+        decpos
+        mm      d=ACC0 a=ACC2 b=T[win] mod=2
+        djnz    c1 fermat_n_loop
+        ret
+
+; -----------------------------------------------------------------------------
+; Errors
+; -----------------------------------------------------------------------------
+point_error:
+        end     INVALID_POINT
+
+scalar_error:
+        end     SCALAR_RANGE
+
+fault_error:
+        end     FAULT
+
+sig_zero:
+        end     SIG_ZERO
+
+verify_fail:
+        end     VERIFY_FAIL
+
+.endscope
