@@ -140,8 +140,8 @@ The findings of the review of the plan are listed below.
        generation, unbounded); test-keystore (preparation rights and
        dispatch); test-thread (preparation job, SYS_KPUT refused for a host
        job); test-top script top_rot_access (LOCK reaches READY through the
-       preparation job). The preparation program is a stub, see the
-       known-issues list; planned: top-level load, lock and use of an RSA
+       preparation job); test-seq (SLOT_PREP of RSA and ECC slots, prepared
+       area compared). Planned: top-level load, lock and use of an RSA
        slot
    * - 11
      - A queue's owner tag is rewritten while its descriptors wait, so a

@@ -33,6 +33,14 @@ The cases below fail and stay in their benches.
        that are busy until the wrap of the ring. Meeting the limit also needs
        each row to wait for its own PE rather than for the whole pass, or
        rows without the pre-cell.
+   * - ``tb_top: rot_access``
+     - The script locks an ECC slot whose key image holds four random words
+       and zeros, so n is zero. The ECC branch of the preparation program
+       ends with EVEN_MODULUS and the slot is zeroized (SLOT_STATUS 0x100),
+       but the reference model still makes every locked slot READY at once,
+       as the earlier placeholder program did. The model needs the
+       preparation job and its checks, and the script a valid curve, before
+       the case can pass again.
 
 Surviving mutants
 -----------------

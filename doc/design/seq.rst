@@ -248,6 +248,11 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 61, so it is
+checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
+the table T (12 to 43) and the regions (126 and 127). It keeps the curve
+values in ``T[16..31]``. The X25519 scope is declared with ``smax=4``.
+
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
 id. It refuses a register file in which the first 16 table entries or any
@@ -267,7 +272,7 @@ which may overlap, weigh less. Every entry of a table has the table's bank, so
 the bank sequence of a window access does not depend on the window. The
 assembler report lists every pair of operands of one instruction with equal
 start banks and every operand whose offset makes its bank depend on s. The
-current programs have no equal-bank pair and three offset operands.
+current programs have no equal-bank pair and 21 offset operands.
 
 A register that the array reads over s+3 rows must have zero in every word that
 the last writer did not write, which the programs keep by writing s+3 words or
@@ -676,7 +681,7 @@ Verification
 ============
 
 ``make test-seq`` runs the benches below with vector seed 7 and simulator seed
-1, in about RUNTIME minutes on a shared machine, most of them in the ECC jobs of
+1, in about 12 minutes on a shared machine, most of them in the ECC jobs of
 the core bench. The core bench leaves out the 2048-bit DH pair by default.
 ``LONG=1`` adds s = 64, a 256-byte exponent for the 2048-bit DH, the 1,000th
 call of the iterated X25519 vector and five more curves. Expected results come
@@ -791,10 +796,8 @@ The cases are listed below.
        P-256 only.
 
 The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
-``tb_core`` and 45 in each features run, none failed, in about 12 minutes on a
-shared machine. Of the ``LONG=1`` set, the 1,000th call of the iterated X25519
-vector was run since X25519 was added, and the other curves on the ECC branch
-before the merge.
+``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
+not run after the ECC programs were merged.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
