@@ -214,13 +214,16 @@ job for all secret values, but for one choice of public inputs each. The bmc
 task leaves every public input free but reaches only the setup and the first
 services, well before the first window value is read at about cycle 750.
 The unit models take one operation at a time, and only the DH program at
-s = 2 is run. RSA_CRT, MODINV and SLOT_PREP are not in the proof, because the
-smallest RSA_CRT job lasts about 21,000 cycles, so the second window value
-and the half working length are covered only by the two-copy checks of the
-sequencer benches. With the larger ROM and 128 register ids the bmc task
-took 634 s with abc bmc3 on a loaded machine, over the 600 s limit, and
-413 s in ``make formal-seq`` with smtbmc and yices, which it now uses. Its window table is complete before the first window value is
-read, so a scoreboard that waited only on the chosen entry would not change
+s = 2 is run. RSA_CRT, MODINV, SLOT_PREP and the ECC programs are not in the
+proof, because the smallest RSA_CRT job lasts about 21,000 cycles and an ECC
+job over 100,000, so the second window value, the half working length and the
+ladder's swap are covered only by the two-copy checks of the sequencer
+benches. With the larger ROM and 128 register ids the bmc task took 634 s
+with abc bmc3 on a loaded machine, over the 600 s limit, and 413 s with
+smtbmc and yices, which it now uses. With the ECC programs also in the ROM it
+took 581 s in ``make formal-seq`` on a loaded machine, close to the limit.
+Its window table is complete before the first window value is read, so a
+scoreboard that waited only on the chosen entry would not change
 the timing of this program, and that hazard is not exercised here.
 
 Both harnesses were checked against faults placed in copies of the RTL. With

@@ -26,8 +26,10 @@ The ROM is a constant table produced by the microcode assembler
 (``ucode/ipk_asm.py``) from the sources in ``SEQ_SOURCE`` of
 ``dv/seq/unit.mk``, ``ucode/ipk_main.uc`` first, which holds the dispatch and
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
-slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The assembler also allocates
-the registers and their start banks and computes each program's static cycle
+slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
+and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
+programs take 1,346 of the ROM's 2,048 words. The assembler also allocates the
+registers and their start banks and computes each program's static cycle
 schedule.
 
 Ports
@@ -797,7 +799,8 @@ The cases are listed below.
 
 The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
 ``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
-not run after the ECC programs were merged.
+not run after the ECC programs were merged. Every task of ``make formal-seq``
+passed with all programs in the ROM.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
