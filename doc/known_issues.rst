@@ -33,6 +33,14 @@ The cases below fail and stay in their benches.
        that are busy until the wrap of the ring. Meeting the limit also needs
        each row to wait for its own PE rather than for the whole pass, or
        rows without the pre-cell.
+   * - ``tb_top: rot_access``
+     - The script locks an ECC slot whose key image holds four random words
+       and zeros, so n is zero. The ECC branch of the preparation program
+       ends with EVEN_MODULUS and the slot is zeroized (SLOT_STATUS 0x100),
+       but the reference model still makes every locked slot READY at once,
+       as the earlier placeholder program did. The model needs the
+       preparation job and its checks, and the script a valid curve, before
+       the case can pass again.
    * - ``tb_top: rsa_crt``
      - The job types it runs answer UNSUPPORTED in this release.
    * - ``tb_top: rsa_slot_life``
@@ -161,10 +169,10 @@ make target that measured it.
        test-mont`` and 189.5 in ``top_long_mm_rate`` of ``make test-top
        LONG=1``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 212,585 execute cycles with an inline key
-       and 204,932 with a slot key (``tb_core``), before the load and store
+     - ``make test-seq`` measured 164,200 execute cycles with an inline key
+       and 155,595 with a slot key (``tb_core``), before the load and store
        deadlines. The exponentiation runs 1,308 dependent products per half,
-       and each waits about 150 cycles for the product before it, so the
+       and each waits for the product before it, so the
        array's latency for dependent products sets the figure. The array
        also takes one modulus entry per train, so the p and q products go as
        separate trains rather than as one two-operation train.
@@ -173,7 +181,20 @@ make target that measured it.
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - Not built.
+     - 369,703 execute cycles on the real array and ALU lane (``make
+       test-seq``, ``tb_core``), and 251,194 in the assembler's schedule. A
+       ladder step takes about 1,000 cycles against about 300 planned. Its
+       ten trains form four waves of dependent products, each wave waits
+       about 100 cycles at s = 4 for the results of the one before and for
+       the additions between them, and the lane loses banks to the array,
+       which the schedule leaves out. Shorter MM rows and B forwarding are
+       needed first. The squarings of the Fermat inversions and of the R^2
+       derivation are the trains that could take ``chain=1``. The count from
+       doorbell to record was not measured, since no top-level ECC test runs
+       in this release.
+   * - Sequencer timing proof of the ladder
+     - Not done. ``formal-seq`` does not take an ECC program, so the equal
+       timing of the ladder rests on the paired runs of ``make test-seq``.
 
 Features not yet built
 ----------------------
@@ -186,13 +207,11 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - ECDSA_SIGN, ECDSA_VERIFY, ECDH
-     - The job answers UNSUPPORTED after its descriptor checks.
-   * - Slot preparation program
-     - LOCK starts a preparation job that runs a stub program ending OK, so
-       the slot becomes READY with its prepared-constants area zero. The job,
-       its dispatch, the constants write service and the access rules are
-       built.
+   * - ECDSA_SIGN, ECDH and ECDSA_VERIFY in the reference model and the
+       top-level tests
+     - The sequencer runs the three programs, but the reference model still
+       answers UNSUPPORTED for them, so no top-level test checks an ECC result
+       or its counts.
    * - X25519 in the reference model and the top-level tests
      - The sequencer runs X25519, but the reference model still answers
        UNSUPPORTED for it, so no top-level test checks an X25519 result or its
@@ -200,12 +219,18 @@ The features below are specified but not built in this release.
        its X25519 job and still passes, because it ends about 3,000 cycles
        after its doorbell, long before an X25519 job can finish, so that
        job's record is never checked.
+   * - Prepared constants in ECC slot jobs
+     - SLOT_PREP of an ECC slot writes n0' and R^2 of p and of n to the
+       prepared area, but ECDH and ECDSA_SIGN with KEY_SLOT still derive them
+       again from the slot's curve instead of reading them.
+   * - Complete formulas for a = -3
+     - The formulas for any a serve every curve. A schedule of the a = -3
+       formulas came out 3 % shorter in the assembler's estimate but about
+       40 % longer on the real units, so it was left out.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and no program
        issues it. The sequencer's decode still waits for A of a chained
        train, so forwarding also needs A to be exempt there.
-   * - Curve checks and scalar blinding
-     - Belong to the job types above.
 
 Weaknesses
 ----------
@@ -254,6 +279,15 @@ The points below were found by reasoning or probes and have no failing test.
    * - X25519 faults in the core testbench
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
+   * - Schedule estimate of the ECC programs
+     - The assembler models no bank conflicts between the ALU lane and the
+       array, so its ECC estimates lie about a quarter below the counts of the
+       real units, and a schedule tuned against it can run slower there.
+   * - SIG_ZERO at two points
+     - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
+       and at the end when r or s is zero, so the count tells the two cases
+       apart. Both need a nonce of negligible probability or a curve that
+       breaks the specification's rules.
    * - Slot commands refused after a job
      - After a job ends, STATUS.SWEEP_BUSY is 1 on both ports for some
        hundreds of cycles, and LOAD and ZEROIZE then answer SLVERR. The

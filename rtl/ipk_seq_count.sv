@@ -31,7 +31,11 @@ module ipk_seq_count
     input  logic              i_half,
     input  wcount_t           i_s_eff,
     output uc_count_t         o_dbl,
-    output uc_count_t         o_sqr
+    output uc_count_t         o_sqr,
+    output uc_count_t         o_ladder,
+    output uc_count_t         o_lpairs,
+    output uc_count_t         o_fermat,
+    output uc_count_t         o_ebits
 );
 
   localparam int unsigned RECIP3 = 21846;
@@ -54,6 +58,7 @@ module ipk_seq_count
   logic [12:0] nbits_e_r, nbits_x_r;
   uc_count_t nwin_e_r[WIN_MIN:WIN_MAX];
   uc_count_t nwin_x_r[WIN_MIN:WIN_MAX];
+  uc_count_t ladder_r, lpairs_r, fermat_r, ebits_r;
 
   // ceil(bits / width) for widths 2 to 5, by multiplying with a reciprocal
   // that is exact for every bit count below 2^13
@@ -143,6 +148,10 @@ module ipk_seq_count
       stride_log_r <= 3'd5;
       nbits_e_r    <= '0;
       nbits_x_r    <= '0;
+      ladder_r     <= '0;
+      lpairs_r     <= '0;
+      fermat_r     <= '0;
+      ebits_r      <= '0;
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
         nwin_e_r[width]  <= '0;
         nwin_x_r[width]  <= '0;
@@ -169,6 +178,10 @@ module ipk_seq_count
       nbits_x_r    <= ((nbits_e_r > nbits_s1) ? nbits_e_r : nbits_s1) + 13'd1;
       nbits_pf_r   <= nbits_s1;
       nbits_ph_r   <= 13'({1'b0, h_r} + 8'd1) << 6;
+      ladder_r     <= uc_count_t'(nbits_s1);
+      lpairs_r     <= uc_count_t'(nbits_s1 >> 1);
+      fermat_r     <= uc_count_t'(s_r) << 4;
+      ebits_r      <= uc_count_t'(nbits_e_r) + uc_count_t'(1);
       for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
         nwin_e_r[width]  <= window_count(nbits_e_r, 3'(width));
         nwin_x_r[width]  <= window_count(nbits_x_r, 3'(width));
@@ -190,6 +203,10 @@ module ipk_seq_count
   assign o_stride_log = stride_log_r;
   assign o_nwin_e     = nwin_e_r;
   assign o_nwin_x     = nwin_x_r;
+  assign o_ladder     = ladder_r;
+  assign o_lpairs     = lpairs_r;
+  assign o_fermat     = fermat_r;
+  assign o_ebits      = ebits_r;
 
   // Windows of an exponent of 64(s+1) bits at the working length
   always_comb begin

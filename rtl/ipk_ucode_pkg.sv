@@ -56,7 +56,9 @@ package ipk_ucode_pkg;
     CT_SETS   = 5'd18,
     CT_LDWIN2 = 5'd19,
     CT_JSLOT  = 5'd20,
-    CT_JFLAG  = 5'd21
+    CT_JFLAG  = 5'd21,
+    CT_XSWAP  = 5'd22,
+    CT_LDCX   = 5'd23
   } uc_ctrl_e;
 
   // Public count sources of LDC and LDPOS
@@ -66,7 +68,11 @@ package ipk_ucode_pkg;
     CS_NWIN_X = 4'd2,
     CS_DBL    = 4'd3,
     CS_SQR    = 4'd4,
-    CS_NWIN_P = 4'd5
+    CS_NWIN_P = 4'd5,
+    CS_LADDER = 4'd8,
+    CS_LPAIRS = 4'd9,
+    CS_FERMAT = 4'd10,
+    CS_EBITS  = 4'd11
   } uc_count_src_e;
 
   // Word counts of an operation

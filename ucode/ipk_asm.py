@@ -45,9 +45,9 @@ CTRL_OPS = {"nop": 0, "jmp": 1, "call": 2, "ret": 3, "jopc": 4, "jsle": 5,
             "jf": 6, "jnf": 7, "ldc": 8, "djnz": 9, "setwin": 10,
             "ldpos": 11, "decpos": 12, "ldwin": 13, "ldswap": 14, "wait": 15,
             "jele": 16, "ldseff": 17, "sets": 18, "ldwin2": 19, "jslot": 20,
-            "jflag": 21}
+            "jflag": 21, "xswap": 22, "ldcx": 23}
 COUNT_SRC = {"imm": 0, "nwin_e": 1, "nwin_x": 2, "dbl": 3, "sqr": 4,
-             "nwin_p": 5}
+             "nwin_p": 5, "ladder": 8, "lpairs": 9, "fermat": 10, "ebits": 11}
 SETS_ARG = {"full": 0, "half": 1}
 
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
@@ -315,7 +315,7 @@ def decode(prog, ins):
         elif mnem in ("jopc", "jsle", "jele", "jslot", "jflag"):
             fields["imm"] = number(positional[0])
             fields["target"] = label(positional[1])
-        elif mnem == "ldc":
+        elif mnem in ("ldc", "ldcx"):
             counter = int(positional[0][1:])
             source = COUNT_SRC[positional[1]]
             fields["aux"] = counter | (source << 2)
@@ -561,7 +561,8 @@ def derived(s, e_bytes, n_bytes, half=False):
             "EW": ew, "XW": xw, "1": 1, "2": 2, "H": h, "nbits_e": nbits_e,
             "nbits_x": nbits_x, "nbits_p": 64 * (work + 1),
             "dbl": 64 + (odd << (v2 & 1)), "sqr": 3 + (v2 >> 1),
-            "SEFF": seff}
+            "SEFF": seff, "ladder": 64 * (s + 1), "lpairs": 32 * (s + 1),
+            "fermat": 16 * s, "ebits": 8 * e_bytes + 1}
 
 
 def array_rows_cycles(op, rows, words, count=1):
@@ -593,10 +594,12 @@ def alu_timing(mnem, words):
 
 
 def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
-             n_bytes=None):
+             n_bytes=None, mark=None):
     """Walk one program through the unit timing and return the execute cycle
     count and the number of array products; input checks pass unless error is
-    set."""
+    set. The cycles at which the walk reaches label mark are returned too."""
+    mark_pc = prog.labels.get(mark)
+    marks = []
     if n_bytes is None:
         n_bytes = 8 * s
     size = derived(s, e_bytes, n_bytes)
@@ -626,6 +629,8 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
         steps += 1
         if steps > 10_000_000:
             raise AsmError("schedule does not terminate")
+        if pc == mark_pc:
+            marks.append(t)
         ins = prog.instrs[pc]
         mnem = ins["mnem"]
         fields = ins["fields"]
@@ -646,7 +651,8 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             return max(min(table.get(i, 0), ready.get(i, 0)) for i in ids)
 
         if mnem in CTRL_OPS:
-            if mnem in ("jf", "jnf", "ldwin", "ldwin2", "ldswap", "ldseff"):
+            if mnem in ("jf", "jnf", "ldwin", "ldwin2", "ldswap", "xswap",
+                        "ldcx", "ldseff"):
                 t = max(t, alu_idle + 3)
             if mnem == "wait":
                 t = max(t, alu_idle + 3, array_done + 3)
@@ -674,6 +680,12 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                 source = source_name(fields["aux"] >> 2)
                 counters[fields["aux"] & 3] = count_value(
                     source, fields["imm"], size, win)
+            elif mnem == "ldcx":
+                # The extract value is taken as the bit length of a modulus
+                # that fills its s words.
+                source = source_name(fields["aux"] >> 2)
+                counters[fields["aux"] & 3] = max(1, count_value(
+                    source, fields["imm"], size, win) - 64 * s)
             elif mnem == "djnz":
                 counters[fields["aux"]] -= 1
                 if counters[fields["aux"]]:
@@ -747,7 +759,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                 exec_start = start
             if mnem == "end":
                 return {"exec": start - exec_start, "products": products,
-                        "status": status_name(fields["imm"])}
+                        "status": status_name(fields["imm"]), "marks": marks}
             blocking = {"load": LOAD_WORDS, "rand": 1, "store": s,
                         "key": 2 * words_of(fields["len"], fields["imm"]),
                         "kput": words_of(fields["len"], fields["imm"])
@@ -793,6 +805,9 @@ REPORT_CASES = [
     ("SLOTPREP", 0x1F, [(2, 0), (32, 0), (64, 0)]),
     ("MODINV", 0x08, [(2, 0), (16, 0), (32, 0), (64, 0)]),
     ("X25519", 0x13, [(4, 0)]),
+    ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 66)]),
+    ("ECDSA_VERIFY", 0x11, [(3, 24), (4, 32), (6, 48), (9, 66)]),
+    ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
 ]
 
 # Descriptor flags of a report case: RSA_SLOT is RSA_CRT with KEY_SLOT
@@ -819,14 +834,22 @@ def write_report(prog, path):
     lines.extend("  " + text for text in conflicts)
     lines.append("")
     lines.append("Static schedule, execute cycles (SYS_EXEC to SYS_END)")
-    lines.append(f"  {'job':8s} {'s':>3s} {'E':>4s} {'cycles':>9s} "
+    lines.append(f"  {'job':12s} {'s':>3s} {'E':>4s} {'cycles':>9s} "
                  f"{'products':>8s}")
     for name, opcode, sizes in REPORT_CASES:
         for s, e_bytes in sizes:
             result = schedule(prog, opcode, s, e_bytes,
                               flags=REPORT_FLAGS.get(name, 0))
-            lines.append(f"  {name:8s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
+            lines.append(f"  {name:12s} {s:3d} {e_bytes:4d} {result['exec']:9d} "
                          f"{result['products']:8d}")
+    if "ladder_loop" in prog.labels:
+        lines.append("")
+        lines.append("Ladder step of ECDH, cycles")
+        for s in (3, 4, 6, 9):
+            marks = schedule(prog, 0x12, s, 0, mark="ladder_loop")["marks"]
+            # Each pass of the loop is two steps; the first pass is left out.
+            step = (marks[-1] - marks[1]) / (2 * (len(marks) - 2))
+            lines.append(f"  s = {s}  {step:7.1f}")
     text = "\n".join(lines) + "\n"
     if path:
         with open(path, "w", encoding="ascii") as handle:

@@ -24,6 +24,9 @@ entry:
         jopc    0x08 modinv
         jopc    0x1F slot_prep
         jopc    0x13 x25519
+        jopc    0x10 ecdsa_sign
+        jopc    0x11 ecdsa_verify
+        jopc    0x12 ecdh
         exec
         end     UNSUPPORTED
 

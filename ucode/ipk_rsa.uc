@@ -377,7 +377,3 @@ modinv_expo5:
 modinv_store:
         store   d=RES kind=N
         end     OK
-
-; stub until the ECC programs land
-slot_prep_ecc:
-        end     OK

@@ -26,8 +26,10 @@ The ROM is a constant table produced by the microcode assembler
 (``ucode/ipk_asm.py``) from the sources in ``SEQ_SOURCE`` of
 ``dv/seq/unit.mk``, ``ucode/ipk_main.uc`` first, which holds the dispatch and
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
-slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The assembler also allocates
-the registers and their start banks and computes each program's static cycle
+slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
+and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
+programs take 1,346 of the ROM's 2,048 words. The assembler also allocates the
+registers and their start banks and computes each program's static cycle
 schedule.
 
 Ports
@@ -161,8 +163,9 @@ PAIR      (id xor swap) x stride + bank, id even                      id and id 
 REGION    region base + bank (ids 126 and 127)                        the region
 ========  ==========================================================  ===========
 
-The control operations are listed below. JF, JNF, LDWIN, LDWIN2, LDSWAP and
-LDSEFF wait until the ALU lane is quiet, and WAIT until both units are.
+The control operations are listed below. JF, JNF, LDWIN, LDWIN2, LDSWAP,
+XSWAP, LDSEFF and LDCX wait until the ALU lane is quiet, and WAIT until both
+units are.
 
 =========  ====================================================================
 Op         Action
@@ -175,7 +178,7 @@ JELE       jump if E <= ``imm`` (exponent bytes)
 JF, JNF    jump if the ALU flag is set or clear (public checks only)
 LDC        load counter c0 to c3 from a count source
 DJNZ       decrement a counter, jump if it is not zero
-SETWIN     set the window width w (2 to 5)
+SETWIN     set the window width w (1 to 5)
 LDPOS      set the bit position to w x (windows - 1)
 DECPOS     subtract w from the bit position
 LDWIN      take the window value from the ALU extract value
@@ -187,6 +190,10 @@ SETS       ``imm`` 1: working length h and e = ceil(L/16); ``imm`` 0: working
 LDWIN2     take the second window value from the ALU extract value
 JSLOT      jump if the job's ``slot_type`` equals ``imm``
 JFLAG      jump if bit ``imm`` of the job's flags is set
+XSWAP      set the swap bit to the ALU flag xor the flag taken by the last
+           LDSWAP or XSWAP, and keep the flag for the next one
+LDCX       load a counter with a count source less the ALU extract value,
+           at least 1
 =========  ====================================================================
 
 The count sources of LDC and LDPOS are listed below. They depend on public
@@ -202,6 +209,10 @@ DBL        64 + o x 2^(v mod 2), doublings of the R^2 derivation
 SQR        3 + floor(v / 2), pairs of squarings of the R^2 derivation
 NWIN_P     ceil(64(s+1) / w), windows of an exponent one word longer than
            the working modulus
+LADDER     64(s + 1), ladder bits
+LPAIRS     32(s + 1), pairs of ladder steps
+FERMAT     16s, four-bit windows of an s-word exponent
+EBITS      8E + 1, bits of the digest plus one
 =========  ====================================================================
 
 Here s is the working length, 2s + 6 - e = o x 2^v with o odd, and e is s
@@ -239,6 +250,11 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 61, so it is
+checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
+the table T (12 to 43) and the regions (126 and 127). It keeps the curve
+values in ``T[16..31]``. The X25519 scope is declared with ``smax=4``.
+
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
 id. It refuses a register file in which the first 16 table entries or any
@@ -258,7 +274,7 @@ which may overlap, weigh less. Every entry of a table has the table's bank, so
 the bank sequence of a window access does not depend on the window. The
 assembler report lists every pair of operands of one instruction with equal
 start banks and every operand whose offset makes its bank depend on s. The
-current programs have no equal-bank pair and three offset operands.
+current programs have no equal-bank pair and 21 offset operands.
 
 A register that the array reads over s+3 rows must have zero in every word that
 the last writer did not write, which the programs keep by writing s+3 words or
@@ -316,53 +332,41 @@ Programs
 Every program begins with its SYS_LOAD requests in input-buffer order and ends
 with SYS_STORE and SYS_END. The entry points are listed below.
 
-Address   Label     Job
-========  ========  ==========================================================
-0         entry     dispatch on the opcode; other opcodes give UNSUPPORTED
-                    after SYS_EXEC
-9         modexp    MODEXP, base B, exponent in region 0, modulus N
-20        dh        DH, as MODEXP plus two SYS_RAND words (k into K, k' into C)
-40        modmul    MODMUL, a in B, b in C
-51        modadd    MODADD
-60        modsub    MODSUB
-69        modred    MODRED, a in region 0
-84        check_n   EVEN_MODULUS when bit 0 of N is clear
-87        check_bc  OPERAND_RANGE unless B < N and C < N
-94        prep      n0', N^, both modulus entries, R^2
-111       expo_e    fixed-window exponentiation by the public exponent
-131       expo_x    fixed-window exponentiation by the blinded exponent
-279       x25519    X25519 (``ucode/ipk_x25519.uc``), k then u, two SYS_RAND
-                    words (t and the projective Z)
-433       x_chain   z^(2^250 - 1) and its by-products for Fermat and Euler
-========  ========  ==========================================================
-=======
-============  ==============  ==================================================
-Address       Label           Job
-============  ==============  ==================================================
-0             entry           dispatch on the opcode; other opcodes give
-                              UNSUPPORTED after SYS_EXEC
-12            modexp          MODEXP, base B, exponent in region 0, modulus N
-23            dh              DH, as MODEXP plus two SYS_RAND words (k into K,
-                              k' into C)
-43            modmul          MODMUL, a in B, b in C
-54            modadd          MODADD
-63            modsub          MODSUB
-72            modred          MODRED, a in region 0
-87            check_n         EVEN_MODULUS when bit 0 of N is clear
-90            check_bc        OPERAND_RANGE unless B < N and C < N
-97            prep            n0', N^, both modulus entries, R^2
-114           expo_e          fixed-window exponentiation by the public exponent
-134           expo_x          fixed-window exponentiation by the blinded exponent
-282           rsa_crt         RSA_CRT with an inline key
-298           rsa_crt_slot    RSA_CRT with a slot key
-590           slot_prep       SLOT_PREP of an RSA slot
-608           modinv          MODINV
-629           slot_prep_ecc   SLOT_PREP of an ECC slot (placeholder, ends OK)
-630           x25519          X25519, k then u, two SYS_RAND words (t and the
-                              projective Z)
-784           x_chain         z^(2^250 - 1) and its by-products for Fermat and
-                              Euler
-============  ==============  ==================================================
+==============  ==============  ================================================
+Address         Label           Job
+==============  ==============  ================================================
+0               entry           dispatch on the opcode; other opcodes give
+                                UNSUPPORTED after SYS_EXEC
+15              modexp          MODEXP, base B, exponent in region 0, modulus N
+26              dh              DH, as MODEXP plus two SYS_RAND words (k into
+                                K, k' into C)
+46              modmul          MODMUL, a in B, b in C
+57              modadd          MODADD
+66              modsub          MODSUB
+75              modred          MODRED, a in region 0
+90              check_n         EVEN_MODULUS when bit 0 of N is clear
+93              check_bc        OPERAND_RANGE unless B < N and C < N
+100             prep            n0', N^, both modulus entries, R^2
+117             expo_e          fixed-window exponentiation by the public
+                                exponent
+137             expo_x          fixed-window exponentiation by the blinded
+                                exponent
+285             rsa_crt         RSA_CRT with an inline key
+301             rsa_crt_slot    RSA_CRT with a slot key
+593             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+611             modinv          MODINV
+632             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+                                GEN_POINT
+694             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+763             ecdsa_verify    ECDSA_VERIFY
+874             slot_prep_ecc   SLOT_PREP of an ECC slot
+907             ladder          blinded Montgomery ladder over pairs A and B
+1083            fermat_p        inversion mod p, fermat_n (1110) mod n
+1145            x25519          X25519, k then u, two SYS_RAND words (t and the
+                                projective Z)
+1299            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+                                Euler
+==============  ==============  ================================================
 
 The checks run after SYS_EXEC at a fixed point of each program and end the job
 with SYS_END and the status. MODEXP and DH check the base, MODMUL, MODADD and
@@ -464,6 +468,85 @@ so both stay below the array's redundant bound. With W = 2^(64(s+2)) it forms
 W R^2 mod N from a register holding W, and then a R mod N = MMX(c0, R^2) +
 MMX(c1, W R^2), and a mod N by MMX with 1.
 
+Elliptic curves
+---------------
+
+ECDH, ECDSA_SIGN and ECDSA_VERIFY share one source file (``ucode/ipk_ecc.uc``,
+scope ``ecc``). Field elements are kept in Montgomery form for p in redundant
+form below X, and values modulo n use modulus entries 2 (scaled, for MM) and
+3 (for MMX). The constants of n come from a copy of the prep routine
+(``prep_n``).
+
+A scalar multiplication is a Montgomery ladder over projective coordinates
+with the complete formulas for any a of Renes, Costello and Batina (Complete
+addition formulas for prime order elliptic curves, section 3.1, algorithms 1
+and 3). One step doubles one ladder point and adds both, with 33 products and
+38 additions or subtractions. The products are packed into ten trains of up
+to four, in an order chosen by list scheduling along the critical path and
+then improved against the assembler's schedule. The ladder takes 64(s+1)
+steps, enough for k + tn with a 64-bit t from one entropy word, and starts
+from R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words.
+The same step serves every curve. A variant with the a = -3 formulas
+(algorithms 4 and 6) was scheduled as well and ran slower on the real units,
+so it is not in the ROM.
+
+The two ladder points are held in two register pairs per coordinate (XA, YA,
+ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
+one pair and writes the double into entry 0 and the sum into entry 1 of the
+other pair, so the steps alternate between the pairs. After a step with bit
+b, R0 is entry b of the new pair. The next step must therefore double entry
+b xor b' for its own bit b', which XSWAP provides from the flag of BIT. No
+register is written through a secret address, and every secret read waits on
+both registers of its pair.
+
+A difference A - B is taken as A - B + M with SUBADD, where M is 2^(64(s+2)+8)
+rounded down to a multiple of p. M lies above every value a formula subtracts
+(below 8 MM results), and the step's outputs stay below 129 MM results, far
+inside the bound of 2^15 results. This was checked by interval arithmetic over
+the step's operation list.
+
+ECDH takes its point from the input buffer, or G with GEN_POINT. With
+KEY_SLOT, ECDH and ECDSA_SIGN read p, a, b, n, Gx, Gy and d with SYS_KEY at
+the word offsets of the ECC slot layout and load only the other operands.
+They still derive the constants of p and n themselves. The ECDSA nonce takes
+s + 1 entropy words reduced mod n, and a signature keeps the blinding, the
+random Z and the curve check with a slot key as well. ECDSA_VERIFY runs two
+unblinded ladders with Z = 1, for u1 G and u2 Q, and adds the results with
+one step from pair B with swap 0, whose sum output covers equal points and
+the point at infinity.
+
+SLOT_PREP jumps to the ECC branch (``slot_prep_ecc``) with JSLOT when the
+slot type is ECC. The branch reads p and n from the slot, runs prep and
+prep_n, and writes n0' and R^2 of both with SYS_KPUT into the prepared area at
+words 192, 194, 206 and 208.
+
+Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
+s words of p - 2 or n - 2, so the trace depends on s alone. The ECDSA digest
+is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
+against a zero register. LDCX loads the shift count from BITLEN of n.
+
+The checks of each program are listed below, in the order they run. Each ends
+the job with SYS_END and writes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Job
+     - Checks and status
+   * - ECDH
+     - p odd (EVEN_MODULUS), then Px and Py below p and on the curve
+       (INVALID_POINT), then d in [1, n-1] (SCALAR_RANGE), then the product
+       not at infinity and on the curve (FAULT)
+   * - ECDSA_SIGN
+     - p and n odd (EVEN_MODULUS), then d in [1, n-1] (SCALAR_RANGE), then G
+       on the curve (INVALID_POINT), then kG not at infinity (SIG_ZERO), then
+       kG on the curve (FAULT), then r and s not zero (SIG_ZERO)
+   * - ECDSA_VERIFY
+     - p and n odd (EVEN_MODULUS), then Q below p and on the curve and G on
+       the curve (INVALID_POINT), then r and s in [1, n-1], the sum not at
+       infinity and its x equal to r mod n (VERIFY_FAIL)
+
 X25519
 ------
 
@@ -517,43 +600,58 @@ spacing + 24 cycles after the rows start, 32 + 2s for MMX). The table below
 lists its execute-cycle estimates (SYS_EXEC to SYS_END) next to the counts
 measured on the real array, ALU lane and operand memory by the core testbench.
 
-=========  ===  =====  ========  =========  ========
+=========  ===  =====  ========  =========  =========
 Job        s    E      Products  Estimate   Measured
-=========  ===  =====  ========  =========  ========
-MODEXP     32   3      48        19,934     19,796
-MODEXP     16   3      48        10,962     10,788
-MODEXP     32   256    2,500     605,962    not run
-DH         16   32     1,350     197,026    198,157
-DH         32   256    2,580     624,852    627,251
-DH         64   512    5,231     3,672,838  not run
-MODMUL     32   256    9         10,678     10,567
-MODRED     32   512    12        13,094     12,802
-MODADD     32   256    0         166        179
-RSA_CRT    64   3      5,435     1,164,115  1,044,911
-RSA_CRT    32   3      2,803     330,604    212,585
-RSA_CRT    24   3      2,191     205,600    139,825
-RSA_CRT    8    3      955       44,700     37,329
-RSA_CRT    2    3      635       22,375     21,344
-RSA slot   32   3      2,791     323,325    204,932
-SLOT_PREP  32   0      14        7,619      8,034
-MODINV     2    0      276       17,707     17,492
-X25519     4    0      3,772     166,094    171,104
-=========  ===  =====  ========  =========  ========
+=========  ===  =====  ========  =========  =========
+MODEXP     32   3      48        17,930     19,796
+MODEXP     16   3      48        9,442      10,788
+MODEXP     32   256    2,500     481,358    not run
+DH         16   32     1,350     146,106    198,157
+DH         32   256    2,580     496,344    627,251
+DH         64   512    5,231     3,182,056  not run
+MODMUL     32   256    9         10,624     10,567
+MODRED     32   512    12        13,090     12,802
+MODADD     32   256    0         166        171
+RSA_CRT    64   3      5,435     894,395    1,044,911
+RSA_CRT    32   3      2,803     225,724    164,200
+RSA_CRT    24   3      2,191     141,160    110,305
+RSA_CRT    8    3      955       32,384     31,967
+RSA_CRT    2    3      635       19,083     19,112
+RSA slot   32   3      2,791     218,445    155,595
+SLOT_PREP  32   0      14        7,619      9,016
+MODINV     2    0      276       15,047     15,404
+X25519     4    0      3,772     145,108    157,007
+ECDH       4    0      10,927    228,766    346,663
+ECDSA_S    4    32     11,277    251,194    369,703
+ECDSA_V    4    32     21,875    457,395    693,725
+ECDH       9    0      21,887    745,589    1,061,445
+ECDSA_S    9    66     22,637    807,046    1,125,131
+ECDSA_V    9    66     43,795    1,491,106  not run
+=========  ===  =====  ========  =========  =========
+
+The measured counts from RSA_CRT at s = 32 down were taken by ``make
+test-seq`` after the array's two-slot MM rows and the ECC programs were
+merged. The rows above them were measured before that change, and the
+estimates of every row come from the current assembler. The ECC rows are P-256 and P-521 (ECDSA_S and
+ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not
+run a P-521 verification. The assembler puts one ladder step at 563, 642, 794
+and 1,067 cycles for s = 3, 4, 6 and 9. The real units take about half as
+long again, because the estimate leaves out the banks the lane loses to the
+array, so a P-256 signature takes about 370,000 execute cycles.
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 171,104
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 157,007
 cycles in the core testbench and 169,503 on the behavioral models, for every
-scalar, point and entropy word run, and the same 171,104 with the other
+scalar, point and entropy word run, and the same 157,007 with the other
 thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The RSA_CRT estimates are high because the assembler lets each train start
 only after the rows of the one before, while the array starts the next
-independent train on the PEs that are free. The measured RSA-2048 figure
-comes to about 150 cycles per pair of dependent 1,024-bit products. The DH
+independent train on the PEs that are free. The DH
 row with E = 256 and the RSA_CRT row with s = 64 were measured with
 ``LONG=1``, in which the RSA-4096 job with a slot key took 1,027,450 cycles.
 
@@ -585,16 +683,17 @@ Verification
 ============
 
 ``make test-seq`` runs the benches below with vector seed 7 and simulator seed
-1, about a minute on an idle machine. The core bench leaves out the 2048-bit
-DH pair by default. ``LONG=1`` adds s = 64 and a 256-byte exponent for the
-2048-bit DH and the 1,000th call of the iterated X25519 vector. Expected
-results come from Python integers (``dv/seq/gen_vectors.py``, and
-``dv/seq/gen_x25519.py`` for X25519, which also checks every X25519 result
-against the cryptography package). Every job runs as a pair with equal public
-inputs on two sequencers started in the same cycle, and the pair must end with
-equal execute counts. For X25519 the two copies of a pair have different
-scalars and entropy words and the same u. A job that ends with a status other
-than OK must store nothing.
+1, in about 12 minutes on a shared machine, most of them in the ECC jobs of
+the core bench. The core bench leaves out the 2048-bit DH pair by default.
+``LONG=1`` adds s = 64, a 256-byte exponent for the 2048-bit DH, the 1,000th
+call of the iterated X25519 vector and five more curves. Expected results come
+from Python integers (``dv/seq/gen_vectors.py``, ``dv/seq/gen_x25519.py`` and
+``dv/seq/gen_ecc.py``), and every X25519 result and the ECC results on the
+curves it has are also checked against the cryptography package. Every job
+runs as a pair with equal public inputs on two sequencers started in the same
+cycle, and the pair must end with equal execute counts. For X25519 and ECC the
+two copies of a pair have their own scalars and entropy words. A job that ends
+with a status other than OK must store nothing.
 
 .. list-table::
    :header-rows: 1
@@ -682,22 +781,34 @@ The cases are listed below.
        operations, and a pair selected by bit 0 of an entropy word whose
        second register is still being written at the read, with both values
        of the bit within one pair
+   * - Elliptic curves
+     - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
+       and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
+       and brainpoolP256r1 (``dv/seq/gen_ecc.py``, curves typed in
+       ``dv/seq/ecc_curves.py``). Scalars 1, n-1, 0 and n, points off the
+       curve or with x = p + 1, digests longer and shorter than n, a nonce
+       giving r = 0 (G = (0, y) on a curve over the field of P-256, with t = 0
+       and k = 1 from the bench's entropy) and one giving s = 0 (d = -e/r),
+       an inverted array result word during the ladder of a signature
+       (write 30,000, FAULT, ``tb_seq`` only), signatures that verify, fail,
+       sum to a doubling or to infinity, s = n, Q off the curve, ECDH and
+       ECDSA_SIGN with KEY_SLOT, whose curve and scalar come from the slot
+       image by SYS_KEY, and SLOT_PREP of P-256, P-521 and secp256k1 slots,
+       whose prepared area is compared. The core bench runs the edge cases at
+       P-256 only.
 
-The last ``make test-seq`` gave 480 checks passed in ``tb_seq``, 447 in
-``tb_core`` and 36 in each features run, none failed. The X25519 jobs of the
-generator's seeds 3 and 5 also passed in ``tb_seq``. Of the ``LONG=1`` set only
-the 1,000th call of the iterated X25519 vector was run since X25519 was added,
-in both benches. Both benches also passed their X25519 jobs in a Verilator
-build, and every task of ``make formal-seq`` passed with the X25519 program in
-the ROM.
+The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
+``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
+not run after the ECC programs were merged. Every task of ``make formal-seq``
+passed with all programs in the ROM.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
-from the job before, and SYS_KPUT into its prepared area. The RTL passes
-Verilator ``--lint-only -Wall`` and slang without warnings. Both benches
-also build with Verilator ``--binary --timing --assert``, and gave the
-simulator's counts for RSA_CRT, SLOT_PREP and MODINV jobs at L = 16 (both
-benches) and 64 (``tb_seq``). The behavioral bench also passed the RSA_CRT,
-SLOT_PREP and MODINV jobs at L = 16, 64 and 256 with every register of the
-sequencer started from random values (random seed 5). Not covered: the HALVE,
-CSUB and SUBADD operations (no program uses them), and abort in the core
-bench, whose thread model has no abort.
+from the job before, and SYS_KPUT into its prepared area. The job line of the
+vector file carries the descriptor flags, the slot type and SLOT_BITS[28:16],
+and is followed by the operands, the entropy words, the result and the slot
+image. The RTL passes Verilator ``--lint-only -Wall`` and slang without
+warnings. Before the merge both benches also built with Verilator ``--binary
+--timing --assert``, and the behavioral bench passed the RSA_CRT, SLOT_PREP and
+MODINV jobs with every register of the sequencer started from random values
+(random seed 5). Not covered: the CSUB operation (no program uses it) and abort
+in the core bench, whose thread model has no abort.
