@@ -9,6 +9,7 @@ import os
 import sys
 
 import gen_pk_tests
+import ipk_pk as pk
 import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
@@ -192,8 +193,10 @@ def test_rot_access(script):
     script.rot_wr(m.ROT_SLOT_POLICY, 0x000C)
     for addr in (m.ROT_SLOT_TYPE, m.ROT_SLOT_BITS, m.ROT_SLOT_OWNER, m.ROT_SLOT_POLICY):
         script.rot_rd(addr)
-    for word in range(4):
-        value = rng.getrandbits(64)
+    script.comment("a P-256 key, so the slot's preparation succeeds")
+    curve = pk.CURVES["P-256"]
+    image = pk.ecc_slot_image(curve, rng.randrange(1, curve.n))
+    for value in (image[address] for address in range(63)):
         script.rot_wr(m.ROT_SLOT_DATA_LO, value & 0xFFFFFFFF)
         script.rot_wr(m.ROT_SLOT_DATA_HI, value >> 32)
     script.rot_rd(m.ROT_SLOT_ADDR)
