@@ -108,7 +108,6 @@ module ipk_thread_svc
   typedef enum logic [3:0] {
     S_IDLE,
     S_LOAD_CMD,
-    S_LOAD_DATA,
     S_KEY_REQ,
     S_KEY_DATA,
     S_RAND,
@@ -142,6 +141,34 @@ module ipk_thread_svc
   nbytes_t                      len_words;
 
   // ---------------------------------------------------------------------------
+  // Operand loads in flight
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LOADS = 4;
+  localparam int unsigned LOAD_PTR_W = $clog2(LOADS);
+
+  opaddr_t [     LOADS-1:0] load_base_r;
+  wcount_t [     LOADS-1:0] load_words_r;
+  logic    [LOAD_PTR_W-1:0] load_wr_ptr_r;
+  logic    [LOAD_PTR_W-1:0] load_rd_ptr_r;
+  logic    [  LOAD_PTR_W:0] load_count_r;
+  logic                     load_failed_r;
+  logic                     load_cmd_fire;
+  logic                     load_end;
+  logic                     load_fail_now;
+  logic                     load_error;
+  logic                     load_ready;
+  logic                     load_quiet;
+  logic                     wrq_empty;
+
+  // A load service ends when the DMA takes its command, so the next operand's
+  // bursts go out while earlier ones return. Every other service waits until
+  // each loaded word has been written to the partition.
+  assign load_end      = i_rd_done && (load_count_r != '0);
+  assign load_fail_now = load_end && (i_rd_resp != RESP_OKAY);
+  assign load_quiet    = (load_count_r == '0) && wrq_empty && !load_failed_r;
+  assign load_ready    = (term_r == TERM_NONE) && !next_carry_r && !load_failed_r;
+
+  // ---------------------------------------------------------------------------
   // Service lengths
   // ---------------------------------------------------------------------------
   nbytes_t                      sys_len;
@@ -165,8 +192,9 @@ module ipk_thread_svc
     o_sys_ready = 1'b0;
     if (i_active && (svc_r == S_IDLE) && !svc_error && !sys_done_r) begin
       case (i_sys.op)
-        SYS_EXEC: o_sys_ready = i_exec_ok;
-        default:  o_sys_ready = 1'b1;
+        SYS_LOAD: o_sys_ready = load_ready;
+        SYS_EXEC: o_sys_ready = i_exec_ok && load_quiet;
+        default:  o_sys_ready = load_quiet;
       endcase
     end
   end
@@ -186,7 +214,6 @@ module ipk_thread_svc
   opaddr_t wrq_addr;
   word_t   wrq_data;
   logic    wrq_full;
-  logic    wrq_empty;
   logic    load_word;
   logic    key_word;
   logic    rand_pop;
@@ -198,7 +225,7 @@ module ipk_thread_svc
   logic    put_full_r;
   word_t   put_word_r;
 
-  assign load_word = (svc_r == S_LOAD_DATA) && i_rd_word_valid && o_rd_word_ready && !i_discard;
+  assign load_word = (load_count_r != '0) && i_rd_word_valid && o_rd_word_ready && !i_discard;
   assign key_word  = (svc_r == S_KEY_DATA) && i_key_word_valid && !i_discard;
   assign rand_pop  = (svc_r == S_RAND) && !i_discard && (svc_words_r != '0) && !wrq_full;
 
@@ -207,7 +234,7 @@ module ipk_thread_svc
     wrq_push_addr = svc_base_r + svc_index_r;
     wrq_push_data = i_pool_word;
     if (load_word) begin
-      wrq_push_addr = svc_base_r + opaddr_t'(i_rd_word_index);
+      wrq_push_addr = load_base_r[load_rd_ptr_r] + opaddr_t'(i_rd_word_index);
       wrq_push_data = i_rd_word;
     end else if (key_word) begin
       wrq_push_data = i_key_word;
@@ -277,6 +304,11 @@ module ipk_thread_svc
       svc_error  <= 1'b0;
       load_add_r <= '0;
       term_r     <= TERM_NONE;
+
+      if (load_error) begin
+        svc_error      <= 1'b1;
+        svc_error_code <= ST_DMA_ERROR;
+      end
 
       // The next operand's address is advanced low half first and the carry
       // into the high half a cycle later, to keep a 64-bit add out of one cycle.
@@ -379,20 +411,11 @@ module ipk_thread_svc
         end
 
         S_LOAD_CMD: begin
-          if (i_rd_cmd_ready) begin
-            svc_r <= S_LOAD_DATA;
-          end
-        end
-
-        S_LOAD_DATA: begin
-          if (i_rd_done) begin
-            if (i_rd_resp != RESP_OKAY) begin
-              svc_error      <= !i_discard;
-              svc_error_code <= ST_DMA_ERROR;
-              svc_r          <= S_IDLE;
-            end else begin
-              svc_r <= i_discard ? S_IDLE : S_DRAIN;
-            end
+          if (load_cmd_fire) begin
+            sys_done_r <= 1'b1;
+            svc_r      <= S_IDLE;
+          end else if (i_discard || load_failed_r || load_fail_now) begin
+            svc_r <= S_IDLE;
           end
         end
 
@@ -519,11 +542,51 @@ module ipk_thread_svc
   assign o_sys_done      = sys_done_r;
 
   // ---------------------------------------------------------------------------
+  // Load queue
+  // ---------------------------------------------------------------------------
+  // Commands end in the order they were taken. The first failed load raises
+  // DMA_ERROR, and no command is offered again until the next job. The DMA ends
+  // the commands queued behind a failed one with an error and drains them.
+  assign load_cmd_fire = o_rd_cmd_valid && i_rd_cmd_ready;
+  assign load_error    = load_fail_now && !load_failed_r && !i_discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_wr_ptr_r <= '0;
+      load_rd_ptr_r <= '0;
+      load_count_r  <= '0;
+      load_failed_r <= 1'b0;
+    end else begin
+      if (load_cmd_fire) begin
+        load_wr_ptr_r <= load_wr_ptr_r + 1'b1;
+      end
+      if (load_end) begin
+        load_rd_ptr_r <= load_rd_ptr_r + 1'b1;
+      end
+      load_count_r <= load_count_r + (LOAD_PTR_W + 1)'(load_cmd_fire) -
+                      (LOAD_PTR_W + 1)'(load_end);
+
+      if (i_job_start) begin
+        load_failed_r <= 1'b0;
+      end else if (load_fail_now) begin
+        load_failed_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_cmd_fire) begin
+      load_base_r[load_wr_ptr_r]  <= svc_base_r;
+      load_words_r[load_wr_ptr_r] <= svc_words_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DMA and key-store requests
   // ---------------------------------------------------------------------------
-  assign o_rd_cmd_valid  = (svc_r == S_LOAD_CMD);
+  assign o_rd_cmd_valid  = (svc_r == S_LOAD_CMD) && !i_discard && !load_failed_r && !load_fail_now;
   assign o_rd_cmd        = '{addr: svc_addr_r, len_m1: svc_len_r - 1'b1, raw: 1'b0};
-  assign o_rd_word_ready = !((svc_r == S_LOAD_DATA) && !i_discard && wrq_full);
+  assign o_rd_word_ready = !((load_count_r != '0) && !i_discard && wrq_full);
 
   assign o_key_req_valid = (svc_r == S_KEY_REQ) || (svc_r == S_PUT_REQ);
   assign o_key_write     = (svc_r == S_PUT_REQ);
@@ -535,7 +598,7 @@ module ipk_thread_svc
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign o_idle          = (svc_r == S_IDLE) && !sys_done_r;
+  assign o_idle          = (svc_r == S_IDLE) && !sys_done_r && (load_count_r == '0);
   assign o_error         = svc_error;
   assign o_error_code    = svc_error_code;
   assign o_load_add      = load_add_r;
@@ -560,20 +623,30 @@ module ipk_thread_svc
 
   a_rd_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rd_cmd_valid && !i_rd_cmd_ready |=> o_rd_cmd_valid && $stable(
+                   o_rd_cmd_valid && !i_rd_cmd_ready |=> (o_rd_cmd_valid && $stable(
       o_rd_cmd
-  ))
+  )) || i_discard || load_failed_r)
   else $error("operand read command changed before it was taken");
 
   a_load_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   load_word |-> wcount_t'(i_rd_word_index) < svc_words_r)
+                   load_word |-> wcount_t'(i_rd_word_index) < load_words_r[load_rd_ptr_r])
   else $error("operand word index beyond the operand");
 
   a_load_address_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    service_accept && (i_sys.op == SYS_LOAD) |-> (term_r == TERM_NONE) && !next_carry_r)
   else $error("operand address taken before it was advanced");
+
+  a_load_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   load_count_r <= (LOAD_PTR_W + 1)'(LOADS))
+  else $error("more operand loads in flight than the read context holds");
+
+  a_no_read_after_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   load_failed_r |-> !o_rd_cmd_valid)
+  else $error("operand read offered after a read error");
 
   a_store_reads_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

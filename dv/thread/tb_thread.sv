@@ -319,55 +319,86 @@ module tb_thread;
   // ---------------------------------------------------------------------------
   // DMA read channel model
   // ---------------------------------------------------------------------------
-  initial begin : dma_read_model
+  // Up to four commands wait in order, as in the DMA's read context. A failed
+  // command also ends every command queued behind it, with no words.
+  localparam int unsigned RD_ENTRIES = 4;
+
+  typedef struct {
     dma_cmd_t    command;
-    int unsigned words;
-    int unsigned latency;
-    int unsigned limit;
     bit          fail;
-    rd_cmd_ready  = 1'b0;
+    int unsigned ready_at;
+  } rd_entry_t;
+
+  rd_entry_t   rd_queue [$];
+  int unsigned rd_max_queued;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_queue.delete();
+      rd_cmd_ready <= 1'b0;
+    end else begin
+      if (rd_cmd_valid && rd_cmd_ready) begin
+        rd_entry_t entry;
+        rd_cmd_count++;
+        entry.command  = rd_cmd;
+        entry.fail     = (rd_err_cmd == int'(rd_cmd_count));
+        entry.ready_at = cycle + rnd_range(rd_lat_min, rd_lat_max);
+        rd_queue.push_back(entry);
+        if (rd_queue.size() > rd_max_queued) rd_max_queued = rd_queue.size();
+      end
+      rd_cmd_ready <= (rd_queue.size() < RD_ENTRIES);
+    end
+  end
+
+  initial begin : dma_read_model
+    rd_entry_t   entry;
+    int unsigned words;
+    int unsigned limit;
+    bit          failing;
     rd_word_valid = 1'b0;
     rd_word_index = '0;
     rd_word       = '0;
     rd_done       = 1'b0;
     rd_resp       = RESP_OKAY;
+    rd_max_queued = 0;
+    failing       = 1'b0;
     forever begin
       @(posedge clk);
       rd_done <= 1'b0;
       if (!rst_n) begin
-        rd_cmd_ready  <= 1'b0;
         rd_word_valid <= 1'b0;
+        failing = 1'b0;
         continue;
       end
-      rd_cmd_ready <= 1'b1;
-      if (rd_cmd_valid && rd_cmd_ready) begin
-        command = rd_cmd;
-        rd_cmd_ready <= 1'b0;
-        rd_cmd_count++;
-        fail    = (rd_err_cmd == int'(rd_cmd_count));
-        words   = (int'(command.len_m1) + 8) / 8;
-        limit   = fail ? words / 2 : words;
-        latency = rnd_range(rd_lat_min, rd_lat_max);
-        for (int unsigned i = 0; i < latency && rst_n; i++) begin
-          @(posedge clk);
-        end
-        for (int unsigned n = 0; n < limit && rst_n; n++) begin
-          int unsigned k;
-          k = command.raw ? n : words - 1 - n;
-          rd_word_valid <= 1'b1;
-          rd_word_index <= 6'(k);
-          rd_word <= command.raw ? raw_word(
-              command.addr, k
-          ) : string_word(
-              command.addr, int'(command.len_m1) + 1, k
-          );
-          do @(posedge clk); while (!rd_word_ready && rst_n);
-        end
-        rd_word_valid <= 1'b0;
-        if (rst_n) begin
-          rd_done <= 1'b1;
-          rd_resp <= fail ? RESP_SLVERR : RESP_OKAY;
-        end
+      if (rd_queue.size() == 0) begin
+        failing = 1'b0;
+        continue;
+      end
+
+      entry = rd_queue[0];
+      failing |= entry.fail;
+      words = (int'(entry.command.len_m1) + 8) / 8;
+      limit = failing ? (entry.fail ? words / 2 : 0) : words;
+      while ((cycle < entry.ready_at) && rst_n) @(posedge clk);
+      for (int unsigned n = 0; n < limit && rst_n; n++) begin
+        int unsigned k;
+        k = entry.command.raw ? n : words - 1 - n;
+        rd_word_valid <= 1'b1;
+        rd_word_index <= 6'(k);
+        rd_word <= entry.command.raw ? raw_word(
+            entry.command.addr, k
+        ) : string_word(
+            entry.command.addr, int'(entry.command.len_m1) + 1, k
+        );
+        do @(posedge clk); while (!rd_word_ready && rst_n);
+      end
+      rd_word_valid <= 1'b0;
+      if (rst_n) begin
+        rd_done <= 1'b1;
+        rd_resp <= failing ? RESP_SLVERR : RESP_OKAY;
+        void'(rd_queue.pop_front());
+        @(posedge clk);
+        rd_done <= 1'b0;
       end
     end
   end
@@ -775,36 +806,46 @@ module tb_thread;
   int unsigned ack_violations;
   int unsigned open_violations;
   bit          seq_stopping;
-  bit          rd_open;
+  int unsigned rd_open;
+  bit          rd_failed;
   bit          wr_open;
   bit          key_open;
 
   // Every transfer of a job ends before its record is handed over
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_open  <= 1'b0;
+      rd_open  <= 0;
+      rd_failed <= 1'b0;
       wr_open  <= 1'b0;
       key_open <= 1'b0;
     end else begin
-      if (rd_cmd_valid && rd_cmd_ready) rd_open <= 1'b1;
-      else if (rd_done) rd_open <= 1'b0;
+      rd_open <= rd_open + int'(rd_cmd_valid && rd_cmd_ready) - int'(rd_done);
       if (wr_cmd_valid && wr_cmd_ready) wr_open <= 1'b1;
       else if (wr_done) wr_open <= 1'b0;
       if (key_req_valid && key_req_ready) key_open <= 1'b1;
       else if (key_done) key_open <= 1'b0;
-      if (done_valid && (rd_open || wr_open || key_open)) open_violations++;
+      if (done_valid && ((rd_open != 0) || wr_open || key_open)) open_violations++;
+      if (rd_cmd_valid && rd_cmd_ready && rd_failed) open_violations++;
+      if (rd_done && (rd_resp != RESP_OKAY)) rd_failed <= 1'b1;
+      else if (job_grant_valid) rd_failed <= 1'b0;
       if (wr_cmd_valid && wr_cmd.raw) open_violations++;
     end
   end
 
-  // Partition writes only inside a load, key or entropy request, exactly one
-  // per word of the request
+  // Partition writes only for a load, key or entropy request, exactly one per
+  // word. Load words may land after their request ends, but every word of
+  // every load must be in before any other request is taken, so nothing of
+  // the job reads a register that is still loading and no word lands after
+  // SYS_END.
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
   int unsigned write_violations;
+  int unsigned early_violations;
   int unsigned writes_expected;
   int unsigned writes_seen;
+  int unsigned loads_overlapped;
   bit          write_window;
+  int unsigned load_due         [opaddr_t];
 
   function automatic int unsigned request_words(sys_req_t request);
     case (request.len_kind)
@@ -818,18 +859,37 @@ module tb_thread;
   always @(posedge clk) begin
     if (!rst_n || abort) begin
       write_window <= 1'b0;
+      load_due.delete();
     end else begin
-      if (sys_valid && sys_ready && (sys.op inside {SYS_LOAD, SYS_KEY, SYS_RAND})) begin
-        write_window <= 1'b1;
-        writes_seen     = 0;
-        writes_expected = (sys.op == SYS_LOAD) ? request_words(sys) : sys.words;
+      if (sys_valid && sys_ready) begin
+        if (sys.op == SYS_LOAD) begin
+          if (load_due.size() != 0) loads_overlapped++;
+          for (int unsigned i = 0; i < request_words(sys); i++) begin
+            opaddr_t address;
+            address = sys.base + opaddr_t'(i);
+            load_due[address] = load_due.exists(address) ? load_due[address] + 1 : 1;
+          end
+        end else if (load_due.size() != 0) begin
+          early_violations++;
+        end
+        if (sys.op inside {SYS_KEY, SYS_RAND}) begin
+          write_window <= 1'b1;
+          writes_seen     = 0;
+          writes_expected = sys.words;
+        end
       end else if (sys_done && write_window) begin
         write_window <= 1'b0;
         if (writes_seen != writes_expected) write_violations++;
       end
       if (tp_valid && tp_ready && tp_we) begin
-        writes_seen++;
-        if (!write_window) write_violations++;
+        if (write_window) begin
+          writes_seen++;
+        end else if (load_due.exists(tp_addr)) begin
+          load_due[tp_addr]--;
+          if (load_due[tp_addr] == 0) load_due.delete(tp_addr);
+        end else begin
+          write_violations++;
+        end
       end
     end
   end
@@ -1243,8 +1303,10 @@ module tb_thread;
   task automatic test_deadline_over();
     job_done_t   result;
     int unsigned base_overrun;
-    // Late loads of either parity leave the execute count as it was
-    for (int unsigned latency = 200; latency < 204; latency++) begin
+    // Late loads of either parity leave the execute count as it was. The three
+    // loads overlap, so only a latency above their three terms together makes
+    // the load phase late.
+    for (int unsigned latency = 700; latency < 704; latency++) begin
       default_models();
       tp_busy_pct  = 0;
       rd_lat_min   = latency;
@@ -1278,7 +1340,7 @@ module tb_thread;
     check(abort_count == 1, "load read error: sequencer aborted");
     check(wr_cmd_count == 0 && output_untouched(0, 64 + OUT_GUARD),
           "load read error: nothing written");
-    check(rd_cmd_count == 3, $sformatf("load read error: %0d reads", rd_cmd_count));
+    check(rd_cmd_count == 4, $sformatf("load read error: %0d reads", rd_cmd_count));
     check(opmem_clear_count == 1 && array_clear_count == 1, "load read error: clears");
   endtask
 
@@ -2017,7 +2079,7 @@ module tb_thread;
     join_none
     grant_job(47, 16'h1234);
     wait_record(result);
-    check(result.status == ST_FAULT && abort_count == 1 && rd_cmd_count == 2 && wr_cmd_count == 0,
+    check(result.status == ST_FAULT && abort_count == 1 && rd_cmd_count == 4 && wr_cmd_count == 0,
           $sformatf("parity during a load: status %0h reads %0d", result.status, rd_cmd_count));
 
     default_models();
@@ -2500,8 +2562,12 @@ module tb_thread;
 
     begin_case("monitors over all jobs");
     check(open_violations == 0, $sformatf(
-          "%0d records handed over with a transfer open, or raw writes", open_violations));
+          "%0d records handed over with a transfer open, raw writes or reads after an error",
+          open_violations));
     check(write_violations == 0, $sformatf("%0d partition write faults", write_violations));
+    check(early_violations == 0, $sformatf("%0d requests taken before every loaded word was written",
+                                           early_violations));
+    check(loads_overlapped != 0, "no load was taken while an earlier one was in flight");
     check(ready_violations == 0, $sformatf(
           "%0d cycles of request ready outside a program", ready_violations));
     check(ack_violations == 0, $sformatf(
