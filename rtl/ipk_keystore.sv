@@ -23,6 +23,7 @@ module ipk_keystore
     output slot_state_e [NUM_SLOTS-1:0]            o_slot_state,
     output logic        [NUM_SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic                                   o_sweep_busy,
+    output logic        [NUM_SLOTS-1:0]            o_slot_zeroized,
 
     // -------------------------------------------------------------------------
     // Slot preparation jobs
@@ -392,6 +393,7 @@ module ipk_keystore
   logic [NUM_THREADS-1:0] parity_bad;
   logic [  NUM_SLOTS-1:0] prep_done_ok;
   logic [  NUM_SLOTS-1:0] prep_failed;
+  logic [  NUM_SLOTS-1:0] zeroized_r;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -615,6 +617,7 @@ module ipk_keystore
       ok_r          <= '0;
       fault_out_r   <= '0;
       info_r        <= '0;
+      zeroized_r    <= '0;
     end else begin
       state_r       <= state_nxt;
       gen_r         <= gen_nxt;
@@ -647,6 +650,7 @@ module ipk_keystore
       ok_r          <= ok_nxt;
       fault_out_r   <= fault_out_nxt;
       info_r        <= info_nxt;
+      zeroized_r    <= prep_failed;
     end
   end
 
@@ -668,6 +672,10 @@ module ipk_keystore
   assign o_slot_state = state_r;
   assign o_slot_gen   = gen_r;
   assign o_sweep_busy = rsweep_r;
+
+  // A failed preparation zeroizes the slot without a command, so the
+  // root-of-trust port is told to clear the slot's metadata.
+  assign o_slot_zeroized = zeroized_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -44,6 +44,7 @@ module ipk_rot_regs
     input slot_state_e [NUM_SLOTS-1:0]            i_slot_state,
     input logic        [NUM_SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     input logic                                   i_sweep_busy,
+    input logic        [NUM_SLOTS-1:0]            i_slot_zeroized,
 
     // Slot metadata and queue owner tags
     output slot_meta_t [ NUM_SLOTS-1:0] o_slot_meta,
@@ -301,6 +302,11 @@ module ipk_rot_regs
       if (zeroize_apply) begin
         slot_meta_r[slot_sel_r] <= '0;
       end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (i_slot_zeroized[s]) begin
+          slot_meta_r[s] <= '0;
+        end
+      end
     end
   end
 
@@ -411,6 +417,12 @@ module ipk_rot_regs
 
   a_tag_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_wr |-> i_q_idle[o_tag_q]);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_zeroized
+    a_failed_prep_meta_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_slot_zeroized[s] |=> o_slot_meta[s] == '0);
+  end
 
   a_empty_meta_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

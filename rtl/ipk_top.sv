@@ -168,6 +168,7 @@ module ipk_top
   slot_meta_t   [      NUM_SLOTS-1:0]             slot_meta;
   slot_state_e  [      NUM_SLOTS-1:0]             slot_state;
   logic         [      NUM_SLOTS-1:0][GEN_W-1:0]  slot_gen;
+  logic         [      NUM_SLOTS-1:0]             slot_zeroized;
   logic                                           keystore_sweep_busy;
   logic                                           prep_pending;
   logic         [    NUM_THREADS-1:0]             prep_grant_valid;
@@ -398,6 +399,7 @@ module ipk_top
       .o_ks_wr_data (ks_wr_data),
       .i_slot_state (slot_state),
       .i_slot_gen   (slot_gen),
+      .i_slot_zeroized(slot_zeroized),
       .i_sweep_busy (reset_sweep_busy),
       .o_slot_meta  (slot_meta),
       .o_owner_tag  (owner_tag),
@@ -565,6 +567,7 @@ module ipk_top
       .o_slot_state    (slot_state),
       .o_slot_gen      (slot_gen),
       .o_sweep_busy    (keystore_sweep_busy),
+      .o_slot_zeroized (slot_zeroized),
       .i_job_free      (job_req),
       .i_host_grant    (job_grant_valid),
       .o_prep_pending  (prep_pending),

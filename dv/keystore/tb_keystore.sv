@@ -82,6 +82,7 @@ module tb_keystore;
   logic        [      T-1:0]            ok;
   logic        [      T-1:0]            fault;
   key_info_t   [      T-1:0]            info;
+  logic        [      S-1:0]            slot_zeroized;
 
   ipk_keystore u_dut (
       .i_clk           (clk),
@@ -98,6 +99,7 @@ module tb_keystore;
       .o_slot_state    (state),
       .o_slot_gen      (gen),
       .o_sweep_busy    (sweep_busy),
+      .o_slot_zeroized (slot_zeroized),
       .i_job_free      (job_free),
       .i_host_grant    (host_grant),
       .o_prep_pending  (prep_pending),
@@ -142,6 +144,7 @@ module tb_keystore;
   longint    done_cycle [T];
   int        prep_grants[S];
   int        abort_pulses[T];
+  int        zeroized_pulses[S];
   longint    release_cycle;
   int        parity_words;
   int        parity_wrong;
@@ -174,6 +177,9 @@ module tb_keystore;
     for (int t = 0; t < T; t++) begin
       if (prep_grant_valid[t]) prep_grants[prep_grant.slot]++;
       if (prep_abort[t]) abort_pulses[t]++;
+    end
+    for (int s = 0; s < S; s++) begin
+      if (slot_zeroized[s]) zeroized_pulses[s]++;
     end
   end
 
@@ -416,6 +422,7 @@ module tb_keystore;
     kput_valid = '0;
     kput_word  = '0;
     for (int t = 0; t < T; t++) abort_pulses[t] = 0;
+    for (int s = 0; s < S; s++) zeroized_pulses[s] = 0;
     release_cycle = 0;
     parity_words = 0;
     parity_wrong = 0;
@@ -678,8 +685,12 @@ module tb_keystore;
     command(5, KCMD_LOCK);
     take_prep(1, 5);
     kput(1, make_req(5, 16'h0505, OP_SLOT_PREP, 0, 4, 1, 1), 43, 1, "constants write");
+    check(zeroized_pulses[5] == 0, "no zeroize event for a ZEROIZE command or a good preparation");
     end_prep(1, 1'b0);
     check(state[5] == SS_ZEROIZING && int'(gen[5]) == g + 2, "failed preparation zeroizes");
+    tick();
+    check(zeroized_pulses[5] == 1 && zeroized_pulses.sum() == 1,
+          "failed preparation raises one zeroize event for its slot only");
     zero_model(5);
     wait_empty(5);
     load_slot(5, 0, 44, 16'h0505, ALL_POLICY);

@@ -140,6 +140,8 @@ module tb_regs;
   word_t                           ks_wr_data;
   slot_state_e  [ SLOTS-1:0]       slot_state;
   logic         [ SLOTS-1:0][ 7:0] slot_gen;
+  logic         [ SLOTS-1:0]       slot_zeroized;
+  bit                              prep_fails;
   slot_meta_t   [ SLOTS-1:0]       slot_meta;
   owner_tag_t   [QUEUES-1:0]       owner_tag;
   logic                            tag_wr;
@@ -240,6 +242,7 @@ module tb_regs;
       .i_slot_state  (slot_state),
       .i_slot_gen    (slot_gen),
       .i_sweep_busy  (sweep_busy),
+      .i_slot_zeroized(slot_zeroized),
       .o_slot_meta   (slot_meta),
       .o_owner_tag   (owner_tag),
       .o_tag_wr      (tag_wr),
@@ -269,10 +272,20 @@ module tb_regs;
         slot_gen[s]     <= '0;
         zeroize_left[s] <= 0;
       end
+      slot_zeroized <= '0;
       ks_wait <= 0;
     end else begin
+      slot_zeroized <= '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_state[s] == SS_PREPARING) slot_state[s] <= SS_READY;
+        // A failed preparation zeroizes the slot and reports it
+        if (slot_state[s] == SS_PREPARING && prep_fails) begin
+          slot_state[s]    <= SS_ZEROIZING;
+          slot_gen[s]      <= slot_gen[s] + 8'd1;
+          zeroize_left[s]  <= ZEROIZE_CYCLES;
+          slot_zeroized[s] <= 1'b1;
+        end else if (slot_state[s] == SS_PREPARING) begin
+          slot_state[s] <= SS_READY;
+        end
         if (slot_state[s] == SS_ZEROIZING) begin
           if (zeroize_left[s] == 0) slot_state[s] <= SS_EMPTY;
           else zeroize_left[s] <= zeroize_left[s] - 1;
@@ -643,6 +656,7 @@ module tb_regs;
     end
     irq         = '0;
     sweep_busy  = 1'b0;
+    prep_fails  = 1'b0;
     thread_busy = '0;
     overrun     = '0;
   endtask
@@ -1133,6 +1147,37 @@ module tb_regs;
     expect_read(ROT, 13'h028, 32'h0, OKAY, "STATUS sweep done");
   endtask
 
+  // A preparation that fails clears its own slot's metadata and no other
+  task automatic test_failed_prep_meta();
+    logic [1:0] resp;
+    for (int s = 3; s <= 4; s++) begin
+      expect_write(ROT, 13'h000, 32'(s), OKAY, "select slot for failed preparation");
+      expect_write(ROT, 13'h004, 32'd1, OKAY, "LOAD before failed preparation");
+      expect_write(ROT, 13'h014, 32'd1, OKAY, "SLOT_TYPE before failed preparation");
+      expect_write(ROT, 13'h018, 32'h0100_0100, OKAY, "SLOT_BITS before failed preparation");
+      expect_write(ROT, 13'h01C, 32'h0000_0042, OKAY, "SLOT_OWNER before failed preparation");
+      expect_write(ROT, 13'h020, 32'h0000_0001, OKAY, "SLOT_POLICY before failed preparation");
+    end
+    prep_fails = 1'b1;
+    expect_write(ROT, 13'h004, 32'd2, OKAY, "LOCK of slot 4, preparation fails");
+    repeat (3) @(negedge clk);
+    prep_fails = 1'b0;
+    expect_slot(4, SS_ZEROIZING, "slot 4 zeroized by its failed preparation");
+    check(slot_meta[4] == '0, "metadata output cleared after a failed preparation");
+    expect_read(ROT, 13'h014, 32'h0, OKAY, "SLOT_TYPE cleared after a failed preparation");
+    expect_read(ROT, 13'h018, 32'h0, OKAY, "SLOT_BITS cleared after a failed preparation");
+    expect_read(ROT, 13'h01C, 32'h0, OKAY, "SLOT_OWNER cleared after a failed preparation");
+    expect_read(ROT, 13'h020, 32'h0, OKAY, "SLOT_POLICY cleared after a failed preparation");
+    check(slot_meta[3].owner_tag == 16'h0042 && slot_meta[3].mod_bits == 13'h100,
+          "metadata of a slot still loading kept");
+    repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
+    expect_slot(4, SS_EMPTY, "slot 4 EMPTY after its sweep");
+    expect_write(ROT, 13'h000, 32'd3, OKAY, "select slot 3");
+    expect_write(ROT, 13'h004, 32'd3, OKAY, "ZEROIZE slot 3");
+    repeat (ZEROIZE_CYCLES + 4) @(negedge clk);
+    write_reg(ROT, 13'h000, 32'd0, resp);
+  endtask
+
   // A held write response keeps both write channels of its port closed while
   // a read goes on. The next write waits with its AW and W already offered.
   task automatic test_held_responses();
@@ -1484,6 +1529,7 @@ module tb_regs;
     test_simultaneous();
     test_rot_undefined();
     test_rot_slot_flow();
+    test_failed_prep_meta();
     test_owner_tags();
     test_held_responses();
     test_first_cycle_after_reset();
