@@ -23,6 +23,19 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
+   * - ``tb_top: unsupported``
+     - The X25519 job of the script now completes with status OK and 32
+       result bytes, where the script from the reference model expects
+       UNSUPPORTED, and the UNSUPPORTED jobs report ``exec_cycles`` of 1
+       where the script expects 0. The case fails in the same way on the
+       merged branch without the overlapped loads (11 errors in both), so the
+       reference model and the scripts have to follow the X25519 program and
+       the count rule for UNSUPPORTED.
+   * - ``tb_top: queues_isolation``
+     - RSA_CRT jobs on their own slots end with UNSUPPORTED, because the
+       RSA_CRT program is not built, while the script expects OK with 64
+       result bytes. The case fails in the same way on the merged branch
+       without the overlapped loads (29 errors in both).
 
 Surviving mutants
 -----------------
@@ -78,22 +91,15 @@ make target that measured it.
        (fixed since, not yet measured again in a full run), and two cover
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
-   * - Eight reads outstanding at the top level
-     - Not built. A thread reads one operand at a time, so ``make test-top``
-       saw at most six reads outstanding (in ``top_draining``). The DMA alone
-       keeps eight in flight at 64-cycle latency (``make test-dma``), and its
-       read context already ends the commands queued behind a failed one. To
-       overlap loads, the load service must end once the DMA has taken its
-       command and write the words after that, while every other service waits
-       for the loads in flight. The thread's own testbench requires every word
-       of a service to be written before the service ends, so that contract
-       and its check have to change together with the load path. A trial of
-       that load path passed the 29 scripts of ``make test-top`` with eight
-       reads outstanding. With ``LONG=1`` the 102 jobs of
-       ``top_long_dh_timing`` kept equal counts, but the read latency seen by
-       the bench rose to 141 cycles against the script's limit of 96, because
-       eight 16-beat bursts are more than the read data channel returns in 64
-       cycles.
+   * - Long timing script with overlapped loads
+     - Eight reads are now outstanding at the top level (``top_queues_reads``
+       in ``make test-top``), and the bench measures read latency as the
+       specification defines it, without the queueing on the read data
+       channel. Every default script then measures 64 cycles, or 74 under
+       random stalls. ``top_long_dh_timing`` (``make test-top LONG=1``) has
+       not yet been run to its end with both changes, because its 102 jobs
+       take longer than the time that was left, so its equal counts and its
+       latency limit of 96 are unconfirmed.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met
@@ -160,13 +166,13 @@ The points below were found by reasoning or probes and have no failing test.
        words already sent stay in host memory and the rest go out as zeros,
        with status FAULT. Operand-memory parity errors end the job before the
        first write.
-   * - Metadata after a failed preparation
-     - A preparation that ends with a status other than OK zeroizes its slot
-       in the key store, but the root-of-trust port clears the slot's
-       metadata registers only on a ZEROIZE command, so SLOT_TYPE, SLOT_BITS,
-       SLOT_OWNER and SLOT_POLICY keep their values until the next LOAD
-       rewrites them. The port needs the key store's zeroize event as an
-       input.
+   * - Computation before SYS_EXEC
+     - A SYS_LOAD completes when the DMA takes its command, and its words
+       land later. The thread holds every other request until all loaded
+       words are written, but the sequencer does not wait for them, so an
+       ALU or array instruction placed between the loads and SYS_EXEC could
+       read a register that is still loading. No program has one, and the
+       assembler does not check for it.
    * - SYS_KPUT in the sequencer
      - The sequencer does not yet count SYS_KPUT among its blocking requests,
        so a program could change the register a constants write is still

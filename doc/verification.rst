@@ -185,9 +185,12 @@ comment. The commands are listed below.
    * - ``CHECK_READS_OUTSTANDING count``
      - at least this many reads were outstanding at once during the test
    * - ``CHECK_LATENCY_WITHIN cycles``
-     - no read burst of the test waited longer than this from its address
-       to its first beat, so the bus kept within the budget. The bench prints
-       the longest wait of every test
+     - no read burst of the test had a read latency above this, so the bus
+       kept within the budget. The latency is measured as the interface
+       specification defines it (section Cycle counts and deadlines), from
+       the address handshake to the first beat, less the unbroken run of
+       other bursts' beats on R just before that beat. The bench prints the
+       longest latency of every test
    * - ``CHECK_IRQ mask value``
      - level of ``o_irq``
    * - ``FLIP_OPMEM BUSY bit``
@@ -583,8 +586,6 @@ The tests encode the readings below where the specification leaves a choice.
   when it acknowledges nothing new.
 * A job is in flight from its grant, so CTRL.ENABLE = 0 while the job
   fetches or loads gives DRAINING, and the job's record is written.
-* The read latency bound of the timing tests is not checked where eight reads
-  are outstanding, because the bursts queue on the one read data channel.
 
 Running
 =======

@@ -172,9 +172,10 @@ Reorder buffer                              4 banks of 32 x 128 bits
 =========================================== =============================
 
 Each thread takes at most one word, half a beat, per cycle, so both threads
-must be reading to fill the R channel. At the top level a thread has one
-operand load open at a time, so eight reads are outstanding only in the DMA's
-own bench (Known Issues, section Missed targets and unfinished checks). Synthesis for ASAP7 at the slow corner
+must be reading to fill the R channel. A thread issues the next operand's
+read command while earlier ones are still returning, so two threads loading
+together keep eight reads outstanding at the top level as well (scripts
+``top_queues_reads`` and ``top_dma_stress`` in ``make test-top``). Synthesis for ASAP7 at the slow corner
 estimates a period of 1.37 ns for the DMA against the 2.78 ns clock.
 
 Verification

@@ -39,7 +39,11 @@ only while the slot is LOADING and the address is below 192.
 
 A preparation that ends with any status other than OK zeroizes its slot, so a
 key that could not be prepared is never used and the root of trust sees the
-slot return to EMPTY with a new generation.
+slot return to EMPTY with a new generation. The key store then pulses the
+slot's bit of ``o_slot_zeroized`` one cycle after the end, and the
+root-of-trust port clears the slot's metadata. A ZEROIZE command raises no
+such pulse, because the port clears the metadata itself when it accepts the
+command.
 
 Preparation jobs
 ================
@@ -159,6 +163,7 @@ Port                     Dir Type                     Use
 ``o_slot_state``         out slot_state_e [8]         state of each slot
 ``o_slot_gen``           out [8][8]                   generation of each slot
 ``o_sweep_busy``         out 1                        reset sweep under way
+``o_slot_zeroized``      out [8]                      slot zeroized by a failed preparation, pulse
 ``i_job_free``           in  [2]                      thread requests a job
 ``i_host_grant``         in  [2]                      host job granted this cycle
 ``o_prep_pending``       out 1                        a preparation waits for a thread
@@ -223,7 +228,8 @@ slot and compares every word read with it. A monitor checks that
      - ZEROIZE while pending (no dispatch), in the cycle of the hand-over
        (abort pulse, read refused, OK end ignored) and while running (abort pulse,
        later read, write and OK end refused), a stale generation against the
-       slot's next key, a failed preparation zeroizing the slot, ZEROIZE in
+       slot's next key, a failed preparation zeroizing the slot with one
+       ``o_slot_zeroized`` pulse for that slot only, ZEROIZE in
        the middle of a constants write (no word of the old key remains)
    * - Dispatch
      - a host grant to the offered thread wins, lowest slot first, one

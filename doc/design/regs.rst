@@ -197,7 +197,10 @@ and not passed on.
 A SLOT_DATA_HI write raises a word write towards the key store and holds it
 until the key store takes it. Only then is B raised, the slot's word address
 incremented and the held low half cleared. ZEROIZE clears the selected slot's
-metadata and the held low half in the cycle it is accepted.
+metadata and the held low half in the cycle it is accepted. A slot that the
+key store zeroizes after a failed preparation has its metadata cleared in the
+cycle after the pulse on ``i_slot_zeroized``. No metadata write can meet that
+pulse, because the slot is PREPARING and then ZEROIZING, never LOADING.
 
 The ports beside the AXI4-Lite subordinate are listed below.
 
@@ -237,6 +240,10 @@ The ports beside the AXI4-Lite subordinate are listed below.
      - in
      - 1
      - STATUS, and the refusal of commands
+   * - ``i_slot_zeroized``
+     - in
+     - [8]
+     - slot zeroized by a failed preparation, clears its metadata
    * - ``o_slot_meta``
      - out
      - slot_meta_t [8]
@@ -296,7 +303,8 @@ values, every access type, refused writes, undefined addresses, partial
 strobes, AW before W and W before AW, back-to-back writes, a read and a write
 in flight together, responses held while not taken, an access in the first
 cycle after reset, reset in the middle of register traffic, the slot command
-sequence with key words and ZEROIZE, owner-tag writes refused while the
+sequence with key words and ZEROIZE, metadata cleared after a failed
+preparation while another slot's metadata is kept, owner-tag writes refused while the
 queue is not idle, and held responses. For those it offers the next write
 while a doorbell or a key word holds B, checks that AWREADY and WREADY stay
 low and that a read completes meanwhile, and measures B at 7 cycles after a

@@ -17,7 +17,7 @@ operand partition and modulus buffer before it asks for the next job.
 The controller is split into four modules. ``ipk_thread`` holds the job
 sequence, the phase deadlines and the record. ``ipk_thread_decode`` checks the
 descriptor in one registered step. ``ipk_thread_svc`` serves the sequencer's
-requests one at a time, writing through a four-entry queue
+requests, overlapping operand loads, and writes through a four-entry queue
 (``ipk_thread_wrq``) in front of the operand memory's thread port.
 ``ipk_thread_stage`` holds the results in a 64-word staging RAM behind the RAM
 wrapper and writes them out through the DMA write channel.
@@ -162,16 +162,29 @@ divider.
 Services
 ========
 
-The controller serves one sequencer request at a time. Blocking requests are
+The controller takes one sequencer request at a time. Blocking requests are
 completed by a one-cycle ``o_sys_done``. SYS_EXEC and SYS_END complete with
 their handshake.
+
+SYS_LOAD completes as soon as the DMA takes its read command, so the next
+operand's bursts are issued while earlier ones are still returning. Up to four
+loads are in flight, the depth of the DMA's read context, and their words are
+written to the partition in command order from a small table of base
+addresses. Every other request (SYS_EXEC, SYS_END, SYS_KEY, SYS_RAND,
+SYS_STORE and SYS_KPUT) is held with ``o_sys_ready`` until every load of the
+job has ended and the write queue is empty. Nothing of the job can therefore
+read a loaded register before all of its words are written, and no loaded
+word lands after SYS_END. Programs must not compute between their loads and
+SYS_EXEC, because the sequencer itself does not wait for the words. No
+program does so, since every program issues its loads, key reads and
+entropy requests before SYS_EXEC.
 
 ==========  =================================================================
 Request     Action
 ==========  =================================================================
 SYS_LOAD    DMA read of the next operand at ``src_addr`` plus the running
             offset (N: L, E: E, HALF: L/2, WORDS: 8 bytes a word); word i is
-            written to base + i
+            written to base + i, after the request has completed
 SYS_KEY     key-store read of ``words`` words from ``key_offset`` of the
             job's slot into base; refused without KEY_SLOT
 SYS_RAND    ``words`` words popped from the pool into base; more than 32
@@ -227,8 +240,11 @@ is read for the write channel. That word and the rest of the result then go
 out as zeros and no further result is written. The words already sent stay in
 host memory, and the record carries ``result_bytes`` of 0.
 
-On an abort the controller stops serving the sequencer, lets a started DMA read
-or key read finish and discards its words, and flushes its write queue.
+On an abort the controller stops serving the sequencer, lets every DMA read in
+flight and a started key read finish and discards their words, and flushes its
+write queue. After the first failed load no further read command is offered
+for the job. The DMA ends the loads queued behind the failed one with an error
+and no words, and the record waits until all of them have ended.
 
 Ports
 =====
@@ -346,10 +362,16 @@ the deadline terms above. The bench ends with twelve random MODEXP-shaped jobs
 (seed ``TB_SEED``), or 200 with ``LONG=1``, at read latencies up to 64 cycles
 with random record backpressure. Monitors in the bench check on every job that
 the pool is never shown idle while the job moves data, that the partition is
-written only inside a load, key or entropy request and once per word, that
-requests are taken only between ``o_start`` and SYS_END or the abort, and that
-the record waits for every open transfer and for the sequencer's abort
-acknowledgement. ``make test-entropy`` runs
+written only for a load, key or entropy request and exactly once per word of
+it, that every word of every load is written before any other request of the
+job is taken (so before execute, any later service and SYS_END), that no
+word is written after an abort, that requests are taken only between
+``o_start`` and SYS_END or the abort, that no read command follows a failed
+read in the same job, and that the record waits for every open transfer and
+for the sequencer's abort acknowledgement. The DMA model queues four read
+commands, as the DMA does, and the bench requires at least one load taken
+while an earlier one was in flight. Key and entropy writes must still all land
+before their request completes. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.
 

@@ -80,6 +80,8 @@ module ipk_tb_axi_mem #(
   int unsigned  protocol_errors;
   int unsigned  error_overlap;
   addr_t        latency_max;
+  addr_t        beat_last;
+  addr_t        run_start;
   int unsigned  reads_max;
 
   burst_t       reads        [$];
@@ -99,6 +101,8 @@ module ipk_tb_axi_mem #(
     protocol_errors = 0;
     error_overlap   = 0;
     latency_max     = 0;
+    beat_last       = 0;
+    run_start       = 0;
     reads_max       = 0;
     current         = -1;
     presented       = -1;
@@ -260,6 +264,8 @@ module ipk_tb_axi_mem #(
 
       // Read data
       if (o_rvalid && i_rready) begin
+        if (beat_last + 1 != cycle) run_start = cycle;
+        beat_last = cycle;
         reads[presented].beat++;
         if (reads[presented].beat > reads[presented].len) begin
           reads.delete(presented);
@@ -279,9 +285,19 @@ module ipk_tb_axi_mem #(
           for (int lane = 0; lane < 16; lane++)
             o_rdata[8*lane+:8] <= (resp == 2'b00) ? peek(line + addr_t'(lane)) : 8'hEE;
           line_read[line] = 1'b1;
-          // Latency from the address handshake to the edge that takes the first beat
-          if (reads[choice].beat == 0 && cycle + 1 - reads[choice].accepted > latency_max)
-            latency_max = cycle + 1 - reads[choice].accepted;
+          // Read latency runs from the address handshake to the edge that takes
+          // the first beat, less the unbroken run of other bursts' beats just
+          // before it, which is queueing on the shared data channel.
+          if (reads[choice].beat == 0) begin
+            addr_t wait_cycles;
+            addr_t queued;
+            wait_cycles = cycle + 1 - reads[choice].accepted;
+            queued = 0;
+            if (beat_last == cycle && cycle > reads[choice].accepted)
+              queued = cycle + 1 - ((run_start > reads[choice].accepted) ? run_start :
+                                                                           reads[choice].accepted + 1);
+            if (wait_cycles - queued > latency_max) latency_max = wait_cycles - queued;
+          end
           if (resp != 2'b00 && thread_reads(reads[choice].id[2]) - 1 > error_overlap)
             error_overlap = thread_reads(reads[choice].id[2]) - 1;
           o_rvalid  <= 1'b1;
