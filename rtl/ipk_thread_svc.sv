@@ -625,7 +625,7 @@ module ipk_thread_svc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rd_cmd_valid && !i_rd_cmd_ready |=> (o_rd_cmd_valid && $stable(
       o_rd_cmd
-  )) || i_discard || load_failed_r)
+  )) || i_discard || load_failed_r || load_fail_now)
   else $error("operand read command changed before it was taken");
 
   a_load_index :

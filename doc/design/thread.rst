@@ -370,7 +370,9 @@ word is written after an abort, that requests are taken only between
 read in the same job, and that the record waits for every open transfer and
 for the sequencer's abort acknowledgement. The DMA model queues four read
 commands, as the DMA does, and the bench requires at least one load taken
-while an earlier one was in flight. Key and entropy writes must still all land
+while an earlier one was in flight. A job of six loads whose first read
+fails must end with DMA_ERROR after exactly four load commands, so the fifth,
+which waits for a free entry when the error arrives, is never issued. Key and entropy writes must still all land
 before their request completes. ``make test-entropy`` runs
 ``dv/entropy/tb_entropy.sv``, which compares both pools every cycle with a queue
 model.

@@ -1344,6 +1344,37 @@ module tb_thread;
     check(opmem_clear_count == 1 && array_clear_count == 1, "load read error: clears");
   endtask
 
+  // Six loads against four DMA entries, the first one failing. The fifth load
+  // waits for an entry when the error arrives and must never be issued.
+  task automatic test_read_error_queue_full();
+    job_done_t result;
+    default_models();
+    reset_observations();
+    fill_random(operand_a, 64);
+    fill_random(operand_e, 8);
+    fill_random(operand_n, 64);
+    write_desc(OP_MODEXP, 8'h00, 3'd0, 64, 8);
+    place_inputs(64, 1'b1);
+    words_of_job = 11;
+    script.delete();
+    script.push_back(step(SYS_LOAD, LEN_N, REG_A));
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_LOAD, LEN_N, REG_N));
+    script.push_back(step(SYS_LOAD, LEN_N, REG_A));
+    script.push_back(step(SYS_LOAD, LEN_E, REG_E));
+    script.push_back(step(SYS_LOAD, LEN_N, REG_N));
+    script.push_back(step(SYS_EXEC, LEN_N, 0));
+    script.push_back(step(SYS_END, LEN_N, 0, 0, 0, ST_OK, 20));
+    rd_err_cmd = 2;
+    grant_job(5, 16'h1234);
+    wait_record(result);
+    check(result.status == ST_DMA_ERROR, $sformatf("full queue read error: status %0h", result.status));
+    check(abort_count == 1 && wr_cmd_count == 0 && output_untouched(0, 64 + OUT_GUARD),
+          "full queue read error: aborted, nothing written");
+    check(rd_cmd_count == 5, $sformatf("full queue read error: %0d reads, expected 5", rd_cmd_count));
+    check(rd_max_queued == 4, $sformatf("full queue read error: %0d commands queued", rd_max_queued));
+  endtask
+
   task automatic test_read_error_fetch();
     job_done_t result;
     default_models();
@@ -2493,6 +2524,9 @@ module tb_thread;
     end_case();
     begin_case("read error on an operand");
     test_read_error_load();
+    end_case();
+    begin_case("read error with four loads queued and a fifth waiting");
+    test_read_error_queue_full();
     end_case();
     begin_case("parity error in execute and in the staging read");
     test_parity();
