@@ -665,13 +665,13 @@ module ipk_keystore
     end
   end
 
-  assign o_key_done   = done_r;
-  assign o_key_ok     = ok_r & done_r;
-  assign o_key_fault  = fault_out_r & done_r;
-  assign o_key_info   = info_r;
-  assign o_slot_state = state_r;
-  assign o_slot_gen   = gen_r;
-  assign o_sweep_busy = rsweep_r;
+  assign o_key_done      = done_r;
+  assign o_key_ok        = ok_r & done_r;
+  assign o_key_fault     = fault_out_r & done_r;
+  assign o_key_info      = info_r;
+  assign o_slot_state    = state_r;
+  assign o_slot_gen      = gen_r;
+  assign o_sweep_busy    = rsweep_r;
 
   // A failed preparation zeroizes the slot without a command, so the
   // root-of-trust port is told to clear the slot's metadata.

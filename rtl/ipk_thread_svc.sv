@@ -171,9 +171,9 @@ module ipk_thread_svc
   // ---------------------------------------------------------------------------
   // Service lengths
   // ---------------------------------------------------------------------------
-  nbytes_t                      sys_len;
-  wcount_t                      sys_len_words;
-  logic                         service_accept;
+  nbytes_t sys_len;
+  wcount_t sys_len_words;
+  logic    service_accept;
 
   always_comb begin
     case (i_sys.len_kind)
@@ -539,7 +539,7 @@ module ipk_thread_svc
     end
   end
 
-  assign o_sys_done      = sys_done_r;
+  assign o_sys_done    = sys_done_r;
 
   // ---------------------------------------------------------------------------
   // Load queue
@@ -563,8 +563,7 @@ module ipk_thread_svc
       if (load_end) begin
         load_rd_ptr_r <= load_rd_ptr_r + 1'b1;
       end
-      load_count_r <= load_count_r + (LOAD_PTR_W + 1)'(load_cmd_fire) -
-                      (LOAD_PTR_W + 1)'(load_end);
+      load_count_r <= load_count_r + (LOAD_PTR_W + 1)'(load_cmd_fire) - (LOAD_PTR_W + 1)'(load_end);
 
       if (i_job_start) begin
         load_failed_r <= 1'b0;
@@ -639,13 +638,11 @@ module ipk_thread_svc
   else $error("operand address taken before it was advanced");
 
   a_load_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   load_count_r <= (LOAD_PTR_W + 1)'(LOADS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_count_r <= (LOAD_PTR_W + 1)'(LOADS))
   else $error("more operand loads in flight than the read context holds");
 
   a_no_read_after_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   load_failed_r |-> !o_rd_cmd_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_failed_r |-> !o_rd_cmd_valid)
   else $error("operand read offered after a read error");
 
   a_store_reads_in_order :
