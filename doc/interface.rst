@@ -1264,10 +1264,10 @@ The read latency of a burst is the number of cycles from its AR handshake to
 the handshake of its first R beat, less the unbroken run of R beats of other
 bursts that ends in the cycle before that first beat (counting only beats after
 the AR handshake). Such a run is queueing on the shared read data channel,
-which the constants above already allow for. The latency therefore stays within B
-when the first beat of every burst arrives no later than B cycles after its AR
-handshake, or when R carries beats of other bursts in every cycle from the
-B-th cycle after that handshake until the first beat.
+which the constants above already allow for. The latency therefore stays
+within B when the first beat of every burst arrives no later than B cycles
+after its AR handshake, or when R carries beats of other bursts in every cycle
+from the B-th cycle after that handshake until the first beat.
 
 Entropy
 =======

@@ -27,15 +27,15 @@ The cases below fail and stay in their benches.
      - The X25519 job of the script now completes with status OK and 32
        result bytes, where the script from the reference model expects
        UNSUPPORTED, and the UNSUPPORTED jobs report ``exec_cycles`` of 1
-       where the script expects 0. The case fails in the same way on the
-       merged branch without the overlapped loads (11 errors in both), so the
-       reference model and the scripts have to follow the X25519 program and
-       the count rule for UNSUPPORTED.
+       where the script expects 0. The case fails in the same way without the
+       overlapped loads (11 errors either way), so the reference model and
+       the scripts have to follow the X25519 program and the count rule for
+       UNSUPPORTED.
    * - ``tb_top: queues_isolation``
      - RSA_CRT jobs on their own slots end with UNSUPPORTED, because the
        RSA_CRT program is not built, while the script expects OK with 64
-       result bytes. The case fails in the same way on the merged branch
-       without the overlapped loads (29 errors in both).
+       result bytes. The case fails in the same way without the overlapped
+       loads (29 errors either way).
 
 Surviving mutants
 -----------------
@@ -92,14 +92,13 @@ make target that measured it.
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
    * - Long timing script with overlapped loads
-     - Eight reads are now outstanding at the top level (``top_queues_reads``
-       in ``make test-top``), and the bench measures read latency as the
+     - Eight reads are outstanding at the top level (``top_queues_reads`` in
+       ``make test-top``), and the bench measures read latency as the
        specification defines it, without the queueing on the read data
        channel. Every default script then measures 64 cycles, or 74 under
        random stalls. ``top_long_dh_timing`` (``make test-top LONG=1``) has
-       not yet been run to its end with both changes, because its 102 jobs
-       take longer than the time that was left, so its equal counts and its
-       latency limit of 96 are unconfirmed.
+       not been run to its end with both changes, so the equal counts of its
+       102 jobs and its latency limit of 96 are unconfirmed.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met
