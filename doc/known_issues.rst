@@ -91,14 +91,6 @@ make target that measured it.
        (fixed since, not yet measured again in a full run), and two cover
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
-   * - Long timing script with overlapped loads
-     - Eight reads are outstanding at the top level (``top_queues_reads`` in
-       ``make test-top``), and the bench measures read latency as the
-       specification defines it, without the queueing on the read data
-       channel. Every default script then measures 64 cycles, or 74 under
-       random stalls. ``top_long_dh_timing`` (``make test-top LONG=1``) has
-       not been run to its end with both changes, so the equal counts of its
-       102 jobs and its latency limit of 96 are unconfirmed.
    * - Row spacing of the array
      - Rows of one MM start three slots apart and MMX rows eight, against two
        and five in the architecture. The 2,048-bit rate target is met

@@ -175,7 +175,9 @@ Each thread takes at most one word, half a beat, per cycle, so both threads
 must be reading to fill the R channel. A thread issues the next operand's
 read command while earlier ones are still returning, so two threads loading
 together keep eight reads outstanding at the top level as well (scripts
-``top_queues_reads`` and ``top_dma_stress`` in ``make test-top``). Synthesis for ASAP7 at the slow corner
+``top_queues_reads`` and ``top_dma_stress`` in ``make test-top``, and
+``top_long_dh_timing`` with ``LONG=1``, whose 102 jobs keep equal counts at a
+read latency of 64 cycles). Synthesis for ASAP7 at the slow corner
 estimates a period of 1.37 ns for the DMA against the 2.78 ns clock.
 
 Verification
