@@ -33,63 +33,6 @@ The cases below fail and stay in their benches.
        that are busy until the wrap of the ring. Meeting the limit also needs
        each row to wait for its own PE rather than for the whole pass, or
        rows without the pre-cell.
-   * - ``tb_top: rot_access``
-     - The script locks an ECC slot whose key image holds four random words
-       and zeros, so n is zero. The ECC branch of the preparation program
-       ends with EVEN_MODULUS and the slot is zeroized (SLOT_STATUS 0x100),
-       but the reference model still makes every locked slot READY at once,
-       as the earlier placeholder program did. The model needs the
-       preparation job and its checks, and the script a valid curve, before
-       the case can pass again.
-   * - ``tb_top: rsa_crt``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: rsa_slot_life``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: ecdsa``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: ecdh``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: ecc_slot``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: ecc_slot_access``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: sig_zero``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: x25519``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: pk_faults``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: pk_reset``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: rsa_crt_timing``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: ecdsa_timing``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_rsa_crt``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_rsa_latency``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdsa``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdh``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecc_slot``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_rsa_crt_timing``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdsa_timing_p256``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdsa_timing_p521``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdh_timing_p256``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_ecdh_timing_p521``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: long_x25519_timing``
-     - The job types it runs answer UNSUPPORTED in this release.
-   * - ``tb_top: pe_force``
-     - No PE result signal is named for ``IPK_TB_PE_RESULT``, so the force
-       cannot run. The job types it runs also answer UNSUPPORTED.
 
 Surviving mutants
 -----------------
@@ -144,22 +87,6 @@ make target that measured it.
        (fixed since, not yet measured again in a full run), and two cover
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
-   * - Eight reads outstanding at the top level
-     - Not built. A thread reads one operand at a time, so ``make test-top``
-       saw at most six reads outstanding (in ``top_draining``). The DMA alone
-       keeps eight in flight at 64-cycle latency (``make test-dma``), and its
-       read context already ends the commands queued behind a failed one. To
-       overlap loads, the load service must end once the DMA has taken its
-       command and write the words after that, while every other service waits
-       for the loads in flight. The thread's own testbench requires every word
-       of a service to be written before the service ends, so that contract
-       and its check have to change together with the load path. A trial of
-       that load path passed the 29 scripts of ``make test-top`` with eight
-       reads outstanding. With ``LONG=1`` the 102 jobs of
-       ``top_long_dh_timing`` kept equal counts, but the read latency seen by
-       the bench rose to 141 cycles against the script's limit of 96, because
-       eight 16-beat bursts are more than the read data channel returns in 64
-       cycles.
    * - Row spacing of the array
      - MM rows start two slots apart, as in the architecture, but every MM
        row still carries a quotient pre-cell, and MMX rows start eight slots
@@ -256,13 +183,13 @@ The points below were found by reasoning or probes and have no failing test.
        words already sent stay in host memory and the rest go out as zeros,
        with status FAULT. Operand-memory parity errors end the job before the
        first write.
-   * - Metadata after a failed preparation
-     - A preparation that ends with a status other than OK zeroizes its slot
-       in the key store, but the root-of-trust port clears the slot's
-       metadata registers only on a ZEROIZE command, so SLOT_TYPE, SLOT_BITS,
-       SLOT_OWNER and SLOT_POLICY keep their values until the next LOAD
-       rewrites them. The port needs the key store's zeroize event as an
-       input.
+   * - Computation before SYS_EXEC
+     - A SYS_LOAD completes when the DMA takes its command, and its words
+       land later. The thread holds every other request until all loaded
+       words are written, but the sequencer does not wait for them, so an
+       ALU or array instruction placed between the loads and SYS_EXEC could
+       read a register that is still loading. No program has one, and the
+       assembler does not check for it.
    * - Job grants during another thread's clear
      - The queue manager makes no decision while either thread clears its
        partition after a job, which is stricter than the definition of a free
