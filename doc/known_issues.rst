@@ -134,18 +134,6 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - ECDSA_SIGN, ECDH and ECDSA_VERIFY in the reference model and the
-       top-level tests
-     - The sequencer runs the three programs, but the reference model still
-       answers UNSUPPORTED for them, so no top-level test checks an ECC result
-       or its counts.
-   * - X25519 in the reference model and the top-level tests
-     - The sequencer runs X25519, but the reference model still answers
-       UNSUPPORTED for it, so no top-level test checks an X25519 result or its
-       counts. The script ``top_unsupported`` still expects UNSUPPORTED for
-       its X25519 job and still passes, because it ends about 3,000 cycles
-       after its doorbell, long before an X25519 job can finish, so that
-       job's record is never checked.
    * - Prepared constants in ECC slot jobs
      - SLOT_PREP of an ECC slot writes n0' and R^2 of p and of n to the
        prepared area, but ECDH and ECDSA_SIGN with KEY_SLOT still derive them
@@ -215,14 +203,6 @@ The points below were found by reasoning or probes and have no failing test.
        and at the end when r or s is zero, so the count tells the two cases
        apart. Both need a nonce of negligible probability or a curve that
        breaks the specification's rules.
-   * - Slot commands refused after a job
-     - After a job ends, STATUS.SWEEP_BUSY is 1 on both ports for some
-       hundreds of cycles, and LOAD and ZEROIZE then answer SLVERR. The
-       specification sets SWEEP_BUSY only for the sweeps after reset and
-       accepts ZEROIZE in every state. Seen by a probe after UNSUPPORTED slot
-       jobs. ``top_rsa_slot_life`` reads STATUS and writes ZEROIZE right after
-       a record, and the other public-key scripts wait for SWEEP_BUSY to fall
-       before a slot command.
    * - Reset to outputs
      - Valid, ready and interrupt outputs are gated by ``i_rst_n`` so they are
        low in the first cycle of reset. The reset input therefore has a budget

@@ -52,8 +52,10 @@ The operand-memory bit flip reaches the bank arrays of a partition through the
 macro ``IPK_TB_OPMEM_MEM(thread, bank)`` at the top of ``tb_top.sv``. Defining
 ``IPK_TB_NO_OPMEM`` leaves the flip out, and a test that needs it then fails.
 The PE fault is forced on the signal named by the macro ``IPK_TB_PE_RESULT``,
-which the design documents do not yet name. Without it ``FORCE_PE`` fails the
-test.
+which the bench's file list sets to the array's result write data. Without it
+``FORCE_PE`` fails the test. Both faults break the design's own invariants
+downstream, so the bench turns the design's assertions off from the fault to
+the start of the next script.
 
 ECDSA signatures are checked in the bench by verification, because the engine
 draws its nonce from its own entropy words and the specification does not fix
@@ -246,7 +248,8 @@ comment. The commands are listed below.
        the arrival of the last record waited for, checked against the limit
        unless it is 0
    * - ``FORCE_PE cycles``
-     - invert the PE result signal for the given cycles
+     - hold the PE result signal at the inverse of its value at the command
+       for the given cycles
    * - ``EXPECT_EQUAL_COUNTS group members``
      - the group has exactly this many records, and both counts are equal
        across it
@@ -526,7 +529,7 @@ tests are listed below with their seeds.
        in FAULT with nothing written, then a clean signature
    * - pe_force
      - 310
-     - a PE result inverted for four cycles during a P-256 ECDH ladder ends
+     - the array result words held inverted for 200 cycles during a P-256 ECDH ladder end
        in FAULT with nothing written, and the queue goes on
    * - pk_reset
      - 311

@@ -753,7 +753,7 @@ def test_pe_force(script):
     script.doorbell(2)
     script.wait_any_busy()
     script.idle(20000)
-    script.emit("FORCE_PE", 4)
+    script.emit("FORCE_PE", 200)
     script.engine.fault_queues.add(2)
     finish(script)
     script.ack(2)

@@ -1,4 +1,4 @@
-+define+IPK_TB_PE_RESULT=tb_top.dut.u_mont_array.g_pe[5].u_pe.o_tlink_word
++define+IPK_TB_PE_RESULT=tb_top.dut.u_mont_array.o_wr_data
 -f rtl/ipk.f
 dv/top/ipk_tb_lite_master.sv
 dv/top/ipk_tb_axi_mem.sv

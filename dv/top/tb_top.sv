@@ -1038,6 +1038,9 @@ module tb_top;
       report($sformatf("flip: STATUS %h does not show exactly one busy thread", status));
       return;
     end
+    // A flipped word breaks the design's own invariants downstream, so its
+    // assertions stay off until the next script opens.
+    $assertoff(0, dut);
     flip_bit     = 32'(number(tokens[2]));
     flip_words   = 0;
     ->flip_event;
@@ -1051,6 +1054,7 @@ module tb_top;
   task automatic force_pe_result(input token_list_t tokens);
 `ifdef IPK_TB_PE_RESULT
     automatic logic [$bits(`IPK_TB_PE_RESULT)-1:0] held = `IPK_TB_PE_RESULT;
+    $assertoff(0, dut);
     force `IPK_TB_PE_RESULT = ~held;
     repeat (number(tokens[1])) @(negedge clk);
     release `IPK_TB_PE_RESULT;
@@ -1068,6 +1072,7 @@ module tb_top;
   endfunction
 
   task automatic open_test(input string name);
+    $asserton(0, dut);
     test_name             = name;
     test_errors           = 0;
     test_open             = 1'b1;
