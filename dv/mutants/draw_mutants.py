@@ -140,7 +140,8 @@ def main():
     drawn = [(k, "control") for k in shuf(control, half, args.seed + "-control")]
     drawn += [(k, "data") for k in shuf(data, args.count - half, args.seed + "-data")]
 
-    next_id = len(rows)
+    # Ids are never reused, also after a row has left the table
+    next_id = 1 + max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0)
     for key, kind in drawn:
         name, number = key.split(":")
         if (name, number) in taken:
