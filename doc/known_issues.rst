@@ -23,6 +23,11 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
+   * - ``tb_top: ecdsa_timing``
+     - The P-256 signatures take 371,664 to 372,124 cycles from the doorbell
+       write to the record in host memory, against the limit of 150,000 that
+       the script checks. Their counts are equal across the ten jobs, so only
+       the limit fails (see the P-256 row below).
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
        cycles per pair with both threads busy. The last of the 19 rows
@@ -97,28 +102,35 @@ make target that measured it.
        LONG=1``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
      - ``make test-seq`` measured 164,200 execute cycles with an inline key
-       and 155,595 with a slot key (``tb_core``), before the load and store
-       deadlines. The exponentiation runs 1,308 dependent products per half,
-       and each waits for the product before it, so the
-       array's latency for dependent products sets the figure. The array
-       also takes one modulus entry per train, so the p and q products go as
-       separate trains rather than as one two-operation train.
+       and 155,595 with a slot key (``tb_core``). From the doorbell to the
+       record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 164,942
+       cycles with an inline key and 156,997 with a slot key on the reworked
+       array before the final merge; the merged design has not run the long
+       set. The exponentiation runs 1,308 dependent products per half and
+       each waits for the product before it, so the array's latency for
+       dependent products sets the figure. The two halves go as separate
+       one-operation trains. Per-operation modulus entries, which let them
+       share a train, were built and tested beside this release but left
+       out: without B forwarding a paired train waits for half of the
+       previous result, and a trial of the paired program took 271,966
+       cycles, while the array with the change missed the clock by 34 ps in
+       synthesis.
    * - RSA_CRT in ``formal-seq``
      - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 369,703 execute cycles on the real array and ALU lane (``make
-       test-seq``, ``tb_core``), and 251,194 in the assembler's schedule. A
-       ladder step takes about 1,000 cycles against about 300 planned. Its
-       ten trains form four waves of dependent products, each wave waits
-       about 100 cycles at s = 4 for the results of the one before and for
-       the additions between them, and the lane loses banks to the array,
-       which the schedule leaves out. Shorter MM rows and B forwarding are
-       needed first. The squarings of the Fermat inversions and of the R^2
-       derivation are the trains that could take ``chain=1``. The count from
-       doorbell to record was not measured, since no top-level ECC test runs
-       in this release.
+     - 371,664 to 372,124 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 369,703 execute cycles
+       (``make test-seq``, ``tb_core``), against 251,194 in the assembler's
+       schedule. A ladder step takes about 1,000 cycles against about 300
+       planned. Its ten trains form four waves of dependent products, each
+       wave waits about 100 cycles at s = 4 for the results of the one
+       before and for the additions between them, and the lane loses banks
+       to the array, which the schedule leaves out. Shorter MM rows and B
+       forwarding are needed first. The squarings of the Fermat inversions
+       and of the R^2 derivation are the trains that could take
+       ``chain=1``.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
        timing of the ladder rests on the paired runs of ``make test-seq``.

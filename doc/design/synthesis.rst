@@ -216,9 +216,9 @@ the 2.78 ns clock.
      - 21
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,203,897
-     - 213,504
-     - 41
+     - 1,261,482
+     - 225,354
+     - 7
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -226,11 +226,11 @@ so its figure is a bound for paths that start or end at those ports. The
 estimate leaves the clock to the netlist and trades spare time for area, so a
 small positive slack is the usual result of a met clock.
 
-The top level meets the clock, and its latest path lies in the array's
-result writer (``ipk_mont_out``). The figures of ``ipk_mont_pe`` and
-``ipk_mont_array`` were measured after the array's rows were brought to two
-slots apart, and the top level has not been synthesized again since. The
-array alone now meets the clock. Its start search, which missed by 235 ps,
+The top level meets the clock with every job type's microcode in the ROM,
+and its latest path runs inside a PE's multiplier, from a high partial
+product register to the last add (``ipk_mont_pe``). The figures of
+``ipk_mont_pe`` and ``ipk_mont_array`` were measured after the array's rows
+were brought to two slots apart. The array alone also meets the clock. Its start search, which missed by 235 ps,
 takes two cycles, and the latest path of the array lies in the MMX final
 subtraction of the result writer. Runs of nearly equal array RTL have ranged
 from −75 ps to +97 ps, with the latest path moving between the multiplier
