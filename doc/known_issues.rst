@@ -104,9 +104,9 @@ make target that measured it.
      - ``make test-seq`` measured 164,200 execute cycles with an inline key
        and 155,595 with a slot key (``tb_core``). From the doorbell to the
        record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 164,942
-       cycles with an inline key and 156,997 with a slot key on the reworked
-       array before the final merge; the merged design has not run the long
-       set. The exponentiation runs 1,308 dependent products per half and
+       cycles with an inline key and 156,997 with a slot key with the
+       reworked array, measured before the last changes of this release,
+       which have not run the long set. The exponentiation runs 1,308 dependent products per half and
        each waits for the product before it, so the array's latency for
        dependent products sets the figure. The two halves go as separate
        one-operation trains. Per-operation modulus entries, which let them
