@@ -28,6 +28,18 @@ The cases below fail and stay in their benches.
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
+   * - ``tb_top: long_rsa_latency``
+     - In the LONG set. RSA-2048 CRT with an inline key takes 165,899 cycles
+       from the doorbell to the record, over the limit of 160,000 (see the
+       RSA-2048 row below). The slot key's 157,008 cycles meet it.
+   * - ``tb_top: long_rsa_crt_timing``
+     - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
+       counts but take about 165,000 cycles each, over the limit of 160,000
+       that the script checks.
+   * - ``tb_top: long_ecdsa_timing_p256``
+     - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
+       over the limit of 150,000 that the script checks (see the P-256 row
+       below).
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
        cycles per pair with both threads busy. The last of the 19 rows
@@ -103,10 +115,9 @@ make target that measured it.
    * - RSA-2048 CRT within 160,000 cycles
      - ``make test-seq`` measured 164,200 execute cycles with an inline key
        and 155,595 with a slot key (``tb_core``). From the doorbell to the
-       record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 164,942
-       cycles with an inline key and 156,997 with a slot key with the
-       reworked array, measured before the last changes of this release,
-       which have not run the long set. The exponentiation runs 1,308 dependent products per half and
+       record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899
+       cycles with an inline key and 157,008 with a slot key, so only the
+       slot key meets the limit. The exponentiation runs 1,308 dependent products per half and
        each waits for the product before it, so the array's latency for
        dependent products sets the figure. The two halves go as separate
        one-operation trains. Per-operation modulus entries, which let them
