@@ -181,6 +181,14 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
+   * - Verify-after-sign of RSA_CRT against the prepared constants
+     - The check compares the result raised to e with m after both have
+       passed through the same R^2 constants. A job run on a slot whose
+       prepared area held zeros (possible only before the preparation job
+       existed) ended OK with a zero result, so a fault that zeroes or
+       changes R^2 mod p alone could release a signature that is wrong mod
+       p, which is the fault the check exists to stop. Comparing canonical
+       values against the loaded m would close it.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
        checked on key values. Each check is taken once at a fixed point and
