@@ -34,8 +34,9 @@ The cases below fail and stay in their benches.
        RSA-2048 row below). The slot key's 157,008 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
      - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
-       counts but take about 165,000 cycles each, over the limit of 160,000
-       that the script checks.
+       counts (exec 164,200, total 165,885) but take 165,899 to 166,360
+       cycles from the doorbell to the record, over the limit of 160,000 that
+       the script checks.
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
        over the limit of 150,000 that the script checks (see the P-256 row
