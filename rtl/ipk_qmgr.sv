@@ -9,7 +9,7 @@ module ipk_qmgr
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_sweep_busy,
+    input logic i_hold_decisions,
 
     // Threads
     input  logic       [NUM_THREADS-1:0] i_job_req,
@@ -128,7 +128,7 @@ module ipk_qmgr
   // ---------------------------------------------------------------------------
   // A thread's request is ignored in the cycle after its grant, because the
   // thread may still show the request it made for the granted job.
-  assign arb_req = i_job_req[turn] && !granted_r[turn] && !i_sweep_busy;
+  assign arb_req = i_job_req[turn] && !granted_r[turn] && !i_hold_decisions;
 
   ipk_wrr_arb #(
       .QUEUES  (QUEUES),

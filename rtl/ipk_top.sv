@@ -414,7 +414,7 @@ module ipk_top
   ipk_qmgr u_qmgr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sweep_busy     (arb_hold),
+      .i_hold_decisions (arb_hold),
       .i_job_req        (job_req),
       .o_job_grant_valid(job_grant_valid),
       .o_job_grant      (job_grant),

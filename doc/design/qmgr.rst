@@ -63,10 +63,11 @@ indexed by queue or thread.
      - in
      - logic
      - clock, synchronous active-low reset
-   * - ``i_sweep_busy``
+   * - ``i_hold_decisions``
      - in
      - logic
-     - no decision is taken while high
+     - no decision is taken while high (reset sweep, clears after a job, or
+       a slot preparation pending)
    * - ``i_job_req``
      - in
      - [2] logic
@@ -304,9 +305,10 @@ seed is 5 (``QMGR_SEED``). The cases are listed below.
        until its record is written. A tag write while idle resets the SQ
        pointers, and a tag write in the cycle of an enable gives the new tag
        to the first grant
-   * - owner tag, sweep, failed record write, reset with both threads busy
-     - tag carried in the grant, no grant while ``i_sweep_busy``, ERROR with
-       WRITE_ERROR, outputs low from the first cycle of reset, all queues
+   * - owner tag, held decisions, failed record write, reset with both
+       threads busy
+     - tag carried in the grant, no grant while ``i_hold_decisions``, ERROR
+       with WRITE_ERROR, outputs low from the first cycle of reset, all queues
        DISABLED after it, and an enable in the first cycle after it
 
 The SymbiYosys job ``formal/qmgr/qmgr.sby`` checks the queue manager and the

@@ -20,7 +20,7 @@ module tb_qmgr;
   // ---------------------------------------------------------------------------
   logic                                              clk = 1'b0;
   logic                                              rst_n;
-  logic                                              sweep_busy;
+  logic                                              hold_decisions;
 
   logic         [NUM_THREADS-1:0]                    job_req;
   logic         [NUM_THREADS-1:0]                    grant_valid;
@@ -89,7 +89,7 @@ module tb_qmgr;
   ) u_qmgr (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_sweep_busy     (sweep_busy),
+      .i_hold_decisions (hold_decisions),
       .i_job_req        (job_req),
       .o_job_grant_valid(grant_valid),
       .o_job_grant      (grant),
@@ -1076,23 +1076,23 @@ module tb_qmgr;
     finish_case("owner tag write only while idle, and beside an enable", start_failures);
   endtask
 
-  task automatic case_sweep();
+  task automatic case_hold();
     int unsigned start_failures;
     start_failures = failures;
     foreach (m_grants[q]) m_grants[q] = 0;
-    sweep_busy = 1'b1;
+    hold_decisions = 1'b1;
     configure(1, 8, 8, 1);
     auto_ack[1] = 1'b1;
     post(1, 2);
     thread_on = '{1'b1, 1'b1};
     repeat (50) @(negedge clk);
-    check(m_grants[1] == 0, "no grant during the sweep");
-    sweep_busy = 1'b0;
+    check(m_grants[1] == 0, "no grant while decisions are held");
+    hold_decisions = 1'b0;
     wait_cond_queue_idle(1, 2000);
     thread_on = '{1'b0, 1'b0};
     auto_ack[1] = 1'b0;
     shutdown(1);
-    finish_case("no grant during the sweep", start_failures);
+    finish_case("no grant while decisions are held", start_failures);
   endtask
 
   task automatic case_failed_record();
@@ -1237,7 +1237,7 @@ module tb_qmgr;
     failures            = 0;
     passed_cases        = 0;
     failed_cases        = 0;
-    sweep_busy          = 1'b0;
+    hold_decisions      = 1'b0;
     enable_wr           = 1'b0;
     enable_q            = '0;
     enable_val          = 1'b0;
@@ -1281,7 +1281,7 @@ module tb_qmgr;
     case_entries_busy();
     case_owner_tag();
     case_owner_tag_busy();
-    case_sweep();
+    case_hold();
     case_failed_record();
     case_random_queues(long_run ? 20000 : 3000);
     case_reset_busy();

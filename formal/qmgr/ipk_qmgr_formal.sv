@@ -7,7 +7,7 @@ module ipk_qmgr_formal
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
-    input logic                        i_sweep_busy,
+    input logic                        i_hold_decisions,
     input logic      [NUM_THREADS-1:0] i_req,
     input logic      [NUM_THREADS-1:0] i_finish,
     input status_e   [NUM_THREADS-1:0] i_status,
@@ -94,7 +94,7 @@ module ipk_qmgr_formal
   ) u_qmgr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sweep_busy     (i_sweep_busy),
+      .i_hold_decisions (i_hold_decisions),
       .i_job_req        (job_req),
       .o_job_grant_valid(grant_valid),
       .o_job_grant      (grant),
