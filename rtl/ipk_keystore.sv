@@ -102,7 +102,7 @@ module ipk_keystore
       default:                type_ok = 1'b0;
     endcase
 
-    key_bytes = {3'b000, meta.mod_bits[12:3]} + 13'(meta.mod_bits[2:0] != '0);
+    key_bytes = 13'(slot_key_bytes(meta.mod_bits));
     size_ok   = (13'(req.n_bytes) == key_bytes);
 
     if (req.write) begin

@@ -71,6 +71,18 @@ package ipk_pkg;
   typedef logic [CYCLE_W-1:0]    cycles_t;
   typedef logic [BYTES_W-1:0]    nbytes_t;
 
+  // Key size of a slot in bytes, ceil(SLOT_BITS[12:0] / 8)
+  function automatic logic [10:0] slot_key_bytes(logic [12:0] mod_bits);
+    return {1'b0, mod_bits[12:3]} + 11'(mod_bits[2:0] != '0);
+  endfunction
+
+  // Words of an L-byte job, ceil(L / 8) with a floor of two
+  function automatic wcount_t job_words(nbytes_t n_bytes);
+    wcount_t rounded;
+    rounded = n_bytes[BYTES_W-1:3] + wcount_t'(n_bytes[2:0] != '0);
+    return (rounded < wcount_t'(2)) ? wcount_t'(2) : rounded;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Job types
   // ---------------------------------------------------------------------------

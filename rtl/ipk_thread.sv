@@ -196,12 +196,10 @@ module ipk_thread
 
   assign key_slot = word0_r.flags[FLAG_KEY_SLOT];
   assign prep_abort_now = prep_job_r && (i_prep_abort || prep_abort_r);
-  assign prep_bytes_full = {1'b0, i_prep_grant.mod_bits[12:3]} +
-                           11'(i_prep_grant.mod_bits[2:0] != '0);
+  assign prep_bytes_full = slot_key_bytes(i_prep_grant.mod_bits);
   assign prep_bytes      = (prep_bytes_full > 11'(PREP_BYTES_MAX)) ? nbytes_t'(PREP_BYTES_MAX) :
                                                                      prep_bytes_full[BYTES_W-1:0];
-  assign prep_words      = (prep_bytes <= nbytes_t'(16)) ? wcount_t'(2) :
-                           (prep_bytes[BYTES_W-1:3] + wcount_t'(prep_bytes[2:0] != '0));
+  assign prep_words      = job_words(prep_bytes);
 
   // ---------------------------------------------------------------------------
   // Services

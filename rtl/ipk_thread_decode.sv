@@ -100,11 +100,9 @@ module ipk_thread_decode
   // ---------------------------------------------------------------------------
   // Words are ceil(L/8) with a floor of two. Lengths beyond 512 are malformed,
   // so only the low ten bits of L matter.
-  wcount_t n_round;
   wcount_t words;
 
-  assign n_round = n_bytes[BYTES_W-1:3] + wcount_t'(n_bytes[2:0] != '0);
-  assign words   = (n_round < wcount_t'(2)) ? wcount_t'(2) : n_round;
+  assign words = job_words(n_bytes[BYTES_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
