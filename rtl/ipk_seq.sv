@@ -112,7 +112,6 @@ module ipk_seq
   logic [WIN_W-1:0] win_r, win_nxt;
   logic [ID_W-1:0] wval_r, wval_nxt;
   logic [ID_W-1:0] wval2_r, wval2_nxt;
-  logic half_r, half_nxt;
   wcount_t s_work_r, s_work_nxt;
   logic swap_r, swap_nxt;
   logic bit_r, bit_nxt;
@@ -175,7 +174,7 @@ module ipk_seq
       .o_nwin_e    (nwin_e_r),
       .o_nwin_x    (nwin_x_r),
       .o_nwin_p    (nwin_p_r),
-      .i_half      (half_r),
+      .i_s_work    (s_work_r),
       .i_s_eff     (s_eff_r),
       .o_dbl       (dbl_r),
       .o_sqr       (sqr_r),
@@ -485,7 +484,6 @@ module ipk_seq
     swap_nxt   = swap_r;
     bit_nxt    = bit_r;
     s_eff_nxt  = s_eff_r;
-    half_nxt   = half_r;
     s_work_nxt = s_work_r;
     pos_nxt    = pos_r;
     top       = window_top(nwin_sel - uc_count_t'(1), win_r);
@@ -497,7 +495,6 @@ module ipk_seq
         CT_LDWIN:  wval_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
         CT_LDWIN2: wval2_nxt = alu_xval_r[ID_W-1:0] & ID_W'((1 << win_r) - 1);
         CT_SETS: begin
-          half_nxt   = x_r.imm[0];
           s_work_nxt = x_r.imm[0] ? h_r : s_r;
           s_eff_nxt  = x_r.imm[0] ? e_h_r : s_r;
         end
@@ -524,7 +521,6 @@ module ipk_seq
       swap_r   <= 1'b0;
       bit_r    <= 1'b0;
       s_eff_r  <= '0;
-      half_r   <= 1'b0;
       s_work_r <= '0;
       pos_r    <= '0;
       sp_r     <= '0;
@@ -542,7 +538,6 @@ module ipk_seq
       swap_r   <= 1'b0;
       bit_r    <= 1'b0;
       s_eff_r  <= s_r;
-      half_r   <= 1'b0;
       s_work_r <= s_r;
       pos_r    <= '0;
       sp_r     <= '0;
@@ -553,7 +548,6 @@ module ipk_seq
       swap_r   <= swap_nxt;
       bit_r    <= bit_nxt;
       s_eff_r  <= s_eff_nxt;
-      half_r   <= half_nxt;
       s_work_r <= s_work_nxt;
       pos_r    <= pos_nxt;
       if (ctrl_fire) begin

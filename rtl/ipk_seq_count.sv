@@ -28,7 +28,7 @@ module ipk_seq_count
     output uc_count_t         o_nwin_e    [WIN_MIN:WIN_MAX],
     output uc_count_t         o_nwin_x    [WIN_MIN:WIN_MAX],
     output uc_count_t         o_nwin_p    [WIN_MIN:WIN_MAX],
-    input  logic              i_half,
+    input  wcount_t           i_s_work,
     input  wcount_t           i_s_eff,
     output uc_count_t         o_dbl,
     output uc_count_t         o_sqr,
@@ -101,11 +101,11 @@ module ipk_seq_count
   // regions only, so their stride follows the half length h.
   logic    half_stride;
   wcount_t stride_words;
-  wcount_t s_work;
+  logic    half_work;
 
   assign half_stride  = (opcode_r == OP_RSA_CRT) || (opcode_r == OP_SLOT_PREP);
   assign stride_words = half_stride ? h_r : s_r;
-  assign s_work       = i_half ? h_r : s_r;
+  assign half_work    = (i_s_work != s_r);
 
   // The R^2 derivation doubles up from 2^(64(e-1)), e the modulus' own word
   // count, and squares with e-row products, so u = 2s + 6 - e fixes both
@@ -117,7 +117,7 @@ module ipk_seq_count
   logic [12:0] nbits_s1;
 
   always_comb begin
-    u_value = ({1'b0, s_work} << 1) + (WCOUNT_W + 1)'(6) - {1'b0, i_s_eff};
+    u_value = ({1'b0, i_s_work} << 1) + (WCOUNT_W + 1)'(6) - {1'b0, i_s_eff};
     u_tz    = 3'd7;
     for (int bit_index = 7; bit_index >= 0; bit_index--) begin
       if (u_value[bit_index]) begin
@@ -211,7 +211,7 @@ module ipk_seq_count
   // Windows of an exponent of 64(s+1) bits at the working length
   always_comb begin
     for (int width = WIN_MIN; width <= WIN_MAX; width++) begin
-      o_nwin_p[width] = i_half ? nwin_ph_r[width] : nwin_pf_r[width];
+      o_nwin_p[width] = half_work ? nwin_ph_r[width] : nwin_pf_r[width];
     end
   end
 
