@@ -8,6 +8,7 @@ rtl/ipk_seq_count.sv
 rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
 rtl/ipk_seq.sv
+dv/seq/tb_seq_pkg.sv
 rtl/ipk_mul64.sv
 rtl/ipk_mont_pe.sv
 rtl/ipk_mont_feed.sv

@@ -81,6 +81,7 @@ module tb_core_thread
   logic [7:0] end_status;
   logic ended;
   logic job_error;
+  int errors;
 
   function automatic void report(string text);
     $display("ERROR: thread %0d: %s", COPY, text);
@@ -368,51 +369,10 @@ module tb_core_thread
       serve();
       while (!i_array_idle) @(posedge i_clk);
 
-      if (end_status != expect_status) begin
-        report($sformatf(
-               "opcode %02x L=%0d E=%0d status %02x, expected %02x",
-               job_opcode,
-               job_n_bytes,
-               job_e_bytes,
-               end_status,
-               expect_status
-               ));
-      end
-      if (end_status != 8'h00 && stored_words != 0) begin
-        report($sformatf("%0d result words stored before status %02x", stored_words, end_status));
-      end
-      if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
-        for (int index = 0; index < result_words; index++) begin
-          if (slot_image[PREP_BASE+index] != result_data[index]) begin
-            report($sformatf(
-                   "prepared word %0d %h, expected %h",
-                   index,
-                   slot_image[PREP_BASE+index],
-                   result_data[index]
-                   ));
-            break;
-          end
-        end
-      end else if (expect_status == 8'h00) begin
-        if (stored_words != result_words) begin
-          report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
-        end else begin
-          for (int index = 0; index < result_words; index++) begin
-            if (stored[index] != result_data[index]) begin
-              report($sformatf(
-                     "opcode %02x L=%0d E=%0d result word %0d %h, expected %h",
-                     job_opcode,
-                     job_n_bytes,
-                     job_e_bytes,
-                     index,
-                     stored[index],
-                     result_data[index]
-                     ));
-              break;
-            end
-          end
-        end
-      end
+      tb_seq_pkg::check_job_end($sformatf("thread %0d", COPY), job_opcode, job_n_bytes,
+                                job_e_bytes, end_status, expect_status, stored_words, stored,
+                                result_words, result_data, slot_image, errors);
+      if (errors != 0) job_error = 1'b1;
       o_exec_cycles = exec_count;
       o_status = end_status;
       o_opcode = job_opcode;

@@ -133,6 +133,7 @@ module tb_seq_env
   logic [7:0] end_status;
   logic ended;
   logic job_error;
+  int errors;
   logic [7:0] job_opcode;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
@@ -943,51 +944,10 @@ module tb_seq_env
       params_noise = 1'b0;
       o_exec_cycles = exec_count;
       o_status = end_status;
-      if (end_status != expect_status) begin
-        report($sformatf(
-               "opcode %02x L=%0d E=%0d status %02x, expected %02x",
-               job_opcode,
-               job_n_bytes,
-               job_e_bytes,
-               end_status,
-               expect_status
-               ));
-      end
-      if (end_status != 8'h00 && stored_words != 0) begin
-        report($sformatf("%0d result words stored before status %02x", stored_words, end_status));
-      end
-      if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
-        for (int index = 0; index < result_words; index++) begin
-          if (slot_image[PREP_BASE+index] != result_data[index]) begin
-            report($sformatf(
-                   "prepared word %0d %h, expected %h",
-                   index,
-                   slot_image[PREP_BASE+index],
-                   result_data[index]
-                   ));
-            break;
-          end
-        end
-      end else if (expect_status == 8'h00) begin
-        if (stored_words != result_words) begin
-          report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
-        end else begin
-          for (int index = 0; index < result_words; index++) begin
-            if (stored[index] != result_data[index]) begin
-              report($sformatf(
-                     "opcode %02x L=%0d E=%0d result word %0d %h, expected %h",
-                     job_opcode,
-                     job_n_bytes,
-                     job_e_bytes,
-                     index,
-                     stored[index],
-                     result_data[index]
-                     ));
-              break;
-            end
-          end
-        end
-      end
+      tb_seq_pkg::check_job_end($sformatf("copy %0d", COPY), job_opcode, job_n_bytes,
+                                job_e_bytes, end_status, expect_status, stored_words, stored,
+                                result_words, result_data, slot_image, errors);
+      if (errors != 0) job_error = 1'b1;
       if (next_operand != operand_count && expect_status == 8'h00) begin
         report($sformatf("%0d of %0d operands loaded", next_operand, operand_count));
       end
