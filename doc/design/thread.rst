@@ -157,7 +157,9 @@ L = 32                                X25519
 ====================================  ======================================
 
 The word count is s = max(2, ceil(L/8)), formed from the bits of L without a
-divider.
+divider by ``job_words`` of ``ipk_pkg``. The preparation job takes its length
+and word count from the same package, ``slot_key_bytes`` and ``job_words``,
+as the key store does for its size check.
 
 Services
 ========
