@@ -114,11 +114,13 @@ make target that measured it.
        test-mont`` and 189.5 in ``top_long_mm_rate`` of ``make test-top
        LONG=1``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 164,200 execute cycles with an inline key
-       and 155,595 with a slot key (``tb_core``). From the doorbell to the
-       record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899
-       cycles with an inline key and 157,008 with a slot key, so only the
-       slot key meets the limit. The exponentiation runs 1,308 dependent products per half and
+     - ``make test-seq`` measured 163,466 execute cycles with an inline key
+       and 156,385 with a slot key (``tb_core``), with verify-after-sign
+       against the loaded m. From the doorbell to the record,
+       ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899 cycles
+       with an inline key and 157,008 with a slot key before that check, so
+       only the slot key met the limit. The exponentiation runs 1,308
+       dependent products per half and
        each waits for the product before it, so the array's latency for
        dependent products sets the figure. The two halves go as separate
        one-operation trains. Per-operation modulus entries, which let them
@@ -182,14 +184,13 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
-   * - Verify-after-sign of RSA_CRT against the prepared constants
-     - The check compares the result raised to e with m after both have
-       passed through the same R^2 constants. A job run on a slot whose
-       prepared area held zeros (possible only before the preparation job
-       existed) ended OK with a zero result, so a fault that zeroes or
-       changes R^2 mod p alone could release a signature that is wrong mod
-       p, which is the fault the check exists to stop. Comparing canonical
-       values against the loaded m would close it.
+   * - A fault in m before verify-after-sign of RSA_CRT copies it
+     - The check reduces m without R^2 and with n0' derived again and
+       checked, so a change of R^2, of n0' or of the prepared area of a slot
+       ends the job with FAULT (Sequencer and Microcode, section
+       Verify-after-sign). A change of m in the operand memory before the
+       check copies it at the start of the recombination stays unseen,
+       because the signature is then correct for the changed message.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
        checked on key values. Each check is taken once at a fixed point and

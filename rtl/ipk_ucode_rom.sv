@@ -22,72 +22,72 @@ module ipk_ucode_rom
       11'd4:    word = 111'h0400000000000000000000300042;  // jopc 0x06 modsub
       11'd5:    word = 111'h040000000000000000000038004b;  // jopc 0x07 modred
       11'd6:    word = 111'h040000000000000000000018011d;  // jopc 0x03 rsa_crt
-      11'd7:    word = 111'h0400000000000000000000400263;  // jopc 0x08 modinv
-      11'd8:    word = 111'h0400000000000000000000f80251;  // jopc 0x1F slot_prep
-      11'd9:    word = 111'h0400000000000000000000980479;  // jopc 0x13 x25519
-      11'd10:   word = 111'h04000000000000000000008002b6;  // jopc 0x10 ecdsa_sign
-      11'd11:   word = 111'h04000000000000000000008802fb;  // jopc 0x11 ecdsa_verify
-      11'd12:   word = 111'h0400000000000000000000900278;  // jopc 0x12 ecdh
+      11'd7:    word = 111'h040000000000000000000040027c;  // jopc 0x08 modinv
+      11'd8:    word = 111'h0400000000000000000000f8026a;  // jopc 0x1F slot_prep
+      11'd9:    word = 111'h0400000000000000000000980492;  // jopc 0x13 x25519
+      11'd10:   word = 111'h04000000000000000000008002cf;  // jopc 0x10 ecdsa_sign
+      11'd11:   word = 111'h0400000000000000000000880314;  // jopc 0x11 ecdsa_verify
+      11'd12:   word = 111'h0400000000000000000000900291;  // jopc 0x12 ecdh
       11'd13:   word = 111'h6300000000000000000000000000;  // exec
       11'd14:   word = 111'h6500000000000000000000400000;  // end UNSUPPORTED
-      11'd15:   word = 111'h6000000000000000815c00000000;  // load d=B kind=N
+      11'd15:   word = 111'h6000000000000000815400000000;  // load d=B kind=N
       11'd16:   word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
       11'd17:   word = 111'h6000000000000000802800000000;  // load d=N kind=N
       11'd18:   word = 111'h6300000000000000000000000000;  // exec
       11'd19:   word = 111'h020000000000000000000000005a;  // call check_n
-      11'd20:   word = 111'h2a00815c80280000000000000000;  // cmplt a=B b=N len=S
+      11'd20:   word = 111'h2a00815480280000000000000000;  // cmplt a=B b=N len=S
       11'd21:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd22:   word = 111'h0200000000000000000000000064;  // call prep
       11'd23:   word = 111'h0200000000000000000000000075;  // call expo_e
       11'd24:   word = 111'h640000000000000082a000000000;  // store d=RES kind=N
       11'd25:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd26:   word = 111'h6000000000000000815c00000000;  // load d=B kind=N
+      11'd26:   word = 111'h6000000000000000815400000000;  // load d=B kind=N
       11'd27:   word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
       11'd28:   word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd29:   word = 111'h626000000000000082d800000000;  // rand d=K len=1
+      11'd29:   word = 111'h626000000000000082dc00000000;  // rand d=K len=1
       11'd30:   word = 111'h626000000000000081a400000000;  // rand d=C len=1
       11'd31:   word = 111'h6300000000000000000000000000;  // exec
       11'd32:   word = 111'h020000000000000000000000005a;  // call check_n
-      11'd33:   word = 111'h2a00815c80280000000000000000;  // cmplt a=B b=N len=S
+      11'd33:   word = 111'h2a00815480280000000000000000;  // cmplt a=B b=N len=S
       11'd34:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd35:   word = 111'h0200000000000000000000000064;  // call prep
       11'd36:   word = 111'h2300802881100000820800000000;  // sub d=ACC1 a=N b=ONE len=S
-      11'd37:   word = 111'h420682d882080000fff400000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
+      11'd37:   word = 111'h420682dc82080000fff400000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
       11'd38:   word = 111'h2250ffb0fff40000fff400000000;  // add d=X1 a=X0 b=X1 len=XW
       11'd39:   word = 111'h420681a480280000824c00000000;  // mul d=ACC2 a=C b=N rows=1 len=S
-      11'd40:   word = 111'h2220815c824c0000815c00000000;  // add d=B a=B b=ACC2 len=S2
+      11'd40:   word = 111'h22208154824c0000815400000000;  // add d=B a=B b=ACC2 len=S2
       11'd41:   word = 111'h0200000000000000000000000089;  // call expo_x
       11'd42:   word = 111'h2b40ffb000000000000000000000;  // iszero a=X0 len=EW
       11'd43:   word = 111'h3000811082a0000081c400000000;  // sel d=ACC0 a=ONE b=RES len=S
       11'd44:   word = 111'h640000000000000081c400000000;  // store d=ACC0 kind=N
       11'd45:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd46:   word = 111'h6000000000000000815c00000000;  // load d=B kind=N
+      11'd46:   word = 111'h6000000000000000815400000000;  // load d=B kind=N
       11'd47:   word = 111'h600000000000000081a400000000;  // load d=C kind=N
       11'd48:   word = 111'h6000000000000000802800000000;  // load d=N kind=N
       11'd49:   word = 111'h6300000000000000000000000000;  // exec
       11'd50:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd51:   word = 111'h020000000000000000000000005d;  // call check_bc
       11'd52:   word = 111'h0200000000000000000000000064;  // call prep
-      11'd53:   word = 111'h4003815c81a4000081c400000000;  // mm d=ACC0 a=B b=C
-      11'd54:   word = 111'h410381c480d8000082a000000800;  // mmx d=RES a=ACC0 b=R2
+      11'd53:   word = 111'h4003815481a4000081c400000000;  // mm d=ACC0 a=B b=C
+      11'd54:   word = 111'h410381c480dc000082a000000800;  // mmx d=RES a=ACC0 b=R2
       11'd55:   word = 111'h640000000000000082a000000000;  // store d=RES kind=N
       11'd56:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd57:   word = 111'h6000000000000000815c00000000;  // load d=B kind=N
+      11'd57:   word = 111'h6000000000000000815400000000;  // load d=B kind=N
       11'd58:   word = 111'h600000000000000081a400000000;  // load d=C kind=N
       11'd59:   word = 111'h6000000000000000802800000000;  // load d=N kind=N
       11'd60:   word = 111'h6300000000000000000000000000;  // exec
       11'd61:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd62:   word = 111'h020000000000000000000000005d;  // call check_bc
-      11'd63:   word = 111'h2500815c81a4802882a000000000;  // modadd d=RES a=B b=C c=N len=S
+      11'd63:   word = 111'h2500815481a4802882a000000000;  // modadd d=RES a=B b=C c=N len=S
       11'd64:   word = 111'h640000000000000082a000000000;  // store d=RES kind=N
       11'd65:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd66:   word = 111'h6000000000000000815c00000000;  // load d=B kind=N
+      11'd66:   word = 111'h6000000000000000815400000000;  // load d=B kind=N
       11'd67:   word = 111'h600000000000000081a400000000;  // load d=C kind=N
       11'd68:   word = 111'h6000000000000000802800000000;  // load d=N kind=N
       11'd69:   word = 111'h6300000000000000000000000000;  // exec
       11'd70:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd71:   word = 111'h020000000000000000000000005d;  // call check_bc
-      11'd72:   word = 111'h2600815c81a4802882a000000000;  // modsub d=RES a=B b=C c=N len=S
+      11'd72:   word = 111'h2600815481a4802882a000000000;  // modsub d=RES a=B b=C c=N len=S
       11'd73:   word = 111'h640000000000000082a000000000;  // store d=RES kind=N
       11'd74:   word = 111'h6500000000000000000000000000;  // end OK
       11'd75:   word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
@@ -96,10 +96,10 @@ module ipk_ucode_rom
       11'd78:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd79:   word = 111'h0200000000000000000000000064;  // call prep
       11'd80:   word = 111'h2020ffb00000000081c400000000;  // copy d=ACC0 a=X0 len=S2
-      11'd81:   word = 111'h410381c480d80000820800000800;  // mmx d=ACC1 a=ACC0 b=R2
-      11'd82:   word = 111'h2160000000000000815f00080000;  // setw d=B+S2 imm=1 len=1
-      11'd83:   word = 111'h4103815c80d8000081a400000800;  // mmx d=C a=B b=R2
-      11'd84:   word = 111'h410381a480d80000824c00000800;  // mmx d=ACC2 a=C b=R2
+      11'd81:   word = 111'h410381c480dc0000820800000800;  // mmx d=ACC1 a=ACC0 b=R2
+      11'd82:   word = 111'h2160000000000000815700080000;  // setw d=B+S2 imm=1 len=1
+      11'd83:   word = 111'h4103815480dc000081a400000800;  // mmx d=C a=B b=R2
+      11'd84:   word = 111'h410381a480dc0000824c00000800;  // mmx d=ACC2 a=C b=R2
       11'd85:   word = 111'h4103ffb3824c000081a400000800;  // mmx d=C a=X0+S2 b=ACC2
       11'd86:   word = 111'h2530820881a4802881c400000000;  // modadd d=ACC0 a=ACC1 b=C c=N len=S3
       11'd87:   word = 111'h410381c48110000082a000000800;  // mmx d=RES a=ACC0 b=ONE
@@ -108,7 +108,7 @@ module ipk_ucode_rom
       11'd90:   word = 111'h2c60802800000000000000000000;  // bit a=N imm=0 len=1
       11'd91:   word = 111'h0700000000000000000000000062;  // jnf even_error
       11'd92:   word = 111'h0300000000000000000000000000;  // ret
-      11'd93:   word = 111'h2a00815c80280000000000000000;  // cmplt a=B b=N len=S
+      11'd93:   word = 111'h2a00815480280000000000000000;  // cmplt a=B b=N len=S
       11'd94:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd95:   word = 111'h2a0081a480280000000000000000;  // cmplt a=C b=N len=S
       11'd96:   word = 111'h0700000000000000000000000063;  // jnf range_error
@@ -130,7 +130,7 @@ module ipk_ucode_rom
       11'd112:  word = 111'h410981c481c40000820800000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
       11'd113:  word = 111'h410982088208000081c400000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
       11'd114:  word = 111'h0900000000000000000000000870;  // djnz c1 prep_sqr
-      11'd115:  word = 111'h203081c40000000080d800000000;  // copy d=R2 a=ACC0 len=S3
+      11'd115:  word = 111'h203081c40000000080dc00000000;  // copy d=R2 a=ACC0 len=S3
       11'd116:  word = 111'h0300000000000000000000000000;  // ret
       11'd117:  word = 111'h1000000000000000000000180081;  // jele 3 expo_e2
       11'd118:  word = 111'h1000000000000000000000400085;  // jele 8 expo_e3
@@ -214,14 +214,14 @@ module ipk_ucode_rom
       11'd196:  word = 111'h09000000000000000000000000bf;  // djnz c0 loop5_x
       11'd197:  word = 111'h410381c48110000082a000000800;  // mmx d=RES a=ACC0 b=ONE
       11'd198:  word = 111'h0300000000000000000000000000;  // ret
-      11'd199:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd200:  word = 111'h4003815c80d80000834000000000;  // mm d=T[1] a=B b=R2
+      11'd199:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd200:  word = 111'h4003815480dc0000834000000000;  // mm d=T[1] a=B b=R2
       11'd201:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd202:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd203:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
       11'd204:  word = 111'h0300000000000000000000000000;  // ret
-      11'd205:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd206:  word = 111'h4003815c80d80000834000000000;  // mm d=T[1] a=B b=R2
+      11'd205:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd206:  word = 111'h4003815480dc0000834000000000;  // mm d=T[1] a=B b=R2
       11'd207:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd208:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd209:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -230,8 +230,8 @@ module ipk_ucode_rom
       11'd212:  word = 111'h400384808340000084c000000000;  // mm d=T[7] a=T[6] b=T[1]
       11'd213:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
       11'd214:  word = 111'h0300000000000000000000000000;  // ret
-      11'd215:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd216:  word = 111'h4003815c80d80000834000000000;  // mm d=T[1] a=B b=R2
+      11'd215:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd216:  word = 111'h4003815480dc0000834000000000;  // mm d=T[1] a=B b=R2
       11'd217:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd218:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd219:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -248,8 +248,8 @@ module ipk_ucode_rom
       11'd230:  word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
       11'd231:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
       11'd232:  word = 111'h0300000000000000000000000000;  // ret
-      11'd233:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd234:  word = 111'h4003815c80d80000834000000000;  // mm d=T[1] a=B b=R2
+      11'd233:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd234:  word = 111'h4003815480dc0000834000000000;  // mm d=T[1] a=B b=R2
       11'd235:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd236:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd237:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -305,56 +305,56 @@ module ipk_ucode_rom
       11'd287:  word = 111'h1200000000000000000000080000;  // sets half
       11'd288:  word = 111'h6000000000000000802800001000;  // load d=N kind=HALF
       11'd289:  word = 111'h60000000000000008b2000001000;  // load d=Q kind=HALF
-      11'd290:  word = 111'h60000000000000008c2400001000;  // load d=XP kind=HALF
-      11'd291:  word = 111'h60000000000000008c5800001000;  // load d=XQ kind=HALF
+      11'd290:  word = 111'h60000000000000008c1c00001000;  // load d=XP kind=HALF
+      11'd291:  word = 111'h60000000000000008c5000001000;  // load d=XQ kind=HALF
       11'd292:  word = 111'h60000000000000008dec00001000;  // load d=QINV kind=HALF
       11'd293:  word = 111'h1200000000000000000000000000;  // sets full
       11'd294:  word = 111'h6000000000000000ffb300000800;  // load d=X0+S2 kind=E
-      11'd295:  word = 111'h0200000000000000000000000211;  // call crt_rand
+      11'd295:  word = 111'h020000000000000000000000022a;  // call crt_rand
       11'd296:  word = 111'h6300000000000000000000000000;  // exec
-      11'd297:  word = 111'h0200000000000000000000000216;  // call crt_check
-      11'd298:  word = 111'h020000000000000000000000022d;  // call crt_const
-      11'd299:  word = 111'h0200000000000000000000000237;  // call crt_r2
+      11'd297:  word = 111'h020000000000000000000000022f;  // call crt_check
+      11'd298:  word = 111'h0200000000000000000000000246;  // call crt_const
+      11'd299:  word = 111'h0200000000000000000000000250;  // call crt_r2
       11'd300:  word = 111'h010000000000000000000000013c;  // jmp crt_run
       11'd301:  word = 111'h6000000000000000fff400000000;  // load d=X1 kind=N
       11'd302:  word = 111'h1200000000000000000000080000;  // sets half
       11'd303:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
       11'd304:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
-      11'd305:  word = 111'h61000000000000008c2402000000;  // key d=XP offset=64 len=S
-      11'd306:  word = 111'h61000000000000008c5803000000;  // key d=XQ offset=96 len=S
+      11'd305:  word = 111'h61000000000000008c1c02000000;  // key d=XP offset=64 len=S
+      11'd306:  word = 111'h61000000000000008c5003000000;  // key d=XQ offset=96 len=S
       11'd307:  word = 111'h61000000000000008dec04000000;  // key d=QINV offset=128 len=S
-      11'd308:  word = 111'h610000000000000080d806000000;  // key d=R2 offset=192 len=S
-      11'd309:  word = 111'h61000000000000008bc407000000;  // key d=R2Q offset=224 len=S
+      11'd308:  word = 111'h610000000000000080dc06000000;  // key d=R2 offset=192 len=S
+      11'd309:  word = 111'h61000000000000008bf007000000;  // key d=R2Q offset=224 len=S
       11'd310:  word = 111'h1200000000000000000000000000;  // sets full
       11'd311:  word = 111'h6160000000000000ffb305000000;  // key d=X0+S2 offset=160 len=1
-      11'd312:  word = 111'h0200000000000000000000000211;  // call crt_rand
+      11'd312:  word = 111'h020000000000000000000000022a;  // call crt_rand
       11'd313:  word = 111'h6300000000000000000000000000;  // exec
-      11'd314:  word = 111'h0200000000000000000000000216;  // call crt_check
-      11'd315:  word = 111'h020000000000000000000000022d;  // call crt_const
-      11'd316:  word = 111'h2160000000000000815f00080000;  // setw d=B+S2 imm=1 len=1
-      11'd317:  word = 111'h4103815c80d8000081a400000800;  // mmx d=C a=B b=R2
-      11'd318:  word = 111'h4103815c8bc400008eb400001800;  // mmx d=DIFF a=B b=R2Q mod=3
-      11'd319:  word = 111'h410381a480d800008e0000000800;  // mmx d=WRP a=C b=R2
-      11'd320:  word = 111'h41038eb48bc400008e4000001800;  // mmx d=WRQ a=DIFF b=R2Q mod=3
-      11'd321:  word = 111'h0200000000000000000000000246;  // call crt_reduce
-      11'd322:  word = 111'h20308208000000008d7000000000;  // copy d=MP a=ACC1 len=S3
-      11'd323:  word = 111'h20308cd4000000008db000000000;  // copy d=MQ a=AQ1 len=S3
+      11'd314:  word = 111'h020000000000000000000000022f;  // call crt_check
+      11'd315:  word = 111'h0200000000000000000000000246;  // call crt_const
+      11'd316:  word = 111'h2160000000000000815700080000;  // setw d=B+S2 imm=1 len=1
+      11'd317:  word = 111'h4103815480dc000081a400000800;  // mmx d=C a=B b=R2
+      11'd318:  word = 111'h410381548bf000008ea400001800;  // mmx d=DIFF a=B b=R2Q mod=3
+      11'd319:  word = 111'h410381a480dc00008e0000000800;  // mmx d=WRP a=C b=R2
+      11'd320:  word = 111'h41038ea48bf000008e4000001800;  // mmx d=WRQ a=DIFF b=R2Q mod=3
+      11'd321:  word = 111'h020000000000000000000000025f;  // call crt_reduce
+      11'd322:  word = 111'h20308208000000008d4400000000;  // copy d=MP a=ACC1 len=S3
+      11'd323:  word = 111'h20308cd8000000008d9c00000000;  // copy d=MQ a=AQ1 len=S3
       11'd324:  word = 111'h2300802881100000820800000000;  // sub d=ACC1 a=N b=ONE len=S
-      11'd325:  word = 111'h23008b20811000008cd400000000;  // sub d=AQ1 a=Q b=ONE len=S
+      11'd325:  word = 111'h23008b20811000008cd800000000;  // sub d=AQ1 a=Q b=ONE len=S
       11'd326:  word = 111'h420686c08208000081c400000000;  // mul d=ACC0 a=T[15] b=ACC1 rows=1 len=S
-      11'd327:  word = 111'h42068ac08cd400008c9c00000000;  // mul d=AQ0 a=T[31] b=AQ1 rows=1 len=S
-      11'd328:  word = 111'h22208c2481c400008c2400000000;  // add d=XP a=XP b=ACC0 len=S2
-      11'd329:  word = 111'h22208c588c9c00008c5800000000;  // add d=XQ a=XQ b=AQ0 len=S2
+      11'd327:  word = 111'h42068ac08cd800008c9400000000;  // mul d=AQ0 a=T[31] b=AQ1 rows=1 len=S
+      11'd328:  word = 111'h22208c1c81c400008c1c00000000;  // add d=XP a=XP b=ACC0 len=S2
+      11'd329:  word = 111'h22208c508c9400008c5000000000;  // add d=XQ a=XQ b=AQ0 len=S2
       11'd330:  word = 111'h4206868080280000824c00000000;  // mul d=ACC2 a=T[14] b=N rows=1 len=S
       11'd331:  word = 111'h42068a808b2000008d2c00000000;  // mul d=AQ2 a=T[30] b=Q rows=1 len=S
-      11'd332:  word = 111'h22208d70824c000081a400000000;  // add d=C a=MP b=ACC2 len=S2
-      11'd333:  word = 111'h22208db08d2c00008eb400000000;  // add d=DIFF a=MQ b=AQ2 len=S2
+      11'd332:  word = 111'h22208d44824c000081a400000000;  // add d=C a=MP b=ACC2 len=S2
+      11'd333:  word = 111'h22208d9c8d2c00008ea400000000;  // add d=DIFF a=MQ b=AQ2 len=S2
       11'd334:  word = 111'h0500000000000000000000800150;  // jsle 16 crt_w4
       11'd335:  word = 111'h0500000000000000000001000186;  // jsle 32 crt_w5
-      11'd336:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd337:  word = 111'h40038bc481100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
-      11'd338:  word = 111'h400381a480d80000834000000000;  // mm d=T[1] a=C b=R2
-      11'd339:  word = 111'h40038eb48bc40000874000001000;  // mm d=T[17] a=DIFF b=R2Q mod=2
+      11'd336:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd337:  word = 111'h40038bf081100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd338:  word = 111'h400381a480dc0000834000000000;  // mm d=T[1] a=C b=R2
+      11'd339:  word = 111'h40038ea48bf00000874000001000;  // mm d=T[17] a=DIFF b=R2Q mod=2
       11'd340:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd341:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
       11'd342:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -384,31 +384,31 @@ module ipk_ucode_rom
       11'd366:  word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
       11'd367:  word = 111'h40038a80874000008ac000001000;  // mm d=T[31] a=T[30] b=T[17] mod=2
       11'd368:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd369:  word = 111'h20308700000000008c9c00000000;  // copy d=AQ0 a=T[16] len=S3
+      11'd369:  word = 111'h20308700000000008c9400000000;  // copy d=AQ0 a=T[16] len=S3
       11'd370:  word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd371:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd372:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd373:  word = 111'h2d208c2400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd373:  word = 111'h2d208c1c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd374:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd375:  word = 111'h40038c9c8c9c00008cd400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd375:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd376:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd377:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd377:  word = 111'h2d208c5000000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd378:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd379:  word = 111'h40038cd48cd400008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd379:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd380:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd381:  word = 111'h0c00000000000000000000000000;  // decpos
       11'd382:  word = 111'h4003824c824c0000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd383:  word = 111'h40038d2c8d2c00008cd400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd383:  word = 111'h40038d2c8d2c00008cd800001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd384:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd385:  word = 111'h40038cd48cd400008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd385:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd386:  word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd387:  word = 111'h40038d2ca70000008c9c00009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
+      11'd387:  word = 111'h40038d2ca70000008c9400009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
       11'd388:  word = 111'h0900000000000000000000000175;  // djnz c0 crt_loop
       11'd389:  word = 111'h01000000000000000000000001dd;  // jmp crt_garner
-      11'd390:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd391:  word = 111'h40038bc4811000008f0c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
-      11'd392:  word = 111'h400381a480d80000834000000000;  // mm d=T[1] a=C b=R2
-      11'd393:  word = 111'h40038eb48bc400008f4c00001000;  // mm d=TQ[1] a=DIFF b=R2Q mod=2
+      11'd390:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd391:  word = 111'h40038bf0811000008f0c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
+      11'd392:  word = 111'h400381a480dc0000834000000000;  // mm d=T[1] a=C b=R2
+      11'd393:  word = 111'h40038ea48bf000008f4c00001000;  // mm d=TQ[1] a=DIFF b=R2Q mod=2
       11'd394:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd395:  word = 111'h40038f4c8f4c00008f8c00001000;  // mm d=TQ[2] a=TQ[1] b=TQ[1] mod=2
       11'd396:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -470,897 +470,922 @@ module ipk_ucode_rom
       11'd452:  word = 111'h40038a80834000008ac000000000;  // mm d=T[31] a=T[30] b=T[1]
       11'd453:  word = 111'h4003968c8f4c000096cc00001000;  // mm d=TQ[31] a=TQ[30] b=TQ[1] mod=2
       11'd454:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd455:  word = 111'h20308f0c000000008c9c00000000;  // copy d=AQ0 a=TQ[0] len=S3
+      11'd455:  word = 111'h20308f0c000000008c9400000000;  // copy d=AQ0 a=TQ[0] len=S3
       11'd456:  word = 111'h0a00000000000000000000280000;  // setwin 5
       11'd457:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd458:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd459:  word = 111'h2d208c2400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd459:  word = 111'h2d208c1c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd460:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd461:  word = 111'h40038c9c8c9c00008cd400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd461:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd462:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd463:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd463:  word = 111'h2d208c5000000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd464:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd465:  word = 111'h40038cd48cd400008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd465:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd466:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd467:  word = 111'h0c00000000000000000000000000;  // decpos
       11'd468:  word = 111'h4003824c824c0000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd469:  word = 111'h40038d2c8d2c00008cd400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd469:  word = 111'h40038d2c8d2c00008cd800001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd470:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd471:  word = 111'h40038cd48cd400008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd471:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd472:  word = 111'h4003824c824c0000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd473:  word = 111'h40038d2c8d2c00008cd400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd473:  word = 111'h40038d2c8d2c00008cd800001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd474:  word = 111'h40038208a300000081c400000000;  // mm d=ACC0 a=ACC1 b=T[win]
-      11'd475:  word = 111'h40038cd4af0c00008c9c00009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
+      11'd475:  word = 111'h40038cd8af0c00008c9400009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
       11'd476:  word = 111'h09000000000000000000000001cb;  // djnz c0 crt_loop5
       11'd477:  word = 111'h410381c48110000082a000000800;  // mmx d=RES a=ACC0 b=ONE
-      11'd478:  word = 111'h41038c9c811000008cd400001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
-      11'd479:  word = 111'h41038cd480d80000820800000800;  // mmx d=ACC1 a=AQ1 b=R2
-      11'd480:  word = 111'h410382a080d80000824c00000800;  // mmx d=ACC2 a=RES b=R2
-      11'd481:  word = 111'h2630824c8208802881c400000000;  // modsub d=ACC0 a=ACC2 b=ACC1 c=N len=S3
-      11'd482:  word = 111'h410381c48dec0000820800000800;  // mmx d=ACC1 a=ACC0 b=QINV
-      11'd483:  word = 111'h420082088b200000fff400000000;  // mul d=X1 a=ACC1 b=Q rows=S len=S
-      11'd484:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd485:  word = 111'h2100000000000000ffb000000000;  // setw d=X0 imm=0 len=S
-      11'd486:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd487:  word = 111'h20008cd400000000ffb000000000;  // copy d=X0 a=AQ1 len=S
-      11'd488:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd489:  word = 111'h2200fff4ffb00000fff400000000;  // add d=X1 a=X1 b=X0 len=S
-      11'd490:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd491:  word = 111'h0200000000000000000000000246;  // call crt_reduce
-      11'd492:  word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd493:  word = 111'h40038bc481100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
-      11'd494:  word = 111'h4003820880d80000834000000000;  // mm d=T[1] a=ACC1 b=R2
-      11'd495:  word = 111'h40038cd48bc40000874000001000;  // mm d=T[17] a=AQ1 b=R2Q mod=2
-      11'd496:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd497:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
-      11'd498:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
-      11'd499:  word = 111'h400387808740000087c000001000;  // mm d=T[19] a=T[18] b=T[17] mod=2
-      11'd500:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd501:  word = 111'h20308700000000008c9c00000000;  // copy d=AQ0 a=T[16] len=S3
-      11'd502:  word = 111'h0a00000000000000000000100000;  // setwin 2
-      11'd503:  word = 111'h0800000000000000000000002000;  // ldc c0 nwin_e
-      11'd504:  word = 111'h0b00000000000000000000002000;  // ldpos nwin_e
-      11'd505:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd506:  word = 111'h2d50ffb300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
-      11'd507:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd508:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd509:  word = 111'h40038c9c8c9c00008cd400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
-      11'd510:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd511:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd512:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd513:  word = 111'h40038cd48cd400008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
-      11'd514:  word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd515:  word = 111'h40038d2ca70000008c9c00001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
-      11'd516:  word = 111'h09000000000000000000000001f9;  // djnz c0 crt_verify
-      11'd517:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd518:  word = 111'h41038c9c811000008cd400001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
-      11'd519:  word = 111'h230082088d700000824c00000000;  // sub d=ACC2 a=ACC1 b=MP len=S
-      11'd520:  word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
-      11'd521:  word = 111'h0700000000000000000000000210;  // jnf crt_fault
-      11'd522:  word = 111'h23008cd48db000008d2c00000000;  // sub d=AQ2 a=AQ1 b=MQ len=S
-      11'd523:  word = 111'h2b008d2c00000000000000000000;  // iszero a=AQ2 len=S
-      11'd524:  word = 111'h0700000000000000000000000210;  // jnf crt_fault
-      11'd525:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd526:  word = 111'h6400000000000000fff400000000;  // store d=X1 kind=N
-      11'd527:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd528:  word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd529:  word = 111'h626000000000000086c000000000;  // rand d=T[15] len=1
-      11'd530:  word = 111'h62600000000000008ac000000000;  // rand d=T[31] len=1
-      11'd531:  word = 111'h6260000000000000868000000000;  // rand d=T[14] len=1
-      11'd532:  word = 111'h62600000000000008a8000000000;  // rand d=T[30] len=1
-      11'd533:  word = 111'h0300000000000000000000000000;  // ret
-      11'd534:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd535:  word = 111'h2c60802800000000000000000000;  // bit a=N imm=0 len=1
-      11'd536:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd537:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
-      11'd538:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd478:  word = 111'h41038c94811000008cd800001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
+      11'd479:  word = 111'h020000000000000000000000021f;  // call crt_keep
+      11'd480:  word = 111'h41038cd880dc0000820800000800;  // mmx d=ACC1 a=AQ1 b=R2
+      11'd481:  word = 111'h410382a080dc0000824c00000800;  // mmx d=ACC2 a=RES b=R2
+      11'd482:  word = 111'h2630824c8208802881c400000000;  // modsub d=ACC0 a=ACC2 b=ACC1 c=N len=S3
+      11'd483:  word = 111'h410381c48dec0000820800000800;  // mmx d=ACC1 a=ACC0 b=QINV
+      11'd484:  word = 111'h420082088b200000fff400000000;  // mul d=X1 a=ACC1 b=Q rows=S len=S
+      11'd485:  word = 111'h1200000000000000000000000000;  // sets full
+      11'd486:  word = 111'h2100000000000000ffb000000000;  // setw d=X0 imm=0 len=S
+      11'd487:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd488:  word = 111'h20008cd800000000ffb000000000;  // copy d=X0 a=AQ1 len=S
+      11'd489:  word = 111'h1200000000000000000000000000;  // sets full
+      11'd490:  word = 111'h2200fff4ffb00000fff400000000;  // add d=X1 a=X1 b=X0 len=S
+      11'd491:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd492:  word = 111'h020000000000000000000000025f;  // call crt_reduce
+      11'd493:  word = 111'h430680288c1c0000000000000800;  // mload a=N b=XP mod=1 len=S
+      11'd494:  word = 111'h43068b208c500000000000001800;  // mload a=Q b=XQ mod=3 len=S
+      11'd495:  word = 111'h41038d448154000082a000000800;  // mmx d=RES a=MP b=B
+      11'd496:  word = 111'h41038d44815400008ea400001800;  // mmx d=DIFF a=MP b=B mod=3
+      11'd497:  word = 111'h42778c1c8028000081a400000000;  // mul d=C a=XP b=N rows=2 len=2
+      11'd498:  word = 111'h42778c508b20000082dc00000000;  // mul d=K a=XQ b=Q rows=2 len=2
+      11'd499:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd500:  word = 111'h40038bf081100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd501:  word = 111'h4003820880dc0000834000000000;  // mm d=T[1] a=ACC1 b=R2
+      11'd502:  word = 111'h40038cd88bf00000874000001000;  // mm d=T[17] a=AQ1 b=R2Q mod=2
+      11'd503:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd504:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
+      11'd505:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
+      11'd506:  word = 111'h400387808740000087c000001000;  // mm d=T[19] a=T[18] b=T[17] mod=2
+      11'd507:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd508:  word = 111'h20308700000000008c9400000000;  // copy d=AQ0 a=T[16] len=S3
+      11'd509:  word = 111'h0a00000000000000000000100000;  // setwin 2
+      11'd510:  word = 111'h0800000000000000000000002000;  // ldc c0 nwin_e
+      11'd511:  word = 111'h0b00000000000000000000002000;  // ldpos nwin_e
+      11'd512:  word = 111'h1200000000000000000000000000;  // sets full
+      11'd513:  word = 111'h2d50ffb300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
+      11'd514:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd515:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd516:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd517:  word = 111'h0d00000000000000000000000000;  // ldwin
+      11'd518:  word = 111'h0c00000000000000000000000000;  // decpos
+      11'd519:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd520:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd521:  word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd522:  word = 111'h40038d2ca70000008c9400001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
+      11'd523:  word = 111'h0900000000000000000000000200;  // djnz c0 crt_verify
+      11'd524:  word = 111'h250082a08d9c8028840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
+      11'd525:  word = 111'h25008ea48d9c8b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
+      11'd526:  word = 111'h227081a481100000844000000000;  // add d=T[5] a=C b=ONE len=2
+      11'd527:  word = 111'h227082dc81100000884000000000;  // add d=T[21] a=K b=ONE len=2
+      11'd528:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd529:  word = 111'h41038c94811000008cd800001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
+      11'd530:  word = 111'h4103820881540000824c00000800;  // mmx d=ACC2 a=ACC1 b=B
+      11'd531:  word = 111'h41038cd8815400008d2c00001800;  // mmx d=AQ2 a=AQ1 b=B mod=3
+      11'd532:  word = 111'h3d00824c84000000824c00000000;  // xor d=ACC2 a=ACC2 b=T[4] len=S
+      11'd533:  word = 111'h3d008d2c880000008d2c00000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
+      11'd534:  word = 111'h3c00824c8d2c0000824c00000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
+      11'd535:  word = 111'h3c70824c84400000824c00000000;  // or d=ACC2 a=ACC2 b=T[5] len=2
+      11'd536:  word = 111'h3c70824c88400000824c00000000;  // or d=ACC2 a=ACC2 b=T[21] len=2
+      11'd537:  word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
+      11'd538:  word = 111'h070000000000000000000000021e;  // jnf crt_fault
       11'd539:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd540:  word = 111'h2c60ffb300000000000000000000;  // bit a=X0+S2 imm=0 len=1
-      11'd541:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd542:  word = 111'h2160000000000000fff700180000;  // setw d=X1+S2 imm=3 len=1
-      11'd543:  word = 111'h2a40ffb3fff70000000000000000;  // cmplt a=X0+S2 b=X1+S2 len=EW
-      11'd544:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd545:  word = 111'h2160000000000000fff700000000;  // setw d=X1+S2 imm=0 len=1
-      11'd546:  word = 111'h42aa80288b200000ffb000000000;  // mul d=X0 a=N b=Q rows=H len=H
-      11'd547:  word = 111'h2a00fff4ffb00000000000000000;  // cmplt a=X1 b=X0 len=S
-      11'd548:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd549:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd550:  word = 111'h2a008dec80280000000000000000;  // cmplt a=QINV b=N len=S
-      11'd551:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd552:  word = 111'h2b60802a00000000000000000000;  // iszero a=N+E1 len=1
-      11'd553:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd554:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
-      11'd555:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd556:  word = 111'h0300000000000000000000000000;  // ret
-      11'd557:  word = 111'h2160000000000000811000080000;  // setw d=ONE imm=1 len=1
-      11'd558:  word = 111'h2f70802800000000804000000000;  // n0 d=N0 a=N len=2
-      11'd559:  word = 111'h2f708b20000000008b5400000000;  // n0 d=Q0 a=Q len=2
-      11'd560:  word = 111'h4207804080280000808800000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd561:  word = 111'h42078b548b2000008b8800000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
-      11'd562:  word = 111'h4326808880400000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd563:  word = 111'h4306802880400000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd564:  word = 111'h43268b888b540000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
-      11'd565:  word = 111'h43068b208b540000000000001800;  // mload a=Q b=Q0 mod=3 len=S
-      11'd566:  word = 111'h0300000000000000000000000000;  // ret
-      11'd567:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
-      11'd568:  word = 111'h21600000000000008c9e00080000;  // setw d=AQ0+E1 imm=1 len=1
-      11'd569:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd570:  word = 111'h270081c40000802881c400000000;  // moddbl d=ACC0 a=ACC0 c=N len=S
-      11'd571:  word = 111'h27008c9c00008b208c9c00000000;  // moddbl d=AQ0 a=AQ0 c=Q len=S
-      11'd572:  word = 111'h0900000000000000000000000a3a;  // djnz c1 crt_dbl
-      11'd573:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
-      11'd574:  word = 111'h410981c481c40000820800000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
-      11'd575:  word = 111'h41098c9c8c9c00008cd400001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
-      11'd576:  word = 111'h410982088208000081c400000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
-      11'd577:  word = 111'h41098cd48cd400008c9c00001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
-      11'd578:  word = 111'h0900000000000000000000000a3e;  // djnz c1 crt_sqr
-      11'd579:  word = 111'h203081c40000000080d800000000;  // copy d=R2 a=ACC0 len=S3
-      11'd580:  word = 111'h20308c9c000000008bc400000000;  // copy d=R2Q a=AQ0 len=S3
+      11'd540:  word = 111'h6400000000000000fff400000000;  // store d=X1 kind=N
+      11'd541:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd542:  word = 111'h6500000000000000000000380000;  // end FAULT
+      11'd543:  word = 111'h21300000000000008d4400000000;  // setw d=MP imm=0 len=S3
+      11'd544:  word = 111'h2020fff4000000008d4400000000;  // copy d=MP a=X1 len=S2
+      11'd545:  word = 111'h2000fff7000000008d9c00000000;  // copy d=MQ a=X1+S2 len=S
+      11'd546:  word = 111'h2f708028000000008c1c00000000;  // n0 d=XP a=N len=2
+      11'd547:  word = 111'h2f708b20000000008c5000000000;  // n0 d=XQ a=Q len=2
+      11'd548:  word = 111'h2130000000000000815400080000;  // setw d=B imm=1 len=S3
+      11'd549:  word = 111'h0500000000000000000000100229;  // jsle 2 crt_keep_end
+      11'd550:  word = 111'h2160000000000000815400000000;  // setw d=B imm=0 len=1
+      11'd551:  word = 111'h2360815481100000815400000000;  // sub d=B a=B b=ONE len=1
+      11'd552:  word = 111'h2270815481100000815400000000;  // add d=B a=B b=ONE len=2
+      11'd553:  word = 111'h0300000000000000000000000000;  // ret
+      11'd554:  word = 111'h626000000000000086c000000000;  // rand d=T[15] len=1
+      11'd555:  word = 111'h62600000000000008ac000000000;  // rand d=T[31] len=1
+      11'd556:  word = 111'h6260000000000000868000000000;  // rand d=T[14] len=1
+      11'd557:  word = 111'h62600000000000008a8000000000;  // rand d=T[30] len=1
+      11'd558:  word = 111'h0300000000000000000000000000;  // ret
+      11'd559:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd560:  word = 111'h2c60802800000000000000000000;  // bit a=N imm=0 len=1
+      11'd561:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd562:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
+      11'd563:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd564:  word = 111'h1200000000000000000000000000;  // sets full
+      11'd565:  word = 111'h2c60ffb300000000000000000000;  // bit a=X0+S2 imm=0 len=1
+      11'd566:  word = 111'h0700000000000000000000000063;  // jnf range_error
+      11'd567:  word = 111'h2160000000000000fff700180000;  // setw d=X1+S2 imm=3 len=1
+      11'd568:  word = 111'h2a40ffb3fff70000000000000000;  // cmplt a=X0+S2 b=X1+S2 len=EW
+      11'd569:  word = 111'h0600000000000000000000000063;  // jf range_error
+      11'd570:  word = 111'h2160000000000000fff700000000;  // setw d=X1+S2 imm=0 len=1
+      11'd571:  word = 111'h42aa80288b200000ffb000000000;  // mul d=X0 a=N b=Q rows=H len=H
+      11'd572:  word = 111'h2a00fff4ffb00000000000000000;  // cmplt a=X1 b=X0 len=S
+      11'd573:  word = 111'h0700000000000000000000000063;  // jnf range_error
+      11'd574:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd575:  word = 111'h2a008dec80280000000000000000;  // cmplt a=QINV b=N len=S
+      11'd576:  word = 111'h0700000000000000000000000063;  // jnf range_error
+      11'd577:  word = 111'h2b60802a00000000000000000000;  // iszero a=N+E1 len=1
+      11'd578:  word = 111'h0600000000000000000000000063;  // jf range_error
+      11'd579:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
+      11'd580:  word = 111'h0600000000000000000000000063;  // jf range_error
       11'd581:  word = 111'h0300000000000000000000000000;  // ret
-      11'd582:  word = 111'h2020fff40000000081a400000000;  // copy d=C a=X1 len=S2
-      11'd583:  word = 111'h2000fff70000000082d800000000;  // copy d=K a=X1+S2 len=S
-      11'd584:  word = 111'h410381a480d80000820800000800;  // mmx d=ACC1 a=C b=R2
-      11'd585:  word = 111'h410381a48bc400008cd400001800;  // mmx d=AQ1 a=C b=R2Q mod=3
-      11'd586:  word = 111'h410382d88e000000824c00000800;  // mmx d=ACC2 a=K b=WRP
-      11'd587:  word = 111'h410382d88e4000008d2c00001800;  // mmx d=AQ2 a=K b=WRQ mod=3
-      11'd588:  word = 111'h25308208824c802881c400000000;  // modadd d=ACC0 a=ACC1 b=ACC2 c=N len=S3
-      11'd589:  word = 111'h25308cd48d2c8b208c9c00000000;  // modadd d=AQ0 a=AQ1 b=AQ2 c=Q len=S3
-      11'd590:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd591:  word = 111'h41038c9c811000008cd400001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
-      11'd592:  word = 111'h0300000000000000000000000000;  // ret
-      11'd593:  word = 111'h140000000000000000000008036a;  // jslot 1 slot_prep_ecc
-      11'd594:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd595:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
-      11'd596:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
-      11'd597:  word = 111'h6300000000000000000000000000;  // exec
-      11'd598:  word = 111'h2c60802800000000000000000000;  // bit a=N imm=0 len=1
-      11'd599:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd600:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
-      11'd601:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd602:  word = 111'h2b60802a00000000000000000000;  // iszero a=N+E1 len=1
-      11'd603:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd604:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
-      11'd605:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd606:  word = 111'h020000000000000000000000022d;  // call crt_const
-      11'd607:  word = 111'h0200000000000000000000000237;  // call crt_r2
-      11'd608:  word = 111'h660000000000000080d800000000;  // kput d=R2 offset=0 len=S
-      11'd609:  word = 111'h66000000000000008bc401000000;  // kput d=R2Q offset=32 len=S
-      11'd610:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd611:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd612:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd613:  word = 111'h6300000000000000000000000000;  // exec
-      11'd614:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd615:  word = 111'h2a00815c80280000000000000000;  // cmplt a=B b=N len=S
-      11'd616:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd617:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd618:  word = 111'h216000000000000081a400100000;  // setw d=C imm=2 len=1
-      11'd619:  word = 111'h2300802881a40000fff400000000;  // sub d=X1 a=N b=C len=S
-      11'd620:  word = 111'h0a00000000000000000000200000;  // setwin 4
-      11'd621:  word = 111'h050000000000000000000100026f;  // jsle 32 modinv_w5
-      11'd622:  word = 111'h0100000000000000000000000270;  // jmp modinv_count
-      11'd623:  word = 111'h0a00000000000000000000280000;  // setwin 5
-      11'd624:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
-      11'd625:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd626:  word = 111'h0500000000000000000001000275;  // jsle 32 modinv_expo5
-      11'd627:  word = 111'h02000000000000000000000000ac;  // call expo4_x
-      11'd628:  word = 111'h0100000000000000000000000276;  // jmp modinv_store
-      11'd629:  word = 111'h02000000000000000000000000be;  // call expo5_x
-      11'd630:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
-      11'd631:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd632:  word = 111'h150000000000000000000000028b;  // jflag 0 ecdh_slot
-      11'd633:  word = 111'h1500000000000000000000080283;  // jflag 1 ecdh_generator
-      11'd634:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd635:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
-      11'd636:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
-      11'd637:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd638:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
-      11'd639:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
-      11'd640:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd641:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
-      11'd642:  word = 111'h0100000000000000000000000289;  // jmp ecdh_scalar
-      11'd643:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd644:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
-      11'd645:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
-      11'd646:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd647:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd648:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
-      11'd649:  word = 111'h60000000000000008a4000000000;  // load d=T[29] kind=N
-      11'd650:  word = 111'h0100000000000000000000000296;  // jmp ecdh_entropy
-      11'd651:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
-      11'd652:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
-      11'd653:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
-      11'd654:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
-      11'd655:  word = 111'h61000000000000008a4001b00000;  // key d=T[29] offset=54 len=S
-      11'd656:  word = 111'h1500000000000000000000080294;  // jflag 1 ecdh_slot_generator
-      11'd657:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd658:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
-      11'd659:  word = 111'h0100000000000000000000000296;  // jmp ecdh_entropy
-      11'd660:  word = 111'h6100000000000000815c01200000;  // key d=B offset=36 len=S
-      11'd661:  word = 111'h610000000000000081a401680000;  // key d=C offset=45 len=S
-      11'd662:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
-      11'd663:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
-      11'd664:  word = 111'h6300000000000000000000000000;  // exec
-      11'd665:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd666:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd667:  word = 111'h2a00815c80280000000000000000;  // cmplt a=B b=N len=S
-      11'd668:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd669:  word = 111'h2a0081a480280000000000000000;  // cmplt a=C b=N len=S
-      11'd670:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd671:  word = 111'h0200000000000000000000000377;  // call curve_setup
-      11'd672:  word = 111'h4003815c80d800008e1400004000;  // mm d=U0 a=B b=R2 more=1
-      11'd673:  word = 111'h400381a480d800008e6c00000000;  // mm d=U1 a=C b=R2
-      11'd674:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd675:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd676:  word = 111'h23008a408110000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
-      11'd677:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd678:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
-      11'd679:  word = 111'h0700000000000000000000000475;  // jnf scalar_error
-      11'd680:  word = 111'h20308e14000000008eb000000000;  // copy d=U2 a=U0 len=S3
-      11'd681:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
-      11'd682:  word = 111'h020000000000000000000000038b;  // call ladder
-      11'd683:  word = 111'h4103cc2481100000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
-      11'd684:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd685:  word = 111'h0600000000000000000000000476;  // jf fault_error
-      11'd686:  word = 111'h0200000000000000000000000434;  // call to_affine
-      11'd687:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd688:  word = 111'h0700000000000000000000000476;  // jnf fault_error
-      11'd689:  word = 111'h41038e148110000082a000004800;  // mmx d=RES a=U0 b=ONE more=1
-      11'd690:  word = 111'h41038e6c81100000824c00000800;  // mmx d=ACC2 a=U1 b=ONE
-      11'd691:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
-      11'd692:  word = 111'h6400000000000000824c00000000;  // store d=ACC2 kind=N
-      11'd693:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd694:  word = 111'h15000000000000000000000002c0;  // jflag 0 ecdsa_sign_slot
-      11'd695:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd696:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
-      11'd697:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
-      11'd698:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd699:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd700:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
-      11'd701:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
-      11'd702:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
-      11'd703:  word = 111'h01000000000000000000000002c8;  // jmp ecdsa_sign_entropy
-      11'd704:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
-      11'd705:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
-      11'd706:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
-      11'd707:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
-      11'd708:  word = 111'h6100000000000000815c01200000;  // key d=B offset=36 len=S
-      11'd709:  word = 111'h610000000000000081a401680000;  // key d=C offset=45 len=S
-      11'd710:  word = 111'h61000000000000008ac001b00000;  // key d=T[31] offset=54 len=S
-      11'd711:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
-      11'd712:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
-      11'd713:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
-      11'd714:  word = 111'h62100000000000008a4000000000;  // rand d=T[29] len=S1
-      11'd715:  word = 111'h6300000000000000000000000000;  // exec
-      11'd716:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd717:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
-      11'd718:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd719:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd720:  word = 111'h0200000000000000000000000359;  // call prep_n
-      11'd721:  word = 111'h23008ac08110000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
-      11'd722:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd723:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
-      11'd724:  word = 111'h0700000000000000000000000475;  // jnf scalar_error
-      11'd725:  word = 111'h0200000000000000000000000377;  // call curve_setup
-      11'd726:  word = 111'h4003815c80d800008e1400004000;  // mm d=U0 a=B b=R2 more=1
-      11'd727:  word = 111'h400381a480d800008e6c00000000;  // mm d=U1 a=C b=R2
-      11'd728:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd729:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd730:  word = 111'h20308e14000000008eb000000000;  // copy d=U2 a=U0 len=S3
-      11'd731:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
-      11'd732:  word = 111'h0200000000000000000000000352;  // call truncate
-      11'd733:  word = 111'h41038a4088c00000884000001800;  // mmx d=T[21] a=T[29] b=T[23] mod=3
-      11'd734:  word = 111'h41038840811000008a4000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
-      11'd735:  word = 111'h020000000000000000000000038b;  // call ladder
-      11'd736:  word = 111'h4103cc2481100000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
-      11'd737:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd738:  word = 111'h0600000000000000000000000477;  // jf sig_zero
-      11'd739:  word = 111'h0200000000000000000000000434;  // call to_affine
-      11'd740:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd741:  word = 111'h0700000000000000000000000476;  // jnf fault_error
-      11'd742:  word = 111'h41038e148110000081c400000800;  // mmx d=ACC0 a=U0 b=ONE
-      11'd743:  word = 111'h410381c488c00000870000001800;  // mmx d=T[16] a=ACC0 b=T[23] mod=3
-      11'd744:  word = 111'h410387008110000082a000001800;  // mmx d=RES a=T[16] b=ONE mod=3
-      11'd745:  word = 111'h20308840000000008e1400000000;  // copy d=U0 a=T[21] len=S3
-      11'd746:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd747:  word = 111'h2300880081c40000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
-      11'd748:  word = 111'h0200000000000000000000000456;  // call fermat_n
-      11'd749:  word = 111'h203081c4000000008e6c00000000;  // copy d=U1 a=ACC0 len=S3
-      11'd750:  word = 111'h4103ffb088c00000820800005800;  // mmx d=ACC1 a=X0 b=T[23] mod=3 more=1
-      11'd751:  word = 111'h41038ac088c00000824c00001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd752:  word = 111'h40038700824c000081c400001000;  // mm d=ACC0 a=T[16] b=ACC2 mod=2
-      11'd753:  word = 111'h223081c48208000081c400000000;  // add d=ACC0 a=ACC0 b=ACC1 len=S3
-      11'd754:  word = 111'h40038e6c81c40000820800001000;  // mm d=ACC1 a=U1 b=ACC0 mod=2
-      11'd755:  word = 111'h4103820881100000824c00001800;  // mmx d=ACC2 a=ACC1 b=ONE mod=3
-      11'd756:  word = 111'h2b0082a000000000000000000000;  // iszero a=RES len=S
-      11'd757:  word = 111'h0600000000000000000000000477;  // jf sig_zero
-      11'd758:  word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
-      11'd759:  word = 111'h0600000000000000000000000477;  // jf sig_zero
-      11'd760:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
-      11'd761:  word = 111'h6400000000000000824c00000000;  // store d=ACC2 kind=N
-      11'd762:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd763:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
-      11'd764:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
-      11'd765:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
-      11'd766:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd767:  word = 111'h6000000000000000815c00000000;  // load d=B kind=N
-      11'd768:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
-      11'd769:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
-      11'd770:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
-      11'd771:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
-      11'd772:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
-      11'd773:  word = 111'h60000000000000008a4000000000;  // load d=T[29] kind=N
-      11'd774:  word = 111'h6300000000000000000000000000;  // exec
-      11'd775:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd776:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
-      11'd777:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd778:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd779:  word = 111'h0200000000000000000000000359;  // call prep_n
-      11'd780:  word = 111'h2a00878080280000000000000000;  // cmplt a=T[18] b=N len=S
-      11'd781:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd782:  word = 111'h2a0087c080280000000000000000;  // cmplt a=T[19] b=N len=S
-      11'd783:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd784:  word = 111'h0200000000000000000000000377;  // call curve_setup
-      11'd785:  word = 111'h4003878080d800008e1400004000;  // mm d=U0 a=T[18] b=R2 more=1
-      11'd786:  word = 111'h400387c080d800008e6c00000000;  // mm d=U1 a=T[19] b=R2
-      11'd787:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd788:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd789:  word = 111'h20308e1400000000878000000000;  // copy d=T[18] a=U0 len=S3
-      11'd790:  word = 111'h20308e6c0000000087c000000000;  // copy d=T[19] a=U1 len=S3
-      11'd791:  word = 111'h4003815c80d800008e1400004000;  // mm d=U0 a=B b=R2 more=1
-      11'd792:  word = 111'h400381a480d800008e6c00000000;  // mm d=U1 a=C b=R2
-      11'd793:  word = 111'h0200000000000000000000000381;  // call on_curve
-      11'd794:  word = 111'h0700000000000000000000000474;  // jnf point_error
-      11'd795:  word = 111'h20308e14000000008eb000000000;  // copy d=U2 a=U0 len=S3
-      11'd796:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
-      11'd797:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd798:  word = 111'h23008ac08110000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
-      11'd799:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
-      11'd800:  word = 111'h0700000000000000000000000478;  // jnf verify_fail
-      11'd801:  word = 111'h23008a408110000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
-      11'd802:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
-      11'd803:  word = 111'h0700000000000000000000000478;  // jnf verify_fail
-      11'd804:  word = 111'h0200000000000000000000000352;  // call truncate
-      11'd805:  word = 111'h41038a4088c000008e1400001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
-      11'd806:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd807:  word = 111'h2300880081c40000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
-      11'd808:  word = 111'h0200000000000000000000000456;  // call fermat_n
-      11'd809:  word = 111'h203081c4000000008e6c00000000;  // copy d=U1 a=ACC0 len=S3
-      11'd810:  word = 111'h4103ffb088c00000820800005800;  // mmx d=ACC1 a=X0 b=T[23] mod=3 more=1
-      11'd811:  word = 111'h41038ac088c00000824c00001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd812:  word = 111'h400382088e6c000081c400005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
-      11'd813:  word = 111'h4003824c8e6c000082a000001000;  // mm d=RES a=ACC2 b=U1 mod=2
-      11'd814:  word = 111'h410381c4811000008a4000005800;  // mmx d=T[29] a=ACC0 b=ONE mod=3 more=1
-      11'd815:  word = 111'h410382a081100000884000001800;  // mmx d=T[21] a=RES b=ONE mod=3
-      11'd816:  word = 111'h216000000000000089c000000000;  // setw d=T[27] imm=0 len=1
-      11'd817:  word = 111'h21000000000000008a8000080000;  // setw d=T[30] imm=1 len=S
-      11'd818:  word = 111'h020000000000000000000000038b;  // call ladder
-      11'd819:  word = 111'h2030cb2800000000870000000000;  // copy d=T[16] a=XA[swap] len=S3
-      11'd820:  word = 111'h2030cb8c00000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
-      11'd821:  word = 111'h2030cc2400000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
-      11'd822:  word = 111'h20008840000000008a4000000000;  // copy d=T[29] a=T[21] len=S
-      11'd823:  word = 111'h20308780000000008eb000000000;  // copy d=U2 a=T[18] len=S3
-      11'd824:  word = 111'h203087c0000000008ef400000000;  // copy d=U3 a=T[19] len=S3
-      11'd825:  word = 111'h020000000000000000000000038b;  // call ladder
-      11'd826:  word = 111'h2030cb28000000008cd000000000;  // copy d=XB[1] a=XA[swap] len=S3
-      11'd827:  word = 111'h2030cb8c000000008d7000000000;  // copy d=YB[1] a=YA[swap] len=S3
-      11'd828:  word = 111'h2030cc24000000008de800000000;  // copy d=ZB[1] a=ZA[swap] len=S3
-      11'd829:  word = 111'h20308700000000008c9000000000;  // copy d=XB[0] a=T[16] len=S3
-      11'd830:  word = 111'h20308880000000008d3000000000;  // copy d=YB[0] a=T[22] len=S3
-      11'd831:  word = 111'h20308980000000008da800000000;  // copy d=ZB[0] a=T[26] len=S3
-      11'd832:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
-      11'd833:  word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd834:  word = 111'h02000000000000000000000003ec;  // call step_ba
-      11'd835:  word = 111'h41038c6481100000820800000800;  // mmx d=ACC1 a=ZA[1] b=ONE
-      11'd836:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd837:  word = 111'h0600000000000000000000000478;  // jf verify_fail
-      11'd838:  word = 111'h20308c64000000008e1400000000;  // copy d=U0 a=ZA[1] len=S3
-      11'd839:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd840:  word = 111'h2300802881c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
-      11'd841:  word = 111'h020000000000000000000000043b;  // call fermat_p
-      11'd842:  word = 111'h40038b6881c400008e1400000000;  // mm d=U0 a=XA[1] b=ACC0
-      11'd843:  word = 111'h41038e1481100000820800000800;  // mmx d=ACC1 a=U0 b=ONE
-      11'd844:  word = 111'h4103820888c00000824c00001800;  // mmx d=ACC2 a=ACC1 b=T[23] mod=3
-      11'd845:  word = 111'h4103824c81100000820800001800;  // mmx d=ACC1 a=ACC2 b=ONE mod=3
-      11'd846:  word = 111'h230082088ac0000081c400000000;  // sub d=ACC0 a=ACC1 b=T[31] len=S
-      11'd847:  word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
-      11'd848:  word = 111'h0700000000000000000000000478;  // jnf verify_fail
-      11'd849:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd850:  word = 111'h2140000000000000fff400000000;  // setw d=X1 imm=0 len=EW
-      11'd851:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
-      11'd852:  word = 111'h1700000000000000000000017000;  // ldcx c2 ebits
-      11'd853:  word = 111'h0900000000000000000000001357;  // djnz c2 truncate_shift
-      11'd854:  word = 111'h0300000000000000000000000000;  // ret
-      11'd855:  word = 111'h2840ffb00000fff4ffb000000000;  // halve d=X0 a=X0 c=X1 len=EW
-      11'd856:  word = 111'h0100000000000000000000000355;  // jmp truncate_loop
-      11'd857:  word = 111'h2f70880000000000884000000000;  // n0 d=T[21] a=T[20] len=2
-      11'd858:  word = 111'h4207884088000000888000000000;  // mul d=T[22] a=T[21] b=T[20] rows=2 len=S
-      11'd859:  word = 111'h4326888088400000000000001000;  // mload a=T[22] b=T[21] mod=2 len=S2
-      11'd860:  word = 111'h4306880088400000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
-      11'd861:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
-      11'd862:  word = 111'h1100000000000000000000000000;  // ldseff
-      11'd863:  word = 111'h213000000000000081c400000000;  // setw d=ACC0 imm=0 len=S3
-      11'd864:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
-      11'd865:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd866:  word = 111'h270081c40000880081c400000000;  // moddbl d=ACC0 a=ACC0 c=T[20] len=S
-      11'd867:  word = 111'h0900000000000000000000000b62;  // djnz c1 prep_n_dbl
-      11'd868:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
-      11'd869:  word = 111'h410981c481c40000820800001800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
-      11'd870:  word = 111'h410982088208000081c400001800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
-      11'd871:  word = 111'h0900000000000000000000000b65;  // djnz c1 prep_n_sqr
-      11'd872:  word = 111'h203081c40000000088c000000000;  // copy d=T[23] a=ACC0 len=S3
-      11'd873:  word = 111'h0300000000000000000000000000;  // ret
-      11'd874:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
-      11'd875:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
-      11'd876:  word = 111'h6300000000000000000000000000;  // exec
-      11'd877:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd878:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
-      11'd879:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd880:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd881:  word = 111'h0200000000000000000000000359;  // call prep_n
-      11'd882:  word = 111'h6670000000000000804000000000;  // kput d=N0 offset=0 len=2
-      11'd883:  word = 111'h663000000000000080d800100000;  // kput d=R2 offset=2 len=S3
-      11'd884:  word = 111'h6670000000000000884000700000;  // kput d=T[21] offset=14 len=2
-      11'd885:  word = 111'h663000000000000088c000800000;  // kput d=T[23] offset=16 len=S3
-      11'd886:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd887:  word = 111'h4003870080d800008f1000004000;  // mm d=AM a=T[16] b=R2 more=1
-      11'd888:  word = 111'h4003874080d800008a0000000000;  // mm d=T[28] a=T[17] b=R2
-      11'd889:  word = 111'h22308a008a0000008f6800000000;  // add d=B3 a=T[28] b=T[28] len=S3
-      11'd890:  word = 111'h22308f688a0000008f6800000000;  // add d=B3 a=B3 b=T[28] len=S3
-      11'd891:  word = 111'h2130000000000000890000000000;  // setw d=T[24] imm=0 len=S3
-      11'd892:  word = 111'h2160000000000000890308000000;  // setw d=T[24]+S2 imm=256 len=1
-      11'd893:  word = 111'h4103890080d8000081c400000800;  // mmx d=ACC0 a=T[24] b=R2
-      11'd894:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd895:  word = 111'h2330890082080000890000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
-      11'd896:  word = 111'h0300000000000000000000000000;  // ret
-      11'd897:  word = 111'h40038e6c8e6c000081c400004000;  // mm d=ACC0 a=U1 b=U1 more=1
-      11'd898:  word = 111'h40038e148e140000820800004000;  // mm d=ACC1 a=U0 b=U0 more=1
-      11'd899:  word = 111'h40038f108e140000824c00000000;  // mm d=ACC2 a=AM b=U0
-      11'd900:  word = 111'h400382088e14000082a000000000;  // mm d=RES a=ACC1 b=U0
-      11'd901:  word = 111'h2230824c8a000000824c00000000;  // add d=ACC2 a=ACC2 b=T[28] len=S3
-      11'd902:  word = 111'h223082a0824c000082a000000000;  // add d=RES a=RES b=ACC2 len=S3
-      11'd903:  word = 111'h243081c482a0890081c400000000;  // subadd d=ACC0 a=ACC0 b=RES c=T[24] len=S3
-      11'd904:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd905:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd906:  word = 111'h0300000000000000000000000000;  // ret
-      11'd907:  word = 111'h420689c088000000894000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
-      11'd908:  word = 111'h222089408a400000894000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
-      11'd909:  word = 111'h40038a8080d800008c6400000000;  // mm d=ZA[1] a=T[30] b=R2
-      11'd910:  word = 111'h40038eb08c6400008b6800004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
-      11'd911:  word = 111'h40038ef48c6400008bcc00000000;  // mm d=YA[1] a=U3 b=ZA[1]
-      11'd912:  word = 111'h21300000000000008b2800000000;  // setw d=XA[0] imm=0 len=S3
-      11'd913:  word = 111'h21300000000000008c2400000000;  // setw d=ZA[0] imm=0 len=S3
-      11'd914:  word = 111'h20308c64000000008b8c00000000;  // copy d=YA[0] a=ZA[1] len=S3
-      11'd915:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
-      11'd916:  word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd917:  word = 111'h0a00000000000000000000080000;  // setwin 1
-      11'd918:  word = 111'h0b00000000000000000000010000;  // ldpos ladder
-      11'd919:  word = 111'h0800000000000000000000012000;  // ldc c0 lpairs
-      11'd920:  word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
-      11'd921:  word = 111'h1600000000000000000000000000;  // xswap
-      11'd922:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd923:  word = 111'h02000000000000000000000003a4;  // call step_ab
-      11'd924:  word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
-      11'd925:  word = 111'h1600000000000000000000000000;  // xswap
-      11'd926:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd927:  word = 111'h02000000000000000000000003ec;  // call step_ba
-      11'd928:  word = 111'h0900000000000000000000000398;  // djnz c0 ladder_loop
-      11'd929:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
-      11'd930:  word = 111'h1600000000000000000000000000;  // xswap
+      11'd582:  word = 111'h2160000000000000811000080000;  // setw d=ONE imm=1 len=1
+      11'd583:  word = 111'h2f70802800000000804000000000;  // n0 d=N0 a=N len=2
+      11'd584:  word = 111'h2f708b20000000008b5800000000;  // n0 d=Q0 a=Q len=2
+      11'd585:  word = 111'h4207804080280000808800000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd586:  word = 111'h42078b588b2000008bb400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
+      11'd587:  word = 111'h4326808880400000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd588:  word = 111'h4306802880400000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd589:  word = 111'h43268bb48b580000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
+      11'd590:  word = 111'h43068b208b580000000000001800;  // mload a=Q b=Q0 mod=3 len=S
+      11'd591:  word = 111'h0300000000000000000000000000;  // ret
+      11'd592:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd593:  word = 111'h21600000000000008c9600080000;  // setw d=AQ0+E1 imm=1 len=1
+      11'd594:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
+      11'd595:  word = 111'h270081c40000802881c400000000;  // moddbl d=ACC0 a=ACC0 c=N len=S
+      11'd596:  word = 111'h27008c9400008b208c9400000000;  // moddbl d=AQ0 a=AQ0 c=Q len=S
+      11'd597:  word = 111'h0900000000000000000000000a53;  // djnz c1 crt_dbl
+      11'd598:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
+      11'd599:  word = 111'h410981c481c40000820800000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
+      11'd600:  word = 111'h41098c948c9400008cd800001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
+      11'd601:  word = 111'h410982088208000081c400000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
+      11'd602:  word = 111'h41098cd88cd800008c9400001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
+      11'd603:  word = 111'h0900000000000000000000000a57;  // djnz c1 crt_sqr
+      11'd604:  word = 111'h203081c40000000080dc00000000;  // copy d=R2 a=ACC0 len=S3
+      11'd605:  word = 111'h20308c94000000008bf000000000;  // copy d=R2Q a=AQ0 len=S3
+      11'd606:  word = 111'h0300000000000000000000000000;  // ret
+      11'd607:  word = 111'h2020fff40000000081a400000000;  // copy d=C a=X1 len=S2
+      11'd608:  word = 111'h2000fff70000000082dc00000000;  // copy d=K a=X1+S2 len=S
+      11'd609:  word = 111'h410381a480dc0000820800000800;  // mmx d=ACC1 a=C b=R2
+      11'd610:  word = 111'h410381a48bf000008cd800001800;  // mmx d=AQ1 a=C b=R2Q mod=3
+      11'd611:  word = 111'h410382dc8e000000824c00000800;  // mmx d=ACC2 a=K b=WRP
+      11'd612:  word = 111'h410382dc8e4000008d2c00001800;  // mmx d=AQ2 a=K b=WRQ mod=3
+      11'd613:  word = 111'h25308208824c802881c400000000;  // modadd d=ACC0 a=ACC1 b=ACC2 c=N len=S3
+      11'd614:  word = 111'h25308cd88d2c8b208c9400000000;  // modadd d=AQ0 a=AQ1 b=AQ2 c=Q len=S3
+      11'd615:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd616:  word = 111'h41038c94811000008cd800001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
+      11'd617:  word = 111'h0300000000000000000000000000;  // ret
+      11'd618:  word = 111'h1400000000000000000000080383;  // jslot 1 slot_prep_ecc
+      11'd619:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd620:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
+      11'd621:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
+      11'd622:  word = 111'h6300000000000000000000000000;  // exec
+      11'd623:  word = 111'h2c60802800000000000000000000;  // bit a=N imm=0 len=1
+      11'd624:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd625:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
+      11'd626:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd627:  word = 111'h2b60802a00000000000000000000;  // iszero a=N+E1 len=1
+      11'd628:  word = 111'h0600000000000000000000000063;  // jf range_error
+      11'd629:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
+      11'd630:  word = 111'h0600000000000000000000000063;  // jf range_error
+      11'd631:  word = 111'h0200000000000000000000000246;  // call crt_const
+      11'd632:  word = 111'h0200000000000000000000000250;  // call crt_r2
+      11'd633:  word = 111'h660000000000000080dc00000000;  // kput d=R2 offset=0 len=S
+      11'd634:  word = 111'h66000000000000008bf001000000;  // kput d=R2Q offset=32 len=S
+      11'd635:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd636:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd637:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
+      11'd638:  word = 111'h6300000000000000000000000000;  // exec
+      11'd639:  word = 111'h020000000000000000000000005a;  // call check_n
+      11'd640:  word = 111'h2a00815480280000000000000000;  // cmplt a=B b=N len=S
+      11'd641:  word = 111'h0700000000000000000000000063;  // jnf range_error
+      11'd642:  word = 111'h0200000000000000000000000064;  // call prep
+      11'd643:  word = 111'h216000000000000081a400100000;  // setw d=C imm=2 len=1
+      11'd644:  word = 111'h2300802881a40000fff400000000;  // sub d=X1 a=N b=C len=S
+      11'd645:  word = 111'h0a00000000000000000000200000;  // setwin 4
+      11'd646:  word = 111'h0500000000000000000001000288;  // jsle 32 modinv_w5
+      11'd647:  word = 111'h0100000000000000000000000289;  // jmp modinv_count
+      11'd648:  word = 111'h0a00000000000000000000280000;  // setwin 5
+      11'd649:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
+      11'd650:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
+      11'd651:  word = 111'h050000000000000000000100028e;  // jsle 32 modinv_expo5
+      11'd652:  word = 111'h02000000000000000000000000ac;  // call expo4_x
+      11'd653:  word = 111'h010000000000000000000000028f;  // jmp modinv_store
+      11'd654:  word = 111'h02000000000000000000000000be;  // call expo5_x
+      11'd655:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
+      11'd656:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd657:  word = 111'h15000000000000000000000002a4;  // jflag 0 ecdh_slot
+      11'd658:  word = 111'h150000000000000000000008029c;  // jflag 1 ecdh_generator
+      11'd659:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
+      11'd660:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
+      11'd661:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
+      11'd662:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
+      11'd663:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
+      11'd664:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
+      11'd665:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd666:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
+      11'd667:  word = 111'h01000000000000000000000002a2;  // jmp ecdh_scalar
+      11'd668:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
+      11'd669:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
+      11'd670:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
+      11'd671:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
+      11'd672:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd673:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
+      11'd674:  word = 111'h60000000000000008a4000000000;  // load d=T[29] kind=N
+      11'd675:  word = 111'h01000000000000000000000002af;  // jmp ecdh_entropy
+      11'd676:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
+      11'd677:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
+      11'd678:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
+      11'd679:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
+      11'd680:  word = 111'h61000000000000008a4001b00000;  // key d=T[29] offset=54 len=S
+      11'd681:  word = 111'h15000000000000000000000802ad;  // jflag 1 ecdh_slot_generator
+      11'd682:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd683:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
+      11'd684:  word = 111'h01000000000000000000000002af;  // jmp ecdh_entropy
+      11'd685:  word = 111'h6100000000000000815401200000;  // key d=B offset=36 len=S
+      11'd686:  word = 111'h610000000000000081a401680000;  // key d=C offset=45 len=S
+      11'd687:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
+      11'd688:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
+      11'd689:  word = 111'h6300000000000000000000000000;  // exec
+      11'd690:  word = 111'h020000000000000000000000005a;  // call check_n
+      11'd691:  word = 111'h0200000000000000000000000064;  // call prep
+      11'd692:  word = 111'h2a00815480280000000000000000;  // cmplt a=B b=N len=S
+      11'd693:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd694:  word = 111'h2a0081a480280000000000000000;  // cmplt a=C b=N len=S
+      11'd695:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd696:  word = 111'h0200000000000000000000000390;  // call curve_setup
+      11'd697:  word = 111'h4003815480dc00008e1800004000;  // mm d=U0 a=B b=R2 more=1
+      11'd698:  word = 111'h400381a480dc00008e6c00000000;  // mm d=U1 a=C b=R2
+      11'd699:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd700:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd701:  word = 111'h23008a408110000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
+      11'd702:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd703:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd704:  word = 111'h070000000000000000000000048e;  // jnf scalar_error
+      11'd705:  word = 111'h20308e18000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd706:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
+      11'd707:  word = 111'h02000000000000000000000003a4;  // call ladder
+      11'd708:  word = 111'h4103cc2481100000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd709:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd710:  word = 111'h060000000000000000000000048f;  // jf fault_error
+      11'd711:  word = 111'h020000000000000000000000044d;  // call to_affine
+      11'd712:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd713:  word = 111'h070000000000000000000000048f;  // jnf fault_error
+      11'd714:  word = 111'h41038e188110000082a000004800;  // mmx d=RES a=U0 b=ONE more=1
+      11'd715:  word = 111'h41038e6c81100000824c00000800;  // mmx d=ACC2 a=U1 b=ONE
+      11'd716:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
+      11'd717:  word = 111'h6400000000000000824c00000000;  // store d=ACC2 kind=N
+      11'd718:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd719:  word = 111'h15000000000000000000000002d9;  // jflag 0 ecdsa_sign_slot
+      11'd720:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
+      11'd721:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
+      11'd722:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
+      11'd723:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
+      11'd724:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd725:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
+      11'd726:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
+      11'd727:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
+      11'd728:  word = 111'h01000000000000000000000002e1;  // jmp ecdsa_sign_entropy
+      11'd729:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
+      11'd730:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
+      11'd731:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
+      11'd732:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
+      11'd733:  word = 111'h6100000000000000815401200000;  // key d=B offset=36 len=S
+      11'd734:  word = 111'h610000000000000081a401680000;  // key d=C offset=45 len=S
+      11'd735:  word = 111'h61000000000000008ac001b00000;  // key d=T[31] offset=54 len=S
+      11'd736:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
+      11'd737:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
+      11'd738:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
+      11'd739:  word = 111'h62100000000000008a4000000000;  // rand d=T[29] len=S1
+      11'd740:  word = 111'h6300000000000000000000000000;  // exec
+      11'd741:  word = 111'h020000000000000000000000005a;  // call check_n
+      11'd742:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
+      11'd743:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd744:  word = 111'h0200000000000000000000000064;  // call prep
+      11'd745:  word = 111'h0200000000000000000000000372;  // call prep_n
+      11'd746:  word = 111'h23008ac08110000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
+      11'd747:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd748:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd749:  word = 111'h070000000000000000000000048e;  // jnf scalar_error
+      11'd750:  word = 111'h0200000000000000000000000390;  // call curve_setup
+      11'd751:  word = 111'h4003815480dc00008e1800004000;  // mm d=U0 a=B b=R2 more=1
+      11'd752:  word = 111'h400381a480dc00008e6c00000000;  // mm d=U1 a=C b=R2
+      11'd753:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd754:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd755:  word = 111'h20308e18000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd756:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
+      11'd757:  word = 111'h020000000000000000000000036b;  // call truncate
+      11'd758:  word = 111'h41038a4088c00000884000001800;  // mmx d=T[21] a=T[29] b=T[23] mod=3
+      11'd759:  word = 111'h41038840811000008a4000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
+      11'd760:  word = 111'h02000000000000000000000003a4;  // call ladder
+      11'd761:  word = 111'h4103cc2481100000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd762:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd763:  word = 111'h0600000000000000000000000490;  // jf sig_zero
+      11'd764:  word = 111'h020000000000000000000000044d;  // call to_affine
+      11'd765:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd766:  word = 111'h070000000000000000000000048f;  // jnf fault_error
+      11'd767:  word = 111'h41038e188110000081c400000800;  // mmx d=ACC0 a=U0 b=ONE
+      11'd768:  word = 111'h410381c488c00000870000001800;  // mmx d=T[16] a=ACC0 b=T[23] mod=3
+      11'd769:  word = 111'h410387008110000082a000001800;  // mmx d=RES a=T[16] b=ONE mod=3
+      11'd770:  word = 111'h20308840000000008e1800000000;  // copy d=U0 a=T[21] len=S3
+      11'd771:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
+      11'd772:  word = 111'h2300880081c40000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
+      11'd773:  word = 111'h020000000000000000000000046f;  // call fermat_n
+      11'd774:  word = 111'h203081c4000000008e6c00000000;  // copy d=U1 a=ACC0 len=S3
+      11'd775:  word = 111'h4103ffb088c00000820800005800;  // mmx d=ACC1 a=X0 b=T[23] mod=3 more=1
+      11'd776:  word = 111'h41038ac088c00000824c00001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
+      11'd777:  word = 111'h40038700824c000081c400001000;  // mm d=ACC0 a=T[16] b=ACC2 mod=2
+      11'd778:  word = 111'h223081c48208000081c400000000;  // add d=ACC0 a=ACC0 b=ACC1 len=S3
+      11'd779:  word = 111'h40038e6c81c40000820800001000;  // mm d=ACC1 a=U1 b=ACC0 mod=2
+      11'd780:  word = 111'h4103820881100000824c00001800;  // mmx d=ACC2 a=ACC1 b=ONE mod=3
+      11'd781:  word = 111'h2b0082a000000000000000000000;  // iszero a=RES len=S
+      11'd782:  word = 111'h0600000000000000000000000490;  // jf sig_zero
+      11'd783:  word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
+      11'd784:  word = 111'h0600000000000000000000000490;  // jf sig_zero
+      11'd785:  word = 111'h640000000000000082a000000000;  // store d=RES kind=N
+      11'd786:  word = 111'h6400000000000000824c00000000;  // store d=ACC2 kind=N
+      11'd787:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd788:  word = 111'h6000000000000000802800000000;  // load d=N kind=N
+      11'd789:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
+      11'd790:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
+      11'd791:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
+      11'd792:  word = 111'h6000000000000000815400000000;  // load d=B kind=N
+      11'd793:  word = 111'h600000000000000081a400000000;  // load d=C kind=N
+      11'd794:  word = 111'h6000000000000000ffb000000800;  // load d=X0 kind=E
+      11'd795:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
+      11'd796:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
+      11'd797:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
+      11'd798:  word = 111'h60000000000000008a4000000000;  // load d=T[29] kind=N
+      11'd799:  word = 111'h6300000000000000000000000000;  // exec
+      11'd800:  word = 111'h020000000000000000000000005a;  // call check_n
+      11'd801:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
+      11'd802:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd803:  word = 111'h0200000000000000000000000064;  // call prep
+      11'd804:  word = 111'h0200000000000000000000000372;  // call prep_n
+      11'd805:  word = 111'h2a00878080280000000000000000;  // cmplt a=T[18] b=N len=S
+      11'd806:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd807:  word = 111'h2a0087c080280000000000000000;  // cmplt a=T[19] b=N len=S
+      11'd808:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd809:  word = 111'h0200000000000000000000000390;  // call curve_setup
+      11'd810:  word = 111'h4003878080dc00008e1800004000;  // mm d=U0 a=T[18] b=R2 more=1
+      11'd811:  word = 111'h400387c080dc00008e6c00000000;  // mm d=U1 a=T[19] b=R2
+      11'd812:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd813:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd814:  word = 111'h20308e1800000000878000000000;  // copy d=T[18] a=U0 len=S3
+      11'd815:  word = 111'h20308e6c0000000087c000000000;  // copy d=T[19] a=U1 len=S3
+      11'd816:  word = 111'h4003815480dc00008e1800004000;  // mm d=U0 a=B b=R2 more=1
+      11'd817:  word = 111'h400381a480dc00008e6c00000000;  // mm d=U1 a=C b=R2
+      11'd818:  word = 111'h020000000000000000000000039a;  // call on_curve
+      11'd819:  word = 111'h070000000000000000000000048d;  // jnf point_error
+      11'd820:  word = 111'h20308e18000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd821:  word = 111'h20308e6c000000008ef400000000;  // copy d=U3 a=U1 len=S3
+      11'd822:  word = 111'h2300880081100000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd823:  word = 111'h23008ac08110000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
+      11'd824:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd825:  word = 111'h0700000000000000000000000491;  // jnf verify_fail
+      11'd826:  word = 111'h23008a408110000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
+      11'd827:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd828:  word = 111'h0700000000000000000000000491;  // jnf verify_fail
+      11'd829:  word = 111'h020000000000000000000000036b;  // call truncate
+      11'd830:  word = 111'h41038a4088c000008e1800001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
+      11'd831:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
+      11'd832:  word = 111'h2300880081c40000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
+      11'd833:  word = 111'h020000000000000000000000046f;  // call fermat_n
+      11'd834:  word = 111'h203081c4000000008e6c00000000;  // copy d=U1 a=ACC0 len=S3
+      11'd835:  word = 111'h4103ffb088c00000820800005800;  // mmx d=ACC1 a=X0 b=T[23] mod=3 more=1
+      11'd836:  word = 111'h41038ac088c00000824c00001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
+      11'd837:  word = 111'h400382088e6c000081c400005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
+      11'd838:  word = 111'h4003824c8e6c000082a000001000;  // mm d=RES a=ACC2 b=U1 mod=2
+      11'd839:  word = 111'h410381c4811000008a4000005800;  // mmx d=T[29] a=ACC0 b=ONE mod=3 more=1
+      11'd840:  word = 111'h410382a081100000884000001800;  // mmx d=T[21] a=RES b=ONE mod=3
+      11'd841:  word = 111'h216000000000000089c000000000;  // setw d=T[27] imm=0 len=1
+      11'd842:  word = 111'h21000000000000008a8000080000;  // setw d=T[30] imm=1 len=S
+      11'd843:  word = 111'h02000000000000000000000003a4;  // call ladder
+      11'd844:  word = 111'h2030cb2800000000870000000000;  // copy d=T[16] a=XA[swap] len=S3
+      11'd845:  word = 111'h2030cb8c00000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
+      11'd846:  word = 111'h2030cc2400000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
+      11'd847:  word = 111'h20008840000000008a4000000000;  // copy d=T[29] a=T[21] len=S
+      11'd848:  word = 111'h20308780000000008eb000000000;  // copy d=U2 a=T[18] len=S3
+      11'd849:  word = 111'h203087c0000000008ef400000000;  // copy d=U3 a=T[19] len=S3
+      11'd850:  word = 111'h02000000000000000000000003a4;  // call ladder
+      11'd851:  word = 111'h2030cb28000000008cd000000000;  // copy d=XB[1] a=XA[swap] len=S3
+      11'd852:  word = 111'h2030cb8c000000008d7000000000;  // copy d=YB[1] a=YA[swap] len=S3
+      11'd853:  word = 111'h2030cc24000000008de800000000;  // copy d=ZB[1] a=ZA[swap] len=S3
+      11'd854:  word = 111'h20308700000000008c9000000000;  // copy d=XB[0] a=T[16] len=S3
+      11'd855:  word = 111'h20308880000000008d3000000000;  // copy d=YB[0] a=T[22] len=S3
+      11'd856:  word = 111'h20308980000000008da800000000;  // copy d=ZB[0] a=T[26] len=S3
+      11'd857:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
+      11'd858:  word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd859:  word = 111'h0200000000000000000000000405;  // call step_ba
+      11'd860:  word = 111'h41038c6481100000820800000800;  // mmx d=ACC1 a=ZA[1] b=ONE
+      11'd861:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd862:  word = 111'h0600000000000000000000000491;  // jf verify_fail
+      11'd863:  word = 111'h20308c64000000008e1800000000;  // copy d=U0 a=ZA[1] len=S3
+      11'd864:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
+      11'd865:  word = 111'h2300802881c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
+      11'd866:  word = 111'h0200000000000000000000000454;  // call fermat_p
+      11'd867:  word = 111'h40038b6881c400008e1800000000;  // mm d=U0 a=XA[1] b=ACC0
+      11'd868:  word = 111'h41038e1881100000820800000800;  // mmx d=ACC1 a=U0 b=ONE
+      11'd869:  word = 111'h4103820888c00000824c00001800;  // mmx d=ACC2 a=ACC1 b=T[23] mod=3
+      11'd870:  word = 111'h4103824c81100000820800001800;  // mmx d=ACC1 a=ACC2 b=ONE mod=3
+      11'd871:  word = 111'h230082088ac0000081c400000000;  // sub d=ACC0 a=ACC1 b=T[31] len=S
+      11'd872:  word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
+      11'd873:  word = 111'h0700000000000000000000000491;  // jnf verify_fail
+      11'd874:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd875:  word = 111'h2140000000000000fff400000000;  // setw d=X1 imm=0 len=EW
+      11'd876:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
+      11'd877:  word = 111'h1700000000000000000000017000;  // ldcx c2 ebits
+      11'd878:  word = 111'h0900000000000000000000001370;  // djnz c2 truncate_shift
+      11'd879:  word = 111'h0300000000000000000000000000;  // ret
+      11'd880:  word = 111'h2840ffb00000fff4ffb000000000;  // halve d=X0 a=X0 c=X1 len=EW
+      11'd881:  word = 111'h010000000000000000000000036e;  // jmp truncate_loop
+      11'd882:  word = 111'h2f70880000000000884000000000;  // n0 d=T[21] a=T[20] len=2
+      11'd883:  word = 111'h4207884088000000888000000000;  // mul d=T[22] a=T[21] b=T[20] rows=2 len=S
+      11'd884:  word = 111'h4326888088400000000000001000;  // mload a=T[22] b=T[21] mod=2 len=S2
+      11'd885:  word = 111'h4306880088400000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
+      11'd886:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
+      11'd887:  word = 111'h1100000000000000000000000000;  // ldseff
+      11'd888:  word = 111'h213000000000000081c400000000;  // setw d=ACC0 imm=0 len=S3
+      11'd889:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd890:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
+      11'd891:  word = 111'h270081c40000880081c400000000;  // moddbl d=ACC0 a=ACC0 c=T[20] len=S
+      11'd892:  word = 111'h0900000000000000000000000b7b;  // djnz c1 prep_n_dbl
+      11'd893:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
+      11'd894:  word = 111'h410981c481c40000820800001800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
+      11'd895:  word = 111'h410982088208000081c400001800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
+      11'd896:  word = 111'h0900000000000000000000000b7e;  // djnz c1 prep_n_sqr
+      11'd897:  word = 111'h203081c40000000088c000000000;  // copy d=T[23] a=ACC0 len=S3
+      11'd898:  word = 111'h0300000000000000000000000000;  // ret
+      11'd899:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
+      11'd900:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
+      11'd901:  word = 111'h6300000000000000000000000000;  // exec
+      11'd902:  word = 111'h020000000000000000000000005a;  // call check_n
+      11'd903:  word = 111'h2c60880000000000000000000000;  // bit a=T[20] imm=0 len=1
+      11'd904:  word = 111'h0700000000000000000000000062;  // jnf even_error
+      11'd905:  word = 111'h0200000000000000000000000064;  // call prep
+      11'd906:  word = 111'h0200000000000000000000000372;  // call prep_n
+      11'd907:  word = 111'h6670000000000000804000000000;  // kput d=N0 offset=0 len=2
+      11'd908:  word = 111'h663000000000000080dc00100000;  // kput d=R2 offset=2 len=S3
+      11'd909:  word = 111'h6670000000000000884000700000;  // kput d=T[21] offset=14 len=2
+      11'd910:  word = 111'h663000000000000088c000800000;  // kput d=T[23] offset=16 len=S3
+      11'd911:  word = 111'h6500000000000000000000000000;  // end OK
+      11'd912:  word = 111'h4003870080dc00008f1000004000;  // mm d=AM a=T[16] b=R2 more=1
+      11'd913:  word = 111'h4003874080dc00008a0000000000;  // mm d=T[28] a=T[17] b=R2
+      11'd914:  word = 111'h22308a008a0000008f6800000000;  // add d=B3 a=T[28] b=T[28] len=S3
+      11'd915:  word = 111'h22308f688a0000008f6800000000;  // add d=B3 a=B3 b=T[28] len=S3
+      11'd916:  word = 111'h2130000000000000890000000000;  // setw d=T[24] imm=0 len=S3
+      11'd917:  word = 111'h2160000000000000890308000000;  // setw d=T[24]+S2 imm=256 len=1
+      11'd918:  word = 111'h4103890080dc000081c400000800;  // mmx d=ACC0 a=T[24] b=R2
+      11'd919:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd920:  word = 111'h2330890082080000890000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
+      11'd921:  word = 111'h0300000000000000000000000000;  // ret
+      11'd922:  word = 111'h40038e6c8e6c000081c400004000;  // mm d=ACC0 a=U1 b=U1 more=1
+      11'd923:  word = 111'h40038e188e180000820800004000;  // mm d=ACC1 a=U0 b=U0 more=1
+      11'd924:  word = 111'h40038f108e180000824c00000000;  // mm d=ACC2 a=AM b=U0
+      11'd925:  word = 111'h400382088e18000082a000000000;  // mm d=RES a=ACC1 b=U0
+      11'd926:  word = 111'h2230824c8a000000824c00000000;  // add d=ACC2 a=ACC2 b=T[28] len=S3
+      11'd927:  word = 111'h223082a0824c000082a000000000;  // add d=RES a=RES b=ACC2 len=S3
+      11'd928:  word = 111'h243081c482a0890081c400000000;  // subadd d=ACC0 a=ACC0 b=RES c=T[24] len=S3
+      11'd929:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd930:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
       11'd931:  word = 111'h0300000000000000000000000000;  // ret
-      11'd932:  word = 111'h4003cc24cc2400008e1400004000;  // mm d=U0 a=ZA[swap] b=ZA[swap] more=1
-      11'd933:  word = 111'h40038c248c6400008e6c00000000;  // mm d=U1 a=ZA[0] b=ZA[1]
-      11'd934:  word = 111'h22308b288c2400008eb000000000;  // add d=U2 a=XA[0] b=ZA[0] len=S3
-      11'd935:  word = 111'h22308b688c6400008ef400000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
-      11'd936:  word = 111'h40038b288b68000081c400004000;  // mm d=ACC0 a=XA[0] b=XA[1] more=1
-      11'd937:  word = 111'h4003cb28cc240000820800004000;  // mm d=ACC1 a=XA[swap] b=ZA[swap] more=1
-      11'd938:  word = 111'h40038eb08ef40000824c00000000;  // mm d=ACC2 a=U2 b=U3
-      11'd939:  word = 111'h4003cb28cb2800008eb000004000;  // mm d=U2 a=XA[swap] b=XA[swap] more=1
-      11'd940:  word = 111'h40038f108e1400008ef400004000;  // mm d=U3 a=AM b=U0 more=1
-      11'd941:  word = 111'h40038f108e6c000082a000000000;  // mm d=RES a=AM b=U1
-      11'd942:  word = 111'h223081c48e6c0000815c00000000;  // add d=B a=ACC0 b=U1 len=S3
-      11'd943:  word = 111'h2230820882080000820800000000;  // add d=ACC1 a=ACC1 b=ACC1 len=S3
-      11'd944:  word = 111'h2430824c815c8900824c00000000;  // subadd d=ACC2 a=ACC2 b=B c=T[24] len=S3
-      11'd945:  word = 111'h22308b288b8c0000815c00000000;  // add d=B a=XA[0] b=YA[0] len=S3
-      11'd946:  word = 111'h22308b688bcc000081a400000000;  // add d=C a=XA[1] b=YA[1] len=S3
-      11'd947:  word = 111'h22308b8c8c24000082d800000000;  // add d=K a=YA[0] b=ZA[0] len=S3
-      11'd948:  word = 111'h22308bcc8c640000830000000000;  // add d=T[0] a=YA[1] b=ZA[1] len=S3
-      11'd949:  word = 111'h4003cb8ccc240000834000004000;  // mm d=T[1] a=YA[swap] b=ZA[swap] more=1
-      11'd950:  word = 111'h40038b8c8bcc0000838000004000;  // mm d=T[2] a=YA[0] b=YA[1] more=1
-      11'd951:  word = 111'h40038f108208000083c000004000;  // mm d=T[3] a=AM b=ACC1 more=1
-      11'd952:  word = 111'h40038f688e140000840000000000;  // mm d=T[4] a=B3 b=U0
-      11'd953:  word = 111'h40038f10824c00008e1400004000;  // mm d=U0 a=AM b=ACC2 more=1
-      11'd954:  word = 111'h40038f688e6c0000844000000000;  // mm d=T[5] a=B3 b=U1
-      11'd955:  word = 111'h24308eb08ef48900848000000000;  // subadd d=T[6] a=U2 b=U3 c=T[24] len=S3
-      11'd956:  word = 111'h243081c482a0890084c000000000;  // subadd d=T[7] a=ACC0 b=RES c=T[24] len=S3
-      11'd957:  word = 111'h4003cb8ccb8c0000850000004000;  // mm d=T[8] a=YA[swap] b=YA[swap] more=1
-      11'd958:  word = 111'h4003cb28cb8c0000854000004000;  // mm d=T[9] a=XA[swap] b=YA[swap] more=1
-      11'd959:  word = 111'h4003815c81a40000858000004000;  // mm d=T[10] a=B b=C more=1
-      11'd960:  word = 111'h400382d88300000085c000000000;  // mm d=T[11] a=K b=T[0]
-      11'd961:  word = 111'h40038f6882080000815c00004000;  // mm d=B a=B3 b=ACC1 more=1
-      11'd962:  word = 111'h40038f68824c000081a400004000;  // mm d=C a=B3 b=ACC2 more=1
-      11'd963:  word = 111'h40038f108480000082d800004000;  // mm d=K a=AM b=T[6] more=1
-      11'd964:  word = 111'h40038f1084c00000830000000000;  // mm d=T[0] a=AM b=T[7]
-      11'd965:  word = 111'h22308eb08eb00000820800000000;  // add d=ACC1 a=U2 b=U2 len=S3
-      11'd966:  word = 111'h223081c481c40000824c00000000;  // add d=ACC2 a=ACC0 b=ACC0 len=S3
-      11'd967:  word = 111'h2230834083400000834000000000;  // add d=T[1] a=T[1] b=T[1] len=S3
-      11'd968:  word = 111'h223081c483800000848000000000;  // add d=T[6] a=ACC0 b=T[2] len=S3
-      11'd969:  word = 111'h223083808e6c00008e6c00000000;  // add d=U1 a=T[2] b=U1 len=S3
-      11'd970:  word = 111'h223083c08400000083c000000000;  // add d=T[3] a=T[3] b=T[4] len=S3
-      11'd971:  word = 111'h223084408e1400008e1400000000;  // add d=U0 a=T[5] b=U0 len=S3
-      11'd972:  word = 111'h2230824c81c4000081c400000000;  // add d=ACC0 a=ACC2 b=ACC0 len=S3
-      11'd973:  word = 111'h223082088eb000008eb000000000;  // add d=U2 a=ACC1 b=U2 len=S3
-      11'd974:  word = 111'h2230854085400000820800000000;  // add d=ACC1 a=T[9] b=T[9] len=S3
-      11'd975:  word = 111'h2430858084808900824c00000000;  // subadd d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
-      11'd976:  word = 111'h243085c08e6c89008e6c00000000;  // subadd d=U1 a=T[11] b=U1 c=T[24] len=S3
-      11'd977:  word = 111'h2430850083c08900840000000000;  // subadd d=T[4] a=T[8] b=T[3] c=T[24] len=S3
-      11'd978:  word = 111'h2230850083c0000083c000000000;  // add d=T[3] a=T[8] b=T[3] len=S3
-      11'd979:  word = 111'h243083808e148900844000000000;  // subadd d=T[5] a=T[2] b=U0 c=T[24] len=S3
-      11'd980:  word = 111'h223083808e1400008e1400000000;  // add d=U0 a=T[2] b=U0 len=S3
-      11'd981:  word = 111'h223081c482a0000081c400000000;  // add d=ACC0 a=ACC0 b=RES len=S3
-      11'd982:  word = 111'h223082d8815c000082a000000000;  // add d=RES a=K b=B len=S3
-      11'd983:  word = 111'h22308eb08ef400008eb000000000;  // add d=U2 a=U2 b=U3 len=S3
-      11'd984:  word = 111'h223081a4830000008ef400000000;  // add d=U3 a=C b=T[0] len=S3
-      11'd985:  word = 111'h4003834085000000815c00004000;  // mm d=B a=T[1] b=T[8] more=1
-      11'd986:  word = 111'h4003840083c0000081a400004000;  // mm d=C a=T[4] b=T[3] more=1
-      11'd987:  word = 111'h400382088400000082d800004000;  // mm d=K a=ACC1 b=T[4] more=1
-      11'd988:  word = 111'h400384408e140000830000000000;  // mm d=T[0] a=T[5] b=U0
-      11'd989:  word = 111'h40038eb082a00000820800004000;  // mm d=ACC1 a=U2 b=RES more=1
-      11'd990:  word = 111'h4003834082a00000838000004000;  // mm d=T[2] a=T[1] b=RES more=1
-      11'd991:  word = 111'h400381c48ef4000083c000004000;  // mm d=T[3] a=ACC0 b=U3 more=1
-      11'd992:  word = 111'h40038e6c8ef40000840000000000;  // mm d=T[4] a=U1 b=U3
-      11'd993:  word = 111'h4003824c844000008eb000004000;  // mm d=U2 a=ACC2 b=T[5] more=1
-      11'd994:  word = 111'h4003824c81c400008ef400004000;  // mm d=U3 a=ACC2 b=ACC0 more=1
-      11'd995:  word = 111'h40038e6c8e14000082a000000000;  // mm d=RES a=U1 b=U0
-      11'd996:  word = 111'h2230815c815c00008e1400000000;  // add d=U0 a=B b=B len=S3
-      11'd997:  word = 111'h22308e148e1400008da800000000;  // add d=ZB[0] a=U0 b=U0 len=S3
-      11'd998:  word = 111'h223081a4820800008d3000000000;  // add d=YB[0] a=C b=ACC1 len=S3
-      11'd999:  word = 111'h243082d8838089008c9000000000;  // subadd d=XB[0] a=K b=T[2] c=T[24] len=S3
-      11'd1000: word = 111'h2230830083c000008d7000000000;  // add d=YB[1] a=T[0] b=T[3] len=S3
-      11'd1001: word = 111'h24308eb0840089008cd000000000;  // subadd d=XB[1] a=U2 b=T[4] c=T[24] len=S3
-      11'd1002: word = 111'h223082a08ef400008de800000000;  // add d=ZB[1] a=RES b=U3 len=S3
-      11'd1003: word = 111'h0300000000000000000000000000;  // ret
-      11'd1004: word = 111'h4003cda8cda800008e1400004000;  // mm d=U0 a=ZB[swap] b=ZB[swap] more=1
-      11'd1005: word = 111'h40038da88de800008e6c00000000;  // mm d=U1 a=ZB[0] b=ZB[1]
-      11'd1006: word = 111'h22308c908da800008eb000000000;  // add d=U2 a=XB[0] b=ZB[0] len=S3
-      11'd1007: word = 111'h22308cd08de800008ef400000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
-      11'd1008: word = 111'h40038c908cd0000081c400004000;  // mm d=ACC0 a=XB[0] b=XB[1] more=1
-      11'd1009: word = 111'h4003cc90cda80000820800004000;  // mm d=ACC1 a=XB[swap] b=ZB[swap] more=1
-      11'd1010: word = 111'h40038eb08ef40000824c00000000;  // mm d=ACC2 a=U2 b=U3
-      11'd1011: word = 111'h4003cc90cc9000008eb000004000;  // mm d=U2 a=XB[swap] b=XB[swap] more=1
-      11'd1012: word = 111'h40038f108e1400008ef400004000;  // mm d=U3 a=AM b=U0 more=1
-      11'd1013: word = 111'h40038f108e6c000082a000000000;  // mm d=RES a=AM b=U1
-      11'd1014: word = 111'h223081c48e6c0000815c00000000;  // add d=B a=ACC0 b=U1 len=S3
-      11'd1015: word = 111'h2230820882080000820800000000;  // add d=ACC1 a=ACC1 b=ACC1 len=S3
-      11'd1016: word = 111'h2430824c815c8900824c00000000;  // subadd d=ACC2 a=ACC2 b=B c=T[24] len=S3
-      11'd1017: word = 111'h22308c908d300000815c00000000;  // add d=B a=XB[0] b=YB[0] len=S3
-      11'd1018: word = 111'h22308cd08d70000081a400000000;  // add d=C a=XB[1] b=YB[1] len=S3
-      11'd1019: word = 111'h22308d308da8000082d800000000;  // add d=K a=YB[0] b=ZB[0] len=S3
-      11'd1020: word = 111'h22308d708de80000830000000000;  // add d=T[0] a=YB[1] b=ZB[1] len=S3
-      11'd1021: word = 111'h4003cd30cda80000834000004000;  // mm d=T[1] a=YB[swap] b=ZB[swap] more=1
-      11'd1022: word = 111'h40038d308d700000838000004000;  // mm d=T[2] a=YB[0] b=YB[1] more=1
-      11'd1023: word = 111'h40038f108208000083c000004000;  // mm d=T[3] a=AM b=ACC1 more=1
-      11'd1024: word = 111'h40038f688e140000840000000000;  // mm d=T[4] a=B3 b=U0
-      11'd1025: word = 111'h40038f10824c00008e1400004000;  // mm d=U0 a=AM b=ACC2 more=1
-      11'd1026: word = 111'h40038f688e6c0000844000000000;  // mm d=T[5] a=B3 b=U1
-      11'd1027: word = 111'h24308eb08ef48900848000000000;  // subadd d=T[6] a=U2 b=U3 c=T[24] len=S3
-      11'd1028: word = 111'h243081c482a0890084c000000000;  // subadd d=T[7] a=ACC0 b=RES c=T[24] len=S3
-      11'd1029: word = 111'h4003cd30cd300000850000004000;  // mm d=T[8] a=YB[swap] b=YB[swap] more=1
-      11'd1030: word = 111'h4003cc90cd300000854000004000;  // mm d=T[9] a=XB[swap] b=YB[swap] more=1
-      11'd1031: word = 111'h4003815c81a40000858000004000;  // mm d=T[10] a=B b=C more=1
-      11'd1032: word = 111'h400382d88300000085c000000000;  // mm d=T[11] a=K b=T[0]
-      11'd1033: word = 111'h40038f6882080000815c00004000;  // mm d=B a=B3 b=ACC1 more=1
-      11'd1034: word = 111'h40038f68824c000081a400004000;  // mm d=C a=B3 b=ACC2 more=1
-      11'd1035: word = 111'h40038f108480000082d800004000;  // mm d=K a=AM b=T[6] more=1
-      11'd1036: word = 111'h40038f1084c00000830000000000;  // mm d=T[0] a=AM b=T[7]
-      11'd1037: word = 111'h22308eb08eb00000820800000000;  // add d=ACC1 a=U2 b=U2 len=S3
-      11'd1038: word = 111'h223081c481c40000824c00000000;  // add d=ACC2 a=ACC0 b=ACC0 len=S3
-      11'd1039: word = 111'h2230834083400000834000000000;  // add d=T[1] a=T[1] b=T[1] len=S3
-      11'd1040: word = 111'h223081c483800000848000000000;  // add d=T[6] a=ACC0 b=T[2] len=S3
-      11'd1041: word = 111'h223083808e6c00008e6c00000000;  // add d=U1 a=T[2] b=U1 len=S3
-      11'd1042: word = 111'h223083c08400000083c000000000;  // add d=T[3] a=T[3] b=T[4] len=S3
-      11'd1043: word = 111'h223084408e1400008e1400000000;  // add d=U0 a=T[5] b=U0 len=S3
-      11'd1044: word = 111'h2230824c81c4000081c400000000;  // add d=ACC0 a=ACC2 b=ACC0 len=S3
-      11'd1045: word = 111'h223082088eb000008eb000000000;  // add d=U2 a=ACC1 b=U2 len=S3
-      11'd1046: word = 111'h2230854085400000820800000000;  // add d=ACC1 a=T[9] b=T[9] len=S3
-      11'd1047: word = 111'h2430858084808900824c00000000;  // subadd d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
-      11'd1048: word = 111'h243085c08e6c89008e6c00000000;  // subadd d=U1 a=T[11] b=U1 c=T[24] len=S3
-      11'd1049: word = 111'h2430850083c08900840000000000;  // subadd d=T[4] a=T[8] b=T[3] c=T[24] len=S3
-      11'd1050: word = 111'h2230850083c0000083c000000000;  // add d=T[3] a=T[8] b=T[3] len=S3
-      11'd1051: word = 111'h243083808e148900844000000000;  // subadd d=T[5] a=T[2] b=U0 c=T[24] len=S3
-      11'd1052: word = 111'h223083808e1400008e1400000000;  // add d=U0 a=T[2] b=U0 len=S3
-      11'd1053: word = 111'h223081c482a0000081c400000000;  // add d=ACC0 a=ACC0 b=RES len=S3
-      11'd1054: word = 111'h223082d8815c000082a000000000;  // add d=RES a=K b=B len=S3
-      11'd1055: word = 111'h22308eb08ef400008eb000000000;  // add d=U2 a=U2 b=U3 len=S3
-      11'd1056: word = 111'h223081a4830000008ef400000000;  // add d=U3 a=C b=T[0] len=S3
-      11'd1057: word = 111'h4003834085000000815c00004000;  // mm d=B a=T[1] b=T[8] more=1
-      11'd1058: word = 111'h4003840083c0000081a400004000;  // mm d=C a=T[4] b=T[3] more=1
-      11'd1059: word = 111'h400382088400000082d800004000;  // mm d=K a=ACC1 b=T[4] more=1
-      11'd1060: word = 111'h400384408e140000830000000000;  // mm d=T[0] a=T[5] b=U0
-      11'd1061: word = 111'h40038eb082a00000820800004000;  // mm d=ACC1 a=U2 b=RES more=1
-      11'd1062: word = 111'h4003834082a00000838000004000;  // mm d=T[2] a=T[1] b=RES more=1
-      11'd1063: word = 111'h400381c48ef4000083c000004000;  // mm d=T[3] a=ACC0 b=U3 more=1
-      11'd1064: word = 111'h40038e6c8ef40000840000000000;  // mm d=T[4] a=U1 b=U3
-      11'd1065: word = 111'h4003824c844000008eb000004000;  // mm d=U2 a=ACC2 b=T[5] more=1
-      11'd1066: word = 111'h4003824c81c400008ef400004000;  // mm d=U3 a=ACC2 b=ACC0 more=1
-      11'd1067: word = 111'h40038e6c8e14000082a000000000;  // mm d=RES a=U1 b=U0
-      11'd1068: word = 111'h2230815c815c00008e1400000000;  // add d=U0 a=B b=B len=S3
-      11'd1069: word = 111'h22308e148e1400008c2400000000;  // add d=ZA[0] a=U0 b=U0 len=S3
-      11'd1070: word = 111'h223081a4820800008b8c00000000;  // add d=YA[0] a=C b=ACC1 len=S3
-      11'd1071: word = 111'h243082d8838089008b2800000000;  // subadd d=XA[0] a=K b=T[2] c=T[24] len=S3
-      11'd1072: word = 111'h2230830083c000008bcc00000000;  // add d=YA[1] a=T[0] b=T[3] len=S3
-      11'd1073: word = 111'h24308eb0840089008b6800000000;  // subadd d=XA[1] a=U2 b=T[4] c=T[24] len=S3
-      11'd1074: word = 111'h223082a08ef400008c6400000000;  // add d=ZA[1] a=RES b=U3 len=S3
-      11'd1075: word = 111'h0300000000000000000000000000;  // ret
-      11'd1076: word = 111'h2030cc24000000008e1400000000;  // copy d=U0 a=ZA[swap] len=S3
-      11'd1077: word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd1078: word = 111'h2300802881c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
-      11'd1079: word = 111'h020000000000000000000000043b;  // call fermat_p
-      11'd1080: word = 111'h4003cb2881c400008e1400004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd1081: word = 111'h4003cb8c81c400008e6c00000000;  // mm d=U1 a=YA[swap] b=ACC0
-      11'd1082: word = 111'h0300000000000000000000000000;  // ret
-      11'd1083: word = 111'h400380d881100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd1084: word = 111'h20308e1400000000834000000000;  // copy d=T[1] a=U0 len=S3
-      11'd1085: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd1086: word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
-      11'd1087: word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
-      11'd1088: word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
-      11'd1089: word = 111'h4003844083400000848000000000;  // mm d=T[6] a=T[5] b=T[1]
-      11'd1090: word = 111'h400384808340000084c000000000;  // mm d=T[7] a=T[6] b=T[1]
-      11'd1091: word = 111'h400384c083400000850000000000;  // mm d=T[8] a=T[7] b=T[1]
-      11'd1092: word = 111'h4003850083400000854000000000;  // mm d=T[9] a=T[8] b=T[1]
-      11'd1093: word = 111'h4003854083400000858000000000;  // mm d=T[10] a=T[9] b=T[1]
-      11'd1094: word = 111'h400385808340000085c000000000;  // mm d=T[11] a=T[10] b=T[1]
-      11'd1095: word = 111'h400385c083400000860000000000;  // mm d=T[12] a=T[11] b=T[1]
-      11'd1096: word = 111'h4003860083400000864000000000;  // mm d=T[13] a=T[12] b=T[1]
-      11'd1097: word = 111'h4003864083400000868000000000;  // mm d=T[14] a=T[13] b=T[1]
-      11'd1098: word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
-      11'd1099: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd1100: word = 111'h0a00000000000000000000200000;  // setwin 4
-      11'd1101: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
-      11'd1102: word = 111'h0b00000000000000000000014000;  // ldpos fermat
-      11'd1103: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
-      11'd1104: word = 111'h0200000000000000000000000112;  // call square4
-      11'd1105: word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd1106: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1107: word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd1108: word = 111'h0900000000000000000000000c4f;  // djnz c1 fermat_p_loop
-      11'd1109: word = 111'h0300000000000000000000000000;  // ret
-      11'd1110: word = 111'h400388c081100000830000001000;  // mm d=T[0] a=T[23] b=ONE mod=2
-      11'd1111: word = 111'h20308e1400000000834000000000;  // copy d=T[1] a=U0 len=S3
-      11'd1112: word = 111'h4003834083400000838000001000;  // mm d=T[2] a=T[1] b=T[1] mod=2
-      11'd1113: word = 111'h400383808340000083c000001000;  // mm d=T[3] a=T[2] b=T[1] mod=2
-      11'd1114: word = 111'h400383c083400000840000001000;  // mm d=T[4] a=T[3] b=T[1] mod=2
-      11'd1115: word = 111'h4003840083400000844000001000;  // mm d=T[5] a=T[4] b=T[1] mod=2
-      11'd1116: word = 111'h4003844083400000848000001000;  // mm d=T[6] a=T[5] b=T[1] mod=2
-      11'd1117: word = 111'h400384808340000084c000001000;  // mm d=T[7] a=T[6] b=T[1] mod=2
-      11'd1118: word = 111'h400384c083400000850000001000;  // mm d=T[8] a=T[7] b=T[1] mod=2
-      11'd1119: word = 111'h4003850083400000854000001000;  // mm d=T[9] a=T[8] b=T[1] mod=2
-      11'd1120: word = 111'h4003854083400000858000001000;  // mm d=T[10] a=T[9] b=T[1] mod=2
-      11'd1121: word = 111'h400385808340000085c000001000;  // mm d=T[11] a=T[10] b=T[1] mod=2
-      11'd1122: word = 111'h400385c083400000860000001000;  // mm d=T[12] a=T[11] b=T[1] mod=2
-      11'd1123: word = 111'h4003860083400000864000001000;  // mm d=T[13] a=T[12] b=T[1] mod=2
-      11'd1124: word = 111'h4003864083400000868000001000;  // mm d=T[14] a=T[13] b=T[1] mod=2
-      11'd1125: word = 111'h400386808340000086c000001000;  // mm d=T[15] a=T[14] b=T[1] mod=2
-      11'd1126: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd1127: word = 111'h0a00000000000000000000200000;  // setwin 4
-      11'd1128: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
-      11'd1129: word = 111'h0b00000000000000000000014000;  // ldpos fermat
-      11'd1130: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
-      11'd1131: word = 111'h400381c481c40000820800001000;  // mm d=ACC1 a=ACC0 b=ACC0 mod=2
-      11'd1132: word = 111'h4003820882080000824c00001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
-      11'd1133: word = 111'h4003824c824c0000820800001000;  // mm d=ACC1 a=ACC2 b=ACC2 mod=2
-      11'd1134: word = 111'h4003820882080000824c00001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
-      11'd1135: word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd1136: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1137: word = 111'h4003824ca300000081c400001000;  // mm d=ACC0 a=ACC2 b=T[win] mod=2
-      11'd1138: word = 111'h0900000000000000000000000c6a;  // djnz c1 fermat_n_loop
-      11'd1139: word = 111'h0300000000000000000000000000;  // ret
-      11'd1140: word = 111'h6500000000000000000000180000;  // end INVALID_POINT
-      11'd1141: word = 111'h6500000000000000000000200000;  // end SCALAR_RANGE
-      11'd1142: word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd1143: word = 111'h6500000000000000000000300000;  // end SIG_ZERO
-      11'd1144: word = 111'h6500000000000000000000280000;  // end VERIFY_FAIL
-      11'd1145: word = 111'h60000000000000008cd800000000;  // load d=SA kind=N
-      11'd1146: word = 111'h60000000000000008d3000000000;  // load d=SB kind=N
-      11'd1147: word = 111'h62600000000000008d6800000000;  // rand d=SC len=1
-      11'd1148: word = 111'h62600000000000008d8000000000;  // rand d=SD len=1
-      11'd1149: word = 111'h6300000000000000000000000000;  // exec
-      11'd1150: word = 111'h3e30000000000000802800000000;  // xconst d=N imm=P25519 len=S3
-      11'd1151: word = 111'h0200000000000000000000000064;  // call prep
-      11'd1152: word = 111'h3e300000000000008de400300000;  // xconst d=AA imm=SCALAR_MASK len=S3
-      11'd1153: word = 111'h3e300000000000008e1400380000;  // xconst d=BB imm=SCALAR_TOP len=S3
-      11'd1154: word = 111'h3e300000000000008e6c00400000;  // xconst d=DA imm=U_MASK len=S3
-      11'd1155: word = 111'h3e300000000000008c9c00080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
-      11'd1156: word = 111'h3b308cd88de400008cd800000000;  // and d=SA a=SA b=AA len=S3
-      11'd1157: word = 111'h3c308cd88e1400008cd800000000;  // or d=SA a=SA b=BB len=S3
-      11'd1158: word = 111'h3b308d308e6c00008d3000000000;  // and d=SB a=SB b=DA len=S3
-      11'd1159: word = 111'h29308d30000080288f1c00000000;  // csub d=SS a=SB c=N len=S3
-      11'd1160: word = 111'h20308f1c00000000fff400000000;  // copy d=X1 a=SS len=S3
-      11'd1161: word = 111'h3c608d80811000008d8000000000;  // or d=SD a=SD b=ONE len=1
-      11'd1162: word = 111'h3e300000000000008de400100000;  // xconst d=AA imm=A24 len=S3
-      11'd1163: word = 111'h3e300000000000008e1400180000;  // xconst d=BB imm=A25519 len=S3
-      11'd1164: word = 111'h40038f1c80d800008c1000004000;  // mm d=XU a=SS b=R2 more=1
-      11'd1165: word = 111'h40038de480d800008c4800004000;  // mm d=A24 a=AA b=R2 more=1
-      11'd1166: word = 111'h40038e1480d800008e8400004000;  // mm d=CB a=BB b=R2 more=1
-      11'd1167: word = 111'h40038d8080d800008e6c00000000;  // mm d=DA a=SD b=R2
-      11'd1168: word = 111'h22308c108e8400008f6000000000;  // add d=TT a=XU b=CB len=S3
-      11'd1169: word = 111'h400380d8811000008ef400004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd1170: word = 111'h40038c108f6000008e1400000000;  // mm d=BB a=XU b=TT
-      11'd1171: word = 111'h22308e148ef400008f6000000000;  // add d=TT a=BB b=EE len=S3
-      11'd1172: word = 111'h40038c108f600000830000000000;  // mm d=T[0] a=XU b=TT
-      11'd1173: word = 111'h0200000000000000000000000513;  // call x_chain
-      11'd1174: word = 111'h4003868086800000820800000000;  // mm d=ACC1 a=T[14] b=T[14]
-      11'd1175: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1176: word = 111'h0800000000000000000000080800;  // ldc c1 imm 1
-      11'd1177: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1178: word = 111'h400381c486c00000820800000000;  // mm d=ACC1 a=ACC0 b=T[15]
-      11'd1179: word = 111'h4103820881100000824c00000800;  // mmx d=ACC2 a=ACC1 b=ONE
-      11'd1180: word = 111'h2300824c811000008f6000000000;  // sub d=TT a=ACC2 b=ONE len=S
-      11'd1181: word = 111'h2200824c811000008f1c00000000;  // add d=SS a=ACC2 b=ONE len=S
-      11'd1182: word = 111'h23008f1c802800008f1c00000000;  // sub d=SS a=SS b=N len=S
-      11'd1183: word = 111'h216000000000000082d800000000;  // setw d=K imm=0 len=1
-      11'd1184: word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
-      11'd1185: word = 111'h3060811082d8000082d800000000;  // sel d=K a=ONE b=K len=1
-      11'd1186: word = 111'h2b008f6000000000000000000000;  // iszero a=TT len=S
-      11'd1187: word = 111'h3060811082d8000082d800000000;  // sel d=K a=ONE b=K len=1
-      11'd1188: word = 111'h2b008f1c00000000000000000000;  // iszero a=SS len=S
-      11'd1189: word = 111'h3060811082d8000082d800000000;  // sel d=K a=ONE b=K len=1
-      11'd1190: word = 111'h21300000000000008ef400100000;  // setw d=EE imm=2 len=S3
-      11'd1191: word = 111'h3e300000000000008de400200000;  // xconst d=AA imm=ORDER_CURVE len=S3
-      11'd1192: word = 111'h3e300000000000008e1400280000;  // xconst d=BB imm=ORDER_TWIST len=S3
-      11'd1193: word = 111'h2a00824c8ef40000000000000000;  // cmplt a=ACC2 b=EE len=S
-      11'd1194: word = 111'h30008de48e1400008e8400000000;  // sel d=CB a=AA b=BB len=S
-      11'd1195: word = 111'h42068d688e8400008f6000000000;  // mul d=TT a=SC b=CB rows=1 len=S
-      11'd1196: word = 111'h22108cd88f600000ffb000000000;  // add d=X0 a=SA b=TT len=S1
-      11'd1197: word = 111'h2810ffb0000080288e8400000000;  // halve d=CB a=X0 c=N len=S1
-      11'd1198: word = 111'h3d10ffb08e840000ffb000000000;  // xor d=X0 a=X0 b=CB len=S1
-      11'd1199: word = 111'h20308e6c000000008b0800000000;  // copy d=XP[0] a=DA len=S3
-      11'd1200: word = 111'h21300000000000008b8c00000000;  // setw d=ZP[0] imm=0 len=S3
-      11'd1201: word = 111'h20308e6c000000008bcc00000000;  // copy d=ZP[1] a=DA len=S3
-      11'd1202: word = 111'h40038c108e6c00008b4800000000;  // mm d=XP[1] a=XU b=DA
-      11'd1203: word = 111'h2210ffb0ffb00000ffb000000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1204: word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd1205: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
-      11'd1206: word = 111'h2230cb08cb8c00008cd800000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd1207: word = 111'h2430cb08cb8c8c9c8d3000000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
-      11'd1208: word = 111'h2230cb48cbcc00008d6800000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
-      11'd1209: word = 111'h2430cb48cbcc8c9c8d8000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
-      11'd1210: word = 111'h40038cd88cd800008de400004000;  // mm d=AA a=SA b=SA more=1
-      11'd1211: word = 111'h40038d308d3000008e1400004000;  // mm d=BB a=SB b=SB more=1
-      11'd1212: word = 111'h40038d808cd800008e6c00004000;  // mm d=DA a=SD b=SA more=1
-      11'd1213: word = 111'h40038d688d3000008e8400000000;  // mm d=CB a=SC b=SB
-      11'd1214: word = 111'h24308de48e148c9c8ef400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
-      11'd1215: word = 111'h22308e6c8e8400008f1c00000000;  // add d=SS a=DA b=CB len=S3
-      11'd1216: word = 111'h24308e6c8e848c9c8f6000000000;  // subadd d=TT a=DA b=CB c=MP len=S3
-      11'd1217: word = 111'h40038f608f6000008d8000004000;  // mm d=SD a=TT b=TT more=1
-      11'd1218: word = 111'h40038c488ef400008d6800000000;  // mm d=SC a=A24 b=EE
-      11'd1219: word = 111'h40038de48e1400008b0800004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd1220: word = 111'h40038f1c8f1c00008b4800000000;  // mm d=XP[1] a=SS b=SS
-      11'd1221: word = 111'h22308de48d6800008cd800000000;  // add d=SA a=AA b=SC len=S3
-      11'd1222: word = 111'h2210ffb0ffb00000ffb000000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1223: word = 111'h40038c108d8000008bcc00004000;  // mm d=ZP[1] a=XU b=SD more=1
-      11'd1224: word = 111'h40038ef48cd800008b8c00000000;  // mm d=ZP[0] a=EE b=SA
-      11'd1225: word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd1226: word = 111'h09000000000000000000000004b6;  // djnz c0 x25519_step
-      11'd1227: word = 111'h20308b8c00000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
-      11'd1228: word = 111'h0200000000000000000000000513;  // call x_chain
-      11'd1229: word = 111'h400386808680000081c400000000;  // mm d=ACC0 a=T[14] b=T[14]
-      11'd1230: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
-      11'd1231: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1232: word = 111'h400381c484400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
-      11'd1233: word = 111'h3e30000000000000874000180000;  // xconst d=T[17] imm=A25519 len=S3
-      11'd1234: word = 111'h2230874087400000874000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
-      11'd1235: word = 111'h40038b0887000000878000004000;  // mm d=T[18] a=XP[0] b=T[16] more=1
-      11'd1236: word = 111'h4003874080d8000087c000004000;  // mm d=T[19] a=T[17] b=R2 more=1
-      11'd1237: word = 111'h4003fff480d8000086c000000000;  // mm d=T[15] a=X1 b=R2
-      11'd1238: word = 111'h400386c08b8c0000880000004000;  // mm d=T[20] a=T[15] b=ZP[0] more=1
-      11'd1239: word = 111'h400386c08b080000884000004000;  // mm d=T[21] a=T[15] b=XP[0] more=1
-      11'd1240: word = 111'h40038b088b8c0000888000004000;  // mm d=T[22] a=XP[0] b=ZP[0] more=1
-      11'd1241: word = 111'h40038b488bcc000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
-      11'd1242: word = 111'h243088008b088c9c890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
-      11'd1243: word = 111'h243088408b8c8c9c894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
-      11'd1244: word = 111'h223088408b8c0000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
-      11'd1245: word = 111'h223088008b08000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
-      11'd1246: word = 111'h400389008b4800008a0000004000;  // mm d=T[28] a=T[24] b=XP[1] more=1
-      11'd1247: word = 111'h400389408bcc00008a4000004000;  // mm d=T[29] a=T[25] b=ZP[1] more=1
-      11'd1248: word = 111'h4003898089c000008a8000004000;  // mm d=T[30] a=T[26] b=T[27] more=1
-      11'd1249: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
-      11'd1250: word = 111'h40038a008a0000008de400004000;  // mm d=AA a=T[28] b=T[28] more=1
-      11'd1251: word = 111'h40038a408a4000008e1400004000;  // mm d=BB a=T[29] b=T[29] more=1
-      11'd1252: word = 111'h40038ac087c000008e6c00000000;  // mm d=DA a=T[31] b=T[19]
-      11'd1253: word = 111'h22308a808e6c00008ef400000000;  // add d=EE a=T[30] b=DA len=S3
-      11'd1254: word = 111'h22308ef48ef400008f1c00000000;  // add d=SS a=EE b=EE len=S3
-      11'd1255: word = 111'h40038f1c88c000008f6000000000;  // mm d=TT a=SS b=T[23]
-      11'd1256: word = 111'h22308de48e1400008cd800000000;  // add d=SA a=AA b=BB len=S3
-      11'd1257: word = 111'h24308cd88f608c9c8d3000000000;  // subadd d=SB a=SA b=TT c=MP len=S3
-      11'd1258: word = 111'h41038b08811000008d6800004800;  // mmx d=SC a=XP[0] b=ONE more=1
-      11'd1259: word = 111'h41038b8c811000008d8000004800;  // mmx d=SD a=ZP[0] b=ONE more=1
-      11'd1260: word = 111'h41038b488110000081c400004800;  // mmx d=ACC0 a=XP[1] b=ONE more=1
-      11'd1261: word = 111'h41038bcc81100000820800000800;  // mmx d=ACC1 a=ZP[1] b=ONE
-      11'd1262: word = 111'h41038d3081100000824c00004800;  // mmx d=ACC2 a=SB b=ONE more=1
-      11'd1263: word = 111'h410387808110000082a000000800;  // mmx d=RES a=T[18] b=ONE
-      11'd1264: word = 111'h400382a08b8c0000870000000000;  // mm d=T[16] a=RES b=ZP[0]
-      11'd1265: word = 111'h4103870081100000874000004800;  // mmx d=T[17] a=T[16] b=ONE more=1
-      11'd1266: word = 111'h41038d688110000087c000000800;  // mmx d=T[19] a=SC b=ONE
-      11'd1267: word = 111'h21300000000000008c4800000000;  // setw d=A24 imm=0 len=S3
-      11'd1268: word = 111'h2b008d6800000000000000000000;  // iszero a=SC len=S
-      11'd1269: word = 111'h306081108c480000815c00000000;  // sel d=B a=ONE b=A24 len=1
-      11'd1270: word = 111'h2b008d8000000000000000000000;  // iszero a=SD len=S
-      11'd1271: word = 111'h3060815c8c480000815c00000000;  // sel d=B a=B b=A24 len=1
-      11'd1272: word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
-      11'd1273: word = 111'h306081108c48000081a400000000;  // sel d=C a=ONE b=A24 len=1
-      11'd1274: word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd1275: word = 111'h306081a48c48000081a400000000;  // sel d=C a=C b=A24 len=1
-      11'd1276: word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
-      11'd1277: word = 111'h3060815c81100000815c00000000;  // sel d=B a=B b=ONE len=1
-      11'd1278: word = 111'h2b6081a400000000000000000000;  // iszero a=C len=1
-      11'd1279: word = 111'h3060815c81100000815c00000000;  // sel d=B a=B b=ONE len=1
-      11'd1280: word = 111'h2b6082d800000000000000000000;  // iszero a=K len=1
-      11'd1281: word = 111'h30608110815c0000815c00000000;  // sel d=B a=ONE b=B len=1
-      11'd1282: word = 111'h2300874087c00000880000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
-      11'd1283: word = 111'h2b0082a000000000000000000000;  // iszero a=RES len=S
-      11'd1284: word = 111'h306081108c480000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
-      11'd1285: word = 111'h2b00880000000000000000000000;  // iszero a=T[20] len=S
-      11'd1286: word = 111'h306081108c480000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
-      11'd1287: word = 111'h2b008d8000000000000000000000;  // iszero a=SD len=S
-      11'd1288: word = 111'h3060884088800000888000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
-      11'd1289: word = 111'h2b60888000000000000000000000;  // iszero a=T[22] len=1
-      11'd1290: word = 111'h30608110815c0000815c00000000;  // sel d=B a=ONE b=B len=1
-      11'd1291: word = 111'h2b00fff400000000000000000000;  // iszero a=X1 len=S
-      11'd1292: word = 111'h30608c48815c0000815c00000000;  // sel d=B a=A24 b=B len=1
-      11'd1293: word = 111'h30008c4882a0000081c400000000;  // sel d=ACC0 a=A24 b=RES len=S
-      11'd1294: word = 111'h2b60815c00000000000000000000;  // iszero a=B len=1
-      11'd1295: word = 111'h0700000000000000000000000512;  // jnf x25519_fault
-      11'd1296: word = 111'h640000000000000081c400000000;  // store d=ACC0 kind=N
-      11'd1297: word = 111'h6500000000000000000000000000;  // end OK
-      11'd1298: word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd1299: word = 111'h4003830083000000834000000000;  // mm d=T[1] a=T[0] b=T[0]
-      11'd1300: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd1301: word = 111'h400383808380000083c000000000;  // mm d=T[3] a=T[2] b=T[2]
-      11'd1302: word = 111'h400383c083000000840000000000;  // mm d=T[4] a=T[3] b=T[0]
-      11'd1303: word = 111'h4003840083400000844000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
-      11'd1304: word = 111'h400383808340000086c000000000;  // mm d=T[15] a=T[2] b=T[1]
-      11'd1305: word = 111'h4003844084400000848000000000;  // mm d=T[6] a=T[5] b=T[5]
-      11'd1306: word = 111'h400384808400000084c000000000;  // mm d=T[7] a=T[6] b=T[4]
-      11'd1307: word = 111'h400384c084c0000081c400000000;  // mm d=ACC0 a=T[7] b=T[7]
-      11'd1308: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
-      11'd1309: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1310: word = 111'h400381c484c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
-      11'd1311: word = 111'h4003850085000000820800000000;  // mm d=ACC1 a=T[8] b=T[8]
-      11'd1312: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1313: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
-      11'd1314: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1315: word = 111'h400381c485000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
-      11'd1316: word = 111'h4003854085400000820800000000;  // mm d=ACC1 a=T[9] b=T[9]
-      11'd1317: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1318: word = 111'h0800000000000000000000480800;  // ldc c1 imm 9
-      11'd1319: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1320: word = 111'h400381c485400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
-      11'd1321: word = 111'h4003858085800000820800000000;  // mm d=ACC1 a=T[10] b=T[10]
-      11'd1322: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1323: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
-      11'd1324: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1325: word = 111'h400381c48500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
-      11'd1326: word = 111'h400385c085c00000820800000000;  // mm d=ACC1 a=T[11] b=T[11]
-      11'd1327: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1328: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
-      11'd1329: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1330: word = 111'h400381c485c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
-      11'd1331: word = 111'h4003860086000000820800000000;  // mm d=ACC1 a=T[12] b=T[12]
-      11'd1332: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1333: word = 111'h0800000000000000000001880800;  // ldc c1 imm 49
-      11'd1334: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1335: word = 111'h400381c486000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
-      11'd1336: word = 111'h4003864086400000820800000000;  // mm d=ACC1 a=T[13] b=T[13]
+      11'd932:  word = 111'h420689c088000000894000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
+      11'd933:  word = 111'h222089408a400000894000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
+      11'd934:  word = 111'h40038a8080dc00008c6400000000;  // mm d=ZA[1] a=T[30] b=R2
+      11'd935:  word = 111'h40038eb08c6400008b6800004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
+      11'd936:  word = 111'h40038ef48c6400008bcc00000000;  // mm d=YA[1] a=U3 b=ZA[1]
+      11'd937:  word = 111'h21300000000000008b2800000000;  // setw d=XA[0] imm=0 len=S3
+      11'd938:  word = 111'h21300000000000008c2400000000;  // setw d=ZA[0] imm=0 len=S3
+      11'd939:  word = 111'h20308c64000000008b8c00000000;  // copy d=YA[0] a=ZA[1] len=S3
+      11'd940:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
+      11'd941:  word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd942:  word = 111'h0a00000000000000000000080000;  // setwin 1
+      11'd943:  word = 111'h0b00000000000000000000010000;  // ldpos ladder
+      11'd944:  word = 111'h0800000000000000000000012000;  // ldc c0 lpairs
+      11'd945:  word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
+      11'd946:  word = 111'h1600000000000000000000000000;  // xswap
+      11'd947:  word = 111'h0c00000000000000000000000000;  // decpos
+      11'd948:  word = 111'h02000000000000000000000003bd;  // call step_ab
+      11'd949:  word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
+      11'd950:  word = 111'h1600000000000000000000000000;  // xswap
+      11'd951:  word = 111'h0c00000000000000000000000000;  // decpos
+      11'd952:  word = 111'h0200000000000000000000000405;  // call step_ba
+      11'd953:  word = 111'h09000000000000000000000003b1;  // djnz c0 ladder_loop
+      11'd954:  word = 111'h2b60811000000000000000000000;  // iszero a=ONE len=1
+      11'd955:  word = 111'h1600000000000000000000000000;  // xswap
+      11'd956:  word = 111'h0300000000000000000000000000;  // ret
+      11'd957:  word = 111'h4003cc24cc2400008e1800004000;  // mm d=U0 a=ZA[swap] b=ZA[swap] more=1
+      11'd958:  word = 111'h40038c248c6400008e6c00000000;  // mm d=U1 a=ZA[0] b=ZA[1]
+      11'd959:  word = 111'h22308b288c2400008eb000000000;  // add d=U2 a=XA[0] b=ZA[0] len=S3
+      11'd960:  word = 111'h22308b688c6400008ef400000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
+      11'd961:  word = 111'h40038b288b68000081c400004000;  // mm d=ACC0 a=XA[0] b=XA[1] more=1
+      11'd962:  word = 111'h4003cb28cc240000820800004000;  // mm d=ACC1 a=XA[swap] b=ZA[swap] more=1
+      11'd963:  word = 111'h40038eb08ef40000824c00000000;  // mm d=ACC2 a=U2 b=U3
+      11'd964:  word = 111'h4003cb28cb2800008eb000004000;  // mm d=U2 a=XA[swap] b=XA[swap] more=1
+      11'd965:  word = 111'h40038f108e1800008ef400004000;  // mm d=U3 a=AM b=U0 more=1
+      11'd966:  word = 111'h40038f108e6c000082a000000000;  // mm d=RES a=AM b=U1
+      11'd967:  word = 111'h223081c48e6c0000815400000000;  // add d=B a=ACC0 b=U1 len=S3
+      11'd968:  word = 111'h2230820882080000820800000000;  // add d=ACC1 a=ACC1 b=ACC1 len=S3
+      11'd969:  word = 111'h2430824c81548900824c00000000;  // subadd d=ACC2 a=ACC2 b=B c=T[24] len=S3
+      11'd970:  word = 111'h22308b288b8c0000815400000000;  // add d=B a=XA[0] b=YA[0] len=S3
+      11'd971:  word = 111'h22308b688bcc000081a400000000;  // add d=C a=XA[1] b=YA[1] len=S3
+      11'd972:  word = 111'h22308b8c8c24000082dc00000000;  // add d=K a=YA[0] b=ZA[0] len=S3
+      11'd973:  word = 111'h22308bcc8c640000830000000000;  // add d=T[0] a=YA[1] b=ZA[1] len=S3
+      11'd974:  word = 111'h4003cb8ccc240000834000004000;  // mm d=T[1] a=YA[swap] b=ZA[swap] more=1
+      11'd975:  word = 111'h40038b8c8bcc0000838000004000;  // mm d=T[2] a=YA[0] b=YA[1] more=1
+      11'd976:  word = 111'h40038f108208000083c000004000;  // mm d=T[3] a=AM b=ACC1 more=1
+      11'd977:  word = 111'h40038f688e180000840000000000;  // mm d=T[4] a=B3 b=U0
+      11'd978:  word = 111'h40038f10824c00008e1800004000;  // mm d=U0 a=AM b=ACC2 more=1
+      11'd979:  word = 111'h40038f688e6c0000844000000000;  // mm d=T[5] a=B3 b=U1
+      11'd980:  word = 111'h24308eb08ef48900848000000000;  // subadd d=T[6] a=U2 b=U3 c=T[24] len=S3
+      11'd981:  word = 111'h243081c482a0890084c000000000;  // subadd d=T[7] a=ACC0 b=RES c=T[24] len=S3
+      11'd982:  word = 111'h4003cb8ccb8c0000850000004000;  // mm d=T[8] a=YA[swap] b=YA[swap] more=1
+      11'd983:  word = 111'h4003cb28cb8c0000854000004000;  // mm d=T[9] a=XA[swap] b=YA[swap] more=1
+      11'd984:  word = 111'h4003815481a40000858000004000;  // mm d=T[10] a=B b=C more=1
+      11'd985:  word = 111'h400382dc8300000085c000000000;  // mm d=T[11] a=K b=T[0]
+      11'd986:  word = 111'h40038f6882080000815400004000;  // mm d=B a=B3 b=ACC1 more=1
+      11'd987:  word = 111'h40038f68824c000081a400004000;  // mm d=C a=B3 b=ACC2 more=1
+      11'd988:  word = 111'h40038f108480000082dc00004000;  // mm d=K a=AM b=T[6] more=1
+      11'd989:  word = 111'h40038f1084c00000830000000000;  // mm d=T[0] a=AM b=T[7]
+      11'd990:  word = 111'h22308eb08eb00000820800000000;  // add d=ACC1 a=U2 b=U2 len=S3
+      11'd991:  word = 111'h223081c481c40000824c00000000;  // add d=ACC2 a=ACC0 b=ACC0 len=S3
+      11'd992:  word = 111'h2230834083400000834000000000;  // add d=T[1] a=T[1] b=T[1] len=S3
+      11'd993:  word = 111'h223081c483800000848000000000;  // add d=T[6] a=ACC0 b=T[2] len=S3
+      11'd994:  word = 111'h223083808e6c00008e6c00000000;  // add d=U1 a=T[2] b=U1 len=S3
+      11'd995:  word = 111'h223083c08400000083c000000000;  // add d=T[3] a=T[3] b=T[4] len=S3
+      11'd996:  word = 111'h223084408e1800008e1800000000;  // add d=U0 a=T[5] b=U0 len=S3
+      11'd997:  word = 111'h2230824c81c4000081c400000000;  // add d=ACC0 a=ACC2 b=ACC0 len=S3
+      11'd998:  word = 111'h223082088eb000008eb000000000;  // add d=U2 a=ACC1 b=U2 len=S3
+      11'd999:  word = 111'h2230854085400000820800000000;  // add d=ACC1 a=T[9] b=T[9] len=S3
+      11'd1000: word = 111'h2430858084808900824c00000000;  // subadd d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+      11'd1001: word = 111'h243085c08e6c89008e6c00000000;  // subadd d=U1 a=T[11] b=U1 c=T[24] len=S3
+      11'd1002: word = 111'h2430850083c08900840000000000;  // subadd d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+      11'd1003: word = 111'h2230850083c0000083c000000000;  // add d=T[3] a=T[8] b=T[3] len=S3
+      11'd1004: word = 111'h243083808e188900844000000000;  // subadd d=T[5] a=T[2] b=U0 c=T[24] len=S3
+      11'd1005: word = 111'h223083808e1800008e1800000000;  // add d=U0 a=T[2] b=U0 len=S3
+      11'd1006: word = 111'h223081c482a0000081c400000000;  // add d=ACC0 a=ACC0 b=RES len=S3
+      11'd1007: word = 111'h223082dc8154000082a000000000;  // add d=RES a=K b=B len=S3
+      11'd1008: word = 111'h22308eb08ef400008eb000000000;  // add d=U2 a=U2 b=U3 len=S3
+      11'd1009: word = 111'h223081a4830000008ef400000000;  // add d=U3 a=C b=T[0] len=S3
+      11'd1010: word = 111'h4003834085000000815400004000;  // mm d=B a=T[1] b=T[8] more=1
+      11'd1011: word = 111'h4003840083c0000081a400004000;  // mm d=C a=T[4] b=T[3] more=1
+      11'd1012: word = 111'h400382088400000082dc00004000;  // mm d=K a=ACC1 b=T[4] more=1
+      11'd1013: word = 111'h400384408e180000830000000000;  // mm d=T[0] a=T[5] b=U0
+      11'd1014: word = 111'h40038eb082a00000820800004000;  // mm d=ACC1 a=U2 b=RES more=1
+      11'd1015: word = 111'h4003834082a00000838000004000;  // mm d=T[2] a=T[1] b=RES more=1
+      11'd1016: word = 111'h400381c48ef4000083c000004000;  // mm d=T[3] a=ACC0 b=U3 more=1
+      11'd1017: word = 111'h40038e6c8ef40000840000000000;  // mm d=T[4] a=U1 b=U3
+      11'd1018: word = 111'h4003824c844000008eb000004000;  // mm d=U2 a=ACC2 b=T[5] more=1
+      11'd1019: word = 111'h4003824c81c400008ef400004000;  // mm d=U3 a=ACC2 b=ACC0 more=1
+      11'd1020: word = 111'h40038e6c8e18000082a000000000;  // mm d=RES a=U1 b=U0
+      11'd1021: word = 111'h22308154815400008e1800000000;  // add d=U0 a=B b=B len=S3
+      11'd1022: word = 111'h22308e188e1800008da800000000;  // add d=ZB[0] a=U0 b=U0 len=S3
+      11'd1023: word = 111'h223081a4820800008d3000000000;  // add d=YB[0] a=C b=ACC1 len=S3
+      11'd1024: word = 111'h243082dc838089008c9000000000;  // subadd d=XB[0] a=K b=T[2] c=T[24] len=S3
+      11'd1025: word = 111'h2230830083c000008d7000000000;  // add d=YB[1] a=T[0] b=T[3] len=S3
+      11'd1026: word = 111'h24308eb0840089008cd000000000;  // subadd d=XB[1] a=U2 b=T[4] c=T[24] len=S3
+      11'd1027: word = 111'h223082a08ef400008de800000000;  // add d=ZB[1] a=RES b=U3 len=S3
+      11'd1028: word = 111'h0300000000000000000000000000;  // ret
+      11'd1029: word = 111'h4003cda8cda800008e1800004000;  // mm d=U0 a=ZB[swap] b=ZB[swap] more=1
+      11'd1030: word = 111'h40038da88de800008e6c00000000;  // mm d=U1 a=ZB[0] b=ZB[1]
+      11'd1031: word = 111'h22308c908da800008eb000000000;  // add d=U2 a=XB[0] b=ZB[0] len=S3
+      11'd1032: word = 111'h22308cd08de800008ef400000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
+      11'd1033: word = 111'h40038c908cd0000081c400004000;  // mm d=ACC0 a=XB[0] b=XB[1] more=1
+      11'd1034: word = 111'h4003cc90cda80000820800004000;  // mm d=ACC1 a=XB[swap] b=ZB[swap] more=1
+      11'd1035: word = 111'h40038eb08ef40000824c00000000;  // mm d=ACC2 a=U2 b=U3
+      11'd1036: word = 111'h4003cc90cc9000008eb000004000;  // mm d=U2 a=XB[swap] b=XB[swap] more=1
+      11'd1037: word = 111'h40038f108e1800008ef400004000;  // mm d=U3 a=AM b=U0 more=1
+      11'd1038: word = 111'h40038f108e6c000082a000000000;  // mm d=RES a=AM b=U1
+      11'd1039: word = 111'h223081c48e6c0000815400000000;  // add d=B a=ACC0 b=U1 len=S3
+      11'd1040: word = 111'h2230820882080000820800000000;  // add d=ACC1 a=ACC1 b=ACC1 len=S3
+      11'd1041: word = 111'h2430824c81548900824c00000000;  // subadd d=ACC2 a=ACC2 b=B c=T[24] len=S3
+      11'd1042: word = 111'h22308c908d300000815400000000;  // add d=B a=XB[0] b=YB[0] len=S3
+      11'd1043: word = 111'h22308cd08d70000081a400000000;  // add d=C a=XB[1] b=YB[1] len=S3
+      11'd1044: word = 111'h22308d308da8000082dc00000000;  // add d=K a=YB[0] b=ZB[0] len=S3
+      11'd1045: word = 111'h22308d708de80000830000000000;  // add d=T[0] a=YB[1] b=ZB[1] len=S3
+      11'd1046: word = 111'h4003cd30cda80000834000004000;  // mm d=T[1] a=YB[swap] b=ZB[swap] more=1
+      11'd1047: word = 111'h40038d308d700000838000004000;  // mm d=T[2] a=YB[0] b=YB[1] more=1
+      11'd1048: word = 111'h40038f108208000083c000004000;  // mm d=T[3] a=AM b=ACC1 more=1
+      11'd1049: word = 111'h40038f688e180000840000000000;  // mm d=T[4] a=B3 b=U0
+      11'd1050: word = 111'h40038f10824c00008e1800004000;  // mm d=U0 a=AM b=ACC2 more=1
+      11'd1051: word = 111'h40038f688e6c0000844000000000;  // mm d=T[5] a=B3 b=U1
+      11'd1052: word = 111'h24308eb08ef48900848000000000;  // subadd d=T[6] a=U2 b=U3 c=T[24] len=S3
+      11'd1053: word = 111'h243081c482a0890084c000000000;  // subadd d=T[7] a=ACC0 b=RES c=T[24] len=S3
+      11'd1054: word = 111'h4003cd30cd300000850000004000;  // mm d=T[8] a=YB[swap] b=YB[swap] more=1
+      11'd1055: word = 111'h4003cc90cd300000854000004000;  // mm d=T[9] a=XB[swap] b=YB[swap] more=1
+      11'd1056: word = 111'h4003815481a40000858000004000;  // mm d=T[10] a=B b=C more=1
+      11'd1057: word = 111'h400382dc8300000085c000000000;  // mm d=T[11] a=K b=T[0]
+      11'd1058: word = 111'h40038f6882080000815400004000;  // mm d=B a=B3 b=ACC1 more=1
+      11'd1059: word = 111'h40038f68824c000081a400004000;  // mm d=C a=B3 b=ACC2 more=1
+      11'd1060: word = 111'h40038f108480000082dc00004000;  // mm d=K a=AM b=T[6] more=1
+      11'd1061: word = 111'h40038f1084c00000830000000000;  // mm d=T[0] a=AM b=T[7]
+      11'd1062: word = 111'h22308eb08eb00000820800000000;  // add d=ACC1 a=U2 b=U2 len=S3
+      11'd1063: word = 111'h223081c481c40000824c00000000;  // add d=ACC2 a=ACC0 b=ACC0 len=S3
+      11'd1064: word = 111'h2230834083400000834000000000;  // add d=T[1] a=T[1] b=T[1] len=S3
+      11'd1065: word = 111'h223081c483800000848000000000;  // add d=T[6] a=ACC0 b=T[2] len=S3
+      11'd1066: word = 111'h223083808e6c00008e6c00000000;  // add d=U1 a=T[2] b=U1 len=S3
+      11'd1067: word = 111'h223083c08400000083c000000000;  // add d=T[3] a=T[3] b=T[4] len=S3
+      11'd1068: word = 111'h223084408e1800008e1800000000;  // add d=U0 a=T[5] b=U0 len=S3
+      11'd1069: word = 111'h2230824c81c4000081c400000000;  // add d=ACC0 a=ACC2 b=ACC0 len=S3
+      11'd1070: word = 111'h223082088eb000008eb000000000;  // add d=U2 a=ACC1 b=U2 len=S3
+      11'd1071: word = 111'h2230854085400000820800000000;  // add d=ACC1 a=T[9] b=T[9] len=S3
+      11'd1072: word = 111'h2430858084808900824c00000000;  // subadd d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
+      11'd1073: word = 111'h243085c08e6c89008e6c00000000;  // subadd d=U1 a=T[11] b=U1 c=T[24] len=S3
+      11'd1074: word = 111'h2430850083c08900840000000000;  // subadd d=T[4] a=T[8] b=T[3] c=T[24] len=S3
+      11'd1075: word = 111'h2230850083c0000083c000000000;  // add d=T[3] a=T[8] b=T[3] len=S3
+      11'd1076: word = 111'h243083808e188900844000000000;  // subadd d=T[5] a=T[2] b=U0 c=T[24] len=S3
+      11'd1077: word = 111'h223083808e1800008e1800000000;  // add d=U0 a=T[2] b=U0 len=S3
+      11'd1078: word = 111'h223081c482a0000081c400000000;  // add d=ACC0 a=ACC0 b=RES len=S3
+      11'd1079: word = 111'h223082dc8154000082a000000000;  // add d=RES a=K b=B len=S3
+      11'd1080: word = 111'h22308eb08ef400008eb000000000;  // add d=U2 a=U2 b=U3 len=S3
+      11'd1081: word = 111'h223081a4830000008ef400000000;  // add d=U3 a=C b=T[0] len=S3
+      11'd1082: word = 111'h4003834085000000815400004000;  // mm d=B a=T[1] b=T[8] more=1
+      11'd1083: word = 111'h4003840083c0000081a400004000;  // mm d=C a=T[4] b=T[3] more=1
+      11'd1084: word = 111'h400382088400000082dc00004000;  // mm d=K a=ACC1 b=T[4] more=1
+      11'd1085: word = 111'h400384408e180000830000000000;  // mm d=T[0] a=T[5] b=U0
+      11'd1086: word = 111'h40038eb082a00000820800004000;  // mm d=ACC1 a=U2 b=RES more=1
+      11'd1087: word = 111'h4003834082a00000838000004000;  // mm d=T[2] a=T[1] b=RES more=1
+      11'd1088: word = 111'h400381c48ef4000083c000004000;  // mm d=T[3] a=ACC0 b=U3 more=1
+      11'd1089: word = 111'h40038e6c8ef40000840000000000;  // mm d=T[4] a=U1 b=U3
+      11'd1090: word = 111'h4003824c844000008eb000004000;  // mm d=U2 a=ACC2 b=T[5] more=1
+      11'd1091: word = 111'h4003824c81c400008ef400004000;  // mm d=U3 a=ACC2 b=ACC0 more=1
+      11'd1092: word = 111'h40038e6c8e18000082a000000000;  // mm d=RES a=U1 b=U0
+      11'd1093: word = 111'h22308154815400008e1800000000;  // add d=U0 a=B b=B len=S3
+      11'd1094: word = 111'h22308e188e1800008c2400000000;  // add d=ZA[0] a=U0 b=U0 len=S3
+      11'd1095: word = 111'h223081a4820800008b8c00000000;  // add d=YA[0] a=C b=ACC1 len=S3
+      11'd1096: word = 111'h243082dc838089008b2800000000;  // subadd d=XA[0] a=K b=T[2] c=T[24] len=S3
+      11'd1097: word = 111'h2230830083c000008bcc00000000;  // add d=YA[1] a=T[0] b=T[3] len=S3
+      11'd1098: word = 111'h24308eb0840089008b6800000000;  // subadd d=XA[1] a=U2 b=T[4] c=T[24] len=S3
+      11'd1099: word = 111'h223082a08ef400008c6400000000;  // add d=ZA[1] a=RES b=U3 len=S3
+      11'd1100: word = 111'h0300000000000000000000000000;  // ret
+      11'd1101: word = 111'h2030cc24000000008e1800000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd1102: word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
+      11'd1103: word = 111'h2300802881c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
+      11'd1104: word = 111'h0200000000000000000000000454;  // call fermat_p
+      11'd1105: word = 111'h4003cb2881c400008e1800004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
+      11'd1106: word = 111'h4003cb8c81c400008e6c00000000;  // mm d=U1 a=YA[swap] b=ACC0
+      11'd1107: word = 111'h0300000000000000000000000000;  // ret
+      11'd1108: word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd1109: word = 111'h20308e1800000000834000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1110: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd1111: word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
+      11'd1112: word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
+      11'd1113: word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
+      11'd1114: word = 111'h4003844083400000848000000000;  // mm d=T[6] a=T[5] b=T[1]
+      11'd1115: word = 111'h400384808340000084c000000000;  // mm d=T[7] a=T[6] b=T[1]
+      11'd1116: word = 111'h400384c083400000850000000000;  // mm d=T[8] a=T[7] b=T[1]
+      11'd1117: word = 111'h4003850083400000854000000000;  // mm d=T[9] a=T[8] b=T[1]
+      11'd1118: word = 111'h4003854083400000858000000000;  // mm d=T[10] a=T[9] b=T[1]
+      11'd1119: word = 111'h400385808340000085c000000000;  // mm d=T[11] a=T[10] b=T[1]
+      11'd1120: word = 111'h400385c083400000860000000000;  // mm d=T[12] a=T[11] b=T[1]
+      11'd1121: word = 111'h4003860083400000864000000000;  // mm d=T[13] a=T[12] b=T[1]
+      11'd1122: word = 111'h4003864083400000868000000000;  // mm d=T[14] a=T[13] b=T[1]
+      11'd1123: word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
+      11'd1124: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd1125: word = 111'h0a00000000000000000000200000;  // setwin 4
+      11'd1126: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
+      11'd1127: word = 111'h0b00000000000000000000014000;  // ldpos fermat
+      11'd1128: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
+      11'd1129: word = 111'h0200000000000000000000000112;  // call square4
+      11'd1130: word = 111'h0d00000000000000000000000000;  // ldwin
+      11'd1131: word = 111'h0c00000000000000000000000000;  // decpos
+      11'd1132: word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd1133: word = 111'h0900000000000000000000000c68;  // djnz c1 fermat_p_loop
+      11'd1134: word = 111'h0300000000000000000000000000;  // ret
+      11'd1135: word = 111'h400388c081100000830000001000;  // mm d=T[0] a=T[23] b=ONE mod=2
+      11'd1136: word = 111'h20308e1800000000834000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1137: word = 111'h4003834083400000838000001000;  // mm d=T[2] a=T[1] b=T[1] mod=2
+      11'd1138: word = 111'h400383808340000083c000001000;  // mm d=T[3] a=T[2] b=T[1] mod=2
+      11'd1139: word = 111'h400383c083400000840000001000;  // mm d=T[4] a=T[3] b=T[1] mod=2
+      11'd1140: word = 111'h4003840083400000844000001000;  // mm d=T[5] a=T[4] b=T[1] mod=2
+      11'd1141: word = 111'h4003844083400000848000001000;  // mm d=T[6] a=T[5] b=T[1] mod=2
+      11'd1142: word = 111'h400384808340000084c000001000;  // mm d=T[7] a=T[6] b=T[1] mod=2
+      11'd1143: word = 111'h400384c083400000850000001000;  // mm d=T[8] a=T[7] b=T[1] mod=2
+      11'd1144: word = 111'h4003850083400000854000001000;  // mm d=T[9] a=T[8] b=T[1] mod=2
+      11'd1145: word = 111'h4003854083400000858000001000;  // mm d=T[10] a=T[9] b=T[1] mod=2
+      11'd1146: word = 111'h400385808340000085c000001000;  // mm d=T[11] a=T[10] b=T[1] mod=2
+      11'd1147: word = 111'h400385c083400000860000001000;  // mm d=T[12] a=T[11] b=T[1] mod=2
+      11'd1148: word = 111'h4003860083400000864000001000;  // mm d=T[13] a=T[12] b=T[1] mod=2
+      11'd1149: word = 111'h4003864083400000868000001000;  // mm d=T[14] a=T[13] b=T[1] mod=2
+      11'd1150: word = 111'h400386808340000086c000001000;  // mm d=T[15] a=T[14] b=T[1] mod=2
+      11'd1151: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd1152: word = 111'h0a00000000000000000000200000;  // setwin 4
+      11'd1153: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
+      11'd1154: word = 111'h0b00000000000000000000014000;  // ldpos fermat
+      11'd1155: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
+      11'd1156: word = 111'h400381c481c40000820800001000;  // mm d=ACC1 a=ACC0 b=ACC0 mod=2
+      11'd1157: word = 111'h4003820882080000824c00001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
+      11'd1158: word = 111'h4003824c824c0000820800001000;  // mm d=ACC1 a=ACC2 b=ACC2 mod=2
+      11'd1159: word = 111'h4003820882080000824c00001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
+      11'd1160: word = 111'h0d00000000000000000000000000;  // ldwin
+      11'd1161: word = 111'h0c00000000000000000000000000;  // decpos
+      11'd1162: word = 111'h4003824ca300000081c400001000;  // mm d=ACC0 a=ACC2 b=T[win] mod=2
+      11'd1163: word = 111'h0900000000000000000000000c83;  // djnz c1 fermat_n_loop
+      11'd1164: word = 111'h0300000000000000000000000000;  // ret
+      11'd1165: word = 111'h6500000000000000000000180000;  // end INVALID_POINT
+      11'd1166: word = 111'h6500000000000000000000200000;  // end SCALAR_RANGE
+      11'd1167: word = 111'h6500000000000000000000380000;  // end FAULT
+      11'd1168: word = 111'h6500000000000000000000300000;  // end SIG_ZERO
+      11'd1169: word = 111'h6500000000000000000000280000;  // end VERIFY_FAIL
+      11'd1170: word = 111'h60000000000000008cd800000000;  // load d=SA kind=N
+      11'd1171: word = 111'h60000000000000008d3000000000;  // load d=SB kind=N
+      11'd1172: word = 111'h62600000000000008d6800000000;  // rand d=SC len=1
+      11'd1173: word = 111'h62600000000000008d8000000000;  // rand d=SD len=1
+      11'd1174: word = 111'h6300000000000000000000000000;  // exec
+      11'd1175: word = 111'h3e30000000000000802800000000;  // xconst d=N imm=P25519 len=S3
+      11'd1176: word = 111'h0200000000000000000000000064;  // call prep
+      11'd1177: word = 111'h3e300000000000008de400300000;  // xconst d=AA imm=SCALAR_MASK len=S3
+      11'd1178: word = 111'h3e300000000000008e1400380000;  // xconst d=BB imm=SCALAR_TOP len=S3
+      11'd1179: word = 111'h3e300000000000008e6c00400000;  // xconst d=DA imm=U_MASK len=S3
+      11'd1180: word = 111'h3e300000000000008c9c00080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
+      11'd1181: word = 111'h3b308cd88de400008cd800000000;  // and d=SA a=SA b=AA len=S3
+      11'd1182: word = 111'h3c308cd88e1400008cd800000000;  // or d=SA a=SA b=BB len=S3
+      11'd1183: word = 111'h3b308d308e6c00008d3000000000;  // and d=SB a=SB b=DA len=S3
+      11'd1184: word = 111'h29308d30000080288f1400000000;  // csub d=SS a=SB c=N len=S3
+      11'd1185: word = 111'h20308f1400000000fff400000000;  // copy d=X1 a=SS len=S3
+      11'd1186: word = 111'h3c608d80811000008d8000000000;  // or d=SD a=SD b=ONE len=1
+      11'd1187: word = 111'h3e300000000000008de400100000;  // xconst d=AA imm=A24 len=S3
+      11'd1188: word = 111'h3e300000000000008e1400180000;  // xconst d=BB imm=A25519 len=S3
+      11'd1189: word = 111'h40038f1480dc00008c1000004000;  // mm d=XU a=SS b=R2 more=1
+      11'd1190: word = 111'h40038de480dc00008c4800004000;  // mm d=A24 a=AA b=R2 more=1
+      11'd1191: word = 111'h40038e1480dc00008e8400004000;  // mm d=CB a=BB b=R2 more=1
+      11'd1192: word = 111'h40038d8080dc00008e6c00000000;  // mm d=DA a=SD b=R2
+      11'd1193: word = 111'h22308c108e8400008f6000000000;  // add d=TT a=XU b=CB len=S3
+      11'd1194: word = 111'h400380dc811000008ef400004000;  // mm d=EE a=R2 b=ONE more=1
+      11'd1195: word = 111'h40038c108f6000008e1400000000;  // mm d=BB a=XU b=TT
+      11'd1196: word = 111'h22308e148ef400008f6000000000;  // add d=TT a=BB b=EE len=S3
+      11'd1197: word = 111'h40038c108f600000830000000000;  // mm d=T[0] a=XU b=TT
+      11'd1198: word = 111'h020000000000000000000000052c;  // call x_chain
+      11'd1199: word = 111'h4003868086800000820800000000;  // mm d=ACC1 a=T[14] b=T[14]
+      11'd1200: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1201: word = 111'h0800000000000000000000080800;  // ldc c1 imm 1
+      11'd1202: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1203: word = 111'h400381c486c00000820800000000;  // mm d=ACC1 a=ACC0 b=T[15]
+      11'd1204: word = 111'h4103820881100000824c00000800;  // mmx d=ACC2 a=ACC1 b=ONE
+      11'd1205: word = 111'h2300824c811000008f6000000000;  // sub d=TT a=ACC2 b=ONE len=S
+      11'd1206: word = 111'h2200824c811000008f1400000000;  // add d=SS a=ACC2 b=ONE len=S
+      11'd1207: word = 111'h23008f14802800008f1400000000;  // sub d=SS a=SS b=N len=S
+      11'd1208: word = 111'h216000000000000082dc00000000;  // setw d=K imm=0 len=1
+      11'd1209: word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
+      11'd1210: word = 111'h3060811082dc000082dc00000000;  // sel d=K a=ONE b=K len=1
+      11'd1211: word = 111'h2b008f6000000000000000000000;  // iszero a=TT len=S
+      11'd1212: word = 111'h3060811082dc000082dc00000000;  // sel d=K a=ONE b=K len=1
+      11'd1213: word = 111'h2b008f1400000000000000000000;  // iszero a=SS len=S
+      11'd1214: word = 111'h3060811082dc000082dc00000000;  // sel d=K a=ONE b=K len=1
+      11'd1215: word = 111'h21300000000000008ef400100000;  // setw d=EE imm=2 len=S3
+      11'd1216: word = 111'h3e300000000000008de400200000;  // xconst d=AA imm=ORDER_CURVE len=S3
+      11'd1217: word = 111'h3e300000000000008e1400280000;  // xconst d=BB imm=ORDER_TWIST len=S3
+      11'd1218: word = 111'h2a00824c8ef40000000000000000;  // cmplt a=ACC2 b=EE len=S
+      11'd1219: word = 111'h30008de48e1400008e8400000000;  // sel d=CB a=AA b=BB len=S
+      11'd1220: word = 111'h42068d688e8400008f6000000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd1221: word = 111'h22108cd88f600000ffb000000000;  // add d=X0 a=SA b=TT len=S1
+      11'd1222: word = 111'h2810ffb0000080288e8400000000;  // halve d=CB a=X0 c=N len=S1
+      11'd1223: word = 111'h3d10ffb08e840000ffb000000000;  // xor d=X0 a=X0 b=CB len=S1
+      11'd1224: word = 111'h20308e6c000000008b0800000000;  // copy d=XP[0] a=DA len=S3
+      11'd1225: word = 111'h21300000000000008b8c00000000;  // setw d=ZP[0] imm=0 len=S3
+      11'd1226: word = 111'h20308e6c000000008bcc00000000;  // copy d=ZP[1] a=DA len=S3
+      11'd1227: word = 111'h40038c108e6c00008b4800000000;  // mm d=XP[1] a=XU b=DA
+      11'd1228: word = 111'h2210ffb0ffb00000ffb000000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1229: word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd1230: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
+      11'd1231: word = 111'h2230cb08cb8c00008cd800000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
+      11'd1232: word = 111'h2430cb08cb8c8c9c8d3000000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd1233: word = 111'h2230cb48cbcc00008d6800000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
+      11'd1234: word = 111'h2430cb48cbcc8c9c8d8000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
+      11'd1235: word = 111'h40038cd88cd800008de400004000;  // mm d=AA a=SA b=SA more=1
+      11'd1236: word = 111'h40038d308d3000008e1400004000;  // mm d=BB a=SB b=SB more=1
+      11'd1237: word = 111'h40038d808cd800008e6c00004000;  // mm d=DA a=SD b=SA more=1
+      11'd1238: word = 111'h40038d688d3000008e8400000000;  // mm d=CB a=SC b=SB
+      11'd1239: word = 111'h24308de48e148c9c8ef400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
+      11'd1240: word = 111'h22308e6c8e8400008f1400000000;  // add d=SS a=DA b=CB len=S3
+      11'd1241: word = 111'h24308e6c8e848c9c8f6000000000;  // subadd d=TT a=DA b=CB c=MP len=S3
+      11'd1242: word = 111'h40038f608f6000008d8000004000;  // mm d=SD a=TT b=TT more=1
+      11'd1243: word = 111'h40038c488ef400008d6800000000;  // mm d=SC a=A24 b=EE
+      11'd1244: word = 111'h40038de48e1400008b0800004000;  // mm d=XP[0] a=AA b=BB more=1
+      11'd1245: word = 111'h40038f148f1400008b4800000000;  // mm d=XP[1] a=SS b=SS
+      11'd1246: word = 111'h22308de48d6800008cd800000000;  // add d=SA a=AA b=SC len=S3
+      11'd1247: word = 111'h2210ffb0ffb00000ffb000000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1248: word = 111'h40038c108d8000008bcc00004000;  // mm d=ZP[1] a=XU b=SD more=1
+      11'd1249: word = 111'h40038ef48cd800008b8c00000000;  // mm d=ZP[0] a=EE b=SA
+      11'd1250: word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd1251: word = 111'h09000000000000000000000004cf;  // djnz c0 x25519_step
+      11'd1252: word = 111'h20308b8c00000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
+      11'd1253: word = 111'h020000000000000000000000052c;  // call x_chain
+      11'd1254: word = 111'h400386808680000081c400000000;  // mm d=ACC0 a=T[14] b=T[14]
+      11'd1255: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
+      11'd1256: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1257: word = 111'h400381c484400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
+      11'd1258: word = 111'h3e30000000000000874000180000;  // xconst d=T[17] imm=A25519 len=S3
+      11'd1259: word = 111'h2230874087400000874000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
+      11'd1260: word = 111'h40038b0887000000878000004000;  // mm d=T[18] a=XP[0] b=T[16] more=1
+      11'd1261: word = 111'h4003874080dc000087c000004000;  // mm d=T[19] a=T[17] b=R2 more=1
+      11'd1262: word = 111'h4003fff480dc000086c000000000;  // mm d=T[15] a=X1 b=R2
+      11'd1263: word = 111'h400386c08b8c0000880000004000;  // mm d=T[20] a=T[15] b=ZP[0] more=1
+      11'd1264: word = 111'h400386c08b080000884000004000;  // mm d=T[21] a=T[15] b=XP[0] more=1
+      11'd1265: word = 111'h40038b088b8c0000888000004000;  // mm d=T[22] a=XP[0] b=ZP[0] more=1
+      11'd1266: word = 111'h40038b488bcc000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
+      11'd1267: word = 111'h243088008b088c9c890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
+      11'd1268: word = 111'h243088408b8c8c9c894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
+      11'd1269: word = 111'h223088408b8c0000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
+      11'd1270: word = 111'h223088008b08000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
+      11'd1271: word = 111'h400389008b4800008a0000004000;  // mm d=T[28] a=T[24] b=XP[1] more=1
+      11'd1272: word = 111'h400389408bcc00008a4000004000;  // mm d=T[29] a=T[25] b=ZP[1] more=1
+      11'd1273: word = 111'h4003898089c000008a8000004000;  // mm d=T[30] a=T[26] b=T[27] more=1
+      11'd1274: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
+      11'd1275: word = 111'h40038a008a0000008de400004000;  // mm d=AA a=T[28] b=T[28] more=1
+      11'd1276: word = 111'h40038a408a4000008e1400004000;  // mm d=BB a=T[29] b=T[29] more=1
+      11'd1277: word = 111'h40038ac087c000008e6c00000000;  // mm d=DA a=T[31] b=T[19]
+      11'd1278: word = 111'h22308a808e6c00008ef400000000;  // add d=EE a=T[30] b=DA len=S3
+      11'd1279: word = 111'h22308ef48ef400008f1400000000;  // add d=SS a=EE b=EE len=S3
+      11'd1280: word = 111'h40038f1488c000008f6000000000;  // mm d=TT a=SS b=T[23]
+      11'd1281: word = 111'h22308de48e1400008cd800000000;  // add d=SA a=AA b=BB len=S3
+      11'd1282: word = 111'h24308cd88f608c9c8d3000000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd1283: word = 111'h41038b08811000008d6800004800;  // mmx d=SC a=XP[0] b=ONE more=1
+      11'd1284: word = 111'h41038b8c811000008d8000004800;  // mmx d=SD a=ZP[0] b=ONE more=1
+      11'd1285: word = 111'h41038b488110000081c400004800;  // mmx d=ACC0 a=XP[1] b=ONE more=1
+      11'd1286: word = 111'h41038bcc81100000820800000800;  // mmx d=ACC1 a=ZP[1] b=ONE
+      11'd1287: word = 111'h41038d3081100000824c00004800;  // mmx d=ACC2 a=SB b=ONE more=1
+      11'd1288: word = 111'h410387808110000082a000000800;  // mmx d=RES a=T[18] b=ONE
+      11'd1289: word = 111'h400382a08b8c0000870000000000;  // mm d=T[16] a=RES b=ZP[0]
+      11'd1290: word = 111'h4103870081100000874000004800;  // mmx d=T[17] a=T[16] b=ONE more=1
+      11'd1291: word = 111'h41038d688110000087c000000800;  // mmx d=T[19] a=SC b=ONE
+      11'd1292: word = 111'h21300000000000008c4800000000;  // setw d=A24 imm=0 len=S3
+      11'd1293: word = 111'h2b008d6800000000000000000000;  // iszero a=SC len=S
+      11'd1294: word = 111'h306081108c480000815400000000;  // sel d=B a=ONE b=A24 len=1
+      11'd1295: word = 111'h2b008d8000000000000000000000;  // iszero a=SD len=S
+      11'd1296: word = 111'h306081548c480000815400000000;  // sel d=B a=B b=A24 len=1
+      11'd1297: word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
+      11'd1298: word = 111'h306081108c48000081a400000000;  // sel d=C a=ONE b=A24 len=1
+      11'd1299: word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd1300: word = 111'h306081a48c48000081a400000000;  // sel d=C a=C b=A24 len=1
+      11'd1301: word = 111'h2b00824c00000000000000000000;  // iszero a=ACC2 len=S
+      11'd1302: word = 111'h3060815481100000815400000000;  // sel d=B a=B b=ONE len=1
+      11'd1303: word = 111'h2b6081a400000000000000000000;  // iszero a=C len=1
+      11'd1304: word = 111'h3060815481100000815400000000;  // sel d=B a=B b=ONE len=1
+      11'd1305: word = 111'h2b6082dc00000000000000000000;  // iszero a=K len=1
+      11'd1306: word = 111'h3060811081540000815400000000;  // sel d=B a=ONE b=B len=1
+      11'd1307: word = 111'h2300874087c00000880000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
+      11'd1308: word = 111'h2b0082a000000000000000000000;  // iszero a=RES len=S
+      11'd1309: word = 111'h306081108c480000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
+      11'd1310: word = 111'h2b00880000000000000000000000;  // iszero a=T[20] len=S
+      11'd1311: word = 111'h306081108c480000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
+      11'd1312: word = 111'h2b008d8000000000000000000000;  // iszero a=SD len=S
+      11'd1313: word = 111'h3060884088800000888000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
+      11'd1314: word = 111'h2b60888000000000000000000000;  // iszero a=T[22] len=1
+      11'd1315: word = 111'h3060811081540000815400000000;  // sel d=B a=ONE b=B len=1
+      11'd1316: word = 111'h2b00fff400000000000000000000;  // iszero a=X1 len=S
+      11'd1317: word = 111'h30608c4881540000815400000000;  // sel d=B a=A24 b=B len=1
+      11'd1318: word = 111'h30008c4882a0000081c400000000;  // sel d=ACC0 a=A24 b=RES len=S
+      11'd1319: word = 111'h2b60815400000000000000000000;  // iszero a=B len=1
+      11'd1320: word = 111'h070000000000000000000000052b;  // jnf x25519_fault
+      11'd1321: word = 111'h640000000000000081c400000000;  // store d=ACC0 kind=N
+      11'd1322: word = 111'h6500000000000000000000000000;  // end OK
+      11'd1323: word = 111'h6500000000000000000000380000;  // end FAULT
+      11'd1324: word = 111'h4003830083000000834000000000;  // mm d=T[1] a=T[0] b=T[0]
+      11'd1325: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd1326: word = 111'h400383808380000083c000000000;  // mm d=T[3] a=T[2] b=T[2]
+      11'd1327: word = 111'h400383c083000000840000000000;  // mm d=T[4] a=T[3] b=T[0]
+      11'd1328: word = 111'h4003840083400000844000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
+      11'd1329: word = 111'h400383808340000086c000000000;  // mm d=T[15] a=T[2] b=T[1]
+      11'd1330: word = 111'h4003844084400000848000000000;  // mm d=T[6] a=T[5] b=T[5]
+      11'd1331: word = 111'h400384808400000084c000000000;  // mm d=T[7] a=T[6] b=T[4]
+      11'd1332: word = 111'h400384c084c0000081c400000000;  // mm d=ACC0 a=T[7] b=T[7]
+      11'd1333: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
+      11'd1334: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1335: word = 111'h400381c484c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
+      11'd1336: word = 111'h4003850085000000820800000000;  // mm d=ACC1 a=T[8] b=T[8]
       11'd1337: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1338: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
-      11'd1339: word = 111'h020000000000000000000000053e;  // call x_square_pairs
-      11'd1340: word = 111'h400381c485c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
-      11'd1341: word = 111'h0300000000000000000000000000;  // ret
-      11'd1342: word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd1343: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1344: word = 111'h0900000000000000000000000d3e;  // djnz c1 x_square_pairs
-      11'd1345: word = 111'h0300000000000000000000000000;  // ret
+      11'd1338: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
+      11'd1339: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1340: word = 111'h400381c485000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
+      11'd1341: word = 111'h4003854085400000820800000000;  // mm d=ACC1 a=T[9] b=T[9]
+      11'd1342: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1343: word = 111'h0800000000000000000000480800;  // ldc c1 imm 9
+      11'd1344: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1345: word = 111'h400381c485400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
+      11'd1346: word = 111'h4003858085800000820800000000;  // mm d=ACC1 a=T[10] b=T[10]
+      11'd1347: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1348: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
+      11'd1349: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1350: word = 111'h400381c48500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
+      11'd1351: word = 111'h400385c085c00000820800000000;  // mm d=ACC1 a=T[11] b=T[11]
+      11'd1352: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1353: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
+      11'd1354: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1355: word = 111'h400381c485c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
+      11'd1356: word = 111'h4003860086000000820800000000;  // mm d=ACC1 a=T[12] b=T[12]
+      11'd1357: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1358: word = 111'h0800000000000000000001880800;  // ldc c1 imm 49
+      11'd1359: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1360: word = 111'h400381c486000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
+      11'd1361: word = 111'h4003864086400000820800000000;  // mm d=ACC1 a=T[13] b=T[13]
+      11'd1362: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1363: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
+      11'd1364: word = 111'h0200000000000000000000000557;  // call x_square_pairs
+      11'd1365: word = 111'h400381c485c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
+      11'd1366: word = 111'h0300000000000000000000000000;  // ret
+      11'd1367: word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd1368: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1369: word = 111'h0900000000000000000000000d57;  // djnz c1 x_square_pairs
+      11'd1370: word = 111'h0300000000000000000000000000;  // ret
       default:  word = '0;
     endcase
     return uc_instr_t'(word);

@@ -167,6 +167,7 @@ crt_loop5:
 crt_garner:
         mmx     d=RES a=ACC0 b=ONE
         mmx     d=AQ1 a=AQ0  b=ONE mod=3
+        call    crt_keep
 
         ; Garner: S = sq + q ((sp - sq) qinv mod p)
         mmx     d=ACC1 a=AQ1 b=R2
@@ -184,6 +185,16 @@ crt_garner:
 
         ; verify S^e against m mod p and mod q with two-bit windows
         call    crt_reduce
+
+        ; From here the MMX entries hold the fresh n0'. The loop below needs
+        ; only the MM entries, so c0 B/R of the m side is formed meanwhile.
+        mload   a=N b=XP mod=1 len=S
+        mload   a=Q b=XQ mod=3 len=S
+        mmx     d=RES  a=MP b=B
+        mmx     d=DIFF a=MP b=B mod=3
+        mul     d=C a=XP b=N rows=2 len=2
+        mul     d=K a=XQ b=Q rows=2 len=2
+
         mm      d=T[0]  a=R2  b=ONE
         mm      d=T[16] a=R2Q b=ONE mod=2
         mm      d=T[1]  a=ACC1 b=R2
@@ -210,16 +221,29 @@ crt_verify:
         mm      d=ACC0 a=ACC2 b=T[win]
         mm      d=AQ0  a=AQ2  b=T[16+win] mod=2
         djnz    c0 crt_verify
+
+        ; Both sides canonical and scaled by B/R: m B/R = c0 B/R + c1, and
+        ; S^e B/R from the accumulators. The m side goes to T[4] and T[20],
+        ; which no array operation of the check reads. n0' p + 1 and
+        ; n0' q + 1 must be zero mod 2^128, so a wrong fresh n0' cannot
+        ; pass unseen.
+        modadd  d=T[4]  a=RES  b=MQ c=N len=S
+        modadd  d=T[20] a=DIFF b=MQ c=Q len=S
+        add     d=T[5]  a=C b=ONE len=2
+        add     d=T[21] a=K b=ONE len=2
         mmx     d=ACC1 a=ACC0 b=ONE
         mmx     d=AQ1  a=AQ0  b=ONE mod=3
+        mmx     d=ACC2 a=ACC1 b=B
+        mmx     d=AQ2  a=AQ1  b=B mod=3
 
         ; A mismatch depends on the key, so it is taken only here, once,
         ; and ends the job before the result is staged.
-        sub     d=ACC2 a=ACC1 b=MP len=S
+        xor     d=ACC2 a=ACC2 b=T[4]  len=S
+        xor     d=AQ2  a=AQ2  b=T[20] len=S
+        or      d=ACC2 a=ACC2 b=AQ2   len=S
+        or      d=ACC2 a=ACC2 b=T[5]  len=2
+        or      d=ACC2 a=ACC2 b=T[21] len=2
         iszero  a=ACC2 len=S
-        jnf     crt_fault
-        sub     d=AQ2 a=AQ1 b=MQ len=S
-        iszero  a=AQ2 len=S
         jnf     crt_fault
         sets    full
         store   d=X1 kind=N
@@ -231,6 +255,24 @@ crt_fault:
 ; -----------------------------------------------------------------------------
 ; CRT routines
 ; -----------------------------------------------------------------------------
+; Inputs of the check, taken while the array forms sp and sq. m is split at
+; W into c0 (MP) and c1 (MQ) before S overwrites X1. n0' of both primes is
+; derived again into XP and XQ. B is 2^64, so that c1 W B/R = c1, or 1 at
+; s = 2, where p may lie below 2^64 and c1 is zero.
+crt_keep:
+        setw    d=MP imm=0 len=S3
+        copy    d=MP a=X1    len=S2
+        copy    d=MQ a=X1+S2 len=S
+        n0      d=XP a=N len=2
+        n0      d=XQ a=Q len=2
+        setw    d=B imm=1 len=S3
+        jsle    2 crt_keep_end
+        setw    d=B imm=0 len=1
+        sub     d=B a=B b=ONE len=1
+        add     d=B a=B b=ONE len=2
+crt_keep_end:
+        ret
+
 crt_rand:
         rand    d=T[15] len=1
         rand    d=T[31] len=1

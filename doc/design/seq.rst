@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,346 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,371 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -353,18 +353,18 @@ Address         Label           Job
                                 exponent
 285             rsa_crt         RSA_CRT with an inline key
 301             rsa_crt_slot    RSA_CRT with a slot key
-593             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-611             modinv          MODINV
-632             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+618             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+636             modinv          MODINV
+657             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-694             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-763             ecdsa_verify    ECDSA_VERIFY
-874             slot_prep_ecc   SLOT_PREP of an ECC slot
-907             ladder          blinded Montgomery ladder over pairs A and B
-1083            fermat_p        inversion mod p, fermat_n (1110) mod n
-1145            x25519          X25519, k then u, two SYS_RAND words (t and the
+719             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+788             ecdsa_verify    ECDSA_VERIFY
+899             slot_prep_ecc   SLOT_PREP of an ECC slot
+932             ladder          blinded Montgomery ladder over pairs A and B
+1108            fermat_p        inversion mod p, fermat_n (1135) mod n
+1170            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1299            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1324            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -432,16 +432,88 @@ in X0, and e is held at X0+S2 of the full length. The steps are listed below.
    halves alternate instruction by instruction. The loop runs NWIN_P times.
 6. Garner recombination S = sq + q((sp - sq) qinv mod p). The difference is
    formed in Montgomery form with MODSUB, MMX by qinv gives the factor, a MUL
-   by q writes 2h words into X1, and sq is added at the full length.
-7. Verify-after-sign. S is reduced mod p and mod q, raised to e with two-bit
-   windows and compared with m mod p and m mod q. A mismatch ends the job with
-   FAULT before SYS_STORE, so nothing is written.
+   by q writes 2h words into X1, and sq is added at the full length. While
+   the array forms sp and sq, ``crt_keep`` saves m for the check and derives
+   n0' of both primes again.
+7. Verify-after-sign (section `Verify-after-sign`_). S^e is compared with m
+   modulo p and modulo q. A mismatch ends the job with FAULT before
+   SYS_STORE, so nothing is written.
 
 The prime checks of step 2 and the comparison of step 7 depend on the key.
 Each is taken once, at a fixed point, and only ends the job. Every other
 decision depends on L, E, the flags and the slot metadata. With a slot key,
 E is ceil(``slot_aux_bits`` / 8), limited to 1 to 8, because the slot holds
 e in one word.
+
+Verify-after-sign
+-----------------
+
+The check compares S^e with m modulo each prime, with both sides canonical and
+scaled by the same factor B/R. B is 2^64, or 1 at s = 2, where a prime may lie
+below 2^64. The registers of the check are listed below.
+
+==========  ===================================================================
+Register    Content
+==========  ===================================================================
+MP, MQ      c0 and c1 of m = c0 + c1 W, W = 2^(64(h+2)), copied from X1
+            before Garner writes S there
+XP, XQ      n0' of p and of q, derived again by N0
+B           the scale B
+RES, DIFF   c0 B/R mod p and mod q
+T[4], T[20] m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
+C, K        n0' p and n0' q from two-row MULs
+T[5], T[21] the low two words of n0' p + 1 and n0' q + 1
+==========  ===================================================================
+
+The S side reduces S with R^2 and W R^2 of each prime, raises it to e with
+two-bit windows over the MM entries of the signature, and leaves Montgomery
+form with MMX by 1 and then by B. The m side uses neither R^2 nor the n0' of
+the signature. Once ``crt_reduce`` has issued its products, MLOAD puts the
+fresh n0' into the MMX entries 1 and 3, and MMX of c0 by B is formed while
+the loop of the check runs, because the loop needs only the MM entries. The
+last two products of the S side use the fresh entries too. c1 lies below
+2^(64(h-2)) and the top word of each prime is nonzero, so c1 is below both
+primes and MODADD adds it directly. At s = 2, m lies below W and c1 is zero.
+The fresh n0' is checked as well: n0' p + 1 must be zero modulo 2^128, and
+likewise for q.
+
+Both differences and both n0' residues are joined with XOR and OR and tested
+by one ISZERO and one JNF at a fixed point of the program, so the trace does
+not depend on the key up to that point. The faults that the check catches and
+those it cannot see are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Outcome
+   * - R^2 or W R^2 of a prime changed or zeroed, in the register or in the
+       prepared area of the slot
+     - FAULT. The signature is wrong modulo that prime, and the m side does
+       not use the value.
+   * - n0' or N^ of the signature wrong in a modulus entry or a register
+     - FAULT. The products of the signature and the reduction of S use them,
+       and the m side uses its own n0'.
+   * - a wrong exponent word, table entry, blinding factor, qinv or Garner
+       step
+     - FAULT. S^e differs from m modulo at least one prime.
+   * - the fresh n0', c0 or c1 wrong
+     - FAULT although S may be correct.
+   * - m changed in X1 before ``crt_keep`` copies it
+     - Not caught. Both the signature and the check use the changed m, and S
+       is a correct signature of it.
+   * - one fault that makes every derivation of n0' give the same wrong value
+     - FAULT by the residue n0' p + 1. Without it, n0' = 0 would bring both
+       sides to c1 and pass for m below W.
+   * - a bit of S flipped in X1 after the check
+     - Outside the check. The operand memory's parity catches it when
+       SYS_STORE reads the word.
+
+The cost is one MMX on the critical path after the loop, and the products of
+the m side and the two MULs, which run beside the loop. ``make test-seq``
+(``tb_core``) measured the execute cycles of RSA-2048 given in section
+`Static schedule`_.
 
 The array accepts one modulus entry per train, so every product of step 5 is
 a train of its own. Once trains can take a modulus entry per operation, each
@@ -612,29 +684,33 @@ DH         64   512    5,231     3,182,056  not run
 MODMUL     32   256    9         10,624     10,567
 MODRED     32   512    12        13,090     12,802
 MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,435     894,395    1,044,911
-RSA_CRT    32   3      2,803     225,724    164,200
-RSA_CRT    24   3      2,191     141,160    110,305
-RSA_CRT    8    3      955       32,384     31,967
-RSA_CRT    2    3      635       19,083     19,112
-RSA slot   32   3      2,791     218,445    155,595
-SLOT_PREP  32   0      14        7,619      9,016
+RSA_CRT    64   3      5,441     896,818    not run
+RSA_CRT    32   3      2,809     227,051    163,466
+RSA_CRT    24   3      2,197     142,213    110,143
+RSA_CRT    8    3      961       32,892     32,272
+RSA_CRT    2    3      641       19,451     19,359
+RSA slot   32   3      2,797     219,772    156,385
+SLOT_PREP  32   0      14        7,619      7,492
 MODINV     2    0      276       15,047     15,404
 X25519     4    0      3,772     145,108    157,007
-ECDH       4    0      10,927    228,766    346,663
-ECDSA_S    4    32     11,277    251,194    369,703
-ECDSA_V    4    32     21,875    457,395    693,725
-ECDH       9    0      21,887    745,589    1,061,445
-ECDSA_S    9    66     22,637    807,046    1,125,131
+ECDH       4    0      10,927    228,766    344,421
+ECDSA_S    4    32     11,277    251,194    367,464
+ECDSA_V    4    32     21,875    457,395    689,243
+ECDH       9    0      21,887    745,589    1,056,325
+ECDSA_S    9    66     22,637    807,046    1,120,009
 ECDSA_V    9    66     43,795    1,491,106  not run
 =========  ===  =====  ========  =========  =========
 
-The measured counts from RSA_CRT at s = 32 down were taken by ``make
-test-seq`` after the array's two-slot MM rows and the ECC programs were
-merged. The rows above them were measured before that change, and the
-estimates of every row come from the current assembler. The ECC rows are P-256 and P-521 (ECDSA_S and
-ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not
-run a P-521 verification. The assembler puts one ladder step at 563, 642, 794
+The measured counts from RSA_CRT at s = 32 down and of the ECC rows were
+taken by ``make test-seq`` with the check of section `Verify-after-sign`_.
+The check also changed the start banks that the assembler chose for every
+program, which moved the ECC counts by under 1 % and made the R^2 derivation
+of SLOT_PREP faster. The RSA_CRT row at s = 64 was last measured at 1,044,911
+before the check. The rows above RSA_CRT were measured before the array's
+two-slot MM rows, and the estimates of every row come from the current
+assembler. The ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for
+ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not run a P-521
+verification. The assembler puts one ladder step at 563, 642, 794
 and 1,067 cycles for s = 3, 4, 6 and 9. The real units take about half as
 long again, because the estimate leaves out the banks the lane loses to the
 array, so a P-256 signature takes about 370,000 execute cycles.
@@ -708,7 +784,9 @@ with a status other than OK must store nothing.
        the redundant bound and that MMX's B is below N. The ALU model writes
        an inverted value in every pass but the last. A job whose abort field
        has bit 30 set is run to its end, and the array model inverts bit 0 of
-       the result word whose number the low 30 bits give.
+       the result word whose number the low 30 bits give. With bit 28 set
+       instead, the ALU model writes zero as the result of the N0 operation
+       whose number the low 28 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port. A
@@ -749,8 +827,13 @@ The cases are listed below.
    * - RSA_CRT errors
      - m = N, p even, q even, qinv = p, e = 1, e = 65538, a q whose top word
        is zero (L = 64), and a slot image with correct prepared words and
-       word 0 of dp inverted, which must end with FAULT. Both benches fail
-       any job that stores a result and ends with a status other than OK
+       word 0 of dp inverted, which must end with FAULT. At L = 64 slot
+       signatures with corrupted constants must end with FAULT: R^2 mod p
+       zeroed in the prepared area, a changed low word of R^2 mod q and, in
+       ``tb_seq`` only, n0' of q zeroed at the second N0 operation and every
+       n0' zeroed with m below 2^(64(h+2)). Both benches fail any job that
+       stores a result and ends with a status other than OK, through one
+       end-of-job check in ``dv/seq/tb_seq_pkg.sv``
    * - MODINV
      - L = 16, 64 and 192 (384 and 512 with ``LONG=1``, the core bench up to
        64) with a random a, a = 0, 1 and p-1, a = p and an even p, and
@@ -797,7 +880,7 @@ The cases are listed below.
        whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
+The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
 ``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged. Every task of ``make formal-seq``
 passed with all programs in the ROM.

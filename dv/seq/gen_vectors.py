@@ -377,6 +377,47 @@ def rsa_slot_pairs(rng, n_bytes, e=65537, flip_dp=False):
     return [prep, sign]
 
 
+def rsa_fault_pairs(rng, n_bytes, core=False):
+    """Slot signatures whose constants are corrupted after a correct
+    preparation, each of which verify-after-sign must end with FAULT: R^2 mod
+    p zeroed, one word of R^2 mod q changed and, in tb_seq only, n0' of q
+    zeroed by the ALU model at the second N0 operation, and every n0' zeroed
+    with m below W = 2^(64(h+2)) (bit 28 of the abort field)."""
+    h = max(2, -(-n_bytes // 16))
+    pairs = []
+    for case in ("r2p_zero", "r2q_word", "n0q_zero", "n0_all_zero"):
+        if case.startswith("n0") and core:
+            continue
+        pair = []
+        for _ in range(2):
+            key = RsaKey(rng, n_bytes, 65537)
+            if case == "n0_all_zero":
+                m = rng.randrange(0, 1 << (64 * (h + 2)))
+            else:
+                m = rng.randrange(0, key.n)
+            job = rsa_job(rng, key, n_bytes, 0, m, slot=True, status=ST_FAULT)
+            image = key.slot()
+            image[PREP_BASE:] = prepared_words(key, n_bytes)
+            if case == "r2p_zero":
+                image[PREP_BASE:PREP_BASE + h] = [0] * h
+            elif case == "r2q_word":
+                # A change in the low word keeps R^2 mod q below q
+                r2q = sum(w << (64 * i) for i, w in
+                          enumerate(image[PREP_BASE + 32:PREP_BASE + 32 + h]))
+                image[PREP_BASE + 32] ^= 0x00FF_0000_0000_0100
+                changed = sum(w << (64 * i) for i, w in
+                              enumerate(image[PREP_BASE + 32:PREP_BASE + 32 + h]))
+                assert changed != r2q and changed < key.q
+            elif case == "n0q_zero":
+                job.abort = (1 << 28) | 2
+            else:
+                job.abort = 1 << 28
+            job.slot = image
+            pair.append(job)
+        pairs.append(pair)
+    return pairs
+
+
 def build_rsa(rng, long_run, core=False):
     pairs = []
     sizes = [16, 64, 192, 256]
@@ -425,6 +466,9 @@ def build_rsa(rng, long_run, core=False):
     for n_bytes in (64, 192):
         pairs.append(modexp_pair(rng, n_bytes, 1, exponent=0))
         pairs.append(modexp_pair(rng, n_bytes, 1, exponent=1))
+
+    # Corrupted constants behind verify-after-sign
+    pairs.extend(rsa_fault_pairs(rng, 64, core))
     return pairs
 
 

@@ -118,6 +118,9 @@ module tb_seq_env
   int abort_at;
   int fault_at;
   int array_writes;
+  logic n0_fault;
+  int n0_fault_at;
+  int n0_count;
   int next_operand;
   int next_rand;
   word64_t stored[OPERAND_WORDS];
@@ -270,7 +273,8 @@ module tb_seq_env
           inverse = inverse * (128'd2 - a128 * inverse);
         end
         d = '0;
-        d[127:0] = -inverse;
+        n0_count++;
+        if (!n0_fault || (n0_fault_at != 0 && n0_count != n0_fault_at)) d[127:0] = -inverse;
         alu_write_total = 2;
       end
       ALU_SEL: d = alu_flag ? a : b;
@@ -810,10 +814,18 @@ module tb_seq_env
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
-      // Bit 30 turns the field into an array fault at that result word
+      // Bit 30 turns the field into an array fault at that result word, and
+      // bit 28 into a zero n0' from that N0 operation, or from every one when
+      // the number is 0
       fault_at = 0;
+      n0_fault = 1'b0;
+      n0_fault_at = 0;
       if (abort_at[30]) begin
         fault_at = abort_at & 32'h3fff_ffff;
+        abort_at = 0;
+      end else if (abort_at[28]) begin
+        n0_fault = 1'b1;
+        n0_fault_at = abort_at & 32'h0fff_ffff;
         abort_at = 0;
       end
       job_flags = 8'(read_hex(fd));
@@ -910,6 +922,7 @@ module tb_seq_env
       next_operand = 0;
       next_rand = 0;
       array_writes = 0;
+      n0_count = 0;
       stored_words = 0;
       stored_count = 0;
       ended = 1'b0;
