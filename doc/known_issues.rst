@@ -24,7 +24,7 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 371,664 to 372,124 cycles from the doorbell
+     - The P-256 signatures take 369,424 to 369,884 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
@@ -114,8 +114,8 @@ make target that measured it.
        test-mont`` and 189.5 in ``top_long_mm_rate`` of ``make test-top
        LONG=1``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 163,466 execute cycles with an inline key
-       and 156,385 with a slot key (``tb_core``), with verify-after-sign
+     - ``make test-seq`` measured 163,284 execute cycles with an inline key
+       and 156,203 with a slot key (``tb_core``), with verify-after-sign
        against the loaded m. From the doorbell to the record,
        ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899 cycles
        with an inline key and 157,008 with a slot key before that check, so
@@ -134,8 +134,8 @@ make target that measured it.
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 371,664 to 372,124 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 369,703 execute cycles
+     - 369,424 to 369,884 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 367,464 execute cycles
        (``make test-seq``, ``tb_core``), against 251,194 in the assembler's
        schedule. A ladder step takes about 1,000 cycles against about 300
        planned. Its ten trains form four waves of dependent products, each

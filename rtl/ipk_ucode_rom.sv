@@ -306,7 +306,7 @@ module ipk_ucode_rom
       11'd288:  word = 111'h6000000000000000802800001000;  // load d=N kind=HALF
       11'd289:  word = 111'h60000000000000008b2000001000;  // load d=Q kind=HALF
       11'd290:  word = 111'h60000000000000008c1c00001000;  // load d=XP kind=HALF
-      11'd291:  word = 111'h60000000000000008c5000001000;  // load d=XQ kind=HALF
+      11'd291:  word = 111'h60000000000000008c6400001000;  // load d=XQ kind=HALF
       11'd292:  word = 111'h60000000000000008dec00001000;  // load d=QINV kind=HALF
       11'd293:  word = 111'h1200000000000000000000000000;  // sets full
       11'd294:  word = 111'h6000000000000000ffb300000800;  // load d=X0+S2 kind=E
@@ -321,7 +321,7 @@ module ipk_ucode_rom
       11'd303:  word = 111'h6100000000000000802800000000;  // key d=N offset=0 len=S
       11'd304:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
       11'd305:  word = 111'h61000000000000008c1c02000000;  // key d=XP offset=64 len=S
-      11'd306:  word = 111'h61000000000000008c5003000000;  // key d=XQ offset=96 len=S
+      11'd306:  word = 111'h61000000000000008c6403000000;  // key d=XQ offset=96 len=S
       11'd307:  word = 111'h61000000000000008dec04000000;  // key d=QINV offset=128 len=S
       11'd308:  word = 111'h610000000000000080dc06000000;  // key d=R2 offset=192 len=S
       11'd309:  word = 111'h61000000000000008bf007000000;  // key d=R2Q offset=224 len=S
@@ -338,17 +338,17 @@ module ipk_ucode_rom
       11'd320:  word = 111'h41038ea48bf000008e4000001800;  // mmx d=WRQ a=DIFF b=R2Q mod=3
       11'd321:  word = 111'h020000000000000000000000025f;  // call crt_reduce
       11'd322:  word = 111'h20308208000000008d4400000000;  // copy d=MP a=ACC1 len=S3
-      11'd323:  word = 111'h20308cd8000000008d9c00000000;  // copy d=MQ a=AQ1 len=S3
+      11'd323:  word = 111'h20308cd8000000008d9000000000;  // copy d=MQ a=AQ1 len=S3
       11'd324:  word = 111'h2300802881100000820800000000;  // sub d=ACC1 a=N b=ONE len=S
       11'd325:  word = 111'h23008b20811000008cd800000000;  // sub d=AQ1 a=Q b=ONE len=S
       11'd326:  word = 111'h420686c08208000081c400000000;  // mul d=ACC0 a=T[15] b=ACC1 rows=1 len=S
       11'd327:  word = 111'h42068ac08cd800008c9400000000;  // mul d=AQ0 a=T[31] b=AQ1 rows=1 len=S
       11'd328:  word = 111'h22208c1c81c400008c1c00000000;  // add d=XP a=XP b=ACC0 len=S2
-      11'd329:  word = 111'h22208c508c9400008c5000000000;  // add d=XQ a=XQ b=AQ0 len=S2
+      11'd329:  word = 111'h22208c648c9400008c6400000000;  // add d=XQ a=XQ b=AQ0 len=S2
       11'd330:  word = 111'h4206868080280000824c00000000;  // mul d=ACC2 a=T[14] b=N rows=1 len=S
       11'd331:  word = 111'h42068a808b2000008d2c00000000;  // mul d=AQ2 a=T[30] b=Q rows=1 len=S
       11'd332:  word = 111'h22208d44824c000081a400000000;  // add d=C a=MP b=ACC2 len=S2
-      11'd333:  word = 111'h22208d9c8d2c00008ea400000000;  // add d=DIFF a=MQ b=AQ2 len=S2
+      11'd333:  word = 111'h22208d908d2c00008ea400000000;  // add d=DIFF a=MQ b=AQ2 len=S2
       11'd334:  word = 111'h0500000000000000000000800150;  // jsle 16 crt_w4
       11'd335:  word = 111'h0500000000000000000001000186;  // jsle 32 crt_w5
       11'd336:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
@@ -392,7 +392,7 @@ module ipk_ucode_rom
       11'd374:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
       11'd375:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd376:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd377:  word = 111'h2d208c5000000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd377:  word = 111'h2d208c6400000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd378:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
       11'd379:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd380:  word = 111'h1300000000000000000000000000;  // ldwin2
@@ -478,7 +478,7 @@ module ipk_ucode_rom
       11'd460:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
       11'd461:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd462:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd463:  word = 111'h2d208c5000000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd463:  word = 111'h2d208c6400000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd464:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
       11'd465:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd466:  word = 111'h1300000000000000000000000000;  // ldwin2
@@ -509,44 +509,44 @@ module ipk_ucode_rom
       11'd491:  word = 111'h1200000000000000000000080000;  // sets half
       11'd492:  word = 111'h020000000000000000000000025f;  // call crt_reduce
       11'd493:  word = 111'h430680288c1c0000000000000800;  // mload a=N b=XP mod=1 len=S
-      11'd494:  word = 111'h43068b208c500000000000001800;  // mload a=Q b=XQ mod=3 len=S
+      11'd494:  word = 111'h43068b208c640000000000001800;  // mload a=Q b=XQ mod=3 len=S
       11'd495:  word = 111'h41038d448154000082a000000800;  // mmx d=RES a=MP b=B
       11'd496:  word = 111'h41038d44815400008ea400001800;  // mmx d=DIFF a=MP b=B mod=3
-      11'd497:  word = 111'h42778c1c8028000081a400000000;  // mul d=C a=XP b=N rows=2 len=2
-      11'd498:  word = 111'h42778c508b20000082dc00000000;  // mul d=K a=XQ b=Q rows=2 len=2
-      11'd499:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd500:  word = 111'h40038bf081100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
-      11'd501:  word = 111'h4003820880dc0000834000000000;  // mm d=T[1] a=ACC1 b=R2
-      11'd502:  word = 111'h40038cd88bf00000874000001000;  // mm d=T[17] a=AQ1 b=R2Q mod=2
-      11'd503:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd504:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
-      11'd505:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
-      11'd506:  word = 111'h400387808740000087c000001000;  // mm d=T[19] a=T[18] b=T[17] mod=2
-      11'd507:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
-      11'd508:  word = 111'h20308700000000008c9400000000;  // copy d=AQ0 a=T[16] len=S3
-      11'd509:  word = 111'h0a00000000000000000000100000;  // setwin 2
-      11'd510:  word = 111'h0800000000000000000000002000;  // ldc c0 nwin_e
-      11'd511:  word = 111'h0b00000000000000000000002000;  // ldpos nwin_e
-      11'd512:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd513:  word = 111'h2d50ffb300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
-      11'd514:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd515:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd516:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
-      11'd517:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd518:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd519:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd520:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
-      11'd521:  word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd522:  word = 111'h40038d2ca70000008c9400001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
-      11'd523:  word = 111'h0900000000000000000000000200;  // djnz c0 crt_verify
-      11'd524:  word = 111'h250082a08d9c8028840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
-      11'd525:  word = 111'h25008ea48d9c8b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
-      11'd526:  word = 111'h227081a481100000844000000000;  // add d=T[5] a=C b=ONE len=2
-      11'd527:  word = 111'h227082dc81100000884000000000;  // add d=T[21] a=K b=ONE len=2
-      11'd528:  word = 111'h410381c481100000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd529:  word = 111'h41038c94811000008cd800001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
-      11'd530:  word = 111'h4103820881540000824c00000800;  // mmx d=ACC2 a=ACC1 b=B
-      11'd531:  word = 111'h41038cd8815400008d2c00001800;  // mmx d=AQ2 a=AQ1 b=B mod=3
+      11'd497:  word = 111'h4103815481100000848000000800;  // mmx d=T[6] a=B b=ONE
+      11'd498:  word = 111'h4103815481100000888000001800;  // mmx d=T[22] a=B b=ONE mod=3
+      11'd499:  word = 111'h42778c1c8028000081a400000000;  // mul d=C a=XP b=N rows=2 len=2
+      11'd500:  word = 111'h42778c648b20000082dc00000000;  // mul d=K a=XQ b=Q rows=2 len=2
+      11'd501:  word = 111'h400380dc81100000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd502:  word = 111'h40038bf081100000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd503:  word = 111'h4003820880dc0000834000000000;  // mm d=T[1] a=ACC1 b=R2
+      11'd504:  word = 111'h40038cd88bf00000874000001000;  // mm d=T[17] a=AQ1 b=R2Q mod=2
+      11'd505:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd506:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
+      11'd507:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
+      11'd508:  word = 111'h400387808740000087c000001000;  // mm d=T[19] a=T[18] b=T[17] mod=2
+      11'd509:  word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd510:  word = 111'h20308700000000008c9400000000;  // copy d=AQ0 a=T[16] len=S3
+      11'd511:  word = 111'h0a00000000000000000000100000;  // setwin 2
+      11'd512:  word = 111'h0800000000000000000000002000;  // ldc c0 nwin_e
+      11'd513:  word = 111'h0b00000000000000000000002000;  // ldpos nwin_e
+      11'd514:  word = 111'h1200000000000000000000000000;  // sets full
+      11'd515:  word = 111'h2d50ffb300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
+      11'd516:  word = 111'h1200000000000000000000080000;  // sets half
+      11'd517:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd518:  word = 111'h40038c948c9400008cd800001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd519:  word = 111'h0d00000000000000000000000000;  // ldwin
+      11'd520:  word = 111'h0c00000000000000000000000000;  // decpos
+      11'd521:  word = 111'h4003820882080000824c00000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd522:  word = 111'h40038cd88cd800008d2c00001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd523:  word = 111'h4003824ca300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd524:  word = 111'h40038d2ca70000008c9400001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
+      11'd525:  word = 111'h0900000000000000000000000202;  // djnz c0 crt_verify
+      11'd526:  word = 111'h250082a08d908028840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
+      11'd527:  word = 111'h25008ea48d908b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
+      11'd528:  word = 111'h227081a481100000844000000000;  // add d=T[5] a=C b=ONE len=2
+      11'd529:  word = 111'h227082dc81100000884000000000;  // add d=T[21] a=K b=ONE len=2
+      11'd530:  word = 111'h410381c484800000824c00000800;  // mmx d=ACC2 a=ACC0 b=T[6]
+      11'd531:  word = 111'h41038c94888000008d2c00001800;  // mmx d=AQ2 a=AQ0 b=T[22] mod=3
       11'd532:  word = 111'h3d00824c84000000824c00000000;  // xor d=ACC2 a=ACC2 b=T[4] len=S
       11'd533:  word = 111'h3d008d2c880000008d2c00000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
       11'd534:  word = 111'h3c00824c8d2c0000824c00000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
@@ -560,9 +560,9 @@ module ipk_ucode_rom
       11'd542:  word = 111'h6500000000000000000000380000;  // end FAULT
       11'd543:  word = 111'h21300000000000008d4400000000;  // setw d=MP imm=0 len=S3
       11'd544:  word = 111'h2020fff4000000008d4400000000;  // copy d=MP a=X1 len=S2
-      11'd545:  word = 111'h2000fff7000000008d9c00000000;  // copy d=MQ a=X1+S2 len=S
+      11'd545:  word = 111'h2000fff7000000008d9000000000;  // copy d=MQ a=X1+S2 len=S
       11'd546:  word = 111'h2f708028000000008c1c00000000;  // n0 d=XP a=N len=2
-      11'd547:  word = 111'h2f708b20000000008c5000000000;  // n0 d=XQ a=Q len=2
+      11'd547:  word = 111'h2f708b20000000008c6400000000;  // n0 d=XQ a=Q len=2
       11'd548:  word = 111'h2130000000000000815400080000;  // setw d=B imm=1 len=S3
       11'd549:  word = 111'h0500000000000000000000100229;  // jsle 2 crt_keep_end
       11'd550:  word = 111'h2160000000000000815400000000;  // setw d=B imm=0 len=1

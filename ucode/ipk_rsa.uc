@@ -187,11 +187,13 @@ crt_garner:
         call    crt_reduce
 
         ; From here the MMX entries hold the fresh n0'. The loop below needs
-        ; only the MM entries, so c0 B/R of the m side is formed meanwhile.
+        ; only the MM entries, so c0 B/R, B/R and n0' p are formed meanwhile.
         mload   a=N b=XP mod=1 len=S
         mload   a=Q b=XQ mod=3 len=S
         mmx     d=RES  a=MP b=B
         mmx     d=DIFF a=MP b=B mod=3
+        mmx     d=T[6]  a=B b=ONE
+        mmx     d=T[22] a=B b=ONE mod=3
         mul     d=C a=XP b=N rows=2 len=2
         mul     d=K a=XQ b=Q rows=2 len=2
 
@@ -223,18 +225,16 @@ crt_verify:
         djnz    c0 crt_verify
 
         ; Both sides canonical and scaled by B/R: m B/R = c0 B/R + c1, and
-        ; S^e B/R from the accumulators. The m side goes to T[4] and T[20],
-        ; which no array operation of the check reads. n0' p + 1 and
-        ; n0' q + 1 must be zero mod 2^128, so a wrong fresh n0' cannot
-        ; pass unseen.
+        ; S^e B/R from the accumulators by one MMX with B/R, which also
+        ; leaves Montgomery form. The m side goes to T[4] and T[20], which no
+        ; array operation of the check reads. n0' p + 1 and n0' q + 1 must
+        ; be zero mod 2^128, so a wrong fresh n0' cannot pass unseen.
         modadd  d=T[4]  a=RES  b=MQ c=N len=S
         modadd  d=T[20] a=DIFF b=MQ c=Q len=S
         add     d=T[5]  a=C b=ONE len=2
         add     d=T[21] a=K b=ONE len=2
-        mmx     d=ACC1 a=ACC0 b=ONE
-        mmx     d=AQ1  a=AQ0  b=ONE mod=3
-        mmx     d=ACC2 a=ACC1 b=B
-        mmx     d=AQ2  a=AQ1  b=B mod=3
+        mmx     d=ACC2 a=ACC0 b=T[6]
+        mmx     d=AQ2  a=AQ0  b=T[22] mod=3
 
         ; A mismatch depends on the key, so it is taken only here, once,
         ; and ends the job before the result is staged.

@@ -460,6 +460,7 @@ MP, MQ      c0 and c1 of m = c0 + c1 W, W = 2^(64(h+2)), copied from X1
 XP, XQ      n0' of p and of q, derived again by N0
 B           the scale B
 RES, DIFF   c0 B/R mod p and mod q
+T[6], T[22] B/R mod p and mod q
 T[4], T[20] m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
 C, K        n0' p and n0' q from two-row MULs
 T[5], T[21] the low two words of n0' p + 1 and n0' q + 1
@@ -467,11 +468,12 @@ T[5], T[21] the low two words of n0' p + 1 and n0' q + 1
 
 The S side reduces S with R^2 and W R^2 of each prime, raises it to e with
 two-bit windows over the MM entries of the signature, and leaves Montgomery
-form with MMX by 1 and then by B. The m side uses neither R^2 nor the n0' of
-the signature. Once ``crt_reduce`` has issued its products, MLOAD puts the
-fresh n0' into the MMX entries 1 and 3, and MMX of c0 by B is formed while
-the loop of the check runs, because the loop needs only the MM entries. The
-last two products of the S side use the fresh entries too. c1 lies below
+form with one MMX by B/R, which gives S^e B/R. The m side uses neither R^2
+nor the n0' of the signature. Once ``crt_reduce`` has issued its products,
+MLOAD puts the fresh n0' into the MMX entries 1 and 3, and MMX of c0 by B and
+of B by 1 are formed while the loop of the check runs, because the loop needs
+only the MM entries. The last product of the S side uses the fresh entries
+too. c1 lies below
 2^(64(h-2)) and the top word of each prime is nonzero, so c1 is below both
 primes and MODADD adds it directly. At s = 2, m lies below W and c1 is zero.
 The fresh n0' is checked as well: n0' p + 1 must be zero modulo 2^128, and
@@ -510,8 +512,8 @@ those it cannot see are listed below.
      - Outside the check. The operand memory's parity catches it when
        SYS_STORE reads the word.
 
-The cost is one MMX on the critical path after the loop, and the products of
-the m side and the two MULs, which run beside the loop. ``make test-seq``
+The cost is the products of the m side, B/R and the two MULs, which run
+beside the loop, and the joining of the results after it. ``make test-seq``
 (``tb_core``) measured the execute cycles of RSA-2048 given in section
 `Static schedule`_.
 
@@ -685,11 +687,11 @@ MODMUL     32   256    9         10,624     10,567
 MODRED     32   512    12        13,090     12,802
 MODADD     32   256    0         166        171
 RSA_CRT    64   3      5,441     896,818    not run
-RSA_CRT    32   3      2,809     227,051    163,466
-RSA_CRT    24   3      2,197     142,213    110,143
-RSA_CRT    8    3      961       32,892     32,272
-RSA_CRT    2    3      641       19,451     19,359
-RSA slot   32   3      2,797     219,772    156,385
+RSA_CRT    32   3      2,809     227,051    163,284
+RSA_CRT    24   3      2,197     142,213    110,099
+RSA_CRT    8    3      961       32,892     32,208
+RSA_CRT    2    3      641       19,451     19,315
+RSA slot   32   3      2,797     219,772    156,203
 SLOT_PREP  32   0      14        7,619      7,492
 MODINV     2    0      276       15,047     15,404
 X25519     4    0      3,772     145,108    157,007
