@@ -452,19 +452,19 @@ The check compares S^e with m modulo each prime, with both sides canonical and
 scaled by the same factor B/R. B is 2^64, or 1 at s = 2, where a prime may lie
 below 2^64. The registers of the check are listed below.
 
-==========  ===================================================================
-Register    Content
-==========  ===================================================================
-MP, MQ      c0 and c1 of m = c0 + c1 W, W = 2^(64(h+2)), copied from X1
-            before Garner writes S there
-XP, XQ      n0' of p and of q, derived again by N0
-B           the scale B
-RES, DIFF   c0 B/R mod p and mod q
-T[6], T[22] B/R mod p and mod q
-T[4], T[20] m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
-C, K        n0' p and n0' q from two-row MULs
-T[5], T[21] the low two words of n0' p + 1 and n0' q + 1
-==========  ===================================================================
+============  =================================================================
+Register      Content
+============  =================================================================
+MP, MQ        c0 and c1 of m = c0 + c1 W, W = 2^(64(h+2)), copied from X1
+              before Garner writes S there
+XP, XQ        n0' of p and of q, derived again by N0
+B             the scale B
+RES, DIFF     c0 B/R mod p and mod q
+T[6], T[22]   B/R mod p and mod q
+T[4], T[20]   m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
+C, K          n0' p and n0' q from two-row MULs
+T[5], T[21]   the low two words of n0' p + 1 and n0' q + 1
+============  =================================================================
 
 The S side reduces S with R^2 and W R^2 of each prime, raises it to e with
 two-bit windows over the MM entries of the signature, and leaves Montgomery
