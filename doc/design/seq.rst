@@ -884,8 +884,12 @@ The cases are listed below.
 
 The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
 ``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
-not run after the ECC programs were merged. Every task of ``make formal-seq``
-passed with all programs in the ROM.
+not run after the ECC programs were merged. With the check of section
+`Verify-after-sign`_ in the ROM, the fixed, stalls and abort tasks of ``make
+formal-seq`` passed in 216 to 247 s. The bmc task stopped at its 600 s limit
+twice on a machine with a load average of about 16 and then passed in 508 s,
+run with ``FORMAL_LIMIT=1500`` beside the release before the check, which
+took 576 s in the same conditions.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
