@@ -11,5 +11,6 @@ formal/mont/fv_mont_row.sv
 formal/mont/fv_mont_ref.sv
 formal/mont/fv_mont.sv
 formal/mont/fv_mont_step.sv
+formal/mont/fv_mont_sum.sv
 formal/mont/fv_mul.sv
 dv/mont/tb_mont_fv.sv

@@ -199,6 +199,119 @@ module tb_mont_fv;
   end
 
   // ---------------------------------------------------------------------------
+  // Row sum bound, one column per cycle
+  // ---------------------------------------------------------------------------
+  // The carries are checked against the same comparisons made on whole
+  // numbers, including rows whose T is not below B + M.
+  localparam int unsigned SUM_ROWS = 300;
+
+  for (genvar short_digit = 0; short_digit < 2; short_digit++) begin : g_sum
+    typedef logic [127:0] big_t;
+
+    logic           start = 1'b0;
+    logic           last = 1'b0;
+    logic [  W-1:0] t_word = '0;
+    logic [  W-1:0] b_word = '0;
+    logic [  W-1:0] m_word = '0;
+    logic [  W-1:0] x_word = '0;
+    logic [2*W-1:0] ab_word = '0;
+    logic [2*W-1:0] qm_word = '0;
+
+    fv_mont_sum #(
+        .FV_WORD_W(W),
+        .FV_SMALL (short_digit)
+    ) u_sum (
+        .i_clk  (clk),
+        .i_start(start),
+        .i_end  (last),
+        .i_t    (t_word),
+        .i_b    (b_word),
+        .i_m    (m_word),
+        .i_x    (x_word),
+        .i_ab   (ab_word),
+        .i_qm   (qm_word)
+    );
+
+    initial begin
+      void'($urandom(700 + short_digit));
+      for (int row = 0; row < int'(SUM_ROWS); row++) begin
+        int unsigned words;
+        int unsigned columns;
+        big_t        b;
+        big_t        m;
+        big_t        t;
+        big_t        x;
+        big_t        total;
+        big_t        limit;
+        logic [W-1:0] digit;
+        logic [W-1:0] quot;
+        logic        below;
+        logic        in_range;
+
+        // Operands of one row
+        words = 2 + row % 2;
+        columns = words + 5;
+        x = big_t'(1) << (W * (words + 2) + W / 4);
+        m = big_t'({$urandom, $urandom}) & ((big_t'(1) << (W * (words + 2))) - 1);
+        if (short_digit || row % 3 == 0) begin
+          m[2*W-1:0] = '1;
+          b = big_t'({$urandom, $urandom, $urandom}) % x;
+        end else begin
+          m = m & ((big_t'(1) << (W * words)) - 1) | 1;
+          b = big_t'({$urandom, $urandom}) % m;
+        end
+        if (short_digit && row % 5 == 1) b = x - 1;
+        t = big_t'({$urandom, $urandom, $urandom}) % (b + m);
+        if (row % 4 == 2) t = b + m - 1;
+        if (row % 9 == 5) t = b + m + big_t'($urandom % 300);
+        digit = short_digit ? W'($urandom % (1 << (W / 4))) : W'($urandom);
+        quot = W'($urandom);
+        if (row % 4 == 3) begin
+          digit = short_digit ? W'((1 << (W / 4)) - 1) : '1;
+          quot = '1;
+        end
+
+        // Columns from the low word up, then the end marker
+        total = t;
+        for (int column = 0; column <= int'(columns); column++) begin
+          @(negedge clk);
+          start   = (column == 0);
+          last    = (column == int'(columns));
+          t_word  = W'(t >> (W * column));
+          b_word  = W'(b >> (W * column));
+          m_word  = W'(m >> (W * column));
+          x_word  = short_digit ? W'(x >> (W * column)) : '0;
+          ab_word = (2 * W)'(digit) * (2 * W)'(b_word);
+          qm_word = (2 * W)'(quot) * (2 * W)'(m_word);
+          total   = total + (big_t'(ab_word) << (W * column)) + (big_t'(qm_word) << (W * column));
+        end
+        @(negedge clk);
+        start = 1'b0;
+        last = 1'b0;
+        @(posedge clk);
+        #0;
+
+        // Whole-number comparisons
+        limit = short_digit ? 4 * x + (m << W) : (b + m) << W;
+        below = total < limit;
+        in_range = (t < b + m) && (!short_digit || (b < x));
+        if (u_sum.closed && ((u_sum.sum_carry_r >= 0) == below)
+            && ((u_sum.lower_carry_r >= 0) == (t < b + m))
+            && (!short_digit || ((u_sum.upper_carry_r >= 0) == (b < x)))
+            && (!in_range || below)) begin
+          passed++;
+        end else begin
+          failed++;
+          $error("row sum %0d of kind %0d: closed %0d carries %0d %0d %0d below %0d range %0d",
+                 row, short_digit, u_sum.closed, u_sum.sum_carry_r, u_sum.lower_carry_r,
+                 u_sum.upper_carry_r, below, in_range);
+        end
+      end
+      finished++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Multiplier against a·b four cycles earlier
   // ---------------------------------------------------------------------------
   logic [W-1:0] mul_a = '0;
@@ -224,9 +337,9 @@ module tb_mont_fv;
   // Watchdog and closing line
   initial begin
     repeat (RUNS * (CYCLES + 4) + 100) @(posedge clk);
-    if (finished != int'(SHAPES) + 4) begin
+    if (finished != int'(SHAPES) + 6) begin
       failed++;
-      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES + 4);
+      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES + 6);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -6,10 +6,8 @@ exact_mmx_s3 step
 exact_mm_s3 step
 low_mmx step
 low_mm step
-sum_s2 sum
-sum_s3 sum
-sum_small_s2 sum
-sum_small_s3 sum
+sum sums
+sum_small sums
 words_mmx_s2 step
 words_mm_s2 step
 words_mmx_s3 step
@@ -26,11 +24,8 @@ mul: mode prove
 mul: depth 6
 step: mode bmc
 step: depth 2
-sum: mode bmc
-sum_s2: depth 12
-sum_small_s2: depth 12
-sum_s3: depth 13
-sum_small_s3: depth 13
+sums: mode prove
+sums: depth 2
 array: mode bmc
 mmx_s2: depth 116
 mmx_s2_full: depth 164
@@ -42,7 +37,7 @@ mm_s3: depth 137
 [engines]
 mul: smtbmc bitwuzla
 step: smtbmc bitwuzla
-sum: smtbmc bitwuzla
+sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
 
 [script]
@@ -53,10 +48,8 @@ exact_mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G
 exact_mm_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=0 -G FV_CHECK=0
 low_mmx: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=1 -G FV_CHECK=1
 low_mm: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=1
-sum_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_WORDS=2
-sum_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_WORDS=3
-sum_small_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_WORDS=2 -G FV_SMALL=1
-sum_small_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_WORDS=3 -G FV_SMALL=1
+sum: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_SMALL=0
+sum_small: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_sum -G FV_SMALL=1
 words_mmx_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=1 -G FV_CHECK=2
 words_mm_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=2
 words_mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=1 -G FV_CHECK=2
@@ -69,7 +62,7 @@ mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv
 mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_CHECK=234
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
-sum: prep -top fv_mont_sum
+sums: prep -top fv_mont_sum
 array: prep -top fv_mont
 array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
 array: memory_map
