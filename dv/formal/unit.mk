@@ -6,10 +6,10 @@ SBY          ?= sby
 FORMAL_LIMIT ?= 600
 SEQ_TASKS    ?= fixed stalls abort bmc
 
-.PHONY: formal formal-keystore formal-seq
+.PHONY: formal formal-keystore formal-seq formal-m18
 
 # Every proof of the project, outside the CI set
-formal: formal-keystore formal-seq formal-qmgr formal-mont
+formal: formal-keystore formal-seq formal-qmgr formal-mont formal-m18
 
 formal-keystore:
 	mkdir -p $(BUILD)/formal
@@ -24,3 +24,10 @@ formal-seq:
 	done
 	$(call sim_run,formal/seq/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
 	@tail -n 1 $(BUILD)/formal/seq_sim.log
+
+# Thread against a copy with mutant M18 applied, equivalent from reset
+formal-m18:
+	mkdir -p $(BUILD)/formal
+	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
+	M18_COPY=$(abspath $(BUILD))/formal/m18_copy \
+	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/m18 formal/thread/m18.sby prove
