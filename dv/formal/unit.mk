@@ -31,3 +31,7 @@ formal-m18:
 	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
 	M18_COPY=$(abspath $(BUILD))/formal/m18_copy \
 	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/m18 formal/thread/m18.sby prove
+	sed 's|^ipk_thread_m18.sv|$(BUILD)/formal/m18_copy/ipk_thread_m18.sv|' formal/thread/tb_fv_thread_m18.f \
+	  > $(BUILD)/formal/m18_copy/tb_fv_thread_m18.f
+	$(call sim_run,$(BUILD)/formal/m18_copy/tb_fv_thread_m18.f,tb_fv_thread_m18,$(SEED),$(BUILD)/formal/m18_sim.log,)
+	@tail -n 2 $(BUILD)/formal/m18_sim.log

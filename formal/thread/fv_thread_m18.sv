@@ -380,6 +380,15 @@ module fv_thread_m18
     assert (state_same);
     assert (gold == mutant);
   end
+`else
+  // Registers that neither copy has written yet are unknown in both
+  a_same_state :
+  assert property (@(posedge i_clk) !first_r |-> (state_same !== 1'b0))
+  else $error("thread copies differ in state other than error_r in J_IDLE");
+
+  a_same_outputs :
+  assert property (@(posedge i_clk) !first_r |-> (gold === mutant))
+  else $error("thread copies differ at an output");
 `endif
 
 endmodule
