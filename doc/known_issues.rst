@@ -66,11 +66,11 @@ other survivor.
    * - Mutant
      - Reason
    * - ``mutant: M18`` (``ipk_thread.sv``, reset value of ``error_r``)
-     - Believed equivalent: every path from reset to the states that read
-       ``error_r`` passes the grant, which clears it. A two-copy proof ran past
-       its 600 s limit without an answer, and two waivers are already used
-       (M06 and M26), so the row stays open until an equivalence proof
-       settles it.
+     - Equivalent, proved by ``make formal-m18``: both grants clear
+       ``error_r`` before any logic reads it, and a two-copy induction shows
+       every output equal from reset (formal proofs document, section Thread
+       Reset Equivalence). The row is not waived, because the two waivers
+       allowed are used by M06 and M26, so it stays listed here.
 
 Missed targets and unfinished checks
 ------------------------------------
@@ -89,15 +89,6 @@ make target that measured it.
        -7.1 ps from an input to a RAM macro address pin, because the unit is
        laid out alone with ideal input timing. The whole engine has not been
        laid out.
-   * - Array proof ``formal-mont``
-     - The array tasks (MMX with *s* rows and MM at *s* = 2 and 3, MMX with
-       *s* + 3 rows at *s* = 2), the multiplier and the exact, low-word and
-       word-product row-step tasks pass. The bound of the row sum
-       (``sum_s2``) is proved for every column, but its last step, which adds
-       T and compares the sum with 2^8·(B + M), stayed undecided, and the
-       other three ``sum`` tasks were not run. ``mmx_s3_full`` was not run.
-       The target therefore fails. The bounds hold in simulation
-       (``tb_mont_fv`` in ``make test-mont``).
    * - Coverage target ``make coverage``
      - 98.7 % of lines and 97.5 % of branches were measured, but the target
        failed: the run took about an hour, over its budget, the sequencer's

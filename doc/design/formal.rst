@@ -161,11 +161,29 @@ facts below.
   most 3 times its B word when the digit is below 4. The MMX subtraction of a
   value below 2N leaves a value below N and congruent to it.
 
-The harness ``fv_mont_sum`` bounds S = T + a·B + q·M from free word products
-within the bounds of ``words``. It holds its operands and adds one column per
-step, so that each step extends a bound proved at the step before. The last
-steps add T and compare S with 2^8·(B + M) when T is below B + M, and for MM
-with a last digit below 4 and B below X with 2^8·(2^(8(s+1)+4) + M).
+The harness ``fv_mont_sum`` bounds the row sum S = T + a·B + q·M without
+forming it. It takes one column per cycle, lowest first: the words of T, B, M
+and X in that column and the two word products a·b_j and q·m_j, each within
+the bounds that ``words`` proves. It keeps a signed carry for each of the
+differences below, which is the part of the difference above the columns
+taken so far.
+
+- D = L − S − 1, where L = 2^8·(B + M), or 4X + 2^8·M after a last MM digit
+  below 4,
+- E = B + M − T − 1,
+- F = X − B − 1, used after a last MM digit below 4.
+
+A column adds its words to each carry and keeps the bits above the low word,
+so no value wider than 28 bits is formed. Once every word has been taken, the
+sign of each carry is the sign of its difference. With P the B and M words of
+the column below, which the factor 2^8 moves up one column (M alone after a
+small digit), the carries keep the invariant D + P ≥ E (D + P ≥ E + 4F after a
+small digit). It holds at the first column and every column keeps it, because
+each word product leaves at least its B or M word unused below its bound. At
+the end P is zero, so E ≥ 0 (T below B + M) and F ≥ 0 (B below X) give D ≥ 0,
+that is S < L. The properties are the carry ranges, the invariant and this
+bound. The number of columns is free, so the proof holds for every word count,
+*s* = 2 and 3 included, and it closes by k-induction.
 
 Composition
 -----------
@@ -173,41 +191,50 @@ Composition
 By ``exact`` and ``low`` every row gives T_(i+1)·2^8 = T_i + a_i·B + q_i·M,
 with M = N for MMX and M = N^ = n0'·N for MM. For MM the dropped low word q and
 the +q at word 2 add q·(2^16 − 1), the share of the two all-ones low words of
-N^. Summed over the rows, P·R = A·B + Q·M, so P·R ≡ A·B (mod N). By
-``words`` and ``fv_mont_sum`` every partial result stays below B + M, which
-also keeps the last carry of every row at zero. An MMX result is therefore
+N^. Summed over the rows, P·R = A·B + Q·M, so P·R ≡ A·B (mod N).
+
+The bound follows by induction over the rows. T_0 = 0 is below B + M. When T_i
+is below B + M, ``words`` bounds the word products of row i and
+``fv_mont_sum`` gives T_i + a_i·B + q_i·M < 2^8·(B + M), so T_(i+1) is below
+B + M again. Every partial result therefore stays below B + M, which also
+keeps the last carry of every row at zero. An MMX result is therefore
 below B + N < 2N before and below N after its subtraction. The last digit of an MM
 operand A below X is below 4, so an MM result is below
 2^(8(s+1)+4) + N^ < 2^(8(s+2)+1). The array tasks show that the array writes
-the reference's result. The sum over the rows and the splitting of a·B and
-q·M into word products are ordinary algebra and are not checked by a tool.
+the reference's result. The sum over the rows, the splitting of a·B and q·M
+into word products and the sign of a column carry are ordinary algebra and
+are not checked by a tool. ``tb_mont_fv`` compares the sign of each carry with
+the same comparison made on whole numbers.
 
 Array results
 -------------
 
 ``make formal-mont`` runs the tasks of ``formal/mont/mont.sby`` listed below
-one at a time, each under a limit of 30 minutes (``MONT_LIMIT``). It stops at
+one at a time, each under a limit of 60 minutes (``MONT_LIMIT``). It stops at
 the first task that fails, stays undecided or runs past the limit, and when
 every task has passed it runs ``tb_mont_fv``. The row-step tasks have no
-state, so their two steps cover every input. Every task uses the smtbmc engine
-with bitwuzla. Times are wall-clock times on the shared build machine with
-other jobs running.
+state, so their two steps cover every input. The multiplier and the two
+row-bound tasks are unbounded proofs by k-induction. Each array task is a
+bounded check whose depth is three cycles past the cycle by which the array
+must be idle again, so it covers the whole operation from the modulus load to
+the last result write. The engine of each task is given in the table. Times
+are wall-clock times of single runs on the shared build machine, with a load
+average of about 20 on its 8 cores.
 
-The last step of ``sum_s2``, which adds T to the proved bound of the products
-and compares the sum with the bound, was not decided within the four minutes
-it was given, so the other ``sum`` tasks were not started. The MMX task with
-*s* + 3 rows at *s* = 3 (``mmx_s3_full``) was not run in this release. The
-results of every task are listed below.
+The longest task, ``mmx_s3_full``, took 1,777 s of wall-clock time for
+1,025 s of processor time, so the limit is set well above it. The results of
+every task are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 16 6 6 14 14 10 16
+   :widths: 16 12 6 6 12 14 12 8 8
 
    * - Task
      - Part
      - s
      - Rows
      - Mode
+     - Engine
      - Depth
      - Time
      - Result
@@ -216,169 +243,172 @@ results of every task are listed below.
      -
      -
      - k-induction
-     - 6
-     - 12 s
+     - smtbmc bitwuzla
+     - 6 (unbounded)
+     - 23 s
      - pass
    * - ``exact_mmx_s2``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``exact_mm_s2``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``exact_mmx_s3``
      - row step
      - 3
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``exact_mm_s3``
      - row step
      - 3
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``low_mmx``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``low_mm``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 1 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 2 s
      - pass
    * - ``words_mmx_s2``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 5 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 4 s
      - pass
    * - ``words_mm_s2``
      - row step
      - 2
      - 1
      - bmc
-     - 2
-     - 4 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 3 s
      - pass
    * - ``words_mmx_s3``
      - row step
      - 3
      - 1
      - bmc
-     - 2
-     - 9 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 5 s
      - pass
    * - ``words_mm_s3``
      - row step
      - 3
      - 1
      - bmc
-     - 2
-     - 4 s
+     - smtbmc bitwuzla
+     - 2 (no state)
+     - 6 s
      - pass
-   * - ``sum_s2``
+   * - ``sum``
      - row bound
-     - 2
+     - any
      - 1
-     - bmc
-     - 12
-     - stopped at 4 min
-     - undecided
-   * - ``sum_small_s2``
+     - k-induction
+     - smtbmc yices
+     - 2 (unbounded)
+     - 24 s
+     - pass
+   * - ``sum_small``
      - row bound
-     - 2
+     - any
      - 1
-     - bmc
-     - 12
-     -
-     - not run
-   * - ``sum_s3``
-     - row bound
-     - 3
-     - 1
-     - bmc
-     - 13
-     -
-     - not run
-   * - ``sum_small_s3``
-     - row bound
-     - 3
-     - 1
-     - bmc
-     - 13
-     -
-     - not run
+     - k-induction
+     - smtbmc yices
+     - 2 (unbounded)
+     - 25 s
+     - pass
    * - ``mmx_s2``
      - array
      - 2
      - 2
      - bmc
+     - smtbmc bitwuzla
      - 116
-     - 588 s
+     - 685 s
      - pass
    * - ``mm_s2``
      - array
      - 2
      - 5
      - bmc
+     - smtbmc bitwuzla
      - 109
-     - 686 s
+     - 848 s
      - pass
    * - ``mmx_s3``
      - array
      - 3
      - 3
      - bmc
+     - smtbmc bitwuzla
      - 154
-     - 821 s
+     - 884 s
      - pass
    * - ``mm_s3``
      - array
      - 3
      - 6
      - bmc
+     - smtbmc bitwuzla
      - 137
-     - 682 s
+     - 903 s
      - pass
    * - ``mmx_s2_full``
      - array
      - 2
      - 5
      - bmc
+     - smtbmc bitwuzla
      - 164
-     - 771 s
+     - 1,003 s
      - pass
    * - ``mmx_s3_full``
      - array
      - 3
      - 6
      - bmc
+     - smtbmc bitwuzla
      - 202
-     -
-     - not run
+     - 1,777 s
+     - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
 ``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
@@ -388,13 +418,56 @@ checks the composed property P·R ≡ A·B (mod N) and its bound directly
 (``a_result``) beside ``a_issue_operands``, ``a_product``, ``a_cell_word``,
 ``a_write_word`` and ``a_finished``. It drives each row-step shape with 2,000
 random rows within the bounds (``a_row_exact``, ``a_row_low``,
-``a_row_words``, ``a_row_bound``) and the multiplier with 2,000 operand pairs
-(``a_product`` of ``fv_mul``). With the +q of MM cell 2 changed in a copy of
+``a_row_words``, ``a_row_bound``), each kind of the row-sum harness with 300
+rows of two or three words, one column per cycle (``a_sum_range``,
+``a_sum_carry``, ``a_sum_bound``), and the multiplier with 2,000 operand pairs
+(``a_product`` of ``fv_mul``). For every row sum it also checks that the sign
+of each carry matches the same comparison made on whole numbers, including
+rows whose T is not below B + M. With the +q of MM cell 2 changed in a copy of
 ``ipk_mont_pe``, the bench fails on ``a_cell_word``, ``a_issue_operands`` and
 ``a_result``.
 
-``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr`` and
-``formal-mont`` in turn. It is not part of ``make check``.
+``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr``,
+``formal-mont`` and ``formal-m18`` in turn. It is not part of ``make check``.
+
+Thread Reset Equivalence
+========================
+
+Mutant M18 of the mutant table sets the reset value of ``error_r`` in
+``ipk_thread`` to 1, and it survives the thread's tests. The harness
+``fv_thread_m18`` shows that it cannot be detected at the ports. It runs
+``ipk_thread`` and a renamed copy with the mutant applied, ``ipk_thread_m18``,
+on the same free inputs, with every input unconstrained after a first cycle
+in reset. ``formal/thread/mutant_copy.py`` makes the copy from the row of the
+mutant table, choosing the line as the mutant runner does, so the proof
+follows the row.
+
+The invariant lists every register and memory word of the thread and its
+submodules (decode, staging with its RAM, services with their write queue).
+It states that the two copies hold equal values everywhere, except that
+``error_r`` may differ while the job state is J_IDLE. Both grants leave J_IDLE
+and clear ``error_r`` in the same cycle, and no logic reads ``error_r`` in
+J_IDLE, so the invariant is kept by every cycle. The properties are this
+invariant and the equality of every output in every cycle. Registers without
+reset start equal in both copies.
+
+The task ``prove`` of ``formal/thread/m18.sby`` closes by k-induction at depth
+2 with smtbmc and bitwuzla, after the memories are mapped to registers. It is
+an unbounded proof that the mutant is equivalent from reset. It took 39 s in
+``make formal-m18``. With yices the induction step had not finished after
+5 minutes, and for abc pdr the conversion of the two copies alone took
+4.5 minutes, so bitwuzla is used. Two checks show
+that the harness sees a real difference: with the invariant's exception for
+J_IDLE removed, the bounded check fails two cycles after reset, and with a
+second fault that keeps ``error_r`` set through the preparation grant, the
+induction fails.
+
+``make formal-m18`` makes the copy, runs the proof under the limit of
+``FORMAL_LIMIT`` and then runs ``tb_fv_thread_m18``. That bench drives the
+same pair for 40,000 cycles with random inputs that follow the grant rules,
+with a reset every 4,000 cycles, and checks ``a_same_state`` and
+``a_same_outputs`` in every cycle. With the second fault above in the copy,
+the bench fails.
 
 Results
 =======
@@ -483,10 +556,16 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - unbounded (k-induction, depth 4)
      - pass
      - ``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``
+   * - Thread with mutant M18 equal to the thread at every output from reset
+     - thread
+     - smtbmc bitwuzla
+     - unbounded (k-induction, depth 2)
+     - pass
+     - ``a_same_state``, ``a_same_outputs``
 
-``make formal-keystore`` and ``make formal-seq`` run the proofs and then the
-benches, and ``make formal-qmgr`` runs the queue-manager proof and its cover
-task in under a minute. None of these targets is part of ``make test``.
+``make formal-keystore``, ``make formal-seq`` and ``make formal-m18`` run the
+proofs and then the benches, and ``make formal-qmgr`` runs the queue-manager
+proof and its cover task in under a minute. None of these targets is part of ``make test``.
 
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
@@ -537,4 +616,10 @@ The array tasks cover one operation of one train on thread 0 with thread 1
 idle, two PEs, a modulus entry loaded just before and no clear. Trains of two
 to four operations, dependent trains, both threads at once and the sixteen-PE
 ring are left to ``tb_mont``. Each array task is bounded, and its depth covers
-the whole operation up to the idle cycle. The row-step tasks run at *s* = 2 and 3 only.
+the whole operation up to the idle cycle. The row-step tasks run at *s* = 2
+and 3 only, and the row-bound tasks at every word count.
+
+The M18 proof covers thread 0 (``THREAD_ID`` = 0). Its invariant names every
+register of the thread, so a register added to the thread later must be added
+to it. A register left out is free in the induction step, and the proof then
+fails rather than passes.

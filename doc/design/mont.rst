@@ -433,12 +433,12 @@ mm_s2        2   5    106 cycles 109   pass
 mmx_s3       3   3    151 cycles 154   pass
 mm_s3        3   6    134 cycles 137   pass
 mmx_s2_full  2   5    161 cycles 164   pass
-mmx_s3_full  3   6    199 cycles 202   not run
+mmx_s3_full  3   6    199 cycles 202   pass
 ============ === ==== ========== ===== ==========
 
 ``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes
 in simulation, sixteen operand sets per shape, together with the composed
-property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is not yet
-decided by a tool, and ``mmx_s3_full`` was not run, so
-``make formal-mont`` fails in this release. The array, multiplier and
-row-step tasks that ran all pass.
+property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is proved
+column by column for every word count, and every task of
+``make formal-mont`` passes. The times of each task are given in the formal
+proofs document.
