@@ -2,9 +2,10 @@
 # dv/formal/unit.mk : key store, sequencer and combined proof targets
 # =============================================================================
 
-SBY          ?= sby
-FORMAL_LIMIT ?= 600
-SEQ_TASKS    ?= fixed stalls abort bmc
+SBY           ?= sby
+FORMAL_LIMIT  ?= 600
+SEQ_TASKS     ?= fixed stalls abort bmc
+SEQ_BMC_LIMIT ?= 1800
 
 .PHONY: formal formal-keystore formal-seq formal-m18
 
@@ -17,10 +18,13 @@ formal-keystore:
 	$(call sim_run,formal/keystore/tb_fv_keystore.f,tb_fv_keystore,$(SEED),$(BUILD)/formal/keystore_sim.log,)
 	@tail -n 1 $(BUILD)/formal/keystore_sim.log
 
+# The free-input task took 600 s to 720 s on a loaded machine, about a third
+# of it in the front end, so it gets a limit of its own.
 formal-seq:
 	mkdir -p $(BUILD)/formal
 	for task in $(SEQ_TASKS); do \
-	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/seq_$$task formal/seq/seq.sby $$task || exit 1; \
+	  limit=$(FORMAL_LIMIT); [ $$task = bmc ] && limit=$(SEQ_BMC_LIMIT); \
+	  timeout $$limit $(SBY) -f -d $(BUILD)/formal/seq_$$task formal/seq/seq.sby $$task || exit 1; \
 	done
 	$(call sim_run,formal/seq/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
 	@tail -n 1 $(BUILD)/formal/seq_sim.log
