@@ -473,8 +473,9 @@ Results
 =======
 
 The results below were obtained with SymbiYosys on the committed RTL. Every
-run is limited to 10 minutes, and a time-out or an undecided result fails the
-make target. The simulation assertions are the same properties written as
+run is limited to 10 minutes (``FORMAL_LIMIT``), the sequencer's bmc task to
+30 minutes (``SEQ_BMC_LIMIT``), and a time-out or an undecided result fails
+the make target. The simulation assertions are the same properties written as
 concurrent SVA in bind files, run by random benches in the simulator.
 
 .. list-table::
@@ -597,7 +598,15 @@ ladder's swap are covered only by the two-copy checks of the sequencer
 benches. With the larger ROM and 128 register ids the bmc task took 634 s
 with abc bmc3 on a loaded machine, over the 600 s limit, and 413 s with
 smtbmc and yices, which it now uses. With the ECC programs also in the ROM it
-took 581 s in ``make formal-seq`` on a loaded machine, close to the limit.
+took 581 s in ``make formal-seq`` on a loaded machine, close to the limit. In
+this release it ran past the limit at step 24 of 26, with a load average of
+about 20 on the 8 cores, while the fixed, stalls and abort tasks took 297 s,
+355 s and 368 s, and it passed in 586 s in a second run. The front end alone (reading, flattening and mapping the ROM)
+took about 150 s of it, and a run without the satisfiability check of the
+assumptions took 796 s. Splitting the task would repeat the front end and the
+unrolling in each part, and a lower depth would drop setup cycles while the
+front end stays, so neither makes the run much shorter. The task keeps its
+depth of 26 cycles and has its own limit of 1,800 s instead.
 Its window table is complete before the first window value is read, so a
 scoreboard that waited only on the chosen entry would not change
 the timing of this program, and that hazard is not exercised here.
