@@ -463,6 +463,7 @@ module ipk_mont_feed
   typedef struct packed {
     logic              valid;
     logic [SEG_W-1:0]  seg;
+    logic [1:0]        mod_sel;
     cell_t             pos;
     logic              pre;
     logic              seg_end;
@@ -509,6 +510,7 @@ module ipk_mont_feed
     cell_index = gen_pos_r - cur_pre_r;
     stage_gen.valid = gen_active_r;
     stage_gen.seg = gen_seg_r;
+    stage_gen.mod_sel = cur_issue_r.mod_sel[gen_seg_r];
     stage_gen.pos = gen_pos_r;
     stage_gen.pre = gen_pos_r < cur_pre_r;
     stage_gen.seg_end = gen_pos_r == (cur_seg_len_r - cell_t'(1));
@@ -644,13 +646,13 @@ module ipk_mont_feed
   logic   [         1:0] mload_sel;
   logic                  m_read_now;
 
-  assign mload_sel  = cur_issue_r.mod_sel;
+  assign mload_sel  = cur_issue_r.mod_sel[0];
   assign m_read_now = step && stage2_r.valid && stage2_r.m_read;
 
   always_comb begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
-    ram_addr  = {cur_issue_r.mod_sel, stage2_r.m_word};
+    ram_addr  = {stage2_r.mod_sel, stage2_r.m_word};
     ram_wdata = '0;
     if (clear_busy_r) begin
       ram_en   = 1'b1;
@@ -690,7 +692,7 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (n0_req_r) begin
-      n0_sel_r <= cur_issue_r.mod_sel;
+      n0_sel_r <= mload_sel;
     end
   end
 
@@ -719,13 +721,17 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Item bus
   // ---------------------------------------------------------------------------
-  logic b_from_mem_r;
-  logic m_from_ram_r;
+  logic   b_from_mem_r;
+  logic   m_from_ram_r;
+  fword_t n0_item_r;
 
+  // The n0' word of the item's entry is picked a slot early, which keeps the
+  // entry select out of the path into the item bus.
   always_ff @(posedge i_clk) begin
     if (step) begin
       b_from_mem_r <= stage2_r.valid && stage2_r.b_read;
       m_from_ram_r <= stage2_r.valid && stage2_r.m_read;
+      n0_item_r    <= n0_r[stage2_r.mod_sel];
     end
   end
 
@@ -750,7 +756,7 @@ module ipk_mont_feed
       o_feed_ctrl.spacing <= cur_spacing_r;
       o_feed_ctrl.gap <= cur_gap_r;
       o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
-      o_feed_m <= stage3_r.pre ? n0_r[cur_issue_r.mod_sel] : (m_from_ram_r ? ram_rdata : '0);
+      o_feed_m <= stage3_r.pre ? n0_item_r : (m_from_ram_r ? ram_rdata : '0);
       o_feed_digit <= digit_old_r;
       o_feed_digit_next <= stage3_r.seg_end ? '0 : digit_new_r;
     end

@@ -281,12 +281,12 @@ package ipk_pkg;
   } mont_op_e;
 
   typedef struct packed {
-    mont_op_e                   op;
-    logic [1:0]                 mod_sel;
-    wcount_t                    words;
-    wcount_t                    rows;
-    logic [1:0]                 count_m1;
-    logic                       b_chain;
+    mont_op_e                           op;
+    logic [TRAIN_MAX-1:0][1:0]          mod_sel;
+    wcount_t                            words;
+    wcount_t                            rows;
+    logic [1:0]                         count_m1;
+    logic                               b_chain;
     logic [TRAIN_MAX-1:0][OPMEM_AW-1:0] a_base;
     logic [TRAIN_MAX-1:0][OPMEM_AW-1:0] b_base;
     logic [TRAIN_MAX-1:0][OPMEM_AW-1:0] d_base;

@@ -612,7 +612,7 @@ module ipk_seq
   always_comb begin
     o_mont          = '0;
     o_mont.op       = mont_op_e'(x_r.op[1:0]);
-    o_mont.mod_sel  = x_r.aux[AUX_MOD_LSB+:2];
+    o_mont.mod_sel  = {TRAIN_MAX{x_r.aux[AUX_MOD_LSB+:2]}};
     o_mont.words    = x_r.words;
     o_mont.rows     = x_r.rows;
     o_mont.count_m1 = train_idx_r;

@@ -11,6 +11,8 @@ cross-checked against the closed form (congruence, bound or exact product).
 Lines of the command file:
   P t addr value        preload a word of thread t's partition
   I t op sel words rows count_m1 b_chain a0..a3 b0..b3 d0..d3
+                        (sel packs the modulus entry of operation m in bits
+                        2m+1:2m; MLOAD loads entry bits 1:0)
   S t                   wait until thread t's array work has drained
   A t addr              wait until the word at addr is written after the last issue
   E t addr value        expected word after the last sync
@@ -106,8 +108,11 @@ class Stream:
         pad = lambda v: (list(v) + [0, 0, 0, 0])[:4]
         fields = pad(a_bases) + pad(b_bases) + pad(d_bases)
         count_m1 = max(len(a_bases), 1) - 1
+        sels = list(sel) if isinstance(sel, (list, tuple)) else [sel] * 4
+        sels = (sels + [sels[-1]] * 4)[:4]
+        packed = sum(entry << (2 * m) for m, entry in enumerate(sels))
         self.lines.append(
-            f"I {self.thread} {op} {sel} {words} {rows} {count_m1} 0 "
+            f"I {self.thread} {op} {packed} {words} {rows} {count_m1} 0 "
             + " ".join(f"{v:x}" for v in fields))
 
     def expect_value(self, base, value, count):
@@ -257,6 +262,39 @@ def group_train(st, op, words, count, kind="random", corners=None, sync=True, mo
     st.issue(op, sel, words, rows, a_b, b_b, d_b)
     if sync:
         st.sync()
+
+
+def group_mixed(st, op, words, count):
+    """One train whose operations use different modulus entries."""
+    rng, vrng = st.rng, st.vrng
+    entries = min(count, 1 + rng.randrange(4))
+    moduli = [random_modulus(vrng, words) for _ in range(max(entries, 2))]
+    sels = [st.mload(modulus, op == OP_MM) for modulus in moduli]
+    regs = words + 3
+    rows = words + 3 if op == OP_MM else rng.choice([words, words + 3])
+    a_b, b_b, d_b, op_sels = [], [], [], []
+    for m in range(count):
+        pick = (m + 1) % len(moduli) if m == 0 else rng.randrange(len(moduli))
+        modulus = moduli[pick]
+        op_sels.append(sels[pick])
+        if op == OP_MM:
+            a_val = mm_operand(vrng, modulus, words)
+            b_val = mm_operand(vrng, modulus, words)
+            result = ref_mm(a_val, b_val, scaled_modulus(modulus), words, rows)
+            check_mm(a_val, b_val, modulus, words, result)
+        else:
+            a_val = mmx_a(vrng, modulus, words, rows)
+            b_val = mmx_b(vrng, modulus)
+            result = ref_mmx(a_val, b_val, modulus, rows)
+            check_mmx(a_val, b_val, modulus, rows, result)
+        a_b.append(st.alloc(regs))
+        b_b.append(st.alloc(regs))
+        d_b.append(st.alloc(regs))
+        st.load(a_b[-1], a_val, regs)
+        st.load(b_b[-1], b_val, regs)
+        st.expect_value(d_b[-1], result, regs)
+    st.issue(op, op_sels, words, rows, a_b, b_b, d_b)
+    st.sync()
 
 
 def group_chain(st, words, producer_count):
@@ -457,6 +495,9 @@ def build(seed, values, long_run):
                         corners=corner_pairs[:4] if thread == 0 else corner_pairs[2:])
             group_train(st, OP_MMX, words, 2, corners=corner_pairs[:2])
             group_train(st, OP_MUL, words, 1, corners=True)
+            st.reset_space()
+            for op in (OP_MM, OP_MMX):
+                group_mixed(st, op, words, max(2, max_count(op, words) if words <= 17 else 2))
             st.reset_space()
             # back-to-back trains without a sync between them
             for _ in range(3 if words < 32 else 2):

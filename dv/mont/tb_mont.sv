@@ -205,9 +205,9 @@ module tb_mont;
   function automatic void check_bounds(int t, mont_issue_t req);
     int words = int'(req.words);
     if (req.op == MONT_MLOAD) begin
-      modulus[t][req.mod_sel].delete();
+      modulus[t][req.mod_sel[0]].delete();
       for (int i = 0; i < words; i++) begin
-        modulus[t][req.mod_sel].push_back(mem[t][(int'(req.a_base[0])+i)%PART_WORDS]);
+        modulus[t][req.mod_sel[0]].push_back(mem[t][(int'(req.a_base[0])+i)%PART_WORDS]);
       end
       return;
     end
@@ -221,7 +221,7 @@ module tb_mont;
         end
       end
       if (req.op == MONT_MMX) begin
-        if (!below_modulus(t, int'(req.mod_sel), int'(req.b_base[m]), words)) begin
+        if (!below_modulus(t, int'(req.mod_sel[m]), int'(req.b_base[m]), words)) begin
           failed++;
           $error("thread %0d: MMX input B not below N at issue", t);
         end
@@ -413,7 +413,7 @@ module tb_mont;
         "I": begin
           mont_issue_t req;
           req.op       = mont_op_e'(cmd.v[0][1:0]);
-          req.mod_sel  = cmd.v[1][1:0];
+          req.mod_sel  = cmd.v[1][2*TRAIN_MAX-1:0];
           req.words    = wcount_t'(cmd.v[2]);
           req.rows     = wcount_t'(cmd.v[3]);
           req.count_m1 = cmd.v[4][1:0];

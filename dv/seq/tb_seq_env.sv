@@ -438,11 +438,11 @@ module tb_seq_env
           end
           check_read(issue.b_base[0], 0, start_at, "n0");
           for (int index = 0; index < MONT_WORDS; index++) begin
-            modulus[issue.mod_sel][index] =
+            modulus[issue.mod_sel[0]][index] =
                 (index < words) ? mem[(int'(issue.a_base[0]) + index) % 4096] : '0;
           end
-          modulus_words[issue.mod_sel] = words;
-          modulus_inv[issue.mod_sel]   = mem[int'(issue.b_base[0])];
+          modulus_words[issue.mod_sel[0]] = words;
+          modulus_inv[issue.mod_sel[0]]   = mem[int'(issue.b_base[0])];
           return;
         end
         MONT_MUL: begin
@@ -477,8 +477,8 @@ module tb_seq_env
               check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
             end
           end
-          check_bounds(issue, a, b);
-          montgomery(a, b, rows, s + 3, int'(issue.mod_sel), issue.op == MONT_MMX,
+          check_bounds(issue, int'(issue.mod_sel[op_index]), a, b);
+          montgomery(a, b, rows, s + 3, int'(issue.mod_sel[op_index]), issue.op == MONT_MMX,
                      issue.op == MONT_MM, d);
           written = s + 3;
         end
@@ -505,8 +505,8 @@ module tb_seq_env
   endtask
 
   // MM inputs must stay below X = 2^(64(s+2)+16); MMX needs B below N.
-  task automatic check_bounds(input mont_issue_t issue, input word64_t a[MONT_WORDS],
-                              input word64_t b[MONT_WORDS]);
+  task automatic check_bounds(input mont_issue_t issue, input int sel,
+                              input word64_t a[MONT_WORDS], input word64_t b[MONT_WORDS]);
     int   s;
     logic below;
     s = int'(issue.words);
@@ -515,8 +515,8 @@ module tb_seq_env
     if (issue.op == MONT_MMX) begin
       below = 1'b0;
       for (int col = s + 2; col >= 0; col--) begin
-        if (b[col] != modulus[issue.mod_sel][col]) begin
-          below = b[col] < modulus[issue.mod_sel][col];
+        if (b[col] != modulus[sel][col]) begin
+          below = b[col] < modulus[sel][col];
           break;
         end
       end
@@ -676,7 +676,7 @@ module tb_seq_env
               mont.op.name(),
               mont.words,
               mont.rows,
-              mont.mod_sel,
+              mont.mod_sel[0],
               mont.a_base[0],
               mont.b_base[0],
               mont.d_base[0]
