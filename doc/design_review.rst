@@ -34,10 +34,11 @@ The findings of the review of the plan are listed below.
      - The modulus is scaled by -N^-1 mod 2^128, so the two low words of N^
        are all ones and the quotient loop needs no multiply. R^2 is built by a
        few doublings and s-row squarings.
-     - test-mont (row spacing printed; MM rows start two slots apart, and a
-       row that wraps onto a busy PE waits for it, 4 to 14 cycles in the
-       2,048-bit stream); planned: top-level RSA-2048 CRT cycle count with a
-       slot key and with an inline key
+     - test-mont (row spacing printed; MM rows start two slots apart, and
+       each row waits only for its own PE, 4 to 14 cycles apart in the
+       2,048-bit stream; the chained 1,024-bit pair chain takes 106 cycles
+       per pair); planned: top-level RSA-2048 CRT cycle count with a slot key
+       and with an inline key
    * - 2
      - A P-256 ladder step needs 27 products and about 50 additions. On a
        one-word ALU whose two reads share a bank it takes 395 to 620 cycles, so

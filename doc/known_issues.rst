@@ -41,16 +41,6 @@ The cases below fail and stay in their benches.
      - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
        over the limit of 150,000 that the script checks (see the P-256 row
        below).
-   * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
-     - A dependent chain of two-operation 1,024-bit MM trains takes 128
-       cycles per pair with both threads busy. The last of the 19 rows
-       starts 46 slots after the first, and the next train then waits about
-       18 slots for the result to be written back, read and fed again,
-       because the array has no B forwarding. Forwarding alone would still
-       leave about 116 cycles, because the rows of the next train meet PEs
-       that are busy until the wrap of the ring. Meeting the limit also needs
-       each row to wait for its own PE rather than for the whole pass, or
-       rows without the pre-cell.
 
 Surviving mutants
 -----------------
@@ -105,28 +95,26 @@ make target that measured it.
        (fixed since, not yet measured again in a full run), and two cover
        points of the plan need the long set. Coverage and formal proofs are
        not yet part of the CI set.
-   * - Row spacing of the array
-     - MM rows start two slots apart, as in the architecture, but every MM
-       row still carries a quotient pre-cell, and MMX rows start eight slots
-       apart against five. Rows of a pass over the ring wait for the PEs
-       together (``make test-mont``, 4 to 14 cycles apart in the 2,048-bit
-       stream). The 2,048-bit rate target is met (170 cycles in ``make
-       test-mont`` and 189.5 in ``top_long_mm_rate`` of ``make test-top
-       LONG=1``, limit 240).
+   * - MMX row spacing of the array
+     - MMX rows start eight slots apart against five in the architecture,
+       because the n0' multiply of the quotient follows T_0 of the previous
+       row (Montgomery array design, section Quotient loop). MM rows start
+       two slots apart, each row waits only for its own PE, and every MM row
+       still carries a quotient pre-cell. The 2,048-bit rate target is met
+       (160 cycles in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 164,200 execute cycles with an inline key
+     - ``make test-seq`` measured 164,204 execute cycles with an inline key
        and 155,595 with a slot key (``tb_core``). From the doorbell to the
        record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899
        cycles with an inline key and 157,008 with a slot key, so only the
-       slot key meets the limit. The exponentiation runs 1,308 dependent products per half and
-       each waits for the product before it, so the array's latency for
-       dependent products sets the figure. The two halves go as separate
-       one-operation trains. Per-operation modulus entries, which let them
-       share a train, were built and tested beside this release but left
-       out: without B forwarding a paired train waits for half of the
-       previous result, and a trial of the paired program took 271,966
-       cycles, while the array with the change missed the clock by 34 ps in
-       synthesis.
+       slot key meets the limit. That run predates the array's chained trains
+       and per-row waits and was not repeated. The exponentiation runs 1,308
+       dependent products per half and each waits for the product before it,
+       so the array's latency for dependent products sets the figure. The two
+       halves still go as separate one-operation trains. The array now takes
+       both halves in one chained two-operation train, each operation on its
+       own modulus entry, at 106 cycles per pair (``make test-mont``), but
+       the shipped program does not issue such trains yet.
    * - RSA_CRT in ``formal-seq``
      - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy
@@ -139,9 +127,9 @@ make target that measured it.
        planned. Its ten trains form four waves of dependent products, each
        wave waits about 100 cycles at s = 4 for the results of the one
        before and for the additions between them, and the lane loses banks
-       to the array, which the schedule leaves out. Shorter MM rows and B
-       forwarding are needed first. The squarings of the Fermat inversions
-       and of the R^2 derivation are the trains that could take
+       to the array, which the schedule leaves out. The array takes chained
+       trains, but no program issues them yet. The squarings of the Fermat
+       inversions and of the R^2 derivation are the trains that could take
        ``chain=1``.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
@@ -166,10 +154,11 @@ The features below are specified but not built in this release.
      - The formulas for any a serve every curve. A schedule of the a = -3
        formulas came out 3 % shorter in the assembler's estimate but about
        40 % longer on the real units, so it was left out.
-   * - B forwarding between trains (``b_chain``)
-     - Not supported by the array; an assertion flags it, and no program
-       issues it. The sequencer's decode still waits for A of a chained
-       train, so forwarding also needs A to be exempt there.
+   * - Chained trains in the programs (``b_chain``)
+     - The array takes chained trains (a 1,024-bit pair chain in 106 cycles
+       per pair in ``make test-mont``), but no shipped program issues them.
+       The sequencer's decode still waits for A of a chained train, so the
+       programs also need A to be exempt there.
 
 Weaknesses
 ----------

@@ -68,6 +68,9 @@ module ipk_mont_array
   aword_t      [NT-1:0]            feed_m;
   aword_t      [NT-1:0]            feed_digit;
   aword_t      [NT-1:0]            feed_digit_next;
+  mont_chain_t [NT-1:0]            feed_chain;
+  logic        [NT-1:0]            chain_arm;
+  logic        [NT-1:0][ PE_W-1:0] chain_pe;
   logic        [NT-1:0]            train_valid;
   mont_train_t [NT-1:0]            train;
   logic        [NT-1:0]            train_room;
@@ -105,6 +108,9 @@ module ipk_mont_array
         .o_feed_m         (feed_m[t]),
         .o_feed_digit     (feed_digit[t]),
         .o_feed_digit_next(feed_digit_next[t]),
+        .o_feed_chain     (feed_chain[t]),
+        .o_chain_arm      (chain_arm[t]),
+        .o_chain_pe       (chain_pe[t]),
         .o_train_valid    (train_valid[t]),
         .o_train          (train[t]),
         .i_train_room     (train_room[t]),
@@ -162,14 +168,15 @@ module ipk_mont_array
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
     localparam int unsigned PREV = (p + NUM_PE - 1) % NUM_PE;
     logic [NT-1:0] pe_feed_valid;
+    logic [NT-1:0] pe_chain_arm;
 
     for (genvar t = 0; t < NT; t++) begin : g_feed
       assign pe_feed_valid[t] = feed_valid[t] && (feed_pe[t] == PE_W'(p));
+      assign pe_chain_arm[t]  = chain_arm[t] && (chain_pe[t] == PE_W'(p));
     end
 
     ipk_mont_pe #(
         .WORD_W    (WORD_W),
-        .NUM_PE    (NUM_PE),
         .LINK_DEPTH(LINK_DEPTH)
     ) u_pe (
         .i_clk            (i_clk),
@@ -182,6 +189,8 @@ module ipk_mont_array
         .i_feed_m         (feed_m),
         .i_feed_digit     (feed_digit),
         .i_feed_digit_next(feed_digit_next),
+        .i_feed_chain     (feed_chain),
+        .i_chain_arm      (pe_chain_arm),
         .i_link_valid     (link_valid[PREV]),
         .i_link_thread    (link_thread[PREV]),
         .i_link_ctrl      (link_ctrl[PREV]),

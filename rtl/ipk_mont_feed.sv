@@ -10,6 +10,8 @@ module ipk_mont_feed
   import ipk_pkg::MONT_MMX;
   import ipk_pkg::MONT_MUL;
   import ipk_pkg::MONT_MLOAD;
+  import ipk_pkg::mont_op_e;
+  import ipk_pkg::TRAIN_MAX;
   import ipk_mont_pkg::*;
 #(
     parameter  int unsigned WORD_W     = 64,
@@ -41,6 +43,10 @@ module ipk_mont_feed
     output logic        [WORD_W-1:0]             o_feed_m,
     output logic        [WORD_W-1:0]             o_feed_digit,
     output logic        [WORD_W-1:0]             o_feed_digit_next,
+    output mont_chain_t                          o_feed_chain,
+    // Last row of the train that a chained train follows
+    output logic                                 o_chain_arm,
+    output logic        [  PE_W-1:0]             o_chain_pe,
     // Train record for the result writer
     output logic                                 o_train_valid,
     output mont_train_t                          o_train,
@@ -55,6 +61,15 @@ module ipk_mont_feed
   localparam int unsigned GAP_LIMIT = LINK_DEPTH - 1;
   localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
   localparam int unsigned GROUPS = NUM_PE / GROUP_N;
+  // A chained train starts CHAIN_MIN to CHAIN_MAX slots after the last row of
+  // the train before it. Outside that window it reads the previous result
+  // from the operand memory once it is written, DRAIN_WAIT slots after the
+  // last item of that row.
+  localparam int unsigned CHAIN_MIN = 6;
+  localparam int unsigned CHAIN_MAX = 16;
+  localparam int unsigned ARM_AT = 3;
+  localparam int unsigned ARM_MIN = ARM_AT + 1;
+  localparam int unsigned DRAIN_WAIT = 12;
 
   typedef logic [WORD_W-1:0] fword_t;
   typedef logic signed [TIME_W-1:0] stime_t;
@@ -63,8 +78,11 @@ module ipk_mont_feed
     SCH_PREP,
     SCH_CAND,
     SCH_GROUP,
-    SCH_PICK
+    SCH_PICK,
+    SCH_WAIT,
+    SCH_POST
   } sched_state_e;
+  typedef logic [$clog2(GAP_LIMIT+1)-1:0] wait_t;
 
   logic step;
   assign step = (i_phase == THREAD);
@@ -125,6 +143,27 @@ module ipk_mont_feed
   stime_t                    group_r      [GROUPS];
   rtime_t                    busy_off_r   [NUM_PE];
   logic         [NUM_PE-1:0] busy_upd_r;
+  rtime_t                    tail_r;
+  spacing_t                  slack_r;
+  wait_t                     over_r       [NUM_PE];
+  wait_t                     extra_r      [NUM_PE];
+  wait_t                     extra_pe_r   [NUM_PE];
+  logic                      post_train_r;
+  spacing_t                  gaps_r       [NUM_PE];
+  logic         [  PE_W-1:0] tail_place_r;
+
+  // Previous train of the thread, which a chained train follows
+  logic                      prev_valid_r;
+  mont_op_e                  prev_op_r;
+  logic         [       1:0] prev_count_r;
+  wcount_t                   prev_words_r;
+  wcount_t                   prev_rows_r;
+  opaddr_t      [TRAIN_MAX-1:0] prev_d_base_r;
+  rtime_t                    last_row_left_r;
+  logic                      arm_wait_r;
+  rtime_t                    arm_left_r;
+  logic         [  PE_W-1:0] arm_pe_r;
+  logic                      arm_r;
 
   // Train sizes
   cell_t                     pre_calc;
@@ -136,6 +175,7 @@ module ipk_mont_feed
   spacing_t                  spacing_calc;
   logic         [       8:0] period_calc;
   spacing_t                  gap_calc;
+  spacing_t                  slack_calc;
   cell_t                     tail_row;
   rtime_t                    tail_calc;
 
@@ -175,6 +215,13 @@ module ipk_mont_feed
     if (row_len_calc > period_calc) begin
       period_calc = row_len_calc;
     end
+    // How far a row of the first pass may wait for its PE. The wait stays in
+    // the PE queues, and it never pushes a row past the wrap of the ring.
+    slack_calc = spacing_t'(GAP_LIMIT) - spacing_calc;
+    if ((pend_r.rows > wcount_t'(NUM_PE))
+        && ((period_calc - (9'(spacing_calc) << PE_W)) < 9'(slack_calc))) begin
+      slack_calc = spacing_t'(period_calc - (9'(spacing_calc) << PE_W));
+    end
   end
 
   assign gap_calc = spacing_t'(period_r - 9'(spacing_r) * 9'(NUM_PE - 1));
@@ -195,6 +242,7 @@ module ipk_mont_feed
   // Scheduler
   // ---------------------------------------------------------------------------
   logic queued_valid_r;
+  logic queued_chain_r;
   mont_issue_t queued_issue_r;
   rtime_t queued_left_r;
   logic [PE_W-1:0] queued_pe_r;
@@ -202,8 +250,6 @@ module ipk_mont_feed
   cell_t queued_cells_r;
   cell_t queued_seg_len_r;
   logic [8:0] queued_row_len_r;
-  spacing_t queued_spacing_r;
-  spacing_t queued_gap_r;
   cell_t queued_bwords_r;
   cell_t queued_mwords_r;
 
@@ -220,6 +266,12 @@ module ipk_mont_feed
   // below LEAD.
   stime_t fe_term_r;
   stime_t write_term_r;
+  stime_t chain_min_r;
+  stime_t chain_max;
+  logic   window_fit_r;
+  stime_t drain_term_r;
+
+  assign chain_max = stime_t'(last_row_left_r) + stime_t'(CHAIN_MAX);
 
   always_ff @(posedge i_clk) begin
     if (!step && (state_r == SCH_GROUP)) begin
@@ -236,17 +288,46 @@ module ipk_mont_feed
       fe_term_r <= stime_t'(fe_left_r);
       write_term_r <= (pend_r.op == MONT_MLOAD) ? stime_t'(LEAD)
                     : stime_t'(write_left_r) - stime_t'(first_off_r);
+      chain_min_r <= stime_t'(last_row_left_r) + stime_t'(CHAIN_MIN);
+      drain_term_r <= stime_t'(write_left_r) + stime_t'(DRAIN_WAIT);
+      // Every term counts down at the same rate as the window, so whether it
+      // fits the window is settled here, term by term
+      window_fit_r <= (stime_t'(fe_left_r) <= chain_max)
+                   && ((stime_t'(write_left_r) - stime_t'(first_off_r)) <= chain_max);
+      for (int r = 0; r < NUM_PE; r++) begin
+        if (cand_r[r] > chain_max) begin
+          window_fit_r <= 1'b0;
+        end
+      end
     end else if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
       for (int g = 0; g < GROUPS; g++) begin
         group_r[g] <= group_r[g] - stime_t'(1);
       end
       fe_term_r    <= fe_term_r - stime_t'(1);
       write_term_r <= write_term_r - stime_t'(1);
+      chain_min_r  <= chain_min_r - stime_t'(1);
+      drain_term_r <= drain_term_r - stime_t'(1);
     end
   end
 
+  // A chained train takes the link only if every other term lets it start
+  // inside the window after the last row of the train before it, and that row
+  // has not yet started.
+  logic chain_fit;
+  logic chain_fit_r;
+  stime_t chain_term;
+
   always_comb begin
-    pick_time = smax(stime_t'(LEAD), smax(fe_term_r, write_term_r));
+    chain_fit = pend_r.b_chain && prev_valid_r && (prev_op_r == MONT_MM) && window_fit_r
+             && (chain_min_r >= stime_t'(CHAIN_MIN + ARM_MIN));
+    if (!pend_r.b_chain) begin
+      chain_term = stime_t'(LEAD);
+    end else if (chain_fit) begin
+      chain_term = chain_min_r;
+    end else begin
+      chain_term = drain_term_r;
+    end
+    pick_time = smax(smax(stime_t'(LEAD), chain_term), smax(fe_term_r, write_term_r));
     for (int g = 0; g < GROUPS; g++) begin
       pick_time = smax(pick_time, group_r[g]);
     end
@@ -256,7 +337,8 @@ module ipk_mont_feed
   // only adds to it. No counter moves in that cycle.
   always_ff @(posedge i_clk) begin
     if (!step) begin
-      best_r <= pick_time;
+      best_r      <= pick_time;
+      chain_fit_r <= chain_fit;
     end
   end
 
@@ -271,6 +353,11 @@ module ipk_mont_feed
       pe_next_r    <= '0;
       fe_left_r    <= '0;
       write_left_r <= '0;
+      prev_valid_r <= 1'b0;
+      last_row_left_r <= '0;
+      arm_wait_r   <= 1'b0;
+      arm_left_r   <= '0;
+      arm_r        <= 1'b0;
       for (int p = 0; p < NUM_PE; p++) begin
         busy_left_r[p] <= '0;
       end
@@ -278,6 +365,12 @@ module ipk_mont_feed
       if (step) begin
         fe_left_r    <= dec(fe_left_r);
         write_left_r <= dec(write_left_r);
+        last_row_left_r <= dec(last_row_left_r);
+        arm_left_r   <= dec(arm_left_r);
+        arm_r        <= arm_wait_r && (arm_left_r == rtime_t'(ARM_AT));
+        if (arm_left_r == rtime_t'(ARM_AT)) begin
+          arm_wait_r <= 1'b0;
+        end
         for (int p = 0; p < NUM_PE; p++) begin
           busy_left_r[p] <= dec(busy_left_r[p]);
         end
@@ -301,15 +394,37 @@ module ipk_mont_feed
             state_r <= SCH_PICK;
           end
         end
+        SCH_WAIT: begin
+          state_r <= SCH_POST;
+        end
+        // The waits of the first pass move the busy times, the last row and
+        // the last write of the train, in the step after they are known
+        SCH_POST: begin
+          state_r <= SCH_IDLE;
+          if (post_train_r) begin
+            write_left_r    <= dec(write_left_r) + rtime_t'(extra_r[tail_place_r]);
+            last_row_left_r <= dec(last_row_left_r) + rtime_t'(extra_r[tail_place_r]);
+            for (int p = 0; p < NUM_PE; p++) begin
+              busy_left_r[p] <= dec(busy_left_r[p]) + rtime_t'(extra_pe_r[p]);
+            end
+          end
+        end
         SCH_PICK: begin
           if (pick_go) begin
-            state_r <= SCH_IDLE;
+            state_r <= SCH_WAIT;
             if (pend_r.op == MONT_MLOAD) begin
               fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(3);
             end else begin
               fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r) + rtime_t'(3);
               write_left_r <= rtime_t'(best_r) + last_off_r + rtime_t'(1);
               pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
+              last_row_left_r <= rtime_t'(best_r) + tail_r;
+              prev_valid_r <= 1'b1;
+              if (chain_fit_r) begin
+                arm_wait_r <= 1'b1;
+                arm_left_r <= last_row_left_r;
+                arm_pe_r   <= pe_next_r - PE_W'(1);
+              end
               for (int p = 0; p < NUM_PE; p++) begin
                 if (busy_upd_r[p]) begin
                   busy_left_r[p] <= rtime_t'(best_r) + busy_off_r[p];
@@ -324,10 +439,80 @@ module ipk_mont_feed
       // Every job starts its first train on PE 0, so its timing does not depend
       // on where the thread's previous job left the ring.
       if (i_clear) begin
-        pe_next_r <= '0;
+        pe_next_r    <= '0;
+        prev_valid_r <= 1'b0;
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_go && (pend_r.op != MONT_MLOAD)) begin
+      prev_op_r     <= pend_r.op;
+      prev_count_r  <= pend_r.count_m1;
+      prev_words_r  <= pend_r.words;
+      prev_rows_r   <= pend_r.rows;
+      prev_d_base_r <= pend_r.d_base;
+    end
+  end
+
+  // Wait of each row of the first pass beyond the spacing, once the start is
+  // known. A row waits for its own PE and for the row before it, so the wait
+  // is the running maximum of what each PE alone asks, taken in four levels.
+  wait_t extra[NUM_PE];
+
+  always_comb begin
+    for (int r = 0; r < NUM_PE; r++) begin
+      extra[r] = over_r[r];
+    end
+    for (int level = 1; level < NUM_PE; level = level * 2) begin
+      for (int r = NUM_PE - 1; r >= level; r--) begin
+        if (extra[r-level] > extra[r]) begin
+          extra[r] = extra[r-level];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_go) begin
+      post_train_r <= pend_r.op != MONT_MLOAD;
+      for (int r = 0; r < NUM_PE; r++) begin
+        stime_t over;
+        over = cand_r[r] + stime_t'(slack_r) - best_r;
+        if ((r != 0) && (cell_t'(r) < cell_t'(pend_r.rows)) && (over > 0)) begin
+          over_r[r] <= wait_t'(over);
+        end else begin
+          over_r[r] <= '0;
+        end
+      end
+    end
+    if (state_r == SCH_WAIT) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        extra_r[r] <= extra[r];
+      end
+      for (int p = 0; p < NUM_PE; p++) begin
+        extra_pe_r[p] <= busy_upd_r[p] ? extra[PE_W'(p)-queued_pe_r] : '0;
+      end
+    end
+  end
+
+  // Gap of each row behind the row before it, by place in the pass. A row
+  // that wraps onto the ring takes the wait of the last row of the pass out
+  // of its gap.
+  always_ff @(posedge i_clk) begin
+    if (state_r == SCH_WAIT) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        if (r == 0) begin
+          gaps_r[r] <= gap_r - spacing_t'(extra[NUM_PE-1]);
+        end else begin
+          gaps_r[r] <= spacing_r + spacing_t'(extra[r]) - spacing_t'(extra[r-1]);
+        end
+      end
+    end
+  end
+
+  assign o_chain_arm = arm_r;
+  assign o_chain_pe  = arm_pe_r;
 
   // The busy times, turned to start at the next PE, are sampled between steps.
   // Neither the times nor the next PE change before the following step, where
@@ -355,6 +540,7 @@ module ipk_mont_feed
       row_len_r <= row_len_calc;
       spacing_r <= spacing_calc;
       period_r  <= period_calc;
+      slack_r   <= slack_calc;
       case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
@@ -370,8 +556,15 @@ module ipk_mont_feed
         end
       endcase
     end
+    if (step && ((state_r == SCH_GROUP) || (state_r == SCH_PICK))) begin
+      for (int r = 0; r < NUM_PE; r++) begin
+        cand_r[r] <= cand_r[r] - stime_t'(1);
+      end
+    end
     if ((state_r == SCH_CAND) && step) begin
-      gap_r <= gap_calc;
+      gap_r  <= gap_calc;
+      tail_r <= tail_calc;
+      tail_place_r <= PE_W'(tail_place);
       case (pend_r.op)
         MONT_MM: begin
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
@@ -389,8 +582,15 @@ module ipk_mont_feed
         end
       endcase
       for (int r = 0; r < NUM_PE; r++) begin
-        if (cell_t'(r) < cell_t'(pend_r.rows)) begin
-          cand_r[r] <= stime_t'(busy_rot_r[r]) - stime_t'(r * int'(spacing_r)) - stime_t'(1);
+        // Row 0 of a chained train pops its queue at the issue stage, so it
+        // also waits for the last pop of the row before it on the PE.
+        if ((r == 0) && pend_r.b_chain) begin
+          cand_r[r] <= stime_t'(busy_rot_r[r]);
+        end else if (r == 0) begin
+          cand_r[r] <= stime_t'(busy_rot_r[r]) - stime_t'(1);
+        end else if (cell_t'(r) < cell_t'(pend_r.rows)) begin
+          cand_r[r] <= stime_t'(busy_rot_r[r]) - stime_t'(r * int'(spacing_r)) - stime_t'(1)
+                     - stime_t'(slack_r);
         end else begin
           cand_r[r] <= '0;
         end
@@ -434,13 +634,17 @@ module ipk_mont_feed
   always_ff @(posedge i_clk) begin
     if (pick_go) begin
       queued_issue_r   <= pend_r;
+      queued_chain_r   <= chain_fit_r;
+      // A chained train that missed the link reads the previous result
+      if (pend_r.b_chain && !chain_fit_r) begin
+        queued_issue_r.a_base <= prev_d_base_r;
+        queued_issue_r.b_base <= prev_d_base_r;
+      end
       queued_pe_r      <= pe_next_r;
       queued_pre_r     <= pre_r;
       queued_cells_r   <= cells_r;
       queued_seg_len_r <= seg_len_r;
       queued_row_len_r <= row_len_r;
-      queued_spacing_r <= spacing_r;
-      queued_gap_r     <= gap_r;
       queued_bwords_r  <= bwords_r;
       queued_mwords_r  <= mwords_r;
     end
@@ -468,6 +672,9 @@ module ipk_mont_feed
     logic              pre;
     logic              seg_end;
     logic              b_read;
+    logic              digit;
+    logic              next;
+    spacing_t          gap;
     opaddr_t           b_addr;
     logic              m_read;
     logic [MOD_AW-1:0] m_word;
@@ -477,13 +684,13 @@ module ipk_mont_feed
   // verilator lint_off UNUSEDSIGNAL
   mont_issue_t              cur_issue_r;
   // verilator lint_on UNUSEDSIGNAL
+  logic                     cur_chain_r;
   logic        [  PE_W-1:0] cur_pe_r;
   cell_t                    cur_pre_r;
   cell_t                    cur_cells_r;
   cell_t                    cur_seg_len_r;
   logic        [       8:0] cur_row_len_r;
-  spacing_t                 cur_spacing_r;
-  spacing_t                 cur_gap_r;
+  spacing_t                 cur_gaps_r   [NUM_PE];
   cell_t                    cur_bwords_r;
   cell_t                    cur_mwords_r;
   logic                     gen_active_r;
@@ -515,6 +722,9 @@ module ipk_mont_feed
     stage_gen.pre = gen_pos_r < cur_pre_r;
     stage_gen.seg_end = gen_pos_r == (cur_seg_len_r - cell_t'(1));
     stage_gen.b_read = stage_gen.pre || (cell_index < cur_bwords_r);
+    stage_gen.digit = gen_pos_r < cell_t'(cur_issue_r.rows);
+    stage_gen.next = (gen_pos_r + cell_t'(1)) < cell_t'(cur_issue_r.rows);
+    stage_gen.gap = (gen_seg_r == '0) ? cur_gaps_r[PE_W'(gen_pos_r+cell_t'(1))] : '0;
     stage_gen.b_addr = cur_issue_r.b_base[gen_seg_r] + (stage_gen.pre ? '0 : opaddr_t'(cell_index));
     stage_gen.m_read = !stage_gen.pre && (cell_index < cur_mwords_r);
     stage_gen.m_word = MOD_AW'(cell_index);
@@ -571,13 +781,13 @@ module ipk_mont_feed
   always_ff @(posedge i_clk) begin
     if (stream_start) begin
       cur_issue_r   <= queued_issue_r;
+      cur_chain_r   <= queued_chain_r;
       cur_pe_r      <= queued_pe_r;
       cur_pre_r     <= queued_pre_r;
       cur_cells_r   <= queued_cells_r;
       cur_seg_len_r <= queued_seg_len_r;
       cur_row_len_r <= queued_row_len_r;
-      cur_spacing_r <= queued_spacing_r;
-      cur_gap_r     <= queued_gap_r;
+      cur_gaps_r    <= gaps_r;
       cur_bwords_r  <= queued_bwords_r;
       cur_mwords_r  <= queued_mwords_r;
     end
@@ -614,7 +824,7 @@ module ipk_mont_feed
       n0_d2_r         <= 1'b0;
     end else begin
       digit_req_r     <= step && stage_gen.valid;
-      digit_real_r    <= step && stage_gen.valid && (gen_pos_r < cell_t'(cur_issue_r.rows));
+      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_chain_r;
       digit_d1_r      <= digit_req_r;
       digit_d1_real_r <= digit_real_r;
       digit_d2_r      <= digit_d1_r;
@@ -702,7 +912,7 @@ module ipk_mont_feed
   always_comb begin
     o_rd_valid = '0;
     o_rd_addr  = '0;
-    if (step && stage2_r.valid && stage2_r.b_read) begin
+    if (step && stage2_r.valid && stage2_r.b_read && !cur_chain_r) begin
       o_rd_valid[0] = 1'b1;
       o_rd_addr[0]  = stage2_r.b_addr;
     end else if (step && mload_active_r) begin
@@ -738,8 +948,14 @@ module ipk_mont_feed
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_feed_valid <= 1'b0;
+      o_feed_chain <= '0;
     end else if (step) begin
-      o_feed_valid <= stage3_r.valid;
+      o_feed_valid        <= stage3_r.valid;
+      o_feed_chain.take   <= stage3_r.valid && cur_chain_r;
+      o_feed_chain.b_head <= stage3_r.pre;
+      o_feed_chain.b_prev <= !stage3_r.pre && stage3_r.b_read;
+      o_feed_chain.next   <= stage3_r.next && !stage3_r.seg_end;
+      o_feed_chain.pop    <= stage3_r.digit;
     end
   end
 
@@ -753,8 +969,7 @@ module ipk_mont_feed
       o_feed_ctrl.row <= '0;
       o_feed_ctrl.last_row <= cell_t'(cur_issue_r.rows) - cell_t'(1);
       o_feed_ctrl.cells_m1 <= cur_cells_r - cell_t'(1);
-      o_feed_ctrl.spacing <= cur_spacing_r;
-      o_feed_ctrl.gap <= cur_gap_r;
+      o_feed_ctrl.gap <= stage3_r.gap;
       o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
       o_feed_m <= stage3_r.pre ? n0_item_r : (m_from_ram_r ? ram_rdata : '0);
       o_feed_digit <= digit_old_r;
@@ -770,10 +985,23 @@ module ipk_mont_feed
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_issue_chain :
+  a_chain_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_issue_valid && o_issue_ready) |-> !i_issue.b_chain)
-  else $error("b_chain is not supported");
+      (i_issue_valid && o_issue_ready && i_issue.b_chain) |->
+      ((i_issue.op == MONT_MM) && prev_valid_r && (prev_op_r == MONT_MM)))
+  else $error("chained train is not an MM train after an MM train");
+
+  a_chain_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready && i_issue.b_chain) |->
+      ((i_issue.count_m1 == prev_count_r) && (i_issue.words == prev_words_r)
+      && (i_issue.rows == prev_rows_r)))
+  else $error("chained train differs in count, words or rows from the train before it");
+
+  a_chain_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick_go && chain_fit_r) |-> !arm_wait_r)
+  else $error("two chain marks pending");
 
   a_issue_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,7 +10,6 @@ module ipk_mont_pe
   import ipk_mont_pkg::*;
 #(
     parameter int unsigned WORD_W     = 64,
-    parameter int unsigned NUM_PE     = 16,
     parameter int unsigned LINK_DEPTH = 16
 ) (
     input  logic                                     i_clk,
@@ -24,6 +23,9 @@ module ipk_mont_pe
     input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_m,
     input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit,
     input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit_next,
+    input  mont_chain_t [NUM_THREADS-1:0]            i_feed_chain,
+    // Last row of the train that a chained train follows
+    input  logic       [NUM_THREADS-1:0]             i_chain_arm,
     // Items from the previous PE
     input  logic                                     i_link_valid,
     input  logic                                     i_link_thread,
@@ -67,7 +69,6 @@ module ipk_mont_pe
   localparam int unsigned LINK_AW = $clog2(LINK_DEPTH);
   localparam int unsigned ACC_W = WORD_W + 3;
   localparam int unsigned MUL_PIPE = 4;
-  localparam int unsigned PE_W = $clog2(NUM_PE);
   localparam int unsigned QQ_DEPTH = 4;
   localparam int unsigned QQ_AW = $clog2(QQ_DEPTH);
 
@@ -112,6 +113,9 @@ module ipk_mont_pe
   pword_t                 next_part_r  [NT];
   pword_t                 zpart_r      [NT];
   pword_t                 qhold_r      [NT];
+  pword_t                 chain_prev_r [NT];
+  logic                   fwd_row_r    [NT];
+  spacing_t               row_wait_r   [NT];
 
   // ---------------------------------------------------------------------------
   // MM quotients from the previous PE
@@ -144,20 +148,46 @@ module ipk_mont_pe
   pword_t                 mul_b_in;
   pword_t                 mul_q_in;
   pword_t                 mul_m_in;
+  mont_chain_t            chain;
+  lptr_t                  tq_head;
+  pword_t                 chain_head;
+  pword_t                 chain_second;
+  logic                   chain_pop;
 
   assign thread = i_phase;
   assign head = link_head_r[thread];
   assign second = ptr_inc(head);
   assign feed_take = i_feed_valid[thread];
-  // A row that wraps onto the PE waits the longer gap behind its predecessor
-  assign head_spacing = (link_ctrl_r[thread][head].row[PE_W-1:0] == '0)
-                      ? link_ctrl_r[thread][head].gap : link_ctrl_r[thread][head].spacing;
+  // Every row waits its own gap behind the previous PE, set by the scheduler
+  // from the busy time of the PE. The first item of the row carries it, and
+  // the later items keep the same distance.
+  logic head_start;
+
+  assign head_start = (link_ctrl_r[thread][head].seg == '0)
+                   && (link_ctrl_r[thread][head].idx == '0)
+                   && (link_ctrl_r[thread][head].pre || (link_ctrl_r[thread][head].op == MONT_MUL));
+  assign head_spacing = head_start ? link_ctrl_r[thread][head].gap : row_wait_r[thread];
   assign link_due   = (link_count_r[thread] != '0)
                     && (spacing_t'(i_slot - link_stamp_r[thread][head]) == head_spacing);
   assign issue = feed_take || link_due;
 
+  // Row 0 of a chained train reads the words that the last row of the train
+  // before it left in the partial result queue: B word j at cell j, and the
+  // digits of the following rows one and two words ahead.
+  assign chain = i_feed_chain[thread];
+  assign tq_head = tq_head_r[thread];
+  assign chain_head = tq_word_r[thread][tq_head];
+  assign chain_second = tq_word_r[thread][ptr_inc(tq_head)];
+  assign chain_pop = feed_take && chain.take && chain.pop;
+
   always_comb begin
-    if (feed_take) begin
+    if (feed_take && chain.take) begin
+      item_ctrl  = i_feed_ctrl[thread];
+      item_b     = chain.b_head ? chain_head : (chain.b_prev ? chain_prev_r[thread] : '0);
+      item_m     = i_feed_m[thread];
+      item_digit = chain_head;
+      digit_next = chain.next ? chain_second : '0;
+    end else if (feed_take) begin
       item_ctrl  = i_feed_ctrl[thread];
       item_b     = i_feed_b[thread];
       item_m     = i_feed_m[thread];
@@ -176,6 +206,14 @@ module ipk_mont_pe
   assign seg_last  = !item_ctrl.pre && (item_ctrl.idx == item_ctrl.cells_m1);
   assign row_last  = (item_ctrl.row == item_ctrl.last_row);
   assign digit_use = seg_first ? item_digit : digit_r[thread];
+
+  // The last row of a train that a chained train follows also passes its
+  // words on to the next PE. The scheduler marks it at its first item.
+  logic row_start;
+  logic fwd_item;
+
+  assign row_start = issue && seg_first && (item_ctrl.seg == '0);
+  assign fwd_item  = row_last && (row_start ? i_chain_arm[thread] : fwd_row_r[thread]);
 
   // Quotient of an MM row after row 0, formed by the previous PE. It is taken
   // at cell 2, straight from the link when it arrives in the same cycle.
@@ -214,6 +252,7 @@ module ipk_mont_pe
   end
 
   logic       iss_valid_r;
+  logic       iss_fwd_r;
   logic       iss_thread_r;
   mont_ctrl_t iss_ctrl_r;
   pword_t     iss_quot_r;
@@ -233,6 +272,7 @@ module ipk_mont_pe
 
   always_ff @(posedge i_clk) begin
     iss_thread_r <= thread;
+    iss_fwd_r    <= fwd_item;
     iss_ctrl_r   <= item_ctrl;
     iss_quot_r   <= q_use;
     iss_m_r      <= item_m;
@@ -245,6 +285,19 @@ module ipk_mont_pe
     end
     if (q_take) begin
       qhold_r[thread] <= q_in;
+    end
+    if (chain_pop) begin
+      chain_prev_r[thread] <= chain_head;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        fwd_row_r[t] <= 1'b0;
+      end
+    end else if (row_start) begin
+      fwd_row_r[thread] <= row_last && i_chain_arm[thread];
     end
   end
 
@@ -259,9 +312,14 @@ module ipk_mont_pe
 
   mont_ctrl_t fwd_ctrl;
 
+  // The gap of row r + x rides on item x of row r, so each row hands on the
+  // gap of the item behind its own.
   always_comb begin
     fwd_ctrl     = item_ctrl;
     fwd_ctrl.row = item_ctrl.row + cell_t'(1);
+    if (!feed_take) begin
+      fwd_ctrl.gap = (link_count_r[thread] > lcount_t'(1)) ? link_ctrl_r[thread][second].gap : '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -298,6 +356,7 @@ module ipk_mont_pe
   );
 
   logic       pipe_valid_r [MUL_PIPE];
+  logic       pipe_fwd_r   [MUL_PIPE];
   logic       pipe_thread_r[MUL_PIPE];
   mont_ctrl_t pipe_ctrl_r  [MUL_PIPE];
   pword_t     pipe_quot_r  [MUL_PIPE];
@@ -318,11 +377,13 @@ module ipk_mont_pe
 
   always_ff @(posedge i_clk) begin
     pipe_thread_r[0] <= iss_thread_r;
+    pipe_fwd_r[0]    <= iss_fwd_r;
     pipe_ctrl_r[0]   <= iss_ctrl_r;
     pipe_quot_r[0]   <= iss_quot_r;
     pipe_m_r[0]      <= iss_m_r;
     for (int s = 1; s < MUL_PIPE; s++) begin
       pipe_thread_r[s] <= pipe_thread_r[s-1];
+      pipe_fwd_r[s]    <= pipe_fwd_r[s-1];
       pipe_ctrl_r[s]   <= pipe_ctrl_r[s-1];
       pipe_quot_r[s]   <= pipe_quot_r[s-1];
       pipe_m_r[s]      <= pipe_m_r[s-1];
@@ -420,6 +481,7 @@ module ipk_mont_pe
   end
 
   logic                   acc_valid_r;
+  logic                   acc_fwd_r;
   logic                   acc_thread_r;
   // The whole item is staged; its spacing and pre-cell bits are not needed here
   // verilator lint_off UNUSEDSIGNAL
@@ -440,6 +502,7 @@ module ipk_mont_pe
 
   always_ff @(posedge i_clk) begin
     acc_thread_r <= cmp_thread;
+    acc_fwd_r    <= pipe_fwd_r[MUL_PIPE-1];
     acc_ctrl_r   <= cmp_ctrl;
     acc_sum_r    <= csa_sum;
     acc_carry_r  <= csa_carry;
@@ -499,7 +562,7 @@ module ipk_mont_pe
 
   // The next PE stores the word straight into its queue, so that it is read
   // one cycle later by the compress stage of the following row.
-  assign o_tlink_valid  = acc_valid_r && !acc_row_last && (acc_ctrl_r.idx != '0);
+  assign o_tlink_valid  = acc_valid_r && (!acc_row_last || acc_fwd_r) && (acc_ctrl_r.idx != '0);
   assign o_tlink_thread = acc_thread_r;
   assign o_tlink_word   = cell_word;
 
@@ -531,6 +594,16 @@ module ipk_mont_pe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int t = 0; t < NT; t++) begin
+        row_wait_r[t] <= '0;
+      end
+    end else if (link_pop && head_start) begin
+      row_wait_r[thread] <= head_spacing;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NT; t++) begin
         link_head_r[t]  <= '0;
         link_tail_r[t]  <= '0;
         link_count_r[t] <= '0;
@@ -552,7 +625,7 @@ module ipk_mont_pe
         link_push = i_link_valid && (i_link_thread == t[0]);
         link_take = link_pop && (thread == t[0]);
         tq_push   = i_tlink_valid && (i_tlink_thread == t[0]);
-        tq_take   = tq_pop && (cmp_thread == t[0]);
+        tq_take   = (tq_pop && (cmp_thread == t[0])) || (chain_pop && (thread == t[0]));
         if (link_push) begin
           link_tail_r[t] <= ptr_inc(link_tail_r[t]);
         end
@@ -638,6 +711,22 @@ module ipk_mont_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (link_pop && !seg_last) |-> (link_count_r[thread] > lcount_t'(1)))
   else $error("next item of the row not queued");
+
+  a_chain_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (feed_take && chain.take && (chain.b_head || chain.pop))
+      |-> (tq_count_r[thread] >= (chain.next ? lcount_t'(2) : lcount_t'(1))))
+  else $error("chained B word not yet passed on by the previous train");
+
+  a_chain_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tq_pop && chain_pop) |-> (cmp_thread != thread))
+  else $error("partial result queue popped twice for one thread");
+
+  a_arm_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_arm[thread] |-> (row_start && row_last && (item_ctrl.op == MONT_MM)))
+  else $error("chain mark does not meet the first item of a last MM row");
 
   a_q_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -47,9 +47,19 @@ package ipk_mont_pkg;
     cell_t            row;
     cell_t            last_row;
     cell_t            cells_m1;
-    spacing_t         spacing;
     spacing_t         gap;
   } mont_ctrl_t;
+
+  // ---------------------------------------------------------------------------
+  // Row 0 item of a chained train, taken from the partial result queue
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic take;
+    logic b_head;
+    logic b_prev;
+    logic next;
+    logic pop;
+  } mont_chain_t;
 
   // ---------------------------------------------------------------------------
   // Train handed from the scheduler to the result writer

@@ -37,7 +37,7 @@ MM        N^ = n0'·N low word of T + a_i·B        *s* + 3 words, congruent to
 MMX       N          (low word of T + a_i·B)·n0'  *s* + 3 words, A·B·2^(-64·rows)
                                                   mod N, below N
 MUL       none       0                            rows + words words, A·B
-MLOAD     none       none                         modulus entry ``mod_sel``
+MLOAD     none       none                         modulus entry ``mod_sel[0]``
 ========= ========== ============================ ======================================
 
 Because both low words of N^ are all ones, the q·m products of cells 0 and 1
@@ -121,11 +121,13 @@ Issue
 
 A train is taken while ``o_issue_ready`` is high. Ready is low during reset,
 while the modulus buffer is cleared and while the scheduler places the
-previous train. Placing takes seven or eight cycles whatever the number of
+previous train. Placing takes nine or ten cycles whatever the number of
 rows, and it is held only while an earlier train waits for its start or the
 result writer has eight trains queued. ``count_m1`` + 1 operations share
-``op``, ``mod_sel``, ``words`` and ``rows``. Operation *m* uses
-``a_base[m]``, ``b_base[m]`` and ``d_base[m]``. The fields are used as below.
+``op``, ``words`` and ``rows``. Operation *m* uses modulus entry
+``mod_sel[m]`` and ``a_base[m]``, ``b_base[m]`` and ``d_base[m]``, so
+operations on different moduli (the two halves of RSA_CRT) can share a train.
+The fields are used as below.
 
 ========= ====================== ====================== =======================
 Operation ``words``              ``rows``               A, B, D
@@ -142,12 +144,25 @@ MLOAD     words to load          unused                 modulus from
 An MM entry holds the *s* + 2 words of N^ and an MMX entry the *s* words of N.
 Modulus words above the operation's word count are taken as zero, so an entry
 needs no clearing between moduli. The n0' word is the low word of n0'. A train
-reads its modulus entry only while its row 0 is fed, so an MLOAD issued after
-it may replace the entry at once.
+reads its modulus entries only while its row 0 is fed, so an MLOAD issued after
+it may replace an entry at once. The feeder carries the entry with each row 0
+item and registers its n0' word a slot early, which keeps the entry select out
+of the paths into the buffer address and the item bus.
+
+A train with ``b_chain`` set is a chained train. It is an MM train with the
+same ``count_m1``, ``words`` and ``rows`` as the MM train issued just before it
+on the thread (MLOAD issues between them are allowed), and A[m] and B[m] of
+its operation *m* are both D[m] of that train. Its ``a_base`` and ``b_base``
+are not used. Its result is written to D like any other. Section Chained
+trains gives its timing.
 
 The array checks the following rules with assertions in simulation.
 
-* ``b_chain`` must be 0. A dependent train takes B from the operand memory.
+* A chained train is an MM train issued after an MM train of the same
+  ``count_m1``, ``words`` and ``rows``, with no reset or clear between them.
+* The last row of a train that a chained train follows is marked at its first
+  item, every chained B word and digit is in the PE queue when row 0 reads it,
+  and no chained train is marked while another waits for its mark.
 * A MUL train carries one operation, and its ``rows`` is at most ``words`` + 4.
   The longer factor goes in B.
 * A row holds at most 240 items: ``count_m1`` + 1 times (pre-cells + *s* + 4)
@@ -176,31 +191,48 @@ MUL       0         2 slots       none
 
 A row has *L* = (count_m1 + 1)·(pre-cells + *s* + 4) items, and row *i* runs
 on PE (*p0* + *i*) mod 16, where *p0* is the PE after the previous train's
-last row. The first sixteen rows start *D* slots apart. Row *i* + 16 then
-finds its PE busy with row *i* until *L* slots after that row started, so the
-rows of each later pass over the ring start a period *P* after those of the
-pass before. Row *i* starts at
+last row. Row 0 starts at the train start *T*. Each later row of the first
+pass over the ring waits for its own PE, which may still hold a row of an
+earlier train, and starts at
 
-   *T* + floor(*i*/16)·*P* + (*i* mod 16)·*D*, with *P* = max(*L*, 16·*D*).
+   *S_r* = max(*S_(r−1)* + *D*, *F_r*), for 0 < *r* < 16,
 
-A row that wraps onto a busy PE therefore starts *G* = *P* − 15·*D* slots
-after its predecessor, and its items wait that long in the PE queue. *D* is
-the least spacing of the operation, raised where needed so that *G* stays
-below the queue depth of 16 (*L* ≤ 15·*D* + 15). A short train keeps the
-least spacing, and a row of up to 240 items still fits. For the two-operation
-1,024-bit MM (*L* = 42) this gives *D* = 2 and *G* = 12, and for one 2,048-bit
-MM (*L* = 37) *D* = 2 and *G* = 7.
+where *F_r* is the first slot at which the PE of row *r* is free. The wait
+beyond the spacing, *e_r* = *S_r* − *T* − *r*·*D*, never decreases along the
+pass. Row *i* + 16 finds its PE busy with row *i* until *L* slots after that
+row started, so each later pass repeats the first a period *P* later:
+
+   *S_(i+16)* = *S_i* + *P*, with *P* = max(*L*, 16·*D*).
+
+A row that wraps onto a busy PE therefore starts *G* = *P* − 15·*D* − *e_15*
+slots after its predecessor, and its items wait that long in the PE queue. *D*
+is the least spacing of the operation, raised where needed so that
+*P* − 15·*D* stays below the queue depth of 16 (*L* ≤ 15·*D* + 15). A short
+train keeps the least spacing, and a row of up to 240 items still fits. For
+the two-operation 1,024-bit MM (*L* = 42) this gives *D* = 2 and *P* − 15·*D*
+= 12, and for one 2,048-bit MM (*L* = 37) *D* = 2 and 7.
+
+The scheduler picks *T* so that row 0 finds its PE free and no row waits more
+than *W* slots beyond the spacing, with *W* = 15 − *D*, and for trains of more
+than 16 rows also *W* ≤ *P* − 16·*D*. A row then waits at most 15 slots behind
+its predecessor, which its queue holds, and the first pass ends before the
+second begins. Each row carries its own gap behind the row before it
+(*D* + *e_r* − *e_(r−1)*, or *G* for a row that wraps). Item *x* of row 0
+carries the gap of row *x* + 1, and every PE hands on the gap of the item
+behind, so the first item of each row brings its own gap, as the digits of A
+travel. The PE holds the later items of the row at the same distance.
 
 The scheduler keeps, per thread, the slot at which each PE is next free, the
-slot at which the feeder is free and the slot after the thread's last result
-write. The start *T* is the first slot that meets all of them and lies at
-least six slots ahead. The result writes of a train start only after those of
-the previous train have ended. All of these figures follow from the sizes and
-the order of issue alone, so the timing of a thread never depends on operand
-values or on the other thread.
+slot at which the feeder is free, the slot after the thread's last result
+write and the start of the last row of the previous train. The start *T* is
+the first slot that meets all of them and lies at least six slots ahead. The
+result writes of a train start only after those of the previous train have
+ended. All of these figures follow from the sizes and the order of issue
+alone, so the timing of a thread never depends on operand values or on the
+other thread.
 
-The scheduler is a pipeline of four steps, listed below. A train is placed
-once its start is known, and the next issue is taken in the following cycle.
+The scheduler is a pipeline of five steps, listed below. A train is placed
+once its start is known, and the next issue is taken in the following slot.
 
 ========= ====== ==============================================================
 Step      When   Work
@@ -211,13 +243,20 @@ PREP      cycle  row length, spacing, period and gap from the issue
 CAND      slot   one candidate start per PE from its busy time, the busy time
                  every PE will have after this train, write offsets
 GROUP     slot   candidates, feeder and writer terms reduced to four group
-                 maxima
+                 maxima, each term checked against the chain window, drain
+                 term
 PICK      slot   maximum of the groups and the six-slot lead, start taken,
-                 busy times of all PEs written at once
+                 busy times of all PEs written at once, what each row of the
+                 first pass asks beyond the spacing
+WAIT      cycle  waits *e_r* as a running maximum in four levels, gap of every
+                 row
+POST      cycle  waits added to the busy times and to the last-row and write
+                 terms
 ========= ====== ==============================================================
 
 Every term counts down by one per slot, so a group maximum stays valid while
-the train waits in PICK. The busy time a PE gets is that of the last row of
+the train waits in PICK. The candidate of row *r* > 0 is *F_r* − *r*·*D* − *W*,
+and that of row 0 is *F_0*. The busy time a PE gets is that of the last row of
 the train it holds, row *i* = *r* + 16·floor((rows − 1 − *r*)/16) for the PE
 *r* places after *p0*, which is free *L* − 1 slots after that row starts.
 
@@ -238,6 +277,66 @@ eight cycles, which is what rows two slots apart allow.
 The pre-cell stays for row 0, whose quotient a_0·b_0 has no earlier row to
 form it. Every row carries the same items, so each pays the pre-cell. Dropping
 it would shorten the pair-chain row from 42 items to 40.
+
+MMX rows stay eight slots apart, against five in the architecture. The MMX
+quotient of row *i* + 1 is y·n0' with y = T_0 + a_(i+1)·b_0, and T_0 comes
+from cell 1 of row *i*, which leaves its add stage 3 + pre-cells + 1 slots
+after that row starts. Pre-cell 0 of the next row adds it in its compress
+stage, 2.5 slots after it issues, and the y·n0' product of pre-cell 3 must
+reach the compress stage before cell 0 takes the quotient, which needs six
+pre-cells. Together they give 8 slots. Five slots would need the MM scheme, in
+which the previous row forms y at cell 1, but y·n0' is then a second multiply
+in the loop, and no multiplier of the PE is free for it at that point. MMX is
+used only for conversions out of Montgomery form and for the R^2 derivation,
+so it was left at eight slots.
+
+Chained trains
+--------------
+
+A chained train takes A and B from the last row of the train before it (the
+producer), without a round trip through the operand memory. The last row of
+the producer passes its result words to the next PE beside writing them, and
+row 0 of the chained train runs on that PE. Slots are counted below from the
+first item of the producer's last row, on the thread's own cycles, and *n* is
+the number of items per operation (pre-cells + *s* + 4).
+
+* The last row emits word *w* of operation *m* from cell *w* + 1, item
+  *m*·*n* + *w* + 2. The word leaves the add stage three slots later and is in
+  the partial result queue of the next PE half a slot after that, at slot
+  *m*·*n* + *w* + 5.5.
+* Item *q* of operation *m* in row 0 of the chained train runs at
+  *T_C* + *m*·*n* + *q*. Its pre-cell (*q* = 0) needs word 0 as B and as the
+  digit of row 0, and word 1 as the digit of row 1 for a_1·b_0. Cell *j*
+  (*q* = *j* + 1) needs word *j* as B, kept from the previous item, and word
+  *j* + 2 as the digit it hands to the next row. Word *q* + 1 is therefore
+  due at item *q*, which gives *T_C* ≥ 7.
+* Each item of row 0 takes one word off the queue, as the producer puts one
+  on, so the queue holds about *T_C* − 6 words of the 16 it has. The scheduler
+  starts the chained train 7 to 17 slots after the producer's last row, the
+  first slot in that window that meets its other terms.
+* Row 0 also waits one slot longer than other trains for its PE, because it
+  pops the queue at the issue stage and the row before it on that PE pops the
+  same queue in its compress stage.
+* Later rows of the chained train meet PEs that still hold rows of the
+  producer at the wrap of the ring, and each waits only for its own PE.
+
+The scheduler marks the producer's last row at its first item, through a
+per-thread strobe to the PE that runs it, when the chained train is placed in
+time. It places it in time when the producer's last row has not yet started
+and every term fits the window. Otherwise the chained train reads A and B from
+the producer's D in the operand memory, and it starts at least 13 slots after
+the last item of the producer's last row, by which time every result word has
+been written. Either way the start follows from sizes and the order and
+slots of issue alone.
+
+For the two-operation 1,024-bit MM (19 rows, *L* = 42) the producer's last
+row starts 46 slots after its first, and the chained train starts 7 slots
+later, so a pair takes 53 slots (106 cycles). Rows 13 to 15 of the chained
+train wait 5 slots each for PEs that hold rows 16 to 18 of the producer, and
+row 16 waits for row 0 of its own train, so its last row again starts 46
+slots after its first. Reading the result through the memory instead would
+cost about nine slots more per train, because a word is written about five
+slots after it leaves the row and the feeder reads a digit four slots ahead.
 
 Processing element
 ==================
@@ -260,10 +359,19 @@ Add      6       64-bit add with the carry of the previous cell, word to the
 ======== ======= ==============================================================
 
 The compress stage of row *i* + 1 takes T_j in the cycle after the add stage of
-row *i* has written it, which needs *D* ≥ 2. An item of row *i* + 1 is due
-*D* slots after the previous PE passed it on, or *G* slots for the first row of
-a pass. Each PE queues up to four MM quotients per thread from the previous
-PE, and cell 2 of each operation takes the oldest.
+row *i* has written it, which needs *D* ≥ 2. The first item of a row is due
+after the gap it carries, counted from the slot in which the previous PE
+issued it, and the later items of the row keep that distance. Each PE queues
+up to four MM quotients per thread from the previous PE, and cell 2 of each
+operation takes the oldest.
+
+Row 0 of a chained train takes its items from the feeder, but its B words and
+digits from the partial result queue, which the producer's last row has
+filled. The pre-cell reads word 0 as B and digit and word 1 as the next digit,
+and pops word 0. Cell *j* uses the word popped last as B, reads the next digit
+one word behind the head, and pops the head while a digit remains. The queue
+is read by the issue stage only for row 0 of a chained train, in the thread's
+own cycle, and by the compress stage in the other cycle.
 
 Feeder, modulus buffer and results
 ==================================
@@ -271,7 +379,8 @@ Feeder, modulus buffer and results
 The feeder builds the items of row 0. It reads A digit *x* of an operation on
 port 1 in the cycle after the thread's cycle, four slots ahead of item *x*,
 and B word *j* on port 0 in the thread's cycle, two slots ahead of the item
-of cell *j* (pre-cells read B word 0). Modulus words come from the thread's
+of cell *j* (pre-cells read B word 0). A chained train that takes the link
+reads neither A nor B. Modulus words come from the thread's
 modulus buffer, a single-port RAM of 4 x 128 words behind the RAM wrapper,
 with four n0' registers. MLOAD reads its words on port 0 at one per slot.
 ``i_clear`` and reset sweep the buffer in 512 cycles.
@@ -313,7 +422,13 @@ section Feeder, modulus buffer and results. A MUL produces word *i* from the
 first cell of row *i*, one word every *D* slots, so the result writer keeps
 its words in the final-subtraction buffer and writes them from the first word
 of the last row on. A consumer that starts once two words of a one-operation
-result are written therefore never overruns it.
+result are written therefore never overruns it. For a train of several
+operations, the words of operation *m* follow at the same rate from their own
+first word, so the consumer of D[m] waits for word 1 of D[m].
+
+A chained train on the link reads nothing from the operand memory. One that
+misses the link reads D of the producer only once every word of it is
+written.
 
 Performance
 ===========
@@ -321,17 +436,22 @@ Performance
 The figures below were measured by ``make test-mont`` with both threads
 running the same streams. Periods are in cycles between the last result words
 of consecutive trains of one thread. A dependent train reads the previous
-result as A and B and is issued once word 1 of that result is written, as the
+result as A and B. A chained train is issued right after the train before it,
+and an unchained one once word 1 of that result is written, as the
 sequencer's scoreboard allows. The bench fails when a figure with a limit is
 missed.
 
 ================================================= ======== =========
 Case                                              Measured Limit
 ================================================= ======== =========
-2048-bit MM, independent trains, per thread       170      240
-1024-bit MM pair chain (two-operation trains),    128      110
-dependent, per pair
-2048-bit MM chain, dependent                      192      none
+2048-bit MM, independent trains, per thread       160      240
+1024-bit MM pair chain (two-operation trains),    106      110
+chained, per pair
+1024-bit MM pair chain, chained, the two          106      110
+operations on two modulus entries (CRT)
+1024-bit MM pair chain, not chained               128      none
+2048-bit MM chain, chained                        170      none
+2048-bit MM chain, not chained                    192      none
 2048-bit MM chain, issued after the previous      258      none
 train has drained
 256-bit MM (*s* = 4), one product on an idle      68       none
@@ -344,9 +464,11 @@ requirements. About 1,334 dependent pair products and 4,000 to 6,000 cycles of
 load, recombination, verification and store must fit in 160,000 cycles. The
 architecture document estimates 99 cycles per pair with B forwarding. In this
 array the last row of a pair train starts 46 slots after its first, and the
-next train starts about 18 slots later, once the result has been written,
-read and fed again. The array has no B forwarding, so the pair chain misses
-its limit.
+chained train starts 7 slots later (section Chained trains). Without the
+chain it starts about 18 slots later, once the result has been written, read
+and fed again. The row start spacing is that of consecutive rows of one train
+in the independent 2,048-bit stream. Rows two slots apart give 4 cycles, and
+a row that wraps onto the ring waits 7 slots.
 
 Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
 RAM wrappers mapped to macros, gave the results below. Slack is that of the
@@ -380,7 +502,7 @@ Verification
 ============
 
 ``make test-mont`` runs the testbench ``tb_mont`` three times and the small
-property bench ``tb_mont_fv`` once, in about a minute on an idle machine. The
+property bench ``tb_mont_fv`` once, in about three minutes on an idle machine. The
 vectors come from ``dv/mont/gen_vectors.py`` (seed 11). It computes every
 expected word with Python integers from the row recurrences and checks each
 against A·B·R^-1 mod N, the bound of the result or the exact product. The
@@ -390,13 +512,25 @@ corner operands (0, 1, N − 1, X − 1 and values near X), moduli whose n0' low
 word is 1 or whose n0' is 2^128 − 1, trains of two and four operations whose
 results feed one-operation trains, and MUL results of 8, 12 and 20 rows
 squared by an MM that is issued once word 1 of the product is written.
+Trains of MM and MMX use two to four modulus entries across their operations.
+Results of MM trains of two and four operations, of MMX with *s* and *s* + 3
+rows and of MUL are read by an MM issued once word 1 of the result is written,
+over a destination that held other values before.
+
+Chained trains run at *s* = 3, 4, 16, 17, 19, 35 and 64, with one to four
+operations (as far as a row of 240 items allows, and only one and the
+largest count at *s* ≥ 32 without ``LONG=1``), each a producer and three
+chained trains, with one or several modulus entries and inputs near X. Every
+chained group is followed by an independent train, and one group per size
+has a train issued once word 1 of its source is written (*s* < 32) or after
+the thread has drained, which misses the link and reads the memory.
 ``LONG=1`` adds larger trains at every size.
 
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks. At issue it checks that MM inputs
 lie below X and that MMX inputs B lie below N. It measures the figures of the
 performance section and names a failed case when the 2,048-bit period exceeds
-240 cycles or the pair chain 110 cycles.
+240 cycles or either chained pair chain 110 cycles.
 After the vectors have run once, they run again and are cut by a reset while
 both threads are busy. The bench checks the outputs during the reset and the
 sweep after it, and then runs every vector a third time.

@@ -104,7 +104,7 @@ class Stream:
         for i, word in enumerate(digits(value, count)):
             self.lines.append(f"P {self.thread} {base + i:x} {word:x}")
 
-    def issue(self, op, sel, words, rows, a_bases, b_bases, d_bases):
+    def issue(self, op, sel, words, rows, a_bases, b_bases, d_bases, chain=0):
         pad = lambda v: (list(v) + [0, 0, 0, 0])[:4]
         fields = pad(a_bases) + pad(b_bases) + pad(d_bases)
         count_m1 = max(len(a_bases), 1) - 1
@@ -112,7 +112,7 @@ class Stream:
         sels = (sels + [sels[-1]] * 4)[:4]
         packed = sum(entry << (2 * m) for m, entry in enumerate(sels))
         self.lines.append(
-            f"I {self.thread} {op} {packed} {words} {rows} {count_m1} 0 "
+            f"I {self.thread} {op} {packed} {words} {rows} {count_m1} {chain} "
             + " ".join(f"{v:x}" for v in fields))
 
     def expect_value(self, base, value, count):
@@ -409,6 +409,69 @@ def group_early(st, words, count, ops, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
+def group_bchain(st, words, count, length, mixed=False, late=(), fresh=True, ident=0,
+                 mload_at=0):
+    """An MM train followed by chained trains that square its results. Each
+    chained train takes A and B from the train before it. Trains listed in
+    late are issued once word 1 of their source is written ("A") or after the
+    thread has drained ("S"), so they miss the link and read the memory. An
+    MLOAD of an unused entry goes ahead of chained train mload_at."""
+    rng, vrng = st.rng, st.vrng
+    regs = words + 3
+    rows = words + 3
+    entries = 1 + (rng.randrange(min(count, 4)) if mixed else 0)
+    if mixed and count > 1:
+        entries = max(entries, 2)
+    moduli = [random_modulus(vrng, words) for _ in range(entries)]
+    sels = [st.mload(modulus, True) for modulus in moduli]
+    picks = [m % entries for m in range(count)]
+    if mixed:
+        rng.shuffle(picks)
+    nhats = [scaled_modulus(moduli[k]) for k in picks]
+    values = []
+    a_b, b_b = [], []
+    for m in range(count):
+        corner = "near_x" if rng.randrange(3) == 0 else None
+        a_val = mm_operand(vrng, moduli[picks[m]], words, corner)
+        b_val = mm_operand(vrng, moduli[picks[m]], words)
+        a_b.append(st.alloc(regs))
+        b_b.append(st.alloc(regs))
+        st.load(a_b[-1], a_val, regs)
+        st.load(b_b[-1], b_val, regs)
+        values.append(ref_mm(a_val, b_val, nhats[m], words, rows))
+    if fresh:
+        dests = [[st.alloc(regs) for _ in range(count)] for _ in range(length + 1)]
+    else:
+        pair = [[st.alloc(regs) for _ in range(count)] for _ in range(2)]
+        dests = [pair[i % 2] for i in range(length + 1)]
+    st.sync()
+    if ident:
+        st.lines.append(f"G {st.thread} {ident}")
+    op_sels = [sels[k] for k in picks]
+    st.issue(OP_MM, op_sels, words, rows, a_b, b_b, dests[0])
+    for m in range(count):
+        st.expect_value(dests[0][m], values[m], regs)
+    for i in range(1, length + 1):
+        src = dests[i - 1]
+        if i == mload_at and entries < 4:
+            st.mload(random_modulus(vrng, words), True)
+        if i in late:
+            if late[i] == "S":
+                st.lines.append(f"S {st.thread}")
+            else:
+                st.lines.append(f"A {st.thread} {src[0] + 1:x}")
+        for m in range(count):
+            result = ref_mm(values[m], values[m], nhats[m], words, rows)
+            check_mm(values[m], values[m], moduli[picks[m]], words, result)
+            values[m] = result
+        st.issue(OP_MM, op_sels, words, rows, src, src, dests[i], chain=1)
+        for m in range(count):
+            st.expect_value(dests[i][m], values[m], regs)
+    st.sync()
+    if ident:
+        st.lines.append(f"G {st.thread} 0")
+
+
 def group_mul_consumer(st, words, rows):
     """A MUL whose result is squared by an MM issued once word 1 of the product
     is written. The MM reads the rows + words product words at one per slot."""
@@ -435,6 +498,63 @@ def group_mul_consumer(st, words, rows):
     st.issue(OP_MM, sel, size, size + 3, [product_base], [product_base], [dest])
     st.expect_value(product_base, product, rows + words)
     st.expect_value(dest, value, size + 3)
+    st.sync()
+
+
+def group_early_reader(st, op, words, count):
+    """A train of MM, MMX (s or s + 3 rows) or MUL whose last result is read by
+    an MM issued once word 1 of that result is written. The destination holds
+    other values beforehand, so a word read before it is written shows."""
+    rng, vrng = st.rng, st.vrng
+    regs = words + 3
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    if op == OP_MUL:
+        rows = words + 3
+        a_vals = [vrng.getrandbits(WORD * (rows - 1) + 15) for _ in range(count)]
+        b_vals = [vrng.getrandbits(WORD * words) for _ in range(count)]
+        results = [a * b for a, b in zip(a_vals, b_vals)]
+        size = 2 * words
+        width = rows + words
+    else:
+        sel = st.mload(modulus, op == OP_MM)
+        # the reader is an MM, which takes the scaled modulus
+        reader_sel = sel if op == OP_MM else st.mload(modulus, True)
+        rows = words + 3 if op == OP_MM else rng.choice([words, words + 3])
+        if op == OP_MM:
+            a_vals = [mm_operand(vrng, modulus, words) for _ in range(count)]
+            b_vals = [mm_operand(vrng, modulus, words) for _ in range(count)]
+            results = [ref_mm(a, b, nhat, words, rows) for a, b in zip(a_vals, b_vals)]
+        else:
+            a_vals = [mmx_a(vrng, modulus, words, rows) for _ in range(count)]
+            b_vals = [mmx_b(vrng, modulus) for _ in range(count)]
+            results = [ref_mmx(a, b, modulus, rows) for a, b in zip(a_vals, b_vals)]
+        size = words
+        width = regs
+    a_b = [st.alloc(width) for _ in range(count)]
+    b_b = [st.alloc(width) for _ in range(count)]
+    d_b = [st.alloc(width) for _ in range(count)]
+    for m in range(count):
+        st.load(a_b[m], a_vals[m], width)
+        st.load(b_b[m], b_vals[m], width)
+        # stale contents below X, so the issue-time check of the reader passes
+        st.load(d_b[m], vrng.getrandbits(WORD * (width - 1)), width)
+        st.expect_value(d_b[m], results[m], width)
+    if op == OP_MUL:
+        st.issue(OP_MUL, 0, words, rows, a_b, b_b, d_b)
+        modulus = random_modulus(vrng, size)
+        nhat = scaled_modulus(modulus)
+        reader_sel = st.mload(modulus, True)
+        operand = results[-1]
+    else:
+        st.issue(op, sel, words, rows, a_b, b_b, d_b)
+        operand = results[-1]
+    reader = st.alloc(size + 3)
+    st.lines.append(f"A {st.thread} {d_b[-1] + 1:x}")
+    value = ref_mm(operand, operand, nhat, size, size + 3)
+    check_mm(operand, operand, modulus, size, value)
+    st.issue(OP_MM, reader_sel, size, size + 3, [d_b[-1]], [d_b[-1]], [reader])
+    st.expect_value(reader, value, size + 3)
     st.sync()
 
 
@@ -512,6 +632,27 @@ def build(seed, values, long_run):
                 group_chain(st, words, 2)
                 st.reset_space()
                 group_chain(st, words, max_count(OP_MM, words))
+    # Chained trains at every train length, mixed with independent trains and
+    # modulus loads, some issued too late for the link
+    for words in (3, 4, 16, 17, 19, 35, 64):
+        for st in streams:
+            st.reset_space()
+            counts = [k for k in (1, 2, 3, 4) if k * (PRE_CELLS[OP_MM] + words + 4) <= ROW_ITEMS_MAX]
+            if not long_run and words >= 32:
+                counts = counts[:1] + counts[-1:]
+            for count in counts:
+                fresh = st.next_free + (count * 2 + count * 4) * (words + 8) + 200 < MEM_WORDS
+                if not fresh:
+                    st.reset_space()
+                group_bchain(st, words, count, 3, mixed=rng.randrange(2) == 1, fresh=fresh,
+                             mload_at=2 if count == counts[0] else 0)
+                if st.next_free + count * 3 * (words + 8) + 200 > MEM_WORDS:
+                    st.reset_space()
+                group_train(st, OP_MM, words, count, sync=False)
+                st.sync()
+            st.reset_space()
+            late = {2: "A"} if words < 32 else {1: "S"}
+            group_bchain(st, words, counts[-1], 3, mixed=True, late=late, fresh=False)
     for st in streams:
         st.reset_space()
         group_stream(st, 32, 8 if long_run else 5, 1)
@@ -520,12 +661,22 @@ def build(seed, values, long_run):
         st.reset_space()
         group_early(st, 32, 6 if long_run else 4, 1, 3)
         st.reset_space()
-        group_early(st, 16, 6 if long_run else 4, 2, 4)
+        group_early(st, 16, 6 if long_run else 4, 2, 8)
+        st.reset_space()
+        group_bchain(st, 16, 2, 8 if long_run else 6, fresh=False, ident=4)
+        st.reset_space()
+        group_bchain(st, 16, 2, 8 if long_run else 6, mixed=True, fresh=False, ident=6)
+        st.reset_space()
+        group_bchain(st, 32, 1, 6 if long_run else 4, fresh=False, ident=7)
         st.reset_space()
         group_latency(st, 4, 3, 5)
         st.reset_space()
         for words, rows in ((4, 8), (9, 12), (16, 20)):
             group_mul_consumer(st, words, rows)
+        for words in (3, 17):
+            for op, count in ((OP_MM, 2), (OP_MM, 4), (OP_MMX, 1), (OP_MMX, 2), (OP_MUL, 1)):
+                st.reset_space()
+                group_early_reader(st, op, words, count)
     return streams
 
 
