@@ -61,10 +61,12 @@ module ipk_mont_feed
   localparam int unsigned GAP_LIMIT = LINK_DEPTH - 1;
   localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
   localparam int unsigned GROUPS = NUM_PE / GROUP_N;
-  // A chained train starts CHAIN_MIN to CHAIN_MAX slots after the last row of
-  // the train before it. Outside that window it reads the previous result
-  // from the operand memory once it is written, DRAIN_WAIT slots after the
-  // last item of that row.
+  // Window of a chained train after the last row of the train before it, in
+  // the scheduler's count, to which the PEs add one slot (7 to 17 slots at
+  // the PE). Outside it the train reads the previous result from the operand
+  // memory, DRAIN_WAIT slots after the write term of that train. The mark of
+  // the last row goes out when the count to it reaches ARM_AT, so that it
+  // meets the first item of the row at its PE.
   localparam int unsigned CHAIN_MIN = 6;
   localparam int unsigned CHAIN_MAX = 16;
   localparam int unsigned ARM_AT = 3;
@@ -121,63 +123,63 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Pending issue and derived sizes
   // ---------------------------------------------------------------------------
-  sched_state_e              state_r;
-  mont_issue_t               pend_r;
-  cell_t                     pre_r;
-  cell_t                     cells_r;
-  cell_t                     seg_len_r;
-  logic         [       8:0] row_len_r;
-  spacing_t                  spacing_r;
-  spacing_t                  gap_r;
-  logic         [       8:0] period_r;
-  cell_t                     bwords_r;
-  cell_t                     mwords_r;
-  rtime_t                    first_off_r;
-  rtime_t                    last_off_r;
-  logic         [  PE_W-1:0] pe_next_r;
-  rtime_t                    busy_left_r  [NUM_PE];
-  rtime_t                    fe_left_r;
-  rtime_t                    write_left_r;
-  stime_t                    cand_r       [NUM_PE];
-  rtime_t                    busy_rot_r   [NUM_PE];
-  stime_t                    group_r      [GROUPS];
-  rtime_t                    busy_off_r   [NUM_PE];
-  logic         [NUM_PE-1:0] busy_upd_r;
-  rtime_t                    tail_r;
-  spacing_t                  slack_r;
-  wait_t                     over_r       [NUM_PE];
-  wait_t                     extra_r      [NUM_PE];
-  wait_t                     extra_pe_r   [NUM_PE];
-  logic                      post_train_r;
-  spacing_t                  gaps_r       [NUM_PE];
-  logic         [  PE_W-1:0] tail_place_r;
+  sched_state_e                 state_r;
+  mont_issue_t                  pend_r;
+  cell_t                        pre_r;
+  cell_t                        cells_r;
+  cell_t                        seg_len_r;
+  logic         [          8:0] row_len_r;
+  spacing_t                     spacing_r;
+  spacing_t                     gap_r;
+  logic         [          8:0] period_r;
+  cell_t                        bwords_r;
+  cell_t                        mwords_r;
+  rtime_t                       first_off_r;
+  rtime_t                       last_off_r;
+  logic         [     PE_W-1:0] pe_next_r;
+  rtime_t                       busy_left_r     [NUM_PE];
+  rtime_t                       fe_left_r;
+  rtime_t                       write_left_r;
+  stime_t                       cand_r          [NUM_PE];
+  rtime_t                       busy_rot_r      [NUM_PE];
+  stime_t                       group_r         [GROUPS];
+  rtime_t                       busy_off_r      [NUM_PE];
+  logic         [   NUM_PE-1:0] busy_upd_r;
+  rtime_t                       tail_r;
+  spacing_t                     slack_r;
+  wait_t                        over_r          [NUM_PE];
+  wait_t                        extra_r         [NUM_PE];
+  wait_t                        extra_pe_r      [NUM_PE];
+  logic                         post_train_r;
+  spacing_t                     gaps_r          [NUM_PE];
+  logic         [     PE_W-1:0] tail_place_r;
 
   // Previous train of the thread, which a chained train follows
-  logic                      prev_valid_r;
-  mont_op_e                  prev_op_r;
-  logic         [       1:0] prev_count_r;
-  wcount_t                   prev_words_r;
-  wcount_t                   prev_rows_r;
+  logic                         prev_valid_r;
+  mont_op_e                     prev_op_r;
+  logic         [          1:0] prev_count_r;
+  wcount_t                      prev_words_r;
+  wcount_t                      prev_rows_r;
   opaddr_t      [TRAIN_MAX-1:0] prev_d_base_r;
-  rtime_t                    last_row_left_r;
-  logic                      arm_wait_r;
-  rtime_t                    arm_left_r;
-  logic         [  PE_W-1:0] arm_pe_r;
-  logic                      arm_r;
+  rtime_t                       last_row_left_r;
+  logic                         arm_wait_r;
+  rtime_t                       arm_left_r;
+  logic         [     PE_W-1:0] arm_pe_r;
+  logic                         arm_r;
 
   // Train sizes
-  cell_t                     pre_calc;
-  cell_t                     cells_calc;
-  cell_t                     seg_len_calc;
-  logic         [       8:0] row_len_calc;
-  spacing_t                  spacing_op;
-  spacing_t                  spacing_fill;
-  spacing_t                  spacing_calc;
-  logic         [       8:0] period_calc;
-  spacing_t                  gap_calc;
-  spacing_t                  slack_calc;
-  cell_t                     tail_row;
-  rtime_t                    tail_calc;
+  cell_t                        pre_calc;
+  cell_t                        cells_calc;
+  cell_t                        seg_len_calc;
+  logic         [          8:0] row_len_calc;
+  spacing_t                     spacing_op;
+  spacing_t                     spacing_fill;
+  spacing_t                     spacing_calc;
+  logic         [          8:0] period_calc;
+  spacing_t                     gap_calc;
+  spacing_t                     slack_calc;
+  cell_t                        tail_row;
+  rtime_t                       tail_calc;
 
   always_comb begin
     case (pend_r.op)
@@ -268,7 +270,7 @@ module ipk_mont_feed
   stime_t write_term_r;
   stime_t chain_min_r;
   stime_t chain_max;
-  logic   window_fit_r;
+  logic window_fit_r;
   stime_t drain_term_r;
 
   assign chain_max = stime_t'(last_row_left_r) + stime_t'(CHAIN_MAX);
@@ -313,8 +315,8 @@ module ipk_mont_feed
   // A chained train takes the link only if every other term lets it start
   // inside the window after the last row of the train before it, and that row
   // has not yet started.
-  logic chain_fit;
-  logic chain_fit_r;
+  logic   chain_fit;
+  logic   chain_fit_r;
   stime_t chain_term;
 
   always_comb begin
@@ -349,25 +351,25 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= SCH_IDLE;
-      pe_next_r    <= '0;
-      fe_left_r    <= '0;
-      write_left_r <= '0;
-      prev_valid_r <= 1'b0;
+      state_r         <= SCH_IDLE;
+      pe_next_r       <= '0;
+      fe_left_r       <= '0;
+      write_left_r    <= '0;
+      prev_valid_r    <= 1'b0;
       last_row_left_r <= '0;
-      arm_wait_r   <= 1'b0;
-      arm_left_r   <= '0;
-      arm_r        <= 1'b0;
+      arm_wait_r      <= 1'b0;
+      arm_left_r      <= '0;
+      arm_r           <= 1'b0;
       for (int p = 0; p < NUM_PE; p++) begin
         busy_left_r[p] <= '0;
       end
     end else begin
       if (step) begin
-        fe_left_r    <= dec(fe_left_r);
-        write_left_r <= dec(write_left_r);
+        fe_left_r       <= dec(fe_left_r);
+        write_left_r    <= dec(write_left_r);
         last_row_left_r <= dec(last_row_left_r);
-        arm_left_r   <= dec(arm_left_r);
-        arm_r        <= arm_wait_r && (arm_left_r == rtime_t'(ARM_AT));
+        arm_left_r      <= dec(arm_left_r);
+        arm_r           <= arm_wait_r && (arm_left_r == rtime_t'(ARM_AT));
         if (arm_left_r == rtime_t'(ARM_AT)) begin
           arm_wait_r <= 1'b0;
         end
@@ -562,7 +564,7 @@ module ipk_mont_feed
       end
     end
     if ((state_r == SCH_CAND) && step) begin
-      gap_r  <= gap_calc;
+      gap_r <= gap_calc;
       tail_r <= tail_calc;
       tail_place_r <= PE_W'(tail_place);
       case (pend_r.op)
@@ -633,8 +635,8 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (pick_go) begin
-      queued_issue_r   <= pend_r;
-      queued_chain_r   <= chain_fit_r;
+      queued_issue_r <= pend_r;
+      queued_chain_r <= chain_fit_r;
       // A chained train that missed the link reads the previous result
       if (pend_r.b_chain && !chain_fit_r) begin
         queued_issue_r.a_base <= prev_d_base_r;
@@ -690,7 +692,7 @@ module ipk_mont_feed
   cell_t                    cur_cells_r;
   cell_t                    cur_seg_len_r;
   logic        [       8:0] cur_row_len_r;
-  spacing_t                 cur_gaps_r   [NUM_PE];
+  spacing_t                 cur_gaps_r      [NUM_PE];
   cell_t                    cur_bwords_r;
   cell_t                    cur_mwords_r;
   logic                     gen_active_r;
@@ -999,8 +1001,7 @@ module ipk_mont_feed
   else $error("chained train differs in count, words or rows from the train before it");
 
   a_chain_mark :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pick_go && chain_fit_r) |-> !arm_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_go && chain_fit_r) |-> !arm_wait_r)
   else $error("two chain marks pending");
 
   a_issue_words :

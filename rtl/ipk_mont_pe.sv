@@ -12,57 +12,57 @@ module ipk_mont_pe
     parameter int unsigned WORD_W     = 64,
     parameter int unsigned LINK_DEPTH = 16
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic                                     i_phase,
-    input  stamp_t                                   i_slot,
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_phase,
+    input  stamp_t                                    i_slot,
     // Row 0 items from the feeders
-    input  logic       [NUM_THREADS-1:0]             i_feed_valid,
-    input  mont_ctrl_t [NUM_THREADS-1:0]             i_feed_ctrl,
-    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_b,
-    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_m,
-    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit,
-    input  logic       [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit_next,
-    input  mont_chain_t [NUM_THREADS-1:0]            i_feed_chain,
+    input  logic        [NUM_THREADS-1:0]             i_feed_valid,
+    input  mont_ctrl_t  [NUM_THREADS-1:0]             i_feed_ctrl,
+    input  logic        [NUM_THREADS-1:0][WORD_W-1:0] i_feed_b,
+    input  logic        [NUM_THREADS-1:0][WORD_W-1:0] i_feed_m,
+    input  logic        [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit,
+    input  logic        [NUM_THREADS-1:0][WORD_W-1:0] i_feed_digit_next,
+    input  mont_chain_t [NUM_THREADS-1:0]             i_feed_chain,
     // Last row of the train that a chained train follows
-    input  logic       [NUM_THREADS-1:0]             i_chain_arm,
+    input  logic        [NUM_THREADS-1:0]             i_chain_arm,
     // Items from the previous PE
-    input  logic                                     i_link_valid,
-    input  logic                                     i_link_thread,
-    input  mont_ctrl_t                               i_link_ctrl,
-    input  stamp_t                                   i_link_stamp,
-    input  logic       [     WORD_W-1:0]             i_link_b,
-    input  logic       [     WORD_W-1:0]             i_link_m,
-    input  logic       [     WORD_W-1:0]             i_link_digit,
+    input  logic                                      i_link_valid,
+    input  logic                                      i_link_thread,
+    input  mont_ctrl_t                                i_link_ctrl,
+    input  stamp_t                                    i_link_stamp,
+    input  logic        [     WORD_W-1:0]             i_link_b,
+    input  logic        [     WORD_W-1:0]             i_link_m,
+    input  logic        [     WORD_W-1:0]             i_link_digit,
     // Items to the next PE
-    output logic                                     o_link_valid,
-    output logic                                     o_link_thread,
-    output mont_ctrl_t                               o_link_ctrl,
-    output stamp_t                                   o_link_stamp,
-    output logic       [     WORD_W-1:0]             o_link_b,
-    output logic       [     WORD_W-1:0]             o_link_m,
-    output logic       [     WORD_W-1:0]             o_link_digit,
+    output logic                                      o_link_valid,
+    output logic                                      o_link_thread,
+    output mont_ctrl_t                                o_link_ctrl,
+    output stamp_t                                    o_link_stamp,
+    output logic        [     WORD_W-1:0]             o_link_b,
+    output logic        [     WORD_W-1:0]             o_link_m,
+    output logic        [     WORD_W-1:0]             o_link_digit,
     // Partial result words from the previous PE and to the next PE
-    input  logic                                     i_tlink_valid,
-    input  logic                                     i_tlink_thread,
-    input  logic       [     WORD_W-1:0]             i_tlink_word,
-    output logic                                     o_tlink_valid,
-    output logic                                     o_tlink_thread,
-    output logic       [     WORD_W-1:0]             o_tlink_word,
+    input  logic                                      i_tlink_valid,
+    input  logic                                      i_tlink_thread,
+    input  logic        [     WORD_W-1:0]             i_tlink_word,
+    output logic                                      o_tlink_valid,
+    output logic                                      o_tlink_thread,
+    output logic        [     WORD_W-1:0]             o_tlink_word,
     // MM quotient of the next row, from the previous PE and to the next PE
-    input  logic                                     i_qlink_valid,
-    input  logic                                     i_qlink_thread,
-    input  logic       [     WORD_W-1:0]             i_qlink_word,
-    output logic                                     o_qlink_valid,
-    output logic                                     o_qlink_thread,
-    output logic       [     WORD_W-1:0]             o_qlink_word,
+    input  logic                                      i_qlink_valid,
+    input  logic                                      i_qlink_thread,
+    input  logic        [     WORD_W-1:0]             i_qlink_word,
+    output logic                                      o_qlink_valid,
+    output logic                                      o_qlink_thread,
+    output logic        [     WORD_W-1:0]             o_qlink_word,
     // Result words
-    output logic                                     o_emit_valid,
-    output logic                                     o_emit_thread,
-    output logic       [      SEG_W-1:0]             o_emit_seg,
-    output logic       [       CELL_W:0]             o_emit_index,
-    output logic       [     WORD_W-1:0]             o_emit_word,
-    output logic       [     WORD_W-1:0]             o_emit_nword
+    output logic                                      o_emit_valid,
+    output logic                                      o_emit_thread,
+    output logic        [      SEG_W-1:0]             o_emit_seg,
+    output logic        [       CELL_W:0]             o_emit_index,
+    output logic        [     WORD_W-1:0]             o_emit_word,
+    output logic        [     WORD_W-1:0]             o_emit_nword
 );
 
   localparam int unsigned NT = NUM_THREADS;
@@ -83,76 +83,77 @@ module ipk_mont_pe
   // ---------------------------------------------------------------------------
   // Item queue from the previous PE
   // ---------------------------------------------------------------------------
-  mont_ctrl_t             link_ctrl_r  [NT] [LINK_DEPTH];
-  stamp_t                 link_stamp_r [NT] [LINK_DEPTH];
-  pword_t                 link_b_r     [NT] [LINK_DEPTH];
-  pword_t                 link_m_r     [NT] [LINK_DEPTH];
-  pword_t                 link_digit_r [NT] [LINK_DEPTH];
-  lptr_t                  link_head_r  [NT];
-  lptr_t                  link_tail_r  [NT];
-  lcount_t                link_count_r [NT];
+  mont_ctrl_t              link_ctrl_r  [NT] [LINK_DEPTH];
+  stamp_t                  link_stamp_r [NT] [LINK_DEPTH];
+  pword_t                  link_b_r     [NT] [LINK_DEPTH];
+  pword_t                  link_m_r     [NT] [LINK_DEPTH];
+  pword_t                  link_digit_r [NT] [LINK_DEPTH];
+  lptr_t                   link_head_r  [NT];
+  lptr_t                   link_tail_r  [NT];
+  lcount_t                 link_count_r [NT];
 
   // ---------------------------------------------------------------------------
   // Partial result queue from the previous PE
   // ---------------------------------------------------------------------------
-  pword_t                 tq_word_r    [NT] [LINK_DEPTH];
-  lptr_t                  tq_head_r    [NT];
-  lptr_t                  tq_tail_r    [NT];
-  lcount_t                tq_count_r   [NT];
+  pword_t                  tq_word_r    [NT] [LINK_DEPTH];
+  lptr_t                   tq_head_r    [NT];
+  lptr_t                   tq_tail_r    [NT];
+  lcount_t                 tq_count_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Thread contexts
   // ---------------------------------------------------------------------------
-  pword_t                 digit_r      [NT];
-  pword_t                 quot_r       [NT];
-  pword_t                 qpart_r      [NT];
-  pword_t                 hi_ab_r      [NT];
-  pword_t                 hi_qm_r      [NT];
-  logic       [      2:0] carry_r      [NT];
-  pword_t                 nprev_r      [NT];
-  pword_t                 next_part_r  [NT];
-  pword_t                 zpart_r      [NT];
-  pword_t                 qhold_r      [NT];
-  pword_t                 chain_prev_r [NT];
-  logic                   fwd_row_r    [NT];
-  spacing_t               row_wait_r   [NT];
+  pword_t                  digit_r      [NT];
+  pword_t                  quot_r       [NT];
+  pword_t                  qpart_r      [NT];
+  pword_t                  hi_ab_r      [NT];
+  pword_t                  hi_qm_r      [NT];
+  logic        [      2:0] carry_r      [NT];
+  pword_t                  nprev_r      [NT];
+  pword_t                  next_part_r  [NT];
+  pword_t                  zpart_r      [NT];
+  pword_t                  zcarry_r     [NT];
+  pword_t                  qhold_r      [NT];
+  pword_t                  chain_prev_r [NT];
+  logic                    fwd_row_r    [NT];
+  spacing_t                row_wait_r   [NT];
 
   // ---------------------------------------------------------------------------
   // MM quotients from the previous PE
   // ---------------------------------------------------------------------------
-  pword_t                 qq_word_r    [NT] [  QQ_DEPTH];
-  logic       [QQ_AW-1:0] qq_head_r    [NT];
-  logic       [QQ_AW-1:0] qq_tail_r    [NT];
-  logic       [  QQ_AW:0] qq_count_r   [NT];
+  pword_t                  qq_word_r    [NT] [  QQ_DEPTH];
+  logic        [QQ_AW-1:0] qq_head_r    [NT];
+  logic        [QQ_AW-1:0] qq_tail_r    [NT];
+  logic        [  QQ_AW:0] qq_count_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
-  logic                   thread;
-  lptr_t                  head;
-  lptr_t                  second;
-  logic                   feed_take;
-  spacing_t               head_spacing;
-  logic                   link_due;
-  logic                   issue;
-  mont_ctrl_t             item_ctrl;
-  pword_t                 item_b;
-  pword_t                 item_m;
-  pword_t                 item_digit;
-  pword_t                 digit_next;
-  logic                   seg_first;
-  logic                   seg_last;
-  logic                   row_last;
-  pword_t                 digit_use;
-  pword_t                 mul_a_in;
-  pword_t                 mul_b_in;
-  pword_t                 mul_q_in;
-  pword_t                 mul_m_in;
-  mont_chain_t            chain;
-  lptr_t                  tq_head;
-  pword_t                 chain_head;
-  pword_t                 chain_second;
-  logic                   chain_pop;
+  logic                    thread;
+  lptr_t                   head;
+  lptr_t                   second;
+  logic                    feed_take;
+  spacing_t                head_spacing;
+  logic                    link_due;
+  logic                    issue;
+  mont_ctrl_t              item_ctrl;
+  pword_t                  item_b;
+  pword_t                  item_m;
+  pword_t                  item_digit;
+  pword_t                  digit_next;
+  logic                    seg_first;
+  logic                    seg_last;
+  logic                    row_last;
+  pword_t                  digit_use;
+  pword_t                  mul_a_in;
+  pword_t                  mul_b_in;
+  pword_t                  mul_q_in;
+  pword_t                  mul_m_in;
+  mont_chain_t             chain;
+  lptr_t                   tq_head;
+  pword_t                  chain_head;
+  pword_t                  chain_second;
+  logic                    chain_pop;
 
   assign thread = i_phase;
   assign head = link_head_r[thread];
@@ -429,10 +430,11 @@ module ipk_mont_pe
   assign hi_qm_in = (cmp_ctrl.idx == '0) ? '0 : hi_qm_r[cmp_thread];
 
   // Quotient of the next MM row, from cell 1 of this one: word 0 of the next
-  // partial result is T_1 + a_i·b_1 + hi(a_i·b_0) + carry, and zpart_r holds
-  // a_(i+1)·b_0 + hi(a_i·b_0). The add runs in the compress cycle, so that the
-  // next PE has the quotient at cell 2 with rows two slots apart. The carry of
-  // cell 0 is a single bit, because its high words and q·m product are zero.
+  // partial result is T_1 + a_i·b_1 + hi(a_i·b_0) + carry, and zpart_r and
+  // zcarry_r hold a_(i+1)·b_0 + hi(a_i·b_0). The add runs in the compress
+  // cycle, so that the next PE has the quotient at cell 2 with rows two slots
+  // apart. The carry of cell 0 is a single bit, because its high words and q·m
+  // product are zero.
   logic   cmp_row_last;
   logic   q_send;
   pword_t quot_next;
@@ -440,7 +442,7 @@ module ipk_mont_pe
   assign cmp_row_last = (cmp_ctrl.row == cmp_ctrl.last_row);
   assign q_send = cmp_cell && (cmp_ctrl.op == MONT_MM) && (cmp_ctrl.idx == cell_t'(1))
                 && !cmp_row_last;
-  assign quot_next = t_in + prod_ab[WORD_W-1:0] + zpart_r[cmp_thread]
+  assign quot_next = t_in + prod_ab[WORD_W-1:0] + zpart_r[cmp_thread] + zcarry_r[cmp_thread]
                    + WORD_W'(carry_r[cmp_thread][0]);
 
   always_ff @(posedge i_clk) begin
@@ -550,12 +552,14 @@ module ipk_mont_pe
     end
   end
 
-  // One adder per thread keeps the thread select out of the add
+  // The sum stays in carry-save form, and the quotient add of cell 1 takes
+  // both words. A full add here left too little of the cycle in synthesis.
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NT; t++) begin
       if (acc_valid_r && (acc_thread_r == t[0]) && (acc_ctrl_r.op == MONT_MM)
           && (acc_ctrl_r.idx == '0)) begin
-        zpart_r[t] <= next_part_r[t] + hi_ab_r[t];
+        zpart_r[t]  <= next_part_r[t] ^ hi_ab_r[t];
+        zcarry_r[t] <= (next_part_r[t] & hi_ab_r[t]) << 1;
       end
     end
   end

@@ -267,8 +267,9 @@ With N^ = −1 mod 2^128, word 0 of the partial result of row *i* + 1 is
 T_1 + a_i·b_1 + hi(a_i·b_0) + carry, taken from cell 1 of row *i*, and its
 quotient is the low word of that sum plus a_(i+1)·b_0. The q·m multiplier of
 the MM pre-cell, otherwise idle, forms a_(i+1)·b_0 from the digit of the next
-row. The add stage of cell 0 adds hi(a_i·b_0) to it, and the compress stage of
-cell 1 adds the rest in the same cycle and passes the quotient to the next PE
+row. The add stage of cell 0 joins hi(a_i·b_0) to it in carry-save form, and
+the compress stage of cell 1 adds both words and the rest in the same cycle
+and passes the quotient to the next PE
 beside the partial result words. Row *i* + 1 takes it at cell 2, four cycles
 after cell 0 issued, straight from the link when rows are two slots apart.
 The loop from a quotient through q·m_2 to the quotient two rows later takes
@@ -479,14 +480,23 @@ Block           Cells     Slack   Latest path                             Make t
 =============== ========= ======= ======================================= ===================================
 ``ipk_mont_pe`` 61,266    0 ps    quotient partial sum (``zpart_r``)      ``make synth-unit
                                                                           SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,067,365 +21 ps  MMX final subtraction in the result     ``make synth-unit
-                                  writer                                  SYN_UNIT=ipk_mont_array``
+array, 16 PEs   1,115,253 +13 ps  quotient of the next row                ``make synth-unit
+                                  (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
+                                  select of the partial result queue
 =============== ========= ======= ======================================= ===================================
 
-The start search of the scheduler spans two cycles. The whole array stays within about 100 ps of the period
-on several paths (multiplier adds, the quotient of the next row, the MMX
-subtraction), and synthesis runs of nearly equal RTL have ranged from −75 ps
-to +97 ps, so the figure is not a firm margin for layout.
+The ``ipk_mont_pe`` row predates chained trains, per-row waits and the
+carry-save quotient partial sum, and was not run again. The start search of
+the scheduler spans two cycles, and the waits of the first pass take two more
+after the start is known. Formed in one cycle as a running maximum, they missed
+the clock by 80 ps. With chained trains and per-row waits, the quotient
+partial sum formed by a full add in the add stage of cell 0 missed by 32 ps,
+and by 118 ps when split into halves, because synthesis builds each add as a
+ripple chain. It is now kept in carry-save form and added in the quotient add
+of cell 1. The whole array stays within about 100 ps of the period on several
+paths (multiplier adds, the quotient of the next row, the MMX subtraction),
+and synthesis runs of nearly equal RTL have ranged from −75 ps to +97 ps, so
+the figure is not a firm margin for layout.
 
 Reset
 =====

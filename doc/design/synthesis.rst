@@ -211,9 +211,9 @@ the 2.78 ns clock.
      - 0
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,067,365
-     - 165,310
-     - 21
+     - 1,115,253
+     - 274,922
+     - 13
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
      - 1,261,482
@@ -229,10 +229,13 @@ small positive slack is the usual result of a met clock.
 The top level meets the clock with every job type's microcode in the ROM,
 and its latest path runs inside a PE's multiplier, from a high partial
 product register to the last add (``ipk_mont_pe``). The figures of
-``ipk_mont_pe`` and ``ipk_mont_array`` were measured after the array's rows
-were brought to two slots apart. The array alone also meets the clock. Its start search, which missed by 235 ps,
-takes two cycles, and the latest path of the array lies in the MMX final
-subtraction of the result writer. Runs of nearly equal array RTL have ranged
+``ipk_mont_pe`` and the top level were measured after the array's rows were
+brought to two slots apart, and ``ipk_mont_array`` after it took chained trains
+and per-row waits. The array alone also meets the clock. Its start search,
+which missed by 235 ps, takes two cycles, and the waits of the first pass two
+more. The latest path of the array now runs from the thread select of a PE's
+partial result queue to the quotient of the next row, after the quotient
+partial sum was moved to carry-save form. Runs of nearly equal array RTL have ranged
 from −75 ps to +97 ps, with the latest path moving between the multiplier
 adds, the quotient of the next row and the result writer. The paths below head
 the timing report of the array netlist.
@@ -243,19 +246,22 @@ the timing report of the array netlist.
 
    * - Start
      - End
-   * - ``u_feed.pend_r``
-     - ``u_feed.period_r``, through the search for the least spacing
-   * - ``u_feed.fe_term_r``, ``u_feed.group_r``
+   * - ``u_feed.cand_r``
+     - ``u_feed.group_r``, through the group maxima of the candidates
+   * - ``u_feed.fe_term_r``, ``u_feed.pend_r``
      - ``u_feed.best_r``, through the maximum of the group terms
    * - ``u_feed.pend_r``
-     - ``u_feed.last_off_r`` and ``u_feed.busy_off_r``, through the row
-       start products
-   * - ``u_out.train_head_r``
-     - ``u_out.wq_addr_r``, through the result address add
+     - ``u_feed.period_r``, ``u_feed.spacing_r`` and ``u_feed.slack_r``,
+       through the search for the least spacing
+   * - ``u_feed.pend_r``
+     - ``u_feed.busy_left_r``, through the busy times of the PEs
+   * - ``u_feed.pe_next_r``
+     - ``u_feed.busy_off_r``, through the row start products
 
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
-wide select from a single gate. At the top level it lists up to 354 ps of
+wide select from a single gate. For the array alone it lists up to 644 ps of
+negative slack, on the group maxima of the scheduler. At the top level it lists up to 354 ps of
 negative slack, on ``u_feed.best_r``, on the sequencer's issue register
 (``u_seq.x_r``) and on the DMA read contexts (``u_ctx.ent_baddr_r``). The DMA
 and the sequencer meet the clock by 539 ps and 522 ps when laid out alone. For the ALU lane alone it lists 327 ps of

@@ -305,6 +305,7 @@ module tb_mont;
     longint unsigned total;
     longint unsigned mean;
     int              n;
+    string           name;
     worst = 0;
     total = 0;
     n     = done_cycle[t].size();
@@ -355,8 +356,9 @@ module tb_mont;
       $display(
           "PERF thread %0d: dependent 1024-bit MM pair chain, chained trains, two modulus entries, period mean %0d max %0d cycles (limit %0d)",
           t, mean, worst, TARGET_PAIR);
-      judge($sformatf("1024-bit MM pair chain with two moduli period within %0d cycles",
-                      TARGET_PAIR), worst <= longint'(TARGET_PAIR));
+      name =
+          $sformatf("1024-bit MM pair chain with two moduli period within %0d cycles", TARGET_PAIR);
+      judge(name, worst <= longint'(TARGET_PAIR));
     end else if (id == 7) begin
       $display(
           "PERF thread %0d: dependent 2048-bit MM chain, chained trains, period mean %0d max %0d cycles",

@@ -505,8 +505,8 @@ module tb_seq_env
   endtask
 
   // MM inputs must stay below X = 2^(64(s+2)+16); MMX needs B below N.
-  task automatic check_bounds(input mont_issue_t issue, input int sel,
-                              input word64_t a[MONT_WORDS], input word64_t b[MONT_WORDS]);
+  task automatic check_bounds(input mont_issue_t issue, input int sel, input word64_t a[MONT_WORDS],
+                              input word64_t b[MONT_WORDS]);
     int   s;
     logic below;
     s = int'(issue.words);
