@@ -527,11 +527,12 @@ Results of MM trains of two and four operations, of MMX with *s* and *s* + 3
 rows and of MUL are read by an MM issued once word 1 of the result is written,
 over a destination that held other values before.
 
-Chained trains run at *s* = 3, 4, 16, 17, 19, 35 and 64, with one to four
-operations (as far as a row of 240 items allows, and only one and the
-largest count at *s* ≥ 32 without ``LONG=1``), each a producer and three
-chained trains, with one or several modulus entries and inputs near X. Every
-chained group is followed by an independent train, and one group per size
+Chained trains run at *s* = 3, 4, 14, 16, 17, 19, 32, 35 and 64, with one to
+four operations (as far as a row of 240 items allows, and only one and the
+largest count at *s* ≥ 32 without ``LONG=1``). Each group is a producer and
+three chained trains, with one or several modulus entries and inputs near X,
+and is followed by an independent train. The first group of each size has a
+modulus load between two of its chained trains, and one more group per size
 has a train issued once word 1 of its source is written (*s* < 32) or after
 the thread has drained, which misses the link and reads the memory.
 ``LONG=1`` adds larger trains at every size.

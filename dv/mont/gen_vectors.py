@@ -634,7 +634,7 @@ def build(seed, values, long_run):
                 group_chain(st, words, max_count(OP_MM, words))
     # Chained trains at every train length, mixed with independent trains and
     # modulus loads, some issued too late for the link
-    for words in (3, 4, 16, 17, 19, 35, 64):
+    for words in (3, 4, 14, 16, 17, 19, 32, 35, 64):
         for st in streams:
             st.reset_space()
             counts = [k for k in (1, 2, 3, 4) if k * (PRE_CELLS[OP_MM] + words + 4) <= ROW_ITEMS_MAX]
