@@ -62,13 +62,13 @@ module ipk_mont_feed
   localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
   localparam int unsigned GROUPS = NUM_PE / GROUP_N;
   // Window of a chained train after the last row of the train before it, in
-  // the scheduler's count, to which the PEs add one slot (7 to 17 slots at
+  // the scheduler's count, to which the PEs add one slot (7 to 21 slots at
   // the PE). Outside it the train reads the previous result from the operand
   // memory, DRAIN_WAIT slots after the write term of that train. The mark of
   // the last row goes out when the count to it reaches ARM_AT, so that it
   // meets the first item of the row at its PE.
   localparam int unsigned CHAIN_MIN = 6;
-  localparam int unsigned CHAIN_MAX = 16;
+  localparam int unsigned CHAIN_MAX = 20;
   localparam int unsigned ARM_AT = 3;
   localparam int unsigned ARM_MIN = ARM_AT + 1;
   localparam int unsigned DRAIN_WAIT = 12;

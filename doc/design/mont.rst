@@ -313,7 +313,7 @@ the number of items per operation (pre-cells + *s* + 4).
   due at item *q*, which gives *T_C* ≥ 7.
 * Each item of row 0 takes one word off the queue, as the producer puts one
   on, so the queue holds about *T_C* − 6 words of the 16 it has. The scheduler
-  starts the chained train 7 to 17 slots after the producer's last row, the
+  starts the chained train 7 to 21 slots after the producer's last row, the
   first slot in that window that meets its other terms.
 * Row 0 also waits one slot longer than other trains for its PE, because it
   pops the queue at the issue stage and the row before it on that PE pops the
@@ -329,6 +329,14 @@ the producer's D in the operand memory, and it starts at least 13 slots after
 the last item of the producer's last row, by which time every result word has
 been written. Either way the start follows from sizes and the order and
 slots of issue alone.
+
+The feeder must have fed row 0 of the producer, *L* slots, before it feeds the
+chained train, while the producer's last row starts (rows − 1)·*D* slots after
+its first for trains of up to 16 rows. Where *L* exceeds that by more than
+about 17 slots, the window cannot be met. This holds for chained trains of
+four operations at *s* ≤ 13 and of three operations at 7 ≤ *s* ≤ 13, which
+therefore always read through the memory. Trains of one and two operations,
+and all trains of more than 16 rows, take the link.
 
 For the two-operation 1,024-bit MM (19 rows, *L* = 42) the producer's last
 row starts 46 slots after its first, and the chained train starts 7 slots
@@ -480,7 +488,7 @@ Block           Cells     Slack   Latest path                             Make t
 =============== ========= ======= ======================================= ===================================
 ``ipk_mont_pe`` 61,266    0 ps    quotient partial sum (``zpart_r``)      ``make synth-unit
                                                                           SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,115,253 +13 ps  quotient of the next row                ``make synth-unit
+array, 16 PEs   1,118,402 +49 ps  quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
                                   select of the partial result queue
 =============== ========= ======= ======================================= ===================================

@@ -211,9 +211,9 @@ the 2.78 ns clock.
      - 0
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,115,253
+     - 1,118,402
      - 274,922
-     - 13
+     - 49
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
      - 1,261,482
@@ -260,7 +260,7 @@ the timing report of the array netlist.
 
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
-wide select from a single gate. For the array alone it lists up to 644 ps of
+wide select from a single gate. For the array alone it lists up to 378 ps of
 negative slack, on the group maxima of the scheduler. At the top level it lists up to 354 ps of
 negative slack, on ``u_feed.best_r``, on the sequencer's issue register
 (``u_seq.x_r``) and on the DMA read contexts (``u_ctx.ent_baddr_r``). The DMA

@@ -398,6 +398,26 @@ module tb_mont;
   end
 
   // ---------------------------------------------------------------------------
+  // Chained trains on the link and through the memory
+  // ---------------------------------------------------------------------------
+  int chain_issued[NT];
+  int chain_link  [NT];
+  int chain_memory[NT];
+
+  for (genvar t = 0; t < NT; t++) begin : g_chain_count
+    always @(posedge clk) begin
+      if (rst_n && dut.g_thread[t].u_feed.stream_start
+          && dut.g_thread[t].u_feed.queued_issue_r.b_chain) begin
+        if (dut.g_thread[t].u_feed.queued_chain_r) begin
+          chain_link[t]++;
+        end else begin
+          chain_memory[t]++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Command players, one per thread
   // ---------------------------------------------------------------------------
   task automatic play(int t);
@@ -449,6 +469,7 @@ module tb_mont;
           issue[t]       = req;
           while (!issue_ready[t]) @(negedge clk);
           issued_at[t] = cycle;
+          chain_issued[t] += int'(req.b_chain);
           check_bounds(t, req);
           if (group_id[t] != 0 && req.op == MONT_MM) begin
             watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
@@ -506,11 +527,14 @@ module tb_mont;
     end
     void'($value$plusargs("vectors=%s", path));
     read_commands(path);
-    issue_valid = '0;
-    issue       = '0;
-    clear       = '0;
-    group_id    = '{default: 0};
-    issued_at   = '{default: 0};
+    issue_valid  = '0;
+    issue        = '0;
+    clear        = '0;
+    group_id     = '{default: 0};
+    chain_issued = '{default: 0};
+    chain_link   = '{default: 0};
+    chain_memory = '{default: 0};
+    issued_at    = '{default: 0};
     for (int t = 0; t < NT; t++) begin
       for (int i = 0; i < PART_WORDS; i++) begin
         written_at[t][i] = 0;
@@ -574,6 +598,14 @@ module tb_mont;
       failed++;
     end else begin
       passed++;
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (chain_issued[t] != 0) begin
+        $display("PERF thread %0d: %0d chained trains on the link, %0d through the memory", t,
+                 chain_link[t], chain_memory[t]);
+        judge($sformatf("thread %0d chained trains take both paths", t),
+              chain_link[t] != 0 && chain_memory[t] != 0);
+      end
     end
     if (spacing_max != 0) begin
       $display("PERF thread 0: 2048-bit MM row starts %0d to %0d cycles apart", spacing_min,
