@@ -332,11 +332,11 @@ slots of issue alone.
 
 The feeder must have fed row 0 of the producer, *L* slots, before it feeds the
 chained train, while the producer's last row starts (rows − 1)·*D* slots after
-its first for trains of up to 16 rows. Where *L* exceeds that by more than
+its row 0 for trains of up to 16 rows. Where *L* exceeds that by more than
 about 17 slots, the window cannot be met. This holds for chained trains of
 four operations at *s* ≤ 13 and of three operations at 7 ≤ *s* ≤ 13, which
 therefore always read through the memory. Trains of one and two operations,
-and all trains of more than 16 rows, take the link.
+and all trains of more than 16 rows, take the link when issued in time.
 
 For the two-operation 1,024-bit MM (19 rows, *L* = 42) the producer's last
 row starts 46 slots after its first, and the chained train starts 7 slots
