@@ -204,10 +204,15 @@ module tb_mont;
 
   function automatic void check_bounds(int t, mont_issue_t req);
     int words = int'(req.words);
+    // A chained train takes the previous result, which is below X by the
+    // bound of MM, and the operand memory may not hold it yet
+    if (req.b_chain) begin
+      return;
+    end
     if (req.op == MONT_MLOAD) begin
-      modulus[t][req.mod_sel].delete();
+      modulus[t][req.mod_sel[0]].delete();
       for (int i = 0; i < words; i++) begin
-        modulus[t][req.mod_sel].push_back(mem[t][(int'(req.a_base[0])+i)%PART_WORDS]);
+        modulus[t][req.mod_sel[0]].push_back(mem[t][(int'(req.a_base[0])+i)%PART_WORDS]);
       end
       return;
     end
@@ -221,7 +226,7 @@ module tb_mont;
         end
       end
       if (req.op == MONT_MMX) begin
-        if (!below_modulus(t, int'(req.mod_sel), int'(req.b_base[m]), words)) begin
+        if (!below_modulus(t, int'(req.mod_sel[m]), int'(req.b_base[m]), words)) begin
           failed++;
           $error("thread %0d: MMX input B not below N at issue", t);
         end
@@ -300,6 +305,7 @@ module tb_mont;
     longint unsigned total;
     longint unsigned mean;
     int              n;
+    string           name;
     worst = 0;
     total = 0;
     n     = done_cycle[t].size();
@@ -340,12 +346,27 @@ module tb_mont;
       $display(
           "PERF thread %0d: dependent 2048-bit MM chain, issued once word 1 is written, period mean %0d max %0d cycles",
           t, mean, worst);
-    end else begin
+    end else if (id == 4) begin
       $display(
-          "PERF thread %0d: dependent 1024-bit MM pair chain, issued once word 1 is written, period mean %0d max %0d cycles (limit %0d)",
+          "PERF thread %0d: dependent 1024-bit MM pair chain, chained trains, period mean %0d max %0d cycles (limit %0d)",
           t, mean, worst, TARGET_PAIR);
       judge($sformatf("1024-bit MM pair chain period within %0d cycles", TARGET_PAIR),
             worst <= longint'(TARGET_PAIR));
+    end else if (id == 6) begin
+      $display(
+          "PERF thread %0d: dependent 1024-bit MM pair chain, chained trains, two modulus entries, period mean %0d max %0d cycles (limit %0d)",
+          t, mean, worst, TARGET_PAIR);
+      name =
+          $sformatf("1024-bit MM pair chain with two moduli period within %0d cycles", TARGET_PAIR);
+      judge(name, worst <= longint'(TARGET_PAIR));
+    end else if (id == 7) begin
+      $display(
+          "PERF thread %0d: dependent 2048-bit MM chain, chained trains, period mean %0d max %0d cycles",
+          t, mean, worst);
+    end else begin
+      $display(
+          "PERF thread %0d: dependent 1024-bit MM pair chain, issued once word 1 is written, period mean %0d max %0d cycles",
+          t, mean, worst);
     end
     done_cycle[t].delete();
     start_cycle[t].delete();
@@ -372,6 +393,26 @@ module tb_mont;
         end
         row_start = cycle;
         row_last  = int'(dut.g_pe[p].u_pe.item_ctrl.row);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chained trains on the link and through the memory
+  // ---------------------------------------------------------------------------
+  int chain_issued[NT];
+  int chain_link  [NT];
+  int chain_memory[NT];
+
+  for (genvar t = 0; t < NT; t++) begin : g_chain_count
+    always @(posedge clk) begin
+      if (rst_n && dut.g_thread[t].u_feed.stream_start
+          && dut.g_thread[t].u_feed.queued_issue_r.b_chain) begin
+        if (dut.g_thread[t].u_feed.queued_chain_r) begin
+          chain_link[t]++;
+        end else begin
+          chain_memory[t]++;
+        end
       end
     end
   end
@@ -413,7 +454,7 @@ module tb_mont;
         "I": begin
           mont_issue_t req;
           req.op       = mont_op_e'(cmd.v[0][1:0]);
-          req.mod_sel  = cmd.v[1][1:0];
+          req.mod_sel  = cmd.v[1][2*TRAIN_MAX-1:0];
           req.words    = wcount_t'(cmd.v[2]);
           req.rows     = wcount_t'(cmd.v[3]);
           req.count_m1 = cmd.v[4][1:0];
@@ -428,6 +469,7 @@ module tb_mont;
           issue[t]       = req;
           while (!issue_ready[t]) @(negedge clk);
           issued_at[t] = cycle;
+          chain_issued[t] += int'(req.b_chain);
           check_bounds(t, req);
           if (group_id[t] != 0 && req.op == MONT_MM) begin
             watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
@@ -485,11 +527,14 @@ module tb_mont;
     end
     void'($value$plusargs("vectors=%s", path));
     read_commands(path);
-    issue_valid = '0;
-    issue       = '0;
-    clear       = '0;
-    group_id    = '{default: 0};
-    issued_at   = '{default: 0};
+    issue_valid  = '0;
+    issue        = '0;
+    clear        = '0;
+    group_id     = '{default: 0};
+    chain_issued = '{default: 0};
+    chain_link   = '{default: 0};
+    chain_memory = '{default: 0};
+    issued_at    = '{default: 0};
     for (int t = 0; t < NT; t++) begin
       for (int i = 0; i < PART_WORDS; i++) begin
         written_at[t][i] = 0;
@@ -553,6 +598,14 @@ module tb_mont;
       failed++;
     end else begin
       passed++;
+    end
+    for (int t = 0; t < NT; t++) begin
+      if (chain_issued[t] != 0) begin
+        $display("PERF thread %0d: %0d chained trains on the link, %0d through the memory", t,
+                 chain_link[t], chain_memory[t]);
+        judge($sformatf("thread %0d chained trains take both paths", t),
+              chain_link[t] != 0 && chain_memory[t] != 0);
+      end
     end
     if (spacing_max != 0) begin
       $display("PERF thread 0: 2048-bit MM row starts %0d to %0d cycles apart", spacing_min,
