@@ -130,6 +130,7 @@ class Program:
         self.banks = {}      # node name -> bank
         self.scopes = {}     # scope name -> (first local id, end id, largest s)
         self.table_smax = {} # table name -> largest s it is used at
+        self.chain_checked = set()  # chained trains reached by a schedule walk
 
     def lookup(self, scope, name):
         """Scoped name of a register, the scope's own first."""
@@ -370,6 +371,11 @@ def decode(prog, ins):
         for key in ("a", "b", "d"):
             if key in keyed:
                 ops[key] = operand(prog, keyed[key], ins["scope"])
+        if aux & 4:
+            if mnem != "mm":
+                raise AsmError("only an MM train can be chained")
+            if ops.get("a") != ops.get("b") or ops["a"][0] != "direct":
+                raise AsmError("a chained operation squares one direct register")
     elif mnem in SYS_OPS:
         fields["cls"] = CLS["sys"]
         fields["op"] = SYS_OPS[mnem]
@@ -532,12 +538,22 @@ def write_rom(prog, words, path, source):
 ALU_PASSES = {"subadd": 2, "modsub": 2, "halve": 2, "csub": 2,
               "modadd": 3, "moddbl": 3}
 
-# Array: row spacing in slots, extra cells of a row and the cycles from the
-# last row start to the first result word, as measured on the array.
+# Array: least row spacing and pre-cells of each operation, in slots. A train
+# starts no earlier than ARRAY_LEAD cycles after its issue, the next issue is
+# taken ARRAY_PLACE cycles after it and no earlier than ARRAY_PICK cycles
+# before the train starts. An MM word leaves the last row ARRAY_OUT cycles
+# after its cell, an MMX result follows the whole last row. A chained train
+# starts CHAIN_LEAD slots after the last row of its producer.
+NUM_PE = 16
+PE_QUEUE = 16
 ARRAY_SPACING = {"mm": 2, "mmx": 8, "mul": 2}
 ARRAY_PRE = {"mm": 1, "mmx": 6, "mul": 0}
-ARRAY_LEAD = 2
-ARRAY_PIPE = 24
+ARRAY_LEAD = 20
+ARRAY_PLACE = 8
+ARRAY_PICK = 11
+ARRAY_OUT = 10
+MMX_OUT = 16
+CHAIN_LEAD = 4
 EARLY_WORDS = 2           # words of a one-operation train before a consumer
 COUNT_LAT = 3             # write strobe to scoreboard ready
 SYS_LAT = 8               # thread service latency besides the words
@@ -565,20 +581,60 @@ def derived(s, e_bytes, n_bytes, half=False):
             "fermat": 16 * s, "ebits": 8 * e_bytes + 1}
 
 
-def array_rows_cycles(op, rows, words, count=1):
-    """Cycles from the first row start of a train to one spacing past its
-    last; rows of each later pass over the 16 PEs wait for their PE."""
-    if op == "mload":
-        return 2 * words
+def row_plan(op, words, count):
+    """Row length L, spacing D and pass period P of a train, in slots."""
     row_len = (ARRAY_PRE[op] + words + 4) * count
-    spacing = max(ARRAY_SPACING[op], -(-max(row_len - 15, 0) // 15))
-    period = max(row_len, 16 * spacing)
-    last = rows - 1
-    return 2 * ((last // 16) * period + (last % 16) * spacing + spacing)
+    spacing = max(ARRAY_SPACING[op],
+                  -(-max(row_len - PE_QUEUE + 1, 0) // (NUM_PE - 1)))
+    return row_len, spacing, max(row_len, NUM_PE * spacing)
 
 
-def array_pipe(op, words):
-    return 32 + 2 * words if op == "mmx" else ARRAY_PIPE
+class ArrayModel:
+    """One thread's view of the array: when each PE, the feeder and the
+    result writer are next free, and where the next train's row 0 goes."""
+
+    def __init__(self):
+        self.pe_free = [0] * NUM_PE
+        self.p0 = 0
+        self.feed_free = 0
+        self.write_free = 0
+        self.ready = 0          # next issue taken
+        self.done = 0           # last word of the last train
+        self.last_row = 0       # start of the last row of the last train
+
+    def place(self, op, rows, words, count, issue, chain=False):
+        """Place a train issued at cycle issue. Returns (first, last word)
+        cycles of its results, or the end of the modulus load."""
+        if op == "mload":
+            start = max(issue + ARRAY_LEAD, self.feed_free)
+            self.feed_free = start + 2 * words
+            self.ready = max(issue + ARRAY_PLACE, start - ARRAY_PICK)
+            self.done = max(self.done, self.feed_free)
+            return None
+        row_len, spacing, period = row_plan(op, words, count)
+
+        def offset(row):
+            return 2 * ((row // NUM_PE) * period + (row % NUM_PE) * spacing)
+
+        start = max(issue + ARRAY_LEAD, self.feed_free)
+        for row in range(min(rows, NUM_PE)):
+            start = max(start, self.pe_free[(self.p0 + row) % NUM_PE]
+                        - offset(row))
+        if chain:
+            start = max(start, self.last_row + 2 * CHAIN_LEAD)
+        for place in range(min(rows, NUM_PE)):
+            row = place + NUM_PE * ((rows - 1 - place) // NUM_PE)
+            self.pe_free[(self.p0 + place) % NUM_PE] = (
+                start + offset(row) + 2 * row_len)
+        self.p0 = (self.p0 + rows) % NUM_PE
+        self.feed_free = start + 2 * row_len
+        self.ready = max(issue + ARRAY_PLACE, start - ARRAY_PICK)
+        self.last_row = start + offset(rows - 1)
+        if op == "mmx":
+            first = self.last_row + 2 * row_len + MMX_OUT
+        else:
+            first = self.last_row + 2 * ARRAY_PRE[op] + ARRAY_OUT
+        return max(first, self.write_free)
 
 
 def alu_timing(mnem, words):
@@ -610,8 +666,9 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
 
     ready = {}           # register id -> cycle it is complete
     early = {}           # register id -> cycle an array consumer may start
-    rows_free = 0
-    write_free = 0
+    array = ArrayModel()
+    last_train = None    # (op, len, rows, count, operands) of the last issue
+    alu_written = set()  # registers the lane wrote since the last issue
     array_done = 0
     alu_start = 0        # first read of the last ALU operation
     alu_reads = 0
@@ -708,6 +765,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
             if "d" in ops:
+                alu_written.add(ops["d"][1])
                 ready[ops["d"][1]] = start + last + COUNT_LAT
                 early[ops["d"][1]] = ready[ops["d"][1]]
             t = issue + 1
@@ -715,29 +773,38 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             rows = words_of(fields["rows"], 0)
             words = words_of(fields["len"], fields["imm"])
             stream = mnem != "mload"
-            issue = max(t, *(src_ready(k, stream) for k in "ab"),
+            chain = bool(fields["aux"] & 4)
+            sources = "" if chain else "ab"
+            issue = max(t, *(src_ready(k, stream) for k in sources),
                         src_ready("d"))
+            train.append(ins)
             if fields["aux"] & 8:
                 # Collected into a train, which issues with its last operation
-                train.append(ops["d"][1])
                 t = issue + 1
                 pc = next_pc
                 continue
-            issue = max(issue, rows_free - 8)
-            count = len(train) + 1
-            rows_start = max(issue + ARRAY_LEAD, rows_free)
-            rows_free = rows_start + array_rows_cycles(mnem, rows, words, count)
+            shape = train_shape(train)
+            if any(bool(part["fields"]["aux"] & 4) != chain for part in train):
+                raise AsmError(f"{ins['file']}:{ins['line']}: chain=1 on only "
+                               "part of a train")
+            if chain:
+                check_chain(ins, train, shape, last_train, alu_written)
+                prog.chain_checked.add(pc)
+            last_train = (shape, [part["ops"].get("d") for part in train])
+            alu_written = set()
+            issue = max(issue, array.ready)
+            count = len(train)
+            first = array.place(mnem, rows, words, count, issue, chain)
             if mnem == "mload":
-                array_done = max(array_done, rows_free)
+                array_done = max(array_done, array.done)
             else:
                 written = rows + words if mnem == "mul" else size["S"] + 3
-                first = max(rows_free + array_pipe(mnem, words) - ARRAY_LEAD,
-                            write_free)
                 # The operations of a train write their words in turn
                 last = first + 2 * (count * written - 1)
-                write_free = last + 2
+                array.write_free = last + 2
                 array_done = max(array_done, last)
-                for index, d_id in enumerate(train + [ops["d"][1]]):
+                for index, d_id in enumerate(part["ops"]["d"][1]
+                                             for part in train):
                     op_last = first + 2 * ((written - 1) * count + index)
                     ready[d_id] = op_last + COUNT_LAT
                     if count == 1:
@@ -770,6 +837,72 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             t += 1
 
 
+def check_chain(ins, train, shape, last_train, written=()):
+    """A chained train repeats the thread's previous array train, an MM of
+    the same length, rows and size, and each operation squares the result of
+    the same operation there, which no ALU operation has overwritten since."""
+    where = f"{ins['file']}:{ins['line']}"
+    if last_train is None:
+        raise AsmError(f"{where}: chained train without a previous train")
+    last_shape, last_dests = last_train
+    if any(dest and dest[1] in written for dest in last_dests):
+        raise AsmError(f"{where}: the lane writes a result that a chained "
+                       "train takes from the array")
+    if shape != last_shape:
+        raise AsmError(f"{where}: chained train differs from the previous "
+                       "train in operation, length, rows or size")
+    for part, dest in zip(train, last_dests):
+        if part["ops"].get("a") != dest:
+            raise AsmError(f"{where}: chained operation does not square the "
+                           "previous result")
+
+
+# Control operations that neither branch nor change the working length
+CTRL_IN_LINE = {"nop", "setwin", "ldc", "ldpos", "decpos", "ldwin", "ldwin2",
+                "ldswap", "xswap", "ldcx", "wait"}
+
+
+def train_at(prog, last):
+    """Instructions of the train that ends at address last."""
+    first = last
+    while (first > 0 and prog.instrs[first - 1]["unit"] == "mont"
+           and prog.instrs[first - 1]["fields"]["aux"] & 8):
+        first -= 1
+    return first, prog.instrs[first:last + 1]
+
+
+def train_shape(train):
+    last = train[-1]
+    return (last["mnem"], last["fields"]["len"], last["fields"]["imm"],
+            last["fields"]["rows"], len(train))
+
+
+def chain_in_line(prog, last):
+    """Check a chained train whose producer is reached only in straight-line
+    code, with no label between them. Returns False when that is not so."""
+    first, train = train_at(prog, last)
+    targets = set(prog.labels.values())
+    written = set()
+    pc = first - 1
+    while pc >= 0:
+        if pc + 1 in targets:
+            return False
+        ins = prog.instrs[pc]
+        if ins["unit"] == "mont":
+            _, previous = train_at(prog, pc)
+            check_chain(train[-1], train, train_shape(train),
+                        (train_shape(previous),
+                         [part["ops"].get("d") for part in previous]), written)
+            return True
+        if ins["unit"] == "alu" and "d" in ins["ops"]:
+            written.add(ins["ops"]["d"][1])
+        if ins["unit"] == "sys" or (ins["unit"] == "ctrl"
+                                    and ins["mnem"] not in CTRL_IN_LINE):
+            return False
+        pc -= 1
+    return False
+
+
 def source_name(code):
     return {value: name for name, value in COUNT_SRC.items()}[code]
 
@@ -792,7 +925,7 @@ def count_value(source, imm, size, win):
 
 REPORT_CASES = [
     ("MODEXP", 0x01, [(2, 3), (4, 3), (16, 3), (32, 3), (48, 3), (64, 3),
-                      (32, 256)]),
+                      (32, 8), (32, 64), (32, 256)]),
     ("DH", 0x02, [(2, 16), (4, 32), (16, 128), (32, 32), (32, 256),
                   (64, 512)]),
     ("MODMUL", 0x04, [(2, 16), (16, 128), (32, 256), (64, 512)]),
@@ -850,6 +983,15 @@ def write_report(prog, path):
             # Each pass of the loop is two steps; the first pass is left out.
             step = (marks[-1] - marks[1]) / (2 * (len(marks) - 2))
             lines.append(f"  s = {s}  {step:7.1f}")
+    # Every chained train must meet its rule in straight-line code or on at
+    # least one walk
+    for pc, ins in enumerate(prog.instrs):
+        if (ins["unit"] == "mont" and ins["fields"]["aux"] & 4
+                and not ins["fields"]["aux"] & 8
+                and pc not in prog.chain_checked
+                and not chain_in_line(prog, pc)):
+            raise AsmError(f"{ins['file']}:{ins['line']}: chained train not "
+                           "reached by any schedule case")
     text = "\n".join(lines) + "\n"
     if path:
         with open(path, "w", encoding="ascii") as handle:
