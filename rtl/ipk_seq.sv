@@ -124,6 +124,8 @@ module ipk_seq
   opaddr_t train_a_r[TRAIN_MAX-1];
   opaddr_t train_b_r[TRAIN_MAX-1];
   opaddr_t train_d_r[TRAIN_MAX-1];
+  logic [1:0] train_mod_r[TRAIN_MAX-1];
+  logic train_chain_r;
   uc_reg_mask_t train_mask_r;
   uc_reg_id_t train_dst0_r;
 
@@ -586,25 +588,31 @@ module ipk_seq
         train_a_r[index] <= '0;
         train_b_r[index] <= '0;
         train_d_r[index] <= '0;
+        train_mod_r[index] <= '0;
       end
-      train_mask_r <= '0;
-      train_dst0_r <= '0;
+      train_chain_r <= 1'b0;
+      train_mask_r  <= '0;
+      train_dst0_r  <= '0;
     end else if (state_r == ST_SETUP) begin
-      train_idx_r  <= '0;
-      train_mask_r <= '0;
+      train_idx_r   <= '0;
+      train_chain_r <= 1'b0;
+      train_mask_r  <= '0;
     end else if (x_fire && (x_r.cls == UC_MONT)) begin
       if (mont_more) begin
-        train_mask_r           <= train_mask_r | x_r.src_mask;
-        train_a_r[train_idx_r] <= x_r.a_addr;
-        train_b_r[train_idx_r] <= x_r.b_addr;
-        train_d_r[train_idx_r] <= x_r.d_addr;
-        train_idx_r            <= train_idx_r + 2'd1;
+        train_mask_r             <= train_mask_r | x_r.src_mask;
+        train_a_r[train_idx_r]   <= x_r.a_addr;
+        train_b_r[train_idx_r]   <= x_r.b_addr;
+        train_d_r[train_idx_r]   <= x_r.d_addr;
+        train_mod_r[train_idx_r] <= x_r.aux[AUX_MOD_LSB+:2];
+        train_chain_r            <= x_r.aux[AUX_CHAIN];
+        train_idx_r              <= train_idx_r + 2'd1;
         if (train_idx_r == '0) begin
           train_dst0_r <= x_r.dst_id;
         end
       end else begin
-        train_idx_r  <= '0;
-        train_mask_r <= '0;
+        train_idx_r   <= '0;
+        train_chain_r <= 1'b0;
+        train_mask_r  <= '0;
       end
     end
   end
@@ -612,20 +620,21 @@ module ipk_seq
   always_comb begin
     o_mont          = '0;
     o_mont.op       = mont_op_e'(x_r.op[1:0]);
-    o_mont.mod_sel  = {TRAIN_MAX{x_r.aux[AUX_MOD_LSB+:2]}};
     o_mont.words    = x_r.words;
     o_mont.rows     = x_r.rows;
     o_mont.count_m1 = train_idx_r;
     o_mont.b_chain  = x_r.aux[AUX_CHAIN];
     for (int index = 0; index < TRAIN_MAX; index++) begin
       if (2'(index) < train_idx_r) begin
-        o_mont.a_base[index] = train_a_r[index];
-        o_mont.b_base[index] = train_b_r[index];
-        o_mont.d_base[index] = train_d_r[index];
+        o_mont.mod_sel[index] = train_mod_r[index];
+        o_mont.a_base[index]  = train_a_r[index];
+        o_mont.b_base[index]  = train_b_r[index];
+        o_mont.d_base[index]  = train_d_r[index];
       end else if (2'(index) == train_idx_r) begin
-        o_mont.a_base[index] = x_r.a_addr;
-        o_mont.b_base[index] = x_r.b_addr;
-        o_mont.d_base[index] = x_r.d_addr;
+        o_mont.mod_sel[index] = x_r.aux[AUX_MOD_LSB+:2];
+        o_mont.a_base[index]  = x_r.a_addr;
+        o_mont.b_base[index]  = x_r.b_addr;
+        o_mont.d_base[index]  = x_r.d_addr;
       end
     end
   end
@@ -781,6 +790,56 @@ module ipk_seq
   a_train_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     x_vld_r && (train_idx_r != '0) |-> x_r.cls == UC_MONT);
+  a_train_chain_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mont_valid && (train_idx_r != '0) |-> o_mont.b_chain == train_chain_r);
+
+  // Chaining rule: an MM train like the thread's previous array issue, each
+  // operation squaring the result of the same operation before it
+  logic                              prev_vld_r;
+  mont_op_e                          prev_op_r;
+  wcount_t                           prev_words_r;
+  wcount_t                           prev_rows_r;
+  logic    [                    1:0] prev_count_r;
+  opaddr_t [TRAIN_MAX-1:0]           prev_d_r;
+  logic                              chain_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == ST_SETUP)) begin
+      prev_vld_r   <= 1'b0;
+      prev_op_r    <= MONT_MM;
+      prev_words_r <= '0;
+      prev_rows_r  <= '0;
+      prev_count_r <= '0;
+      prev_d_r     <= '0;
+    end else if (o_mont_valid && i_mont_ready) begin
+      prev_vld_r   <= 1'b1;
+      prev_op_r    <= o_mont.op;
+      prev_words_r <= o_mont.words;
+      prev_rows_r  <= o_mont.rows;
+      prev_count_r <= o_mont.count_m1;
+      prev_d_r     <= o_mont.d_base;
+    end
+  end
+
+  always_comb begin
+    chain_ok = prev_vld_r && (prev_op_r == MONT_MM) && (o_mont.op == MONT_MM) &&
+        (prev_words_r == o_mont.words) && (prev_rows_r == o_mont.rows) &&
+        (prev_count_r == o_mont.count_m1);
+    for (int index = 0; index < TRAIN_MAX; index++) begin
+      if (2'(index) <= o_mont.count_m1) begin
+        if ((o_mont.a_base[index] != prev_d_r[index]) ||
+            (o_mont.b_base[index] != prev_d_r[index])) begin
+          chain_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chain_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mont_valid && o_mont.b_chain |-> chain_ok)
+  else $error("sequencer %0d chained train breaks the chaining rule", THREAD_ID);
 `endif
 
 endmodule

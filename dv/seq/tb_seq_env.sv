@@ -320,7 +320,9 @@ module tb_seq_env
   word64_t modulus[4][MONT_WORDS];
   word64_t modulus_inv[4];
   int modulus_words[4];
-  word64_t chain_value[MONT_WORDS];
+  word64_t chain_value[TRAIN_MAX][MONT_WORDS];
+  mont_issue_t prev_issue;
+  logic prev_issue_vld;
 
   // Rows start spacing slots apart, bounded by the sixteen PEs for long rows
   function automatic longint rows_cycles(mont_issue_t issue);
@@ -467,13 +469,16 @@ module tb_seq_env
         end
         default: begin
           for (int index = 0; index < s + 3; index++) begin
-            a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
-            b[index] = issue.b_chain ? chain_value[index] :
-                mem[(int'(issue.b_base[op_index]) + index) % 4096];
-            if (index < rows) begin
-              check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
-            end
-            if (!issue.b_chain) begin
+            // A chained train takes A and B from the previous train's results
+            if (issue.b_chain) begin
+              a[index] = chain_value[op_index][index];
+              b[index] = chain_value[op_index][index];
+            end else begin
+              a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
+              b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
+              if (index < rows) begin
+                check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
+              end
               check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
             end
           end
@@ -483,9 +488,7 @@ module tb_seq_env
           written = s + 3;
         end
       endcase
-      if (op_index == 0) begin
-        for (int index = 0; index < MONT_WORDS; index++) chain_value[index] = d[index];
-      end
+      for (int index = 0; index < MONT_WORDS; index++) chain_value[op_index][index] = d[index];
       for (int index = 0; index < MONT_WORDS; index++) results[op_index][index] = d[index];
     end
 
@@ -503,6 +506,21 @@ module tb_seq_env
       end
     end
   endtask
+
+  // A chained train repeats the thread's previous MM train, and each of its
+  // operations squares the result of the same operation there.
+  function automatic void check_chain(input mont_issue_t issue);
+    logic ok;
+    ok = prev_issue_vld && (prev_issue.op == MONT_MM) && (issue.op == MONT_MM) &&
+        (prev_issue.words == issue.words) && (prev_issue.rows == issue.rows) &&
+        (prev_issue.count_m1 == issue.count_m1);
+    for (int op_index = 0; op_index <= int'(issue.count_m1); op_index++) begin
+      if (issue.a_base[op_index] != prev_issue.d_base[op_index] ||
+          issue.b_base[op_index] != prev_issue.d_base[op_index])
+        ok = 1'b0;
+    end
+    if (!ok) report($sformatf("chained train breaks the chaining rule"));
+  endfunction
 
   // MM inputs must stay below X = 2^(64(s+2)+16); MMX needs B below N.
   task automatic check_bounds(input mont_issue_t issue, input int sel,
@@ -646,6 +664,7 @@ module tb_seq_env
       sys_busy = 1'b0;
       rows_free = 0;
       last_array_write = 0;
+      prev_issue_vld = 1'b0;
       train_queue.delete();
       write_fifo.delete();
     end else begin
@@ -720,6 +739,9 @@ module tb_seq_env
       arr_wr_valid <= 1'b0;
       if (mont_valid && mont_ready) begin
         train_t entry;
+        if (mont.b_chain) check_chain(mont);
+        prev_issue = mont;
+        prev_issue_vld = 1'b1;
         entry.issue = mont;
         entry.start_at = (cycle + ARRAY_START > rows_free) ? cycle + ARRAY_START : rows_free;
         rows_free = entry.start_at + rows_cycles(mont);
@@ -902,6 +924,7 @@ module tb_seq_env
       @(posedge i_clk iff i_go);
       o_loaded = 1'b0;
       o_done   = 1'b0;
+      prev_issue_vld = 1'b0;
       for (int index = 0; index < 4096; index++) begin
         mem[index] = '0;
         last_write[index] = 0;
