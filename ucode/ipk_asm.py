@@ -553,7 +553,7 @@ ARRAY_PLACE = 8
 ARRAY_PICK = 11
 ARRAY_OUT = 10
 MMX_OUT = 16
-CHAIN_LEAD = 4
+CHAIN_LEAD = 7
 EARLY_WORDS = 2           # words of a one-operation train before a consumer
 COUNT_LAT = 3             # write strobe to scoreboard ready
 SYS_LAT = 8               # thread service latency besides the words
@@ -877,30 +877,63 @@ def train_shape(train):
             last["fields"]["rows"], len(train))
 
 
+# Branches that the static check follows back to their source
+BRANCHES = {"jmp", "jopc", "jsle", "jele", "jf", "jnf", "djnz", "jslot",
+            "jflag"}
+
+
+def predecessors(prog, pc):
+    """Addresses from which control reaches pc, or None when pc is entered
+    by a call or a return."""
+    sources = []
+    if pc > 0:
+        before = prog.instrs[pc - 1]
+        if not (before["unit"] == "ctrl"
+                and before["mnem"] in ("jmp", "ret", "call")) \
+                and not (before["unit"] == "sys" and before["mnem"] == "end"):
+            sources.append(pc - 1)
+    for source, ins in enumerate(prog.instrs):
+        if ins["unit"] != "ctrl" or ins["fields"]["target"] != pc:
+            continue
+        if ins["mnem"] == "call":
+            return None
+        if ins["mnem"] in BRANCHES:
+            sources.append(source)
+    return sources
+
+
 def chain_in_line(prog, last):
-    """Check a chained train whose producer is reached only in straight-line
-    code, with no label between them. Returns False when that is not so."""
+    """Check a chained train against the producer on every control path that
+    leads to it, following branches back but not calls or returns. Returns
+    False when a path leaves that scope."""
     first, train = train_at(prog, last)
-    targets = set(prog.labels.values())
-    written = set()
-    pc = first - 1
-    while pc >= 0:
-        if pc + 1 in targets:
+    pending = [(first, frozenset())]
+    seen = set()
+    while pending:
+        pc, written = pending.pop()
+        sources = predecessors(prog, pc)
+        if sources is None or not sources:
             return False
-        ins = prog.instrs[pc]
-        if ins["unit"] == "mont":
-            _, previous = train_at(prog, pc)
-            check_chain(train[-1], train, train_shape(train),
-                        (train_shape(previous),
-                         [part["ops"].get("d") for part in previous]), written)
-            return True
-        if ins["unit"] == "alu" and "d" in ins["ops"]:
-            written.add(ins["ops"]["d"][1])
-        if ins["unit"] == "sys" or (ins["unit"] == "ctrl"
-                                    and ins["mnem"] not in CTRL_IN_LINE):
-            return False
-        pc -= 1
-    return False
+        for source in sources:
+            if (source, written) in seen:
+                continue
+            seen.add((source, written))
+            ins = prog.instrs[source]
+            if ins["unit"] == "mont":
+                _, previous = train_at(prog, source)
+                check_chain(train[-1], train, train_shape(train),
+                            (train_shape(previous),
+                             [part["ops"].get("d") for part in previous]),
+                            written)
+                continue
+            if ins["unit"] == "sys" or (ins["unit"] == "ctrl"
+                                        and ins["mnem"] not in CTRL_IN_LINE
+                                        and ins["mnem"] not in BRANCHES):
+                return False
+            if ins["unit"] == "alu" and "d" in ins["ops"]:
+                written = written | {ins["ops"]["d"][1]}
+            pending.append((source, written))
+    return True
 
 
 def source_name(code):
