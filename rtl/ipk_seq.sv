@@ -128,6 +128,10 @@ module ipk_seq
   logic train_chain_r;
   uc_reg_mask_t train_mask_r;
   uc_reg_id_t train_dst0_r;
+  uc_reg_mask_t train_dst_mask_r;
+  uc_reg_mask_t last_dst_mask_r;
+  uc_reg_mask_t mont_read_mask;
+  uc_reg_mask_t dst_mask;
 
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
@@ -590,16 +594,21 @@ module ipk_seq
         train_d_r[index] <= '0;
         train_mod_r[index] <= '0;
       end
-      train_chain_r <= 1'b0;
-      train_mask_r  <= '0;
-      train_dst0_r  <= '0;
+      train_chain_r    <= 1'b0;
+      train_mask_r     <= '0;
+      train_dst0_r     <= '0;
+      train_dst_mask_r <= '0;
+      last_dst_mask_r  <= '0;
     end else if (state_r == ST_SETUP) begin
-      train_idx_r   <= '0;
-      train_chain_r <= 1'b0;
-      train_mask_r  <= '0;
+      train_idx_r      <= '0;
+      train_chain_r    <= 1'b0;
+      train_mask_r     <= '0;
+      train_dst_mask_r <= '0;
+      last_dst_mask_r  <= '0;
     end else if (x_fire && (x_r.cls == UC_MONT)) begin
       if (mont_more) begin
         train_mask_r             <= train_mask_r | x_r.src_mask;
+        train_dst_mask_r         <= train_dst_mask_r | dst_mask;
         train_a_r[train_idx_r]   <= x_r.a_addr;
         train_b_r[train_idx_r]   <= x_r.b_addr;
         train_d_r[train_idx_r]   <= x_r.d_addr;
@@ -610,12 +619,21 @@ module ipk_seq
           train_dst0_r <= x_r.dst_id;
         end
       end else begin
-        train_idx_r   <= '0;
-        train_chain_r <= 1'b0;
-        train_mask_r  <= '0;
+        train_idx_r      <= '0;
+        train_chain_r    <= 1'b0;
+        train_mask_r     <= '0;
+        train_dst_mask_r <= '0;
+        last_dst_mask_r  <= train_dst_mask_r | dst_mask;
       end
     end
   end
+
+  // A chained train that misses the ring reads the previous train's results
+  // from the operand memory, so they count as read by the array although the
+  // train does not wait for them.
+  assign dst_mask = x_r.dst_valid ? (uc_reg_mask_t'(1) << x_r.dst_id) : '0;
+  assign mont_read_mask = x_r.src_mask | train_mask_r |
+      (x_r.aux[AUX_CHAIN] ? last_dst_mask_r : '0);
 
   always_comb begin
     o_mont          = '0;
@@ -743,7 +761,7 @@ module ipk_seq
       .i_two_fire      (train_two_fire),
       .i_two_id        (train_dst0_r),
       .i_mont_read     (o_mont_valid && i_mont_ready),
-      .i_mont_read_mask(x_r.src_mask | train_mask_r),
+      .i_mont_read_mask(mont_read_mask),
       .i_alu_read      (o_alu_valid && i_alu_ready),
       .i_alu_read_mask (x_r.src_mask),
       .i_mont_quiet    (mont_quiet),
