@@ -14,6 +14,8 @@ test_entry:
         jopc    0x21 pairs
         jopc    0x22 counts
         jopc    0x23 muls
+        jopc    0x24 chains
+        jopc    0x25 chain_loop
         jmp     entry
 
 ; -----------------------------------------------------------------------------
@@ -115,4 +117,102 @@ muls:
         mm      d=ACC1 a=X0 b=R2
         mmx     d=RES a=ACC1 b=ONE
         store   d=RES kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Chained trains and modulus entries per operation
+; -----------------------------------------------------------------------------
+; C is a second modulus of the same length, loaded into entries 2 and 3. A
+; two-operation train squares B modulo N and modulo C, and two chained trains
+; square both results again. A one-operation chained run then feeds an MMX
+; from the operand memory and an ALU copy of its last result.
+chains:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    prep
+        n0      d=T[8] a=C len=2
+        mul     d=T[9] a=T[8] b=C rows=2 len=S
+        mload   a=T[9] b=T[8] mod=2 len=S2
+        mload   a=C b=T[8] mod=3 len=S
+
+        ; two moduli in one train
+        mm      d=ACC0 a=B b=B more=1
+        mm      d=ACC1 a=B b=B mod=2
+        mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
+        mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
+        mm      d=ACC0 a=ACC2 b=ACC2 more=1 chain=1
+        mm      d=ACC1 a=RES  b=RES mod=2 chain=1
+        mmx     d=ACC2 a=ACC0 b=ONE more=1
+        mmx     d=RES  a=ACC1 b=ONE mod=3
+        store   d=ACC2 kind=N
+        store   d=RES kind=N
+
+        ; a chain on a product that read the previous chained results
+        mm      d=ACC0 a=B b=B more=1
+        mm      d=ACC1 a=B b=B mod=2
+        mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
+        mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
+        mm      d=ACC0 a=ACC2 b=B more=1
+        mm      d=ACC1 a=RES  b=B mod=2
+        mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
+        mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
+        mmx     d=ACC0 a=ACC2 b=ONE more=1
+        mmx     d=ACC1 a=RES  b=ONE mod=3
+        store   d=ACC0 kind=N
+        store   d=ACC1 kind=N
+
+        ; one-operation chain read back from the operand memory
+        mm      d=ACC0 a=B b=B
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+        copy    d=T[10] a=ACC2 len=S3
+        mmx     d=RES a=ACC2 b=R2
+        mmx     d=ACC0 a=T[10] b=ONE
+        store   d=RES kind=N
+        store   d=ACC0 kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Chained squaring runs in a window loop
+; -----------------------------------------------------------------------------
+; The loop of RSA_CRT in small: ALU operations and waits for the lane between
+; the trains, four chained squarings of a pair with moduli N and C, and a
+; product by B that starts the next run.
+chain_loop:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    prep
+        n0      d=T[8] a=C len=2
+        mul     d=T[9] a=T[8] b=C rows=2 len=S
+        mload   a=T[9] b=T[8] mod=2 len=S2
+        mload   a=C b=T[8] mod=3 len=S
+        mm      d=ACC0 a=B b=B more=1
+        mm      d=T[0] a=B b=B mod=2
+        ldc     c0 imm 5
+chain_loop_pass:
+        bit     a=B imm=0 len=1
+        mm      d=ACC1 a=ACC0 b=ACC0 more=1 chain=1
+        mm      d=T[1] a=T[0] b=T[0] mod=2 chain=1
+        ldswap
+        bit     a=B imm=1 len=1
+        mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
+        mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
+        ldswap
+        mm      d=ACC1 a=ACC2 b=ACC2 more=1 chain=1
+        mm      d=T[1] a=T[2] b=T[2] mod=2 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
+        mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
+        mm      d=ACC0 a=ACC2 b=B more=1
+        mm      d=T[0] a=T[2] b=B mod=2
+        djnz    c0 chain_loop_pass
+        mmx     d=ACC1 a=ACC0 b=ONE more=1
+        mmx     d=T[1] a=T[0] b=ONE mod=3
+        store   d=ACC1 kind=N
+        store   d=T[1] kind=N
         end     OK

@@ -18,7 +18,8 @@ import gen_x25519
 OP = {"MODEXP": 0x01, "DH": 0x02, "RSA_CRT": 0x03, "MODMUL": 0x04,
       "MODADD": 0x05, "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08,
       "UNDEFINED": 0x09, "SLOT_PREP": 0x1F, "TRAINS": 0x20, "PAIRS": 0x21,
-      "COUNTS": 0x22, "MULS": 0x23}
+      "COUNTS": 0x22, "MULS": 0x23, "CHAINS": 0x24,
+      "CHAIN_LOOP": 0x25}
 ST_OK, ST_EVEN, ST_RANGE, ST_FAULT, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x07, 0x08
 FLAG_KEY_SLOT = 1
 SLOT_WORDS = 256
@@ -477,6 +478,56 @@ def muls_pair(rng, n_bytes):
     return jobs
 
 
+def chains_pair(rng, n_bytes):
+    n = random_modulus(rng, n_bytes)
+    m = random_modulus(rng, n_bytes)
+    s = max(2, (n_bytes + 7) // 8)
+    r = 1 << (64 * (s + 3))
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["CHAINS"], n_bytes, n_bytes)
+        b = rng.randrange(0, n)
+        for value in (b, m, n):
+            job.operand("N", value, n_bytes)
+        # Three squarings and an MMX by 1 give b^8 R^-8. A product by b
+        # between two chained squarings gives b^10 R^-10. The one-operation
+        # run ends with an MMX by R^2 (b^8 R^-6) and one by 1 (b^8 R^-8).
+        finish(job, pow(b, 8, n) * pow(r, -8, n) % n,
+               pow(b, 8, m) * pow(r, -8, m) % m,
+               pow(b, 10, n) * pow(r, -10, n) % n,
+               pow(b, 10, m) * pow(r, -10, m) % m,
+               pow(b, 8, n) * pow(r, -6, n) % n,
+               pow(b, 8, n) * pow(r, -8, n) % n)
+        jobs.append(job)
+    return jobs
+
+
+def chain_loop_pair(rng, n_bytes):
+    n = random_modulus(rng, n_bytes)
+    m = random_modulus(rng, n_bytes)
+    s = max(2, (n_bytes + 7) // 8)
+    r = 1 << (64 * (s + 3))
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["CHAIN_LOOP"], n_bytes, n_bytes)
+        b = rng.randrange(0, n)
+        for value in (b, m, n):
+            job.operand("N", value, n_bytes)
+        results = []
+        for modulus in (n, m):
+            # Each MM multiplies by R^-1; five passes of four squarings and a
+            # product by b, then an MMX by 1
+            r_inv = pow(r, -1, modulus)
+            value = b * b * r_inv % modulus
+            for _ in range(5):
+                value = pow(value, 16, modulus) * pow(r_inv, 15, modulus) % modulus
+                value = value * b * r_inv % modulus
+            results.append(value * r_inv % modulus)
+        finish(job, *results)
+        jobs.append(job)
+    return jobs
+
+
 def counts_pair(n_bytes, e_bytes):
     s = max(2, (n_bytes + 7) // 8)
     windows = -(-(max(8 * e_bytes, 64 * (s + 1)) + 1) // 5)
@@ -500,6 +551,10 @@ def build_features(rng):
     # would show in the result
     for n_bytes, e_bytes in ((16, 16), (30, 100), (125, 8), (256, 512)):
         pairs.append(counts_pair(n_bytes, e_bytes))
+    for n_bytes in (16, 30, 125, 256):
+        pairs.append(chains_pair(rng, n_bytes))
+    for n_bytes in (16, 125, 256):
+        pairs.append(chain_loop_pair(rng, n_bytes))
     return pairs
 
 
