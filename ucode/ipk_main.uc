@@ -240,7 +240,8 @@ expo2_e:
         call    table2
 loop2_e:
         ext     a=X0 width=win imm=pos len=XW
-        call    square2
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square2_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC2 b=T[win]
@@ -252,7 +253,8 @@ expo3_e:
         call    table3
 loop3_e:
         ext     a=X0 width=win imm=pos len=XW
-        call    square3
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square3_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC1 b=T[win]
@@ -265,7 +267,8 @@ expo4_e:
         call    table4
 loop4_e:
         ext     a=X0 width=win imm=pos len=XW
-        call    square4
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square4_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC2 b=T[win]
@@ -277,7 +280,8 @@ expo4_x:
         call    table4
 loop4_x:
         ext     a=X1 width=win imm=pos len=XW
-        call    square4
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square4_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC2 b=T[win]
@@ -290,7 +294,8 @@ expo5_e:
         call    table5
 loop5_e:
         ext     a=X0 width=win imm=pos len=XW
-        call    square5
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square5_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC1 b=T[win]
@@ -302,7 +307,8 @@ expo5_x:
         call    table5
 loop5_x:
         ext     a=X1 width=win imm=pos len=XW
-        call    square5
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+        call    square5_chain
         ldwin
         decpos
         mm      d=ACC0 a=ACC1 b=T[win]
@@ -316,7 +322,7 @@ table2:
         mm      d=T[1] a=B b=R2
         mm      d=T[2] a=T[1] b=T[1]
         mm      d=T[3] a=T[2] b=T[1]
-        copy    d=ACC0 a=T[0] len=S3
+        mm      d=ACC0 a=R2 b=ONE
         ret
 
 table3:
@@ -325,7 +331,7 @@ table3:
 .rep i 2 7
         mm      d=T[{i}] a=T[{i-1}] b=T[1]
 .endrep
-        copy    d=ACC0 a=T[0] len=S3
+        mm      d=ACC0 a=R2 b=ONE
         ret
 
 table4:
@@ -334,7 +340,7 @@ table4:
 .rep i 2 15
         mm      d=T[{i}] a=T[{i-1}] b=T[1]
 .endrep
-        copy    d=ACC0 a=T[0] len=S3
+        mm      d=ACC0 a=R2 b=ONE
         ret
 
 table5:
@@ -343,31 +349,33 @@ table5:
 .rep i 2 31
         mm      d=T[{i}] a=T[{i-1}] b=T[1]
 .endrep
-        copy    d=ACC0 a=T[0] len=S3
+        mm      d=ACC0 a=R2 b=ONE
         ret
 
-square2:
-        mm      d=ACC1 a=ACC0 b=ACC0
-        mm      d=ACC2 a=ACC1 b=ACC1
+; Squarings after the first of a window, each chained to the one before.
+; The window loops chain the first squaring as well, because their last
+; train wrote the accumulator. The Fermat inversion mod p enters at square4
+; after a table product, so its first squaring is not chained.
+square2_chain:
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
         ret
 
-square3:
-        mm      d=ACC1 a=ACC0 b=ACC0
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=ACC1 a=ACC2 b=ACC2
+square3_chain:
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1
         ret
 
 square4:
         mm      d=ACC1 a=ACC0 b=ACC0
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=ACC1 a=ACC2 b=ACC2
-        mm      d=ACC2 a=ACC1 b=ACC1
+square4_chain:
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
         ret
 
-square5:
-        mm      d=ACC1 a=ACC0 b=ACC0
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=ACC1 a=ACC2 b=ACC2
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=ACC1 a=ACC2 b=ACC2
+square5_chain:
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1
         ret
