@@ -181,8 +181,8 @@ module ipk_seq_decode
         o_issue.dst_words = alu_writes(alu_op_e'(i_instr.op), o_issue.words);
       end
       UC_MONT: begin
-        // A chained train takes A and B from the previous train on the ring,
-        // so it reads neither from the operand memory.
+        // A chained train takes A and B from the previous train's results,
+        // so it does not wait for them.
         if (!i_instr.aux[AUX_CHAIN]) begin
           o_issue.src_mask = operand_mask(i_instr.a.used, i_instr.a.mode, i_instr.a.id, i_win) |
               operand_mask(i_instr.b.used, i_instr.b.mode, i_instr.b.id, i_win);
