@@ -128,10 +128,12 @@ module ipk_seq
   logic train_chain_r;
   uc_reg_mask_t train_mask_r;
   uc_reg_id_t train_dst0_r;
-  uc_reg_mask_t train_dst_mask_r;
-  uc_reg_mask_t last_dst_mask_r;
+  uc_reg_id_t train_dst_r[TRAIN_MAX-1];
+  logic [TRAIN_MAX-2:0] train_dst_vld_r;
+  uc_reg_id_t last_dst_r[TRAIN_MAX];
+  logic [TRAIN_MAX-1:0] last_dst_vld_r;
+  uc_reg_mask_t last_dst_mask;
   uc_reg_mask_t mont_read_mask;
-  uc_reg_mask_t dst_mask;
 
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
@@ -593,22 +595,26 @@ module ipk_seq
         train_b_r[index] <= '0;
         train_d_r[index] <= '0;
         train_mod_r[index] <= '0;
+        train_dst_r[index] <= '0;
       end
-      train_chain_r    <= 1'b0;
-      train_mask_r     <= '0;
-      train_dst0_r     <= '0;
-      train_dst_mask_r <= '0;
-      last_dst_mask_r  <= '0;
+      for (int index = 0; index < TRAIN_MAX; index++) begin
+        last_dst_r[index] <= '0;
+      end
+      train_dst_vld_r <= '0;
+      last_dst_vld_r  <= '0;
+      train_chain_r   <= 1'b0;
+      train_mask_r    <= '0;
+      train_dst0_r    <= '0;
     end else if (state_r == ST_SETUP) begin
-      train_idx_r      <= '0;
-      train_chain_r    <= 1'b0;
-      train_mask_r     <= '0;
-      train_dst_mask_r <= '0;
-      last_dst_mask_r  <= '0;
+      train_idx_r    <= '0;
+      train_chain_r  <= 1'b0;
+      train_mask_r   <= '0;
+      last_dst_vld_r <= '0;
     end else if (x_fire && (x_r.cls == UC_MONT)) begin
       if (mont_more) begin
         train_mask_r             <= train_mask_r | x_r.src_mask;
-        train_dst_mask_r         <= train_dst_mask_r | dst_mask;
+        train_dst_r[train_idx_r] <= x_r.dst_id;
+        train_dst_vld_r[train_idx_r] <= x_r.dst_valid;
         train_a_r[train_idx_r]   <= x_r.a_addr;
         train_b_r[train_idx_r]   <= x_r.b_addr;
         train_d_r[train_idx_r]   <= x_r.d_addr;
@@ -619,11 +625,20 @@ module ipk_seq
           train_dst0_r <= x_r.dst_id;
         end
       end else begin
-        train_idx_r      <= '0;
-        train_chain_r    <= 1'b0;
-        train_mask_r     <= '0;
-        train_dst_mask_r <= '0;
-        last_dst_mask_r  <= train_dst_mask_r | dst_mask;
+        train_idx_r   <= '0;
+        train_chain_r <= 1'b0;
+        train_mask_r  <= '0;
+        for (int index = 0; index < TRAIN_MAX; index++) begin
+          if (2'(index) < train_idx_r) begin
+            last_dst_r[index]     <= train_dst_r[index];
+            last_dst_vld_r[index] <= train_dst_vld_r[index];
+          end else if (2'(index) == train_idx_r) begin
+            last_dst_r[index]     <= x_r.dst_id;
+            last_dst_vld_r[index] <= x_r.dst_valid;
+          end else begin
+            last_dst_vld_r[index] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -631,9 +646,17 @@ module ipk_seq
   // A chained train that misses the ring reads the previous train's results
   // from the operand memory, so they count as read by the array although the
   // train does not wait for them.
-  assign dst_mask = x_r.dst_valid ? (uc_reg_mask_t'(1) << x_r.dst_id) : '0;
+  always_comb begin
+    last_dst_mask = '0;
+    for (int index = 0; index < TRAIN_MAX; index++) begin
+      if (last_dst_vld_r[index]) begin
+        last_dst_mask[last_dst_r[index]] = 1'b1;
+      end
+    end
+  end
+
   assign mont_read_mask = x_r.src_mask | train_mask_r |
-      (x_r.aux[AUX_CHAIN] ? last_dst_mask_r : '0);
+      (x_r.aux[AUX_CHAIN] ? last_dst_mask : '0);
 
   always_comb begin
     o_mont          = '0;
