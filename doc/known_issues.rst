@@ -24,14 +24,14 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 371,664 to 372,124 cycles from the doorbell
+     - The P-256 signatures take 369,044 to 369,504 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
    * - ``tb_top: long_rsa_latency``
-     - In the LONG set. RSA-2048 CRT with an inline key takes 165,899 cycles
+     - In the LONG set. RSA-2048 CRT with an inline key takes 165,887 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
-       RSA-2048 row below). The slot key's 157,008 cycles meet it.
+       RSA-2048 row below). The slot key's 156,996 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
      - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
        counts (exec 164,200, total 165,885) but take 165,899 to 166,360
@@ -103,34 +103,37 @@ make target that measured it.
        still carries a quotient pre-cell. The 2,048-bit rate target is met
        (160 cycles in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 164,204 execute cycles with an inline key
-       and 155,595 with a slot key (``tb_core``). From the doorbell to the
-       record, ``long_rsa_latency`` of ``make test-top LONG=1`` gave 165,899
-       cycles with an inline key and 157,008 with a slot key, so only the
-       slot key meets the limit. That run predates the array's chained trains
-       and per-row waits and was not repeated. The exponentiation runs 1,308
-       dependent products per half and each waits for the product before it,
-       so the array's latency for dependent products sets the figure. The two
-       halves still go as separate one-operation trains. The array now takes
-       both halves in one chained two-operation train, each operation on its
-       own modulus entry, at 106 cycles per pair (``make test-mont``), but
-       the shipped program does not issue such trains yet.
+     - ``make test-seq`` measured 164,188 execute cycles with an inline key
+       and 155,579 with a slot key (``tb_core``). From the doorbell to the
+       record, ``long_rsa_latency`` of ``make test-top LONG=1``, run alone,
+       gave 165,887 cycles with an inline key and 156,996 with a slot key, so
+       only the slot key meets the limit. The exponentiation runs 1,308
+       dependent products per half, and the two halves go as alternating
+       one-operation trains. Issuing both halves as one two-operation train
+       per product, on modulus entries 0 and 2, with ``chain=1`` on the
+       squarings, took 182,227 execute cycles in ``tb_core``, because each
+       window product then waits for half of the previous pair result, and
+       some of those jobs ended with FAULT (see Weaknesses). Without
+       ``chain`` the paired program took 271,682 cycles, measured before the
+       array's chained trains and per-row waits were merged. The program
+       keeps the alternating trains.
    * - RSA_CRT in ``formal-seq``
      - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 371,664 to 372,124 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 369,703 execute cycles
-       (``make test-seq``, ``tb_core``), against 251,194 in the assembler's
-       schedule. A ladder step takes about 1,000 cycles against about 300
-       planned. Its ten trains form four waves of dependent products, each
+     - 369,044 to 369,504 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 367,083 execute cycles
+       (``make test-seq``, ``tb_core``), against 279,102 in the assembler's
+       schedule. A ladder step takes about 1,000 cycles against 734 in the
+       schedule. Its ten trains form four waves of dependent products, each
        wave waits about 100 cycles at s = 4 for the results of the one
        before and for the additions between them, and the lane loses banks
-       to the array, which the schedule leaves out. The array takes chained
-       trains, but no program issues them yet. The squarings of the Fermat
-       inversions and of the R^2 derivation are the trains that could take
-       ``chain=1``.
+       to the array, which the schedule leaves out. The second to fourth
+       squarings of each window of the inversion mod p are chained. The
+       squarings of the inversion mod n and the first squaring of each
+       window mod p are not chained yet. The R^2 derivation uses MMX
+       squarings, which the chaining rule does not cover.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
        timing of the ladder rests on the paired runs of ``make test-seq``.
@@ -154,11 +157,12 @@ The features below are specified but not built in this release.
      - The formulas for any a serve every curve. A schedule of the a = -3
        formulas came out 3 % shorter in the assembler's estimate but about
        40 % longer on the real units, so it was left out.
-   * - Chained trains in the programs (``b_chain``)
-     - The array takes chained trains (a 1,024-bit pair chain in 106 cycles
-       per pair in ``make test-mont``), but no shipped program issues them.
-       The sequencer's decode still waits for A of a chained train, so the
-       programs also need A to be exempt there.
+   * - Chained squarings in RSA_CRT
+     - MODEXP, DH and MODINV chain every squaring, and the sequencer and
+       assembler take chained trains of up to four operations. RSA_CRT still
+       issues its two halves as alternating one-operation trains without
+       ``chain``, because the paired chained program was slower and not
+       correct on the real array (see the RSA-2048 row and Weaknesses).
 
 Weaknesses
 ----------
@@ -216,9 +220,26 @@ The points below were found by reasoning or probes and have no failing test.
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Schedule estimate of the ECC programs
-     - The assembler models no bank conflicts between the ALU lane and the
-       array, so its ECC estimates lie about a quarter below the counts of the
-       real units, and a schedule tuned against it can run slower there.
+     - The assembler's array model follows the array's scheduler, and its
+       RSA_CRT, MODEXP, DH, MODINV and X25519 estimates lie within about
+       11 % of the counts of ``tb_core``, while the short MODMUL, MODRED and
+       SLOT_PREP jobs come out up to 28 % low. It models no bank conflicts
+       between the ALU lane and the array, so its ECC estimates lie about a
+       quarter below the real units (279,102 against 367,083 cycles for a
+       P-256 signature), and a schedule tuned against it can run slower
+       there.
+   * - Paired chained RSA_CRT on the array
+     - An RSA_CRT program that issues both halves as one two-operation train
+       per product, with ``chain=1`` on every squaring of a window, ended
+       some jobs of ``tb_core`` with FAULT at L = 16, 64 and 256 bytes, while
+       jobs with the same public inputs passed and the behavioral bench
+       passed all of them. The first job at L = 16 passed with the first
+       squaring of each window unchained, and with only that squaring
+       chained. The feature cases of
+       chained pairs, including a window loop with lane operations between
+       the trains, pass on both benches, so the cause is not found. The
+       shipped RSA_CRT does not chain, and no shipped program chains a
+       two-operation train.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases

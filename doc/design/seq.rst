@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,346 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,349 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -222,7 +222,63 @@ that is exact for every count below 2^13.
 An ALU instruction may take its EXT width from w and its immediate from the
 bit position. An array instruction with the train bit set is collected, and the
 train is issued with the next array instruction, up to four operations. The
-instructions of a train must follow each other.
+instructions of a train must follow each other. Every instruction brings its
+own modulus entry (aux bits 1:0) into ``mod_sel`` of its operation, so one
+train can run the p and q halves of RSA_CRT side by side.
+
+Trains
+------
+
+An array instruction carries three aux bits besides the window select.
+
+=========  =====  ===========================================================
+Bit        Name   Use
+=========  =====  ===========================================================
+1:0        MOD    modulus entry of this operation (0 and 2 scaled for MM,
+                  1 and 3 for MMX)
+2          CHAIN  the train takes A and B from the previous train's results
+3          MORE   the train continues with the next instruction
+=========  =====  ===========================================================
+
+A train with CHAIN set is issued with ``b_chain`` high. The array then feeds
+operation m with A = B = D[m] of the train that this thread issued just
+before it, straight from the ring. The rule below must hold, and the
+sequencer asserts it at issue in simulation.
+
+* The previous array issue of the thread is an MM train, and the chained
+  train is an MM train of the same ``words``, ``rows`` and ``count_m1``.
+* For every operation m, ``a_base[m]`` and ``b_base[m]`` equal ``d_base[m]``
+  of the previous train.
+
+A chained train does not wait in the scoreboard for A or B. The array
+reads the previous results from the operand memory instead when the chained
+train cannot start in time to take them from the ring, so those registers
+still count as read by the array, and an ALU write to them waits until the
+array is quiet. The destination of a chained train is set and counted as
+for any train, so a later reader of that register waits as before. The
+destination must still be complete before the train issues, so a squaring
+run alternates between two registers.
+
+A program marks a chained squaring run with ``chain=1`` on every
+instruction of every train of the run but the first. The first squaring of
+a run may carry it only when the last array train before it, on every path
+that reaches it, produced its operand. In the loop below the window product
+and the MM that sets the accumulator before the loop both write ACC0, so
+every squaring is chained. ::
+
+           mm      d=ACC0 a=R2 b=ONE
+   loop:   ext     a=X1 width=win imm=pos len=XW
+           mm      d=ACC1 a=ACC0 b=ACC0 chain=1
+           mm      d=ACC2 a=ACC1 b=ACC1 chain=1
+           ldwin
+           decpos
+           mm      d=ACC0 a=ACC2 b=T[win]
+           djnz    c0 loop
+
+An ALU operation may run between the trains of a run, but it must not write
+a result that the chained train takes from the ring, because the ring still
+holds the array's value. The assembler refuses a chained train that breaks
+these rules (section Assembler).
 
 Registers and banks
 ===================
@@ -351,20 +407,20 @@ Address         Label           Job
                                 exponent
 137             expo_x          fixed-window exponentiation by the blinded
                                 exponent
-285             rsa_crt         RSA_CRT with an inline key
-301             rsa_crt_slot    RSA_CRT with a slot key
-593             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-611             modinv          MODINV
-632             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+288             rsa_crt         RSA_CRT with an inline key
+304             rsa_crt_slot    RSA_CRT with a slot key
+596             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+614             modinv          MODINV
+635             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-694             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-763             ecdsa_verify    ECDSA_VERIFY
-874             slot_prep_ecc   SLOT_PREP of an ECC slot
-907             ladder          blinded Montgomery ladder over pairs A and B
-1083            fermat_p        inversion mod p, fermat_n (1110) mod n
-1145            x25519          X25519, k then u, two SYS_RAND words (t and the
+697             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+766             ecdsa_verify    ECDSA_VERIFY
+877             slot_prep_ecc   SLOT_PREP of an ECC slot
+910             ladder          blinded Montgomery ladder over pairs A and B
+1086            fermat_p        inversion mod p, fermat_n (1113) mod n
+1148            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1299            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1302            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -382,7 +438,9 @@ e = ceil(b/64), b the bit length of N from BITLEN, because the interface allows
 leading zero bytes. It starts from 2^(64(e-1)), which is below N. DBL modular
 doublings take it to 2^(64e+d), and 2 x SQR e-row MMX squarings then double d
 each time, with d x 2^(2 x SQR) = 64(2s+6-e), so the exponent ends at
-2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings.
+2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings. These
+squarings are MMX operations of e rows, which the chaining rule does not
+cover, so they are not chained.
 
 Exponentiation
 --------------
@@ -391,9 +449,16 @@ The table holds T[i] = B^i x R mod N (redundant) for i below 2^w, with T[0]
 from MM(R^2, 1). Each window costs w squarings and one MM by T[window], after
 EXT of the window at the current bit position and LDWIN. The accumulator starts
 at T[0], every window is processed, and MMX by 1 gives the canonical result,
-so exponent 0 gives 1 and base 0 gives 0. The public exponent uses w = 2 for E
-up to 3 bytes, 3 up to 8, 4 up to 64 or when s > 32, and 5 otherwise. The
+so exponent 0 gives 1 and base 0 gives 0. The public exponent uses w = 2 for
+E up to 3 bytes, 3 up to 8, 4 up to 64 or when s > 32, and 5 otherwise. The
 blinded exponent uses w = 5 up to s = 32 and 4 above.
+
+The table routine ends with a second MM(R^2, 1) into the accumulator instead
+of a copy of T[0], so the last train before the loop writes the accumulator,
+as does the window product at the end of every pass. All w squarings of a
+window are therefore chained (section Trains). The routine of four
+squarings also has an entry without the first chained squaring, which the
+inversion mod p of the ECC programs calls after a table product.
 
 DH replaces the exponent x by x + k(p-1) in region 1 and the base b by
 b + k'p, with k and k' from SYS_RAND. The result is then correct for a prime p.
@@ -443,11 +508,15 @@ decision depends on L, E, the flags and the slot metadata. With a slot key,
 E is ceil(``slot_aux_bits`` / 8), limited to 1 to 8, because the slot holds
 e in one word.
 
-The array accepts one modulus entry per train, so every product of step 5 is
-a train of its own. Once trains can take a modulus entry per operation, each
-p instruction and the q instruction after it form one two-operation train
-(``more=1`` on the p instruction), and the squaring trains, whose A and B are
-the previous train's results, can carry ``chain=1``.
+Every product of step 5 is a train of its own, and the p and q trains
+alternate, so the two halves fill the ring together. A program that issues
+each p product and the q product after it as one two-operation train, with
+modulus entries 0 and 2 and ``chain=1`` on the squarings, was tried on the
+core testbench. At RSA-2048 it took 182,227 execute cycles against 164,188
+for the alternating trains, because the window product of each pass then
+waits for half of the previous result, and some of its jobs ended with FAULT
+(see the known issues). The same pairing without ``chain`` took 271,682
+cycles. The alternating trains therefore stay.
 
 MODINV and SLOT_PREP
 --------------------
@@ -594,66 +663,86 @@ multiple of 4, so after the last step kP is in entry 0.
 Static schedule
 ===============
 
-The assembler walks each program through the ALU lane's cycle formulas and
-the array's measured row spacing and latency (first result word 2 x rows x
-spacing + 24 cycles after the rows start, 32 + 2s for MMX). The table below
-lists its execute-cycle estimates (SYS_EXEC to SYS_END) next to the counts
-measured on the real array, ALU lane and operand memory by the core testbench.
+The assembler walks each program through the ALU lane's cycle formulas and a
+model of the array's scheduler (the array's design document, section Row
+schedule). The model keeps, for the thread, the cycle at which each of the 16
+PEs, the feeder and the result writer is next free and the PE of the next
+row 0. It starts each train at the first cycle at which every row, at the
+train's fixed row spacing, finds its PE free. The array of this release lets
+each row of the first pass wait for its own PE instead, so the model is
+slightly pessimistic where rows wrap around the ring. The constants below
+follow the array's design document and were checked against the counts of
+the core testbench.
+
+==========================================  ==========
+Model term                                  Cycles
+==========================================  ==========
+issue to the earliest train start           20
+issue to the next issue taken               8
+next issue before the train's start, least  11
+MM cell to its result word in memory        10
+end of the last MMX row to its first word   16
+producer's last row to a chained train      14
+==========================================  ==========
+
+The table below lists the execute-cycle estimates (SYS_EXEC to SYS_END) next
+to the counts measured on the real array, ALU lane and operand memory by the
+core testbench.
 
 =========  ===  =====  ========  =========  =========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  =========
-MODEXP     32   3      48        17,930     19,796
-MODEXP     16   3      48        9,442      10,788
-MODEXP     32   256    2,500     481,358    not run
-DH         16   32     1,350     146,106    198,157
-DH         32   256    2,580     496,344    627,251
-DH         64   512    5,231     3,182,056  not run
-MODMUL     32   256    9         10,624     10,567
-MODRED     32   512    12        13,090     12,802
+MODEXP     32   3      49        17,748     19,820
+MODEXP     16   3      49        9,144      9,948
+MODEXP     32   256    2,501     444,386    not run
+DH         16   32     1,351     126,494    127,072
+DH         32   256    2,581     458,193    not run
+DH         64   512    5,232     3,103,498  not run
+MODMUL     32   256    9         10,633     12,775
+MODRED     32   512    12        12,947     15,060
 MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,435     894,395    1,044,911
-RSA_CRT    32   3      2,803     225,724    164,200
-RSA_CRT    24   3      2,191     141,160    110,305
-RSA_CRT    8    3      955       32,384     31,967
-RSA_CRT    2    3      635       19,083     19,112
-RSA slot   32   3      2,791     218,445    155,595
-SLOT_PREP  32   0      14        7,619      9,016
-MODINV     2    0      276       15,047     15,404
-X25519     4    0      3,772     145,108    157,007
-ECDH       4    0      10,927    228,766    346,663
-ECDSA_S    4    32     11,277    251,194    369,703
-ECDSA_V    4    32     21,875    457,395    693,725
-ECDH       9    0      21,887    745,589    1,061,445
-ECDSA_S    9    66     22,637    807,046    1,125,131
-ECDSA_V    9    66     43,795    1,491,106  not run
+RSA_CRT    64   3      5,435     943,905    not run
+RSA_CRT    32   3      2,803     162,452    164,188
+RSA_CRT    24   3      2,191     109,272    110,302
+RSA_CRT    8    3      955       33,035     31,965
+RSA_CRT    2    3      635       19,625     19,112
+RSA slot   32   3      2,791     156,285    155,579
+SLOT_PREP  32   0      14        6,518      9,020
+MODINV     2    0      277       11,740     13,196
+MODINV     8    0      737       46,094     45,528
+X25519     4    0      3,772     151,239    153,165
+ECDH       4    0      10,927    255,261    344,039
+ECDSA_S    4    32     11,277    279,102    367,083
+ECDSA_V    4    32     21,875    514,873    690,783
+ECDH       9    0      21,887    784,784    1,048,743
+ECDSA_S    9    66     22,637    849,224    1,112,427
+ECDSA_V    9    66     43,795    1,579,494  not run
 =========  ===  =====  ========  =========  =========
 
-The measured counts from RSA_CRT at s = 32 down were taken by ``make
-test-seq`` after the array's two-slot MM rows and the ECC programs were
-merged. The rows above them were measured before that change, and the
-estimates of every row come from the current assembler. The ECC rows are P-256 and P-521 (ECDSA_S and
-ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not
-run a P-521 verification. The assembler puts one ladder step at 563, 642, 794
-and 1,067 cycles for s = 3, 4, 6 and 9. The real units take about half as
-long again, because the estimate leaves out the banks the lane loses to the
-array, so a P-256 signature takes about 370,000 execute cycles.
+Every measured count was taken by ``make test-seq`` on this release, with
+chained squarings in MODEXP, DH and MODINV and the array's chained trains and
+per-row waits. The rows marked not run need ``LONG=1``, which was not run on
+this release, and the core bench does not run a P-521 verification. The ECC
+rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
+ECDSA_VERIFY). The assembler puts one ladder step at 655, 734, 886 and 1,139
+cycles for s = 3, 4, 6 and 9. The real units take about a third as long
+again, because the estimate leaves out the banks the lane loses to the array.
 
-A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
-and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
-about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 157,007
-cycles in the core testbench and 169,503 on the behavioral models, for every
-scalar, point and entropy word run, and the same 157,007 with the other
-thread idle. The assembler models trains of up to four operations, which no
-program before X25519 used. The full table for all sizes is written by the
-assembler to ``build/seq/schedule.txt``.
+Chaining and the array's per-row waits together took the 1,024-bit DH with a
+32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
+MODEXP with a 17-bit exponent from 19,634 to 19,280 cycles (``make
+test-seq``, ``tb_core``). RSA_CRT, which does not chain, changed by 12
+cycles, so nearly all of the gain comes from the chained squarings. A
+chained squaring of one operation starts once its PEs are free, without the
+round trip of its operand through the operand memory. X25519 takes 153,165 cycles in the
+core testbench, also with the other thread idle, and 169,503 on the
+behavioral models. The full table for all sizes is written by the assembler
+to ``build/seq/schedule.txt``.
 
-The RSA_CRT estimates are high because the assembler lets each train start
-only after the rows of the one before, while the array starts the next
-independent train on the PEs that are free. The DH
-row with E = 256 and the RSA_CRT row with s = 64 were measured with
-``LONG=1``, in which the RSA-4096 job with a slot key took 1,027,450 cycles.
+The paired RSA_CRT program of section RSA_CRT was estimated at 185,883
+cycles for s = 32 and measured at 182,227. Its window product waits for
+half of a two-operation result, which the alternating one-operation trains
+hide behind the other half.
 
 Assembler
 =========
@@ -678,6 +767,19 @@ ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``U_MASK``).
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
+
+A chained train is checked against the rule of section Trains in two ways.
+The assembler follows every control path back from the train, through
+branches but not through calls or returns, to the array train before it and
+compares the two. Where a path leaves that scope, as at the entry of a
+subroutine, the schedule walks of the report check the train on every path
+they take instead, and a chained train that neither check covers is
+refused. Either check refuses a train whose operations are not MM squarings
+of one direct register, a train that differs from the previous one in
+operation, length, rows or size, an operation that does not square the
+result of the same operation there, and an ALU write to one of those results
+in between. Every instruction of a train must agree on
+``chain``.
 
 Verification
 ============
@@ -780,7 +882,12 @@ The cases are listed below.
      - 2- and 4-operation MM and MMX trains feeding consumers of one and two
        operations, and a pair selected by bit 0 of an entropy word whose
        second register is still being written at the read, with both values
-       of the bit within one pair
+       of the bit within one pair, and chained squaring trains of one and two
+       operations whose operations use different moduli (N in entries 0
+       and 1, a second modulus in entries 2 and 3), followed by an MMX and
+       an ALU copy that read the last chained result from the operand
+       memory, a product between two chained runs, and a window loop of
+       chained pairs with lane operations between the trains
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -798,9 +905,11 @@ The cases are listed below.
        P-256 only.
 
 The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
-``tb_core`` and 45 in each features run, none failed. The ``LONG=1`` set was
-not run after the ECC programs were merged. Every task of ``make formal-seq``
-passed with all programs in the ROM.
+``tb_core`` and 66 in each features run, none failed. The ``LONG=1`` set was
+not run after the ECC programs were merged, nor after the squarings were
+chained. Every task of ``make formal-seq`` passed with all programs in the
+ROM and the chained squarings, the task with free public inputs (``bmc``,
+depth 26) in about seven of its ten minutes.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
