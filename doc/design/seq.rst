@@ -908,8 +908,9 @@ The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
 ``tb_core`` and 66 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. Every task of ``make formal-seq`` passed with all programs in the
-ROM and the chained squarings, the task with free public inputs (``bmc``,
-depth 26) in about seven of its ten minutes.
+ROM and the chained squarings. The task with free public inputs (``bmc``,
+depth 26) took 525 s of its 600 s limit on a shared machine, so it is close
+to timing out.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
