@@ -210,7 +210,9 @@ The points below were found by reasoning or probes and have no failing test.
        timing.
    * - Sequencer timing proof
      - ``formal-seq`` covers DH at the smallest size with fixed public inputs
-       to full depth, and with free public inputs only to depth 26.
+       to full depth, and with free public inputs only to depth 26. That task
+       took 525 s of its 600 s limit after the squarings were chained, so a
+       slower machine can time it out.
    * - X25519 faults in the scalar path
      - A fault that changes the clamped scalar, the blinding product t·h, its
        Gray code or a swap bit gives a consistent ladder for another scalar,
