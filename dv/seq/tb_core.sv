@@ -251,6 +251,23 @@ module tb_core;
   end
 
   // ---------------------------------------------------------------------------
+  // Step starts of thread 0
+  // ---------------------------------------------------------------------------
+  // With +step_addr=A the bench prints the job cycle at which thread 0 fetches
+  // address A after fetching another one, which marks each ladder step.
+  int unsigned step_addr;
+  logic step_print;
+  logic [UC_AW-1:0] step_prev_addr;
+  initial step_print = $value$plusargs("step_addr=%d", step_addr);
+
+  always @(posedge i_clk) begin
+    step_prev_addr <= rom_addr[0];
+    if (step_print && i_rst_n && rom_addr[0] == UC_AW'(step_addr) &&
+        step_prev_addr != UC_AW'(step_addr))
+      $display("step start %0d", job_cycles);
+  end
+
+  // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin

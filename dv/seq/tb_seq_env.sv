@@ -248,7 +248,7 @@ module tb_seq_env
         alu_write_total = 0;
       end
       ALU_BIT: begin
-        flag = a[op.imm];
+        flag = (int'(op.imm) < 64 * words) ? a[op.imm] : 1'b0;
         alu_write_total = 0;
       end
       ALU_EXT: begin
