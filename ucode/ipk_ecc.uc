@@ -17,6 +17,8 @@
 .table  YB 2
 .table  ZB 2
 .reg    U0 U1 U2 U3 AM B3
+.table  TN 16
+.reg    W0 W1 W2 EN
 
 ; T[16]  a            T[24]  multiple of p
 ; T[17]  b            T[25]  blinded scalar
@@ -62,6 +64,8 @@ ecdh_slot:
         key     d=T[17] offset=18 len=S
         key     d=T[20] offset=27 len=S
         key     d=T[29] offset=54 len=S
+        key     d=N0    offset=192 len=2
+        key     d=R2    offset=194 len=S3
         jflag   1 ecdh_slot_generator
         load    d=B     kind=N
         load    d=C     kind=N
@@ -76,9 +80,15 @@ ecdh_entropy:
         rand    d=T[30] len=S
         exec
         call    check_n
+        jflag   0 ecdh_prepared
         call    prep
+        jmp     ecdh_point
+
+ecdh_prepared:
+        call    prep_slot
 
         ; point below p and on the curve
+ecdh_point:
         cmplt   a=B b=N len=S
         jnf     point_error
         cmplt   a=C b=N len=S
@@ -137,6 +147,10 @@ ecdsa_sign_slot:
         key     d=B     offset=36 len=S
         key     d=C     offset=45 len=S
         key     d=T[31] offset=54 len=S
+        key     d=N0    offset=192 len=2
+        key     d=R2    offset=194 len=S3
+        key     d=T[21] offset=206 len=2
+        key     d=T[23] offset=208 len=S3
         load    d=X0    kind=E
 
 ecdsa_sign_entropy:
@@ -147,9 +161,16 @@ ecdsa_sign_entropy:
         call    check_n
         bit     a=T[20] imm=0 len=1
         jnf     even_error
+        jflag   0 ecdsa_sign_prepared
         call    prep
         call    prep_n
+        jmp     ecdsa_sign_key
 
+ecdsa_sign_prepared:
+        call    prep_slot
+        call    prep_n_slot
+
+ecdsa_sign_key:
         sub     d=ACC0 a=T[31] b=ONE len=S
         sub     d=ACC1 a=T[20] b=ONE len=S
         cmplt   a=ACC0 b=ACC1 len=S
@@ -171,7 +192,16 @@ ecdsa_sign_entropy:
         mmx     d=ACC1 a=ZA[swap] b=ONE
         iszero  a=ACC1 len=S
         jf      sig_zero
-        call    to_affine
+
+        ; Z^-1 mod p into ACC0 and k^-1 R mod n into W0, side by side
+        copy    d=U0 a=ZA[swap] len=S3
+        copy    d=U1 a=T[21] len=S3
+        setw    d=ACC0 imm=2 len=S
+        sub     d=T[26] a=N b=ACC0 len=S
+        sub     d=EN a=T[20] b=ACC0 len=S
+        call    fermat_pn
+        mm      d=U0 a=XA[swap] b=ACC0 more=1
+        mm      d=U1 a=YA[swap] b=ACC0
         call    on_curve
         jnf     fault_error
 
@@ -180,19 +210,12 @@ ecdsa_sign_entropy:
         mmx     d=T[16] a=ACC0 b=T[23] mod=3
         mmx     d=RES a=T[16] b=ONE mod=3
 
-        ; k^-1 R mod n into U1
-        copy    d=U0 a=T[21] len=S3
-        setw    d=ACC0 imm=2 len=S
-        sub     d=T[26] a=T[20] b=ACC0 len=S
-        call    fermat_n
-        copy    d=U1 a=ACC0 len=S3
-
         ; s = k^-1 (e + r d)
         mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
         mmx     d=ACC2 a=T[31] b=T[23] mod=3
         mm      d=ACC0 a=T[16] b=ACC2 mod=2
         add     d=ACC0 a=ACC0 b=ACC1 len=S3
-        mm      d=ACC1 a=U1 b=ACC0 mod=2
+        mm      d=ACC1 a=W0 b=ACC0 mod=2
         mmx     d=ACC2 a=ACC1 b=ONE mod=3
 
         iszero  a=RES len=S
@@ -349,6 +372,21 @@ prep_n_sqr:
         copy    d=T[23] a=ACC0 len=S3
         ret
 
+; Modulus entries of p and n from the constants in the slot's prepared area,
+; with n0' in N0 and T[21] and R^2 in R2 and T[23]
+prep_slot:
+        setw    d=ONE imm=1 len=1
+        mul     d=NH a=N0 b=N rows=2 len=S
+        mload   a=NH b=N0 mod=0 len=S2
+        mload   a=N b=N0 mod=1 len=S
+        ret
+
+prep_n_slot:
+        mul     d=T[22] a=T[21] b=T[20] rows=2 len=S
+        mload   a=T[22] b=T[21] mod=2 len=S2
+        mload   a=T[20] b=T[21] mod=3 len=S
+        ret
+
 ; -----------------------------------------------------------------------------
 ; Slot preparation
 ; -----------------------------------------------------------------------------
@@ -425,169 +463,173 @@ ladder:
         setwin  1
         ldpos   ladder
         ldc     c0 lpairs
-ladder_loop:
-        bit     a=T[25] imm=pos len=S2
-        xswap
-        decpos
-        call    step_ab
 
+        ; Each step takes the next bit after its last pair read. The last
+        ; step reads bit 8191, which is zero, so swap ends naming R0.
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
+ladder_loop:
+        call    step_ab
         call    step_ba
         djnz    c0 ladder_loop
-        ; R0 is the pair A member the last bit names
-        iszero  a=ONE len=1
-        xswap
         ret
 
-; One ladder step from pair A into pair B, and one back
+; One ladder step from pair A into pair B, and one back. The order and the
+; temporaries follow the array's feeder, and no ALU result reuses a register
+; the array has read in the step.
 step_ab:
-        mm      d=U0 a=ZA[swap] b=ZA[swap] more=1
-        mm      d=U1 a=ZA[0] b=ZA[1]
+        mm      d=U0 a=XA[0] b=XA[1]
+        add     d=U1 a=XA[1] b=ZA[1] len=S3
         add     d=U2 a=XA[0] b=ZA[0] len=S3
-        add     d=U3 a=XA[1] b=ZA[1] len=S3
-        mm      d=ACC0 a=XA[0] b=XA[1] more=1
-        mm      d=ACC1 a=XA[swap] b=ZA[swap] more=1
-        mm      d=ACC2 a=U2 b=U3
-        mm      d=U2 a=XA[swap] b=XA[swap] more=1
-        mm      d=U3 a=AM b=U0 more=1
-        mm      d=RES a=AM b=U1
-        add     d=B a=ACC0 b=U1 len=S3
-        add     d=ACC1 a=ACC1 b=ACC1 len=S3
-        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
-        add     d=B a=XA[0] b=YA[0] len=S3
-        add     d=C a=XA[1] b=YA[1] len=S3
-        add     d=K a=YA[0] b=ZA[0] len=S3
-        add     d=T[0] a=YA[1] b=ZA[1] len=S3
-        mm      d=T[1] a=YA[swap] b=ZA[swap] more=1
-        mm      d=T[2] a=YA[0] b=YA[1] more=1
-        mm      d=T[3] a=AM b=ACC1 more=1
-        mm      d=T[4] a=B3 b=U0
-        mm      d=U0 a=AM b=ACC2 more=1
-        mm      d=T[5] a=B3 b=U1
-        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
-        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
-        mm      d=T[8] a=YA[swap] b=YA[swap] more=1
-        mm      d=T[9] a=XA[swap] b=YA[swap] more=1
-        mm      d=T[10] a=B b=C more=1
-        mm      d=T[11] a=K b=T[0]
-        mm      d=B a=B3 b=ACC1 more=1
-        mm      d=C a=B3 b=ACC2 more=1
-        mm      d=K a=AM b=T[6] more=1
-        mm      d=T[0] a=AM b=T[7]
-        add     d=ACC1 a=U2 b=U2 len=S3
-        add     d=ACC2 a=ACC0 b=ACC0 len=S3
-        add     d=T[1] a=T[1] b=T[1] len=S3
-        add     d=T[6] a=ACC0 b=T[2] len=S3
-        add     d=U1 a=T[2] b=U1 len=S3
-        add     d=T[3] a=T[3] b=T[4] len=S3
-        add     d=U0 a=T[5] b=U0 len=S3
-        add     d=ACC0 a=ACC2 b=ACC0 len=S3
-        add     d=U2 a=ACC1 b=U2 len=S3
-        add     d=ACC1 a=T[9] b=T[9] len=S3
-        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
-        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
-        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
-        add     d=T[3] a=T[8] b=T[3] len=S3
-        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
-        add     d=U0 a=T[2] b=U0 len=S3
-        add     d=ACC0 a=ACC0 b=RES len=S3
-        add     d=RES a=K b=B len=S3
-        add     d=U2 a=U2 b=U3 len=S3
-        add     d=U3 a=C b=T[0] len=S3
-        mm      d=B a=T[1] b=T[8] more=1
-        mm      d=C a=T[4] b=T[3] more=1
-        mm      d=K a=ACC1 b=T[4] more=1
-        mm      d=T[0] a=T[5] b=U0
-        mm      d=ACC1 a=U2 b=RES more=1
-        mm      d=T[2] a=T[1] b=RES more=1
-        mm      d=T[3] a=ACC0 b=U3 more=1
-        mm      d=T[4] a=U1 b=U3
-        mm      d=U2 a=ACC2 b=T[5] more=1
-        mm      d=U3 a=ACC2 b=ACC0 more=1
-        mm      d=RES a=U1 b=U0
-        add     d=U0 a=B b=B len=S3
-        add     d=ZB[0] a=U0 b=U0 len=S3
-        add     d=YB[0] a=C b=ACC1 len=S3
-        subadd  d=XB[0] a=K b=T[2] c=T[24] len=S3
-        add     d=YB[1] a=T[0] b=T[3] len=S3
-        subadd  d=XB[1] a=U2 b=T[4] c=T[24] len=S3
-        add     d=ZB[1] a=RES b=U3 len=S3
+        mm      d=U3 a=ZA[0] b=ZA[1] more=1
+        mm      d=ACC0 a=YA[0] b=YA[1] more=1
+        mm      d=ACC1 a=ZA[swap] b=ZA[swap] more=1
+        mm      d=ACC2 a=YA[swap] b=YA[swap]
+        add     d=RES a=XA[0] b=YA[0] len=S3
+        mm      d=B a=XA[swap] b=ZA[swap] more=1
+        mm      d=C a=XA[swap] b=XA[swap] more=1
+        mm      d=K a=AM b=U3 more=1
+        mm      d=T[0] a=XA[swap] b=YA[swap]
+        add     d=T[1] a=YA[0] b=ZA[0] len=S3
+        add     d=T[2] a=U0 b=U3 len=S3
+        add     d=T[3] a=XA[1] b=YA[1] len=S3
+        mm      d=T[4] a=B3 b=ACC1 more=1
+        mm      d=T[5] a=U2 b=U1 more=1
+        mm      d=T[6] a=YA[swap] b=ZA[swap]
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        add     d=T[7] a=YA[1] b=ZA[1] len=S3
+        add     d=T[8] a=U0 b=U0 len=S3
+        add     d=T[9] a=B b=B len=S3
+        subadd  d=T[10] a=U0 b=K c=T[24] len=S3
+        mm      d=T[11] a=T[1] b=T[7] more=1
+        mm      d=T[12] a=AM b=T[9] more=1
+        mm      d=T[13] a=AM b=T[10] more=1
+        mm      d=T[14] a=AM b=ACC1
+        add     d=T[15] a=C b=C len=S3
+        subadd  d=B a=T[5] b=T[2] c=T[24] len=S3
+        mm      d=U2 a=B3 b=B more=1
+        mm      d=U1 a=B3 b=U3 more=1
+        mm      d=T[1] a=AM b=B more=1
+        mm      d=T[7] a=B3 b=T[9]
+        add     d=T[5] a=T[6] b=T[6] len=S3
+        add     d=T[2] a=T[0] b=T[0] len=S3
+        add     d=T[6] a=ACC0 b=U3 len=S3
+        subadd  d=T[0] a=T[11] b=T[6] c=T[24] len=S3
+        add     d=T[11] a=T[15] b=C len=S3
+        add     d=T[6] a=T[12] b=T[4] len=S3
+        add     d=T[15] a=ACC2 b=T[6] len=S3
+        subadd  d=T[12] a=ACC2 b=T[6] c=T[24] len=S3
+        subadd  d=T[4] a=C b=T[14] c=T[24] len=S3
+        add     d=T[6] a=T[8] b=U0 len=S3
+        mm      d=T[10] a=T[2] b=T[12] more=1
+        mm      d=ACC1 a=AM b=T[4] more=1
+        mm      d=B a=RES b=T[3] more=1
+        mm      d=T[9] a=T[5] b=ACC2
+        add     d=C a=U0 b=ACC0 len=S3
+        add     d=T[8] a=U1 b=T[1] len=S3
+        add     d=U0 a=T[11] b=T[14] len=S3
+        add     d=T[11] a=U2 b=T[13] len=S3
+        add     d=T[14] a=ACC0 b=T[8] len=S3
+        add     d=T[13] a=T[6] b=K len=S3
+        mm      d=U3 a=T[12] b=T[15] more=1
+        mm      d=T[2] a=T[0] b=T[11] more=1
+        mm      d=T[4] a=T[13] b=T[11]
+        subadd  d=T[6] a=ACC0 b=T[8] c=T[24] len=S3
+        add     d=K a=ACC1 b=T[7] len=S3
+        subadd  d=ACC0 a=B b=C c=T[24] len=S3
+        mm      d=RES a=T[5] b=K more=1
+        mm      d=T[3] a=ACC0 b=T[6]
+        add     d=T[8] a=T[9] b=T[9] len=S3
+        add     d=ZB[0] a=T[8] b=T[8] len=S3
+        mm      d=ACC2 a=T[0] b=T[14] more=1
+        mm      d=U1 a=U0 b=K more=1
+        mm      d=T[1] a=ACC0 b=T[13] more=1
+        mm      d=U2 a=T[6] b=T[14]
+        subadd  d=XB[0] a=T[10] b=RES c=T[24] len=S3
+        subadd  d=XB[1] a=T[3] b=T[2] c=T[24] len=S3
+        add     d=YB[0] a=U3 b=U1 len=S3
+        add     d=ZB[1] a=ACC2 b=T[1] len=S3
+        add     d=YB[1] a=U2 b=T[4] len=S3
         ret
 
 step_ba:
-        mm      d=U0 a=ZB[swap] b=ZB[swap] more=1
-        mm      d=U1 a=ZB[0] b=ZB[1]
+        mm      d=U0 a=XB[0] b=XB[1]
+        add     d=U1 a=XB[1] b=ZB[1] len=S3
         add     d=U2 a=XB[0] b=ZB[0] len=S3
-        add     d=U3 a=XB[1] b=ZB[1] len=S3
-        mm      d=ACC0 a=XB[0] b=XB[1] more=1
-        mm      d=ACC1 a=XB[swap] b=ZB[swap] more=1
-        mm      d=ACC2 a=U2 b=U3
-        mm      d=U2 a=XB[swap] b=XB[swap] more=1
-        mm      d=U3 a=AM b=U0 more=1
-        mm      d=RES a=AM b=U1
-        add     d=B a=ACC0 b=U1 len=S3
-        add     d=ACC1 a=ACC1 b=ACC1 len=S3
-        subadd  d=ACC2 a=ACC2 b=B c=T[24] len=S3
-        add     d=B a=XB[0] b=YB[0] len=S3
-        add     d=C a=XB[1] b=YB[1] len=S3
-        add     d=K a=YB[0] b=ZB[0] len=S3
-        add     d=T[0] a=YB[1] b=ZB[1] len=S3
-        mm      d=T[1] a=YB[swap] b=ZB[swap] more=1
-        mm      d=T[2] a=YB[0] b=YB[1] more=1
-        mm      d=T[3] a=AM b=ACC1 more=1
-        mm      d=T[4] a=B3 b=U0
-        mm      d=U0 a=AM b=ACC2 more=1
-        mm      d=T[5] a=B3 b=U1
-        subadd  d=T[6] a=U2 b=U3 c=T[24] len=S3
-        subadd  d=T[7] a=ACC0 b=RES c=T[24] len=S3
-        mm      d=T[8] a=YB[swap] b=YB[swap] more=1
-        mm      d=T[9] a=XB[swap] b=YB[swap] more=1
-        mm      d=T[10] a=B b=C more=1
-        mm      d=T[11] a=K b=T[0]
-        mm      d=B a=B3 b=ACC1 more=1
-        mm      d=C a=B3 b=ACC2 more=1
-        mm      d=K a=AM b=T[6] more=1
-        mm      d=T[0] a=AM b=T[7]
-        add     d=ACC1 a=U2 b=U2 len=S3
-        add     d=ACC2 a=ACC0 b=ACC0 len=S3
-        add     d=T[1] a=T[1] b=T[1] len=S3
-        add     d=T[6] a=ACC0 b=T[2] len=S3
-        add     d=U1 a=T[2] b=U1 len=S3
-        add     d=T[3] a=T[3] b=T[4] len=S3
-        add     d=U0 a=T[5] b=U0 len=S3
-        add     d=ACC0 a=ACC2 b=ACC0 len=S3
-        add     d=U2 a=ACC1 b=U2 len=S3
-        add     d=ACC1 a=T[9] b=T[9] len=S3
-        subadd  d=ACC2 a=T[10] b=T[6] c=T[24] len=S3
-        subadd  d=U1 a=T[11] b=U1 c=T[24] len=S3
-        subadd  d=T[4] a=T[8] b=T[3] c=T[24] len=S3
-        add     d=T[3] a=T[8] b=T[3] len=S3
-        subadd  d=T[5] a=T[2] b=U0 c=T[24] len=S3
-        add     d=U0 a=T[2] b=U0 len=S3
-        add     d=ACC0 a=ACC0 b=RES len=S3
-        add     d=RES a=K b=B len=S3
-        add     d=U2 a=U2 b=U3 len=S3
-        add     d=U3 a=C b=T[0] len=S3
-        mm      d=B a=T[1] b=T[8] more=1
-        mm      d=C a=T[4] b=T[3] more=1
-        mm      d=K a=ACC1 b=T[4] more=1
-        mm      d=T[0] a=T[5] b=U0
-        mm      d=ACC1 a=U2 b=RES more=1
-        mm      d=T[2] a=T[1] b=RES more=1
-        mm      d=T[3] a=ACC0 b=U3 more=1
-        mm      d=T[4] a=U1 b=U3
-        mm      d=U2 a=ACC2 b=T[5] more=1
-        mm      d=U3 a=ACC2 b=ACC0 more=1
-        mm      d=RES a=U1 b=U0
-        add     d=U0 a=B b=B len=S3
-        add     d=ZA[0] a=U0 b=U0 len=S3
-        add     d=YA[0] a=C b=ACC1 len=S3
-        subadd  d=XA[0] a=K b=T[2] c=T[24] len=S3
-        add     d=YA[1] a=T[0] b=T[3] len=S3
-        subadd  d=XA[1] a=U2 b=T[4] c=T[24] len=S3
-        add     d=ZA[1] a=RES b=U3 len=S3
+        mm      d=U3 a=ZB[0] b=ZB[1] more=1
+        mm      d=ACC0 a=YB[0] b=YB[1] more=1
+        mm      d=ACC1 a=ZB[swap] b=ZB[swap] more=1
+        mm      d=ACC2 a=YB[swap] b=YB[swap]
+        add     d=RES a=XB[0] b=YB[0] len=S3
+        mm      d=B a=XB[swap] b=ZB[swap] more=1
+        mm      d=C a=XB[swap] b=XB[swap] more=1
+        mm      d=K a=AM b=U3 more=1
+        mm      d=T[0] a=XB[swap] b=YB[swap]
+        add     d=T[1] a=YB[0] b=ZB[0] len=S3
+        add     d=T[2] a=U0 b=U3 len=S3
+        add     d=T[3] a=XB[1] b=YB[1] len=S3
+        mm      d=T[4] a=B3 b=ACC1 more=1
+        mm      d=T[5] a=U2 b=U1 more=1
+        mm      d=T[6] a=YB[swap] b=ZB[swap]
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        add     d=T[7] a=YB[1] b=ZB[1] len=S3
+        add     d=T[8] a=U0 b=U0 len=S3
+        add     d=T[9] a=B b=B len=S3
+        subadd  d=T[10] a=U0 b=K c=T[24] len=S3
+        mm      d=T[11] a=T[1] b=T[7] more=1
+        mm      d=T[12] a=AM b=T[9] more=1
+        mm      d=T[13] a=AM b=T[10] more=1
+        mm      d=T[14] a=AM b=ACC1
+        add     d=T[15] a=C b=C len=S3
+        subadd  d=B a=T[5] b=T[2] c=T[24] len=S3
+        mm      d=U2 a=B3 b=B more=1
+        mm      d=U1 a=B3 b=U3 more=1
+        mm      d=T[1] a=AM b=B more=1
+        mm      d=T[7] a=B3 b=T[9]
+        add     d=T[5] a=T[6] b=T[6] len=S3
+        add     d=T[2] a=T[0] b=T[0] len=S3
+        add     d=T[6] a=ACC0 b=U3 len=S3
+        subadd  d=T[0] a=T[11] b=T[6] c=T[24] len=S3
+        add     d=T[11] a=T[15] b=C len=S3
+        add     d=T[6] a=T[12] b=T[4] len=S3
+        add     d=T[15] a=ACC2 b=T[6] len=S3
+        subadd  d=T[12] a=ACC2 b=T[6] c=T[24] len=S3
+        subadd  d=T[4] a=C b=T[14] c=T[24] len=S3
+        add     d=T[6] a=T[8] b=U0 len=S3
+        mm      d=T[10] a=T[2] b=T[12] more=1
+        mm      d=ACC1 a=AM b=T[4] more=1
+        mm      d=B a=RES b=T[3] more=1
+        mm      d=T[9] a=T[5] b=ACC2
+        add     d=C a=U0 b=ACC0 len=S3
+        add     d=T[8] a=U1 b=T[1] len=S3
+        add     d=U0 a=T[11] b=T[14] len=S3
+        add     d=T[11] a=U2 b=T[13] len=S3
+        add     d=T[14] a=ACC0 b=T[8] len=S3
+        add     d=T[13] a=T[6] b=K len=S3
+        mm      d=U3 a=T[12] b=T[15] more=1
+        mm      d=T[2] a=T[0] b=T[11] more=1
+        mm      d=T[4] a=T[13] b=T[11]
+        subadd  d=T[6] a=ACC0 b=T[8] c=T[24] len=S3
+        add     d=K a=ACC1 b=T[7] len=S3
+        subadd  d=ACC0 a=B b=C c=T[24] len=S3
+        mm      d=RES a=T[5] b=K more=1
+        mm      d=T[3] a=ACC0 b=T[6]
+        add     d=T[8] a=T[9] b=T[9] len=S3
+        add     d=ZA[0] a=T[8] b=T[8] len=S3
+        mm      d=ACC2 a=T[0] b=T[14] more=1
+        mm      d=U1 a=U0 b=K more=1
+        mm      d=T[1] a=ACC0 b=T[13] more=1
+        mm      d=U2 a=T[6] b=T[14]
+        subadd  d=XA[0] a=T[10] b=RES c=T[24] len=S3
+        subadd  d=XA[1] a=T[3] b=T[2] c=T[24] len=S3
+        add     d=YA[0] a=U3 b=U1 len=S3
+        add     d=ZA[1] a=ACC2 b=T[1] len=S3
+        add     d=YA[1] a=U2 b=T[4] len=S3
         ret
 
 ; -----------------------------------------------------------------------------
@@ -650,6 +692,45 @@ fermat_n_loop:
         decpos
         mm      d=ACC0 a=ACC2 b=T[win] mod=2
         djnz    c1 fermat_n_loop
+        ret
+
+; -----------------------------------------------------------------------------
+; Both inversions of a signature
+; -----------------------------------------------------------------------------
+; U0^(T[26]) mod p into ACC0 and U1^(EN) mod n into W0, both in Montgomery
+; form. The two chains alternate product by product, so each hides the
+; other's array latency. The p table is T[0..15] and the n table TN.
+fermat_pn:
+        mm      d=T[0] a=R2 b=ONE
+        mm      d=TN[0] a=T[23] b=ONE mod=2
+        copy    d=T[1] a=U0 len=S3
+        copy    d=TN[1] a=U1 len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+        mm      d=TN[{i}] a=TN[{i-1}] b=TN[1] mod=2
+.endrep
+        copy    d=ACC0 a=T[0] len=S3
+        copy    d=W0 a=TN[0] len=S3
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+fermat_pn_loop:
+        ext     a=T[26] width=win imm=pos len=S
+        mm      d=ACC1 a=ACC0 b=ACC0
+        mm      d=W1 a=W0 b=W0 mod=2
+        ldwin
+        ext     a=EN width=win imm=pos len=S
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=W2 a=W1 b=W1 mod=2
+        ldwin2
+        decpos
+        mm      d=ACC1 a=ACC2 b=ACC2
+        mm      d=W1 a=W2 b=W2 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1
+        mm      d=W2 a=W1 b=W1 mod=2
+        mm      d=ACC0 a=ACC2 b=T[win]
+        mm      d=W0 a=W2 b=TN[win2] mod=2
+        djnz    c1 fermat_pn_loop
         ret
 
 ; -----------------------------------------------------------------------------

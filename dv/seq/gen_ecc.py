@@ -23,6 +23,7 @@ ST_FAULT = 0x07
 FLAG_KEY_SLOT = 0x01
 FLAG_GEN_POINT = 0x02
 SLOT_ECC = 1
+PREP_BASE = 192
 
 
 # -----------------------------------------------------------------------------
@@ -105,13 +106,30 @@ def curve_operands(job, curve):
         job.operand("N", value, length)
 
 
-def slot_image(curve, key):
+def slot_image(curve, key, prepared=True):
     """Words 0 to 62 of an ECC key slot: p, a, b, n, Gx, Gy and d, nine words
-    each."""
+    each. A prepared slot also holds its constants from word 192 on."""
     image = []
     for value in (curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy, key):
         image += [(value >> (64 * i)) & ((1 << 64) - 1) for i in range(9)]
+    if prepared:
+        image += [0] * (PREP_BASE - len(image)) + prepared_area(curve)
     return image
+
+
+def prepared_area(curve):
+    """n0' and R^2 of p at words 0 and 2 of the prepared area, of n at 14 and
+    16, with R = 2^(64(s+3))."""
+    s = field_words(curve)
+    r = 1 << (64 * (s + 3))
+    words = [0] * (16 + s + 3)
+    for base, modulus in ((0, curve.p), (14, curve.n)):
+        n0 = -pow(modulus, -1, 1 << 128) % (1 << 128)
+        square = r * r % modulus
+        words[base:base + 2] = [n0 & ((1 << 64) - 1), n0 >> 64]
+        words[base + 2:base + s + 5] = [(square >> (64 * i)) & ((1 << 64) - 1)
+                                        for i in range(s + 3)]
+    return words
 
 
 def entropy(rng, curve, extra=0):
@@ -337,20 +355,12 @@ def zero_x_curve(rng):
 
 def slot_prep_pair(curve):
     """The ECC branch of slot preparation. The result is the prepared area
-    from its word 0, n0' and R^2 of p at words 0 and 2, of n at 14 and 16."""
-    s = field_words(curve)
-    r = 1 << (64 * (s + 3))
-    words = [0] * (16 + s + 3)
-    for base, modulus in ((0, curve.p), (14, curve.n)):
-        n0 = -pow(modulus, -1, 1 << 128) % (1 << 128)
-        square = r * r % modulus
-        words[base:base + 2] = [n0 & ((1 << 64) - 1), n0 >> 64]
-        words[base + 2:base + s + 5] = [(square >> (64 * i)) & ((1 << 64) - 1)
-                                        for i in range(s + 3)]
+    from its word 0."""
+    words = prepared_area(curve)
     jobs = []
     for _ in range(2):
         job = Job(OP_SLOT_PREP, field_bytes(curve), 0)
-        job.slot = slot_image(curve, 1)
+        job.slot = slot_image(curve, 1, prepared=False)
         job.slot_type = SLOT_ECC
         job.result = words
         jobs.append(job)
