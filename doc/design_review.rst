@@ -47,9 +47,11 @@ The findings of the review of the plan are listed below.
        chosen by the assembler, which reports the remaining conflicts. The ECC
        budget comes from the assembler's static schedule.
      - make ucode (the assembler's schedule of ECDH and ECDSA at s = 3, 4, 6
-       and 9) and test-seq (tb_core measures ECDSA_SIGN and ECDH on the real
-       array and ALU lane). The P-256 signature misses its limit, see the
-       known-issues list. Planned: top-level P-256 ECDSA sign cycle count
+       and 9), test-seq (tb_core measures ECDSA_SIGN and ECDH on the real
+       array and ALU lane, and prints the ladder step starts) and
+       ``ecdsa_timing`` of test-top (P-256 signature from doorbell to
+       record). The P-256 signature misses its limit, see the known-issues
+       list
    * - 3
      - The ladder bit selects which register the next step reads. The two
        registers finish at different cycles, so a scoreboard wait on the

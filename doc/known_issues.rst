@@ -24,7 +24,7 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 371,664 to 372,124 cycles from the doorbell
+     - The P-256 signatures take 260,672 to 261,132 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
@@ -38,9 +38,10 @@ The cases below fail and stay in their benches.
        cycles from the doorbell to the record, over the limit of 160,000 that
        the script checks.
    * - ``tb_top: long_ecdsa_timing_p256``
-     - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
-       over the limit of 150,000 that the script checks (see the P-256 row
-       below).
+     - In the LONG set, not run with the ladder schedule of this release.
+       Its P-256 signatures took about 372,000 cycles each before it, and
+       ``ecdsa_timing`` now gives about 261,000, over the limit of 150,000
+       that the script checks (see the P-256 row below).
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
        cycles per pair with both threads busy. The last of the 19 rows
@@ -132,17 +133,20 @@ make target that measured it.
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 371,664 to 372,124 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 369,703 execute cycles
-       (``make test-seq``, ``tb_core``), against 251,194 in the assembler's
-       schedule. A ladder step takes about 1,000 cycles against about 300
-       planned. Its ten trains form four waves of dependent products, each
-       wave waits about 100 cycles at s = 4 for the results of the one
-       before and for the additions between them, and the lane loses banks
-       to the array, which the schedule leaves out. Shorter MM rows and B
-       forwarding are needed first. The squarings of the Fermat inversions
-       and of the R^2 derivation are the trains that could take
-       ``chain=1``.
+     - 260,672 to 261,132 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 258,710 execute cycles
+       (``make test-seq``, ``tb_core``), against 246,942 in the assembler's
+       schedule. The 320 ladder steps take 735 cycles each, 233,500 in all,
+       against about 300 planned. The array's feeder takes one item per
+       slot and an MM at s = 4 has nine, so the 33 products of a step hold
+       it for at least 594 cycles, and the ladder alone for at least 190,000.
+       The trains add three slots each, and the step's outputs are sums of
+       its last products, which the next step's first products read, so the
+       array drains once per step. The two cost 141 cycles per step.
+       Meeting the limit needs a step of at most about 380 cycles, which
+       takes fewer items per product or a second item per slot, beyond what
+       the schedule can change. The squarings of the inversions are the
+       trains that could take ``chain=1``.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
        timing of the ladder rests on the paired runs of ``make test-seq``.
@@ -158,14 +162,10 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - Prepared constants in ECC slot jobs
-     - SLOT_PREP of an ECC slot writes n0' and R^2 of p and of n to the
-       prepared area, but ECDH and ECDSA_SIGN with KEY_SLOT still derive them
-       again from the slot's curve instead of reading them.
    * - Complete formulas for a = -3
-     - The formulas for any a serve every curve. A schedule of the a = -3
-       formulas came out 3 % shorter in the assembler's estimate but about
-       40 % longer on the real units, so it was left out.
+     - The formulas for any a serve every curve. The a = -3 formulas,
+       scheduled like the shipped step, took 717 cycles per step against
+       735 at s = 4 (``tb_core``), so they were left out.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and no program
        issues it. The sequencer's decode still waits for A of a chained
@@ -228,8 +228,14 @@ The points below were found by reasoning or probes and have no failing test.
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Schedule estimate of the ECC programs
      - The assembler models no bank conflicts between the ALU lane and the
-       array, so its ECC estimates lie about a quarter below the counts of the
-       real units, and a schedule tuned against it can run slower there.
+       array, so its estimate of the P-256 ladder step lies 6 % below the
+       735 cycles of the real units (``make ucode`` against ``tb_core``), and
+       a schedule tuned against it alone can run slower there.
+   * - Prepared constants of n in ECDSA_SIGN
+     - With KEY_SLOT the signature takes n0' and R^2 mod n from the slot's
+       prepared area. A fault that changes R^2 mod n, there or in the
+       partition, gives a wrong s, which no check before release catches.
+       The constants of p are covered by the curve check of kG.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases

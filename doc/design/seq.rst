@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,346 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,425 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -250,10 +250,11 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
-The ECC scope is declared with ``smax=9`` and takes ids 44 to 61, so it is
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 81, so it is
 checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
 the table T (12 to 43) and the regions (126 and 127). It keeps the curve
-values in ``T[16..31]``. The X25519 scope is declared with ``smax=4``.
+values in ``T[16..31]`` and the second inversion table in ``TN`` (ids 62 to
+77). The X25519 scope is declared with ``smax=4``.
 
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
@@ -357,14 +358,17 @@ Address         Label           Job
 611             modinv          MODINV
 632             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-694             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-763             ecdsa_verify    ECDSA_VERIFY
-874             slot_prep_ecc   SLOT_PREP of an ECC slot
-907             ladder          blinded Montgomery ladder over pairs A and B
-1083            fermat_p        inversion mod p, fermat_n (1110) mod n
-1145            x25519          X25519, k then u, two SYS_RAND words (t and the
+699             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+778             ecdsa_verify    ECDSA_VERIFY
+889             prep_slot       modulus entries of p from prepared constants,
+                                prep_n_slot (894) of n
+898             slot_prep_ecc   SLOT_PREP of an ECC slot
+931             ladder          blinded Montgomery ladder over pairs A and B
+1108            fermat_p        inversion mod p, fermat_n (1135) mod n, and
+                                fermat_pn (1165) both side by side
+1224            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1299            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1378            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -481,14 +485,31 @@ A scalar multiplication is a Montgomery ladder over projective coordinates
 with the complete formulas for any a of Renes, Costello and Batina (Complete
 addition formulas for prime order elliptic curves, section 3.1, algorithms 1
 and 3). One step doubles one ladder point and adds both, with 33 products and
-38 additions or subtractions. The products are packed into ten trains of up
-to four, in an order chosen by list scheduling along the critical path and
-then improved against the assembler's schedule. The ladder takes 64(s+1)
-steps, enough for k + tn with a 64-bit t from one entropy word, and starts
-from R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words.
-The same step serves every curve. A variant with the a = -3 formulas
-(algorithms 4 and 6) was scheduled as well and ran slower on the real units,
-so it is not in the ROM.
+38 additions or subtractions. The ladder takes 64(s+1) steps, enough for
+k + tn with a 64-bit t from one entropy word, and starts from
+R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words. The same
+step serves every curve.
+
+The array's feeder sets the floor of a step. It takes one item per slot, and
+an MM row has one pre-cell and s + 4 cells, so the 33 products of a step need
+33(s + 5) slots, 594 cycles at s = 4. Each train holds the feeder for three
+slots more, and a one-operation train can follow the previous one only every
+13 slots, so the step uses trains of two to four products. Their order, the
+grouping into trains and the place of every addition were found by list
+scheduling and annealing against a cycle model of the feeder, the train
+issue, the result writes, the lane and the scoreboard. The model came within
+3 % of the core bench. The temporaries are allocated after the order so that
+no ALU result lands in a register that the array has read since it was last
+quiet, because the scoreboard would hold it until the array drains. The step
+then has ten trains and takes 735 cycles at s = 4 in ``tb_core``. Of the
+141 cycles above the floor, 60 are the extra slots of the ten trains and
+about 80 fall at the step boundary. The next step's first products read the
+step's outputs, which are sums of its last products, so the array drains once
+per step. The a = -3 formulas (algorithms
+4 and 6, 27 products) were scheduled the same way, with the subtractions
+rearranged so that none takes away more than 9 MM results. That step needs
+57 additions and took 717 cycles in ``tb_core``, 2 % fewer, which did not
+justify a second step in the ROM, so it was left out.
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
 ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
@@ -499,6 +520,11 @@ b xor b' for its own bit b', which XSWAP provides from the flag of BIT. No
 register is written through a secret address, and every secret read waits on
 both registers of its pair.
 
+BIT, XSWAP and DECPOS for the next step are placed inside each step, right
+after its last PAIR read, where the lane is idle, so XSWAP costs no wait at
+the step boundary. The last step's BIT reads bit 8191 of the blinded scalar,
+which is zero, so the swap bit then names R0 as before.
+
 A difference A - B is taken as A - B + M with SUBADD, where M is 2^(64(s+2)+8)
 rounded down to a multiple of p. M lies above every value a formula subtracts
 (below 8 MM results), and the step's outputs stay below 129 MM results, far
@@ -508,7 +534,11 @@ the step's operation list.
 ECDH takes its point from the input buffer, or G with GEN_POINT. With
 KEY_SLOT, ECDH and ECDSA_SIGN read p, a, b, n, Gx, Gy and d with SYS_KEY at
 the word offsets of the ECC slot layout and load only the other operands.
-They still derive the constants of p and n themselves. The ECDSA nonce takes
+They also read n0' and R^2 mod p from words 192 and 194 of the slot, and
+ECDSA_SIGN reads those of n from words 206 and 208, which SLOT_PREP wrote.
+``prep_slot`` and ``prep_n_slot`` then form N^ and load the modulus entries,
+so the N0 derivation and the R^2 doublings and squarings are skipped. The
+parity check of p and n stays. The ECDSA nonce takes
 s + 1 entropy words reduced mod n, and a signature keeps the blinding, the
 random Z and the curve check with a slot key as well. ECDSA_VERIFY runs two
 unblinded ladders with Z = 1, for u1 G and u2 Q, and adds the results with
@@ -521,8 +551,12 @@ prep_n, and writes n0' and R^2 of both with SYS_KPUT into the prepared area at
 words 192, 194, 206 and 208.
 
 Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
-s words of p - 2 or n - 2, so the trace depends on s alone. The ECDSA digest
-is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
+s words of p - 2 or n - 2, so the trace depends on s alone. ECDSA_SIGN runs
+both side by side in ``fermat_pn``, with the tables ``T[0..15]`` and ``TN``
+and both window values taken at the same bit position. The two chains
+alternate product by product in one-operation trains, so each hides the
+other's latency, and the pair takes about as long as one inversion alone.
+The ECDSA digest is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
 against a zero register. LDCX loads the shift count from BITLEN of n.
 
 The checks of each program are listed below, in the order they run. Each ends
@@ -613,39 +647,57 @@ MODMUL     32   256    9         10,624     10,567
 MODRED     32   512    12        13,090     12,802
 MODADD     32   256    0         166        171
 RSA_CRT    64   3      5,435     894,395    1,044,911
-RSA_CRT    32   3      2,803     225,724    164,200
-RSA_CRT    24   3      2,191     141,160    110,305
-RSA_CRT    8    3      955       32,384     31,967
-RSA_CRT    2    3      635       19,083     19,112
-RSA slot   32   3      2,791     218,445    155,595
-SLOT_PREP  32   0      14        7,619      9,016
+RSA_CRT    32   3      2,803     225,724    164,146
+RSA_CRT    24   3      2,191     141,160    110,270
+RSA_CRT    8    3      955       32,384     32,027
+RSA_CRT    2    3      635       19,083     19,110
+RSA slot   32   3      2,791     218,445    155,543
+SLOT_PREP  32   0      14        7,619      9,014
 MODINV     2    0      276       15,047     15,404
-X25519     4    0      3,772     145,108    157,007
-ECDH       4    0      10,927    228,766    346,663
-ECDSA_S    4    32     11,277    251,194    369,703
-ECDSA_V    4    32     21,875    457,395    693,725
-ECDH       9    0      21,887    745,589    1,061,445
-ECDSA_S    9    66     22,637    807,046    1,125,131
-ECDSA_V    9    66     43,795    1,491,106  not run
+X25519     4    0      3,772     145,108    151,253
+ECDH       4    0      10,927    243,504    255,794
+ECDSA_S    4    32     11,277    246,942    258,710
+ECDSA_V    4    32     21,875    486,925    511,697
+ECDH       9    0      21,887    811,541    792,648
+ECDSA_S    9    66     22,637    830,466    797,435
+ECDSA_V    9    66     43,795    1,623,128  not run
 =========  ===  =====  ========  =========  =========
 
 The measured counts from RSA_CRT at s = 32 down were taken by ``make
-test-seq`` after the array's two-slot MM rows and the ECC programs were
-merged. The rows above them were measured before that change, and the
-estimates of every row come from the current assembler. The ECC rows are P-256 and P-521 (ECDSA_S and
-ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not
-run a P-521 verification. The assembler puts one ladder step at 563, 642, 794
-and 1,067 cycles for s = 3, 4, 6 and 9. The real units take about half as
-long again, because the estimate leaves out the banks the lane loses to the
-array, so a P-256 signature takes about 370,000 execute cycles.
+test-seq`` with the ladder schedule of this release. The rows above them were
+measured before the array's two-slot MM rows, and the estimates of every row
+come from the current assembler. The start banks are coloured over all
+programs at once, so a change of the ECC registers also moved the RSA and
+X25519 counts by a few tens of cycles (X25519 from 157,007 to 151,253). The
+ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
+ECDSA_VERIFY), and the core bench does not run a P-521 verification. With
+KEY_SLOT, a P-256 ECDH takes 254,168 cycles and a signature 255,319.
+
+The ladder step is compared below with the feeder floor of section Elliptic
+curves, 33(s + 5) slots. The assembler's figures come from ``make ucode``,
+and the measured ones from ``tb_core`` with ``+step_addr``, one ECDSA_SIGN on
+P-192, P-256, P-384 and P-521.
+
+=====  ============  =========  ========
+s      Feeder floor  Estimate   Measured
+=====  ============  =========  ========
+3      528           610        655
+4      594           688        735
+6      726           835        865
+9      924           1,170      1,137
+=====  ============  =========  ========
+
+A P-256 signature spends about 5,600 cycles before the ladder (loads,
+constants and checks), 233,500 in its 320 steps and 19,600 after them, most
+of it in the two inversions side by side.
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 157,007
-cycles in the core testbench and 169,503 on the behavioral models, for every
-scalar, point and entropy word run, and the same 157,007 with the other
-thread idle. The assembler models trains of up to four operations, which no
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 151,253
+cycles in the core testbench and 169,503 on the behavioral models,
+for every scalar, point and entropy word run, and the same 151,253 with the
+other thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
@@ -713,7 +765,10 @@ with a status other than OK must store nothing.
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port. A
        copy whose abort field has bit 29 set stays idle, and the other copy
-       must then take as many cycles as the pair before it.
+       must then take as many cycles as the pair before it. With
+       ``+step_addr=A`` the bench prints the job cycle at which thread 0
+       fetches ROM address A, which gives the start of each ladder step when
+       A is ``step_ab``
    * - features
      - both benches with a ROM assembled from ``dv/seq/feat.uc`` ahead of the
        shipped programs, for two- and four-operation trains and a register
@@ -792,9 +847,9 @@ The cases are listed below.
        an inverted array result word during the ladder of a signature
        (write 30,000, FAULT, ``tb_seq`` only), signatures that verify, fail,
        sum to a doubling or to infinity, s = n, Q off the curve, ECDH and
-       ECDSA_SIGN with KEY_SLOT, whose curve and scalar come from the slot
-       image by SYS_KEY, and SLOT_PREP of P-256, P-521 and secp256k1 slots,
-       whose prepared area is compared. The core bench runs the edge cases at
+       ECDSA_SIGN with KEY_SLOT, whose curve, scalar and prepared constants
+       come from the slot image by SYS_KEY, and SLOT_PREP of P-256, P-521 and
+       secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
 The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
