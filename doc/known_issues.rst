@@ -142,7 +142,9 @@ make target that measured it.
        it for at least 594 cycles, and the ladder alone for at least 190,000.
        The trains add three slots each, and the step's outputs are sums of
        its last products, which the next step's first products read, so the
-       array drains once per step. The two cost 141 cycles per step.
+       array drains once per step. An ALU write to a register the array has
+       read waits until the array is quiet, so overlapping the steps would
+       not save the drain. The two cost 141 cycles per step.
        Meeting the limit needs a step of at most about 380 cycles, which
        takes fewer items per product or a second item per slot, beyond what
        the schedule can change. The squarings of the inversions are the

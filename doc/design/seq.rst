@@ -505,7 +505,10 @@ then has ten trains and takes 735 cycles at s = 4 in ``tb_core``. Of the
 141 cycles above the floor, 60 are the extra slots of the ten trains and
 about 80 fall at the step boundary. The next step's first products read the
 step's outputs, which are sums of its last products, so the array drains once
-per step. The a = -3 formulas (algorithms
+per step. Overlapping two steps would not remove the drain, because the
+outputs are ALU results in registers that the array read in the step before,
+and the scoreboard holds such a write until the array is quiet. The a = -3
+formulas (algorithms
 4 and 6, 27 products) were scheduled the same way, with the subtractions
 rearranged so that none takes away more than 9 MM results. That step needs
 57 additions and took 717 cycles in ``tb_core``, 2 % fewer, which did not
