@@ -136,7 +136,7 @@ make target that measured it.
      - 260,672 to 261,132 cycles from the doorbell to the record
        (``ecdsa_timing`` of ``make test-top``) and 258,710 execute cycles
        (``make test-seq``, ``tb_core``), against 246,942 in the assembler's
-       schedule. The 320 ladder steps take 735 cycles each, 233,500 in all,
+       schedule. The 320 ladder steps take 725 cycles each, 233,500 in all,
        against about 300 planned. The array's feeder takes one item per
        slot and an MM at s = 4 has nine, so the 33 products of a step hold
        it for at least 594 cycles, and the ladder alone for at least 190,000.
@@ -144,7 +144,7 @@ make target that measured it.
        its last products, which the next step's first products read, so the
        array drains once per step. An ALU write to a register the array has
        read waits until the array is quiet, so overlapping the steps would
-       not save the drain. The two cost 141 cycles per step.
+       not save the drain. The two cost 131 cycles per step.
        Meeting the limit needs a step of at most about 380 cycles, which
        takes fewer items per product or a second item per slot, beyond what
        the schedule can change. The squarings of the inversions are the
@@ -167,7 +167,7 @@ The features below are specified but not built in this release.
    * - Complete formulas for a = -3
      - The formulas for any a serve every curve. The a = -3 formulas,
        scheduled like the shipped step, took 717 cycles per step against
-       735 at s = 4 (``tb_core``), so they were left out.
+       725 at s = 4 (``tb_core``), so they were left out.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and no program
        issues it. The sequencer's decode still waits for A of a chained
@@ -230,8 +230,8 @@ The points below were found by reasoning or probes and have no failing test.
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Schedule estimate of the ECC programs
      - The assembler models no bank conflicts between the ALU lane and the
-       array, so its estimate of the P-256 ladder step lies 6 % below the
-       735 cycles of the real units (``make ucode`` against ``tb_core``), and
+       array, so its estimate of the P-256 ladder step lies 5 % below the
+       725 cycles of the real units (``make ucode`` against ``tb_core``), and
        a schedule tuned against it alone can run slower there.
    * - Prepared constants of n in ECDSA_SIGN
      - With KEY_SLOT the signature takes n0' and R^2 mod n from the slot's

@@ -501,9 +501,9 @@ issue, the result writes, the lane and the scoreboard. The model came within
 3 % of the core bench. The temporaries are allocated after the order so that
 no ALU result lands in a register that the array has read since it was last
 quiet, because the scoreboard would hold it until the array drains. The step
-then has ten trains and takes 735 cycles at s = 4 in ``tb_core``. Of the
-141 cycles above the floor, 60 are the extra slots of the ten trains and
-about 80 fall at the step boundary. The next step's first products read the
+then has ten trains and takes 725 cycles at s = 4 in ``tb_core``. Of the
+131 cycles above the floor, 60 are the extra slots of the ten trains and
+about 70 fall at the step boundary. The next step's first products read the
 step's outputs, which are sums of its last products, so the array drains once
 per step. Overlapping two steps would not remove the drain, because the
 outputs are ALU results in registers that the array read in the step before,
@@ -511,7 +511,7 @@ and the scoreboard holds such a write until the array is quiet. The a = -3
 formulas (algorithms
 4 and 6, 27 products) were scheduled the same way, with the subtractions
 rearranged so that none takes away more than 9 MM results. That step needs
-57 additions and took 717 cycles in ``tb_core``, 2 % fewer, which did not
+57 additions and took 717 cycles in ``tb_core``, 1 % fewer, which did not
 justify a second step in the ROM, so it was left out.
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
@@ -685,7 +685,7 @@ P-192, P-256, P-384 and P-521.
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
 3      528           610        655
-4      594           688        735
+4      594           688        725
 6      726           835        865
 9      924           1,170      1,137
 =====  ============  =========  ========
