@@ -479,157 +479,157 @@ ladder_loop:
 ; temporaries follow the array's feeder, and no ALU result reuses a register
 ; the array has read in the step.
 step_ab:
-        mm      d=U0 a=XA[0] b=XA[1]
-        add     d=U1 a=XA[1] b=ZA[1] len=S3
-        add     d=U2 a=XA[0] b=ZA[0] len=S3
-        mm      d=U3 a=ZA[0] b=ZA[1] more=1
-        mm      d=ACC0 a=YA[0] b=YA[1] more=1
-        mm      d=ACC1 a=ZA[swap] b=ZA[swap] more=1
-        mm      d=ACC2 a=YA[swap] b=YA[swap]
-        add     d=RES a=XA[0] b=YA[0] len=S3
+        mm      d=U0 a=ZA[0] b=ZA[1] more=1
+        mm      d=U1 a=XA[swap] b=XA[swap] more=1
+        mm      d=U2 a=XA[0] b=XA[1]
+        add     d=U3 a=XA[0] b=ZA[0] len=S3
+        add     d=ACC0 a=XA[1] b=ZA[1] len=S3
+        add     d=ACC1 a=XA[0] b=YA[0] len=S3
+        add     d=ACC2 a=XA[1] b=YA[1] len=S3
+        mm      d=RES a=ZA[swap] b=ZA[swap] more=1
         mm      d=B a=XA[swap] b=ZA[swap] more=1
-        mm      d=C a=XA[swap] b=XA[swap] more=1
-        mm      d=K a=AM b=U3 more=1
-        mm      d=T[0] a=XA[swap] b=YA[swap]
-        add     d=T[1] a=YA[0] b=ZA[0] len=S3
-        add     d=T[2] a=U0 b=U3 len=S3
-        add     d=T[3] a=XA[1] b=YA[1] len=S3
-        mm      d=T[4] a=B3 b=ACC1 more=1
-        mm      d=T[5] a=U2 b=U1 more=1
-        mm      d=T[6] a=YA[swap] b=ZA[swap]
+        mm      d=C a=U3 b=ACC0 more=1
+        mm      d=K a=ACC1 b=ACC2
+        mm      d=T[0] a=YA[0] b=YA[1] more=1
+        mm      d=T[1] a=AM b=U0 more=1
+        mm      d=T[2] a=YA[swap] b=ZA[swap] more=1
+        mm      d=T[3] a=B3 b=RES
+        add     d=T[4] a=U2 b=U0 len=S3
+        subadd  d=T[5] a=C b=T[4] c=T[24] len=S3
+        add     d=T[6] a=YA[0] b=ZA[0] len=S3
+        mm      d=T[7] a=AM b=RES more=1
+        mm      d=T[8] a=XA[swap] b=YA[swap] more=1
+        mm      d=T[9] a=AM b=T[5] more=1
+        mm      d=T[10] a=YA[swap] b=YA[swap]
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
-        add     d=T[7] a=YA[1] b=ZA[1] len=S3
-        add     d=T[8] a=U0 b=U0 len=S3
-        add     d=T[9] a=B b=B len=S3
-        subadd  d=T[10] a=U0 b=K c=T[24] len=S3
-        mm      d=T[11] a=T[1] b=T[7] more=1
-        mm      d=T[12] a=AM b=T[9] more=1
-        mm      d=T[13] a=AM b=T[10] more=1
-        mm      d=T[14] a=AM b=ACC1
-        add     d=T[15] a=C b=C len=S3
-        subadd  d=B a=T[5] b=T[2] c=T[24] len=S3
-        mm      d=U2 a=B3 b=B more=1
-        mm      d=U1 a=B3 b=U3 more=1
-        mm      d=T[1] a=AM b=B more=1
-        mm      d=T[7] a=B3 b=T[9]
-        add     d=T[5] a=T[6] b=T[6] len=S3
-        add     d=T[2] a=T[0] b=T[0] len=S3
-        add     d=T[6] a=ACC0 b=U3 len=S3
-        subadd  d=T[0] a=T[11] b=T[6] c=T[24] len=S3
-        add     d=T[11] a=T[15] b=C len=S3
-        add     d=T[6] a=T[12] b=T[4] len=S3
-        add     d=T[15] a=ACC2 b=T[6] len=S3
-        subadd  d=T[12] a=ACC2 b=T[6] c=T[24] len=S3
-        subadd  d=T[4] a=C b=T[14] c=T[24] len=S3
-        add     d=T[6] a=T[8] b=U0 len=S3
-        mm      d=T[10] a=T[2] b=T[12] more=1
-        mm      d=ACC1 a=AM b=T[4] more=1
-        mm      d=B a=RES b=T[3] more=1
-        mm      d=T[9] a=T[5] b=ACC2
-        add     d=C a=U0 b=ACC0 len=S3
-        add     d=T[8] a=U1 b=T[1] len=S3
-        add     d=U0 a=T[11] b=T[14] len=S3
-        add     d=T[11] a=U2 b=T[13] len=S3
-        add     d=T[14] a=ACC0 b=T[8] len=S3
-        add     d=T[13] a=T[6] b=K len=S3
-        mm      d=U3 a=T[12] b=T[15] more=1
-        mm      d=T[2] a=T[0] b=T[11] more=1
-        mm      d=T[4] a=T[13] b=T[11]
-        subadd  d=T[6] a=ACC0 b=T[8] c=T[24] len=S3
-        add     d=K a=ACC1 b=T[7] len=S3
-        subadd  d=ACC0 a=B b=C c=T[24] len=S3
-        mm      d=RES a=T[5] b=K more=1
-        mm      d=T[3] a=ACC0 b=T[6]
-        add     d=T[8] a=T[9] b=T[9] len=S3
-        add     d=ZB[0] a=T[8] b=T[8] len=S3
-        mm      d=ACC2 a=T[0] b=T[14] more=1
-        mm      d=U1 a=U0 b=K more=1
-        mm      d=T[1] a=ACC0 b=T[13] more=1
-        mm      d=U2 a=T[6] b=T[14]
-        subadd  d=XB[0] a=T[10] b=RES c=T[24] len=S3
-        subadd  d=XB[1] a=T[3] b=T[2] c=T[24] len=S3
-        add     d=YB[0] a=U3 b=U1 len=S3
-        add     d=ZB[1] a=ACC2 b=T[1] len=S3
-        add     d=YB[1] a=U2 b=T[4] len=S3
+        add     d=T[11] a=U2 b=U2 len=S3
+        add     d=T[12] a=T[0] b=U0 len=S3
+        add     d=T[13] a=YA[1] b=ZA[1] len=S3
+        add     d=T[14] a=B b=B len=S3
+        add     d=T[15] a=U1 b=U1 len=S3
+        add     d=C a=U2 b=T[0] len=S3
+        add     d=T[4] a=T[2] b=T[2] len=S3
+        subadd  d=B a=U2 b=T[1] c=T[24] len=S3
+        add     d=T[2] a=T[15] b=U1 len=S3
+        mm      d=U3 a=T[6] b=T[13] more=1
+        mm      d=ACC0 a=B3 b=U0 more=1
+        mm      d=ACC1 a=AM b=T[14]
+        add     d=T[15] a=T[11] b=U2 len=S3
+        subadd  d=T[11] a=U1 b=T[7] c=T[24] len=S3
+        subadd  d=U2 a=K b=C c=T[24] len=S3
+        mm      d=ACC2 a=AM b=B more=1
+        mm      d=T[6] a=B3 b=T[5] more=1
+        mm      d=T[13] a=AM b=T[11] more=1
+        mm      d=U0 a=B3 b=T[14]
+        add     d=U1 a=T[15] b=T[1] len=S3
+        add     d=K a=ACC0 b=T[9] len=S3
+        subadd  d=C a=T[0] b=K c=T[24] len=S3
+        add     d=T[15] a=ACC1 b=T[3] len=S3
+        add     d=T[1] a=T[0] b=K len=S3
+        mm      d=B a=T[4] b=T[10] more=1
+        mm      d=T[5] a=U2 b=U1 more=1
+        mm      d=T[11] a=U2 b=C
+        add     d=T[9] a=T[2] b=T[7] len=S3
+        subadd  d=T[3] a=T[10] b=T[15] c=T[24] len=S3
+        add     d=T[0] a=T[10] b=T[15] len=S3
+        add     d=K a=T[6] b=ACC2 len=S3
+        subadd  d=T[2] a=U3 b=T[12] c=T[24] len=S3
+        add     d=T[7] a=T[13] b=U0 len=S3
+        mm      d=T[14] a=T[2] b=K more=1
+        mm      d=ACC0 a=U1 b=K more=1
+        mm      d=ACC1 a=C b=T[1] more=1
+        mm      d=U2 a=T[4] b=T[7]
+        add     d=T[15] a=B b=B len=S3
+        add     d=T[12] a=T[8] b=T[8] len=S3
+        add     d=ZB[0] a=T[15] b=T[15] len=S3
+        mm      d=T[10] a=T[12] b=T[3] more=1
+        mm      d=T[6] a=T[2] b=T[1] more=1
+        mm      d=ACC2 a=T[9] b=T[7] more=1
+        mm      d=U3 a=T[3] b=T[0]
+        subadd  d=XB[0] a=T[10] b=U2 c=T[24] len=S3
+        subadd  d=XB[1] a=T[11] b=T[14] c=T[24] len=S3
+        add     d=ZB[1] a=T[6] b=T[5] len=S3
+        add     d=YB[1] a=ACC1 b=ACC0 len=S3
+        add     d=YB[0] a=U3 b=ACC2 len=S3
         ret
 
 step_ba:
-        mm      d=U0 a=XB[0] b=XB[1]
-        add     d=U1 a=XB[1] b=ZB[1] len=S3
-        add     d=U2 a=XB[0] b=ZB[0] len=S3
-        mm      d=U3 a=ZB[0] b=ZB[1] more=1
-        mm      d=ACC0 a=YB[0] b=YB[1] more=1
-        mm      d=ACC1 a=ZB[swap] b=ZB[swap] more=1
-        mm      d=ACC2 a=YB[swap] b=YB[swap]
-        add     d=RES a=XB[0] b=YB[0] len=S3
+        mm      d=U0 a=ZB[0] b=ZB[1] more=1
+        mm      d=U1 a=XB[swap] b=XB[swap] more=1
+        mm      d=U2 a=XB[0] b=XB[1]
+        add     d=U3 a=XB[0] b=ZB[0] len=S3
+        add     d=ACC0 a=XB[1] b=ZB[1] len=S3
+        add     d=ACC1 a=XB[0] b=YB[0] len=S3
+        add     d=ACC2 a=XB[1] b=YB[1] len=S3
+        mm      d=RES a=ZB[swap] b=ZB[swap] more=1
         mm      d=B a=XB[swap] b=ZB[swap] more=1
-        mm      d=C a=XB[swap] b=XB[swap] more=1
-        mm      d=K a=AM b=U3 more=1
-        mm      d=T[0] a=XB[swap] b=YB[swap]
-        add     d=T[1] a=YB[0] b=ZB[0] len=S3
-        add     d=T[2] a=U0 b=U3 len=S3
-        add     d=T[3] a=XB[1] b=YB[1] len=S3
-        mm      d=T[4] a=B3 b=ACC1 more=1
-        mm      d=T[5] a=U2 b=U1 more=1
-        mm      d=T[6] a=YB[swap] b=ZB[swap]
+        mm      d=C a=U3 b=ACC0 more=1
+        mm      d=K a=ACC1 b=ACC2
+        mm      d=T[0] a=YB[0] b=YB[1] more=1
+        mm      d=T[1] a=AM b=U0 more=1
+        mm      d=T[2] a=YB[swap] b=ZB[swap] more=1
+        mm      d=T[3] a=B3 b=RES
+        add     d=T[4] a=U2 b=U0 len=S3
+        subadd  d=T[5] a=C b=T[4] c=T[24] len=S3
+        add     d=T[6] a=YB[0] b=ZB[0] len=S3
+        mm      d=T[7] a=AM b=RES more=1
+        mm      d=T[8] a=XB[swap] b=YB[swap] more=1
+        mm      d=T[9] a=AM b=T[5] more=1
+        mm      d=T[10] a=YB[swap] b=YB[swap]
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
-        add     d=T[7] a=YB[1] b=ZB[1] len=S3
-        add     d=T[8] a=U0 b=U0 len=S3
-        add     d=T[9] a=B b=B len=S3
-        subadd  d=T[10] a=U0 b=K c=T[24] len=S3
-        mm      d=T[11] a=T[1] b=T[7] more=1
-        mm      d=T[12] a=AM b=T[9] more=1
-        mm      d=T[13] a=AM b=T[10] more=1
-        mm      d=T[14] a=AM b=ACC1
-        add     d=T[15] a=C b=C len=S3
-        subadd  d=B a=T[5] b=T[2] c=T[24] len=S3
-        mm      d=U2 a=B3 b=B more=1
-        mm      d=U1 a=B3 b=U3 more=1
-        mm      d=T[1] a=AM b=B more=1
-        mm      d=T[7] a=B3 b=T[9]
-        add     d=T[5] a=T[6] b=T[6] len=S3
-        add     d=T[2] a=T[0] b=T[0] len=S3
-        add     d=T[6] a=ACC0 b=U3 len=S3
-        subadd  d=T[0] a=T[11] b=T[6] c=T[24] len=S3
-        add     d=T[11] a=T[15] b=C len=S3
-        add     d=T[6] a=T[12] b=T[4] len=S3
-        add     d=T[15] a=ACC2 b=T[6] len=S3
-        subadd  d=T[12] a=ACC2 b=T[6] c=T[24] len=S3
-        subadd  d=T[4] a=C b=T[14] c=T[24] len=S3
-        add     d=T[6] a=T[8] b=U0 len=S3
-        mm      d=T[10] a=T[2] b=T[12] more=1
-        mm      d=ACC1 a=AM b=T[4] more=1
-        mm      d=B a=RES b=T[3] more=1
-        mm      d=T[9] a=T[5] b=ACC2
-        add     d=C a=U0 b=ACC0 len=S3
-        add     d=T[8] a=U1 b=T[1] len=S3
-        add     d=U0 a=T[11] b=T[14] len=S3
-        add     d=T[11] a=U2 b=T[13] len=S3
-        add     d=T[14] a=ACC0 b=T[8] len=S3
-        add     d=T[13] a=T[6] b=K len=S3
-        mm      d=U3 a=T[12] b=T[15] more=1
-        mm      d=T[2] a=T[0] b=T[11] more=1
-        mm      d=T[4] a=T[13] b=T[11]
-        subadd  d=T[6] a=ACC0 b=T[8] c=T[24] len=S3
-        add     d=K a=ACC1 b=T[7] len=S3
-        subadd  d=ACC0 a=B b=C c=T[24] len=S3
-        mm      d=RES a=T[5] b=K more=1
-        mm      d=T[3] a=ACC0 b=T[6]
-        add     d=T[8] a=T[9] b=T[9] len=S3
-        add     d=ZA[0] a=T[8] b=T[8] len=S3
-        mm      d=ACC2 a=T[0] b=T[14] more=1
-        mm      d=U1 a=U0 b=K more=1
-        mm      d=T[1] a=ACC0 b=T[13] more=1
-        mm      d=U2 a=T[6] b=T[14]
-        subadd  d=XA[0] a=T[10] b=RES c=T[24] len=S3
-        subadd  d=XA[1] a=T[3] b=T[2] c=T[24] len=S3
-        add     d=YA[0] a=U3 b=U1 len=S3
-        add     d=ZA[1] a=ACC2 b=T[1] len=S3
-        add     d=YA[1] a=U2 b=T[4] len=S3
+        add     d=T[11] a=U2 b=U2 len=S3
+        add     d=T[12] a=T[0] b=U0 len=S3
+        add     d=T[13] a=YB[1] b=ZB[1] len=S3
+        add     d=T[14] a=B b=B len=S3
+        add     d=T[15] a=U1 b=U1 len=S3
+        add     d=C a=U2 b=T[0] len=S3
+        add     d=T[4] a=T[2] b=T[2] len=S3
+        subadd  d=B a=U2 b=T[1] c=T[24] len=S3
+        add     d=T[2] a=T[15] b=U1 len=S3
+        mm      d=U3 a=T[6] b=T[13] more=1
+        mm      d=ACC0 a=B3 b=U0 more=1
+        mm      d=ACC1 a=AM b=T[14]
+        add     d=T[15] a=T[11] b=U2 len=S3
+        subadd  d=T[11] a=U1 b=T[7] c=T[24] len=S3
+        subadd  d=U2 a=K b=C c=T[24] len=S3
+        mm      d=ACC2 a=AM b=B more=1
+        mm      d=T[6] a=B3 b=T[5] more=1
+        mm      d=T[13] a=AM b=T[11] more=1
+        mm      d=U0 a=B3 b=T[14]
+        add     d=U1 a=T[15] b=T[1] len=S3
+        add     d=K a=ACC0 b=T[9] len=S3
+        subadd  d=C a=T[0] b=K c=T[24] len=S3
+        add     d=T[15] a=ACC1 b=T[3] len=S3
+        add     d=T[1] a=T[0] b=K len=S3
+        mm      d=B a=T[4] b=T[10] more=1
+        mm      d=T[5] a=U2 b=U1 more=1
+        mm      d=T[11] a=U2 b=C
+        add     d=T[9] a=T[2] b=T[7] len=S3
+        subadd  d=T[3] a=T[10] b=T[15] c=T[24] len=S3
+        add     d=T[0] a=T[10] b=T[15] len=S3
+        add     d=K a=T[6] b=ACC2 len=S3
+        subadd  d=T[2] a=U3 b=T[12] c=T[24] len=S3
+        add     d=T[7] a=T[13] b=U0 len=S3
+        mm      d=T[14] a=T[2] b=K more=1
+        mm      d=ACC0 a=U1 b=K more=1
+        mm      d=ACC1 a=C b=T[1] more=1
+        mm      d=U2 a=T[4] b=T[7]
+        add     d=T[15] a=B b=B len=S3
+        add     d=T[12] a=T[8] b=T[8] len=S3
+        add     d=ZA[0] a=T[15] b=T[15] len=S3
+        mm      d=T[10] a=T[12] b=T[3] more=1
+        mm      d=T[6] a=T[2] b=T[1] more=1
+        mm      d=ACC2 a=T[9] b=T[7] more=1
+        mm      d=U3 a=T[3] b=T[0]
+        subadd  d=XA[0] a=T[10] b=U2 c=T[24] len=S3
+        subadd  d=XA[1] a=T[11] b=T[14] c=T[24] len=S3
+        add     d=ZA[1] a=T[6] b=T[5] len=S3
+        add     d=YA[1] a=ACC1 b=ACC0 len=S3
+        add     d=YA[0] a=U3 b=ACC2 len=S3
         ret
 
 ; -----------------------------------------------------------------------------
