@@ -24,7 +24,7 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 260,672 to 261,132 cycles from the doorbell
+     - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
@@ -40,7 +40,7 @@ The cases below fail and stay in their benches.
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set, not run with the ladder schedule of this release.
        Its P-256 signatures took about 372,000 cycles each before it, and
-       ``ecdsa_timing`` now gives about 261,000, over the limit of 150,000
+       ``ecdsa_timing`` now gives about 259,000, over the limit of 150,000
        that the script checks (see the P-256 row below).
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
@@ -133,10 +133,10 @@ make target that measured it.
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 260,672 to 261,132 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 258,710 execute cycles
-       (``make test-seq``, ``tb_core``), against 246,942 in the assembler's
-       schedule. The 320 ladder steps take 725 cycles each, 233,500 in all,
+     - 258,772 to 259,232 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
+       (``make test-seq``, ``tb_core``), against 233,017 in the assembler's
+       schedule. The 320 ladder steps take 719 cycles each, 231,600 in all,
        against about 300 planned. The array's feeder takes one item per
        slot and an MM at s = 4 has nine, so the 33 products of a step hold
        it for at least 594 cycles, and the ladder alone for at least 190,000.
@@ -144,11 +144,13 @@ make target that measured it.
        its last products, which the next step's first products read, so the
        array drains once per step. An ALU write to a register the array has
        read waits until the array is quiet, so overlapping the steps would
-       not save the drain. The two cost 131 cycles per step.
+       not save the drain. The two cost 125 cycles per step.
        Meeting the limit needs a step of at most about 380 cycles, which
        takes fewer items per product or a second item per slot, beyond what
-       the schedule can change. The squarings of the inversions are the
-       trains that could take ``chain=1``.
+       the schedule can change. Chained squarings, built and tried beside
+       this release, made the two inversions about 2,700 cycles slower,
+       because a chained train must follow its producer, so the two chains
+       could no longer alternate.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
        timing of the ladder rests on the paired runs of ``make test-seq``.
@@ -167,7 +169,7 @@ The features below are specified but not built in this release.
    * - Complete formulas for a = -3
      - The formulas for any a serve every curve. The a = -3 formulas,
        scheduled like the shipped step, took 717 cycles per step against
-       725 at s = 4 (``tb_core``), so they were left out.
+       719 at s = 4 (``tb_core``), so they were left out.
    * - B forwarding between trains (``b_chain``)
      - Not supported by the array; an assertion flags it, and no program
        issues it. The sequencer's decode still waits for A of a chained
@@ -230,8 +232,8 @@ The points below were found by reasoning or probes and have no failing test.
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Schedule estimate of the ECC programs
      - The assembler models no bank conflicts between the ALU lane and the
-       array, so its estimate of the P-256 ladder step lies 5 % below the
-       725 cycles of the real units (``make ucode`` against ``tb_core``), and
+       array, so its estimate of the P-256 ladder step lies 10 % below the
+       719 cycles of the real units (``make ucode`` against ``tb_core``), and
        a schedule tuned against it alone can run slower there.
    * - Prepared constants of n in ECDSA_SIGN
      - With KEY_SLOT the signature takes n0' and R^2 mod n from the slot's

@@ -498,11 +498,12 @@ slots more, and a one-operation train can follow the previous one only every
 grouping into trains and the place of every addition were found by list
 scheduling and annealing against a cycle model of the feeder, the train
 issue, the result writes, the lane and the scoreboard. The model came within
-3 % of the core bench. The temporaries are allocated after the order so that
+3 % of the core bench, and of the orders it rated best the one that ran
+fastest there was kept. The temporaries are allocated after the order so that
 no ALU result lands in a register that the array has read since it was last
 quiet, because the scoreboard would hold it until the array drains. The step
-then has ten trains and takes 725 cycles at s = 4 in ``tb_core``. Of the
-131 cycles above the floor, 60 are the extra slots of the ten trains and
+then has nine trains and takes 719 cycles at s = 4 in ``tb_core``. Of the
+125 cycles above the floor, 54 are the extra slots of the nine trains and
 about 70 fall at the step boundary. The next step's first products read the
 step's outputs, which are sums of its last products, so the array drains once
 per step. Overlapping two steps would not remove the drain, because the
@@ -511,8 +512,8 @@ and the scoreboard holds such a write until the array is quiet. The a = -3
 formulas (algorithms
 4 and 6, 27 products) were scheduled the same way, with the subtractions
 rearranged so that none takes away more than 9 MM results. That step needs
-57 additions and took 717 cycles in ``tb_core``, 1 % fewer, which did not
-justify a second step in the ROM, so it was left out.
+57 additions and took 717 cycles in ``tb_core``, which did not justify a
+second step in the ROM, so it was left out.
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
 ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
@@ -650,20 +651,20 @@ MODMUL     32   256    9         10,624     10,567
 MODRED     32   512    12        13,090     12,802
 MODADD     32   256    0         166        171
 RSA_CRT    64   3      5,435     894,395    1,044,911
-RSA_CRT    32   3      2,803     225,724    164,146
-RSA_CRT    24   3      2,191     141,160    110,270
-RSA_CRT    8    3      955       32,384     32,027
+RSA_CRT    32   3      2,803     225,724    162,302
+RSA_CRT    24   3      2,191     141,160    109,156
+RSA_CRT    8    3      955       32,384     31,963
 RSA_CRT    2    3      635       19,083     19,110
-RSA slot   32   3      2,791     218,445    155,543
-SLOT_PREP  32   0      14        7,619      9,014
+RSA slot   32   3      2,791     218,445    155,569
+SLOT_PREP  32   0      14        7,619      7,144
 MODINV     2    0      276       15,047     15,404
-X25519     4    0      3,772     145,108    151,253
-ECDH       4    0      10,927    243,504    255,794
-ECDSA_S    4    32     11,277    246,942    258,710
-ECDSA_V    4    32     21,875    486,925    511,697
-ECDH       9    0      21,887    811,541    792,648
-ECDSA_S    9    66     22,637    830,466    797,435
-ECDSA_V    9    66     43,795    1,623,128  not run
+X25519     4    0      3,772     145,108    153,165
+ECDH       4    0      10,927    229,579    253,892
+ECDSA_S    4    32     11,277    233,017    256,810
+ECDSA_V    4    32     21,875    459,035    507,891
+ECDH       9    0      21,887    754,254    779,882
+ECDSA_S    9    66     22,637    773,179    784,683
+ECDSA_V    9    66     43,795    1,508,470  not run
 =========  ===  =====  ========  =========  =========
 
 The measured counts from RSA_CRT at s = 32 down were taken by ``make
@@ -671,10 +672,11 @@ test-seq`` with the ladder schedule of this release. The rows above them were
 measured before the array's two-slot MM rows, and the estimates of every row
 come from the current assembler. The start banks are coloured over all
 programs at once, so a change of the ECC registers also moved the RSA and
-X25519 counts by a few tens of cycles (X25519 from 157,007 to 151,253). The
+X25519 counts (RSA_CRT at s = 32 from 164,200 to 162,302, SLOT_PREP from
+9,016 to 7,144 and X25519 from 157,007 to 153,165). The
 ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
 ECDSA_VERIFY), and the core bench does not run a P-521 verification. With
-KEY_SLOT, a P-256 ECDH takes 254,168 cycles and a signature 255,319.
+KEY_SLOT, a P-256 ECDH takes 252,266 cycles and a signature 253,419.
 
 The ladder step is compared below with the feeder floor of section Elliptic
 curves, 33(s + 5) slots. The assembler's figures come from ``make ucode``,
@@ -684,22 +686,22 @@ P-192, P-256, P-384 and P-521.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      528           610        655
-4      594           688        725
-6      726           835        865
-9      924           1,170      1,137
+3      528           568        649
+4      594           645        719
+6      726           792        859
+9      924           1,081      1,117
 =====  ============  =========  ========
 
 A P-256 signature spends about 5,600 cycles before the ladder (loads,
-constants and checks), 233,500 in its 320 steps and 19,600 after them, most
+constants and checks), 231,600 in its 320 steps and 19,600 after them, most
 of it in the two inversions side by side.
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 151,253
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
 cycles in the core testbench and 169,503 on the behavioral models,
-for every scalar, point and entropy word run, and the same 151,253 with the
+for every scalar, point and entropy word run, and the same 153,165 with the
 other thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
