@@ -509,11 +509,10 @@ step's outputs, which are sums of its last products, so the array drains once
 per step. Overlapping two steps would not remove the drain, because the
 outputs are ALU results in registers that the array read in the step before,
 and the scoreboard holds such a write until the array is quiet. The a = -3
-formulas (algorithms
-4 and 6, 27 products) were scheduled the same way, with the subtractions
-rearranged so that none takes away more than 9 MM results. That step needs
-57 additions and took 717 cycles in ``tb_core``, which did not justify a
-second step in the ROM, so it was left out.
+formulas (algorithms 4 and 6, 27 products) were scheduled the same way, with
+the subtractions rearranged so that none takes away more than 9 MM results.
+That step needs 57 additions and took 717 cycles in ``tb_core``, which did
+not justify a second step in the ROM, so it was left out.
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
 ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
@@ -673,10 +672,10 @@ measured before the array's two-slot MM rows, and the estimates of every row
 come from the current assembler. The start banks are coloured over all
 programs at once, so a change of the ECC registers also moved the RSA and
 X25519 counts (RSA_CRT at s = 32 from 164,200 to 162,302, SLOT_PREP from
-9,016 to 7,144 and X25519 from 157,007 to 153,165). The
-ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
-ECDSA_VERIFY), and the core bench does not run a P-521 verification. With
-KEY_SLOT, a P-256 ECDH takes 252,266 cycles and a signature 253,419.
+9,016 to 7,144 and X25519 from 157,007 to 153,165). The ECC rows are P-256
+and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and
+the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
+ECDH takes 252,266 cycles and a signature 253,419.
 
 The ladder step is compared below with the feeder floor of section Elliptic
 curves, 33(s + 5) slots. The assembler's figures come from ``make ucode``,
