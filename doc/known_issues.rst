@@ -38,10 +38,10 @@ The cases below fail and stay in their benches.
        cycles from the doorbell to the record, over the limit of 160,000 that
        the script checks.
    * - ``tb_top: long_ecdsa_timing_p256``
-     - In the LONG set, not run with the ladder schedule of this release.
-       Its P-256 signatures took about 372,000 cycles each before it, and
-       ``ecdsa_timing`` now gives about 259,000, over the limit of 150,000
-       that the script checks (see the P-256 row below).
+     - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
+       256,810, total 258,758) but take 258,772 to 259,232 cycles from the
+       doorbell to the record, over the limit of 150,000 that the script
+       checks (see the P-256 row below).
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
        cycles per pair with both threads busy. The last of the 19 rows
