@@ -24,7 +24,7 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 369,044 to 369,504 cycles from the doorbell
+     - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
@@ -38,9 +38,10 @@ The cases below fail and stay in their benches.
        cycles from the doorbell to the record, over the limit of 160,000 that
        the script checks.
    * - ``tb_top: long_ecdsa_timing_p256``
-     - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
-       over the limit of 150,000 that the script checks (see the P-256 row
-       below).
+     - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
+       256,810, total 258,758) but take 258,772 to 259,232 cycles from the
+       doorbell to the record, over the limit of 150,000 that the script
+       checks (see the P-256 row below).
 
 Surviving mutants
 -----------------
@@ -113,18 +114,24 @@ make target that measured it.
        the depth at which the bounded two-copy proof decides. The two-copy
        equal-count check runs in both sequencer benches instead.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 369,044 to 369,504 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 367,083 execute cycles
-       (``make test-seq``, ``tb_core``), against 279,102 in the assembler's
-       schedule. A ladder step takes about 1,000 cycles against 734 in the
-       schedule. Its ten trains form four waves of dependent products, each
-       wave waits about 100 cycles at s = 4 for the results of the one
-       before and for the additions between them, and the lane loses banks
-       to the array, which the schedule leaves out. The second to fourth
-       squarings of each window of the inversion mod p are chained. The
-       squarings of the inversion mod n and the first squaring of each
-       window mod p are not chained yet. The R^2 derivation uses MMX
-       squarings, which the chaining rule does not cover.
+     - 258,772 to 259,232 cycles from the doorbell to the record
+       (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
+       (``make test-seq``, ``tb_core``), against 233,017 in the assembler's
+       schedule. The 320 ladder steps take 719 cycles each, 231,600 in all,
+       against about 300 planned. The array's feeder takes one item per
+       slot and an MM at s = 4 has nine, so the 33 products of a step hold
+       it for at least 594 cycles, and the ladder alone for at least 190,000.
+       The trains add three slots each, and the step's outputs are sums of
+       its last products, which the next step's first products read, so the
+       array drains once per step. An ALU write to a register the array has
+       read waits until the array is quiet, so overlapping the steps would
+       not save the drain. The two cost 125 cycles per step.
+       Meeting the limit needs a step of at most about 380 cycles, which
+       takes fewer items per product or a second item per slot, beyond what
+       the schedule can change. Chained squarings, built and tried beside
+       this release, made the two inversions about 2,700 cycles slower,
+       because a chained train must follow its producer, so the two chains
+       could no longer alternate.
    * - Sequencer timing proof of the ladder
      - Not done. ``formal-seq`` does not take an ECC program, so the equal
        timing of the ladder rests on the paired runs of ``make test-seq``.
@@ -140,14 +147,10 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - Prepared constants in ECC slot jobs
-     - SLOT_PREP of an ECC slot writes n0' and R^2 of p and of n to the
-       prepared area, but ECDH and ECDSA_SIGN with KEY_SLOT still derive them
-       again from the slot's curve instead of reading them.
    * - Complete formulas for a = -3
-     - The formulas for any a serve every curve. A schedule of the a = -3
-       formulas came out 3 % shorter in the assembler's estimate but about
-       40 % longer on the real units, so it was left out.
+     - The formulas for any a serve every curve. The a = -3 formulas,
+       scheduled like the shipped step, took 717 cycles per step against
+       719 at s = 4 (``tb_core``), so they were left out.
    * - Chained squarings in RSA_CRT
      - MODEXP, DH and MODINV chain every squaring, and the sequencer and
        assembler take chained trains of up to four operations. RSA_CRT still
@@ -232,6 +235,11 @@ The points below were found by reasoning or probes and have no failing test.
        the trains, pass on both benches, so the cause is not found. The
        shipped RSA_CRT does not chain, and no shipped program chains a
        two-operation train.
+   * - Prepared constants of n in ECDSA_SIGN
+     - With KEY_SLOT the signature takes n0' and R^2 mod n from the slot's
+       prepared area. A fault that changes R^2 mod n, there or in the
+       partition, gives a wrong s, which no check before release catches.
+       The constants of p are covered by the curve check of kG.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases
