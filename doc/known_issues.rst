@@ -41,6 +41,15 @@ The cases below fail and stay in their benches.
      - In the LONG set. Its P-256 signatures take about 372,000 cycles each,
        over the limit of 150,000 that the script checks (see the P-256 row
        below).
+   * - ``tb_top: rsa_prep_probe``
+     - A 512-bit RSA slot whose prepared R^2 mod p is cleared after the
+       preparation, with consistent parity, gives a job that ends OK and
+       writes a signature that differs from the correct one. The same holds
+       for a cleared R^2 mod q. The check against e passes because both of
+       its sides go through the same constants, so a signature that is wrong
+       modulo one prime leaves the engine, which exposes that prime. A single
+       changed word of either field is caught and ends in FAULT. Comparing
+       canonical values against the loaded m would close it.
    * - ``tb_mont: 1024-bit MM pair chain period within 110 cycles``
      - A dependent chain of two-operation 1,024-bit MM trains takes 128
        cycles per pair with both threads busy. The last of the 19 rows
@@ -182,14 +191,6 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
-   * - Verify-after-sign of RSA_CRT against the prepared constants
-     - The check compares the result raised to e with m after both have
-       passed through the same R^2 constants. A job run on a slot whose
-       prepared area held zeros (possible only before the preparation job
-       existed) ended OK with a zero result, so a fault that zeroes or
-       changes R^2 mod p alone could release a signature that is wrong mod
-       p, which is the fault the check exists to stop. Comparing canonical
-       values against the loaded m would close it.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
        checked on key values. Each check is taken once at a fixed point and
@@ -202,7 +203,8 @@ The points below were found by reasoning or probes and have no failing test.
        way in is found only when the word is read for the write channel. The
        words already sent stay in host memory and the rest go out as zeros,
        with status FAULT. Operand-memory parity errors end the job before the
-       first write.
+       first write. ``stage_flip`` of ``make test-top`` checks exactly this
+       outcome, so a change to it shows.
    * - Computation before SYS_EXEC
      - A SYS_LOAD completes when the DMA takes its command, and its words
        land later. The thread holds every other request until all loaded

@@ -57,6 +57,19 @@ which the bench's file list sets to the array's result write data. Without it
 downstream, so the bench turns the design's assertions off from the fault to
 the start of the next script.
 
+The key-store RAM and the result staging RAM of each thread are reached in
+the same way, through the macros ``IPK_TB_KEYSTORE_MEM`` and
+``IPK_TB_STAGE_MEM(thread)``. A key-store word is addressed as 256 times the
+slot plus the word of the slot layout, and its bit 64 is the even parity over
+bits 63:0. A flip that keeps the parity consistent stands for a wrong value
+written by the preparation, which no parity check can see.
+
+A fault at the end of a job is timed from a reference job of the same type,
+L and E. Its counts are equal across secrets, so the end of execute lies at a
+fixed distance from the doorbell. The bench takes it as the cycle of the
+record's write address less the store term of the specification's deadlines,
+and the scripts place the flip at offsets from that cycle.
+
 ECDSA signatures are checked in the bench by verification, because the engine
 draws its nonce from its own entropy words and the specification does not fix
 which words it uses. The package ``ipk_tb_ecc_pkg`` verifies r and s on 1,152-bit
@@ -267,6 +280,28 @@ comment. The commands are listed below.
        and the queue's number among them must lie from ``low`` to ``high``
    * - ``PORTS_RD haddr data mask resp raddr data mask resp``
      - a read of each register port, both started on the same edge
+   * - ``SAVE_TIMING label store``
+     - save the end of execute of the job just checked under the label, as
+       the cycles from the mark to the record's write address less
+       ``store``, and print the counts and write times
+   * - ``FLIP_OPMEM_AT label offset bit``
+     - flip the bit in every live word of the busy thread's partition at the
+       saved end of execute plus the signed offset, counted from the mark
+   * - ``FLIP_OPMEM_WORD bank ordinal bit``
+     - flip the bit in one live word of one bank of the busy thread, the
+       ordinal-th in row order modulo the number of live words
+   * - ``FLIP_STAGE beats bit``
+     - once the first result write address and the given number of write
+       beats after it have been seen, flip the bit in every nonzero word of
+       that thread's staging RAM
+   * - ``KEY_FLIP slot word bit KEEP|PARITY``
+     - flip the bit of a key-store word. ``KEEP`` flips the parity bit as
+       well, so the word reads as a consistent wrong value
+   * - ``KEY_WRITE slot word value``
+     - write a key-store word with its parity
+   * - ``CHECK_PREFIX addr bytes``
+     - every byte was written, and the buffer holds a leading part of the
+       bytes followed by zeros
 
 Tests
 =====
@@ -544,6 +579,46 @@ tests are listed below with their seeds.
      - 313
      - P-256 ECDSA_SIGN over 10 scalars in the same way, and each of the first
        four at most 150,000 cycles from the doorbell write to the record
+   * - rsa_crt_slot_128
+     - 314
+     - RSA_CRT at 128 bits with a slot key and m of 0, 1, N-1, N and random
+   * - rsa_faults
+     - 315
+     - the array result words held inverted for 200 cycles at two points of a
+       512-bit RSA_CRT, ending in FAULT through the check against e, and one
+       live word flipped at four points, in a window-table entry or the
+       accumulator, ending in FAULT with nothing written or OK with the
+       model's result
+   * - x25519_small_order
+     - 316
+     - X25519 on the points of order 4 and 8 of the curve and the twist, in
+       canonical and non-canonical form, and twist points with scalars 0 and
+       all ones
+   * - store_flip
+     - 317
+     - every live operand-memory word flipped from 2,000 cycles before to 40
+       cycles after the end of execute of 512-bit MODEXP and RSA_CRT, each
+       ending in FAULT with nothing written or OK with the model's result,
+       and the queue goes on
+   * - stage_flip
+     - 318
+     - a staging-RAM word flipped at the first result write address and
+       after two write beats of 512-bit RSA_CRT and MODEXP: FAULT with no
+       result bytes, every byte written, the leading part of the result
+       followed by zeros
+   * - rsa_prep_probe
+     - 319
+     - one word of R^2 mod p changed and then the whole field cleared, with
+       consistent parity, in the prepared area of a 512-bit RSA slot, and the
+       same for R^2 mod q, each job ending in FAULT with nothing written, then
+       the slot prepared again signs correctly
+   * - prep_faults
+     - 320
+     - a prepared word of an RSA slot with broken parity ending in FAULT, and
+       a word of R^2 mod p and of R^2 mod n of a P-256 slot changed with its
+       parity kept under ECDH and ECDSA_SIGN, each ending in FAULT with
+       nothing written or OK with a correct result or a signature that
+       verifies
    * - long_rsa_crt
      - 401
      - rsa_crt at 1,536, 2,048, 3,072 and 4,096 bits, inline and slot keys
@@ -570,6 +645,13 @@ tests are listed below with their seeds.
    * - long_x25519_timing
      - 411
      - X25519 over 50 scalars in the same way
+   * - long_store_flip
+     - 412
+     - store_flip on P-256 ECDSA_SIGN
+   * - long_prep_faults
+     - 413
+     - prep_faults with the n0' words of p and n, and with broken parity in
+       R^2 mod p and R^2 mod n of the P-256 slot
 
 The product time is the difference in exec_cycles between two MODEXP jobs
 whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
@@ -644,7 +726,7 @@ that reach them are listed below.
        first cycle
      - queues_reset
    * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
-     - rsa_crt, long_rsa_crt
+     - rsa_crt, rsa_crt_slot_128, long_rsa_crt
    * - P-521's nine-word field
      - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
@@ -653,7 +735,14 @@ that reach them are listed below.
      - sig_zero
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
-     - pk_faults, pe_force, rsa_slot_life
+     - pk_faults, pe_force, rsa_slot_life, rsa_faults
+   * - bit flip in operand memory around the end of execute and in the
+       staging RAM during write-out
+     - store_flip, long_store_flip, stage_flip
+   * - prepared constants changed after the preparation
+     - rsa_prep_probe, prep_faults, long_prep_faults
+   * - X25519 points of small order on the curve and the twist
+     - x25519, x25519_small_order
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
    * - slot life, ZEROIZE races, key isolation between tenants
@@ -748,6 +837,21 @@ The tests encode the readings below where the specification leaves a choice.
   rsa_slot_life checks it and writes ZEROIZE right after a record.
 * Two jobs of one queue posted with one doorbell are both taken before the
   first can end with KEY_ACCESS, so both get records.
+* The specification does not say when a result leaves operand memory. A bit
+  flip that lands after the result was read for the store cannot change what
+  is written, so a flip near the end of execute may end in FAULT with nothing
+  written or in OK with the model's result, and in nothing else.
+* A parity error in the staging RAM during write-out is the one case in
+  which FAULT leaves bytes in the output buffer: the words already sent, and
+  zeros for the rest of the result, with ``result_bytes`` of 0. The
+  status-code rules of the specification do not list this exception.
+* A prepared constant that is wrong with consistent parity must never
+  release a wrong result. An RSA_CRT signature computed with a wrong R^2 mod
+  p or mod q is wrong modulo that prime, so the check against e must end the
+  job with FAULT. An ECC job may not use the changed word, so it ends in
+  FAULT or with a correct result.
+* X25519 clamps the scalar to a multiple of 8, so every point of order 4 or
+  8 gives a result of 0 with status OK.
 
 Running
 =======

@@ -164,12 +164,16 @@ def finish(script, group="-", together=None, queues=None):
     return done
 
 
-def check_signature(script, job):
+def signature_check(job):
     curve = job.curve
     e = pk.digest_integer(curve, job.digest)
-    script.emit("CHECK_ECDSA", "%016x" % job.desc.dst, curve.n_bytes, hexint(curve.n), hexint(curve.p),
-                hexint(curve.a), hexint(curve.gx), hexint(curve.gy), hexint(job.public[0]), hexint(job.public[1]),
-                hexint(e))
+    return ("CHECK_ECDSA", "%016x" % job.desc.dst, curve.n_bytes, hexint(curve.n), hexint(curve.p),
+            hexint(curve.a), hexint(curve.gx), hexint(curve.gy), hexint(job.public[0]), hexint(job.public[1]),
+            hexint(e))
+
+
+def check_signature(script, job):
+    script.emit(*signature_check(job))
 
 
 def run_one(script, queue, group="-", latency=None, together=None):
@@ -795,6 +799,256 @@ def test_pk_reset(script):
     run_one(script, 0)
 
 
+def test_rsa_faults(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(2, sq_size=16, cq_size=16)
+    key = pk.rsa_key(rng, 512)
+    script.comment("PE result inverted during RSA_CRT at 512 bits, caught by the check against e")
+    for delay in (3000, 12000):
+        rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
+        script.doorbell(2)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.emit("FORCE_PE", 200)
+        script.engine.fault_queues.add(2)
+        finish(script, queues=[2])
+        script.ack(2)
+    script.comment("one live operand-memory word flipped during RSA_CRT, a window-table entry or the accumulator")
+    for delay, bank, ordinal in ((4000, 0, 0), (6000, 5, 3), (9000, 11, 40), (14000, 15, 7)):
+        rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
+        script.doorbell(2)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.emit("FLIP_OPMEM_WORD", bank, ordinal, rng.randrange(64))
+        finish_either(script, 2)
+        script.ack(2)
+    script.comment("the queue goes on")
+    rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
+    run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
+def test_x25519_small_order(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=16, cq_size=16)
+    script.comment("points of small order on the curve and the twist, where the blinding order decides the result")
+    for u in (1, pk.P25519 - 1, X25519_ORDER8[0], X25519_ORDER8[1], pk.P25519 + 1, pk.P25519 + X25519_ORDER8[0],
+              X25519_ORDER8[1] | 1 << 255):
+        x25519_job(script, 0, rng.getrandbits(256), u)
+    script.comment("twist points with scalars 0 and all ones before clamping")
+    u = twist_u(rng)
+    x25519_job(script, 0, 0, u)
+    x25519_job(script, 0, (1 << 256) - 1, u)
+    script.doorbell(0)
+    finish(script)
+
+
+# -----------------------------------------------------------------------------
+# Faults at the store and in the prepared constants
+# -----------------------------------------------------------------------------
+QUEUE_POINTERS = (m.Q_STATE, m.Q_SQ_HEAD, m.Q_CQ_TAIL)
+TWO_RESULTS = (m.OP_ECDSA_SIGN, m.OP_ECDH)
+STORE_FLIP_OFFSETS = (-2000, -300, -40, -30, -20, -12, -6, 0, 6, 40)
+
+# u-coordinates of the two points of order 8 on Curve25519
+X25519_ORDER8 = (0x00b8495f16056286fdb1329ceb8d09da6ac49ff1fae35616aeb8413b7c7aebe0,
+                 0x57119fd0dd4e22d8868e1c58c45c44045bef839c55b1d0b1248c50a3bc959c5f)
+
+
+def result_size(desc):
+    return 2 * desc.n_bytes if desc.opcode in TWO_RESULTS else desc.n_bytes
+
+
+def store_term(desc):
+    """The store term of the specification's deadlines for the job's results."""
+    count = 2 if desc.opcode in TWO_RESULTS else 1
+    return count * (m.BUS_BUDGET_RESET + 2 * ((desc.n_bytes + 15) // 16) + 96)
+
+
+def finish_either(script, queue):
+    """Checks the one job of the queue for FAULT with nothing written or OK
+    with the model's result, for a fault whose effect the timing decides."""
+    done = script.engine.settle(None, [queue])
+    budget = script.pending_bound.pop(queue, POLL_TIMEOUT)
+    record = done[0]
+    job = script.pk_jobs[record.dst]
+    size = result_size(job.desc)
+    ok = "%02x" % m.ST_OK
+    script.emit("WAIT_RECORD", "%016x" % record.address, record.phase, budget)
+    script.emit("CHECK_RECORD", queue, "%016x" % record.address, record.sq_index, "%s|%02x" % (ok, m.ST_FAULT),
+                "%d|0" % size, record.phase, "-", "ANY")
+    if job.desc.opcode == m.OP_ECDSA_SIGN:
+        script.emit("IF_STATUS", ok, *signature_check(job))
+    else:
+        for offset in range(0, len(record.result), 256):
+            script.emit("IF_STATUS", ok, "CHECK_MEM", "%016x" % (record.dst + offset),
+                        record.result[offset: offset + 256].hex())
+    script.emit("IF_STATUS", "%02x" % m.ST_FAULT, "CHECK_NOWRITE", "%016x" % record.dst, size)
+    script.check_nowrite(record.dst - 8, 8)
+    script.check_nowrite(record.dst + size, 8)
+    return record
+
+
+def timed_job(script, queue, kind):
+    """One job of a fixed size and length with fresh secrets."""
+    rng = script.rng
+    if kind == "MODEXP-512":
+        modulus = nums.random_odd_modulus(rng, 512)
+        return modexp(script, queue, rng.randrange(modulus), nums.random_exponent(rng, 64), modulus, 64, 64)
+    if kind == "RSA-512":
+        key = pk.rsa_key(rng, 512)
+        return rsa_inline(script, queue, key, rng.randrange(key.modulus), 64)
+    curve = pk.CURVES["P-256"]
+    return sign(script, queue, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+
+
+def test_store_flip(script, kinds):
+    """A reference job gives the end of execute from its record write and the
+    store term. Jobs of the same size then get every live operand-memory
+    word flipped at offsets around it."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(2, sq_size=16, cq_size=16)
+    for kind in kinds:
+        label = kind.lower().replace("-", "").replace(":", "_")
+        script.comment("%s reference job" % kind)
+        script.idle(2000)
+        desc = timed_job(script, 2, kind)
+        script.emit("MARK")
+        script.doorbell(2)
+        finish(script, queues=[2])
+        script.emit("SAVE_TIMING", label, store_term(desc))
+        script.ack(2)
+        for offset in STORE_FLIP_OFFSETS:
+            script.comment("%s with the flip %d cycles from the end of execute" % (kind, offset))
+            script.idle(2000)
+            timed_job(script, 2, kind)
+            script.emit("MARK")
+            script.doorbell(2)
+            script.emit("FLIP_OPMEM_AT", label, offset, rng.randrange(64))
+            finish_either(script, 2)
+            script.ack(2)
+    script.comment("the queue goes on")
+    timed_job(script, 2, kinds[0])
+    run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
+def test_stage_flip(script):
+    """A staging-RAM word flipped after the result's first write address. The
+    words already sent stay, the rest go out as zeros, and the record carries
+    FAULT with no result bytes."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(2, sq_size=16, cq_size=16)
+    for kind in ("RSA-512", "MODEXP-512"):
+        for beats in (0, 2):
+            script.comment("%s, staging flip after %d write beats" % (kind, beats))
+            timed_job(script, 2, kind)
+            script.emit("MARK")
+            script.doorbell(2)
+            script.emit("FLIP_STAGE", beats, rng.randrange(64))
+            done = script.engine.settle(None, [2])
+            record = done[0]
+            script.emit("WAIT_RECORD", "%016x" % record.address, record.phase, script.pending_bound.pop(2))
+            script.emit("CHECK_RECORD", 2, "%016x" % record.address, record.sq_index, "%02x" % m.ST_FAULT, 0,
+                        record.phase, "-", "ANY")
+            script.emit("CHECK_PREFIX", "%016x" % record.dst, record.result.hex())
+            script.check_nowrite(record.dst - 8, 8)
+            script.check_nowrite(record.dst + len(record.result), 8)
+            script.ack(2)
+    script.comment("the queue goes on")
+    timed_job(script, 2, "RSA-512")
+    run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
+def test_rsa_prep_probe(script):
+    """R^2 mod p or R^2 mod q changed or cleared in the prepared area with
+    consistent parity, as a wrong preparation would leave it. The signature
+    is then wrong modulo that prime, so the check against e must end the job
+    with FAULT."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    key = pk.rsa_key(rng, 512)
+    for start, name in ((192, "R^2 mod p"), (224, "R^2 mod q")):
+        script.comment("one word of %s changed after the preparation" % name)
+        load_rsa_slot(script, 1, key, 512)
+        script.emit("KEY_FLIP", 1, start + 1, rng.randrange(64), "KEEP")
+        message = rng.randrange(key.modulus)
+        desc = rsa_slot(script, 0, 1, message, 64)
+        script.engine.fault_queues.add(0)
+        run_one(script, 0)
+        script.comment("a result released anyway is compared with the signature")
+        script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % desc.dst,
+                    be(pk.rsa_crt(key, message, 64)[1], 64).hex())
+        zeroize(script, 1)
+        script.comment("all of %s cleared after the preparation" % name)
+        load_rsa_slot(script, 1, key, 512)
+        for word in range(start, start + 32):
+            script.emit("KEY_WRITE", 1, word, 0)
+        message = rng.randrange(key.modulus)
+        desc = rsa_slot(script, 0, 1, message, 64)
+        script.engine.fault_queues.add(0)
+        run_one(script, 0)
+        script.comment("a result released anyway is compared with the signature")
+        script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % desc.dst,
+                    be(pk.rsa_crt(key, message, 64)[1], 64).hex())
+        zeroize(script, 1)
+    script.comment("the slot prepared again signs correctly")
+    load_rsa_slot(script, 1, key, 512)
+    rsa_slot(script, 0, 1, rng.randrange(key.modulus), 64)
+    run_one(script, 0)
+    script.check_queue(0, offsets=QUEUE_POINTERS)
+
+
+def test_prep_faults(script, ecc_words):
+    """Prepared constants disturbed after the preparation. A word with broken
+    parity in an RSA slot ends the job with FAULT. A changed word in an ECC
+    slot may be caught or unused, but no wrong result may leave the engine."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=16, cq_size=16)
+    key = pk.rsa_key(rng, 512)
+    script.comment("parity broken in R^2 mod p of an RSA slot")
+    load_rsa_slot(script, 1, key, 512)
+    script.emit("KEY_FLIP", 1, 192 + 2, rng.randrange(64), "PARITY")
+    rsa_slot(script, 0, 1, rng.randrange(key.modulus), 64)
+    script.engine.fault_queues.add(0)
+    run_one(script, 0)
+    zeroize(script, 1)
+
+    curve = pk.CURVES["P-256"]
+    for word, parity, jobs, name in ecc_words:
+        script.comment("%s of a P-256 slot changed after the preparation, parity %s" %
+                       (name, "kept" if parity == "KEEP" else "broken"))
+        d = rng.randrange(1, curve.n)
+        load_ecc_slot(script, 2, curve, d)
+        script.emit("KEY_FLIP", 2, word, rng.randrange(64), parity)
+        for job in jobs:
+            if job == "ECDH":
+                peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+                ecdh(script, 0, curve, d, peer, slot=2)
+            else:
+                sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(32)]), slot=2)
+            script.doorbell(0)
+            finish_either(script, 0)
+            script.ack(0)
+        zeroize(script, 2)
+    script.check_queue(0, offsets=QUEUE_POINTERS)
+
+
+ECC_PREP_WORDS = ((194 + 1, "KEEP", ("ECDH", "ECDSA_SIGN"), "a word of R^2 mod p"),
+                  (208 + 1, "KEEP", ("ECDSA_SIGN",), "a word of R^2 mod n"))
+ECC_PREP_WORDS_LONG = ((192, "KEEP", ("ECDH", "ECDSA_SIGN"), "the low word of n0' of p"),
+                       (206 + 1, "KEEP", ("ECDSA_SIGN",), "the high word of n0' of n"),
+                       (194 + 2, "PARITY", ("ECDH", "ECDSA_SIGN"), "a word of R^2 mod p"),
+                       (208 + 2, "PARITY", ("ECDSA_SIGN",), "a word of R^2 mod n"))
+
+
 # -----------------------------------------------------------------------------
 # Timing identity
 # -----------------------------------------------------------------------------
@@ -870,6 +1124,16 @@ DEFAULT = [
      lambda s: test_timing(s, "RSA-512", 4, 3)),
     ("ecdsa_timing", 313, "P-256 ECDSA_SIGN cycle counts over 10 scalars and the signature time",
      lambda s: test_timing(s, "ECDSA_SIGN:P-256", 4, 3, ECDSA_SIGN_LIMIT)),
+    ("rsa_crt_slot_128", 314, "RSA_CRT at 128 bits with a slot key", lambda s: test_rsa_crt(s, (), (128,))),
+    ("rsa_faults", 315, "PE result forced and single-word flips during RSA_CRT", test_rsa_faults),
+    ("x25519_small_order", 316, "X25519 on points of small order and twist points", test_x25519_small_order),
+    ("store_flip", 317, "operand-memory flips around the end of execute of MODEXP and RSA_CRT",
+     lambda s: test_store_flip(s, ("MODEXP-512", "RSA-512"))),
+    ("stage_flip", 318, "staging-RAM flips during the write-out of a result", test_stage_flip),
+    ("rsa_prep_probe", 319, "RSA slot with R^2 mod p or R^2 mod q changed after the preparation",
+     test_rsa_prep_probe),
+    ("prep_faults", 320, "prepared constants of RSA and ECC slots disturbed after the preparation",
+     lambda s: test_prep_faults(s, ECC_PREP_WORDS)),
 ]
 
 LONG = [
@@ -892,4 +1156,8 @@ LONG = [
     ("long_ecdh_timing_p521", 410, "P-521 ECDH cycle counts over 50 scalars",
      lambda s: test_timing(s, "ECDH:P-521", 20, 15)),
     ("long_x25519_timing", 411, "X25519 cycle counts over 50 scalars", lambda s: test_timing(s, "X25519", 20, 15)),
+    ("long_store_flip", 412, "operand-memory flips around the end of execute of P-256 ECDSA_SIGN",
+     lambda s: test_store_flip(s, ("ECDSA_SIGN:P-256",))),
+    ("long_prep_faults", 413, "n0' words and broken parity in the prepared constants of ECC slots",
+     lambda s: test_prep_faults(s, ECC_PREP_WORDS_LONG)),
 ]

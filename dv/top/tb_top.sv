@@ -7,6 +7,14 @@
 `define IPK_TB_OPMEM_MEM(thread, bank) dut.g_thread[thread].u_opmem.g_bank[bank].u_ram.mem
 `endif
 
+// Key-store RAM and result staging RAM of one thread
+`ifndef IPK_TB_KEYSTORE_MEM
+`define IPK_TB_KEYSTORE_MEM dut.u_keystore.u_ram.mem
+`endif
+`ifndef IPK_TB_STAGE_MEM
+`define IPK_TB_STAGE_MEM(thread) dut.g_thread[thread].u_thread.u_stage.u_ram.mem
+`endif
+
 module tb_top;
   import ipk_pkg::*;
   import ipk_tb_ecc_pkg::*;
@@ -414,6 +422,95 @@ module tb_top;
   end
 `endif
 
+  // One live word of one bank, the ordinal-th in row order, modulo the live count
+  event        flip_word_event;
+  int unsigned flip_bank;
+  int unsigned flip_ordinal;
+
+  initial begin
+    flip_bank    = 0;
+    flip_ordinal = 0;
+  end
+
+`ifndef IPK_TB_NO_OPMEM
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_flip_word
+    for (genvar bank = 0; bank < OPMEM_BANKS; bank++) begin : g_bank
+      always @(flip_word_event) begin
+        if (flip_thread == thread && flip_bank == bank) begin
+          int live;
+          int target;
+          live = 0;
+          for (int row = 0; row < ROWS_PER_BANK; row++)
+            if (`IPK_TB_OPMEM_MEM(thread, bank)[row][WORD_W-1:0] != '0) live++;
+          if (live != 0) begin
+            target = int'(flip_ordinal) % live;
+            for (int row = 0; row < ROWS_PER_BANK; row++) begin
+              if (`IPK_TB_OPMEM_MEM(thread, bank)[row][WORD_W-1:0] != '0) begin
+                if (target == 0) begin
+                  `IPK_TB_OPMEM_MEM(thread, bank)[row][flip_bit] =
+                      ~`IPK_TB_OPMEM_MEM(thread, bank)[row][flip_bit];
+                  flip_words++;
+                end
+                target--;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Staging and key-store faults
+  // ---------------------------------------------------------------------------
+  localparam int unsigned KEY_PARITY_BIT = WORD_W;
+  localparam int unsigned SLOT_WORDS = 256;
+
+  event stage_flip_event;
+
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_stage_flip
+    always @(stage_flip_event) begin
+      if (flip_thread == thread) begin
+        foreach (`IPK_TB_STAGE_MEM(thread)[row]) begin
+          if (`IPK_TB_STAGE_MEM(thread)[row][WORD_W-1:0] != '0) begin
+            `IPK_TB_STAGE_MEM(thread)[row][flip_bit] = ~`IPK_TB_STAGE_MEM(thread)[row][flip_bit];
+            flip_words++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write addresses after the mark
+  // ---------------------------------------------------------------------------
+  localparam logic [AXI_IDW-1:0] RECORD_WRITE_ID = AXI_IDW'(2);
+
+  u64_t        result_aw_cycle;
+  u64_t        record_aw_cycle;
+  int unsigned result_aw_id;
+  int unsigned result_w_beats;
+
+  initial begin
+    result_aw_cycle = 0;
+    record_aw_cycle = 0;
+    result_aw_id    = 0;
+    result_w_beats  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && axi_awvalid && axi_awready) begin
+      if (axi_awid == RECORD_WRITE_ID) begin
+        if (record_aw_cycle == 0) record_aw_cycle = cycle;
+      end else if (result_aw_cycle == 0) begin
+        result_aw_cycle = cycle;
+        result_aw_id    = int'(axi_awid);
+      end
+    end
+    if (rst_n && axi_wvalid && axi_wready && result_aw_cycle != 0) result_w_beats++;
+  end
+
   // ---------------------------------------------------------------------------
   // Descriptor fetches by queue
   // ---------------------------------------------------------------------------
@@ -448,6 +545,9 @@ module tb_top;
   logic [ 7:0] last_status;
   u64_t        mark_cycle;
   u64_t        record_cycle;
+  u64_t        last_exec;
+  u64_t        last_total;
+  longint      exec_end_offset       [string];
 
   string       count_group           [$];
   u64_t        count_exec            [$];
@@ -511,6 +611,11 @@ module tb_top;
       else value = value * 10 + u64_t'(character - "0");
     end
     return value;
+  endfunction
+
+  function automatic longint signed_number(input string text);
+    if (text.len() > 1 && text.getc(0) == "-") return -longint'(number(text.substr(1, text.len() - 1)));
+    return longint'(number(text));
   endfunction
 
   function automatic logic [1:0] resp_code(input string text);
@@ -752,6 +857,31 @@ module tb_top;
     end
   endtask
 
+  // CHECK_PREFIX addr bytes: every byte written, the first k as expected and
+  // the rest zero, for some k
+  task automatic check_prefix(input token_list_t tokens);
+    u64_t addr;
+    int   size;
+    int   prefix;
+    int   unwritten;
+    addr      = hex(tokens[1]);
+    size      = byte_count(tokens[2]);
+    prefix    = 0;
+    unwritten = 0;
+    for (int index = 0; index < size; index++) if (!u_mem.was_written(addr + u64_t'(index))) unwritten++;
+    while (prefix < size && u_mem.peek(addr + u64_t'(prefix)) == hex_byte(tokens[2], prefix)) prefix++;
+    for (int index = prefix; index < size; index++) begin
+      if (u_mem.peek(addr + u64_t'(index)) != 8'h00) begin
+        report($sformatf("memory %h: byte +%0d is neither the result nor zero after a prefix of %0d", addr, index,
+                         prefix));
+        return;
+      end
+    end
+    $display("  memory %h: %0d bytes of the result then zeros, %0d of %0d bytes not written", addr, prefix,
+             unwritten, size);
+    if (unwritten != 0) report($sformatf("memory %h: %0d bytes not written", addr, unwritten));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Completion records
   // ---------------------------------------------------------------------------
@@ -805,6 +935,8 @@ module tb_top;
     for (int index = 0; index < 16; index++) record[8*index+:8] = u_mem.peek(addr + u64_t'(index));
     fields = record_t'(record);
     last_status = 8'(fields.status);
+    last_exec   = u64_t'(fields.exec_cycles);
+    last_total  = u64_t'(fields.total_cycles);
     if (split_choices(tokens[4]).size() > 1)
       $display("  record %h: status %h of the outcomes %s", addr, fields.status, tokens[4]);
     if (fields.sq_index != 16'(number(tokens[3])) || !status_allowed(fields, tokens[4], tokens[5]) ||
@@ -1049,6 +1181,137 @@ module tb_top;
     if (flip_words == 0) report("flip: no live operand-memory word found");
   endtask
 
+  // Thread whose THREADn_BUSY bit alone is set, or -1
+  task automatic busy_thread(output int thread);
+    logic [31:0] status;
+    logic [ 1:0] resp;
+    bit          ok;
+    thread = -1;
+    lite_read(1'b0, 32'h008, 0, status, resp, ok);
+    if (!ok) return;
+    if (status[2:1] == 2'b01) thread = 0;
+    else if (status[2:1] == 2'b10) thread = 1;
+  endtask
+
+  // SAVE_TIMING label store: the end of execute of the job just checked,
+  // taken as the record's write address less the store term of its results
+  task automatic save_timing(input token_list_t tokens);
+    u64_t store;
+    store = number(tokens[2]);
+    if (record_aw_cycle == 0 || result_aw_cycle == 0) begin
+      report("timing: no result and record write after the mark");
+      return;
+    end
+    exec_end_offset[tokens[1]] = longint'(record_aw_cycle - mark_cycle) - longint'(store);
+    $display("  timing %s: first result write %0d, record write %0d cycles after the mark, store term %0d, exec_cycles %0d, total_cycles %0d",
+             tokens[1], result_aw_cycle - mark_cycle, record_aw_cycle - mark_cycle, store, last_exec, last_total);
+  endtask
+
+  // FLIP_OPMEM_AT label offset bit: every live word of the busy thread, at the
+  // saved end of execute plus the offset
+  task automatic flip_operand_memory_at(input token_list_t tokens);
+    u64_t target;
+    int   thread;
+    if (!exec_end_offset.exists(tokens[1])) begin
+      report($sformatf("flip: no timing saved as %s", tokens[1]));
+      return;
+    end
+    target = u64_t'(longint'(mark_cycle) + exec_end_offset[tokens[1]] + signed_number(tokens[2]));
+    thread = -1;
+    while (thread < 0 && cycle + 64 < target) begin
+      busy_thread(thread);
+      if (thread < 0) repeat (8) @(negedge clk);
+    end
+    if (thread < 0) begin
+      report("flip: no single busy thread found before the flip cycle");
+      return;
+    end
+    while (cycle < target) @(negedge clk);
+    $assertoff(0, dut);
+    flip_thread = thread;
+    flip_bit    = 32'(number(tokens[3]));
+    flip_words  = 0;
+    ->flip_event;
+    @(negedge clk);
+    $display("  flip: bit %0d of %0d live words of thread %0d, %0d cycles after the mark (%s %s)", flip_bit,
+             flip_words, flip_thread, target - mark_cycle, tokens[1], tokens[2]);
+    if (flip_words == 0) report("flip: no live operand-memory word found");
+  endtask
+
+  // FLIP_OPMEM_WORD bank ordinal bit: one live word of one bank of the busy thread
+  task automatic flip_operand_word(input token_list_t tokens);
+    int thread;
+    busy_thread(thread);
+    if (thread < 0) begin
+      report("flip: STATUS does not show exactly one busy thread");
+      return;
+    end
+    $assertoff(0, dut);
+    flip_thread  = thread;
+    flip_bank    = 32'(number(tokens[1]));
+    flip_ordinal = 32'(number(tokens[2]));
+    flip_bit     = 32'(number(tokens[3]));
+    flip_words   = 0;
+    ->flip_word_event;
+    @(negedge clk);
+    $display("  flip: bit %0d of live word %0d of bank %0d of thread %0d, %0d flipped", flip_bit, flip_ordinal,
+             flip_bank, flip_thread, flip_words);
+    if (flip_words == 0) report("flip: the bank holds no live word");
+  endtask
+
+  // FLIP_STAGE beats bit: every nonzero staging word of the thread that writes
+  // the result, once that many write beats have gone out after its first address
+  task automatic flip_stage(input token_list_t tokens);
+    u64_t limit;
+    u64_t beats;
+    beats = number(tokens[1]);
+    limit = cycle + DEFAULT_WATCHDOG;
+    while (result_aw_cycle == 0 || result_w_beats < beats) begin
+      if (cycle > limit) begin
+        report("stage flip: no result write after the mark");
+        return;
+      end
+      @(negedge clk);
+    end
+    $assertoff(0, dut);
+    flip_thread = result_aw_id;
+    flip_bit    = 32'(number(tokens[2]));
+    flip_words  = 0;
+    ->stage_flip_event;
+    @(negedge clk);
+    $display("  stage flip: bit %0d of %0d staging words of thread %0d after %0d write beats", flip_bit, flip_words,
+             flip_thread, result_w_beats);
+    if (flip_words == 0) report("stage flip: no nonzero staging word found");
+  endtask
+
+  // KEY_FLIP slot word bit KEEP|PARITY: KEEP also flips the parity bit, so the
+  // word reads back as a consistent wrong value
+  task automatic flip_key_word(input token_list_t tokens);
+    int unsigned address;
+    int unsigned bit_index;
+    address   = 32'(number(tokens[1])) * SLOT_WORDS + 32'(number(tokens[2]));
+    bit_index = 32'(number(tokens[3]));
+    if (tokens[4] != "KEEP" && tokens[4] != "PARITY") begin
+      parse_error = 1'b1;
+      return;
+    end
+    `IPK_TB_KEYSTORE_MEM[address][bit_index] = ~`IPK_TB_KEYSTORE_MEM[address][bit_index];
+    if (tokens[4] == "KEEP")
+      `IPK_TB_KEYSTORE_MEM[address][KEY_PARITY_BIT] = ~`IPK_TB_KEYSTORE_MEM[address][KEY_PARITY_BIT];
+    $display("  key flip: slot %s word %s bit %0d, parity %s", tokens[1], tokens[2], bit_index,
+             tokens[4] == "KEEP" ? "kept consistent" : "broken");
+  endtask
+
+  // KEY_WRITE slot word value: a key-store word with its parity
+  task automatic write_key_word(input token_list_t tokens);
+    int unsigned address;
+    u64_t        value;
+    address = 32'(number(tokens[1])) * SLOT_WORDS + 32'(number(tokens[2]));
+    value   = hex(tokens[3]);
+    `IPK_TB_KEYSTORE_MEM[address][WORD_W-1:0]     = value;
+    `IPK_TB_KEYSTORE_MEM[address][KEY_PARITY_BIT] = ^value;
+  endtask
+
   // The force holds the inverted result for the given cycles, so that any
   // product leaving a PE in that window is wrong.
   task automatic force_pe_result(input token_list_t tokens);
@@ -1085,6 +1348,7 @@ module tb_top;
     last_status           = 8'hFF;
     mark_cycle            = cycle;
     record_cycle          = 0;
+    exec_end_offset.delete();
     count_group.delete();
     count_exec.delete();
     count_total.delete();
@@ -1160,8 +1424,20 @@ module tb_top;
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
       "FORCE_PE":      force_pe_result(tokens);
+      "SAVE_TIMING":   save_timing(tokens);
+      "FLIP_OPMEM_AT": flip_operand_memory_at(tokens);
+      "FLIP_OPMEM_WORD": flip_operand_word(tokens);
+      "FLIP_STAGE":    flip_stage(tokens);
+      "KEY_FLIP":      flip_key_word(tokens);
+      "KEY_WRITE":     write_key_word(tokens);
+      "CHECK_PREFIX":  check_prefix(tokens);
       "CHECK_ECDSA":   check_ecdsa(tokens);
-      "MARK":          mark_cycle = cycle;
+      "MARK": begin
+        mark_cycle      = cycle;
+        result_aw_cycle = 0;
+        record_aw_cycle = 0;
+        result_w_beats  = 0;
+      end
       "REPORT_LATENCY": report_latency(tokens);
       "IF_STATUS": begin
         token_list_t rest;
