@@ -858,11 +858,15 @@ Running
 
 The default set runs with ``make test-top`` and the long set with
 ``make test-top LONG=1``. The default set simulates about 3.8 million cycles
-without the public-key scripts and finishes in about three minutes. The long
-set adds about 172 million cycles, most of them in long_dh_timing, and takes
-about an hour. Of these, long_queues_wrr and long_queues_mixed take 6.8
-million cycles and four minutes together. The public-key scripts add to both,
-and writing the long set's keys takes the model about five minutes. It is not part of
-continuous integration. Verilator runs the bench about five times slower than
+without the public-key scripts and finishes in about three minutes. With them
+it simulates about 24.6 million cycles, of which the fault scripts at the
+store, in the staging RAM and in the prepared constants take about 3.6
+million. The long set adds about 275 million cycles, most of them in
+long_dh_timing, the two P-521 timing scripts (about 39 and 37 million),
+long_rsa_crt and long_ecdsa_timing_p256. Of these, long_queues_wrr and
+long_queues_mixed take 6.8 million cycles. Split over two runs of the
+simulator at once, the long set took about an hour and a half on a loaded
+machine. Writing the long set's keys takes the model about five minutes. The
+long set is not part of continuous integration. Verilator runs the bench about five times slower than
 the simulator. Tests that fail stay in the set and are listed in the
 known-issues list.
