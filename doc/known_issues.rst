@@ -188,7 +188,8 @@ The points below were found by reasoning or probes and have no failing test.
        way in is found only when the word is read for the write channel. The
        words already sent stay in host memory and the rest go out as zeros,
        with status FAULT. Operand-memory parity errors end the job before the
-       first write.
+       first write. ``stage_flip`` of ``make test-top`` checks exactly this
+       outcome, so a change to it shows.
    * - Computation before SYS_EXEC
      - A SYS_LOAD completes when the DMA takes its command, and its words
        land later. The thread holds every other request until all loaded
