@@ -19,6 +19,7 @@ rtl/ipk_keystore.sv
 rtl/ipk_entropy.sv
 rtl/ipk_mul64.sv
 rtl/ipk_mont_pe.sv
+rtl/ipk_mont_sched.sv
 rtl/ipk_mont_feed.sv
 rtl/ipk_mont_out.sv
 rtl/ipk_mont_array.sv

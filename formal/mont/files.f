@@ -3,6 +3,7 @@ ipk_mont_pkg.sv
 ipk_ram_sp.sv
 ipk_mul64.sv
 ipk_mont_pe.sv
+ipk_mont_sched.sv
 ipk_mont_feed.sv
 ipk_mont_out.sv
 ipk_mont_array.sv
