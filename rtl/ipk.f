@@ -18,6 +18,7 @@ rtl/ipk_dma.sv
 rtl/ipk_keystore.sv
 rtl/ipk_entropy.sv
 rtl/ipk_mul64.sv
+rtl/ipk_mont_link.sv
 rtl/ipk_mont_pe.sv
 rtl/ipk_mont_sched.sv
 rtl/ipk_mont_feed.sv

@@ -69,36 +69,9 @@ module ipk_mont_pe
   localparam int unsigned LINK_AW = $clog2(LINK_DEPTH);
   localparam int unsigned ACC_W = WORD_W + 3;
   localparam int unsigned MUL_PIPE = 4;
-  localparam int unsigned QQ_DEPTH = 4;
-  localparam int unsigned QQ_AW = $clog2(QQ_DEPTH);
 
   typedef logic [WORD_W-1:0] pword_t;
-  typedef logic [LINK_AW-1:0] lptr_t;
   typedef logic [LINK_AW:0] lcount_t;
-
-  function automatic lptr_t ptr_inc(lptr_t ptr);
-    return (ptr == lptr_t'(LINK_DEPTH - 1)) ? '0 : ptr + lptr_t'(1);
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Item queue from the previous PE
-  // ---------------------------------------------------------------------------
-  mont_ctrl_t              link_ctrl_r  [NT] [LINK_DEPTH];
-  stamp_t                  link_stamp_r [NT] [LINK_DEPTH];
-  pword_t                  link_b_r     [NT] [LINK_DEPTH];
-  pword_t                  link_m_r     [NT] [LINK_DEPTH];
-  pword_t                  link_digit_r [NT] [LINK_DEPTH];
-  lptr_t                   link_head_r  [NT];
-  lptr_t                   link_tail_r  [NT];
-  lcount_t                 link_count_r [NT];
-
-  // ---------------------------------------------------------------------------
-  // Partial result queue from the previous PE
-  // ---------------------------------------------------------------------------
-  pword_t                  tq_word_r    [NT] [LINK_DEPTH];
-  lptr_t                   tq_head_r    [NT];
-  lptr_t                   tq_tail_r    [NT];
-  lcount_t                 tq_count_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Thread contexts
@@ -119,19 +92,24 @@ module ipk_mont_pe
   spacing_t                row_wait_r   [NT];
 
   // ---------------------------------------------------------------------------
-  // MM quotients from the previous PE
+  // Queue heads of the issuing thread
   // ---------------------------------------------------------------------------
-  pword_t                  qq_word_r    [NT] [  QQ_DEPTH];
-  logic        [QQ_AW-1:0] qq_head_r    [NT];
-  logic        [QQ_AW-1:0] qq_tail_r    [NT];
-  logic        [  QQ_AW:0] qq_count_r   [NT];
+  lcount_t                 link_count;
+  mont_ctrl_t              head_ctrl;
+  stamp_t                  head_stamp;
+  pword_t                  head_b;
+  pword_t                  head_m;
+  pword_t                  head_digit;
+  spacing_t                second_gap;
+  pword_t                  second_digit;
+  lcount_t                 tq_count;
+  lcount_t                 tq_cmp_count;
+  pword_t                  qq_word;
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
   logic                    thread;
-  lptr_t                   head;
-  lptr_t                   second;
   logic                    feed_take;
   spacing_t                head_spacing;
   logic                    link_due;
@@ -150,35 +128,29 @@ module ipk_mont_pe
   pword_t                  mul_q_in;
   pword_t                  mul_m_in;
   mont_chain_t             chain;
-  lptr_t                   tq_head;
   pword_t                  chain_head;
   pword_t                  chain_second;
   logic                    chain_pop;
 
   assign thread = i_phase;
-  assign head = link_head_r[thread];
-  assign second = ptr_inc(head);
   assign feed_take = i_feed_valid[thread];
   // Every row waits its own gap behind the previous PE, set by the scheduler
   // from the busy time of the PE. The first item of the row carries it, and
   // the later items keep the same distance.
   logic head_start;
 
-  assign head_start = (link_ctrl_r[thread][head].seg == '0)
-                   && (link_ctrl_r[thread][head].idx == '0)
-                   && (link_ctrl_r[thread][head].pre || (link_ctrl_r[thread][head].op == MONT_MUL));
-  assign head_spacing = head_start ? link_ctrl_r[thread][head].gap : row_wait_r[thread];
-  assign link_due   = (link_count_r[thread] != '0)
-                    && (spacing_t'(i_slot - link_stamp_r[thread][head]) == head_spacing);
+  assign head_start = (head_ctrl.seg == '0)
+                   && (head_ctrl.idx == '0)
+                   && (head_ctrl.pre || (head_ctrl.op == MONT_MUL));
+  assign head_spacing = head_start ? head_ctrl.gap : row_wait_r[thread];
+  assign link_due   = (link_count != '0)
+                    && (spacing_t'(i_slot - head_stamp) == head_spacing);
   assign issue = feed_take || link_due;
 
   // Row 0 of a chained train reads the words that the last row of the train
   // before it left in the partial result queue: B word j at cell j, and the
   // digits of the following rows one and two words ahead.
   assign chain = i_feed_chain[thread];
-  assign tq_head = tq_head_r[thread];
-  assign chain_head = tq_word_r[thread][tq_head];
-  assign chain_second = tq_word_r[thread][ptr_inc(tq_head)];
   assign chain_pop = feed_take && chain.take && chain.pop;
 
   always_comb begin
@@ -195,11 +167,11 @@ module ipk_mont_pe
       item_digit = i_feed_digit[thread];
       digit_next = i_feed_digit_next[thread];
     end else begin
-      item_ctrl  = link_ctrl_r[thread][head];
-      item_b     = link_b_r[thread][head];
-      item_m     = link_m_r[thread][head];
-      item_digit = link_digit_r[thread][head];
-      digit_next = (link_count_r[thread] > lcount_t'(1)) ? link_digit_r[thread][second] : '0;
+      item_ctrl  = head_ctrl;
+      item_b     = head_b;
+      item_m     = head_m;
+      item_digit = head_digit;
+      digit_next = (link_count > lcount_t'(1)) ? second_digit : '0;
     end
   end
 
@@ -226,8 +198,7 @@ module ipk_mont_pe
 
   assign mm_item = (item_ctrl.op == MONT_MM) && !item_ctrl.pre;
   assign q_take = issue && mm_item && (item_ctrl.row != '0) && (item_ctrl.idx == cell_t'(2));
-  assign q_bypass = (qq_count_r[thread] == '0);
-  assign q_in = q_bypass ? i_qlink_word : qq_word_r[thread][qq_head_r[thread]];
+  assign q_in = q_bypass ? i_qlink_word : qq_word;
   assign q_use    = (!mm_item || (item_ctrl.row == '0)) ? quot_r[thread]
                   : (item_ctrl.idx == cell_t'(2)) ? q_in : qhold_r[thread];
 
@@ -319,7 +290,7 @@ module ipk_mont_pe
     fwd_ctrl     = item_ctrl;
     fwd_ctrl.row = item_ctrl.row + cell_t'(1);
     if (!feed_take) begin
-      fwd_ctrl.gap = (link_count_r[thread] > lcount_t'(1)) ? link_ctrl_r[thread][second].gap : '0;
+      fwd_ctrl.gap = (link_count > lcount_t'(1)) ? second_gap : '0;
     end
   end
 
@@ -417,7 +388,6 @@ module ipk_mont_pe
   assign cmp_pre = cmp_valid && cmp_ctrl.pre;
   assign cmp_cell = cmp_valid && !cmp_ctrl.pre;
   assign cmp_row_first = (cmp_ctrl.row == '0);
-  assign tq_head_word = tq_word_r[cmp_thread][tq_head_r[cmp_thread]];
   assign tq_pop = cmp_cell && !cmp_row_first && (cmp_ctrl.idx != cmp_ctrl.cells_m1);
   assign t_in = tq_pop ? tq_head_word : '0;
 
@@ -589,7 +559,7 @@ module ipk_mont_pe
   end
 
   // ---------------------------------------------------------------------------
-  // Queue pointers
+  // Row wait
   // ---------------------------------------------------------------------------
   logic link_pop;
 
@@ -605,86 +575,57 @@ module ipk_mont_pe
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int t = 0; t < NT; t++) begin
-        link_head_r[t]  <= '0;
-        link_tail_r[t]  <= '0;
-        link_count_r[t] <= '0;
-        tq_head_r[t]    <= '0;
-        tq_tail_r[t]    <= '0;
-        tq_count_r[t]   <= '0;
-        qq_head_r[t]    <= '0;
-        qq_tail_r[t]    <= '0;
-        qq_count_r[t]   <= '0;
-      end
-    end else begin
-      for (int t = 0; t < NT; t++) begin
-        logic link_push;
-        logic link_take;
-        logic tq_push;
-        logic tq_take;
-        logic qq_push;
-        logic qq_take;
-        link_push = i_link_valid && (i_link_thread == t[0]);
-        link_take = link_pop && (thread == t[0]);
-        tq_push   = i_tlink_valid && (i_tlink_thread == t[0]);
-        tq_take   = (tq_pop && (cmp_thread == t[0])) || (chain_pop && (thread == t[0]));
-        if (link_push) begin
-          link_tail_r[t] <= ptr_inc(link_tail_r[t]);
-        end
-        if (link_take) begin
-          link_head_r[t] <= ptr_inc(link_head_r[t]);
-        end
-        link_count_r[t] <= link_count_r[t] + lcount_t'(link_push) - lcount_t'(link_take);
-        if (tq_push) begin
-          tq_tail_r[t] <= ptr_inc(tq_tail_r[t]);
-        end
-        if (tq_take) begin
-          tq_head_r[t] <= ptr_inc(tq_head_r[t]);
-        end
-        tq_count_r[t] <= tq_count_r[t] + lcount_t'(tq_push) - lcount_t'(tq_take);
-        qq_take = q_take && (thread == t[0]) && !q_bypass;
-        qq_push = i_qlink_valid && (i_qlink_thread == t[0])
-                && !(q_take && (thread == t[0]) && q_bypass);
-        if (qq_push) begin
-          qq_tail_r[t] <= qq_tail_r[t] + QQ_AW'(1);
-        end
-        if (qq_take) begin
-          qq_head_r[t] <= qq_head_r[t] + QQ_AW'(1);
-        end
-        qq_count_r[t] <= qq_count_r[t] + (QQ_AW + 1)'(qq_push) - (QQ_AW + 1)'(qq_take);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_link_valid) begin
-      link_ctrl_r[i_link_thread][link_tail_r[i_link_thread]]  <= i_link_ctrl;
-      link_stamp_r[i_link_thread][link_tail_r[i_link_thread]] <= i_link_stamp;
-      link_b_r[i_link_thread][link_tail_r[i_link_thread]]     <= i_link_b;
-      link_m_r[i_link_thread][link_tail_r[i_link_thread]]     <= i_link_m;
-      link_digit_r[i_link_thread][link_tail_r[i_link_thread]] <= i_link_digit;
-    end
-    if (i_tlink_valid) begin
-      tq_word_r[i_tlink_thread][tq_tail_r[i_tlink_thread]] <= i_tlink_word;
-    end
-    if (i_qlink_valid) begin
-      qq_word_r[i_qlink_thread][qq_tail_r[i_qlink_thread]] <= i_qlink_word;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Queues from the previous PE
+  // ---------------------------------------------------------------------------
+  ipk_mont_link #(
+      .WORD_W    (WORD_W),
+      .LINK_DEPTH(LINK_DEPTH)
+  ) u_link (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_thread      (thread),
+      .i_cmp_thread  (cmp_thread),
+      .i_link_valid  (i_link_valid),
+      .i_link_thread (i_link_thread),
+      .i_link_ctrl   (i_link_ctrl),
+      .i_link_stamp  (i_link_stamp),
+      .i_link_b      (i_link_b),
+      .i_link_m      (i_link_m),
+      .i_link_digit  (i_link_digit),
+      .i_link_pop    (link_pop),
+      .o_link_count  (link_count),
+      .o_head_ctrl   (head_ctrl),
+      .o_head_stamp  (head_stamp),
+      .o_head_b      (head_b),
+      .o_head_m      (head_m),
+      .o_head_digit  (head_digit),
+      .o_second_gap  (second_gap),
+      .o_second_digit(second_digit),
+      .i_tlink_valid (i_tlink_valid),
+      .i_tlink_thread(i_tlink_thread),
+      .i_tlink_word  (i_tlink_word),
+      .i_tq_pop      (tq_pop),
+      .i_chain_pop   (chain_pop),
+      .o_tq_count    (tq_count),
+      .o_tq_cmp_count(tq_cmp_count),
+      .o_tq_word     (tq_head_word),
+      .o_chain_head  (chain_head),
+      .o_chain_second(chain_second),
+      .i_qlink_valid (i_qlink_valid),
+      .i_qlink_thread(i_qlink_thread),
+      .i_qlink_word  (i_qlink_word),
+      .i_q_take      (q_take),
+      .o_q_bypass    (q_bypass),
+      .o_qq_word     (qq_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial begin
-    assert ((1 << LINK_AW) == LINK_DEPTH)
-    else $fatal(1, "link queue depth must be a power of two");
-  end
-
   logic [STAMP_W-1:0] head_age;
-  assign head_age = i_slot - link_stamp_r[thread][head];
+  assign head_age = i_slot - head_stamp;
 
   a_feed_or_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(feed_take && link_due))
@@ -692,34 +633,24 @@ module ipk_mont_pe
 
   a_link_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (link_count_r[thread] != '0) |-> (head_age <= STAMP_W'(head_spacing)))
+      (link_count != '0) |-> (head_age <= STAMP_W'(head_spacing)))
   else $error("queued item missed its slot");
-
-  a_link_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_link_valid |-> (link_count_r[i_link_thread] != lcount_t'(LINK_DEPTH)))
-  else $error("item queue overflow");
-
-  a_tq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tlink_valid |-> (tq_count_r[i_tlink_thread] != lcount_t'(LINK_DEPTH)))
-  else $error("partial result queue overflow");
 
   a_tq_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (tq_pop || (cmp_pre && (cmp_ctrl.op == MONT_MMX) && (cmp_ctrl.idx == '0) && !cmp_row_first))
-      |-> (tq_count_r[cmp_thread] != '0))
+      |-> (tq_cmp_count != '0))
   else $error("partial result word not ready");
 
   a_next_digit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (link_pop && !seg_last) |-> (link_count_r[thread] > lcount_t'(1)))
+      (link_pop && !seg_last) |-> (link_count > lcount_t'(1)))
   else $error("next item of the row not queued");
 
   a_chain_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (feed_take && chain.take && (chain.b_head || chain.pop))
-      |-> (tq_count_r[thread] >= (chain.next ? lcount_t'(2) : lcount_t'(1))))
+      |-> (tq_count >= (chain.next ? lcount_t'(2) : lcount_t'(1))))
   else $error("chained B word not yet passed on by the previous train");
 
   a_chain_alone :
@@ -736,11 +667,6 @@ module ipk_mont_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (q_take && q_bypass) |-> (i_qlink_valid && (i_qlink_thread == thread)))
   else $error("MM quotient of the row not ready at cell 2");
-
-  a_qq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_qlink_valid |-> (qq_count_r[i_qlink_thread] != (QQ_AW + 1)'(QQ_DEPTH)))
-  else $error("MM quotient queue overflow");
 
   a_cell0_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@ rtl/ipk_pkg.sv
 rtl/ipk_mont_pkg.sv
 rtl/ipk_ram_sp.sv
 rtl/ipk_mul64.sv
+rtl/ipk_mont_link.sv
 rtl/ipk_mont_pe.sv
 rtl/ipk_mont_sched.sv
 rtl/ipk_mont_feed.sv

@@ -9,6 +9,7 @@ rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
 rtl/ipk_seq.sv
 rtl/ipk_mul64.sv
+rtl/ipk_mont_link.sv
 rtl/ipk_mont_pe.sv
 rtl/ipk_mont_sched.sv
 rtl/ipk_mont_feed.sv

@@ -2,6 +2,7 @@ ipk_pkg.sv
 ipk_mont_pkg.sv
 ipk_ram_sp.sv
 ipk_mul64.sv
+ipk_mont_link.sv
 ipk_mont_pe.sv
 ipk_mont_sched.sv
 ipk_mont_feed.sv
