@@ -13,9 +13,28 @@ cycles after reset and thread 1 the odd cycles, whether or not the other
 thread has work, so one thread slot is two cycles. Each PE holds two 64x64
 multipliers (``ipk_mul64``, four pipeline stages each), a carry-save
 compressor, a 64-bit carry-propagate adder and one context per thread. Every
-thread has its own scheduler and row feeder (``ipk_mont_feed``), its own
-modulus buffer and its own result writer (``ipk_mont_out``). Nothing of one
-thread waits for the other, and no decision depends on an operand value.
+thread has its own scheduler, row feeder and modulus buffer, and its own
+result writer. Nothing of one thread waits for the other, and no decision
+depends on an operand value.
+
+The array is built from the modules below, one to a file.
+
+==================== ========= ================================================
+Module               Instances Contents
+==================== ========= ================================================
+``ipk_mont_array``   1         thread slots, PE ring, result collection
+``ipk_mont_pe``      16        issue, multipliers, compress and add stages,
+                               thread contexts
+``ipk_mont_link``    1 per PE  item, partial result and MM quotient queues from
+                               the previous PE
+``ipk_mul64``        2 per PE  64x64 multiplier
+``ipk_mont_feed``    1 per     row 0 items, queued train, operand reads,
+                     thread    modulus buffer and its clear
+``ipk_mont_sched``   1 per     train placement, start search, chain window,
+                     thread    PE busy times, row gaps
+``ipk_mont_out``     1 per     result writer
+                     thread
+==================== ========= ================================================
 
 An issue is a train of one to four independent operations of one word count
 *s*. Every row of a train consumes one digit of A for each operation and runs
