@@ -86,32 +86,32 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Scheduler
   // ---------------------------------------------------------------------------
-  logic            sched_busy;
-  logic            pick_go;
-  rtime_t          pick_start;
-  mont_issue_t     pick_issue;
-  logic            pick_chain;
-  logic [PE_W-1:0] pick_pe;
-  cell_t           pick_pre;
-  cell_t           pick_cells;
-  cell_t           pick_seg_len;
-  logic [     8:0] pick_row_len;
-  cell_t           pick_bwords;
-  cell_t           pick_mwords;
-  spacing_t        gaps           [NUM_PE];
+  logic                   sched_busy;
+  logic                   pick_go;
+  rtime_t                 pick_start;
+  mont_issue_t            pick_issue;
+  logic                   pick_chain;
+  logic        [PE_W-1:0] pick_pe;
+  cell_t                  pick_pre;
+  cell_t                  pick_cells;
+  cell_t                  pick_seg_len;
+  logic        [     8:0] pick_row_len;
+  cell_t                  pick_bwords;
+  cell_t                  pick_mwords;
+  spacing_t               gaps             [NUM_PE];
 
-  logic            queued_valid_r;
-  logic            queued_chain_r;
-  mont_issue_t     queued_issue_r;
-  rtime_t          queued_left_r;
-  logic [PE_W-1:0] queued_pe_r;
-  cell_t           queued_pre_r;
-  cell_t           queued_cells_r;
-  cell_t           queued_seg_len_r;
-  logic [     8:0] queued_row_len_r;
-  cell_t           queued_bwords_r;
-  cell_t           queued_mwords_r;
-  logic            stream_start;
+  logic                   queued_valid_r;
+  logic                   queued_chain_r;
+  mont_issue_t            queued_issue_r;
+  rtime_t                 queued_left_r;
+  logic        [PE_W-1:0] queued_pe_r;
+  cell_t                  queued_pre_r;
+  cell_t                  queued_cells_r;
+  cell_t                  queued_seg_len_r;
+  logic        [     8:0] queued_row_len_r;
+  cell_t                  queued_bwords_r;
+  cell_t                  queued_mwords_r;
+  logic                   stream_start;
 
   ipk_mont_sched #(
       .NUM_PE    (NUM_PE),
@@ -185,7 +185,7 @@ module ipk_mont_feed
 
   // The stream generator takes its first step one slot after the start, four
   // slots ahead of the first item at the PE.
-  assign stream_start     = step && queued_valid_r && (queued_left_r == rtime_t'(5));
+  assign stream_start = step && queued_valid_r && (queued_left_r == rtime_t'(5));
 
   // ---------------------------------------------------------------------------
   // Row 0 stream

@@ -66,37 +66,37 @@ module ipk_mont_link
   // ---------------------------------------------------------------------------
   // Item queue
   // ---------------------------------------------------------------------------
-  mont_ctrl_t              link_ctrl_r  [NT] [LINK_DEPTH];
-  stamp_t                  link_stamp_r [NT] [LINK_DEPTH];
-  pword_t                  link_b_r     [NT] [LINK_DEPTH];
-  pword_t                  link_m_r     [NT] [LINK_DEPTH];
-  pword_t                  link_digit_r [NT] [LINK_DEPTH];
-  lptr_t                   link_head_r  [NT];
-  lptr_t                   link_tail_r  [NT];
-  lcount_t                 link_count_r [NT];
+  mont_ctrl_t             link_ctrl_r [NT] [LINK_DEPTH];
+  stamp_t                 link_stamp_r[NT] [LINK_DEPTH];
+  pword_t                 link_b_r    [NT] [LINK_DEPTH];
+  pword_t                 link_m_r    [NT] [LINK_DEPTH];
+  pword_t                 link_digit_r[NT] [LINK_DEPTH];
+  lptr_t                  link_head_r [NT];
+  lptr_t                  link_tail_r [NT];
+  lcount_t                link_count_r[NT];
 
   // ---------------------------------------------------------------------------
   // Partial result queue
   // ---------------------------------------------------------------------------
-  pword_t                  tq_word_r    [NT] [LINK_DEPTH];
-  lptr_t                   tq_head_r    [NT];
-  lptr_t                   tq_tail_r    [NT];
-  lcount_t                 tq_count_r   [NT];
+  pword_t                 tq_word_r   [NT] [LINK_DEPTH];
+  lptr_t                  tq_head_r   [NT];
+  lptr_t                  tq_tail_r   [NT];
+  lcount_t                tq_count_r  [NT];
 
   // ---------------------------------------------------------------------------
   // MM quotient queue
   // ---------------------------------------------------------------------------
-  pword_t                  qq_word_r    [NT] [  QQ_DEPTH];
-  logic        [QQ_AW-1:0] qq_head_r    [NT];
-  logic        [QQ_AW-1:0] qq_tail_r    [NT];
-  logic        [  QQ_AW:0] qq_count_r   [NT];
+  pword_t                 qq_word_r   [NT] [  QQ_DEPTH];
+  logic       [QQ_AW-1:0] qq_head_r   [NT];
+  logic       [QQ_AW-1:0] qq_tail_r   [NT];
+  logic       [  QQ_AW:0] qq_count_r  [NT];
 
   // ---------------------------------------------------------------------------
   // Heads of the issuing thread
   // ---------------------------------------------------------------------------
-  lptr_t head;
-  lptr_t second;
-  lptr_t tq_head;
+  lptr_t                  head;
+  lptr_t                  second;
+  lptr_t                  tq_head;
 
   assign head           = link_head_r[i_thread];
   assign second         = ptr_inc(head);

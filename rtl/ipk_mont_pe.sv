@@ -76,61 +76,61 @@ module ipk_mont_pe
   // ---------------------------------------------------------------------------
   // Thread contexts
   // ---------------------------------------------------------------------------
-  pword_t                  digit_r      [NT];
-  pword_t                  quot_r       [NT];
-  pword_t                  qpart_r      [NT];
-  pword_t                  hi_ab_r      [NT];
-  pword_t                  hi_qm_r      [NT];
-  logic        [      2:0] carry_r      [NT];
-  pword_t                  nprev_r      [NT];
-  pword_t                  next_part_r  [NT];
-  pword_t                  zpart_r      [NT];
-  pword_t                  zcarry_r     [NT];
-  pword_t                  qhold_r      [NT];
-  pword_t                  chain_prev_r [NT];
-  logic                    fwd_row_r    [NT];
-  spacing_t                row_wait_r   [NT];
+  pword_t            digit_r      [NT];
+  pword_t            quot_r       [NT];
+  pword_t            qpart_r      [NT];
+  pword_t            hi_ab_r      [NT];
+  pword_t            hi_qm_r      [NT];
+  logic        [2:0] carry_r      [NT];
+  pword_t            nprev_r      [NT];
+  pword_t            next_part_r  [NT];
+  pword_t            zpart_r      [NT];
+  pword_t            zcarry_r     [NT];
+  pword_t            qhold_r      [NT];
+  pword_t            chain_prev_r [NT];
+  logic              fwd_row_r    [NT];
+  spacing_t          row_wait_r   [NT];
 
   // ---------------------------------------------------------------------------
   // Queue heads of the issuing thread
   // ---------------------------------------------------------------------------
-  lcount_t                 link_count;
-  mont_ctrl_t              head_ctrl;
-  stamp_t                  head_stamp;
-  pword_t                  head_b;
-  pword_t                  head_m;
-  pword_t                  head_digit;
-  spacing_t                second_gap;
-  pword_t                  second_digit;
-  lcount_t                 tq_count;
-  lcount_t                 tq_cmp_count;
-  pword_t                  qq_word;
+  lcount_t           link_count;
+  mont_ctrl_t        head_ctrl;
+  stamp_t            head_stamp;
+  pword_t            head_b;
+  pword_t            head_m;
+  pword_t            head_digit;
+  spacing_t          second_gap;
+  pword_t            second_digit;
+  lcount_t           tq_count;
+  lcount_t           tq_cmp_count;
+  pword_t            qq_word;
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
-  logic                    thread;
-  logic                    feed_take;
-  spacing_t                head_spacing;
-  logic                    link_due;
-  logic                    issue;
-  mont_ctrl_t              item_ctrl;
-  pword_t                  item_b;
-  pword_t                  item_m;
-  pword_t                  item_digit;
-  pword_t                  digit_next;
-  logic                    seg_first;
-  logic                    seg_last;
-  logic                    row_last;
-  pword_t                  digit_use;
-  pword_t                  mul_a_in;
-  pword_t                  mul_b_in;
-  pword_t                  mul_q_in;
-  pword_t                  mul_m_in;
-  mont_chain_t             chain;
-  pword_t                  chain_head;
-  pword_t                  chain_second;
-  logic                    chain_pop;
+  logic              thread;
+  logic              feed_take;
+  spacing_t          head_spacing;
+  logic              link_due;
+  logic              issue;
+  mont_ctrl_t        item_ctrl;
+  pword_t            item_b;
+  pword_t            item_m;
+  pword_t            item_digit;
+  pword_t            digit_next;
+  logic              seg_first;
+  logic              seg_last;
+  logic              row_last;
+  pword_t            digit_use;
+  pword_t            mul_a_in;
+  pword_t            mul_b_in;
+  pword_t            mul_q_in;
+  pword_t            mul_m_in;
+  mont_chain_t       chain;
+  pword_t            chain_head;
+  pword_t            chain_second;
+  logic              chain_pop;
 
   assign thread = i_phase;
   assign feed_take = i_feed_valid[thread];
@@ -143,8 +143,7 @@ module ipk_mont_pe
                    && (head_ctrl.idx == '0)
                    && (head_ctrl.pre || (head_ctrl.op == MONT_MUL));
   assign head_spacing = head_start ? head_ctrl.gap : row_wait_r[thread];
-  assign link_due   = (link_count != '0)
-                    && (spacing_t'(i_slot - head_stamp) == head_spacing);
+  assign link_due = (link_count != '0) && (spacing_t'(i_slot - head_stamp) == head_spacing);
   assign issue = feed_take || link_due;
 
   // Row 0 of a chained train reads the words that the last row of the train

@@ -20,39 +20,39 @@ module ipk_mont_sched
     parameter  bit          THREAD     = 1'b0,
     localparam int unsigned PE_W       = $clog2(NUM_PE)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_phase,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_phase,
     // Issue
-    input  logic                     i_issue_valid,
-    output logic                     o_issue_ready,
-    input  mont_issue_t              i_issue,
+    input  logic                   i_issue_valid,
+    output logic                   o_issue_ready,
+    input  mont_issue_t            i_issue,
     // Modulus buffer clear
-    input  logic                     i_clear,
-    input  logic                     i_clear_busy,
+    input  logic                   i_clear,
+    input  logic                   i_clear_busy,
     // Placed train, held by the feeder until its start slot
-    output logic                     o_pick_valid,
-    input  logic                     i_queued_valid,
-    input  logic        [PE_W-1:0]   i_queued_pe,
-    output rtime_t                   o_pick_start,
-    output mont_issue_t              o_pick_issue,
-    output logic                     o_pick_chain,
-    output logic        [PE_W-1:0]   o_pick_pe,
-    output cell_t                    o_pick_pre,
-    output cell_t                    o_pick_cells,
-    output cell_t                    o_pick_seg_len,
-    output logic        [     8:0]   o_pick_row_len,
-    output cell_t                    o_pick_bwords,
-    output cell_t                    o_pick_mwords,
-    output spacing_t                 o_pick_gaps   [NUM_PE],
+    output logic                   o_pick_valid,
+    input  logic                   i_queued_valid,
+    input  logic        [PE_W-1:0] i_queued_pe,
+    output rtime_t                 o_pick_start,
+    output mont_issue_t            o_pick_issue,
+    output logic                   o_pick_chain,
+    output logic        [PE_W-1:0] o_pick_pe,
+    output cell_t                  o_pick_pre,
+    output cell_t                  o_pick_cells,
+    output cell_t                  o_pick_seg_len,
+    output logic        [     8:0] o_pick_row_len,
+    output cell_t                  o_pick_bwords,
+    output cell_t                  o_pick_mwords,
+    output spacing_t               o_pick_gaps   [NUM_PE],
     // Last row of the train that a chained train follows
-    output logic                     o_chain_arm,
-    output logic        [PE_W-1:0]   o_chain_pe,
+    output logic                   o_chain_arm,
+    output logic        [PE_W-1:0] o_chain_pe,
     // Train record for the result writer
-    output logic                     o_train_valid,
-    output mont_train_t              o_train,
-    input  logic                     i_train_room,
-    output logic                     o_busy
+    output logic                   o_train_valid,
+    output mont_train_t            o_train,
+    input  logic                   i_train_room,
+    output logic                   o_busy
 );
 
   localparam int unsigned LEAD = 6;
@@ -218,7 +218,7 @@ module ipk_mont_sched
   // ---------------------------------------------------------------------------
   // Start search
   // ---------------------------------------------------------------------------
-  logic pick_go;
+  logic   pick_go;
   stime_t pick_time;
   stime_t best_r;
 
@@ -232,7 +232,7 @@ module ipk_mont_sched
   stime_t write_term_r;
   stime_t chain_min_r;
   stime_t chain_max;
-  logic window_fit_r;
+  logic   window_fit_r;
   stime_t drain_term_r;
 
   assign chain_max = stime_t'(last_row_left_r) + stime_t'(CHAIN_MAX);
@@ -607,7 +607,7 @@ module ipk_mont_sched
   assign o_train.rows     = pend_r.rows;
   assign o_train.d_base   = pend_r.d_base;
 
-  assign o_busy = (state_r != SCH_IDLE);
+  assign o_busy           = (state_r != SCH_IDLE);
 
   // ---------------------------------------------------------------------------
   // Assertions
