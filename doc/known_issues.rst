@@ -42,6 +42,14 @@ The cases below fail and stay in their benches.
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
        doorbell to the record, over the limit of 150,000 that the script
        checks (see the P-256 row below).
+   * - ``tb_top: prep_faults``
+     - ECDH and ECDSA_SIGN on a P-256 slot now read the prepared constants.
+       With one word of R^2 mod p changed and its parity kept, both jobs end
+       with INVALID_POINT, because the check of the input point or of G runs
+       on the changed constants before the ladder, while the script accepts
+       only FAULT or a correct result. Nothing is written. With one word of
+       R^2 mod n changed, ECDSA_SIGN ends OK and writes a signature that does
+       not verify (see the weakness on the prepared constants of n).
 
 Surviving mutants
 -----------------
