@@ -231,15 +231,19 @@ The points below were found by reasoning or probes and have no failing test.
    * - Paired chained RSA_CRT on the array
      - An RSA_CRT program that issues both halves as one two-operation train
        per product, with ``chain=1`` on every squaring of a window, ended
-       some jobs of ``tb_core`` with FAULT at L = 16, 64 and 256 bytes, while
-       jobs with the same public inputs passed and the behavioral bench
-       passed all of them. The first job at L = 16 passed with the first
-       squaring of each window unchained, and with only that squaring
-       chained. The feature cases of
-       chained pairs, including a window loop with lane operations between
-       the trains, pass on both benches, so the cause is not found. The
-       shipped RSA_CRT does not chain, and no shipped program chains a
-       two-operation train.
+       some jobs of ``tb_core`` with FAULT at L = 16, 64, 192 and 256 bytes.
+       The array is not the cause. A probe of every train of the first
+       failing job found each result equal to A·B·R^-1 from the words the
+       train read or took from the link, and no read ahead of its write. The
+       fault is in the sequencer. ``ldwin2`` does not wait for a quiet lane,
+       as ``ldwin`` does, so when the squaring after ``ext a=XQ`` issues at
+       once on the link, ``ldwin2`` takes the extract of the p window and the
+       q half multiplies by a wrong table entry. Only jobs whose two windows
+       differ somewhere fail. With ``ldwin2`` held like ``ldwin`` in a copy of
+       the sequencer, all 42 RSA_CRT and slot-preparation jobs of the
+       ``tb_core`` vectors (seed 7) passed with that program, where 14 of
+       them failed without it. The sequencer of this release does not hold
+       ``ldwin2`` yet, and the shipped RSA_CRT does not chain.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases
