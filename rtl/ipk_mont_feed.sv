@@ -245,6 +245,7 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   logic queued_valid_r;
   logic queued_chain_r;
+  logic [TRAIN_MAX-1:0] queued_a_link_r;
   mont_issue_t queued_issue_r;
   rtime_t queued_left_r;
   logic [PE_W-1:0] queued_pe_r;
@@ -633,14 +634,32 @@ module ipk_mont_feed
     end
   end
 
+  // An operation of a chained train takes A from the link only when it
+  // squares, that is when its A and B registers are the same.
+  logic [TRAIN_MAX-1:0] a_link;
+
+  always_comb begin
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      a_link[m] = (pend_r.a_base[m] == pend_r.b_base[m]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (pick_go) begin
       queued_issue_r <= pend_r;
       queued_chain_r <= chain_fit_r;
-      // A chained train that missed the link reads the previous result
+      for (int m = 0; m < TRAIN_MAX; m++) begin
+        queued_a_link_r[m] <= chain_fit_r && a_link[m];
+      end
+      // A chained train that missed the link reads the previous result, and
+      // A from its own register where that differs from B
       if (pend_r.b_chain && !chain_fit_r) begin
-        queued_issue_r.a_base <= prev_d_base_r;
         queued_issue_r.b_base <= prev_d_base_r;
+        for (int m = 0; m < TRAIN_MAX; m++) begin
+          if (a_link[m]) begin
+            queued_issue_r.a_base[m] <= prev_d_base_r[m];
+          end
+        end
       end
       queued_pe_r      <= pe_next_r;
       queued_pre_r     <= pre_r;
@@ -687,6 +706,7 @@ module ipk_mont_feed
   mont_issue_t              cur_issue_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                     cur_chain_r;
+  logic        [TRAIN_MAX-1:0] cur_a_link_r;
   logic        [  PE_W-1:0] cur_pe_r;
   cell_t                    cur_pre_r;
   cell_t                    cur_cells_r;
@@ -784,6 +804,7 @@ module ipk_mont_feed
     if (stream_start) begin
       cur_issue_r   <= queued_issue_r;
       cur_chain_r   <= queued_chain_r;
+      cur_a_link_r  <= queued_a_link_r;
       cur_pe_r      <= queued_pe_r;
       cur_pre_r     <= queued_pre_r;
       cur_cells_r   <= queued_cells_r;
@@ -826,7 +847,7 @@ module ipk_mont_feed
       n0_d2_r         <= 1'b0;
     end else begin
       digit_req_r     <= step && stage_gen.valid;
-      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_chain_r;
+      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_a_link_r[gen_seg_r];
       digit_d1_r      <= digit_req_r;
       digit_d1_real_r <= digit_real_r;
       digit_d2_r      <= digit_d1_r;
@@ -954,6 +975,7 @@ module ipk_mont_feed
     end else if (step) begin
       o_feed_valid        <= stage3_r.valid;
       o_feed_chain.take   <= stage3_r.valid && cur_chain_r;
+      o_feed_chain.a_link <= stage3_r.valid && cur_a_link_r[stage3_r.seg];
       o_feed_chain.b_head <= stage3_r.pre;
       o_feed_chain.b_prev <= !stage3_r.pre && stage3_r.b_read;
       o_feed_chain.next   <= stage3_r.next && !stage3_r.seg_end;
@@ -999,6 +1021,28 @@ module ipk_mont_feed
       ((i_issue.count_m1 == prev_count_r) && (i_issue.words == prev_words_r)
       && (i_issue.rows == prev_rows_r)))
   else $error("chained train differs in count, words or rows from the train before it");
+
+  function automatic logic chain_source_ok(logic [1:0] count_m1,
+                                           opaddr_t [TRAIN_MAX-1:0] b_base);
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      if ((m <= int'(count_m1)) && (b_base[m] != prev_d_base_r[m])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_chain_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready && i_issue.b_chain) |->
+      chain_source_ok(i_issue.count_m1, i_issue.b_base))
+  else $error("chained train does not take B from the result of the train before it");
+
+  a_chain_a_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step && stage3_r.valid && cur_a_link_r[stage3_r.seg]) |->
+      (cur_chain_r && (cur_issue_r.a_base[stage3_r.seg] == cur_issue_r.b_base[stage3_r.seg])))
+  else $error("A taken from the link for an operation whose A is not its B");
 
   a_chain_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_go && chain_fit_r) |-> !arm_wait_r)

@@ -173,8 +173,8 @@ module ipk_mont_pe
   assign issue = feed_take || link_due;
 
   // Row 0 of a chained train reads the words that the last row of the train
-  // before it left in the partial result queue: B word j at cell j, and the
-  // digits of the following rows one and two words ahead.
+  // before it left in the partial result queue: B word j at cell j, and for a
+  // squaring the digits of the following rows one and two words ahead.
   assign chain = i_feed_chain[thread];
   assign tq_head = tq_head_r[thread];
   assign chain_head = tq_word_r[thread][tq_head];
@@ -183,21 +183,30 @@ module ipk_mont_pe
 
   always_comb begin
     if (feed_take && chain.take) begin
-      item_ctrl  = i_feed_ctrl[thread];
-      item_b     = chain.b_head ? chain_head : (chain.b_prev ? chain_prev_r[thread] : '0);
-      item_m     = i_feed_m[thread];
+      item_ctrl = i_feed_ctrl[thread];
+      item_b    = chain.b_head ? chain_head : (chain.b_prev ? chain_prev_r[thread] : '0);
+      item_m    = i_feed_m[thread];
+    end else if (feed_take) begin
+      item_ctrl = i_feed_ctrl[thread];
+      item_b    = i_feed_b[thread];
+      item_m    = i_feed_m[thread];
+    end else begin
+      item_ctrl = link_ctrl_r[thread][head];
+      item_b    = link_b_r[thread][head];
+      item_m    = link_m_r[thread][head];
+    end
+  end
+
+  // A of a chained train comes from the queue only for a squaring, which the
+  // feeder marks. Otherwise its digits come from the operand memory.
+  always_comb begin
+    if (feed_take && chain.a_link) begin
       item_digit = chain_head;
       digit_next = chain.next ? chain_second : '0;
     end else if (feed_take) begin
-      item_ctrl  = i_feed_ctrl[thread];
-      item_b     = i_feed_b[thread];
-      item_m     = i_feed_m[thread];
       item_digit = i_feed_digit[thread];
       digit_next = i_feed_digit_next[thread];
     end else begin
-      item_ctrl  = link_ctrl_r[thread][head];
-      item_b     = link_b_r[thread][head];
-      item_m     = link_m_r[thread][head];
       item_digit = link_digit_r[thread][head];
       digit_next = (link_count_r[thread] > lcount_t'(1)) ? link_digit_r[thread][second] : '0;
     end

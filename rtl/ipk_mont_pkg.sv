@@ -55,6 +55,7 @@ package ipk_mont_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic take;
+    logic a_link;
     logic b_head;
     logic b_prev;
     logic next;

@@ -151,15 +151,23 @@ of the paths into the buffer address and the item bus.
 
 A train with ``b_chain`` set is a chained train. It is an MM train with the
 same ``count_m1``, ``words`` and ``rows`` as the MM train issued just before it
-on the thread (MLOAD issues between them are allowed), and A[m] and B[m] of
-its operation *m* are both D[m] of that train. Its ``a_base`` and ``b_base``
-are not used. Its result is written to D like any other. Section Chained
-trains gives its timing.
+on the thread (MLOAD issues between them are allowed), and B[m] of its
+operation *m* is D[m] of that train, so ``b_base[m]`` must equal that
+``d_base[m]``. The array takes A[m] from the link as well only when
+``a_base[m]`` equals ``b_base[m]``, which makes the operation a squaring of
+the previous result. Otherwise the digits of A[m] are read from ``a_base[m]``
+as in an unchained train, which lets the window multiply of an
+exponentiation (A a table entry, B the accumulator just produced) chain too.
+The result is written to D like any other. Section Chained trains gives the
+timing.
 
 The array checks the following rules with assertions in simulation.
 
 * A chained train is an MM train issued after an MM train of the same
   ``count_m1``, ``words`` and ``rows``, with no reset or clear between them.
+* ``b_base[m]`` of a chained train equals ``d_base[m]`` of the train before
+  it, and A is taken from the link only for an operation whose ``a_base``
+  equals its ``b_base``.
 * The last row of a train that a chained train follows is marked at its first
   item, every chained B word and digit is in the PE queue when row 0 reads it,
   and no chained train is marked while another waits for its mark.
@@ -294,10 +302,10 @@ so it was left at eight slots.
 Chained trains
 --------------
 
-A chained train takes A and B from the last row of the train before it (the
-producer), without a round trip through the operand memory. The last row of
-the producer passes its result words to the next PE beside writing them, and
-row 0 of the chained train runs on that PE. Slots are counted below from the
+A chained train takes B, and A for a squaring, from the last row of the
+train before it (the producer), without a round trip through the operand
+memory. The last row of the producer passes its result words to the next PE
+beside writing them, and row 0 of the chained train runs on that PE. Slots are counted below from the
 first item of the producer's last row, on the thread's own cycles, and *n* is
 the number of items per operation (pre-cells + *s* + 4).
 
@@ -310,7 +318,9 @@ the number of items per operation (pre-cells + *s* + 4).
   digit of row 0, and word 1 as the digit of row 1 for a_1·b_0. Cell *j*
   (*q* = *j* + 1) needs word *j* as B, kept from the previous item, and word
   *j* + 2 as the digit it hands to the next row. Word *q* + 1 is therefore
-  due at item *q*, which gives *T_C* ≥ 7.
+  due at item *q*, which gives *T_C* ≥ 7. An operation that takes only B
+  needs word *q* at item *q* and gets its digits from the feeder, so the same
+  start serves it.
 * Each item of row 0 takes one word off the queue, as the producer puts one
   on, so the queue holds about *T_C* − 6 words of the 16 it has. The scheduler
   starts the chained train 7 to 21 slots after the producer's last row, the
@@ -324,11 +334,13 @@ the number of items per operation (pre-cells + *s* + 4).
 The scheduler marks the producer's last row at its first item, through a
 per-thread strobe to the PE that runs it, when the chained train is placed in
 time. It places it in time when the producer's last row has not yet started
-and every term fits the window. Otherwise the chained train reads A and B from
-the producer's D in the operand memory, and it starts at least 13 slots after
-the last item of the producer's last row, by which time every result word has
-been written. Either way the start follows from sizes and the order and
-slots of issue alone.
+and every term fits the window. Otherwise the chained train reads B, and A
+for a squaring, from the producer's D in the operand memory, and it starts at
+least 13 slots after the last item of the producer's last row, by which time
+every result word has been written. An operation that takes only B reads its
+A digits from ``a_base[m]`` on either path. Either way the start follows from sizes and the order and
+slots of issue alone, and whether A comes from the link follows from the
+register numbers.
 
 The feeder must have fed row 0 of the producer, *L* slots, before it feeds the
 chained train, while the producer's last row starts (rows − 1)·*D* slots after
@@ -374,13 +386,16 @@ issued it, and the later items of the row keep that distance. Each PE queues
 up to four MM quotients per thread from the previous PE, and cell 2 of each
 operation takes the oldest.
 
-Row 0 of a chained train takes its items from the feeder, but its B words and
-digits from the partial result queue, which the producer's last row has
-filled. The pre-cell reads word 0 as B and digit and word 1 as the next digit,
-and pops word 0. Cell *j* uses the word popped last as B, reads the next digit
-one word behind the head, and pops the head while a digit remains. The queue
-is read by the issue stage only for row 0 of a chained train, in the thread's
-own cycle, and by the compress stage in the other cycle.
+Row 0 of a chained train takes its items from the feeder, but its B words
+from the partial result queue, which the producer's last row has filled. The
+pre-cell reads word 0 as B and pops it, and cell *j* uses the word popped last
+as B and pops the head while a digit remains. For a squaring the digits come
+from the queue too: the pre-cell reads word 0 as the digit and word 1 as the
+next digit, and cell *j* reads the next digit one word behind the head. An
+operation that takes only B gets its digits from the feeder, which reads them
+as for an unchained train. The queue is popped in the same items either way.
+It is read by the issue stage only for row 0 of a chained train, in the
+thread's own cycle, and by the compress stage in the other cycle.
 
 Feeder, modulus buffer and results
 ==================================
@@ -389,10 +404,10 @@ The feeder builds the items of row 0. It reads A digit *x* of an operation on
 port 1 in the cycle after the thread's cycle, four slots ahead of item *x*,
 and B word *j* on port 0 in the thread's cycle, two slots ahead of the item
 of cell *j* (pre-cells read B word 0). A chained train that takes the link
-reads neither A nor B. Modulus words come from the thread's
-modulus buffer, a single-port RAM of 4 x 128 words behind the RAM wrapper,
-with four n0' registers. MLOAD reads its words on port 0 at one per slot.
-``i_clear`` and reset sweep the buffer in 512 cycles.
+reads no B, and A only for operations that are not squarings. Modulus words
+come from the thread's modulus buffer, a single-port RAM of 4 x 128 words
+behind the RAM wrapper, with four n0' registers. MLOAD reads its words on
+port 0 at one per slot. ``i_clear`` and reset sweep the buffer in 512 cycles.
 
 The result writer writes MM words as they come. MUL words go into the
 final-subtraction buffer at their index, and from the arrival of word rows − 1
@@ -435,7 +450,8 @@ result are written therefore never overruns it. For a train of several
 operations, the words of operation *m* follow at the same rate from their own
 first word, so the consumer of D[m] waits for word 1 of D[m].
 
-A chained train on the link reads nothing from the operand memory. One that
+A chained train on the link reads from the operand memory only the A digits
+of operations that are not squarings, at the times given above. One that
 misses the link reads D of the producer only once every word of it is
 written.
 
@@ -458,6 +474,9 @@ Case                                              Measured Limit
 chained, per pair
 1024-bit MM pair chain, chained, the two          106      110
 operations on two modulus entries (CRT)
+1024-bit MM pair chain, chained, five squarings   106      110
+and one multiply that takes only B from the
+link, two modulus entries, per pair
 1024-bit MM pair chain, not chained               128      none
 2048-bit MM chain, chained                        170      none
 2048-bit MM chain, not chained                    192      none
@@ -504,7 +523,9 @@ ripple chain. It is now kept in carry-save form and added in the quotient add
 of cell 1. The whole array stays within about 100 ps of the period on several
 paths (multiplier adds, the quotient of the next row, the MMX subtraction),
 and synthesis runs of nearly equal RTL have ranged from −75 ps to +97 ps, so
-the figure is not a firm margin for layout.
+the figure is not a firm margin for layout. Synthesis was not run again for
+chained trains that take only B, which changes only the select of the row 0
+digit multiplexer from one register bit to another.
 
 Reset
 =====
@@ -545,11 +566,20 @@ has a train issued once word 1 of its source is written (*s* < 32) or after
 the thread has drained, which misses the link and reads the memory.
 ``LONG=1`` adds larger trains at every size.
 
+Chained trains whose operations take only B from the link run at *s* = 2, 3,
+16 and 17, with one to four operations on one or several modulus entries.
+Each group is a producer and five chained trains, and each operation of a
+chained train multiplies by a register of its own with odds of one in three
+(inputs near X included) and squares otherwise. One more group per size
+has two multiplying trains, of which one misses the link and reads the
+memory. A two-operation window at *s* = 2 on two modulus entries, as RSA_CRT
+runs it at L = 16 bytes, chains five squarings and one multiply twice over.
+
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks. At issue it checks that MM inputs
 lie below X and that MMX inputs B lie below N. It measures the figures of the
 performance section and names a failed case when the 2,048-bit period exceeds
-240 cycles or either chained pair chain 110 cycles.
+240 cycles or any of the three chained pair chains 110 cycles.
 After the vectors have run once, they run again and are cut by a reset while
 both threads are busy. The bench checks the outputs during the reset and the
 sweep after it, and then runs every vector a third time.

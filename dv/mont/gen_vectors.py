@@ -410,12 +410,15 @@ def group_early(st, words, count, ops, ident):
 
 
 def group_bchain(st, words, count, length, mixed=False, late=(), fresh=True, ident=0,
-                 mload_at=0):
-    """An MM train followed by chained trains that square its results. Each
-    chained train takes A and B from the train before it. Trains listed in
-    late are issued once word 1 of their source is written ("A") or after the
-    thread has drained ("S"), so they miss the link and read the memory. An
-    MLOAD of an unused entry goes ahead of chained train mload_at."""
+                 mload_at=0, multiply=None):
+    """An MM train followed by chained trains that square or multiply its
+    results. Each chained train takes B from the train before it, and A as
+    well for a squaring. Trains listed in late are issued once word 1 of their
+    source is written ("A") or after the thread has drained ("S"), so they
+    miss the link and read the memory. An MLOAD of an unused entry goes ahead
+    of chained train mload_at. Operations picked by multiply take A from a
+    register of their own instead: "random" picks each with odds of one in
+    three, and a set of train numbers picks every operation of those trains."""
     rng, vrng = st.rng, st.vrng
     regs = words + 3
     rows = words + 3
@@ -460,11 +463,22 @@ def group_bchain(st, words, count, length, mixed=False, late=(), fresh=True, ide
                 st.lines.append(f"S {st.thread}")
             else:
                 st.lines.append(f"A {st.thread} {src[0] + 1:x}")
+        a_src = list(src)
         for m in range(count):
-            result = ref_mm(values[m], values[m], nhats[m], words, rows)
-            check_mm(values[m], values[m], moduli[picks[m]], words, result)
+            factor = values[m]
+            if multiply == "random":
+                pick_multiply = rng.randrange(3) == 0
+            else:
+                pick_multiply = multiply is not None and i in multiply
+            if pick_multiply:
+                factor = mm_operand(vrng, moduli[picks[m]], words,
+                                    "near_x" if rng.randrange(3) == 0 else None)
+                a_src[m] = st.alloc(regs)
+                st.load(a_src[m], factor, regs)
+            result = ref_mm(factor, values[m], nhats[m], words, rows)
+            check_mm(factor, values[m], moduli[picks[m]], words, result)
             values[m] = result
-        st.issue(OP_MM, op_sels, words, rows, src, src, dests[i], chain=1)
+        st.issue(OP_MM, op_sels, words, rows, a_src, src, dests[i], chain=1)
         for m in range(count):
             st.expect_value(dests[i][m], values[m], regs)
     st.sync()
@@ -677,6 +691,28 @@ def build(seed, values, long_run):
             for op, count in ((OP_MM, 2), (OP_MM, 4), (OP_MMX, 1), (OP_MMX, 2), (OP_MUL, 1)):
                 st.reset_space()
                 group_early_reader(st, op, words, count)
+    # Chained trains whose operations take only B from the link, among
+    # squarings, at every train length, on one or more modulus entries and
+    # through the memory
+    for st in streams:
+        for words in (2, 3, 16, 17):
+            counts = [k for k in (1, 2, 3, 4) if k * (PRE_CELLS[OP_MM] + words + 4) <= ROW_ITEMS_MAX]
+            for count in counts:
+                for mixed in (False, True):
+                    st.reset_space()
+                    group_bchain(st, words, count, 5, mixed=mixed and count > 1, fresh=False,
+                                 multiply="random")
+            st.reset_space()
+            late = {2: "A"} if words < 16 else {3: "S"}
+            group_bchain(st, words, counts[-1], 4, mixed=True, late=late, fresh=False,
+                         multiply={2, 3})
+        # two-operation window on two entries at the smallest size, as in
+        # RSA_CRT at L = 16 bytes
+        st.reset_space()
+        group_bchain(st, 2, 2, 12, mixed=True, fresh=False, multiply={6, 12})
+        st.reset_space()
+        group_bchain(st, 16, 2, 18 if long_run else 12, mixed=True, fresh=False, ident=9,
+                     multiply={6, 12, 18})
     return streams
 
 

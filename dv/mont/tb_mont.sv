@@ -359,6 +359,13 @@ module tb_mont;
       name =
           $sformatf("1024-bit MM pair chain with two moduli period within %0d cycles", TARGET_PAIR);
       judge(name, worst <= longint'(TARGET_PAIR));
+    end else if (id == 9) begin
+      $display(
+          "PERF thread %0d: dependent 1024-bit MM pair chain, five chained squarings and one chained multiply taking only B from the link, period mean %0d max %0d cycles (limit %0d)",
+          t, mean, worst, TARGET_PAIR);
+      name = $sformatf("1024-bit MM pair chain with multiplies period within %0d cycles",
+                       TARGET_PAIR);
+      judge(name, worst <= longint'(TARGET_PAIR));
     end else if (id == 7) begin
       $display(
           "PERF thread %0d: dependent 2048-bit MM chain, chained trains, period mean %0d max %0d cycles",
