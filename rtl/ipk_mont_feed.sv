@@ -6,6 +6,7 @@ module ipk_mont_feed
   import ipk_pkg::mont_issue_t;
   import ipk_pkg::opaddr_t;
   import ipk_pkg::MONT_MLOAD;
+  import ipk_pkg::TRAIN_MAX;
   import ipk_mont_pkg::*;
 #(
     parameter  int unsigned WORD_W     = 64,
@@ -91,6 +92,7 @@ module ipk_mont_feed
   rtime_t                 pick_start;
   mont_issue_t            pick_issue;
   logic                   pick_chain;
+  logic        [TRAIN_MAX-1:0] pick_a_link;
   logic        [PE_W-1:0] pick_pe;
   cell_t                  pick_pre;
   cell_t                  pick_cells;
@@ -102,6 +104,7 @@ module ipk_mont_feed
 
   logic                   queued_valid_r;
   logic                   queued_chain_r;
+  logic        [TRAIN_MAX-1:0] queued_a_link_r;
   mont_issue_t            queued_issue_r;
   rtime_t                 queued_left_r;
   logic        [PE_W-1:0] queued_pe_r;
@@ -133,6 +136,7 @@ module ipk_mont_feed
       .o_pick_start  (pick_start),
       .o_pick_issue  (pick_issue),
       .o_pick_chain  (pick_chain),
+      .o_pick_a_link (pick_a_link),
       .o_pick_pe     (pick_pe),
       .o_pick_pre    (pick_pre),
       .o_pick_cells  (pick_cells),
@@ -173,6 +177,7 @@ module ipk_mont_feed
     if (pick_go) begin
       queued_issue_r   <= pick_issue;
       queued_chain_r   <= pick_chain;
+      queued_a_link_r  <= pick_a_link;
       queued_pe_r      <= pick_pe;
       queued_pre_r     <= pick_pre;
       queued_cells_r   <= pick_cells;
@@ -211,6 +216,7 @@ module ipk_mont_feed
   mont_issue_t              cur_issue_r;
   // verilator lint_on UNUSEDSIGNAL
   logic                     cur_chain_r;
+  logic        [TRAIN_MAX-1:0] cur_a_link_r;
   logic        [  PE_W-1:0] cur_pe_r;
   cell_t                    cur_pre_r;
   cell_t                    cur_cells_r;
@@ -308,6 +314,7 @@ module ipk_mont_feed
     if (stream_start) begin
       cur_issue_r   <= queued_issue_r;
       cur_chain_r   <= queued_chain_r;
+      cur_a_link_r  <= queued_a_link_r;
       cur_pe_r      <= queued_pe_r;
       cur_pre_r     <= queued_pre_r;
       cur_cells_r   <= queued_cells_r;
@@ -350,7 +357,7 @@ module ipk_mont_feed
       n0_d2_r         <= 1'b0;
     end else begin
       digit_req_r     <= step && stage_gen.valid;
-      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_chain_r;
+      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_a_link_r[gen_seg_r];
       digit_d1_r      <= digit_req_r;
       digit_d1_real_r <= digit_real_r;
       digit_d2_r      <= digit_d1_r;
@@ -478,6 +485,7 @@ module ipk_mont_feed
     end else if (step) begin
       o_feed_valid        <= stage3_r.valid;
       o_feed_chain.take   <= stage3_r.valid && cur_chain_r;
+      o_feed_chain.a_link <= stage3_r.valid && cur_a_link_r[stage3_r.seg];
       o_feed_chain.b_head <= stage3_r.pre;
       o_feed_chain.b_prev <= !stage3_r.pre && stage3_r.b_read;
       o_feed_chain.next   <= stage3_r.next && !stage3_r.seg_end;
@@ -511,6 +519,12 @@ module ipk_mont_feed
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_chain_a_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step && stage3_r.valid && cur_a_link_r[stage3_r.seg]) |->
+      (cur_chain_r && (cur_issue_r.a_base[stage3_r.seg] == cur_issue_r.b_base[stage3_r.seg])))
+  else $error("A taken from the link for an operation whose A is not its B");
+
   a_start_missed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (step && queued_valid_r) |-> (queued_left_r >= rtime_t'(5)))

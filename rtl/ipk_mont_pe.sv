@@ -147,28 +147,37 @@ module ipk_mont_pe
   assign issue = feed_take || link_due;
 
   // Row 0 of a chained train reads the words that the last row of the train
-  // before it left in the partial result queue: B word j at cell j, and the
-  // digits of the following rows one and two words ahead.
+  // before it left in the partial result queue: B word j at cell j, and for a
+  // squaring the digits of the following rows one and two words ahead.
   assign chain = i_feed_chain[thread];
   assign chain_pop = feed_take && chain.take && chain.pop;
 
   always_comb begin
     if (feed_take && chain.take) begin
-      item_ctrl  = i_feed_ctrl[thread];
-      item_b     = chain.b_head ? chain_head : (chain.b_prev ? chain_prev_r[thread] : '0);
-      item_m     = i_feed_m[thread];
+      item_ctrl = i_feed_ctrl[thread];
+      item_b    = chain.b_head ? chain_head : (chain.b_prev ? chain_prev_r[thread] : '0);
+      item_m    = i_feed_m[thread];
+    end else if (feed_take) begin
+      item_ctrl = i_feed_ctrl[thread];
+      item_b    = i_feed_b[thread];
+      item_m    = i_feed_m[thread];
+    end else begin
+      item_ctrl = head_ctrl;
+      item_b    = head_b;
+      item_m    = head_m;
+    end
+  end
+
+  // A of a chained train comes from the queue only for a squaring, which the
+  // feeder marks. Otherwise its digits come from the operand memory.
+  always_comb begin
+    if (feed_take && chain.a_link) begin
       item_digit = chain_head;
       digit_next = chain.next ? chain_second : '0;
     end else if (feed_take) begin
-      item_ctrl  = i_feed_ctrl[thread];
-      item_b     = i_feed_b[thread];
-      item_m     = i_feed_m[thread];
       item_digit = i_feed_digit[thread];
       digit_next = i_feed_digit_next[thread];
     end else begin
-      item_ctrl  = head_ctrl;
-      item_b     = head_b;
-      item_m     = head_m;
       item_digit = head_digit;
       digit_next = (link_count > lcount_t'(1)) ? second_digit : '0;
     end

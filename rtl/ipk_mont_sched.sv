@@ -37,6 +37,7 @@ module ipk_mont_sched
     output rtime_t                 o_pick_start,
     output mont_issue_t            o_pick_issue,
     output logic                   o_pick_chain,
+    output logic        [TRAIN_MAX-1:0] o_pick_a_link,
     output logic        [PE_W-1:0] o_pick_pe,
     output cell_t                  o_pick_pre,
     output cell_t                  o_pick_cells,
@@ -591,12 +592,29 @@ module ipk_mont_sched
   assign o_pick_mwords  = mwords_r;
   assign o_pick_gaps    = gaps_r;
 
-  // A chained train that missed the link reads the previous result
+  // An operation of a chained train takes A from the link only when it
+  // squares, that is when its A and B registers are the same.
+  logic [TRAIN_MAX-1:0] a_link;
+
+  always_comb begin
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      a_link[m] = (pend_r.a_base[m] == pend_r.b_base[m]);
+    end
+  end
+
+  assign o_pick_a_link = {TRAIN_MAX{chain_fit_r}} & a_link;
+
+  // A chained train that missed the link reads the previous result, and A
+  // from its own register where that differs from B
   always_comb begin
     o_pick_issue = pend_r;
     if (pend_r.b_chain && !chain_fit_r) begin
-      o_pick_issue.a_base = prev_d_base_r;
       o_pick_issue.b_base = prev_d_base_r;
+      for (int m = 0; m < TRAIN_MAX; m++) begin
+        if (a_link[m]) begin
+          o_pick_issue.a_base[m] = prev_d_base_r[m];
+        end
+      end
     end
   end
 
@@ -625,6 +643,22 @@ module ipk_mont_sched
       ((i_issue.count_m1 == prev_count_r) && (i_issue.words == prev_words_r)
       && (i_issue.rows == prev_rows_r)))
   else $error("chained train differs in count, words or rows from the train before it");
+
+  function automatic logic chain_source_ok(logic [1:0] count_m1,
+                                           opaddr_t [TRAIN_MAX-1:0] b_base);
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      if ((m <= int'(count_m1)) && (b_base[m] != prev_d_base_r[m])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_chain_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_issue_valid && o_issue_ready && i_issue.b_chain) |->
+      chain_source_ok(i_issue.count_m1, i_issue.b_base))
+  else $error("chained train does not take B from the result of the train before it");
 
   a_chain_mark :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_go && chain_fit_r) |-> !arm_wait_r)
