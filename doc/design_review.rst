@@ -74,8 +74,9 @@ The findings of the review of the plan are listed below.
        2^15 results are valid inputs. The array asserts the bound at issue.
      - test-mont (issue-time bound check, values near X); test-seq, whose
        array model checks the bound at every product of the ECC programs,
-       with brainpoolP256r1 and secp256k1 under LONG=1. Planned: array proof
-       of the bound (formal-mont is undecided, see the known-issues list)
+       with brainpoolP256r1 and secp256k1 under LONG=1. formal-mont proves
+       the row-sum bound for any number of words (tasks sum and sum_small)
+       and the array against its row reference at s = 2 and 3
    * - 5
      - Identical counts were checked on the execute phase only. A key read or
        burst of the other thread delays the load phase, so the count from
