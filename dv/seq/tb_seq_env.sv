@@ -118,6 +118,9 @@ module tb_seq_env
   int abort_at;
   int fault_at;
   int array_writes;
+  logic n0_fault;
+  int n0_fault_at;
+  int n0_count;
   int next_operand;
   int next_rand;
   word64_t stored[OPERAND_WORDS];
@@ -133,6 +136,7 @@ module tb_seq_env
   logic [7:0] end_status;
   logic ended;
   logic job_error;
+  int errors;
   logic [7:0] job_opcode;
   int unsigned job_n_bytes;
   int unsigned job_e_bytes;
@@ -269,7 +273,8 @@ module tb_seq_env
           inverse = inverse * (128'd2 - a128 * inverse);
         end
         d = '0;
-        d[127:0] = -inverse;
+        n0_count++;
+        if (!n0_fault || (n0_fault_at != 0 && n0_count != n0_fault_at)) d[127:0] = -inverse;
         alu_write_total = 2;
       end
       ALU_SEL: d = alu_flag ? a : b;
@@ -831,10 +836,18 @@ module tb_seq_env
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
-      // Bit 30 turns the field into an array fault at that result word
+      // Bit 30 turns the field into an array fault at that result word, and
+      // bit 28 into a zero n0' from that N0 operation, or from every one when
+      // the number is 0
       fault_at = 0;
+      n0_fault = 1'b0;
+      n0_fault_at = 0;
       if (abort_at[30]) begin
         fault_at = abort_at & 32'h3fff_ffff;
+        abort_at = 0;
+      end else if (abort_at[28]) begin
+        n0_fault = 1'b1;
+        n0_fault_at = abort_at & 32'h0fff_ffff;
         abort_at = 0;
       end
       job_flags = 8'(read_hex(fd));
@@ -932,6 +945,7 @@ module tb_seq_env
       next_operand = 0;
       next_rand = 0;
       array_writes = 0;
+      n0_count = 0;
       stored_words = 0;
       stored_count = 0;
       ended = 1'b0;
@@ -966,51 +980,10 @@ module tb_seq_env
       params_noise = 1'b0;
       o_exec_cycles = exec_count;
       o_status = end_status;
-      if (end_status != expect_status) begin
-        report($sformatf(
-               "opcode %02x L=%0d E=%0d status %02x, expected %02x",
-               job_opcode,
-               job_n_bytes,
-               job_e_bytes,
-               end_status,
-               expect_status
-               ));
-      end
-      if (end_status != 8'h00 && stored_words != 0) begin
-        report($sformatf("%0d result words stored before status %02x", stored_words, end_status));
-      end
-      if (expect_status == 8'h00 && job_opcode == OP_SLOT_PREP) begin
-        for (int index = 0; index < result_words; index++) begin
-          if (slot_image[PREP_BASE+index] != result_data[index]) begin
-            report($sformatf(
-                   "prepared word %0d %h, expected %h",
-                   index,
-                   slot_image[PREP_BASE+index],
-                   result_data[index]
-                   ));
-            break;
-          end
-        end
-      end else if (expect_status == 8'h00) begin
-        if (stored_words != result_words) begin
-          report($sformatf("%0d result words stored, expected %0d", stored_words, result_words));
-        end else begin
-          for (int index = 0; index < result_words; index++) begin
-            if (stored[index] != result_data[index]) begin
-              report($sformatf(
-                     "opcode %02x L=%0d E=%0d result word %0d %h, expected %h",
-                     job_opcode,
-                     job_n_bytes,
-                     job_e_bytes,
-                     index,
-                     stored[index],
-                     result_data[index]
-                     ));
-              break;
-            end
-          end
-        end
-      end
+      tb_seq_pkg::check_job_end($sformatf("copy %0d", COPY), job_opcode, job_n_bytes,
+                                job_e_bytes, end_status, expect_status, stored_words, stored,
+                                result_words, result_data, slot_image, errors);
+      if (errors != 0) job_error = 1'b1;
       if (next_operand != operand_count && expect_status == 8'h00) begin
         report($sformatf("%0d of %0d operands loaded", next_operand, operand_count));
       end
