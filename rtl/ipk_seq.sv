@@ -830,7 +830,7 @@ module ipk_seq
     o_mont_valid && (train_idx_r != '0) |-> o_mont.b_chain == train_chain_r);
 
   // Chaining rule: an MM train like the thread's previous array issue, each
-  // operation squaring the result of the same operation before it
+  // operation taking as B the result of the same operation before it
   logic                              prev_vld_r;
   mont_op_e                          prev_op_r;
   wcount_t                           prev_words_r;
@@ -863,8 +863,7 @@ module ipk_seq
         (prev_count_r == o_mont.count_m1);
     for (int index = 0; index < TRAIN_MAX; index++) begin
       if (2'(index) <= o_mont.count_m1) begin
-        if ((o_mont.a_base[index] != prev_d_r[index]) ||
-            (o_mont.b_base[index] != prev_d_r[index])) begin
+        if (o_mont.b_base[index] != prev_d_r[index]) begin
           chain_ok = 1'b0;
         end
       end

@@ -181,11 +181,14 @@ module ipk_seq_decode
         o_issue.dst_words = alu_writes(alu_op_e'(i_instr.op), o_issue.words);
       end
       UC_MONT: begin
-        // A chained train takes A and B from the previous train's results,
-        // so it does not wait for them.
+        // A chained train takes B, and A when it names the same operand,
+        // from the previous train's results, so it does not wait for them.
+        // Any other A is read from the operand memory and waited for.
         if (!i_instr.aux[AUX_CHAIN]) begin
           o_issue.src_mask = operand_mask(i_instr.a.used, i_instr.a.mode, i_instr.a.id, i_win) |
               operand_mask(i_instr.b.used, i_instr.b.mode, i_instr.b.id, i_win);
+        end else if (i_instr.a != i_instr.b) begin
+          o_issue.src_mask = operand_mask(i_instr.a.used, i_instr.a.mode, i_instr.a.id, i_win);
         end
         writes = i_instr.d.used && (mont_op_e'(i_instr.op[1:0]) != MONT_MLOAD);
         o_issue.dst_words = (mont_op_e'(i_instr.op[1:0]) == MONT_MUL) ?

@@ -374,8 +374,9 @@ def decode(prog, ins):
         if aux & 4:
             if mnem != "mm":
                 raise AsmError("only an MM train can be chained")
-            if ops.get("a") != ops.get("b") or ops["a"][0] != "direct":
-                raise AsmError("a chained operation squares one direct register")
+            if "b" not in ops or ops["b"][0] != "direct":
+                raise AsmError("a chained operation takes B from one direct "
+                               "register")
     elif mnem in SYS_OPS:
         fields["cls"] = CLS["sys"]
         fields["op"] = SYS_OPS[mnem]
@@ -774,7 +775,10 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             words = words_of(fields["len"], fields["imm"])
             stream = mnem != "mload"
             chain = bool(fields["aux"] & 4)
-            sources = "" if chain else "ab"
+            sources = "ab"
+            if chain:
+                # A chained train waits only for an A other than its B
+                sources = "a" if ops.get("a") != ops.get("b") else ""
             issue = max(t, *(src_ready(k, stream) for k in sources),
                         src_ready("d"))
             train.append(ins)
@@ -839,8 +843,9 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
 
 def check_chain(ins, train, shape, last_train, written=()):
     """A chained train repeats the thread's previous array train, an MM of
-    the same length, rows and size, and each operation squares the result of
-    the same operation there, which no ALU operation has overwritten since."""
+    the same length, rows and size, and each operation takes as B the result
+    of the same operation there, which no ALU operation has overwritten
+    since."""
     where = f"{ins['file']}:{ins['line']}"
     if last_train is None:
         raise AsmError(f"{where}: chained train without a previous train")
@@ -852,9 +857,9 @@ def check_chain(ins, train, shape, last_train, written=()):
         raise AsmError(f"{where}: chained train differs from the previous "
                        "train in operation, length, rows or size")
     for part, dest in zip(train, last_dests):
-        if part["ops"].get("a") != dest:
-            raise AsmError(f"{where}: chained operation does not square the "
-                           "previous result")
+        if part["ops"].get("b") != dest:
+            raise AsmError(f"{where}: chained operation does not take the "
+                           "previous result as B")
 
 
 # Control operations that neither branch nor change the working length

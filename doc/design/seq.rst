@@ -236,21 +236,26 @@ Bit        Name   Use
 =========  =====  ===========================================================
 1:0        MOD    modulus entry of this operation (0 and 2 scaled for MM,
                   1 and 3 for MMX)
-2          CHAIN  the train takes A and B from the previous train's results
+2          CHAIN  the train takes B from the previous train's results
 3          MORE   the train continues with the next instruction
 =========  =====  ===========================================================
 
 A train with CHAIN set is issued with ``b_chain`` high. The array then feeds
-operation m with A = B = D[m] of the train that this thread issued just
-before it, straight from the ring. The rule below must hold, and the
-sequencer asserts it at issue in simulation.
+operation m with B = D[m] of the train that this thread issued just before
+it, straight from the ring. A is taken from the ring as well when
+``a_base[m]`` equals ``b_base[m]``, and from the operand memory otherwise.
+The rule below must hold, and the sequencer asserts it at issue in
+simulation.
 
 * The previous array issue of the thread is an MM train, and the chained
   train is an MM train of the same ``words``, ``rows`` and ``count_m1``.
-* For every operation m, ``a_base[m]`` and ``b_base[m]`` equal ``d_base[m]``
-  of the previous train.
+* For every operation m, ``b_base[m]`` equals ``d_base[m]`` of the previous
+  train. A is free.
 
-A chained train does not wait in the scoreboard for A or B. The array
+A chained train does not wait in the scoreboard for B, nor for A when the
+instruction names the same operand for A and B. Any other A is waited for as
+in an unchained train, including every register that a window or pair
+operand could select. The array
 reads the previous results from the operand memory instead when the chained
 train cannot start in time to take them from the ring, so those registers
 still count as read by the array, and an ALU write to them waits until the
@@ -264,7 +269,9 @@ instruction of every train of the run but the first. The first squaring of
 a run may carry it only when the last array train before it, on every path
 that reaches it, produced its operand. In the loop below the window product
 and the MM that sets the accumulator before the loop both write ACC0, so
-every squaring is chained. ::
+every squaring is chained. The window product is chained too when it is
+written with B = the accumulator and A = the table entry, which MM allows
+because the product is symmetric. ::
 
            mm      d=ACC0 a=R2 b=ONE
    loop:   ext     a=X1 width=win imm=pos len=XW
@@ -272,7 +279,7 @@ every squaring is chained. ::
            mm      d=ACC2 a=ACC1 b=ACC1 chain=1
            ldwin
            decpos
-           mm      d=ACC0 a=ACC2 b=T[win]
+           mm      d=ACC0 a=T[win] b=ACC2 chain=1
            djnz    c0 loop
 
 An ALU operation may run between the trains of a run, but it must not write
@@ -838,11 +845,12 @@ branches but not through calls or returns, to the array train before it and
 compares the two. Where a path leaves that scope, as at the entry of a
 subroutine, the schedule walks of the report check the train on every path
 they take instead, and a chained train that neither check covers is
-refused. Either check refuses a train whose operations are not MM squarings
-of one direct register, a train that differs from the previous one in
-operation, length, rows or size, an operation that does not square the
-result of the same operation there, and an ALU write to one of those results
-in between. Every instruction of a train must agree on
+refused. Either check refuses a train whose operations are not MM products
+with B in one direct register, a train that differs from the previous one in
+operation, length, rows or size, an operation whose B is not the result of
+the same operation there, and an ALU write to one of those results in
+between. The schedule lets a chained train wait for an A that differs from
+its B. Every instruction of a train must agree on
 ``chain``.
 
 Verification
@@ -957,8 +965,10 @@ The cases are listed below.
        operations whose operations use different moduli (N in entries 0
        and 1, a second modulus in entries 2 and 3), followed by an MMX and
        an ALU copy that read the last chained result from the operand
-       memory, a product between two chained runs, and a window loop of
-       chained pairs with lane operations between the trains
+       memory, a product between two chained runs, a window loop of
+       chained pairs with lane operations between the trains, and the same
+       loop with a chained product whose B is the last result and whose A
+       was written by the lane just before the train
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1

@@ -16,6 +16,7 @@ test_entry:
         jopc    0x23 muls
         jopc    0x24 chains
         jopc    0x25 chain_loop
+        jopc    0x26 chain_b
         jmp     entry
 
 ; -----------------------------------------------------------------------------
@@ -211,6 +212,45 @@ chain_loop_pass:
         mm      d=ACC0 a=ACC2 b=B more=1
         mm      d=T[0] a=T[2] b=B mod=2
         djnz    c0 chain_loop_pass
+        mmx     d=ACC1 a=ACC0 b=ONE more=1
+        mmx     d=T[1] a=T[0] b=ONE mod=3
+        store   d=ACC1 kind=N
+        store   d=T[1] kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Chained products with B from the array
+; -----------------------------------------------------------------------------
+; The loop above with the product by b chained as well, written with B = the
+; result just produced. Its A is a copy of b made by the lane just before, so
+; the train must wait for A although it takes B from the array.
+chain_b:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    prep
+        n0      d=T[8] a=C len=2
+        mul     d=T[9] a=T[8] b=C rows=2 len=S
+        mload   a=T[9] b=T[8] mod=2 len=S2
+        mload   a=C b=T[8] mod=3 len=S
+        mm      d=ACC0 a=B b=B more=1
+        mm      d=T[0] a=B b=B mod=2
+        ldc     c0 imm 5
+chain_b_pass:
+        mm      d=ACC1 a=ACC0 b=ACC0 more=1 chain=1
+        mm      d=T[1] a=T[0] b=T[0] mod=2 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
+        mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
+        mm      d=ACC1 a=ACC2 b=ACC2 more=1 chain=1
+        mm      d=T[1] a=T[2] b=T[2] mod=2 chain=1
+        copy    d=T[11] a=B len=S3
+        mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
+        mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
+        mm      d=ACC0 a=T[11] b=ACC2 more=1 chain=1
+        mm      d=T[0] a=T[11] b=T[2] mod=2 chain=1
+        djnz    c0 chain_b_pass
         mmx     d=ACC1 a=ACC0 b=ONE more=1
         mmx     d=T[1] a=T[0] b=ONE mod=3
         store   d=ACC1 kind=N

@@ -19,7 +19,7 @@ OP = {"MODEXP": 0x01, "DH": 0x02, "RSA_CRT": 0x03, "MODMUL": 0x04,
       "MODADD": 0x05, "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08,
       "UNDEFINED": 0x09, "SLOT_PREP": 0x1F, "TRAINS": 0x20, "PAIRS": 0x21,
       "COUNTS": 0x22, "MULS": 0x23, "CHAINS": 0x24,
-      "CHAIN_LOOP": 0x25}
+      "CHAIN_LOOP": 0x25, "CHAIN_B": 0x26}
 ST_OK, ST_EVEN, ST_RANGE, ST_FAULT, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x07, 0x08
 FLAG_KEY_SLOT = 1
 SLOT_WORDS = 256
@@ -546,14 +546,14 @@ def chains_pair(rng, n_bytes):
     return jobs
 
 
-def chain_loop_pair(rng, n_bytes):
+def chain_loop_pair(rng, n_bytes, op="CHAIN_LOOP"):
     n = random_modulus(rng, n_bytes)
     m = random_modulus(rng, n_bytes)
     s = max(2, (n_bytes + 7) // 8)
     r = 1 << (64 * (s + 3))
     jobs = []
     for _ in range(2):
-        job = Job(OP["CHAIN_LOOP"], n_bytes, n_bytes)
+        job = Job(OP[op], n_bytes, n_bytes)
         b = rng.randrange(0, n)
         for value in (b, m, n):
             job.operand("N", value, n_bytes)
@@ -599,6 +599,9 @@ def build_features(rng):
         pairs.append(chains_pair(rng, n_bytes))
     for n_bytes in (16, 125, 256):
         pairs.append(chain_loop_pair(rng, n_bytes))
+    # The same loop with the product by b chained on B
+    for n_bytes in (16, 30, 125, 256):
+        pairs.append(chain_loop_pair(rng, n_bytes, "CHAIN_B"))
     return pairs
 
 

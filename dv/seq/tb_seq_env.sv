@@ -474,16 +474,20 @@ module tb_seq_env
         end
         default: begin
           for (int index = 0; index < s + 3; index++) begin
-            // A chained train takes A and B from the previous train's results
-            if (issue.b_chain) begin
+            // A chained train takes B from the previous train's results, and
+            // A as well when both name the same address
+            if (issue.b_chain && (issue.a_base[op_index] == issue.b_base[op_index])) begin
               a[index] = chain_value[op_index][index];
-              b[index] = chain_value[op_index][index];
             end else begin
               a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
-              b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
               if (index < rows) begin
                 check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
               end
+            end
+            if (issue.b_chain) begin
+              b[index] = chain_value[op_index][index];
+            end else begin
+              b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
               check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
             end
           end
@@ -513,16 +517,14 @@ module tb_seq_env
   endtask
 
   // A chained train repeats the thread's previous MM train, and each of its
-  // operations squares the result of the same operation there.
+  // operations takes as B the result of the same operation there.
   function automatic void check_chain(input mont_issue_t issue);
     logic ok;
     ok = prev_issue_vld && (prev_issue.op == MONT_MM) && (issue.op == MONT_MM) &&
         (prev_issue.words == issue.words) && (prev_issue.rows == issue.rows) &&
         (prev_issue.count_m1 == issue.count_m1);
     for (int op_index = 0; op_index <= int'(issue.count_m1); op_index++) begin
-      if (issue.a_base[op_index] != prev_issue.d_base[op_index] ||
-          issue.b_base[op_index] != prev_issue.d_base[op_index])
-        ok = 1'b0;
+      if (issue.b_base[op_index] != prev_issue.d_base[op_index]) ok = 1'b0;
     end
     if (!ok) report($sformatf("chained train breaks the chaining rule"));
   endfunction
