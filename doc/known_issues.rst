@@ -28,6 +28,14 @@ The cases below fail and stay in their benches.
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
+   * - ``tb_core`` feature job 0x26 (``chain_b``), 4 pairs
+     - The chained products whose B is the last result and whose A is
+       another register need the array to take A from the operand memory
+       when ``a_base`` differs from ``b_base``. The array of this release
+       takes A from the link on every chained train, so all eight jobs end
+       with wrong results. They pass on the behavioral array of ``tb_seq``.
+       The core bench names no cases, so ``make test-seq`` fails at its
+       features step until the array takes B-only chained trains.
    * - ``tb_top: long_rsa_latency``
      - In the LONG set. RSA-2048 CRT with an inline key takes 165,887 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
@@ -103,20 +111,22 @@ make target that measured it.
        still carries a quotient pre-cell. The 2,048-bit rate target is met
        (160 cycles in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 164,188 execute cycles with an inline key
-       and 155,579 with a slot key (``tb_core``). From the doorbell to the
-       record, ``long_rsa_latency`` of ``make test-top LONG=1``, run alone,
-       gave 165,887 cycles with an inline key and 156,996 with a slot key, so
-       only the slot key meets the limit. The exponentiation runs 1,308
-       dependent products per half, and the two halves go as alternating
-       one-operation trains. Issuing both halves as one two-operation train
-       per product, on modulus entries 0 and 2, with ``chain=1`` on the
-       squarings, took 182,227 execute cycles in ``tb_core``, because each
-       window product then waits for half of the previous pair result, and
-       some of those jobs ended with FAULT (see Weaknesses). Without
-       ``chain`` the paired program took 271,682 cycles, measured before the
-       array's chained trains and per-row waits were merged. The program
-       keeps the alternating trains.
+     - ``make test-seq`` measured 163,278 execute cycles with an inline key
+       and 156,195 with a slot key (``tb_core``), with verify-after-sign.
+       From the doorbell to the record, ``long_rsa_latency`` of ``make
+       test-top LONG=1`` gave 165,887 cycles with an inline key and 156,996
+       with a slot key before that check, so only the slot key meets the
+       limit. The exponentiation runs 1,308 dependent products per half, and
+       the two halves go as alternating one-operation trains. A program that
+       issues both halves as one two-operation train per product, with
+       ``chain=1`` on every squaring and on the window product (B the
+       accumulator, A the table entry), was run on ``tb_core`` with an array
+       that takes B-only chained trains, which is not in this release. All
+       its RSA_CRT jobs passed, but RSA-2048 took 163,202 execute cycles with
+       an inline key and 156,117 with a slot key, under 0.1 % below the
+       alternating trains, and L = 192 took 132,519 against 110,093. Only the
+       small keys gained (17,411 against 19,317 at L = 16, 29,564 against
+       32,206 at L = 64). The program keeps the alternating trains.
    * - RSA_CRT in ``formal-seq``
      - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
        the depth at which the bounded two-copy proof decides. The two-copy
@@ -159,10 +169,12 @@ The features below are specified but not built in this release.
        40 % longer on the real units, so it was left out.
    * - Chained squarings in RSA_CRT
      - MODEXP, DH and MODINV chain every squaring, and the sequencer and
-       assembler take chained trains of up to four operations. RSA_CRT still
-       issues its two halves as alternating one-operation trains without
-       ``chain``, because the paired chained program was slower and not
-       correct on the real array (see the RSA-2048 row and Weaknesses).
+       assembler take chained trains of up to four operations, with B from
+       the previous train and A free. RSA_CRT still issues its two halves as
+       alternating one-operation trains without ``chain``, because the
+       paired chained program was no faster at RSA-2048 and slower at
+       RSA-1536 (see the RSA-2048 row), and the array of this release does
+       not take B-only chained trains.
 
 Weaknesses
 ----------
@@ -227,22 +239,6 @@ The points below were found by reasoning or probes and have no failing test.
        quarter below the real units (279,102 against 367,083 cycles for a
        P-256 signature), and a schedule tuned against it can run slower
        there.
-   * - Paired chained RSA_CRT on the array
-     - An RSA_CRT program that issues both halves as one two-operation train
-       per product, with ``chain=1`` on every squaring of a window, ended
-       some jobs of ``tb_core`` with FAULT at L = 16, 64, 192 and 256 bytes.
-       The array is not the cause. A probe of every train of the first
-       failing job found each result equal to A·B·R^-1 from the words the
-       train read or took from the link, and no read ahead of its write. The
-       fault is in the sequencer. ``ldwin2`` does not wait for a quiet lane,
-       as ``ldwin`` does, so when the squaring after ``ext a=XQ`` issues at
-       once on the link, ``ldwin2`` takes the extract of the p window and the
-       q half multiplies by a wrong table entry. Only jobs whose two windows
-       differ somewhere fail. With ``ldwin2`` held like ``ldwin`` in a copy of
-       the sequencer, all 42 RSA_CRT and slot-preparation jobs of the
-       ``tb_core`` vectors (seed 7) passed with that program, where 14 of
-       them failed without it. The sequencer of this release does not hold
-       ``ldwin2`` yet, and the shipped RSA_CRT does not chain.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases

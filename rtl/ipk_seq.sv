@@ -254,7 +254,7 @@ module ipk_seq
     case (x_r.cls)
       UC_CTRL: begin
         case (uc_ctrl_e'(x_r.op))
-          CT_JF, CT_JNF, CT_LDWIN, CT_LDSWAP, CT_LDSEFF: x_ok = alu_quiet;
+          CT_JF, CT_JNF, CT_LDWIN, CT_LDWIN2, CT_LDSWAP, CT_LDSEFF: x_ok = alu_quiet;
           CT_XSWAP, CT_LDCX: x_ok = alu_quiet;
           CT_WAIT: x_ok = alu_quiet && mont_quiet;
           default: x_ok = 1'b1;

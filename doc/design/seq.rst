@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,371 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,374 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -414,20 +414,20 @@ Address         Label           Job
                                 exponent
 137             expo_x          fixed-window exponentiation by the blinded
                                 exponent
-285             rsa_crt         RSA_CRT with an inline key
-301             rsa_crt_slot    RSA_CRT with a slot key
-618             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-636             modinv          MODINV
-657             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+288             rsa_crt         RSA_CRT with an inline key
+304             rsa_crt_slot    RSA_CRT with a slot key
+621             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+639             modinv          MODINV
+660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-719             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-788             ecdsa_verify    ECDSA_VERIFY
-899             slot_prep_ecc   SLOT_PREP of an ECC slot
-932             ladder          blinded Montgomery ladder over pairs A and B
-1108            fermat_p        inversion mod p, fermat_n (1135) mod n
-1170            x25519          X25519, k then u, two SYS_RAND words (t and the
+722             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+791             ecdsa_verify    ECDSA_VERIFY
+902             slot_prep_ecc   SLOT_PREP of an ECC slot
+935             ladder          blinded Montgomery ladder over pairs A and B
+1111            fermat_p        inversion mod p, fermat_n (1138) mod n
+1173            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1324            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1327            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -592,12 +592,16 @@ beside the loop, and the joining of the results after it. ``make test-seq``
 Every product of step 5 is a train of its own, and the p and q trains
 alternate, so the two halves fill the ring together. A program that issues
 each p product and the q product after it as one two-operation train, with
-modulus entries 0 and 2 and ``chain=1`` on the squarings, was tried on the
-core testbench. At RSA-2048 it took 182,227 execute cycles against 164,188
-for the alternating trains, because the window product of each pass then
-waits for half of the previous result, and some of its jobs ended with FAULT
-(see the known issues). The same pairing without ``chain`` took 271,682
-cycles. The alternating trains therefore stay.
+modulus entries 0 and 2 and ``chain=1`` on every squaring and on the window
+product, was tried on the core testbench with an array that takes B-only
+chained trains. The window product is written with B = the accumulator and
+A = the table entry, and the accumulators are formed again by one MM pair
+just before the loop so that its first squaring chains. Every RSA_CRT job
+passed. At RSA-2048 it took 163,202 execute cycles against 163,278 for the
+alternating trains, and at RSA-1536 132,519 against 110,093, so the
+alternating trains stay. With ``chain`` on the squarings only, the paired
+program had taken 182,227 cycles, because the window product waited for
+half of the previous result.
 
 MODINV and SLOT_PREP
 --------------------
@@ -782,12 +786,12 @@ DH         64   512    5,232     3,103,498  not run
 MODMUL     32   256    9         10,633     12,775
 MODRED     32   512    12        12,947     15,060
 MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,435     943,905    not run
-RSA_CRT    32   3      2,803     162,452    164,188
-RSA_CRT    24   3      2,191     109,272    110,302
-RSA_CRT    8    3      955       33,035     31,965
-RSA_CRT    2    3      635       19,625     19,112
-RSA slot   32   3      2,791     156,285    155,579
+RSA_CRT    64   3      5,441     945,512    not run
+RSA_CRT    32   3      2,809     162,915    163,278
+RSA_CRT    24   3      2,197     109,861    110,093
+RSA_CRT    8    3      961       33,229     32,206
+RSA_CRT    2    3      641       19,770     19,317
+RSA slot   32   3      2,797     156,748    156,195
 SLOT_PREP  32   0      14        6,518      9,020
 MODINV     2    0      277       11,740     13,196
 MODINV     8    0      737       46,094     45,528
@@ -798,6 +802,17 @@ ECDSA_V    4    32     21,875    514,873    690,783
 ECDH       9    0      21,887    784,784    1,048,743
 ECDSA_S    9    66     22,637    849,224    1,112,427
 ECDSA_V    9    66     43,795    1,579,494  not run
+=========  ===  =====  ========  =========  =========
+
+Every measured count was taken by ``make test-seq`` with chained squarings
+in MODEXP, DH and MODINV and the array's chained trains and per-row waits.
+The RSA rows were measured again on this release, with verify-after-sign,
+and the other rows before that check was added. The rows marked not run need ``LONG=1``, which was not run on
+this release, and the core bench does not run a P-521 verification. The ECC
+rows are P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and
+ECDSA_VERIFY). The assembler puts one ladder step at 655, 734, 886 and 1,139
+cycles for s = 3, 4, 6 and 9. The real units take about a third as long
+again, because the estimate leaves out the banks the lane loses to the array.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -810,10 +825,9 @@ core testbench, also with the other thread idle, and 169,503 on the
 behavioral models. The full table for all sizes is written by the assembler
 to ``build/seq/schedule.txt``.
 
-The paired RSA_CRT program of section RSA_CRT was estimated at 185,883
-cycles for s = 32 and measured at 182,227. Its window product waits for
-half of a two-operation result, which the alternating one-operation trains
-hide behind the other half.
+The paired RSA_CRT program of section RSA_CRT, with every product chained,
+was estimated at 174,219 cycles for s = 32 and measured at 163,202 on an
+array that takes B-only chained trains.
 
 Assembler
 =========
@@ -985,8 +999,11 @@ The cases are listed below.
        whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
-``tb_core`` and 66 in each features run, none failed. The ``LONG=1`` set was
+The last ``make test-seq`` gave 816 checks passed in ``tb_seq`` and 708 in
+``tb_core``, none failed. The features run passed 78 checks in ``tb_seq``,
+and 70 in ``tb_core``, where the eight jobs of the chained products with an A
+other than B failed, because the array of this release takes A from the link
+on every chained train (see the known issues). The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. Every task of ``make formal-seq`` passed with all programs in the
 ROM and the chained squarings. The task with free public inputs (``bmc``,
