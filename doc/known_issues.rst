@@ -28,14 +28,6 @@ The cases below fail and stay in their benches.
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
-   * - ``tb_core`` feature job 0x26 (``chain_b``), 4 pairs
-     - The chained products whose B is the last result and whose A is
-       another register need the array to take A from the operand memory
-       when ``a_base`` differs from ``b_base``. The array of this release
-       takes A from the link on every chained train, so all eight jobs end
-       with wrong results. They pass on the behavioral array of ``tb_seq``.
-       The core bench names no cases, so ``make test-seq`` fails at its
-       features step until the array takes B-only chained trains.
    * - ``tb_top: long_rsa_latency``
      - In the LONG set. RSA-2048 CRT with an inline key takes 165,887 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
@@ -120,9 +112,8 @@ make target that measured it.
        the two halves go as alternating one-operation trains. A program that
        issues both halves as one two-operation train per product, with
        ``chain=1`` on every squaring and on the window product (B the
-       accumulator, A the table entry), was run on ``tb_core`` with an array
-       that takes B-only chained trains, which is not in this release. All
-       its RSA_CRT jobs passed, but RSA-2048 took 163,202 execute cycles with
+       accumulator, A the table entry), was run on ``tb_core``. All its
+       RSA_CRT jobs passed, but RSA-2048 took 163,202 execute cycles with
        an inline key and 156,117 with a slot key, under 0.1 % below the
        alternating trains, and L = 192 took 132,519 against 110,093. Only the
        small keys gained (17,411 against 19,317 at L = 16, 29,564 against
@@ -173,8 +164,7 @@ The features below are specified but not built in this release.
        the previous train and A free. RSA_CRT still issues its two halves as
        alternating one-operation trains without ``chain``, because the
        paired chained program was no faster at RSA-2048 and slower at
-       RSA-1536 (see the RSA-2048 row), and the array of this release does
-       not take B-only chained trains.
+       RSA-1536 (see the RSA-2048 row).
 
 Weaknesses
 ----------
