@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,425 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,374 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -236,21 +236,26 @@ Bit        Name   Use
 =========  =====  ===========================================================
 1:0        MOD    modulus entry of this operation (0 and 2 scaled for MM,
                   1 and 3 for MMX)
-2          CHAIN  the train takes A and B from the previous train's results
+2          CHAIN  the train takes B from the previous train's results
 3          MORE   the train continues with the next instruction
 =========  =====  ===========================================================
 
 A train with CHAIN set is issued with ``b_chain`` high. The array then feeds
-operation m with A = B = D[m] of the train that this thread issued just
-before it, straight from the ring. The rule below must hold, and the
-sequencer asserts it at issue in simulation.
+operation m with B = D[m] of the train that this thread issued just before
+it, straight from the ring. A is taken from the ring as well when
+``a_base[m]`` equals ``b_base[m]``, and from the operand memory otherwise.
+The rule below must hold, and the sequencer asserts it at issue in
+simulation.
 
 * The previous array issue of the thread is an MM train, and the chained
   train is an MM train of the same ``words``, ``rows`` and ``count_m1``.
-* For every operation m, ``a_base[m]`` and ``b_base[m]`` equal ``d_base[m]``
-  of the previous train.
+* For every operation m, ``b_base[m]`` equals ``d_base[m]`` of the previous
+  train. A is free.
 
-A chained train does not wait in the scoreboard for A or B. The array
+A chained train does not wait in the scoreboard for B, nor for A when the
+instruction names the same operand for A and B. Any other A is waited for as
+in an unchained train, including every register that a window or pair
+operand could select. The array
 reads the previous results from the operand memory instead when the chained
 train cannot start in time to take them from the ring, so those registers
 still count as read by the array, and an ALU write to them waits until the
@@ -264,7 +269,9 @@ instruction of every train of the run but the first. The first squaring of
 a run may carry it only when the last array train before it, on every path
 that reaches it, produced its operand. In the loop below the window product
 and the MM that sets the accumulator before the loop both write ACC0, so
-every squaring is chained. ::
+every squaring is chained. The window product is chained too when it is
+written with B = the accumulator and A = the table entry, which MM allows
+because the product is symmetric. ::
 
            mm      d=ACC0 a=R2 b=ONE
    loop:   ext     a=X1 width=win imm=pos len=XW
@@ -272,7 +279,7 @@ every squaring is chained. ::
            mm      d=ACC2 a=ACC1 b=ACC1 chain=1
            ldwin
            decpos
-           mm      d=ACC0 a=ACC2 b=T[win]
+           mm      d=ACC0 a=T[win] b=ACC2 chain=1
            djnz    c0 loop
 
 An ALU operation may run between the trains of a run, but it must not write
@@ -410,21 +417,18 @@ Address         Label           Job
                                 exponent
 288             rsa_crt         RSA_CRT with an inline key
 304             rsa_crt_slot    RSA_CRT with a slot key
-596             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-614             modinv          MODINV
-635             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+621             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+639             modinv          MODINV
+660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-699             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-778             ecdsa_verify    ECDSA_VERIFY
-889             prep_slot       modulus entries of p from prepared constants,
-                                prep_n_slot (894) of n
-898             slot_prep_ecc   SLOT_PREP of an ECC slot
-931             ladder          blinded Montgomery ladder over pairs A and B
-1108            fermat_p        inversion mod p, fermat_n (1135) mod n, and
-                                fermat_pn (1165) both side by side
-1224            x25519          X25519, k then u, two SYS_RAND words (t and the
+722             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+791             ecdsa_verify    ECDSA_VERIFY
+902             slot_prep_ecc   SLOT_PREP of an ECC slot
+935             ladder          blinded Montgomery ladder over pairs A and B
+1111            fermat_p        inversion mod p, fermat_n (1138) mod n
+1173            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1378            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1327            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -589,12 +593,15 @@ beside the loop, and the joining of the results after it. ``make test-seq``
 Every product of step 5 is a train of its own, and the p and q trains
 alternate, so the two halves fill the ring together. A program that issues
 each p product and the q product after it as one two-operation train, with
-modulus entries 0 and 2 and ``chain=1`` on the squarings, was tried on the
-core testbench. At RSA-2048 it took 182,227 execute cycles against 164,188
-for the alternating trains, because the window product of each pass then
-waits for half of the previous result, and some of its jobs ended with FAULT
-(see the known issues). The same pairing without ``chain`` took 271,682
-cycles. The alternating trains therefore stay.
+modulus entries 0 and 2 and ``chain=1`` on every squaring and on the window
+product, was tried on the core testbench. The window product is written with B = the accumulator and
+A = the table entry, and the accumulators are formed again by one MM pair
+just before the loop so that its first squaring chains. Every RSA_CRT job
+passed. At RSA-2048 it took 163,202 execute cycles against 163,278 for the
+alternating trains, and at RSA-1536 132,519 against 110,093, so the
+alternating trains stay. With ``chain`` on the squarings only, the paired
+program had taken 182,227 cycles, because the window product waited for
+half of the previous result.
 
 MODINV and SLOT_PREP
 --------------------
@@ -876,10 +883,8 @@ other thread idle. The assembler models trains of up to four operations, which n
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
-The paired RSA_CRT program of section RSA_CRT was estimated at 185,883
-cycles for s = 32 and measured at 182,227. Its window product waits for
-half of a two-operation result, which the alternating one-operation trains
-hide behind the other half.
+The paired RSA_CRT program of section RSA_CRT, with every product chained,
+was estimated at 174,219 cycles for s = 32 and measured at 163,202.
 
 Assembler
 =========
@@ -911,11 +916,12 @@ branches but not through calls or returns, to the array train before it and
 compares the two. Where a path leaves that scope, as at the entry of a
 subroutine, the schedule walks of the report check the train on every path
 they take instead, and a chained train that neither check covers is
-refused. Either check refuses a train whose operations are not MM squarings
-of one direct register, a train that differs from the previous one in
-operation, length, rows or size, an operation that does not square the
-result of the same operation there, and an ALU write to one of those results
-in between. Every instruction of a train must agree on
+refused. Either check refuses a train whose operations are not MM products
+with B in one direct register, a train that differs from the previous one in
+operation, length, rows or size, an operation whose B is not the result of
+the same operation there, and an ALU write to one of those results in
+between. The schedule lets a chained train wait for an A that differs from
+its B. Every instruction of a train must agree on
 ``chain``.
 
 Verification
@@ -1033,8 +1039,10 @@ The cases are listed below.
        operations whose operations use different moduli (N in entries 0
        and 1, a second modulus in entries 2 and 3), followed by an MMX and
        an ALU copy that read the last chained result from the operand
-       memory, a product between two chained runs, and a window loop of
-       chained pairs with lane operations between the trains
+       memory, a product between two chained runs, a window loop of
+       chained pairs with lane operations between the trains, and the same
+       loop with a chained product whose B is the last result and whose A
+       was written by the lane just before the train
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -1051,8 +1059,8 @@ The cases are listed below.
        secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 804 checks passed in ``tb_seq``, 702 in
-``tb_core`` and 66 in each features run, none failed. The ``LONG=1`` set was
+The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
+``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. Every task of ``make formal-seq`` passed with all programs in the
 ROM and the chained squarings. The task with free public inputs (``bmc``,
