@@ -83,6 +83,16 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
+   * - Clock of the whole design at the slow corner
+     - ``make synth`` estimates the layout 13 ps short of 2.78 ns (1.36
+       million cells). The latest path runs in the ALU lane of thread 1,
+       from its queue count to the operand sum of the adder (``a_sum11_r``),
+       whose RTL this release did not change. The previous release met by
+       7 ps on the same lane, and runs of nearly equal RTL have ranged more
+       widely than that, but the lane path was not reworked in this release.
+       ``make synth-unit SYN_UNIT=ipk_mont_array`` met by 49 ps before the
+       last change of the chained-train digit source, and was not rerun
+       after it.
    * - Hold at the fast corner in the operand-memory layout
      - ``make pnr-unit PNR_UNIT=ipk_opmem`` ends with one hold violation of
        -7.1 ps from an input to a RAM macro address pin, because the unit is

@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,374 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,453 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -421,14 +421,17 @@ Address         Label           Job
 639             modinv          MODINV
 660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-722             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-791             ecdsa_verify    ECDSA_VERIFY
-902             slot_prep_ecc   SLOT_PREP of an ECC slot
-935             ladder          blinded Montgomery ladder over pairs A and B
-1111            fermat_p        inversion mod p, fermat_n (1138) mod n
-1173            x25519          X25519, k then u, two SYS_RAND words (t and the
+727             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+806             ecdsa_verify    ECDSA_VERIFY
+917             prep_slot       modulus entries of p from prepared constants,
+                                prep_n_slot (922) of n
+926             slot_prep_ecc   SLOT_PREP of an ECC slot
+959             ladder          blinded Montgomery ladder over pairs A and B
+1136            fermat_p        inversion mod p, fermat_n (1163) mod n, and
+                                fermat_pn (1193) both side by side
+1252            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1327            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1406            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
