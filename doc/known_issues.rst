@@ -29,19 +29,21 @@ The cases below fail and stay in their benches.
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
    * - ``tb_top: long_rsa_latency``
-     - In the LONG set. RSA-2048 CRT with an inline key takes 165,887 cycles
+     - In the LONG set. RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
-       RSA-2048 row below). The slot key's 156,996 cycles meet it.
+       RSA-2048 row below). The slot key's 157,601 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
      - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
        counts (exec 164,200, total 165,885) but take 165,899 to 166,360
        cycles from the doorbell to the record, over the limit of 160,000 that
-       the script checks.
+       the script checks. This run predates the verify-after-sign against m
+       and was not repeated.
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
        doorbell to the record, over the limit of 150,000 that the script
-       checks (see the P-256 row below).
+       checks (see the P-256 row below). It ran on the new ladder schedule
+       before the last merges of this release and was not repeated.
    * - ``tb_top: prep_faults``
      - ECDH and ECDSA_SIGN on a P-256 slot now read the prepared constants.
        With one word of R^2 mod p changed and its parity kept, both jobs end
@@ -113,12 +115,12 @@ make target that measured it.
        still carries a quotient pre-cell. The 2,048-bit rate target is met
        (160 cycles in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 163,278 execute cycles with an inline key
-       and 156,195 with a slot key (``tb_core``), with verify-after-sign.
+     - ``make test-seq`` measured 162,670 execute cycles with an inline key
+       and 156,185 with a slot key (``tb_core``), with verify-after-sign.
        From the doorbell to the record, ``long_rsa_latency`` of ``make
-       test-top LONG=1`` gave 165,887 cycles with an inline key and 156,996
-       with a slot key before that check, so only the slot key meets the
-       limit. The exponentiation runs 1,308 dependent products per half, and
+       test-top LONG=1``, run alone on this release, gave 164,369 cycles with
+       an inline key and 157,601 with a slot key, so only the slot key meets
+       the limit. The exponentiation runs 1,308 dependent products per half, and
        the two halves go as alternating one-operation trains. A program that
        issues both halves as one two-operation train per product, with
        ``chain=1`` on every squaring and on the window product (B the

@@ -822,33 +822,30 @@ DH         64   512    5,232     3,103,498  not run
 MODMUL     32   256    9         10,633     12,775
 MODRED     32   512    12        12,947     15,060
 MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,435     894,395    1,044,911
-RSA_CRT    32   3      2,803     225,724    162,302
-RSA_CRT    24   3      2,191     141,160    109,156
-RSA_CRT    8    3      955       32,384     31,963
-RSA_CRT    2    3      635       19,083     19,110
-RSA slot   32   3      2,791     218,445    155,569
-SLOT_PREP  32   0      14        7,619      7,144
-MODINV     2    0      276       15,047     15,404
-X25519     4    0      3,772     145,108    153,165
-ECDH       4    0      10,927    229,579    253,892
-ECDSA_S    4    32     11,277    233,017    256,810
-ECDSA_V    4    32     21,875    459,035    507,891
-ECDH       9    0      21,887    754,254    779,882
-ECDSA_S    9    66     22,637    773,179    784,683
-ECDSA_V    9    66     43,795    1,508,470  not run
+RSA_CRT    64   3      5,441     945,512    not run
+RSA_CRT    32   3      2,809     162,915    162,670
+RSA_CRT    24   3      2,197     109,861    110,152
+RSA_CRT    8    3      961       33,229     32,204
+RSA_CRT    2    3      641       19,770     19,315
+RSA slot   32   3      2,797     156,748    156,185
+SLOT_PREP  32   0      14        6,518      6,896
+MODINV     2    0      277       11,740     13,196
+X25519     4    0      3,772     151,239    152,531
+ECDH       4    0      10,927    246,162    251,588
+ECDSA_S    4    32     11,277    254,011    256,810
+ECDSA_V    4    32     21,875    496,658    505,587
+ECDH       9    0      21,887    796,017    770,376
+ECDSA_S    9    66     22,637    810,855    784,685
+ECDSA_V    9    66     43,795    1,601,998  not run
 =========  ===  =====  ========  =========  =========
 
-The measured counts from RSA_CRT at s = 32 down were taken by ``make
-test-seq`` with the ladder schedule of this release. The rows above them were
-measured before the array's two-slot MM rows, and the estimates of every row
-come from the current assembler. The start banks are coloured over all
-programs at once, so a change of the ECC registers also moved the RSA and
-X25519 counts (RSA_CRT at s = 32 from 164,200 to 162,302, SLOT_PREP from
-9,016 to 7,144 and X25519 from 157,007 to 153,165). The ECC rows are P-256
-and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and
-the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 252,266 cycles and a signature 253,419.
+The measured counts from RSA_CRT down were taken by ``make test-seq``
+(``tb_core``) on this release. The MODEXP to MODADD rows were measured with
+the chained squarings before the last merges of this release, and the
+estimates of every row come from the current assembler. The ECC rows are
+P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
+and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
+ECDH takes 249,962 cycles and a signature 253,419.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -1068,7 +1065,10 @@ not run after the ECC programs were merged, nor after the squarings were
 chained. Every task of ``make formal-seq`` passed with all programs in the
 ROM and the chained squarings. The task with free public inputs (``bmc``,
 depth 26) took 525 s of its 600 s limit on a shared machine, so it is close
-to timing out.
+to timing out. These proofs ran on the branches before the last merges of
+this release (the ECC ladder schedule, the verify-after-sign against m and
+the hold of the second window load) and were not repeated on the merged
+tree.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
