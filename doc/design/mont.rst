@@ -524,15 +524,14 @@ synthesis estimate of the layout.
 =============== ========= ======= ======================================= ===================================
 Block           Cells     Slack   Latest path                             Make target
 =============== ========= ======= ======================================= ===================================
-``ipk_mont_pe`` 61,266    0 ps    quotient partial sum (``zpart_r``)      ``make synth-unit
-                                                                          SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,118,402 +49 ps  quotient of the next row                ``make synth-unit
+``ipk_mont_pe`` 64,209    +6 ps   quotient of the next row                ``make synth-unit
+                                  (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
+array, 16 PEs   1,114,952 +1 ps   quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
                                   select of the partial result queue
 =============== ========= ======= ======================================= ===================================
 
-The ``ipk_mont_pe`` row predates chained trains, per-row waits and the
-carry-save quotient partial sum, and was not run again. The start search of
+Both rows were measured on this release, after B-only chaining. The start search of
 the scheduler spans two cycles, and the waits of the first pass take two more
 after the start is known. Formed in one cycle as a running maximum, they missed
 the clock by 80 ps. With chained trains and per-row waits, the quotient

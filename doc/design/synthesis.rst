@@ -206,19 +206,19 @@ the 2.78 ns clock.
      - 25
      - ``make synth-unit SYN_UNIT=ipk_opmem``
    * - ``ipk_mont_pe``
-     - 61,266
-     - 9,299
-     - 0
+     - 64,209
+     - 9,561
+     - 6
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,118,402
-     - 274,922
-     - 49
+     - 1,114,952
+     - 169,660
+     - 1
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,261,482
-     - 225,354
-     - 7
+     - 1,359,894
+     - 232,329
+     - −13
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -226,12 +226,14 @@ so its figure is a bound for paths that start or end at those ports. The
 estimate leaves the clock to the netlist and trades spare time for area, so a
 small positive slack is the usual result of a met clock.
 
-The top level meets the clock with every job type's microcode in the ROM,
-and its latest path runs inside a PE's multiplier, from a high partial
-product register to the last add (``ipk_mont_pe``). The figures of
-``ipk_mont_pe`` and the top level were measured after the array's rows were
-brought to two slots apart, and ``ipk_mont_array`` after it took chained trains
-and per-row waits. The array alone also meets the clock. Its start search,
+Every figure of the three rows above was measured on this release, with
+chained trains, per-row waits and B-only chaining in the array and every job
+type's microcode in the ROM. The top level misses the clock by 13 ps at the
+estimate. Its latest path runs in the ALU lane of thread 1, from the queue
+count to the operand sum of the adder (``a_sum11_r``), whose RTL this
+release did not change, and the previous release met by 7 ps with its latest
+path inside a PE's multiplier. The miss is listed. The array alone meets the
+clock. Its start search,
 which missed by 235 ps, takes two cycles, and the waits of the first pass two
 more. The latest path of the array now runs from the thread select of a PE's
 partial result queue to the quotient of the next row, after the quotient
@@ -353,7 +355,7 @@ pins. Both netlists of every unit listed under `Layout`_ were proved equal.
 Not run
 -------
 
-The whole engine has not been placed and routed, because it holds about 1.2
+The whole engine has not been placed and routed, because it holds about 1.4
 million cells, and neither has the Montgomery array as a whole. The units not listed
 under `Layout`_ have not been laid out or proved equal. No netlist has been
 simulated. The RAM wrapper relies on each macro holding its read data between
