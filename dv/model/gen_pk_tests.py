@@ -965,6 +965,20 @@ def test_stage_flip(script):
     script.check_queue(2, offsets=QUEUE_POINTERS)
 
 
+def sign_on_disturbed_slot(script, key):
+    """One RSA_CRT job on slot 1, whose prepared area the script disturbed.
+    FAULT is expected, and a result released anyway is compared with the
+    correct signature before the slot is zeroized."""
+    message = script.rng.randrange(key.modulus)
+    desc = rsa_slot(script, 0, 1, message, 64)
+    script.engine.fault_queues.add(0)
+    run_one(script, 0)
+    script.comment("a result released anyway is compared with the signature")
+    script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % desc.dst,
+                be(pk.rsa_crt(key, message, 64)[1], 64).hex())
+    zeroize(script, 1)
+
+
 def test_rsa_prep_probe(script):
     """R^2 mod p or R^2 mod q changed or cleared in the prepared area with
     consistent parity, as a wrong preparation would leave it. The signature
@@ -978,26 +992,12 @@ def test_rsa_prep_probe(script):
         script.comment("one word of %s changed after the preparation" % name)
         load_rsa_slot(script, 1, key, 512)
         script.emit("KEY_FLIP", 1, start + 1, rng.randrange(64), "KEEP")
-        message = rng.randrange(key.modulus)
-        desc = rsa_slot(script, 0, 1, message, 64)
-        script.engine.fault_queues.add(0)
-        run_one(script, 0)
-        script.comment("a result released anyway is compared with the signature")
-        script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % desc.dst,
-                    be(pk.rsa_crt(key, message, 64)[1], 64).hex())
-        zeroize(script, 1)
+        sign_on_disturbed_slot(script, key)
         script.comment("all of %s cleared after the preparation" % name)
         load_rsa_slot(script, 1, key, 512)
         for word in range(start, start + 32):
             script.emit("KEY_WRITE", 1, word, 0)
-        message = rng.randrange(key.modulus)
-        desc = rsa_slot(script, 0, 1, message, 64)
-        script.engine.fault_queues.add(0)
-        run_one(script, 0)
-        script.comment("a result released anyway is compared with the signature")
-        script.emit("IF_STATUS", "%02x" % m.ST_OK, "CHECK_MEM", "%016x" % desc.dst,
-                    be(pk.rsa_crt(key, message, 64)[1], 64).hex())
-        zeroize(script, 1)
+        sign_on_disturbed_slot(script, key)
     script.comment("the slot prepared again signs correctly")
     load_rsa_slot(script, 1, key, 512)
     rsa_slot(script, 0, 1, rng.randrange(key.modulus), 64)
