@@ -126,7 +126,6 @@ module ipk_seq
   logic [1:0] train_mod_r[TRAIN_MAX-1];
   logic train_chain_r;
   uc_reg_mask_t train_mask_r;
-  uc_reg_id_t train_dst0_r;
   uc_reg_id_t train_dst_r[TRAIN_MAX-1];
   logic [TRAIN_MAX-2:0] train_dst_vld_r;
   uc_reg_id_t last_dst_r[TRAIN_MAX];
@@ -598,7 +597,6 @@ module ipk_seq
       last_dst_vld_r  <= '0;
       train_chain_r   <= 1'b0;
       train_mask_r    <= '0;
-      train_dst0_r    <= '0;
     end else if (state_r == ST_SETUP) begin
       train_idx_r    <= '0;
       train_chain_r  <= 1'b0;
@@ -615,9 +613,6 @@ module ipk_seq
         train_mod_r[train_idx_r] <= x_r.aux[AUX_MOD_LSB+:2];
         train_chain_r            <= x_r.aux[AUX_CHAIN];
         train_idx_r              <= train_idx_r + 2'd1;
-        if (train_idx_r == '0) begin
-          train_dst0_r <= x_r.dst_id;
-        end
       end else begin
         train_idx_r   <= '0;
         train_chain_r <= 1'b0;
@@ -776,7 +771,7 @@ module ipk_seq
       .i_set_words     (x_r.dst_words),
       .i_set_stream    (dst_stream),
       .i_two_fire      (train_two_fire),
-      .i_two_id        (train_dst0_r),
+      .i_two_id        (train_dst_r[0]),
       .i_mont_read     (o_mont_valid && i_mont_ready),
       .i_mont_read_mask(mont_read_mask),
       .i_alu_read      (o_alu_valid && i_alu_ready),
