@@ -87,34 +87,34 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Scheduler
   // ---------------------------------------------------------------------------
-  logic                   sched_busy;
-  logic                   pick_go;
-  rtime_t                 pick_start;
-  mont_issue_t            pick_issue;
-  logic                   pick_chain;
+  logic                        sched_busy;
+  logic                        pick_go;
+  rtime_t                      pick_start;
+  mont_issue_t                 pick_issue;
+  logic                        pick_chain;
   logic        [TRAIN_MAX-1:0] pick_a_link;
-  logic        [PE_W-1:0] pick_pe;
-  cell_t                  pick_pre;
-  cell_t                  pick_cells;
-  cell_t                  pick_seg_len;
-  logic        [     8:0] pick_row_len;
-  cell_t                  pick_bwords;
-  cell_t                  pick_mwords;
-  spacing_t               gaps             [NUM_PE];
+  logic        [     PE_W-1:0] pick_pe;
+  cell_t                       pick_pre;
+  cell_t                       pick_cells;
+  cell_t                       pick_seg_len;
+  logic        [          8:0] pick_row_len;
+  cell_t                       pick_bwords;
+  cell_t                       pick_mwords;
+  spacing_t                    gaps             [NUM_PE];
 
-  logic                   queued_valid_r;
-  logic                   queued_chain_r;
+  logic                        queued_valid_r;
+  logic                        queued_chain_r;
   logic        [TRAIN_MAX-1:0] queued_a_link_r;
-  mont_issue_t            queued_issue_r;
-  rtime_t                 queued_left_r;
-  logic        [PE_W-1:0] queued_pe_r;
-  cell_t                  queued_pre_r;
-  cell_t                  queued_cells_r;
-  cell_t                  queued_seg_len_r;
-  logic        [     8:0] queued_row_len_r;
-  cell_t                  queued_bwords_r;
-  cell_t                  queued_mwords_r;
-  logic                   stream_start;
+  mont_issue_t                 queued_issue_r;
+  rtime_t                      queued_left_r;
+  logic        [     PE_W-1:0] queued_pe_r;
+  cell_t                       queued_pre_r;
+  cell_t                       queued_cells_r;
+  cell_t                       queued_seg_len_r;
+  logic        [          8:0] queued_row_len_r;
+  cell_t                       queued_bwords_r;
+  cell_t                       queued_mwords_r;
+  logic                        stream_start;
 
   ipk_mont_sched #(
       .NUM_PE    (NUM_PE),
@@ -213,34 +213,34 @@ module ipk_mont_feed
 
   // Destinations and train length are used by the result writer, not here
   // verilator lint_off UNUSEDSIGNAL
-  mont_issue_t              cur_issue_r;
+  mont_issue_t                 cur_issue_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     cur_chain_r;
+  logic                        cur_chain_r;
   logic        [TRAIN_MAX-1:0] cur_a_link_r;
-  logic        [  PE_W-1:0] cur_pe_r;
-  cell_t                    cur_pre_r;
-  cell_t                    cur_cells_r;
-  cell_t                    cur_seg_len_r;
-  logic        [       8:0] cur_row_len_r;
-  spacing_t                 cur_gaps_r      [NUM_PE];
-  cell_t                    cur_bwords_r;
-  cell_t                    cur_mwords_r;
-  logic                     gen_active_r;
-  logic        [       8:0] gen_count_r;
-  logic        [ SEG_W-1:0] gen_seg_r;
-  cell_t                    gen_pos_r;
-  stage_t                   stage_gen;
-  stage_t                   stage1_r;
-  stage_t                   stage2_r;
+  logic        [     PE_W-1:0] cur_pe_r;
+  cell_t                       cur_pre_r;
+  cell_t                       cur_cells_r;
+  cell_t                       cur_seg_len_r;
+  logic        [          8:0] cur_row_len_r;
+  spacing_t                    cur_gaps_r      [NUM_PE];
+  cell_t                       cur_bwords_r;
+  cell_t                       cur_mwords_r;
+  logic                        gen_active_r;
+  logic        [          8:0] gen_count_r;
+  logic        [    SEG_W-1:0] gen_seg_r;
+  cell_t                       gen_pos_r;
+  stage_t                      stage_gen;
+  stage_t                      stage1_r;
+  stage_t                      stage2_r;
   // The last stage only needs the item position, not the read requests
   // verilator lint_off UNUSEDSIGNAL
-  stage_t                   stage3_r;
+  stage_t                      stage3_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     mload_active_r;
-  cell_t                    mload_count_r;
-  logic                     mload_wr_r;
-  logic        [MOD_AW-1:0] mload_wr_word_r;
-  logic                     cur_mload;
+  logic                        mload_active_r;
+  cell_t                       mload_count_r;
+  logic                        mload_wr_r;
+  logic        [   MOD_AW-1:0] mload_wr_word_r;
+  logic                        cur_mload;
 
   assign cur_mload = (queued_issue_r.op == MONT_MLOAD);
 

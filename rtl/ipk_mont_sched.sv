@@ -20,40 +20,40 @@ module ipk_mont_sched
     parameter  bit          THREAD     = 1'b0,
     localparam int unsigned PE_W       = $clog2(NUM_PE)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_phase,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_phase,
     // Issue
-    input  logic                   i_issue_valid,
-    output logic                   o_issue_ready,
-    input  mont_issue_t            i_issue,
+    input  logic                        i_issue_valid,
+    output logic                        o_issue_ready,
+    input  mont_issue_t                 i_issue,
     // Modulus buffer clear
-    input  logic                   i_clear,
-    input  logic                   i_clear_busy,
+    input  logic                        i_clear,
+    input  logic                        i_clear_busy,
     // Placed train, held by the feeder until its start slot
-    output logic                   o_pick_valid,
-    input  logic                   i_queued_valid,
-    input  logic        [PE_W-1:0] i_queued_pe,
-    output rtime_t                 o_pick_start,
-    output mont_issue_t            o_pick_issue,
-    output logic                   o_pick_chain,
+    output logic                        o_pick_valid,
+    input  logic                        i_queued_valid,
+    input  logic        [     PE_W-1:0] i_queued_pe,
+    output rtime_t                      o_pick_start,
+    output mont_issue_t                 o_pick_issue,
+    output logic                        o_pick_chain,
     output logic        [TRAIN_MAX-1:0] o_pick_a_link,
-    output logic        [PE_W-1:0] o_pick_pe,
-    output cell_t                  o_pick_pre,
-    output cell_t                  o_pick_cells,
-    output cell_t                  o_pick_seg_len,
-    output logic        [     8:0] o_pick_row_len,
-    output cell_t                  o_pick_bwords,
-    output cell_t                  o_pick_mwords,
-    output spacing_t               o_pick_gaps   [NUM_PE],
+    output logic        [     PE_W-1:0] o_pick_pe,
+    output cell_t                       o_pick_pre,
+    output cell_t                       o_pick_cells,
+    output cell_t                       o_pick_seg_len,
+    output logic        [          8:0] o_pick_row_len,
+    output cell_t                       o_pick_bwords,
+    output cell_t                       o_pick_mwords,
+    output spacing_t                    o_pick_gaps   [NUM_PE],
     // Last row of the train that a chained train follows
-    output logic                   o_chain_arm,
-    output logic        [PE_W-1:0] o_chain_pe,
+    output logic                        o_chain_arm,
+    output logic        [     PE_W-1:0] o_chain_pe,
     // Train record for the result writer
-    output logic                   o_train_valid,
-    output mont_train_t            o_train,
-    input  logic                   i_train_room,
-    output logic                   o_busy
+    output logic                        o_train_valid,
+    output mont_train_t                 o_train,
+    input  logic                        i_train_room,
+    output logic                        o_busy
 );
 
   localparam int unsigned LEAD = 6;
@@ -644,8 +644,7 @@ module ipk_mont_sched
       && (i_issue.rows == prev_rows_r)))
   else $error("chained train differs in count, words or rows from the train before it");
 
-  function automatic logic chain_source_ok(logic [1:0] count_m1,
-                                           opaddr_t [TRAIN_MAX-1:0] b_base);
+  function automatic logic chain_source_ok(logic [1:0] count_m1, opaddr_t [TRAIN_MAX-1:0] b_base);
     for (int m = 0; m < TRAIN_MAX; m++) begin
       if ((m <= int'(count_m1)) && (b_base[m] != prev_d_base_r[m])) begin
         return 1'b0;
@@ -657,7 +656,9 @@ module ipk_mont_sched
   a_chain_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_issue_valid && o_issue_ready && i_issue.b_chain) |->
-      chain_source_ok(i_issue.count_m1, i_issue.b_base))
+      chain_source_ok(
+      i_issue.count_m1, i_issue.b_base
+  ))
   else $error("chained train does not take B from the result of the train before it");
 
   a_chain_mark :

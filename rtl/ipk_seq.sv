@@ -493,7 +493,7 @@ module ipk_seq
     s_eff_nxt  = s_eff_r;
     s_work_nxt = s_work_r;
     pos_nxt    = pos_r;
-    top       = window_top(nwin_sel - uc_count_t'(1), win_r);
+    top        = window_top(nwin_sel - uc_count_t'(1), win_r);
     if (ctrl_fire) begin
       case (ctrl_op)
         CT_SETWIN: win_nxt = x_r.imm[WIN_W-1:0];
@@ -584,9 +584,9 @@ module ipk_seq
     if (!i_rst_n) begin
       train_idx_r <= '0;
       for (int index = 0; index < TRAIN_MAX - 1; index++) begin
-        train_a_r[index] <= '0;
-        train_b_r[index] <= '0;
-        train_d_r[index] <= '0;
+        train_a_r[index]   <= '0;
+        train_b_r[index]   <= '0;
+        train_d_r[index]   <= '0;
         train_mod_r[index] <= '0;
         train_dst_r[index] <= '0;
       end
@@ -604,15 +604,15 @@ module ipk_seq
       last_dst_vld_r <= '0;
     end else if (x_fire && (x_r.cls == UC_MONT)) begin
       if (mont_more) begin
-        train_mask_r             <= train_mask_r | x_r.src_mask;
-        train_dst_r[train_idx_r] <= x_r.dst_id;
+        train_mask_r                 <= train_mask_r | x_r.src_mask;
+        train_dst_r[train_idx_r]     <= x_r.dst_id;
         train_dst_vld_r[train_idx_r] <= x_r.dst_valid;
-        train_a_r[train_idx_r]   <= x_r.a_addr;
-        train_b_r[train_idx_r]   <= x_r.b_addr;
-        train_d_r[train_idx_r]   <= x_r.d_addr;
-        train_mod_r[train_idx_r] <= x_r.aux[AUX_MOD_LSB+:2];
-        train_chain_r            <= x_r.aux[AUX_CHAIN];
-        train_idx_r              <= train_idx_r + 2'd1;
+        train_a_r[train_idx_r]       <= x_r.a_addr;
+        train_b_r[train_idx_r]       <= x_r.b_addr;
+        train_d_r[train_idx_r]       <= x_r.d_addr;
+        train_mod_r[train_idx_r]     <= x_r.aux[AUX_MOD_LSB+:2];
+        train_chain_r                <= x_r.aux[AUX_CHAIN];
+        train_idx_r                  <= train_idx_r + 2'd1;
       end else begin
         train_idx_r   <= '0;
         train_chain_r <= 1'b0;
@@ -644,8 +644,7 @@ module ipk_seq
     end
   end
 
-  assign mont_read_mask = x_r.src_mask | train_mask_r |
-      (x_r.aux[AUX_CHAIN] ? last_dst_mask : '0);
+  assign mont_read_mask = x_r.src_mask | train_mask_r | (x_r.aux[AUX_CHAIN] ? last_dst_mask : '0);
 
   always_comb begin
     o_mont          = '0;
@@ -826,13 +825,13 @@ module ipk_seq
 
   // Chaining rule: an MM train like the thread's previous array issue, each
   // operation taking as B the result of the same operation before it
-  logic                              prev_vld_r;
-  mont_op_e                          prev_op_r;
-  wcount_t                           prev_words_r;
-  wcount_t                           prev_rows_r;
-  logic    [                    1:0] prev_count_r;
-  opaddr_t [TRAIN_MAX-1:0]           prev_d_r;
-  logic                              chain_ok;
+  logic                     prev_vld_r;
+  mont_op_e                 prev_op_r;
+  wcount_t                  prev_words_r;
+  wcount_t                  prev_rows_r;
+  logic     [          1:0] prev_count_r;
+  opaddr_t  [TRAIN_MAX-1:0] prev_d_r;
+  logic                     chain_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r == ST_SETUP)) begin
