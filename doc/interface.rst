@@ -1224,8 +1224,11 @@ Status codes
 
 Job errors end the job and the queue goes on. Queue errors end the job and move
 the queue to ERROR. A job that ends with a status other than OK or WRITE_ERROR
-writes nothing to its output buffer. After WRITE_ERROR the contents of the
-output buffer are not defined. The codes are listed below.
+writes nothing to its output buffer, with one exception: a parity error in the
+staging buffer found while the result is being written out ends the job with
+FAULT after part of the result has left. The words sent before the error stay
+in the output buffer and the rest are written as zeros. After WRITE_ERROR the
+contents of the output buffer are not defined. The codes are listed below.
 
 .. list-table::
    :header-rows: 1
