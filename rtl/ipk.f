@@ -28,6 +28,7 @@ rtl/ipk_ucode_rom.sv
 rtl/ipk_seq_count.sv
 rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
+rtl/ipk_seq_train.sv
 rtl/ipk_seq.sv
 rtl/ipk_alu_n0.sv
 rtl/ipk_alu_exec.sv

@@ -118,20 +118,11 @@ module ipk_seq
   wcount_t s_eff_r, s_eff_nxt;
   logic [IMM_W-1:0] pos_r, pos_nxt;
 
-  // Train collection
-  logic [1:0] train_idx_r;
-  opaddr_t train_a_r[TRAIN_MAX-1];
-  opaddr_t train_b_r[TRAIN_MAX-1];
-  opaddr_t train_d_r[TRAIN_MAX-1];
-  logic [1:0] train_mod_r[TRAIN_MAX-1];
-  logic train_chain_r;
-  uc_reg_mask_t train_mask_r;
-  uc_reg_id_t train_dst_r[TRAIN_MAX-1];
-  logic [TRAIN_MAX-2:0] train_dst_vld_r;
-  uc_reg_id_t last_dst_r[TRAIN_MAX];
-  logic [TRAIN_MAX-1:0] last_dst_vld_r;
-  uc_reg_mask_t last_dst_mask;
+  // Array trains
   uc_reg_mask_t mont_read_mask;
+  uc_stream_e dst_stream;
+  logic train_two_fire;
+  uc_reg_id_t train_two_id;
 
   // Unit quiet tracking
   logic [1:0] alu_recent_r, mont_recent_r;
@@ -578,95 +569,20 @@ module ipk_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Train collection and issue payloads
+  // Array trains and issue payloads
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      train_idx_r <= '0;
-      for (int index = 0; index < TRAIN_MAX - 1; index++) begin
-        train_a_r[index]   <= '0;
-        train_b_r[index]   <= '0;
-        train_d_r[index]   <= '0;
-        train_mod_r[index] <= '0;
-        train_dst_r[index] <= '0;
-      end
-      for (int index = 0; index < TRAIN_MAX; index++) begin
-        last_dst_r[index] <= '0;
-      end
-      train_dst_vld_r <= '0;
-      last_dst_vld_r  <= '0;
-      train_chain_r   <= 1'b0;
-      train_mask_r    <= '0;
-    end else if (state_r == ST_SETUP) begin
-      train_idx_r    <= '0;
-      train_chain_r  <= 1'b0;
-      train_mask_r   <= '0;
-      last_dst_vld_r <= '0;
-    end else if (x_fire && (x_r.cls == UC_MONT)) begin
-      if (mont_more) begin
-        train_mask_r                 <= train_mask_r | x_r.src_mask;
-        train_dst_r[train_idx_r]     <= x_r.dst_id;
-        train_dst_vld_r[train_idx_r] <= x_r.dst_valid;
-        train_a_r[train_idx_r]       <= x_r.a_addr;
-        train_b_r[train_idx_r]       <= x_r.b_addr;
-        train_d_r[train_idx_r]       <= x_r.d_addr;
-        train_mod_r[train_idx_r]     <= x_r.aux[AUX_MOD_LSB+:2];
-        train_chain_r                <= x_r.aux[AUX_CHAIN];
-        train_idx_r                  <= train_idx_r + 2'd1;
-      end else begin
-        train_idx_r   <= '0;
-        train_chain_r <= 1'b0;
-        train_mask_r  <= '0;
-        for (int index = 0; index < TRAIN_MAX; index++) begin
-          if (2'(index) < train_idx_r) begin
-            last_dst_r[index]     <= train_dst_r[index];
-            last_dst_vld_r[index] <= train_dst_vld_r[index];
-          end else if (2'(index) == train_idx_r) begin
-            last_dst_r[index]     <= x_r.dst_id;
-            last_dst_vld_r[index] <= x_r.dst_valid;
-          end else begin
-            last_dst_vld_r[index] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // A chained train that misses the ring reads the previous train's results
-  // from the operand memory, so they count as read by the array although the
-  // train does not wait for them.
-  always_comb begin
-    last_dst_mask = '0;
-    for (int index = 0; index < TRAIN_MAX; index++) begin
-      if (last_dst_vld_r[index]) begin
-        last_dst_mask[last_dst_r[index]] = 1'b1;
-      end
-    end
-  end
-
-  assign mont_read_mask = x_r.src_mask | train_mask_r | (x_r.aux[AUX_CHAIN] ? last_dst_mask : '0);
-
-  always_comb begin
-    o_mont          = '0;
-    o_mont.op       = mont_op_e'(x_r.op[1:0]);
-    o_mont.words    = x_r.words;
-    o_mont.rows     = x_r.rows;
-    o_mont.count_m1 = train_idx_r;
-    o_mont.b_chain  = x_r.aux[AUX_CHAIN];
-    for (int index = 0; index < TRAIN_MAX; index++) begin
-      if (2'(index) < train_idx_r) begin
-        o_mont.mod_sel[index] = train_mod_r[index];
-        o_mont.a_base[index]  = train_a_r[index];
-        o_mont.b_base[index]  = train_b_r[index];
-        o_mont.d_base[index]  = train_d_r[index];
-      end else if (2'(index) == train_idx_r) begin
-        o_mont.mod_sel[index] = x_r.aux[AUX_MOD_LSB+:2];
-        o_mont.a_base[index]  = x_r.a_addr;
-        o_mont.b_base[index]  = x_r.b_addr;
-        o_mont.d_base[index]  = x_r.d_addr;
-      end
-    end
-  end
+  ipk_seq_train u_train (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (state_r == ST_SETUP),
+      .i_issue    (x_r),
+      .i_fire     (x_fire && (x_r.cls == UC_MONT)),
+      .o_mont     (o_mont),
+      .o_read_mask(mont_read_mask),
+      .o_stream   (dst_stream),
+      .o_two_fire (train_two_fire),
+      .o_two_id   (train_two_id)
+  );
 
   always_comb begin
     o_alu        = '0;
@@ -734,25 +650,7 @@ module ipk_seq
   // Scoreboard
   // ---------------------------------------------------------------------------
   logic dst_set;
-  logic train_two_fire;
-  uc_stream_e dst_stream;
   assign dst_set = x_fire && x_r.dst_valid;
-
-  // A train of two writes each result one word every two slots, so its
-  // consumers may start once half of it is written. Longer trains and the
-  // ALU are waited for in full.
-  assign train_two_fire = x_fire && (x_r.cls == UC_MONT) && !mont_more && (train_idx_r == 2'd1);
-
-  always_comb begin
-    dst_stream = STREAM_NONE;
-    if ((x_r.cls == UC_MONT) && !mont_more) begin
-      if (train_idx_r == 2'd0) begin
-        dst_stream = STREAM_ONE;
-      end else if (train_idx_r == 2'd1) begin
-        dst_stream = STREAM_TWO;
-      end
-    end
-  end
 
   ipk_seq_sb #(
       .EARLY_WORDS(EARLY_WORDS)
@@ -770,7 +668,7 @@ module ipk_seq
       .i_set_words     (x_r.dst_words),
       .i_set_stream    (dst_stream),
       .i_two_fire      (train_two_fire),
-      .i_two_id        (train_dst_r[0]),
+      .i_two_id        (train_two_id),
       .i_mont_read     (o_mont_valid && i_mont_ready),
       .i_mont_read_mask(mont_read_mask),
       .i_alu_read      (o_alu_valid && i_alu_ready),
@@ -818,56 +716,7 @@ module ipk_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fb_vld_r && rom_vld_r));
   a_train_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    x_vld_r && (train_idx_r != '0) |-> x_r.cls == UC_MONT);
-  a_train_chain_same :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mont_valid && (train_idx_r != '0) |-> o_mont.b_chain == train_chain_r);
-
-  // Chaining rule: an MM train like the thread's previous array issue, each
-  // operation taking as B the result of the same operation before it
-  logic                     prev_vld_r;
-  mont_op_e                 prev_op_r;
-  wcount_t                  prev_words_r;
-  wcount_t                  prev_rows_r;
-  logic     [          1:0] prev_count_r;
-  opaddr_t  [TRAIN_MAX-1:0] prev_d_r;
-  logic                     chain_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == ST_SETUP)) begin
-      prev_vld_r   <= 1'b0;
-      prev_op_r    <= MONT_MM;
-      prev_words_r <= '0;
-      prev_rows_r  <= '0;
-      prev_count_r <= '0;
-      prev_d_r     <= '0;
-    end else if (o_mont_valid && i_mont_ready) begin
-      prev_vld_r   <= 1'b1;
-      prev_op_r    <= o_mont.op;
-      prev_words_r <= o_mont.words;
-      prev_rows_r  <= o_mont.rows;
-      prev_count_r <= o_mont.count_m1;
-      prev_d_r     <= o_mont.d_base;
-    end
-  end
-
-  always_comb begin
-    chain_ok = prev_vld_r && (prev_op_r == MONT_MM) && (o_mont.op == MONT_MM) &&
-        (prev_words_r == o_mont.words) && (prev_rows_r == o_mont.rows) &&
-        (prev_count_r == o_mont.count_m1);
-    for (int index = 0; index < TRAIN_MAX; index++) begin
-      if (2'(index) <= o_mont.count_m1) begin
-        if (o_mont.b_base[index] != prev_d_r[index]) begin
-          chain_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  a_chain_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mont_valid && o_mont.b_chain |-> chain_ok)
-  else $error("sequencer %0d chained train breaks the chaining rule", THREAD_ID);
+    x_vld_r && (o_mont.count_m1 != '0) |-> x_r.cls == UC_MONT);
 `endif
 
 endmodule

@@ -16,11 +16,21 @@ have been written and its destination is free. No control decision depends on
 a secret. A secret only selects a window-table entry or one register of a pair,
 and the scoreboard then waits on every register the selection could reach.
 
-The sequencer is built from four modules. ``ipk_seq`` holds the fetch, the
-issue stage and the control registers. ``ipk_seq_decode`` decodes an
-instruction into addresses, word counts and scoreboard masks,
-``ipk_seq_sb`` holds the scoreboard and ``ipk_seq_count`` computes the public
-counts of a job at its start.
+The sequencer is built from the five modules listed below.
+
+==================  ===========================================================
+Module              Function
+==================  ===========================================================
+``ipk_seq``         fetch, issue stage, control registers, unit quiet tracking
+                    and the ALU and service payloads
+``ipk_seq_decode``  decode of an instruction into addresses, word counts and
+                    scoreboard masks
+``ipk_seq_train``   collection of an array train, its issue payload, the
+                    registers it reads and how its results stream to the
+                    scoreboard
+``ipk_seq_sb``      scoreboard of written words per register
+``ipk_seq_count``   public counts of a job, computed at its start
+==================  ===========================================================
 
 The ROM is a constant table produced by the microcode assembler
 (``ucode/ipk_asm.py``) from the sources in ``SEQ_SOURCE`` of

@@ -7,6 +7,7 @@ rtl/ipk_ucode_rom.sv
 rtl/ipk_seq_count.sv
 rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
+rtl/ipk_seq_train.sv
 rtl/ipk_seq.sv
 dv/seq/tb_seq_pkg.sv
 rtl/ipk_mul64.sv

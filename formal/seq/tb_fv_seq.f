@@ -4,6 +4,7 @@ rtl/ipk_ucode_rom.sv
 rtl/ipk_seq_count.sv
 rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
+rtl/ipk_seq_train.sv
 rtl/ipk_seq.sv
 formal/seq/fv_seq_env.sv
 formal/seq/fv_seq_pair.sv
