@@ -214,10 +214,13 @@ The points below were found by reasoning or probes and have no failing test.
    * - Computation before SYS_EXEC
      - A SYS_LOAD completes when the DMA takes its command, and its words
        land later. The thread holds every other request until all loaded
-       words are written, but the sequencer does not wait for them, so an
-       ALU or array instruction placed between the loads and SYS_EXEC could
-       read a register that is still loading. No program has one, and the
-       assembler does not check for it.
+       words are written, but the sequencer does not wait for them. The
+       assembler refuses an ALU or array instruction that reads or writes a
+       loaded register on any path before the next other service (Sequencer
+       and Microcode, section Assembler), and ``make test-seq`` checks three
+       such sources. The hardware still does not check the rule, so a ROM
+       not built by the assembler could read a register that is still
+       loading.
    * - Job grants during another thread's clear
      - The queue manager makes no decision while either thread clears its
        partition after a job, which is stricter than the definition of a free

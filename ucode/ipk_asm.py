@@ -1038,6 +1038,85 @@ def write_report(prog, path):
 
 
 # -----------------------------------------------------------------------------
+# Loads ahead of SYS_EXEC
+# -----------------------------------------------------------------------------
+# The thread holds every service but SYS_LOAD until the loaded words are
+# written. The sequencer itself does not wait for them.
+LOAD_BARRIERS = {"key", "rand", "exec", "store", "end", "kput"}
+STACK_DEPTH = 4
+WINDOW_ENTRIES = 32
+
+
+def register_ids(prog, op):
+    """Register ids an operand may touch, every entry a window or pair
+    operand could select."""
+    mode, reg_id, _, node = op
+    if mode in ("window", "window2"):
+        first, entries = prog.tables[node]
+        return set(range(reg_id, min(reg_id + WINDOW_ENTRIES, first + entries)))
+    if mode == "pair":
+        return {reg_id & ~1, reg_id | 1}
+    return {reg_id}
+
+
+def next_addresses(prog, pc, stack, return_sites):
+    """(address, stack) pairs that can follow pc."""
+    ins = prog.instrs[pc]
+    if ins["unit"] != "ctrl":
+        return [(pc + 1, stack)]
+    mnem = ins["mnem"]
+    target = ins["fields"]["target"]
+    if mnem == "jmp":
+        return [(target, stack)]
+    if mnem == "call":
+        if len(stack) == STACK_DEPTH:
+            raise AsmError(f"{ins['file']}:{ins['line']}: calls nest deeper "
+                           f"than {STACK_DEPTH}")
+        return [(target, stack + (pc + 1,))]
+    if mnem == "ret":
+        if stack:
+            return [(stack[-1], stack[:-1])]
+        # A load inside a subroutine: any call may have entered it
+        return [(site, ()) for site in return_sites]
+    if mnem in BRANCHES:
+        return [(target, stack), (pc + 1, stack)]
+    return [(pc + 1, stack)]
+
+
+def check_loads(prog):
+    """Refuse an ALU or array instruction that touches a register of a
+    SYS_LOAD on a path from the load to the next other service."""
+    return_sites = [pc + 1 for pc, ins in enumerate(prog.instrs)
+                    if ins["unit"] == "ctrl" and ins["mnem"] == "call"]
+    for load_pc, load in enumerate(prog.instrs):
+        if load["unit"] != "sys" or load["mnem"] != "load":
+            continue
+        loaded = register_ids(prog, load["ops"]["d"])
+        pending = [(load_pc + 1, ())]
+        seen = set()
+        while pending:
+            pc, stack = pending.pop()
+            if (pc, stack) in seen or pc >= len(prog.instrs):
+                continue
+            seen.add((pc, stack))
+            ins = prog.instrs[pc]
+            if ins["unit"] == "sys" and ins["mnem"] in LOAD_BARRIERS:
+                continue
+            if ins["unit"] in ("alu", "mont"):
+                _, keyed = split_args(ins["args"])
+                for key, op in ins["ops"].items():
+                    if register_ids(prog, op) & loaded:
+                        access = "writes" if key == "d" else "reads"
+                        raise AsmError(
+                            f"{ins['file']}:{ins['line']}: {ins['mnem']} "
+                            f"{access} {keyed[key]} while the SYS_LOAD at "
+                            f"{load['file']}:{load['line']} may still be "
+                            "writing it (no service waits for the loads in "
+                            "between)")
+            pending.extend(next_addresses(prog, pc, stack, return_sites))
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def assemble(sources):
@@ -1054,6 +1133,7 @@ def assemble(sources):
     if len(prog.instrs) > (1 << UC_AW):
         raise AsmError("program does not fit the ROM")
     check_register_limits(prog)
+    check_loads(prog)
     allocate_banks(prog)
     return prog
 

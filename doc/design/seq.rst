@@ -934,6 +934,21 @@ between. The schedule lets a chained train wait for an A that differs from
 its B. Every instruction of a train must agree on
 ``chain``.
 
+A SYS_LOAD completes when the DMA takes its read command, and its words are
+written later. The thread holds every other service (SYS_EXEC, SYS_END,
+SYS_KEY, SYS_RAND, SYS_STORE and SYS_KPUT) until they are all written, but
+the sequencer does not wait for them. The assembler therefore follows every
+control path forward from each SYS_LOAD, through branches, calls and
+returns, up to the first other service, and refuses any ALU or array
+instruction on the way that reads or writes the loaded register. A window
+operand counts as touching every entry of its table from its base up to 32
+entries, and a pair operand both registers of its pair. A return with no
+call on the path continues after every call of the program. The error names
+the line of the instruction and the line of the load. An ALU or array
+instruction on other registers may run between the loads and SYS_EXEC. The
+sequencer itself does not check this rule, so it holds only for a ROM that
+the assembler has built.
+
 Verification
 ============
 
@@ -949,6 +964,12 @@ runs as a pair with equal public inputs on two sequencers started in the same
 cycle, and the pair must end with equal execute counts. For X25519 and ECC the
 two copies of a pair have their own scalars and entropy words. A job that ends
 with a status other than OK must store nothing.
+
+Before the benches, ``make test-seq`` assembles each source
+``dv/tests/cases/seq_*.uc`` alone and requires the assembler to refuse it
+with an error at the line marked ``; refused``. One source reads a loading
+register in straight-line code, one writes it in a subroutine reached through
+a branch and a call, and one reads it through a window operand.
 
 .. list-table::
    :header-rows: 1

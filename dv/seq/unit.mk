@@ -11,7 +11,7 @@ SEQ_SOURCE := ucode/ipk_main.uc ucode/ipk_rsa.uc ucode/ipk_ecc.uc ucode/ipk_x255
 .PHONY: test-seq ucode
 
 # The committed ROM must match a fresh assembly of the source.
-test-seq:
+test-seq: test-seq-asm
 	mkdir -p $(SEQ_BUILD)
 	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) --rom $(SEQ_BUILD)/ipk_ucode_rom.sv \
 	    --report $(SEQ_BUILD)/schedule.txt --quiet
@@ -44,6 +44,23 @@ test-seq-features:
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/sim.log
 	$(call sim_run,$(SEQ_FEAT)/tb_core.f,tb_core,$(SEED),$(SEQ_FEAT)/core.log,+vectors=$(SEQ_FEAT)/vectors.txt)
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/core.log
+
+# Sources the assembler must refuse, each at the line marked refused
+SEQ_REFUSED := $(sort $(wildcard dv/tests/cases/seq_*.uc))
+
+.PHONY: test-seq-asm
+test-seq-asm:
+	mkdir -p $(SEQ_BUILD)/refused
+	for case in $(SEQ_REFUSED); do \
+	  name=$$(basename $$case .uc); \
+	  line=$$(grep -n '; refused$$' $$case | cut -d: -f1); \
+	  if $(PYTHON) ucode/ipk_asm.py $$case --rom $(SEQ_BUILD)/refused/$$name.sv --quiet \
+	      2> $(SEQ_BUILD)/refused/$$name.log; then \
+	    echo "$$case: assembled, must be refused"; exit 1; fi; \
+	  grep -q "^error: $$case:$$line: " $(SEQ_BUILD)/refused/$$name.log \
+	    || { echo "$$case: not refused at line $$line"; cat $(SEQ_BUILD)/refused/$$name.log; exit 1; }; \
+	done
+	@echo "$(words $(SEQ_REFUSED)) refused sources checked"
 
 ucode:
 	mkdir -p $(SEQ_BUILD)
