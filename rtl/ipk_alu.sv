@@ -36,6 +36,7 @@ module ipk_alu
   localparam int unsigned SLOT_X1 = 1;
   localparam int unsigned SLOT_Y0 = 2;
   localparam int unsigned SLOT_Y1 = 3;
+  localparam logic [ALU_RD_PORTS-1:0] X_SLOTS = ALU_RD_PORTS'((1 << SLOT_X0) | (1 << SLOT_X1));
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -269,6 +270,12 @@ module ipk_alu
   beat_tag_t                    tag_d2_r;
   word_t     [ALU_RD_PORTS-1:0] hold_r;
   word_t     [ALU_RD_PORTS-1:0] slot_data;
+  logic                         imm_beat_d1;
+  logic                         imm_beat_d2_r;
+  word_t     [ALU_WR_PORTS-1:0] imm_words_r;
+
+  // SETW and XCONST read nothing, so their X words enter as read data.
+  assign imm_beat_d1 = complete_d1_r && tag_d1_r.cfg.xsrc inside {XS_IMM, XS_CONST};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,11 +283,13 @@ module ipk_alu
       grant_d2_r    <= '0;
       complete_d1_r <= 1'b0;
       complete_d2_r <= 1'b0;
+      imm_beat_d2_r <= 1'b0;
     end else begin
       grant_d1_r    <= req & i_mem_rd_grant;
       grant_d2_r    <= grant_d1_r;
       complete_d1_r <= complete;
       complete_d2_r <= complete_d1_r;
+      imm_beat_d2_r <= imm_beat_d1;
     end
   end
 
@@ -288,11 +297,18 @@ module ipk_alu
     tag_d1_r <= tag;
     tag_d2_r <= tag_d1_r;
     hold_r   <= slot_data;
+    if (imm_beat_d1) begin
+      imm_words_r <= source_words(tag_d1_r);
+    end
   end
 
   always_comb begin
     for (int slot = 0; slot < ALU_RD_PORTS; slot++) begin
       slot_data[slot] = grant_d2_r[slot] ? i_mem_rd_data[slot] : hold_r[slot];
+    end
+    if (imm_beat_d2_r) begin
+      slot_data[SLOT_X0] = imm_words_r[0];
+      slot_data[SLOT_X1] = imm_words_r[1];
     end
   end
 
@@ -301,28 +317,27 @@ module ipk_alu
   // ---------------------------------------------------------------------------
   // Credits taken at completion keep the queue from overflowing while the
   // write stage waits for a bank.
-  word_t     [ QUEUE_DEPTH-1:0][ALU_RD_PORTS-1:0] queue_data_r;
-  beat_tag_t [ QUEUE_DEPTH-1:0]                   queue_tag_r;
-  count_t                                         queue_count_r;
-  logic                                           head_valid;
-  word_t     [ALU_RD_PORTS-1:0]                   head_data;
-  beat_tag_t                                      head_tag;
-  logic                                           push;
-  count_t                                         push_index;
+  word_t     [QUEUE_DEPTH-1:0][ALU_RD_PORTS-1:0] queue_data_r;
+  beat_tag_t [QUEUE_DEPTH-1:0]                   queue_tag_r;
+  count_t                                        queue_count_r;
+  count_t                                        queue_count_nxt;
+  logic                                          queued_nxt;
+  logic                                          head_queued_r;
+  logic                                          push;
+  count_t                                        push_index;
 
   always_comb begin
-    head_valid = queue_count_r != '0 || complete_d2_r;
-    head_data  = queue_count_r != '0 ? queue_data_r[0] : slot_data;
-    head_tag   = queue_count_r != '0 ? queue_tag_r[0] : tag_d2_r;
-    push       = complete_d2_r && !(queue_count_r == '0 && pop);
-    push_index = queue_count_r - count_t'(pop);
+    push            = complete_d2_r && !(!head_queued_r && pop);
+    push_index      = queue_count_r - count_t'(pop);
+    queue_count_nxt = queue_count_r + count_t'(push) - count_t'(pop && head_queued_r);
+    queued_nxt      = queue_count_nxt != '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_count_r <= '0;
     end else begin
-      queue_count_r <= queue_count_r + count_t'(push) - count_t'(pop && queue_count_r != '0);
+      queue_count_r <= queue_count_nxt;
     end
   end
 
@@ -341,6 +356,68 @@ module ipk_alu
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head of the queue
+  // ---------------------------------------------------------------------------
+  // The add stage takes the oldest queued beat, or else the beat completing
+  // now. Its word selects and operand controls are registered from the next
+  // queue count, because the adders leave no time to decode them behind
+  // the count itself.
+  logic       [ALU_RD_PORTS-1:0] take_queue_r;
+  logic       [ALU_RD_PORTS-1:0] take_read_r;
+  logic       [ALU_RD_PORTS-1:0] take_hold_r;
+  logic       [ALU_WR_PORTS-1:0] take_imm_r;
+  logic       [ALU_RD_PORTS-1:0] imm_slots;
+  beat_prep_t                    head_prep_r;
+  beat_tag_t                     head_tag_nxt;
+  logic                          head_valid;
+  word_t      [ALU_RD_PORTS-1:0] head_data;
+  beat_tag_t                     head_tag;
+
+  assign imm_slots = X_SLOTS & {ALU_RD_PORTS{imm_beat_d1}};
+
+  always_comb begin
+    head_tag_nxt = queue_tag_r[0];
+    if (push && push_index == '0) begin
+      head_tag_nxt = tag_d2_r;
+    end else if (pop) begin
+      head_tag_nxt = queue_tag_r[1];
+    end
+    if (!queued_nxt) begin
+      head_tag_nxt = tag_d1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_queued_r <= 1'b0;
+      take_queue_r  <= '0;
+      take_read_r   <= '0;
+      take_hold_r   <= '1;
+      take_imm_r    <= '0;
+      head_prep_r   <= '0;
+    end else begin
+      head_queued_r <= queued_nxt;
+      take_queue_r  <= {ALU_RD_PORTS{queued_nxt}};
+      take_read_r   <= {ALU_RD_PORTS{!queued_nxt}} & grant_d1_r;
+      take_hold_r   <= {ALU_RD_PORTS{!queued_nxt}} & ~grant_d1_r & ~imm_slots;
+      take_imm_r    <= {ALU_WR_PORTS{!queued_nxt && imm_beat_d1}};
+      head_prep_r   <= beat_prep(head_tag_nxt);
+    end
+  end
+
+  always_comb begin
+    head_valid = head_queued_r || complete_d2_r;
+    head_tag   = head_queued_r ? queue_tag_r[0] : tag_d2_r;
+    for (int slot = 0; slot < ALU_RD_PORTS; slot++) begin
+      head_data[slot] = ({WORD_W{take_queue_r[slot]}} & queue_data_r[0][slot]) |
+                        ({WORD_W{take_read_r[slot]}} & i_mem_rd_data[slot]) |
+                        ({WORD_W{take_hold_r[slot]}} & hold_r[slot]);
+    end
+    head_data[SLOT_X0] = head_data[SLOT_X0] | ({WORD_W{take_imm_r[0]}} & imm_words_r[0]);
+    head_data[SLOT_X1] = head_data[SLOT_X1] | ({WORD_W{take_imm_r[1]}} & imm_words_r[1]);
   end
 
   // A forwarded pass of one beat, or a forwarded shifting pass of two, waits
@@ -385,6 +462,7 @@ module ipk_alu
       .i_beat_valid  (head_valid),
       .i_beat_data   (head_data),
       .i_beat_tag    (head_tag),
+      .i_beat_prep   (head_prep_r),
       .o_beat_pop    (pop),
       .o_retire      (retire),
       .o_mem_wr_valid(o_mem_wr_valid),
@@ -427,6 +505,23 @@ module ipk_alu
 
   inflight_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> inflight_r != '0);
+
+  head_select_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_queued_r == (queue_count_r != '0) && take_queue_r == {ALU_RD_PORTS{head_queued_r}});
+
+  head_data_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid |-> head_data === (head_queued_r ? queue_data_r[0] : slot_data));
+
+  head_prep_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head_prep_r == beat_prep(
+      head_tag
+  ));
+
+  imm_beat_reads_no_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      imm_beat_d1 |-> (grant_d1_r & X_SLOTS) == '0);
 
   grants_only_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rd_grant & ~req) == '0);

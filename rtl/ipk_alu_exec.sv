@@ -9,11 +9,12 @@ module ipk_alu_exec
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                         i_beat_valid,
-    input  word_t     [ALU_RD_PORTS-1:0] i_beat_data,
-    input  beat_tag_t                    i_beat_tag,
-    output logic                         o_beat_pop,
-    output logic                         o_retire,
+    input  logic                          i_beat_valid,
+    input  word_t      [ALU_RD_PORTS-1:0] i_beat_data,
+    input  beat_tag_t                     i_beat_tag,
+    input  beat_prep_t                    i_beat_prep,
+    output logic                          o_beat_pop,
+    output logic                          o_retire,
 
     output logic    [ALU_WR_PORTS-1:0] o_mem_wr_valid,
     output opaddr_t [ALU_WR_PORTS-1:0] o_mem_wr_addr,
@@ -119,13 +120,15 @@ module ipk_alu_exec
   endfunction
 
   // A forwarded pass takes X from the results of the pass before it. The
-  // shifting pass also needs the low word of the following beat.
+  // shifting pass also needs the low word of the following beat. Operands
+  // are prepared under the registered controls of the head beat, so that
+  // only multiplexers stand between the queue registers and the adders.
   always_comb begin
     in_data = i_beat_data;
-    if (i_beat_tag.fwd_in) begin
+    if (i_beat_prep.fwd_in) begin
       in_data[0] = fwd_data_r[0][0];
       in_data[1] = fwd_data_r[0][1];
-      if (i_beat_tag.cfg.result == RS_SHIFT) begin
+      if (i_beat_prep.shift) begin
         in_data[2] = fwd_data_r[1][0];
       end
     end
@@ -138,35 +141,23 @@ module ipk_alu_exec
   // bit, window and length probes rely on.
   always_comb begin
     x0 = in_data[0];
-    x1 = in_tag.lane1 ? in_data[1] : '0;
-    if (in_tag.cfg.xsrc == XS_IMM) begin
-      x0 = (in_tag.word == '0) ? word_t'(in_tag.imm) : '0;
-      x1 = '0;
-    end
-    if (in_tag.cfg.xsrc == XS_CONST) begin
-      x0 = xconst_word(in_tag.imm[3:0], in_tag.word);
-      x1 = in_tag.lane1 ? xconst_word(in_tag.imm[3:0], in_tag.word + 1'b1) : '0;
-    end
-    if (in_tag.cfg.result == RS_SHIFT) begin
-      x0 = {in_tag.lane1 & in_data[1][0], in_data[0][WORD_W-1:1]};
-      x1 = in_tag.lane1 ? {~in_tag.last & in_data[2][0], in_data[1][WORD_W-1:1]} : '0;
+    x1 = i_beat_prep.lane1 ? in_data[1] : '0;
+    if (i_beat_prep.shift) begin
+      x0 = {i_beat_prep.lane1 & in_data[1][0], in_data[0][WORD_W-1:1]};
+      x1 = i_beat_prep.lane1 ? {~i_beat_prep.last & in_data[2][0], in_data[1][WORD_W-1:1]} : '0;
     end
 
-    case (in_tag.cfg.ysrc)
-      YS_B, YS_C: begin
-        y0 = in_data[2];
-        y1 = in_data[3];
-      end
-      YS_DUP: begin
-        y0 = x0;
-        y1 = x1;
-      end
-      default: begin
-        y0 = '0;
-        y1 = '0;
-      end
-    endcase
-    if (in_tag.cfg.yinv) begin
+    y0 = '0;
+    y1 = '0;
+    if (i_beat_prep.y_mem) begin
+      y0 = in_data[2];
+      y1 = in_data[3];
+    end
+    if (i_beat_prep.y_dup) begin
+      y0 = x0;
+      y1 = x1;
+    end
+    if (i_beat_prep.yinv) begin
       y0 = ~y0;
       y1 = ~y1;
     end
@@ -396,13 +387,12 @@ module ipk_alu_exec
   always_comb begin
     logic [FWD_COUNT_W-1:0] needed;
     needed = '0;
-    if (i_beat_tag.fwd_in) begin
-      needed = (i_beat_tag.cfg.result == RS_SHIFT && !i_beat_tag.last) ? FWD_COUNT_W'(2) :
-          FWD_COUNT_W'(1);
+    if (i_beat_prep.fwd_in) begin
+      needed = (i_beat_prep.shift && !i_beat_prep.last) ? FWD_COUNT_W'(2) : FWD_COUNT_W'(1);
     end
     fwd_ok    = fwd_count_r >= needed;
     fwd_push  = a_to_w && a_tag_r.fwd_out;
-    fwd_pop   = queue_to_a && i_beat_tag.fwd_in;
+    fwd_pop   = queue_to_a && i_beat_prep.fwd_in;
     fwd_index = fwd_count_r - FWD_COUNT_W'(fwd_pop);
   end
 

@@ -163,6 +163,47 @@ package ipk_alu_pkg;
   } beat_tag_t;
 
   // ---------------------------------------------------------------------------
+  // Operand controls of the beat at the head of the add stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic fwd_in;
+    logic shift;
+    logic lane1;
+    logic last;
+    logic y_mem;
+    logic y_dup;
+    logic yinv;
+  } beat_prep_t;
+
+  // Both functions below read only a few fields of the tag.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic beat_prep_t beat_prep(beat_tag_t tag);
+    beat_prep_t prep;
+    prep.fwd_in = tag.fwd_in;
+    prep.shift  = tag.cfg.result == RS_SHIFT;
+    prep.lane1  = tag.lane1;
+    prep.last   = tag.last;
+    prep.y_mem  = tag.cfg.ysrc inside {YS_B, YS_C};
+    prep.y_dup  = tag.cfg.ysrc == YS_DUP;
+    prep.yinv   = tag.cfg.yinv;
+    return prep;
+  endfunction
+
+  // Word pair of SETW and XCONST, given to the lane as read data
+  function automatic word_t [1:0] source_words(beat_tag_t tag);
+    word_t [1:0] words;
+    words = '0;
+    if (tag.cfg.xsrc == XS_IMM) begin
+      words[0] = (tag.word == '0) ? word_t'(tag.imm) : '0;
+    end else begin
+      words[0] = xconst_word(tag.imm[3:0], tag.word);
+      words[1] = xconst_word(tag.imm[3:0], tag.word + 1'b1);
+    end
+    return words;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
   // Operation decode
   // ---------------------------------------------------------------------------
   function automatic pass_t last_pass(alu_op_e op);

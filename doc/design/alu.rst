@@ -40,6 +40,15 @@ chain. A three-entry queue between the read and add stages takes the data of
 beats already requested when the write stage waits for a bank. The read stage
 requests a beat only while the queue has room for it.
 
+The add stage takes the oldest queued beat, or the beat whose data arrive in
+that cycle when the queue is empty. The word selects of that choice and the
+operand controls of the chosen beat (X forwarded, shifting pass, word 1 in
+use, source and inversion of Y) are registered one cycle ahead, from the queue
+count that the cycle will leave. Only multiplexers with registered selects
+then stand between the queue and the adders. SETW and XCONST read nothing.
+Their two words of X are formed from the beat tag in the cycle after the beat
+completes and enter the queue as read data.
+
 A pass that reads D takes it from memory when a pass has more than five
 beats (``words`` above 10). Up to five beats, each result beat of the previous
 pass is also kept in a five-entry buffer behind the resolve stage, and the next
@@ -51,7 +60,7 @@ The n0' operation runs in its own engine (``ipk_alu_n0``). It keeps the value
 128 bits take 32 cycles in fixed time. The result enters the pipeline behind
 the adders as a beat of two words.
 
-``ipk_alu_pkg`` holds the pass decode and the beat tag. ``ipk_alu_exec``
+``ipk_alu_pkg`` holds the pass decode, the beat tag and the operand controls. ``ipk_alu_exec``
 holds the add, resolve and write stages and the flag and extract registers.
 
 Ports
@@ -412,10 +421,11 @@ built and passed in Verilator 5 with assertions enabled before that change.
      - 2014 cases passed, 0 failed, in every run
    * - the simulator with random register start values
      - 1258 cases passed, 0 failed
-   * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the bitwise
-       and constant operations
-     - 2.78 ns met with 1 ps of slack, 14,765 cells. The worst path runs from
-       a read grant to the read address register and is not in the new logic.
+   * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the queue
+       head and operand controls registered
+     - 2.78 ns met with 11 ps of slack, 14,633 cells. The worst path runs from
+       the read data port, at its 40% input budget, to the adder. The worst
+       path between two registers of the lane has 167 ps.
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate
