@@ -85,15 +85,6 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
-   * - Clock of the whole design at the slow corner
-     - ``make synth`` estimates the layout 13 ps short of 2.78 ns (1.36
-       million cells). The latest path runs in the ALU lane of thread 1,
-       from its queue count to the operand sum of the adder (``a_sum11_r``),
-       whose RTL this release did not change. The previous release met by
-       7 ps on the same lane, and runs of nearly equal RTL have ranged more
-       widely than that, but the lane path was not reworked in this release.
-       The array alone meets the clock by 1 ps (``make synth-unit
-       SYN_UNIT=ipk_mont_array``) and one PE by 6 ps.
    * - Hold at the fast corner in the operand-memory layout
      - ``make pnr-unit PNR_UNIT=ipk_opmem`` ends with one hold violation of
        -7.1 ps from an input to a RAM macro address pin, because the unit is

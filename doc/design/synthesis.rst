@@ -196,9 +196,9 @@ the 2.78 ns clock.
      - 7
      - ``make synth-unit SYN_UNIT=ipk_seq``
    * - ``ipk_alu``
-     - 14,066
-     - 2,022
-     - 8
+     - 14,633
+     - 2,072
+     - 11
      - ``make synth-unit SYN_UNIT=ipk_alu``
    * - ``ipk_opmem``
      - 10,095
@@ -216,9 +216,9 @@ the 2.78 ns clock.
      - 1
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,359,894
-     - 232,329
-     - −13
+     - 1,357,604
+     - 232,275
+     - 16
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -226,14 +226,25 @@ so its figure is a bound for paths that start or end at those ports. The
 estimate leaves the clock to the netlist and trades spare time for area, so a
 small positive slack is the usual result of a met clock.
 
-Every figure of the three rows above was measured on this release, with
-chained trains, per-row waits and B-only chaining in the array and every job
-type's microcode in the ROM. The top level misses the clock by 13 ps at the
-estimate. Its latest path runs in the ALU lane of thread 1, from the queue
-count to the operand sum of the adder (``a_sum11_r``), whose RTL this
-release did not change, and the previous release met by 7 ps with its latest
-path inside a PE's multiplier. The miss is listed. The array alone meets the
-clock. Its start search,
+The rows of the PE and the array were measured on this release, with chained
+trains, per-row waits and B-only chaining in the array and every job type's
+microcode in the ROM. The rows of the ALU lane and the top level were measured
+after the change of the lane described below. The top level meets the clock
+by 16 ps at the estimate. Its latest path runs inside PE 14, from the control
+word of the last multiplier stage (``pipe_ctrl_r``) to the quotient word
+passed to the next PE (``o_qlink_word``). Before the change, the latest path
+ran in the ALU lane of thread 1, from the count of its beat queue to the
+operand sum of the adder (``a_sum01_r``, ``a_sum11_r``), and the top level
+missed the clock by 13 ps and by 27 ps in two runs. The lane now registers
+the selects of the queue head and the operand controls of the head beat one
+cycle ahead (Modular ALU Lane, section Design), with every cycle count
+unchanged, and no path of the lane is among the latest of the estimate. Alone,
+the lane's worst path between two of its registers has 167 ps, and its figure
+in the table is set by the read data at the port budget. The two runs before
+the change differed by 14 ps, so the 16 ps of the top level are close to the
+spread between runs.
+
+The array alone meets the clock. Its start search,
 which missed by 235 ps, takes two cycles, and the waits of the first pass two
 more. The latest path of the array now runs from the thread select of a PE's
 partial result queue to the quotient of the next row, after the quotient
@@ -263,12 +274,14 @@ the timing report of the array netlist.
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
 wide select from a single gate. For the array alone it lists up to 378 ps of
-negative slack, on the group maxima of the scheduler. At the top level it lists up to 354 ps of
-negative slack, on ``u_feed.best_r``, on the sequencer's issue register
-(``u_seq.x_r``) and on the DMA read contexts (``u_ctx.ent_baddr_r``). The DMA
-and the sequencer meet the clock by 539 ps and 522 ps when laid out alone. For the ALU lane alone it lists 327 ps of
-negative slack on the add stage, which the layout below meets by 144 ps, so
-the estimate is the figure that is judged.
+negative slack, on the group maxima of the scheduler. At the top level it
+lists up to 381 ps of negative slack, on ``u_feed.best_r``, 377 ps on the
+adder of the ALU lane of thread 1 (``a_sum11_r``), and less on the microcode
+ROM output, the sequencer's issue register (``u_seq.x_r``) and the DMA read
+contexts (``u_ctx.ent_baddr_r``). The DMA and the sequencer meet the clock by 539 ps and 522 ps
+when laid out alone. For the ALU lane alone it lists 273 ps of negative slack
+on the add stage (327 ps before the change), which the layout below meets by
+189 ps, so the estimate is the figure that is judged.
 
 Layout
 ------
@@ -324,8 +337,8 @@ violations.
      - 9.5
      - none
    * - ``ipk_alu``
-     - 143.9
-     - 5.9
+     - 188.9
+     - 4.7
      - none
    * - ``ipk_opmem``
      - 21.4
