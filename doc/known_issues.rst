@@ -42,16 +42,9 @@ The cases below fail and stay in their benches.
      - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
        doorbell to the record, over the limit of 150,000 that the script
-       checks (see the P-256 row below). It ran on the new ladder schedule
-       before the last merges of this release and was not repeated.
-   * - ``tb_top: prep_faults``
-     - ECDH and ECDSA_SIGN on a P-256 slot now read the prepared constants.
-       With one word of R^2 mod p changed and its parity kept, both jobs end
-       with INVALID_POINT, because the check of the input point or of G runs
-       on the changed constants before the ladder, while the script accepts
-       only FAULT or a correct result. Nothing is written. With one word of
-       R^2 mod n changed, ECDSA_SIGN ends OK and writes a signature that does
-       not verify (see the weakness on the prepared constants of n).
+       checks (see the P-256 row below). These figures were measured again,
+       unchanged, on this release with the script of ``make test-top
+       LONG=1`` run alone.
 
 Surviving mutants
 -----------------
@@ -137,8 +130,10 @@ make target that measured it.
      - 258,772 to 259,232 cycles from the doorbell to the record
        (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
        (``make test-seq``, ``tb_core``), against 233,017 in the assembler's
-       schedule. The 320 ladder steps take 719 cycles each, 231,600 in all,
-       against about 300 planned. The array's feeder takes one item per
+       schedule. A signature with KEY_SLOT takes 253,889 execute cycles
+       there, 470 of them in the checks of the prepared constants. The 320
+       ladder steps take 719 cycles each, 231,600 in all, against about 300
+       planned. The array's feeder takes one item per
        slot and an MM at s = 4 has nine, so the 33 products of a step hold
        it for at least 594 cycles, and the ladder alone for at least 190,000.
        The trains add three slots each, and the step's outputs are sums of
@@ -197,6 +192,23 @@ The points below were found by reasoning or probes and have no failing test.
        Verify-after-sign). A change of m in the operand memory before the
        check copies it at the start of the recombination stays unseen,
        because the signature is then correct for the changed message.
+   * - Arithmetic mod n of ECDSA_SIGN after the ladder
+     - The prepared constants of p and n are checked before use (Sequencer
+       and Microcode, section Prepared constants of an ECC slot), and the
+       curve check covers kG. The inverse of k and the products that form s
+       are not checked, and the signature is not verified before release, so
+       a fault in the array or the lane during those products would release
+       a signature that does not verify. Operand-memory bit flips are still
+       caught by parity.
+   * - ECC slot key words changed with parity kept
+     - Only the prepared constants are checked against the slot's own
+       values. A word of p, a, b or G changed with its parity kept gives
+       INVALID_POINT at the check of G or of the input point in nearly every
+       case. A changed d gives the signature or shared point of another
+       key, and a changed n a signature that does not verify or an ECDH
+       point blinded by a wrong multiple. Both results lie on the curve, so
+       the curve check cannot see them. The check of R^2 is exact only for a
+       prime modulus, which the specification requires of p and n.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
        checked on key values. Each check is taken once at a fixed point and

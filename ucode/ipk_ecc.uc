@@ -86,6 +86,10 @@ ecdh_entropy:
 
 ecdh_prepared:
         call    prep_slot
+        call    check_slot_p
+        jnf     fault_error
+        call    square_slot_p
+        jnf     fault_error
 
         ; point below p and on the curve
 ecdh_point:
@@ -169,6 +173,10 @@ ecdsa_sign_entropy:
 ecdsa_sign_prepared:
         call    prep_slot
         call    prep_n_slot
+        call    check_slot_pn
+        jnf     fault_error
+        call    square_slot_pn
+        jnf     fault_error
 
 ecdsa_sign_key:
         sub     d=ACC0 a=T[31] b=ONE len=S
@@ -385,6 +393,60 @@ prep_n_slot:
         mul     d=T[22] a=T[21] b=T[20] rows=2 len=S
         mload   a=T[22] b=T[21] mod=2 len=S2
         mload   a=T[20] b=T[21] mod=3 len=S
+        ret
+
+; -----------------------------------------------------------------------------
+; Prepared constants
+; -----------------------------------------------------------------------------
+; Prepared constants are checked in two steps, each setting the flag when
+; all holds. The first runs on the lane alone, because the array cannot
+; reduce with a wrong n0', so no MMX may run before n0' has passed. The
+; second requires A = MMX(R^2, 1) nonzero and MMX(A, A) = A. U3 carries the
+; fold from one step to the next. The temporaries were picked so that the
+; assembler keeps the start bank of every other register.
+check_slot_p:
+        add     d=U3 a=NH b=ONE len=2
+        cmplt   a=R2 b=N len=S3
+        sel     d=U3 a=U3 b=ONE len=2
+        iszero  a=U3 len=2
+        ret
+
+square_slot_p:
+        mmx     d=ACC0 a=R2 b=ONE
+        mmx     d=K a=ACC0 b=ACC0
+        iszero  a=ACC0 len=S
+        sel     d=U3 a=ONE b=U3 len=1
+        xor     d=K a=K b=ACC0 len=S
+        or      d=K a=K b=U3 len=1
+        iszero  a=K len=S
+        ret
+
+; The same for p and for n side by side, n in modulus entry 3
+square_slot_pn:
+        mmx     d=ACC1 a=R2 b=ONE more=1
+        mmx     d=U1 a=T[23] b=ONE mod=3
+        mmx     d=B3 a=ACC1 b=ACC1 more=1
+        mmx     d=W2 a=U1 b=U1 mod=3
+        iszero  a=ACC1 len=S
+        sel     d=U3 a=ONE b=U3 len=1
+        iszero  a=U1 len=S
+        sel     d=U3 a=ONE b=U3 len=1
+        xor     d=B3 a=B3 b=ACC1 len=S
+        xor     d=W2 a=W2 b=U1 len=S
+        or      d=B3 a=B3 b=W2 len=S
+        or      d=B3 a=B3 b=U3 len=1
+        iszero  a=B3 len=S
+        ret
+
+check_slot_pn:
+        add     d=U3 a=NH b=ONE len=2
+        add     d=W1 a=T[22] b=ONE len=2
+        or      d=U3 a=U3 b=W1 len=2
+        cmplt   a=R2 b=N len=S3
+        sel     d=U3 a=U3 b=ONE len=2
+        cmplt   a=T[23] b=T[20] len=S3
+        sel     d=U3 a=U3 b=ONE len=2
+        iszero  a=U3 len=2
         ret
 
 ; -----------------------------------------------------------------------------

@@ -28,7 +28,7 @@ The ROM is a constant table produced by the microcode assembler
 the modular programs. ``ucode/ipk_rsa.uc`` holds RSA_CRT, MODINV and the RSA
 slot preparation, ``ucode/ipk_ecc.uc`` holds ECDH, ECDSA_SIGN, ECDSA_VERIFY
 and the ECC slot preparation, and ``ucode/ipk_x25519.uc`` holds X25519. The
-programs take 1,453 of the ROM's 2,048 words. The assembler also allocates the
+programs take 1,497 of the ROM's 2,048 words. The assembler also allocates the
 registers and their start banks and computes each program's static cycle
 schedule.
 
@@ -421,17 +421,21 @@ Address         Label           Job
 639             modinv          MODINV
 660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-727             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-806             ecdsa_verify    ECDSA_VERIFY
-917             prep_slot       modulus entries of p from prepared constants,
-                                prep_n_slot (922) of n
-926             slot_prep_ecc   SLOT_PREP of an ECC slot
-959             ladder          blinded Montgomery ladder over pairs A and B
-1136            fermat_p        inversion mod p, fermat_n (1163) mod n, and
-                                fermat_pn (1193) both side by side
-1252            x25519          X25519, k then u, two SYS_RAND words (t and the
+731             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+814             ecdsa_verify    ECDSA_VERIFY
+925             prep_slot       modulus entries of p from prepared constants,
+                                prep_n_slot (930) of n
+934             check_slot_p    lane check of the prepared constants of p,
+                                check_slot_pn (961) of p and n
+939             square_slot_p   R^2 check of p by MMX, square_slot_pn (947) of
+                                p and n
+970             slot_prep_ecc   SLOT_PREP of an ECC slot
+1003            ladder          blinded Montgomery ladder over pairs A and B
+1180            fermat_p        inversion mod p, fermat_n (1207) mod n, and
+                                fermat_pn (1237) both side by side
+1296            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1406            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1450            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -694,7 +698,8 @@ They also read n0' and R^2 mod p from words 192 and 194 of the slot, and
 ECDSA_SIGN reads those of n from words 206 and 208, which SLOT_PREP wrote.
 ``prep_slot`` and ``prep_n_slot`` then form N^ and load the modulus entries,
 so the N0 derivation and the R^2 doublings and squarings are skipped. The
-parity check of p and n stays. The ECDSA nonce takes
+parity check of p and n stays, and the prepared words are checked before any
+other use (section `Prepared constants of an ECC slot`_). The ECDSA nonce takes
 s + 1 entropy words reduced mod n, and a signature keeps the blinding, the
 random Z and the curve check with a slot key as well. ECDSA_VERIFY runs two
 unblinded ladders with Z = 1, for u1 G and u2 Q, and adds the results with
@@ -704,7 +709,8 @@ the point at infinity.
 SLOT_PREP jumps to the ECC branch (``slot_prep_ecc``) with JSLOT when the
 slot type is ECC. The branch reads p and n from the slot, runs prep and
 prep_n, and writes n0' and R^2 of both with SYS_KPUT into the prepared area at
-words 192, 194, 206 and 208.
+words 192, 194, 206 and 208. The R^2 values are canonical, as the checks of a
+slot job require.
 
 Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
 s words of p - 2 or n - 2, so the trace depends on s alone. ECDSA_SIGN runs
@@ -725,17 +731,85 @@ the job with SYS_END and writes nothing.
    * - Job
      - Checks and status
    * - ECDH
-     - p odd (EVEN_MODULUS), then Px and Py below p and on the curve
+     - p odd (EVEN_MODULUS), with KEY_SLOT the prepared constants of p in two
+       steps (FAULT), then Px and Py below p and on the curve
        (INVALID_POINT), then d in [1, n-1] (SCALAR_RANGE), then the product
        not at infinity and on the curve (FAULT)
    * - ECDSA_SIGN
-     - p and n odd (EVEN_MODULUS), then d in [1, n-1] (SCALAR_RANGE), then G
+     - p and n odd (EVEN_MODULUS), with KEY_SLOT the prepared constants of p
+       and n in two steps (FAULT), then d in [1, n-1] (SCALAR_RANGE), then G
        on the curve (INVALID_POINT), then kG not at infinity (SIG_ZERO), then
        kG on the curve (FAULT), then r and s not zero (SIG_ZERO)
    * - ECDSA_VERIFY
      - p and n odd (EVEN_MODULUS), then Q below p and on the curve and G on
        the curve (INVALID_POINT), then r and s in [1, n-1], the sum not at
        infinity and its x equal to r mod n (VERIFY_FAIL)
+
+Prepared constants of an ECC slot
+---------------------------------
+
+A word of the prepared area that is changed with its parity kept passes the
+key store unseen, so ECDH and ECDSA_SIGN with KEY_SLOT check n0' and R^2
+before anything else uses them. The check runs in two steps at fixed points,
+right after the modulus entries are loaded, and each step ends the job with
+FAULT, with nothing written, when one of its conditions fails.
+
+``check_slot_p`` runs on the ALU lane alone. It requires n0' p + 1 to be zero
+mod 2^128, taken from the low two words of N^ that ``prep_slot`` has just
+formed, and R^2 to be below p over all s + 3 words that were read. No MMX
+runs before this step has passed, because the array cannot reduce with a
+wrong n0' (its PE assertions report such a product in simulation).
+``square_slot_p`` then forms A = MMX(R^2, 1) and MMX(A, A), both canonical,
+and requires A to be nonzero and MMX(A, A) to equal A word for word. Because
+A(A - R) = 0 mod p has only the roots 0 and R for a prime p, this holds
+exactly when R^2 is right. ECDSA_SIGN runs both steps for p and n together in
+``check_slot_pn`` and ``square_slot_pn``, with the MMX pairs in
+two-operation trains on modulus entries 1 and 3.
+
+Each step joins its conditions into one word with SEL, XOR and OR and tests
+it with one ISZERO and one JNF, so the trace does not depend on the outcome
+until the job ends. N^ and n^ are formed from the checked n0', and every
+other value that the ladder and the formulas take from the modulus (the
+subtraction constant M, a R, b R and 3b R) is derived from the checked R^2 in
+each job, so no unchecked prepared word reaches a result. The temporaries of
+the checks are chosen so that the assembler gives every other register the
+start bank it had before, and the programs without a slot key run the same
+cycle counts.
+
+The faults of the prepared area and their outcomes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Outcome
+   * - any bit of n0' of p or of n changed
+     - FAULT in the first step. n0' is unique mod 2^128.
+   * - R^2 changed in one word, or cleared
+     - FAULT in the first step when it is no longer below the modulus,
+       otherwise in the second. A single-word change is never a multiple of
+       the modulus, and a cleared field gives A = 0.
+   * - R^2 congruent to the right value but not reduced
+     - FAULT in the first step
+   * - a word of a field beyond the s + 3 words read
+     - not read, so the result is unaffected
+   * - broken parity in any prepared word
+     - FAULT from the key read, before the program uses the word
+
+The scripts prep_faults and long_prep_faults of ``make test-top`` change a
+word of R^2 mod p and of R^2 mod n, the low word of n0' of p, the high word
+of n0' of n and, with broken parity, a word of each R^2 field on a P-256
+slot, and every ECDH and ECDSA_SIGN job ends with FAULT. A probe run beside them, with one bit changed and the parity
+kept in each of words 192 to 201 and 206 to 215 in turn, gave FAULT for every
+word that is read and a correct result for words 201 and 215.
+
+A signature is not verified against the public key after signing. Every
+constant it uses is checked or derived in the job, and the curve check
+covers kG, but a fault in the arithmetic mod n after the ladder (the inverse
+of k and the products of s) is not detected (see the known issues).
+``make test-seq`` (``tb_core``) measured the cost of the checks given in
+section `Static schedule`_.
 
 X25519
 ------
@@ -845,7 +919,10 @@ the chained squarings before the last merges of this release, and the
 estimates of every row come from the current assembler. The ECC rows are
 P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
 and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 249,962 cycles and a signature 253,419.
+ECDH takes 250,340 cycles and a signature 253,889, of which the checks of the
+prepared constants (section `Prepared constants of an ECC slot`_) add 378
+and 470 cycles. The jobs without a slot key kept their counts when the checks
+were added.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
