@@ -802,7 +802,9 @@ word of R^2 mod p and of R^2 mod n, the low word of n0' of p, the high word
 of n0' of n and, with broken parity, a word of each R^2 field on a P-256
 slot, and every ECDH and ECDSA_SIGN job ends with FAULT. A probe run beside them, with one bit changed and the parity
 kept in each of words 192 to 201 and 206 to 215 in turn, gave FAULT for every
-word that is read and a correct result for words 201 and 215.
+word that is read and a correct result for words 201 and 215. The slot jobs
+of long_ecc_slot (``make test-top LONG=1``, run alone) passed the checks on
+P-192, P-224, P-384, P-521, secp256k1 and brainpoolP256r1.
 
 A signature is not verified against the public key after signing. Every
 constant it uses is checked or derived in the job, and the curve check
@@ -922,7 +924,9 @@ and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
 ECDH takes 250,340 cycles and a signature 253,889, of which the checks of the
 prepared constants (section `Prepared constants of an ECC slot`_) add 378
 and 470 cycles. The jobs without a slot key kept their counts when the checks
-were added.
+were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
+test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
+P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
