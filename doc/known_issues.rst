@@ -205,9 +205,10 @@ The points below were found by reasoning or probes and have no failing test.
        values. A word of p, a, b or G changed with its parity kept gives
        INVALID_POINT at the check of G or of the input point in nearly every
        case. A changed d gives the signature or shared point of another
-       key, and a changed n a signature that does not verify or an ECDH
-       point blinded by a wrong multiple. Both results lie on the curve, so
-       the curve check cannot see them. The check of R^2 is exact only for a
+       key. A changed n gives a signature that does not verify, and a wrong
+       ECDH point, because the blinding term t n is then no multiple of the
+       order. These points lie on the curve, so the curve check cannot see
+       them. The check of R^2 is exact only for a
        prime modulus, which the specification requires of p and n.
    * - Key-dependent input checks of RSA_CRT
      - Parity of p and q, qinv below p and the top word of each prime are
