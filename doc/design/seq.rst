@@ -1143,13 +1143,10 @@ The cases are listed below.
 The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
 ``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
-chained. Every task of ``make formal-seq`` passed with all programs in the
-ROM and the chained squarings. The task with free public inputs (``bmc``,
-depth 26) took 525 s of its 600 s limit on a shared machine, so it is close
-to timing out. These proofs ran on the branches before the last merges of
-this release (the ECC ladder schedule, the verify-after-sign against m and
-the hold of the second window load) and were not repeated on the merged
-tree.
+chained. Every task of ``make formal-seq`` passed on this release, with the
+checks of the prepared constants in the ROM. The task with free public
+inputs (``bmc``, depth 26) took 517 s of its 1,800 s limit on a shared
+machine, and the three fixed tasks took 206 s to 364 s each.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
