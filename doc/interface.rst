@@ -1138,7 +1138,11 @@ The rules below complete the table.
 * The scalar d of ECDH and ECDSA_SIGN must lie in [1, n-1], otherwise the job
   ends with SCALAR_RANGE. n-1 is valid.
 * After EVEN_MODULUS, ECDH checks the point and then d, ECDSA_SIGN checks d
-  and then G, and ECDSA_VERIFY checks Q and G and then r and s.
+  and then G, and ECDSA_VERIFY checks Q and G and then r and s. With
+  KEY_SLOT, ECDH and ECDSA_SIGN first check the slot's prepared constants
+  (n0' and R^2 of p, and of n for ECDSA_SIGN) after EVEN_MODULUS, and a
+  constant that fails its check ends the job with FAULT before the point and
+  scalar checks.
 * An ECDH job whose product is the point at infinity ends with FAULT, as does
   every result that fails its check on the curve before release.
 * An ECDSA nonce takes s + 1 entropy words (64 bits or more beyond n) reduced
@@ -1269,7 +1273,8 @@ contents of the output buffer are not defined. The codes are listed below.
    * - 0x07
      - FAULT
      - job
-     - a parity error, a failed verify-after-sign or a failed curve check
+     - a parity error, a failed verify-after-sign, a failed curve check or a
+       prepared slot constant that fails its check
    * - 0x08
      - UNSUPPORTED
      - job
