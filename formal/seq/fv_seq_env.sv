@@ -6,10 +6,14 @@ module fv_seq_env
   import ipk_pkg::*;
   import ipk_ucode_pkg::*;
 #(
-    parameter int unsigned THREAD_ID  = 0,
-    parameter int unsigned STRIDE_LOG = 5,
-    parameter int unsigned MONT_LAT   = 1,
-    parameter int unsigned SYS_LAT    = 1
+    parameter int unsigned THREAD_ID    = 0,
+    parameter int unsigned STRIDE_LOG   = 5,
+    parameter int unsigned MONT_LAT     = 1,
+    parameter int unsigned SYS_LAT      = 1,
+    parameter logic [15:0] SECRET_LOADS = 16'h0002,
+    parameter int unsigned KEY_FIRST    = 0,
+    parameter int unsigned KEY_LAST     = 255,
+    parameter bit          PUBLIC_PASS  = 1'b0
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -110,13 +114,23 @@ module fv_seq_env
   // ---------------------------------------------------------------------------
   // Secret tracking
   // ---------------------------------------------------------------------------
-  // One bit per scoreboard register says whether it may hold a secret. The
-  // exponent and entropy words are secret, and so is every result that reads
-  // a secret register or a secret flag.
+  // One bit per scoreboard register says whether it may hold a secret. Key
+  // parts, the loads named in SECRET_LOADS, key words from KEY_FIRST to
+  // KEY_LAST and entropy are secret. So is every result that reads a secret
+  // register or a secret flag, or that is issued while the window value or
+  // swap bit in force is secret.
   logic [NUM_REGS-1:0] taint_r;
   logic                flag_taint_r;
   logic                xval_taint_r;
   logic                chain_taint_r;
+  logic                win_taint_r;
+  logic                swap_taint_r;
+  logic                bit_taint_r;
+  logic                select_taint;
+  logic [         3:0] load_index_r;
+  cnt_t                mont_result_words;
+
+  assign select_taint = win_taint_r || swap_taint_r;
 
   function automatic reg_id_t reg_of(opaddr_t addr);
     if (addr >= opaddr_t'(REGION1_BASE)) begin
@@ -128,13 +142,24 @@ module fv_seq_env
     return reg_id_t'(addr >> STRIDE_LOG);
   endfunction
 
+  // A write replaces the taint of its register only from word 0 over the
+  // whole working footprint of s + 3 words, because the words above a shorter
+  // write keep what they held. Regions are never replaced.
+  function automatic logic covers_register(opaddr_t addr, cnt_t words);
+    logic at_base;
+    at_base = (addr < opaddr_t'(REGION0_BASE)) && (addr[STRIDE_LOG-1:0] == '0);
+    return at_base && (words >= cnt_t'(u_seq.s_work_r) + cnt_t'(3));
+  endfunction
+
+  logic alu_reads_a;
   logic alu_uses_b;
   logic alu_uses_c;
   logic alu_src_taint;
 
   always_comb begin
+    alu_reads_a = !(o_alu.op inside {ALU_SETW, ALU_XCONST});
     case (o_alu.op)
-      ALU_ADD, ALU_SUB, ALU_CMPLT, ALU_SEL: begin
+      ALU_ADD, ALU_SUB, ALU_CMPLT, ALU_SEL, ALU_AND, ALU_OR, ALU_XOR: begin
         alu_uses_b = 1'b1;
         alu_uses_c = 1'b0;
       end
@@ -151,34 +176,56 @@ module fv_seq_env
         alu_uses_c = 1'b0;
       end
     endcase
-    alu_src_taint = taint_r[reg_of(o_alu.a_base)] && (o_alu.op != ALU_SETW) ||
+    alu_src_taint = alu_reads_a && taint_r[reg_of(o_alu.a_base)] ||
         alu_uses_b && taint_r[reg_of(o_alu.b_base)] ||
-        alu_uses_c && taint_r[reg_of(o_alu.c_base)] || (o_alu.op == ALU_SEL) && flag_taint_r;
+        alu_uses_c && taint_r[reg_of(o_alu.c_base)] || (o_alu.op == ALU_SEL) && flag_taint_r ||
+        select_taint;
   end
 
   logic alu_writes_d;
   logic alu_sets_flag;
   logic alu_sets_xval;
+  logic alu_keeps_d;
 
   always_comb begin
     alu_writes_d  = !(o_alu.op inside {ALU_CMPLT, ALU_ISZERO, ALU_BIT, ALU_EXT, ALU_BITLEN});
     alu_sets_flag = o_alu.op inside {ALU_ADD, ALU_SUB, ALU_CMPLT, ALU_ISZERO, ALU_BIT};
     alu_sets_xval = o_alu.op inside {ALU_EXT, ALU_BITLEN};
+    alu_keeps_d   = (o_alu.op == ALU_N0) || !covers_register(o_alu.d_base, cnt_t'(o_alu.words));
   end
 
   logic mont_dst_taint[TRAIN_MAX];
   logic mont_train_taint;
+  logic mont_keeps_d[TRAIN_MAX];
 
   always_comb begin
     mont_train_taint = 1'b0;
     for (int index = 0; index < TRAIN_MAX; index++) begin
       mont_dst_taint[index] = taint_r[reg_of(o_mont.a_base[index])] ||
-          (o_mont.b_chain ? chain_taint_r : taint_r[reg_of(o_mont.b_base[index])]);
+          (o_mont.b_chain ? chain_taint_r : taint_r[reg_of(o_mont.b_base[index])]) ||
+          select_taint;
+      mont_keeps_d[index] = !covers_register(o_mont.d_base[index], mont_result_words);
       if (2'(index) <= o_mont.count_m1) begin
         mont_train_taint = mont_train_taint || mont_dst_taint[index];
       end
     end
   end
+
+  // Key words from the slot offset over the word count
+  logic key_secret;
+
+  always_comb begin
+    int unsigned key_end;
+    key_end    = int'(o_sys.key_offset) + int'(o_sys.words);
+    key_secret = (key_end > KEY_FIRST) && (int'(o_sys.key_offset) <= KEY_LAST);
+  end
+
+  // Selector loads, seen on the sequencer's own control fire
+  logic          ctrl_fire;
+  logic    [4:0] ctrl_op;
+
+  assign ctrl_fire = u_seq.ctrl_fire;
+  assign ctrl_op   = u_seq.x_r.op;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -186,10 +233,15 @@ module fv_seq_env
       flag_taint_r  <= 1'b0;
       xval_taint_r  <= 1'b0;
       chain_taint_r <= 1'b0;
+      win_taint_r   <= 1'b0;
+      swap_taint_r  <= 1'b0;
+      bit_taint_r   <= 1'b0;
+      load_index_r  <= '0;
     end else begin
       if (alu_take) begin
         if (alu_writes_d) begin
-          taint_r[reg_of(o_alu.d_base)] <= alu_src_taint;
+          taint_r[reg_of(o_alu.d_base)] <= alu_src_taint ||
+              alu_keeps_d && taint_r[reg_of(o_alu.d_base)];
         end
         if (alu_sets_flag) begin
           flag_taint_r <= alu_src_taint;
@@ -201,24 +253,57 @@ module fv_seq_env
       if (mont_take && (o_mont.op != MONT_MLOAD)) begin
         for (int index = 0; index < TRAIN_MAX; index++) begin
           if (2'(index) <= o_mont.count_m1) begin
-            taint_r[reg_of(o_mont.d_base[index])] <= mont_dst_taint[index];
+            taint_r[reg_of(o_mont.d_base[index])] <= mont_dst_taint[index] ||
+                mont_keeps_d[index] && taint_r[reg_of(o_mont.d_base[index])];
           end
         end
         chain_taint_r <= mont_train_taint;
       end
       if (sys_take) begin
         case (o_sys.op)
-          SYS_LOAD: taint_r[reg_of(o_sys.base)] <= o_sys.len_kind inside {LEN_E, LEN_HALF};
-          SYS_KEY, SYS_RAND: taint_r[reg_of(o_sys.base)] <= 1'b1;
+          SYS_LOAD: begin
+            taint_r[reg_of(o_sys.base)] <= (o_sys.len_kind == LEN_HALF) ||
+                SECRET_LOADS[load_index_r] || taint_r[reg_of(o_sys.base)];
+            if (load_index_r != '1) begin
+              load_index_r <= load_index_r + 4'd1;
+            end
+          end
+          SYS_KEY: taint_r[reg_of(o_sys.base)] <= key_secret || taint_r[reg_of(o_sys.base)];
+          SYS_RAND: taint_r[reg_of(o_sys.base)] <= 1'b1;
+          default: ;
+        endcase
+      end
+      if (ctrl_fire) begin
+        case (uc_ctrl_e'(ctrl_op))
+          CT_LDWIN, CT_LDWIN2: win_taint_r <= xval_taint_r;
+          CT_LDSWAP: begin
+            swap_taint_r <= flag_taint_r;
+            bit_taint_r  <= flag_taint_r;
+          end
+          CT_XSWAP: begin
+            swap_taint_r <= flag_taint_r || bit_taint_r;
+            bit_taint_r  <= flag_taint_r;
+          end
           default: ;
         endcase
       end
     end
   end
 
+  // Checks that end the job with an error status are taken as passed, so that
+  // both copies run a valid key to its end. The flag is forced only while such
+  // a jump waits, because its flag register is loaded in that cycle.
+  logic exit_jump;
+  logic exit_pass;
+
+  assign exit_jump = u_seq.x_vld_r && (u_seq.x_r.cls == UC_CTRL) &&
+      (uc_ctrl_e'(ctrl_op) inside {CT_JF, CT_JNF}) && fv_seq_exit_pkg::exit_at(u_seq.x_r.target) &&
+      (flag_taint_r || PUBLIC_PASS);
+  assign exit_pass = (uc_ctrl_e'(ctrl_op) == CT_JNF);
+
   assign o_flag_secret = flag_taint_r;
   assign o_xval_secret = xval_taint_r;
-  assign alu_flag      = flag_taint_r ? i_flag_secret : i_flag_public;
+  assign alu_flag      = exit_jump ? exit_pass : flag_taint_r ? i_flag_secret : i_flag_public;
   assign alu_xval      = xval_taint_r ? i_xval_secret : i_xval_public;
 
   // ---------------------------------------------------------------------------
@@ -295,7 +380,6 @@ module fv_seq_env
   cnt_t                    mont_word_r;
   cnt_t                    mont_words_r;
   opaddr_t [TRAIN_MAX-1:0] mont_base_r;
-  cnt_t                    mont_result_words;
 
   always_comb begin
     case (o_mont.op)

@@ -6,14 +6,25 @@ module fv_seq_pair
   import ipk_pkg::*;
   import ipk_ucode_pkg::*;
 #(
-    parameter bit          FIXED     = 1'b0,
-    parameter bit          STALLS    = 1'b0,
-    parameter int unsigned E_BYTES   = 1,
-    parameter int unsigned N_BITS    = 128,
-    parameter int unsigned END_BOUND = 2450,
-    parameter int unsigned ABORT_AT  = 0,
-    parameter int unsigned MONT_LAT  = 1,
-    parameter int unsigned SYS_LAT   = 1
+    parameter bit          FIXED         = 1'b0,
+    parameter bit          STALLS        = 1'b0,
+    parameter bit          PUBLIC_PASS   = 1'b0,
+    parameter int unsigned OPCODE        = 2,
+    parameter int unsigned FLAGS         = 0,
+    parameter int unsigned N_BYTES       = 16,
+    parameter int unsigned WORDS         = 2,
+    parameter int unsigned E_BYTES       = 1,
+    parameter int unsigned N_BITS        = 128,
+    parameter int unsigned SLOT_MOD_BITS = 0,
+    parameter int unsigned SLOT_AUX_BITS = 0,
+    parameter int unsigned SLOT_TYPE     = 0,
+    parameter logic [15:0] SECRET_LOADS  = 16'h0002,
+    parameter int unsigned KEY_FIRST     = 0,
+    parameter int unsigned KEY_LAST      = 255,
+    parameter int unsigned END_BOUND     = 2450,
+    parameter int unsigned ABORT_AT      = 0,
+    parameter int unsigned MONT_LAT      = 1,
+    parameter int unsigned SYS_LAT       = 1
 ) (
     input logic                     i_clk,
     input nbytes_t                  i_e_bytes,
@@ -28,10 +39,9 @@ module fv_seq_pair
     input logic    [ALU_XVAL_W-1:0] i_xval_secret_1
 );
 
-  // Smallest DH job: two-word modulus, which also fixes the register spacing
+  // Jobs of at most 16 words, which keeps the register spacing at 32 words
   localparam int unsigned COPIES = 2;
-  localparam wcount_t JOB_WORDS = 7'd2;
-  localparam nbytes_t JOB_BYTES = 10'd16;
+  localparam int unsigned CYCLE_BITS = 20;
   localparam int unsigned STRIDE_LOG = 5;
 
   // ---------------------------------------------------------------------------
@@ -51,11 +61,11 @@ module fv_seq_pair
   assign rst_n = step_r[1];
   assign start = (step_r == 2'd2);
 
-  logic [11:0] cycle_r = '0;
+  logic [CYCLE_BITS-1:0] cycle_r = '0;
 
   always_ff @(posedge i_clk) begin
     if (cycle_r != '1) begin
-      cycle_r <= cycle_r + 12'd1;
+      cycle_r <= cycle_r + CYCLE_BITS'(1);
     end
   end
 
@@ -77,7 +87,7 @@ module fv_seq_pair
   logic    [ALU_XVAL_W-1:0] xval_public;
 
   assign e_bytes     = FIXED ? nbytes_t'(E_BYTES) : i_e_bytes;
-  assign abort       = FIXED ? (ABORT_AT != 0) && (cycle_r == 12'(ABORT_AT)) : i_abort;
+  assign abort       = FIXED ? (ABORT_AT != 0) && (cycle_r == CYCLE_BITS'(ABORT_AT)) : i_abort;
   assign alu_go      = FIXED ? !STALLS || lfsr_r[0] || lfsr_r[1] : i_alu_go;
   assign mont_go     = FIXED ? !STALLS || lfsr_r[2] || lfsr_r[3] : i_mont_go;
   assign sys_go      = FIXED ? !STALLS || lfsr_r[4] || lfsr_r[5] : i_sys_go;
@@ -87,11 +97,15 @@ module fv_seq_pair
   job_params_t params;
 
   always_comb begin
-    params         = '0;
-    params.opcode  = OP_DH;
-    params.n_bytes = JOB_BYTES;
-    params.e_bytes = e_bytes;
-    params.words   = JOB_WORDS;
+    params               = '0;
+    params.opcode        = job_op_e'(OPCODE);
+    params.flags         = 8'(FLAGS);
+    params.n_bytes       = nbytes_t'(N_BYTES);
+    params.e_bytes       = e_bytes;
+    params.words         = wcount_t'(WORDS);
+    params.slot_mod_bits = 13'(SLOT_MOD_BITS);
+    params.slot_aux_bits = 13'(SLOT_AUX_BITS);
+    params.slot_type     = slot_type_e'(SLOT_TYPE);
   end
 
   // ---------------------------------------------------------------------------
@@ -124,10 +138,14 @@ module fv_seq_pair
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
     fv_seq_env #(
-        .THREAD_ID (copy),
-        .STRIDE_LOG(STRIDE_LOG),
-        .MONT_LAT  (MONT_LAT),
-        .SYS_LAT   (SYS_LAT)
+        .THREAD_ID   (copy),
+        .STRIDE_LOG  (STRIDE_LOG),
+        .MONT_LAT    (MONT_LAT),
+        .SYS_LAT     (SYS_LAT),
+        .SECRET_LOADS(SECRET_LOADS),
+        .KEY_FIRST   (KEY_FIRST),
+        .KEY_LAST    (KEY_LAST),
+        .PUBLIC_PASS (FIXED || PUBLIC_PASS)
     ) u_env (
         .i_clk        (i_clk),
         .i_rst_n      (rst_n),
@@ -212,7 +230,7 @@ module fv_seq_pair
 
   // The only public window value of DH is the bit length of the odd modulus
   always_comb begin
-    assume ((i_xval_public >= ALU_XVAL_W'(1)) && (i_xval_public <= ALU_XVAL_W'(64 * JOB_WORDS)));
+    assume ((i_xval_public >= ALU_XVAL_W'(1)) && (i_xval_public <= ALU_XVAL_W'(64 * WORDS)));
   end
 
   nbytes_t e_bytes_r;
@@ -240,7 +258,7 @@ module fv_seq_pair
       assert (job_end[0] == job_end[1]);
     end
     if (FIXED) begin
-      assert (ended_r || (cycle_r < 12'(END_BOUND)));
+      assert (ended_r || (cycle_r < CYCLE_BITS'(END_BOUND)));
     end
   end
 `endif

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_fv_seq.sv : random run of the sequencer pair harness
+// tb_fv_seq.sv : random runs of the sequencer pair harness
 // =============================================================================
 
 module tb_fv_seq;
@@ -8,51 +8,113 @@ module tb_fv_seq;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned WATCHDOG = 1_500_000;
+  localparam int unsigned JOBS = 7;
+
+  typedef struct packed {
+    int unsigned opcode;
+    int unsigned flags;
+    int unsigned n_bytes;
+    int unsigned words;
+    int unsigned e_bytes;
+    int unsigned n_bits;
+    int unsigned slot_mod_bits;
+    int unsigned slot_aux_bits;
+    int unsigned slot_type;
+    logic [15:0] secret_loads;
+    int unsigned key_first;
+    int unsigned key_last;
+  } job_t;
+
+  // Job 0 is DH with a random exponent and modulus length. The curve and the
+  // prepared constants of an ECC slot are public, so only its scalar is secret.
+  localparam job_t JOB_LIST[JOBS] = '{
+      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
+      '{ 3, 0, 16, 2,  3, 128,   0,   0, 0, 16'h003E,  0, 255},
+      '{ 3, 1, 16, 2,  3, 128, 128,  17, 0, 16'h0000,  0, 255},
+      '{16, 0, 24, 3, 24, 192,   0,   0, 1, 16'h0080,  0, 255},
+      '{16, 1, 24, 3, 24, 192, 192, 192, 1, 16'h0000, 54, 191},
+      '{18, 0, 24, 3,  1, 192,   0,   0, 1, 16'h0100,  0, 255},
+      '{19, 0, 32, 4,  1, 255,   0,   0, 0, 16'h0001,  0, 255}
+  };
+
+  localparam string JOB_NAME[JOBS] = '{
+      "DH",
+      "RSA_CRT inline key",
+      "RSA_CRT slot key",
+      "ECDSA_SIGN inline key",
+      "ECDSA_SIGN slot key",
+      "ECDH inline key",
+      "X25519"
+  };
 
   logic                     clk;
   int                       cyc;
   int                       passed;
   int                       failed;
 
-  nbytes_t                  e_bytes;
+  nbytes_t                  e_bytes                [JOBS];
+  logic    [ALU_XVAL_W-1:0] xval_public            [JOBS];
   logic                     abort;
   logic                     alu_go;
   logic                     mont_go;
   logic                     sys_go;
   logic                     flag_public;
   logic    [           1:0] flag_secret;
-  logic    [ALU_XVAL_W-1:0] xval_public;
   logic    [ALU_XVAL_W-1:0] xval_secret_0;
   logic    [ALU_XVAL_W-1:0] xval_secret_1;
+  logic    [      JOBS-1:0] job_end;
+  logic    [      JOBS-1:0] secret_pick;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
   end
 
-  fv_seq_pair u_pair (
-      .i_clk          (clk),
-      .i_e_bytes      (e_bytes),
-      .i_abort        (abort),
-      .i_alu_go       (alu_go),
-      .i_mont_go      (mont_go),
-      .i_sys_go       (sys_go),
-      .i_flag_public  (flag_public),
-      .i_flag_secret  (flag_secret),
-      .i_xval_public  (xval_public),
-      .i_xval_secret_0(xval_secret_0),
-      .i_xval_secret_1(xval_secret_1)
-  );
+  for (genvar job = 0; job < JOBS; job++) begin : g_job
+    fv_seq_pair #(
+        .PUBLIC_PASS  (job != 0),
+        .OPCODE       (JOB_LIST[job].opcode),
+        .FLAGS        (JOB_LIST[job].flags),
+        .N_BYTES      (JOB_LIST[job].n_bytes),
+        .WORDS        (JOB_LIST[job].words),
+        .SLOT_MOD_BITS(JOB_LIST[job].slot_mod_bits),
+        .SLOT_AUX_BITS(JOB_LIST[job].slot_aux_bits),
+        .SLOT_TYPE    (JOB_LIST[job].slot_type),
+        .SECRET_LOADS (JOB_LIST[job].secret_loads),
+        .KEY_FIRST    (JOB_LIST[job].key_first),
+        .KEY_LAST     (JOB_LIST[job].key_last)
+    ) u_pair (
+        .i_clk          (clk),
+        .i_e_bytes      (e_bytes[job]),
+        .i_abort        (abort),
+        .i_alu_go       (alu_go),
+        .i_mont_go      (mont_go),
+        .i_sys_go       (sys_go),
+        .i_flag_public  (flag_public),
+        .i_flag_secret  (flag_secret),
+        .i_xval_public  (xval_public[job]),
+        .i_xval_secret_0(xval_secret_0),
+        .i_xval_secret_1(xval_secret_1)
+    );
+
+    assign job_end[job] = u_pair.job_end[0];
+    assign secret_pick[job] = u_pair.mont_valid[0] &&
+        ((u_pair.mont[0].a_base[0] != u_pair.mont[1].a_base[0]) ||
+         (u_pair.mont[0].b_base[0] != u_pair.mont[1].b_base[0])) ||
+        u_pair.alu_valid[0] &&
+        ((u_pair.alu[0].a_base != u_pair.alu[1].a_base) ||
+         (u_pair.alu[0].b_base != u_pair.alu[1].b_base));
+  end
 
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  // Public checks pass, so the program runs to its end; secrets change freely.
-  int secret_picks;
+  // Public checks pass, so each program runs to its end; secrets change freely.
+  int secret_picks[JOBS];
+  int end_cycle   [JOBS];
+  int end_count   [JOBS];
   int modulus_bits;
-  int end_cycle;
-  int end_count;
 
   always @(negedge clk) begin
     abort         <= 1'b0;
@@ -61,19 +123,20 @@ module tb_fv_seq;
     sys_go        <= ($urandom_range(3) != 0);
     flag_public   <= 1'b1;
     flag_secret   <= 2'($urandom);
-    xval_public   <= ALU_XVAL_W'(modulus_bits);
     xval_secret_0 <= ALU_XVAL_W'($urandom);
     xval_secret_1 <= ALU_XVAL_W'($urandom);
   end
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
-    if (u_pair.mont_valid[0] && (u_pair.mont[0].b_base[0] != u_pair.mont[1].b_base[0])) begin
-      secret_picks <= secret_picks + 1;
-    end
-    if (u_pair.job_end[0]) begin
-      end_cycle <= cyc;
-      end_count <= end_count + 1;
+    for (int job = 0; job < JOBS; job++) begin
+      if (secret_pick[job]) begin
+        secret_picks[job] <= secret_picks[job] + 1;
+      end
+      if (job_end[job]) begin
+        end_cycle[job] <= cyc;
+        end_count[job] <= end_count[job] + 1;
+      end
     end
     if (cyc > WATCHDOG) begin
       $fatal(1, "watchdog at cycle %0d: %0d passed, %0d failed", cyc, passed, failed + 1);
@@ -84,22 +147,34 @@ module tb_fv_seq;
   // Run
   // ---------------------------------------------------------------------------
   initial begin
-    cyc          = 0;
-    passed       = 0;
-    failed       = 0;
-    secret_picks = 0;
-    end_count    = 0;
-    e_bytes      = nbytes_t'($urandom_range(16, 1));
-    modulus_bits = $urandom_range(128, 1);
-    flag_public  = 1'b1;
-    wait (end_count == 1);
+    cyc    = 0;
+    passed = 0;
+    failed = 0;
+    for (int job = 0; job < JOBS; job++) begin
+      secret_picks[job] = 0;
+      end_count[job]    = 0;
+      e_bytes[job]      = nbytes_t'(JOB_LIST[job].e_bytes);
+      xval_public[job]  = ALU_XVAL_W'(JOB_LIST[job].n_bits);
+    end
+    modulus_bits   = $urandom_range(128, 1);
+    e_bytes[0]     = nbytes_t'($urandom_range(16, 1));
+    xval_public[0] = ALU_XVAL_W'(modulus_bits);
+    flag_public    = 1'b1;
+
+    for (int job = 0; job < JOBS; job++) begin
+      wait (end_count[job] == 1);
+    end
     repeat (20) @(posedge clk);
-    $display("%0d-bit modulus, %0d-byte exponent: job end at cycle %0d, %0d issues with a secret table pick",
-             modulus_bits, e_bytes, end_cycle, secret_picks);
-    if (secret_picks != 0) passed++;
-    else failed++;
+
+    $display("DH with a %0d-bit modulus and a %0d-byte exponent", modulus_bits, e_bytes[0]);
+    for (int job = 0; job < JOBS; job++) begin
+      $display("%s: job end at cycle %0d, %0d issues with a secret operand pick", JOB_NAME[job],
+               end_cycle[job], secret_picks[job]);
+      if ((end_count[job] == 1) && (secret_picks[job] != 0)) passed++;
+      else failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "secret addressing not reached");
+    if (failed != 0) $fatal(1, "a job without a secret operand pick");
     $finish;
   end
 
