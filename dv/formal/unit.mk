@@ -60,9 +60,13 @@ formal-seq:
 	    grep -q "^FAIL" $(BUILD)/formal/seq_leak/status || { echo "the planted leak was not found"; exit 1; }; \
 	  elif [ $$rc -ne 0 ]; then exit 1; fi; \
 	done
-	sed 's#^rtl/ipk_ucode_rom.sv#&\n$(SEQ_FV)/rom/fv_seq_exit_pkg.sv#' formal/seq/tb_fv_seq.f > $(SEQ_FV)/tb_fv_seq.f
-	$(call sim_run,$(SEQ_FV)/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
-	@tail -n 1 $(BUILD)/formal/seq_sim.log
+	for rom in rom cut; do \
+	  sed "s#^rtl/ipk_ucode_rom.sv#$(SEQ_FV)/$$rom/ipk_ucode_rom.sv\n$(SEQ_FV)/$$rom/fv_seq_exit_pkg.sv#" \
+	    formal/seq/tb_fv_seq.f > $(SEQ_FV)/$$rom/tb_fv_seq.f; \
+	done
+	$(call sim_run,$(SEQ_FV)/rom/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
+	$(call sim_run,$(SEQ_FV)/cut/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim_cut.log,)
+	@grep -h "^task\|passed" $(BUILD)/formal/seq_sim.log $(BUILD)/formal/seq_sim_cut.log
 
 # Thread against a copy with mutant M18 applied, equivalent from reset
 formal-m18:

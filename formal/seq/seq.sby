@@ -76,15 +76,15 @@ stalls:         read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G STALLS=1 -G E_BYTE
 abort:          read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G ABORT_AT=900 -G END_BOUND=1000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 rsa:            read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=3 -G E_BYTES=3 -G SECRET_LOADS=62 -G END_BOUND=5550 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 rsa_slot:       read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=3 -G E_BYTES=3 -G FLAGS=1 -G SLOT_MOD_BITS=128 -G SLOT_AUX_BITS=17 -G SECRET_LOADS=0 -G END_BOUND=4750 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
-ecdsa:          read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G SECRET_LOADS=128 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
-ecdsa_slot:     read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G FLAGS=1 -G SLOT_MOD_BITS=192 -G SLOT_AUX_BITS=192 -G SECRET_LOADS=0 -G KEY_FIRST=54 -G KEY_LAST=191 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
-ecdh:           read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=18 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G SECRET_LOADS=256 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
-x25519:         read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=19 -G N_BYTES=32 -G WORDS=4 -G N_BITS=255 -G SECRET_LOADS=1 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
+ecdsa:          read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G SECRET_LOADS=128 -G END_BOUND=1000000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
+ecdsa_slot:     read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G FLAGS=1 -G SLOT_MOD_BITS=192 -G SLOT_AUX_BITS=192 -G SECRET_LOADS=0 -G KEY_FIRST=54 -G KEY_LAST=191 -G END_BOUND=1000000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
+ecdh:           read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=18 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G SECRET_LOADS=256 -G END_BOUND=1000000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
+x25519:         read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=19 -G N_BYTES=32 -G WORDS=4 -G N_BITS=255 -G SECRET_LOADS=1 -G END_BOUND=1000000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 ecdsa_cut:      read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G SECRET_LOADS=128 -G END_BOUND=7700 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 ecdsa_slot_cut: read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G FLAGS=1 -G SLOT_MOD_BITS=192 -G SLOT_AUX_BITS=192 -G SECRET_LOADS=0 -G KEY_FIRST=54 -G KEY_LAST=191 -G END_BOUND=6420 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 ecdh_cut:       read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=18 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G SECRET_LOADS=256 -G END_BOUND=4900 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 x25519_cut:     read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=19 -G N_BYTES=32 -G WORDS=4 -G N_BITS=255 -G SECRET_LOADS=1 -G END_BOUND=6870 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
-leak:           read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G FLAGS=1 -G SLOT_MOD_BITS=192 -G SLOT_AUX_BITS=192 -G SECRET_LOADS=0 -G KEY_FIRST=54 -G KEY_LAST=191 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
+leak:           read_slang -DSYNTHESIS -DFORMAL -G FIXED=1 -G OPCODE=16 -G N_BYTES=24 -G WORDS=3 -G N_BITS=192 -G SLOT_TYPE=1 -G E_BYTES=24 -G FLAGS=1 -G SLOT_MOD_BITS=192 -G SLOT_AUX_BITS=192 -G SECRET_LOADS=0 -G KEY_FIRST=54 -G KEY_LAST=191 -G END_BOUND=1000000 --top fv_seq_pair ipk_pkg.sv ipk_ucode_pkg.sv ipk_ucode_rom.sv fv_seq_exit_pkg.sv ipk_seq_count.sv ipk_seq_decode.sv ipk_seq_sb.sv ipk_seq.sv fv_seq_env.sv fv_seq_pair.sv
 prep -top fv_seq_pair
 flatten
 memory_map

@@ -108,6 +108,81 @@ module tb_fv_seq;
   end
 
   // ---------------------------------------------------------------------------
+  // Proof tasks
+  // ---------------------------------------------------------------------------
+  // The jobs again with the fixed public inputs of each proof task, for the job
+  // length and the cycles of the first swap loads, which mark the ladder steps
+  localparam int unsigned TASKS = 9;
+  localparam int unsigned MARKS = 5;
+
+  localparam job_t TASK_LIST[TASKS] = '{
+      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
+      '{ 2, 0, 16, 2, 16,  64,   0,   0, 0, 16'h0002,  0, 255},
+      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
+      '{ 3, 0, 16, 2,  3, 128,   0,   0, 0, 16'h003E,  0, 255},
+      '{ 3, 1, 16, 2,  3, 128, 128,  17, 0, 16'h0000,  0, 255},
+      '{16, 0, 24, 3, 24, 192,   0,   0, 1, 16'h0080,  0, 255},
+      '{16, 1, 24, 3, 24, 192, 192, 192, 1, 16'h0000, 54, 191},
+      '{18, 0, 24, 3,  1, 192,   0,   0, 1, 16'h0100,  0, 255},
+      '{19, 0, 32, 4,  1, 255,   0,   0, 0, 16'h0001,  0, 255}
+  };
+
+  localparam string TASK_NAME[TASKS] = '{
+      "fixed", "stalls", "abort", "rsa", "rsa_slot", "ecdsa", "ecdsa_slot", "ecdh", "x25519"
+  };
+
+  logic [TASKS-1:0] task_end;
+  int               task_end_cycle[TASKS];
+  int               task_marks    [TASKS][MARKS];
+  int               task_mark_count[TASKS];
+
+  for (genvar index = 0; index < TASKS; index++) begin : g_task
+    fv_seq_pair #(
+        .FIXED        (1'b1),
+        .STALLS       (index == 1),
+        .OPCODE       (TASK_LIST[index].opcode),
+        .FLAGS        (TASK_LIST[index].flags),
+        .N_BYTES      (TASK_LIST[index].n_bytes),
+        .WORDS        (TASK_LIST[index].words),
+        .E_BYTES      (TASK_LIST[index].e_bytes),
+        .N_BITS       (TASK_LIST[index].n_bits),
+        .SLOT_MOD_BITS(TASK_LIST[index].slot_mod_bits),
+        .SLOT_AUX_BITS(TASK_LIST[index].slot_aux_bits),
+        .SLOT_TYPE    (TASK_LIST[index].slot_type),
+        .SECRET_LOADS (TASK_LIST[index].secret_loads),
+        .KEY_FIRST    (TASK_LIST[index].key_first),
+        .KEY_LAST     (TASK_LIST[index].key_last),
+        .ABORT_AT     ((index == 2) ? 900 : 0)
+    ) u_pair (
+        .i_clk          (clk),
+        .i_e_bytes      ('0),
+        .i_abort        (1'b0),
+        .i_alu_go       (1'b0),
+        .i_mont_go      (1'b0),
+        .i_sys_go       (1'b0),
+        .i_flag_public  (1'b0),
+        .i_flag_secret  (flag_secret),
+        .i_xval_public  ('0),
+        .i_xval_secret_0(xval_secret_0),
+        .i_xval_secret_1(xval_secret_1)
+    );
+
+    assign task_end[index] = u_pair.job_end[0] || u_pair.idle_ack[0];
+
+    always @(posedge clk) begin
+      if (task_end[index] && (task_end_cycle[index] == 0)) begin
+        task_end_cycle[index] <= int'(u_pair.cycle_r);
+      end
+      if (u_pair.g_copy[0].u_env.ctrl_fire &&
+          (u_pair.g_copy[0].u_env.ctrl_op inside {ipk_ucode_pkg::CT_LDSWAP, ipk_ucode_pkg::CT_XSWAP}) &&
+          (task_mark_count[index] < MARKS)) begin
+        task_marks[index][task_mark_count[index]] <= int'(u_pair.cycle_r);
+        task_mark_count[index] <= task_mark_count[index] + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   // Public checks pass, so each program runs to its end; secrets change freely.
@@ -161,8 +236,15 @@ module tb_fv_seq;
     xval_public[0] = ALU_XVAL_W'(modulus_bits);
     flag_public    = 1'b1;
 
+    for (int index = 0; index < TASKS; index++) begin
+      task_end_cycle[index]  = 0;
+      task_mark_count[index] = 0;
+    end
     for (int job = 0; job < JOBS; job++) begin
       wait (end_count[job] == 1);
+    end
+    for (int index = 0; index < TASKS; index++) begin
+      wait (task_end_cycle[index] != 0);
     end
     repeat (20) @(posedge clk);
 
@@ -172,6 +254,11 @@ module tb_fv_seq;
                end_cycle[job], secret_picks[job]);
       if ((end_count[job] == 1) && (secret_picks[job] != 0)) passed++;
       else failed++;
+    end
+    for (int index = 0; index < TASKS; index++) begin
+      $display("task %s: end at cycle %0d, swap loads at %0d %0d %0d %0d %0d", TASK_NAME[index],
+               task_end_cycle[index], task_marks[index][0], task_marks[index][1],
+               task_marks[index][2], task_marks[index][3], task_marks[index][4]);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "a job without a secret operand pick");
