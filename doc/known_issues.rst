@@ -130,9 +130,10 @@ make target that measured it.
        small keys gained (17,411 against 19,317 at L = 16, 29,564 against
        32,206 at L = 64). The program keeps the alternating trains.
    * - RSA_CRT in ``formal-seq``
-     - Not run. The smallest RSA_CRT job takes about 21,000 cycles, far past
-       the depth at which the bounded two-copy proof decides. The two-copy
-       equal-count check runs in both sequencer benches instead.
+     - Proved over the whole job only at L = 16, with an inline and a slot
+       key and one choice of public inputs each (tasks ``rsa`` and
+       ``rsa_slot`` of ``make formal-seq``). Sizes with a half length below s or five-bit CRT
+       tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ECDSA signature within 150,000 cycles
      - 258,772 to 259,232 cycles from the doorbell to the record
        (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
@@ -153,8 +154,13 @@ make target that measured it.
        because a chained train must follow its producer, so the two chains
        could no longer alternate.
    * - Sequencer timing proof of the ladder
-     - Not done. ``formal-seq`` does not take an ECC program, so the equal
-       timing of the ladder rests on the paired runs of ``make test-seq``.
+     - Bounded. On the committed ROM, ECDSA_SIGN (inline and slot key) and
+       ECDH at P-192 and X25519 are proved into the third ladder step, that
+       is two of 256 and two of 320 steps. The rest of each job is proved only
+       on a ROM copy whose ladders run six steps (the ``_cut`` tasks of ``make formal-seq``). The
+       whole committed job would need about 45 GB in the bounded check.
+       ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path, MODEXP, MODINV and
+       SLOT_PREP are not in the proof.
 
 Features not yet built
 ----------------------
@@ -224,10 +230,13 @@ The points below were found by reasoning or probes and have no failing test.
        thread in the specification. The top-level scripts depend on this
        timing.
    * - Sequencer timing proof
-     - ``formal-seq`` covers DH at the smallest size with fixed public inputs
-       to full depth, and with free public inputs only to depth 26. That task
-       took 525 s of its 600 s limit after the squarings were chained, so a
-       slower machine can time it out.
+     - Every ``formal-seq`` task but ``bmc`` fixes the public inputs, and
+       ``bmc`` leaves them free only to depth 26 (DH). Key checks that end
+       the job with an error are taken as passed, so the proof covers valid
+       keys only. The curve words of an ECC slot are taken as public. A run of
+       the ECDSA slot task with every key word secret fails at cycle 300,
+       because the digest truncation counts from the bit length of n read
+       from the slot, which depends on the curve and not on the key.
    * - X25519 faults in the scalar path
      - A fault that changes the clamped scalar, the blinding product t·h, its
        Gray code or a swap bit gives a consistent ladder for another scalar,

@@ -44,45 +44,157 @@ Sequencer Timing Isolation
 ==========================
 
 The harness ``fv_seq_pair`` runs two copies of ``ipk_seq``, scoreboard
-included, on one microcode ROM. Both start the smallest DH job (16-byte
-modulus, s = 2) with equal job parameters. Each copy has its own models of the
+included, on one microcode ROM. Both start the same job with equal job
+parameters. The opcode, flags, sizes and slot metadata are parameters of the
+harness, so each task chooses its job. Each copy has its own models of the
 ALU lane, the array and the thread services, whose timing depends only on the
 issued operation and on pacing inputs shared by the two copies. The ALU model
 takes one operation at a time and writes two words a cycle for every pass of
 the operation. The array model takes one train at a time and writes one result
 word a cycle after one cycle of latency. Blocking services end one cycle after
-they are taken.
+they are taken. Word counts are taken from the issued operation, so every
+word-count kind of the programs is modelled as the decoder resolves it.
 
-A secret bit is kept for every scoreboard register. It is set by a load of the
-exponent or a half-length key part, by a key read and by entropy, and every
-ALU or array result inherits it from its sources (SEL also from the flag). The
-flag and window value seen by a copy come from one shared input when the
+A secret bit is kept for every scoreboard register. The sources of secrets
+are listed below.
+
+=================  ==========================================================
+Source             Secret words
+=================  ==========================================================
+SYS_LOAD           every half-length load (p, q, dp, dq and qinv of RSA_CRT),
+                   and the loads named by the task: the DH exponent, the
+                   ECDSA private key d, the ECDH scalar and the X25519 scalar
+SYS_KEY            every key word, except that the curve and the prepared
+                   constants of an ECC slot (offsets 0 to 53 and 192 to 255)
+                   are public in the ECDSA slot tasks
+SYS_RAND           every entropy word
+=================  ==========================================================
+
+Every ALU or array result inherits the bit from the operands its operation
+reads, as the table below gives, and every result issued while the window
+value or the swap bit in force is secret is secret too, because a secret then
+chose one of its operands. A write replaces the bit of its register only if it
+starts at word 0 and covers s + 3 words at the working length. A shorter
+write, and every write into a region, adds to the bit instead, because the
+words it leaves keep their contents.
+
+========================  ===================  ============
+Operation                 Operands read        Result
+========================  ===================  ============
+COPY, N0                  A                    D
+SETW, XCONST              none                 D, public
+ADD, SUB                  A, B                 D and flag
+AND, OR, XOR              A, B                 D
+SEL                       A, B and the flag    D
+SUBADD, MODADD, MODSUB    A, B, C              D
+MODDBL, HALVE, CSUB       A, C                 D
+CMPLT                     A, B                 flag
+ISZERO, BIT               A                    flag
+EXT, BITLEN               A                    window value
+MM, MMX, MUL (array)      A, B or the chain    D
+========================  ===================  ============
+
+The flag and window value seen by a copy come from one shared input when the
 operation that produced them read only public registers, and from a separate
 input for each copy otherwise. The secrets are therefore free and independent
-in the two copies.
+in the two copies. A window load (LDWIN, LDWIN2) takes the secret bit of the
+window value, and LDSWAP and XSWAP take that of the flag and of the previous
+bit.
+
+Some checks branch on a secret and end the job with an error status: the
+parity and range of p, q and qinv, the range of the scalar, the point checks
+after the ladder, r or s of zero and the verify-after-sign. The job then ends
+early, which the specification allows to be seen. The harness takes every
+such check as passed in both copies, so that both run a valid key to its end.
+While a JF or JNF whose target is an END with a status other than OK waits to
+issue, the flag handed to the copy is the value that does not jump, if the
+flag is secret or the task fixes its public inputs. The list of error ends is
+made from the ROM by ``formal/seq/fv_seq_exits.py``. A branch on a secret to
+any other target is not changed, and it makes the copies fetch differently.
 
 On every cycle the two copies must show the same ROM address, the same valid
 on each issue port, the same public fields of each issued operation (opcode,
 word and row counts, train size, chain bit, modulus entry, width, immediate
 and the bank of every operand address), the same service request and the same
-job end. Full operand addresses are not compared, because a window value
-chooses a table entry. The three tasks listed below differ in the public
-inputs.
+job end. Full operand addresses are not compared, because a window value or
+the swap bit chooses a table entry or a register of a pair.
 
-======= ========================================================================
-Task    Public inputs
-======= ========================================================================
-fixed   no stalls, 1-byte exponent, 128-bit modulus, public checks pass
-stalls  unit stalls from a shared LFSR (about one cycle in four), 16-byte
-        exponent, 64-bit modulus, public checks pass
-abort   as fixed, with an abort at cycle 900, during the exponentiation
-bmc     all free: stalls, abort, exponent length 1 to 16, public flags, and
-        modulus bit length 1 to 128 as returned by BITLEN
-======= ========================================================================
+The tasks are listed below. Every task except bmc fixes the public inputs:
+no stalls unless stated, public checks pass, and every BITLEN or EXT of a
+public register returns the bit length given. The ECC tasks run P-192 (s = 3)
+and X25519 runs s = 4. The _cut tasks run a copy of the ROM in which the
+ECC ladder runs three pairs of steps and the X25519 ladder six steps, made by
+``make formal-seq`` from the microcode sources, so that the depth reaches the
+end of the job.
 
-In the fixed and stalls tasks the job must also end before cycle 2,450 and
-2,650, so the depth covers the whole job including SYS_END. In the abort task
-the idle acknowledge must come before cycle 1,000.
+============== =============================== ======================================
+Task           Job                             Public inputs
+============== =============================== ======================================
+fixed          DH, L = 16                      1-byte exponent, 128-bit modulus
+stalls         DH, L = 16                      unit stalls from a shared LFSR (about
+                                               one cycle in four), 16-byte exponent,
+                                               64-bit modulus
+abort          DH, L = 16                      as fixed, with an abort at cycle 900,
+                                               during the exponentiation
+bmc            DH, L = 16                      all free: stalls, abort, exponent
+                                               length 1 to 16, public flags, and
+                                               modulus bit length 1 to 128
+rsa            RSA_CRT, L = 16, inline key     3-byte exponent, 128-bit modulus
+rsa_slot       RSA_CRT, L = 16, slot key       17-bit exponent from the slot
+ecdsa          ECDSA_SIGN, P-192, inline key   24-byte digest, 192-bit p and n
+ecdsa_slot     ECDSA_SIGN, P-192, slot key     as ecdsa
+ecdh           ECDH, P-192, inline key         192-bit p
+x25519         X25519                          255-bit p
+ecdsa_cut      as ecdsa, ladder of 6 steps     as ecdsa
+ecdsa_slot_cut as ecdsa_slot, ladder of 6      as ecdsa
+               steps
+ecdh_cut       as ecdh, ladder of 6 steps      as ecdh
+x25519_cut     as x25519, ladder of 6 steps    as x25519
+leak           as ecdsa_slot, on a ROM with a  as ecdsa, must fail
+               JF on the ladder bit planted
+               in step_ab
+============== =============================== ======================================
+
+The job lengths below were measured by the pair bench of ``make
+formal-seq``, which runs every task's job with the task's public inputs and
+random secrets, on the committed ROM and on the ROM of the _cut tasks.
+Because the proof makes every cycle independent of the secrets, they are the
+lengths in the proof as well. The bench also gives the cycles of the first
+swap loads. The ECC ladder starts with an LDSWAP and an XSWAP, and each step
+has one XSWAP, about 85 cycles after the step starts. Each X25519 step ends
+with an LDSWAP. A task that covers the whole job must also see the job end
+before its end bound.
+
+============== ======= ======== ==============================================
+Task           Depth   Job end  What the depth covers
+============== ======= ======== ==============================================
+fixed          2,500   2,383    whole job, end bound 2,450
+stalls         2,700   2,582    whole job, end bound 2,650
+abort          1,100   912      through the idle acknowledge, bound 1,000
+bmc            26               setup and the first services
+rsa            5,600   5,523    whole job, end bound 5,550
+rsa_slot       4,800   4,706    whole job, end bound 4,750
+ecdsa          2,300   80,172   two whole ladder steps and the start of the
+                                third: ladder start at 1,640, step swaps at
+                                1,734, 2,023 and 2,314, one step every 289
+                                to 291 cycles
+ecdsa_slot     1,000   78,887   the same: ladder start at 355, step swaps at
+                                449, 738 and 1,029
+ecdh           1,600   77,372   the same: ladder start at 952, step swaps at
+                                1,046, 1,335 and 1,626
+x25519         3,700   47,975   two whole ladder steps and most of the third:
+                                swap loads at 3,361 (before the first step),
+                                3,477, 3,608 and 3,739 (step ends), one step
+                                every 116 to 131 cycles
+ecdsa_cut      7,750   7,672    whole job, end bound 7,700
+ecdsa_slot_cut 6,450   6,387    whole job, end bound 6,420
+ecdh_cut       4,950   4,872    whole job, end bound 4,900
+x25519_cut     6,900   6,841    whole job, end bound 6,870
+leak           1,000            must fail, and fails at cycle 450, in the
+                                first ladder step
+============== ======= ======== ==============================================
+
+In the abort task the idle acknowledge must come before cycle 1,000.
 
 Queue Manager Ordering
 ======================
@@ -474,7 +586,8 @@ Results
 
 The results below were obtained with SymbiYosys on the committed RTL. Every
 run is limited to 10 minutes (``FORMAL_LIMIT``), the sequencer's bmc task to
-30 minutes (``SEQ_BMC_LIMIT``), and a time-out or an undecided result fails
+30 minutes (``SEQ_BMC_LIMIT``) and its RSA, ECC and X25519 tasks to 60
+minutes (``SEQ_LONG_LIMIT``), and a time-out or an undecided result fails
 the make target. The simulation assertions are the same properties written as
 concurrent SVA in bind files, run by random benches in the simulator.
 
@@ -526,30 +639,46 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - unbounded
      - pass
      - ``a_one_request``, ``a_burst_runs``
-   * - Same fetch, issue and job end with different secrets (fixed)
+   * - Same fetch, issue and job end with different secrets, DH at L = 16
+       (fixed, stalls, abort)
      - sequencer
      - abc bmc3
-     - 2,500 cycles (whole job)
+     - 2,500, 2,700 and 1,100 cycles (whole job, to idle)
      - pass
      - ``a_same_fetch``, ``a_same_issue``, ``a_alu_public``, ``a_mont_public``, ``a_sys_public``, ``a_same_end``
-   * - The same (stalls)
-     - sequencer
-     - abc bmc3
-     - 2,700 cycles (whole job)
-     - pass
-     - as above
-   * - The same, with the abort and its idle acknowledge (abort)
-     - sequencer
-     - abc bmc3
-     - 1,100 cycles (to idle)
-     - pass
-     - as above
-   * - The same (bmc, free public inputs)
+   * - The same, DH with free public inputs (bmc)
      - sequencer
      - smtbmc yices
      - 26 cycles
      - pass
      - as above
+   * - The same, RSA_CRT at L = 16 with an inline and a slot key (rsa,
+       rsa_slot)
+     - sequencer
+     - abc bmc3
+     - 5,600 and 4,800 cycles (whole job)
+     - pass
+     - as above
+   * - The same, ECDSA_SIGN with an inline and a slot key and ECDH at P-192,
+       and X25519 (ecdsa, ecdsa_slot, ecdh, x25519)
+     - sequencer
+     - abc bmc3
+     - 2,300, 1,000, 1,600 and 3,700 cycles (into the third ladder step)
+     - pass
+     - as above
+   * - The same on the ROM copy with six ladder steps (ecdsa_cut,
+       ecdsa_slot_cut, ecdh_cut, x25519_cut)
+     - sequencer
+     - abc bmc3
+     - 7,750, 6,450, 4,950 and 6,900 cycles (whole job)
+     - pass
+     - as above
+   * - A JF on the ladder bit planted in step_ab is found (leak)
+     - sequencer
+     - abc bmc3
+     - 1,000 cycles
+     - fails at cycle 450, as required
+     - ``a_same_fetch`` fails in the pair bench
    * - No job lost, duplicated or completed out of order, and no ring reset
        with a job held (2 queues, rings of 2 to 4 entries)
      - queue manager and completion unit
@@ -567,6 +696,39 @@ concurrent SVA in bind files, run by random benches in the simulator.
 ``make formal-keystore``, ``make formal-seq`` and ``make formal-m18`` run the
 proofs and then the benches, and ``make formal-qmgr`` runs the queue-manager
 proof and its cover task in under a minute. None of these targets is part of ``make test``.
+
+The ``make formal-seq`` tasks took the wall times below on this tree. They
+ran two at a time on the shared 8-core machine with a load average of 12 to
+28, and every time includes 2 to 3 minutes of front end (reading, flattening
+and mapping the ROM). abc bmc3 held about 0.56 MB per cycle of depth, 4.4 GB
+at the depth of ecdsa_cut.
+
+============== ======= ============================== =========
+Task           Depth   Result                         Wall time
+============== ======= ============================== =========
+fixed          2,500   pass                           235 s
+stalls         2,700   pass                           240 s
+abort          1,100   pass                           351 s
+bmc            26      pass                           525 s
+rsa            5,600   pass                           551 s
+rsa_slot       4,800   pass                           428 s
+ecdsa          2,300   pass                           248 s
+ecdsa_slot     1,000   pass                           189 s
+ecdh           1,600   pass                           182 s
+x25519         3,700   pass                           256 s
+ecdsa_cut      7,750   pass                           557 s
+ecdsa_slot_cut 6,450   pass                           379 s
+ecdh_cut       4,950   pass                           297 s
+x25519_cut     6,900   pass                           335 s
+leak           1,000   fails at cycle 450, as needed  198 s
+============== ======= ============================== =========
+
+The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
+runs the jobs of the tasks above on the committed ROM side by side, with
+random stalls in about one cycle of four and random secrets, and checks the
+same properties as concurrent assertions. It passed with seed 1. The jobs
+ended at cycle 2,529 (DH), 5,788 and 4,930 (RSA_CRT with an inline and a slot
+key), 83,128 and 81,693 (ECDSA_SIGN), 80,091 (ECDH) and 49,243 (X25519).
 
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
@@ -586,30 +748,42 @@ never overwrites a slot under read is left to the key store's own assertion
 store but are not part of the harness rule, which is about ownership. The
 preparation program itself is outside the proof.
 
-The sequencer proof is bounded. The fixed and stalls tasks cover the whole
-job for all secret values, but for one choice of public inputs each. The bmc
-task leaves every public input free but reaches only the setup and the first
-services, well before the first window value is read at about cycle 750.
-The unit models take one operation at a time, and only the DH program at
-s = 2 is run. RSA_CRT, MODINV, SLOT_PREP and the ECC programs are not in the
-proof, because the smallest RSA_CRT job lasts about 21,000 cycles and an ECC
-job over 100,000, so the second window value, the half working length and the
-ladder's swap are covered only by the two-copy checks of the sequencer
-benches. With the larger ROM and 128 register ids the bmc task took 634 s
-with abc bmc3 on a loaded machine, over the 600 s limit, and 413 s with
-smtbmc and yices, which it now uses. With the ECC programs also in the ROM it
-took 581 s in ``make formal-seq`` on a loaded machine, close to the limit. In
-this release it ran past the limit at step 24 of 26, with a load average of
-about 20 on the 8 cores, while the fixed, stalls and abort tasks took 297 s,
-355 s and 368 s, and it passed in 586 s in a second run. The front end alone (reading, flattening and mapping the ROM)
-took about 150 s of it, and a run without the satisfiability check of the
-assumptions took 796 s. Splitting the task would repeat the front end and the
-unrolling in each part, and a lower depth would drop setup cycles while the
-front end stays, so neither makes the run much shorter. The task keeps its
-depth of 26 cycles and has its own limit of 1,800 s instead.
-Its window table is complete before the first window value is read, so a
-scoreboard that waited only on the chosen entry would not change
-the timing of this program, and that hazard is not exercised here.
+The sequencer proof is bounded, and every task but bmc fixes the public
+inputs to one choice. The fixed, stalls, rsa, rsa_slot and _cut tasks cover
+the whole job for all secret values. The bmc task leaves every public input
+free but reaches only the setup and the first services, well before the first
+window value is read at about cycle 750. It keeps its depth of 26 cycles and
+its own limit of 1,800 s (``SEQ_BMC_LIMIT``), because a split would repeat
+the front end of 2 to 3 minutes and the unrolling in each part. It took 525 s
+in the run listed under Results.
+
+On the committed ROM the ECDSA_SIGN, ECDH and X25519 tasks end early in the
+third ladder step, so they cover two of the 256 steps of a P-192 ladder and
+two of the 320 steps of X25519. Each step runs the same instructions with
+another bit, but the later steps and everything after the ladder are proved
+only on the ROM copy of the _cut tasks, whose ladders run six steps. That
+copy differs from the committed program in one LDC count and in the
+addresses after it. The whole committed ECC job does not fit the machine,
+because abc bmc3 held about 0.56 MB per unrolled cycle, so the 80,172 cycles
+of the ECDSA task would need about 45 GB against 23 GB. The whole committed
+ECC and X25519 jobs were therefore not run, and no depth between the third
+ladder step and the end of the job was tried.
+
+The RSA tasks run L = 16, where the half length equals s (two words) and the
+four-bit window tables are used, so the five-bit CRT tables of L = 130 to
+256 are not in the proof. ECDSA_VERIFY, MODEXP, MODRED, MODINV and
+SLOT_PREP are not in the proof, and neither are ECDH with GEN_POINT and the
+ECDH slot path. The unit models take one operation at a time.
+
+Checks that end the job with an error status are taken as passed, so the
+proof says nothing about the cycle on which a bad key, a point off the curve
+or a fault is reported. It shows only that a valid key gives one timing. The
+curve and the prepared constants of an ECC slot are public in the ECDSA slot
+tasks. A run of ecdsa_slot with every key word secret, outside the make
+target, fails at cycle 300, because the digest truncation loads its count
+with LDCX from the BITLEN of n, which the slot supplies, so the count follows
+the slot's curve. The specification lets the timing depend on the curve, and
+the count is the same for every key of one curve.
 
 Both harnesses were checked against faults placed in copies of the RTL. With
 the owner comparison removed from the key store, ``a_word_owned`` fails in
@@ -617,7 +791,11 @@ simulation. With the generation comparison removed from its preparation rule,
 ``a_word_owned`` and the key store's ``a_grant_owned`` fail in simulation, and
 ``make test-keystore`` reports the stale-generation cases. With the bank of a window operand made to depend on the low bit of
 the window value, the fixed task fails at cycle 756 and ``a_mont_public``
-fails in simulation. The key store fault was not run formally, because no
+fails in simulation. The leak task of ``make formal-seq`` runs the ECDSA slot
+job on a ROM copy with a JF on the ladder bit planted after the XSWAP of
+step_ab, and it must fail. It fails at cycle 450, in the first ladder step.
+A run of the pair bench on that ROM, outside the make target, fails on
+``a_same_fetch`` at the same cycle. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did
 not reach that depth within the time limit.
 

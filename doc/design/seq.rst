@@ -1062,13 +1062,13 @@ The cases are listed below.
 The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
 ``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
-chained. Every task of ``make formal-seq`` passed with all programs in the
-ROM and the chained squarings. The task with free public inputs (``bmc``,
-depth 26) took 525 s of its 600 s limit on a shared machine, so it is close
-to timing out. These proofs ran on the branches before the last merges of
-this release (the ECC ladder schedule, the verify-after-sign against m and
-the hold of the second window load) and were not repeated on the merged
-tree.
+chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
+at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
+ECDH and X25519 into the third ladder step, and of the ECC and X25519
+programs over the whole job on a ROM copy whose ladders run six steps
+(Formal Proofs, section Sequencer Timing Isolation). Every task passed on
+this tree, and the task with a branch on the ladder bit planted in a ROM
+copy failed, as it must.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
