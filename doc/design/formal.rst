@@ -576,6 +576,62 @@ properties early. Without them the proof took 327 s to 542 s of its 600 s
 limit in three runs of ``make formal-keystore`` on a shared machine, and with
 them it took 24 s and 80 s in two runs.
 
+CI Subset
+=========
+
+``make formal-ci`` is part of ``make check``. It runs every task of
+``formal-keystore``, ``formal-qmgr``, ``formal-m18`` and ``formal-seq``, the
+benches of the first three, and the multiplier, row-step and row-bound tasks
+of ``formal-mont``. The six array tasks of ``formal-mont`` take 11 to 30
+minutes each and stay in ``make formal``. ``tb_mont_fv``, which checks the
+same array properties as concurrent SVA, already runs in ``make test-mont``.
+
+Each task is a job of its own, so the tasks share the job slots of the
+calling make, or ``FCI_JOBS`` slots (the number of processors by default)
+when the target is run alone. The longest tasks start first. Each task keeps
+its limit (``FORMAL_LIMIT``, and ``SEQ_BMC_LIMIT`` for the sequencer's bmc
+task). The target fails when a task fails, stays undecided or runs past its
+limit, once every task has run, and ``build/formal_ci/summary.txt`` lists
+every task with its wall and processor time and its result (PASS, FAIL,
+TIMEOUT or NOT RUN). The sequencer tasks are named one by one, so tasks
+added to ``formal-seq`` later join the subset only when they are added to
+``FCI_SEQ``.
+
+The times below come from one ``make formal-ci`` run with two job slots on
+the shared build machine, with a load average of 12 to 20 on its 8
+processors, so the wall times are about twice the processor times. The
+processor time is the sum over the task's processes. The task
+``mont-exact_mm_s3`` of that run stopped on a damaged status database, which
+two tasks under one folder prefix shared, and its time comes from a second
+run after each task was given its own folder.
+
+==================  =========  =========  ======
+Task                Wall       Processor  Result
+==================  =========  =========  ======
+seq-bmc             1,134 s    609 s      pass
+seq-stalls          519 s      258 s      pass
+seq-abort           392 s      232 s      pass
+seq-fixed           339 s      257 s      pass
+m18 (with bench)    43 s       31 s       pass
+keystore            29 s       17 s       pass
+qmgr-cover          18 s       14 s       pass
+qmgr-prove          9 s        6 s        pass
+seq-bench           1 s        1 s        pass
+keystore-bench      1 s        1 s        pass
+mont-sum            31 s       20 s       pass
+mont-mul            22 s       23 s       pass
+mont-sum_small      16 s       11 s       pass
+mont-words (4)      2 to 6 s   2 to 4 s   pass
+mont-exact (4)      1 to 2 s   1 to 2 s   pass
+mont-low (2)        1 s        1 s        pass
+==================  =========  =========  ======
+
+The tasks took 1,499 s of processor time in all, and the run took 1,294 s of
+wall time with two slots. With four or more free processors the target
+lasts about as long as ``seq-bmc`` alone, about 10 minutes from its
+processor time, which is the CI budget of the subset. That figure is derived
+from processor times and was not measured on an idle machine.
+
 Limits
 ======
 
