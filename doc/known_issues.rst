@@ -100,12 +100,41 @@ make target that measured it.
        laid out alone with ideal input timing. The whole engine has not been
        laid out.
    * - Coverage target ``make coverage``
-     - 98.7 % of lines and 97.5 % of branches were measured, but the target
-       failed: the run took about an hour, over its budget, the sequencer's
-       ``tb_core`` bench failed under Verilator through a race in the bench
-       (fixed since, not yet measured again in a full run), and two cover
-       points of the plan need the long set. Coverage and formal proofs are
-       not yet part of the CI set.
+     - The target now runs in ``make check``, but its first full run on the
+       CI schedule did not finish in this release, so its figures are not
+       yet known. The sequencer test runs its four simulations one after
+       another (``tb_seq``, ``tb_core`` and both again on the feature ROM),
+       and its first two runs alone took 11 and over 16 minutes of processor
+       time, so the target cannot reach its budget of about 15 minutes
+       until those runs become tests of their own. The coverage figures and
+       the run times measured so far are given in the coverage closure
+       document, section Results.
+
+       The cover points below need scripts of the long set and stay unmet in
+       the CI run. Each script is listed as ``cover: NAME``, and the coverage
+       report accepts its absence and no other. A CI-sized case that would
+       reach the point is named with it.
+
+       - ``cover: long_modexp``, ``cover: long_dh``: moduli of 1,536, 3,072
+         and 4,096 bits, and ``cover: long_rsa_crt``: RSA_CRT at 1,536 to
+         4,096 bits. One MODEXP and one DH with a one-byte exponent at each
+         size would reach the moduli.
+       - ``cover: long_mm_rate``: the 2,048-bit product rate at the top
+         level. The same measurement with exponents of 8 and 16 bytes would
+         fit.
+       - ``cover: long_ecdsa``, ``cover: long_ecdh``,
+         ``cover: long_ecc_slot``, ``cover: long_ecdsa_timing_p521``:
+         P-521's nine-word field and the inline curve beside a slot scalar
+         on the other curves. One P-521 ECDH would reach the field.
+       - ``cover: long_dh_timing``, ``cover: long_rsa_crt_timing``,
+         ``cover: long_ecdsa_timing_p256``, ``cover: long_ecdh_timing_p256``,
+         ``cover: long_ecdh_timing_p521``, ``cover: long_x25519_timing``,
+         ``cover: long_rsa_latency``: equal counts over 50 keys and the
+         2,048-bit cycle limits, which need their full size.
+       - ``cover: long_queues_wrr``: rings of 4,096 entries wrapping and the
+         long arbitration window.
+       - ``cover: long_store_flip``, ``cover: long_prep_faults``: the
+         flips around the end of execute and the ECC slot constants.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous

@@ -7,28 +7,63 @@ Coverage Closure
 Measurement
 ===========
 
-Line and branch coverage of the RTL is measured by ``make coverage``. The
-target runs every test of ``make test`` as its own make fragment defines it,
-with the same generated vectors, scripts, plusargs and log checks, but with the
+Line and branch coverage of the RTL is measured by ``make coverage``, which is
+part of ``make check``. The target runs the tests of ``make test`` with the
+same generated vectors, scripts, plusargs and log checks, but with the
 simulator replaced by a Verilator 5.052 build that records coverage points
 (``--coverage-line --coverage-user --assert --timing``). The simulator of
 ``make test`` counts no coverage, so every bench is kept within what both
 simulators accept.
 
-Each file list and top module is built once (``dv/coverage/cov_run.py``) and
-every run of it writes its own data file. A run is started with
-``+verilator+seed+N`` in place of the simulator seed. Points are switched off in
-testbench and proof files (``dv/coverage/coverage.vlt``), so only the RTL is
-counted. The data of all runs is merged with ``verilator_coverage``, annotated
-under ``build/cov/annotated`` and judged by ``dv/coverage/coverage.py``, which
+Every unit test runs as its own make fragment defines it. The top-level test
+is the exception. Its scripts are generated and compared with the committed
+ones as in ``make test-top``, and each script then runs as a run of its own
+(``+script=``) on one shared build of ``tb_top``. Every script starts with a
+reset of the whole engine, so a script run alone sees what it sees in the
+single run of ``make test-top``. The reference model's self-test, which
+touches no RTL, is left to ``make test``.
+
+Points are switched off in testbench and proof files
+(``dv/coverage/coverage.vlt``), so only the RTL is counted. The data of all
+runs is merged with ``verilator_coverage``, annotated under
+``build/cov/annotated`` and judged by ``dv/coverage/coverage.py``, which
 prints the tables of this document to ``build/cov/report.txt`` and lists every
 missed line and branch in ``build/cov/missed.txt``.
 
-The C++ of each bench is compiled without optimization, except for the benches
-that run long (``tb_top``, ``tb_core``, ``tb_seq`` and ``tb_mont``, listed in
-``COV_OPTIMIZE``), because for the others the compile time outweighs the run.
-Their tests are started first. The test runs share ``COV_JOBS`` job slots (3
-by default), and the compiles join the same slots.
+Schedule
+========
+
+The coverage runs form one make graph, so they share the job slots of the
+calling make, or ``COV_JOBS`` slots (the number of processors by default)
+when ``make coverage`` is run alone. The build of ``tb_top`` is started first.
+The sequencer and array tests, which hold the longest chains of builds and
+runs, take the other slots meanwhile. Once the build is done, the top-level
+scripts follow, those listed in ``COV_TOP_FIRST`` first because they run
+longest, and the short unit tests fill the remaining slots.
+
+Each file list and top module is built once (``dv/coverage/cov_run.py``) and
+every run of it writes its own data file. A run is started with
+``+verilator+seed+N`` in place of the simulator seed. The C++ compile of each
+build takes its jobs from the same slots. The rules below keep the compile
+short without changing what is measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part of the build
+     - Rule
+   * - Benches that run long (``tb_top``, ``tb_core``, ``tb_seq``,
+       ``tb_mont``, listed in ``COV_OPTIMIZE``)
+     - compiled at ``-O1``
+   * - Other benches
+     - compiled at ``-O0``, because their compile outweighs their run
+   * - C++ files that hold nothing but tasks of the bench's top module
+     - compiled at ``-O0``. The script interpreter of ``tb_top`` is one
+       function of about 70,000 lines that runs once per script command
+   * - Verilator runtime objects
+     - compiled once and copied into every later build, because they depend
+       on the options alone
 
 Counting
 ========
@@ -83,106 +118,120 @@ The exclusions in force are listed below.
        it is never counted although the item runs. A small function that
        returns from its case items shows this on its own. The line of the
        function itself is counted
+   * - the taken arm of each region test in ``ipk_seq_sb.sv`` and of the
+       preparation test in ``ipk_keystore.sv``
+     - the arm ends in a return, so Verilator 5.052 never counts it, as above
    * - ``default`` of the state case in ``ipk_alu_n0.sv``
      - the state register holds three states in two bits, and the default
        only returns the unused encoding to idle
-
-Results
-=======
-
-The figures below come from one ``make coverage`` run on the committed tree
-with two job slots, before the sequencer bench was added to ``COV_OPTIMIZE``
-and with the exclusions of the previous section. Three tests failed in that
-run, and the coverage of every run that finished is included.
-
-=============  ====================  ========================================
-Test           Result                Cause
-=============  ====================  ========================================
-test-top       failed                regs_reset, regs_access, reset_traffic,
-                                     irq and reset_busy failed, as they did
-                                     in the simulator on the same tree
-test-thread    failed                two deadline cases, as in the simulator
-test-seq       failed                ``tb_core`` ended the first MODMUL with
-                                     OPERAND_RANGE and ran into its watchdog,
-                                     while the simulator passes it, so the
-                                     feature runs did not start
-other tests    passed
-=============  ====================  ========================================
-
-The coverage per unit is listed below.
-
-=========  ==============  ========  ==============  ========
-Unit       Lines           %         Branches        %
-=========  ==============  ========  ==============  ========
-alu        246 / 246       100.0     174 / 175       99.4
-cmpl       64 / 64         100.0     79 / 80         98.8
-common     1 / 1           100.0     4 / 4           100.0
-dma        150 / 150       100.0     138 / 138       100.0
-entropy    11 / 11         100.0     16 / 16         100.0
-keystore   78 / 79         98.7      52 / 54         96.3
-mont       396 / 397       99.7      232 / 234       99.1
-opmem      74 / 74         100.0     16 / 16         100.0
-qmgr       68 / 68         100.0     25 / 26         96.2
-regs       294 / 294       100.0     195 / 195       100.0
-seq        611 / 631       96.8      432 / 455       94.9
-thread     181 / 188       96.3      228 / 239       95.4
-total      2174 / 2203     98.7      1591 / 1632     97.5
-=========  ==============  ========  ==============  ========
-
-Without exclusions the totals are 97.4% of lines and 95.6% of branches. The
-files with the lowest branch figures are listed below with what they miss.
-
-======================  ========  ==============================================
-File                    Branches  Missed
-======================  ========  ==============================================
-``ipk_mul64.sv``        83.3%     the zero arm of ``tree_carry``, which the fixed
-                                  tree size never selects
-``ipk_seq_decode.sv``   85.7%     register-pair and E-1 addressing and chained
-                                  products, which the feature runs reach
-``ipk_seq_sb.sv``       91.3%     the early start of two-operation trains, also
-                                  a feature-run case
-``ipk_wrr_arb.sv``      91.7%     a grant to a queue of weight 0
-``ipk_seq.sv``          91.8%     the WAIT, JF and LDSWAP controls and the
-                                  train paths
-``ipk_thread_svc.sv``   92.8%     a discard while a store is open or draining,
-                                  and stalls of the read and key requests
-======================  ========  ==============================================
-
-The microcode ROM (``ipk_ucode_rom.sv``) is counted like the rest, so its
-case items show which microcode words ran. The eight words of the four-bit
-window loop over X (addresses 166 to 173) were not fetched.
-
-The run took 61 minutes of wall time on a machine that carried other work.
-The top-level build took 9 minutes and its run 20, and the failing
-``tb_core`` run took 39 minutes to reach its watchdog. The builds took 36
-minutes and the runs 81 minutes of wall time in all. A trial with ``-O2`` gave
-the top-level bench no faster run than ``-O1``.
 
 Test plan cover points
 ======================
 
 The cover points of the verification plan are reached by top-level scripts.
-The report reads the plan's table and the top-level log. A cover point is met
-when every script named for it passed in the coverage run, and unmet when one
-of them failed, was listed but printed no result, or is not among the
-committed scripts (``dv/tests/cases``). It is partly met, or not run, when
-some or all of its scripts are committed but outside the run's script list
-(the long set, which runs with ``LONG=1``). Without a top-level script list
-every cover point is unmet. An unmet cover point fails the target, and the
-others are listed with the scripts that were not run.
+The report reads the plan's table and the log of every script run. A cover
+point is met when every script named for it passed in the coverage run. A
+point that is not met is judged by the scripts it misses, as listed below.
 
-In the run of the previous section 12 of the 17 cover points were met. Two
-were unmet because regs_reset, reset_traffic and reset_busy failed (reset with
-both threads busy, and reset in the middle of register traffic). Three rely
-on the long set and were partly met or not run: the large moduli, equal
-cycle counts at 2,048 bits and the 2,048-bit Montgomery product rate.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Missed script
+     - Effect on the point
+   * - failed, and listed as a known failing case (``tb_top: NAME``)
+     - unmet and listed
+   * - outside the run's script list, and listed as ``cover: NAME`` in the
+       known-issues list
+     - unmet and listed
+   * - failed otherwise, listed in the run but without a result, or not a
+       committed script
+     - unmet, and the target fails
+
+A ``cover: NAME`` entry whose script passed in a run without ``LONG=1``, or
+that names no committed script, also fails the target, so the list is kept
+current. The scripts of the long set are outside the CI run, and the points
+that need them are listed in the known-issues document with the cases that
+would bring them into it.
+
+Results
+=======
+
+The first ``make coverage`` run on this schedule was made with three job
+slots on the shared build machine, with a load average of 7 to 25 on its 8
+processors, and had not finished when this release closed. Its builds and the
+runs that had ended are listed below, with the processor time of each, which
+depends little on the load. The wall times include waits for the processor.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Build or run
+     - Wall
+     - Processor
+     - Note
+   * - build of ``tb_top``
+     - 450 s
+     - 242 s
+     - 9 minutes of wall time in the previous schedule
+   * - build of ``tb_mont``
+     - 280 s
+     - 135 s
+     -
+   * - build of ``tb_core``
+     - 282 s
+     - 161 s
+     -
+   * - builds of ``tb_seq``, ``tb_alu``, ``tb_cmpl``, ``tb_mont_fv``
+     - 94 to 177 s
+     - 40 to 70 s
+     -
+   * - ``tb_seq`` run
+     - 1,468 s
+     - 660 s
+     - first of the four sequencer runs
+   * - ``tb_core`` run
+     -
+     - over 960 s
+     - second of the four sequencer runs
+   * - three ``tb_mont`` runs
+     - 127 to 203 s
+     - 69 to 92 s
+     -
+   * - ``top_rsa_slot_life``
+     - 150 s
+     - 63 s
+     - 262,751 cycles, about 4,200 cycles a second
+   * - ``top_ecdsa``, ``top_ecdh``
+     -
+     - over 480 s each
+     - the ECC scripts are the longest top-level runs
+
+The sequencer test runs ``tb_seq``, ``tb_core`` and both benches again on
+the feature ROM one after another, so it holds the longest chain of the
+target, at least 27 minutes of processor time. The target cannot reach its
+budget of about 15 minutes until these four runs are tests of their own that
+start in parallel. The ECC scripts of the top-level set come next.
+
+With the data of the runs that had ended (the unit tests of the ALU lane,
+the completion unit and the array, ``tb_seq`` and one top-level script),
+the RTL measured 96.9% of lines and 95.1% of branches. This partial figure
+is not a result of the target.
+
 
 Running
 =======
 
 ``make coverage`` leaves the report in ``build/cov/report.txt``. Its last line
 is ``coverage PASS`` or ``coverage FAIL`` with the totals and the reasons, and
-the target fails with it. A test that fails, a build that stops or a run that
-ends without its closing line fails the target, and its first error lines are
-shown in the report. The coverage of the runs that did finish is still merged
-and reported. ``LONG=1`` runs the long sets of every bench.
+the target fails with it. A test or script that fails, a build that stops, a
+run that ends without its closing line or leaves no data, a missing report
+section or coverage data, a stale exclusion and an unlisted unmet cover point
+each fail the target. The coverage of the runs that did finish is still
+merged and reported. ``LONG=1`` adds the long sets of every bench.
+
+The report also gives the wall and processor time of every build and run and
+the wall time of the whole target. Processor times are the sum over the
+process and its children, so they hold on a loaded machine where wall times
+do not.

@@ -6,6 +6,7 @@
 import argparse
 import re
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -129,12 +130,16 @@ def test_status(build, test):
     return status, detail
 
 
-def run_times(build):
-    """Build and run seconds of each simulation, from the runner's list."""
-    listing = Path(build) / "data" / "runs.txt"
+def run_lines(build, name):
+    """Lines of the runner's build or run list, split into fields."""
+    listing = Path(build) / "data" / name
     if not listing.exists():
         return []
-    return [line.split()[:6] for line in listing.read_text().splitlines() if line.strip()]
+    return [line.split() for line in listing.read_text().splitlines() if line.strip()]
+
+
+def seconds(field):
+    return int(field.partition("=")[2].rstrip("s"))
 
 
 # -----------------------------------------------------------------------------
@@ -166,7 +171,7 @@ def plan_cover_points(plan):
 
 
 def scripts_in_run(listing):
-    """Test names of the scripts that the top-level run was given."""
+    """Test names of the scripts that the top-level runs were given."""
     names = set()
     listing = Path(listing)
     if listing.exists():
@@ -184,10 +189,9 @@ def known_scripts(folder):
     return names
 
 
-def script_results(log):
+def script_results(folder):
     results = {}
-    log = Path(log)
-    if log.exists():
+    for log in sorted(Path(folder).glob("*.log")):
         for line in log.read_text(errors="replace").splitlines():
             match = re.match(r"^(PASS|FAIL) (\S+)", line)
             if match:
@@ -195,23 +199,39 @@ def script_results(log):
     return results
 
 
-def cover_state(scripts, listed, results, known):
-    """A script outside this run counts as not run only if it is a known one."""
-    states = []
-    for script in scripts:
-        if script in results:
-            states.append(results[script])
-        elif script in listed or not listed or script not in known:
-            states.append("FAIL")
-        else:
-            states.append("NOT RUN")
-    if "FAIL" in states:
-        return "UNMET", states
+def known_issues(path):
+    """Top-level cases known to fail, and scripts accepted as outside the run."""
+    text = Path(path).read_text() if Path(path).exists() else ""
+    failing = set(re.findall(r"``tb_top: ([a-z0-9_]+)``", text))
+    outside = set(re.findall(r"``cover: ([a-z0-9_]+)``", text))
+    return failing, outside
+
+
+def script_state(script, listed, results, known):
+    if script in results:
+        return results[script]
+    if script not in known:
+        return "MISSING"
+    if script in listed:
+        return "NO RESULT"
+    return "NOT RUN"
+
+
+def cover_state(states, scripts, failing, outside):
+    """A point is met when every script passed. A miss that the known-issues
+    list names, as a known failing case or as a script outside the run, leaves
+    the point unmet but listed, and any other miss fails it."""
     if all(state == "PASS" for state in states):
-        return "MET", states
-    if "PASS" in states:
-        return "PARTLY", states
-    return "NOT RUN", states
+        return "MET"
+    for script, state in zip(scripts, states):
+        if state == "PASS":
+            continue
+        if state == "FAIL" and script in failing:
+            continue
+        if state == "NOT RUN" and script in outside:
+            continue
+        return "UNMET"
+    return "LISTED"
 
 
 # -----------------------------------------------------------------------------
@@ -226,31 +246,53 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--tests", nargs="+", required=True)
-    parser.add_argument("--top-log", required=True)
+    parser.add_argument("--tests", nargs="+", required=True,
+                        help="the script and build steps first, then the unit tests")
+    parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-scripts", required=True)
+    parser.add_argument("--long", action="store_true")
     parser.add_argument("--plan", default="doc/verification.rst")
+    parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--cases", default="dv/tests/cases")
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--limit", type=float, default=90.0)
     args = parser.parse_args()
 
-    # Tests
-    print(f"{'test':<16}status")
+    # Tests, and each top-level script as a test of its own
+    listing = Path(args.top_scripts)
+    scripts = re.findall(r"/top_(\S+)\.txt$", listing.read_text(), re.M) if listing.exists() else []
+    tests = args.tests[:2] + [f"top-{script}" for script in scripts] + args.tests[2:]
+    print(f"{'test':<28}status")
     failed_tests = []
-    for test in args.tests:
+    for test in tests:
         status, detail = test_status(args.build, test)
-        print(f"{test:<16}{status} {detail}".rstrip())
+        print(f"{test:<28}{status} {detail}".rstrip())
         if status != "PASS":
             failed_tests.append(test)
     print()
-    print(f"{'top':<14}{'build':>7}{'run':>7}  result")
+
+    # Builds and runs
+    builds = run_lines(args.build, "builds.txt")
+    runs = run_lines(args.build, "runs.txt")
+    print(f"{'build':<18}{'wall':>8}{'cpu':>8}  result")
+    for top, file_list, result, wall, cpu in (fields[:5] for fields in builds):
+        print(f"{top:<18}{seconds(wall):>7}s{seconds(cpu):>7}s  {result} {file_list}")
+    print()
+    print(f"{'run':<18}{'wall':>8}{'cpu':>8}  result")
     no_data = []
-    for name, top, file_list, result, build_time, run_time in run_times(args.build):
+    for name, top, file_list, result, _, wall, cpu, *plusargs in runs:
         if not (Path(args.build) / "data" / f"{name}.dat").exists():
             no_data.append(name)
             result += " no data"
-        print(f"{top:<14}{build_time[6:]:>7}{run_time[4:]:>7}  {result} {file_list}")
+        what = next((arg.split("/")[-1] for arg in plusargs if arg.startswith("+script")), file_list)
+        print(f"{top:<18}{seconds(wall):>7}s{seconds(cpu):>7}s  {result} {what}")
+    build_cpu = sum(seconds(fields[4]) for fields in builds)
+    run_cpu = sum(seconds(fields[6]) for fields in runs)
+    print(f"{len(builds)} builds took {build_cpu} s and {len(runs)} runs {run_cpu} s of processor time")
+    started = Path(args.build) / "started"
+    if started.exists():
+        elapsed = time.time() - int(started.read_text())
+        print(f"{elapsed / 60:.1f} minutes of wall time from the start to this report")
     print()
 
     if not Path(args.data).exists():
@@ -340,23 +382,29 @@ def main():
 
     # Cover points
     listed = scripts_in_run(args.top_scripts)
-    results = script_results(args.top_log)
+    results = script_results(args.top_logs)
     known = known_scripts(args.cases)
+    failing, outside = known_issues(args.known)
     if not listed:
         print(f"no top-level script list in {args.top_scripts}, so no cover point is measured")
     unmet = []
-    not_run = []
+    unmet_listed = []
     for point, scripts in plan_cover_points(args.plan):
-        state, states = cover_state(scripts, listed, results, known)
+        states = [script_state(script, listed, results, known) for script in scripts]
+        state = cover_state(states, scripts, failing, outside)
         if state == "UNMET":
             unmet.append(point)
-        elif state != "MET":
-            not_run.append(point)
+        elif state == "LISTED":
+            unmet_listed.append(point)
         runs = ", ".join(f"{script} {result}" for script, result in zip(scripts, states))
-        print(f"cover {state:<8}{point} ({runs})")
-    if not_run:
-        print("scripts NOT RUN are committed scripts outside this run's list "
-              "(LONG=1 adds the long set)")
+        print(f"cover {state:<7}{point} ({runs})")
+    stale_outside = sorted(script for script in outside
+                           if script not in known or (results.get(script) == "PASS" and not args.long))
+    for script in stale_outside:
+        print(f"cover: {script} is listed as outside the run, but it is not a committed script "
+              "or it ran and passed")
+    print("LISTED points are unmet, and every script they miss failed as a known case or is "
+          "listed as outside this run")
     print()
 
     # Verdict
@@ -376,8 +424,10 @@ def main():
         reasons.append(f"runs without coverage data: {' '.join(no_data)}")
     if unmet:
         reasons.append(f"{len(unmet)} cover points unmet")
+    if stale_outside:
+        reasons.append("stale cover entries in the known-issues list")
     summary = (f"lines {line_percent:.1f}%, branches {arm_percent:.1f}%, "
-               f"limit {args.limit:g}%, {len(not_run)} cover points not fully run")
+               f"limit {args.limit:g}%, {len(unmet_listed)} cover points unmet and listed")
     if reasons:
         print(f"coverage FAIL: {summary}; {'; '.join(reasons)}")
         sys.exit(1)

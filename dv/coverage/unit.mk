@@ -3,50 +3,81 @@
 # =============================================================================
 
 COV_BUILD     := $(BUILD)/cov
-COV_JOBS      ?= 3
+COV_JOBS      ?= $(shell nproc)
 COV_LIMIT     ?= 90
 COV_OPTIMIZE  ?= tb_top,tb_core,tb_seq,tb_mont
-COV_FIRST     := test-top test-seq test-mont
-COV_TESTS      = $(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
-                 $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS)))
+COV_FIRST     := test-seq test-mont
+COV_TESTS      = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
+                 $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
+
+# Top-level scripts known to run longest, started first
+COV_TOP_FIRST ?= rsa_slot_life queues_wrr pk_reset ecc_slot ecdsa_timing rsa_crt_timing \
+                 ecdsa ecdh x25519 ecc_slot_access
 
 # Every unit test runs as its own fragment gives it, with the simulator swapped
-# for a Verilator build that records line and branch points. The long runs
-# start first and are compiled with optimization.
+# for a Verilator build that records line and branch points. The top-level
+# scripts are the exception: each runs as its own job on one shared build.
+# Under a parallel make the runs share its job slots, otherwise COV_JOBS.
 COV_SIM_EXE   := $(PYTHON) dv/coverage/cov_run.py
-COV_SIM_FLAGS  = --timescale 1ns/1ps --obj $(COV_BUILD)/obj --data $(COV_BUILD)/data \
-                 --optimize $(COV_OPTIMIZE)
+COV_SIM_FLAGS  = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
+                 --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
+COV_SUBMAKE    = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS)) \
+                 SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)"
 
-.PHONY: coverage
+.PHONY: coverage cov-runs cov-top-build
 
 # -----------------------------------------------------------------------------
 # Merge and report
 # -----------------------------------------------------------------------------
 coverage:
-	rm -rf $(COV_BUILD)/obj $(COV_BUILD)/data $(COV_BUILD)/runs $(COV_BUILD)/status \
-	  $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat
-	mkdir -p $(COV_BUILD)/status $(COV_BUILD)/data
-	$(MAKE) --no-print-directory -j $(COV_JOBS) $(addprefix cov-run-,$(COV_TESTS))
+	rm -rf $(COV_BUILD)
+	mkdir -p $(COV_BUILD)/status $(COV_BUILD)/data $(COV_BUILD)/top
+	date +%s > $(COV_BUILD)/started
+	$(PYTHON) dv/model/gen_top_tests.py --out $(COV_BUILD)/cases $(TOP_LONG) \
+	  --check $(TOP_CASES) --list $(COV_BUILD)/scripts.txt > $(COV_BUILD)/status/top-scripts.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
+	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs \
+	  COV_SCRIPTS="$$(sed -n 's|.*/top_\(.*\)\.txt$$|\1|p' $(COV_BUILD)/scripts.txt | tr '\n' ' ')"
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
 	  verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 \
 	    $(COV_BUILD)/merged.dat > /dev/null; fi
 	$(PYTHON) dv/coverage/coverage.py --data $(COV_BUILD)/merged.dat \
-	  --exclude dv/coverage/exclusions.txt --build $(COV_BUILD) \
-	  --tests $(COV_TESTS) --limit $(COV_LIMIT) \
-	  --top-log $(COV_BUILD)/runs/top/sim.log --top-scripts $(COV_BUILD)/runs/top/scripts.txt \
-	  | tee $(COV_BUILD)/report.txt
+	  --exclude dv/coverage/exclusions.txt --build $(COV_BUILD) --limit $(COV_LIMIT) \
+	  --tests top-scripts top-build $(COV_TESTS) \
+	  --top-logs $(COV_BUILD)/top --top-scripts $(COV_BUILD)/scripts.txt \
+	  $(if $(filter 1,$(LONG)),--long,) | tee $(COV_BUILD)/report.txt
 	tail -n 1 $(COV_BUILD)/report.txt | grep -q '^coverage PASS'
 
 # -----------------------------------------------------------------------------
-# Unit tests under coverage
+# Runs under coverage
 # -----------------------------------------------------------------------------
-# A failing test leaves its status and log for the report, and the rest go on.
-# The list of tests is complete only once every fragment is read, so it is
-# expanded in the recipe above and not as prerequisites.
+# The top-level build goes first, the long unit tests take the other slots
+# meanwhile, and the scripts follow, the longest first. Every run leaves its
+# status and log for the report, so one failure does not stop the others.
+COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_SCRIPTS))) \
+              $(filter-out $(COV_TOP_FIRST),$(COV_SCRIPTS))
+
+cov-runs: cov-top-build $(addprefix cov-run-,$(COV_FIRST)) $(addprefix cov-top-,$(COV_ORDERED)) \
+          $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_TESTS)))
+
+cov-top-build:
+	$(SIM_EXE) build $(SIM_FLAGS) -f dv/top/tb_top.f --top tb_top \
+	  > $(COV_BUILD)/status/top-build.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-build.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-build.status
+
+cov-top-%: cov-top-build
+	($(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(COV_BUILD)/top/$*.log,+script=$(COV_BUILD)/cases/top_$*.txt)) \
+	  > $(COV_BUILD)/status/top-$*.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-$*.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-$*.status
+
+# The list of unit tests is complete only once every fragment is read, so it
+# is expanded in a recipe and not as prerequisites of coverage itself.
 cov-run-%:
 	$(MAKE) --no-print-directory $* BUILD=$(COV_BUILD)/runs \
-	  SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)" \
 	  > $(COV_BUILD)/status/$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/$*.status \
 	  || echo FAIL > $(COV_BUILD)/status/$*.status
