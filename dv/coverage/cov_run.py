@@ -122,9 +122,9 @@ def build(args, folder):
         environment = make_environment(args.jobs)
         for step in steps:
             # Files of testbench tasks alone compile without optimization and
-            # with the unoptimized header, because a script's command
-            # interpreter is one function of tens of thousands of lines that
-            # takes minutes at -O1 and runs rarely.
+            # with the unoptimized header, because the script interpreter of
+            # tb_top is one function of about 70,000 lines that runs only once
+            # per script command.
             if step[0] == "make":
                 reuse_runtime(args, folder)
                 rules = []
