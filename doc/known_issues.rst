@@ -100,15 +100,19 @@ make target that measured it.
        laid out alone with ideal input timing. The whole engine has not been
        laid out.
    * - Coverage target ``make coverage``
-     - The target now runs in ``make check``, but its first full run on the
-       CI schedule did not finish in this release, so its figures are not
-       yet known. The sequencer test runs its four simulations one after
-       another (``tb_seq``, ``tb_core`` and both again on the feature ROM),
-       and its first two runs alone took 11 and over 16 minutes of processor
-       time, so the target cannot reach its budget of about 15 minutes
-       until those runs become tests of their own. The coverage figures and
-       the run times measured so far are given in the coverage closure
-       document, section Results.
+     - The target runs in ``make check`` and measured 99.4 % of lines and
+       98.8 % of branches, but it fails. ``tb_regs`` stops under Verilator
+       with a null pointer at the ``wait`` on ``read_finished``, a task
+       variable that a ``fork ... join_none`` branch writes, so
+       ``test-regs`` fails and leaves no data. The target also misses its
+       budget of about 15 minutes. The sequencer test runs its four
+       simulations one after another, about 65 minutes of processor time
+       with 46 in ``tb_core`` alone, ``top_ecdsa`` takes 18 minutes, and the
+       whole target about 157 minutes, so the CI set with it lasts about an
+       hour on 8 processors (estimated, not measured). Splitting the
+       sequencer test into its four runs, ``tb_core``'s vectors into several
+       runs and ``top_ecdsa`` into two would bring the chain near the budget
+       (coverage closure document, section Results).
 
        The cover points below need scripts of the long set and stay unmet in
        the CI run. Each script is listed as ``cover: NAME``, and the coverage

@@ -157,15 +157,55 @@ would bring them into it.
 Results
 =======
 
-The first ``make coverage`` run on this schedule was made with three job
-slots on the shared build machine, with a load average of 7 to 25 on its 8
-processors, and had not finished when this release closed. Its builds and the
-runs that had ended are listed below, with the processor time of each, which
-depends little on the load. The wall times include waits for the processor.
+The figures below come from one ``make coverage`` run on the committed tree
+with three job slots on the shared build machine, with a load average of 3
+to 25 on its 8 processors. In that run the unit tests of seven units (DMA,
+entropy, key store, operand memory, queue manager, register ports and
+thread) were left out by a fault of the schedule, which handed the graph the
+list of unit tests before every fragment had been read. The fault is fixed,
+and those seven tests, with the ALU lane, completion and array tests again,
+ran afterwards on the same builds with their data merged into the same
+report. Two of the three slots were also stopped for about 25 minutes while
+the proofs ran, so the wall times of the two scripts then running are not
+their run times.
+
+The coverage per unit is listed below, with the exclusions of the previous
+sections.
+
+=========  ==============  ========  ==============  ========
+Unit       Lines           %         Branches        %
+=========  ==============  ========  ==============  ========
+alu        257 / 257       100.0     182 / 183       99.5
+cmpl       78 / 78         100.0     82 / 82         100.0
+common     1 / 1           100.0     4 / 4           100.0
+dma        154 / 154       100.0     147 / 148       99.3
+entropy    11 / 11         100.0     16 / 16         100.0
+keystore   135 / 136       99.3      75 / 77         97.4
+lite       29 / 29         100.0     18 / 18         100.0
+mont       539 / 540       99.8      322 / 326       98.8
+opmem      74 / 74         100.0     16 / 16         100.0
+qmgr       68 / 68         100.0     25 / 26         96.2
+regs       241 / 241       100.0     168 / 169       99.4
+seq        1887 / 1900     99.3      1655 / 1668     99.2
+thread     249 / 256       97.3      256 / 269       95.2
+top        3 / 3           100.0     2 / 2           100.0
+total      3726 / 3748     99.4      2968 / 3004     98.8
+=========  ==============  ========  ==============  ========
+
+Of the 37 cover points of the plan, 25 were met and 12 were unmet and
+listed, each for a script of the long set that is outside the run or for the
+known failing cases ``ecdsa_timing`` and ``prep_faults``. All 57 top-level
+scripts and every other test passed, except ``test-regs``. Its bench stopped
+under Verilator with a null pointer at line 1245 of ``tb_regs.sv``, a
+``wait`` on a task variable that a ``fork ... join_none`` branch writes, and
+left no data, so the target failed.
+
+The times of the builds and of the longest runs are listed below. Processor
+times are the sum over each process and its children.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 44 14 14 28
 
    * - Build or run
      - Wall
@@ -174,51 +214,61 @@ depends little on the load. The wall times include waits for the processor.
    * - build of ``tb_top``
      - 450 s
      - 242 s
-     - 9 minutes of wall time in the previous schedule
-   * - build of ``tb_mont``
-     - 280 s
-     - 135 s
+     - 9 minutes of wall time on the previous schedule
+   * - builds of ``tb_core`` and ``tb_mont``
+     - 282 s, 280 s
+     - 161 s, 135 s
      -
-   * - build of ``tb_core``
-     - 282 s
-     - 161 s
+   * - 13 other builds
+     - 22 to 177 s
+     - 28 to 131 s
      -
-   * - builds of ``tb_seq``, ``tb_alu``, ``tb_cmpl``, ``tb_mont_fv``
-     - 94 to 177 s
-     - 40 to 70 s
-     -
+   * - ``tb_core`` run
+     - 3,426 s
+     - 2,760 s
+     - second of the four sequencer runs
    * - ``tb_seq`` run
      - 1,468 s
      - 660 s
      - first of the four sequencer runs
-   * - ``tb_core`` run
+   * - ``top_ecdsa``
      -
-     - over 960 s
-     - second of the four sequencer runs
-   * - three ``tb_mont`` runs
-     - 127 to 203 s
-     - 69 to 92 s
+     - 1,068 s
+     - longest top-level script
+   * - ``top_ecdh``, ``top_ecdsa_timing``, ``top_ecc_slot``
      -
-   * - ``top_rsa_slot_life``
-     - 150 s
-     - 63 s
-     - 262,751 cycles, about 4,200 cycles a second
-   * - ``top_ecdsa``, ``top_ecdh``
+     - 519 s, 405 s, 275 s
      -
-     - over 480 s each
-     - the ECC scripts are the longest top-level runs
+   * - the other 53 top-level scripts
+     -
+     - 1 to 212 s, 2,167 s in all
+     -
+   * - all 57 top-level scripts
+     -
+     - 4,434 s
+     - about 4,200 cycles a second
+   * - all builds and runs of the target
+     -
+     - about 9,400 s
+     - 21 minutes in builds, 136 in runs
 
-The sequencer test runs ``tb_seq``, ``tb_core`` and both benches again on
-the feature ROM one after another, so it holds the longest chain of the
-target, at least 27 minutes of processor time. The target cannot reach its
-budget of about 15 minutes until these four runs are tests of their own that
-start in parallel. The ECC scripts of the top-level set come next.
+The run on this schedule took 93 minutes of wall time and the completion run
+5 minutes. The target misses its budget of about 15 minutes on an idle 8
+processor machine, for the reasons below, all derived from the processor
+times above.
 
-With the data of the runs that had ended (the unit tests of the ALU lane,
-the completion unit and the array, ``tb_seq`` and one top-level script),
-the RTL measured 96.9% of lines and 95.1% of branches. This partial figure
-is not a result of the target.
+- The sequencer test runs ``tb_seq``, ``tb_core`` and both benches again on
+  the feature ROM one after another, about 65 minutes of processor time in
+  one chain, of which ``tb_core`` alone takes 46 minutes. The target lasts
+  at least as long as this chain.
+- The top-level build and ``top_ecdsa`` take about 22 minutes in a row.
+- The processor time of the whole target, about 157 minutes, takes at least
+  20 minutes on 8 processors.
 
+A sample of ``top_ecdsa`` taken with ``perf`` spent about a third of its
+time in Verilator's insertion of a part-select into a wide word, called
+from the clocked block of ``ipk_mont_pe``, so the array's Verilator model is
+the first place to look for a faster run.
 
 Running
 =======

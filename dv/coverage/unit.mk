@@ -11,8 +11,8 @@ COV_TESTS      = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(te
                  $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
 
 # Top-level scripts known to run longest, started first
-COV_TOP_FIRST ?= rsa_slot_life queues_wrr pk_reset ecc_slot ecdsa_timing rsa_crt_timing \
-                 ecdsa ecdh x25519 ecc_slot_access
+COV_TOP_FIRST ?= ecdsa ecdh ecdsa_timing ecc_slot x25519 store_flip x25519_small_order \
+                 sig_zero queues_wrr pe_force rsa_crt pk_faults
 
 # Every unit test runs as its own fragment gives it, with the simulator swapped
 # for a Verilator build that records line and branch points. The top-level
@@ -38,6 +38,7 @@ coverage:
 	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
 	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs \
+	  COV_UNITS="$(COV_TESTS)" \
 	  COV_SCRIPTS="$$(sed -n 's|.*/top_\(.*\)\.txt$$|\1|p' $(COV_BUILD)/scripts.txt | tr '\n' ' ')"
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
@@ -59,8 +60,9 @@ coverage:
 COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_SCRIPTS))) \
               $(filter-out $(COV_TOP_FIRST),$(COV_SCRIPTS))
 
-cov-runs: cov-top-build $(addprefix cov-run-,$(COV_FIRST)) $(addprefix cov-top-,$(COV_ORDERED)) \
-          $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_TESTS)))
+cov-runs: cov-top-build $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) \
+          $(addprefix cov-top-,$(COV_ORDERED)) \
+          $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_UNITS)))
 
 cov-top-build:
 	$(SIM_EXE) build $(SIM_FLAGS) -f dv/top/tb_top.f --top tb_top \
@@ -74,8 +76,8 @@ cov-top-%: cov-top-build
 	  && echo PASS > $(COV_BUILD)/status/top-$*.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-$*.status
 
-# The list of unit tests is complete only once every fragment is read, so it
-# is expanded in a recipe and not as prerequisites of coverage itself.
+# The list of unit tests is complete only once every fragment is read, so the
+# recipe of coverage hands it to the graph as COV_UNITS.
 cov-run-%:
 	$(MAKE) --no-print-directory $* BUILD=$(COV_BUILD)/runs \
 	  > $(COV_BUILD)/status/$*.log 2>&1 \
