@@ -19,9 +19,8 @@ Every unit test runs as its own make fragment defines it. The top-level test
 is the exception. Its scripts are generated and compared with the committed
 ones as in ``make test-top``, and each script then runs as a run of its own
 (``+script=``) on one shared build of ``tb_top``. Every script starts with a
-reset of the whole engine, so a script run alone sees what it sees in the
-single run of ``make test-top``. The reference model's self-test, which
-touches no RTL, is left to ``make test``.
+reset of the whole engine, and every script passed when run alone. The
+reference model's self-test, which touches no RTL, is left to ``make test``.
 
 Points are switched off in testbench and proof files
 (``dv/coverage/coverage.vlt``), so only the RTL is counted. The data of all
