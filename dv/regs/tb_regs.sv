@@ -1242,7 +1242,9 @@ module tb_regs;
       check(host_bresp == OKAY, "write behind the held one answered");
       @(negedge clk);
       host_bready = 1'b0;
-      wait (read_finished != 0);
+      while (read_finished == 0) begin
+        @(negedge clk);
+      end
     end
     shadow[3][rw_index('h34)] = 32'd2;
     expect_read(HOST, qreg(3, 'h34), 32'd2, OKAY, "IRQ_COUNT after the writes behind B");
