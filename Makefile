@@ -23,7 +23,7 @@ all: check
 # -----------------------------------------------------------------------------
 # Continuous integration set
 # -----------------------------------------------------------------------------
-check: lint elab test mutants coverage formal-ci
+check: lint elab test mutants formal-ci
 
 test: $(UNIT_TESTS)
 

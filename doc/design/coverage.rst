@@ -7,8 +7,8 @@ Coverage Closure
 Measurement
 ===========
 
-Line and branch coverage of the RTL is measured by ``make coverage``, which is
-part of ``make check``. The target runs the tests of ``make test`` with the
+Line and branch coverage of the RTL is measured by ``make coverage``, which
+runs outside ``make check`` because it takes about an hour. The target runs the tests of ``make test`` with the
 same generated vectors, scripts, plusargs and log checks, but with the
 simulator replaced by a Verilator 5.052 build that records coverage points
 (``--coverage-line --coverage-user --assert --timing``). The simulator of

@@ -742,10 +742,12 @@ CI Subset
 =========
 
 ``make formal-ci`` is part of ``make check``. It runs every task of
-``formal-keystore``, ``formal-qmgr``, ``formal-m18`` and ``formal-seq``, the
-benches of the first three, and the multiplier, row-step and row-bound tasks
-of ``formal-mont``. The six array tasks of ``formal-mont`` take 11 to 30
-minutes each and stay in ``make formal``. ``tb_mont_fv``, which checks the
+``formal-keystore``, ``formal-qmgr`` and ``formal-m18``, the four DH tasks of
+``formal-seq`` (bmc, stalls, abort and fixed), the benches of all four, and
+the multiplier, row-step and row-bound tasks of ``formal-mont``. The RSA_CRT,
+ECC and X25519 tasks of ``formal-seq`` take 3 to 10 minutes each, and the six
+array tasks of ``formal-mont`` 11 to 30 minutes each, so they stay in ``make
+formal``. ``tb_mont_fv``, which checks the
 same array properties as concurrent SVA, already runs in ``make test-mont``.
 
 Each task is a job of its own, so the tasks share the job slots of the

@@ -98,7 +98,12 @@ FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
 
 formal-ci:
 	rm -rf $(FCI_BUILD)
-	mkdir -p $(FCI_BUILD)/run
+	mkdir -p $(FCI_BUILD)/run $(FCI_BUILD)/seq_rom
+	cp rtl/ipk_ucode_rom.sv $(FCI_BUILD)/seq_rom/
+	$(PYTHON) formal/seq/fv_seq_exits.py --rom $(FCI_BUILD)/seq_rom/ipk_ucode_rom.sv \
+	  --out $(FCI_BUILD)/seq_rom/fv_seq_exit_pkg.sv
+	sed "s#^rtl/ipk_ucode_rom.sv#$(FCI_BUILD)/seq_rom/ipk_ucode_rom.sv\n$(FCI_BUILD)/seq_rom/fv_seq_exit_pkg.sv#" \
+	  formal/seq/tb_fv_seq.f > $(FCI_BUILD)/seq_rom/tb_fv_seq.f
 	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FCI_JOBS)) \
 	  $(addprefix fci-,$(FCI_TASKS))
 	@printf '%-22s%8s%8s  %s\n' task wall cpu result > $(FCI_BUILD)/summary.txt; \
@@ -121,7 +126,7 @@ fci-%:
 	  echo $$? > $(FCI_BUILD)/run/$*.rc
 
 fci-task-seq-%:
-	timeout $(if $(filter bmc,$*),$(SEQ_BMC_LIMIT),$(FORMAL_LIMIT)) \
+	SEQ_ROM=$(abspath $(FCI_BUILD))/seq_rom timeout $(if $(filter bmc,$*),$(SEQ_BMC_LIMIT),$(FORMAL_LIMIT)) \
 	  $(SBY) -f -d $(FCI_BUILD)/seq_$* formal/seq/seq.sby $* \
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
 
@@ -150,7 +155,7 @@ fci-task-mont-%:
 	  || { [ $$? -ne 124 ] || touch $(abspath $(FCI_BUILD))/run/$@.timeout; exit 1; }
 
 fci-task-seq-bench:
-	$(call sim_run,formal/seq/tb_fv_seq.f,tb_fv_seq,$(SEED),$(FCI_BUILD)/seq_sim.log,)
+	$(call sim_run,$(FCI_BUILD)/seq_rom/tb_fv_seq.f,tb_fv_seq,$(SEED),$(FCI_BUILD)/seq_sim.log,)
 
 fci-task-keystore-bench:
 	$(call sim_run,formal/keystore/tb_fv_keystore.f,tb_fv_keystore,$(SEED),$(FCI_BUILD)/keystore_sim.log,)
