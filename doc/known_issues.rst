@@ -273,7 +273,8 @@ The points below were found by reasoning or probes and have no failing test.
        ``bmc`` leaves them free only to depth 26 (DH). Key checks that end
        the job with an error are taken as passed, so the proof covers valid
        keys only. The curve words of an ECC slot are taken as public. A run of
-       the ECDSA slot task with every key word secret fails at cycle 300,
+       the ECDSA slot task with every key word secret, on the ROM before the
+       checks of the prepared constants, failed at cycle 300,
        because the digest truncation counts from the bit length of n read
        from the slot, which depends on the curve and not on the key.
    * - X25519 faults in the scalar path
