@@ -354,6 +354,27 @@ class RsaCrtTest(unittest.TestCase):
             status, result = self.crt_job(key, m.from_bytes(encoded), size)
             self.assertEqual((status, result), (m.ST_OK, signature))
 
+    def test_signature_with_openssl(self):
+        for bits in (512, 2048):
+            key = pk.rsa_key(self.rng, bits)
+            digest = hashlib.sha256(b"iwanai openssl %d" % bits).digest()
+            with tempfile.TemporaryDirectory() as folder:
+                key_path = os.path.join(folder, "key.pem")
+                with open(key_path, "wb") as handle:
+                    handle.write(self.package_key(key).private_bytes(
+                        serialization.Encoding.PEM, serialization.PrivateFormat.PKCS8,
+                        serialization.NoEncryption()))
+                digest_path = os.path.join(folder, "digest.bin")
+                with open(digest_path, "wb") as handle:
+                    handle.write(digest)
+                expected = subprocess.run(["openssl", "pkeyutl", "-sign", "-inkey", key_path, "-pkeyopt",
+                                           "digest:sha256", "-in", digest_path], capture_output=True,
+                                          check=True).stdout
+            info = bytes.fromhex("3031300d060960864801650304020105000420") + digest
+            size = bits // 8
+            encoded = b"\x00\x01" + b"\xff" * (size - len(info) - 3) + b"\x00" + info
+            self.assertEqual(self.crt_job(key, m.from_bytes(encoded), size), (m.ST_OK, expected))
+
     def test_decryption_against_package(self):
         key = pk.rsa_key(self.rng, 1024)
         private = self.package_key(key)
