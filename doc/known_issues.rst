@@ -44,6 +44,16 @@ The cases below fail and stay in their benches.
        doorbell to the record, over the limit of 150,000 that the script
        checks (see the P-256 row below). It ran on the new ladder schedule
        before the last merges of this release and was not repeated.
+   * - ``tb_top: ecdh_zero_entropy``
+     - With every entropy word 0 from reset on, P-256 ECDH with an input
+       point and with GEN_POINT ends with FAULT and writes nothing. The
+       specification makes the shared secret independent of the s + 1 words
+       that ECDH draws, so the script expects OK with the model's result. It
+       forces bit 0 of the projective Z of X25519 but gives ECDH no such
+       rule. An entropy source stuck at zero therefore stops every ECDH job,
+       though no wrong result leaves the engine. ECDSA_SIGN with fixed
+       nonzero words signs exactly as the specification's nonce rule
+       predicts (``ecc_fixed_entropy``).
    * - ``tb_top: prep_faults``
      - ECDH and ECDSA_SIGN on a P-256 slot now read the prepared constants.
        With one word of R^2 mod p changed and its parity kept, both jobs end

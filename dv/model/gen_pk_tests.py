@@ -136,16 +136,18 @@ def x25519_job(script, queue, k, u):
 def finish(script, group="-", together=None, queues=None):
     """Runs the model and checks every record, result and untouched buffer.
     Signatures are checked by verification, because the nonce comes from the
-    engine's own entropy."""
+    engine's own entropy. The group is one name or a name per queue."""
     done = script.engine.settle(together, queues)
     chosen = script.pending_bound if queues is None else {q: script.pending_bound.get(q, 0) for q in queues}
     budget = sum(chosen.values()) or POLL_TIMEOUT
     for queue in list(chosen):
         script.pending_bound.pop(queue, None)
     for record in done:
+        record_group = group.get(record.queue, "-") if isinstance(group, dict) else group
         script.emit("WAIT_RECORD", "%016x" % record.address, record.phase, budget)
         script.emit("CHECK_RECORD", record.queue, "%016x" % record.address, record.sq_index,
-                    "%02x" % record.status, record.result_bytes, record.phase, group, exec_rule(record.status))
+                    "%02x" % record.status, record.result_bytes, record.phase, record_group,
+                    exec_rule(record.status))
     for record in done:
         job = script.pk_jobs.get(record.dst)
         size = 2 * job.desc.n_bytes if job else 64
@@ -704,9 +706,100 @@ def test_x25519(script):
     finish(script)
 
 
+def test_x25519_blinding(script):
+    """Every entropy word fixed at 0 and then at all ones, so both threads
+    blind with t = 0 and t = 2^64-1, and the results must not change."""
+    prepare(script)
+    rng = script.rng
+    for word in (0, (1 << 64) - 1):
+        script.comment("every entropy word %x from reset on" % word)
+        script.emit("ENTROPY_FIXED", "%x" % word)
+        script.start()
+        script.setup_queue(0, sq_size=16, cq_size=16)
+        script.setup_queue(1, sq_size=16, cq_size=16)
+        for scalar, u, _ in rfc7748_vectors():
+            x25519_job(script, 0, scalar, u)
+        x25519_job(script, 0, 9, 9)
+        x25519_job(script, 0, rng.getrandbits(256), X25519_ORDER8[0])
+        for u in (9, twist_u(rng), twist_u(rng), 0, 1):
+            x25519_job(script, 1, rng.getrandbits(256), u)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+    script.emit("ENTROPY_FIXED", "OFF")
+
+
+def test_ecc_fixed_entropy(script, jobs_by_word):
+    """With every entropy word equal, the ECDSA nonce is fixed by the
+    specification, so the signature bytes are known, and a nonce of 0 gives
+    SIG_ZERO. ECDH must not depend on the words at all."""
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    for word, jobs in jobs_by_word:
+        script.comment("every entropy word %x from reset on" % word)
+        script.emit("ENTROPY_FIXED", "%x" % word)
+        script.start()
+        script.engine.nonces = pk.FixedEntropyNonce(word)
+        script.setup_queue(0, sq_size=8, cq_size=8)
+        script.setup_queue(1, sq_size=8, cq_size=8)
+        d = rng.randrange(1, curve.n)
+        if "ECDSA_SIGN" in jobs:
+            sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(32)]))
+        if "ECDH" in jobs:
+            peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+            ecdh(script, 1, curve, d, peer)
+            ecdh(script, 1, curve, d)
+        for queue in (0, 1):
+            script.doorbell(queue)
+        for record in finish(script):
+            if record.status == m.ST_OK and record.queue == 0:
+                script.check_mem(record.dst, record.result)
+        script.ack(0)
+        script.ack(1)
+    script.emit("ENTROPY_FIXED", "OFF")
+
+
+FIXED_WORDS = ((0x0123456789ABCDEF, ("ECDSA_SIGN", "ECDH")), ((1 << 64) - 1, ("ECDSA_SIGN", "ECDH")),
+               (0, ("ECDSA_SIGN",)))
+
+
 # -----------------------------------------------------------------------------
 # Faults and reset
 # -----------------------------------------------------------------------------
+def test_ladder_force(script):
+    """The array result words held inverted in the ladders of ECDSA_SIGN and
+    X25519, which the checks on the curve must catch."""
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    script.setup_queue(2, sq_size=8, cq_size=8)
+    for delay in (20000, 120000):
+        script.comment("PE result inverted %d cycles into ECDSA_SIGN" % delay)
+        sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+        script.doorbell(2)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.emit("FORCE_PE", 200)
+        script.engine.fault_queues.add(2)
+        finish(script, queues=[2])
+        script.ack(2)
+    for delay, u in ((20000, 9), (50000, twist_u(rng))):
+        script.comment("PE result inverted %d cycles into X25519" % delay)
+        x25519_job(script, 2, rng.getrandbits(256), u)
+        script.doorbell(2)
+        script.wait_any_busy()
+        script.idle(delay)
+        script.emit("FORCE_PE", 200)
+        script.engine.fault_queues.add(2)
+        finish(script, queues=[2])
+        script.ack(2)
+    script.comment("the queue goes on")
+    x25519_job(script, 2, rng.getrandbits(256), 9)
+    run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
 def test_pk_faults(script):
     prepare(script)
     rng = script.rng
@@ -1052,10 +1145,11 @@ ECC_PREP_WORDS_LONG = ((192, "KEEP", ("ECDH", "ECDSA_SIGN"), "the low word of n0
 # -----------------------------------------------------------------------------
 # Timing identity
 # -----------------------------------------------------------------------------
-def test_timing(script, kind, idle_keys, busy_pairs, limit=None):
+def test_timing(script, kind, idle_keys, busy_pairs, limit=None, other_jobs=()):
     """Both counts of every job of a kind are equal over fresh keys and
     messages, first with the other thread idle, then with the same job type
-    started on the other thread at the same time."""
+    started on the other thread at the same time, and last with each MODEXP
+    of other_jobs (modulus bits, exponent bits) on the other thread."""
     prepare(script)
     rng = script.rng
     script.setup_queue(0, sq_size=8, cq_size=8)
@@ -1092,6 +1186,19 @@ def test_timing(script, kind, idle_keys, busy_pairs, limit=None):
         script.ack(0)
         script.ack(1)
         members += 2
+    if other_jobs:
+        script.comment("other thread busy with MODEXP of several sizes")
+    for modulus_bits, exponent_bits in other_jobs:
+        modulus = nums.random_odd_modulus(rng, modulus_bits)
+        exponent = nums.random_exponent(rng, exponent_bits // 8)
+        modexp(script, 1, rng.randrange(modulus), exponent, modulus, modulus_bits // 8, exponent_bits // 8)
+        one(0)
+        script.doorbell(1)
+        script.doorbell(0)
+        finish(script, group={0: group})
+        script.ack(0)
+        script.ack(1)
+        members += 1
     script.emit("EXPECT_EQUAL_COUNTS", group, members)
     script.emit("CHECK_LATENCY_WITHIN", m.BUS_BUDGET_RESET)
     script.host_rd(m.REG_OVERRUN0)
@@ -1102,6 +1209,11 @@ def test_timing(script, kind, idle_keys, busy_pairs, limit=None):
 # Test lists
 # -----------------------------------------------------------------------------
 SMALL_CURVES = ("P-192", "P-256", "secp256k1")
+
+# MODEXP on the other thread, as modulus and exponent bits
+RSA_512_OTHER_JOBS = ((512, 512), (1024, 256), (256, 64))
+RSA_2048_OTHER_JOBS = ((2048, 2048), (2048, 512), (1024, 1024), (4096, 64), (512, 512),
+                       (3072, 256), (2048, 1024), (1536, 1536), (4096, 512), (1024, 64))
 LARGE_CURVES = ("P-224", "P-384", "P-521", "brainpoolP256r1")
 
 DEFAULT = [
@@ -1121,7 +1233,7 @@ DEFAULT = [
     ("pe_force", 310, "a PE result inverted during an ECDH ladder", test_pe_force),
     ("pk_reset", 311, "reset with both threads in RSA_CRT and in ECC jobs", test_pk_reset),
     ("rsa_crt_timing", 312, "RSA_CRT cycle counts at 512 bits over 10 keys",
-     lambda s: test_timing(s, "RSA-512", 4, 3)),
+     lambda s: test_timing(s, "RSA-512", 4, 3, other_jobs=RSA_512_OTHER_JOBS)),
     ("ecdsa_timing", 313, "P-256 ECDSA_SIGN cycle counts over 10 scalars and the signature time",
      lambda s: test_timing(s, "ECDSA_SIGN:P-256", 4, 3, ECDSA_SIGN_LIMIT)),
     ("rsa_crt_slot_128", 314, "RSA_CRT at 128 bits with a slot key", lambda s: test_rsa_crt(s, (), (128,))),
@@ -1134,6 +1246,12 @@ DEFAULT = [
      test_rsa_prep_probe),
     ("prep_faults", 320, "prepared constants of RSA and ECC slots disturbed after the preparation",
      lambda s: test_prep_faults(s, ECC_PREP_WORDS)),
+    ("x25519_blinding", 321, "X25519 with every entropy word 0 and then all ones", test_x25519_blinding),
+    ("ladder_force", 322, "a PE result inverted in the ladders of ECDSA_SIGN and X25519", test_ladder_force),
+    ("ecc_fixed_entropy", 323, "P-256 signatures and ECDH with every entropy word fixed",
+     lambda s: test_ecc_fixed_entropy(s, FIXED_WORDS)),
+    ("ecdh_zero_entropy", 324, "P-256 ECDH with every entropy word 0",
+     lambda s: test_ecc_fixed_entropy(s, ((0, ("ECDH",)),))),
 ]
 
 LONG = [
@@ -1146,7 +1264,7 @@ LONG = [
     ("long_ecc_slot", 405, "ECC slot scalars on every other curve",
      lambda s: test_ecc_slot(s, SMALL_CURVES[:1] + SMALL_CURVES[2:] + LARGE_CURVES)),
     ("long_rsa_crt_timing", 406, "RSA-2048 CRT cycle counts over 50 keys",
-     lambda s: test_timing(s, "RSA-2048", 20, 15, RSA_CRT_LIMIT)),
+     lambda s: test_timing(s, "RSA-2048", 20, 15, RSA_CRT_LIMIT, RSA_2048_OTHER_JOBS)),
     ("long_ecdsa_timing_p256", 407, "P-256 ECDSA_SIGN cycle counts over 50 scalars",
      lambda s: test_timing(s, "ECDSA_SIGN:P-256", 20, 15, ECDSA_SIGN_LIMIT)),
     ("long_ecdsa_timing_p521", 408, "P-521 ECDSA_SIGN cycle counts over 50 scalars",

@@ -298,11 +298,11 @@ def test_modexp(script, sizes, jobs_per_size, e_sizes=None):
     script.check_queue(0)
 
 
-def test_modexp_corners(script):
+def test_modexp_corners(script, sizes=(16, 33, 64), leading_zeros=True):
     script.start()
     script.setup_queue(2, sq_size=32, cq_size=32)
     rng = script.rng
-    for n_bytes in (16, 33, 64):
+    for n_bytes in sizes:
         modulus = nums.random_odd_modulus(rng, 8 * n_bytes)
         e_bytes = min(n_bytes, 8)
         exponent = nums.random_exponent(rng, e_bytes)
@@ -316,6 +316,9 @@ def test_modexp_corners(script):
         modexp_job(script, 2, m.OP_MODEXP, n_bytes, modulus - 1, 2, modulus, 1)
         script.doorbell(2)
         script.complete()
+    if not leading_zeros:
+        script.check_queue(2)
+        return
     script.comment("moduli with leading zero bytes")
     for n_bytes, bits in ((32, 200), (64, 130)):
         modulus = nums.random_odd_modulus(rng, bits)
@@ -1085,6 +1088,8 @@ LONG = [
      lambda s: test_dh(s, (1536, 2048, 3072, 4096), 1)),
     ("long_dh_timing", 203, "DH cycle counts at 2,048 bits over 50 keys, other thread idle and busy",
      lambda s: test_dh_timing(s, 2048, 50)),
+    ("long_modexp_corners", 205, "base 0, 1 and N-1, exponents 0 and 1 at 1,536 to 4,096 bits",
+     lambda s: test_modexp_corners(s, (192, 256, 384, 512), False)),
 ]
 
 DEFAULT += gen_pk_tests.DEFAULT

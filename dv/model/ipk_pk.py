@@ -401,6 +401,18 @@ class NonceSource:
         return self.rng.randrange(1, curve.n) if curve.n > 1 else 1
 
 
+class FixedEntropyNonce:
+    """The nonce of the specification when every entropy word is the same:
+    s + 1 equal words reduced mod n, whatever their order."""
+
+    def __init__(self, word):
+        self.word = word
+
+    def draw(self, curve):
+        words = (curve.n_bytes + 7) // 8 + 1
+        return sum(self.word << (64 * index) for index in range(words)) % curve.n
+
+
 def execute(engine, desc, tag):
     """Status and result bytes of a public-key job after the descriptor
     checks, in the order of the specification's status rules."""

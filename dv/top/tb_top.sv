@@ -1417,6 +1417,9 @@ module tb_top;
       end
       "INTERLEAVE":    u_mem.interleave = (tokens[1] == "ON");
       "ENTROPY_STALL": u_entropy.stall(32'(number(tokens[1])));
+      "ENTROPY_FIXED":
+      if (tokens[1] == "OFF") u_entropy.unfix();
+      else u_entropy.fix(64'(hex(tokens[1])));
       "WAIT_RECORD":   wait_record(tokens);
       "CHECK_RECORD":  check_record(tokens);
       "CHECK_IRQ":
