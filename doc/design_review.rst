@@ -37,8 +37,9 @@ The findings of the review of the plan are listed below.
      - test-mont (row spacing printed; MM rows start two slots apart, and
        each row waits only for its own PE, 4 to 14 cycles apart in the
        2,048-bit stream; the chained 1,024-bit pair chain takes 106 cycles
-       per pair); planned: top-level RSA-2048 CRT cycle count with a slot key
-       and with an inline key
+       per pair); ``long_rsa_latency`` of test-top with LONG=1 (RSA-2048 CRT
+       from the doorbell to the record with an inline and with a slot key).
+       The inline key misses its limit, see the known-issues list
    * - 2
      - A P-256 ladder step needs 27 products and about 50 additions. On a
        one-word ALU whose two reads share a bank it takes 395 to 620 cycles, so
@@ -63,8 +64,11 @@ The findings of the review of the plan are listed below.
        test-seq (every job run as a pair with equal end cycles, including
        ECDH and ECDSA_SIGN pairs with different scalars, digests and entropy
        on the behavioral models and on the real units). formal-seq does not
-       take the ladder yet. Planned: top-level equal-count test over 50
-       scalars
+       take the ladder yet. test-top scripts ``ecdsa_timing`` (P-256 over 10
+       scalars) and, with LONG=1, ``long_ecdsa_timing_p256``,
+       ``long_ecdsa_timing_p521``, ``long_ecdh_timing_p256``,
+       ``long_ecdh_timing_p521`` and ``long_x25519_timing`` (50 scalars each,
+       other thread idle and busy, both counts equal)
    * - 4
      - The complete formulas sum up to about 15 Montgomery results before the
        next product (for example brainpoolP256t1), which exceeds a bound of
@@ -76,7 +80,10 @@ The findings of the review of the plan are listed below.
        array model checks the bound at every product of the ECC programs,
        with brainpoolP256r1 and secp256k1 under LONG=1. formal-mont proves
        the row-sum bound for any number of words (tasks sum and sum_small)
-       and the array against its row reference at s = 2 and 3
+       and the array against its row reference at s = 2 and 3. The test-top
+       scripts ``ecdsa``, ``ecdh`` and ``ecc_slot`` and their long versions,
+       brainpoolP256r1 and secp256k1 among their curves, run with the
+       design's assertions on
    * - 5
      - Identical counts were checked on the execute phase only. A key read or
        burst of the other thread delays the load phase, so the count from
@@ -132,8 +139,11 @@ The findings of the review of the plan are listed below.
        (key read after the generation changed, ZEROIZE during a key read and
        between jobs, constants write under a stale generation, abort from
        the key store); formal-keystore (constants writes and READY only for
-       the slot's own job under the current generation, unbounded);
-       planned: top-level zeroize races once a slot job type is built
+       the slot's own job under the current generation, unbounded); test-top
+       scripts ``rsa_slot_life`` (ZEROIZE while PREPARING followed by a job
+       on the slot and a new key, ZEROIZE right after a record, and ZEROIZE
+       at four delays after the thread takes a slot job, either outcome) and
+       ``queues_isolation`` (ZEROIZE of the slot a waiting job names)
    * - 10
      - SLOT_PREP must read its slot in PREPARING, but the read port opens only
        for READY slots owned by the job's queue, so no slot reaches READY.
@@ -145,8 +155,9 @@ The findings of the review of the plan are listed below.
        dispatch); test-thread (preparation job, SYS_KPUT refused for a host
        job); test-top script top_rot_access (LOCK reaches READY through the
        preparation job); test-seq (SLOT_PREP of RSA and ECC slots, prepared
-       area compared). Planned: top-level load, lock and use of an RSA
-       slot
+       area compared); test-top scripts ``rsa_slot_life``, ``rsa_crt``,
+       ``rsa_crt_slot_128`` and ``long_rsa_crt`` (load, lock, preparation and
+       RSA_CRT use of slots of 128 to 4,096 bits)
    * - 11
      - A queue's owner tag is rewritten while its descriptors wait, so a
        waiting job runs with the new tenant's key.
@@ -194,8 +205,9 @@ The findings of the review of the second version are listed below.
        descriptor supplies none.
      - test-seq (ECDH and ECDSA_SIGN with KEY_SLOT take the curve and d only
        from the slot image by SYS_KEY, and their input buffers hold no
-       curve); planned: top-level KEY_SLOT job with a curve in the input
-       buffer
+       curve); test-top scripts ``ecc_slot`` and ``long_ecc_slot`` (a curve
+       over the same p after the operands of ECDH and ECDSA_SIGN is never
+       read, and a point of order 2 on it ends with INVALID_POINT)
    * - 14
      - One queue fills the shared completion buffer with finished jobs held
        behind a slow one, and every other queue stops.
@@ -238,7 +250,12 @@ The findings of the review of the second version are listed below.
        thread idle; ``tb_seq``: inverted array result words in the ladder,
        in u·R, in the symbol's power chain, in the inversion and in the
        result, each ending with FAULT and no store; test-alu: XCONST of both
-       group orders
+       group orders; test-top scripts ``x25519`` and ``x25519_small_order``
+       (RFC 7748 vectors, twist points, u of 0 and 1, points of small
+       order), ``x25519_blinding`` (every entropy word 0 and then all ones,
+       so t = 0 and t = 2^64-1, with the model's results) and
+       ``ladder_force`` (array result words inverted in the ladder, FAULT and
+       nothing written)
    * - 17
      - A job waiting for entropy inside its counts waits longer while the
        other thread's pool is refilled, so its counts depend on the other

@@ -40,7 +40,8 @@ The bench contains the models listed below.
    * - ``ipk_tb_lite_check``
      - concurrent assertions on the responses of each register port
    * - ``ipk_tb_entropy``
-     - entropy source with valid and ready, and stalls of a given length
+     - entropy source with valid and ready, stalls of a given length, and a
+       mode in which every word has a fixed value
 
 The register masters and the script act on the falling clock edge, and the
 memory and entropy models act on the rising edge as the design does, so the
@@ -150,9 +151,12 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
        the interrupt timer and count rules
    * - parameters of the seven curves
      - ``openssl ecparam -param_enc explicit``
-   * - RSA_CRT PKCS #1 v1.5 signatures at 512 and 1,024 bits and decryption
-       at 1,024 bits
+   * - RSA_CRT PKCS #1 v1.5 signatures at 512 and 1,024 bits, and
+       decryption at 1,024 bits
      - the cryptography package, and ``openssl pkeyutl`` without padding
+   * - RSA_CRT PKCS #1 v1.5 signatures on SHA-256 digests at 512 and 2,048
+       bits
+     - ``openssl pkeyutl -sign``
    * - RSA_CRT and MODINV status rules, a flipped dp giving FAULT
      - values written in the test
    * - ECDSA_SIGN and ECDSA_VERIFY on all seven curves, digests truncated to
@@ -217,6 +221,10 @@ comment. The commands are listed below.
    * - ``BACKPRESSURE ON|OFF percent``, ``INTERLEAVE ON|OFF``,
        ``ENTROPY_STALL cycles``
      - bus and entropy conditions
+   * - ``ENTROPY_FIXED value|OFF``
+     - every entropy word from the next clock edge on has the value, until
+       ``OFF`` or the next ``SEED``. A ``RESET`` that follows empties the
+       pools, so every word of the next jobs has the value
    * - ``WAIT_RECORD addr phase timeout``
      - wait until the engine writes a record with this phase at the address,
        then 32 cycles more for its write response to settle
@@ -507,6 +515,10 @@ tests are listed below with their seeds.
      - 204
      - Montgomery product time at 2,048 bits with both threads busy, at most
        240 cycles
+   * - long_modexp_corners
+     - 205
+     - modexp_corners at 1,536, 2,048, 3,072 and 4,096 bits: base 0, 1 and
+       N-1, exponents 0 and 1, 0^0 and (N-1)^2
    * - long_queues_wrr
      - 401
      - queues_wrr with weights from 1 to 255 over six rounds (2,670
@@ -572,9 +584,10 @@ tests are listed below with their seeds.
        ECC jobs, nothing written afterwards, then a fresh signature
    * - rsa_crt_timing
      - 312
-     - RSA_CRT at 512 bits over 10 keys, four with the other thread idle and
-       three pairs started together on both threads, both counts equal over
-       all ten jobs
+     - RSA_CRT at 512 bits over 13 keys, four with the other thread idle,
+       three pairs started together on both threads, and three started
+       together with a MODEXP of 256 to 1,024 bits on the other thread, both
+       counts equal over all thirteen jobs
    * - ecdsa_timing
      - 313
      - P-256 ECDSA_SIGN over 10 scalars in the same way, and each of the first
@@ -619,6 +632,31 @@ tests are listed below with their seeds.
        parity kept under ECDH and ECDSA_SIGN, each ending in FAULT with
        nothing written or OK with a correct result or a signature that
        verifies
+   * - x25519_blinding
+     - 321
+     - X25519 with every entropy word 0 and then all ones from a reset on, so
+       that both threads blind with t = 0 and t = 2^64-1 and start from Z = 1
+       and Z = 2^64-1. The two vectors of RFC 7748, section 5.2, its first
+       iteration, a point of order 8, u of 9, 0 and 1 and two twist points,
+       each with the model's result
+   * - ladder_force
+     - 322
+     - the array result words held inverted for 200 cycles at two points of
+       a P-256 ECDSA_SIGN and of an X25519 ladder (one on the curve, one on
+       the twist), each ending in FAULT with nothing written, then a clean
+       X25519 job
+   * - ecc_fixed_entropy
+     - 323
+     - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
+       with every entropy word 0x0123456789ABCDEF, all ones and 0 from a
+       reset on. The nonce is then s + 1 equal words reduced mod n in either
+       word order, so the signature bytes are compared with the model's, and
+       the word 0 gives SIG_ZERO with nothing written. ECDH gives the model's
+       result each time
+   * - ecdh_zero_entropy
+     - 324
+     - P-256 ECDH with an input point and with GEN_POINT with every entropy
+       word 0 from a reset on, each giving the model's result
    * - long_rsa_crt
      - 401
      - rsa_crt at 1,536, 2,048, 3,072 and 4,096 bits, inline and slot keys
@@ -634,8 +672,10 @@ tests are listed below with their seeds.
      - ecc_slot on the six other curves
    * - long_rsa_crt_timing
      - 406
-     - RSA-2048 CRT over 50 keys (20 with the other thread idle, 15 pairs on
-       both threads), both counts equal, at most 160,000 cycles
+     - RSA-2048 CRT over 60 keys (20 with the other thread idle, 15 pairs on
+       both threads, and 10 started together with a MODEXP of 512 to 4,096
+       bits on the other thread), both counts equal over all 60, and the 20
+       alone at most 160,000 cycles from the doorbell to the record
    * - long_ecdsa_timing_p256, long_ecdsa_timing_p521
      - 407, 408
      - ECDSA_SIGN on P-256 and P-521 over 50 scalars in the same way
@@ -673,7 +713,7 @@ that reach them are listed below.
    * - moduli of 128, 1,536, 3,072 and 4,096 bits
      - modexp_small, dh_small, long_modexp, long_dh
    * - base 0, 1 and N-1, exponents 0 and 1
-     - modexp_corners, dh_small
+     - modexp_corners, dh_small, long_modexp_corners, rsa_crt, long_rsa_crt
    * - even modulus, operand not below the modulus
      - job_errors
    * - bit flip in operand memory during a private job, FAULT, nothing
@@ -732,10 +772,10 @@ that reach them are listed below.
    * - ECC scalars 0, 1 and n-1, points off the curve
      - ecdsa, ecdh, ecc_slot, ecc_slot_access
    * - nonce giving r or s of zero
-     - sig_zero
+     - sig_zero, ecc_fixed_entropy
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
-     - pk_faults, pe_force, rsa_slot_life, rsa_faults
+     - pk_faults, pe_force, ladder_force, rsa_slot_life, rsa_faults
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
      - store_flip, long_store_flip, stage_flip
@@ -743,6 +783,8 @@ that reach them are listed below.
      - rsa_prep_probe, prep_faults, long_prep_faults
    * - X25519 points of small order on the curve and the twist
      - x25519, x25519_small_order
+   * - X25519 blinding with t = 0 and t = 2^64-1
+     - x25519_blinding
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
    * - slot life, ZEROIZE races, key isolation between tenants
@@ -753,7 +795,7 @@ that reach them are listed below.
        150,000 cycles
      - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
    * - equal counts of private jobs over 50 keys, other thread idle and busy
-     - long_rsa_crt_timing, long_ecdsa_timing_p256, long_ecdsa_timing_p521,
+     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256, long_ecdsa_timing_p521,
        long_ecdh_timing_p256, long_ecdh_timing_p521, long_x25519_timing
 
 Port assertions
