@@ -657,6 +657,13 @@ tests are listed below with their seeds.
      - 324
      - P-256 ECDH with an input point and with GEN_POINT with every entropy
        word 0 from a reset on, each giving the model's result
+   * - ecc_checks
+     - 325
+     - the input checks of P-256 jobs in the specification's order.
+       EVEN_MODULUS for an even n in ECDSA_SIGN and ECDSA_VERIFY,
+       INVALID_POINT for G off the curve in both and for ECDH with GEN_POINT,
+       SCALAR_RANGE ahead of it for d of 0, and INVALID_POINT for Qx and Px
+       that satisfy the curve equation only after reduction mod p
    * - long_rsa_crt
      - 401
      - rsa_crt at 1,536, 2,048, 3,072 and 4,096 bits, inline and slot keys
@@ -867,6 +874,9 @@ The tests encode the readings below where the specification leaves a choice.
   FIPS 186-5, and not with SCALAR_RANGE. Q off the curve, or with a coordinate
   not below p, ends with INVALID_POINT.
 * ECDH checks the point before the scalar. The tests never break both.
+  The specification lists G among the checks of ECDSA_SIGN and ECDSA_VERIFY
+  only, so no script runs ECDH with an input point on a curve whose G is
+  off it.
 * ECDSA_SIGN with any nonce whose point has x = 0 mod n, or whose s is 0,
   ends with SIG_ZERO, also when the nonce is 0 mod n on a curve of order 3.
 * X25519 has no error status. u of 0 gives a result of 0 with status OK.

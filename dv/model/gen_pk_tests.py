@@ -588,6 +588,55 @@ def test_ecdh(script, names):
         script.ack(1)
 
 
+def small_x_point(curve):
+    """A point whose x stays below 2^(8L) when p is added to it."""
+    x = 1
+    while True:
+        y = square_root((x ** 3 + curve.a * x + curve.b) % curve.p, curve.p)
+        if y is not None:
+            return x, y
+        x += 1
+
+
+def test_ecc_checks(script):
+    """The input checks of the specification in their order: n with p, d
+    before G for ECDSA_SIGN, Q and G for ECDSA_VERIFY, and coordinates that
+    satisfy the curve equation but are not below p."""
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    size = curve.n_bytes
+    script.setup_queue(0, sq_size=16, cq_size=16)
+    script.setup_queue(1, sq_size=16, cq_size=16)
+    bad_g = pk.Curve("bad G", curve.p, curve.a, curve.b, curve.n, curve.gx, curve.gy ^ 1)
+    even_n = pk.Curve("even n", curve.p, curve.a, curve.b, curve.n - 1, curve.gx, curve.gy)
+    d = rng.randrange(1, curve.n)
+    digest = bytes([rng.getrandbits(8) for _ in range(size)])
+    public = pk.point_mul(curve, d, curve.generator)
+    r, s = pk.ecdsa_sign(curve, d, digest, rng.randrange(1, curve.n))
+
+    script.comment("ECDSA_SIGN with n even, G off the curve, and d of 0 with G off the curve")
+    sign(script, 0, even_n, d, digest)
+    sign(script, 0, bad_g, d, digest)
+    sign(script, 0, bad_g, 0, digest)
+    script.comment("ECDSA_VERIFY with G off the curve, n even, and Qx not below p")
+    verify(script, 0, curve, digest, public, r, s)
+    verify(script, 0, bad_g, digest, public, r, s)
+    verify(script, 0, even_n, digest, public, r, s)
+    low = pk.point_mul(curve, 1, small_x_point(curve))
+    verify(script, 0, curve, digest, (low[0] + curve.p, low[1]), r, s)
+
+    script.comment("ECDH with Px not below p and with G off the curve for GEN_POINT")
+    ecdh(script, 1, curve, d, (low[0] + curve.p, low[1]))
+    ecdh(script, 1, curve, d, low)
+    ecdh(script, 1, bad_g, d)
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+    script.check_queue(0)
+    script.check_queue(1)
+
+
 def test_ecc_slot(script, names):
     prepare(script)
     rng = script.rng
@@ -1252,6 +1301,7 @@ DEFAULT = [
      lambda s: test_ecc_fixed_entropy(s, FIXED_WORDS)),
     ("ecdh_zero_entropy", 324, "P-256 ECDH with every entropy word 0",
      lambda s: test_ecc_fixed_entropy(s, ((0, ("ECDH",)),))),
+    ("ecc_checks", 325, "input checks of the ECC job types in the specification's order", test_ecc_checks),
 ]
 
 LONG = [

@@ -462,10 +462,12 @@ def job_curve(desc, values, slot):
 
 def run_ecdsa_sign(engine, desc, values, slot):
     curve, d = job_curve(desc, values, slot)
-    if curve.p % 2 == 0:
+    if curve.p % 2 == 0 or curve.n % 2 == 0:
         return m.ST_EVEN_MODULUS, b""
     if not 1 <= d < curve.n:
         return m.ST_SCALAR_RANGE, b""
+    if not on_curve(curve, curve.generator):
+        return m.ST_INVALID_POINT, b""
     signature = ecdsa_sign(curve, d, values["digest"], engine.nonces.draw(curve))
     if signature is None:
         return m.ST_SIG_ZERO, b""
@@ -475,10 +477,10 @@ def run_ecdsa_sign(engine, desc, values, slot):
 
 def run_ecdsa_verify(engine, desc, values, slot):
     curve, _ = job_curve(desc, values, slot)
-    if curve.p % 2 == 0:
+    if curve.p % 2 == 0 or curve.n % 2 == 0:
         return m.ST_EVEN_MODULUS, b""
     public = (values["qx"], values["qy"])
-    if not on_curve(curve, public):
+    if not on_curve(curve, public) or not on_curve(curve, curve.generator):
         return m.ST_INVALID_POINT, b""
     if ecdsa_verify(curve, public, values["digest"], values["r"], values["s"]):
         return m.ST_OK, b""

@@ -2,6 +2,7 @@
 # test_model.py : self-test of the reference model against outside code
 # =============================================================================
 
+import dataclasses
 import hashlib
 import os
 import random
@@ -511,6 +512,20 @@ class EccTest(unittest.TestCase):
         desc = m.Descriptor(m.OP_ECDH, size, 0, 0, 0)
         off = [m.to_bytes(v, size) for v in (curve.gx, curve.gy ^ 1, 5)]
         self.assertEqual(run_pk_job(self.engine, desc, curve_operands(curve) + off)[0], m.ST_INVALID_POINT)
+
+        # n is checked with p, d before G, and Q before G
+        bad_g = dataclasses.replace(curve, gy=curve.gy ^ 1)
+        even_n = dataclasses.replace(curve, n=curve.n - 1)
+        self.assertEqual(self.sign_job(even_n, 5, digest)[0], m.ST_EVEN_MODULUS)
+        self.assertEqual(self.sign_job(bad_g, 5, digest)[0], m.ST_INVALID_POINT)
+        self.assertEqual(self.sign_job(bad_g, 0, digest)[0], m.ST_SCALAR_RANGE)
+        public = pk.point_mul(curve, 5, curve.generator)
+        r, s = pk.ecdsa_sign(curve, 5, digest, 7)
+        verify = m.Descriptor(m.OP_ECDSA_VERIFY, size, len(digest), 0, 0)
+        tail = [digest] + [m.to_bytes(v, size) for v in (public[0], public[1], r, s)]
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(curve) + tail)[0], m.ST_OK)
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(bad_g) + tail)[0], m.ST_INVALID_POINT)
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(even_n) + tail)[0], m.ST_EVEN_MODULUS)
 
     def test_zero_signatures_on_order_three_curves(self):
         for curve, d, digest in zero_signature_cases(self.rng):
