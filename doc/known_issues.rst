@@ -29,15 +29,17 @@ The cases below fail and stay in their benches.
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
    * - ``tb_top: long_rsa_latency``
-     - In the LONG set. RSA-2048 CRT with an inline key takes 164,369 cycles
+     - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
        RSA-2048 row below). The slot key's 157,601 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
-     - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
-       counts (exec 164,200, total 165,885) but take 165,899 to 166,360
-       cycles from the doorbell to the record, over the limit of 160,000 that
-       the script checks. This run predates the verify-after-sign against m
-       and was not repeated.
+     - In the LONG set (``make test-top LONG=1``). Its sixty RSA-2048 jobs
+       with inline keys, twenty with the other thread idle, fifteen pairs
+       and ten beside a MODEXP of 512 to 4,096 bits on the other thread, keep
+       equal counts (exec 162,670, total 164,355). The twenty jobs alone take
+       164,369 cycles from the doorbell to the record for the first after
+       reset and 164,830 for the others, over the limit of 160,000 that the
+       script checks (see the RSA-2048 row below).
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
