@@ -699,6 +699,13 @@ tests are listed below with their seeds.
      - 413
      - prep_faults with the n0' words of p and n, and with broken parity in
        R^2 mod p and R^2 mod n of the P-256 slot
+   * - long_zeroize_sweep
+     - 414
+     - ZEROIZE of a 512-bit RSA slot at fifteen delays from 160 to 640
+       cycles after the thread takes the job, every two cycles from 290 to
+       304, where the outcome turns from KEY_ACCESS to OK. Each job ends with
+       KEY_ACCESS and nothing written or OK with the signature of the old
+       key, and its queue recovers
 
 The product time is the difference in exec_cycles between two MODEXP jobs
 whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
@@ -795,15 +802,16 @@ that reach them are listed below.
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
    * - slot life, ZEROIZE races, key isolation between tenants
-     - rsa_slot_life, ecc_slot, ecc_slot_access
+     - rsa_slot_life, long_zeroize_sweep, ecc_slot, ecc_slot_access
    * - inline curve beside a slot scalar never read
      - ecc_slot, long_ecc_slot
    * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
        150,000 cycles
      - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
    * - equal counts of private jobs over 50 keys, other thread idle and busy
-     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256, long_ecdsa_timing_p521,
-       long_ecdh_timing_p256, long_ecdh_timing_p521, long_x25519_timing
+     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256,
+       long_ecdsa_timing_p521, long_ecdh_timing_p256, long_ecdh_timing_p521,
+       long_x25519_timing
 
 Port assertions
 ===============

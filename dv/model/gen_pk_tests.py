@@ -521,6 +521,21 @@ def zeroize_during_read(script, queue, key, bits, delay):
     script.host_rd(m.qreg(queue, m.Q_STATE))
 
 
+# Delays of ZEROIZE after the thread takes the job, dense where the outcome
+# turned from KEY_ACCESS to OK (between 292 and 303 cycles on this release)
+ZEROIZE_DELAYS = (160, 200, 240, 270, 290, 292, 294, 296, 298, 300, 302, 304, 330, 400, 640)
+
+
+def test_zeroize_sweep(script):
+    """ZEROIZE at fifteen delays around the thread's key read, so that some
+    land while it is in progress. A read in progress must finish on the old
+    key, and one not yet started must not start."""
+    prepare(script)
+    key = pk.rsa_key(script.rng, 512)
+    for queue, delay in enumerate(ZEROIZE_DELAYS, start=1):
+        zeroize_during_read(script, queue, key, 512, delay)
+
+
 # -----------------------------------------------------------------------------
 # ECDSA and ECDH
 # -----------------------------------------------------------------------------
@@ -1326,6 +1341,8 @@ LONG = [
     ("long_x25519_timing", 411, "X25519 cycle counts over 50 scalars", lambda s: test_timing(s, "X25519", 20, 15)),
     ("long_store_flip", 412, "operand-memory flips around the end of execute of P-256 ECDSA_SIGN",
      lambda s: test_store_flip(s, ("ECDSA_SIGN:P-256",))),
+    ("long_zeroize_sweep", 414, "ZEROIZE at fifteen delays around the key read of an RSA slot job",
+     test_zeroize_sweep),
     ("long_prep_faults", 413, "n0' words and broken parity in the prepared constants of ECC slots",
      lambda s: test_prep_faults(s, ECC_PREP_WORDS_LONG)),
 ]
