@@ -919,14 +919,81 @@ Running
 The default set runs with ``make test-top`` and the long set with
 ``make test-top LONG=1``. The default set simulates about 3.8 million cycles
 without the public-key scripts and finishes in about three minutes. With them
-it simulates about 24.6 million cycles, of which the fault scripts at the
-store, in the staging RAM and in the prepared constants take about 3.6
-million. The long set adds about 275 million cycles, most of them in
-long_dh_timing, the two P-521 timing scripts (about 39 and 37 million),
-long_rsa_crt and long_ecdsa_timing_p256. Of these, long_queues_wrr and
-long_queues_mixed take 6.8 million cycles. Split over two runs of the
-simulator at once, the long set took about an hour and a half on a loaded
-machine. Writing the long set's keys takes the model about five minutes. The
-long set is not part of continuous integration. Verilator runs the bench about five times slower than
-the simulator. Tests that fail stay in the set and are listed in the
-known-issues list.
+it simulated about 24.6 million cycles in the previous release, of which the
+fault scripts at the store, in the staging RAM and in the prepared constants
+take about 3.6 million. The scripts x25519_blinding, ladder_force,
+ecc_fixed_entropy, ecdh_zero_entropy and ecc_checks add about 4.5 million.
+Writing the long set's keys takes the model about five minutes. The long set
+is not part of continuous integration. Verilator runs the bench about five
+times slower than the simulator. Tests that fail stay in the set and are
+listed in the known-issues list.
+
+The long set's scripts outside ECC were run on this release with
+``make test-top LONG=1``'s script list, one script per simulation and two
+simulations at once. Their results are listed below. Together they
+simulated about 132 million cycles in about an hour on a loaded machine,
+most of it in long_dh_timing. The ECC scripts of the long set are
+not in the table. In the previous release the two P-521 timing scripts took
+about 39 and 37 million cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 10 52
+
+   * - Script
+     - Cycles
+     - Result
+     - Figure
+   * - long_mm_rate
+     - 361,546
+     - pass
+     - 171.1 cycles per 2,048-bit Montgomery product per thread, both
+       threads busy (limit 240)
+   * - long_modexp
+     - 5,089,238
+     - pass
+     -
+   * - long_modexp_corners
+     - 5,518,245
+     - pass
+     -
+   * - long_dh
+     - 10,384,129
+     - pass
+     -
+   * - long_dh_timing
+     - 67,582,953
+     - pass
+     - 102 jobs, exec_cycles 458,411 and total_cycles 459,375 in every one
+   * - long_queues_wrr
+     - 4,353,039
+     - pass
+     -
+   * - long_queues_mixed
+     - 2,139,909
+     - pass
+     -
+   * - long_rsa_crt
+     - 22,059,582
+     - pass
+     -
+   * - long_rsa_latency
+     - 332,400
+     - fail
+     - 164,369 cycles from the doorbell to the record with an inline key,
+       157,601 with a slot key (limit 160,000)
+   * - long_rsa_crt_timing
+     - 8,091,226
+     - fail
+     - 60 jobs, exec_cycles 162,670 and total_cycles 164,355 in every one.
+       164,369 and 164,830 cycles from the doorbell to the record (limit
+       160,000)
+   * - long_x25519_timing
+     - 5,381,904
+     - pass
+     - 50 jobs, exec_cycles 152,531 and total_cycles 153,203 in every one
+   * - long_zeroize_sweep
+     - 218,377
+     - pass
+     - KEY_ACCESS for ZEROIZE up to 300 cycles after the thread takes the
+       job, OK from 302 cycles on
