@@ -52,8 +52,9 @@ The cases below fail and stay in their benches.
        specification makes the shared secret independent of the s + 1 words
        that ECDH draws, so the script expects OK with the model's result. It
        forces bit 0 of the projective Z of X25519 but gives ECDH no such
-       rule. An entropy source stuck at zero therefore stops every ECDH job,
-       though no wrong result leaves the engine. ECDSA_SIGN with fixed
+       rule. An entropy source stuck at zero therefore ends such jobs with
+       FAULT, though no wrong result leaves the engine. Other curves were not
+       tried. ECDSA_SIGN with fixed
        nonzero words signs exactly as the specification's nonce rule
        predicts (``ecc_fixed_entropy``).
    * - ``tb_top: prep_faults``
