@@ -917,12 +917,12 @@ Running
 =======
 
 The default set runs with ``make test-top`` and the long set with
-``make test-top LONG=1``. The default set simulates about 3.8 million cycles
-without the public-key scripts and finishes in about three minutes. With them
-it simulated about 24.6 million cycles in the previous release, of which the
-fault scripts at the store, in the staging RAM and in the prepared constants
-take about 3.6 million. The scripts x25519_blinding, ladder_force,
-ecc_fixed_entropy, ecdh_zero_entropy and ecc_checks add about 4.5 million.
+``make test-top LONG=1``. On this release the default set simulated 23.5
+million cycles in about twelve minutes on a loaded machine, of which 3.2
+million are outside the public-key scripts. The fault scripts at the store,
+in the staging RAM and in the prepared constants took about 1.6 million, and
+x25519_blinding, ladder_force, ecc_fixed_entropy, ecdh_zero_entropy and
+ecc_checks about 4.5 million.
 Writing the long set's keys takes the model about five minutes. The long set
 is not part of continuous integration. Verilator runs the bench about five
 times slower than the simulator. Tests that fail stay in the set and are
