@@ -29,15 +29,17 @@ The cases below fail and stay in their benches.
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
    * - ``tb_top: long_rsa_latency``
-     - In the LONG set. RSA-2048 CRT with an inline key takes 164,369 cycles
+     - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
        RSA-2048 row below). The slot key's 157,601 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
-     - In the LONG set. Its fifty RSA-2048 jobs with inline keys keep equal
-       counts (exec 164,200, total 165,885) but take 165,899 to 166,360
-       cycles from the doorbell to the record, over the limit of 160,000 that
-       the script checks. This run predates the verify-after-sign against m
-       and was not repeated.
+     - In the LONG set (``make test-top LONG=1``). Its sixty RSA-2048 jobs
+       with inline keys, twenty with the other thread idle, fifteen pairs
+       and ten beside a MODEXP of 512 to 4,096 bits on the other thread, keep
+       equal counts (exec 162,670, total 164,355). The twenty jobs alone take
+       164,369 cycles from the doorbell to the record for the first after
+       reset and 164,830 for the others, over the limit of 160,000 that the
+       script checks (see the RSA-2048 row below).
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
@@ -45,6 +47,19 @@ The cases below fail and stay in their benches.
        checks (see the P-256 row below). These figures were measured again,
        unchanged, on this release with the script of ``make test-top
        LONG=1`` run alone.
+   * - ``tb_top: ecdh_zero_entropy``
+     - With every entropy word 0 from reset on, P-256 ECDH with an input
+       point and with GEN_POINT ends with FAULT and writes nothing. The
+       specification makes the shared secret independent of the s + 1 words
+       that ECDH draws, so the script expects OK with the model's result.
+       The words give the projective Z of the ladder's start point, and a Z
+       of 0 mod p leaves no valid start point, so the result fails its
+       check. X25519 forces bit 0 of its Z, but the ECC program does not.
+       Forcing it would move every ECC cycle count, and it was not done in
+       this release. No wrong result leaves the engine. Other curves were not
+       tried. ECDSA_SIGN with fixed nonzero words signs exactly as the
+       specification's nonce rule predicts (``ecc_fixed_entropy``).
+
 
 Surviving mutants
 -----------------

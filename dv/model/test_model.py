@@ -2,6 +2,7 @@
 # test_model.py : self-test of the reference model against outside code
 # =============================================================================
 
+import dataclasses
 import hashlib
 import os
 import random
@@ -354,6 +355,27 @@ class RsaCrtTest(unittest.TestCase):
             status, result = self.crt_job(key, m.from_bytes(encoded), size)
             self.assertEqual((status, result), (m.ST_OK, signature))
 
+    def test_signature_with_openssl(self):
+        for bits in (512, 2048):
+            key = pk.rsa_key(self.rng, bits)
+            digest = hashlib.sha256(b"iwanai openssl %d" % bits).digest()
+            with tempfile.TemporaryDirectory() as folder:
+                key_path = os.path.join(folder, "key.pem")
+                with open(key_path, "wb") as handle:
+                    handle.write(self.package_key(key).private_bytes(
+                        serialization.Encoding.PEM, serialization.PrivateFormat.PKCS8,
+                        serialization.NoEncryption()))
+                digest_path = os.path.join(folder, "digest.bin")
+                with open(digest_path, "wb") as handle:
+                    handle.write(digest)
+                expected = subprocess.run(["openssl", "pkeyutl", "-sign", "-inkey", key_path, "-pkeyopt",
+                                           "digest:sha256", "-in", digest_path], capture_output=True,
+                                          check=True).stdout
+            info = bytes.fromhex("3031300d060960864801650304020105000420") + digest
+            size = bits // 8
+            encoded = b"\x00\x01" + b"\xff" * (size - len(info) - 3) + b"\x00" + info
+            self.assertEqual(self.crt_job(key, m.from_bytes(encoded), size), (m.ST_OK, expected))
+
     def test_decryption_against_package(self):
         key = pk.rsa_key(self.rng, 1024)
         private = self.package_key(key)
@@ -490,6 +512,20 @@ class EccTest(unittest.TestCase):
         desc = m.Descriptor(m.OP_ECDH, size, 0, 0, 0)
         off = [m.to_bytes(v, size) for v in (curve.gx, curve.gy ^ 1, 5)]
         self.assertEqual(run_pk_job(self.engine, desc, curve_operands(curve) + off)[0], m.ST_INVALID_POINT)
+
+        # n is checked with p, d before G, and Q before G
+        bad_g = dataclasses.replace(curve, gy=curve.gy ^ 1)
+        even_n = dataclasses.replace(curve, n=curve.n - 1)
+        self.assertEqual(self.sign_job(even_n, 5, digest)[0], m.ST_EVEN_MODULUS)
+        self.assertEqual(self.sign_job(bad_g, 5, digest)[0], m.ST_INVALID_POINT)
+        self.assertEqual(self.sign_job(bad_g, 0, digest)[0], m.ST_SCALAR_RANGE)
+        public = pk.point_mul(curve, 5, curve.generator)
+        r, s = pk.ecdsa_sign(curve, 5, digest, 7)
+        verify = m.Descriptor(m.OP_ECDSA_VERIFY, size, len(digest), 0, 0)
+        tail = [digest] + [m.to_bytes(v, size) for v in (public[0], public[1], r, s)]
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(curve) + tail)[0], m.ST_OK)
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(bad_g) + tail)[0], m.ST_INVALID_POINT)
+        self.assertEqual(run_pk_job(self.engine, verify, curve_operands(even_n) + tail)[0], m.ST_EVEN_MODULUS)
 
     def test_zero_signatures_on_order_three_curves(self):
         for curve, d, digest in zero_signature_cases(self.rng):
