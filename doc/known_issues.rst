@@ -137,6 +137,11 @@ make target that measured it.
          long arbitration window.
        - ``cover: long_store_flip``, ``cover: long_prep_faults``: the
          flips around the end of execute and the ECC slot constants.
+   * - ``long_ecdsa`` of ``make test-top LONG=1``
+     - Not run to its end on this release. After 61 minutes the simulator
+       reported an internal fault and started the run again at a lower
+       level, and the run was stopped without a result. Every other script
+       of the long set was run on this release.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous
