@@ -178,8 +178,8 @@ ecdsa          2,300   80,172   two whole ladder steps and the start of the
                                 third: ladder start at 1,640, step swaps at
                                 1,734, 2,023 and 2,314, one step every 289
                                 to 291 cycles
-ecdsa_slot     1,000   78,887   the same: ladder start at 355, step swaps at
-                                449, 738 and 1,029
+ecdsa_slot     1,100   78,963   the same: ladder start at 431, step swaps at
+                                525, 814 and 1,105
 ecdh           1,600   77,372   the same: ladder start at 952, step swaps at
                                 1,046, 1,335 and 1,626
 x25519         3,700   47,975   two whole ladder steps and most of the third:
@@ -187,10 +187,10 @@ x25519         3,700   47,975   two whole ladder steps and most of the third:
                                 3,477, 3,608 and 3,739 (step ends), one step
                                 every 116 to 131 cycles
 ecdsa_cut      7,750   7,672    whole job, end bound 7,700
-ecdsa_slot_cut 6,450   6,387    whole job, end bound 6,420
+ecdsa_slot_cut 6,550   6,463    whole job, end bound 6,500
 ecdh_cut       4,950   4,872    whole job, end bound 4,900
 x25519_cut     6,900   6,841    whole job, end bound 6,870
-leak           1,000            must fail, and fails at cycle 450, in the
+leak           1,000            must fail, and fails at cycle 526, in the
                                 first ladder step
 ============== ======= ======== ==============================================
 
@@ -670,14 +670,14 @@ concurrent SVA in bind files, run by random benches in the simulator.
        ecdsa_slot_cut, ecdh_cut, x25519_cut)
      - sequencer
      - abc bmc3
-     - 7,750, 6,450, 4,950 and 6,900 cycles (whole job)
+     - 7,750, 6,550, 4,950 and 6,900 cycles (whole job)
      - pass
      - as above
    * - A JF on the ladder bit planted in step_ab is found (leak)
      - sequencer
      - abc bmc3
      - 1,000 cycles
-     - fails at cycle 450, as required
+     - fails at cycle 526, as required
      - ``a_same_fetch`` fails in the pair bench
    * - No job lost, duplicated or completed out of order, and no ring reset
        with a job held (2 queues, rings of 2 to 4 entries)
@@ -697,30 +697,30 @@ concurrent SVA in bind files, run by random benches in the simulator.
 proofs and then the benches, and ``make formal-qmgr`` runs the queue-manager
 proof and its cover task in under a minute. None of these targets is part of ``make test``.
 
-The ``make formal-seq`` tasks took the wall times below on this tree. They
-ran two at a time on the shared 8-core machine with a load average of 12 to
-28, and every time includes 2 to 3 minutes of front end (reading, flattening
-and mapping the ROM). abc bmc3 held about 0.56 MB per cycle of depth, 4.4 GB
-at the depth of ecdsa_cut.
+The ``make formal-seq`` tasks took the wall times below on this release.
+They ran three or four at a time on the shared 8-core machine, beside other
+simulations, with a load average of 5 to 21, and every time includes 2 to 3
+minutes of front end (reading, flattening and mapping the ROM). abc bmc3
+held about 0.56 MB per cycle of depth, 4.4 GB at the depth of ecdsa_cut.
 
 ============== ======= ============================== =========
 Task           Depth   Result                         Wall time
 ============== ======= ============================== =========
-fixed          2,500   pass                           235 s
-stalls         2,700   pass                           240 s
-abort          1,100   pass                           351 s
-bmc            26      pass                           525 s
-rsa            5,600   pass                           551 s
-rsa_slot       4,800   pass                           428 s
-ecdsa          2,300   pass                           248 s
-ecdsa_slot     1,000   pass                           189 s
-ecdh           1,600   pass                           182 s
-x25519         3,700   pass                           256 s
-ecdsa_cut      7,750   pass                           557 s
-ecdsa_slot_cut 6,450   pass                           379 s
-ecdh_cut       4,950   pass                           297 s
-x25519_cut     6,900   pass                           335 s
-leak           1,000   fails at cycle 450, as needed  198 s
+fixed          2,500   pass                           474 s
+stalls         2,700   pass                           555 s
+abort          1,100   pass                           397 s
+bmc            26      pass                           997 s
+rsa            5,600   pass                           347 s
+rsa_slot       4,800   pass                           340 s
+ecdsa          2,300   pass                           260 s
+ecdsa_slot     1,100   pass                           340 s
+ecdh           1,600   pass                           237 s
+x25519         3,700   pass                           290 s
+ecdsa_cut      7,750   pass                           466 s
+ecdsa_slot_cut 6,550   pass                           433 s
+ecdh_cut       4,950   pass                           395 s
+x25519_cut     6,900   pass                           373 s
+leak           1,000   fails at cycle 526, as needed  305 s
 ============== ======= ============================== =========
 
 The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
@@ -728,7 +728,7 @@ runs the jobs of the tasks above on the committed ROM side by side, with
 random stalls in about one cycle of four and random secrets, and checks the
 same properties as concurrent assertions. It passed with seed 1. The jobs
 ended at cycle 2,529 (DH), 5,788 and 4,930 (RSA_CRT with an inline and a slot
-key), 83,128 and 81,693 (ECDSA_SIGN), 80,091 (ECDH) and 49,243 (X25519).
+key), 83,128 and 81,921 (ECDSA_SIGN), 80,091 (ECDH) and 49,243 (X25519).
 
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
@@ -851,7 +851,7 @@ simulation. With the generation comparison removed from its preparation rule,
 the window value, the fixed task fails at cycle 756 and ``a_mont_public``
 fails in simulation. The leak task of ``make formal-seq`` runs the ECDSA slot
 job on a ROM copy with a JF on the ladder bit planted after the XSWAP of
-step_ab, and it must fail. It fails at cycle 450, in the first ladder step.
+step_ab, and it must fail. It fails at cycle 526, in the first ladder step.
 A run of the pair bench on that ROM, outside the make target, fails on
 ``a_same_fetch`` at the same cycle. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did
