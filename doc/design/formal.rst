@@ -753,8 +753,9 @@ same array properties as concurrent SVA, already runs in ``make test-mont``.
 Each task is a job of its own, so the tasks share the job slots of the
 calling make, or ``FCI_JOBS`` slots (the number of processors by default)
 when the target is run alone. The longest tasks start first. Each task keeps
-its limit (``FORMAL_LIMIT``, and ``SEQ_BMC_LIMIT`` for the sequencer's bmc
-task). The target fails when a task fails, stays undecided or runs past its
+its limit (``FORMAL_LIMIT``), except the sequencer tasks, which all take
+``SEQ_BMC_LIMIT`` (30 minutes). In one CI run beside the simulations, the
+stalls task used 249 s of processor time but ran past 600 s of wall time. The target fails when a task fails, stays undecided or runs past its
 limit, once every task has run, and ``build/formal_ci/summary.txt`` lists
 every task with its wall and processor time and its result (PASS, FAIL,
 TIMEOUT or NOT RUN). The sequencer tasks are named one by one, so tasks

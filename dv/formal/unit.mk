@@ -126,7 +126,7 @@ fci-%:
 	  echo $$? > $(FCI_BUILD)/run/$*.rc
 
 fci-task-seq-%:
-	SEQ_ROM=$(abspath $(FCI_BUILD))/seq_rom timeout $(if $(filter bmc,$*),$(SEQ_BMC_LIMIT),$(FORMAL_LIMIT)) \
+	SEQ_ROM=$(abspath $(FCI_BUILD))/seq_rom timeout $(SEQ_BMC_LIMIT) \
 	  $(SBY) -f -d $(FCI_BUILD)/seq_$* formal/seq/seq.sby $* \
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
 

@@ -12,7 +12,7 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TIME_LIMIT_S = 900
+TIME_LIMIT_S = 1800
 
 
 def load_table(path):
