@@ -13,6 +13,13 @@ SEQ_FV         := $(BUILD)/formal/seq
 
 .PHONY: formal formal-keystore formal-seq formal-m18
 
+# Exit package and pair-bench file list beside the ROM copy in folder $(1)
+define seq_rom_files
+	$(PYTHON) formal/seq/fv_seq_exits.py --rom $(1)/ipk_ucode_rom.sv --out $(1)/fv_seq_exit_pkg.sv
+	sed "s#^rtl/ipk_ucode_rom.sv#$(1)/ipk_ucode_rom.sv\n$(1)/fv_seq_exit_pkg.sv#" \
+	  formal/seq/tb_fv_seq.f > $(1)/tb_fv_seq.f
+endef
+
 # Every proof of the project, outside the CI set
 formal: formal-keystore formal-seq formal-qmgr formal-mont formal-m18
 
@@ -41,10 +48,9 @@ formal-seq:
 	$(PYTHON) ucode/ipk_asm.py $(subst ucode/ipk_ecc.uc,$(SEQ_FV)/leak/ipk_ecc.uc,$(SEQ_SOURCE)) \
 	  --rom $(SEQ_FV)/leak/ipk_ucode_rom.sv --quiet
 	grep -q "jf step_ab_leak" $(SEQ_FV)/leak/ipk_ucode_rom.sv
-	for rom in rom cut leak; do \
-	  $(PYTHON) formal/seq/fv_seq_exits.py --rom $(SEQ_FV)/$$rom/ipk_ucode_rom.sv \
-	    --out $(SEQ_FV)/$$rom/fv_seq_exit_pkg.sv || exit 1; \
-	done
+	$(call seq_rom_files,$(SEQ_FV)/rom)
+	$(call seq_rom_files,$(SEQ_FV)/cut)
+	$(call seq_rom_files,$(SEQ_FV)/leak)
 	for task in $(SEQ_TASKS) $(SEQ_NEGATIVE); do \
 	  case $$task in \
 	    bmc) limit=$(SEQ_BMC_LIMIT) ;; \
@@ -59,10 +65,6 @@ formal-seq:
 	  if [ $$task = leak ]; then \
 	    grep -q "^FAIL" $(BUILD)/formal/seq_leak/status || { echo "the planted leak was not found"; exit 1; }; \
 	  elif [ $$rc -ne 0 ]; then exit 1; fi; \
-	done
-	for rom in rom cut; do \
-	  sed "s#^rtl/ipk_ucode_rom.sv#$(SEQ_FV)/$$rom/ipk_ucode_rom.sv\n$(SEQ_FV)/$$rom/fv_seq_exit_pkg.sv#" \
-	    formal/seq/tb_fv_seq.f > $(SEQ_FV)/$$rom/tb_fv_seq.f; \
 	done
 	$(call sim_run,$(SEQ_FV)/rom/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim.log,)
 	$(call sim_run,$(SEQ_FV)/cut/tb_fv_seq.f,tb_fv_seq,$(SEED),$(BUILD)/formal/seq_sim_cut.log,)
@@ -100,10 +102,7 @@ formal-ci:
 	rm -rf $(FCI_BUILD)
 	mkdir -p $(FCI_BUILD)/run $(FCI_BUILD)/seq_rom
 	cp rtl/ipk_ucode_rom.sv $(FCI_BUILD)/seq_rom/
-	$(PYTHON) formal/seq/fv_seq_exits.py --rom $(FCI_BUILD)/seq_rom/ipk_ucode_rom.sv \
-	  --out $(FCI_BUILD)/seq_rom/fv_seq_exit_pkg.sv
-	sed "s#^rtl/ipk_ucode_rom.sv#$(FCI_BUILD)/seq_rom/ipk_ucode_rom.sv\n$(FCI_BUILD)/seq_rom/fv_seq_exit_pkg.sv#" \
-	  formal/seq/tb_fv_seq.f > $(FCI_BUILD)/seq_rom/tb_fv_seq.f
+	$(call seq_rom_files,$(FCI_BUILD)/seq_rom)
 	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FCI_JOBS)) \
 	  $(addprefix fci-,$(FCI_TASKS))
 	@printf '%-22s%8s%8s  %s\n' task wall cpu result > $(FCI_BUILD)/summary.txt; \
