@@ -188,6 +188,18 @@ def run_one(script, queue, group="-", latency=None, together=None):
     return done
 
 
+def run_pe_forced(script, queue, delay):
+    """Runs the queue's job with the array result words held inverted from
+    delay cycles after the engine turns busy, and expects FAULT."""
+    script.doorbell(queue)
+    script.wait_any_busy()
+    script.idle(delay)
+    script.emit("FORCE_PE", 200)
+    script.engine.fault_queues.add(queue)
+    finish(script, queues=[queue])
+    script.ack(queue)
+
+
 # -----------------------------------------------------------------------------
 # Key slots
 # -----------------------------------------------------------------------------
@@ -841,23 +853,11 @@ def test_ladder_force(script):
     for delay in (20000, 120000):
         script.comment("PE result inverted %d cycles into ECDSA_SIGN" % delay)
         sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
-        script.doorbell(2)
-        script.wait_any_busy()
-        script.idle(delay)
-        script.emit("FORCE_PE", 200)
-        script.engine.fault_queues.add(2)
-        finish(script, queues=[2])
-        script.ack(2)
+        run_pe_forced(script, 2, delay)
     for delay, u in ((20000, 9), (50000, twist_u(rng))):
         script.comment("PE result inverted %d cycles into X25519" % delay)
         x25519_job(script, 2, rng.getrandbits(256), u)
-        script.doorbell(2)
-        script.wait_any_busy()
-        script.idle(delay)
-        script.emit("FORCE_PE", 200)
-        script.engine.fault_queues.add(2)
-        finish(script, queues=[2])
-        script.ack(2)
+        run_pe_forced(script, 2, delay)
     script.comment("the queue goes on")
     x25519_job(script, 2, rng.getrandbits(256), 9)
     run_one(script, 2)
@@ -911,13 +911,7 @@ def test_pe_force(script):
     script.setup_queue(2, sq_size=8, cq_size=8)
     script.comment("PE result inverted during the ECDH ladder")
     ecdh(script, 2, curve, rng.randrange(1, curve.n))
-    script.doorbell(2)
-    script.wait_any_busy()
-    script.idle(20000)
-    script.emit("FORCE_PE", 200)
-    script.engine.fault_queues.add(2)
-    finish(script)
-    script.ack(2)
+    run_pe_forced(script, 2, 20000)
     script.comment("the queue goes on")
     ecdh(script, 2, curve, rng.randrange(1, curve.n))
     run_one(script, 2)
@@ -964,13 +958,7 @@ def test_rsa_faults(script):
     script.comment("PE result inverted during RSA_CRT at 512 bits, caught by the check against e")
     for delay in (3000, 12000):
         rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
-        script.doorbell(2)
-        script.wait_any_busy()
-        script.idle(delay)
-        script.emit("FORCE_PE", 200)
-        script.engine.fault_queues.add(2)
-        finish(script, queues=[2])
-        script.ack(2)
+        run_pe_forced(script, 2, delay)
     script.comment("one live operand-memory word flipped during RSA_CRT, a window-table entry or the accumulator")
     for delay, bank, ordinal in ((4000, 0, 0), (6000, 5, 3), (9000, 11, 40), (14000, 15, 7)):
         rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
