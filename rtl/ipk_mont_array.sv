@@ -21,6 +21,7 @@ module ipk_mont_array
     output logic        [NUM_THREADS-1:0]                         o_issue_ready,
     input  mont_issue_t [NUM_THREADS-1:0]                         i_issue,
     output logic        [NUM_THREADS-1:0]                         o_idle,
+    output logic        [NUM_THREADS-1:0]                         o_src_done,
     // Operand memory, one partition per thread
     output logic        [NUM_THREADS-1:0][       1:0]             o_rd_valid,
     output opaddr_t     [NUM_THREADS-1:0][       1:0]             o_rd_addr,
@@ -114,6 +115,7 @@ module ipk_mont_array
         .o_train_valid    (train_valid[t]),
         .o_train          (train[t]),
         .i_train_room     (train_room[t]),
+        .o_src_done       (o_src_done[t]),
         .o_busy           (feed_busy[t])
     );
 
@@ -293,6 +295,10 @@ module ipk_mont_array
         (!(o_rd_valid[t][0] && (o_rd_addr[t][0][OPMEM_BANK_W-1:0] == o_wr_addr[t][OPMEM_BANK_W-1:0]))
         && !(o_rd_valid[t][1] && (o_rd_addr[t][1][OPMEM_BANK_W-1:0] == o_wr_addr[t][OPMEM_BANK_W-1:0]))))
     else $error("write and read in one bank");
+
+    a_src_done_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_src_done[t] |=> !o_src_done[t])
+    else $error("two source-read reports of one thread in one slot");
 
     a_ready_reset :
     assert property (@(posedge i_clk) !i_rst_n |=> !o_issue_ready[t])

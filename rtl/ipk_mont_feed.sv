@@ -46,6 +46,8 @@ module ipk_mont_feed
     output logic                                 o_train_valid,
     output mont_train_t                          o_train,
     input  logic                                 i_train_room,
+    // Source reads of the oldest open train have ended
+    output logic                                 o_src_done,
     output logic                                 o_busy
 );
 
@@ -510,6 +512,31 @@ module ipk_mont_feed
       o_feed_digit_next <= stage3_r.seg_end ? '0 : digit_new_r;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Source reads ended
+  // ---------------------------------------------------------------------------
+  // The report of a train leaves SRC_DONE_DELAY cycles after the step of its
+  // last row 0 item, which is one cycle after the PE takes that item and with
+  // it the last link word of a chained train. MLOAD uses the same delay from
+  // its last read, so the reports keep the order of the streams.
+  localparam int unsigned SRC_DONE_DELAY = 9;
+
+  logic                      src_last;
+  logic [SRC_DONE_DELAY-1:0] src_pipe_r;
+
+  assign src_last = step && ((gen_active_r && (gen_count_r == cur_row_len_r - 9'd1))
+                          || (mload_active_r && (mload_count_r == cell_t'(cur_issue_r.words) - cell_t'(1))));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      src_pipe_r <= '0;
+    end else begin
+      src_pipe_r <= {src_pipe_r[SRC_DONE_DELAY-2:0], src_last};
+    end
+  end
+
+  assign o_src_done = src_pipe_r[SRC_DONE_DELAY-1];
 
   assign o_busy = sched_busy || queued_valid_r || gen_active_r || stage1_r.valid
                || stage2_r.valid || stage3_r.valid || mload_active_r || mload_wr_r || n0_req_r

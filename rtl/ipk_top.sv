@@ -612,6 +612,9 @@ module ipk_top
       .o_issue_ready(mont_ready),
       .i_issue      (mont),
       .o_idle       (mont_idle),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_src_done   (),
+      // verilator lint_on PINCONNECTEMPTY
       .o_rd_valid   (arr_rd_valid),
       .o_rd_addr    (arr_rd_addr),
       .i_rd_data    (arr_rd_data),

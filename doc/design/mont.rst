@@ -98,6 +98,10 @@ Arrays are packed and indexed by thread.
      - out
      - [2]
      - no train of the thread in flight, every result word written
+   * - ``o_src_done``
+     - out
+     - [2]
+     - pulse, the source reads of the thread's oldest open train have ended
    * - ``o_rd_valid``
      - out
      - [2][2]
@@ -474,6 +478,23 @@ of operations that are not squarings, at the times given above. One that
 misses the link reads D of the producer only once every word of it is
 written.
 
+Source reads ended
+------------------
+
+Every train taken at the issue handshake, MLOAD included, is reported once on
+its thread's bit of ``o_src_done``, and the reports come in the order of
+issue. The one-cycle pulse is asserted nine cycles after the thread cycle in
+which the feeder forms the last item of the train's row 0, or for MLOAD the
+cycle of its last modulus word read. By then every B word, A digit, modulus
+word and n0' word of the train has been requested, and the PE has taken the
+last row 0 item together with the last link word of a chained train. A write
+into any register that the train reads can therefore land in any later cycle
+without changing its result. Later rows read nothing from the operand memory.
+
+Pulses of one thread are at least one slot apart, because row 0 streams of a
+thread never end in the same slot. A reset clears the pulses still on their
+way, and a train dropped by the reset is never reported.
+
 Performance
 ===========
 
@@ -594,17 +615,22 @@ memory. A two-operation window at *s* = 2 on two modulus entries, as RSA_CRT
 runs it at L = 16 bytes, chains five squarings and one multiply twice over.
 
 The testbench models both partitions with two-cycle reads and checks that the
-accesses of each cycle use distinct banks. At issue it checks that MM inputs
-lie below X and that MMX inputs B lie below N. It measures the figures of the
-performance section and names a failed case when the 2,048-bit period exceeds
-240 cycles or any of the three chained pair chains 110 cycles.
+accesses of each cycle use distinct banks. It lists at issue the reads that
+row 0 of each train must make, adding those of the producer's result when a
+chained train misses the link, and matches every read to the oldest open train
+that expects its address. Each report of ``o_src_done`` must find the list of
+its train empty, no read or row 0 item of a train may come in or after the
+cycle of its report, and every train must be reported once. At issue it checks
+that MM inputs lie below X and that MMX inputs B lie below N. It measures the
+figures of the performance section and names a failed case when the 2,048-bit
+period exceeds 240 cycles or any of the three chained pair chains 110 cycles.
 After the vectors have run once, they run again and are cut by a reset while
 both threads are busy. The bench checks the outputs during the reset and the
 sweep after it, and then runs every vector a third time.
 
 The three runs of ``tb_mont`` differ as listed below. Each writes a trace of
-every issue, read and write with its cycle, and the make target compares the
-traces of the first pass.
+every issue, read, write and source-read report with its cycle, and the make
+target compares the traces of the first pass.
 
 =========== ==================================== =========================
 Run         Vectors                              Trace must equal

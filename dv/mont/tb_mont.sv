@@ -37,6 +37,7 @@ module tb_mont;
   logic        [NT-1:0]               issue_ready;
   mont_issue_t [NT-1:0]               issue;
   logic        [NT-1:0]               idle;
+  logic        [NT-1:0]               src_done;
   logic        [NT-1:0][  1:0]        rd_valid;
   opaddr_t     [NT-1:0][  1:0]        rd_addr;
   logic        [NT-1:0][  1:0][W-1:0] rd_data;
@@ -56,6 +57,7 @@ module tb_mont;
       .o_issue_ready(issue_ready),
       .i_issue      (issue),
       .o_idle       (idle),
+      .o_src_done   (src_done),
       .o_rd_valid   (rd_valid),
       .o_rd_addr    (rd_addr),
       .i_rd_data    (rd_data),
@@ -268,6 +270,222 @@ module tb_mont;
         if (wr_valid[t]) begin
           $fdisplay(trace_fd, "%0d %0d write %03h", t, cycle, wr_addr[t]);
         end
+        if (src_done[t]) begin
+          $fdisplay(trace_fd, "%0d %0d sources read", t, cycle);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Source reads ended
+  // ---------------------------------------------------------------------------
+  // Every issued train gets the list of reads its row 0 must make. A read is
+  // matched to the oldest open train that still expects its address, and the
+  // report of a train must find its list empty. A read that no open train
+  // expects came after the report of its train.
+  int              src_need        [NT] [longint];
+  int              src_left        [NT] [longint];
+  longint          src_oldest      [NT];
+  longint          src_next        [NT];
+  longint          src_streams     [NT];
+  opaddr_t         src_prev_d      [NT] [TRAIN_MAX];
+  mont_issue_t     src_issue       [NT] [longint];
+  longint unsigned src_last_done   [NT];
+  int              src_errors = 0;
+  int              src_reports = 0;
+
+  function automatic void src_expect(int t, longint train, opaddr_t addr);
+    longint key;
+    key = train * PART_WORDS + longint'(addr);
+    if (src_need[t].exists(key)) begin
+      src_need[t][key]++;
+    end else begin
+      src_need[t][key] = 1;
+    end
+    src_left[t][train]++;
+  endfunction
+
+  function automatic void src_fail(string text);
+    src_errors++;
+    if (src_errors <= 10) begin
+      $error("%s", text);
+    end
+  endfunction
+
+  // Reads of row 0 that do not depend on the link
+  function automatic void src_plan(int t, longint train, mont_issue_t req);
+    int words = int'(req.words);
+    int pre = (req.op == MONT_MM) ? 1 : ((req.op == MONT_MMX) ? 6 : 0);
+    int bwords = (req.op == MONT_MM) ? words + 3 : words;
+    src_left[t][train]  = 0;
+    src_issue[t][train] = req;
+    if (req.op == MONT_MLOAD) begin
+      for (int j = 0; j < words; j++) begin
+        src_expect(t, train, req.a_base[0] + opaddr_t'(j));
+      end
+      src_expect(t, train, req.b_base[0]);
+      return;
+    end
+    for (int m = 0; m <= int'(req.count_m1); m++) begin
+      bit square;
+      square = req.b_chain && (req.a_base[m] == req.b_base[m]);
+      if (!req.b_chain) begin
+        for (int j = 0; j < pre; j++) begin
+          src_expect(t, train, req.b_base[m]);
+        end
+        for (int j = 0; j < bwords; j++) begin
+          src_expect(t, train, req.b_base[m] + opaddr_t'(j));
+        end
+      end
+      if (!square) begin
+        for (int x = 0; x < int'(req.rows); x++) begin
+          src_expect(t, train, req.a_base[m] + opaddr_t'(x));
+        end
+      end
+    end
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      src_prev_d[t][m] = req.d_base[m];
+    end
+  endfunction
+
+  // A chained train that misses the link reads the previous result instead
+  function automatic void src_plan_memory(int t, longint train, mont_issue_t req,
+                                          opaddr_t prev_d[TRAIN_MAX]);
+    int words = int'(req.words);
+    for (int m = 0; m <= int'(req.count_m1); m++) begin
+      src_expect(t, train, prev_d[m]);
+      for (int j = 0; j < words + 3; j++) begin
+        src_expect(t, train, prev_d[m] + opaddr_t'(j));
+      end
+      if (req.a_base[m] == req.b_base[m]) begin
+        for (int x = 0; x < int'(req.rows); x++) begin
+          src_expect(t, train, prev_d[m] + opaddr_t'(x));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void src_reset();
+    for (int t = 0; t < NT; t++) begin
+      src_need[t].delete();
+      src_left[t].delete();
+      src_issue[t].delete();
+      src_oldest[t]    = 0;
+      src_next[t]      = 0;
+      src_streams[t]   = 0;
+      src_last_done[t] = 0;
+      src_feeding[t]   = 0;
+      src_fed_order[t].delete();
+    end
+  endfunction
+
+  opaddr_t src_chain_d  [NT] [longint][TRAIN_MAX];
+  longint  src_fed_order[NT] [$];
+  longint  src_feeding  [NT];
+
+  for (genvar t = 0; t < NT; t++) begin : g_src
+    always @(posedge clk) begin
+      if (rst_n) begin
+        // Report, ahead of the accesses of the same cycle
+        if (src_done[t]) begin
+          src_reports++;
+          if (src_last_done[t] != 0 && cycle - src_last_done[t] < 2) begin
+            src_fail($sformatf("thread %0d: two reports in one slot", t));
+          end
+          src_last_done[t] = cycle;
+          if (src_oldest[t] >= src_next[t]) begin
+            src_fail($sformatf("thread %0d: report in cycle %0d without an open train", t, cycle));
+          end else if (src_oldest[t] >= src_streams[t]) begin
+            src_fail($sformatf("thread %0d: report in cycle %0d before the stream started", t, cycle
+                     ));
+          end else begin
+            if (src_left[t][src_oldest[t]] != 0) begin
+              src_fail($sformatf(
+                       "thread %0d: report in cycle %0d with %0d reads to come",
+                       t,
+                       cycle,
+                       src_left[t][src_oldest[t]]
+                       ));
+            end
+            src_left[t].delete(src_oldest[t]);
+            src_issue[t].delete(src_oldest[t]);
+            src_chain_d[t].delete(src_oldest[t]);
+            src_oldest[t]++;
+          end
+        end
+
+        // Issue
+        if (issue_valid[t] && issue_ready[t]) begin
+          for (int m = 0; m < TRAIN_MAX; m++) begin
+            src_chain_d[t][src_next[t]][m] = src_prev_d[t][m];
+          end
+          src_plan(t, src_next[t], issue[t]);
+          src_next[t]++;
+        end
+
+        // Link or memory, as the array decides at the stream start
+        if (dut.g_thread[t].u_feed.stream_start) begin
+          longint train;
+          train = src_streams[t];
+          if (train >= src_next[t]) begin
+            src_fail($sformatf("thread %0d: train stream without an issue", t));
+          end else if (src_issue[t][train].b_chain && !dut.g_thread[t].u_feed.queued_chain_r) begin
+            opaddr_t prev_d[TRAIN_MAX];
+            for (int m = 0; m < TRAIN_MAX; m++) begin
+              prev_d[m] = src_chain_d[t][train][m];
+            end
+            src_plan_memory(t, train, src_issue[t][train], prev_d);
+          end
+          if (train < src_next[t] && src_issue[t][train].op != MONT_MLOAD) begin
+            src_fed_order[t].push_back(train);
+          end
+          src_streams[t]++;
+        end
+
+        // Row 0 items, each taken by a PE before the report of its train,
+        // which covers the link words of a chained train
+        if (dut.feed_valid[t] && (dut.phase_r == t[0])) begin
+          if (dut.feed_ctrl[t].seg == '0 && dut.feed_ctrl[t].idx == '0
+              && (dut.feed_ctrl[t].pre || dut.feed_ctrl[t].op == MONT_MUL)) begin
+            if (src_fed_order[t].size() == 0) begin
+              src_fail($sformatf("thread %0d: row 0 item without a started train", t));
+            end else begin
+              src_feeding[t] = src_fed_order[t].pop_front();
+            end
+          end
+          if (src_feeding[t] < src_oldest[t]) begin
+            src_fail($sformatf(
+                     "thread %0d: row 0 item in cycle %0d after the report of its train", t, cycle
+                     ));
+          end
+        end
+
+        // Reads, matched to the oldest open train
+        for (int port = 0; port < 2; port++) begin
+          if (rd_valid[t][port]) begin
+            bit found;
+            found = 1'b0;
+            for (longint train = src_oldest[t]; train < src_next[t] && !found; train++) begin
+              longint key;
+              key = train * PART_WORDS + longint'(rd_addr[t][port]);
+              if (src_need[t].exists(key) && src_need[t][key] > 0) begin
+                src_need[t][key]--;
+                src_left[t][train]--;
+                found = 1'b1;
+              end
+            end
+            if (!found) begin
+              src_fail($sformatf(
+                       "thread %0d: read %03h in cycle %0d belongs to no open train",
+                       t,
+                       rd_addr[t][port],
+                       cycle
+                       ));
+            end
+          end
+        end
+
       end
     end
   end
@@ -363,8 +581,8 @@ module tb_mont;
       $display(
           "PERF thread %0d: dependent 1024-bit MM pair chain, five chained squarings and one chained multiply taking only B from the link, period mean %0d max %0d cycles (limit %0d)",
           t, mean, worst, TARGET_PAIR);
-      name = $sformatf("1024-bit MM pair chain with multiplies period within %0d cycles",
-                       TARGET_PAIR);
+      name =
+          $sformatf("1024-bit MM pair chain with multiplies period within %0d cycles", TARGET_PAIR);
       judge(name, worst <= longint'(TARGET_PAIR));
     end else if (id == 7) begin
       $display(
@@ -506,7 +724,8 @@ module tb_mont;
       start_cycle[t].delete();
     end
     row_last = -1;
-    rst_n    = 1'b1;
+    src_reset();
+    rst_n = 1'b1;
     @(negedge clk);
     if (!clear_busy[0] || !clear_busy[1] || issue_ready != '0) begin
       failed++;
@@ -606,6 +825,12 @@ module tb_mont;
     end else begin
       passed++;
     end
+    for (int t = 0; t < NT; t++) begin
+      judge($sformatf("thread %0d reports every train once, in issue order, after its reads", t),
+            src_errors == 0 && src_oldest[t] == src_next[t]);
+    end
+    judge("source reads ended reported", src_reports != 0);
+    $display("PERF source reads ended reported for %0d trains", src_reports);
     for (int t = 0; t < NT; t++) begin
       if (chain_issued[t] != 0) begin
         $display("PERF thread %0d: %0d chained trains on the link, %0d through the memory", t,

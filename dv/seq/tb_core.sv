@@ -79,6 +79,7 @@ module tb_core;
       .o_issue_ready(mont_ready),
       .i_issue      (mont),
       .o_idle       (mont_idle),
+      .o_src_done   (),
       .o_rd_valid   (arr_rd_valid),
       .o_rd_addr    (arr_rd_addr),
       .i_rd_data    (arr_rd_data),

@@ -95,6 +95,7 @@ module fv_mont
       .o_issue_ready(issue_ready),
       .i_issue      (issue),
       .o_idle       (idle),
+      .o_src_done   (),
       .o_rd_valid   (rd_valid),
       .o_rd_addr    (rd_addr),
       .i_rd_data    (rd_data),
