@@ -36,6 +36,7 @@ module ipk_mont_array
 
   localparam int unsigned NT = NUM_THREADS;
   localparam int unsigned PE_W = $clog2(NUM_PE);
+  localparam int unsigned HALF = NUM_PE / 2;
 
   typedef logic [WORD_W-1:0] aword_t;
 
@@ -62,26 +63,27 @@ module ipk_mont_array
   // ---------------------------------------------------------------------------
   // Feeders and result writers
   // ---------------------------------------------------------------------------
-  logic        [NT-1:0]            feed_valid;
+  logic        [NT-1:0][      1:0] feed_valid;
   logic        [NT-1:0][ PE_W-1:0] feed_pe;
-  mont_ctrl_t  [NT-1:0]            feed_ctrl;
-  aword_t      [NT-1:0]            feed_b;
-  aword_t      [NT-1:0]            feed_m;
-  aword_t      [NT-1:0]            feed_digit;
-  aword_t      [NT-1:0]            feed_digit_next;
-  mont_chain_t [NT-1:0]            feed_chain;
+  mont_ctrl_t  [NT-1:0][      1:0] feed_ctrl;
+  aword_t      [NT-1:0][      1:0] feed_b;
+  aword_t      [NT-1:0][      1:0] feed_m;
+  aword_t      [NT-1:0][      1:0] feed_digit;
+  aword_t      [NT-1:0][      1:0] feed_digit_next;
+  mont_chain_t [NT-1:0][      1:0] feed_chain;
   logic        [NT-1:0]            chain_arm;
+  logic        [NT-1:0]            chain_two;
   logic        [NT-1:0][ PE_W-1:0] chain_pe;
   logic        [NT-1:0]            train_valid;
   mont_train_t [NT-1:0]            train;
   logic        [NT-1:0]            train_room;
   logic        [NT-1:0]            feed_busy;
   logic        [NT-1:0]            out_busy;
-  logic        [NT-1:0]            coll_valid_r;
-  logic        [NT-1:0][SEG_W-1:0] coll_seg_r;
-  logic        [NT-1:0][ CELL_W:0] coll_index_r;
-  aword_t      [NT-1:0]            coll_word_r;
-  aword_t      [NT-1:0]            coll_nword_r;
+  logic        [NT-1:0]            coll_valid;
+  logic        [NT-1:0][SEG_W-1:0] coll_seg;
+  logic        [NT-1:0][ CELL_W:0] coll_index;
+  aword_t      [NT-1:0]            coll_word;
+  aword_t      [NT-1:0]            coll_nword;
 
   for (genvar t = 0; t < NT; t++) begin : g_thread
     ipk_mont_feed #(
@@ -111,6 +113,7 @@ module ipk_mont_array
         .o_feed_digit_next(feed_digit_next[t]),
         .o_feed_chain     (feed_chain[t]),
         .o_chain_arm      (chain_arm[t]),
+        .o_chain_two      (chain_two[t]),
         .o_chain_pe       (chain_pe[t]),
         .o_train_valid    (train_valid[t]),
         .o_train          (train[t]),
@@ -128,11 +131,11 @@ module ipk_mont_array
         .i_train_valid(train_valid[t]),
         .i_train      (train[t]),
         .o_train_room (train_room[t]),
-        .i_emit_valid (coll_valid_r[t]),
-        .i_emit_seg   (coll_seg_r[t]),
-        .i_emit_index (coll_index_r[t]),
-        .i_emit_word  (coll_word_r[t]),
-        .i_emit_nword (coll_nword_r[t]),
+        .i_emit_valid (coll_valid[t]),
+        .i_emit_seg   (coll_seg[t]),
+        .i_emit_index (coll_index[t]),
+        .i_emit_word  (coll_word[t]),
+        .i_emit_nword (coll_nword[t]),
         .i_rd_valid   (o_rd_valid[t]),
         .i_rd_addr    (o_rd_addr[t]),
         .o_wr_valid   (o_wr_valid[t]),
@@ -140,8 +143,6 @@ module ipk_mont_array
         .o_wr_data    (o_wr_data[t]),
         .o_busy       (out_busy[t])
     );
-
-    assign o_idle[t] = !feed_busy[t] && !out_busy[t] && !coll_valid_r[t];
   end
 
   // ---------------------------------------------------------------------------
@@ -169,12 +170,30 @@ module ipk_mont_array
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
     localparam int unsigned PREV = (p + NUM_PE - 1) % NUM_PE;
-    logic [NT-1:0] pe_feed_valid;
-    logic [NT-1:0] pe_chain_arm;
+    localparam int unsigned PAIR = (p + HALF) % NUM_PE;
+    logic        [NT-1:0] pe_feed_valid;
+    logic        [NT-1:0] pe_chain_arm;
+    logic        [NT-1:0] pe_lane;
+    mont_ctrl_t  [NT-1:0] pe_ctrl;
+    aword_t      [NT-1:0] pe_b;
+    aword_t      [NT-1:0] pe_m;
+    aword_t      [NT-1:0] pe_digit;
+    aword_t      [NT-1:0] pe_digit_next;
+    mont_chain_t [NT-1:0] pe_chain;
 
+    // Lane 1 of a train runs HALF places after lane 0
     for (genvar t = 0; t < NT; t++) begin : g_feed
-      assign pe_feed_valid[t] = feed_valid[t] && (feed_pe[t] == PE_W'(p));
-      assign pe_chain_arm[t]  = chain_arm[t] && (chain_pe[t] == PE_W'(p));
+      assign pe_lane[t] = (feed_pe[t] == PE_W'(PAIR));
+      assign pe_feed_valid[t] = (feed_valid[t][0] && (feed_pe[t] == PE_W'(p)))
+                             || (feed_valid[t][1] && pe_lane[t]);
+      assign pe_chain_arm[t] = chain_arm[t]
+                            && ((chain_pe[t] == PE_W'(p)) || (chain_two[t] && (chain_pe[t] == PE_W'(PAIR))));
+      assign pe_ctrl[t] = feed_ctrl[t][pe_lane[t]];
+      assign pe_b[t] = feed_b[t][pe_lane[t]];
+      assign pe_m[t] = feed_m[t][pe_lane[t]];
+      assign pe_digit[t] = feed_digit[t][pe_lane[t]];
+      assign pe_digit_next[t] = feed_digit_next[t][pe_lane[t]];
+      assign pe_chain[t] = feed_chain[t][pe_lane[t]];
     end
 
     ipk_mont_pe #(
@@ -186,12 +205,12 @@ module ipk_mont_array
         .i_phase          (phase_r),
         .i_slot           (slot_r),
         .i_feed_valid     (pe_feed_valid),
-        .i_feed_ctrl      (feed_ctrl),
-        .i_feed_b         (feed_b),
-        .i_feed_m         (feed_m),
-        .i_feed_digit     (feed_digit),
-        .i_feed_digit_next(feed_digit_next),
-        .i_feed_chain     (feed_chain),
+        .i_feed_ctrl      (pe_ctrl),
+        .i_feed_b         (pe_b),
+        .i_feed_m         (pe_m),
+        .i_feed_digit     (pe_digit),
+        .i_feed_digit_next(pe_digit_next),
+        .i_feed_chain     (pe_chain),
         .i_chain_arm      (pe_chain_arm),
         .i_link_valid     (link_valid[PREV]),
         .i_link_thread    (link_thread[PREV]),
@@ -231,46 +250,92 @@ module ipk_mont_array
   // ---------------------------------------------------------------------------
   // Result collection
   // ---------------------------------------------------------------------------
-  logic [NT-1:0][NUM_PE-1:0] emit_hit;
+  // The last rows of both lanes emit in the same cycle. Words of odd
+  // operations, which lane 1 runs, are held one cycle more, so the writer
+  // takes one word per cycle and both lanes in one slot.
+  logic   [NT-1:0][      1:0][NUM_PE-1:0] emit_hit;
+  logic   [NT-1:0][      1:0]             lane_valid_r;
+  logic   [NT-1:0][      1:0][ SEG_W-1:0] lane_seg_r;
+  logic   [NT-1:0][      1:0][  CELL_W:0] lane_index_r;
+  aword_t [NT-1:0][      1:0]             lane_word_r;
+  aword_t [NT-1:0][      1:0]             lane_nword_r;
+  logic   [NT-1:0]                        odd_valid_r;
+  logic   [NT-1:0][SEG_W-1:0]             odd_seg_r;
+  logic   [NT-1:0][ CELL_W:0]             odd_index_r;
+  aword_t [NT-1:0]                        odd_word_r;
+  aword_t [NT-1:0]                        odd_nword_r;
 
   always_comb begin
     for (int t = 0; t < NT; t++) begin
-      for (int p = 0; p < NUM_PE; p++) begin
-        emit_hit[t][p] = emit_valid[p] && (emit_thread[p] == t[0]);
+      for (int l = 0; l < 2; l++) begin
+        for (int p = 0; p < NUM_PE; p++) begin
+          emit_hit[t][l][p] = emit_valid[p] && (emit_thread[p] == t[0]) && (emit_seg[p][0] == l[0]);
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      coll_valid_r <= '0;
+      lane_valid_r <= '0;
+      odd_valid_r  <= '0;
     end else begin
       for (int t = 0; t < NT; t++) begin
-        coll_valid_r[t] <= |emit_hit[t];
+        for (int l = 0; l < 2; l++) begin
+          lane_valid_r[t][l] <= |emit_hit[t][l];
+        end
+        odd_valid_r[t] <= lane_valid_r[t][1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NT; t++) begin
-      logic   [SEG_W-1:0] seg;
-      logic   [ CELL_W:0] index;
-      aword_t             word;
-      aword_t             nword;
-      seg   = '0;
-      index = '0;
-      word  = '0;
-      nword = '0;
-      for (int p = 0; p < NUM_PE; p++) begin
-        seg   = seg | ({SEG_W{emit_hit[t][p]}} & emit_seg[p]);
-        index = index | ({(CELL_W + 1) {emit_hit[t][p]}} & emit_index[p]);
-        word  = word | ({WORD_W{emit_hit[t][p]}} & emit_word[p]);
-        nword = nword | ({WORD_W{emit_hit[t][p]}} & emit_nword[p]);
+      for (int l = 0; l < 2; l++) begin
+        logic   [SEG_W-1:0] seg;
+        logic   [ CELL_W:0] index;
+        aword_t             word;
+        aword_t             nword;
+        seg   = '0;
+        index = '0;
+        word  = '0;
+        nword = '0;
+        for (int p = 0; p < NUM_PE; p++) begin
+          seg   = seg | ({SEG_W{emit_hit[t][l][p]}} & emit_seg[p]);
+          index = index | ({(CELL_W + 1) {emit_hit[t][l][p]}} & emit_index[p]);
+          word  = word | ({WORD_W{emit_hit[t][l][p]}} & emit_word[p]);
+          nword = nword | ({WORD_W{emit_hit[t][l][p]}} & emit_nword[p]);
+        end
+        lane_seg_r[t][l]   <= seg;
+        lane_index_r[t][l] <= index;
+        lane_word_r[t][l]  <= word;
+        lane_nword_r[t][l] <= nword;
       end
-      coll_seg_r[t]   <= seg;
-      coll_index_r[t] <= index;
-      coll_word_r[t]  <= word;
-      coll_nword_r[t] <= nword;
+      odd_seg_r[t]   <= lane_seg_r[t][1];
+      odd_index_r[t] <= lane_index_r[t][1];
+      odd_word_r[t]  <= lane_word_r[t][1];
+      odd_nword_r[t] <= lane_nword_r[t][1];
+    end
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_idle
+    assign o_idle[t] = !feed_busy[t] && !out_busy[t] && !(|lane_valid_r[t]) && !odd_valid_r[t];
+  end
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      coll_valid[t] = lane_valid_r[t][0] || odd_valid_r[t];
+      if (odd_valid_r[t]) begin
+        coll_seg[t]   = odd_seg_r[t];
+        coll_index[t] = odd_index_r[t];
+        coll_word[t]  = odd_word_r[t];
+        coll_nword[t] = odd_nword_r[t];
+      end else begin
+        coll_seg[t]   = lane_seg_r[t][0];
+        coll_index[t] = lane_index_r[t][0];
+        coll_word[t]  = lane_word_r[t][0];
+        coll_nword[t] = lane_nword_r[t][0];
+      end
     end
   end
 
@@ -280,8 +345,16 @@ module ipk_mont_array
 `ifndef SYNTHESIS
   for (genvar t = 0; t < NT; t++) begin : g_check
     a_one_result :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(emit_hit[t]))
-    else $error("two result words of one thread in one cycle");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        emit_hit[t][0]
+    ) && $onehot0(
+        emit_hit[t][1]
+    ))
+    else $error("two result words of one lane in one cycle");
+
+    a_lanes_merge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lane_valid_r[t][0] && odd_valid_r[t]))
+    else $error("words of both lanes reach the writer in one cycle");
 
     a_banks :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

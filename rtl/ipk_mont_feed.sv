@@ -6,6 +6,7 @@ module ipk_mont_feed
   import ipk_pkg::mont_issue_t;
   import ipk_pkg::opaddr_t;
   import ipk_pkg::MONT_MLOAD;
+  import ipk_pkg::mont_op_e;
   import ipk_pkg::TRAIN_MAX;
   import ipk_mont_pkg::*;
 #(
@@ -16,39 +17,40 @@ module ipk_mont_feed
     parameter  bit          THREAD     = 1'b0,
     localparam int unsigned PE_W       = $clog2(NUM_PE)
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_phase,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_phase,
     // Issue
-    input  logic                                 i_issue_valid,
-    output logic                                 o_issue_ready,
-    input  mont_issue_t                          i_issue,
+    input  logic                               i_issue_valid,
+    output logic                               o_issue_ready,
+    input  mont_issue_t                        i_issue,
     // Modulus buffer clear
-    input  logic                                 i_clear,
-    output logic                                 o_clear_busy,
+    input  logic                               i_clear,
+    output logic                               o_clear_busy,
     // Operand memory reads
-    output logic        [       1:0]             o_rd_valid,
-    output opaddr_t     [       1:0]             o_rd_addr,
-    input  logic        [       1:0][WORD_W-1:0] i_rd_data,
-    // Row 0 items
-    output logic                                 o_feed_valid,
-    output logic        [  PE_W-1:0]             o_feed_pe,
-    output mont_ctrl_t                           o_feed_ctrl,
-    output logic        [WORD_W-1:0]             o_feed_b,
-    output logic        [WORD_W-1:0]             o_feed_m,
-    output logic        [WORD_W-1:0]             o_feed_digit,
-    output logic        [WORD_W-1:0]             o_feed_digit_next,
-    output mont_chain_t                          o_feed_chain,
+    output logic        [     1:0]             o_rd_valid,
+    output opaddr_t     [     1:0]             o_rd_addr,
+    input  logic        [     1:0][WORD_W-1:0] i_rd_data,
+    // Row 0 items of both lanes, lane 1 on the PE NUM_PE / 2 after lane 0
+    output logic        [     1:0]             o_feed_valid,
+    output logic        [PE_W-1:0]             o_feed_pe,
+    output mont_ctrl_t  [     1:0]             o_feed_ctrl,
+    output logic        [     1:0][WORD_W-1:0] o_feed_b,
+    output logic        [     1:0][WORD_W-1:0] o_feed_m,
+    output logic        [     1:0][WORD_W-1:0] o_feed_digit,
+    output logic        [     1:0][WORD_W-1:0] o_feed_digit_next,
+    output mont_chain_t [     1:0]             o_feed_chain,
     // Last row of the train that a chained train follows
-    output logic                                 o_chain_arm,
-    output logic        [  PE_W-1:0]             o_chain_pe,
+    output logic                               o_chain_arm,
+    output logic                               o_chain_two,
+    output logic        [PE_W-1:0]             o_chain_pe,
     // Train record for the result writer
-    output logic                                 o_train_valid,
-    output mont_train_t                          o_train,
-    input  logic                                 i_train_room,
+    output logic                               o_train_valid,
+    output mont_train_t                        o_train,
+    input  logic                               i_train_room,
     // Source reads of the oldest open train have ended
-    output logic                                 o_src_done,
-    output logic                                 o_busy
+    output logic                               o_src_done,
+    output logic                               o_busy
 );
 
   localparam int unsigned MOD_AW = $clog2(MAX_WORDS + 2);
@@ -95,6 +97,7 @@ module ipk_mont_feed
   mont_issue_t                 pick_issue;
   logic                        pick_chain;
   logic        [TRAIN_MAX-1:0] pick_a_link;
+  logic                        pick_two;
   logic        [     PE_W-1:0] pick_pe;
   cell_t                       pick_pre;
   cell_t                       pick_cells;
@@ -107,6 +110,7 @@ module ipk_mont_feed
   logic                        queued_valid_r;
   logic                        queued_chain_r;
   logic        [TRAIN_MAX-1:0] queued_a_link_r;
+  logic                        queued_two_r;
   mont_issue_t                 queued_issue_r;
   rtime_t                      queued_left_r;
   logic        [     PE_W-1:0] queued_pe_r;
@@ -139,6 +143,7 @@ module ipk_mont_feed
       .o_pick_issue  (pick_issue),
       .o_pick_chain  (pick_chain),
       .o_pick_a_link (pick_a_link),
+      .o_pick_two    (pick_two),
       .o_pick_pe     (pick_pe),
       .o_pick_pre    (pick_pre),
       .o_pick_cells  (pick_cells),
@@ -148,6 +153,7 @@ module ipk_mont_feed
       .o_pick_mwords (pick_mwords),
       .o_pick_gaps   (gaps),
       .o_chain_arm   (o_chain_arm),
+      .o_chain_two   (o_chain_two),
       .o_chain_pe    (o_chain_pe),
       .o_train_valid (o_train_valid),
       .o_train       (o_train),
@@ -180,6 +186,7 @@ module ipk_mont_feed
       queued_issue_r   <= pick_issue;
       queued_chain_r   <= pick_chain;
       queued_a_link_r  <= pick_a_link;
+      queued_two_r     <= pick_two;
       queued_pe_r      <= pick_pe;
       queued_pre_r     <= pick_pre;
       queued_cells_r   <= pick_cells;
@@ -197,12 +204,22 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Row 0 stream
   // ---------------------------------------------------------------------------
+  // Both lanes step through the same positions. Lane 0 takes operations 0 and
+  // 2 of a two-lane train and lane 1 operations 1 and 3. A one-lane train runs
+  // every operation on lane 0.
   typedef struct packed {
     logic              valid;
+    mont_op_e          op;
+    logic              chain;
+    logic              a_link;
+    logic [PE_W-1:0]   pe;
     logic [SEG_W-1:0]  seg;
+    logic              lead;
     logic [1:0]        mod_sel;
-    cell_t             pos;
     logic              pre;
+    cell_t             idx;
+    cell_t             last_row;
+    cell_t             cells_m1;
     logic              seg_end;
     logic              b_read;
     logic              digit;
@@ -219,6 +236,7 @@ module ipk_mont_feed
   // verilator lint_on UNUSEDSIGNAL
   logic                        cur_chain_r;
   logic        [TRAIN_MAX-1:0] cur_a_link_r;
+  logic                        cur_two_r;
   logic        [     PE_W-1:0] cur_pe_r;
   cell_t                       cur_pre_r;
   cell_t                       cur_cells_r;
@@ -231,13 +249,11 @@ module ipk_mont_feed
   logic        [          8:0] gen_count_r;
   logic        [    SEG_W-1:0] gen_seg_r;
   cell_t                       gen_pos_r;
-  stage_t                      stage_gen;
-  stage_t                      stage1_r;
-  stage_t                      stage2_r;
-  // The last stage only needs the item position, not the read requests
-  // verilator lint_off UNUSEDSIGNAL
-  stage_t                      stage3_r;
-  // verilator lint_on UNUSEDSIGNAL
+  stage_t      [          1:0] stage_gen;
+  opaddr_t     [          1:0] digit_addr;
+  stage_t      [          1:0] stage1_r;
+  stage_t      [          1:0] stage2_r;
+  stage_t      [          1:0] stage3_r;
   logic                        mload_active_r;
   cell_t                       mload_count_r;
   logic                        mload_wr_r;
@@ -248,20 +264,35 @@ module ipk_mont_feed
 
   always_comb begin
     cell_t cell_index;
+    logic  pre;
     cell_index = gen_pos_r - cur_pre_r;
-    stage_gen.valid = gen_active_r;
-    stage_gen.seg = gen_seg_r;
-    stage_gen.mod_sel = cur_issue_r.mod_sel[gen_seg_r];
-    stage_gen.pos = gen_pos_r;
-    stage_gen.pre = gen_pos_r < cur_pre_r;
-    stage_gen.seg_end = gen_pos_r == (cur_seg_len_r - cell_t'(1));
-    stage_gen.b_read = stage_gen.pre || (cell_index < cur_bwords_r);
-    stage_gen.digit = gen_pos_r < cell_t'(cur_issue_r.rows);
-    stage_gen.next = (gen_pos_r + cell_t'(1)) < cell_t'(cur_issue_r.rows);
-    stage_gen.gap = (gen_seg_r == '0) ? cur_gaps_r[PE_W'(gen_pos_r+cell_t'(1))] : '0;
-    stage_gen.b_addr = cur_issue_r.b_base[gen_seg_r] + (stage_gen.pre ? '0 : opaddr_t'(cell_index));
-    stage_gen.m_read = !stage_gen.pre && (cell_index < cur_mwords_r);
-    stage_gen.m_word = MOD_AW'(cell_index);
+    pre        = gen_pos_r < cur_pre_r;
+    for (int l = 0; l < 2; l++) begin
+      logic [SEG_W-1:0] seg;
+      seg = cur_two_r ? ((gen_seg_r << 1) | SEG_W'(l)) : gen_seg_r;
+      stage_gen[l].valid = gen_active_r
+                        && ((l == 0) || (cur_two_r && (seg <= cur_issue_r.count_m1)));
+      stage_gen[l].op = cur_issue_r.op;
+      stage_gen[l].chain = cur_chain_r;
+      stage_gen[l].a_link = cur_a_link_r[seg];
+      stage_gen[l].pe = cur_pe_r;
+      stage_gen[l].seg = seg;
+      stage_gen[l].lead = (gen_seg_r == '0);
+      stage_gen[l].mod_sel = cur_issue_r.mod_sel[seg];
+      stage_gen[l].pre = pre;
+      stage_gen[l].idx = pre ? gen_pos_r : cell_index;
+      stage_gen[l].last_row = cell_t'(cur_issue_r.rows) - cell_t'(1);
+      stage_gen[l].cells_m1 = cur_cells_r - cell_t'(1);
+      stage_gen[l].seg_end = gen_pos_r == (cur_seg_len_r - cell_t'(1));
+      stage_gen[l].b_read = pre || (cell_index < cur_bwords_r);
+      stage_gen[l].digit = gen_pos_r < cell_t'(cur_issue_r.rows);
+      stage_gen[l].next = (gen_pos_r + cell_t'(1)) < cell_t'(cur_issue_r.rows);
+      stage_gen[l].gap = (gen_seg_r == '0) ? cur_gaps_r[PE_W'(gen_pos_r+cell_t'(1))] : '0;
+      stage_gen[l].b_addr = cur_issue_r.b_base[seg] + (pre ? '0 : opaddr_t'(cell_index));
+      stage_gen[l].m_read = !pre && (cell_index < cur_mwords_r);
+      stage_gen[l].m_word = MOD_AW'(cell_index);
+      digit_addr[l] = cur_issue_r.a_base[seg] + opaddr_t'(gen_pos_r);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -287,7 +318,7 @@ module ipk_mont_feed
         gen_pos_r    <= '0;
       end else if (gen_active_r) begin
         gen_count_r <= gen_count_r + 9'd1;
-        if (stage_gen.seg_end) begin
+        if (stage_gen[0].seg_end) begin
           gen_pos_r <= '0;
           gen_seg_r <= gen_seg_r + SEG_W'(1);
         end else begin
@@ -317,6 +348,7 @@ module ipk_mont_feed
       cur_issue_r   <= queued_issue_r;
       cur_chain_r   <= queued_chain_r;
       cur_a_link_r  <= queued_a_link_r;
+      cur_two_r     <= queued_two_r;
       cur_pe_r      <= queued_pe_r;
       cur_pre_r     <= queued_pre_r;
       cur_cells_r   <= queued_cells_r;
@@ -331,35 +363,39 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Digit reads, one cycle after the step, two slots ahead of use
   // ---------------------------------------------------------------------------
-  logic    digit_req_r;
-  logic    digit_real_r;
-  opaddr_t digit_addr_r;
-  logic    digit_d1_r;
-  logic    digit_d1_real_r;
-  logic    digit_d2_r;
-  logic    digit_d2_real_r;
-  fword_t  digit_new_r;
-  fword_t  digit_old_r;
-  logic    n0_req_r;
-  logic    n0_d1_r;
-  logic    n0_d2_r;
-  fword_t  n0_r[4];
-  logic [1:0] n0_sel_r;
+  // Lane 0 reads its digits on port 1 and lane 1 on port 0, in the cycle in
+  // which the B words of the other lane use the opposite port.
+  logic    [1:0] digit_req_r;
+  logic    [1:0] digit_real_r;
+  opaddr_t [1:0] digit_addr_r;
+  logic    [1:0] digit_d1_r;
+  logic    [1:0] digit_d1_real_r;
+  logic    [1:0] digit_d2_r;
+  logic    [1:0] digit_d2_real_r;
+  fword_t  [1:0] digit_new_r;
+  fword_t  [1:0] digit_old_r;
+  logic          n0_req_r;
+  logic          n0_d1_r;
+  logic          n0_d2_r;
+  fword_t        n0_r            [4];
+  logic    [1:0] n0_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      digit_req_r     <= 1'b0;
-      digit_real_r    <= 1'b0;
-      digit_d1_r      <= 1'b0;
-      digit_d1_real_r <= 1'b0;
-      digit_d2_r      <= 1'b0;
-      digit_d2_real_r <= 1'b0;
+      digit_req_r     <= '0;
+      digit_real_r    <= '0;
+      digit_d1_r      <= '0;
+      digit_d1_real_r <= '0;
+      digit_d2_r      <= '0;
+      digit_d2_real_r <= '0;
       n0_req_r        <= 1'b0;
       n0_d1_r         <= 1'b0;
       n0_d2_r         <= 1'b0;
     end else begin
-      digit_req_r     <= step && stage_gen.valid;
-      digit_real_r    <= step && stage_gen.valid && stage_gen.digit && !cur_a_link_r[gen_seg_r];
+      for (int l = 0; l < 2; l++) begin
+        digit_req_r[l] <= step && stage_gen[l].valid;
+        digit_real_r[l] <= step && stage_gen[l].valid && stage_gen[l].digit && !stage_gen[l].a_link;
+      end
       digit_d1_r      <= digit_req_r;
       digit_d1_real_r <= digit_real_r;
       digit_d2_r      <= digit_d1_r;
@@ -371,9 +407,12 @@ module ipk_mont_feed
   end
 
   always_ff @(posedge i_clk) begin
-    digit_addr_r <= cur_issue_r.a_base[gen_seg_r] + opaddr_t'(gen_pos_r);
-    if (digit_d2_r) begin
-      digit_new_r <= digit_d2_real_r ? i_rd_data[1] : '0;
+    digit_addr_r <= digit_addr;
+    if (digit_d2_r[0]) begin
+      digit_new_r[0] <= digit_d2_real_r[0] ? i_rd_data[1] : '0;
+    end
+    if (digit_d2_r[1]) begin
+      digit_new_r[1] <= digit_d2_real_r[1] ? i_rd_data[0] : '0;
     end
     if (step) begin
       digit_old_r <= digit_new_r;
@@ -383,21 +422,27 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Modulus buffer
   // ---------------------------------------------------------------------------
+  // Lane 0 reads its modulus word in the thread's cycle and lane 1 in the
+  // cycle before, so the single port serves both lanes. Each word is held
+  // until the item leaves, because the read of the other lane replaces it.
   logic                  ram_en;
   logic                  ram_we;
   logic   [MODBUF_W-1:0] ram_addr;
   fword_t                ram_wdata;
   fword_t                ram_rdata;
+  fword_t [         1:0] m_hold_r;
   logic   [         1:0] mload_sel;
   logic                  m_read_now;
+  logic                  m_read_early;
 
-  assign mload_sel  = cur_issue_r.mod_sel[0];
-  assign m_read_now = step && stage2_r.valid && stage2_r.m_read;
+  assign mload_sel    = cur_issue_r.mod_sel[0];
+  assign m_read_now   = step && stage2_r[0].valid && stage2_r[0].m_read;
+  assign m_read_early = !step && stage2_r[1].valid && stage2_r[1].m_read;
 
   always_comb begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
-    ram_addr  = {stage2_r.mod_sel, stage2_r.m_word};
+    ram_addr  = {stage2_r[0].mod_sel, stage2_r[0].m_word};
     ram_wdata = '0;
     if (clear_busy_r) begin
       ram_en   = 1'b1;
@@ -410,6 +455,9 @@ module ipk_mont_feed
       ram_wdata = i_rd_data[0];
     end else if (m_read_now) begin
       ram_en = 1'b1;
+    end else if (m_read_early) begin
+      ram_en   = 1'b1;
+      ram_addr = {stage2_r[1].mod_sel, stage2_r[1].m_word};
     end
   end
 
@@ -424,6 +472,14 @@ module ipk_mont_feed
       .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
+      m_hold_r[1] <= ram_rdata;
+    end else begin
+      m_hold_r[0] <= ram_rdata;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -444,19 +500,28 @@ module ipk_mont_feed
   // ---------------------------------------------------------------------------
   // Operand memory requests
   // ---------------------------------------------------------------------------
+  // In the thread's cycle port 0 reads the B word of lane 0 (or a modulus
+  // word of MLOAD) and port 1 that of lane 1. In the other cycle port 1 reads
+  // the digit of lane 0 (or the n0' word) and port 0 that of lane 1.
   always_comb begin
     o_rd_valid = '0;
     o_rd_addr  = '0;
-    if (step && stage2_r.valid && stage2_r.b_read && !cur_chain_r) begin
+    if (step && stage2_r[0].valid && stage2_r[0].b_read && !stage2_r[0].chain) begin
       o_rd_valid[0] = 1'b1;
-      o_rd_addr[0]  = stage2_r.b_addr;
+      o_rd_addr[0]  = stage2_r[0].b_addr;
     end else if (step && mload_active_r) begin
       o_rd_valid[0] = 1'b1;
       o_rd_addr[0]  = cur_issue_r.a_base[0] + opaddr_t'(mload_count_r);
+    end else if (digit_real_r[1]) begin
+      o_rd_valid[0] = 1'b1;
+      o_rd_addr[0]  = digit_addr_r[1];
     end
-    if (digit_real_r) begin
+    if (step && stage2_r[1].valid && stage2_r[1].b_read && !stage2_r[1].chain) begin
       o_rd_valid[1] = 1'b1;
-      o_rd_addr[1]  = digit_addr_r;
+      o_rd_addr[1]  = stage2_r[1].b_addr;
+    end else if (digit_real_r[0]) begin
+      o_rd_valid[1] = 1'b1;
+      o_rd_addr[1]  = digit_addr_r[0];
     end else if (n0_req_r) begin
       o_rd_valid[1] = 1'b1;
       o_rd_addr[1]  = cur_issue_r.b_base[0];
@@ -464,52 +529,59 @@ module ipk_mont_feed
   end
 
   // ---------------------------------------------------------------------------
-  // Item bus
+  // Item buses
   // ---------------------------------------------------------------------------
-  logic   b_from_mem_r;
-  logic   m_from_ram_r;
-  fword_t n0_item_r;
+  logic   [1:0] b_from_mem_r;
+  logic   [1:0] m_from_ram_r;
+  fword_t [1:0] n0_item_r;
 
   // The n0' word of the item's entry is picked a slot early, which keeps the
   // entry select out of the path into the item bus.
   always_ff @(posedge i_clk) begin
     if (step) begin
-      b_from_mem_r <= stage2_r.valid && stage2_r.b_read;
-      m_from_ram_r <= stage2_r.valid && stage2_r.m_read;
-      n0_item_r    <= n0_r[stage2_r.mod_sel];
+      for (int l = 0; l < 2; l++) begin
+        b_from_mem_r[l] <= stage2_r[l].valid && stage2_r[l].b_read;
+        m_from_ram_r[l] <= stage2_r[l].valid && stage2_r[l].m_read;
+        n0_item_r[l]    <= n0_r[stage2_r[l].mod_sel];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_feed_valid <= 1'b0;
+      o_feed_valid <= '0;
       o_feed_chain <= '0;
     end else if (step) begin
-      o_feed_valid        <= stage3_r.valid;
-      o_feed_chain.take   <= stage3_r.valid && cur_chain_r;
-      o_feed_chain.a_link <= stage3_r.valid && cur_a_link_r[stage3_r.seg];
-      o_feed_chain.b_head <= stage3_r.pre;
-      o_feed_chain.b_prev <= !stage3_r.pre && stage3_r.b_read;
-      o_feed_chain.next   <= stage3_r.next && !stage3_r.seg_end;
-      o_feed_chain.pop    <= stage3_r.digit;
+      for (int l = 0; l < 2; l++) begin
+        o_feed_valid[l]        <= stage3_r[l].valid;
+        o_feed_chain[l].take   <= stage3_r[l].valid && stage3_r[l].chain;
+        o_feed_chain[l].a_link <= stage3_r[l].valid && stage3_r[l].a_link;
+        o_feed_chain[l].b_head <= stage3_r[l].pre;
+        o_feed_chain[l].b_prev <= !stage3_r[l].pre && stage3_r[l].b_read;
+        o_feed_chain[l].next   <= stage3_r[l].next && !stage3_r[l].seg_end;
+        o_feed_chain[l].pop    <= stage3_r[l].digit;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (step) begin
-      o_feed_pe <= cur_pe_r;
-      o_feed_ctrl.op <= cur_issue_r.op;
-      o_feed_ctrl.seg <= stage3_r.seg;
-      o_feed_ctrl.pre <= stage3_r.pre;
-      o_feed_ctrl.idx <= stage3_r.pre ? stage3_r.pos : stage3_r.pos - cur_pre_r;
-      o_feed_ctrl.row <= '0;
-      o_feed_ctrl.last_row <= cell_t'(cur_issue_r.rows) - cell_t'(1);
-      o_feed_ctrl.cells_m1 <= cur_cells_r - cell_t'(1);
-      o_feed_ctrl.gap <= stage3_r.gap;
-      o_feed_b <= b_from_mem_r ? i_rd_data[0] : '0;
-      o_feed_m <= stage3_r.pre ? n0_item_r : (m_from_ram_r ? ram_rdata : '0);
-      o_feed_digit <= digit_old_r;
-      o_feed_digit_next <= stage3_r.seg_end ? '0 : digit_new_r;
+      o_feed_pe <= stage3_r[0].pe;
+      for (int l = 0; l < 2; l++) begin
+        o_feed_ctrl[l].op <= stage3_r[l].op;
+        o_feed_ctrl[l].seg <= stage3_r[l].seg;
+        o_feed_ctrl[l].lead <= stage3_r[l].lead;
+        o_feed_ctrl[l].pre <= stage3_r[l].pre;
+        o_feed_ctrl[l].idx <= stage3_r[l].idx;
+        o_feed_ctrl[l].row <= '0;
+        o_feed_ctrl[l].last_row <= stage3_r[l].last_row;
+        o_feed_ctrl[l].cells_m1 <= stage3_r[l].cells_m1;
+        o_feed_ctrl[l].gap <= stage3_r[l].gap;
+        o_feed_b[l] <= b_from_mem_r[l] ? i_rd_data[l] : '0;
+        o_feed_m[l] <= stage3_r[l].pre ? n0_item_r[l] : (m_from_ram_r[l] ? m_hold_r[l] : '0);
+        o_feed_digit[l] <= digit_old_r[l];
+        o_feed_digit_next[l] <= stage3_r[l].seg_end ? '0 : digit_new_r[l];
+      end
     end
   end
 
@@ -538,19 +610,25 @@ module ipk_mont_feed
 
   assign o_src_done = src_pipe_r[SRC_DONE_DELAY-1];
 
-  assign o_busy = sched_busy || queued_valid_r || gen_active_r || stage1_r.valid
-               || stage2_r.valid || stage3_r.valid || mload_active_r || mload_wr_r || n0_req_r
+  assign o_busy = sched_busy || queued_valid_r || gen_active_r || stage1_r[0].valid
+               || stage2_r[0].valid || stage3_r[0].valid || mload_active_r || mload_wr_r || n0_req_r
                || n0_d1_r || n0_d2_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_chain_a_link :
+  for (genvar l = 0; l < 2; l++) begin : g_lane_check
+    a_chain_a_link :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (step && stage3_r[l].valid && stage3_r[l].a_link) |-> stage3_r[l].chain)
+    else $error("A taken from the link by a train that is not chained");
+  end
+
+  a_lane_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (step && stage3_r.valid && cur_a_link_r[stage3_r.seg]) |->
-      (cur_chain_r && (cur_issue_r.a_base[stage3_r.seg] == cur_issue_r.b_base[stage3_r.seg])))
-  else $error("A taken from the link for an operation whose A is not its B");
+      stage_gen[1].valid |-> stage_gen[0].valid)
+  else $error("lane 1 item without a lane 0 item");
 
   a_start_missed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -559,7 +637,7 @@ module ipk_mont_feed
 
   a_start_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stream_start |-> !(gen_active_r || mload_active_r || stage1_r.valid))
+      stream_start |-> !(gen_active_r || mload_active_r || stage1_r[0].valid))
   else $error("stream still busy at train start");
 
   a_clear_idle :
@@ -570,6 +648,10 @@ module ipk_mont_feed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       m_read_now |-> !(clear_busy_r || mload_wr_r))
   else $error("modulus buffer read collides with a write");
+
+  a_ram_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_read_early |-> !clear_busy_r)
+  else $error("modulus buffer read of lane 1 during the clear");
 `endif
 
 endmodule

@@ -170,11 +170,13 @@ module ipk_mont_out
     logic [CELL_W:0]  top;
   } drain_t;
 
-  logic           borrow_r;
+  // Words of the two lanes of an MMX train alternate cycle by cycle, so each
+  // lane keeps its own borrow, selected by the low bit of the operation.
+  logic [    1:0] borrow_r;
   logic           borrow_in;
   logic [LOW_W:0] low_difference;
 
-  assign borrow_in = (emit_index_r == '0) ? 1'b0 : borrow_r;
+  assign borrow_in = (emit_index_r == '0) ? 1'b0 : borrow_r[emit_seg_r[0]];
   assign low_difference = {1'b0, emit_word_r[LOW_W-1:0]} - {1'b0, emit_nword_r[LOW_W-1:0]}
                         - (LOW_W + 1)'(borrow_in);
 
@@ -223,7 +225,7 @@ module ipk_mont_out
 
   always_ff @(posedge i_clk) begin
     if (half_valid_r) begin
-      borrow_r <= high_difference[HIGH_W];
+      borrow_r[half_entry_r.seg[0]] <= high_difference[HIGH_W];
     end
   end
 

@@ -139,7 +139,7 @@ module ipk_mont_pe
   // the later items keep the same distance.
   logic head_start;
 
-  assign head_start = (head_ctrl.seg == '0)
+  assign head_start = head_ctrl.lead
                    && (head_ctrl.idx == '0)
                    && (head_ctrl.pre || (head_ctrl.op == MONT_MUL));
   assign head_spacing = head_start ? head_ctrl.gap : row_wait_r[thread];
@@ -193,7 +193,7 @@ module ipk_mont_pe
   logic row_start;
   logic fwd_item;
 
-  assign row_start = issue && seg_first && (item_ctrl.seg == '0);
+  assign row_start = issue && seg_first && item_ctrl.lead;
   assign fwd_item  = row_last && (row_start ? i_chain_arm[thread] : fwd_row_r[thread]);
 
   // Quotient of an MM row after row 0, formed by the previous PE. It is taken

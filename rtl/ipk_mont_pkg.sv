@@ -42,6 +42,7 @@ package ipk_mont_pkg;
   typedef struct packed {
     mont_op_e         op;
     logic [SEG_W-1:0] seg;
+    logic             lead;
     logic             pre;
     cell_t            idx;
     cell_t            row;

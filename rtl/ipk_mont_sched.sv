@@ -38,6 +38,7 @@ module ipk_mont_sched
     output mont_issue_t                 o_pick_issue,
     output logic                        o_pick_chain,
     output logic        [TRAIN_MAX-1:0] o_pick_a_link,
+    output logic                        o_pick_two,
     output logic        [     PE_W-1:0] o_pick_pe,
     output cell_t                       o_pick_pre,
     output cell_t                       o_pick_cells,
@@ -48,6 +49,7 @@ module ipk_mont_sched
     output spacing_t                    o_pick_gaps   [NUM_PE],
     // Last row of the train that a chained train follows
     output logic                        o_chain_arm,
+    output logic                        o_chain_two,
     output logic        [     PE_W-1:0] o_chain_pe,
     // Train record for the result writer
     output logic                        o_train_valid,
@@ -61,6 +63,9 @@ module ipk_mont_sched
   localparam int unsigned GAP_LIMIT = LINK_DEPTH - 1;
   localparam int unsigned GROUP_N = (NUM_PE >= 4) ? 4 : NUM_PE;
   localparam int unsigned GROUPS = NUM_PE / GROUP_N;
+  // Trains of two or more operations with at most LANE_ROWS rows run on two
+  // lanes, the second LANE_ROWS PEs after the first
+  localparam int unsigned LANE_ROWS = NUM_PE / 2;
   // Window of a chained train after the last row of the train before it, in
   // the scheduler's count, to which the PEs add one slot (7 to 21 slots at
   // the PE). Outside it the train reads the previous result from the operand
@@ -110,6 +115,7 @@ module ipk_mont_sched
   logic         [          8:0] period_r;
   cell_t                        bwords_r;
   cell_t                        mwords_r;
+  logic                         two_r;
   rtime_t                       first_off_r;
   rtime_t                       last_off_r;
   logic         [     PE_W-1:0] pe_next_r;
@@ -142,8 +148,10 @@ module ipk_mont_sched
   rtime_t                       arm_left_r;
   logic         [     PE_W-1:0] arm_pe_r;
   logic                         arm_r;
+  logic                         arm_two_r;
 
   // Train sizes
+  logic                         two_calc;
   cell_t                        pre_calc;
   cell_t                        cells_calc;
   cell_t                        seg_len_calc;
@@ -172,12 +180,17 @@ module ipk_mont_sched
         spacing_op = spacing_t'(SPACING_MUL);
       end
     endcase
-    cells_calc   = cell_t'(pend_r.words) + cell_t'(EXTRA_CELLS);
+    cells_calc = cell_t'(pend_r.words) + cell_t'(EXTRA_CELLS);
     seg_len_calc = pre_calc + cells_calc;
-    case (pend_r.count_m1)
-      2'd0:    row_len_calc = 9'(seg_len_calc);
-      2'd1:    row_len_calc = 9'(seg_len_calc) << 1;
-      2'd2:    row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
+    two_calc     = (pend_r.op != MONT_MLOAD) && (pend_r.op != MONT_MUL) && (pend_r.count_m1 != '0)
+                && (pend_r.rows <= wcount_t'(LANE_ROWS));
+    // A row of a two-lane train holds the operations of its own lane only
+    case ({
+      two_calc, pend_r.count_m1
+    })
+      3'b0_00, 3'b1_01: row_len_calc = 9'(seg_len_calc);
+      3'b0_01, 3'b1_10, 3'b1_11: row_len_calc = 9'(seg_len_calc) << 1;
+      3'b0_10: row_len_calc = (9'(seg_len_calc) << 1) + 9'(seg_len_calc);
       default: row_len_calc = 9'(seg_len_calc) << 2;
     endcase
     // Least spacing that keeps the wait of a row that wraps onto a PE still
@@ -389,6 +402,7 @@ module ipk_mont_sched
                 arm_wait_r <= 1'b1;
                 arm_left_r <= last_row_left_r;
                 arm_pe_r   <= pe_next_r - PE_W'(1);
+                arm_two_r  <= two_r;
               end
               for (int p = 0; p < NUM_PE; p++) begin
                 if (busy_upd_r[p]) begin
@@ -456,7 +470,12 @@ module ipk_mont_sched
         extra_r[r] <= extra[r];
       end
       for (int p = 0; p < NUM_PE; p++) begin
-        extra_pe_r[p] <= busy_upd_r[p] ? extra[PE_W'(p)-i_queued_pe] : '0;
+        logic [PE_W-1:0] place;
+        place = PE_W'(p) - i_queued_pe;
+        if (two_r) begin
+          place = place & PE_W'(LANE_ROWS - 1);
+        end
+        extra_pe_r[p] <= busy_upd_r[p] ? extra[place] : '0;
       end
     end
   end
@@ -477,15 +496,22 @@ module ipk_mont_sched
   end
 
   assign o_chain_arm = arm_r;
+  assign o_chain_two = arm_two_r;
   assign o_chain_pe  = arm_pe_r;
 
   // The busy times, turned to start at the next PE, are sampled between steps.
   // Neither the times nor the next PE change before the following step, where
   // CAND reads them.
+  // Row r of a two-lane train runs on the PEs r and r + LANE_ROWS places
+  // after the next PE, in the same slots, so it waits for the later of both.
   always_ff @(posedge i_clk) begin
     if (!step) begin
       for (int r = 0; r < NUM_PE; r++) begin
-        busy_rot_r[r] <= busy_left_r[pe_next_r+PE_W'(r)];
+        rtime_t own;
+        rtime_t other;
+        own   = busy_left_r[pe_next_r+PE_W'(r)];
+        other = busy_left_r[pe_next_r+PE_W'(r+LANE_ROWS)];
+        busy_rot_r[r] <= (two_calc && (r < LANE_ROWS) && (other > own)) ? other : own;
       end
     end
   end
@@ -506,6 +532,7 @@ module ipk_mont_sched
       spacing_r <= spacing_calc;
       period_r  <= period_calc;
       slack_r   <= slack_calc;
+      two_r     <= two_calc;
       case (pend_r.op)
         MONT_MM: begin
           bwords_r <= cell_t'(pend_r.words) + cell_t'(3);
@@ -535,10 +562,18 @@ module ipk_mont_sched
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
           last_off_r  <= tail_calc + rtime_t'(row_len_r) - rtime_t'(1);
         end
+        // The final subtraction writes one word per slot. On two lanes the
+        // words of every operation wait for the captures of the last row.
         MONT_MMX: begin
           first_off_r <= tail_calc + rtime_t'(pre_r) + rtime_t'(1);
-          last_off_r  <= tail_calc + rtime_t'(row_len_r) + rtime_t'(pend_r.words)
-                       + rtime_t'(3 + WRITE_TAIL);
+          if (two_r) begin
+            last_off_r <= tail_calc + rtime_t'(row_len_r)
+                        + (rtime_t'(pend_r.count_m1) + rtime_t'(1)) * (rtime_t'(pend_r.words) + rtime_t'(3))
+                        + rtime_t'(3 + WRITE_TAIL);
+          end else begin
+            last_off_r <= tail_calc + rtime_t'(row_len_r) + rtime_t'(pend_r.words)
+                        + rtime_t'(3 + WRITE_TAIL);
+          end
         end
         default: begin
           first_off_r <= '0;
@@ -566,7 +601,7 @@ module ipk_mont_sched
         cell_t            last_row;
         cell_t            last_pass;
         position = PE_W'(p) - pe_next_r;
-        offset   = cell_t'(position);
+        offset   = two_r ? cell_t'(position) & cell_t'(LANE_ROWS - 1) : cell_t'(position);
         last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
         busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
         last_pass = last_row >> PE_W;
@@ -603,6 +638,7 @@ module ipk_mont_sched
   end
 
   assign o_pick_a_link = {TRAIN_MAX{chain_fit_r}} & a_link;
+  assign o_pick_two    = two_r;
 
   // A chained train that missed the link reads the previous result, and A
   // from its own register where that differs from B

@@ -25,6 +25,8 @@ import random
 WORD = 64
 MASK = (1 << WORD) - 1
 MEM_WORDS = 4096
+BANKS = 16
+RECENT_BANKS = 6
 ROW_ITEMS_MAX = 240
 PRE_CELLS = {0: 1, 1: 6, 2: 0}
 OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
@@ -88,15 +90,23 @@ class Stream:
         self.vrng = vrng
         self.lines = []
         self.next_free = 0
+        self.recent = []
         self.expect = {}
         self.mod_entry = 0
 
     def reset_space(self):
         self.next_free = self.rng.randrange(16)
+        self.recent = []
 
     def alloc(self, count):
+        # A register starts in a bank that none of the last few registers
+        # starts in, so the operations of a two-lane train read in different
+        # banks in every slot, as the assembler requires
         base = self.next_free
-        self.next_free += count + self.rng.randrange(1, 6)
+        while base % BANKS in self.recent:
+            base += 1
+        self.recent = ([base % BANKS] + self.recent)[:RECENT_BANKS]
+        self.next_free = base + count + self.rng.randrange(1, 6)
         assert self.next_free < MEM_WORDS, "partition full"
         return base
 
@@ -204,12 +214,13 @@ def mmx_b(rng, modulus, corner=None):
 # -----------------------------------------------------------------------------
 # Groups
 # -----------------------------------------------------------------------------
-def group_train(st, op, words, count, kind="random", corners=None, sync=True, mod=None):
+def group_train(st, op, words, count, kind="random", corners=None, sync=True, mod=None,
+                rows=None):
     rng, vrng = st.rng, st.vrng
     modulus = mod if mod is not None else random_modulus(vrng, words, kind)
     regs = words + 3
     if op == OP_MUL:
-        rows = rng.randrange(1, words + 5)
+        rows = rows if rows is not None else rng.randrange(1, words + 5)
         a_vals = [vrng.getrandbits(WORD * rows) for _ in range(count)]
         b_vals = [vrng.getrandbits(WORD * words) for _ in range(count)]
         if corners:
@@ -231,7 +242,7 @@ def group_train(st, op, words, count, kind="random", corners=None, sync=True, mo
     sel = st.mload(modulus, scaled)
     if op == OP_MM:
         rows = words + 3
-    else:
+    elif rows is None:
         rows = rng.choice([words, words + 3])
     a_b, b_b, d_b = [], [], []
     for m in range(count):
@@ -593,6 +604,58 @@ def group_latency(st, words, count, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
+def group_lanes(st, words):
+    """Two-lane trains of two to four operations, with one-lane trains and
+    modulus loads between them and no sync, so that trains follow each other
+    on the feeder. MMX at s = 5 takes s + 3 rows, eight like MM."""
+    rng = st.rng
+    for count in (2, 3, 4):
+        for op in (OP_MM, OP_MMX):
+            rows = words + 3 if words == 5 or rng.randrange(2) else words
+            group_train(st, op, words, count, sync=False, rows=rows)
+            if rng.randrange(2):
+                group_train(st, OP_MUL, words, 1, sync=False)
+            else:
+                group_train(st, rng.choice([OP_MM, OP_MMX]), words, 1, sync=False)
+    st.sync()
+
+
+def group_lane_mix(st):
+    """A two-lane MMX, a two-lane MM and a one-row MUL back to back at s = 4,
+    which brings the result words of both lanes next to those of one row."""
+    for count in (2, 4):
+        group_train(st, OP_MMX, 4, count, sync=False, rows=7)
+        group_train(st, OP_MM, 4, count, sync=False)
+        group_train(st, OP_MUL, 4, 1, sync=False, rows=1)
+        group_train(st, OP_MM, 4, count, sync=False)
+    st.sync()
+
+
+def group_lane_stream(st, words, count, length, ident):
+    """Independent two-lane MM trains back to back, for the feeder rate."""
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    sel = st.mload(modulus, True)
+    st.sync()
+    st.lines.append(f"G {st.thread} {ident}")
+    for _ in range(length):
+        a_b, b_b, d_b = [], [], []
+        for _ in range(count):
+            a_val = mm_operand(vrng, modulus, words)
+            b_val = mm_operand(vrng, modulus, words)
+            a_b.append(st.alloc(regs))
+            b_b.append(st.alloc(regs))
+            d_b.append(st.alloc(regs))
+            st.load(a_b[-1], a_val, regs)
+            st.load(b_b[-1], b_val, regs)
+            st.expect_value(d_b[-1], ref_mm(a_val, b_val, nhat, words, regs), regs)
+        st.issue(OP_MM, sel, words, regs, a_b, b_b, d_b)
+    st.sync()
+    st.lines.append(f"G {st.thread} 0")
+
+
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
@@ -648,7 +711,7 @@ def build(seed, values, long_run):
                 group_chain(st, words, max_count(OP_MM, words))
     # Chained trains at every train length, mixed with independent trains and
     # modulus loads, some issued too late for the link
-    for words in (3, 4, 14, 16, 17, 19, 32, 35, 64):
+    for words in (3, 4, 5, 14, 16, 17, 19, 32, 35, 64):
         for st in streams:
             st.reset_space()
             counts = [k for k in (1, 2, 3, 4) if k * (PRE_CELLS[OP_MM] + words + 4) <= ROW_ITEMS_MAX]
@@ -684,6 +747,15 @@ def build(seed, values, long_run):
         group_bchain(st, 32, 1, 6 if long_run else 4, fresh=False, ident=7)
         st.reset_space()
         group_latency(st, 4, 3, 5)
+        st.reset_space()
+        group_lane_stream(st, 4, 2, 12, 10)
+        st.reset_space()
+        group_lane_stream(st, 4, 4, 8, 11)
+        for words in (2, 3, 4, 5):
+            st.reset_space()
+            group_lanes(st, words)
+        st.reset_space()
+        group_lane_mix(st)
         st.reset_space()
         for words, rows in ((4, 8), (9, 12), (16, 20)):
             group_mul_consumer(st, words, rows)

@@ -12,6 +12,7 @@ module tb_mont;
   localparam int unsigned PART_WORDS = 4096;
   localparam int unsigned TARGET_2048 = 240;
   localparam int unsigned TARGET_PAIR = 110;
+  localparam int unsigned TARGET_LANES = 18;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -125,6 +126,7 @@ module tb_mont;
   } cmd_t;
 
   cmd_t cmds[NT][$];
+  int issues[NT] = '{default: 0};
 
   task automatic read_commands(string path);
     int    fd;
@@ -181,6 +183,7 @@ module tb_mont;
         $fatal(1, "unparsed command line: %s", line);
       end
       cmds[t].push_back(cmd);
+      issues[t] += int'(cmd.kind == "I");
     end
     $fclose(fd);
   endtask
@@ -445,9 +448,9 @@ module tb_mont;
 
         // Row 0 items, each taken by a PE before the report of its train,
         // which covers the link words of a chained train
-        if (dut.feed_valid[t] && (dut.phase_r == t[0])) begin
-          if (dut.feed_ctrl[t].seg == '0 && dut.feed_ctrl[t].idx == '0
-              && (dut.feed_ctrl[t].pre || dut.feed_ctrl[t].op == MONT_MUL)) begin
+        if (dut.feed_valid[t] != '0 && (dut.phase_r == t[0])) begin
+          if (dut.feed_valid[t][0] && dut.feed_ctrl[t][0].seg == '0 && dut.feed_ctrl[t][0].idx == '0
+              && (dut.feed_ctrl[t][0].pre || dut.feed_ctrl[t][0].op == MONT_MUL)) begin
             if (src_fed_order[t].size() == 0) begin
               src_fail($sformatf("thread %0d: row 0 item without a started train", t));
             end else begin
@@ -584,6 +587,18 @@ module tb_mont;
       name =
           $sformatf("1024-bit MM pair chain with multiplies period within %0d cycles", TARGET_PAIR);
       judge(name, worst <= longint'(TARGET_PAIR));
+    end else if (id == 10 || id == 11) begin
+      int products;
+      products = (id == 10) ? 2 : 4;
+      $display(
+          "PERF thread %0d: independent 256-bit MM (s = 4), %0d-operation trains on two lanes, period mean %0d max %0d cycles, %0d cycles per two products (limit %0d)",
+          t, products, mean, worst, worst * 2 / products, TARGET_LANES);
+      name = $sformatf(
+          "two-lane %0d-operation trains at s = 4 within %0d cycles per two products",
+          products,
+          TARGET_LANES
+      );
+      judge(name, worst * 2 <= longint'(TARGET_LANES * products));
     end else if (id == 7) begin
       $display(
           "PERF thread %0d: dependent 2048-bit MM chain, chained trains, period mean %0d max %0d cycles",
@@ -596,6 +611,47 @@ module tb_mont;
     done_cycle[t].delete();
     start_cycle[t].delete();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Result words per slot and lane activity
+  // ---------------------------------------------------------------------------
+  int emit_most = 0;
+  int lane_trains[NT];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        int count;
+        count = 0;
+        for (int p = 0; p < NUM_PE; p++) begin
+          count += int'(emit_valid_probe[p] && (emit_thread_probe[p] == t[0]));
+        end
+        if (count > emit_most) begin
+          emit_most = count;
+        end
+        if (count > 2) begin
+          failed++;
+          $error("thread %0d: %0d result words in cycle %0d", t, count, cycle);
+        end
+      end
+    end
+  end
+
+  logic [NUM_PE-1:0] emit_valid_probe;
+  logic [NUM_PE-1:0] emit_thread_probe;
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_emit_probe
+    assign emit_valid_probe[p]  = dut.g_pe[p].u_pe.o_emit_valid;
+    assign emit_thread_probe[p] = dut.g_pe[p].u_pe.o_emit_thread;
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_lane_count
+    always @(posedge clk) begin
+      if (rst_n && dut.g_thread[t].u_feed.stream_start && dut.g_thread[t].u_feed.queued_two_r) begin
+        lane_trains[t]++;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Row spacing of thread 0, from the PE issue points
@@ -712,6 +768,7 @@ module tb_mont;
   // Reset release
   // ---------------------------------------------------------------------------
   int reset_after = 30000;
+  bit lanes_cut = 1'b0;
 
   // The modulus buffers are swept after reset, and the bench forgets the
   // writes and measurements of the traffic before it.
@@ -760,6 +817,7 @@ module tb_mont;
     chain_issued = '{default: 0};
     chain_link   = '{default: 0};
     chain_memory = '{default: 0};
+    lane_trains  = '{default: 0};
     issued_at    = '{default: 0};
     for (int t = 0; t < NT; t++) begin
       for (int i = 0; i < PART_WORDS; i++) begin
@@ -785,12 +843,19 @@ module tb_mont;
       end
       begin
         repeat (reset_after) @(negedge clk);
-        while ((idle[0] && cmds[0].size() != 0) || (idle[1] && cmds[1].size() != 0)) begin
+        while ((idle[0] && issues[0] != 0) || (idle[1] && issues[1] != 0)) begin
           @(negedge clk);
         end
+        // Cut where every thread with trains feeds a two-lane train
+        while (!((dut.g_thread[0].u_feed.stage3_r[1].valid || issues[0] == 0)
+                 && (dut.g_thread[1].u_feed.stage3_r[1].valid || issues[1] == 0))) begin
+          @(negedge clk);
+        end
+        lanes_cut = 1'b1;
       end
     join_any
     disable fork;
+    judge("reset cuts two-lane trains on every busy thread", lanes_cut);
     issue_valid = '0;
     rst_n       = 1'b0;
     @(negedge clk);
@@ -831,6 +896,11 @@ module tb_mont;
     end
     judge("source reads ended reported", src_reports != 0);
     $display("PERF source reads ended reported for %0d trains", src_reports);
+    for (int t = 0; t < NT; t++) begin
+      $display("PERF thread %0d: %0d trains on two lanes", t, lane_trains[t]);
+    end
+    $display("PERF at most %0d result words of one thread in one cycle", emit_most);
+    judge("two-lane trains run", lane_trains[0] != 0);
     for (int t = 0; t < NT; t++) begin
       if (chain_issued[t] != 0) begin
         $display("PERF thread %0d: %0d chained trains on the link, %0d through the memory", t,
