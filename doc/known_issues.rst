@@ -23,13 +23,6 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
-   * - ``tb_mont: two-lane 2-operation trains at s = 4 within 18 cycles per two products``
-     - Two-operation trains at s = 4 run on two lanes, but each train still
-       holds the feeder three slots beyond its nine items, so a train of two
-       products follows the last every 13 to 14 slots, against nine.
-   * - ``tb_mont: two-lane 4-operation trains at s = 4 within 18 cycles per two products``
-     - The same cause. A four-operation train holds the feeder for 18 items
-       and three more slots, 11 slots per two products against nine.
    * - ``tb_top: ecdsa_timing``
      - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that

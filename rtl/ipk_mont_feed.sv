@@ -637,8 +637,13 @@ module ipk_mont_feed
 
   a_start_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stream_start |-> !(gen_active_r || mload_active_r || stage1_r[0].valid))
+      stream_start |-> !((gen_active_r && (gen_count_r != cur_row_len_r - 9'd1)) || mload_active_r))
   else $error("stream still busy at train start");
+
+  a_start_mload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stream_start && cur_mload) |-> !(gen_active_r || stage1_r[0].valid || stage2_r[0].valid))
+  else $error("modulus load starts while a train still reads");
 
   a_clear_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !o_busy)

@@ -77,6 +77,7 @@ module ipk_mont_sched
   localparam int unsigned ARM_AT = 3;
   localparam int unsigned ARM_MIN = ARM_AT + 1;
   localparam int unsigned DRAIN_WAIT = 12;
+  localparam int unsigned MLOAD_GAP = 3;
 
   typedef logic signed [TIME_W-1:0] stime_t;
   typedef enum logic [2:0] {
@@ -119,6 +120,8 @@ module ipk_mont_sched
   rtime_t                       first_off_r;
   rtime_t                       last_off_r;
   logic         [     PE_W-1:0] pe_next_r;
+  logic         [     PE_W-1:0] pe_chain_r;
+  logic         [     PE_W-1:0] pe_base;
   rtime_t                       busy_left_r     [NUM_PE];
   rtime_t                       fe_left_r;
   rtime_t                       write_left_r;
@@ -263,7 +266,12 @@ module ipk_mont_sched
         end
         group_r[g] <= top;
       end
-      fe_term_r <= stime_t'(fe_left_r);
+      // The feeder count holds the first free slot after the pick step, like
+      // the busy time of a PE, and the start is counted before it. An MLOAD
+      // reads on the port that the B words of the train before it use until
+      // two slots after its last item.
+      fe_term_r <= stime_t'(fe_left_r) - stime_t'(1)
+                 + ((pend_r.op == MONT_MLOAD) ? stime_t'(MLOAD_GAP) : '0);
       write_term_r <= (pend_r.op == MONT_MLOAD) ? stime_t'(LEAD)
                     : stime_t'(write_left_r) - stime_t'(first_off_r);
       chain_min_r <= stime_t'(last_row_left_r) + stime_t'(CHAIN_MIN);
@@ -329,6 +337,7 @@ module ipk_mont_sched
     if (!i_rst_n) begin
       state_r         <= SCH_IDLE;
       pe_next_r       <= '0;
+      pe_chain_r      <= '0;
       fe_left_r       <= '0;
       write_left_r    <= '0;
       prev_valid_r    <= 1'b0;
@@ -391,17 +400,18 @@ module ipk_mont_sched
           if (pick_go) begin
             state_r <= SCH_WAIT;
             if (pend_r.op == MONT_MLOAD) begin
-              fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(3);
+              fe_left_r <= rtime_t'(best_r) + rtime_t'(pend_r.words) + rtime_t'(MLOAD_GAP);
             end else begin
-              fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r) + rtime_t'(3);
+              fe_left_r    <= rtime_t'(best_r) + rtime_t'(row_len_r);
               write_left_r <= rtime_t'(best_r) + last_off_r + rtime_t'(1);
-              pe_next_r    <= pe_next_r + PE_W'(pend_r.rows);
+              pe_next_r    <= pe_base + (two_r ? PE_W'(LANE_ROWS) : PE_W'(pend_r.rows));
+              pe_chain_r   <= pe_base + PE_W'(pend_r.rows);
               last_row_left_r <= rtime_t'(best_r) + tail_r;
               prev_valid_r <= 1'b1;
               if (chain_fit_r) begin
                 arm_wait_r <= 1'b1;
                 arm_left_r <= last_row_left_r;
-                arm_pe_r   <= pe_next_r - PE_W'(1);
+                arm_pe_r   <= pe_base - PE_W'(1);
                 arm_two_r  <= two_r;
               end
               for (int p = 0; p < NUM_PE; p++) begin
@@ -419,6 +429,7 @@ module ipk_mont_sched
       // on where the thread's previous job left the ring.
       if (i_clear) begin
         pe_next_r    <= '0;
+        pe_chain_r   <= '0;
         prev_valid_r <= 1'b0;
       end
     end
@@ -497,11 +508,17 @@ module ipk_mont_sched
 
   assign o_chain_arm = arm_r;
   assign o_chain_two = arm_two_r;
-  assign o_chain_pe  = arm_pe_r;
+  assign o_chain_pe = arm_pe_r;
 
   // The busy times, turned to start at the next PE, are sampled between steps.
   // Neither the times nor the next PE change before the following step, where
   // CAND reads them.
+  // A train after a two-lane train starts on the PE of its lane 1 row 0,
+  // where the rows of each lane find the PEs of the other lane's rows free.
+  // A chained train starts after the last row of lane 0 of the train it
+  // follows, as the link requires.
+  assign pe_base = pend_r.b_chain ? pe_chain_r : pe_next_r;
+
   // Row r of a two-lane train runs on the PEs r and r + LANE_ROWS places
   // after the next PE, in the same slots, so it waits for the later of both.
   always_ff @(posedge i_clk) begin
@@ -509,8 +526,8 @@ module ipk_mont_sched
       for (int r = 0; r < NUM_PE; r++) begin
         rtime_t own;
         rtime_t other;
-        own   = busy_left_r[pe_next_r+PE_W'(r)];
-        other = busy_left_r[pe_next_r+PE_W'(r+LANE_ROWS)];
+        own   = busy_left_r[pe_base+PE_W'(r)];
+        other = busy_left_r[pe_base+PE_W'(r+LANE_ROWS)];
         busy_rot_r[r] <= (two_calc && (r < LANE_ROWS) && (other > own)) ? other : own;
       end
     end
@@ -600,7 +617,7 @@ module ipk_mont_sched
         cell_t            offset;
         cell_t            last_row;
         cell_t            last_pass;
-        position = PE_W'(p) - pe_next_r;
+        position = PE_W'(p) - pe_base;
         offset   = two_r ? cell_t'(position) & cell_t'(LANE_ROWS - 1) : cell_t'(position);
         last_row = offset + (((cell_t'(pend_r.rows) - cell_t'(1) - offset) >> PE_W) << PE_W);
         busy_upd_r[p] <= offset < cell_t'(pend_r.rows);
@@ -618,7 +635,7 @@ module ipk_mont_sched
   assign o_pick_valid   = pick_go;
   assign o_pick_start   = rtime_t'(best_r);
   assign o_pick_chain   = chain_fit_r;
-  assign o_pick_pe      = pe_next_r;
+  assign o_pick_pe      = pe_base;
   assign o_pick_pre     = pre_r;
   assign o_pick_cells   = cells_r;
   assign o_pick_seg_len = seg_len_r;

@@ -227,7 +227,10 @@ The harness ``fv_mont`` runs ``ipk_mont_array`` itself with ``WORD_W`` = 8,
 ``NUM_PE`` = 2, ``MAX_WORDS`` = *s* and ``LINK_DEPTH`` = 16. Thread 0 loads one
 modulus entry and issues one train of one operation on a symbolic odd N, n0',
 A and B that meet the input bounds. Thread 1 issues nothing, and ``i_clear`` is
-held low. The operand memory is a model that returns a word two cycles after
+held low. The task ``mmx_s2_lanes`` runs ``NUM_PE`` = 4 instead, so that a
+train of up to two rows runs on two lanes, and issues two MMX operations of
+two rows, the second on copies of A and B in other banks with its own
+destination. Both lanes are compared with the same reference. The operand memory is a model that returns a word two cycles after
 its read and keeps every result word.
 
 The word-level reference ``fv_mont_ref`` computes the rows of the recurrence

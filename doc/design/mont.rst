@@ -13,9 +13,9 @@ cycles after reset and thread 1 the odd cycles, whether or not the other
 thread has work, so one thread slot is two cycles. Each PE holds two 64x64
 multipliers (``ipk_mul64``, four pipeline stages each), a carry-save
 compressor, a 64-bit carry-propagate adder and one context per thread. Every
-thread has its own scheduler, row feeder and modulus buffer, and its own
-result writer. Nothing of one thread waits for the other, and no decision
-depends on an operand value.
+thread has its own scheduler, a row feeder with two lanes, a modulus buffer
+and a result writer. Nothing of one thread waits for the other, and no
+decision depends on an operand value.
 
 The array is built from the modules below, one to a file.
 
@@ -28,8 +28,8 @@ Module               Instances Contents
 ``ipk_mont_link``    1 per PE  item, partial result and MM quotient queues from
                                the previous PE
 ``ipk_mul64``        2 per PE  64x64 multiplier
-``ipk_mont_feed``    1 per     row 0 items, queued train, operand reads,
-                     thread    modulus buffer and its clear
+``ipk_mont_feed``    1 per     row 0 items of both lanes, queued train,
+                     thread    operand reads, modulus buffer and its clear
 ``ipk_mont_sched``   1 per     train placement, start search, chain window,
                      thread    PE busy times, row gaps
 ``ipk_mont_out``     1 per     result writer
@@ -63,6 +63,15 @@ Because both low words of N^ are all ones, the q·m products of cells 0 and 1
 of an MM row are not formed. Their sum q·(2^128 − 1) is applied as −q at cell
 0, which only clears the low word, and +q at cell 2. The quotient is then
 needed from cell 2 on.
+
+A train of two to four MM or MMX operations with at most ``NUM_PE``/2 rows
+(eight, so *s* up to 5 for MM) runs on two feeder lanes. Lane 0 carries
+operations 0 and 2 on the PEs from *p0*, and lane 1 carries operations 1 and
+3 on the PEs from *p0* + ``NUM_PE``/2. A three-operation train runs its third
+operation on lane 0. Both lanes are fed in the same slots and their rows
+start together, so a row holds the items of one lane only and the train
+needs half the feeder slots. Trains of one operation, MUL trains and trains of
+more rows keep one lane.
 
 Ports
 =====
@@ -220,9 +229,14 @@ MMX       6         8 slots       pre-cell 0 forms y = T_0 + a_i·b_0,
 MUL       0         2 slots       none
 ========= ========= ============= =============================================
 
-A row has *L* = (count_m1 + 1)·(pre-cells + *s* + 4) items, and row *i* runs
-on PE (*p0* + *i*) mod 16, where *p0* is the PE after the previous train's
-last row. Row 0 starts at the train start *T*. Each later row of the first
+A row has *L* = *k*·(pre-cells + *s* + 4) items, where *k* is the number of
+operations in lane 0 (count_m1 + 1 on one lane, 1 or 2 on two lanes). Row
+*i* runs on PE (*p0* + *i*) mod 16, and on two lanes also on PE
+(*p0* + 8 + *i*) mod 16. After a one-lane train *p0* is the PE after that
+train's last row. After a two-lane train it is the PE of that train's lane 1
+row 0, where the rows of each lane find the PEs of the other lane free. A
+chained train always starts on the PE after the last row of lane 0 of its
+producer (section Chained trains). Row 0 starts at the train start *T*. Each later row of the first
 pass over the ring waits for its own PE, which may still hold a row of an
 earlier train, and starts at
 
@@ -256,7 +270,13 @@ travel. The PE holds the later items of the row at the same distance.
 The scheduler keeps, per thread, the slot at which each PE is next free, the
 slot at which the feeder is free, the slot after the thread's last result
 write and the start of the last row of the previous train. The start *T* is
-the first slot that meets all of them and lies at least six slots ahead. The
+the first slot that meets all of them and lies at least six slots ahead. A
+row of a two-lane train waits for the later of its two PEs, so both lanes
+keep the same starts and gaps. A train holds the feeder for its *L* items
+only, and the next train's row 0 follows in the next slot, because the next
+train is placed and queued while the current one is fed. An MLOAD waits three
+slots more after a train, because its reads use the port of the B words,
+which row 0 reads two slots ahead of each item. The
 result writes of a train start only after those of the previous train have
 ended. All of these figures follow from the sizes and the order of issue
 alone, so the timing of a thread never depends on operand values or on the
@@ -368,10 +388,11 @@ register numbers.
 The feeder must have fed row 0 of the producer, *L* slots, before it feeds the
 chained train, while the producer's last row starts (rows − 1)·*D* slots after
 its row 0 for trains of up to 16 rows. Where *L* exceeds that by more than
-about 17 slots, the window cannot be met. This holds for chained trains of
-four operations at *s* ≤ 13 and of three operations at 7 ≤ *s* ≤ 13, which
-therefore always read through the memory. Trains of one and two operations,
-and all trains of more than 16 rows, take the link when issued in time.
+20 slots, the window cannot be met. This holds for one-lane chained trains of
+four operations at 6 ≤ *s* ≤ 13 and of three operations at 10 ≤ *s* ≤ 13,
+which therefore always read through the memory. Trains of one and two
+operations, two-lane trains and all trains of more than 16 rows take the link
+when issued in time.
 
 For the two-operation 1,024-bit MM (19 rows, *L* = 42) the producer's last
 row starts 46 slots after its first, and the chained train starts 7 slots
@@ -423,22 +444,44 @@ thread's own cycle, and by the compress stage in the other cycle.
 Feeder, modulus buffer and results
 ==================================
 
-The feeder builds the items of row 0. It reads A digit *x* of an operation on
-port 1 in the cycle after the thread's cycle, four slots ahead of item *x*,
-and B word *j* on port 0 in the thread's cycle, two slots ahead of the item
-of cell *j* (pre-cells read B word 0). A chained train that takes the link
-reads no B, and A only for operations that are not squarings. Modulus words
-come from the thread's modulus buffer, a single-port RAM of 4 x 128 words
-behind the RAM wrapper, with four n0' registers. MLOAD reads its words on
-port 0 at one per slot. ``i_clear`` and reset sweep the buffer in 512 cycles.
+The feeder builds the items of row 0 for both lanes. Each stage of its
+pipeline carries the train's parameters with the item, so the first item of
+a train follows the last item of the previous one in the next slot. The
+reads of each lane are listed below (pre-cells read B word 0).
+
+======== ========================= ======= ======================================
+Lane     Read                      Port    Cycle
+======== ========================= ======= ======================================
+0        B word *j*                0       thread's cycle, two slots ahead of cell *j*
+0        A digit *x*               1       other cycle, four slots ahead of item *x*
+1        B word *j*                1       thread's cycle, two slots ahead of cell *j*
+1        A digit *x*               0       other cycle, four slots ahead of item *x*
+======== ========================= ======= ======================================
+
+A chained train that takes the link reads no B, and A only for operations
+that are not squarings. Modulus words come from the thread's modulus buffer,
+a single-port RAM of 4 x 128 words behind the RAM wrapper, with four n0'
+registers. Lane 0 reads it in the thread's cycle and lane 1 in the cycle
+before, and each word is held in a register of its lane until the item
+leaves, so one port serves both lanes. MLOAD reads its words on port 0 at one
+per slot and writes the buffer in the thread's cycle. ``i_clear`` and reset
+sweep the buffer in 512 cycles.
+
+The last rows of both lanes emit their words in the same cycle. Words of odd
+operations are held one cycle more before the result writer, so the writer
+takes one word per cycle and two per slot.
 
 The result writer writes MM words as they come. MUL words go into the
 final-subtraction buffer at their index, and from the arrival of word rows − 1
 on they are written at one per slot, ahead of the later words. MMX keeps P and
 P − N of every word in a 512 x 128 RAM until the final borrow is known, and
 then writes one of them, chosen by the borrow without a branch, at one word
-per slot. Every write goes through an eight-entry queue, which holds a word
-while a read of the same cycle uses its bank.
+per slot. The words of a two-lane MMX train alternate between the lanes cycle
+by cycle, so the borrow is kept per lane. The buffer is read only in cycles
+without a capture, so the words of a two-lane MMX train are written after its
+last row, and its write term counts every operation. Every write goes through
+an eight-entry queue, which holds a word while a read of the same cycle uses
+its bank.
 
 Register placement rules
 ========================
@@ -446,20 +489,34 @@ Register placement rules
 The array reads and writes its own partition without ever waiting, and the
 rules below keep its accesses in distinct banks.
 
-* Reads never meet each other. Port 0 reads only in the thread's cycle and
-  port 1 only in the other cycle.
+* A one-lane train reads on port 0 only in the thread's cycle and on port 1
+  only in the other cycle, so its reads never meet.
+* Both lanes of a two-lane train read at the same word offset in the same
+  cycle, B words in the thread's cycle and digits in the other. Operations 0
+  and 1, and operations 2 and 3, must therefore have B registers in different
+  start banks, and A registers in different start banks where both read A
+  from the memory. A chained two-lane train that misses the link reads the D
+  registers of its producer instead, which must differ in the same way. The
+  microcode assembler refuses a train that breaks this rule.
 * Writes never meet reads. A write is held in the queue for a cycle in which
   no read uses its bank.
 
-No placement rule applies to A, B, D or the modulus source. A and B may be
-the same register or share a start bank, and D may be A or B of a later
+If two reads of one cycle meet in a bank anyway, the operand memory grants
+port 0 and drops port 1 by its fixed priority, so the lane on port 1 takes the
+word of its previous read. The outcome depends only on the addresses, and the
+array's assertion ``a_banks`` reports it in simulation.
+
+No other placement rule applies to A, B, D or the modulus source. A and B may
+be the same register or share a start bank, and D may be A or B of a later
 train.
 
 A train may be issued before its sources are completely written, as long as
 every word is written before the array reads it. Let *n* be the pre-cells
-plus *s* + 4. Digit *x* of operation *m* is read no earlier than
-11 + 2(*m*·*n* + *x*) cycles after the cycle in which the train is taken, and
-B word *j* no earlier than 14 + 2(*m*·*n* + pre-cells + *j*) cycles after it.
+plus *s* + 4, and *k* the place of operation *m* in its lane (*m* on one
+lane, *m*/2 rounded down on two). Digit *x* of operation *m* is read no
+earlier than 11 + 2(*k*·*n* + *x*) cycles after the cycle in which the train
+is taken, and B word *j* no earlier than 14 + 2(*k*·*n* + pre-cells + *j*)
+cycles after it.
 An MLOAD reads its n0' word no earlier than 9 cycles after it is taken and
 modulus word *j* no earlier than 10 + 2*j* cycles after it.
 
@@ -524,8 +581,19 @@ link, two modulus entries, per pair
 train has drained
 256-bit MM (*s* = 4), one product on an idle      68       none
 thread, from issue to the last result word
+256-bit MM (*s* = 4), independent two-operation   17.8     18
+trains on two lanes, per two products (mean)
+256-bit MM (*s* = 4), independent four-operation  18.0     18
+trains on two lanes, per two products (mean)
 Row start spacing, 2048-bit MM, in cycles         4 to 14  none
 ================================================= ======== =========
+
+A two-lane train at *s* = 4 holds the feeder for its nine items per lane, and
+the next train's row 0 follows in the next slot, so two products take nine
+slots. Single completions of these streams lie up to 21 cycles apart,
+because the write queue holds a word for a cycle whenever a read of the next
+train uses its bank, and the limit is therefore judged on the mean period of
+the steady state.
 
 The limit of the pair chain follows from the RSA-2048 CRT budget of the
 requirements. About 1,334 dependent pair products and 4,000 to 6,000 cycles of
@@ -595,7 +663,16 @@ Results of MM trains of two and four operations, of MMX with *s* and *s* + 3
 rows and of MUL are read by an MM issued once word 1 of the result is written,
 over a destination that held other values before.
 
-Chained trains run at *s* = 3, 4, 14, 16, 17, 19, 32, 35 and 64, with one to
+Trains of two, three and four MM and MMX operations run on two lanes at
+*s* = 2 to 5, with eight rows at *s* = 5, back to back with one-lane MM, MMX
+and MUL trains and modulus loads between them. At *s* = 4 a two-lane MMX, a
+two-lane MM and a one-row MUL follow each other, with two and four
+operations. The register allocator of the generator starts every register in
+a bank that none of the six registers before it starts in, so the lanes of a
+train never read one bank in one cycle, as the assembler ensures for the
+microcode.
+
+Chained trains run at *s* = 3, 4, 5, 14, 16, 17, 19, 32, 35 and 64, with one to
 four operations (as far as a row of 240 items allows, and only one and the
 largest count at *s* ≥ 32 without ``LONG=1``). Each group is a producer and
 three chained trains, with one or several modulus entries and inputs near X,
@@ -620,12 +697,15 @@ row 0 of each train must make, adding those of the producer's result when a
 chained train misses the link, and matches every read to the oldest open train
 that expects its address. Each report of ``o_src_done`` must find the list of
 its train empty, no read or row 0 item of a train may come in or after the
-cycle of its report, and every train must be reported once. At issue it checks
-that MM inputs lie below X and that MMX inputs B lie below N. It measures the
-figures of the performance section and names a failed case when the 2,048-bit
-period exceeds 240 cycles or any of the three chained pair chains 110 cycles.
-After the vectors have run once, they run again and are cut by a reset while
-both threads are busy. The bench checks the outputs during the reset and the
+cycle of its report, and every train must be reported once. It counts the
+result words that the PEs emit for each thread in one cycle and fails above
+two. At issue it checks that MM inputs lie below X and that MMX inputs B lie
+below N. It measures the figures of the performance section and names a
+failed case when the 2,048-bit period exceeds 240 cycles, any of the three
+chained pair chains 110 cycles, or a two-lane stream at *s* = 4 more than 18
+cycles per two products on the mean of its steady state. After the vectors
+have run once, they run again and are cut by a reset at a cycle where every
+thread with trains feeds a two-lane train. The bench checks the outputs during the reset and the
 sweep after it, and then runs every vector a third time.
 
 The three runs of ``tb_mont`` differ as listed below. Each writes a trace of

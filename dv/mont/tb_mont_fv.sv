@@ -9,11 +9,13 @@ module tb_mont_fv;
   localparam int unsigned CYCLES = 250;
 
   // Same shapes as the proof tasks
-  localparam int unsigned SHAPES = 6;
-  localparam int unsigned SHAPE_WORDS[SHAPES] = '{2, 2, 2, 3, 3, 3};
-  localparam int unsigned SHAPE_ROWS[SHAPES] = '{2, 5, 5, 3, 6, 6};
-  localparam bit SHAPE_MMX[SHAPES] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0};
-  localparam int unsigned SHAPE_BOUND[SHAPES] = '{113, 161, 106, 151, 199, 134};
+  localparam int unsigned SHAPES = 7;
+  localparam int unsigned SHAPE_WORDS[SHAPES] = '{2, 2, 2, 3, 3, 3, 2};
+  localparam int unsigned SHAPE_ROWS[SHAPES] = '{2, 5, 5, 3, 6, 6, 2};
+  localparam bit SHAPE_MMX[SHAPES] = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1};
+  localparam int unsigned SHAPE_BOUND[SHAPES] = '{113, 161, 106, 151, 199, 134, 123};
+  localparam int unsigned SHAPE_PE[SHAPES] = '{2, 2, 2, 2, 2, 2, 4};
+  localparam int unsigned SHAPE_LANES[SHAPES] = '{1, 1, 1, 1, 1, 1, 2};
 
   logic clk = 1'b0;
   logic restart = 1'b0;
@@ -45,11 +47,12 @@ module tb_mont_fv;
 
     fv_mont #(
         .FV_WORD_W(W),
-        .FV_NUM_PE(2),
+        .FV_NUM_PE(SHAPE_PE[shape]),
         .FV_WORDS (WORDS),
         .FV_ROWS  (SHAPE_ROWS[shape]),
         .FV_MMX   (SHAPE_MMX[shape]),
-        .FV_BOUND (SHAPE_BOUND[shape])
+        .FV_BOUND (SHAPE_BOUND[shape]),
+        .FV_LANES (SHAPE_LANES[shape])
     ) u_fv (
         .i_clk    (clk),
         .i_restart(restart),

@@ -11,6 +11,7 @@ module fv_mont
     parameter  int unsigned FV_ROWS   = 2,
     parameter  bit          FV_MMX    = 1'b1,
     parameter  int unsigned FV_BOUND  = 220,
+    parameter  int unsigned FV_LANES  = 1,
     localparam int unsigned W         = FV_WORD_W,
     localparam int unsigned REG       = FV_WORDS + 3,
     localparam int unsigned MW        = FV_WORDS + 2
@@ -32,6 +33,10 @@ module fv_mont
   localparam opaddr_t A_BASE = 12'h020;
   localparam opaddr_t B_BASE = 12'h040;
   localparam opaddr_t D_BASE = 12'h060;
+  // Operation 1 of a two-lane train reads copies of A and B in other banks
+  localparam opaddr_t A1_BASE = 12'h081;
+  localparam opaddr_t B1_BASE = 12'h0a1;
+  localparam opaddr_t D1_BASE = 12'h0c1;
 
   typedef logic [W-1:0] fword_t;
   typedef logic [W+2:0] fcell_t;
@@ -126,6 +131,14 @@ module fv_mont
     if (offset >= 0 && offset < int'(REG)) begin
       return b_r[offset*W+:W];
     end
+    offset = int'(addr) - int'(A1_BASE);
+    if (offset >= 0 && offset < int'(REG)) begin
+      return a_r[offset*W+:W];
+    end
+    offset = int'(addr) - int'(B1_BASE);
+    if (offset >= 0 && offset < int'(REG)) begin
+      return b_r[offset*W+:W];
+    end
     return '0;
   endfunction
 
@@ -133,9 +146,14 @@ module fv_mont
   fword_t result_r  [REG];
   logic   write_hit;
   int     write_index;
+  logic   write_lane;
+  int     write_offset;
 
-  assign write_index = int'(wr_addr[0]) - int'(D_BASE);
-  assign write_hit   = wr_valid[0] && write_index >= 0 && write_index < int'(REG);
+  // Words of operation 1 are checked against the same reference
+  assign write_lane   = (FV_LANES > 1) && (wr_addr[0] >= D1_BASE);
+  assign write_offset = int'(wr_addr[0]) - int'(write_lane ? D1_BASE : D_BASE);
+  assign write_index  = write_offset;
+  assign write_hit    = wr_valid[0] && write_index >= 0 && write_index < int'(REG);
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < 2; port++) begin
@@ -143,7 +161,7 @@ module fv_mont
       rd_data[0][port] <= rd_stage_r[port];
       rd_data[1][port] <= '0;
     end
-    if (write_hit) begin
+    if (write_hit && !write_lane) begin
       result_r[write_index] <= wr_data[0];
     end
     if (i_restart) begin
@@ -176,6 +194,12 @@ module fv_mont
       issue[0].a_base[0] = A_BASE;
       issue[0].b_base[0] = B_BASE;
       issue[0].d_base[0] = D_BASE;
+      if (FV_LANES > 1) begin
+        issue[0].count_m1  = 2'd1;
+        issue[0].a_base[1] = A1_BASE;
+        issue[0].b_base[1] = B1_BASE;
+        issue[0].d_base[1] = D1_BASE;
+      end
     end
   end
 

@@ -18,6 +18,7 @@ mm_s2 array
 mmx_s3 array
 mmx_s3_full array
 mm_s3 array
+mmx_s2_lanes array
 
 [options]
 mul: mode prove
@@ -33,6 +34,7 @@ mm_s2: depth 109
 mmx_s3: depth 154
 mmx_s3_full: depth 202
 mm_s3: depth 137
+mmx_s2_lanes: depth 126
 
 [engines]
 mul: smtbmc bitwuzla
@@ -54,12 +56,13 @@ words_mmx_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G
 words_mm_s2: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=2 -G FV_MMX=0 -G FV_CHECK=2
 words_mmx_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=1 -G FV_CHECK=2
 words_mm_s3: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_step -G FV_WORDS=3 -G FV_MMX=0 -G FV_CHECK=2
-mmx_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_CHECK=213
-mmx_s2_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=1 -G FV_CHECK=261
-mm_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=0 -G FV_CHECK=206
-mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=3 -G FV_MMX=1 -G FV_CHECK=251
-mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_CHECK=299
-mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_CHECK=234
+mmx_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_BOUND=113
+mmx_s2_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=1 -G FV_BOUND=161
+mm_s2: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=2 -G FV_ROWS=5 -G FV_MMX=0 -G FV_BOUND=106
+mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=3 -G FV_MMX=1 -G FV_BOUND=151
+mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_BOUND=199
+mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_BOUND=134
+mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum
