@@ -12,6 +12,7 @@ module ipk_mont_sched
   import ipk_pkg::MONT_MLOAD;
   import ipk_pkg::mont_op_e;
   import ipk_pkg::TRAIN_MAX;
+  import ipk_pkg::OPMEM_BANK_W;
   import ipk_mont_pkg::*;
 #(
     parameter  int unsigned NUM_PE     = 16,
@@ -141,6 +142,7 @@ module ipk_mont_sched
 
   // Previous train of the thread, which a chained train follows
   logic                         prev_valid_r;
+  logic                         prev_two_r;
   mont_op_e                     prev_op_r;
   logic         [          1:0] prev_count_r;
   wcount_t                      prev_words_r;
@@ -154,6 +156,7 @@ module ipk_mont_sched
   logic                         arm_two_r;
 
   // Train sizes
+  logic                         lanes_apart;
   logic                         two_calc;
   cell_t                        pre_calc;
   cell_t                        cells_calc;
@@ -167,6 +170,47 @@ module ipk_mont_sched
   spacing_t                     slack_calc;
   cell_t                        tail_row;
   rtime_t                       tail_calc;
+
+  // ---------------------------------------------------------------------------
+  // Lanes that would read one bank in one cycle
+  // ---------------------------------------------------------------------------
+  // Both lanes read at the same word offset in the same cycle, so operations
+  // 2k and 2k + 1 meet when their registers start in one bank. The assembler
+  // refuses such trains. A train that meets anyway runs on one lane, which
+  // keeps its result right, and the choice follows from register numbers
+  // alone. A chained train keeps the lanes of the train it follows, and it
+  // reads that train's result through the memory when its own reads would
+  // meet on either path.
+  function automatic logic pairs_meet(opaddr_t [TRAIN_MAX-1:0] base, logic [TRAIN_MAX-1:0] reads,
+                                      logic [1:0] count_m1);
+    logic meet;
+    meet = 1'b0;
+    for (int k = 0; k < TRAIN_MAX / 2; k++) begin
+      if ((2 * k + 1 <= int'(count_m1)) && reads[2*k] && reads[2*k+1]
+          && (base[2*k][OPMEM_BANK_W-1:0] == base[2*k+1][OPMEM_BANK_W-1:0])) begin
+        meet = 1'b1;
+      end
+    end
+    return meet;
+  endfunction
+
+  logic    [TRAIN_MAX-1:0] square;
+  opaddr_t [TRAIN_MAX-1:0] a_memory;
+
+  always_comb begin
+    for (int m = 0; m < TRAIN_MAX; m++) begin
+      square[m]   = (pend_r.a_base[m] == pend_r.b_base[m]);
+      a_memory[m] = square[m] ? prev_d_base_r[m] : pend_r.a_base[m];
+    end
+    if (pend_r.b_chain) begin
+      lanes_apart = prev_two_r && !pairs_meet(pend_r.a_base, ~square, pend_r.count_m1) &&
+          !pairs_meet(prev_d_base_r, '1, pend_r.count_m1) &&
+          !pairs_meet(a_memory, '1, pend_r.count_m1);
+    end else begin
+      lanes_apart = !pairs_meet(pend_r.b_base, '1, pend_r.count_m1) &&
+          !pairs_meet(pend_r.a_base, '1, pend_r.count_m1);
+    end
+  end
 
   always_comb begin
     case (pend_r.op)
@@ -186,7 +230,7 @@ module ipk_mont_sched
     cells_calc = cell_t'(pend_r.words) + cell_t'(EXTRA_CELLS);
     seg_len_calc = pre_calc + cells_calc;
     two_calc     = (pend_r.op != MONT_MLOAD) && (pend_r.op != MONT_MUL) && (pend_r.count_m1 != '0)
-                && (pend_r.rows <= wcount_t'(LANE_ROWS));
+                && (pend_r.rows <= wcount_t'(LANE_ROWS)) && lanes_apart;
     // A row of a two-lane train holds the operations of its own lane only
     case ({
       two_calc, pend_r.count_m1
@@ -305,7 +349,7 @@ module ipk_mont_sched
 
   always_comb begin
     chain_fit = pend_r.b_chain && prev_valid_r && (prev_op_r == MONT_MM) && window_fit_r
-             && (chain_min_r >= stime_t'(CHAIN_MIN + ARM_MIN));
+             && (chain_min_r >= stime_t'(CHAIN_MIN + ARM_MIN)) && (two_r == prev_two_r);
     if (!pend_r.b_chain) begin
       chain_term = stime_t'(LEAD);
     end else if (chain_fit) begin
@@ -442,6 +486,7 @@ module ipk_mont_sched
       prev_words_r  <= pend_r.words;
       prev_rows_r   <= pend_r.rows;
       prev_d_base_r <= pend_r.d_base;
+      prev_two_r    <= two_r;
     end
   end
 

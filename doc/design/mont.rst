@@ -70,8 +70,9 @@ operations 0 and 2 on the PEs from *p0*, and lane 1 carries operations 1 and
 3 on the PEs from *p0* + ``NUM_PE``/2. A three-operation train runs its third
 operation on lane 0. Both lanes are fed in the same slots and their rows
 start together, so a row holds the items of one lane only and the train
-needs half the feeder slots. Trains of one operation, MUL trains and trains of
-more rows keep one lane.
+needs half the feeder slots. Trains of one operation, MUL trains, trains of
+more rows and trains whose lanes would read one bank in one cycle (section
+Register placement rules) keep one lane.
 
 Ports
 =====
@@ -278,9 +279,9 @@ train is placed and queued while the current one is fed. An MLOAD waits three
 slots more after a train, because its reads use the port of the B words,
 which row 0 reads two slots ahead of each item. The
 result writes of a train start only after those of the previous train have
-ended. All of these figures follow from the sizes and the order of issue
-alone, so the timing of a thread never depends on operand values or on the
-other thread.
+ended. All of these figures follow from the sizes, the start banks of the
+registers and the order of issue alone, so the timing of a thread never
+depends on operand values or on the other thread.
 
 The scheduler is a pipeline of five steps, listed below. A train is placed
 once its start is known, and the next issue is taken in the following slot.
@@ -501,10 +502,17 @@ rules below keep its accesses in distinct banks.
 * Writes never meet reads. A write is held in the queue for a cycle in which
   no read uses its bank.
 
-If two reads of one cycle meet in a bank anyway, the operand memory grants
-port 0 and drops port 1 by its fixed priority, so the lane on port 1 takes the
-word of its previous read. The outcome depends only on the addresses, and the
-array's assertion ``a_banks`` reports it in simulation.
+The scheduler checks the same rule on the register numbers of every train it
+places. A train whose lanes would meet runs on one lane, so its result stays
+right and only its timing is that of a one-lane train. A chained train keeps
+the lanes of its producer, and when its own reads would meet on either path
+it reads the producer's result through the memory on one lane. The choice
+follows from register numbers, which a program fixes and no secret selects
+(registers that a secret chooses between share a start bank), so the timing
+stays independent of secrets. Two reads of one cycle that meet in a bank for
+another reason are settled by the fixed priority of the operand memory, which
+grants port 0 and drops port 1. The array's assertion ``a_banks`` reports
+such a cycle in simulation.
 
 No other placement rule applies to A, B, D or the modulus source. A and B may
 be the same register or share a start bank, and D may be A or B of a later
@@ -615,24 +623,23 @@ Block           Cells     Slack   Latest path                             Make t
 =============== ========= ======= ======================================= ===================================
 ``ipk_mont_pe`` 64,209    +6 ps   quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,114,952 +1 ps   quotient of the next row                ``make synth-unit
+array, 16 PEs   1,133,647 +42 ps  quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
-                                  select of the partial result queue
+                                  select of the last multiplier stage
 =============== ========= ======= ======================================= ===================================
 
-Both rows were measured on this release, after B-only chaining. The start search of
-the scheduler spans two cycles, and the waits of the first pass take two more
-after the start is known. Formed in one cycle as a running maximum, they missed
-the clock by 80 ps. With chained trains and per-row waits, the quotient
-partial sum formed by a full add in the add stage of cell 0 missed by 32 ps,
-and by 118 ps when split into halves, because synthesis builds each add as a
-ripple chain. It is now kept in carry-save form and added in the quotient add
-of cell 1. The whole array stays within about 100 ps of the period on several
-paths (multiplier adds, the quotient of the next row, the MMX subtraction),
-and synthesis runs of nearly equal RTL have ranged from −75 ps to +97 ps, so
-the figure is not a firm margin for layout. Synthesis was not run again for
-chained trains that take only B, which changes only the select of the row 0
-digit multiplexer from one register bit to another.
+The PE row was measured after B-only chaining and the array row with two
+feeder lanes and trains that follow each other on the feeder without a gap.
+The start search of the scheduler spans two cycles, and the waits of the first
+pass take two more after the start is known. Formed in one cycle as a running
+maximum, they missed the clock by 80 ps. With chained trains and per-row
+waits, the quotient partial sum formed by a full add in the add stage of cell
+0 missed by 32 ps, and by 118 ps when split into halves, because synthesis
+builds each add as a ripple chain. It is now kept in carry-save form and added
+in the quotient add of cell 1. The whole array stays within about 100 ps of
+the period on several paths (multiplier adds, the quotient of the next row,
+the MMX subtraction), and synthesis runs of nearly equal RTL have ranged from
+−75 ps to +97 ps, so the figure is not a firm margin for layout.
 
 Reset
 =====
@@ -670,7 +677,12 @@ two-lane MM and a one-row MUL follow each other, with two and four
 operations. The register allocator of the generator starts every register in
 a bank that none of the six registers before it starts in, so the lanes of a
 train never read one bank in one cycle, as the assembler ensures for the
-microcode.
+microcode. Two groups at *s* = 4, of two and four operations, break that rule
+on purpose. Their first train has the B registers of operations 2k and 2k + 1
+in one start bank and runs on one lane, and a chained train after a two-lane
+train multiplies by A registers in one start bank and reads the result
+through the memory. The bank check of the bench must find no cycle in which
+two reads meet.
 
 Chained trains run at *s* = 3, 4, 5, 14, 16, 17, 19, 32, 35 and 64, with one to
 four operations (as far as a row of 240 items allows, and only one and the
@@ -723,7 +735,8 @@ third       the first, thread 1 removed          thread 0 of the first
 
 ``make formal-mont`` proves the array with 8-bit words and two PEs in three
 parts, described in the formal proofs document, section Montgomery Array. The
-array tasks run the RTL on one symbolic operation and compare every
+array tasks run the RTL on one symbolic operation, or in ``mmx_s2_lanes`` on
+four PEs with a two-lane train of two operations, and compare every
 multiplier operand, every cell word and carry and every result word with a
 word-level reference of the rows. The row-step tasks prove that every row of
 the reference adds up exactly and clears its low word, which gives
@@ -741,6 +754,7 @@ mmx_s3       3   3    151 cycles 154   pass
 mm_s3        3   6    134 cycles 137   pass
 mmx_s2_full  2   5    161 cycles 164   pass
 mmx_s3_full  3   6    199 cycles 202   pass
+mmx_s2_lanes 2   2    123 cycles 126   pass
 ============ === ==== ========== ===== ==========
 
 ``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes

@@ -110,6 +110,14 @@ class Stream:
         assert self.next_free < MEM_WORDS, "partition full"
         return base
 
+    def alloc_in_bank(self, count, bank):
+        """A register that starts in the given bank, whatever came before."""
+        base = self.next_free + (bank - self.next_free) % BANKS
+        self.recent = ([bank] + self.recent)[:RECENT_BANKS]
+        self.next_free = base + count + self.rng.randrange(1, 6)
+        assert self.next_free < MEM_WORDS, "partition full"
+        return base
+
     def load(self, base, value, count):
         for i, word in enumerate(digits(value, count)):
             self.lines.append(f"P {self.thread} {base + i:x} {word:x}")
@@ -631,6 +639,44 @@ def group_lane_mix(st):
     st.sync()
 
 
+def group_lane_clash(st, words, count):
+    """Trains whose lanes would read one bank. The first has the B registers
+    of operations 2k and 2k + 1 in one start bank and runs on one lane. The
+    second runs on two lanes, and the chained train after it multiplies by A
+    registers in one start bank, so it reads the result through the memory."""
+    rng, vrng = st.rng, st.vrng
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    rows = words + 3
+    sel = st.mload(modulus, True)
+    bank = rng.randrange(BANKS)
+    for clash in (True, False):
+        a_b, b_b, d_b, values = [], [], [], []
+        for m in range(count):
+            a_val = mm_operand(vrng, modulus, words)
+            b_val = mm_operand(vrng, modulus, words)
+            a_b.append(st.alloc(regs))
+            b_b.append(st.alloc_in_bank(regs, bank) if clash else st.alloc(regs))
+            d_b.append(st.alloc(regs))
+            st.load(a_b[-1], a_val, regs)
+            st.load(b_b[-1], b_val, regs)
+            values.append(ref_mm(a_val, b_val, nhat, words, rows))
+            st.expect_value(d_b[-1], values[-1], regs)
+        st.issue(OP_MM, sel, words, rows, a_b, b_b, d_b)
+    a_src, dests = [], []
+    for m in range(count):
+        factor = mm_operand(vrng, modulus, words)
+        a_src.append(st.alloc_in_bank(regs, (bank + 5) % BANKS))
+        dests.append(st.alloc(regs))
+        st.load(a_src[-1], factor, regs)
+        result = ref_mm(factor, values[m], nhat, words, rows)
+        check_mm(factor, values[m], modulus, words, result)
+        st.expect_value(dests[-1], result, regs)
+    st.issue(OP_MM, sel, words, rows, a_src, d_b, dests, chain=1)
+    st.sync()
+
+
 def group_lane_stream(st, words, count, length, ident):
     """Independent two-lane MM trains back to back, for the feeder rate."""
     vrng = st.vrng
@@ -756,6 +802,9 @@ def build(seed, values, long_run):
             group_lanes(st, words)
         st.reset_space()
         group_lane_mix(st)
+        for count in (2, 4):
+            st.reset_space()
+            group_lane_clash(st, 4, count)
         st.reset_space()
         for words, rows in ((4, 8), (9, 12), (16, 20)):
             group_mul_consumer(st, words, rows)

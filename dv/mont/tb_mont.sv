@@ -295,6 +295,8 @@ module tb_mont;
   opaddr_t         src_prev_d      [NT] [TRAIN_MAX];
   mont_issue_t     src_issue       [NT] [longint];
   longint unsigned src_last_done   [NT];
+  longint          src_fed_order   [NT] [        $];
+  longint          src_feeding     [NT];
   int              src_errors = 0;
   int              src_reports = 0;
 
@@ -383,9 +385,7 @@ module tb_mont;
     end
   endfunction
 
-  opaddr_t src_chain_d  [NT] [longint][TRAIN_MAX];
-  longint  src_fed_order[NT] [$];
-  longint  src_feeding  [NT];
+  opaddr_t src_chain_d[NT][longint][TRAIN_MAX];
 
   for (genvar t = 0; t < NT; t++) begin : g_src
     always @(posedge clk) begin
@@ -619,6 +619,8 @@ module tb_mont;
   // ---------------------------------------------------------------------------
   // Result words per slot and lane activity
   // ---------------------------------------------------------------------------
+  logic [NUM_PE-1:0] emit_valid_probe;
+  logic [NUM_PE-1:0] emit_thread_probe;
   int emit_most = 0;
   int lane_trains[NT];
 
@@ -641,8 +643,6 @@ module tb_mont;
     end
   end
 
-  logic [NUM_PE-1:0] emit_valid_probe;
-  logic [NUM_PE-1:0] emit_thread_probe;
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_emit_probe
     assign emit_valid_probe[p]  = dut.g_pe[p].u_pe.o_emit_valid;
