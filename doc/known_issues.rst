@@ -142,6 +142,16 @@ make target that measured it.
        reported an internal fault and started the run again at a lower
        level, and the run was stopped without a result. Every other script
        of the long set was run on this release.
+   * - Lanes of the shipped microcode
+     - The microcode assembler does not yet check the banks of the two lanes,
+       and the shipped programs issue trains at s = 4 whose operations 2k
+       and 2k + 1 have registers in one start bank. Run on two lanes, those
+       trains read wrong words (``tb_core`` of ``make test-seq`` failed on
+       X25519, with ``a_banks`` raised, before the scheduler checked the
+       banks). The array's scheduler therefore runs such a train
+       on one lane (Montgomery array design, section Register placement
+       rules), so results stay right but those trains keep the one-lane
+       feeder rate until the assembler allocates the lanes apart.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous

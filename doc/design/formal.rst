@@ -337,8 +337,12 @@ are wall-clock times of single runs on the shared build machine, with a load
 average of about 20 on its 8 cores.
 
 The longest task, ``mmx_s3_full``, took 1,777 s of wall-clock time for
-1,025 s of processor time, so the limit is set well above it. The results of
-every task are listed below.
+1,025 s of processor time, so the limit is set well above it. For the array
+with two feeder lanes every task was run again on the final tree, with the
+commands of the target but in two processes side by side, because the shared
+machine ran at a load average of about 30 and one after the other the tasks
+would have taken over three hours. The results of every task are listed
+below, with the times of that run.
 
 .. list-table::
    :header-rows: 1
@@ -524,11 +528,20 @@ every task are listed below.
      - 202
      - 1,777 s
      - pass
+   * - ``mmx_s2_lanes``
+     - array, two lanes
+     - 2
+     - 2
+     - bmc
+     - smtbmc bitwuzla
+     - 126
+     - 2,413 s
+     - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
 ``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
-of the six array shapes of the tasks (MMX with *s* rows and with *s* + 3 rows,
-and MM, at *s* = 2 and 3) on sixteen operand sets, corner values included, and
+of the seven array shapes of the tasks (MMX with *s* rows and with *s* + 3
+rows, and MM, at *s* = 2 and 3, and the two-lane MMX) on sixteen operand sets, corner values included, and
 checks the composed property P·R ≡ A·B (mod N) and its bound directly
 (``a_result``) beside ``a_issue_operands``, ``a_product``, ``a_cell_word``,
 ``a_write_word`` and ``a_finished``. It drives each row-step shape with 2,000

@@ -623,7 +623,7 @@ Block           Cells     Slack   Latest path                             Make t
 =============== ========= ======= ======================================= ===================================
 ``ipk_mont_pe`` 64,209    +6 ps   quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,133,647 +42 ps  quotient of the next row                ``make synth-unit
+array, 16 PEs   1,135,211 +15 ps  quotient of the next row                ``make synth-unit
                                   (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
                                   select of the last multiplier stage
 =============== ========= ======= ======================================= ===================================

@@ -211,9 +211,9 @@ the 2.78 ns clock.
      - 6
      - ``make synth-unit SYN_UNIT=ipk_mont_pe``
    * - ``ipk_mont_array``
-     - 1,114,952
-     - 169,660
-     - 1
+     - 1,135,211
+     - 172,058
+     - 15
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
      - 1,357,604
@@ -244,7 +244,12 @@ in the table is set by the read data at the port budget. The two runs before
 the change differed by 14 ps, so the 16 ps of the top level are close to the
 spread between runs.
 
-The array alone meets the clock. Its start search,
+The array alone meets the clock, by 15 ps with two feeder lanes, trains that
+follow each other on the feeder without a gap and the check of the lanes'
+banks. A run without that check gave 42 ps. The lanes added 1.8 % of cells
+to the array and moved its latest path to PE 15, from the thread select of
+the last multiplier stage (``pipe_thread_r``) to the quotient word passed to
+the next PE (``o_qlink_word``). Its start search,
 which missed by 235 ps, takes two cycles, and the waits of the first pass two
 more. The latest path of the array now runs from the thread select of a PE's
 partial result queue to the quotient of the next row, after the quotient
@@ -273,7 +278,7 @@ the timing report of the array netlist.
 
 The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
-wide select from a single gate. For the array alone it lists up to 378 ps of
+wide select from a single gate. For the array alone it lists up to 482 ps of
 negative slack, on the group maxima of the scheduler. At the top level it
 lists up to 381 ps of negative slack, on ``u_feed.best_r``, 377 ps on the
 adder of the ALU lane of thread 1 (``a_sum11_r``), and less on the microcode
