@@ -152,6 +152,12 @@ make target that measured it.
        on one lane (Montgomery array design, section Register placement
        rules), so results stay right but those trains keep the one-lane
        feeder rate until the assembler allocates the lanes apart.
+   * - Array proof tasks on the two-lane array
+     - ``mmx_s3``, ``mmx_s2_full`` and ``mmx_s3_full`` of ``make
+       formal-mont`` had not finished on the final tree when this list was
+       last changed, so they count as undecided (formal proofs document,
+       section Montgomery Array). Every other task, the two-lane task
+       ``mmx_s2_lanes`` included, passed on that tree.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous

@@ -175,10 +175,9 @@ module ipk_mont_sched
   // Lanes that would read one bank in one cycle
   // ---------------------------------------------------------------------------
   // Both lanes read at the same word offset in the same cycle, so operations
-  // 2k and 2k + 1 meet when their registers start in one bank. The assembler
-  // refuses such trains. A train that meets anyway runs on one lane, which
-  // keeps its result right, and the choice follows from register numbers
-  // alone. A chained train keeps the lanes of the train it follows, and it
+  // 2k and 2k + 1 meet when their registers start in one bank. A train that
+  // meets runs on one lane, which keeps its result right, and the choice
+  // follows from register numbers alone. A chained train keeps the lanes of the train it follows, and it
   // reads that train's result through the memory when its own reads would
   // meet on either path.
   function automatic logic pairs_meet(opaddr_t [TRAIN_MAX-1:0] base, logic [TRAIN_MAX-1:0] reads,

@@ -342,7 +342,10 @@ with two feeder lanes every task was run again on the final tree, with the
 commands of the target but in two processes side by side, because the shared
 machine ran at a load average of about 30 and one after the other the tasks
 would have taken over three hours. The results of every task are listed
-below, with the times of that run.
+below, with the times of that run. The tasks ``mmx_s3``, ``mmx_s2_full``
+and ``mmx_s3_full`` had not finished on the final tree when this table was
+last changed, so they are undecided here. Each passed on the array before the
+lanes, with the times of the earlier table (884 s, 1,003 s and 1,777 s).
 
 .. list-table::
    :header-rows: 1
@@ -364,7 +367,7 @@ below, with the times of that run.
      - k-induction
      - smtbmc bitwuzla
      - 6 (unbounded)
-     - 23 s
+     - 45 s
      - pass
    * - ``exact_mmx_s2``
      - row step
@@ -373,7 +376,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 3 s
      - pass
    * - ``exact_mm_s2``
      - row step
@@ -382,7 +385,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 3 s
      - pass
    * - ``exact_mmx_s3``
      - row step
@@ -391,7 +394,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 3 s
      - pass
    * - ``exact_mm_s3``
      - row step
@@ -400,7 +403,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 4 s
      - pass
    * - ``low_mmx``
      - row step
@@ -409,7 +412,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 4 s
      - pass
    * - ``low_mm``
      - row step
@@ -418,7 +421,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 2 s
+     - 1 s
      - pass
    * - ``words_mmx_s2``
      - row step
@@ -427,7 +430,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 4 s
+     - 9 s
      - pass
    * - ``words_mm_s2``
      - row step
@@ -436,7 +439,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 3 s
+     - 5 s
      - pass
    * - ``words_mmx_s3``
      - row step
@@ -445,7 +448,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 5 s
+     - 9 s
      - pass
    * - ``words_mm_s3``
      - row step
@@ -454,7 +457,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 6 s
+     - 7 s
      - pass
    * - ``sum``
      - row bound
@@ -463,7 +466,7 @@ below, with the times of that run.
      - k-induction
      - smtbmc yices
      - 2 (unbounded)
-     - 24 s
+     - 47 s
      - pass
    * - ``sum_small``
      - row bound
@@ -472,7 +475,7 @@ below, with the times of that run.
      - k-induction
      - smtbmc yices
      - 2 (unbounded)
-     - 25 s
+     - 26 s
      - pass
    * - ``mmx_s2``
      - array
@@ -481,7 +484,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 116
-     - 685 s
+     - 945 s
      - pass
    * - ``mm_s2``
      - array
@@ -490,7 +493,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 109
-     - 848 s
+     - 751 s
      - pass
    * - ``mmx_s3``
      - array
@@ -499,8 +502,8 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 154
-     - 884 s
-     - pass
+     - not finished
+     - undecided
    * - ``mm_s3``
      - array
      - 3
@@ -508,7 +511,7 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 137
-     - 903 s
+     - 1,440 s
      - pass
    * - ``mmx_s2_full``
      - array
@@ -517,8 +520,8 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 164
-     - 1,003 s
-     - pass
+     - not finished
+     - undecided
    * - ``mmx_s3_full``
      - array
      - 3
@@ -526,8 +529,8 @@ below, with the times of that run.
      - bmc
      - smtbmc bitwuzla
      - 202
-     - 1,777 s
-     - pass
+     - not finished
+     - undecided
    * - ``mmx_s2_lanes``
      - array, two lanes
      - 2

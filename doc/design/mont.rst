@@ -750,16 +750,15 @@ Task         s   rows Idle by    Depth Result
 ============ === ==== ========== ===== ==========
 mmx_s2       2   2    113 cycles 116   pass
 mm_s2        2   5    106 cycles 109   pass
-mmx_s3       3   3    151 cycles 154   pass
+mmx_s3       3   3    151 cycles 154   undecided
 mm_s3        3   6    134 cycles 137   pass
-mmx_s2_full  2   5    161 cycles 164   pass
-mmx_s3_full  3   6    199 cycles 202   pass
+mmx_s2_full  2   5    161 cycles 164   undecided
+mmx_s3_full  3   6    199 cycles 202   undecided
 mmx_s2_lanes 2   2    123 cycles 126   pass
 ============ === ==== ========== ===== ==========
 
 ``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes
 in simulation, sixteen operand sets per shape, together with the composed
 property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is proved
-column by column for every word count, and every task of
-``make formal-mont`` passes. The times of each task are given in the formal
-proofs document.
+column by column for every word count. The results and times of each task on
+this release are given in the formal proofs document.
