@@ -26,9 +26,13 @@ module tb_fv_seq;
     int unsigned key_last;
   } job_t;
 
-  // Job 0 is DH with a random exponent and modulus length. The curve and the
-  // prepared constants of an ECC slot are public, so only its scalar is secret.
-  localparam job_t JOB_LIST[JOBS] = '{
+  // The tasks of the proof, each with its fixed public inputs
+  localparam int unsigned TASKS = 9;
+  localparam int unsigned MARKS = 5;
+
+  localparam job_t TASK_LIST[TASKS] = '{
+      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
+      '{ 2, 0, 16, 2, 16,  64,   0,   0, 0, 16'h0002,  0, 255},
       '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
       '{ 3, 0, 16, 2,  3, 128,   0,   0, 0, 16'h003E,  0, 255},
       '{ 3, 1, 16, 2,  3, 128, 128,  17, 0, 16'h0000,  0, 255},
@@ -37,6 +41,15 @@ module tb_fv_seq;
       '{18, 0, 24, 3,  1, 192,   0,   0, 1, 16'h0100,  0, 255},
       '{19, 0, 32, 4,  1, 255,   0,   0, 0, 16'h0001,  0, 255}
   };
+
+  localparam string TASK_NAME[TASKS] = '{
+      "fixed", "stalls", "abort", "rsa", "rsa_slot", "ecdsa", "ecdsa_slot", "ecdh", "x25519"
+  };
+
+  // Random runs take the job of every task but stalls and abort. Job 0 is DH
+  // with a random exponent and modulus length. The curve and the prepared
+  // constants of an ECC slot are public, so only its scalar is secret.
+  localparam int unsigned JOB_TASK[JOBS] = '{0, 3, 4, 5, 6, 7, 8};
 
   localparam string JOB_NAME[JOBS] = '{
       "DH",
@@ -74,16 +87,16 @@ module tb_fv_seq;
   for (genvar job = 0; job < JOBS; job++) begin : g_job
     fv_seq_pair #(
         .PUBLIC_PASS  (job != 0),
-        .OPCODE       (JOB_LIST[job].opcode),
-        .FLAGS        (JOB_LIST[job].flags),
-        .N_BYTES      (JOB_LIST[job].n_bytes),
-        .WORDS        (JOB_LIST[job].words),
-        .SLOT_MOD_BITS(JOB_LIST[job].slot_mod_bits),
-        .SLOT_AUX_BITS(JOB_LIST[job].slot_aux_bits),
-        .SLOT_TYPE    (JOB_LIST[job].slot_type),
-        .SECRET_LOADS (JOB_LIST[job].secret_loads),
-        .KEY_FIRST    (JOB_LIST[job].key_first),
-        .KEY_LAST     (JOB_LIST[job].key_last)
+        .OPCODE       (TASK_LIST[JOB_TASK[job]].opcode),
+        .FLAGS        (TASK_LIST[JOB_TASK[job]].flags),
+        .N_BYTES      (TASK_LIST[JOB_TASK[job]].n_bytes),
+        .WORDS        (TASK_LIST[JOB_TASK[job]].words),
+        .SLOT_MOD_BITS(TASK_LIST[JOB_TASK[job]].slot_mod_bits),
+        .SLOT_AUX_BITS(TASK_LIST[JOB_TASK[job]].slot_aux_bits),
+        .SLOT_TYPE    (TASK_LIST[JOB_TASK[job]].slot_type),
+        .SECRET_LOADS (TASK_LIST[JOB_TASK[job]].secret_loads),
+        .KEY_FIRST    (TASK_LIST[JOB_TASK[job]].key_first),
+        .KEY_LAST     (TASK_LIST[JOB_TASK[job]].key_last)
     ) u_pair (
         .i_clk          (clk),
         .i_e_bytes      (e_bytes[job]),
@@ -112,25 +125,6 @@ module tb_fv_seq;
   // ---------------------------------------------------------------------------
   // The jobs again with the fixed public inputs of each proof task, for the job
   // length and the cycles of the first swap loads, which mark the ladder steps
-  localparam int unsigned TASKS = 9;
-  localparam int unsigned MARKS = 5;
-
-  localparam job_t TASK_LIST[TASKS] = '{
-      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
-      '{ 2, 0, 16, 2, 16,  64,   0,   0, 0, 16'h0002,  0, 255},
-      '{ 2, 0, 16, 2,  1, 128,   0,   0, 0, 16'h0002,  0, 255},
-      '{ 3, 0, 16, 2,  3, 128,   0,   0, 0, 16'h003E,  0, 255},
-      '{ 3, 1, 16, 2,  3, 128, 128,  17, 0, 16'h0000,  0, 255},
-      '{16, 0, 24, 3, 24, 192,   0,   0, 1, 16'h0080,  0, 255},
-      '{16, 1, 24, 3, 24, 192, 192, 192, 1, 16'h0000, 54, 191},
-      '{18, 0, 24, 3,  1, 192,   0,   0, 1, 16'h0100,  0, 255},
-      '{19, 0, 32, 4,  1, 255,   0,   0, 0, 16'h0001,  0, 255}
-  };
-
-  localparam string TASK_NAME[TASKS] = '{
-      "fixed", "stalls", "abort", "rsa", "rsa_slot", "ecdsa", "ecdsa_slot", "ecdh", "x25519"
-  };
-
   logic [TASKS-1:0] task_end;
   int               task_end_cycle[TASKS];
   int               task_marks    [TASKS][MARKS];
@@ -228,8 +222,8 @@ module tb_fv_seq;
     for (int job = 0; job < JOBS; job++) begin
       secret_picks[job] = 0;
       end_count[job]    = 0;
-      e_bytes[job]      = nbytes_t'(JOB_LIST[job].e_bytes);
-      xval_public[job]  = ALU_XVAL_W'(JOB_LIST[job].n_bits);
+      e_bytes[job]      = nbytes_t'(TASK_LIST[JOB_TASK[job]].e_bytes);
+      xval_public[job]  = ALU_XVAL_W'(TASK_LIST[JOB_TASK[job]].n_bits);
     end
     modulus_bits   = $urandom_range(128, 1);
     e_bytes[0]     = nbytes_t'($urandom_range(16, 1));
