@@ -88,7 +88,7 @@ module ipk_seq_count
   assign slot_exponent = (i_params.opcode == OP_RSA_CRT) && i_params.flags[FLAG_KEY_SLOT];
 
   always_comb begin
-    slot_e_bytes = nbytes_t'((14'(i_params.slot_aux_bits) + 14'd7) >> 3);
+    slot_e_bytes = nbytes_t'(slot_key_bytes(i_params.slot_aux_bits));
     if (slot_e_bytes == '0) begin
       slot_e_bytes = nbytes_t'(1);
     end else if (slot_e_bytes > nbytes_t'(SLOT_E_BYTES_MAX)) begin
