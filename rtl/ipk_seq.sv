@@ -27,6 +27,7 @@ module ipk_seq
     input  logic                    i_mont_ready,
     output mont_issue_t             o_mont,
     input  logic                    i_mont_idle,
+    input  logic                    i_mont_src_done,
     input  logic                    i_arr_wr_valid,
     input  opaddr_t                 i_arr_wr_addr,
     // ALU lane
@@ -671,9 +672,9 @@ module ipk_seq
       .i_two_id        (train_two_id),
       .i_mont_read     (o_mont_valid && i_mont_ready),
       .i_mont_read_mask(mont_read_mask),
+      .i_mont_src_done (i_mont_src_done),
       .i_alu_read      (o_alu_valid && i_alu_ready),
       .i_alu_read_mask (x_r.src_mask),
-      .i_mont_quiet    (mont_quiet),
       .i_alu_quiet     (alu_quiet),
       .o_ready         (ready_vec),
       .o_early         (early_vec),

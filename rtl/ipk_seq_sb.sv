@@ -6,7 +6,8 @@ module ipk_seq_sb
   import ipk_pkg::*;
   import ipk_ucode_pkg::*;
 #(
-    parameter int unsigned EARLY_WORDS = 2
+    parameter int unsigned EARLY_WORDS = 2,
+    parameter int unsigned TRAIN_NUM_W = 3
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -28,9 +29,9 @@ module ipk_seq_sb
     // Registers read by issued work
     input  logic               i_mont_read,
     input  uc_reg_mask_t       i_mont_read_mask,
+    input  logic               i_mont_src_done,
     input  logic               i_alu_read,
     input  uc_reg_mask_t       i_alu_read_mask,
-    input  logic               i_mont_quiet,
     input  logic               i_alu_quiet,
     // Register state
     output uc_reg_mask_t       o_ready,
@@ -139,23 +140,70 @@ module ipk_seq_sb
   end
 
   // ---------------------------------------------------------------------------
-  // Reads across units
+  // Array reads
   // ---------------------------------------------------------------------------
+  // Trains are numbered in issue order, and the array reports the end of their
+  // source reads in the same order. A register keeps the number of the last
+  // train that reads it and is released by that train's report. Only reset
+  // clears the numbers, because only reset drops the array's reports.
+  typedef logic [TRAIN_NUM_W-1:0] train_num_t;
+
+  train_num_t issued_r;
+  train_num_t reported_r;
+  train_num_t reader_r[NUM_REGS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r   <= '0;
+      reported_r <= '0;
+    end else begin
+      if (i_mont_read) begin
+        issued_r <= issued_r + train_num_t'(1);
+      end
+      if (i_mont_src_done) begin
+        reported_r <= reported_r + train_num_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_REGS; index++) begin
+        reader_r[index] <= '0;
+      end
+    end else if (i_mont_read) begin
+      for (int index = 0; index < NUM_REGS; index++) begin
+        if (i_mont_read_mask[index]) begin
+          reader_r[index] <= issued_r;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       rd_arr_r <= '0;
-      rd_alu_r <= '0;
     end else begin
-      if (i_mont_read) begin
-        rd_arr_r <= rd_arr_r | i_mont_read_mask;
-      end else if (i_mont_quiet) begin
-        rd_arr_r <= '0;
+      for (int index = 0; index < NUM_REGS; index++) begin
+        if (i_mont_read && i_mont_read_mask[index]) begin
+          rd_arr_r[index] <= 1'b1;
+        end else if (i_mont_src_done && (reader_r[index] == reported_r)) begin
+          rd_arr_r[index] <= 1'b0;
+        end
       end
-      if (i_alu_read) begin
-        rd_alu_r <= rd_alu_r | i_alu_read_mask;
-      end else if (i_alu_quiet) begin
-        rd_alu_r <= '0;
-      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ALU reads
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rd_alu_r <= '0;
+    end else if (i_alu_read) begin
+      rd_alu_r <= rd_alu_r | i_alu_read_mask;
+    end else if (i_alu_quiet) begin
+      rd_alu_r <= '0;
     end
   end
 
@@ -189,6 +237,16 @@ module ipk_seq_sb
   // A new writer only follows a complete one
   a_set_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_set |-> !pend_r[i_set_id]);
+
+  // Trains waiting for their report keep distinct numbers, and every report
+  // belongs to one of them
+  train_num_t unreported;
+  assign unreported = issued_r - reported_r;
+
+  a_train_numbers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mont_read |-> unreported != '1);
+  a_report_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mont_src_done |-> unreported != '0);
 `endif
 
 endmodule

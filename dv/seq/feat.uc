@@ -17,6 +17,7 @@ test_entry:
         jopc    0x24 chains
         jopc    0x25 chain_loop
         jopc    0x26 chain_b
+        jopc    0x27 release
         jmp     entry
 
 ; -----------------------------------------------------------------------------
@@ -255,4 +256,51 @@ chain_b_pass:
         mmx     d=T[1] a=T[0] b=ONE mod=3
         store   d=ACC1 kind=N
         store   d=T[1] kind=N
+        end     OK
+
+; -----------------------------------------------------------------------------
+; Release of registers read by the array
+; -----------------------------------------------------------------------------
+; Each SETW with the immediate 1445 writes a register that the train just
+; before it reads, and the bench requires it to issue in the cycle after the
+; report of the last train that reads the register. The last two trains show
+; an array destination that an unreported train still reads.
+release:
+        load    d=B kind=N
+        load    d=C kind=N
+        load    d=N kind=N
+        exec
+        call    check_n
+        call    check_bc
+        call    prep
+        ; read at the start of a one-operation train
+        mm      d=ACC0 a=B b=C
+        setw    d=C imm=1445 len=S3
+
+        ; read by the last operation of a four-operation train
+        mm      d=T[0] a=B b=B more=1
+        mm      d=T[1] a=ACC0 b=B more=1
+        mm      d=T[2] a=B b=ACC0 more=1
+        mm      d=T[3] a=C b=B
+        setw    d=C imm=1445 len=S3
+
+        ; read by two trains, released by the second
+        mm      d=ACC1 a=B b=B
+        mm      d=ACC2 a=T[0] b=B
+        setw    d=B imm=1445 len=S3
+
+        ; array destination of a register the train before reads
+        mm      d=ACC1 a=T[1] b=T[2]
+        mm      d=T[1] a=T[3] b=T[0]
+
+        mmx     d=RES a=ACC0 b=R2 more=1
+        mmx     d=T[4] a=T[3] b=R2 more=1
+        mmx     d=T[5] a=ACC2 b=R2 more=1
+        mmx     d=T[6] a=ACC1 b=R2
+        mmx     d=T[7] a=T[1] b=R2
+        store   d=RES kind=N
+        store   d=T[4] kind=N
+        store   d=T[5] kind=N
+        store   d=T[6] kind=N
+        store   d=T[7] kind=N
         end     OK

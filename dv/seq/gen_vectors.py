@@ -19,7 +19,7 @@ OP = {"MODEXP": 0x01, "DH": 0x02, "RSA_CRT": 0x03, "MODMUL": 0x04,
       "MODADD": 0x05, "MODSUB": 0x06, "MODRED": 0x07, "MODINV": 0x08,
       "UNDEFINED": 0x09, "SLOT_PREP": 0x1F, "TRAINS": 0x20, "PAIRS": 0x21,
       "COUNTS": 0x22, "MULS": 0x23, "CHAINS": 0x24,
-      "CHAIN_LOOP": 0x25, "CHAIN_B": 0x26}
+      "CHAIN_LOOP": 0x25, "CHAIN_B": 0x26, "RELEASE": 0x27}
 ST_OK, ST_EVEN, ST_RANGE, ST_FAULT, ST_UNSUPPORTED = 0x00, 0x01, 0x02, 0x07, 0x08
 FLAG_KEY_SLOT = 1
 SLOT_WORDS = 256
@@ -583,6 +583,40 @@ def counts_pair(n_bytes, e_bytes):
     return jobs
 
 
+# Bit 27 of the abort field makes the behavioural array report the end of each
+# train's reads that many cycles late; the core bench ignores it.
+REPORT_DELAY = 1 << 27
+RELEASE_MARK = 1445
+
+
+def release_pair(rng, n_bytes, delay):
+    n = random_modulus(rng, n_bytes)
+    s = max(2, (n_bytes + 7) // 8)
+    r = 1 << (64 * (s + 3))
+    r_inv = pow(r, -1, n)
+    jobs = []
+    for _ in range(2):
+        job = Job(OP["RELEASE"], n_bytes, n_bytes)
+        b, c = rng.randrange(0, n), rng.randrange(0, n)
+        for value in (b, c, n):
+            job.operand("N", value, n_bytes)
+        job.abort = REPORT_DELAY | delay
+
+        # Residues of the MM results, and MMX by R^2 to leave the factors
+        def mm(x, y):
+            return x * y * r_inv % n
+
+        acc0 = mm(b, c)
+        t0, t1, t2 = mm(b, b), mm(acc0, b), mm(b, acc0)
+        t3 = mm(RELEASE_MARK, b)
+        acc2 = mm(t0, b)
+        acc1 = mm(t1, t2)
+        t1 = mm(t3, t0)
+        finish(job, *(value * r % n for value in (acc0, t3, acc2, acc1, t1)))
+        jobs.append(job)
+    return jobs
+
+
 def build_features(rng):
     pairs = []
     for n_bytes in (16, 30, 125, 256):
@@ -602,6 +636,10 @@ def build_features(rng):
     # The same loop with the product by b chained on B
     for n_bytes in (16, 30, 125, 256):
         pairs.append(chain_loop_pair(rng, n_bytes, "CHAIN_B"))
+    # Reports as early as the model allows, and late enough that the next
+    # train is issued before the report of the one before
+    for n_bytes, delay in ((16, 0), (30, 0), (125, 0), (256, 0), (16, 97), (30, 97), (125, 97)):
+        pairs.append(release_pair(rng, n_bytes, delay))
     return pairs
 
 

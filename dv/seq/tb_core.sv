@@ -34,7 +34,7 @@ module tb_core;
   job_params_t [NT-1:0] seq_params;
   logic [NT-1:0] sys_valid, sys_ready, sys_done;
   sys_req_t [NT-1:0] sys;
-  logic [NT-1:0] mont_valid, mont_ready, mont_idle;
+  logic [NT-1:0] mont_valid, mont_ready, mont_idle, mont_src_done;
   mont_issue_t [NT-1:0] mont;
   logic [NT-1:0][1:0] arr_rd_valid;
   opaddr_t [NT-1:0][1:0] arr_rd_addr;
@@ -79,7 +79,7 @@ module tb_core;
       .o_issue_ready(mont_ready),
       .i_issue      (mont),
       .o_idle       (mont_idle),
-      .o_src_done   (),
+      .o_src_done   (mont_src_done),
       .o_rd_valid   (arr_rd_valid),
       .o_rd_addr    (arr_rd_addr),
       .i_rd_data    (arr_rd_data),
@@ -97,32 +97,33 @@ module tb_core;
     ipk_seq #(
         .THREAD_ID(t)
     ) u_seq (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .o_rom_addr    (rom_addr[t]),
-        .i_rom_data    (rom_data[t]),
-        .i_start       (seq_start[t]),
-        .i_params      (seq_params[t]),
-        .i_abort       (1'b0),
-        .o_idle_ack    (),
-        .o_sys_valid   (sys_valid[t]),
-        .i_sys_ready   (sys_ready[t]),
-        .o_sys         (sys[t]),
-        .i_sys_done    (sys_done[t]),
-        .o_mont_valid  (mont_valid[t]),
-        .i_mont_ready  (mont_ready[t]),
-        .o_mont        (mont[t]),
-        .i_mont_idle   (mont_idle[t]),
-        .i_arr_wr_valid(arr_wr_valid[t]),
-        .i_arr_wr_addr (arr_wr_addr[t]),
-        .o_alu_valid   (alu_valid[t]),
-        .i_alu_ready   (alu_ready[t]),
-        .o_alu         (alu[t]),
-        .i_alu_idle    (alu_idle[t]),
-        .i_alu_flag    (alu_flag[t]),
-        .i_alu_xval    (alu_xval[t]),
-        .i_alu_wr_valid(alu_wr_valid[t]),
-        .i_alu_wr_addr (alu_wr_addr[t])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_rom_addr     (rom_addr[t]),
+        .i_rom_data     (rom_data[t]),
+        .i_start        (seq_start[t]),
+        .i_params       (seq_params[t]),
+        .i_abort        (1'b0),
+        .o_idle_ack     (),
+        .o_sys_valid    (sys_valid[t]),
+        .i_sys_ready    (sys_ready[t]),
+        .o_sys          (sys[t]),
+        .i_sys_done     (sys_done[t]),
+        .o_mont_valid   (mont_valid[t]),
+        .i_mont_ready   (mont_ready[t]),
+        .o_mont         (mont[t]),
+        .i_mont_idle    (mont_idle[t]),
+        .i_mont_src_done(mont_src_done[t]),
+        .i_arr_wr_valid (arr_wr_valid[t]),
+        .i_arr_wr_addr  (arr_wr_addr[t]),
+        .o_alu_valid    (alu_valid[t]),
+        .i_alu_ready    (alu_ready[t]),
+        .o_alu          (alu[t]),
+        .i_alu_idle     (alu_idle[t]),
+        .i_alu_flag     (alu_flag[t]),
+        .i_alu_xval     (alu_xval[t]),
+        .i_alu_wr_valid (alu_wr_valid[t]),
+        .i_alu_wr_addr  (alu_wr_addr[t])
     );
 
     ipk_alu u_alu (

@@ -30,6 +30,7 @@ module tb_seq_env
   localparam longint ARRAY_START = 2;
   localparam longint ARRAY_PIPE = 24;
   localparam longint ARRAY_WORD = 2;
+  localparam longint REPORT_LAT = 1;
   localparam longint ALU_LAT = 3;
   localparam longint N0_CYCLES = 130;
   localparam longint SYS_LAT = 8;
@@ -41,6 +42,8 @@ module tb_seq_env
   localparam int FIFO_DEPTH = 1024;
   localparam int PREP_BASE = 192;
   localparam int PREP_WORDS = 64;
+  localparam logic [7:0] RELEASE_JOB = 8'h27;
+  localparam logic [12:0] RELEASE_MARK = 13'd1445;
 
   typedef logic [WIDE-1:0] wide_t;
   typedef logic [63:0] word64_t;
@@ -54,7 +57,7 @@ module tb_seq_env
   logic params_noise;
   logic sys_valid, sys_ready, sys_done;
   sys_req_t sys;
-  logic mont_valid, mont_ready, mont_idle;
+  logic mont_valid, mont_ready, mont_idle, mont_src_done;
   mont_issue_t mont;
   logic arr_wr_valid;
   opaddr_t arr_wr_addr;
@@ -70,32 +73,33 @@ module tb_seq_env
   ipk_seq #(
       .THREAD_ID(COPY)
   ) u_seq (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_rom_addr    (o_rom_addr),
-      .i_rom_data    (i_rom_data),
-      .i_start       (start),
-      .i_params      (params),
-      .i_abort       (abort),
-      .o_idle_ack    (idle_ack),
-      .o_sys_valid   (sys_valid),
-      .i_sys_ready   (sys_ready),
-      .o_sys         (sys),
-      .i_sys_done    (sys_done),
-      .o_mont_valid  (mont_valid),
-      .i_mont_ready  (mont_ready),
-      .o_mont        (mont),
-      .i_mont_idle   (mont_idle),
-      .i_arr_wr_valid(arr_wr_valid),
-      .i_arr_wr_addr (arr_wr_addr),
-      .o_alu_valid   (alu_valid),
-      .i_alu_ready   (alu_ready),
-      .o_alu         (alu),
-      .i_alu_idle    (alu_idle),
-      .i_alu_flag    (alu_flag),
-      .i_alu_xval    (alu_xval),
-      .i_alu_wr_valid(alu_wr_valid),
-      .i_alu_wr_addr (alu_wr_addr)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_rom_addr     (o_rom_addr),
+      .i_rom_data     (i_rom_data),
+      .i_start        (start),
+      .i_params       (params),
+      .i_abort        (abort),
+      .o_idle_ack     (idle_ack),
+      .o_sys_valid    (sys_valid),
+      .i_sys_ready    (sys_ready),
+      .o_sys          (sys),
+      .i_sys_done     (sys_done),
+      .o_mont_valid   (mont_valid),
+      .i_mont_ready   (mont_ready),
+      .o_mont         (mont),
+      .i_mont_idle    (mont_idle),
+      .i_mont_src_done(mont_src_done),
+      .i_arr_wr_valid (arr_wr_valid),
+      .i_arr_wr_addr  (arr_wr_addr),
+      .o_alu_valid    (alu_valid),
+      .i_alu_ready    (alu_ready),
+      .o_alu          (alu),
+      .i_alu_idle     (alu_idle),
+      .i_alu_flag     (alu_flag),
+      .i_alu_xval     (alu_xval),
+      .i_alu_wr_valid (alu_wr_valid),
+      .i_alu_wr_addr  (alu_wr_addr)
   );
 
   // ---------------------------------------------------------------------------
@@ -117,6 +121,9 @@ module tb_seq_env
   logic [7:0] expect_status;
   int abort_at;
   int fault_at;
+  int report_delay;
+  int release_probes;
+  int reader_overlaps;
   int array_writes;
   logic n0_fault;
   int n0_fault_at;
@@ -309,7 +316,8 @@ module tb_seq_env
   typedef struct {
     mont_issue_t issue;
     longint      start_at;
-    longint      compute_at;
+    longint      read_end;
+    longint      report_at;
   } train_t;
 
   typedef struct {
@@ -319,8 +327,13 @@ module tb_seq_env
   } write_t;
 
   train_t train_queue[$];
+  train_t report_queue[$];
   write_t write_fifo[$];
   longint rows_free;
+  longint feed_free;
+  longint last_report;
+  int read_pending[4096];
+  longint read_report[4096];
   longint last_array_write;
   word64_t modulus[4][MONT_WORDS];
   word64_t modulus_inv[4];
@@ -357,8 +370,83 @@ module tb_seq_env
     return rows_cycles(issue) + ARRAY_PIPE;
   endfunction
 
-  // Operand words are taken when the array would stream them: B word j in
-  // slot j of row 0 and A digit i at the start of row i.
+  // Row 0 takes one item a slot, operation after operation: B word j and A
+  // digit j of operation m in slot m x items + j. MLOAD reads the modulus
+  // words as A and the two words of n0' as B.
+  function automatic int b_words(mont_issue_t issue);
+    case (issue.op)
+      MONT_MLOAD: return 2;
+      MONT_MUL:   return int'(issue.words);
+      default:    return int'(issue.words) + 3;
+    endcase
+  endfunction
+
+  function automatic int a_words(mont_issue_t issue);
+    return (issue.op == MONT_MLOAD) ? int'(issue.words) : int'(issue.rows);
+  endfunction
+
+  function automatic int feed_items(mont_issue_t issue);
+    int items;
+    items = (b_words(issue) > a_words(issue)) ? b_words(issue) : a_words(issue);
+    return (issue.op inside {MONT_MM, MONT_MMX}) ? items + 2 : items;
+  endfunction
+
+  function automatic longint read_cycle(mont_issue_t issue, longint start_at, int op_index,
+                                        int index);
+    return start_at + ARRAY_WORD * longint'(op_index * feed_items(issue) + index);
+  endfunction
+
+  function automatic longint feed_cycles(mont_issue_t issue);
+    return ARRAY_WORD * longint'((int'(issue.count_m1) + 1) * feed_items(issue));
+  endfunction
+
+  // Words a train may read from the operand memory, including the results
+  // that a chained train takes from the memory when it misses them in the ring
+  task automatic count_reads(input mont_issue_t issue, input int delta, input longint reported);
+    for (int op_index = 0; op_index <= int'(issue.count_m1); op_index++) begin
+      for (int index = 0; index < b_words(issue); index++) begin
+        int addr;
+        addr = (int'(issue.b_base[op_index]) + index) % 4096;
+        read_pending[addr] += delta;
+        if (reported != 0) read_report[addr] = reported;
+      end
+      for (int index = 0; index < a_words(issue); index++) begin
+        int addr;
+        addr = (int'(issue.a_base[op_index]) + index) % 4096;
+        read_pending[addr] += delta;
+        if (reported != 0) read_report[addr] = reported;
+      end
+    end
+  endtask
+
+  // An ALU write must not issue while a train that reads its words is
+  // unreported. A probe (SETW of RELEASE_MARK in the release job) must issue
+  // in the cycle after the report of the last train that reads its words.
+  function automatic void check_release(alu_issue_t op);
+    int words;
+    longint reported;
+    if (op.op inside {ALU_CMPLT, ALU_ISZERO, ALU_BIT, ALU_EXT, ALU_BITLEN}) return;
+    words = (op.op == ALU_N0) ? 2 : int'(op.words);
+    reported = 0;
+    for (int index = 0; index < words; index++) begin
+      int addr;
+      addr = (int'(op.d_base) + index) % 4096;
+      if (read_pending[addr] != 0) begin
+        report($sformatf("ALU write of word %0d issued before the array reported its reads", addr));
+        return;
+      end
+      if (read_report[addr] > reported) reported = read_report[addr];
+    end
+    if (job_opcode == RELEASE_JOB && op.op == ALU_SETW && op.imm == RELEASE_MARK) begin
+      release_probes++;
+      if (cycle != reported + 1) begin
+        report($sformatf("released write issued at cycle %0d, report seen at %0d", cycle, reported));
+      end
+    end
+  endfunction
+
+  // Operand words are taken when the array would stream them. A write after
+  // that cycle and before the end of the train's reads is an error.
   function automatic void check_read(opaddr_t base, int index, longint read_at, string name);
     int addr;
     addr = (int'(base) + index) % 4096;
@@ -426,9 +514,7 @@ module tb_seq_env
     word64_t results[TRAIN_MAX][MONT_WORDS];
     int s, rows, words, written;
     longint first_at;
-    longint row_cycles;
     int slot;
-    row_cycles = rows_cycles(issue) / ((issue.rows == '0) ? 64'd1 : longint'(issue.rows));
     s = int'(issue.words);
     rows = int'(issue.rows);
     words = int'(issue.words);
@@ -441,9 +527,10 @@ module tb_seq_env
       case (issue.op)
         MONT_MLOAD: begin
           for (int index = 0; index < words; index++) begin
-            check_read(issue.a_base[0], index, start_at, "modulus");
+            check_read(issue.a_base[0], index, read_cycle(issue, start_at, 0, index), "modulus");
           end
           check_read(issue.b_base[0], 0, start_at, "n0");
+          check_read(issue.b_base[0], 1, start_at + ARRAY_WORD, "n0");
           for (int index = 0; index < MONT_WORDS; index++) begin
             modulus[issue.mod_sel[0]][index] =
                 (index < words) ? mem[(int'(issue.a_base[0]) + index) % 4096] : '0;
@@ -455,11 +542,13 @@ module tb_seq_env
         MONT_MUL: begin
           for (int index = 0; index < rows; index++) begin
             a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
-            check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
+            check_read(issue.a_base[op_index], index, read_cycle(issue, start_at, op_index, index),
+                       "A");
           end
           for (int index = 0; index < words; index++) begin
             b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
-            check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
+            check_read(issue.b_base[op_index], index, read_cycle(issue, start_at, op_index, index),
+                       "B");
           end
           for (int row = 0; row < rows; row++) begin
             logic [127:0] acc;
@@ -481,14 +570,16 @@ module tb_seq_env
             end else begin
               a[index] = mem[(int'(issue.a_base[op_index])+index)%4096];
               if (index < rows) begin
-                check_read(issue.a_base[op_index], index, start_at + row_cycles * index, "A");
+                check_read(issue.a_base[op_index], index,
+                           read_cycle(issue, start_at, op_index, index), "A");
               end
             end
             if (issue.b_chain) begin
               b[index] = chain_value[op_index][index];
             end else begin
               b[index] = mem[(int'(issue.b_base[op_index])+index)%4096];
-              check_read(issue.b_base[op_index], index, start_at + ARRAY_WORD * index, "B");
+              check_read(issue.b_base[op_index], index,
+                         read_cycle(issue, start_at, op_index, index), "B");
             end
           end
           check_bounds(issue, int'(issue.mod_sel[op_index]), a, b);
@@ -664,16 +755,24 @@ module tb_seq_env
       alu_wr_addr <= '0;
       mont_ready <= 1'b0;
       mont_idle <= 1'b1;
+      mont_src_done <= 1'b0;
       arr_wr_valid <= 1'b0;
       arr_wr_addr <= '0;
       sys_ready <= 1'b0;
       sys_done <= 1'b0;
       sys_busy = 1'b0;
       rows_free = 0;
+      feed_free = 0;
+      last_report = 0;
       last_array_write = 0;
       prev_issue_vld = 1'b0;
       train_queue.delete();
+      report_queue.delete();
       write_fifo.delete();
+      for (int index = 0; index < 4096; index++) begin
+        read_pending[index] = 0;
+        read_report[index]  = 0;
+      end
     end else begin
       cycle <= cycle + 1;
 
@@ -720,7 +819,10 @@ module tb_seq_env
 
       // ALU lane
       alu_wr_valid <= '0;
-      if (alu_valid && alu_ready) alu_accept(alu);
+      if (alu_valid && alu_ready) begin
+        check_release(alu);
+        alu_accept(alu);
+      end
       if (alu_busy && cycle >= alu_write_at && alu_write_index < alu_write_total) begin
         for (int port = 0; port < 2; port++) begin
           if (alu_write_index < alu_write_total) begin
@@ -744,22 +846,44 @@ module tb_seq_env
 
       // Montgomery array
       arr_wr_valid <= 1'b0;
+      mont_src_done <= 1'b0;
       if (mont_valid && mont_ready) begin
         train_t entry;
         if (mont.b_chain) check_chain(mont);
+        if (job_opcode == RELEASE_JOB && mont.op != MONT_MLOAD) begin
+          for (int op_index = 0; op_index <= int'(mont.count_m1); op_index++) begin
+            for (int index = 0; index < int'(mont.words) + 3; index++) begin
+              if (read_pending[(int'(mont.d_base[op_index])+index)%4096] != 0) reader_overlaps++;
+            end
+          end
+        end
+        count_reads(mont, 1, 0);
         prev_issue = mont;
         prev_issue_vld = 1'b1;
         entry.issue = mont;
-        entry.start_at = (cycle + ARRAY_START > rows_free) ? cycle + ARRAY_START : rows_free;
+        entry.start_at = cycle + ARRAY_START;
+        if (rows_free > entry.start_at) entry.start_at = rows_free;
+        if (feed_free > entry.start_at) entry.start_at = feed_free;
         rows_free = entry.start_at + rows_cycles(mont);
-        entry.compute_at = entry.start_at + 1 +
-            ((rows_cycles(mont) > 2 * longint'(mont.words) + 6) ? rows_cycles(mont) :
-             2 * longint'(mont.words) + 6);
+        entry.read_end = entry.start_at + feed_cycles(mont);
+        feed_free = entry.read_end;
+        entry.report_at = entry.read_end + REPORT_LAT + longint'(report_delay);
         train_queue.push_back(entry);
       end
-      if (train_queue.size() != 0 && train_queue[0].compute_at <= cycle) begin
+
+      // Operands are taken when the reads end. The reports follow in issue
+      // order, at most one every two cycles.
+      if (train_queue.size() != 0 && train_queue[0].read_end <= cycle) begin
         array_compute(train_queue[0].issue, train_queue[0].start_at);
+        report_queue.push_back(train_queue[0]);
         void'(train_queue.pop_front());
+      end
+      if (report_queue.size() != 0 && report_queue[0].report_at <= cycle &&
+          cycle >= last_report + 2) begin
+        mont_src_done <= 1'b1;
+        count_reads(report_queue[0].issue, -1, cycle + 1);
+        last_report = cycle;
+        void'(report_queue.pop_front());
       end
       if (write_fifo.size() != 0 && write_fifo[0].ready_at <= cycle &&
           cycle >= last_array_write + ARRAY_WORD) begin
@@ -776,7 +900,8 @@ module tb_seq_env
       alu_ready  <= !alu_busy && !(alu_valid && alu_ready);
       alu_idle   <= !alu_busy;
       mont_ready <= (rows_free <= cycle + 4);
-      mont_idle  <= (train_queue.size() == 0) && (write_fifo.size() == 0) && (rows_free <= cycle);
+      mont_idle  <= (train_queue.size() == 0) && (report_queue.size() == 0) &&
+          (write_fifo.size() == 0) && (rows_free <= cycle);
       sys_ready  <= !sys_busy;
     end
   end
@@ -838,13 +963,17 @@ module tb_seq_env
       operand_count = read_hex(fd);
       rand_count = read_hex(fd);
       abort_at = read_hex(fd);
-      // Bit 30 turns the field into an array fault at that result word, and
-      // bit 28 into a zero n0' from that N0 operation, or from every one when
-      // the number is 0
+      // Bit 30 turns the field into an array fault at that result word, bit 28
+      // into a zero n0' from that N0 operation, or from every one when the
+      // number is 0, and bit 27 into a delay of every array report
       fault_at = 0;
+      report_delay = 0;
       n0_fault = 1'b0;
       n0_fault_at = 0;
-      if (abort_at[30]) begin
+      if (abort_at[27]) begin
+        report_delay = abort_at & 32'h0000_ffff;
+        abort_at = 0;
+      end else if (abort_at[30]) begin
         fault_at = abort_at & 32'h3fff_ffff;
         abort_at = 0;
       end else if (abort_at[28]) begin
@@ -948,6 +1077,9 @@ module tb_seq_env
       next_rand = 0;
       array_writes = 0;
       n0_count = 0;
+      release_probes = 0;
+      reader_overlaps = 0;
+      for (int index = 0; index < 4096; index++) read_report[index] = 0;
       stored_words = 0;
       stored_count = 0;
       ended = 1'b0;
@@ -988,6 +1120,12 @@ module tb_seq_env
       if (errors != 0) job_error = 1'b1;
       if (next_operand != operand_count && expect_status == 8'h00) begin
         report($sformatf("%0d of %0d operands loaded", next_operand, operand_count));
+      end
+      if (job_opcode == RELEASE_JOB) begin
+        if (release_probes != 3) report($sformatf("%0d released writes, expected 3", release_probes));
+        if (report_delay != 0 && reader_overlaps == 0) begin
+          report("no array destination issued while a train reading it was unreported");
+        end
       end
       o_pass = !job_error;
       o_opcode = job_opcode;

@@ -59,6 +59,7 @@ module fv_seq_env
   logic                     sys_done;
   logic                     mont_ready;
   logic                     mont_idle;
+  logic                     mont_src_done;
   logic                     arr_wr_valid;
   opaddr_t                  arr_wr_addr;
   logic                     alu_ready;
@@ -71,32 +72,33 @@ module fv_seq_env
   ipk_seq #(
       .THREAD_ID(THREAD_ID)
   ) u_seq (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_rom_addr    (o_rom_addr),
-      .i_rom_data    (i_rom_data),
-      .i_start       (i_start),
-      .i_params      (i_params),
-      .i_abort       (i_abort),
-      .o_idle_ack    (o_idle_ack),
-      .o_sys_valid   (o_sys_valid),
-      .i_sys_ready   (sys_ready),
-      .o_sys         (o_sys),
-      .i_sys_done    (sys_done),
-      .o_mont_valid  (o_mont_valid),
-      .i_mont_ready  (mont_ready),
-      .o_mont        (o_mont),
-      .i_mont_idle   (mont_idle),
-      .i_arr_wr_valid(arr_wr_valid),
-      .i_arr_wr_addr (arr_wr_addr),
-      .o_alu_valid   (o_alu_valid),
-      .i_alu_ready   (alu_ready),
-      .o_alu         (o_alu),
-      .i_alu_idle    (alu_idle),
-      .i_alu_flag    (alu_flag),
-      .i_alu_xval    (alu_xval),
-      .i_alu_wr_valid(alu_wr_valid),
-      .i_alu_wr_addr (alu_wr_addr)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_rom_addr     (o_rom_addr),
+      .i_rom_data     (i_rom_data),
+      .i_start        (i_start),
+      .i_params       (i_params),
+      .i_abort        (i_abort),
+      .o_idle_ack     (o_idle_ack),
+      .o_sys_valid    (o_sys_valid),
+      .i_sys_ready    (sys_ready),
+      .o_sys          (o_sys),
+      .i_sys_done     (sys_done),
+      .o_mont_valid   (o_mont_valid),
+      .i_mont_ready   (mont_ready),
+      .o_mont         (o_mont),
+      .i_mont_idle    (mont_idle),
+      .i_mont_src_done(mont_src_done),
+      .i_arr_wr_valid (arr_wr_valid),
+      .i_arr_wr_addr  (arr_wr_addr),
+      .o_alu_valid    (o_alu_valid),
+      .i_alu_ready    (alu_ready),
+      .o_alu          (o_alu),
+      .i_alu_idle     (alu_idle),
+      .i_alu_flag     (alu_flag),
+      .i_alu_xval     (alu_xval),
+      .i_alu_wr_valid (alu_wr_valid),
+      .i_alu_wr_addr  (alu_wr_addr)
   );
 
   assign o_sys_ready  = sys_ready;
@@ -372,8 +374,10 @@ module fv_seq_env
   // ---------------------------------------------------------------------------
   // Array model
   // ---------------------------------------------------------------------------
-  // One train at a time, one result word a cycle after a fixed latency.
+  // One train at a time, one result word a cycle after a fixed latency. The
+  // end of the train's reads is reported in the cycle of its first word.
   logic                    mont_busy_r;
+  logic                    mont_owed_r;
   cnt_t                    mont_wait_r;
   logic    [          1:0] mont_index_r;
   logic    [          1:0] mont_last_r;
@@ -389,14 +393,16 @@ module fv_seq_env
     endcase
   end
 
-  assign mont_ready   = !mont_busy_r && i_mont_go;
-  assign mont_idle    = !mont_busy_r;
-  assign arr_wr_valid = mont_busy_r && (mont_wait_r == '0) && (mont_words_r != '0);
-  assign arr_wr_addr  = mont_base_r[mont_index_r] + opaddr_t'(mont_word_r);
+  assign mont_ready    = !mont_busy_r && i_mont_go;
+  assign mont_idle     = !mont_busy_r;
+  assign mont_src_done = mont_busy_r && (mont_wait_r == '0) && mont_owed_r;
+  assign arr_wr_valid  = mont_busy_r && (mont_wait_r == '0) && (mont_words_r != '0);
+  assign arr_wr_addr   = mont_base_r[mont_index_r] + opaddr_t'(mont_word_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mont_busy_r  <= 1'b0;
+      mont_owed_r  <= 1'b0;
       mont_wait_r  <= '0;
       mont_index_r <= '0;
       mont_last_r  <= '0;
@@ -405,6 +411,7 @@ module fv_seq_env
       mont_base_r  <= '0;
     end else if (mont_take) begin
       mont_busy_r  <= 1'b1;
+      mont_owed_r  <= 1'b1;
       mont_wait_r  <= cnt_t'(MONT_LAT);
       mont_index_r <= '0;
       mont_last_r  <= o_mont.count_m1;
@@ -412,6 +419,9 @@ module fv_seq_env
       mont_words_r <= mont_result_words;
       mont_base_r  <= o_mont.d_base;
     end else if (mont_busy_r) begin
+      if (mont_src_done) begin
+        mont_owed_r <= 1'b0;
+      end
       if (mont_wait_r != '0) begin
         mont_wait_r <= mont_wait_r - cnt_t'(1);
       end else if ((mont_words_r == '0) ||
