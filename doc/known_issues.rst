@@ -150,12 +150,13 @@ make target that measured it.
        still carries a quotient pre-cell. The 2,048-bit rate target is met
        (160 cycles in ``make test-mont``, limit 240).
    * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 162,670 execute cycles with an inline key
-       and 156,185 with a slot key (``tb_core``), with verify-after-sign.
-       From the doorbell to the record, ``long_rsa_latency`` of ``make
-       test-top LONG=1``, run alone on this release, gave 164,369 cycles with
-       an inline key and 157,601 with a slot key, so only the slot key meets
-       the limit. The exponentiation runs 1,308 dependent products per half, and
+     - ``make test-seq`` measured 162,227 execute cycles with an inline key
+       and 155,742 with a slot key (``tb_core``), with verify-after-sign,
+       443 fewer than before the scoreboard released array reads at the
+       array's report. From the doorbell to the record, ``long_rsa_latency``
+       of ``make test-top LONG=1``, run alone before that change, gave
+       164,369 cycles with an inline key and 157,601 with a slot key, so only
+       the slot key meets the limit. The exponentiation runs 1,308 dependent products per half, and
        the two halves go as alternating one-operation trains. A program that
        issues both halves as one two-operation train per product, with
        ``chain=1`` on every squaring and on the window product (B the
@@ -172,9 +173,10 @@ make target that measured it.
        tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ECDSA signature within 150,000 cycles
      - 258,772 to 259,232 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
-       (``make test-seq``, ``tb_core``), against 233,017 in the assembler's
-       schedule. A signature with KEY_SLOT takes 253,889 execute cycles
+       (``ecdsa_timing`` of ``make test-top``, before the release of array
+       reads described below) and 256,730 execute cycles (``make test-seq``,
+       ``tb_core``), against 233,017 in the assembler's
+       schedule. A signature with KEY_SLOT takes 253,809 execute cycles
        there, 470 of them in the checks of the prepared constants. The 320
        ladder steps take 719 cycles each, 231,600 in all, against about 300
        planned. The array's feeder takes one item per
@@ -182,9 +184,13 @@ make target that measured it.
        it for at least 594 cycles, and the ladder alone for at least 190,000.
        The trains add three slots each, and the step's outputs are sums of
        its last products, which the next step's first products read, so the
-       array drains once per step. An ALU write to a register the array has
-       read waits until the array is quiet, so overlapping the steps would
-       not save the drain. The two cost 125 cycles per step.
+       array drains once per step. The two cost 125 cycles per step. The
+       step was scheduled while the scoreboard held an ALU write to a
+       register the array had read until the array was quiet. The scoreboard
+       now releases it at the array's report of the last train that reads
+       the register, which took 80 cycles off a signature, but the step keeps
+       its order and its 719 cycles, so the drain stays until the step is
+       scheduled again.
        Meeting the limit needs a step of at most about 380 cycles, which
        takes fewer items per product or a second item per slot, beyond what
        the schedule can change. Chained squarings, built and tried beside
@@ -198,7 +204,10 @@ make target that measured it.
        on a ROM copy whose ladders run six steps (the ``_cut`` tasks of ``make formal-seq``). The
        whole committed job would need about 45 GB in the bounded check.
        ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path, MODEXP, MODINV and
-       SLOT_PREP are not in the proof.
+       SLOT_PREP are not in the proof. The four tasks on the committed ROM
+       (``ecdsa``, ``ecdsa_slot``, ``ecdh`` and ``x25519``) passed before
+       the scoreboard began to release array reads at the array's report and
+       were not run again after it. The ``_cut`` tasks were.
 
 Features not yet built
 ----------------------

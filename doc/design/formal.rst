@@ -51,7 +51,9 @@ ALU lane, the array and the thread services, whose timing depends only on the
 issued operation and on pacing inputs shared by the two copies. The ALU model
 takes one operation at a time and writes two words a cycle for every pass of
 the operation. The array model takes one train at a time and writes one result
-word a cycle after one cycle of latency. Blocking services end one cycle after
+word a cycle after one cycle of latency. It reports the end of the train's
+operand reads in the cycle of its first result word, so the scoreboard's
+release of registers read by the array is part of the proof. Blocking services end one cycle after
 they are taken. Word counts are taken from the issued operation, so every
 word-count kind of the programs is modelled as the decoder resolves it.
 
@@ -168,28 +170,28 @@ before its end bound.
 ============== ======= ======== ==============================================
 Task           Depth   Job end  What the depth covers
 ============== ======= ======== ==============================================
-fixed          2,500   2,383    whole job, end bound 2,450
+fixed          2,500   2,382    whole job, end bound 2,450
 stalls         2,700   2,582    whole job, end bound 2,650
 abort          1,100   912      through the idle acknowledge, bound 1,000
 bmc            26               setup and the first services
-rsa            5,600   5,523    whole job, end bound 5,550
-rsa_slot       4,800   4,706    whole job, end bound 4,750
-ecdsa          2,300   80,172   two whole ladder steps and the start of the
-                                third: ladder start at 1,640, step swaps at
-                                1,734, 2,023 and 2,314, one step every 289
+rsa            5,600   5,509    whole job, end bound 5,550
+rsa_slot       4,800   4,692    whole job, end bound 4,750
+ecdsa          2,300   80,170   two whole ladder steps and the start of the
+                                third: ladder start at 1,639, step swaps at
+                                1,733, 2,022 and 2,313, one step every 289
                                 to 291 cycles
-ecdsa_slot     1,100   78,963   the same: ladder start at 431, step swaps at
-                                525, 814 and 1,105
-ecdh           1,600   77,372   the same: ladder start at 952, step swaps at
-                                1,046, 1,335 and 1,626
-x25519         3,700   47,975   two whole ladder steps and most of the third:
-                                swap loads at 3,361 (before the first step),
-                                3,477, 3,608 and 3,739 (step ends), one step
-                                every 116 to 131 cycles
-ecdsa_cut      7,750   7,672    whole job, end bound 7,700
-ecdsa_slot_cut 6,550   6,463    whole job, end bound 6,500
-ecdh_cut       4,950   4,872    whole job, end bound 4,900
-x25519_cut     6,900   6,841    whole job, end bound 6,870
+ecdsa_slot     1,100   78,961   the same: ladder start at 430, step swaps at
+                                524, 813 and 1,104
+ecdh           1,600   77,371   the same: ladder start at 951, step swaps at
+                                1,045, 1,334 and 1,625
+x25519         3,700   47,654   two whole ladder steps and most of the third:
+                                swap loads at 3,359 (before the first step),
+                                3,475, 3,605 and 3,735 (step ends), one step
+                                every 116 to 130 cycles
+ecdsa_cut      7,750   7,670    whole job, end bound 7,700
+ecdsa_slot_cut 6,550   6,461    whole job, end bound 6,500
+ecdh_cut       4,950   4,871    whole job, end bound 4,900
+x25519_cut     6,900   6,834    whole job, end bound 6,870
 leak           1,000            must fail, and fails at cycle 526, in the
                                 first ladder step
 ============== ======= ======== ==============================================
@@ -664,7 +666,7 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - sequencer
      - abc bmc3
      - 2,300, 1,000, 1,600 and 3,700 cycles (into the third ladder step)
-     - pass
+     - pass before the release of array reads, not run again since
      - as above
    * - The same on the ROM copy with six ladder steps (ecdsa_cut,
        ecdsa_slot_cut, ecdh_cut, x25519_cut)
@@ -697,38 +699,46 @@ concurrent SVA in bind files, run by random benches in the simulator.
 proofs and then the benches, and ``make formal-qmgr`` runs the queue-manager
 proof and its cover task in under a minute. None of these targets is part of ``make test``.
 
-The ``make formal-seq`` tasks took the wall times below on this release.
-They ran three or four at a time on the shared 8-core machine, beside other
-simulations, with a load average of 5 to 21, and every time includes 2 to 3
-minutes of front end (reading, flattening and mapping the ROM). abc bmc3
-held about 0.56 MB per cycle of depth, 4.4 GB at the depth of ecdsa_cut.
+After the scoreboard began to release array reads at the array's report,
+the ``formal-seq`` tasks were run again two at a time, each with the commands
+of ``make formal-seq`` but under a limit of 3,600 s, on the shared 8-core
+machine with a load average of 20 to 40. Under that load fixed, stalls,
+abort and bmc ran past the limits of the make target (600 s, and 1,800 s for
+bmc), although each used less processor time than those limits. The results,
+wall times and processor times are listed below. Every time includes the
+front end (reading, flattening and mapping the ROM), which took 3 to 6
+minutes under that load. abc bmc3 held about 0.56 MB per cycle of depth,
+4.4 GB at the depth of ecdsa_cut. The tasks ecdsa, ecdsa_slot, ecdh and
+x25519, whose jobs the _cut tasks prove over the whole job on the shortened
+ROM, were not run again after the change, and they passed on the tree before
+it.
 
-============== ======= ============================== =========
-Task           Depth   Result                         Wall time
-============== ======= ============================== =========
-fixed          2,500   pass                           474 s
-stalls         2,700   pass                           555 s
-abort          1,100   pass                           397 s
-bmc            26      pass                           997 s
-rsa            5,600   pass                           347 s
-rsa_slot       4,800   pass                           340 s
-ecdsa          2,300   pass                           260 s
-ecdsa_slot     1,100   pass                           340 s
-ecdh           1,600   pass                           237 s
-x25519         3,700   pass                           290 s
-ecdsa_cut      7,750   pass                           466 s
-ecdsa_slot_cut 6,550   pass                           433 s
-ecdh_cut       4,950   pass                           395 s
-x25519_cut     6,900   pass                           373 s
-leak           1,000   fails at cycle 526, as needed  305 s
-============== ======= ============================== =========
+============== ======= ============================== ========= =========
+Task           Depth   Result                         Wall      Processor
+============== ======= ============================== ========= =========
+fixed          2,500   pass                           1,129 s   385 s
+stalls         2,700   pass                           1,017 s   409 s
+abort          1,100   pass                           868 s     371 s
+bmc            26      pass                           1,900 s   767 s
+rsa            5,600   pass                           1,143 s   487 s
+rsa_slot       4,800   pass                           929 s     415 s
+ecdsa          2,300   not run again
+ecdsa_slot     1,100   not run again
+ecdh           1,600   not run again
+x25519         3,700   not run again
+ecdsa_cut      7,750   pass                           1,607 s   518 s
+ecdsa_slot_cut 6,550   pass                           1,026 s   471 s
+ecdh_cut       4,950   pass                           1,100 s   499 s
+x25519_cut     6,900   pass                           1,468 s   551 s
+leak           1,000   fails at cycle 526, as needed  790 s     338 s
+============== ======= ============================== ========= =========
 
 The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
 runs the jobs of the tasks above on the committed ROM side by side, with
 random stalls in about one cycle of four and random secrets, and checks the
 same properties as concurrent assertions. It passed with seed 1. The jobs
-ended at cycle 2,529 (DH), 5,788 and 4,930 (RSA_CRT with an inline and a slot
-key), 83,128 and 81,921 (ECDSA_SIGN), 80,091 (ECDH) and 49,243 (X25519).
+ended at cycle 2,528 (DH), 5,768 and 4,902 (RSA_CRT with an inline and a slot
+key), 83,126 and 81,916 (ECDSA_SIGN), 80,091 (ECDH) and 48,940 (X25519).
 
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
@@ -823,7 +833,7 @@ another bit, but the later steps and everything after the ladder are proved
 only on the ROM copy of the _cut tasks, whose ladders run six steps. That
 copy differs from the committed program in one LDC count and in the
 addresses after it. The whole committed ECC job does not fit the machine,
-because abc bmc3 held about 0.56 MB per unrolled cycle, so the 80,172 cycles
+because abc bmc3 held about 0.56 MB per unrolled cycle, so the 80,170 cycles
 of the ECDSA task would need about 45 GB against 23 GB. The whole committed
 ECC and X25519 jobs were therefore not run, and no depth between the third
 ladder step and the end of the job was tried.

@@ -96,6 +96,11 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
      - in
      - 1
      - no train of this thread in flight
+   * - ``i_mont_src_done``
+     - in
+     - 1
+     - pulse, the oldest unreported train of this thread has ended its
+       operand reads
    * - ``i_arr_wr_valid``, ``i_arr_wr_addr``
      - in
      - 1, 12
@@ -268,9 +273,10 @@ in an unchained train, including every register that a window or pair
 operand could select. The array
 reads the previous results from the operand memory instead when the chained
 train cannot start in time to take them from the ring, so those registers
-still count as read by the array, and an ALU write to them waits until the
-array is quiet. The destination of a chained train is set and counted as
-for any train, so a later reader of that register waits as before. The
+still count as read by the train, and an ALU write to them waits for the
+train's report (section Scoreboard). The destination of a chained train is
+set and counted as for any train, so a later reader of that register waits
+as before. The
 destination must still be complete before the train issues, so a squaring
 run alternates between two registers.
 
@@ -380,10 +386,58 @@ CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
 =============================================  ==============================
 
 An instruction issues when each source register is complete and its
-destination is complete. An ALU destination also waits while an array
-operation issued since the array was last quiet reads it, and an array
-destination likewise for the ALU. Within one unit the order of issue protects
-such registers.
+destination is complete. An ALU destination also waits while an array train
+that reads it has not reported the end of its reads, and an array destination
+waits while an ALU operation issued since the lane was last quiet reads it.
+Within one unit the order of issue protects such registers. For the array
+this rests on its feeder, which takes the trains of a thread in order, so a
+train writes its first result only after every earlier train has read its
+operands.
+
+Release of array reads
+----------------------
+
+The array reports, on ``i_mont_src_done`` and in issue order, each train
+whose row 0 has read every operand word, digit and ring word it takes (the
+array's design document, section Source reads ended). Every train the array
+accepts, MLOAD included, gets one report. The sequencer numbers the trains to
+match the reports with the registers they read. The registers that hold this
+state are listed below.
+
+==============  ====================  =========================================
+Register        Width                 Content
+==============  ====================  =========================================
+``issued_r``    3                     number of the next train issued
+``reported_r``  3                     number of the next train to report
+``reader_r``    3 per register        number of the last train that reads the
+                                      register
+``rd_arr_r``    1 per register        the register is read by an unreported
+                                      train
+``rd_alu_r``    1 per register        the register is read by an ALU operation
+                                      issued since the lane was last quiet
+==============  ====================  =========================================
+
+At issue, every register of the train's read mask takes the train's number
+and is marked as read. The mask holds every register that a window or pair
+operand of the train could select, and for a chained train the results of
+the train before it. A report clears the mark of every register whose number
+equals ``reported_r``, so a register that several trains read is released by
+the report of the last. An ALU instruction held only by the mark issues in
+the cycle after the report. The numbers are cleared only by reset, which
+also drops every report, and the marks are cleared when a job starts. The
+numbers stay unambiguous while at most seven trains wait for their reports,
+which the sequencer asserts in simulation.
+
+The release follows from the order of issue and from the array's schedule,
+which depends on sizes and issue order alone, so no secret changes which
+registers wait or for how long. In ``tb_core`` it took 443 cycles off an
+RSA-2048 signature (162,670 before) and 80 off a P-256 signature (256,810
+before), and the ladder step kept its 719 cycles (section `Elliptic
+curves`_).
+
+The ALU reads are still released only when the lane is quiet. In ``tb_core``
+this held an array destination for 3 cycles of an RSA-2048 signature and
+1 cycle of a P-256 signature, so it was left as it is.
 
 An MM, MMX or MUL may start before its sources are complete when their last
 writer was an array train of one or two operations. The array reads its
@@ -668,14 +722,16 @@ issue, the result writes, the lane and the scoreboard. The model came within
 3 % of the core bench, and of the orders it rated best the one that ran
 fastest there was kept. The temporaries are allocated after the order so that
 no ALU result lands in a register that the array has read since it was last
-quiet, because the scoreboard would hold it until the array drains. The step
+quiet, which the scoreboard required when the step was scheduled. The step
 then has nine trains and takes 719 cycles at s = 4 in ``tb_core``. Of the
 125 cycles above the floor, 54 are the extra slots of the nine trains and
 about 70 fall at the step boundary. The next step's first products read the
 step's outputs, which are sums of its last products, so the array drains once
-per step. Overlapping two steps would not remove the drain, because the
-outputs are ALU results in registers that the array read in the step before,
-and the scoreboard holds such a write until the array is quiet. The a = -3
+per step. The outputs are ALU results in registers that the array read in
+the step before. The scoreboard now releases such a write at the report of
+the last train that reads the register (section Scoreboard), so the steps
+could overlap, but the step has not been scheduled again for it and still
+takes 719 cycles. The a = -3
 formulas (algorithms 4 and 6, 27 products) were scheduled the same way, with
 the subtractions rearranged so that none takes away more than 9 MM results.
 That step needs 57 additions and took 717 cycles in ``tb_core``, which did
@@ -909,31 +965,32 @@ MODMUL     32   256    9         10,633     12,775
 MODRED     32   512    12        12,947     15,060
 MODADD     32   256    0         166        171
 RSA_CRT    64   3      5,441     945,512    not run
-RSA_CRT    32   3      2,809     162,915    162,670
-RSA_CRT    24   3      2,197     109,861    110,152
-RSA_CRT    8    3      961       33,229     32,204
-RSA_CRT    2    3      641       19,770     19,315
-RSA slot   32   3      2,797     156,748    156,185
+RSA_CRT    32   3      2,809     162,915    162,227
+RSA_CRT    24   3      2,197     109,861    109,901
+RSA_CRT    8    3      961       33,229     32,011
+RSA_CRT    2    3      641       19,770     19,167
+RSA slot   32   3      2,797     156,748    155,742
 SLOT_PREP  32   0      14        6,518      6,896
 MODINV     2    0      277       11,740     13,196
-X25519     4    0      3,772     151,239    152,531
-ECDH       4    0      10,927    246,162    251,588
-ECDSA_S    4    32     11,277    254,011    256,810
-ECDSA_V    4    32     21,875    496,658    505,587
-ECDH       9    0      21,887    796,017    770,376
-ECDSA_S    9    66     22,637    810,855    784,685
+X25519     4    0      3,772     151,239    151,889
+ECDH       4    0      10,927    246,162    251,510
+ECDSA_S    4    32     11,277    254,011    256,730
+ECDSA_V    4    32     21,875    496,658    505,450
+ECDH       9    0      21,887    796,017    770,264
+ECDSA_S    9    66     22,637    810,855    784,573
 ECDSA_V    9    66     43,795    1,601,998  not run
 =========  ===  =====  ========  =========  =========
 
 The measured counts from RSA_CRT down were taken by ``make test-seq``
-(``tb_core``) on this release. The MODEXP to MODADD rows were measured with
-the chained squarings before the last merges of this release, and the
+(``tb_core``) after the scoreboard began to release array reads at the
+array's report (section Scoreboard). The MODEXP to MODADD rows were measured
+with the chained squarings before the last merges of this release, and the
 estimates of every row come from the current assembler. The ECC rows are
 P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
 and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 250,340 cycles and a signature 253,889, of which the checks of the
-prepared constants (section `Prepared constants of an ECC slot`_) add 378
-and 470 cycles. The jobs without a slot key kept their counts when the checks
+ECDH takes 250,262 cycles and a signature 253,809. The checks of the
+prepared constants (section `Prepared constants of an ECC slot`_) added 378
+and 470 cycles when they were built. The jobs without a slot key kept their counts when the checks
 were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
 test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
 P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
@@ -967,9 +1024,9 @@ of it in the two inversions side by side.
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
-cycles in the core testbench and 169,503 on the behavioral models,
-for every scalar, point and entropy word run, and the same 153,165 with the
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 151,889
+cycles in the core testbench and 171,764 on the behavioral models,
+for every scalar, point and entropy word run, and the same 151,889 with the
 other thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
@@ -1060,14 +1117,20 @@ a branch and a call, and one reads it through a window operand.
      - Content
    * - ``tb_seq``
      - both sequencers on behavioral models of the array, ALU lane, memory and
-       thread written from the interface definitions. The array model checks
-       that every operand word was written before the cycle it is streamed,
-       the redundant bound and that MMX's B is below N. The ALU model writes
-       an inverted value in every pass but the last. A job whose abort field
-       has bit 30 set is run to its end, and the array model inverts bit 0 of
-       the result word whose number the low 30 bits give. With bit 28 set
+       thread written from the interface definitions. The array model takes
+       every operand word in row 0, one item a slot and operation after
+       operation, and checks that each word was written before the cycle it
+       is taken and not again before the train's reads end, the redundant
+       bound and that MMX's B is below N. It reports the end of each train's
+       reads in issue order, one cycle after its last read and at most once
+       every two cycles, and requires that no ALU write into a word that an
+       unreported train reads is issued. The ALU model writes an inverted
+       value in every pass but the last. A job whose abort field has bit 30
+       set is run to its end, and the array model inverts bit 0 of the
+       result word whose number the low 30 bits give. With bit 28 set
        instead, the ALU model writes zero as the result of the N0 operation
-       whose number the low 28 bits give.
+       whose number the low 28 bits give. With bit 27 set, every report
+       comes as many cycles later as the low 16 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port. A
@@ -1154,7 +1217,16 @@ The cases are listed below.
        memory, a product between two chained runs, a window loop of
        chained pairs with lane operations between the trains, and the same
        loop with a chained product whose B is the last result and whose A
-       was written by the lane just before the train
+       was written by the lane just before the train. A release program
+       (job 0x27, ``tb_seq`` only for its checks) writes with the lane a
+       register read at the start of a one-operation train, one read by the
+       last operation of a four-operation train and one read by two trains
+       in turn. Each write must issue in the cycle after the report of the
+       last train that reads the register. The program also issues an array
+       train into a register that the unreported train before it reads. The
+       reports come one cycle after the reads at L = 16, 30, 125 and 256, and
+       97 cycles later at L = 16, 30 and 125, which brings that train in
+       before the report
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -1172,15 +1244,18 @@ The cases are listed below.
        P-256 only.
 
 The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
-``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
+``tb_core`` and 99 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
 at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
-(Formal Proofs, section Sequencer Timing Isolation). Every task passed on
-this tree, and the task with a branch on the ladder bit planted in a ROM
-copy failed, as it must.
+(Formal Proofs, section Sequencer Timing Isolation). After the scoreboard
+began to release array reads at the array's report, every task but ecdsa,
+ecdsa_slot, ecdh and x25519 was run again and passed, and the task with a
+branch on the ladder bit planted in a ROM copy failed, as it must. Under the
+machine's load at the time, fixed, stalls, abort and bmc ran past the limits
+of the make target, so they were run under a longer one.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
