@@ -1251,8 +1251,8 @@ at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
 (Formal Proofs, section Sequencer Timing Isolation). After the scoreboard
-began to release array reads at the array's report, every task but ecdsa,
-ecdsa_slot, ecdh and x25519 was run again and passed, and the task with a
+began to release array reads at the array's report, every task but ecdsa
+and ecdh was run again and passed, and the task with a
 branch on the ladder bit planted in a ROM copy failed, as it must. Under the
 machine's load at the time, fixed, stalls, abort and bmc ran past the limits
 of the make target, so they were run under a longer one.
