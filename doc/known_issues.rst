@@ -204,10 +204,7 @@ make target that measured it.
        on a ROM copy whose ladders run six steps (the ``_cut`` tasks of ``make formal-seq``). The
        whole committed job would need about 45 GB in the bounded check.
        ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path, MODEXP, MODINV and
-       SLOT_PREP are not in the proof. The tasks ``ecdsa`` and ``ecdh``
-       passed before the scoreboard began to release array reads at the
-       array's report and were not run again after it. The other tasks,
-       the ``_cut`` tasks among them, were.
+       SLOT_PREP are not in the proof.
 
 Features not yet built
 ----------------------

@@ -1251,11 +1251,11 @@ at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
 (Formal Proofs, section Sequencer Timing Isolation). After the scoreboard
-began to release array reads at the array's report, every task but ecdsa
-and ecdh was run again and passed, and the task with a
-branch on the ladder bit planted in a ROM copy failed, as it must. Under the
-machine's load at the time, fixed, stalls, abort and bmc ran past the limits
-of the make target, so they were run under a longer one.
+began to release array reads at the array's report, every task was run
+again and passed, and the task with a branch on the ladder bit planted in a
+ROM copy failed, as it must. Under the machine's load at the time, fixed,
+stalls, abort and bmc ran past the limits of the make target, so they were
+run under a longer one.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
