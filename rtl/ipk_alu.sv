@@ -112,6 +112,8 @@ module ipk_alu
   beat_tag_t                     tag;
   logic                          pop;
   logic                          retire;
+  logic       [  NUM_CHAINS-1:0] chain_borrow;
+  logic                          borrow_in;
 
   function automatic logic y_from_memory(ysrc_e ysrc);
     return ysrc == YS_B || ysrc == YS_C;
@@ -119,6 +121,18 @@ module ipk_alu
 
   always_comb begin
     cfg = pass_config(op_r.op, pass_r);
+
+    // A chain step adds C after a borrow and subtracts it otherwise, and the
+    // chain end adds C only after a borrow.
+    borrow_in = !op_r.imm[CHAIN_FIRST_BIT] && chain_borrow[op_r.imm[CHAIN_SEL_BIT]];
+    if (cfg.chain == CH_STEP && borrow_in) begin
+      cfg.yinv = 1'b0;
+      cfg.cin  = 1'b0;
+    end
+    if (cfg.chain == CH_END && borrow_in) begin
+      cfg.mask = MS_ONE;
+    end
+
     next_beats_low = 3'((next_op.words + 1'b1) >> 1);
     last_beat = beat_r == last_beat_r;
     lane1 = !(last_beat && odd_r);
@@ -472,7 +486,8 @@ module ipk_alu
       .o_wr_valid    (o_wr_valid),
       .o_wr_addr     (o_wr_addr),
       .o_flag        (o_flag),
-      .o_xval        (o_xval)
+      .o_xval        (o_xval),
+      .o_chain_borrow(chain_borrow)
   );
 
   assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0;
@@ -488,7 +503,7 @@ module ipk_alu
 
   issue_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |->
-      i_issue.op <= ALU_SEL || i_issue.op inside {ALU_AND, ALU_OR, ALU_XOR, ALU_XCONST});
+      i_issue.op <= ALU_DBLEND || i_issue.op inside {ALU_AND, ALU_OR, ALU_XOR, ALU_XCONST});
 
   issue_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

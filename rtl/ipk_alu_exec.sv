@@ -24,7 +24,8 @@ module ipk_alu_exec
     output logic    [ALU_WR_PORTS-1:0] o_wr_valid,
     output opaddr_t [ALU_WR_PORTS-1:0] o_wr_addr,
     output logic                       o_flag,
-    output logic    [  ALU_XVAL_W-1:0] o_xval
+    output logic    [  ALU_XVAL_W-1:0] o_xval,
+    output logic    [  NUM_CHAINS-1:0] o_chain_borrow
 );
 
   localparam int unsigned SUM_W = WORD_W + 1;
@@ -136,6 +137,21 @@ module ipk_alu_exec
 
   assign in_tag = i_beat_tag;
 
+  // Bit shifted out of the previous beat of a chain step, zero after a
+  // last beat
+  logic shl_carry_r;
+  logic top_bit;
+
+  assign top_bit = i_beat_prep.lane1 ? in_data[1][WORD_W-1] : in_data[0][WORD_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shl_carry_r <= 1'b0;
+    end else if (queue_to_a) begin
+      shl_carry_r <= i_beat_prep.shl && !i_beat_prep.last && top_bit;
+    end
+  end
+
   // Operand preparation
   // Word 1 of a beat past the end of the register reads as zero, which the
   // bit, window and length probes rely on.
@@ -145,6 +161,10 @@ module ipk_alu_exec
     if (i_beat_prep.shift) begin
       x0 = {i_beat_prep.lane1 & in_data[1][0], in_data[0][WORD_W-1:1]};
       x1 = i_beat_prep.lane1 ? {~i_beat_prep.last & in_data[2][0], in_data[1][WORD_W-1:1]} : '0;
+    end
+    if (i_beat_prep.shl) begin
+      x0 = {in_data[0][WORD_W-2:0], shl_carry_r};
+      x1 = i_beat_prep.lane1 ? {in_data[1][WORD_W-2:0], in_data[0][WORD_W-1]} : '0;
     end
 
     y0 = '0;
@@ -201,6 +221,7 @@ module ipk_alu_exec
   logic      a_low1_r;
   logic      a_high0_r;
   logic      a_high1_r;
+  logic      a_top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -239,6 +260,7 @@ module ipk_alu_exec
       a_low1_r     <= in_tag.word + 1'b1 == target_word;
       a_high0_r    <= {1'b0, in_tag.word} == target_next;
       a_high1_r    <= {1'b0, in_tag.word} + 8'd1 == target_next;
+      a_top_r      <= top_bit;
     end
   end
 
@@ -280,6 +302,7 @@ module ipk_alu_exec
       MS_LOWBIT:  add_y = a_tag_r.first ? a_x0_r[0] : lowbit_r;
       MS_BORROW1: add_y = ~pass0_carry_r;
       MS_MODRED:  add_y = ~pass0_carry_r & ~pass1_carry_r;
+      MS_NONE:    add_y = 1'b0;
       default:    add_y = 1'b1;
     endcase
 
@@ -378,6 +401,33 @@ module ipk_alu_exec
       end
     end
   end
+
+  // Chain borrow: the value of a chain step lies in [-C, C) and is held
+  // modulo 2^(64 words). With b the borrow before the step, 2^(64 words)
+  // times (top + carry - 1 - b) is the part lost to the register, so the
+  // new value is negative when top + carry is 0 after a subtraction of C
+  // and below 2 after an addition of C.
+  logic [NUM_CHAINS-1:0] chain_borrow_r;
+  logic                  chain_index;
+
+  assign chain_index = a_tag_r.imm[CHAIN_SEL_BIT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chain_borrow_r <= '0;
+    end else if (a_to_w && a_tag_r.last) begin
+      case (a_tag_r.cfg.chain)
+        CH_STEP: begin
+          chain_borrow_r[chain_index] <= a_tag_r.cfg.yinv ? !(a_top_r || carry_out) :
+              !(a_top_r && carry_out);
+        end
+        CH_END:  chain_borrow_r[chain_index] <= 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
+  assign o_chain_borrow = chain_borrow_r;
 
   // ---------------------------------------------------------------------------
   // Forwarded results

@@ -17,6 +17,11 @@ package ipk_alu_pkg;
   localparam int unsigned N0_STEPS = N0_BITS / N0_STEP_BITS;
   localparam int unsigned FWD_BEATS = 5;
 
+  // Doubling chains: imm bit 0 picks the chain, bit 1 starts it
+  localparam int unsigned NUM_CHAINS = 2;
+  localparam int unsigned CHAIN_SEL_BIT = 0;
+  localparam int unsigned CHAIN_FIRST_BIT = 1;
+
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [PASS_W-1:0] pass_t;
   typedef logic [BITLEN_W-1:0] bitlen_t;
@@ -40,12 +45,20 @@ package ipk_alu_pkg;
   } ysrc_e;
 
   // Whether the Y term is added or the pass copies X
-  typedef enum logic [1:0] {
-    MS_ONE     = 2'd0,
-    MS_LOWBIT  = 2'd1,
-    MS_BORROW1 = 2'd2,
-    MS_MODRED  = 2'd3
+  typedef enum logic [2:0] {
+    MS_ONE     = 3'd0,
+    MS_LOWBIT  = 3'd1,
+    MS_BORROW1 = 3'd2,
+    MS_MODRED  = 3'd3,
+    MS_NONE    = 3'd4
   } mask_e;
+
+  // Step or end of a doubling chain
+  typedef enum logic [1:0] {
+    CH_NONE = 2'd0,
+    CH_STEP = 2'd1,
+    CH_END  = 2'd2
+  } chain_e;
 
   typedef enum logic [1:0] {
     RS_SUM   = 2'd0,
@@ -86,6 +99,7 @@ package ipk_alu_pkg;
     flag_e   flag;
     xval_e   xval;
     logic    n0;
+    chain_e  chain;
   } pass_cfg_t;
 
   localparam pass_cfg_t PASS_COPY = '{
@@ -99,7 +113,8 @@ package ipk_alu_pkg;
       write: 1'b1,
       flag: FS_NONE,
       xval: VS_NONE,
-      n0: 1'b0
+      n0: 1'b0,
+      chain: CH_NONE
   };
 
   // ---------------------------------------------------------------------------
@@ -168,6 +183,7 @@ package ipk_alu_pkg;
   typedef struct packed {
     logic fwd_in;
     logic shift;
+    logic shl;
     logic lane1;
     logic last;
     logic y_mem;
@@ -181,6 +197,7 @@ package ipk_alu_pkg;
     beat_prep_t prep;
     prep.fwd_in = tag.fwd_in;
     prep.shift  = tag.cfg.result == RS_SHIFT;
+    prep.shl    = tag.cfg.chain == CH_STEP;
     prep.lane1  = tag.lane1;
     prep.last   = tag.last;
     prep.y_mem  = tag.cfg.ysrc inside {YS_B, YS_C};
@@ -323,6 +340,21 @@ package ipk_alu_pkg;
       end
 
       ALU_XCONST: cfg.xsrc = XS_CONST;
+
+      // Signs of the subtraction and the final add follow the chain's
+      // borrow, which the read stage applies.
+      ALU_DBLSTEP: begin
+        cfg.ysrc  = YS_C;
+        cfg.yinv  = 1'b1;
+        cfg.cin   = 1'b1;
+        cfg.chain = CH_STEP;
+      end
+
+      ALU_DBLEND: begin
+        cfg.ysrc  = YS_C;
+        cfg.mask  = MS_NONE;
+        cfg.chain = CH_END;
+      end
 
       default: ;
     endcase

@@ -31,7 +31,12 @@ OPS = {
 # Bitwise and constant operations of the X25519 program, kept apart so the
 # random draws over OPS stay as they were
 X25519_OPS = {"AND": 27, "OR": 28, "XOR": 29, "XCONST": 30}
-CODES = {**OPS, **X25519_OPS}
+
+# One-pass doubling chains, also kept apart from the random draws. Bit 0 of
+# imm picks the chain, and bit 1 takes its borrow as clear, which starts it.
+CHAIN_OPS = {"DBLSTEP": 17, "DBLEND": 18}
+CHAIN_FIRST = 2
+CODES = {**OPS, **X25519_OPS, **CHAIN_OPS}
 
 # XCONST entries by index, from their definitions
 P25519 = 2 ** 255 - 19
@@ -63,6 +68,8 @@ PASSES = {
     "OR": [("A", "B", True)],
     "XOR": [("A", "B", True)],
     "XCONST": [(None, None, True)],
+    "DBLSTEP": [("A", "C", True)],
+    "DBLEND": [("A", "C", True)],
 }
 
 
@@ -172,14 +179,33 @@ def schedule_conflicts(op, words, bases):
 # -----------------------------------------------------------------------------
 # Reference results
 # -----------------------------------------------------------------------------
-def reference(op, words, a, b, c, imm, width, flag):
+def chain_step(value, modulus):
+    """One doubling of a chain on the signed value in [-C, C)."""
+    return 2 * value - modulus if value >= 0 else 2 * value + modulus
+
+
+def reference(op, words, a, b, c, imm, width, flag, borrow=None):
     """Return (D value or None, D words written, flag, xval).
 
-    An xval of -1 means the operation leaves o_xval unchanged.
+    An xval of -1 means the operation leaves o_xval unchanged. borrow holds
+    the lane's two chain borrows and is updated by the chain operations.
     """
     top = 1 << (WORD * words)
     d = None
     xval = -1
+    if borrow is None:
+        borrow = [0, 0]
+    if op in CHAIN_OPS:
+        chain = imm & 1
+        negative = borrow[chain] and not imm & CHAIN_FIRST
+        value = a - top if negative else a
+        if op == "DBLSTEP":
+            value = chain_step(value, c)
+            borrow[chain] = int(value < 0)
+        else:
+            value = value + c if value < 0 else value
+            borrow[chain] = 0
+        return value % top, words, flag, xval
     if op == "COPY":
         d = a
     elif op == "SETW":
@@ -242,6 +268,7 @@ class Writer:
         self.rng = rng
         self.lines = []
         self.count = 0
+        self.borrow = [0, 0]
 
     def pick_bases(self, op, words, overlap, spread):
         """Random non-overlapping windows whose schedule has no bank conflict."""
@@ -265,7 +292,8 @@ class Writer:
              overlap=None, stall=0, group=0, bases=None, xval_seen=-1):
         if bases is None:
             bases = self.pick_bases(op, words, overlap, max(80, words + 2 + BANKS))
-        d, dwords, flag_out, xval = reference(op, words, a, b, c, imm, width, flag)
+        d, dwords, flag_out, xval = reference(op, words, a, b, c, imm, width, flag,
+                                              self.borrow)
         if xval < 0:
             xval = xval_seen
         cycles = expected_cycles(op, words)
@@ -377,6 +405,11 @@ def cases_for_size(out, rng, s, extra):
         c(f"csub_below_{m}", "CSUB", a=n - 1, c=n)
         c(f"csub_ones_{m}", "CSUB", a=ones, c=n)
         c(f"csub_zero_{m}", "CSUB", a=0, c=n)
+        c(f"dblstep_top_{m}", "DBLSTEP", a=n - 1, c=n, imm=CHAIN_FIRST)
+        c(f"dblstep_zero_{m}", "DBLSTEP", a=0, c=n, imm=CHAIN_FIRST | 1)
+        c(f"dblstep_rand_{m}", "DBLSTEP", a=below(), c=n, imm=1)
+        c(f"dblend_rand_{m}", "DBLEND", a=rand(), c=n, imm=1)
+        c(f"dblend_again_{m}", "DBLEND", a=below(), c=n, imm=1)
     n = moduli[0]
     c("modadd_over_a", "MODADD", a=rng.randrange(n), b=rng.randrange(n), c=n, overlap=("A", 0))
     c("modsub_over_b", "MODSUB", a=rng.randrange(n), b=rng.randrange(n), c=n, overlap=("B", 0))
@@ -462,6 +495,10 @@ def small_cases(out, rng):
                     kw["a"] = kw["b"] = kw["c"] - 1
                 out.case(f"small_{op.lower()}_w{words}_{rep}", op, words,
                          flag=rng.randrange(2), **kw)
+        for op in sorted(CHAIN_OPS):
+            for rep in range(3):
+                kw = operands(rng, op, words)
+                out.case(f"small_{op.lower()}_w{words}_{rep}", op, words, **kw)
 
 
 def spacing_cases(out, rng):
@@ -560,6 +597,7 @@ def stall_cases(out, rng, extra):
               for words in (1, 2)]
     plans += [(op, words, 5) for op in ("SUBADD", "MODADD", "HALVE", "CSUB")
               for words in (11, 12, 19, 24, 67)]
+    plans += [(op, words, 2) for op in sorted(CHAIN_OPS) for words in (1, 4, 7, 12, 19, 67)]
     plans += [(rng.choice(sorted(OPS)), rng.randint(1, 67), 2) for _ in range(extra)]
     plans = [(op, words, pattern, None) for (op, words, pattern) in plans]
     plans += [(op, words, 2, overlap) for op in ("COPY", "ADD", "SUB", "MODADD", "MODSUB", "HALVE")
@@ -573,6 +611,101 @@ def stall_cases(out, rng, extra):
             out.case(f"stall{pattern}_{op.lower()}_w{words}{tag}_{rep}", op, words,
                      flag=rep, stall=pattern, group=group, bases=bases, overlap=overlap, **kw)
         group += 1
+
+
+def chain_cases(out, rng, extra):
+    """Doubling chains, one or two side by side, against 2^count a mod C.
+
+    Each chain starts with a step marked first and ends with DBLEND. Moduli
+    have a top word of 1, all ones or random bits. A chain with a reset
+    point is cut by reset in that step, after a step that left a borrow, and
+    the bench then checks that DBLEND sees no borrow and runs the whole chain
+    again.
+    """
+    plans = [(words, count, chains, False)
+             for words in (2, 3, 4, 5, 7, 9, 12, 16, 19, 33, 64)
+             for count in (1, 2, 3, 7, 64, 86, 200)
+             for chains in (1, 2)]
+    plans += [(words, 90, 1, True) for words in (16, 19, 64)]
+    plans += [(rng.randint(2, 64), rng.randint(1, 200), rng.randint(1, 2), False)
+              for _ in range(extra)]
+    for index, (words, count, chains, reset) in enumerate(plans):
+        bits = WORD * words
+        kinds = ["top1", "ones", "rand"]
+        regs = []
+        for lane in range(chains):
+            kind = kinds[(index + lane) % 3]
+            if kind == "top1":
+                n = (1 << (bits - WORD)) | rng.getrandbits(bits - WORD) | 1
+            elif kind == "ones":
+                n = (1 << bits) - 1
+            else:
+                n = random_modulus(rng, bits)
+            start = rng.choice([1 << (bits - WORD), 0, n - 1, rng.randrange(n)])
+            if reset:
+                start = rng.randrange(n)
+            if start >= n:
+                start = n - 1
+            regs.append((n, start))
+
+        # Reset point: a step after which chain 0 holds a borrow
+        reset_at = 0
+        if reset:
+            value, modulus = regs[0][1], regs[0][0]
+            for step in range(count):
+                value = chain_step(value, modulus)
+                if value < 0 and step >= 10:
+                    reset_at = step + 1
+                    break
+            if reset_at == 0:
+                raise RuntimeError("no borrow in the chain before its reset point")
+
+        # Windows of R and C for every chain, free of bank conflicts
+        span = words + 2
+        for _ in range(2000):
+            slots = rng.sample(range(1, REGION_END // 80 - 1), 2 * chains)
+            bases = [slot * 80 + rng.randrange(BANKS) for slot in slots]
+            if max(bases) + span >= REGION_END:
+                continue
+            ordered = sorted(bases)
+            if any(high - low < span + 2 for low, high in zip(ordered, ordered[1:])):
+                continue
+            if not any(schedule_conflicts("DBLSTEP", words, {
+                    "A": bases[2 * lane], "C": bases[2 * lane + 1], "D": bases[2 * lane]})
+                    for lane in range(chains)):
+                break
+        else:
+            raise RuntimeError(f"no conflict-free chain windows at {words} words")
+
+        name = f"chain{index}_w{words}_n{count}_c{chains}" + ("_reset" if reset else "")
+        fields = " ".join(f"{bases[2 * lane]} {bases[2 * lane + 1]}" for lane in range(chains))
+        out.lines.append(f"chain {name} {words} {count} {chains} {reset_at} "
+                         f"{expected_cycles('DBLSTEP', words)} {fields}")
+        expects = []
+        for lane, (n, start) in enumerate(regs):
+            r_base, c_base = bases[2 * lane], bases[2 * lane + 1]
+            image = {r_base - 1: rng.getrandbits(WORD), r_base + words: rng.getrandbits(WORD)}
+            for offset, word in enumerate(to_words(start, words)):
+                image[r_base + offset] = word
+            for offset, word in enumerate(to_words(n, words)):
+                image[c_base + offset] = word
+            for addr in sorted(image):
+                out.load(addr, [image[addr]])
+            value = start
+            for _ in range(count):
+                value = chain_step(value, n)
+            result = value + n if value < 0 else value
+            if result != (start << count) % n:
+                raise RuntimeError("chain reference disagrees with 2^count a mod C")
+            expect = dict(image)
+            for offset, word in enumerate(to_words(result, words)):
+                expect[r_base + offset] = word
+            expects.append(f"expect_d {r_base - 1} {words + 2} " + " ".join(
+                f"{expect[addr]:016x}" for addr in range(r_base - 1, r_base + words + 1)))
+        out.lines.extend(expects)
+        out.lines.append("endchain")
+        out.count += 1
+    out.borrow = [0, 0]
 
 
 def main():
@@ -590,6 +723,7 @@ def main():
     spacing_cases(out, rng)
     stall_cases(out, rng, 200 if args.long else 0)
     sequence_cases(out, rng, 200 if args.long else 24)
+    chain_cases(out, rng, 60 if args.long else 6)
     x25519_cases(out, rng)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(out.lines) + "\n")

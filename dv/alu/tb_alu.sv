@@ -492,6 +492,112 @@ module tb_alu;
     foreach (vecs[op_index]) check_memory(vecs[op_index]);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Doubling chains
+  // ---------------------------------------------------------------------------
+  // Every operation of a chain waits for the one before it to go idle, as the
+  // sequencer holds a reader until its source is written.
+  typedef struct {
+    opaddr_t addr;
+    word_t   value;
+  } image_word_t;
+
+  string       chain_name;
+  int unsigned chain_words;
+  int unsigned chain_count;
+  int unsigned chain_lanes;
+  int unsigned chain_reset_at;
+  int unsigned chain_cycles;
+  opaddr_t     chain_reg      [2];
+  opaddr_t     chain_mod      [2];
+  image_word_t chain_image    [$];
+  vector_t     chain_expect   [$];
+
+  task automatic chain_load();
+    foreach (chain_image[index]) tp_write(chain_image[index].addr, chain_image[index].value);
+    tp_release();
+  endtask
+
+  task automatic chain_op(input alu_op_e code, input int unsigned lane, input logic first,
+                          input logic timed);
+    alu_issue_t  op;
+    int unsigned cycles;
+    op           = '0;
+    op.op        = code;
+    op.words     = wcount_t'(chain_words);
+    op.a_base    = chain_reg[lane];
+    op.d_base    = chain_reg[lane];
+    op.c_base    = chain_mod[lane];
+    op.imm       = 13'(lane | (first ? 2 : 0));
+    write_count  = 0;
+    write_low    = chain_reg[lane];
+    write_high   = chain_reg[lane] + opaddr_t'(chain_words - 1);
+    watch_writes = 1'b1;
+    alu_issue(op);
+    if (!timed) return;
+    alu_wait_idle(cycles);
+    @(posedge clk);
+    watch_writes = 1'b0;
+    check(cycles == chain_cycles, chain_name, $sformatf(
+          "%0d cycles for a chain operation, expected %0d", cycles, chain_cycles));
+    check(write_count == chain_words, chain_name, $sformatf(
+          "%0d write strobes, expected %0d", write_count, chain_words));
+  endtask
+
+  // A reset in the step given by the vector clears the borrow that chain 0
+  // holds, so DBLEND then leaves the reloaded start value as it is.
+  task automatic chain_reset();
+    word_t got_words[$];
+    word_t start[opaddr_t];
+    foreach (chain_image[index]) start[chain_image[index].addr] = chain_image[index].value;
+    chain_op(ALU_DBLSTEP, 0, 1'b0, 1'b0);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    watch_writes = 1'b0;
+    while (clear_busy) @(posedge clk);
+    for (int bank = 0; bank < 16; bank++) scratch_written[bank] = 1'b0;
+    tp_write(FLAG_ONE_ADDR, word_t'(1));
+    chain_load();
+    chain_op(ALU_DBLEND, 0, 1'b0, 1'b1);
+    tp_read_block(chain_reg[0], chain_words, got_words);
+    foreach (got_words[index]) begin
+      check(got_words[index] == start[chain_reg[0]+opaddr_t'(index)], chain_name, $sformatf(
+            "word %0d is %h after DBLEND, start value %h",
+            index,
+            got_words[index],
+            start[chain_reg[0]+opaddr_t'(index)]
+            ));
+    end
+  endtask
+
+  task automatic run_chain();
+    int unsigned step;
+    logic        was_reset;
+    chain_load();
+    was_reset = 1'b0;
+    step = 0;
+    while (step < chain_count) begin
+      if (chain_reset_at != 0 && step == chain_reset_at && !was_reset) begin
+        chain_reset();
+        chain_load();
+        was_reset = 1'b1;
+        step = 0;
+      end
+      for (int unsigned lane = 0; lane < chain_lanes; lane++) begin
+        chain_op(ALU_DBLSTEP, lane, step == 0, 1'b1);
+      end
+      step++;
+    end
+    for (int unsigned lane = 0; lane < chain_lanes; lane++) begin
+      chain_op(ALU_DBLEND, lane, 1'b0, 1'b1);
+    end
+    foreach (chain_expect[index]) check_memory(chain_expect[index]);
+  endtask
+
   task automatic run_vectors(input string path);
     int          file;
     int          code;
@@ -509,6 +615,7 @@ module tb_alu;
     int unsigned count;
     int          seq_total;
     logic        in_seq;
+    logic        in_chain;
     word_t       value;
     vector_t     vec;
     vector_t     seq_vecs      [$];
@@ -519,7 +626,8 @@ module tb_alu;
       $display("0 passed, 1 failed");
       $fatal(1, "cannot open vector file %s", path);
     end
-    in_seq = 1'b0;
+    in_seq   = 1'b0;
+    in_chain = 1'b0;
 
     forever begin
       code = $fscanf(file, "%s", keyword);
@@ -535,6 +643,31 @@ module tb_alu;
         seq_vecs = {};
         in_seq = 1'b1;
         errors_before = failed;
+      end else if (keyword == "chain") begin
+        code = $fscanf(
+            file,
+            "%s %d %d %d %d %d",
+            chain_name,
+            chain_words,
+            chain_count,
+            chain_lanes,
+            chain_reset_at,
+            chain_cycles
+        );
+        if (code != 6 || chain_lanes < 1 || chain_lanes > 2) $fatal(1, "bad chain line");
+        for (int unsigned lane = 0; lane < chain_lanes; lane++) begin
+          code = $fscanf(file, "%d %d", base_a, base_c);
+          chain_reg[lane] = opaddr_t'(base_a);
+          chain_mod[lane] = opaddr_t'(base_c);
+        end
+        chain_image   = {};
+        chain_expect  = {};
+        in_chain      = 1'b1;
+        errors_before = failed;
+      end else if (keyword == "endchain") begin
+        run_chain();
+        in_chain = 1'b0;
+        if (failed == errors_before) passed++;
       end else if (keyword == "endseq") begin
         tp_release();
         run_sequence(seq_name, seq_vecs, seq_total);
@@ -573,14 +706,23 @@ module tb_alu;
         code = $fscanf(file, "%d %d", addr, count);
         for (int unsigned index = 0; index < count; index++) begin
           code = $fscanf(file, "%h", value);
-          tp_write(opaddr_t'(addr + index), value);
+          if (in_chain) begin
+            chain_image.push_back('{addr: opaddr_t'(addr + index), value: value});
+          end else begin
+            tp_write(opaddr_t'(addr + index), value);
+          end
         end
       end else if (keyword == "expect_d") begin
+        if (in_chain) begin
+          vec.name = chain_name;
+          vec.expect_words = {};
+        end
         code = $fscanf(file, "%d %d", vec.expect_addr, count);
         for (int unsigned index = 0; index < count; index++) begin
           code = $fscanf(file, "%h", value);
           vec.expect_words.push_back(value);
         end
+        if (in_chain) chain_expect.push_back(vec);
       end else if (keyword == "expect") begin
         code = $fscanf(
             file,
