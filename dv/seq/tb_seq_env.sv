@@ -199,6 +199,10 @@ module tb_seq_env
     endcase
   endfunction
 
+  // Borrows of the two doubling chains, imm bit 0 picking one and bit 1
+  // taking it as clear. A chain value v in [-C, C) is held as v mod 2^(64 words).
+  logic [1:0] chain_borrow;
+
   task automatic alu_accept(input alu_issue_t op);
     wide_t a, b, c, d, sum;
     int words;
@@ -282,6 +286,22 @@ module tb_seq_env
       ALU_OR: d = a | b;
       ALU_XOR: d = a ^ b;
       ALU_XCONST: d = xconst_value(op.imm[3:0]);
+      ALU_DBLSTEP, ALU_DBLEND: begin
+        wide_t magnitude;
+        logic  negative;
+        negative  = chain_borrow[op.imm[0]] && !op.imm[1];
+        magnitude = negative ? (wide_t'(1) << (64 * words)) - a : a;
+        if (op.op == ALU_DBLEND) begin
+          d = negative ? c - magnitude : a;
+          chain_borrow[op.imm[0]] = 1'b0;
+        end else if (!negative) begin
+          chain_borrow[op.imm[0]] = (magnitude << 1) < c;
+          d = low_words((magnitude << 1) - c, words);
+        end else begin
+          chain_borrow[op.imm[0]] = (magnitude << 1) > c;
+          d = low_words(c - (magnitude << 1), words);
+        end
+      end
       default: report($sformatf("ALU op %0d not modelled", op.op));
     endcase
     alu_result = low_words(d, words > 2 ? words : 2);
@@ -656,6 +676,7 @@ module tb_seq_env
     if (!i_rst_n) begin
       cycle <= 0;
       alu_busy = 1'b0;
+      chain_borrow = '0;
       alu_ready <= 1'b0;
       alu_idle <= 1'b1;
       alu_flag <= 1'b0;

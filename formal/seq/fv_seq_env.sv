@@ -167,7 +167,7 @@ module fv_seq_env
         alu_uses_b = 1'b1;
         alu_uses_c = 1'b1;
       end
-      ALU_MODDBL, ALU_HALVE, ALU_CSUB: begin
+      ALU_MODDBL, ALU_HALVE, ALU_CSUB, ALU_DBLSTEP, ALU_DBLEND: begin
         alu_uses_b = 1'b0;
         alu_uses_c = 1'b1;
       end
