@@ -53,7 +53,7 @@ SETS_ARG = {"full": 0, "half": 1}
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
            "cmplt": 10, "iszero": 11, "bit": 12, "ext": 13, "bitlen": 14,
-           "n0": 15, "sel": 16,
+           "n0": 15, "sel": 16, "dblstep": 17, "dblend": 18,
            "and": 27, "or": 28, "xor": 29, "xconst": 30}
 ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
 
