@@ -369,9 +369,13 @@ prep_n:
         setw    d=ACC0 imm=0 len=S3
         setw    d=ACC0+E1 imm=1 len=1
         ldc     c1 dbl
+        dblstep d=ACC0 a=ACC0 c=T[20] imm=2
+        jmp     prep_n_dbl_next
 prep_n_dbl:
-        moddbl  d=ACC0 a=ACC0 c=T[20] len=S
+        dblstep d=ACC0 a=ACC0 c=T[20] imm=0
+prep_n_dbl_next:
         djnz    c1 prep_n_dbl
+        dblend  d=ACC0 a=ACC0 c=T[20] imm=0
         ldc     c1 sqr
 prep_n_sqr:
         mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3

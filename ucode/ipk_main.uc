@@ -180,9 +180,13 @@ prep:
         ldseff
         setw    d=ACC0+E1 imm=1 len=1
         ldc     c1 dbl
+        dblstep d=ACC0 a=ACC0 c=N imm=2
+        jmp     prep_dbl_next
 prep_dbl:
-        moddbl  d=ACC0 a=ACC0 c=N len=S
+        dblstep d=ACC0 a=ACC0 c=N imm=0
+prep_dbl_next:
         djnz    c1 prep_dbl
+        dblend  d=ACC0 a=ACC0 c=N imm=0
         ldc     c1 sqr
 prep_sqr:
         mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF

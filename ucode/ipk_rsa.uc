@@ -39,8 +39,7 @@ rsa_crt:
         call    crt_rand
         exec
         call    crt_check
-        call    crt_const
-        call    crt_r2
+        call    crt_derive
         jmp     crt_run
 
         ; slot key with its prepared R^2 constants
@@ -62,31 +61,38 @@ rsa_crt_slot:
         call    crt_const
 
 crt_run:
-        ; W R^2 per prime, W = 2^(64(h+2)) in B
+        ; m = c0 + c1 W with W = 2^(64(h+2)) in B. MM forms c1 R, W R and
+        ; c0 R, and then c1 W R, all redundant. W R stays in WRP and WRQ
+        ; until the check.
         setw    d=B+S2 imm=1 len=1
-        mmx     d=C    a=B b=R2
-        mmx     d=DIFF a=B b=R2Q mod=3
-        mmx     d=WRP  a=C    b=R2
-        mmx     d=WRQ  a=DIFF b=R2Q mod=3
-
-        ; m mod p and m mod q
-        call    crt_reduce
-        copy    d=MP a=ACC1 len=S3
-        copy    d=MQ a=AQ1  len=S3
+        copy    d=C a=X1    len=S2
+        copy    d=K a=X1+S2 len=S
+        mm      d=ACC1 a=K b=R2
+        mm      d=WRP  a=B b=R2
+        mm      d=AQ1  a=K b=R2Q mod=2
+        mm      d=WRQ  a=B b=R2Q mod=2
+        mm      d=ACC0 a=C b=R2
+        mm      d=AQ0  a=C b=R2Q mod=2
 
         ; exponents dp + kp(p-1) and dq + kq(q-1)
-        sub     d=ACC1 a=N b=ONE len=S
-        sub     d=AQ1  a=Q b=ONE len=S
-        mul     d=ACC0 a=T[15] b=ACC1 rows=1 len=S
-        mul     d=AQ0  a=T[31] b=AQ1  rows=1 len=S
-        add     d=XP a=XP b=ACC0 len=S2
-        add     d=XQ a=XQ b=AQ0  len=S2
+        sub     d=MP a=N b=ONE len=S
+        sub     d=MQ a=Q b=ONE len=S
+        mul     d=T[2]  a=T[15] b=MP rows=1 len=S
+        mul     d=T[18] a=T[31] b=MQ rows=1 len=S
+        add     d=XP a=XP b=T[2]  len=S2
+        add     d=XQ a=XQ b=T[18] len=S2
 
-        ; bases m_p + k p and m_q + k' q
-        mul     d=ACC2 a=T[14] b=N rows=1 len=S
-        mul     d=AQ2  a=T[30] b=Q rows=1 len=S
-        add     d=C    a=MP b=ACC2 len=S2
-        add     d=DIFF a=MQ b=AQ2  len=S2
+        ; k p and k' q
+        mul     d=MP a=T[14] b=N rows=1 len=S
+        mul     d=MQ a=T[30] b=Q rows=1 len=S
+
+        mm      d=ACC2 a=ACC1 b=WRP
+        mm      d=AQ2  a=AQ1  b=WRQ mod=2
+
+        ; Entry 1 of each table gets c0 R + k p + c1 W R, a random
+        ; representative of m R mod p, and likewise for q.
+        add     d=ACC0 a=ACC0 b=MP len=S3
+        add     d=AQ0  a=AQ0  b=MQ len=S3
 
         jsle    16 crt_w4
         jsle    32 crt_w5
@@ -95,19 +101,25 @@ crt_run:
 crt_w4:
         mm      d=T[0]  a=R2  b=ONE
         mm      d=T[16] a=R2Q b=ONE mod=2
-        mm      d=T[1]  a=C    b=R2
-        mm      d=T[17] a=DIFF b=R2Q mod=2
+        add     d=T[1]  a=ACC0 b=ACC2 len=S3
+        add     d=T[17] a=AQ0  b=AQ2  len=S3
 .rep i 2 15
         mm      d=T[{i}]    a=T[{i-1}]  b=T[1]
         mm      d=T[{i+16}] a=T[{i+15}] b=T[17] mod=2
 .endrep
-        copy    d=ACC0 a=T[0]  len=S3
-        copy    d=AQ0  a=T[16] len=S3
-
-        ; both halves side by side, one window of each per pass
+        ; Both halves side by side, one window of each per pass. The first
+        ; window only selects the starting entries.
         setwin  4
         ldc     c0 nwin_p
         ldpos   nwin_p
+        ext     a=XP width=win imm=pos len=S2
+        ldwin
+        ext     a=XQ width=win imm=pos len=S2
+        ldwin2
+        decpos
+        copy    d=ACC0 a=T[win]     len=S3
+        copy    d=AQ0  a=T[16+win2] len=S3
+        djnz    c0 crt_loop
 crt_loop:
         ext     a=XP width=win imm=pos len=S2
         mm      d=ACC1 a=ACC0 b=ACC0
@@ -131,18 +143,23 @@ crt_loop:
 crt_w5:
         mm      d=T[0]  a=R2  b=ONE
         mm      d=TQ[0] a=R2Q b=ONE mod=2
-        mm      d=T[1]  a=C    b=R2
-        mm      d=TQ[1] a=DIFF b=R2Q mod=2
+        add     d=T[1]  a=ACC0 b=ACC2 len=S3
+        add     d=TQ[1] a=AQ0  b=AQ2  len=S3
 .rep i 2 31
         mm      d=T[{i}]  a=T[{i-1}]  b=T[1]
         mm      d=TQ[{i}] a=TQ[{i-1}] b=TQ[1] mod=2
 .endrep
-        copy    d=ACC0 a=T[0]  len=S3
-        copy    d=AQ0  a=TQ[0] len=S3
-
         setwin  5
         ldc     c0 nwin_p
         ldpos   nwin_p
+        ext     a=XP width=win imm=pos len=S2
+        ldwin
+        ext     a=XQ width=win imm=pos len=S2
+        ldwin2
+        decpos
+        copy    d=ACC0 a=T[win]   len=S3
+        copy    d=AQ0  a=TQ[win2] len=S3
+        djnz    c0 crt_loop5
 crt_loop5:
         ext     a=XP width=win imm=pos len=S2
         mm      d=ACC1 a=ACC0 b=ACC0
@@ -163,18 +180,18 @@ crt_loop5:
         mm      d=AQ0  a=AQ1  b=TQ[win2] mod=2
         djnz    c0 crt_loop5
 
-        ; sp and sq
+        ; Garner: S = sq + q ((sp - sq) qinv mod p). sp qinv comes from the
+        ; Montgomery form of sp and qinv, sq qinv from sq and qinv R in RES.
 crt_garner:
-        mmx     d=RES a=ACC0 b=ONE
-        mmx     d=AQ1 a=AQ0  b=ONE mod=3
-        call    crt_keep
-
-        ; Garner: S = sq + q ((sp - sq) qinv mod p)
-        mmx     d=ACC1 a=AQ1 b=R2
-        mmx     d=ACC2 a=RES b=R2
-        modsub  d=ACC0 a=ACC2 b=ACC1 c=N len=S3
+        mmx     d=RES  a=QINV b=R2
+        mmx     d=AQ1  a=AQ0  b=ONE mod=3
         mmx     d=ACC1 a=ACC0 b=QINV
-        mul     d=X1 a=ACC1 b=Q rows=S len=S
+        mmx     d=T[7]  a=WRP b=R2
+        mmx     d=T[23] a=WRQ b=R2Q mod=3
+        call    crt_keep
+        mmx     d=ACC2 a=AQ1 b=RES
+        modsub  d=ACC0 a=ACC1 b=ACC2 c=N len=S3
+        mul     d=X1 a=ACC0 b=Q rows=S len=S
         sets    full
         setw    d=X0 imm=0 len=S
         sets    half
@@ -183,8 +200,14 @@ crt_garner:
         add     d=X1 a=X1 b=X0 len=S
         sets    half
 
-        ; verify S^e against m mod p and mod q with two-bit windows
-        call    crt_reduce
+        ; verify S^e against m mod p and mod q with two-bit windows, S R
+        ; mod p and mod q going straight into entry 1 of the tables
+        copy    d=C a=X1    len=S2
+        copy    d=K a=X1+S2 len=S
+        mmx     d=ACC1 a=C b=R2
+        mmx     d=AQ1  a=C b=R2Q mod=3
+        mmx     d=ACC2 a=K b=T[7]
+        mmx     d=AQ2  a=K b=T[23] mod=3
 
         ; From here the MMX entries hold the fresh n0'. The loop below needs
         ; only the MM entries, so c0 B/R, B/R and n0' p are formed meanwhile.
@@ -197,19 +220,25 @@ crt_garner:
         mul     d=C a=XP b=N rows=2 len=2
         mul     d=K a=XQ b=Q rows=2 len=2
 
+        modadd  d=T[1]  a=ACC1 b=ACC2 c=N len=S3
+        modadd  d=T[17] a=AQ1  b=AQ2  c=Q len=S3
         mm      d=T[0]  a=R2  b=ONE
         mm      d=T[16] a=R2Q b=ONE mod=2
-        mm      d=T[1]  a=ACC1 b=R2
-        mm      d=T[17] a=AQ1  b=R2Q mod=2
         mm      d=T[2]  a=T[1]  b=T[1]
         mm      d=T[18] a=T[17] b=T[17] mod=2
         mm      d=T[3]  a=T[2]  b=T[1]
         mm      d=T[19] a=T[18] b=T[17] mod=2
-        copy    d=ACC0 a=T[0]  len=S3
-        copy    d=AQ0  a=T[16] len=S3
         setwin  2
         ldc     c0 nwin_e
         ldpos   nwin_e
+        sets    full
+        ext     a=X0+S2 width=win imm=pos len=XW
+        sets    half
+        ldwin
+        decpos
+        copy    d=ACC0 a=T[win]    len=S3
+        copy    d=AQ0  a=T[16+win] len=S3
+        djnz    c0 crt_verify
 crt_verify:
         sets    full
         ext     a=X0+S2 width=win imm=pos len=XW
@@ -326,16 +355,50 @@ crt_const:
         mload   a=Q  b=Q0 mod=3 len=S
         ret
 
+; n0', N^, the modulus entries and R^2 of both primes, as crt_const and
+; crt_r2 but with the doublings of p and q alternating on the lane. The
+; products for N^ and the modulus loads go between the first doublings,
+; once their n0' is written.
+crt_derive:
+        setw    d=ONE imm=1 len=1
+        setw    d=ACC0+E1 imm=1 len=1
+        setw    d=AQ0+E1  imm=1 len=1
+        n0      d=N0 a=N len=2
+        n0      d=Q0 a=Q len=2
+        ldc     c1 dbl
+        dblstep d=ACC0 a=ACC0 c=N imm=2
+        dblstep d=AQ0  a=AQ0  c=Q imm=3
+        mul     d=NH a=N0 b=N rows=2 len=S
+        mul     d=QH a=Q0 b=Q rows=2 len=S
+.rep i 1 3
+        djnz    c1 crt_derive{i}
+crt_derive{i}:
+        dblstep d=ACC0 a=ACC0 c=N imm=0
+        dblstep d=AQ0  a=AQ0  c=Q imm=1
+.endrep
+        mload   a=NH b=N0 mod=0 len=S2
+        mload   a=N  b=N0 mod=1 len=S
+        mload   a=QH b=Q0 mod=2 len=S2
+        mload   a=Q  b=Q0 mod=3 len=S
+        jmp     crt_dbl_next
+
 ; R^2 of both primes. SEFF is the word count of L/2 bytes, and the check
 ; has made sure that each prime fills it, so 2^(64(SEFF-1)) is below both.
+; Both doubling chains run DBL steps and end with one correction each.
 crt_r2:
         setw    d=ACC0+E1 imm=1 len=1
         setw    d=AQ0+E1  imm=1 len=1
         ldc     c1 dbl
+        dblstep d=ACC0 a=ACC0 c=N imm=2
+        dblstep d=AQ0  a=AQ0  c=Q imm=3
+        jmp     crt_dbl_next
 crt_dbl:
-        moddbl  d=ACC0 a=ACC0 c=N len=S
-        moddbl  d=AQ0  a=AQ0  c=Q len=S
+        dblstep d=ACC0 a=ACC0 c=N imm=0
+        dblstep d=AQ0  a=AQ0  c=Q imm=1
+crt_dbl_next:
         djnz    c1 crt_dbl
+        dblend  d=ACC0 a=ACC0 c=N imm=0
+        dblend  d=AQ0  a=AQ0  c=Q imm=1
         ldc     c1 sqr
 crt_sqr:
         mmx     d=ACC1 a=ACC0 b=ACC0 rows=SEFF
@@ -345,21 +408,6 @@ crt_sqr:
         djnz    c1 crt_sqr
         copy    d=R2  a=ACC0 len=S3
         copy    d=R2Q a=AQ0  len=S3
-        ret
-
-; X1 mod p into ACC1 and mod q into AQ1, canonical. X1 holds at most 2h
-; words with zeros above, split at W as c0 + c1 W.
-crt_reduce:
-        copy    d=C a=X1    len=S2
-        copy    d=K a=X1+S2 len=S
-        mmx     d=ACC1 a=C b=R2
-        mmx     d=AQ1  a=C b=R2Q mod=3
-        mmx     d=ACC2 a=K b=WRP
-        mmx     d=AQ2  a=K b=WRQ mod=3
-        modadd  d=ACC0 a=ACC1 b=ACC2 c=N len=S3
-        modadd  d=AQ0  a=AQ1  b=AQ2  c=Q len=S3
-        mmx     d=ACC1 a=ACC0 b=ONE
-        mmx     d=AQ1  a=AQ0  b=ONE mod=3
         ret
 
 ; -----------------------------------------------------------------------------

@@ -263,11 +263,11 @@ def rsa_prime(rng, n_bytes, e, bits=None):
 
 
 class RsaKey:
-    def __init__(self, rng, n_bytes, e, q_bits=None):
+    def __init__(self, rng, n_bytes, e, q_bits=None, p_bits=None):
         half = n_bytes // 2
         self.e = e
         while True:
-            self.p = rsa_prime(rng, half, e)
+            self.p = rsa_prime(rng, half, e, p_bits)
             self.q = rsa_prime(rng, half, e, q_bits)
             if self.p != self.q:
                 break
@@ -340,6 +340,17 @@ def rsa_pair(rng, n_bytes, e=65537, message=None, q_bits=None, slot=False,
             change(key, kwargs)
         jobs.append(rsa_job(rng, key, n_bytes, e_bytes, m, slot=slot,
                             **kwargs))
+        jobs[-1].key = key
+    return jobs
+
+
+def rsa_bits_pair(rng, n_bytes, bits):
+    """Two inline keys of one length whose primes have the given bit
+    lengths, which the counts must not depend on."""
+    jobs = []
+    for p_bits, q_bits in bits:
+        key = RsaKey(rng, n_bytes, 65537, q_bits, p_bits)
+        jobs.append(rsa_job(rng, key, n_bytes, 3, rng.randrange(0, key.n)))
         jobs[-1].key = key
     return jobs
 
@@ -427,6 +438,8 @@ def build_rsa(rng, long_run, core=False):
     for n_bytes in sizes:
         pairs.append(rsa_pair(rng, n_bytes))
         pairs.extend(rsa_slot_pairs(rng, n_bytes))
+        if n_bytes == 256:
+            pairs.append(rsa_bits_pair(rng, n_bytes, ((1022, 1024), (1024, 1023))))
         if n_bytes > 64:
             continue
         pairs.append(rsa_pair(rng, n_bytes, message=lambda n: 0))
