@@ -173,9 +173,10 @@ module ipk_alu_exec
       y0 = in_data[2];
       y1 = in_data[3];
     end
+    // Doubling never shifts, so the duplicate skips the shift multiplexers.
     if (i_beat_prep.y_dup) begin
-      y0 = x0;
-      y1 = x1;
+      y0 = in_data[0];
+      y1 = i_beat_prep.lane1 ? in_data[1] : '0;
     end
     if (i_beat_prep.yinv) begin
       y0 = ~y0;
