@@ -246,6 +246,14 @@ Values have ``words`` words, and results are taken modulo 2^(64·words).
      - D = constant ``imm`` mod 2^(64·``words``)
      - D = constant, zero above it
      - unchanged
+   * - DBLSTEP
+     - D = 2A − C, or 2A + C after a borrow of the chain
+     - D = (A shifted left by one) + ~C + 1, or + C after a borrow
+     - borrow of chain ``imm`` [0]
+   * - DBLEND
+     - D = A + C after a borrow of the chain, else A
+     - D = A + C, or A
+     - borrow of chain ``imm`` [0] cleared
 
 The constants of XCONST are held in ``ipk_alu_pkg`` and selected by bits 3:0
 of ``imm``. Indices 9 to 15 give zero. They serve the X25519 program and are
@@ -267,12 +275,42 @@ Index  Name                Value
 =====  ==================  ===================================================
 
 The results are exact under these conditions: A and B below C for MODADD,
-MODSUB and MODDBL, C odd and A below C for HALVE (the result is then below
+MODSUB and MODDBL, the chain rules of section `Doubling chains`_ for DBLSTEP
+and DBLEND, C odd and A below C for HALVE (the result is then below
 C), and A odd for N0. With C = 0, HALVE gives floor(A/2), which the ECDSA
 programs use to shift a digest right. Bits at or above 64·``words`` read as
 zero for BIT, EXT and BITLEN. SEL uses the flag as it stands after the previous operation, so
 CMPLT, ISZERO or BIT followed at once by SEL needs no wait. ``words`` must
 be 1 to 67, which is asserted, and N0 ignores it.
+
+Doubling chains
+===============
+
+A doubling chain computes 2^k·A mod C in k passes plus one. The chain value v
+lies in [−C, C) and is held in D modulo 2^(64·``words``), and a borrow bit of
+the lane records whether v is negative. Each DBLSTEP replaces v by 2v − C when
+v is non-negative and by 2v + C when it is negative, which keeps v in [−C, C)
+and congruent to 2^k·A. The bit shifted out of the top word and the carry of
+the addition give the new borrow without a compare. DBLEND adds C once if the
+borrow is set, which leaves the canonical result below C, and clears the
+borrow. The value of the borrow only selects the sign of C, so every pass
+reads and writes the same words in the same cycles.
+
+The lane keeps two borrows, so two chains can alternate on the lane. The
+bits of ``imm`` used by the chain operations are listed below.
+
+===  ==========================================================================
+Bit  Use
+===  ==========================================================================
+0    chain whose borrow the operation uses and updates
+1    borrow taken as clear (the first step of a chain)
+===  ==========================================================================
+
+A chain gives exact results when C lies below 2^(64·``words``), the first
+step sets bit 1 and reads a value below C, and every later step and the
+DBLEND read the result of the chain's previous operation. The sequencer then
+holds each of them until that result is written, which is also when its
+borrow has been updated. Reset clears both borrows.
 
 Timing
 ======
@@ -342,8 +380,8 @@ D may share words with A or B when D starts at or below the source, in
 address order without wrapping past 4095 (D = A is the usual case). Every word
 of such a source is then read before the word of D that covers it is written,
 whatever the stalls. C must not share any word with D in SUBADD, MODADD,
-MODSUB, MODDBL, HALVE and CSUB, because the later passes read C after D has
-been written. N0 may overlap A freely, and the operations without a result
+MODSUB, MODDBL, HALVE, CSUB, DBLSTEP and DBLEND, because a later pass or a
+later beat reads C after D has been written. N0 may overlap A freely, and the operations without a result
 place no condition on their registers.
 
 The lane does not compare an operation's sources with the destination of the
@@ -391,6 +429,14 @@ The cases are listed below.
    * - Back to back
      - sequences of two to seven operations issued without waiting,
        including N0 and SEL after CMPLT or ISZERO, total cycle count checked
+   * - Doubling chains
+     - chains of 1, 2, 3, 7, 64, 86 and 200 steps at 2 to 64 words, alone and
+       two side by side on both borrows, with moduli whose top word is 1, all
+       ones or random and start values 2^(64(``words`` − 1)), 0, C − 1 and
+       random, results compared with 2^k·A mod C and every operation's count
+       and write strobes checked. Three chains are cut by reset in a step after
+       a borrow, and DBLEND must then leave the reloaded start value unchanged
+       before the chain runs again in full.
    * - Stalls
      - array reads and writes driven onto the lane's banks, dense
        pseudo-random array traffic for every operation, the banks of D held
@@ -403,9 +449,9 @@ Results
 =======
 
 The runs below were made on the lane. The rows that give 2014 and 1258 cases
-and the synthesis with one partition were made before the bitwise and
-constant operations were added, and were not repeated since. The bench also
-built and passed in Verilator 5 with assertions enabled before that change.
+and the synthesis with one partition were made before the bitwise, constant
+and doubling chain operations were added, and were not repeated since. The bench also built and passed in
+Verilator 5 with assertions enabled before the bitwise operations.
 
 .. list-table::
    :header-rows: 1
@@ -414,24 +460,26 @@ built and passed in Verilator 5 with assertions enabled before that change.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1501 cases passed, 0 failed
+     - 1787 cases passed, 0 failed
    * - ``make test-alu LONG=1``
-     - 2257 cases passed, 0 failed
+     - 2597 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
      - 2014 cases passed, 0 failed, in every run
    * - the simulator with random register start values
      - 1258 cases passed, 0 failed
    * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the queue
-       head and operand controls registered
-     - 2.78 ns met with 11 ps of slack, 14,633 cells. The worst path runs from
-       the read data port, at its 40% input budget, to the adder. The worst
-       path between two registers of the lane has 167 ps.
+       head and operand controls registered and the doubling chains
+     - 2.78 ns met with 4 ps of slack, 14,878 cells. The worst path runs from
+       the read data port, at its 40% input budget, to the adder. Before the
+       doubling chains the slack was 11 ps with 14,633 cells, and the worst
+       path between two registers of the lane had 167 ps.
    * - synthesis of the lane with one partition, RAM banks as black boxes,
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate
 
-The lane alone is laid out by ``make pnr-unit PNR_UNIT=ipk_alu`` with 188.9 ps
-of setup slack and 4.7 ps of hold slack over both corners and no violation,
-and ``make eq-unit EQ_UNIT=ipk_alu`` proves its synthesized and routed
-netlists equal to the RTL. No formal proof covers the lane.
+Before the doubling chains, the lane alone was laid out by ``make pnr-unit
+PNR_UNIT=ipk_alu`` with 188.9 ps of setup slack and 4.7 ps of hold slack over
+both corners and no violation, and ``make eq-unit EQ_UNIT=ipk_alu`` proved its
+synthesized and routed netlists equal to the RTL. Neither was run again. No
+formal proof covers the lane.
 

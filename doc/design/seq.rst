@@ -372,7 +372,7 @@ Writer                                         Target (words written)
 =============================================  ==============================
 MM, MMX                                        s + 3
 MUL                                            rows + words
-COPY, SETW, ADD, SUB, SEL                      words
+COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND     words
 SUBADD, MODSUB, HALVE, CSUB                    2 x words
 MODADD, MODDBL                                 3 x words
 N0                                             2
@@ -421,31 +421,31 @@ Address         Label           Job
 90              check_n         EVEN_MODULUS when bit 0 of N is clear
 93              check_bc        OPERAND_RANGE unless B < N and C < N
 100             prep            n0', N^, both modulus entries, R^2
-117             expo_e          fixed-window exponentiation by the public
+120             expo_e          fixed-window exponentiation by the public
                                 exponent
-137             expo_x          fixed-window exponentiation by the blinded
+140             expo_x          fixed-window exponentiation by the blinded
                                 exponent
-288             rsa_crt         RSA_CRT with an inline key
-304             rsa_crt_slot    RSA_CRT with a slot key
-621             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-639             modinv          MODINV
-660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+291             rsa_crt         RSA_CRT with an inline key
+306             rsa_crt_slot    RSA_CRT with a slot key
+668             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+686             modinv          MODINV
+707             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-731             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-814             ecdsa_verify    ECDSA_VERIFY
-925             prep_slot       modulus entries of p from prepared constants,
-                                prep_n_slot (930) of n
-934             check_slot_p    lane check of the prepared constants of p,
-                                check_slot_pn (961) of p and n
-939             square_slot_p   R^2 check of p by MMX, square_slot_pn (947) of
+778             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+861             ecdsa_verify    ECDSA_VERIFY
+975             prep_slot       modulus entries of p from prepared constants,
+                                prep_n_slot (980) of n
+984             check_slot_p    lane check of the prepared constants of p,
+                                check_slot_pn (1011) of p and n
+989             square_slot_p   R^2 check of p by MMX, square_slot_pn (997) of
                                 p and n
-970             slot_prep_ecc   SLOT_PREP of an ECC slot
-1003            ladder          blinded Montgomery ladder over pairs A and B
-1180            fermat_p        inversion mod p, fermat_n (1207) mod n, and
-                                fermat_pn (1237) both side by side
-1296            x25519          X25519, k then u, two SYS_RAND words (t and the
+1020            slot_prep_ecc   SLOT_PREP of an ECC slot
+1053            ladder          blinded Montgomery ladder over pairs A and B
+1230            fermat_p        inversion mod p, fermat_n (1257) mod n, and
+                                fermat_pn (1287) both side by side
+1346            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1450            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1500            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -463,9 +463,11 @@ e = ceil(b/64), b the bit length of N from BITLEN, because the interface allows
 leading zero bytes. It starts from 2^(64(e-1)), which is below N. DBL modular
 doublings take it to 2^(64e+d), and 2 x SQR e-row MMX squarings then double d
 each time, with d x 2^(2 x SQR) = 64(2s+6-e), so the exponent ends at
-2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings. These
-squarings are MMX operations of e rows, which the chaining rule does not
-cover, so they are not chained.
+2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings. The
+doublings are one chain of the ALU lane (DBLSTEP, one pass each, and one
+DBLEND), so each costs one pass over s words. The squarings are MMX
+operations of e rows, which the chaining rule does not cover, so they are not
+chained.
 
 Exponentiation
 --------------
@@ -507,24 +509,35 @@ in X0, and e is held at X0+S2 of the full length. The steps are listed below.
    and e even or below 3, m not below N, qinv not below p, or a prime whose
    top word of ceil(L/16) words is zero gives OPERAND_RANGE.
 3. n0' and N^ of both primes, and R^2 of both by the derivation of the prep
-   routine with e = ceil(L/16). A slot key reads both R^2 values from the
-   prepared area instead.
-4. m mod p and m mod q, split as c0 + c1 W with W = 2^(64(h+2)) as in MODRED,
-   the exponents dp + kp(p-1) and dq + kq(q-1), and the bases m_p + k p and
-   m_q + k'q.
+   routine with e = ceil(L/16). With an inline key the two doubling chains
+   alternate on the ALU lane, one on each borrow, and the N^ products and
+   modulus loads are issued between their first steps. The MMX squarings of
+   p and q then alternate as one-operation trains. A slot key reads both R^2
+   values from the prepared area instead.
+4. m R mod p and mod q, with m split as c0 + c1 W, W = 2^(64(h+2)). MM gives
+   c0 R, c1 R and W R from R^2, and then c1 W R, all redundant. Entry 1 of
+   each table is c0 R + k p + c1 W R (and likewise with k' and q), a random
+   representative of the base in Montgomery form, so the base never returns
+   to canonical form. The exponents dp + kp(p-1) and dq + kq(q-1) are formed
+   on the lane while these products run. W R stays in WRP and WRQ for the
+   check.
 5. Two window tables and the exponentiation loop, which extracts the p window
    into the window value and the q window into the second window value at
    the same bit position. From L = 130 to 256 (s from 17 to 32) the windows
    have five bits and the tables are ``T`` and ``TQ``. At other lengths they
    have four bits and the tables are ``T[0..15]`` and ``T[16..31]``, because
-   five bits cost more products below and ``TQ`` does not fit above. Each
-   pass issues w squarings and one table product per half, and the two
-   halves alternate instruction by instruction. The loop runs NWIN_P times.
-6. Garner recombination S = sq + q((sp - sq) qinv mod p). The difference is
-   formed in Montgomery form with MODSUB, MMX by qinv gives the factor, a MUL
-   by q writes 2h words into X1, and sq is added at the full length. While
-   the array forms sp and sq, ``crt_keep`` saves m for the check and derives
-   n0' of both primes again.
+   five bits cost more products below and ``TQ`` does not fit above. The
+   first window only copies its table entries into the accumulators, because
+   squaring T[0] would give T[0] again. Each later pass issues w squarings
+   and one table product per half, and the two halves alternate instruction
+   by instruction. The loop runs NWIN_P - 1 times.
+6. Garner recombination S = sq + q((sp - sq) qinv mod p). MMX gives sp qinv
+   mod p from the accumulator of p and qinv, sq from the accumulator of q,
+   and sq qinv mod p from sq and qinv R mod p, which is formed first. MODSUB
+   gives the factor, a MUL by q writes 2h words into X1, and sq is added at
+   the full length. While the array forms these, ``crt_keep`` saves m for
+   the check and derives n0' of both primes again, and MMX forms W R^2 of
+   each prime from WRP and WRQ.
 7. Verify-after-sign (section `Verify-after-sign`_). S^e is compared with m
    modulo p and modulo q. A mismatch ends the job with FAULT before
    SYS_STORE, so nothing is written.
@@ -554,12 +567,15 @@ T[6], T[22]   B/R mod p and mod q
 T[4], T[20]   m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
 C, K          n0' p and n0' q from two-row MULs
 T[5], T[21]   the low two words of n0' p + 1 and n0' q + 1
+T[7], T[23]   W R^2 mod p and mod q
+T[1], T[17]   S R mod p and mod q, canonical
 ============  =================================================================
 
-The S side reduces S with R^2 and W R^2 of each prime, raises it to e with
-two-bit windows over the MM entries of the signature, and leaves Montgomery
-form with one MMX by B/R, which gives S^e B/R. The m side uses neither R^2
-nor the n0' of the signature. Once ``crt_reduce`` has issued its products,
+The S side reduces S with R^2 and W R^2 of each prime into S R, the entry 1
+of its two-bit table, raises it to e over the MM entries of the signature,
+and leaves Montgomery form with one MMX by B/R, which gives S^e B/R. The m
+side uses neither R^2 nor the n0' of the signature. Once the reduction of S
+has issued its products,
 MLOAD puts the fresh n0' into the MMX entries 1 and 3, and MMX of c0 by B and
 of B by 1 are formed while the loop of the check runs, because the loop needs
 only the MM entries. The last product of the S side uses the fresh entries
@@ -608,17 +624,19 @@ beside the loop, and the joining of the results after it. ``make test-seq``
 `Static schedule`_.
 
 Every product of step 5 is a train of its own, and the p and q trains
-alternate, so the two halves fill the ring together. A program that issues
-each p product and the q product after it as one two-operation train, with
-modulus entries 0 and 2 and ``chain=1`` on every squaring and on the window
-product, was tried on the core testbench. The window product is written with B = the accumulator and
-A = the table entry, and the accumulators are formed again by one MM pair
-just before the loop so that its first squaring chains. Every RSA_CRT job
-passed. At RSA-2048 it took 163,202 execute cycles against 163,278 for the
+alternate, so the two halves fill the ring together and RSA_CRT does not
+chain its squarings. A program that issues each p product and the q product
+after it as one two-operation train, with modulus entries 0 and 2 and
+``chain=1`` on every squaring and on the window product, was tried on the
+core testbench before the derivation and Garner steps of this release were
+shortened. The window product is written with B = the accumulator and A =
+the table entry, and the accumulators are formed again by one MM pair just
+before the loop so that its first squaring chains. Every RSA_CRT job passed.
+At RSA-2048 it took 163,202 execute cycles against 163,278 for the
 alternating trains, and at RSA-1536 132,519 against 110,093, so the
-alternating trains stay. With ``chain`` on the squarings only, the paired
-program had taken 182,227 cycles, because the window product waited for
-half of the previous result.
+alternating trains were kept. With ``chain`` on the squarings only, the
+paired program had taken 182,227 cycles, because the window product waited
+for half of the previous result.
 
 MODINV and SLOT_PREP
 --------------------
@@ -899,41 +917,41 @@ core testbench.
 =========  ===  =====  ========  =========  =========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  =========
-MODEXP     32   3      49        17,748     19,820
-MODEXP     16   3      49        9,144      9,948
-MODEXP     32   256    2,501     444,386    not run
-DH         16   32     1,351     126,494    127,072
-DH         32   256    2,581     458,193    not run
-DH         64   512    5,232     3,103,498  not run
-MODMUL     32   256    9         10,633     12,775
-MODRED     32   512    12        12,947     15,060
-MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,441     945,512    not run
-RSA_CRT    32   3      2,809     162,915    162,670
-RSA_CRT    24   3      2,197     109,861    110,152
-RSA_CRT    8    3      961       33,229     32,204
-RSA_CRT    2    3      641       19,770     19,315
-RSA slot   32   3      2,797     156,748    156,185
-SLOT_PREP  32   0      14        6,518      6,896
-MODINV     2    0      277       11,740     13,196
-X25519     4    0      3,772     151,239    152,531
-ECDH       4    0      10,927    246,162    251,588
-ECDSA_S    4    32     11,277    254,011    256,810
-ECDSA_V    4    32     21,875    496,658    505,587
-ECDH       9    0      21,887    796,017    770,376
-ECDSA_S    9    66     22,637    810,855    784,685
-ECDSA_V    9    66     43,795    1,601,998  not run
+MODEXP     32   3      49        14,507     14,360
+MODEXP     16   3      49        7,783      7,650
+MODEXP     32   256    2,501     441,145    not run
+DH         16   32     1,351     125,133    124,773
+DH         32   256    2,581     454,952    not run
+DH         64   512    5,232     3,094,961  not run
+MODMUL     32   256    9         7,392      7,299
+MODRED     32   512    12        9,706      9,566
+MODADD     32   256    0         166        208
+RSA_CRT    64   3      5,418     931,242    not run
+RSA_CRT    32   3      2,784     156,807    155,870
+RSA_CRT    24   3      2,172     105,321    104,560
+RSA_CRT    8    3      938       30,355     30,192
+RSA_CRT    2    3      618       17,511     17,637
+RSA slot   32   3      2,772     153,376    152,413
+SLOT_PREP  32   0      14        3,798      3,914
+MODINV     2    0      277       11,088     12,942
+X25519     4    0      3,772     150,360    152,238
+ECDH       4    0      10,927    245,283    251,303
+ECDSA_S    4    32     11,277    252,253    256,236
+ECDSA_V    4    32     21,875    494,900    505,013
+ECDH       9    0      21,887    795,081    769,448
+ECDSA_S    9    66     22,637    808,983    783,299
+ECDSA_V    9    66     43,795    1,600,126  not run
 =========  ===  =====  ========  =========  =========
 
-The measured counts from RSA_CRT down were taken by ``make test-seq``
-(``tb_core``) on this release. The MODEXP to MODADD rows were measured with
-the chained squarings before the last merges of this release, and the
-estimates of every row come from the current assembler. The ECC rows are
-P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
-and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 250,340 cycles and a signature 253,889, of which the checks of the
-prepared constants (section `Prepared constants of an ECC slot`_) add 378
-and 470 cycles. The jobs without a slot key kept their counts when the checks
+Every measured count was taken by ``make test-seq`` (``tb_core``) on this
+release, with the one-pass doublings of the prep routines and of RSA_CRT, and
+the estimates come from the current assembler. The MODEXP and DH rows at
+s = 16 were measured at L = 125. The ECC rows are P-256 and P-521 (ECDSA_S
+and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does
+not run a P-521 verification. With KEY_SLOT, a P-256 ECDH takes 250,342
+cycles and a signature 253,887. When the checks of the prepared constants
+(section `Prepared constants of an ECC slot`_) were added, they added 378
+and 470 cycles to these two. The jobs without a slot key kept their counts when the checks
 were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
 test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
 P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
@@ -964,7 +982,7 @@ A P-256 signature spends about 5,600 cycles before the ladder (loads,
 constants and checks), 231,600 in its 320 steps and 19,600 after them, most
 of it in the two inversions side by side.
 
-A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
+A 2048-bit MODEXP with a 17-bit exponent takes about 14,400 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
