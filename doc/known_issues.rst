@@ -28,18 +28,18 @@ The cases below fail and stay in their benches.
        write to the record in host memory, against the limit of 150,000 that
        the script checks. Their counts are equal across the ten jobs, so only
        the limit fails (see the P-256 row below).
-   * - ``tb_top: long_rsa_latency``
-     - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
-       from the doorbell to the record, over the limit of 160,000 (see the
-       RSA-2048 row below). The slot key's 157,601 cycles meet it.
    * - ``tb_top: long_rsa_crt_timing``
      - In the LONG set (``make test-top LONG=1``). Its sixty RSA-2048 jobs
        with inline keys, twenty with the other thread idle, fifteen pairs
-       and ten beside a MODEXP of 512 to 4,096 bits on the other thread, keep
-       equal counts (exec 162,670, total 164,355). The twenty jobs alone take
-       164,369 cycles from the doorbell to the record for the first after
-       reset and 164,830 for the others, over the limit of 160,000 that the
-       script checks (see the RSA-2048 row below).
+       and ten beside a MODEXP of 512 to 4,096 bits on the other thread, kept
+       equal counts (exec 162,670, total 164,355) before the one-pass
+       doublings. The twenty jobs alone took 164,369 cycles from the
+       doorbell to the record for the first after reset and 164,830 for the
+       others, over the limit of 160,000 that the script checks. The script
+       was not run again. With the one-pass doublings ``long_rsa_latency``
+       gives 157,569 cycles for the same kind of job, so these jobs are
+       expected near 158,000 and within the limit. This entry must then
+       leave the list.
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
        256,810, total 258,758) but take 258,772 to 259,232 cycles from the
@@ -149,22 +149,6 @@ make target that measured it.
        two slots apart, each row waits only for its own PE, and every MM row
        still carries a quotient pre-cell. The 2,048-bit rate target is met
        (160 cycles in ``make test-mont``, limit 240).
-   * - RSA-2048 CRT within 160,000 cycles
-     - ``make test-seq`` measured 162,670 execute cycles with an inline key
-       and 156,185 with a slot key (``tb_core``), with verify-after-sign.
-       From the doorbell to the record, ``long_rsa_latency`` of ``make
-       test-top LONG=1``, run alone on this release, gave 164,369 cycles with
-       an inline key and 157,601 with a slot key, so only the slot key meets
-       the limit. The exponentiation runs 1,308 dependent products per half, and
-       the two halves go as alternating one-operation trains. A program that
-       issues both halves as one two-operation train per product, with
-       ``chain=1`` on every squaring and on the window product (B the
-       accumulator, A the table entry), was run on ``tb_core``. All its
-       RSA_CRT jobs passed, but RSA-2048 took 163,202 execute cycles with
-       an inline key and 156,117 with a slot key, under 0.1 % below the
-       alternating trains, and L = 192 took 132,519 against 110,093. Only the
-       small keys gained (17,411 against 19,317 at L = 16, 29,564 against
-       32,206 at L = 64). The program keeps the alternating trains.
    * - RSA_CRT in ``formal-seq``
      - Proved over the whole job only at L = 16, with an inline and a slot
        key and one choice of public inputs each (tasks ``rsa`` and
@@ -215,13 +199,6 @@ The features below are specified but not built in this release.
      - The formulas for any a serve every curve. The a = -3 formulas,
        scheduled like the shipped step, took 717 cycles per step against
        719 at s = 4 (``tb_core``), so they were left out.
-   * - Chained squarings in RSA_CRT
-     - MODEXP, DH and MODINV chain every squaring, and the sequencer and
-       assembler take chained trains of up to four operations, with B from
-       the previous train and A free. RSA_CRT still issues its two halves as
-       alternating one-operation trains without ``chain``, because the
-       paired chained program was no faster at RSA-2048 and slower at
-       RSA-1536 (see the RSA-2048 row).
 
 Weaknesses
 ----------

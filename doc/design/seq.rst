@@ -633,8 +633,9 @@ shortened. The window product is written with B = the accumulator and A =
 the table entry, and the accumulators are formed again by one MM pair just
 before the loop so that its first squaring chains. Every RSA_CRT job passed.
 At RSA-2048 it took 163,202 execute cycles against 163,278 for the
-alternating trains, and at RSA-1536 132,519 against 110,093, so the
-alternating trains were kept. With ``chain`` on the squarings only, the
+alternating trains, and at RSA-1536 132,519 against 110,093. Only the small
+keys gained (17,411 against 19,317 at L = 16, 29,564 against 32,206 at
+L = 64), so the alternating trains were kept. With ``chain`` on the squarings only, the
 paired program had taken 182,227 cycles, because the window product waited
 for half of the previous result.
 
