@@ -173,8 +173,8 @@ fixed          2,500   2,383    whole job, end bound 2,450
 stalls         2,700   2,582    whole job, end bound 2,650
 abort          1,100   912      through the idle acknowledge, bound 1,000
 bmc            26               setup and the first services
-rsa            5,600   5,523    whole job, end bound 5,550
-rsa_slot       4,800   4,706    whole job, end bound 4,750
+rsa            5,600   5,047    whole job, end bound 5,550
+rsa_slot       4,800   4,520    whole job, end bound 4,750
 ecdsa          2,300   80,172   two whole ladder steps and the start of the
                                 third: ladder start at 1,640, step swaps at
                                 1,734, 2,023 and 2,314, one step every 289
@@ -711,8 +711,8 @@ fixed          2,500   pass                           474 s
 stalls         2,700   pass                           555 s
 abort          1,100   pass                           397 s
 bmc            26      pass                           997 s
-rsa            5,600   pass                           347 s
-rsa_slot       4,800   pass                           340 s
+rsa            5,600   pass                           1,005 s
+rsa_slot       4,800   pass                           869 s
 ecdsa          2,300   pass                           260 s
 ecdsa_slot     1,100   pass                           340 s
 ecdh           1,600   pass                           237 s
@@ -723,6 +723,12 @@ ecdh_cut       4,950   pass                           395 s
 x25519_cut     6,900   pass                           373 s
 leak           1,000   fails at cycle 526, as needed  305 s
 ============== ======= ============================== =========
+
+The rsa and rsa_slot rows come from a run on the ROM with the one-pass
+doublings and the shorter RSA_CRT steps, two tasks at a time beside two
+simulations. The other rows, and the job ends of the tasks other than rsa
+and rsa_slot in the table of depths, were taken on the ROM before it, whose
+prep routine ran three-pass doublings.
 
 The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
 runs the jobs of the tasks above on the committed ROM side by side, with
