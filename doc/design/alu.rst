@@ -45,9 +45,11 @@ that cycle when the queue is empty. The word selects of that choice and the
 operand controls of the chosen beat (X forwarded, shifting pass, word 1 in
 use, source and inversion of Y) are registered one cycle ahead, from the queue
 count that the cycle will leave. Only multiplexers with registered selects
-then stand between the queue and the adders. SETW and XCONST read nothing.
-Their two words of X are formed from the beat tag in the cycle after the beat
-completes and enter the queue as read data.
+then stand between the queue and the adders. A chain step shifts X left by
+one bit at the same point, with the bit shifted out of the previous beat held
+in a register. SETW and XCONST read nothing. Their two words of X are formed
+from the beat tag in the cycle after the beat completes and enter the queue
+as read data.
 
 A pass that reads D takes it from memory when a pass has more than five
 beats (``words`` above 10). Up to five beats, each result beat of the previous
@@ -381,8 +383,8 @@ address order without wrapping past 4095 (D = A is the usual case). Every word
 of such a source is then read before the word of D that covers it is written,
 whatever the stalls. C must not share any word with D in SUBADD, MODADD,
 MODSUB, MODDBL, HALVE, CSUB, DBLSTEP and DBLEND, because a later pass or a
-later beat reads C after D has been written. N0 may overlap A freely, and the operations without a result
-place no condition on their registers.
+later beat reads C after D has been written. N0 may overlap A freely, and the
+operations without a result place no condition on their registers.
 
 The lane does not compare an operation's sources with the destination of the
 operation before it. The sequencer must hold an operation until every word it
@@ -450,8 +452,9 @@ Results
 
 The runs below were made on the lane. The rows that give 2014 and 1258 cases
 and the synthesis with one partition were made before the bitwise, constant
-and doubling chain operations were added, and were not repeated since. The bench also built and passed in
-Verilator 5 with assertions enabled before the bitwise operations.
+and doubling chain operations were added, and were not repeated since. The
+bench also built and passed in Verilator 5 with assertions enabled before the
+bitwise operations.
 
 .. list-table::
    :header-rows: 1
