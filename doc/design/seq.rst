@@ -927,7 +927,7 @@ DH         64   512    5,232     3,094,961  not run
 MODMUL     32   256    9         7,392      7,299
 MODRED     32   512    12        9,706      9,566
 MODADD     32   256    0         166        208
-RSA_CRT    64   3      5,418     931,242    not run
+RSA_CRT    64   3      5,418     931,242    887,972
 RSA_CRT    32   3      2,784     156,807    155,870
 RSA_CRT    24   3      2,172     105,321    104,560
 RSA_CRT    8    3      938       30,355     30,192
@@ -947,7 +947,11 @@ ECDSA_V    9    66     43,795    1,600,126  not run
 Every measured count was taken by ``make test-seq`` (``tb_core``) on this
 release, with the one-pass doublings of the prep routines and of RSA_CRT, and
 the estimates come from the current assembler. The MODEXP and DH rows at
-s = 16 were measured at L = 125. The ECC rows are P-256 and P-521 (ECDSA_S
+s = 16 were measured at L = 125. The RSA_CRT row at s = 64 comes from
+``tb_core`` run alone on the RSA_CRT and SLOT_PREP jobs of the core vectors of
+``make test-seq LONG=1``, not from the make target itself. There RSA-3072
+took 430,240 cycles with an inline key and 424,959 with a slot key, and every
+job passed with equal counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S
 and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does
 not run a P-521 verification. With KEY_SLOT, a P-256 ECDH takes 250,342
 cycles and a signature 253,887. When the checks of the prepared constants
