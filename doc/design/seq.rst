@@ -96,11 +96,6 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
      - in
      - 1
      - no train of this thread in flight
-   * - ``i_mont_src_done``
-     - in
-     - 1
-     - pulse, the oldest unreported train of this thread has ended its
-       operand reads
    * - ``i_arr_wr_valid``, ``i_arr_wr_addr``
      - in
      - 1, 12
@@ -273,10 +268,9 @@ in an unchained train, including every register that a window or pair
 operand could select. The array
 reads the previous results from the operand memory instead when the chained
 train cannot start in time to take them from the ring, so those registers
-still count as read by the train, and an ALU write to them waits for the
-train's report (section Scoreboard). The destination of a chained train is
-set and counted as for any train, so a later reader of that register waits
-as before. The
+still count as read by the array, and an ALU write to them waits until the
+array is quiet. The destination of a chained train is set and counted as
+for any train, so a later reader of that register waits as before. The
 destination must still be complete before the train issues, so a squaring
 run alternates between two registers.
 
@@ -378,7 +372,7 @@ Writer                                         Target (words written)
 =============================================  ==============================
 MM, MMX                                        s + 3
 MUL                                            rows + words
-COPY, SETW, ADD, SUB, SEL                      words
+COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND     words
 SUBADD, MODSUB, HALVE, CSUB                    2 x words
 MODADD, MODDBL                                 3 x words
 N0                                             2
@@ -386,58 +380,10 @@ CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
 =============================================  ==============================
 
 An instruction issues when each source register is complete and its
-destination is complete. An ALU destination also waits while an array train
-that reads it has not reported the end of its reads, and an array destination
-waits while an ALU operation issued since the lane was last quiet reads it.
-Within one unit the order of issue protects such registers. For the array
-this rests on its feeder, which takes the trains of a thread in order, so a
-train writes its first result only after every earlier train has read its
-operands.
-
-Release of array reads
-----------------------
-
-The array reports, on ``i_mont_src_done`` and in issue order, each train
-whose row 0 has read every operand word, digit and ring word it takes (the
-array's design document, section Source reads ended). Every train the array
-accepts, MLOAD included, gets one report. The sequencer numbers the trains to
-match the reports with the registers they read. The registers that hold this
-state are listed below.
-
-==============  ====================  =========================================
-Register        Width                 Content
-==============  ====================  =========================================
-``issued_r``    3                     number of the next train issued
-``reported_r``  3                     number of the next train to report
-``reader_r``    3 per register        number of the last train that reads the
-                                      register
-``rd_arr_r``    1 per register        the register is read by an unreported
-                                      train
-``rd_alu_r``    1 per register        the register is read by an ALU operation
-                                      issued since the lane was last quiet
-==============  ====================  =========================================
-
-At issue, every register of the train's read mask takes the train's number
-and is marked as read. The mask holds every register that a window or pair
-operand of the train could select, and for a chained train the results of
-the train before it. A report clears the mark of every register whose number
-equals ``reported_r``, so a register that several trains read is released by
-the report of the last. An ALU instruction held only by the mark issues in
-the cycle after the report. The numbers are cleared only by reset, which
-also drops every report, and the marks are cleared when a job starts. The
-numbers stay unambiguous while at most seven trains wait for their reports,
-which the sequencer asserts in simulation.
-
-The release follows from the order of issue and from the array's schedule,
-which depends on sizes and issue order alone, so no secret changes which
-registers wait or for how long. In ``tb_core`` it took 443 cycles off an
-RSA-2048 signature (162,670 before) and 80 off a P-256 signature (256,810
-before), and the ladder step kept its 719 cycles (section `Elliptic
-curves`_).
-
-The ALU reads are still released only when the lane is quiet. In ``tb_core``
-this held an array destination for 3 cycles of an RSA-2048 signature and
-1 cycle of a P-256 signature, so it was left as it is.
+destination is complete. An ALU destination also waits while an array
+operation issued since the array was last quiet reads it, and an array
+destination likewise for the ALU. Within one unit the order of issue protects
+such registers.
 
 An MM, MMX or MUL may start before its sources are complete when their last
 writer was an array train of one or two operations. The array reads its
@@ -475,31 +421,31 @@ Address         Label           Job
 90              check_n         EVEN_MODULUS when bit 0 of N is clear
 93              check_bc        OPERAND_RANGE unless B < N and C < N
 100             prep            n0', N^, both modulus entries, R^2
-117             expo_e          fixed-window exponentiation by the public
+120             expo_e          fixed-window exponentiation by the public
                                 exponent
-137             expo_x          fixed-window exponentiation by the blinded
+140             expo_x          fixed-window exponentiation by the blinded
                                 exponent
-288             rsa_crt         RSA_CRT with an inline key
-304             rsa_crt_slot    RSA_CRT with a slot key
-621             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
-639             modinv          MODINV
-660             ecdh            ECDH, inline curve or KEY_SLOT, input point or
+291             rsa_crt         RSA_CRT with an inline key
+306             rsa_crt_slot    RSA_CRT with a slot key
+668             slot_prep       SLOT_PREP, RSA slot, or JSLOT to slot_prep_ecc
+686             modinv          MODINV
+707             ecdh            ECDH, inline curve or KEY_SLOT, input point or
                                 GEN_POINT
-731             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
-814             ecdsa_verify    ECDSA_VERIFY
-925             prep_slot       modulus entries of p from prepared constants,
-                                prep_n_slot (930) of n
-934             check_slot_p    lane check of the prepared constants of p,
-                                check_slot_pn (961) of p and n
-939             square_slot_p   R^2 check of p by MMX, square_slot_pn (947) of
+778             ecdsa_sign      ECDSA_SIGN, inline curve and key or KEY_SLOT
+861             ecdsa_verify    ECDSA_VERIFY
+975             prep_slot       modulus entries of p from prepared constants,
+                                prep_n_slot (980) of n
+984             check_slot_p    lane check of the prepared constants of p,
+                                check_slot_pn (1011) of p and n
+989             square_slot_p   R^2 check of p by MMX, square_slot_pn (997) of
                                 p and n
-970             slot_prep_ecc   SLOT_PREP of an ECC slot
-1003            ladder          blinded Montgomery ladder over pairs A and B
-1180            fermat_p        inversion mod p, fermat_n (1207) mod n, and
-                                fermat_pn (1237) both side by side
-1296            x25519          X25519, k then u, two SYS_RAND words (t and the
+1020            slot_prep_ecc   SLOT_PREP of an ECC slot
+1053            ladder          blinded Montgomery ladder over pairs A and B
+1230            fermat_p        inversion mod p, fermat_n (1257) mod n, and
+                                fermat_pn (1287) both side by side
+1346            x25519          X25519, k then u, two SYS_RAND words (t and the
                                 projective Z)
-1450            x_chain         z^(2^250 - 1) and its by-products for Fermat and
+1500            x_chain         z^(2^250 - 1) and its by-products for Fermat and
                                 Euler
 ==============  ==============  ================================================
 
@@ -517,9 +463,11 @@ e = ceil(b/64), b the bit length of N from BITLEN, because the interface allows
 leading zero bytes. It starts from 2^(64(e-1)), which is below N. DBL modular
 doublings take it to 2^(64e+d), and 2 x SQR e-row MMX squarings then double d
 each time, with d x 2^(2 x SQR) = 64(2s+6-e), so the exponent ends at
-2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings. These
-squarings are MMX operations of e rows, which the chaining rule does not
-cover, so they are not chained.
+2 x 64(s+3). For s = e = 16 this is 86 doublings and 6 squarings. The
+doublings are one chain of the ALU lane (DBLSTEP, one pass each, and one
+DBLEND), so each costs one pass over s words. The squarings are MMX
+operations of e rows, which the chaining rule does not cover, so they are not
+chained.
 
 Exponentiation
 --------------
@@ -561,24 +509,35 @@ in X0, and e is held at X0+S2 of the full length. The steps are listed below.
    and e even or below 3, m not below N, qinv not below p, or a prime whose
    top word of ceil(L/16) words is zero gives OPERAND_RANGE.
 3. n0' and N^ of both primes, and R^2 of both by the derivation of the prep
-   routine with e = ceil(L/16). A slot key reads both R^2 values from the
-   prepared area instead.
-4. m mod p and m mod q, split as c0 + c1 W with W = 2^(64(h+2)) as in MODRED,
-   the exponents dp + kp(p-1) and dq + kq(q-1), and the bases m_p + k p and
-   m_q + k'q.
+   routine with e = ceil(L/16). With an inline key the two doubling chains
+   alternate on the ALU lane, one on each borrow, and the N^ products and
+   modulus loads are issued between their first steps. The MMX squarings of
+   p and q then alternate as one-operation trains. A slot key reads both R^2
+   values from the prepared area instead.
+4. m R mod p and mod q, with m split as c0 + c1 W, W = 2^(64(h+2)). MM gives
+   c0 R, c1 R and W R from R^2, and then c1 W R, all redundant. Entry 1 of
+   each table is c0 R + k p + c1 W R (and likewise with k' and q), a random
+   representative of the base in Montgomery form, so the base never returns
+   to canonical form. The exponents dp + kp(p-1) and dq + kq(q-1) are formed
+   on the lane while these products run. W R stays in WRP and WRQ for the
+   check.
 5. Two window tables and the exponentiation loop, which extracts the p window
    into the window value and the q window into the second window value at
    the same bit position. From L = 130 to 256 (s from 17 to 32) the windows
    have five bits and the tables are ``T`` and ``TQ``. At other lengths they
    have four bits and the tables are ``T[0..15]`` and ``T[16..31]``, because
-   five bits cost more products below and ``TQ`` does not fit above. Each
-   pass issues w squarings and one table product per half, and the two
-   halves alternate instruction by instruction. The loop runs NWIN_P times.
-6. Garner recombination S = sq + q((sp - sq) qinv mod p). The difference is
-   formed in Montgomery form with MODSUB, MMX by qinv gives the factor, a MUL
-   by q writes 2h words into X1, and sq is added at the full length. While
-   the array forms sp and sq, ``crt_keep`` saves m for the check and derives
-   n0' of both primes again.
+   five bits cost more products below and ``TQ`` does not fit above. The
+   first window only copies its table entries into the accumulators, because
+   squaring T[0] would give T[0] again. Each later pass issues w squarings
+   and one table product per half, and the two halves alternate instruction
+   by instruction. The loop runs NWIN_P - 1 times.
+6. Garner recombination S = sq + q((sp - sq) qinv mod p). MMX gives sp qinv
+   mod p from the accumulator of p and qinv, sq from the accumulator of q,
+   and sq qinv mod p from sq and qinv R mod p, which is formed first. MODSUB
+   gives the factor, a MUL by q writes 2h words into X1, and sq is added at
+   the full length. While the array forms these, ``crt_keep`` saves m for
+   the check and derives n0' of both primes again, and MMX forms W R^2 of
+   each prime from WRP and WRQ.
 7. Verify-after-sign (section `Verify-after-sign`_). S^e is compared with m
    modulo p and modulo q. A mismatch ends the job with FAULT before
    SYS_STORE, so nothing is written.
@@ -608,12 +567,15 @@ T[6], T[22]   B/R mod p and mod q
 T[4], T[20]   m B/R mod p and mod q, that is c0 B/R + c1, because W B/R = 1
 C, K          n0' p and n0' q from two-row MULs
 T[5], T[21]   the low two words of n0' p + 1 and n0' q + 1
+T[7], T[23]   W R^2 mod p and mod q
+T[1], T[17]   S R mod p and mod q, canonical
 ============  =================================================================
 
-The S side reduces S with R^2 and W R^2 of each prime, raises it to e with
-two-bit windows over the MM entries of the signature, and leaves Montgomery
-form with one MMX by B/R, which gives S^e B/R. The m side uses neither R^2
-nor the n0' of the signature. Once ``crt_reduce`` has issued its products,
+The S side reduces S with R^2 and W R^2 of each prime into S R, the entry 1
+of its two-bit table, raises it to e over the MM entries of the signature,
+and leaves Montgomery form with one MMX by B/R, which gives S^e B/R. The m
+side uses neither R^2 nor the n0' of the signature. Once the reduction of S
+has issued its products,
 MLOAD puts the fresh n0' into the MMX entries 1 and 3, and MMX of c0 by B and
 of B by 1 are formed while the loop of the check runs, because the loop needs
 only the MM entries. The last product of the S side uses the fresh entries
@@ -662,17 +624,20 @@ beside the loop, and the joining of the results after it. ``make test-seq``
 `Static schedule`_.
 
 Every product of step 5 is a train of its own, and the p and q trains
-alternate, so the two halves fill the ring together. A program that issues
-each p product and the q product after it as one two-operation train, with
-modulus entries 0 and 2 and ``chain=1`` on every squaring and on the window
-product, was tried on the core testbench. The window product is written with B = the accumulator and
-A = the table entry, and the accumulators are formed again by one MM pair
-just before the loop so that its first squaring chains. Every RSA_CRT job
-passed. At RSA-2048 it took 163,202 execute cycles against 163,278 for the
-alternating trains, and at RSA-1536 132,519 against 110,093, so the
-alternating trains stay. With ``chain`` on the squarings only, the paired
-program had taken 182,227 cycles, because the window product waited for
-half of the previous result.
+alternate, so the two halves fill the ring together and RSA_CRT does not
+chain its squarings. A program that issues each p product and the q product
+after it as one two-operation train, with modulus entries 0 and 2 and
+``chain=1`` on every squaring and on the window product, was tried on the
+core testbench before the derivation and Garner steps of this release were
+shortened. The window product is written with B = the accumulator and A =
+the table entry, and the accumulators are formed again by one MM pair just
+before the loop so that its first squaring chains. Every RSA_CRT job passed.
+At RSA-2048 it took 163,202 execute cycles against 163,278 for the
+alternating trains, and at RSA-1536 132,519 against 110,093. Only the small
+keys gained (17,411 against 19,317 at L = 16, 29,564 against 32,206 at
+L = 64), so the alternating trains were kept. With ``chain`` on the squarings only, the
+paired program had taken 182,227 cycles, because the window product waited
+for half of the previous result.
 
 MODINV and SLOT_PREP
 --------------------
@@ -722,16 +687,14 @@ issue, the result writes, the lane and the scoreboard. The model came within
 3 % of the core bench, and of the orders it rated best the one that ran
 fastest there was kept. The temporaries are allocated after the order so that
 no ALU result lands in a register that the array has read since it was last
-quiet, which the scoreboard required when the step was scheduled. The step
+quiet, because the scoreboard would hold it until the array drains. The step
 then has nine trains and takes 719 cycles at s = 4 in ``tb_core``. Of the
 125 cycles above the floor, 54 are the extra slots of the nine trains and
 about 70 fall at the step boundary. The next step's first products read the
 step's outputs, which are sums of its last products, so the array drains once
-per step. The outputs are ALU results in registers that the array read in
-the step before. The scoreboard now releases such a write at the report of
-the last train that reads the register (section Scoreboard), so the steps
-could overlap, but the step has not been scheduled again for it and still
-takes 719 cycles. The a = -3
+per step. Overlapping two steps would not remove the drain, because the
+outputs are ALU results in registers that the array read in the step before,
+and the scoreboard holds such a write until the array is quiet. The a = -3
 formulas (algorithms 4 and 6, 27 products) were scheduled the same way, with
 the subtractions rearranged so that none takes away more than 9 MM results.
 That step needs 57 additions and took 717 cycles in ``tb_core``, which did
@@ -955,42 +918,45 @@ core testbench.
 =========  ===  =====  ========  =========  =========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  =========
-MODEXP     32   3      49        17,748     19,820
-MODEXP     16   3      49        9,144      9,948
-MODEXP     32   256    2,501     444,386    not run
-DH         16   32     1,351     126,494    127,072
-DH         32   256    2,581     458,193    not run
-DH         64   512    5,232     3,103,498  not run
-MODMUL     32   256    9         10,633     12,775
-MODRED     32   512    12        12,947     15,060
-MODADD     32   256    0         166        171
-RSA_CRT    64   3      5,441     945,512    not run
-RSA_CRT    32   3      2,809     162,915    162,227
-RSA_CRT    24   3      2,197     109,861    109,901
-RSA_CRT    8    3      961       33,229     32,011
-RSA_CRT    2    3      641       19,770     19,167
-RSA slot   32   3      2,797     156,748    155,742
-SLOT_PREP  32   0      14        6,518      6,896
-MODINV     2    0      277       11,740     13,196
-X25519     4    0      3,772     151,239    151,889
-ECDH       4    0      10,927    246,162    251,510
-ECDSA_S    4    32     11,277    254,011    256,730
-ECDSA_V    4    32     21,875    496,658    505,450
-ECDH       9    0      21,887    796,017    770,264
-ECDSA_S    9    66     22,637    810,855    784,573
-ECDSA_V    9    66     43,795    1,601,998  not run
+MODEXP     32   3      49        14,507     14,360
+MODEXP     16   3      49        7,783      7,650
+MODEXP     32   256    2,501     441,145    not run
+DH         16   32     1,351     125,133    124,773
+DH         32   256    2,581     454,952    not run
+DH         64   512    5,232     3,094,961  not run
+MODMUL     32   256    9         7,392      7,299
+MODRED     32   512    12        9,706      9,566
+MODADD     32   256    0         166        208
+RSA_CRT    64   3      5,418     931,242    887,972
+RSA_CRT    32   3      2,784     156,807    155,870
+RSA_CRT    24   3      2,172     105,321    104,560
+RSA_CRT    8    3      938       30,355     30,192
+RSA_CRT    2    3      618       17,511     17,637
+RSA slot   32   3      2,772     153,376    152,413
+SLOT_PREP  32   0      14        3,798      3,914
+MODINV     2    0      277       11,088     12,942
+X25519     4    0      3,772     150,360    152,238
+ECDH       4    0      10,927    245,283    251,303
+ECDSA_S    4    32     11,277    252,253    256,236
+ECDSA_V    4    32     21,875    494,900    505,013
+ECDH       9    0      21,887    795,081    769,448
+ECDSA_S    9    66     22,637    808,983    783,299
+ECDSA_V    9    66     43,795    1,600,126  not run
 =========  ===  =====  ========  =========  =========
 
-The measured counts from RSA_CRT down were taken by ``make test-seq``
-(``tb_core``) after the scoreboard began to release array reads at the
-array's report (section Scoreboard). The MODEXP to MODADD rows were measured
-with the chained squarings before the last merges of this release, and the
-estimates of every row come from the current assembler. The ECC rows are
-P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
-and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 250,262 cycles and a signature 253,809. The checks of the
-prepared constants (section `Prepared constants of an ECC slot`_) added 378
-and 470 cycles when they were built. The jobs without a slot key kept their counts when the checks
+Every measured count was taken by ``make test-seq`` (``tb_core``) on this
+release, with the one-pass doublings of the prep routines and of RSA_CRT, and
+the estimates come from the current assembler. The MODEXP and DH rows at
+s = 16 were measured at L = 125. The RSA_CRT row at s = 64 comes from
+``tb_core`` run alone on the RSA_CRT and SLOT_PREP jobs of the core vectors of
+``make test-seq LONG=1``, not from the make target itself. There RSA-3072
+took 430,240 cycles with an inline key and 424,959 with a slot key, and every
+job passed with equal counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S
+and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does
+not run a P-521 verification. With KEY_SLOT, a P-256 ECDH takes 250,342
+cycles and a signature 253,887. When the checks of the prepared constants
+(section `Prepared constants of an ECC slot`_) were added, they added 378
+and 470 cycles to these two. The jobs without a slot key kept their counts when the checks
 were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
 test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
 P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
@@ -1021,12 +987,12 @@ A P-256 signature spends about 5,600 cycles before the ladder (loads,
 constants and checks), 231,600 in its 320 steps and 19,600 after them, most
 of it in the two inversions side by side.
 
-A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
+A 2048-bit MODEXP with a 17-bit exponent takes about 14,400 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 151,889
-cycles in the core testbench and 171,764 on the behavioral models,
-for every scalar, point and entropy word run, and the same 151,889 with the
+ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
+cycles in the core testbench and 169,503 on the behavioral models,
+for every scalar, point and entropy word run, and the same 153,165 with the
 other thread idle. The assembler models trains of up to four operations, which no
 program before X25519 used. The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
@@ -1117,20 +1083,14 @@ a branch and a call, and one reads it through a window operand.
      - Content
    * - ``tb_seq``
      - both sequencers on behavioral models of the array, ALU lane, memory and
-       thread written from the interface definitions. The array model takes
-       every operand word in row 0, one item a slot and operation after
-       operation, and checks that each word was written before the cycle it
-       is taken and not again before the train's reads end, the redundant
-       bound and that MMX's B is below N. It reports the end of each train's
-       reads in issue order, one cycle after its last read and at most once
-       every two cycles, and requires that no ALU write into a word that an
-       unreported train reads is issued. The ALU model writes an inverted
-       value in every pass but the last. A job whose abort field has bit 30
-       set is run to its end, and the array model inverts bit 0 of the
-       result word whose number the low 30 bits give. With bit 28 set
+       thread written from the interface definitions. The array model checks
+       that every operand word was written before the cycle it is streamed,
+       the redundant bound and that MMX's B is below N. The ALU model writes
+       an inverted value in every pass but the last. A job whose abort field
+       has bit 30 set is run to its end, and the array model inverts bit 0 of
+       the result word whose number the low 30 bits give. With bit 28 set
        instead, the ALU model writes zero as the result of the N0 operation
-       whose number the low 28 bits give. With bit 27 set, every report
-       comes as many cycles later as the low 16 bits give.
+       whose number the low 28 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port. A
@@ -1217,16 +1177,7 @@ The cases are listed below.
        memory, a product between two chained runs, a window loop of
        chained pairs with lane operations between the trains, and the same
        loop with a chained product whose B is the last result and whose A
-       was written by the lane just before the train. A release program
-       (job 0x27, ``tb_seq`` only for its checks) writes with the lane a
-       register read at the start of a one-operation train, one read by the
-       last operation of a four-operation train and one read by two trains
-       in turn. Each write must issue in the cycle after the report of the
-       last train that reads the register. The program also issues an array
-       train into a register that the unreported train before it reads. The
-       reports come one cycle after the reads at L = 16, 30, 125 and 256, and
-       97 cycles later at L = 16, 30 and 125, which brings that train in
-       before the report
+       was written by the lane just before the train
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -1244,18 +1195,15 @@ The cases are listed below.
        P-256 only.
 
 The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
-``tb_core`` and 99 in each features run, none failed. The ``LONG=1`` set was
+``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
 at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
-(Formal Proofs, section Sequencer Timing Isolation). After the scoreboard
-began to release array reads at the array's report, every task was run
-again and passed, and the task with a branch on the ladder bit planted in a
-ROM copy failed, as it must. Under the machine's load at the time, fixed,
-stalls, abort and bmc ran past the limits of the make target, so they were
-run under a longer one.
+(Formal Proofs, section Sequencer Timing Isolation). Every task passed on
+this tree, and the task with a branch on the ladder bit planted in a ROM
+copy failed, as it must.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
