@@ -23,6 +23,10 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
+   * - ``tb_core: ladder_step``
+     - The P-256 ladder step of ``make test-seq`` exceeds its limit of 380
+       cycles. The figure is pending the array's two feeder lanes and the
+       exact release of array reads, which the program is scheduled for.
    * - ``tb_top: ecdsa_timing``
      - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
        write to the record in host memory, against the limit of 150,000 that
@@ -47,19 +51,6 @@ The cases below fail and stay in their benches.
        checks (see the P-256 row below). These figures were measured again,
        unchanged, on this release with the script of ``make test-top
        LONG=1`` run alone.
-   * - ``tb_top: ecdh_zero_entropy``
-     - With every entropy word 0 from reset on, P-256 ECDH with an input
-       point and with GEN_POINT ends with FAULT and writes nothing. The
-       specification makes the shared secret independent of the s + 1 words
-       that ECDH draws, so the script expects OK with the model's result.
-       The words give the projective Z of the ladder's start point, and a Z
-       of 0 mod p leaves no valid start point, so the result fails its
-       check. X25519 forces bit 0 of its Z, but the ECC program does not.
-       Forcing it would move every ECC cycle count, and it was not done in
-       this release. No wrong result leaves the engine. Other curves were not
-       tried. ECDSA_SIGN with fixed nonzero words signs exactly as the
-       specification's nonce rule predicts (``ecc_fixed_entropy``).
-
 
 Surviving mutants
 -----------------
@@ -211,10 +202,6 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - Complete formulas for a = -3
-     - The formulas for any a serve every curve. The a = -3 formulas,
-       scheduled like the shipped step, took 717 cycles per step against
-       719 at s = 4 (``tb_core``), so they were left out.
    * - Chained squarings in RSA_CRT
      - MODEXP, DH and MODINV chain every squaring, and the sequencer and
        assembler take chained trains of up to four operations, with B from

@@ -420,6 +420,22 @@ def allocate_banks(prog):
         key = tuple(sorted((first, second)))
         weight[key] = weight.get(key, 0) + amount
 
+    # The two lanes of a train read B words and digits of partner
+    # operations in the same slots
+    train = []
+    for ins in prog.instrs:
+        if ins["unit"] != "mont" or ins["mnem"] == "mload":
+            train = []
+            continue
+        train.append(ins)
+        if ins["fields"]["aux"] & 8:
+            continue
+        for first, second in zip(train[0::2], train[1::2]):
+            for key in ("a", "b", "d"):
+                if key in first["ops"] and key in second["ops"]:
+                    add(first["ops"][key][3], second["ops"][key][3], 32)
+        train = []
+
     window = []
     for ins in prog.instrs:
         names = [op[3] for op in ins["ops"].values()]
@@ -557,8 +573,15 @@ MMX_OUT = 16
 CHAIN_LEAD = 7
 EARLY_WORDS = 2           # words of a one-operation train before a consumer
 COUNT_LAT = 3             # write strobe to scoreboard ready
+RELEASE_LAT = 3           # end of a train's row 0 reads to the release
 SYS_LAT = 8               # thread service latency besides the words
 LOAD_WORDS = 32
+
+# Two feeder lanes: lane 1 starts eight PEs after lane 0
+LANE_ROWS = 8
+LANE_PE = 8
+B_AHEAD = 2               # slots a B word is read ahead of its item
+DIGIT_AHEAD = 4           # slots a digit is read ahead of its item
 
 
 def derived(s, e_bytes, n_bytes, half=False):
@@ -590,6 +613,43 @@ def row_plan(op, words, count):
     return row_len, spacing, max(row_len, NUM_PE * spacing)
 
 
+def lane_plan(op, rows, count):
+    """Lane and place in the lane of each operation. An MM or MMX train of
+    two to four operations and at most eight rows runs its even operations
+    on lane 0 and its odd ones on lane 1."""
+    if op in ("mm", "mmx") and count > 1 and rows <= LANE_ROWS:
+        return [(index % 2, index // 2) for index in range(count)]
+    return [(0, index) for index in range(count)]
+
+
+class Placement:
+    """Where and when a train runs: its start, lanes and result words."""
+
+    def __init__(self, op, rows, start, row_len, lanes, first, written,
+                 offsets):
+        self.offsets = offsets
+        self.op = op
+        self.rows = rows
+        self.start = start
+        self.row_len = row_len
+        self.lanes = lanes
+        self.first = first
+        self.written = written
+
+    def word_time(self, index, word):
+        """Cycle at which word of operation index is written. Each lane
+        writes the words of its operations in order, one per slot, and both
+        lanes write in the same slots."""
+        return self.first + 2 * (self.offsets[index] + word)
+
+    def last_write(self):
+        return max(self.word_time(index, self.written - 1)
+                   for index in range(len(self.lanes)))
+
+    def reads_end(self):
+        return self.start + 2 * self.row_len
+
+
 class ArrayModel:
     """One thread's view of the array: when each PE, the feeder and the
     result writer are next free, and where the next train's row 0 goes."""
@@ -603,30 +663,42 @@ class ArrayModel:
         self.done = 0           # last word of the last train
         self.last_row = 0       # start of the last row of the last train
 
-    def place(self, op, rows, words, count, issue, chain=False):
-        """Place a train issued at cycle issue. Returns (first, last word)
-        cycles of its results, or the end of the modulus load."""
+    def place(self, op, rows, words, count, issue, chain=False, written=0):
+        """Place a train issued at cycle issue. Returns its Placement, or
+        None for a modulus load."""
         if op == "mload":
             start = max(issue + ARRAY_LEAD, self.feed_free)
             self.feed_free = start + 2 * words
             self.ready = max(issue + ARRAY_PLACE, start - ARRAY_PICK)
             self.done = max(self.done, self.feed_free)
             return None
-        row_len, spacing, period = row_plan(op, words, count)
+        lanes = lane_plan(op, rows, count)
+        per_lane = [sum(1 for lane, _ in lanes if lane == which)
+                    for which in (0, 1)]
+        plans = [row_plan(op, words, ops) if ops else None
+                 for ops in per_lane]
+        row_len, spacing, period = plans[0]
 
         def offset(row):
             return 2 * ((row // NUM_PE) * period + (row % NUM_PE) * spacing)
 
         start = max(issue + ARRAY_LEAD, self.feed_free)
-        for row in range(min(rows, NUM_PE)):
-            start = max(start, self.pe_free[(self.p0 + row) % NUM_PE]
-                        - offset(row))
+        for lane in (0, 1):
+            if not per_lane[lane]:
+                continue
+            for row in range(min(rows, NUM_PE)):
+                pe = (self.p0 + LANE_PE * lane + row) % NUM_PE
+                start = max(start, self.pe_free[pe] - offset(row))
         if chain:
             start = max(start, self.last_row + 2 * CHAIN_LEAD)
-        for place in range(min(rows, NUM_PE)):
-            row = place + NUM_PE * ((rows - 1 - place) // NUM_PE)
-            self.pe_free[(self.p0 + place) % NUM_PE] = (
-                start + offset(row) + 2 * row_len)
+        for lane in (0, 1):
+            if not per_lane[lane]:
+                continue
+            lane_len = plans[lane][0]
+            for place in range(min(rows, NUM_PE)):
+                row = place + NUM_PE * ((rows - 1 - place) // NUM_PE)
+                pe = (self.p0 + LANE_PE * lane + place) % NUM_PE
+                self.pe_free[pe] = start + offset(row) + 2 * lane_len
         self.p0 = (self.p0 + rows) % NUM_PE
         self.feed_free = start + 2 * row_len
         self.ready = max(issue + ARRAY_PLACE, start - ARRAY_PICK)
@@ -635,7 +707,88 @@ class ArrayModel:
             first = self.last_row + 2 * row_len + MMX_OUT
         else:
             first = self.last_row + 2 * ARRAY_PRE[op] + ARRAY_OUT
-        return max(first, self.write_free)
+        # An MMX writes after its final subtraction, operation by operation
+        # on either lane count. The others write as the last row produces
+        # each word.
+        if op == "mmx":
+            order = list(range(count))
+            stride = written
+        else:
+            order = [place for _, place in lanes]
+            stride = ARRAY_PRE[op] + words + 4
+        placed = Placement(op, rows, start, row_len, lanes,
+                           max(first, self.write_free), written,
+                           [place * stride for place in order])
+        self.write_free = placed.last_write() + 2
+        self.done = max(self.done, placed.last_write())
+        return placed
+
+
+def operand_bank(prog, op, size):
+    """Start bank of an operand at the job's sizes."""
+    _, _, offset, node = op
+    shift = {"": 0, "SM1": size["S"] - 1, "E1": size["SEFF"] - 1,
+             "S2": size["S"] + 2}[offset]
+    return (prog.banks[node] + shift) % NUM_BANKS
+
+
+def lane_accesses(prog, train, placed, words, size, chain):
+    """Operand memory accesses of a train by slot: (slot, lane, kind, bank,
+    text), kind B or A for the feeder's reads and D for result words."""
+    accesses = []
+    pre = ARRAY_PRE[placed.op]
+    items = pre + words + 4
+    b_words = words if placed.op == "mul" else words + 3
+    for index, part in enumerate(train):
+        lane, place = placed.lanes[index]
+        ops = part["ops"]
+        base = place * items
+        squaring = ops.get("a") == ops.get("b")
+        if "b" in ops and not chain:
+            bank = operand_bank(prog, ops["b"], size)
+            for item in range(items):
+                word = max(item - pre, 0)
+                if word < b_words:
+                    accesses.append((base + item - B_AHEAD, lane, "B",
+                                     (bank + word) % NUM_BANKS,
+                                     f"B word {word} of operation {index}"))
+        if "a" in ops and not (chain and squaring):
+            bank = operand_bank(prog, ops["a"], size)
+            for digit in range(placed.rows):
+                accesses.append((base + digit - DIGIT_AHEAD, lane, "A",
+                                 (bank + digit) % NUM_BANKS,
+                                 f"digit {digit} of operation {index}"))
+        if "d" in ops:
+            bank = operand_bank(prog, ops["d"], size)
+            for word in range(placed.written):
+                slot = (placed.word_time(index, word) - placed.start) // 2
+                accesses.append((slot, lane, "D", (bank + word) % NUM_BANKS,
+                                 f"result word {word} of operation {index}"))
+    return accesses
+
+
+def check_lanes(prog, train, placed, words, size, chain):
+    """Refuse a two-lane train whose lanes use one bank in the same slot:
+    both B reads, both digit reads, or a result write of one lane and any
+    access of the other."""
+    if not any(lane for lane, _ in placed.lanes):
+        return
+    by_slot = {}
+    for access in lane_accesses(prog, train, placed, words, size, chain):
+        by_slot.setdefault(access[0], []).append(access)
+    for slot in sorted(by_slot):
+        seen = by_slot[slot]
+        for first in seen:
+            for second in seen:
+                if first[1] != 0 or second[1] != 1 or first[3] != second[3]:
+                    continue
+                if first[2] == second[2] or "D" in (first[2], second[2]):
+                    ins = train[-1]
+                    raise AsmError(
+                        f"{ins['file']}:{ins['line']}: the lanes of this "
+                        f"train meet in bank {first[3]} at slot {slot} at "
+                        f"s = {size['S']}: lane 0 {first[4]} and lane 1 "
+                        f"{second[4]}")
 
 
 def alu_timing(mnem, words):
@@ -667,6 +820,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
 
     ready = {}           # register id -> cycle it is complete
     early = {}           # register id -> cycle an array consumer may start
+    released = {}        # register id -> cycle the array has read it
     array = ArrayModel()
     last_train = None    # (op, len, rows, count, operands) of the last issue
     alu_written = set()  # registers the lane wrote since the last issue
@@ -762,6 +916,8 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
         elif mnem in ALU_OPS:
             words = words_of(fields["len"], fields["imm"])
             issue = max(t, alu_start, *(src_ready(k) for k in "abcd"))
+            if "d" in ops:
+                issue = max(issue, released.get(ops["d"][1], 0))
             start = max(issue + 1, alu_start + alu_reads)
             reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
@@ -798,27 +954,33 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             alu_written = set()
             issue = max(issue, array.ready)
             count = len(train)
-            first = array.place(mnem, rows, words, count, issue, chain)
+            written = (rows + words if mnem == "mul" else size["S"] + 3)
+            placed = array.place(mnem, rows, words, count, issue, chain,
+                                 written)
             if mnem == "mload":
                 array_done = max(array_done, array.done)
             else:
-                written = rows + words if mnem == "mul" else size["S"] + 3
-                # The operations of a train write their words in turn
-                last = first + 2 * (count * written - 1)
-                array.write_free = last + 2
-                array_done = max(array_done, last)
-                for index, d_id in enumerate(part["ops"]["d"][1]
-                                             for part in train):
-                    op_last = first + 2 * ((written - 1) * count + index)
-                    ready[d_id] = op_last + COUNT_LAT
+                check_lanes(prog, train, placed, words, size, chain)
+                array_done = max(array_done, placed.last_write())
+                for part in train:
+                    for key in ("a", "b"):
+                        if key in part["ops"]:
+                            for reg_id in register_ids(prog, part["ops"][key]):
+                                released[reg_id] = max(
+                                    released.get(reg_id, 0),
+                                    placed.reads_end() + RELEASE_LAT)
+                for index, part in enumerate(train):
+                    d_id = part["ops"]["d"][1]
+                    ready[d_id] = (placed.word_time(index, written - 1)
+                                   + COUNT_LAT)
                     if count == 1:
-                        early[d_id] = first + 2 * (EARLY_WORDS - 1) + COUNT_LAT
+                        threshold = EARLY_WORDS
                     elif count == 2:
-                        half = written // 2 + EARLY_WORDS
-                        early[d_id] = (first + 2 * ((half - 1) * count + index)
-                                       + COUNT_LAT)
+                        threshold = written // 2 + EARLY_WORDS
                     else:
-                        early[d_id] = ready[d_id]
+                        threshold = written
+                    early[d_id] = (placed.word_time(index, threshold - 1)
+                                   + COUNT_LAT)
                 products += count
             train = []
             t = issue + 1
@@ -979,10 +1141,14 @@ REPORT_CASES = [
     ("ECDSA_SIGN", 0x10, [(3, 24), (4, 32), (6, 48), (9, 66)]),
     ("ECDSA_VERIFY", 0x11, [(3, 24), (4, 32), (6, 48), (9, 66)]),
     ("ECDH", 0x12, [(3, 0), (4, 0), (6, 0), (9, 0)]),
+    ("ECDH_GEN", 0x12, [(4, 0), (9, 0)]),
+    ("ECDH_SLOT", 0x12, [(4, 0), (9, 0)]),
+    ("ECDSA_SLOT", 0x10, [(4, 32), (9, 66)]),
 ]
 
-# Descriptor flags of a report case: RSA_SLOT is RSA_CRT with KEY_SLOT
-REPORT_FLAGS = {"RSA_SLOT": 1}
+# Descriptor flags of a report case: KEY_SLOT (bit 0) and GEN_POINT (bit 1)
+REPORT_FLAGS = {"RSA_SLOT": 1, "ECDH_SLOT": 1, "ECDSA_SLOT": 1,
+                "ECDH_GEN": 2}
 
 
 def write_report(prog, path):

@@ -19,6 +19,7 @@
 .reg    U0 U1 U2 U3 AM B3
 .table  TN 16
 .reg    W0 W1 W2 EN
+.reg    L0 L1 L2 L3 L4 L5 L6 L7 L8 L9
 
 ; T[16]  a            T[24]  multiple of p
 ; T[17]  b            T[25]  blinded scalar
@@ -99,7 +100,7 @@ ecdh_point:
         jnf     point_error
         call    curve_setup
         mm      d=U0 a=B b=R2 more=1
-        mm      d=U1 a=C b=R2
+        mm      d=U1 a=R2 b=C
         call    on_curve
         jnf     point_error
 
@@ -120,7 +121,7 @@ ecdh_point:
         call    to_affine
         call    on_curve
         jnf     fault_error
-        mmx     d=RES a=U0 b=ONE more=1
+        mmx     d=RES a=U0 b=ONE
         mmx     d=ACC2 a=U1 b=ONE
         store   d=RES kind=N
         store   d=ACC2 kind=N
@@ -186,7 +187,7 @@ ecdsa_sign_key:
 
         call    curve_setup
         mm      d=U0 a=B b=R2 more=1
-        mm      d=U1 a=C b=R2
+        mm      d=U1 a=R2 b=C
         call    on_curve
         jnf     point_error
         copy    d=U2 a=U0 len=S3
@@ -209,7 +210,7 @@ ecdsa_sign_key:
         sub     d=EN a=T[20] b=ACC0 len=S
         call    fermat_pn
         mm      d=U0 a=XA[swap] b=ACC0 more=1
-        mm      d=U1 a=YA[swap] b=ACC0
+        mm      d=U1 a=ACC0 b=YA[swap]
         call    on_curve
         jnf     fault_error
 
@@ -219,7 +220,7 @@ ecdsa_sign_key:
         mmx     d=RES a=T[16] b=ONE mod=3
 
         ; s = k^-1 (e + r d)
-        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC1 a=X0 b=T[23] mod=3
         mmx     d=ACC2 a=T[31] b=T[23] mod=3
         mm      d=ACC0 a=T[16] b=ACC2 mod=2
         add     d=ACC0 a=ACC0 b=ACC1 len=S3
@@ -266,13 +267,13 @@ ecdsa_verify:
         jnf     point_error
         call    curve_setup
         mm      d=U0 a=T[18] b=R2 more=1
-        mm      d=U1 a=T[19] b=R2
+        mm      d=U1 a=R2 b=T[19]
         call    on_curve
         jnf     point_error
         copy    d=T[18] a=U0 len=S3
         copy    d=T[19] a=U1 len=S3
         mm      d=U0 a=B b=R2 more=1
-        mm      d=U1 a=C b=R2
+        mm      d=U1 a=R2 b=C
         call    on_curve
         jnf     point_error
         copy    d=U2 a=U0 len=S3
@@ -294,11 +295,11 @@ ecdsa_verify:
         sub     d=T[26] a=T[20] b=ACC0 len=S
         call    fermat_n
         copy    d=U1 a=ACC0 len=S3
-        mmx     d=ACC1 a=X0 b=T[23] mod=3 more=1
+        mmx     d=ACC1 a=X0 b=T[23] mod=3
         mmx     d=ACC2 a=T[31] b=T[23] mod=3
         mm      d=ACC0 a=ACC1 b=U1 mod=2 more=1
-        mm      d=RES a=ACC2 b=U1 mod=2
-        mmx     d=T[29] a=ACC0 b=ONE mod=3 more=1
+        mm      d=RES a=U1 b=ACC2 mod=2
+        mmx     d=T[29] a=ACC0 b=ONE mod=3
         mmx     d=T[21] a=RES b=ONE mod=3
 
         ; u1 G into T[16], T[22] and T[26]
@@ -322,6 +323,7 @@ ecdsa_verify:
         copy    d=ZB[0] a=T[26] len=S3
         iszero  a=ONE len=1
         ldswap
+        call    carry_b
         call    step_ba
 
         ; x of the sum mod n against r
@@ -423,7 +425,7 @@ square_slot_p:
 
 ; The same for p and for n side by side, n in modulus entry 3
 square_slot_pn:
-        mmx     d=ACC1 a=R2 b=ONE more=1
+        mmx     d=ACC1 a=R2 b=ONE
         mmx     d=U1 a=T[23] b=ONE mod=3
         mmx     d=B3 a=ACC1 b=ACC1 more=1
         mmx     d=W2 a=U1 b=U1 mod=3
@@ -477,7 +479,7 @@ slot_prep_ecc:
 ; stays far below the redundant bound.
 curve_setup:
         mm      d=AM a=T[16] b=R2 more=1
-        mm      d=T[28] a=T[17] b=R2
+        mm      d=T[28] a=R2 b=T[17]
         add     d=B3 a=T[28] b=T[28] len=S3
         add     d=B3 a=B3 b=T[28] len=S3
         setw    d=T[24] imm=0 len=S3
@@ -505,7 +507,8 @@ on_curve:
 ; Montgomery ladder
 ; -----------------------------------------------------------------------------
 ; Scalar blinded by t n in T[25], base point (U2, U3) in Montgomery form.
-; R0 = (0 : Z : 0) and R1 = (x Z : y Z : Z) with Z from the entropy words.
+; R0 = (0 : Z : 0) and R1 = (x Z : y Z : Z) with Z from the entropy words
+; and bit 0 forced.
 ; A step doubles the pair member that the bit selects into entry 0 of the
 ; other pair and adds both members into entry 1. The bit therefore picks the
 ; new R0 relative to the last one, so each step swaps by the xor of its bit
@@ -513,9 +516,13 @@ on_curve:
 ladder:
         mul     d=T[25] a=T[27] b=T[20] rows=1 len=S
         add     d=T[25] a=T[25] b=T[29] len=S2
+
+        ; Z is made odd so that entropy words of zero still give a valid
+        ; start point.
+        or      d=T[30] a=T[30] b=ONE len=1
         mm      d=ZA[1] a=T[30] b=R2
         mm      d=XA[1] a=U2 b=ZA[1] more=1
-        mm      d=YA[1] a=U3 b=ZA[1]
+        mm      d=YA[1] a=ZA[1] b=U3
         setw    d=XA[0] imm=0 len=S3
         setw    d=ZA[0] imm=0 len=S3
         copy    d=YA[0] a=ZA[1] len=S3
@@ -531,167 +538,183 @@ ladder:
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
+        call    carry_a
 ladder_loop:
         call    step_ab
         call    step_ba
         djnz    c0 ladder_loop
         ret
 
-; One ladder step from pair A into pair B, and one back. The order and the
-; temporaries follow the array's feeder, and no ALU result reuses a register
-; the array has read in the step.
+; One ladder step from pair A into pair B, and one back. A step ends with
+; the two products of the next step that need only Z (into L4 and L5),
+; because the Z outputs are complete a product level before X and Y. The
+; order and the pairing of the products follow the two feeder lanes, and the
+; temporaries were chosen so that no ALU result waits for the array to
+; release a register.
 step_ab:
-        mm      d=U0 a=ZA[0] b=ZA[1] more=1
-        mm      d=U1 a=XA[swap] b=XA[swap] more=1
-        mm      d=U2 a=XA[0] b=XA[1]
-        add     d=U3 a=XA[0] b=ZA[0] len=S3
-        add     d=ACC0 a=XA[1] b=ZA[1] len=S3
-        add     d=ACC1 a=XA[0] b=YA[0] len=S3
-        add     d=ACC2 a=XA[1] b=YA[1] len=S3
-        mm      d=RES a=ZA[swap] b=ZA[swap] more=1
-        mm      d=B a=XA[swap] b=ZA[swap] more=1
-        mm      d=C a=U3 b=ACC0 more=1
-        mm      d=K a=ACC1 b=ACC2
-        mm      d=T[0] a=YA[0] b=YA[1] more=1
-        mm      d=T[1] a=AM b=U0 more=1
-        mm      d=T[2] a=YA[swap] b=ZA[swap] more=1
-        mm      d=T[3] a=B3 b=RES
-        add     d=T[4] a=U2 b=U0 len=S3
-        subadd  d=T[5] a=C b=T[4] c=T[24] len=S3
-        add     d=T[6] a=YA[0] b=ZA[0] len=S3
-        mm      d=T[7] a=AM b=RES more=1
-        mm      d=T[8] a=XA[swap] b=YA[swap] more=1
-        mm      d=T[9] a=AM b=T[5] more=1
-        mm      d=T[10] a=YA[swap] b=YA[swap]
+        mm      d=U1 a=XA[swap] b=ZA[swap] more=1
+        mm      d=C a=YA[0] b=YA[1] more=1
+        mm      d=U0 a=XA[0] b=XA[1]
+        add     d=U3 a=XA[1] b=ZA[1] len=S3
+        add     d=W0 a=XA[0] b=ZA[0] len=S3
+        add     d=W1 a=XA[1] b=YA[1] len=S3
+        add     d=W2 a=YA[1] b=ZA[1] len=S3
+        add     d=EN a=XA[0] b=YA[0] len=S3
+        mm      d=K a=XA[swap] b=XA[swap] more=1
+        mm      d=L0 a=W0 b=U3 more=1
+        mm      d=L2 a=AM b=L4 more=1
+        mm      d=L3 a=L5 b=AM
+        add     d=L9 a=YA[0] b=ZA[0] len=S3
+        mm      d=ACC0 a=EN b=W1 more=1
+        mm      d=U2 a=L9 b=W2 more=1
+        mm      d=B a=B3 b=L4 more=1
+        mm      d=ACC1 a=YA[swap] b=ZA[swap]
+        add     d=ACC2 a=U0 b=L4 len=S3
+        mm      d=RES a=B3 b=L5 more=1
+        mm      d=L1 a=YA[swap] b=YA[swap]
+        add     d=L6 a=U1 b=U1 len=S3
+        add     d=L7 a=C b=L4 len=S3
+        add     d=L8 a=U0 b=U0 len=S3
+        subadd  d=U1 a=L0 b=ACC2 c=T[24] len=S3
+        add     d=T[4] a=U0 b=C len=S3
+        add     d=U3 a=K b=K len=S3
+        subadd  d=W0 a=U0 b=L2 c=T[24] len=S3
+        mm      d=L0 a=AM b=U1 more=1
+        mm      d=W1 a=L6 b=AM
+        add     d=W2 a=L8 b=U0 len=S3
+        subadd  d=U0 a=K b=L3 c=T[24] len=S3
+        mm      d=EN a=B3 b=U1 more=1
+        mm      d=L9 a=AM b=W0
+        add     d=ACC2 a=W2 b=L2 len=S3
+        subadd  d=L2 a=U2 b=L7 c=T[24] len=S3
+        add     d=U2 a=ACC1 b=ACC1 len=S3
+        mm      d=ACC1 a=AM b=U0 more=1
+        mm      d=L7 a=B3 b=L6
+        subadd  d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+        mm      d=ACC0 a=U2 b=L1 more=1
+        mm      d=T[5] a=XA[swap] b=YA[swap]
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
-        add     d=T[11] a=U2 b=U2 len=S3
-        add     d=T[12] a=T[0] b=U0 len=S3
-        add     d=T[13] a=YA[1] b=ZA[1] len=S3
-        add     d=T[14] a=B b=B len=S3
-        add     d=T[15] a=U1 b=U1 len=S3
-        add     d=C a=U2 b=T[0] len=S3
-        add     d=T[4] a=T[2] b=T[2] len=S3
-        subadd  d=B a=U2 b=T[1] c=T[24] len=S3
-        add     d=T[2] a=T[15] b=U1 len=S3
-        mm      d=U3 a=T[6] b=T[13] more=1
-        mm      d=ACC0 a=B3 b=U0 more=1
-        mm      d=ACC1 a=AM b=T[14]
-        add     d=T[15] a=T[11] b=U2 len=S3
-        subadd  d=T[11] a=U1 b=T[7] c=T[24] len=S3
-        subadd  d=U2 a=K b=C c=T[24] len=S3
-        mm      d=ACC2 a=AM b=B more=1
-        mm      d=T[6] a=B3 b=T[5] more=1
-        mm      d=T[13] a=AM b=T[11] more=1
-        mm      d=U0 a=B3 b=T[14]
-        add     d=U1 a=T[15] b=T[1] len=S3
-        add     d=K a=ACC0 b=T[9] len=S3
-        subadd  d=C a=T[0] b=K c=T[24] len=S3
-        add     d=T[15] a=ACC1 b=T[3] len=S3
-        add     d=T[1] a=T[0] b=K len=S3
-        mm      d=B a=T[4] b=T[10] more=1
-        mm      d=T[5] a=U2 b=U1 more=1
-        mm      d=T[11] a=U2 b=C
-        add     d=T[9] a=T[2] b=T[7] len=S3
-        subadd  d=T[3] a=T[10] b=T[15] c=T[24] len=S3
-        add     d=T[0] a=T[10] b=T[15] len=S3
-        add     d=K a=T[6] b=ACC2 len=S3
-        subadd  d=T[2] a=U3 b=T[12] c=T[24] len=S3
-        add     d=T[7] a=T[13] b=U0 len=S3
-        mm      d=T[14] a=T[2] b=K more=1
-        mm      d=ACC0 a=U1 b=K more=1
-        mm      d=ACC1 a=C b=T[1] more=1
-        mm      d=U2 a=T[4] b=T[7]
-        add     d=T[15] a=B b=B len=S3
-        add     d=T[12] a=T[8] b=T[8] len=S3
-        add     d=ZB[0] a=T[15] b=T[15] len=S3
-        mm      d=T[10] a=T[12] b=T[3] more=1
-        mm      d=T[6] a=T[2] b=T[1] more=1
-        mm      d=ACC2 a=T[9] b=T[7] more=1
-        mm      d=U3 a=T[3] b=T[0]
-        subadd  d=XB[0] a=T[10] b=U2 c=T[24] len=S3
-        subadd  d=XB[1] a=T[11] b=T[14] c=T[24] len=S3
-        add     d=ZB[1] a=T[6] b=T[5] len=S3
-        add     d=YB[1] a=ACC1 b=ACC0 len=S3
-        add     d=YB[0] a=U3 b=ACC2 len=S3
+        add     d=T[6] a=U3 b=K len=S3
+        add     d=K a=B b=L0 len=S3
+        add     d=B a=C b=K len=S3
+        subadd  d=U3 a=C b=K c=T[24] len=S3
+        mm      d=C a=L8 b=ACC2 more=1
+        mm      d=L0 a=L2 b=B
+        add     d=W2 a=EN b=L9 len=S3
+        add     d=U1 a=W1 b=RES len=S3
+        mm      d=RES a=U3 b=B more=1
+        mm      d=W1 a=L8 b=U3 more=1
+        mm      d=W0 a=ACC2 b=W2 more=1
+        mm      d=EN a=W2 b=L2
+        subadd  d=L9 a=L1 b=U1 c=T[24] len=S3
+        add     d=U0 a=L1 b=U1 len=S3
+        add     d=L6 a=ACC1 b=L7 len=S3
+        add     d=ACC1 a=T[5] b=T[5] len=S3
+        add     d=L7 a=T[6] b=L3 len=S3
+        add     d=L3 a=ACC0 b=ACC0 len=S3
+        mm      d=ACC0 a=ACC1 b=L9 more=1
+        mm      d=L1 a=U2 b=L6 more=1
+        mm      d=K a=L9 b=U0 more=1
+        mm      d=T[7] a=L7 b=L6
+        add     d=ZB[1] a=L0 b=C len=S3
+        add     d=ZB[0] a=L3 b=L3 len=S3
+        mm      d=L5 a=ZB[swap] b=ZB[swap]
+        mm      d=L4 a=ZB[0] b=ZB[1]
+        subadd  d=XB[1] a=W1 b=EN c=T[24] len=S3
+        add     d=YB[1] a=RES b=W0 len=S3
+        subadd  d=XB[0] a=ACC0 b=L1 c=T[24] len=S3
+        add     d=YB[0] a=K b=T[7] len=S3
         ret
 
 step_ba:
-        mm      d=U0 a=ZB[0] b=ZB[1] more=1
-        mm      d=U1 a=XB[swap] b=XB[swap] more=1
-        mm      d=U2 a=XB[0] b=XB[1]
-        add     d=U3 a=XB[0] b=ZB[0] len=S3
-        add     d=ACC0 a=XB[1] b=ZB[1] len=S3
-        add     d=ACC1 a=XB[0] b=YB[0] len=S3
-        add     d=ACC2 a=XB[1] b=YB[1] len=S3
-        mm      d=RES a=ZB[swap] b=ZB[swap] more=1
-        mm      d=B a=XB[swap] b=ZB[swap] more=1
-        mm      d=C a=U3 b=ACC0 more=1
-        mm      d=K a=ACC1 b=ACC2
-        mm      d=T[0] a=YB[0] b=YB[1] more=1
-        mm      d=T[1] a=AM b=U0 more=1
-        mm      d=T[2] a=YB[swap] b=ZB[swap] more=1
-        mm      d=T[3] a=B3 b=RES
-        add     d=T[4] a=U2 b=U0 len=S3
-        subadd  d=T[5] a=C b=T[4] c=T[24] len=S3
-        add     d=T[6] a=YB[0] b=ZB[0] len=S3
-        mm      d=T[7] a=AM b=RES more=1
-        mm      d=T[8] a=XB[swap] b=YB[swap] more=1
-        mm      d=T[9] a=AM b=T[5] more=1
-        mm      d=T[10] a=YB[swap] b=YB[swap]
+        mm      d=U1 a=XB[swap] b=ZB[swap] more=1
+        mm      d=C a=YB[0] b=YB[1] more=1
+        mm      d=U0 a=XB[0] b=XB[1]
+        add     d=U3 a=XB[1] b=ZB[1] len=S3
+        add     d=W0 a=XB[0] b=ZB[0] len=S3
+        add     d=W1 a=XB[1] b=YB[1] len=S3
+        add     d=W2 a=YB[1] b=ZB[1] len=S3
+        add     d=EN a=XB[0] b=YB[0] len=S3
+        mm      d=K a=XB[swap] b=XB[swap] more=1
+        mm      d=L0 a=W0 b=U3 more=1
+        mm      d=L2 a=AM b=L4 more=1
+        mm      d=L3 a=L5 b=AM
+        add     d=L9 a=YB[0] b=ZB[0] len=S3
+        mm      d=ACC0 a=EN b=W1 more=1
+        mm      d=U2 a=L9 b=W2 more=1
+        mm      d=B a=B3 b=L4 more=1
+        mm      d=ACC1 a=YB[swap] b=ZB[swap]
+        add     d=ACC2 a=U0 b=L4 len=S3
+        mm      d=RES a=B3 b=L5 more=1
+        mm      d=L1 a=YB[swap] b=YB[swap]
+        add     d=L6 a=U1 b=U1 len=S3
+        add     d=L7 a=C b=L4 len=S3
+        add     d=L8 a=U0 b=U0 len=S3
+        subadd  d=U1 a=L0 b=ACC2 c=T[24] len=S3
+        add     d=T[4] a=U0 b=C len=S3
+        add     d=U3 a=K b=K len=S3
+        subadd  d=W0 a=U0 b=L2 c=T[24] len=S3
+        mm      d=L0 a=AM b=U1 more=1
+        mm      d=W1 a=L6 b=AM
+        add     d=W2 a=L8 b=U0 len=S3
+        subadd  d=U0 a=K b=L3 c=T[24] len=S3
+        mm      d=EN a=B3 b=U1 more=1
+        mm      d=L9 a=AM b=W0
+        add     d=ACC2 a=W2 b=L2 len=S3
+        subadd  d=L2 a=U2 b=L7 c=T[24] len=S3
+        add     d=U2 a=ACC1 b=ACC1 len=S3
+        mm      d=ACC1 a=AM b=U0 more=1
+        mm      d=L7 a=B3 b=L6
+        subadd  d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+        mm      d=ACC0 a=U2 b=L1 more=1
+        mm      d=T[5] a=XB[swap] b=YB[swap]
         bit     a=T[25] imm=pos len=S2
         xswap
         decpos
-        add     d=T[11] a=U2 b=U2 len=S3
-        add     d=T[12] a=T[0] b=U0 len=S3
-        add     d=T[13] a=YB[1] b=ZB[1] len=S3
-        add     d=T[14] a=B b=B len=S3
-        add     d=T[15] a=U1 b=U1 len=S3
-        add     d=C a=U2 b=T[0] len=S3
-        add     d=T[4] a=T[2] b=T[2] len=S3
-        subadd  d=B a=U2 b=T[1] c=T[24] len=S3
-        add     d=T[2] a=T[15] b=U1 len=S3
-        mm      d=U3 a=T[6] b=T[13] more=1
-        mm      d=ACC0 a=B3 b=U0 more=1
-        mm      d=ACC1 a=AM b=T[14]
-        add     d=T[15] a=T[11] b=U2 len=S3
-        subadd  d=T[11] a=U1 b=T[7] c=T[24] len=S3
-        subadd  d=U2 a=K b=C c=T[24] len=S3
-        mm      d=ACC2 a=AM b=B more=1
-        mm      d=T[6] a=B3 b=T[5] more=1
-        mm      d=T[13] a=AM b=T[11] more=1
-        mm      d=U0 a=B3 b=T[14]
-        add     d=U1 a=T[15] b=T[1] len=S3
-        add     d=K a=ACC0 b=T[9] len=S3
-        subadd  d=C a=T[0] b=K c=T[24] len=S3
-        add     d=T[15] a=ACC1 b=T[3] len=S3
-        add     d=T[1] a=T[0] b=K len=S3
-        mm      d=B a=T[4] b=T[10] more=1
-        mm      d=T[5] a=U2 b=U1 more=1
-        mm      d=T[11] a=U2 b=C
-        add     d=T[9] a=T[2] b=T[7] len=S3
-        subadd  d=T[3] a=T[10] b=T[15] c=T[24] len=S3
-        add     d=T[0] a=T[10] b=T[15] len=S3
-        add     d=K a=T[6] b=ACC2 len=S3
-        subadd  d=T[2] a=U3 b=T[12] c=T[24] len=S3
-        add     d=T[7] a=T[13] b=U0 len=S3
-        mm      d=T[14] a=T[2] b=K more=1
-        mm      d=ACC0 a=U1 b=K more=1
-        mm      d=ACC1 a=C b=T[1] more=1
-        mm      d=U2 a=T[4] b=T[7]
-        add     d=T[15] a=B b=B len=S3
-        add     d=T[12] a=T[8] b=T[8] len=S3
-        add     d=ZA[0] a=T[15] b=T[15] len=S3
-        mm      d=T[10] a=T[12] b=T[3] more=1
-        mm      d=T[6] a=T[2] b=T[1] more=1
-        mm      d=ACC2 a=T[9] b=T[7] more=1
-        mm      d=U3 a=T[3] b=T[0]
-        subadd  d=XA[0] a=T[10] b=U2 c=T[24] len=S3
-        subadd  d=XA[1] a=T[11] b=T[14] c=T[24] len=S3
-        add     d=ZA[1] a=T[6] b=T[5] len=S3
-        add     d=YA[1] a=ACC1 b=ACC0 len=S3
-        add     d=YA[0] a=U3 b=ACC2 len=S3
+        add     d=T[6] a=U3 b=K len=S3
+        add     d=K a=B b=L0 len=S3
+        add     d=B a=C b=K len=S3
+        subadd  d=U3 a=C b=K c=T[24] len=S3
+        mm      d=C a=L8 b=ACC2 more=1
+        mm      d=L0 a=L2 b=B
+        add     d=W2 a=EN b=L9 len=S3
+        add     d=U1 a=W1 b=RES len=S3
+        mm      d=RES a=U3 b=B more=1
+        mm      d=W1 a=L8 b=U3 more=1
+        mm      d=W0 a=ACC2 b=W2 more=1
+        mm      d=EN a=W2 b=L2
+        subadd  d=L9 a=L1 b=U1 c=T[24] len=S3
+        add     d=U0 a=L1 b=U1 len=S3
+        add     d=L6 a=ACC1 b=L7 len=S3
+        add     d=ACC1 a=T[5] b=T[5] len=S3
+        add     d=L7 a=T[6] b=L3 len=S3
+        add     d=L3 a=ACC0 b=ACC0 len=S3
+        mm      d=ACC0 a=ACC1 b=L9 more=1
+        mm      d=L1 a=U2 b=L6 more=1
+        mm      d=K a=L9 b=U0 more=1
+        mm      d=T[7] a=L7 b=L6
+        add     d=ZA[1] a=L0 b=C len=S3
+        add     d=ZA[0] a=L3 b=L3 len=S3
+        mm      d=L5 a=ZA[swap] b=ZA[swap]
+        mm      d=L4 a=ZA[0] b=ZA[1]
+        subadd  d=XA[1] a=W1 b=EN c=T[24] len=S3
+        add     d=YA[1] a=RES b=W0 len=S3
+        subadd  d=XA[0] a=ACC0 b=L1 c=T[24] len=S3
+        add     d=YA[0] a=K b=T[7] len=S3
+        ret
+
+; Products of the first step that depend on Z alone, which every later step
+; takes from the step before
+carry_a:
+        mm      d=L4 a=ZA[0] b=ZA[1]
+        mm      d=L5 a=ZA[swap] b=ZA[swap]
+        ret
+
+carry_b:
+        mm      d=L4 a=ZB[0] b=ZB[1]
+        mm      d=L5 a=ZB[swap] b=ZB[swap]
         ret
 
 ; -----------------------------------------------------------------------------
@@ -704,7 +727,7 @@ to_affine:
         sub     d=T[26] a=N b=ACC0 len=S
         call    fermat_p
         mm      d=U0 a=XA[swap] b=ACC0 more=1
-        mm      d=U1 a=YA[swap] b=ACC0
+        mm      d=U1 a=ACC0 b=YA[swap]
         ret
 
 ; -----------------------------------------------------------------------------
@@ -763,35 +786,35 @@ fermat_n_loop:
 ; form. The two chains alternate product by product, so each hides the
 ; other's array latency. The p table is T[0..15] and the n table TN.
 fermat_pn:
-        mm      d=T[0] a=R2 b=ONE
-        mm      d=TN[0] a=T[23] b=ONE mod=2
+        mm      d=T[0] a=R2 b=ONE more=1
+        mm      d=TN[0] a=ONE b=T[23] mod=2
         copy    d=T[1] a=U0 len=S3
         copy    d=TN[1] a=U1 len=S3
 .rep i 2 15
-        mm      d=T[{i}] a=T[{i-1}] b=T[1]
+        mm      d=T[{i}] a=T[{i-1}] b=T[1] more=1
         mm      d=TN[{i}] a=TN[{i-1}] b=TN[1] mod=2
 .endrep
-        copy    d=ACC0 a=T[0] len=S3
-        copy    d=W0 a=TN[0] len=S3
+        mm      d=ACC0 a=R2 b=ONE more=1
+        mm      d=W0 a=ONE b=T[23] mod=2
         setwin  4
         ldc     c1 fermat
         ldpos   fermat
 fermat_pn_loop:
         ext     a=T[26] width=win imm=pos len=S
-        mm      d=ACC1 a=ACC0 b=ACC0
-        mm      d=W1 a=W0 b=W0 mod=2
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
+        mm      d=W1 a=W0 b=W0 mod=2 chain=1
         ldwin
         ext     a=EN width=win imm=pos len=S
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=W2 a=W1 b=W1 mod=2
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+        mm      d=W2 a=W1 b=W1 mod=2 chain=1
         ldwin2
         decpos
-        mm      d=ACC1 a=ACC2 b=ACC2
-        mm      d=W1 a=W2 b=W2 mod=2
-        mm      d=ACC2 a=ACC1 b=ACC1
-        mm      d=W2 a=W1 b=W1 mod=2
-        mm      d=ACC0 a=ACC2 b=T[win]
-        mm      d=W0 a=W2 b=TN[win2] mod=2
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
+        mm      d=W1 a=W2 b=W2 mod=2 chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+        mm      d=W2 a=W1 b=W1 mod=2 chain=1
+        mm      d=ACC0 a=T[win] b=ACC2 chain=1 more=1
+        mm      d=W0 a=TN[win2] b=W2 mod=2 chain=1
         djnz    c1 fermat_pn_loop
         ret
 

@@ -44,9 +44,9 @@ x25519:
         xconst  d=AA imm=A24 len=S3
         xconst  d=BB imm=A25519 len=S3
         mm      d=XU a=SS b=R2 more=1
-        mm      d=A24 a=AA b=R2 more=1
+        mm      d=A24 a=R2 b=AA more=1
         mm      d=CB a=BB b=R2 more=1
-        mm      d=DA a=SD b=R2
+        mm      d=DA a=R2 b=SD
 
         ; v = u^3 + A u^2 + u
         add     d=TT a=XU b=CB len=S3
@@ -118,11 +118,11 @@ x25519_step:
         mm      d=SD a=TT b=TT more=1
         mm      d=SC a=A24 b=EE
         mm      d=XP[0] a=AA b=BB more=1
-        mm      d=XP[1] a=SS b=SS
+        mm      d=ZP[1] a=XU b=SD
         add     d=SA a=AA b=SC len=S3
         add     d=X0 a=X0 b=X0 len=S1
-        mm      d=ZP[1] a=XU b=SD more=1
-        mm      d=ZP[0] a=EE b=SA
+        mm      d=ZP[0] a=EE b=SA more=1
+        mm      d=XP[1] a=SS b=SS
         ldswap
         djnz    c0 x25519_step
 
@@ -141,27 +141,27 @@ x25519_step:
         ; region X1, so that a fault in XU is not repeated in both.
         xconst  d=T[17] imm=A25519 len=S3
         add     d=T[17] a=T[17] b=T[17] len=S3
-        mm      d=T[18] a=XP[0] b=T[16] more=1
-        mm      d=T[19] a=T[17] b=R2 more=1
+        mm      d=T[18] a=XP[0] b=T[16]
+        mm      d=T[19] a=T[17] b=R2
         mm      d=T[15] a=X1 b=R2
 
         ; x-only relation of kP, (k+1)P and P:
         ; (u Z2 - X2)^2 X3^2 + (u X2 - Z2)^2 Z3^2
         ;   - 2 [(u X2 + Z2)(u Z2 + X2) + 2A u X2 Z2] X3 Z3 = 0
-        mm      d=T[20] a=T[15] b=ZP[0] more=1
-        mm      d=T[21] a=T[15] b=XP[0] more=1
-        mm      d=T[22] a=XP[0] b=ZP[0] more=1
+        mm      d=T[20] a=T[15] b=ZP[0]
+        mm      d=T[21] a=T[15] b=XP[0]
+        mm      d=T[22] a=XP[0] b=ZP[0]
         mm      d=T[23] a=XP[1] b=ZP[1]
         subadd  d=T[24] a=T[20] b=XP[0] c=MP len=S3
         subadd  d=T[25] a=T[21] b=ZP[0] c=MP len=S3
         add     d=T[26] a=T[21] b=ZP[0] len=S3
         add     d=T[27] a=T[20] b=XP[0] len=S3
-        mm      d=T[28] a=T[24] b=XP[1] more=1
-        mm      d=T[29] a=T[25] b=ZP[1] more=1
-        mm      d=T[30] a=T[26] b=T[27] more=1
+        mm      d=T[28] a=T[24] b=XP[1]
+        mm      d=T[29] a=T[25] b=ZP[1]
+        mm      d=T[30] a=T[26] b=T[27]
         mm      d=T[31] a=T[15] b=T[22]
-        mm      d=AA a=T[28] b=T[28] more=1
-        mm      d=BB a=T[29] b=T[29] more=1
+        mm      d=AA a=T[28] b=T[28]
+        mm      d=BB a=T[29] b=T[29]
         mm      d=DA a=T[31] b=T[19]
         add     d=EE a=T[30] b=DA len=S3
         add     d=SS a=EE b=EE len=S3
@@ -170,17 +170,17 @@ x25519_step:
         subadd  d=SB a=SA b=TT c=MP len=S3
 
         ; canonical values
-        mmx     d=SC a=XP[0] b=ONE more=1
-        mmx     d=SD a=ZP[0] b=ONE more=1
-        mmx     d=ACC0 a=XP[1] b=ONE more=1
+        mmx     d=SC a=XP[0] b=ONE
+        mmx     d=SD a=ZP[0] b=ONE
+        mmx     d=ACC0 a=XP[1] b=ONE
         mmx     d=ACC1 a=ZP[1] b=ONE
-        mmx     d=ACC2 a=SB b=ONE more=1
+        mmx     d=ACC2 a=SB b=ONE
         mmx     d=RES a=T[18] b=ONE
 
         ; The inversion and the result are checked by x Z2 = X2, or by x = 0
         ; where Z2 is 0.
         mm      d=T[16] a=RES b=ZP[0]
-        mmx     d=T[17] a=T[16] b=ONE more=1
+        mmx     d=T[17] a=T[16] b=ONE
         mmx     d=T[19] a=SC b=ONE
 
         ; Fault unless both points are proper, (X, Z) not (0, 0), the
@@ -234,7 +234,7 @@ x_chain:
         mm      d=T[2] a=T[1] b=T[1]
         mm      d=T[3] a=T[2] b=T[2]
         mm      d=T[4] a=T[3] b=T[0]
-        mm      d=T[5] a=T[4] b=T[1] more=1
+        mm      d=T[5] a=T[4] b=T[1]
         mm      d=T[15] a=T[2] b=T[1]
         mm      d=T[6] a=T[5] b=T[5]
         mm      d=T[7] a=T[6] b=T[4]

@@ -323,7 +323,7 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
-The ECC scope is declared with ``smax=9`` and takes ids 44 to 81, so it is
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 91, so it is
 checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
 the table T (12 to 43) and the regions (126 and 127). It keeps the curve
 values in ``T[16..31]`` and the second inversion table in ``TN`` (ids 62 to
@@ -657,29 +657,37 @@ k + tn with a 64-bit t from one entropy word, and starts from
 R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words. The same
 step serves every curve.
 
-The array's feeder sets the floor of a step. It takes one item per slot, and
-an MM row has one pre-cell and s + 4 cells, so the 33 products of a step need
-33(s + 5) slots, 594 cycles at s = 4. Each train holds the feeder for three
-slots more, and a one-operation train can follow the previous one only every
-13 slots, so the step uses trains of two to four products. Their order, the
-grouping into trains and the place of every addition were found by list
-scheduling and annealing against a cycle model of the feeder, the train
-issue, the result writes, the lane and the scoreboard. The model came within
-3 % of the core bench, and of the orders it rated best the one that ran
-fastest there was kept. The temporaries are allocated after the order so that
-no ALU result lands in a register that the array has read since it was last
-quiet, because the scoreboard would hold it until the array drains. The step
-then has nine trains and takes 719 cycles at s = 4 in ``tb_core``. Of the
-125 cycles above the floor, 54 are the extra slots of the nine trains and
-about 70 fall at the step boundary. The next step's first products read the
-step's outputs, which are sums of its last products, so the array drains once
-per step. Overlapping two steps would not remove the drain, because the
-outputs are ALU results in registers that the array read in the step before,
-and the scoreboard holds such a write until the array is quiet. The a = -3
-formulas (algorithms 4 and 6, 27 products) were scheduled the same way, with
-the subtractions rearranged so that none takes away more than 9 MM results.
-That step needs 57 additions and took 717 cycles in ``tb_core``, which did
-not justify a second step in the ROM, so it was left out.
+A step runs on the array's two feeder lanes. An MM row at s = 4 has nine
+items, so the 33 products need 17 feeds of 9 slots when they go as 16
+two-operation trains and one three-operation train, 306 cycles. The step
+uses exactly that mix. Lane partners (operations 0 and 1 of a train) never
+read the same table in the same role, because the entries of a table share
+a start bank and the lanes would meet (section Assembler), so a square of a
+ladder coordinate is paired with a product of sums or of another
+coordinate.
+
+Each step's outputs are sums of its last products, and the next step's
+products read them, so the steps overlap only through work that needs
+little of the previous step. The Z outputs are complete one product level
+ahead of X and Y. The two products of a step that depend on Z alone (Z0·Z1
+and Zs^2) are therefore issued at the end of the step before, into L4 and
+L5, where the array would otherwise wait for the last X and Y products.
+``carry_a`` issues them for the first step of the ladder, and ``carry_b``
+for the single step that adds the two points of ECDSA_VERIFY. The last step
+of a ladder issues two that are never used, so every job runs the same
+trace. Carrying their multiples by a and 3b as well was tried and was
+slower, because each then waits for its own Z product at the end of the
+step. The order of the step and the pairing of its products were
+found by simulated annealing against the assembler's schedule, and the
+temporaries were then allocated so that no ALU result lands in a register
+that the array read shortly before (section Static schedule). The step was
+checked to compute the same values modulo p as the one-lane program it
+replaces, over random inputs and a random bit sequence.
+
+The a = -3 formulas (algorithms 4 and 6, 27 products) are not used. They
+take 14 feeds instead of 17 but 57 additions instead of 38. On one lane
+they ran 717 cycles per step against 719, and with two lanes the ALU lane,
+not the feeder, would bound them (about 300 cycles of additions per step).
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
 ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
@@ -691,9 +699,14 @@ register is written through a secret address, and every secret read waits on
 both registers of its pair.
 
 BIT, XSWAP and DECPOS for the next step are placed inside each step, right
-after its last PAIR read, where the lane is idle, so XSWAP costs no wait at
-the step boundary. The last step's BIT reads bit 8191 of the blinded scalar,
-which is zero, so the swap bit then names R0 as before.
+after its last PAIR read, so the Z products of the next step read the pair
+with the next swap bit. The last step's BIT reads bit 8191 of the blinded
+scalar, which is zero, so the swap bit then names R0 as before.
+
+The projective Z of the start point is taken from s entropy words with bit 0
+forced to 1, as X25519 does. Z is then zero mod p only when the words form
+an odd multiple of p, which words of zero never do, so the ECDH result does
+not depend on the entropy even when the source delivers zeros.
 
 A difference A - B is taken as A - B + M with SUBADD, where M is 2^(64(s+2)+8)
 rounded down to a multiple of p. M lies above every value a formula subtracts
@@ -725,9 +738,10 @@ slot job require.
 Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
 s words of p - 2 or n - 2, so the trace depends on s alone. ECDSA_SIGN runs
 both side by side in ``fermat_pn``, with the tables ``T[0..15]`` and ``TN``
-and both window values taken at the same bit position. The two chains
-alternate product by product in one-operation trains, so each hides the
-other's latency, and the pair takes about as long as one inversion alone.
+and both window values taken at the same bit position. Each product of the
+p chain shares a two-operation train with the matching product of the n
+chain, one chain per lane, and every squaring and window product is chained,
+so the pair takes as long as one inversion alone.
 The ECDSA digest is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
 against a zero register. LDCX loads the shift count from BITLEN of n.
 
@@ -773,7 +787,7 @@ wrong n0' (its PE assertions report such a product in simulation).
 and requires A to be nonzero and MMX(A, A) to equal A word for word. Because
 A(A - R) = 0 mod p has only the roots 0 and R for a prime p, this holds
 exactly when R^2 is right. ECDSA_SIGN runs both steps for p and n together in
-``check_slot_pn`` and ``square_slot_pn``, with the MMX pairs in
+``check_slot_pn`` and ``square_slot_pn``, with the MMX squarings in
 two-operation trains on modulus entries 1 and 3.
 
 Each step joins its conditions into one word with SEL, XOR and OR and tests
@@ -845,13 +859,16 @@ result. The steps of the program are listed below.
    without its precondition A < C, because the blinded scalar is even and no
    modulus is added.
 #. The ladder runs 320 steps. Each step is four ALU operations on the pair,
-   a train of AA, BB, DA and CB, three ALU operations, a train of (DA-CB)^2
-   and a24·E, a train of the doubled X and the sum X, one ALU operation and a
-   train of the two Z values. The X values go in a train of their own so that
-   the Z values, which the next step waits for, follow sooner. An ADD of X0 to itself shifts out the next Gray bit as its
-   carry, and LDSWAP takes it as the swap bit.
+   a train of AA, BB, DA and CB on both lanes, three ALU operations, a train
+   of (DA-CB)^2 and a24·E, a train of the doubled X and the new Z3, one ALU
+   operation and a train of the doubled Z and the new X3. The two X values
+   share a start bank, as do the two Z values, so each train pairs an X with
+   a Z and its lanes never write one bank in the same slot. An ADD of X0 to
+   itself shifts out the next Gray bit as its carry, and LDSWAP takes it as
+   the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
-   x-only relation is evaluated in four trains. The relation takes u·R afresh
+   x-only relation is evaluated in one-operation trains, because its values
+   are entries of T and share a start bank. The relation takes u·R afresh
    from the copy of u in region X1, so a fault in XU, which the ladder used,
    shows as a mismatch. Six MMX by 1 give the canonical values that the
    checks and the result need. The canonical result x is multiplied by Z2 and
@@ -881,6 +898,23 @@ slightly pessimistic where rows wrap around the ring. The constants below
 follow the array's design document and were checked against the counts of
 the core testbench.
 
+An MM or MMX train of two to four operations with at most eight rows runs
+on two feeder lanes. Operations 0 and 2 take the PEs from p0 and operations
+1 and 3 those from p0 + 8, so a row holds the items of two operations at
+most and the feeder is held for that many slots. A three-operation train
+holds it for two operations, because lane 0 carries two. The MM words of
+both lanes are written in the same slots, each lane one word per slot and
+its operations one after the other. MMX results follow the last row
+operation by operation, and MUL and MLOAD stay on one lane. A train writes
+only after the previous train's writes have ended.
+The next row 0 goes to p0 plus the row count, so a chained train follows its
+producer lane by lane.
+
+An ALU write into a register that an array train reads waits until that
+train has ended its row 0 reads (the feeder has read its last B word and
+digit) and the release has reached the scoreboard. Every register that a
+window or pair operand could select counts as read.
+
 ==========================================  ==========
 Model term                                  Cycles
 ==========================================  ==========
@@ -890,6 +924,7 @@ next issue before the train's start, least  11
 MM cell to its result word in memory        10
 end of the last MMX row to its first word   16
 producer's last row to a chained train      14
+end of row 0 reads to the release           3
 ==========================================  ==========
 
 The table below lists the execute-cycle estimates (SYS_EXEC to SYS_END) next
@@ -916,13 +951,13 @@ RSA_CRT    2    3      641       19,770     19,315
 RSA slot   32   3      2,797     156,748    156,185
 SLOT_PREP  32   0      14        6,518      6,896
 MODINV     2    0      277       11,740     13,196
-X25519     4    0      3,772     151,239    152,531
-ECDH       4    0      10,927    246,162    251,588
-ECDSA_S    4    32     11,277    254,011    256,810
-ECDSA_V    4    32     21,875    496,658    505,587
-ECDH       9    0      21,887    796,017    770,376
-ECDSA_S    9    66     22,637    810,855    784,685
-ECDSA_V    9    66     43,795    1,601,998  not run
+X25519     4    0      3,772     133,488    159,611
+ECDH       4    0      10,929    141,916    301,819
+ECDSA_S    4    32     11,281    142,527    304,966
+ECDSA_V    4    32     21,881    287,944    606,269
+ECDH       9    0      21,889    681,126    893,087
+ECDSA_S    9    66     22,641    681,969    905,391
+ECDSA_V    9    66     43,801    1,372,070  not run
 =========  ===  =====  ========  =========  =========
 
 The measured counts from RSA_CRT down were taken by ``make test-seq``
@@ -930,13 +965,14 @@ The measured counts from RSA_CRT down were taken by ``make test-seq``
 the chained squarings before the last merges of this release, and the
 estimates of every row come from the current assembler. The ECC rows are
 P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
-and the core bench does not run a P-521 verification. With KEY_SLOT, a P-256
-ECDH takes 250,340 cycles and a signature 253,889, of which the checks of the
-prepared constants (section `Prepared constants of an ECC slot`_) add 378
-and 470 cycles. The jobs without a slot key kept their counts when the checks
-were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
-test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
-P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
+and the core bench does not run a P-521 verification. The ECC and X25519
+programs are scheduled for two feeder lanes and for the release of array
+reads at the end of each train's row 0 reads, and the assembler models
+both. The array and scoreboard of this tree have one lane and release a
+register only when the array is quiet, so the measured ECC and X25519 counts
+lie far above the estimates, and above the one-lane program they replace
+(P-256 ECDH 251,588, ECDSA_SIGN 256,810 and X25519 152,531). With KEY_SLOT
+the estimates of a P-256 ECDH and a signature are 139,986 and 138,334.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -946,32 +982,35 @@ cycles, so nearly all of the gain comes from the chained squarings. A
 chained squaring of one operation starts once its PEs are free, without the
 round trip of its operand through the operand memory.
 
-The ladder step is compared below with the feeder floor of section Elliptic
-curves, 33(s + 5) slots. The assembler's figures come from ``make ucode``,
-and the measured ones from ``tb_core`` with ``+step_addr``, one ECDSA_SIGN on
-P-192, P-256, P-384 and P-521.
+The ladder step is compared below with the feeder floor, 17 feeds of s + 5
+slots on two lanes up to s = 5 and 33 on one lane above. The assembler's
+figures come from ``make ucode``, and the measured ones from ``make
+test-seq``, where ``tb_core`` prints the step start with ``+step_addr`` and
+``dv/seq/ladder_step.py`` takes the median step of each ECC job. The core
+bench runs one ECDSA_SIGN on P-192 and P-384 for this, besides its P-256 and
+P-521 jobs. The P-256 step must not exceed 380 cycles, and the check fails
+otherwise. The measured figures are those of the one-lane array above.
 
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      528           568        649
-4      594           645        719
-6      726           792        859
-9      924           1,081      1,117
+3      272           340        793
+4      306           380        876
+6      726           756        1,035
+9      924           977        1,309
 =====  ============  =========  ========
 
-A P-256 signature spends about 5,600 cycles before the ladder (loads,
-constants and checks), 231,600 in its 320 steps and 19,600 after them, most
-of it in the two inversions side by side.
+In the schedule a P-256 signature spends about 5,900 cycles before the ladder
+(loads, constants and checks), 121,600 in its 320 steps and 14,700 after
+them, most of it in the two inversions side by side, whose chained products
+follow each other 38 cycles apart.
 
 A 2048-bit MODEXP with a 17-bit exponent therefore takes about 20,000 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
-cycles in the core testbench and 169,503 on the behavioral models,
-for every scalar, point and entropy word run, and the same 153,165 with the
-other thread idle. The assembler models trains of up to four operations, which no
-program before X25519 used. The full table for all sizes is written by the
+ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
+count for every scalar, point and entropy word run, with the other thread
+busy or idle (159,611 cycles in the core testbench on the one-lane array). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
@@ -1000,6 +1039,22 @@ ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``U_MASK``).
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
+
+A train on two lanes is checked in every schedule walk, slot by slot from
+the start that the model gives it. Both lanes read their B words in the
+thread's cycle and their digits in the other cycle, and the result writer
+writes one word of each lane in the same slot. The assembler refuses the
+train, naming its last line, when in one slot both B reads, both digit
+reads or both result writes fall in one bank, or when a result write of one
+lane falls in the bank of any read of the other. A B word of one operation
+and a digit of another share a bank without harm, because they are read in
+different cycles. The bank allocation weighs the A, B and D operands of lane
+partners (operations 0 and 1, 2 and 3) above all other pairs, so only
+registers that must share a bank, such as the entries of one table, can
+meet. The programs therefore give partners distinct tables, write a
+conversion of two values by the same constant with the operands of one MM
+swapped, and issue such MMX conversions, whose B must stay the constant, as
+trains of one operation.
 
 A chained train is checked against the rule of section Trains in two ways.
 The assembler follows every control path back from the train, through
@@ -1050,7 +1105,11 @@ Before the benches, ``make test-seq`` assembles each source
 ``dv/tests/cases/seq_*.uc`` alone and requires the assembler to refuse it
 with an error at the line marked ``; refused``. One source reads a loading
 register in straight-line code, one writes it in a subroutine reached through
-a branch and a call, and one reads it through a window operand.
+a branch and a call, and one reads it through a window operand. A fourth
+(``seq_lanes_meet.uc``) holds a four-operation MM train of two rows whose
+lane 0 writes the first words of operation 0 into a table entry while lane 1
+still reads the B words of operation 3 from the other entry, which starts in
+the same bank, so both advance one word per slot in step.
 
 .. list-table::
    :header-rows: 1

@@ -139,7 +139,7 @@ def entropy(rng, curve, extra=0):
 
 
 def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None,
-              generator=False, slot=False):
+              generator=False, slot=False, zero_entropy=False):
     """Equal curve and point on both copies, scalars and entropy of their
     own. A scalar given as a function takes n. With generator set the job
     has GEN_POINT and no point operands, and with slot the curve and scalar
@@ -169,6 +169,8 @@ def ecdh_pair(rng, curve, point=None, scalars=(None, None), status=None,
         else:
             job.operand("N", scalar, length)
         job.rand = entropy(rng, curve)
+        if zero_entropy:
+            job.rand = [0] * len(job.rand)
         if status is not None:
             job.status = status
         elif point[0] >= curve.p or point[1] >= curve.p or not on_curve(curve, point):
@@ -380,6 +382,13 @@ def build(rng, long_run, core=False):
     if long_run:
         names += ["P-192", "P-224", "P-384", "secp256k1", "brainpoolP256r1"]
     pairs = []
+
+    # Ladder steps at s = 3 and 6, which the core bench prints
+    if core and not long_run:
+        for name in ("P-192", "P-384"):
+            curve = CURVES[name]
+            pairs.append(ecdsa_pair(rng, curve, (curve.n.bit_length() + 7) // 8))
+
     for name in names:
         curve = CURVES[name]
         n_bytes = (curve.n.bit_length() + 7) // 8
@@ -397,6 +406,8 @@ def build(rng, long_run, core=False):
         pairs.append(ecdh_pair(rng, curve, scalars=(0, lambda n: n)))
         pairs.append(ecdh_pair(rng, curve, point=off_curve_point(rng, curve)))
         pairs.append(ecdh_pair(rng, curve, point=(curve.p + 1, curve.gy)))
+        pairs.append(ecdh_pair(rng, curve, zero_entropy=True))
+        pairs.append(ecdh_pair(rng, curve, generator=True, zero_entropy=True))
         pairs.append(ecdsa_pair(rng, curve, 66 if n_bytes < 66 else 20))
         pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(1, lambda n: n - 1)))
         pairs.append(ecdsa_pair(rng, curve, n_bytes, keys=(0, lambda n: n)))

@@ -23,8 +23,11 @@ test-seq: test-seq-asm
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/sim.log
 	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --long $(LONG) --core 1 \
 	    --out $(SEQ_BUILD)/core_vectors.txt
-	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/core_vectors.txt)
+	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/core_vectors.txt \
+	    +step_addr=$$(awk '$$2 == "step_ab" {print $$1}' $(SEQ_BUILD)/schedule.txt))
 	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/core.log
+	$(PYTHON) dv/seq/ladder_step.py --log $(SEQ_BUILD)/core.log --out $(SEQ_BUILD)/ladder_step.log
+	$(PYTHON) tools/check_sim_log.py --log $(SEQ_BUILD)/ladder_step.log --bench tb_core --rc 0
 	$(MAKE) --no-print-directory test-seq-features
 
 # Trains and register pairs, from bench programs assembled ahead of the
