@@ -657,6 +657,7 @@ class ArrayModel:
     def __init__(self):
         self.pe_free = [0] * NUM_PE
         self.p0 = 0
+        self.chain_p0 = 0       # PE after the last row of lane 0
         self.feed_free = 0
         self.write_free = 0
         self.ready = 0          # next issue taken
@@ -682,6 +683,9 @@ class ArrayModel:
         def offset(row):
             return 2 * ((row // NUM_PE) * period + (row % NUM_PE) * spacing)
 
+        # A chained train starts after lane 0 of its producer
+        if chain:
+            self.p0 = self.chain_p0
         start = max(issue + ARRAY_LEAD, self.feed_free)
         for lane in (0, 1):
             if not per_lane[lane]:
@@ -699,7 +703,9 @@ class ArrayModel:
                 row = place + NUM_PE * ((rows - 1 - place) // NUM_PE)
                 pe = (self.p0 + LANE_PE * lane + place) % NUM_PE
                 self.pe_free[pe] = start + offset(row) + 2 * lane_len
-        self.p0 = (self.p0 + rows) % NUM_PE
+        self.chain_p0 = (self.p0 + rows) % NUM_PE
+        self.p0 = ((self.p0 + LANE_PE) % NUM_PE if per_lane[1]
+                   else self.chain_p0)
         self.feed_free = start + 2 * row_len
         self.ready = max(issue + ARRAY_PLACE, start - ARRAY_PICK)
         self.last_row = start + offset(rows - 1)

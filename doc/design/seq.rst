@@ -906,9 +906,10 @@ holds it for two operations, because lane 0 carries two. The MM words of
 both lanes are written in the same slots, each lane one word per slot and
 its operations one after the other. MMX results follow the last row
 operation by operation, and MUL and MLOAD stay on one lane. A train writes
-only after the previous train's writes have ended.
-The next row 0 goes to p0 plus the row count, so a chained train follows its
-producer lane by lane.
+only after the previous train's writes have ended. After a two-lane train
+the next row 0 goes to the PE of its lane 1 row 0, and a chained train
+starts after the last row of lane 0, so it follows its producer lane by
+lane.
 
 An ALU write into a register that an array train reads waits until that
 train has ended its row 0 reads (the feeder has read its last B word and
