@@ -24,14 +24,13 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_core: ladder_step``
-     - The P-256 ladder step of ``make test-seq`` exceeds its limit of 380
-       cycles. The figure is pending the array's two feeder lanes and the
-       exact release of array reads, which the program is scheduled for.
+     - The P-256 ladder step of ``make test-seq`` takes 495 cycles, against
+       its limit of 380 and the assembler's 375 (see the P-256 row below).
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
-       write to the record in host memory, against the limit of 150,000 that
-       the script checks. Their counts are equal across the ten jobs, so only
-       the limit fails (see the P-256 row below).
+     - The P-256 signatures take about 182,000 cycles from the doorbell
+       write to the record in host memory (179,992 execute cycles in ``make
+       test-seq``), against the limit of 150,000 that the script checks (see
+       the P-256 row below).
    * - ``tb_top: long_rsa_latency``
      - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
@@ -45,12 +44,10 @@ The cases below fail and stay in their benches.
        reset and 164,830 for the others, over the limit of 160,000 that the
        script checks (see the RSA-2048 row below).
    * - ``tb_top: long_ecdsa_timing_p256``
-     - In the LONG set. Its fifty P-256 signatures keep equal counts (exec
-       256,810, total 258,758) but take 258,772 to 259,232 cycles from the
-       doorbell to the record, over the limit of 150,000 that the script
-       checks (see the P-256 row below). These figures were measured again,
-       unchanged, on this release with the script of ``make test-top
-       LONG=1`` run alone.
+     - In the LONG set, which was not run on the two-lane programs. Its
+       fifty P-256 signatures take 179,992 execute cycles each in ``make
+       test-seq``, over the limit of 150,000 that the script checks (see the
+       P-256 row below).
 
 Surviving mutants
 -----------------
@@ -162,26 +159,29 @@ make target that measured it.
        ``rsa_slot`` of ``make formal-seq``). Sizes with a half length below s or five-bit CRT
        tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ECDSA signature within 150,000 cycles
-     - 258,772 to 259,232 cycles from the doorbell to the record
-       (``ecdsa_timing`` of ``make test-top``) and 256,810 execute cycles
-       (``make test-seq``, ``tb_core``), against 233,017 in the assembler's
-       schedule. A signature with KEY_SLOT takes 253,889 execute cycles
-       there, 470 of them in the checks of the prepared constants. The 320
-       ladder steps take 719 cycles each, 231,600 in all, against about 300
-       planned. The array's feeder takes one item per
-       slot and an MM at s = 4 has nine, so the 33 products of a step hold
-       it for at least 594 cycles, and the ladder alone for at least 190,000.
-       The trains add three slots each, and the step's outputs are sums of
-       its last products, which the next step's first products read, so the
-       array drains once per step. An ALU write to a register the array has
-       read waits until the array is quiet, so overlapping the steps would
-       not save the drain. The two cost 125 cycles per step.
-       Meeting the limit needs a step of at most about 380 cycles, which
-       takes fewer items per product or a second item per slot, beyond what
-       the schedule can change. Chained squarings, built and tried beside
-       this release, made the two inversions about 2,700 cycles slower,
-       because a chained train must follow its producer, so the two chains
-       could no longer alternate.
+     - 179,992 execute cycles with an inline key and 177,069 with KEY_SLOT
+       (``make test-seq``, ``tb_core``, on the array with two feeder lanes
+       and the exact release of array reads), against 140,927 and 136,734 in
+       the assembler's schedule, and about 2,000 more from the doorbell to the
+       record. The 320 ladder steps take 495 cycles each, 158,400 in all,
+       against 375 in the schedule, and the rest of the job about 21,600
+       (loads, constants and checks about 5,900, the two inversions side by
+       side about 14,700). The step's 17 feeds hold the feeder for 306
+       cycles. An issue trace of one P-256 ECDH in ``tb_core`` (``+trace``)
+       follows the schedule within six cycles for the first eleven
+       instructions of a step, and from there the ALU operations issue 10 to 15 cycles
+       apart, where the lane's formulas give 4 for a seven-word addition and
+       10 for a SUBADD. The operand memory serves the array's two lanes (two
+       reads in each cycle and up to one write) ahead of the ALU lane, and a
+       beat whose banks are taken waits, so the step's 38 additions bound it
+       instead of the feeder. The schedule does not model these stalls. The
+       one-lane sizes, whose array reads one word per cycle, meet it (756
+       cycles per step at s = 6 in both, 998 against 977 at s = 9). Meeting
+       the limit needs a step of about 400 cycles, which takes ALU beats
+       that do not wait for the array (an ALU priority over the array's
+       write queue, or ALU operands in banks that the lanes do not read at
+       that time) or fewer additions per step. This is the first
+       measurement on the real units, and no second program was run.
    * - Sequencer timing proof of the ladder
      - Bounded. On the committed ROM, ECDSA_SIGN (inline and slot key) and
        ECDH at P-192 and X25519 are proved into the third ladder step, that

@@ -1291,6 +1291,38 @@ def check_loads(prog):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def check_partners(prog):
+    """Refuse an MM or MMX train whose lane partners (operations 0 and 1, 2
+    and 3) read A or B, or write D, from registers that start in one bank.
+    Such lanes meet in every slot at any size that runs the train on two
+    lanes, so the check needs no schedule."""
+    train = []
+    for ins in prog.instrs:
+        if ins["unit"] != "mont" or ins["mnem"] == "mload":
+            train = []
+            continue
+        train.append(ins)
+        if ins["fields"]["aux"] & 8:
+            continue
+        rows_code = ins["fields"]["rows"]
+        two_lane = (ins["mnem"] in ("mm", "mmx") and len(train) > 1
+                    and (rows_code != LEN_IMM or ins["fields"]["imm"] <= LANE_ROWS))
+        chain = bool(ins["fields"]["aux"] & 4)
+        for first, second in zip(train[0::2], train[1::2]) if two_lane else ():
+            for key in ("a", "b", "d"):
+                if key == "b" and chain:
+                    continue
+                if key not in first["ops"] or key not in second["ops"]:
+                    continue
+                one, other = first["ops"][key], second["ops"][key]
+                if one[2] == other[2] and prog.banks[one[3]] == prog.banks[other[3]]:
+                    raise AsmError(
+                        f"{ins['file']}:{ins['line']}: lane partners "
+                        f"{first['ops'][key][3]} and {second['ops'][key][3]} "
+                        f"({key}) start in bank {prog.banks[one[3]]}")
+        train = []
+
+
 def assemble(sources):
     lines = []
     for source in sources:
@@ -1307,6 +1339,7 @@ def assemble(sources):
     check_register_limits(prog)
     check_loads(prog)
     allocate_banks(prog)
+    check_partners(prog)
     return prog
 
 

@@ -952,12 +952,12 @@ RSA_CRT    2    3      641       19,770     19,315
 RSA slot   32   3      2,797     156,748    156,185
 SLOT_PREP  32   0      14        6,518      6,896
 MODINV     2    0      277       11,740     13,196
-X25519     4    0      3,772     133,488    159,611
-ECDH       4    0      10,929    141,916    301,819
-ECDSA_S    4    32     11,281    142,527    304,966
-ECDSA_V    4    32     21,881    287,944    606,269
-ECDH       9    0      21,889    681,126    893,087
-ECDSA_S    9    66     22,641    681,969    905,391
+X25519     4    0      3,772     133,488    133,923
+ECDH       4    0      10,929    140,316    179,779
+ECDSA_S    4    32     11,281    140,927    179,992
+ECDSA_V    4    32     21,881    284,739    361,860
+ECDH       9    0      21,889    681,126    694,015
+ECDSA_S    9    66     22,641    681,969    702,887
 ECDSA_V    9    66     43,801    1,372,070  not run
 =========  ===  =====  ========  =========  =========
 
@@ -967,13 +967,14 @@ the chained squarings before the last merges of this release, and the
 estimates of every row come from the current assembler. The ECC rows are
 P-256 and P-521 (ECDSA_S and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY),
 and the core bench does not run a P-521 verification. The ECC and X25519
-programs are scheduled for two feeder lanes and for the release of array
-reads at the end of each train's row 0 reads, and the assembler models
-both. The array and scoreboard of this tree have one lane and release a
-register only when the array is quiet, so the measured ECC and X25519 counts
-lie far above the estimates, and above the one-lane program they replace
-(P-256 ECDH 251,588, ECDSA_SIGN 256,810 and X25519 152,531). With KEY_SLOT
-the estimates of a P-256 ECDH and a signature are 139,986 and 138,334.
+programs run on the array's two feeder lanes, and a register is released
+when the last train that reads it has ended its row 0 reads. X25519 meets
+its estimate. The P-256 ECC jobs take about 28 % more than theirs, because
+the ALU lane waits for banks that the two lanes read (see the known issues).
+The one-lane program they replace took 251,588 cycles for a P-256 ECDH,
+256,810 for a signature and 152,531 for X25519. With KEY_SLOT a P-256 ECDH
+takes 178,526 cycles and a signature 177,069, against estimates of 138,386
+and 136,734.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -990,19 +991,19 @@ test-seq``, where ``tb_core`` prints the step start with ``+step_addr`` and
 ``dv/seq/ladder_step.py`` takes the median step of each ECC job. The core
 bench runs one ECDSA_SIGN on P-192 and P-384 for this, besides its P-256 and
 P-521 jobs. The P-256 step must not exceed 380 cycles, and the check fails
-otherwise. The measured figures are those of the one-lane array above.
+otherwise.
 
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        793
-4      306           380        876
-6      726           756        1,035
-9      924           977        1,309
+3      272           340        435
+4      306           375        495
+6      726           756        756
+9      924           977        998
 =====  ============  =========  ========
 
 In the schedule a P-256 signature spends about 5,900 cycles before the ladder
-(loads, constants and checks), 121,600 in its 320 steps and 14,700 after
+(loads, constants and checks), 120,000 in its 320 steps and 14,700 after
 them, most of it in the two inversions side by side, whose chained products
 follow each other 38 cycles apart.
 
@@ -1011,7 +1012,7 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
 count for every scalar, point and entropy word run, with the other thread
-busy or idle (159,611 cycles in the core testbench on the one-lane array). The full table for all sizes is written by the
+busy or idle (133,923 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
@@ -1041,8 +1042,12 @@ ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
 
-A train on two lanes is checked in every schedule walk, slot by slot from
-the start that the model gives it. Both lanes read their B words in the
+Lane partners (operations 0 and 1, 2 and 3 of an MM or MMX train that can
+run on two lanes) that read A or B, or write D, through registers with one
+start bank meet in every slot, whatever the timing. The assembler refuses
+such a train in every program, whether or not a schedule walk reaches it.
+A train on two lanes is also checked in every schedule walk, slot by slot
+from the start that the model gives it. Both lanes read their B words in the
 thread's cycle and their digits in the other cycle, and the result writer
 writes one word of each lane in the same slot. The assembler refuses the
 train, naming its last line, when in one slot both B reads, both digit
@@ -1110,7 +1115,9 @@ a branch and a call, and one reads it through a window operand. A fourth
 (``seq_lanes_meet.uc``) holds a four-operation MM train of two rows whose
 lane 0 writes the first words of operation 0 into a table entry while lane 1
 still reads the B words of operation 3 from the other entry, which starts in
-the same bank, so both advance one word per slot in step.
+the same bank, so both advance one word per slot in step. A fifth
+(``seq_lanes_partners.uc``) gives both operations of a train one B
+register.
 
 .. list-table::
    :header-rows: 1
@@ -1214,7 +1221,9 @@ The cases are listed below.
        memory, a product between two chained runs, a window loop of
        chained pairs with lane operations between the trains, and the same
        loop with a chained product whose B is the last result and whose A
-       was written by the lane just before the train
+       was written by the lane just before the train. Lane partners read
+       copies of a shared operand (B, C, R^2 or 1), so no two-lane train
+       reads one register on both lanes
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -1231,8 +1240,9 @@ The cases are listed below.
        secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
-``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
+The last ``make test-seq`` gave 828 checks passed in ``tb_seq``, 720 in
+``tb_core`` and 99 in each features run, none failed, and its ladder step
+check failed as listed in the known issues. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
 at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,

@@ -31,9 +31,16 @@ trains:
         call    check_n
         call    check_bc
         call    prep
+
+        ; Lane partners take copies, because a register read by both lanes
+        ; in the same slots would meet in its bank.
+        copy    d=K a=B len=S3
+        copy    d=T[8] a=C len=S3
+        copy    d=NH a=R2 len=S3
+
         ; two-operation producer, one-operation consumers
         mm      d=ACC0 a=B b=C more=1
-        mm      d=ACC1 a=B b=B
+        mm      d=ACC1 a=K b=B
         mmx     d=RES a=ACC0 b=R2
         mmx     d=ACC2 a=ACC1 b=R2
         store   d=RES kind=N
@@ -41,25 +48,26 @@ trains:
 
         ; four-operation producer, consumers of one and two operations
         mm      d=T[0] a=B b=C more=1
-        mm      d=T[1] a=B b=B more=1
+        mm      d=ACC1 a=K b=B more=1
         mm      d=T[2] a=C b=C more=1
-        mm      d=T[3] a=C b=B
-        mmx     d=T[4] a=T[3] b=R2
+        mm      d=ACC2 a=K b=T[8]
+        mmx     d=T[4] a=ACC2 b=R2
         mmx     d=T[5] a=T[0] b=R2 more=1
-        mmx     d=T[6] a=T[1] b=R2
+        mmx     d=ACC0 a=ACC1 b=NH
         mmx     d=T[7] a=T[2] b=R2
         store   d=T[4] kind=N
         store   d=T[5] kind=N
-        store   d=T[6] kind=N
+        store   d=ACC0 kind=N
         store   d=T[7] kind=N
 
         ; two-operation producer feeding a two-operation consumer
         mm      d=ACC0 a=B b=C more=1
-        mm      d=ACC1 a=C b=C
-        mm      d=ACC2 a=ACC0 b=ACC1 more=1
-        mm      d=RES a=ACC1 b=ACC1
+        mm      d=ACC1 a=C b=T[8]
+        copy    d=K a=ACC1 len=S3
+        mm      d=ACC2 a=ACC1 b=ACC0 more=1
+        mm      d=RES a=K b=ACC1
         mmx     d=ACC0 a=ACC2 b=R2 more=1
-        mmx     d=ACC1 a=RES b=R2
+        mmx     d=ACC1 a=RES b=NH
         mmx     d=ACC2 a=ACC0 b=R2
         mmx     d=RES a=ACC1 b=R2
         store   d=ACC2 kind=N
@@ -140,29 +148,32 @@ chains:
         mload   a=T[9] b=T[8] mod=2 len=S2
         mload   a=C b=T[8] mod=3 len=S
 
+        copy    d=K a=B len=S3
+        setw    d=T[12] imm=1 len=S3
+
         ; two moduli in one train
         mm      d=ACC0 a=B b=B more=1
-        mm      d=ACC1 a=B b=B mod=2
+        mm      d=ACC1 a=K b=K mod=2
         mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
         mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
         mm      d=ACC0 a=ACC2 b=ACC2 more=1 chain=1
         mm      d=ACC1 a=RES  b=RES mod=2 chain=1
         mmx     d=ACC2 a=ACC0 b=ONE more=1
-        mmx     d=RES  a=ACC1 b=ONE mod=3
+        mmx     d=RES  a=ACC1 b=T[12] mod=3
         store   d=ACC2 kind=N
         store   d=RES kind=N
 
         ; a chain on a product that read the previous chained results
         mm      d=ACC0 a=B b=B more=1
-        mm      d=ACC1 a=B b=B mod=2
+        mm      d=ACC1 a=K b=K mod=2
         mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
         mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
         mm      d=ACC0 a=ACC2 b=B more=1
-        mm      d=ACC1 a=RES  b=B mod=2
+        mm      d=ACC1 a=RES  b=K mod=2
         mm      d=ACC2 a=ACC0 b=ACC0 more=1 chain=1
         mm      d=RES  a=ACC1 b=ACC1 mod=2 chain=1
         mmx     d=ACC0 a=ACC2 b=ONE more=1
-        mmx     d=ACC1 a=RES  b=ONE mod=3
+        mmx     d=ACC1 a=RES  b=T[12] mod=3
         store   d=ACC0 kind=N
         store   d=ACC1 kind=N
 
@@ -194,8 +205,10 @@ chain_loop:
         mul     d=T[9] a=T[8] b=C rows=2 len=S
         mload   a=T[9] b=T[8] mod=2 len=S2
         mload   a=C b=T[8] mod=3 len=S
+        copy    d=K a=B len=S3
+        setw    d=T[12] imm=1 len=S3
         mm      d=ACC0 a=B b=B more=1
-        mm      d=T[0] a=B b=B mod=2
+        mm      d=T[0] a=K b=K mod=2
         ldc     c0 imm 5
 chain_loop_pass:
         bit     a=B imm=0 len=1
@@ -211,10 +224,10 @@ chain_loop_pass:
         mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
         mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
         mm      d=ACC0 a=ACC2 b=B more=1
-        mm      d=T[0] a=T[2] b=B mod=2
+        mm      d=T[0] a=T[2] b=K mod=2
         djnz    c0 chain_loop_pass
         mmx     d=ACC1 a=ACC0 b=ONE more=1
-        mmx     d=T[1] a=T[0] b=ONE mod=3
+        mmx     d=T[1] a=T[0] b=T[12] mod=3
         store   d=ACC1 kind=N
         store   d=T[1] kind=N
         end     OK
@@ -236,8 +249,10 @@ chain_b:
         mul     d=T[9] a=T[8] b=C rows=2 len=S
         mload   a=T[9] b=T[8] mod=2 len=S2
         mload   a=C b=T[8] mod=3 len=S
+        copy    d=K a=B len=S3
+        setw    d=T[12] imm=1 len=S3
         mm      d=ACC0 a=B b=B more=1
-        mm      d=T[0] a=B b=B mod=2
+        mm      d=T[0] a=K b=K mod=2
         ldc     c0 imm 5
 chain_b_pass:
         mm      d=ACC1 a=ACC0 b=ACC0 more=1 chain=1
@@ -247,13 +262,14 @@ chain_b_pass:
         mm      d=ACC1 a=ACC2 b=ACC2 more=1 chain=1
         mm      d=T[1] a=T[2] b=T[2] mod=2 chain=1
         copy    d=T[11] a=B len=S3
+        copy    d=K a=B len=S3
         mm      d=ACC2 a=ACC1 b=ACC1 more=1 chain=1
         mm      d=T[2] a=T[1] b=T[1] mod=2 chain=1
         mm      d=ACC0 a=T[11] b=ACC2 more=1 chain=1
-        mm      d=T[0] a=T[11] b=T[2] mod=2 chain=1
+        mm      d=T[0] a=K b=T[2] mod=2 chain=1
         djnz    c0 chain_b_pass
         mmx     d=ACC1 a=ACC0 b=ONE more=1
-        mmx     d=T[1] a=T[0] b=ONE mod=3
+        mmx     d=T[1] a=T[0] b=T[12] mod=3
         store   d=ACC1 kind=N
         store   d=T[1] kind=N
         end     OK
@@ -278,10 +294,11 @@ release:
         setw    d=C imm=1445 len=S3
 
         ; read by the last operation of a four-operation train
+        copy    d=N0 a=B len=S3
         mm      d=T[0] a=B b=B more=1
-        mm      d=T[1] a=ACC0 b=B more=1
+        mm      d=K a=ACC0 b=N0 more=1
         mm      d=T[2] a=B b=ACC0 more=1
-        mm      d=T[3] a=C b=B
+        mm      d=NH a=C b=B
         setw    d=C imm=1445 len=S3
 
         ; read by two trains, released by the second
@@ -290,17 +307,18 @@ release:
         setw    d=B imm=1445 len=S3
 
         ; array destination of a register the train before reads
-        mm      d=ACC1 a=T[1] b=T[2]
-        mm      d=T[1] a=T[3] b=T[0]
+        mm      d=ACC1 a=K b=T[2]
+        mm      d=K a=NH b=T[0]
 
+        copy    d=T[9] a=R2 len=S3
         mmx     d=RES a=ACC0 b=R2 more=1
-        mmx     d=T[4] a=T[3] b=R2 more=1
+        mmx     d=T[4] a=NH b=T[9] more=1
         mmx     d=T[5] a=ACC2 b=R2 more=1
-        mmx     d=T[6] a=ACC1 b=R2
-        mmx     d=T[7] a=T[1] b=R2
+        mmx     d=N0 a=ACC1 b=T[9]
+        mmx     d=T[7] a=K b=R2
         store   d=RES kind=N
         store   d=T[4] kind=N
         store   d=T[5] kind=N
-        store   d=T[6] kind=N
+        store   d=N0 kind=N
         store   d=T[7] kind=N
         end     OK
