@@ -27,10 +27,11 @@ The cases below fail and stay in their benches.
      - The P-256 ladder step of ``make test-seq`` takes 495 cycles, against
        its limit of 380 and the assembler's 375 (see the P-256 row below).
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take about 182,000 cycles from the doorbell
-       write to the record in host memory (179,992 execute cycles in ``make
-       test-seq``), against the limit of 150,000 that the script checks (see
-       the P-256 row below).
+     - The P-256 signatures take 181,954 to 182,414 cycles from the doorbell
+       write to the record in host memory, against the limit of 150,000 that
+       the script checks. Their counts are equal across the ten jobs (exec
+       179,992, total 181,940), so only the limit fails (see the P-256 row
+       below).
    * - ``tb_top: long_rsa_latency``
      - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
@@ -162,26 +163,28 @@ make target that measured it.
      - 179,992 execute cycles with an inline key and 177,069 with KEY_SLOT
        (``make test-seq``, ``tb_core``, on the array with two feeder lanes
        and the exact release of array reads), against 140,927 and 136,734 in
-       the assembler's schedule, and about 2,000 more from the doorbell to the
-       record. The 320 ladder steps take 495 cycles each, 158,400 in all,
-       against 375 in the schedule, and the rest of the job about 21,600
-       (loads, constants and checks about 5,900, the two inversions side by
-       side about 14,700). The step's 17 feeds hold the feeder for 306
-       cycles. An issue trace of one P-256 ECDH in ``tb_core`` (``+trace``)
-       follows the schedule within six cycles for the first eleven
-       instructions of a step, and from there the ALU operations issue 10 to 15 cycles
-       apart, where the lane's formulas give 4 for a seven-word addition and
-       10 for a SUBADD. The operand memory serves the array's two lanes (two
-       reads in each cycle and up to one write) ahead of the ALU lane, and a
-       beat whose banks are taken waits, so the step's 38 additions bound it
-       instead of the feeder. The schedule does not model these stalls. The
-       one-lane sizes, whose array reads one word per cycle, meet it (756
-       cycles per step at s = 6 in both, 998 against 977 at s = 9). Meeting
-       the limit needs a step of about 400 cycles, which takes ALU beats
-       that do not wait for the array (an ALU priority over the array's
-       write queue, or ALU operands in banks that the lanes do not read at
-       that time) or fewer additions per step. This is the first
-       measurement on the real units, and no second program was run.
+       the assembler's schedule. From the doorbell to the record an inline
+       key takes 181,954 to 182,414 cycles (``ecdsa_timing`` of ``make
+       test-top``, run alone). The 320 ladder steps take 495 cycles each,
+       158,400 in all, against 375 in the schedule, and the rest of the job
+       21,600 (in the schedule about 5,900 for loads, constants and checks
+       and 14,700 for the two inversions side by side). The step's 17 feeds
+       hold the feeder for 306 cycles. An issue trace of one P-256 ECDH in
+       ``tb_core`` (``+trace``) follows the schedule within six cycles for
+       the first eleven instructions of a step, and from there the ALU
+       operations issue 10 to 15 cycles apart, where the lane's formulas
+       give 4 for a seven-word addition and 10 for a SUBADD. The operand
+       memory serves the array's two lanes (two reads in each cycle and up
+       to one write) ahead of the ALU lane, and a beat whose banks are taken
+       waits, so the step's 38 additions bound it instead of the feeder. The
+       schedule does not model these stalls. The one-lane sizes, whose array
+       reads one word per cycle, meet it (756 cycles per step at s = 6 in
+       both, 998 against 977 at s = 9). Meeting the limit needs a step of
+       about 395 cycles, which takes ALU beats that do not wait for the
+       array (an ALU priority over the array's write queue, or ALU operands
+       in banks that the lanes do not read at that time) or fewer additions
+       per step. This is the first measurement on the real units, and no
+       second program was run.
    * - Sequencer timing proof of the ladder
      - Bounded. On the committed ROM, ECDSA_SIGN (inline and slot key) and
        ECDH at P-192 and X25519 are proved into the third ladder step, that
