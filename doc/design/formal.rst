@@ -188,7 +188,7 @@ x25519         3,700   47,975   two whole ladder steps and most of the third:
                                 every 116 to 131 cycles
 ecdsa_cut      7,750   7,672    whole job, end bound 7,700
 ecdsa_slot_cut 6,550   6,463    whole job, end bound 6,500
-ecdh_cut       4,950   4,872    whole job, end bound 4,900
+ecdh_cut       5,200   5,102    whole job, end bound 5,150
 x25519_cut     6,900   6,841    whole job, end bound 6,870
 leak           1,000            must fail, and fails at cycle 526, in the
                                 first ladder step
@@ -721,7 +721,7 @@ ecdh           1,600   pass                           237 s
 x25519         3,700   pass                           290 s
 ecdsa_cut      7,750   pass                           466 s
 ecdsa_slot_cut 6,550   pass                           433 s
-ecdh_cut       4,950   pass                           395 s
+ecdh_cut       5,200   pass                           972 s
 x25519_cut     6,900   pass                           373 s
 leak           1,000   fails at cycle 526, as needed  305 s
 ============== ======= ============================== =========
