@@ -186,18 +186,18 @@ make target that measured it.
        per step. This is the first measurement on the real units, and no
        second program was run.
    * - Sequencer timing proof of the ladder
-     - On the two-lane ROM only ecdsa, ecdh, ecdh_cut, ecdsa_cut and
-       x25519_cut of ``make formal-seq`` have passed. The tasks ecdsa_slot,
-       ecdsa_slot_cut, x25519 and leak (the planted branch on the ladder bit)
-       were still running on the loaded machine, and one run of leak stopped
-       at its 600 s limit in the front end, so they are not verified on this
-       ROM. The proof is bounded. On the committed ROM, ECDSA_SIGN (inline and slot key) and
-       ECDH at P-192 and X25519 are proved into the third ladder step, that
-       is two of 256 and two of 320 steps. The rest of each job is proved only
-       on a ROM copy whose ladders run six steps (the ``_cut`` tasks of ``make formal-seq``). The
-       whole committed job would need about 45 GB in the bounded check.
-       ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path, MODEXP, MODINV and
-       SLOT_PREP are not in the proof.
+     - Bounded. ECDSA_SIGN (inline and slot key) and ECDH at P-192 and
+       X25519 are proved into the third ladder step, that is two of 256 and
+       two of 320 steps. The rest of each job is proved only on a ROM copy
+       whose ladders run six steps (the ``_cut`` tasks of ``make
+       formal-seq``). The whole committed job would need about 45 GB in the
+       bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
+       MODEXP, MODINV and SLOT_PREP are not in the proof. On the two-lane
+       ROM only ecdsa, ecdh, ecdh_cut, ecdsa_cut and x25519_cut have passed.
+       The tasks ecdsa_slot, ecdsa_slot_cut, x25519 and leak (the planted
+       branch on the ladder bit) were still running on the loaded machine,
+       and one run of leak stopped at its 600 s limit in the front end, so
+       they are not verified on this ROM.
 
 Features not yet built
 ----------------------
