@@ -193,11 +193,9 @@ make target that measured it.
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
        MODEXP, MODINV and SLOT_PREP are not in the proof. On the two-lane
-       ROM only ecdsa, ecdh, ecdh_cut, ecdsa_cut and x25519_cut have passed.
-       The tasks ecdsa_slot, ecdsa_slot_cut, x25519 and leak (the planted
-       branch on the ladder bit) were still running on the loaded machine,
-       and one run of leak stopped at its 600 s limit in the front end, so
-       they are not verified on this ROM.
+       ROM every ECC and X25519 task but ecdsa_slot_cut has passed and the
+       planted branch on the ladder bit was found. ecdsa_slot_cut was still
+       running on the loaded machine, so it is not verified on this ROM.
 
 Features not yet built
 ----------------------
