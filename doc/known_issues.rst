@@ -192,10 +192,7 @@ make target that measured it.
        whose ladders run six steps (the ``_cut`` tasks of ``make
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
-       MODEXP, MODINV and SLOT_PREP are not in the proof. On the two-lane
-       ROM every ECC and X25519 task but ecdsa_slot_cut has passed and the
-       planted branch on the ladder bit was found. ecdsa_slot_cut was still
-       running on the loaded machine, so it is not verified on this ROM.
+       MODEXP, MODINV and SLOT_PREP are not in the proof.
 
 Features not yet built
 ----------------------

@@ -1249,12 +1249,10 @@ at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
 (Formal Proofs, section Sequencer Timing Isolation). On the two-lane ROM
-the tasks ecdsa, ecdsa_slot, ecdh, x25519, ecdh_cut, ecdsa_cut and
-x25519_cut passed, ecdh_cut with its end bound raised to 5,150 cycles
-because the job now ends at cycle 5,102, and the task with a branch on the
-ladder bit planted in a ROM copy failed at frame 646, as it must. The task
-ecdsa_slot_cut had not finished when this was written (see the known
-issues).
+every ECC and X25519 task passed, ecdh_cut with its end bound raised to
+5,150 cycles because the job now ends at cycle 5,102, and the task with a
+branch on the ladder bit planted in a ROM copy failed at frame 646, as it
+must.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
