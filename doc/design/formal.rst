@@ -180,18 +180,18 @@ ecdsa          2,300   80,170   two whole ladder steps and the start of the
                                 third: ladder start at 1,639, step swaps at
                                 1,733, 2,022 and 2,313, one step every 289
                                 to 291 cycles
-ecdsa_slot     1,100   78,961   the same: ladder start at 430, step swaps at
-                                524, 813 and 1,104
-ecdh           1,600   77,371   the same: ladder start at 951, step swaps at
-                                1,045, 1,334 and 1,625
-x25519         3,700   47,654   two whole ladder steps and most of the third:
-                                swap loads at 3,359 (before the first step),
-                                3,475, 3,605 and 3,735 (step ends), one step
-                                every 116 to 130 cycles
-ecdsa_cut      7,750   7,670    whole job, end bound 7,700
-ecdsa_slot_cut 6,550   6,461    whole job, end bound 6,500
-ecdh_cut       4,950   4,871    whole job, end bound 4,900
-x25519_cut     6,900   6,834    whole job, end bound 6,870
+ecdsa_slot     1,100   78,963   the same: ladder start at 431, step swaps at
+                                525, 814 and 1,105
+ecdh           1,600   77,372   the same: ladder start at 952, step swaps at
+                                1,046, 1,335 and 1,626
+x25519         3,700   47,975   two whole ladder steps and most of the third:
+                                swap loads at 3,361 (before the first step),
+                                3,477, 3,608 and 3,739 (step ends), one step
+                                every 116 to 131 cycles
+ecdsa_cut      7,750   7,672    whole job, end bound 7,700
+ecdsa_slot_cut 6,550   6,463    whole job, end bound 6,500
+ecdh_cut       5,200   5,102    whole job, end bound 5,150
+x25519_cut     6,900   6,841    whole job, end bound 6,870
 leak           1,000            must fail, and fails at cycle 526, in the
                                 first ladder step
 ============== ======= ======== ==============================================
@@ -729,7 +729,6 @@ front end (reading, flattening and mapping the ROM), which took 3 to 6
 minutes under that load. abc bmc3 held about 0.56 MB per cycle of depth,
 4.4 GB at the depth of ecdsa_cut.
 
-============== ======= ============================== ========= =========
 Task           Depth   Result                         Wall      Processor
 ============== ======= ============================== ========= =========
 fixed          2,500   pass                           1,129 s   385 s
@@ -748,6 +747,26 @@ ecdh_cut       4,950   pass                           1,100 s   499 s
 x25519_cut     6,900   pass                           1,468 s   551 s
 leak           1,000   fails at cycle 526, as needed  790 s     338 s
 ============== ======= ============================== ========= =========
+=======
+============== ======= ============================== =========
+Task           Depth   Result                         Wall time
+============== ======= ============================== =========
+fixed          2,500   pass                           474 s
+stalls         2,700   pass                           555 s
+abort          1,100   pass                           397 s
+bmc            26      pass                           997 s
+rsa            5,600   pass                           347 s
+rsa_slot       4,800   pass                           340 s
+ecdsa          2,300   pass                           260 s
+ecdsa_slot     1,100   pass                           340 s
+ecdh           1,600   pass                           237 s
+x25519         3,700   pass                           290 s
+ecdsa_cut      7,750   pass                           466 s
+ecdsa_slot_cut 6,550   pass                           433 s
+ecdh_cut       5,200   pass                           972 s
+x25519_cut     6,900   pass                           373 s
+leak           1,000   fails at cycle 526, as needed  305 s
+============== ======= ============================== =========
 
 The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
 runs the jobs of the tasks above on the committed ROM side by side, with
