@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import random
 from dataclasses import dataclass
 
 import ipk_model as m
@@ -386,6 +387,38 @@ def test_rsa_crt(script, sizes, slot_sizes):
         zeroize(script, 1)
 
 
+def test_rsa_crt_sizes(script, lengths, key_seed=None):
+    """One inline key per size with a fresh message. The first key runs on
+    one thread while the others follow each other on the second."""
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    script.setup_queue(1, sq_size=8, cq_size=8)
+    keys = prime_length_keys(random.Random(key_seed) if key_seed else rng, lengths)
+    for index, (bits, key) in enumerate(keys):
+        script.comment("RSA_CRT at %d bits, primes of %d and %d bits" % (bits, key.p.bit_length(),
+                                                                        key.q.bit_length()))
+        rsa_inline(script, min(index, 1), key, rng.randrange(key.modulus), bits // 8)
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+    script.check_queue(0)
+    script.check_queue(1)
+
+
+# Public length and prime lengths of the inline keys at the large sizes
+FULL_PRIME_BITS = ((4096, 2048, 2048), (1536, 768, 768), (3072, 1536, 1536))
+# The same with the top 64-bit word of each prime nearly empty, but not empty.
+# Their keys come from a seed of their own, which the model's self-test uses
+# to check the same keys against the cryptography package.
+SHORT_PRIME_BITS = ((4096, 1985, 2017), (1536, 705, 740), (3072, 1500, 1473), (128, 40, 57))
+SHORT_PRIME_SEED = 336
+
+
+def prime_length_keys(rng, lengths):
+    return [(bits, pk.rsa_key_lengths(rng, p_bits, q_bits)) for bits, p_bits, q_bits in lengths]
+
+
 def test_rsa_latency(script, bits):
     prepare(script)
     rng = script.rng
@@ -664,7 +697,21 @@ def test_ecc_checks(script):
     script.check_queue(1)
 
 
-def test_ecc_slot(script, names):
+def test_ecdh_one(script, name):
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES[name]
+    script.setup_queue(0, sq_size=4, cq_size=4)
+    script.comment("%s ECDH with an input point" % name)
+    peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+    ecdh(script, 0, curve, rng.randrange(1, curve.n), peer)
+    run_one(script, 0)
+    script.check_queue(0)
+
+
+def test_ecc_slot(script, names, slot_jobs=True):
+    """Slot scalars for ECDSA_SIGN and ECDH, then a weak curve placed after
+    the operands, which the jobs must not read."""
     prepare(script)
     rng = script.rng
     script.setup_queue(0, sq_size=32, cq_size=32)
@@ -674,17 +721,18 @@ def test_ecc_slot(script, names):
         size = curve.n_bytes
         slot = index % 8
         d = rng.randrange(1, curve.n)
-        script.comment("%s scalar from slot %d for ECDSA_SIGN and ECDH" % (name, slot))
+        script.comment("%s scalar from slot %d%s" % (name, slot, " for ECDSA_SIGN and ECDH" if slot_jobs else ""))
         load_ecc_slot(script, slot, curve, d, policy=0xC)
         peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
-        sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(size)]), slot=slot)
-        ecdh(script, 1, curve, d, peer, slot=slot)
-        ecdh(script, 1, curve, d, slot=slot)
-        script.doorbell(0)
-        script.doorbell(1)
-        finish(script)
-        script.ack(0)
-        script.ack(1)
+        if slot_jobs:
+            sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(size)]), slot=slot)
+            ecdh(script, 1, curve, d, peer, slot=slot)
+            ecdh(script, 1, curve, d, slot=slot)
+            script.doorbell(0)
+            script.doorbell(1)
+            finish(script)
+            script.ack(0)
+            script.ack(1)
 
         script.comment("a curve over the same p in the input buffer is not read")
         weak, weak_pt = weak_point(curve, rng)
@@ -697,6 +745,12 @@ def test_ecc_slot(script, names):
         script.check_noread(src + m.align_up(2 * size, 16), len(trailer) - (m.align_up(2 * size, 16) - 2 * size))
         script.comment("a point of order 2 on that curve is refused")
         ecdh(script, 0, curve, d, weak_pt, slot=slot, trailer=trailer)
+        if not slot_jobs:
+            script.doorbell(0)
+            finish(script)
+            script.ack(0)
+            zeroize(script, slot)
+            continue
         digest = bytes([rng.getrandbits(8) for _ in range(32)])
         src = script.alloc(32 + len(trailer) + 64, align=16, skew=False)
         sign(script, 0, curve, d, digest, slot=slot, trailer=trailer, src=src)
@@ -805,13 +859,12 @@ def test_x25519_blinding(script):
     script.emit("ENTROPY_FIXED", "OFF")
 
 
-def test_ecc_fixed_entropy(script, jobs_by_word):
+def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
     """With every entropy word equal, the ECDSA nonce is fixed by the
     specification, so the signature bytes are known, and a nonce of 0 gives
     SIG_ZERO. ECDH must not depend on the words at all."""
     prepare(script)
     rng = script.rng
-    curve = pk.CURVES["P-256"]
     for word, jobs in jobs_by_word:
         script.comment("every entropy word %x from reset on" % word)
         script.emit("ENTROPY_FIXED", "%x" % word)
@@ -819,20 +872,24 @@ def test_ecc_fixed_entropy(script, jobs_by_word):
         script.engine.nonces = pk.FixedEntropyNonce(word)
         script.setup_queue(0, sq_size=8, cq_size=8)
         script.setup_queue(1, sq_size=8, cq_size=8)
-        d = rng.randrange(1, curve.n)
-        if "ECDSA_SIGN" in jobs:
-            sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(32)]))
-        if "ECDH" in jobs:
-            peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
-            ecdh(script, 1, curve, d, peer)
-            ecdh(script, 1, curve, d)
-        for queue in (0, 1):
-            script.doorbell(queue)
-        for record in finish(script):
-            if record.status == m.ST_OK and record.queue == 0:
-                script.check_mem(record.dst, record.result)
-        script.ack(0)
-        script.ack(1)
+        for name in names:
+            curve = pk.CURVES[name]
+            if len(names) > 1:
+                script.comment(name)
+            d = rng.randrange(1, curve.n)
+            if "ECDSA_SIGN" in jobs:
+                sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(32)]))
+            if "ECDH" in jobs:
+                peer = pk.point_mul(curve, rng.randrange(1, curve.n), curve.generator)
+                ecdh(script, 1, curve, d, peer)
+                ecdh(script, 1, curve, d)
+            for queue in (0, 1):
+                script.doorbell(queue)
+            for record in finish(script):
+                if record.status == m.ST_OK and record.queue == 0:
+                    script.check_mem(record.dst, record.result)
+            script.ack(0)
+            script.ack(1)
     script.emit("ENTROPY_FIXED", "OFF")
 
 
@@ -1045,11 +1102,11 @@ def timed_job(script, queue, kind):
     if kind == "RSA-512":
         key = pk.rsa_key(rng, 512)
         return rsa_inline(script, queue, key, rng.randrange(key.modulus), 64)
-    curve = pk.CURVES["P-256"]
+    curve = pk.CURVES[kind.split(":")[1]]
     return sign(script, queue, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
 
 
-def test_store_flip(script, kinds):
+def test_store_flip(script, kinds, offsets=None):
     """A reference job gives the end of execute from its record write and the
     store term. Jobs of the same size then get every live operand-memory
     word flipped at offsets around it."""
@@ -1066,7 +1123,7 @@ def test_store_flip(script, kinds):
         finish(script, queues=[2])
         script.emit("SAVE_TIMING", label, store_term(desc))
         script.ack(2)
-        for offset in STORE_FLIP_OFFSETS:
+        for offset in offsets or STORE_FLIP_OFFSETS:
             script.comment("%s with the flip %d cycles from the end of execute" % (kind, offset))
             script.idle(2000)
             timed_job(script, 2, kind)
@@ -1150,26 +1207,27 @@ def test_rsa_prep_probe(script):
     script.check_queue(0, offsets=QUEUE_POINTERS)
 
 
-def test_prep_faults(script, ecc_words):
+def test_prep_faults(script, ecc_words, curve_name="P-256", rsa_slot_too=True):
     """Prepared constants disturbed after the preparation. A word with broken
     parity in an RSA slot ends the job with FAULT. A changed word in an ECC
     slot may be caught or unused, but no wrong result may leave the engine."""
     prepare(script)
     rng = script.rng
     script.setup_queue(0, sq_size=16, cq_size=16)
-    key = pk.rsa_key(rng, 512)
-    script.comment("parity broken in R^2 mod p of an RSA slot")
-    load_rsa_slot(script, 1, key, 512)
-    script.emit("KEY_FLIP", 1, 192 + 2, rng.randrange(64), "PARITY")
-    rsa_slot(script, 0, 1, rng.randrange(key.modulus), 64)
-    script.engine.fault_queues.add(0)
-    run_one(script, 0)
-    zeroize(script, 1)
+    if rsa_slot_too:
+        key = pk.rsa_key(rng, 512)
+        script.comment("parity broken in R^2 mod p of an RSA slot")
+        load_rsa_slot(script, 1, key, 512)
+        script.emit("KEY_FLIP", 1, 192 + 2, rng.randrange(64), "PARITY")
+        rsa_slot(script, 0, 1, rng.randrange(key.modulus), 64)
+        script.engine.fault_queues.add(0)
+        run_one(script, 0)
+        zeroize(script, 1)
 
-    curve = pk.CURVES["P-256"]
+    curve = pk.CURVES[curve_name]
     for word, parity, jobs, name in ecc_words:
-        script.comment("%s of a P-256 slot changed after the preparation, parity %s" %
-                       (name, "kept" if parity == "KEEP" else "broken"))
+        script.comment("%s of a %s slot changed after the preparation, parity %s" %
+                       (name, curve_name, "kept" if parity == "KEEP" else "broken"))
         d = rng.randrange(1, curve.n)
         load_ecc_slot(script, 2, curve, d)
         script.emit("KEY_FLIP", 2, word, rng.randrange(64), parity)
@@ -1197,22 +1255,25 @@ ECC_PREP_WORDS_LONG = ((192, "KEEP", ("ECDH", "ECDSA_SIGN"), "the low word of n0
 # -----------------------------------------------------------------------------
 # Timing identity
 # -----------------------------------------------------------------------------
-def test_timing(script, kind, idle_keys, busy_pairs, limit=None, other_jobs=()):
+def test_timing(script, kind, idle_keys, busy_pairs, limit=None, other_jobs=(), prime_bits=(), slot_keys=0):
     """Both counts of every job of a kind are equal over fresh keys and
     messages, first with the other thread idle, then with the same job type
     started on the other thread at the same time, and last with each MODEXP
-    of other_jobs (modulus bits, exponent bits) on the other thread."""
+    of other_jobs (modulus bits, exponent bits) on the other thread. RSA keys
+    take their prime lengths from prime_bits in turn where it is given.
+    ECDSA_SIGN adds slot_keys signatures with a key from a slot."""
     prepare(script)
     rng = script.rng
     script.setup_queue(0, sq_size=8, cq_size=8)
     script.setup_queue(1, sq_size=8, cq_size=8)
     group = kind.replace("-", "").lower()
     members = 0
+    lengths = iter(prime_bits)
 
     def one(queue):
         if kind.startswith("RSA"):
             bits = int(kind.split("-")[1])
-            key = pk.rsa_key(rng, bits)
+            key = pk.rsa_key_lengths(rng, *next(lengths)) if prime_bits else pk.rsa_key(rng, bits)
             return rsa_inline(script, queue, key, rng.randrange(key.modulus), bits // 8)
         if kind == "X25519":
             return x25519_job(script, queue, rng.getrandbits(256), rng.getrandbits(255))
@@ -1252,6 +1313,15 @@ def test_timing(script, kind, idle_keys, busy_pairs, limit=None, other_jobs=()):
         script.ack(1)
         members += 1
     script.emit("EXPECT_EQUAL_COUNTS", group, members)
+    if slot_keys:
+        curve = pk.CURVES[kind.split(":")[1]]
+        d = rng.randrange(1, curve.n)
+        script.comment("key from slot 1, other thread idle")
+        load_ecc_slot(script, 1, curve, d, policy=0x4)
+        for _ in range(slot_keys):
+            sign(script, 0, curve, d, bytes([rng.getrandbits(8) for _ in range(curve.n_bytes)]), slot=1)
+            run_one(script, 0, group=group + "_slot", latency=(group + "_slot", limit) if limit else None)
+        script.emit("EXPECT_EQUAL_COUNTS", group + "_slot", slot_keys)
     script.emit("CHECK_LATENCY_WITHIN", m.BUS_BUDGET_RESET)
     script.host_rd(m.REG_OVERRUN0)
     script.host_rd(m.REG_OVERRUN1)
@@ -1267,6 +1337,12 @@ RSA_512_OTHER_JOBS = ((512, 512), (1024, 256), (256, 64))
 RSA_2048_OTHER_JOBS = ((2048, 2048), (2048, 512), (1024, 1024), (4096, 64), (512, 512),
                        (3072, 256), (2048, 1024), (1536, 1536), (4096, 512), (1024, 64))
 LARGE_CURVES = ("P-224", "P-384", "P-521", "brainpoolP256r1")
+ALL_CURVES = ("P-192", "P-224", "P-256", "secp256k1", "brainpoolP256r1", "P-384", "P-521")
+
+# Prime lengths of the ten 512-bit keys, all within four 64-bit words
+PRIME_BITS_512 = ((256, 256), (254, 256), (256, 254), (193, 256), (256, 193), (240, 250), (224, 224), (201, 255),
+                  (255, 201), (250, 240))
+STORE_FLIP_OFFSETS_CI = (-300, -20, 0, 6)
 
 DEFAULT = [
     ("rsa_crt", 301, "RSA_CRT, MODEXP and MODINV at 128 and 512 bits with corner operands",
@@ -1305,6 +1381,8 @@ DEFAULT = [
     ("ecdh_zero_entropy", 324, "P-256 ECDH with every entropy word 0",
      lambda s: test_ecc_fixed_entropy(s, ((0, ("ECDH",)),))),
     ("ecc_checks", 325, "input checks of the ECC job types in the specification's order", test_ecc_checks),
+    ("rsa_crt_large", 328, "RSA_CRT with inline keys at 4,096, 1,536 and 3,072 bits",
+     lambda s: test_rsa_crt_sizes(s, FULL_PRIME_BITS)),
 ]
 
 LONG = [

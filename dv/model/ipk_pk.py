@@ -6,7 +6,7 @@ import random
 from dataclasses import dataclass
 
 import ipk_model as m
-from ipk_numbers import random_prime
+from ipk_numbers import random_prime, sieved_prime
 
 
 # -----------------------------------------------------------------------------
@@ -267,6 +267,17 @@ def rsa_key(rng, bits, e=65537):
         q = random_prime(rng, bits // 2)
         phi = (p - 1) * (q - 1)
         if p != q and (p * q).bit_length() == bits and gcd(e, phi) == 1:
+            d = pow(e, -1, phi)
+            return RsaKey(p, q, d % (p - 1), d % (q - 1), pow(q, -1, p), e)
+
+
+def rsa_key_lengths(rng, p_bits, q_bits, e=65537):
+    """A key whose primes have the given bit lengths, which may differ."""
+    while True:
+        p = sieved_prime(rng, p_bits)
+        q = sieved_prime(rng, q_bits)
+        phi = (p - 1) * (q - 1)
+        if p != q and gcd(e, phi) == 1:
             d = pow(e, -1, phi)
             return RsaKey(p, q, d % (p - 1), d % (q - 1), pow(q, -1, p), e)
 
