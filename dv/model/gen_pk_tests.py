@@ -1383,6 +1383,8 @@ DEFAULT = [
     ("ecc_checks", 325, "input checks of the ECC job types in the specification's order", test_ecc_checks),
     ("rsa_crt_large", 328, "RSA_CRT with inline keys at 4,096, 1,536 and 3,072 bits",
      lambda s: test_rsa_crt_sizes(s, FULL_PRIME_BITS)),
+    ("rsa_crt_short_primes", 329, "RSA_CRT with inline keys whose primes have short top words",
+     lambda s: test_rsa_crt_sizes(s, SHORT_PRIME_BITS, SHORT_PRIME_SEED)),
 ]
 
 LONG = [

@@ -13,6 +13,7 @@ import unittest
 from cryptography.hazmat.primitives import hashes, serialization
 from cryptography.hazmat.primitives.asymmetric import dh, ec, padding, rsa, utils, x25519
 
+import gen_pk_tests
 import ipk_model as m
 import ipk_numbers as nums
 import ipk_pk as pk
@@ -401,6 +402,34 @@ class RsaCrtTest(unittest.TestCase):
                                        "rsa_padding_mode:none", "-in", message_path], capture_output=True,
                                       check=True).stdout
         self.assertEqual(self.crt_job(key, message, 128), (m.ST_OK, expected))
+
+    def test_short_primes_against_package(self):
+        """The keys of rsa_crt_short_primes, whose primes leave most of their
+        top word empty. Each decrypts a PKCS #1 v1.5 block of the package and,
+        where the modulus holds a SHA-256 DigestInfo, signs as the package does."""
+        info_prefix = bytes.fromhex("3031300d060960864801650304020105000420")
+        keys = gen_pk_tests.prime_length_keys(random.Random(gen_pk_tests.SHORT_PRIME_SEED),
+                                              gen_pk_tests.SHORT_PRIME_BITS)
+        for bits, key in keys:
+            n_bytes = bits // 8
+            size = (key.modulus.bit_length() + 7) // 8
+            self.assertFalse(pk.short_prime(key.p, n_bytes) or pk.short_prime(key.q, n_bytes), bits)
+            self.assertLessEqual(max(key.p, key.q).bit_length(), 64 * (n_bytes // 16) - 7, bits)
+            private = self.package_key(key)
+            secret = bytes(self.rng.getrandbits(8) for _ in range(min(32, size - 11)))
+            ciphertext = private.public_key().encrypt(secret, padding.PKCS1v15())
+            status, result = self.crt_job(key, m.from_bytes(ciphertext), n_bytes)
+            self.assertEqual(status, m.ST_OK, bits)
+            block = m.from_bytes(result).to_bytes(size, "big")
+            self.assertEqual((block[:2], block[-len(secret) - 1:]), (b"\x00\x02", b"\x00" + secret), bits)
+            if size < len(info_prefix) + 32 + 11:
+                continue
+            message = b"iwanai short primes %d" % bits
+            signature = private.sign(message, padding.PKCS1v15(), hashes.SHA256())
+            info = info_prefix + hashlib.sha256(message).digest()
+            encoded = b"\x00\x01" + b"\xff" * (size - len(info) - 3) + b"\x00" + info
+            status, result = self.crt_job(key, m.from_bytes(encoded), n_bytes)
+            self.assertEqual((status, m.from_bytes(result)), (m.ST_OK, m.from_bytes(signature)), bits)
 
     def test_status_rules(self):
         key = pk.rsa_key(self.rng, 256)
