@@ -24,10 +24,13 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures take 258,772 to 259,232 cycles from the doorbell
-       write to the record in host memory, against the limit of 150,000 that
-       the script checks. Their counts are equal across the ten jobs, so only
-       the limit fails (see the P-256 row below).
+     - The P-256 signatures with an inline key take 258,772 to 259,232
+       cycles from the doorbell write to the record in host memory, and the
+       two with a slot key 255,318 and 255,361, against the limit of 150,000
+       that the script checks for both. The counts are equal across the ten
+       inline jobs (exec 256,810, total 258,758) and across the two slot jobs
+       (exec 253,888, total 254,844), so only the limit fails (see the P-256
+       row below).
    * - ``tb_top: long_rsa_latency``
      - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the

@@ -1363,7 +1363,7 @@ DEFAULT = [
     ("rsa_crt_timing", 312, "RSA_CRT cycle counts at 512 bits over 10 keys",
      lambda s: test_timing(s, "RSA-512", 4, 3, other_jobs=RSA_512_OTHER_JOBS)),
     ("ecdsa_timing", 313, "P-256 ECDSA_SIGN cycle counts over 10 scalars and the signature time",
-     lambda s: test_timing(s, "ECDSA_SIGN:P-256", 4, 3, ECDSA_SIGN_LIMIT)),
+     lambda s: test_timing(s, "ECDSA_SIGN:P-256", 4, 3, ECDSA_SIGN_LIMIT, slot_keys=2)),
     ("rsa_crt_slot_128", 314, "RSA_CRT at 128 bits with a slot key", lambda s: test_rsa_crt(s, (), (128,))),
     ("rsa_faults", 315, "PE result forced and single-word flips during RSA_CRT", test_rsa_faults),
     ("x25519_small_order", 316, "X25519 on points of small order and twist points", test_x25519_small_order),
