@@ -298,6 +298,26 @@ def test_modexp(script, sizes, jobs_per_size, e_sizes=None):
     script.check_queue(0)
 
 
+def test_short_exponent(script, opcode, bit_sizes):
+    """One job per size with a one-byte exponent. The first size runs on one
+    thread while the others follow each other on the second. DH moduli are
+    the MODP primes of RFC 3526."""
+    script.start()
+    script.setup_queue(0, sq_size=4, cq_size=4)
+    script.setup_queue(1, sq_size=4, cq_size=4)
+    rng = script.rng
+    for index, bits in enumerate(bit_sizes):
+        modulus = nums.modp_prime(bits) if opcode == m.OP_DH else nums.random_odd_modulus(rng, bits)
+        base = nums.random_below(rng, modulus)
+        exponent = rng.randrange(2, 256)
+        modexp_job(script, min(index, 1), opcode, bits // 8, base, exponent, modulus, 1)
+    script.doorbell(0)
+    script.doorbell(1)
+    script.complete()
+    script.check_queue(0)
+    script.check_queue(1)
+
+
 def test_modexp_corners(script, sizes=(16, 33, 64), leading_zeros=True):
     script.start()
     script.setup_queue(2, sq_size=32, cq_size=32)
@@ -1078,6 +1098,10 @@ DEFAULT = [
      lambda s: test_dh_timing(s, 256, 3)),
     ("mm_rate", 124, "Montgomery product time at 512 bits", lambda s: test_mm_rate(s, 512, 0)),
     ("backpressure", 125, "random backpressure, read interleaving and entropy stall", test_backpressure),
+    ("modexp_large", 130, "MODEXP at 4,096, 1,536 and 3,072 bits with a one-byte exponent",
+     lambda s: test_short_exponent(s, m.OP_MODEXP, (4096, 1536, 3072))),
+    ("dh_large", 131, "DH at 4,096, 1,536 and 3,072 bits with a one-byte exponent",
+     lambda s: test_short_exponent(s, m.OP_DH, (4096, 1536, 3072))),
 ]
 
 LONG = [

@@ -199,8 +199,10 @@ class IndependentCheckTest(unittest.TestCase):
             self.assertEqual(run_job(self.engine, m.OP_DH, 64, 20, operands), (m.ST_OK, shared))
 
     def test_primes_with_openssl(self):
-        for bits in (128, 256, 512):
-            prime = nums.random_prime(self.rng, bits)
+        primes = [nums.random_prime(self.rng, bits) for bits in (128, 256, 512)]
+        primes += [nums.modp_prime(bits) for bits in sorted(nums.MODP_OFFSET)]
+        primes += [nums.sieved_prime(self.rng, bits) for bits in (193, 705)]
+        for prime in primes:
             answer = subprocess.run(["openssl", "prime", "-hex", "%x" % prime], capture_output=True, text=True,
                                     check=True).stdout
             self.assertIn("is prime", answer)
