@@ -998,7 +998,7 @@ def test_dh_timing(script, bits, keys):
     script.host_rd(m.REG_OVERRUN1)
 
 
-def test_mm_rate(script, bits, limit):
+def test_mm_rate(script, bits, limit, exponent_bytes=None):
     """Two MODEXPs per thread that differ only in exponent length; the
     difference in execute cycles divided by the difference in products is
     the per-thread Montgomery product time with the other thread busy."""
@@ -1007,7 +1007,7 @@ def test_mm_rate(script, bits, limit):
     script.setup_queue(1, sq_size=8, cq_size=8)
     n_bytes = bits // 8
     modulus = nums.random_odd_modulus(script.rng, bits)
-    short_bytes, long_bytes = n_bytes // 4, n_bytes // 2
+    short_bytes, long_bytes = exponent_bytes or (n_bytes // 4, n_bytes // 2)
     for e_bytes, group in ((short_bytes, "rate_short"), (long_bytes, "rate_long")):
         for queue in (0, 1):
             base = nums.random_below(script.rng, modulus)
@@ -1102,6 +1102,8 @@ DEFAULT = [
      lambda s: test_short_exponent(s, m.OP_MODEXP, (4096, 1536, 3072))),
     ("dh_large", 131, "DH at 4,096, 1,536 and 3,072 bits with a one-byte exponent",
      lambda s: test_short_exponent(s, m.OP_DH, (4096, 1536, 3072))),
+    ("mm_rate_2048", 132, "Montgomery product time at 2,048 bits over exponents of 8 and 16 bytes",
+     lambda s: test_mm_rate(s, 2048, 240, (8, 16))),
 ]
 
 LONG = [
