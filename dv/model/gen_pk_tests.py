@@ -1385,6 +1385,7 @@ DEFAULT = [
      lambda s: test_rsa_crt_sizes(s, FULL_PRIME_BITS)),
     ("rsa_crt_short_primes", 329, "RSA_CRT with inline keys whose primes have short top words",
      lambda s: test_rsa_crt_sizes(s, SHORT_PRIME_BITS, SHORT_PRIME_SEED)),
+    ("ecdh_p521", 331, "ECDH on P-521", lambda s: test_ecdh_one(s, "P-521")),
 ]
 
 LONG = [
