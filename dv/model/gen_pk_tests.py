@@ -1385,6 +1385,8 @@ DEFAULT = [
      lambda s: test_rsa_crt_sizes(s, FULL_PRIME_BITS)),
     ("rsa_crt_short_primes", 329, "RSA_CRT with inline keys whose primes have short top words",
      lambda s: test_rsa_crt_sizes(s, SHORT_PRIME_BITS, SHORT_PRIME_SEED)),
+    ("rsa_crt_prime_lengths", 330, "RSA_CRT cycle counts at 512 bits over 10 keys with primes of 193 to 256 bits",
+     lambda s: test_timing(s, "RSA-512", 4, 3, prime_bits=PRIME_BITS_512)),
     ("ecdh_p521", 331, "ECDH on P-521", lambda s: test_ecdh_one(s, "P-521")),
 ]
 
