@@ -1388,6 +1388,8 @@ DEFAULT = [
     ("rsa_crt_prime_lengths", 330, "RSA_CRT cycle counts at 512 bits over 10 keys with primes of 193 to 256 bits",
      lambda s: test_timing(s, "RSA-512", 4, 3, prime_bits=PRIME_BITS_512)),
     ("ecdh_p521", 331, "ECDH on P-521", lambda s: test_ecdh_one(s, "P-521")),
+    ("ecc_slot_p224", 332, "P-224 slot scalar with an inline curve that must not be read",
+     lambda s: test_ecc_slot(s, ("P-224",), slot_jobs=False)),
 ]
 
 LONG = [
