@@ -1390,6 +1390,10 @@ DEFAULT = [
     ("ecdh_p521", 331, "ECDH on P-521", lambda s: test_ecdh_one(s, "P-521")),
     ("ecc_slot_p224", 332, "P-224 slot scalar with an inline curve that must not be read",
      lambda s: test_ecc_slot(s, ("P-224",), slot_jobs=False)),
+    ("store_flip_ecc", 333, "operand-memory flips around the end of execute of P-192 ECDSA_SIGN",
+     lambda s: test_store_flip(s, ("ECDSA_SIGN:P-192",), STORE_FLIP_OFFSETS_CI)),
+    ("prep_faults_ecc", 334, "n0' words and broken parity in the prepared constants of a P-192 slot",
+     lambda s: test_prep_faults(s, ECC_PREP_WORDS_LONG, "P-192", rsa_slot_too=False)),
 ]
 
 LONG = [
