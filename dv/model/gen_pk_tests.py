@@ -907,7 +907,10 @@ def test_ladder_force(script):
     rng = script.rng
     curve = pk.CURVES["P-256"]
     script.setup_queue(2, sq_size=8, cq_size=8)
-    for delay in (20000, 120000):
+    # The later point must fall inside the ladder both on this release and on
+    # one that signs within the specification's limit, because the products
+    # after the ladder are not checked.
+    for delay in (20000, 60000):
         script.comment("PE result inverted %d cycles into ECDSA_SIGN" % delay)
         sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
         run_pe_forced(script, 2, delay)
