@@ -51,17 +51,17 @@ The cases below fail and stay in their benches.
        unchanged, on this release with the script of ``make test-top
        LONG=1`` run alone.
    * - ``tb_top: ecdh_zero_entropy``
-     - With every entropy word 0 from reset on, P-256 ECDH with an input
-       point and with GEN_POINT ends with FAULT and writes nothing. The
-       specification makes the shared secret independent of the s + 1 words
-       that ECDH draws, so the script expects OK with the model's result.
-       The words give the projective Z of the ladder's start point, and a Z
-       of 0 mod p leaves no valid start point, so the result fails its
-       check. X25519 forces bit 0 of its Z, but the ECC program does not.
-       Forcing it would move every ECC cycle count, and it was not done in
-       this release. No wrong result leaves the engine. Other curves were not
-       tried. ECDSA_SIGN with fixed nonzero words signs exactly as the
-       specification's nonce rule predicts (``ecc_fixed_entropy``).
+     - With every entropy word 0 from reset on, ECDH with an input point and
+       with GEN_POINT ends with FAULT and writes nothing on each of the seven
+       curves (P-192, P-224, P-256, secp256k1, brainpoolP256r1, P-384 and
+       P-521, 14 jobs). The specification makes the shared secret
+       independent of the s + 1 words that ECDH draws, so the script expects
+       OK with the model's result. The words give the projective Z of the
+       ladder's start point, and a Z of 0 mod p leaves no valid start point,
+       so the result fails its check. X25519 forces bit 0 of its Z, but the
+       ECC program does not. No wrong result leaves the engine. ECDSA_SIGN
+       with fixed nonzero words signs exactly as the specification's nonce
+       rule predicts (``ecc_fixed_entropy``).
 
 
 Surviving mutants
