@@ -319,12 +319,15 @@ def twist_u(rng):
             return u
 
 
+RFC7748_FILE = os.path.join(FIXTURES, "rfc7748_x25519.txt")
+
+
 def rfc7748_vectors():
     vectors = []
-    with open(os.path.join(FIXTURES, "x25519_rfc7748.txt")) as handle:
+    with open(RFC7748_FILE) as handle:
         for line in handle:
-            fields = line.split()
-            if fields and fields[0] == "VECTOR":
+            fields = line.split("#", 1)[0].split()
+            if fields and fields[0] == "single":
                 vectors.append(tuple(int.from_bytes(bytes.fromhex(f), "little") for f in fields[1:4]))
     return vectors
 

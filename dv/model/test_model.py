@@ -238,7 +238,6 @@ class IndependentCheckTest(unittest.TestCase):
 # -----------------------------------------------------------------------------
 # Public-key job types
 # -----------------------------------------------------------------------------
-FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
 OPENSSL_CURVE = {"P-192": "prime192v1", "P-224": "secp224r1", "P-256": "prime256v1", "P-384": "secp384r1",
                  "P-521": "secp521r1", "secp256k1": "secp256k1", "brainpoolP256r1": "brainpoolP256r1"}
 PACKAGE_CURVE = {"P-192": ec.SECP192R1, "P-224": ec.SECP224R1, "P-256": ec.SECP256R1, "P-384": ec.SECP384R1,
@@ -581,13 +580,13 @@ class X25519Test(unittest.TestCase):
     def test_rfc7748_vectors(self):
         le = lambda text: int.from_bytes(bytes.fromhex(text), "little")
         vectors = iterations = 0
-        with open(os.path.join(FIXTURES, "x25519_rfc7748.txt")) as handle:
+        with open(gen_pk_tests.RFC7748_FILE) as handle:
             for line in handle:
-                fields = line.split()
-                if fields and fields[0] == "VECTOR":
+                fields = line.split("#", 1)[0].split()
+                if fields and fields[0] == "single":
                     self.assertEqual(pk.x25519(le(fields[1]), le(fields[2])), le(fields[3]))
                     vectors += 1
-                elif fields and fields[0] == "ITERATE":
+                elif fields and fields[0] == "iterate":
                     k = u = 9
                     for _ in range(int(fields[1])):
                         k, u = pk.x25519(k, u), k
