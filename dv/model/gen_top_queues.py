@@ -159,6 +159,31 @@ def test_queues_wrr_long(script, weights, rounds):
     script.check_queue(0)
 
 
+def test_ring_wrap(script, size=4096, batch=1024, extra=8):
+    """Both rings of queue 0 hold the most entries allowed and go round once.
+    Each batch starts with a MODRED whose result is checked. The rest of the
+    batch are MODREDs of an even modulus that share one buffer and end after
+    their load, to keep the run short. Software acknowledges a batch before
+    posting the next."""
+    script.start()
+    script.setup_queue(0, sq_size=size, cq_size=size)
+    rng = script.rng
+    remaining = size + extra
+    while remaining:
+        count = min(batch, remaining)
+        arith_job(script, 0, m.OP_MODRED, 16)
+        even = script.job(0, m.OP_MODRED, 16, 1, [be(rng.getrandbits(8), 1),
+                                                  be(nums.random_odd_modulus(rng, 128) - 1, 16)])
+        for _ in range(count - 2):
+            script.post(0, m.Descriptor(opcode=m.OP_MODRED, n_bytes=16, e_bytes=1, src=even.src, dst=even.dst))
+        script.doorbell(0)
+        script.complete()
+        script.ack(0)
+        script.host_rd(m.qreg(0, m.Q_CQ_TAIL))
+        remaining -= count
+    script.check_queue(0)
+
+
 # -----------------------------------------------------------------------------
 # Queue errors beside running queues
 # -----------------------------------------------------------------------------
@@ -583,6 +608,7 @@ DEFAULT = [
     ("queues_irq", 305, "interrupts of several queues, partial acknowledgements", test_queues_irq),
     ("queues_reads", 306, "eight reads outstanding with equal counts", test_queues_reads),
     ("queues_reset", 307, "reset in mid-traffic on sixteen queues", test_queues_reset),
+    ("queues_ring_4096", 309, "rings of 4,096 entries that wrap", test_ring_wrap),
 ]
 
 LONG = [
