@@ -107,39 +107,31 @@ make target that measured it.
        processor time), against the half hour that the CI set aims at, so it
        runs outside ``make check``. The sequencer test runs its four
        simulations one after another, about 65 minutes of processor time
-       with 46 in ``tb_core`` alone, and ``top_ecdsa`` takes 18 minutes.
-       Splitting the sequencer test into its four runs, ``tb_core``'s
-       vectors into several runs and ``top_ecdsa`` into two would bring the
-       chain near the budget (coverage closure document, section Results).
+       with 46 in ``tb_core`` alone. ``top_ecdsa`` took 18 minutes and is
+       now split into one script per curve (``ecdsa_p192``, ``ecdsa_p256``
+       and ``ecdsa_secp256k1``), which run side by side. Splitting the
+       sequencer test into its four runs and ``tb_core``'s vectors into
+       several runs would bring the chain near the budget (coverage closure
+       document, section Results).
        ``tb_regs`` stopped under Verilator at a ``wait`` on a variable
        written by a forked branch. The bench now polls it on the clock and
        passes under Verilator, but the whole target was not run again.
 
        The cover points below need scripts of the long set and stay unmet in
-       a run without ``LONG=1``. Each script is listed as ``cover: NAME``, and the coverage
-       report accepts its absence and no other. A CI-sized case that would
-       reach the point is named with it.
+       a run without ``LONG=1``. Each script is listed as ``cover: NAME``,
+       and the coverage report accepts its absence and no other.
 
-       - ``cover: long_modexp``, ``cover: long_dh``: moduli of 1,536, 3,072
-         and 4,096 bits, and ``cover: long_rsa_crt``: RSA_CRT at 1,536 to
-         4,096 bits. One MODEXP and one DH with a one-byte exponent at each
-         size would reach the moduli.
-       - ``cover: long_mm_rate``: the 2,048-bit product rate at the top
-         level. The same measurement with exponents of 8 and 16 bytes would
-         fit.
-       - ``cover: long_ecdsa``, ``cover: long_ecdh``,
-         ``cover: long_ecc_slot``, ``cover: long_ecdsa_timing_p521``:
-         P-521's nine-word field and the inline curve beside a slot scalar
-         on the other curves. One P-521 ECDH would reach the field.
+       - ``cover: long_rsa_crt``: RSA_CRT with slot keys at 1,536 to 4,096
+         bits. The default set runs these sizes with inline keys only
+         (``rsa_crt_large``, ``rsa_crt_short_primes``).
        - ``cover: long_dh_timing``, ``cover: long_rsa_crt_timing``,
-         ``cover: long_ecdsa_timing_p256``, ``cover: long_ecdh_timing_p256``,
-         ``cover: long_ecdh_timing_p521``, ``cover: long_x25519_timing``,
-         ``cover: long_rsa_latency``: equal counts over 50 keys and the
-         2,048-bit cycle limits, which need their full size.
-       - ``cover: long_queues_wrr``: rings of 4,096 entries wrapping and the
-         long arbitration window.
-       - ``cover: long_store_flip``, ``cover: long_prep_faults``: the
-         flips around the end of execute and the ECC slot constants.
+         ``cover: long_ecdsa_timing_p256``, ``cover: long_ecdsa_timing_p521``,
+         ``cover: long_ecdh_timing_p256``, ``cover: long_ecdh_timing_p521``,
+         ``cover: long_x25519_timing``, ``cover: long_rsa_latency``: equal
+         counts over 50 keys and the 2,048-bit cycle limits, which need their
+         full size.
+       - ``cover: long_queues_wrr``: the arbitration shares over the long
+         window. Rings of 4,096 entries wrap in ``queues_ring_4096``.
    * - ``long_ecdsa`` of ``make test-top LONG=1``
      - Not run to its end on this release. After 61 minutes the simulator
        reported an internal fault and started the run again at a lower

@@ -140,7 +140,8 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
        package from seeded primes
    * - DH shared secret at 512 bits
      - the cryptography package's DH exchange with custom group parameters
-   * - primality of the generated DH primes
+   * - primality of the generated DH primes, of the RFC 3526 MODP primes
+       and of primes from the sieved search of the large RSA keys
      - ``openssl prime``
    * - MODMUL, MODADD, MODSUB, MODRED, job errors, malformed descriptors,
        ring wrap and phase, dropped records
@@ -149,6 +150,7 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
      - m^d mod N, with the CRT parameters from the cryptography package
    * - KEY_ACCESS rules, UNSUPPORTED ahead of KEY_ACCESS, owner-tag writes,
        the interrupt timer and count rules
+     - values written in the test (``dv/model/test_queues.py``)
    * - parameters of the seven curves
      - ``openssl ecparam -param_enc explicit``
    * - RSA_CRT PKCS #1 v1.5 signatures at 512 and 1,024 bits, and
@@ -157,6 +159,10 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
    * - RSA_CRT PKCS #1 v1.5 signatures on SHA-256 digests at 512 and 2,048
        bits
      - ``openssl pkeyutl -sign``
+   * - RSA_CRT with the inline keys of rsa_crt_short_primes at 128 to 4,096
+       bits, whose primes leave most of their top word empty
+     - the cryptography package's PKCS #1 v1.5 decryption, and its
+       signatures on SHA-256 digests from 1,536 bits on
    * - RSA_CRT and MODINV status rules, a flipped dp giving FAULT
      - values written in the test
    * - ECDSA_SIGN and ECDSA_VERIFY on all seven curves, digests truncated to
@@ -170,7 +176,8 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
        below p
      - the cryptography package
    * - X25519 vectors and iterations of RFC 7748, section 5.2
-     - ``dv/tests/fixtures/x25519_rfc7748.txt``
+     - ``dv/tests/fixtures/rfc7748_x25519.txt``, which the sequencer
+       benches read as well
    * - KEY_ACCESS for another owner, a clear policy bit, a wrong key type, a
        wrong L, an empty slot, and after ZEROIZE
      - values written in the test
@@ -314,9 +321,11 @@ comment. The commands are listed below.
 Tests
 =====
 
-The default set runs with ``make test-top``. Sizes stay at 512 bits and below
-to keep the run short. The long set adds the large sizes with ``LONG=1``. The
-tests are listed below with their seeds.
+The default set runs with ``make test-top``. It keeps jobs above 512 bits to
+one or a few per script, with short exponents where the job type allows, so
+that every script stays short. The long set adds full-length exponents, more
+keys and the 50-key timing runs with ``LONG=1``. The tests are listed below
+with their seeds.
 
 .. list-table::
    :header-rows: 1
@@ -501,6 +510,25 @@ tests are listed below with their seeds.
        both ports in the first cycle after it, nothing written afterwards,
        registers at their reset values, a second reset as a write is
        issued, then a job on every queue
+   * - queues_ring_4096
+     - 309
+     - submission and completion rings of 4,096 entries go round once with
+       4,104 MODRED jobs at 16 bytes in batches of 1,024, each batch
+       acknowledged before the next. The first job of a batch gives a
+       checked result, and the others end with EVEN_MODULUS after their
+       load to keep the run short. Every record is checked
+   * - modexp_large
+     - 130
+     - MODEXP at 4,096 bits on one thread beside 1,536 and 3,072 bits on the
+       other, each with a one-byte exponent
+   * - dh_large
+     - 131
+     - DH in the same way on the MODP primes of RFC 3526 at 4,096, 1,536 and
+       3,072 bits
+   * - mm_rate_2048
+     - 132
+     - Montgomery product time at 2,048 bits with both threads busy, from
+       exponents of 8 and 16 bytes, at most 240 cycles
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents
@@ -542,11 +570,12 @@ tests are listed below with their seeds.
        right after a record and while PREPARING, reuse with a new key, a
        flipped dp word giving FAULT, and ZEROIZE at four delays after the
        thread takes a job (either outcome, then recovery)
-   * - ecdsa
-     - 303
-     - ECDSA_SIGN on P-192, P-256 and secp256k1 with d of 1, n-1 and random,
-       digests of 1, L and L+20 bytes, d of 0 and n. ECDSA_VERIFY with good
-       and bad signatures, r of 0, s equal to n, and Q off the curve
+   * - ecdsa_p192, ecdsa_p256, ecdsa_secp256k1
+     - 303, 326, 327
+     - ECDSA_SIGN on one curve each with d of 1, n-1 and random, digests of
+       1, L and L+20 bytes, d of 0 and n. ECDSA_VERIFY with good and bad
+       signatures, r of 0, s equal to n, and Q off the curve. The three
+       scripts run side by side
    * - ecdh
      - 304
      - ECDH on the same curves with an input point and with GEN_POINT, d of 1,
@@ -591,7 +620,9 @@ tests are listed below with their seeds.
    * - ecdsa_timing
      - 313
      - P-256 ECDSA_SIGN over 10 scalars in the same way, and each of the first
-       four at most 150,000 cycles from the doorbell write to the record
+       four at most 150,000 cycles from the doorbell write to the record. Two
+       more signatures with a key from a slot, equal counts and the same
+       limit
    * - rsa_crt_slot_128
      - 314
      - RSA_CRT at 128 bits with a slot key and m of 0, 1, N-1, N and random
@@ -644,7 +675,9 @@ tests are listed below with their seeds.
      - the array result words held inverted for 200 cycles at two points of
        a P-256 ECDSA_SIGN and of an X25519 ladder (one on the curve, one on
        the twist), each ending in FAULT with nothing written, then a clean
-       X25519 job
+       X25519 job. The points of the signature lie 20,000 and 60,000 cycles
+       after the thread takes it, inside the ladder for any signature time
+       from the specification's limit to that of this release
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -655,8 +688,9 @@ tests are listed below with their seeds.
        result each time
    * - ecdh_zero_entropy
      - 324
-     - P-256 ECDH with an input point and with GEN_POINT with every entropy
-       word 0 from a reset on, each giving the model's result
+     - ECDH with an input point and with GEN_POINT on each of the seven
+       curves with every entropy word 0 from a reset on, each giving the
+       model's result
    * - ecc_checks
      - 325
      - the input checks of P-256 jobs in the specification's order.
@@ -664,6 +698,38 @@ tests are listed below with their seeds.
        INVALID_POINT for G off the curve in both and for ECDH with GEN_POINT,
        SCALAR_RANGE ahead of it for d of 0, and INVALID_POINT for Qx and Px
        that satisfy the curve equation only after reduction mod p
+   * - rsa_crt_large
+     - 328
+     - RSA_CRT with an inline key at 4,096 bits on one thread beside 1,536
+       and 3,072 bits on the other
+   * - rsa_crt_short_primes
+     - 329
+     - RSA_CRT in the same way at 4,096, 1,536, 3,072 and 128 bits with
+       inline keys whose primes fill their top 64-bit word with 1 to 57 bits
+       (1,985 and 2,017, 705 and 740, 1,500 and 1,473, 40 and 57 bits). The
+       keys come from seed 336, and the model's self-test checks them
+       against the cryptography package
+   * - rsa_crt_prime_lengths
+     - 330
+     - RSA_CRT at 512 bits over 10 inline keys whose primes have 193 to 256
+       bits, p and q of different lengths in most, four with the other
+       thread idle and three pairs on both threads, both counts equal over
+       all ten
+   * - ecdh_p521
+     - 331
+     - one P-521 ECDH with an input point
+   * - ecc_slot_p224
+     - 332
+     - ecc_slot's weak curve placed after the operands of a P-224 slot job,
+       not read, and its point of order 2 refused
+   * - store_flip_ecc
+     - 333
+     - store_flip on P-192 ECDSA_SIGN at 300, 20 and 0 cycles before and 6
+       cycles after the end of execute
+   * - prep_faults_ecc
+     - 334
+     - the four disturbed constants of long_prep_faults in a P-192 slot,
+       without the RSA slot
    * - long_rsa_crt
      - 401
      - rsa_crt at 1,536, 2,048, 3,072 and 4,096 bits, inline and slot keys
@@ -716,7 +782,9 @@ Cover points
 ============
 
 The cover points of the requirements and the specification and the scripts
-that reach them are listed below.
+that reach them are listed below. A script of the long set is named only
+where no script of the default set reaches the point, because a point is met
+only when every script named for it passed.
 
 .. list-table::
    :header-rows: 1
@@ -725,9 +793,9 @@ that reach them are listed below.
    * - Cover point
      - Scripts
    * - moduli of 128, 1,536, 3,072 and 4,096 bits
-     - modexp_small, dh_small, long_modexp, long_dh
+     - modexp_small, dh_small, modexp_large, dh_large
    * - base 0, 1 and N-1, exponents 0 and 1
-     - modexp_corners, dh_small, long_modexp_corners, rsa_crt, long_rsa_crt
+     - modexp_corners, dh_small, rsa_crt
    * - even modulus, operand not below the modulus
      - job_errors
    * - bit flip in operand memory during a private job, FAULT, nothing
@@ -748,7 +816,7 @@ that reach them are listed below.
    * - ring wrap and phase inversion
      - queue_enable, cq_full
    * - equal cycle counts, other thread idle and busy
-     - dh_timing, long_dh_timing
+     - dh_timing
    * - phase deadlines follow the bus budget
      - deadlines
    * - entropy wait outside the counts
@@ -760,9 +828,9 @@ that reach them are listed below.
    * - reads of both threads outstanding together
      - dma_stress
    * - two 2,048-bit Montgomery products per 240 cycles
-     - long_mm_rate
+     - mm_rate_2048
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
-     - queues_mixed, long_queues_wrr
+     - queues_mixed, queues_ring_4096
    * - weighted round-robin shares over a long window
      - queues_wrr, long_queues_wrr
    * - queue error beside running queues, recovery, DRAINING with jobs in
@@ -779,12 +847,16 @@ that reach them are listed below.
    * - reset in mid-traffic on sixteen queues, access on both ports in the
        first cycle
      - queues_reset
-   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
-     - rsa_crt, rsa_crt_slot_128, long_rsa_crt
+   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits with inline keys, primes
+       with short top words
+     - rsa_crt, rsa_crt_large, rsa_crt_short_primes
+   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits with slot keys
+     - rsa_crt_slot_128, long_rsa_crt
    * - P-521's nine-word field
-     - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
+     - ecdh_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
-     - ecdsa, ecdh, ecc_slot, ecc_slot_access
+     - ecdsa_p192, ecdsa_p256, ecdsa_secp256k1, ecdh, ecc_slot,
+       ecc_slot_access
    * - nonce giving r or s of zero
      - sig_zero, ecc_fixed_entropy
    * - bit flip during a signature, PE fault during a ladder, failed
@@ -792,9 +864,9 @@ that reach them are listed below.
      - pk_faults, pe_force, ladder_force, rsa_slot_life, rsa_faults
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
-     - store_flip, long_store_flip, stage_flip
+     - store_flip, store_flip_ecc, stage_flip
    * - prepared constants changed after the preparation
-     - rsa_prep_probe, prep_faults, long_prep_faults
+     - rsa_prep_probe, prep_faults, prep_faults_ecc
    * - X25519 points of small order on the curve and the twist
      - x25519, x25519_small_order
    * - X25519 blinding with t = 0 and t = 2^64-1
@@ -802,16 +874,19 @@ that reach them are listed below.
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
    * - slot life, ZEROIZE races, key isolation between tenants
-     - rsa_slot_life, long_zeroize_sweep, ecc_slot, ecc_slot_access
+     - rsa_slot_life, ecc_slot, ecc_slot_access
    * - inline curve beside a slot scalar never read
-     - ecc_slot, long_ecc_slot
+     - ecc_slot, ecc_slot_p224
    * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
        150,000 cycles
      - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
    * - equal counts of private jobs over 50 keys, other thread idle and busy
-     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256,
-       long_ecdsa_timing_p521, long_ecdh_timing_p256, long_ecdh_timing_p521,
-       long_x25519_timing
+     - rsa_crt_timing, long_dh_timing, long_rsa_crt_timing,
+       long_ecdsa_timing_p256, long_ecdsa_timing_p521, long_ecdh_timing_p256,
+       long_ecdh_timing_p521, long_x25519_timing
+   * - equal counts of RSA_CRT over primes of different bit lengths within
+       one word count
+     - rsa_crt_prime_lengths
 
 Port assertions
 ===============
@@ -917,7 +992,10 @@ Running
 =======
 
 The default set runs with ``make test-top`` and the long set with
-``make test-top LONG=1``. On this release the default set simulated 23.5
+``make test-top LONG=1``. The target deals the scripts in turn to
+``TOP_SHARDS`` simulations (4 by default), which run side by side under
+``make -j``, and ``TOP_SCRIPT=NAME`` runs one script alone. Before the
+scripts in the table below were added, the default set simulated 23.5
 million cycles in about twelve minutes on a loaded machine, of which 3.2
 million are outside the public-key scripts. The fault scripts at the store,
 in the staging RAM and in the prepared constants took about 1.6 million, and
@@ -927,6 +1005,88 @@ Writing the long set's keys takes the model about five minutes. The long set
 is not part of continuous integration. Verilator runs the bench about five
 times slower than the simulator. Tests that fail stay in the set and are
 listed in the known-issues list.
+
+The scripts added to the default set or changed in this release were run
+one script per simulation, two simulations at once, on a loaded machine.
+Their results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 10 52
+
+   * - Script
+     - Cycles
+     - Result
+     - Figure
+   * - modexp_large
+     - 38,741
+     - pass
+     -
+   * - dh_large
+     - 3,091,093
+     - pass
+     -
+   * - mm_rate_2048
+     - 75,038
+     - pass
+     - 184.2 cycles per 2,048-bit Montgomery product per thread, both
+       threads busy (limit 240)
+   * - queues_ring_4096
+     - 2,064,844
+     - pass
+     -
+   * - ecdsa_p192
+     - 1,138,910
+     - pass
+     -
+   * - ecdsa_p256, ecdsa_secp256k1
+     - 1,560,306 each
+     - pass
+     -
+   * - ecdsa_timing
+     - 2,331,589
+     - fail
+     - 258,772 to 259,232 cycles from the doorbell to the record with an
+       inline key and 255,318 and 255,361 with a slot key (limit 150,000).
+       Equal counts within each kind
+   * - ladder_force
+     - 978,339
+     - pass
+     -
+   * - ecdh_zero_entropy
+     - 2,230,164
+     - fail
+     - FAULT with nothing written for all 14 jobs
+   * - rsa_crt_large
+     - 907,497
+     - pass
+     -
+   * - rsa_crt_short_primes
+     - 907,529
+     - pass
+     -
+   * - rsa_crt_prime_lengths
+     - 241,806
+     - pass
+     - 10 jobs, exec_cycles 32,204 and total_cycles 33,781 in every one
+   * - ecdh_p521
+     - 774,739
+     - pass
+     -
+   * - ecc_slot_p224
+     - 261,081
+     - pass
+     -
+   * - store_flip_ecc
+     - 1,147,413
+     - pass
+     - FAULT for the flips 300 and 20 cycles before the end of execute, and
+       OK with a signature that verifies for those at the end and 6 cycles
+       after it
+   * - prep_faults_ecc
+     - 25,223
+     - pass
+     - FAULT for all six jobs
 
 The long set's scripts outside ECC were run on this release with
 ``make test-top LONG=1``'s script list, one script per simulation and two
