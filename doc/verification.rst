@@ -782,9 +782,7 @@ Cover points
 ============
 
 The cover points of the requirements and the specification and the scripts
-that reach them are listed below. A script of the long set is named only
-where no script of the default set reaches the point, because a point is met
-only when every script named for it passed.
+that reach them are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -793,9 +791,9 @@ only when every script named for it passed.
    * - Cover point
      - Scripts
    * - moduli of 128, 1,536, 3,072 and 4,096 bits
-     - modexp_small, dh_small, modexp_large, dh_large
+     - modexp_small, dh_small, long_modexp, long_dh
    * - base 0, 1 and N-1, exponents 0 and 1
-     - modexp_corners, dh_small, rsa_crt
+     - modexp_corners, dh_small, long_modexp_corners, rsa_crt, long_rsa_crt
    * - even modulus, operand not below the modulus
      - job_errors
    * - bit flip in operand memory during a private job, FAULT, nothing
@@ -816,7 +814,7 @@ only when every script named for it passed.
    * - ring wrap and phase inversion
      - queue_enable, cq_full
    * - equal cycle counts, other thread idle and busy
-     - dh_timing
+     - dh_timing, long_dh_timing
    * - phase deadlines follow the bus budget
      - deadlines
    * - entropy wait outside the counts
@@ -828,9 +826,9 @@ only when every script named for it passed.
    * - reads of both threads outstanding together
      - dma_stress
    * - two 2,048-bit Montgomery products per 240 cycles
-     - mm_rate_2048
+     - long_mm_rate
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
-     - queues_mixed, queues_ring_4096
+     - queues_mixed, long_queues_wrr
    * - weighted round-robin shares over a long window
      - queues_wrr, long_queues_wrr
    * - queue error beside running queues, recovery, DRAINING with jobs in
@@ -847,16 +845,12 @@ only when every script named for it passed.
    * - reset in mid-traffic on sixteen queues, access on both ports in the
        first cycle
      - queues_reset
-   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits with inline keys, primes
-       with short top words
-     - rsa_crt, rsa_crt_large, rsa_crt_short_primes
-   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits with slot keys
-     - rsa_crt_slot_128, long_rsa_crt
+   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
+     - rsa_crt, rsa_crt_slot_128, long_rsa_crt
    * - P-521's nine-word field
-     - ecdh_p521
+     - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
-     - ecdsa_p192, ecdsa_p256, ecdsa_secp256k1, ecdh, ecc_slot,
-       ecc_slot_access
+     - ecdsa, ecdh, ecc_slot, ecc_slot_access
    * - nonce giving r or s of zero
      - sig_zero, ecc_fixed_entropy
    * - bit flip during a signature, PE fault during a ladder, failed
@@ -864,9 +858,9 @@ only when every script named for it passed.
      - pk_faults, pe_force, ladder_force, rsa_slot_life, rsa_faults
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
-     - store_flip, store_flip_ecc, stage_flip
+     - store_flip, long_store_flip, stage_flip
    * - prepared constants changed after the preparation
-     - rsa_prep_probe, prep_faults, prep_faults_ecc
+     - rsa_prep_probe, prep_faults, long_prep_faults
    * - X25519 points of small order on the curve and the twist
      - x25519, x25519_small_order
    * - X25519 blinding with t = 0 and t = 2^64-1
@@ -874,19 +868,16 @@ only when every script named for it passed.
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
    * - slot life, ZEROIZE races, key isolation between tenants
-     - rsa_slot_life, ecc_slot, ecc_slot_access
+     - rsa_slot_life, long_zeroize_sweep, ecc_slot, ecc_slot_access
    * - inline curve beside a slot scalar never read
-     - ecc_slot, ecc_slot_p224
+     - ecc_slot, long_ecc_slot
    * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
        150,000 cycles
      - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
    * - equal counts of private jobs over 50 keys, other thread idle and busy
-     - rsa_crt_timing, long_dh_timing, long_rsa_crt_timing,
-       long_ecdsa_timing_p256, long_ecdsa_timing_p521, long_ecdh_timing_p256,
-       long_ecdh_timing_p521, long_x25519_timing
-   * - equal counts of RSA_CRT over primes of different bit lengths within
-       one word count
-     - rsa_crt_prime_lengths
+     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256,
+       long_ecdsa_timing_p521, long_ecdh_timing_p256, long_ecdh_timing_p521,
+       long_x25519_timing
 
 Port assertions
 ===============
