@@ -23,6 +23,10 @@ The cases below fail and stay in their benches.
 
    * - Case
      - Reason
+   * - ``tb_core: ladder_step``
+     - The P-256 ladder step of ``make test-seq`` exceeds its limit of 380
+       cycles. The figure is pending the array's two feeder lanes and the
+       exact release of array reads, which the program is scheduled for.
    * - ``tb_top: ecdsa_timing``
      - The P-256 signatures with an inline key take 258,772 to 259,232
        cycles from the doorbell write to the record in host memory, and the
@@ -206,10 +210,6 @@ The features below are specified but not built in this release.
 
    * - Feature
      - Current behaviour
-   * - Complete formulas for a = -3
-     - The formulas for any a serve every curve. The a = -3 formulas,
-       scheduled like the shipped step, took 717 cycles per step against
-       719 at s = 4 (``tb_core``), so they were left out.
    * - Chained squarings in RSA_CRT
      - MODEXP, DH and MODINV chain every squaring, and the sequencer and
        assembler take chained trains of up to four operations, with B from
