@@ -28,13 +28,15 @@ The cases below fail and stay in their benches.
        cycles. The figure is pending the array's two feeder lanes and the
        exact release of array reads, which the program is scheduled for.
    * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures with an inline key take 258,772 to 259,232
+     - The P-256 signatures with an inline key take 181,954 to 182,414
        cycles from the doorbell write to the record in host memory, and the
-       two with a slot key 255,318 and 255,361, against the limit of 150,000
+       two with a slot key 178,498 and 178,532, against the limit of 150,000
        that the script checks for both. The counts are equal across the ten
-       inline jobs (exec 256,810, total 258,758) and across the two slot jobs
-       (exec 253,888, total 254,844), so only the limit fails (see the P-256
-       row below).
+       inline jobs (exec 179,992, total 181,940) and across the two slot jobs
+       (exec 177,068, total 178,024), so only the limit fails (see the P-256
+       row below). These figures were taken with the ECC programs scheduled
+       for two feeder lanes, on the array with two lanes and the release of
+       array reads at each train's report.
    * - ``tb_top: long_rsa_latency``
      - In the LONG set (``make test-top LONG=1``). RSA-2048 CRT with an inline key takes 164,369 cycles
        from the doorbell to the record, over the limit of 160,000 (see the
@@ -54,18 +56,6 @@ The cases below fail and stay in their benches.
        checks (see the P-256 row below). These figures were measured again,
        unchanged, on this release with the script of ``make test-top
        LONG=1`` run alone.
-   * - ``tb_top: ecdh_zero_entropy``
-     - With every entropy word 0 from reset on, ECDH with an input point and
-       with GEN_POINT ends with FAULT and writes nothing on each of the seven
-       curves (P-192, P-224, P-256, secp256k1, brainpoolP256r1, P-384 and
-       P-521, 14 jobs). The specification makes the shared secret
-       independent of the s + 1 words that ECDH draws, so the script expects
-       OK with the model's result. The words give the projective Z of the
-       ladder's start point, and a Z of 0 mod p leaves no valid start point,
-       so the result fails its check. X25519 forces bit 0 of its Z, but the
-       ECC program does not. No wrong result leaves the engine. ECDSA_SIGN
-       with fixed nonzero words signs exactly as the specification's nonce
-       rule predicts (``ecc_fixed_entropy``).
 
 
 Surviving mutants
