@@ -999,7 +999,10 @@ listed in the known-issues list.
 
 The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.
-Their results are listed below.
+Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
+run again after the ECC programs for two feeder lanes were merged, and the
+table gives those runs. The other ECC figures come from the programs
+before that merge.
 
 .. list-table::
    :header-rows: 1
@@ -1035,19 +1038,19 @@ Their results are listed below.
      - pass
      -
    * - ecdsa_timing
-     - 2,331,589
+     - 1,640,225
      - fail
-     - 258,772 to 259,232 cycles from the doorbell to the record with an
-       inline key and 255,318 and 255,361 with a slot key (limit 150,000).
+     - 181,954 to 182,414 cycles from the doorbell to the record with an
+       inline key and 178,498 and 178,532 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
      - 978,339
      - pass
      -
    * - ecdh_zero_entropy
-     - 2,230,164
-     - fail
-     - FAULT with nothing written for all 14 jobs
+     - 1,933,276
+     - pass
+     - the model's result for all 14 jobs
    * - rsa_crt_large
      - 907,497
      - pass
