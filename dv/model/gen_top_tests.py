@@ -298,6 +298,26 @@ def test_modexp(script, sizes, jobs_per_size, e_sizes=None):
     script.check_queue(0)
 
 
+def test_short_exponent(script, opcode, bit_sizes):
+    """One job per size with a one-byte exponent. The first size runs on one
+    thread while the others follow each other on the second. DH moduli are
+    the MODP primes of RFC 3526."""
+    script.start()
+    script.setup_queue(0, sq_size=4, cq_size=4)
+    script.setup_queue(1, sq_size=4, cq_size=4)
+    rng = script.rng
+    for index, bits in enumerate(bit_sizes):
+        modulus = nums.modp_prime(bits) if opcode == m.OP_DH else nums.random_odd_modulus(rng, bits)
+        base = nums.random_below(rng, modulus)
+        exponent = rng.randrange(2, 256)
+        modexp_job(script, min(index, 1), opcode, bits // 8, base, exponent, modulus, 1)
+    script.doorbell(0)
+    script.doorbell(1)
+    script.complete()
+    script.check_queue(0)
+    script.check_queue(1)
+
+
 def test_modexp_corners(script, sizes=(16, 33, 64), leading_zeros=True):
     script.start()
     script.setup_queue(2, sq_size=32, cq_size=32)
@@ -978,7 +998,7 @@ def test_dh_timing(script, bits, keys):
     script.host_rd(m.REG_OVERRUN1)
 
 
-def test_mm_rate(script, bits, limit):
+def test_mm_rate(script, bits, limit, exponent_bytes=None):
     """Two MODEXPs per thread that differ only in exponent length; the
     difference in execute cycles divided by the difference in products is
     the per-thread Montgomery product time with the other thread busy."""
@@ -987,7 +1007,7 @@ def test_mm_rate(script, bits, limit):
     script.setup_queue(1, sq_size=8, cq_size=8)
     n_bytes = bits // 8
     modulus = nums.random_odd_modulus(script.rng, bits)
-    short_bytes, long_bytes = n_bytes // 4, n_bytes // 2
+    short_bytes, long_bytes = exponent_bytes or (n_bytes // 4, n_bytes // 2)
     for e_bytes, group in ((short_bytes, "rate_short"), (long_bytes, "rate_long")):
         for queue in (0, 1):
             base = nums.random_below(script.rng, modulus)
@@ -1078,6 +1098,12 @@ DEFAULT = [
      lambda s: test_dh_timing(s, 256, 3)),
     ("mm_rate", 124, "Montgomery product time at 512 bits", lambda s: test_mm_rate(s, 512, 0)),
     ("backpressure", 125, "random backpressure, read interleaving and entropy stall", test_backpressure),
+    ("modexp_large", 130, "MODEXP at 4,096, 1,536 and 3,072 bits with a one-byte exponent",
+     lambda s: test_short_exponent(s, m.OP_MODEXP, (4096, 1536, 3072))),
+    ("dh_large", 131, "DH at 4,096, 1,536 and 3,072 bits with a one-byte exponent",
+     lambda s: test_short_exponent(s, m.OP_DH, (4096, 1536, 3072))),
+    ("mm_rate_2048", 132, "Montgomery product time at 2,048 bits over exponents of 8 and 16 bytes",
+     lambda s: test_mm_rate(s, 2048, 240, (8, 16))),
 ]
 
 LONG = [
