@@ -13,7 +13,8 @@ test-qmgr:
 	grep -q "^[0-9]* passed, 0 failed" $(BUILD)/qmgr/sim.log
 	@tail -n 1 $(BUILD)/qmgr/sim.log
 
-# Unbounded proof by induction, then the reachability covers; sby exits
+# Unbounded proof by induction, then the reachability covers and the same
+# properties as concurrent SVA in a random run of the harness; sby exits
 # non-zero on a failed, unknown or unreached result
 formal-qmgr:
 	mkdir -p $(BUILD)/qmgr
@@ -21,3 +22,4 @@ formal-qmgr:
 	sby -f -d $(BUILD)/qmgr/formal_cover formal/qmgr/qmgr.sby cover
 	grep -q "^PASS" $(BUILD)/qmgr/formal_prove/status
 	grep -q "^PASS" $(BUILD)/qmgr/formal_cover/status
+	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(BUILD)/qmgr/formal_sim.log,)

@@ -290,8 +290,80 @@ module ipk_qmgr_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Unit state read by the lemmas
+  // ---------------------------------------------------------------------------
+  logic         [   QUEUES-1:0]      err_pending;
+  logic         [   QUEUES-1:0]      alloc;
+  ring_idx_t    [   QUEUES-1:0][1:0] entry_index;
+  logic                              decide_valid;
+  queue_id_t                         decide_q;
+  logic                              decide_valid_2;
+  queue_id_t                         decide_q_2;
+  logic         [   QUEUES-1:0]      elig;
+  logic         [NUM_THREADS:0]      slot_valid;
+  queue_id_t    [NUM_THREADS:0]      slot_q;
+  queue_id_t                         sel_q;
+  logic         [          1:0]      rec_state;
+  logic                              rec_held;
+  logic         [   QUEUES-1:0]      drop;
+  dma_rec_cmd_t                      rec_held_cmd;
+
+  assign err_pending    = u_cmpl.err_pending;
+  assign alloc          = u_cmpl.alloc_r;
+  assign entry_index    = u_cmpl.entry_index_r;
+  assign decide_valid   = u_qmgr.decide_valid_r;
+  assign decide_q       = u_qmgr.decide_q_r;
+  assign decide_valid_2 = u_qmgr.decide_valid_rr;
+  assign decide_q_2     = u_qmgr.decide_q_rr;
+  assign elig           = u_qmgr.elig_r;
+  assign slot_valid     = u_cmpl.slot_valid_r;
+  assign slot_q         = u_cmpl.slot_q_r;
+  assign sel_q          = u_cmpl.sel_q_r;
+  assign rec_state      = u_cmpl.rec_state_r;
+  assign rec_held       = u_cmpl.rec_valid_r;
+  assign drop           = u_cmpl.drop_r;
+  assign rec_held_cmd   = u_cmpl.rec_r;
+
+  // Completion buffer as the shadow sees it
+  logic      [QUEUES-1:0]                       oldest;
+  logic      [QUEUES-1:0][1:0]                  busy;
+  logic      [QUEUES-1:0][1:0]                  finished;
+  ring_idx_t [QUEUES-1:0][1:0]                  expect_index;
+  logic      [QUEUES-1:0][1:0][NUM_THREADS-1:0] holder;
+  logic                                         sel;
+
+  assign sel = sel_q[0];
+
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      oldest[q]   = u_cmpl.retire_r[q];
+      busy[q]     = u_cmpl.busy_r[q];
+      finished[q] = u_cmpl.done_r[q];
+      for (int e = 0; e < 2; e++) begin
+        expect_index[q][e] = (e == int'(oldest[q])) ? index_r[q][0] : index_r[q][1];
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          holder[q][e][t] = holding_r[t] && (int'(job_r[t].queue) == q)
+                         && (int'(job_r[t].cbuf_entry) == e);
+        end
+      end
+    end
+  end
+
+  // Ring sizes change only while both queues are disabled
+  logic [3:0][RING_SIZE_W-1:0] sizes_r;
+  logic [1:0][            7:0] weights_r;
+
+  always_ff @(posedge i_clk) begin
+    sizes_r   <= {i_cq_size_1, i_cq_size_0, i_sq_size_1, i_sq_size_0};
+    weights_r <= {i_weight_1, i_weight_0};
+  end
+
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
   // Environment assumptions
   // ---------------------------------------------------------------------------
+  // The same rules and properties run as concurrent SVA in fv_qmgr_sva, which
+  // tb_fv_qmgr binds into this harness for the simulator.
   always_comb begin
     if (!started) assume (!i_rst_n);
 
@@ -316,15 +388,6 @@ module ipk_qmgr_formal
     assume (!i_rec_done || rec_out_r);
   end
 
-  // Ring sizes change only while both queues are disabled
-  logic [3:0][RING_SIZE_W-1:0] sizes_r;
-  logic [1:0][            7:0] weights_r;
-
-  always_ff @(posedge i_clk) begin
-    sizes_r   <= {i_cq_size_1, i_cq_size_0, i_sq_size_1, i_sq_size_0};
-    weights_r <= {i_weight_1, i_weight_0};
-  end
-
   always_comb begin
     if (started && i_rst_n && !(q_idle[0] && q_idle[1])) begin
       assume (sizes_r == {i_cq_size_1, i_cq_size_0, i_sq_size_1, i_sq_size_0});
@@ -342,7 +405,7 @@ module ipk_qmgr_formal
         // held, and the counters show every retirement
         assert (count_r[q] <= 3'd2);
         assert (!retire[q] || (count_r[q] != '0));
-        assert (q_inflight[q] == ((count_r[q] != '0) || u_cmpl.err_pending[q]));
+        assert (q_inflight[q] == ((count_r[q] != '0) || err_pending[q]));
         assert (job_count[q] == job_count_r[q] + {31'd0, retired_r[q]});
 
         // Grants follow the ring without skipping or repeating an index
@@ -370,39 +433,15 @@ module ipk_qmgr_formal
   // ---------------------------------------------------------------------------
   // These tie the shadow to the completion buffer, the threads and the record
   // pipeline, so that induction closes. Each is proved like the properties.
-  logic [QUEUES-1:0]                  oldest;
-  logic [QUEUES-1:0][1:0]             busy;
-  logic [QUEUES-1:0][1:0]             finished;
-  ring_idx_t [QUEUES-1:0][1:0]        expect_index;
-  logic [QUEUES-1:0][1:0][NUM_THREADS-1:0] holder;
-  logic                               sel;
-
-  assign sel = u_cmpl.sel_q_r[0];
-
-  always_comb begin
-    for (int q = 0; q < QUEUES; q++) begin
-      oldest[q]   = u_cmpl.retire_r[q];
-      busy[q]     = u_cmpl.busy_r[q];
-      finished[q] = u_cmpl.done_r[q];
-      for (int e = 0; e < 2; e++) begin
-        expect_index[q][e] = (e == int'(oldest[q])) ? index_r[q][0] : index_r[q][1];
-        for (int t = 0; t < NUM_THREADS; t++) begin
-          holder[q][e][t] = holding_r[t] && (int'(job_r[t].queue) == q)
-                         && (int'(job_r[t].cbuf_entry) == e);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (started && i_rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
         assert (count_r[q] == {2'b00, busy[q][0]} + {2'b00, busy[q][1]});
-        assert (u_cmpl.alloc_r[q] == (oldest[q] ^ (count_r[q] == 3'd1)));
+        assert (alloc[q] == (oldest[q] ^ (count_r[q] == 3'd1)));
         assert ((count_r[q] == '0) || busy[q][oldest[q]]);
         for (int e = 0; e < 2; e++) begin
           assert (!finished[q][e] || busy[q][e]);
-          assert (!finished[q][e] || (u_cmpl.entry_index_r[q][e] == expect_index[q][e]));
+          assert (!finished[q][e] || (entry_index[q][e] == expect_index[q][e]));
           assert (!(busy[q][e] && !finished[q][e]) || (holder[q][e] != '0));
           assert (!(holder[q][e][0] && holder[q][e][1]));
           for (int t = 0; t < NUM_THREADS; t++) begin
@@ -410,30 +449,28 @@ module ipk_qmgr_formal
             assert (!holder[q][e][t] || (job_r[t].sq_index == expect_index[q][e]));
           end
         end
-        assert (!(u_qmgr.decide_valid_r && (int'(u_qmgr.decide_q_r) == q))
-                || !busy[q][u_cmpl.alloc_r[q]]);
-        assert (!(u_qmgr.decide_valid_r && (int'(u_qmgr.decide_q_r) == q))
-                || !(u_qmgr.decide_valid_rr && (int'(u_qmgr.decide_q_rr) == q)));
-        assert (!(u_qmgr.elig_r[q] && !(u_qmgr.decide_valid_rr && (int'(u_qmgr.decide_q_rr) == q)))
-                || !busy[q][u_cmpl.alloc_r[q]]);
+        assert (!(decide_valid && (int'(decide_q) == q)) || !busy[q][alloc[q]]);
+        assert (!(decide_valid && (int'(decide_q) == q))
+                || !(decide_valid_2 && (int'(decide_q_2) == q)));
+        assert (!(elig[q] && !(decide_valid_2 && (int'(decide_q_2) == q))) || !busy[q][alloc[q]]);
       end
       for (int t = 0; t < NUM_THREADS; t++) begin
         assert (!holding_r[t] || (int'(job_r[t].queue) < QUEUES));
       end
       for (int s = 0; s < NUM_THREADS + 1; s++) begin
-        assert (!u_cmpl.slot_valid_r[s] || (int'(u_cmpl.slot_q_r[s]) < QUEUES));
-        assert (!u_cmpl.slot_valid_r[s] || (q_state[u_cmpl.slot_q_r[s][0]] != QS_DISABLED));
+        assert (!slot_valid[s] || (int'(slot_q[s]) < QUEUES));
+        assert (!slot_valid[s] || (q_state[slot_q[s][0]] != QS_DISABLED));
       end
-      assert (int'(u_qmgr.decide_q_r) < QUEUES);
-      assert (int'(u_qmgr.decide_q_rr) < QUEUES);
-      assert (int'(u_cmpl.sel_q_r) < QUEUES);
-      assert ((u_cmpl.rec_state_r == 2'd0) || (busy[sel][oldest[sel]] && finished[sel][oldest[sel]]));
-      assert ((u_cmpl.rec_state_r == 2'd2) == u_cmpl.rec_valid_r);
-      assert ((u_cmpl.rec_state_r == 2'd3) == rec_out_r);
-      assert ((u_cmpl.rec_state_r < 2'd2) || !u_cmpl.drop_r[sel]);
-      assert ((u_cmpl.rec_state_r != 2'd2)
-              || ((u_cmpl.rec_r.addr[21] == sel)
-                  && (u_cmpl.rec_r.data[15:0] == 16'(u_cmpl.entry_index_r[sel][oldest[sel]]))));
+      assert (int'(decide_q) < QUEUES);
+      assert (int'(decide_q_2) < QUEUES);
+      assert (int'(sel_q) < QUEUES);
+      assert ((rec_state == 2'd0) || (busy[sel][oldest[sel]] && finished[sel][oldest[sel]]));
+      assert ((rec_state == 2'd2) == rec_held);
+      assert ((rec_state == 2'd3) == rec_out_r);
+      assert ((rec_state < 2'd2) || !drop[sel]);
+      assert ((rec_state != 2'd2)
+              || ((rec_held_cmd.addr[21] == sel)
+                  && (rec_held_cmd.data[15:0] == 16'(entry_index[sel][oldest[sel]]))));
     end
   end
 
@@ -447,8 +484,9 @@ module ipk_qmgr_formal
       cover (drop_count[0] != '0);
       cover (q_state[1] == QS_ERROR && q_err_code[1] == ST_WRITE_ERROR);
       cover (q_state[0] == QS_DRAINING && q_inflight[0]);
-      cover (q_state[0] == QS_DRAINING && u_cmpl.err_pending[0] && (count_r[0] == '0));
+      cover (q_state[0] == QS_DRAINING && err_pending[0] && (count_r[0] == '0));
     end
   end
+`endif
 
 endmodule

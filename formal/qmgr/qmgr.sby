@@ -16,7 +16,7 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
 prep -top ipk_qmgr_formal
 
 [files]
