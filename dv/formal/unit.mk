@@ -94,7 +94,7 @@ FCI_SEQ    := bmc stalls abort fixed
 FCI_MONT   := sum sum_small mul words_mm_s3 words_mmx_s3 words_mm_s2 words_mmx_s2 \
               exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm
 FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
-              seq-bench keystore-bench $(addprefix mont-,$(FCI_MONT))
+              seq-bench keystore-bench qmgr-bench $(addprefix mont-,$(FCI_MONT))
 
 .PHONY: formal-ci
 
@@ -158,3 +158,6 @@ fci-task-seq-bench:
 
 fci-task-keystore-bench:
 	$(call sim_run,formal/keystore/tb_fv_keystore.f,tb_fv_keystore,$(SEED),$(FCI_BUILD)/keystore_sim.log,)
+
+fci-task-qmgr-bench:
+	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(FCI_BUILD)/qmgr_sim.log,)

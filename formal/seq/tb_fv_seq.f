@@ -9,4 +9,6 @@ rtl/ipk_seq.sv
 formal/seq/fv_seq_env.sv
 formal/seq/fv_seq_pair.sv
 formal/seq/fv_seq_pair_sva.sv
+formal/seq/fv_seq_end_sva.sv
 formal/seq/tb_fv_seq.sv
+formal/seq/fv_seq_bound_sva.sv
