@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab and mutant targets of the engine
+# Makefile : lint, test, coverage and mutant targets of the engine
 # =============================================================================
 
 include tools/sim.mk
@@ -13,19 +13,31 @@ TOP          ?= ipk_top
 RTL_LIST     ?= rtl/ipk.f
 
 UNIT_TESTS   :=
+SIM_BUILD    ?=
+
+# $(call sim_build,FILE_LIST,TOP) compiles a bench ahead of the runs that
+# share it, where the simulator in use builds apart from running
+sim_build    = $(if $(SIM_BUILD),$(SIM_BUILD) -f $(1) --top $(2),true)
+
+# $(call parts,N) numbers the parts of a split run
+parts        = $(shell seq 1 $(1))
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all check test lint lint-verilator lint-slang elab synth mutants clean
+.PHONY: all check test test-quick lint lint-verilator lint-slang elab synth mutants clean
 
 all: check
 
 # -----------------------------------------------------------------------------
 # Continuous integration set
 # -----------------------------------------------------------------------------
-check: lint elab test mutants formal-ci
+# The long benches run once, under coverage, and their coverage runs are
+# their tests. The quick ones also run in the simulator.
+check: lint elab test-quick coverage mutants formal-ci
 
 test: $(UNIT_TESTS)
+
+test-quick: $(filter-out $(COV_SERVED),$(UNIT_TESTS))
 
 # -----------------------------------------------------------------------------
 # Lint

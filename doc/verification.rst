@@ -715,103 +715,148 @@ window of five bits (four above 2,048 bits).
 Cover points
 ============
 
-The cover points of the requirements and the specification and the scripts
-that reach them are listed below.
+The cover points of the requirements and the specification are listed below
+with the scripts that reach them. A point is met when every script named for
+it in the default set passes. The scripts of the long set reach the same
+points at full size, and a point that names no default script is met only by
+the long set.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 46 30 24
 
    * - Cover point
-     - Scripts
+     - Default set
+     - Long set
    * - moduli of 128, 1,536, 3,072 and 4,096 bits
-     - modexp_small, dh_small, long_modexp, long_dh
+     - modexp_small, dh_small
+     - long_modexp, long_dh
    * - base 0, 1 and N-1, exponents 0 and 1
-     - modexp_corners, dh_small, long_modexp_corners, rsa_crt, long_rsa_crt
+     - modexp_corners, dh_small, rsa_crt
+     - long_modexp_corners, long_rsa_crt
    * - even modulus, operand not below the modulus
      - job_errors
+     -
    * - bit flip in operand memory during a private job, FAULT, nothing
        written
      - parity_flip
-   * - reset with both threads busy, access in the first cycle after reset
+     -
+   * - reset with both threads busy, access in the first cycle after
+       reset
      - reset_busy, regs_reset, reset_traffic
+     -
    * - reset in the middle of register traffic
      - reset_traffic
+     -
    * - SLVERR and DECERR on descriptor, operand, result and record
      - desc_error, operand_error, write_error, record_error
+     -
    * - read error with bursts outstanding, next job on the same thread
      - operand_error
+     -
    * - two jobs of one queue out of order
      - out_of_order, record_error
+     -
    * - full completion ring
      - cq_full
+     -
    * - ring wrap and phase inversion
      - queue_enable, cq_full
+     -
    * - equal cycle counts, other thread idle and busy
-     - dh_timing, long_dh_timing
+     - dh_timing
+     - long_dh_timing
    * - phase deadlines follow the bus budget
      - deadlines
+     -
    * - entropy wait outside the counts
      - dh_timing
+     -
    * - DRAINING with a job in flight
      - draining
+     -
    * - random backpressure and read interleaving
      - backpressure, dma_stress
+     -
    * - reads of both threads outstanding together
      - dma_stress
+     -
    * - two 2,048-bit Montgomery products per 240 cycles
+     -
      - long_mm_rate
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
-     - queues_mixed, long_queues_wrr
+     - queues_mixed
+     - long_queues_wrr
    * - weighted round-robin shares over a long window
-     - queues_wrr, long_queues_wrr
-   * - queue error beside running queues, recovery, DRAINING with jobs in
-       flight
+     - queues_wrr
+     - long_queues_wrr
+   * - queue error beside running queues, recovery, DRAINING with jobs
+       in flight
      - queues_error, queues_drain_load
-   * - another tenant's slot, missing policy bit, owner-tag write refused,
-       ZEROIZE against a waiting job
+     -
+   * - another tenant's slot, missing policy bit, owner-tag write
+       refused, ZEROIZE against a waiting job
      - queues_isolation
-   * - interrupts of several queues, partial acknowledgement, acknowledgement
-       beside a record write
+     -
+   * - interrupts of several queues, partial acknowledgement,
+       acknowledgement beside a record write
      - queues_irq
+     -
    * - eight reads outstanding with equal counts
      - queues_reads
-   * - reset in mid-traffic on sixteen queues, access on both ports in the
-       first cycle
+     -
+   * - reset in mid-traffic on sixteen queues, access on both ports in
+       the first cycle
      - queues_reset
+     -
    * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
-     - rsa_crt, rsa_crt_slot_128, long_rsa_crt
+     - rsa_crt, rsa_crt_slot_128
+     - long_rsa_crt
    * - P-521's nine-word field
+     -
      - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
      - ecdsa, ecdh, ecc_slot, ecc_slot_access
+     -
    * - nonce giving r or s of zero
      - sig_zero, ecc_fixed_entropy
+     -
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
      - pk_faults, pe_force, ladder_force, rsa_slot_life, rsa_faults
+     -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
-     - store_flip, long_store_flip, stage_flip
+     - store_flip, stage_flip
+     - long_store_flip
    * - prepared constants changed after the preparation
-     - rsa_prep_probe, prep_faults, long_prep_faults
+     - rsa_prep_probe, prep_faults
+     - long_prep_faults
    * - X25519 points of small order on the curve and the twist
      - x25519, x25519_small_order
+     -
    * - X25519 blinding with t = 0 and t = 2^64-1
      - x25519_blinding
+     -
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
+     -
    * - slot life, ZEROIZE races, key isolation between tenants
-     - rsa_slot_life, long_zeroize_sweep, ecc_slot, ecc_slot_access
+     - rsa_slot_life, ecc_slot, ecc_slot_access
+     - long_zeroize_sweep
    * - inline curve beside a slot scalar never read
-     - ecc_slot, long_ecc_slot
+     - ecc_slot
+     - long_ecc_slot
    * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
        150,000 cycles
-     - long_rsa_latency, long_rsa_crt_timing, ecdsa_timing
-   * - equal counts of private jobs over 50 keys, other thread idle and busy
-     - rsa_crt_timing, long_rsa_crt_timing, long_ecdsa_timing_p256,
-       long_ecdsa_timing_p521, long_ecdh_timing_p256, long_ecdh_timing_p521,
-       long_x25519_timing
+     - ecdsa_timing
+     - long_rsa_latency, long_rsa_crt_timing
+   * - equal counts of private jobs over 50 keys, other thread idle and
+       busy
+     - rsa_crt_timing
+     - long_rsa_crt_timing, long_ecdsa_timing_p256,
+       long_ecdsa_timing_p521, long_ecdh_timing_p256,
+       long_ecdh_timing_p521, long_x25519_timing
 
 Port assertions
 ===============

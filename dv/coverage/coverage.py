@@ -146,7 +146,8 @@ def seconds(field):
 # Cover points of the verification plan
 # -----------------------------------------------------------------------------
 def plan_cover_points(plan):
-    """Rows of the list table under the plan's Cover points heading."""
+    """Rows of the list table under the plan's Cover points heading, each as
+    the point, its scripts in the run of check and its long-set scripts."""
     text = Path(plan).read_text().splitlines()
     if "Cover points" not in text:
         fail(f"{plan}: no Cover points section")
@@ -156,18 +157,25 @@ def plan_cover_points(plan):
     rows = []
     for line in text[start:end]:
         row = re.match(r"^   \* - (.*)$", line)
-        cell = re.match(r"^     - (.*)$", line)
+        cell = re.match(r"^     -(?: (.*))?$", line)
         more = re.match(r"^       (\S.*)$", line)
         if row:
             rows.append([row.group(1)])
         elif cell and rows:
-            rows[-1].append(cell.group(1))
+            rows[-1].append(cell.group(1) or "")
         elif more and rows:
             rows[-1][-1] += " " + more.group(1)
-    rows = [row for row in rows if len(row) == 2 and row[0] != "Cover point"]
-    if not rows:
-        fail(f"{plan}: cover point table not understood")
-    return [(row[0], [name.strip() for name in row[1].split(",")]) for row in rows]
+    rows = [row for row in rows if row[0] != "Cover point"]
+    if not rows or any(len(row) != 3 for row in rows):
+        fail(f"{plan}: cover point table not understood, three cells a row expected")
+    points = []
+    for point, scripts, long_scripts in rows:
+        split = [[name.strip() for name in cell.split(",") if name.strip()]
+                 for cell in (scripts, long_scripts)]
+        if not split[0] and not split[1]:
+            fail(f"{plan}: cover point '{point}' names no script")
+        points.append((point, split[0], split[1]))
+    return points
 
 
 def scripts_in_run(listing):
@@ -199,12 +207,10 @@ def script_results(folder):
     return results
 
 
-def known_issues(path):
-    """Top-level cases known to fail, and scripts accepted as outside the run."""
+def known_failures(path):
+    """Top-level cases that the known-issues list names as failing."""
     text = Path(path).read_text() if Path(path).exists() else ""
-    failing = set(re.findall(r"``tb_top: ([a-z0-9_]+)``", text))
-    outside = set(re.findall(r"``cover: ([a-z0-9_]+)``", text))
-    return failing, outside
+    return set(re.findall(r"``tb_top: ([a-z0-9_]+)``", text))
 
 
 def script_state(script, listed, results, known):
@@ -217,18 +223,14 @@ def script_state(script, listed, results, known):
     return "NOT RUN"
 
 
-def cover_state(states, scripts, failing, outside):
+def cover_state(states, scripts, failing):
     """A point is met when every script passed. A miss that the known-issues
-    list names, as a known failing case or as a script outside the run, leaves
-    the point unmet but listed, and any other miss fails it."""
+    list names as a failing case leaves the point unmet but listed, and any
+    other miss fails it."""
     if all(state == "PASS" for state in states):
         return "MET"
     for script, state in zip(scripts, states):
-        if state == "PASS":
-            continue
-        if state == "FAIL" and script in failing:
-            continue
-        if state == "NOT RUN" and script in outside:
+        if state == "PASS" or (state == "FAIL" and script in failing):
             continue
         return "UNMET"
     return "LISTED"
@@ -247,7 +249,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--tests", nargs="+", required=True,
-                        help="the script and build steps first, then the unit tests")
+                        help="the script, model and build steps first, then the unit tests")
     parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-scripts", required=True)
     parser.add_argument("--long", action="store_true")
@@ -261,7 +263,7 @@ def main():
     # Tests, and each top-level script as a test of its own
     listing = Path(args.top_scripts)
     scripts = re.findall(r"/top_(\S+)\.txt$", listing.read_text(), re.M) if listing.exists() else []
-    tests = args.tests[:2] + [f"top-{script}" for script in scripts] + args.tests[2:]
+    tests = args.tests[:3] + [f"top-{script}" for script in scripts] + args.tests[3:]
     print(f"{'test':<28}status")
     failed_tests = []
     for test in tests:
@@ -384,27 +386,28 @@ def main():
     listed = scripts_in_run(args.top_scripts)
     results = script_results(args.top_logs)
     known = known_scripts(args.cases)
-    failing, outside = known_issues(args.known)
+    failing = known_failures(args.known)
     if not listed:
         print(f"no top-level script list in {args.top_scripts}, so no cover point is measured")
     unmet = []
     unmet_listed = []
-    for point, scripts in plan_cover_points(args.plan):
-        states = [script_state(script, listed, results, known) for script in scripts]
-        state = cover_state(states, scripts, failing, outside)
+    long_only = []
+    for point, scripts, long_scripts in plan_cover_points(args.plan):
+        judged = scripts + (long_scripts if args.long else [])
+        if not judged:
+            long_only.append(point)
+            print(f"cover {'LONG':<7}{point} (reached only by the long set: {', '.join(long_scripts)})")
+            continue
+        states = [script_state(script, listed, results, known) for script in judged]
+        state = cover_state(states, judged, failing)
         if state == "UNMET":
             unmet.append(point)
         elif state == "LISTED":
             unmet_listed.append(point)
-        runs = ", ".join(f"{script} {result}" for script, result in zip(scripts, states))
+        runs = ", ".join(f"{script} {result}" for script, result in zip(judged, states))
         print(f"cover {state:<7}{point} ({runs})")
-    stale_outside = sorted(script for script in outside
-                           if script not in known or (results.get(script) == "PASS" and not args.long))
-    for script in stale_outside:
-        print(f"cover: {script} is listed as outside the run, but it is not a committed script "
-              "or it ran and passed")
-    print("LISTED points are unmet, and every script they miss failed as a known case or is "
-          "listed as outside this run")
+    print("LISTED points are unmet, and every script they miss failed as a known case. "
+          "LONG points have no script outside the long set.")
     print()
 
     # Verdict
@@ -424,10 +427,9 @@ def main():
         reasons.append(f"runs without coverage data: {' '.join(no_data)}")
     if unmet:
         reasons.append(f"{len(unmet)} cover points unmet")
-    if stale_outside:
-        reasons.append("stale cover entries in the known-issues list")
     summary = (f"lines {line_percent:.1f}%, branches {arm_percent:.1f}%, "
-               f"limit {args.limit:g}%, {len(unmet_listed)} cover points unmet and listed")
+               f"limit {args.limit:g}%, {len(unmet_listed)} cover points unmet and listed, "
+               f"{len(long_only)} reached only by the long set")
     if reasons:
         print(f"coverage FAIL: {summary}; {'; '.join(reasons)}")
         sys.exit(1)

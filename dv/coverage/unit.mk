@@ -2,29 +2,36 @@
 # dv/coverage/unit.mk : line and branch coverage of every bench
 # =============================================================================
 
-COV_BUILD     := $(BUILD)/cov
-COV_JOBS      ?= $(shell nproc)
-COV_LIMIT     ?= 90
-COV_OPTIMIZE  ?= tb_top,tb_core,tb_seq,tb_mont
-COV_FIRST     := test-seq test-mont
-COV_TESTS      = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
-                 $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
+COV_BUILD      := $(BUILD)/cov
+COV_JOBS       ?= $(shell nproc)
+COV_LIMIT      ?= 90
+COV_OPTIMIZE   ?= tb_top,tb_core,tb_seq,tb_mont
+COV_SEQ_PARTS  ?= 4
+COV_CORE_PARTS ?= 8
+
+# Tests whose coverage run stands for their run in the simulator in check
+COV_SERVED     := test-seq test-mont test-top
+COV_FIRST      := test-seq test-mont
+COV_TESTS       = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
+                  $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
 
 # Top-level scripts known to run longest, started first
-COV_TOP_FIRST ?= ecdsa ecdh ecdsa_timing ecc_slot x25519 store_flip x25519_small_order \
-                 sig_zero queues_wrr pe_force rsa_crt pk_faults
+COV_TOP_FIRST  ?= ecdh ecdsa_timing ecc_slot x25519 store_flip x25519_small_order \
+                  sig_zero queues_wrr pe_force rsa_crt pk_faults
 
 # Every unit test runs as its own fragment gives it, with the simulator swapped
 # for a Verilator build that records line and branch points. The top-level
 # scripts are the exception: each runs as its own job on one shared build.
 # Under a parallel make the runs share its job slots, otherwise COV_JOBS.
-COV_SIM_EXE   := $(PYTHON) dv/coverage/cov_run.py
-COV_SIM_FLAGS  = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
-                 --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
-COV_SUBMAKE    = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS)) \
-                 SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)"
+COV_SIM_EXE    := $(PYTHON) dv/coverage/cov_run.py
+COV_SIM_FLAGS   = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
+                  --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
+COV_SUBMAKE     = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS)) \
+                  SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)" \
+                  SIM_BUILD="$(COV_SIM_EXE) build $(COV_SIM_FLAGS)" \
+                  SEQ_PARTS=$(COV_SEQ_PARTS) SEQ_CORE_PARTS=$(COV_CORE_PARTS)
 
-.PHONY: coverage cov-runs cov-top-build
+.PHONY: coverage cov-runs cov-top-build cov-model
 
 # -----------------------------------------------------------------------------
 # Merge and report
@@ -46,7 +53,7 @@ coverage:
 	    $(COV_BUILD)/merged.dat > /dev/null; fi
 	$(PYTHON) dv/coverage/coverage.py --data $(COV_BUILD)/merged.dat \
 	  --exclude dv/coverage/exclusions.txt --build $(COV_BUILD) --limit $(COV_LIMIT) \
-	  --tests top-scripts top-build $(COV_TESTS) \
+	  --tests top-scripts top-model top-build $(COV_TESTS) \
 	  --top-logs $(COV_BUILD)/top --top-scripts $(COV_BUILD)/scripts.txt \
 	  $(if $(filter 1,$(LONG)),--long,) | tee $(COV_BUILD)/report.txt
 	tail -n 1 $(COV_BUILD)/report.txt | grep -q '^coverage PASS'
@@ -54,18 +61,19 @@ coverage:
 # -----------------------------------------------------------------------------
 # Runs under coverage
 # -----------------------------------------------------------------------------
-# The top-level build goes first, the long unit tests take the other slots
-# meanwhile, and the scripts follow, the longest first. Every run leaves its
-# status and log for the report, so one failure does not stop the others.
+# The sequencer and array tests, whose runs are split, and the top-level build
+# go first. The scripts follow, the longest first, and the short unit tests
+# fill the slots left. Every run leaves its status and log for the report, so
+# one failure does not stop the others.
 COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_SCRIPTS))) \
               $(filter-out $(COV_TOP_FIRST),$(COV_SCRIPTS))
 
-cov-runs: cov-top-build $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) \
-          $(addprefix cov-top-,$(COV_ORDERED)) \
+cov-runs: $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) cov-top-build \
+          $(addprefix cov-top-,$(COV_ORDERED)) cov-model \
           $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_UNITS)))
 
 cov-top-build:
-	$(SIM_EXE) build $(SIM_FLAGS) -f dv/top/tb_top.f --top tb_top \
+	$(SIM_BUILD) -f dv/top/tb_top.f --top tb_top \
 	  > $(COV_BUILD)/status/top-build.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-build.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-build.status
@@ -75,6 +83,14 @@ cov-top-%: cov-top-build
 	  > $(COV_BUILD)/status/top-$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-$*.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-$*.status
+
+# The reference model's self-test touches no RTL, but in check it runs here
+# because the top-level test does not run in the simulator there.
+cov-model:
+	(cd dv/model && $(PYTHON) -m unittest -q test_model test_queues) \
+	  > $(COV_BUILD)/status/top-model.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-model.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-model.status
 
 # The list of unit tests is complete only once every fragment is read, so the
 # recipe of coverage hands it to the graph as COV_UNITS.

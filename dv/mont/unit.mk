@@ -12,24 +12,34 @@ MONT_TASKS ?= mul exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_
 
 UNIT_TESTS += test-mont
 
-.PHONY: test-mont formal-mont
+.PHONY: test-mont formal-mont mont-vectors mont-build
 
-# The second run changes every operand value and the third drops thread 1.
-# Their access traces must match the first run cycle for cycle.
-test-mont:
-	mkdir -p $(MONT_BUILD)
-	$(MONT_GEN) --values 1 --out $(MONT_BUILD)/vectors.txt
-	$(MONT_GEN) --values 2 --out $(MONT_BUILD)/vectors_values.txt
-	grep -v '^[A-Z] 1 ' $(MONT_BUILD)/vectors.txt > $(MONT_BUILD)/vectors_alone.txt
-	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim.log,+vectors=$(MONT_BUILD)/vectors.txt +trace=$(MONT_BUILD)/trace.txt)
-	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_values.log,+vectors=$(MONT_BUILD)/vectors_values.txt +trace=$(MONT_BUILD)/trace_values.txt)
-	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_alone.log,+vectors=$(MONT_BUILD)/vectors_alone.txt +trace=$(MONT_BUILD)/trace_alone.txt)
-	cmp $(MONT_BUILD)/trace.txt $(MONT_BUILD)/trace_values.txt
-	grep '^0 ' $(MONT_BUILD)/trace.txt | cmp - $(MONT_BUILD)/trace_alone.txt
-	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(MONT_BUILD)/sim_fv.log,)
-	@grep -E "^PERF|passed," $(MONT_BUILD)/sim.log $(MONT_BUILD)/sim_values.log \
-	  $(MONT_BUILD)/sim_alone.log $(MONT_BUILD)/sim_fv.log
+# The values run changes every operand value and the alone run drops
+# thread 1. Their access traces must match the main run cycle for cycle.
+MONT_RUNS := main values alone
+
+test-mont: $(addprefix test-mont-,$(MONT_RUNS)) test-mont-fv
+	cmp $(MONT_BUILD)/trace_main.txt $(MONT_BUILD)/trace_values.txt
+	grep '^0 ' $(MONT_BUILD)/trace_main.txt | cmp - $(MONT_BUILD)/trace_alone.txt
+	@grep -E "^PERF|passed," $(addprefix $(MONT_BUILD)/sim_,$(addsuffix .log,$(MONT_RUNS))) \
+	  $(MONT_BUILD)/sim_fv.log
 	@echo "test-mont: access traces equal across operand values and with thread 1 idle"
+
+mont-vectors:
+	mkdir -p $(MONT_BUILD)
+	$(MONT_GEN) --values 1 --out $(MONT_BUILD)/vectors_main.txt
+	$(MONT_GEN) --values 2 --out $(MONT_BUILD)/vectors_values.txt
+	grep -v '^[A-Z] 1 ' $(MONT_BUILD)/vectors_main.txt > $(MONT_BUILD)/vectors_alone.txt
+
+mont-build:
+	$(call sim_build,dv/mont/tb_mont.f,tb_mont)
+
+test-mont-main test-mont-values test-mont-alone: test-mont-%: mont-vectors mont-build
+	$(call sim_run,dv/mont/tb_mont.f,tb_mont,$(SEED),$(MONT_BUILD)/sim_$*.log,+vectors=$(MONT_BUILD)/vectors_$*.txt +trace=$(MONT_BUILD)/trace_$*.txt)
+
+test-mont-fv:
+	mkdir -p $(MONT_BUILD)
+	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(MONT_BUILD)/sim_fv.log,)
 
 # Array lemmas, row-step lemmas and the multiplier, one task at a time. A task
 # that fails, stays undecided or runs past MONT_LIMIT seconds stops the target.

@@ -4,47 +4,91 @@
 
 UNIT_TESTS += test-seq
 
-SEQ_BUILD  := $(BUILD)/seq
-SEQ_VSEED  ?= 7
-SEQ_SOURCE := ucode/ipk_main.uc ucode/ipk_rsa.uc ucode/ipk_ecc.uc ucode/ipk_x25519.uc
+SEQ_BUILD      := $(BUILD)/seq
+SEQ_VSEED      ?= 7
+SEQ_SOURCE     := ucode/ipk_main.uc ucode/ipk_rsa.uc ucode/ipk_ecc.uc ucode/ipk_x25519.uc
+SEQ_PARTS      ?= 1
+SEQ_CORE_PARTS ?= 1
+SEQ_SPLIT      := $(PYTHON) dv/coverage/split_vectors.py
+SEQ_GEN        := $(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED)
+SEQ_PASSED     := "^[1-9][0-9]* passed, 0 failed"
 
-.PHONY: test-seq ucode
+.PHONY: test-seq test-seq-rom test-seq-bench test-seq-core ucode
+.PHONY: seq-vectors seq-core-vectors seq-build seq-core-build
+
+# Each bench's vectors may be split into parts that run side by side
+test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-core test-seq-features
 
 # The committed ROM must match a fresh assembly of the source.
-test-seq: test-seq-asm
+test-seq-rom:
 	mkdir -p $(SEQ_BUILD)
 	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) --rom $(SEQ_BUILD)/ipk_ucode_rom.sv \
 	    --report $(SEQ_BUILD)/schedule.txt --quiet
 	cmp $(SEQ_BUILD)/ipk_ucode_rom.sv rtl/ipk_ucode_rom.sv \
 	    || { echo "rtl/ipk_ucode_rom.sv is stale, run make ucode"; exit 1; }
-	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --long $(LONG) \
-	    --out $(SEQ_BUILD)/vectors.txt
-	$(call sim_run,dv/seq/tb_seq.f,tb_seq,$(SEED),$(SEQ_BUILD)/sim.log,+vectors=$(SEQ_BUILD)/vectors.txt)
-	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/sim.log
-	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --long $(LONG) --core 1 \
-	    --out $(SEQ_BUILD)/core_vectors.txt
-	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core.log,+vectors=$(SEQ_BUILD)/core_vectors.txt)
-	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_BUILD)/core.log
-	$(MAKE) --no-print-directory test-seq-features
 
+# -----------------------------------------------------------------------------
+# Sequencer with unit models, and the core with the real units
+# -----------------------------------------------------------------------------
+seq-vectors:
+	mkdir -p $(SEQ_BUILD)
+	$(SEQ_GEN) --long $(LONG) --out $(SEQ_BUILD)/vectors.txt
+	$(SEQ_SPLIT) --vectors $(SEQ_BUILD)/vectors.txt --parts $(SEQ_PARTS) \
+	    --out $(SEQ_BUILD)/vectors_%d.txt
+
+seq-core-vectors:
+	mkdir -p $(SEQ_BUILD)
+	$(SEQ_GEN) --long $(LONG) --core 1 --out $(SEQ_BUILD)/core_vectors.txt
+	$(SEQ_SPLIT) --vectors $(SEQ_BUILD)/core_vectors.txt --parts $(SEQ_CORE_PARTS) \
+	    --out $(SEQ_BUILD)/core_vectors_%d.txt
+
+seq-build:
+	$(call sim_build,dv/seq/tb_seq.f,tb_seq)
+
+seq-core-build:
+	$(call sim_build,dv/seq/tb_core.f,tb_core)
+
+test-seq-bench: $(addprefix test-seq-bench-,$(call parts,$(SEQ_PARTS)))
+test-seq-core: $(addprefix test-seq-core-,$(call parts,$(SEQ_CORE_PARTS)))
+
+test-seq-bench-%: seq-vectors seq-build
+	$(call sim_run,dv/seq/tb_seq.f,tb_seq,$(SEED),$(SEQ_BUILD)/sim_$*.log,+vectors=$(SEQ_BUILD)/vectors_$*.txt)
+	grep -qE $(SEQ_PASSED) $(SEQ_BUILD)/sim_$*.log
+
+test-seq-core-%: seq-core-vectors seq-core-build
+	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BUILD)/core_$*.log,+vectors=$(SEQ_BUILD)/core_vectors_$*.txt)
+	grep -qE $(SEQ_PASSED) $(SEQ_BUILD)/core_$*.log
+
+# -----------------------------------------------------------------------------
+# Feature programs
+# -----------------------------------------------------------------------------
 # Trains and register pairs, from bench programs assembled ahead of the
 # shipped ones into a ROM of the bench's own
 SEQ_FEAT := $(SEQ_BUILD)/features
 
-.PHONY: test-seq-features
-test-seq-features:
+.PHONY: test-seq-features seq-feature-rom test-seq-feature-bench test-seq-feature-core
+
+test-seq-features: test-seq-feature-bench test-seq-feature-core
+
+seq-feature-rom:
 	mkdir -p $(SEQ_FEAT)
 	$(PYTHON) ucode/ipk_asm.py dv/seq/feat.uc $(SEQ_SOURCE) \
 	    --rom $(SEQ_FEAT)/ipk_ucode_rom.sv --quiet
 	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_FEAT)/ipk_ucode_rom.sv#' dv/seq/tb_seq.f > $(SEQ_FEAT)/tb_seq.f
 	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_FEAT)/ipk_ucode_rom.sv#' dv/seq/tb_core.f > $(SEQ_FEAT)/tb_core.f
-	$(PYTHON) dv/seq/gen_vectors.py --seed $(SEQ_VSEED) --features 1 \
-	    --out $(SEQ_FEAT)/vectors.txt
-	$(call sim_run,$(SEQ_FEAT)/tb_seq.f,tb_seq,$(SEED),$(SEQ_FEAT)/sim.log,+vectors=$(SEQ_FEAT)/vectors.txt)
-	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/sim.log
-	$(call sim_run,$(SEQ_FEAT)/tb_core.f,tb_core,$(SEED),$(SEQ_FEAT)/core.log,+vectors=$(SEQ_FEAT)/vectors.txt)
-	grep -qE "^[1-9][0-9]* passed, 0 failed" $(SEQ_FEAT)/core.log
+	$(SEQ_GEN) --features 1 --out $(SEQ_FEAT)/vectors.txt
 
+test-seq-feature-bench: seq-feature-rom
+	$(call sim_run,$(SEQ_FEAT)/tb_seq.f,tb_seq,$(SEED),$(SEQ_FEAT)/sim.log,+vectors=$(SEQ_FEAT)/vectors.txt)
+	grep -qE $(SEQ_PASSED) $(SEQ_FEAT)/sim.log
+
+test-seq-feature-core: seq-feature-rom
+	$(call sim_run,$(SEQ_FEAT)/tb_core.f,tb_core,$(SEED),$(SEQ_FEAT)/core.log,+vectors=$(SEQ_FEAT)/vectors.txt)
+	grep -qE $(SEQ_PASSED) $(SEQ_FEAT)/core.log
+
+# -----------------------------------------------------------------------------
+# Assembler checks
+# -----------------------------------------------------------------------------
 # Sources the assembler must refuse, each at the line marked refused
 SEQ_REFUSED := $(sort $(wildcard dv/tests/cases/seq_*.uc))
 
