@@ -73,13 +73,34 @@ formal-seq:
 # Thread against a copy with mutant M18 applied, equivalent from reset
 formal-m18:
 	mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
+	$(PYTHON) formal/mutants/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
 	M18_COPY=$(abspath $(BUILD))/formal/m18_copy \
 	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/m18 formal/thread/m18.sby prove
 	sed 's|^ipk_thread_m18.sv|$(BUILD)/formal/m18_copy/ipk_thread_m18.sv|' formal/thread/tb_fv_thread_m18.f \
 	  > $(BUILD)/formal/m18_copy/tb_fv_thread_m18.f
 	$(call sim_run,$(BUILD)/formal/m18_copy/tb_fv_thread_m18.f,tb_fv_thread_m18,$(SEED),$(BUILD)/formal/m18_sim.log,)
 	@tail -n 2 $(BUILD)/formal/m18_sim.log
+
+# -----------------------------------------------------------------------------
+# Equivalent mutants
+# -----------------------------------------------------------------------------
+# The design against a copy with mutant ID applied, under the equivalence
+# checker, from formal/mutants/ID.eqy. The mutant runner calls this for every
+# row of status equivalent. A partition left unproved fails the target.
+EQ_LIMIT ?= 1800
+EQ_JOBS  ?= 2
+
+.PHONY: formal-eq
+formal-eq: $(addprefix formal-eq-,$(notdir $(basename $(wildcard formal/mutants/M*.eqy))))
+
+formal-eq-%:
+	rm -rf $(BUILD)/formal/eq_$* && mkdir -p $(BUILD)/formal/eq_$*
+	$(PYTHON) formal/mutants/mutant_copy.py --id $* --keep-name --out $(BUILD)/formal/eq_$*/gate
+	sed 's#@GATE@#$(BUILD)/formal/eq_$*/gate#g' formal/mutants/$*.eqy > $(BUILD)/formal/eq_$*/$*.eqy
+	timeout $(EQ_LIMIT) eqy -j $(EQ_JOBS) -f -d $(BUILD)/formal/eq_$*/run $(BUILD)/formal/eq_$*/$*.eqy \
+	  > $(BUILD)/formal/eq_$*/eqy.log 2>&1 || { tail -n 20 $(BUILD)/formal/eq_$*/eqy.log; exit 1; }
+	test -e $(BUILD)/formal/eq_$*/run/PASS
+	@echo "$*: equivalent to the design, $$(grep -c '^EQY.*Proved equivalence' $(BUILD)/formal/eq_$*/eqy.log) partitions proved"
 
 # -----------------------------------------------------------------------------
 # CI subset
@@ -94,7 +115,7 @@ FCI_SEQ    := bmc stalls abort fixed
 FCI_MONT   := sum sum_small mul words_mm_s3 words_mmx_s3 words_mm_s2 words_mmx_s2 \
               exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm
 FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
-              seq-bench keystore-bench qmgr-bench $(addprefix mont-,$(FCI_MONT))
+              seq-bench keystore-bench qmgr-bench mont-bench $(addprefix mont-,$(FCI_MONT))
 
 .PHONY: formal-ci
 
@@ -134,7 +155,7 @@ fci-task-keystore:
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
 
 fci-task-m18:
-	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(FCI_BUILD)/m18_copy
+	$(PYTHON) formal/mutants/mutant_copy.py --id M18 --out $(FCI_BUILD)/m18_copy
 	M18_COPY=$(abspath $(FCI_BUILD))/m18_copy \
 	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FCI_BUILD)/m18 formal/thread/m18.sby prove \
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
@@ -161,3 +182,8 @@ fci-task-keystore-bench:
 
 fci-task-qmgr-bench:
 	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(FCI_BUILD)/qmgr_sim.log,)
+
+# In check the array test runs under coverage, so the simulator runs the
+# array's proof bench here.
+fci-task-mont-bench:
+	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(FCI_BUILD)/mont_sim.log,)

@@ -13,6 +13,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TIME_LIMIT_S = 1800
+PROOF_LIMIT_S = 2400
 
 
 def load_table(path):
@@ -49,7 +50,24 @@ def builds(work):
     return result.returncode == 0
 
 
+def prove_equivalent(row, build):
+    """An equivalent row is not run against its test: its proof that the
+    mutant cannot be told from the design must pass instead."""
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"formal-eq-{row['id']}",
+                                 f"BUILD={build / 'proofs'}"], cwd=ROOT,
+                                capture_output=True, text=True, timeout=PROOF_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return row["id"], "not-proved", "wall-clock time-out of the proof"
+    (build / f"{row['id']}-proof.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        return row["id"], "not-proved", f"see {row['id']}-proof.log"
+    return row["id"], "proved", "equivalent"
+
+
 def run_one(row, build):
+    if row["status"] == "equivalent":
+        return prove_equivalent(row, build)
     work, why = make_copy(row, build)
     if work is None:
         return row["id"], "not-applied", why
@@ -97,14 +115,15 @@ def main():
     known_path = ROOT / "doc" / "known_issues.rst"
     known = set(re.findall(r"``mutant: (M\d+)``", known_path.read_text())) if known_path.exists() else set()
 
-    killed = survived = 0
+    killed = proved = survived = 0
     for row in selected:
         status, why = outcome[row["id"]]
         if status == "survived" and row["id"] in known:
             why = f"{why}; listed in the known-issues document"
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}\t{why}")
         killed += status == "killed"
-        survived += status != "killed" and not (status == "survived" and row["id"] in known)
+        proved += status == "proved"
+        survived += status not in ("killed", "proved") and not (status == "survived" and row["id"] in known)
     for row in selected:
         if row["id"] in known and outcome[row["id"]][0] == "killed":
             print(f"{row['id']} is killed now; take it off the known-issues list")
@@ -116,7 +135,7 @@ def main():
         survived += 1
     pending = len([r for r in rows if r["unit"] not in units])
     print(f"{pending} rows belong to units whose tests have not joined the set")
-    print(f"mutants: {killed} passed, {survived} failed")
+    print(f"mutants: {killed + proved} passed ({proved} proved equivalent), {survived} failed")
     return 0 if survived == 0 else 1
 
 

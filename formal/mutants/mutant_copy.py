@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# mutant_copy.py : renamed RTL copy with one mutant applied
+# mutant_copy.py : RTL file copy with one mutant applied
 # =============================================================================
 
 import argparse
@@ -16,6 +16,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--id", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--keep-name", action="store_true",
+                        help="keep the module name, for a proof that reads one design at a time")
     args = parser.parse_args()
 
     lines = [line for line in (ROOT / args.table).read_text().splitlines()
@@ -42,7 +44,7 @@ def main():
 
     # The copy gets its own module name so that both can be read together
     module = pathlib.Path(row["file"]).stem
-    suffix = "_" + args.id.lower()
+    suffix = "" if args.keep_name else "_" + args.id.lower()
     text, count = re.subn(rf"^module {module}\b", f"module {module}{suffix}", "".join(source),
                           flags=re.M)
     if count != 1:
