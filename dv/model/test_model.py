@@ -13,6 +13,7 @@ import unittest
 from cryptography.hazmat.primitives import hashes, serialization
 from cryptography.hazmat.primitives.asymmetric import dh, ec, padding, rsa, utils, x25519
 
+import gen_pk_tests
 import ipk_model as m
 import ipk_numbers as nums
 import ipk_pk as pk
@@ -198,8 +199,10 @@ class IndependentCheckTest(unittest.TestCase):
             self.assertEqual(run_job(self.engine, m.OP_DH, 64, 20, operands), (m.ST_OK, shared))
 
     def test_primes_with_openssl(self):
-        for bits in (128, 256, 512):
-            prime = nums.random_prime(self.rng, bits)
+        primes = [nums.random_prime(self.rng, bits) for bits in (128, 256, 512)]
+        primes += [nums.modp_prime(bits) for bits in sorted(nums.MODP_OFFSET)]
+        primes += [nums.sieved_prime(self.rng, bits) for bits in (193, 705)]
+        for prime in primes:
             answer = subprocess.run(["openssl", "prime", "-hex", "%x" % prime], capture_output=True, text=True,
                                     check=True).stdout
             self.assertIn("is prime", answer)
@@ -235,7 +238,6 @@ class IndependentCheckTest(unittest.TestCase):
 # -----------------------------------------------------------------------------
 # Public-key job types
 # -----------------------------------------------------------------------------
-FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
 OPENSSL_CURVE = {"P-192": "prime192v1", "P-224": "secp224r1", "P-256": "prime256v1", "P-384": "secp384r1",
                  "P-521": "secp521r1", "secp256k1": "secp256k1", "brainpoolP256r1": "brainpoolP256r1"}
 PACKAGE_CURVE = {"P-192": ec.SECP192R1, "P-224": ec.SECP224R1, "P-256": ec.SECP256R1, "P-384": ec.SECP384R1,
@@ -402,6 +404,34 @@ class RsaCrtTest(unittest.TestCase):
                                       check=True).stdout
         self.assertEqual(self.crt_job(key, message, 128), (m.ST_OK, expected))
 
+    def test_short_primes_against_package(self):
+        """The keys of rsa_crt_short_primes, whose primes leave most of their
+        top word empty. Each decrypts a PKCS #1 v1.5 block of the package and,
+        where the modulus holds a SHA-256 DigestInfo, signs as the package does."""
+        info_prefix = bytes.fromhex("3031300d060960864801650304020105000420")
+        keys = gen_pk_tests.prime_length_keys(random.Random(gen_pk_tests.SHORT_PRIME_SEED),
+                                              gen_pk_tests.SHORT_PRIME_BITS)
+        for bits, key in keys:
+            n_bytes = bits // 8
+            size = (key.modulus.bit_length() + 7) // 8
+            self.assertFalse(pk.short_prime(key.p, n_bytes) or pk.short_prime(key.q, n_bytes), bits)
+            self.assertLessEqual(max(key.p, key.q).bit_length(), 64 * (n_bytes // 16) - 7, bits)
+            private = self.package_key(key)
+            secret = bytes(self.rng.getrandbits(8) for _ in range(min(32, size - 11)))
+            ciphertext = private.public_key().encrypt(secret, padding.PKCS1v15())
+            status, result = self.crt_job(key, m.from_bytes(ciphertext), n_bytes)
+            self.assertEqual(status, m.ST_OK, bits)
+            block = m.from_bytes(result).to_bytes(size, "big")
+            self.assertEqual((block[:2], block[-len(secret) - 1:]), (b"\x00\x02", b"\x00" + secret), bits)
+            if size < len(info_prefix) + 32 + 11:
+                continue
+            message = b"iwanai short primes %d" % bits
+            signature = private.sign(message, padding.PKCS1v15(), hashes.SHA256())
+            info = info_prefix + hashlib.sha256(message).digest()
+            encoded = b"\x00\x01" + b"\xff" * (size - len(info) - 3) + b"\x00" + info
+            status, result = self.crt_job(key, m.from_bytes(encoded), n_bytes)
+            self.assertEqual((status, m.from_bytes(result)), (m.ST_OK, m.from_bytes(signature)), bits)
+
     def test_status_rules(self):
         key = pk.rsa_key(self.rng, 256)
         self.assertEqual(self.crt_job(key, key.modulus, 32)[0], m.ST_OPERAND_RANGE)
@@ -550,13 +580,13 @@ class X25519Test(unittest.TestCase):
     def test_rfc7748_vectors(self):
         le = lambda text: int.from_bytes(bytes.fromhex(text), "little")
         vectors = iterations = 0
-        with open(os.path.join(FIXTURES, "x25519_rfc7748.txt")) as handle:
+        with open(gen_pk_tests.RFC7748_FILE) as handle:
             for line in handle:
-                fields = line.split()
-                if fields and fields[0] == "VECTOR":
+                fields = line.split("#", 1)[0].split()
+                if fields and fields[0] == "single":
                     self.assertEqual(pk.x25519(le(fields[1]), le(fields[2])), le(fields[3]))
                     vectors += 1
-                elif fields and fields[0] == "ITERATE":
+                elif fields and fields[0] == "iterate":
                     k = u = 9
                     for _ in range(int(fields[1])):
                         k, u = pk.x25519(k, u), k
