@@ -729,7 +729,7 @@ the long set.
      - Default set
      - Long set
    * - moduli of 128, 1,536, 3,072 and 4,096 bits
-     - modexp_small, dh_small
+     - modexp_small, dh_small, modexp_large, dh_large
      - long_modexp, long_dh
    * - base 0, 1 and N-1, exponents 0 and 1
      - modexp_corners, dh_small, rsa_crt
@@ -782,7 +782,7 @@ the long set.
      - dma_stress
      -
    * - two 2,048-bit Montgomery products per 240 cycles
-     -
+     - mm_rate_2048
      - long_mm_rate
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
      - queues_mixed
@@ -810,13 +810,14 @@ the long set.
      - queues_reset
      -
    * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
-     - rsa_crt, rsa_crt_slot_128
+     - rsa_crt, rsa_crt_slot_128, rsa_crt_large, rsa_crt_short_primes
      - long_rsa_crt
    * - P-521's nine-word field
-     -
+     - ecdh_p521
      - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
-     - ecdsa, ecdh, ecc_slot, ecc_slot_access
+     - ecdsa_p192, ecdsa_p256, ecdsa_secp256k1, ecdh, ecc_slot,
+       ecc_slot_access
      -
    * - nonce giving r or s of zero
      - sig_zero, ecc_fixed_entropy
@@ -827,10 +828,10 @@ the long set.
      -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
-     - store_flip, stage_flip
+     - store_flip, store_flip_ecc, stage_flip
      - long_store_flip
    * - prepared constants changed after the preparation
-     - rsa_prep_probe, prep_faults
+     - rsa_prep_probe, prep_faults, prep_faults_ecc
      - long_prep_faults
    * - X25519 points of small order on the curve and the twist
      - x25519, x25519_small_order
@@ -845,15 +846,21 @@ the long set.
      - rsa_slot_life, ecc_slot, ecc_slot_access
      - long_zeroize_sweep
    * - inline curve beside a slot scalar never read
-     - ecc_slot
+     - ecc_slot, ecc_slot_p224
      - long_ecc_slot
-   * - RSA-2048 CRT within 160,000 cycles and P-256 ECDSA_SIGN within
-       150,000 cycles
-     - ecdsa_timing
+   * - RSA-2048 CRT within 160,000 cycles
+     -
      - long_rsa_latency, long_rsa_crt_timing
+   * - P-256 ECDSA_SIGN within 150,000 cycles
+     - ecdsa_timing
+     - long_ecdsa_timing_p256
+   * - equal counts of private jobs over 10 keys and over primes of
+       different lengths, other thread idle and busy
+     - rsa_crt_timing, rsa_crt_prime_lengths
+     -
    * - equal counts of private jobs over 50 keys, other thread idle and
        busy
-     - rsa_crt_timing
+     -
      - long_rsa_crt_timing, long_ecdsa_timing_p256,
        long_ecdsa_timing_p521, long_ecdh_timing_p256,
        long_ecdh_timing_p521, long_x25519_timing

@@ -16,8 +16,10 @@ COV_TESTS       = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(t
                   $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
 
 # Top-level scripts known to run longest, started first
-COV_TOP_FIRST  ?= ecdh ecdsa_timing ecc_slot x25519 store_flip x25519_small_order \
-                  sig_zero queues_wrr pe_force rsa_crt pk_faults
+COV_TOP_FIRST  ?= ecdh_zero_entropy ecdh ecdsa_timing ecdsa_p256 ecdsa_secp256k1 ecdh_p521 \
+                  ecdsa_p192 ecc_slot ecc_slot_p224 rsa_crt_large rsa_crt_short_primes dh_large \
+                  modexp_large x25519 store_flip store_flip_ecc prep_faults_ecc queues_ring_4096 \
+                  x25519_small_order sig_zero queues_wrr pe_force rsa_crt pk_faults
 
 # Every unit test runs as its own fragment gives it, with the simulator swapped
 # for a Verilator build that records line and branch points. The top-level
