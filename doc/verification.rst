@@ -851,7 +851,7 @@ the long set.
      - mm_rate_2048
      - long_mm_rate
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
-     - queues_mixed
+     - queues_mixed, queues_ring_4096
      - long_queues_wrr
    * - weighted round-robin shares over a long window
      - queues_wrr
