@@ -853,8 +853,11 @@ the long set.
    * - sixteen queues active, rings of 2, 3 and 4,096 entries wrapping
      - queues_mixed, queues_ring_4096
      - long_queues_wrr
-   * - weighted round-robin shares over a long window
+   * - weighted round-robin shares
      - queues_wrr
+     - long_queues_wrr
+   * - weighted round-robin shares over a long window
+     -
      - long_queues_wrr
    * - queue error beside running queues, recovery, DRAINING with jobs
        in flight
@@ -875,8 +878,12 @@ the long set.
        the first cycle
      - queues_reset
      -
-   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits, inline and slot keys
+   * - RSA_CRT at 128, 1,536, 3,072 and 4,096 bits with inline keys, and
+       at 128 bits with a slot key
      - rsa_crt, rsa_crt_slot_128, rsa_crt_large, rsa_crt_short_primes
+     - long_rsa_crt
+   * - RSA_CRT with slot keys at 1,536 to 4,096 bits
+     -
      - long_rsa_crt
    * - P-521's nine-word field
      - ecdh_p521
