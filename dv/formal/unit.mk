@@ -86,8 +86,10 @@ formal-m18:
 # -----------------------------------------------------------------------------
 # The design against a copy with mutant ID applied, under the equivalence
 # checker, from formal/mutants/ID.eqy. The mutant runner calls this for every
-# row of status equivalent. A partition left unproved fails the target.
-EQ_LIMIT ?= 1800
+# row of status equivalent. A partition left unproved fails the target. M06
+# took 17 minutes of wall time for 15 of processor time beside other runs,
+# so the limit is an hour.
+EQ_LIMIT ?= 3600
 EQ_JOBS  ?= 2
 
 .PHONY: formal-eq

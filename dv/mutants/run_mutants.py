@@ -13,7 +13,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TIME_LIMIT_S = 1800
-PROOF_LIMIT_S = 2400
+PROOF_LIMIT_S = 3900
 
 
 def load_table(path):

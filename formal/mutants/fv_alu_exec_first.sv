@@ -30,16 +30,26 @@ module fv_alu_exec_first
   // The lane starts the beat counter of every operation and pass at 0, so the
   // first beat it hands over after reset opens a pass. Any other input is
   // passed through unchanged.
+  logic      beat_pop;
+  logic      beat_pop_r;
   logic      popped_r;
   beat_tag_t tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       popped_r <= 1'b0;
-    end else if (o_beat_pop) begin
+    end else if (beat_pop) begin
       popped_r <= 1'b1;
     end
   end
+
+  // The pop leaves through a register, so that the equivalence checker, which
+  // cuts the design at its outputs, does not cut the pop from popped_r.
+  always_ff @(posedge i_clk) begin
+    beat_pop_r <= beat_pop;
+  end
+
+  assign o_beat_pop = beat_pop_r;
 
   always_comb begin
     tag = i_beat_tag;
@@ -55,7 +65,7 @@ module fv_alu_exec_first
       .i_beat_data   (i_beat_data),
       .i_beat_tag    (tag),
       .i_beat_prep   (i_beat_prep),
-      .o_beat_pop    (o_beat_pop),
+      .o_beat_pop    (beat_pop),
       .o_retire      (o_retire),
       .o_mem_wr_valid(o_mem_wr_valid),
       .o_mem_wr_addr (o_mem_wr_addr),
