@@ -33,7 +33,7 @@ COV_SUBMAKE     = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAK
                   SIM_BUILD="$(COV_SIM_EXE) build $(COV_SIM_FLAGS)" \
                   SEQ_PARTS=$(COV_SEQ_PARTS) SEQ_CORE_PARTS=$(COV_CORE_PARTS)
 
-.PHONY: coverage cov-runs cov-top-build cov-model
+.PHONY: coverage cov-runs cov-top-build cov-top-cases cov-model
 
 # -----------------------------------------------------------------------------
 # Merge and report
@@ -42,13 +42,7 @@ coverage:
 	rm -rf $(COV_BUILD)
 	mkdir -p $(COV_BUILD)/status $(COV_BUILD)/data $(COV_BUILD)/top
 	date +%s > $(COV_BUILD)/started
-	$(PYTHON) dv/model/gen_top_tests.py --out $(COV_BUILD)/cases $(TOP_LONG) \
-	  --check $(TOP_CASES) --list $(COV_BUILD)/scripts.txt > $(COV_BUILD)/status/top-scripts.log 2>&1 \
-	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
-	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
-	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs \
-	  COV_UNITS="$(COV_TESTS)" \
-	  COV_SCRIPTS="$$(sed -n 's|.*/top_\(.*\)\.txt$$|\1|p' $(COV_BUILD)/scripts.txt | tr '\n' ' ')"
+	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs COV_UNITS="$(COV_TESTS)"
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
 	  verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 \
@@ -66,13 +60,23 @@ coverage:
 # The sequencer and array tests, whose runs are split, and the top-level build
 # go first. The scripts follow, the longest first, and the short unit tests
 # fill the slots left. Every run leaves its status and log for the report, so
-# one failure does not stop the others.
-COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_SCRIPTS))) \
-              $(filter-out $(COV_TOP_FIRST),$(COV_SCRIPTS))
+# one failure does not stop the others. The scripts are written again and
+# compared with the committed ones while the builds run, and the graph takes
+# their names from the committed files, which that comparison checks.
+COV_SCRIPTS = $(patsubst dv/tests/cases/top_%.txt,%,$(wildcard dv/tests/cases/top_*.txt))
+COV_RUN_SCRIPTS = $(if $(filter 1,$(LONG)),$(COV_SCRIPTS),$(filter-out long_%,$(COV_SCRIPTS)))
+COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_RUN_SCRIPTS))) \
+              $(filter-out $(COV_TOP_FIRST),$(COV_RUN_SCRIPTS))
 
-cov-runs: $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) cov-top-build \
+cov-runs: $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) cov-top-build cov-top-cases \
           $(addprefix cov-top-,$(COV_ORDERED)) cov-model \
           $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_UNITS)))
+
+cov-top-cases:
+	$(PYTHON) dv/model/gen_top_tests.py --out $(COV_BUILD)/cases $(TOP_LONG) \
+	  --check $(TOP_CASES) --list $(COV_BUILD)/scripts.txt > $(COV_BUILD)/status/top-scripts.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
 
 cov-top-build:
 	$(SIM_BUILD) -f dv/top/tb_top.f --top tb_top \
@@ -80,7 +84,7 @@ cov-top-build:
 	  && echo PASS > $(COV_BUILD)/status/top-build.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-build.status
 
-cov-top-%: cov-top-build
+cov-top-%: cov-top-build cov-top-cases
 	($(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(COV_BUILD)/top/$*.log,+script=$(COV_BUILD)/cases/top_$*.txt)) \
 	  > $(COV_BUILD)/status/top-$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-$*.status \
