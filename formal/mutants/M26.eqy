@@ -4,12 +4,11 @@
 # The mutant resets lowbit_r to 1. The stage reads it only for a beat that
 # does not open its pass, after the opening beat has loaded it. lowbit_r, the
 # adder input and results that follow it, the beat tags on their way in, and
-# the handshakes that order the beats through the add stage and the n0'
-# engine are left unmatched, so the partitions that read lowbit_r hold the
-# stage's own order of beats. A reset
-# leaves an old tag in the add stage, so the adder input and results differ
-# after a reset until the stage is valid again, and only then are they
-# written.
+# the handshakes that order the beats through the add stage, the n0' engine
+# and the forwarding buffer are left unmatched, so the partitions that read
+# lowbit_r hold the stage's own order of beats. A reset leaves an old tag in
+# the add stage, so the adder input and results differ after a reset until
+# the stage is valid again, and only then are they written.
 
 [gold]
 read_slang -DSYNTHESIS --top fv_alu_exec_first rtl/ipk_pkg.sv rtl/ipk_alu_pkg.sv rtl/ipk_alu_n0.sv rtl/ipk_alu_exec.sv formal/mutants/fv_alu_exec_first.sv
@@ -34,6 +33,7 @@ gold-nomatch u_exec.res0
 gold-nomatch u_exec.res1
 gold-nomatch /u_exec\.(a_valid_r|a_tag_r|a_accept|a_to_w|load_a|queue_to_a|n0_.*)/
 gold-nomatch /u_exec\.u_n0\.(state_r|o_busy|o_done|i_start|i_take)/
+gold-nomatch /u_exec\.fwd_(push|pop|index)/
 
 [strategy sat]
 use sat
