@@ -34,6 +34,7 @@ all: check
 # The long benches run once, under coverage, and their coverage runs are
 # their tests. The quick ones also run in the simulator.
 check: lint elab test-quick coverage mutants formal-ci
+check: FCI_JOBS = 3
 
 test: $(UNIT_TESTS)
 

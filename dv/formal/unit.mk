@@ -108,8 +108,10 @@ formal-eq-%:
 # CI subset
 # -----------------------------------------------------------------------------
 # The quick array lemmas, every sequencer task and the three small proofs, each
-# as its own job, longest first, in the job slots of a parallel make or else
-# FCI_JOBS. A task that fails, stays undecided or runs past its limit fails the
+# as its own job, longest first, in FCI_JOBS slots of their own. In check the
+# target keeps out of the calling make's slots, because in a clean-clone run
+# its sequencer tasks held them for over 20 minutes while the coverage builds
+# waited. A task that fails, stays undecided or runs past its limit fails the
 # target, after every task has run.
 FCI_BUILD  := $(BUILD)/formal_ci
 FCI_JOBS   ?= $(shell nproc)
@@ -126,8 +128,7 @@ formal-ci:
 	mkdir -p $(FCI_BUILD)/run $(FCI_BUILD)/seq_rom
 	cp rtl/ipk_ucode_rom.sv $(FCI_BUILD)/seq_rom/
 	$(call seq_rom_files,$(FCI_BUILD)/seq_rom)
-	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FCI_JOBS)) \
-	  $(addprefix fci-,$(FCI_TASKS))
+	$(MAKE) --no-print-directory -j $(FCI_JOBS) $(addprefix fci-,$(FCI_TASKS))
 	@printf '%-22s%8s%8s  %s\n' task wall cpu result > $(FCI_BUILD)/summary.txt; \
 	for task in $(FCI_TASKS); do \
 	  rc=$$(cat $(FCI_BUILD)/run/$$task.rc 2> /dev/null || echo none); \
