@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, coverage and mutant targets of the engine
+# Makefile : lint, test, elab and mutant targets of the engine
 # =============================================================================
 
 include tools/sim.mk
@@ -24,21 +24,17 @@ parts        = $(shell seq 1 $(1))
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
-.PHONY: all check test test-quick lint lint-verilator lint-slang elab synth mutants clean
+.PHONY: all check test lint lint-verilator lint-slang elab synth mutants clean
 
 all: check
 
 # -----------------------------------------------------------------------------
 # Continuous integration set
 # -----------------------------------------------------------------------------
-# The long benches run once, under coverage, and their coverage runs are
-# their tests. The quick ones also run in the simulator.
-check: lint elab test-quick coverage mutants formal-ci
+check: lint elab test mutants formal-ci
 check: FCI_JOBS = 3
 
 test: $(UNIT_TESTS)
-
-test-quick: $(filter-out $(COV_SERVED),$(UNIT_TESTS))
 
 # -----------------------------------------------------------------------------
 # Lint

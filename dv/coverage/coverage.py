@@ -249,7 +249,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--tests", nargs="+", required=True,
-                        help="the script, model and build steps first, then the unit tests")
+                        help="the script and build steps first, then the unit tests")
     parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-scripts", required=True)
     parser.add_argument("--long", action="store_true")
@@ -263,7 +263,7 @@ def main():
     # Tests, and each top-level script as a test of its own
     listing = Path(args.top_scripts)
     scripts = re.findall(r"/top_(\S+)\.txt$", listing.read_text(), re.M) if listing.exists() else []
-    tests = args.tests[:3] + [f"top-{script}" for script in scripts] + args.tests[3:]
+    tests = args.tests[:2] + [f"top-{script}" for script in scripts] + args.tests[2:]
     print(f"{'test':<28}status")
     failed_tests = []
     for test in tests:

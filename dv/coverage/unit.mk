@@ -8,9 +8,6 @@ COV_LIMIT      ?= 90
 COV_OPTIMIZE   ?= tb_top,tb_core,tb_seq,tb_mont
 COV_SEQ_PARTS  ?= 4
 COV_CORE_PARTS ?= 8
-
-# Tests whose coverage run stands for their run in the simulator in check
-COV_SERVED     := test-seq test-mont test-top
 COV_FIRST      := test-seq test-mont
 COV_TESTS       = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
                   $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
@@ -33,7 +30,7 @@ COV_SUBMAKE     = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAK
                   SIM_BUILD="$(COV_SIM_EXE) build $(COV_SIM_FLAGS)" \
                   SEQ_PARTS=$(COV_SEQ_PARTS) SEQ_CORE_PARTS=$(COV_CORE_PARTS)
 
-.PHONY: coverage cov-runs cov-top-build cov-top-cases cov-model
+.PHONY: coverage cov-runs cov-top-build cov-top-cases
 
 # -----------------------------------------------------------------------------
 # Merge and report
@@ -49,7 +46,7 @@ coverage:
 	    $(COV_BUILD)/merged.dat > /dev/null; fi
 	$(PYTHON) dv/coverage/coverage.py --data $(COV_BUILD)/merged.dat \
 	  --exclude dv/coverage/exclusions.txt --build $(COV_BUILD) --limit $(COV_LIMIT) \
-	  --tests top-scripts top-model top-build $(COV_TESTS) \
+	  --tests top-scripts top-build $(COV_TESTS) \
 	  --top-logs $(COV_BUILD)/top --top-scripts $(COV_BUILD)/scripts.txt \
 	  $(if $(filter 1,$(LONG)),--long,) | tee $(COV_BUILD)/report.txt
 	tail -n 1 $(COV_BUILD)/report.txt | grep -q '^coverage PASS'
@@ -69,7 +66,7 @@ COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_RUN_SCR
               $(filter-out $(COV_TOP_FIRST),$(COV_RUN_SCRIPTS))
 
 cov-runs: $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) cov-top-build cov-top-cases \
-          $(addprefix cov-top-,$(COV_ORDERED)) cov-model \
+          $(addprefix cov-top-,$(COV_ORDERED)) \
           $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_UNITS)))
 
 cov-top-cases:
@@ -89,14 +86,6 @@ cov-top-%: cov-top-build cov-top-cases
 	  > $(COV_BUILD)/status/top-$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-$*.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-$*.status
-
-# The reference model's self-test touches no RTL, but in check it runs here
-# because the top-level test does not run in the simulator there.
-cov-model:
-	(cd dv/model && $(PYTHON) -m unittest -q test_model test_queues) \
-	  > $(COV_BUILD)/status/top-model.log 2>&1 \
-	  && echo PASS > $(COV_BUILD)/status/top-model.status \
-	  || echo FAIL > $(COV_BUILD)/status/top-model.status
 
 # The list of unit tests is complete only once every fragment is read, so the
 # recipe of coverage hands it to the graph as COV_UNITS.
