@@ -64,26 +64,6 @@ The cases below fail and stay in their benches.
        rule predicts (``ecc_fixed_entropy``).
 
 
-Surviving mutants
------------------
-
-The planted faults below survive their unit's tests. Each is written as
-``mutant: ID`` from the mutant table, and the mutant run accepts it and no
-other survivor.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Mutant
-     - Reason
-   * - ``mutant: M18`` (``ipk_thread.sv``, reset value of ``error_r``)
-     - Equivalent, proved by ``make formal-m18``: both grants clear
-       ``error_r`` before any logic reads it, and a two-copy induction shows
-       every output equal from reset (formal proofs document, section Thread
-       Reset Equivalence). The row is not waived, because the two waivers
-       allowed are used by M06 and M26, so it stays listed here.
-
 Missed targets and unfinished checks
 ------------------------------------
 
@@ -101,37 +81,28 @@ make target that measured it.
        -7.1 ps from an input to a RAM macro address pin, because the unit is
        laid out alone with ideal input timing. The whole engine has not been
        laid out.
-   * - Coverage target ``make coverage``
-     - The target measured 99.4 % of lines and 98.8 % of branches, but it
-       takes about an hour of wall time on 8 processors (about 157 minutes of
-       processor time), against the half hour that the CI set aims at, so it
-       runs outside ``make check``. The sequencer test runs its four
-       simulations one after another, about 65 minutes of processor time
-       with 46 in ``tb_core`` alone. ``top_ecdsa`` took 18 minutes and is
-       now split into one script per curve (``ecdsa_p192``, ``ecdsa_p256``
-       and ``ecdsa_secp256k1``), which run side by side. Splitting the
-       sequencer test into its four runs and ``tb_core``'s vectors into
-       several runs would bring the chain near the budget (coverage closure
-       document, section Results).
-       ``tb_regs`` stopped under Verilator at a ``wait`` on a variable
-       written by a forked branch. The bench now polls it on the clock and
-       passes under Verilator, but the whole target was not run again.
-
-       The cover points below need scripts of the long set and stay unmet in
-       a run without ``LONG=1``. Each script is listed as ``cover: NAME``,
-       and the coverage report accepts its absence and no other.
-
-       - ``cover: long_rsa_crt``: RSA_CRT with slot keys at 1,536 to 4,096
-         bits. The default set runs these sizes with inline keys only
-         (``rsa_crt_large``, ``rsa_crt_short_primes``).
-       - ``cover: long_dh_timing``, ``cover: long_rsa_crt_timing``,
-         ``cover: long_ecdsa_timing_p256``, ``cover: long_ecdsa_timing_p521``,
-         ``cover: long_ecdh_timing_p256``, ``cover: long_ecdh_timing_p521``,
-         ``cover: long_x25519_timing``, ``cover: long_rsa_latency``: equal
-         counts over 50 keys and the 2,048-bit cycle limits, which need their
-         full size.
-       - ``cover: long_queues_wrr``: the arbitration shares over the long
-         window. Rings of 4,096 entries wrap in ``queues_ring_4096``.
+   * - Coverage target ``make coverage`` in ``make check``
+     - Not joined. The target's runs are split so that the long benches run
+       side by side and each is built once, but by the processor times of
+       this release it takes about 205 minutes of processor time, and the CI
+       set with it about 300, about 45 minutes or more on 8 processors
+       against the half hour that the set aims at (coverage closure document,
+       section Results). The whole target was not run to its end on this
+       release. A clean-clone run of ``make check`` with coverage inside,
+       started on the shared machine at a load average of 31 to 39, had not
+       ended when this list was written. The last whole run, on the previous
+       release, measured 99.4 % of lines and 98.8 % of branches.
+   * - Cover points reached only by the long set
+     - The coverage report names four points of the verification plan as
+       reached only by the long set, because no default script reaches
+       them: RSA_CRT with slot keys at 1,536 to 4,096 bits
+       (``long_rsa_crt``), the round-robin shares over the long window
+       (``long_queues_wrr``), the RSA-2048 limit of 160,000 cycles
+       (``long_rsa_latency``, ``long_rsa_crt_timing``) and equal counts over
+       50 keys (the six ``long_*_timing`` scripts). The first two could take
+       a CI-sized case, one 1,536-bit slot key and a longer window of short
+       jobs. The last two need their full size. The P-256 limit point is
+       unmet and listed, because ``ecdsa_timing`` fails (see above).
    * - ``long_ecdsa`` of ``make test-top LONG=1``
      - Not run to its end on this release. After 61 minutes the simulator
        reported an internal fault and started the run again at a lower

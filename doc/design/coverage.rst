@@ -8,19 +8,19 @@ Measurement
 ===========
 
 Line and branch coverage of the RTL is measured by ``make coverage``, which
-runs outside ``make check`` because it takes about an hour. The target runs the tests of ``make test`` with the
-same generated vectors, scripts, plusargs and log checks, but with the
-simulator replaced by a Verilator 5.052 build that records coverage points
-(``--coverage-line --coverage-user --assert --timing``). The simulator of
-``make test`` counts no coverage, so every bench is kept within what both
-simulators accept.
+runs outside ``make check`` (section Results). The target runs the tests of
+``make test`` with the same generated vectors, scripts, plusargs and log
+checks, but with the simulator replaced by a Verilator 5.052 build that
+records coverage points (``--coverage-line --coverage-user --assert
+--timing``). The simulator of ``make test`` counts no coverage, so every bench
+is kept within what both simulators accept.
 
 Every unit test runs as its own make fragment defines it. The top-level test
 is the exception. Its scripts are generated and compared with the committed
 ones as in ``make test-top``, and each script then runs as a run of its own
 (``+script=``) on one shared build of ``tb_top``. Every script starts with a
-reset of the whole engine, and every script passed when run alone. The
-reference model's self-test, which touches no RTL, is left to ``make test``.
+reset of the whole engine. The reference model's self-test, which touches no
+RTL, is left to ``make test``.
 
 Points are switched off in testbench and proof files
 (``dv/coverage/coverage.vlt``), so only the RTL is counted. The data of all
@@ -34,17 +34,50 @@ Schedule
 
 The coverage runs form one make graph, so they share the job slots of the
 calling make, or ``COV_JOBS`` slots (the number of processors by default)
-when ``make coverage`` is run alone. The build of ``tb_top`` is started first.
-The sequencer and array tests, which hold the longest chains of builds and
-runs, take the other slots meanwhile. Once the build is done, the top-level
-scripts follow, those listed in ``COV_TOP_FIRST`` first because they run
-longest, and the short unit tests fill the remaining slots.
+when ``make coverage`` is run alone. The sequencer and array tests start
+first, then the build of ``tb_top``, while the top-level scripts are written
+again and compared with the committed ones. Once both are done, the scripts
+run, those listed in ``COV_TOP_FIRST`` first because they run longest, and
+the short unit tests fill the remaining slots.
 
 Each file list and top module is built once (``dv/coverage/cov_run.py``) and
-every run of it writes its own data file. A run is started with
-``+verilator+seed+N`` in place of the simulator seed. The C++ compile of each
-build takes its jobs from the same slots. The rules below keep the compile
-short without changing what is measured.
+every run of it writes its own data file. Where several runs share a build,
+the fragment compiles it first through ``sim_build``, a make macro that does
+nothing under the simulator, which compiles as it runs, so that no run holds
+a job slot while it waits for the build. The long tests are split as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Test
+     - Runs
+     - Split
+   * - test-seq, ``tb_seq``
+     - ``COV_SEQ_PARTS`` (4)
+     - job pairs dealt in turn to the parts by
+       ``dv/coverage/split_vectors.py``
+   * - test-seq, ``tb_core``
+     - ``COV_CORE_PARTS`` (8)
+     - the same
+   * - test-seq, feature programs
+     - 2
+     - ``tb_seq`` and ``tb_core`` on the feature ROM side by side
+   * - test-mont
+     - 4
+     - the main, values, alone and ``tb_mont_fv`` runs side by side, the
+       trace comparison after them
+   * - test-top
+     - one per script
+     - the ECDSA script in one part per curve
+
+A pair that runs with one copy idle is checked against the pair before it,
+and a slot job without a slot image of its own reads the image of the pair
+before it, so the splitter keeps such a pair in the part of its predecessor.
+A run is started with ``+verilator+seed+N`` in place of the simulator seed.
+The C++ compile of each build takes its jobs from the same slots. The rules
+below keep the compile short without changing what is measured.
 
 .. list-table::
    :header-rows: 1
@@ -128,146 +161,120 @@ Test plan cover points
 ======================
 
 The cover points of the verification plan are reached by top-level scripts.
-The report reads the plan's table and the log of every script run. A cover
-point is met when every script named for it passed in the coverage run. A
-point that is not met is judged by the scripts it misses, as listed below.
+The plan names for each point the scripts of the default set that reach it
+and, apart, the scripts of the long set that reach it at full size. The
+report reads the plan's table and the log of every script run, and judges
+each point as listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 12 48
 
-   * - Missed script
-     - Effect on the point
-   * - failed, and listed as a known failing case (``tb_top: NAME``)
+   * - Scripts named for the point
+     - State
+     - Effect
+   * - every default script passed
+     - MET
+     - met
+   * - a default script failed, and the known-issues list names it as a
+       failing case (``tb_top: NAME``)
+     - LISTED
      - unmet and listed
-   * - outside the run's script list, and listed as ``cover: NAME`` in the
-       known-issues list
-     - unmet and listed
-   * - failed otherwise, listed in the run but without a result, or not a
+   * - a default script failed otherwise, has no result, or is not a
        committed script
-     - unmet, and the target fails
+     - UNMET
+     - the target fails
+   * - no default script, long-set scripts only
+     - LONG
+     - reached only by the long set, named so in the report
 
-A ``cover: NAME`` entry whose script passed in a run without ``LONG=1``, or
-that names no committed script, also fails the target, so the list is kept
-current. The scripts of the long set are outside the CI run, and the points
-that need them are listed in the known-issues document with the cases that
-would bring them into it.
+With ``LONG=1`` the long-set scripts are judged with the default ones, and a
+point with long-set scripts only is then MET, LISTED or UNMET as well. Only
+the equal counts over 50 keys and the RSA-2048 and P-256 cycle limits need
+their full-size scripts. Every other point has a default script of CI size.
 
 Results
 =======
 
-The figures below come from one ``make coverage`` run on the committed tree
-with three job slots on the shared build machine, with a load average of 3
-to 25 on its 8 processors. In that run the unit tests of seven units (DMA,
-entropy, key store, operand memory, queue manager, register ports and
-thread) were left out by a fault of the schedule, which handed the graph the
-list of unit tests before every fragment had been read. The fault is fixed,
-and those seven tests, with the ALU lane, completion and array tests again,
-ran afterwards on the same builds with their data merged into the same
-report. Two of the three slots were also stopped for about 25 minutes while
-the proofs ran, so the wall times of the two scripts then running are not
-their run times.
+The whole target was last run to its end on the previous release, where it
+measured 99.4 % of lines and 98.8 % of branches in about 157 minutes of
+processor time, 21 of them in builds and 136 in runs. ``tb_core`` alone took
+46 minutes in one run, and the 57 top-level scripts 74 minutes at about 4,200
+cycles a second. On this release the target was run in pieces and once from
+a clean clone as part of ``make check``, on the shared build machine with a
+load average of 25 to 39 on its 8 processors. Wall times there are four to
+ten times the processor times, so only processor times are used below.
 
-The coverage per unit is listed below, with the exclusions of the previous
-sections.
-
-=========  ==============  ========  ==============  ========
-Unit       Lines           %         Branches        %
-=========  ==============  ========  ==============  ========
-alu        257 / 257       100.0     182 / 183       99.5
-cmpl       78 / 78         100.0     82 / 82         100.0
-common     1 / 1           100.0     4 / 4           100.0
-dma        154 / 154       100.0     147 / 148       99.3
-entropy    11 / 11         100.0     16 / 16         100.0
-keystore   135 / 136       99.3      75 / 77         97.4
-lite       29 / 29         100.0     18 / 18         100.0
-mont       539 / 540       99.8      322 / 326       98.8
-opmem      74 / 74         100.0     16 / 16         100.0
-qmgr       68 / 68         100.0     25 / 26         96.2
-regs       241 / 241       100.0     168 / 169       99.4
-seq        1887 / 1900     99.3      1655 / 1668     99.2
-thread     249 / 256       97.3      256 / 269       95.2
-top        3 / 3           100.0     2 / 2           100.0
-total      3726 / 3748     99.4      2968 / 3004     98.8
-=========  ==============  ========  ==============  ========
-
-Of the 37 cover points of the plan, 25 were met and 12 were unmet and
-listed, each for a script of the long set that is outside the run or for the
-known failing cases ``ecdsa_timing`` and ``prep_faults``. All 57 top-level
-scripts and every other test passed, except ``test-regs``. Its bench stopped
-under Verilator with a null pointer at line 1245 of ``tb_regs.sv``, a
-``wait`` on a task variable that a ``fork ... join_none`` branch writes, and
-left no data, so the target failed.
-
-The times of the builds and of the longest runs are listed below. Processor
-times are the sum over each process and its children.
+The pieces run with ``make coverage``'s own commands took the times below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 14 14 28
+   :widths: 46 16 16 22
 
    * - Build or run
      - Wall
      - Processor
      - Note
+   * - build of ``tb_seq``
+     - 399 s
+     - 89 s
+     - 894 s wall in the clean-clone run
+   * - build of ``tb_core``
+     - 831 s
+     - 235 s
+     -
    * - build of ``tb_top``
-     - 450 s
-     - 242 s
-     - 9 minutes of wall time on the previous schedule
-   * - builds of ``tb_core`` and ``tb_mont``
-     - 282 s, 280 s
-     - 161 s, 135 s
+     - 622 s
+     - 280 s
      -
-   * - 13 other builds
-     - 22 to 177 s
-     - 28 to 131 s
+   * - builds of ``tb_alu`` and ``tb_cmpl``
+     - 164 s, 217 s
+     - 51 s, 69 s
      -
-   * - ``tb_core`` run
-     - 3,426 s
-     - 2,760 s
-     - second of the four sequencer runs
-   * - ``tb_seq`` run
-     - 1,468 s
-     - 660 s
-     - first of the four sequencer runs
-   * - ``top_ecdsa``
+   * - ``tb_seq``, one of four parts (68 job pairs)
+     - 373 s
+     - 156 s
+     - 660 s for the whole set before the split
+   * - ``tb_core``, one of eight parts (31 job pairs)
+     - 873 s
+     - 375 s
+     - 2,760 s for the whole set before the split
+   * - ``top_dh_small``, ``top_modexp_small``
+     - 91 s, 67 s
+     - 55 s, 36 s
      -
-     - 1,068 s
-     - longest top-level script
-   * - ``top_ecdh``, ``top_ecdsa_timing``, ``top_ecc_slot``
-     -
-     - 519 s, 405 s, 275 s
-     -
-   * - the other 53 top-level scripts
-     -
-     - 1 to 212 s, 2,167 s in all
-     -
-   * - all 57 top-level scripts
-     -
-     - 4,434 s
-     - about 4,200 cycles a second
-   * - all builds and runs of the target
-     -
-     - about 9,400 s
-     - 21 minutes in builds, 136 in runs
 
-The run on this schedule took 93 minutes of wall time and the completion run
-5 minutes. The target misses its budget of about 15 minutes on an idle 8
-processor machine, for the reasons below, all derived from the processor
-times above.
+The default set of top-level scripts grew by about 11.9 million cycles in
+this release (verification plan, section Running), which is about 47 minutes
+at the rate above. The whole target therefore takes about 205 minutes of
+processor time, at least 26 minutes on 8 idle processors. With the splits the
+longest chain is the build of ``tb_top`` and the longest script
+(``dh_large``, 3.1 million cycles, about 12 minutes), about 17 minutes, so the
+processor time bounds the target. These are estimates from the figures
+above, and the whole target was not timed on an idle machine.
 
-- The sequencer test runs ``tb_seq``, ``tb_core`` and both benches again on
-  the feature ROM one after another, about 65 minutes of processor time in
-  one chain, of which ``tb_core`` alone takes 46 minutes. The target lasts
-  at least as long as this chain.
-- The top-level build and ``top_ecdsa`` take about 22 minutes in a row.
-- The processor time of the whole target, about 157 minutes, takes at least
-  20 minutes on 8 processors.
+``make coverage`` stays outside ``make check``. Inside it, the CI set would
+need the coverage target's 205 minutes, about 25 minutes for ``make
+formal-ci``, 39 minutes for the three equivalence proofs of the mutant run
+and about 30 minutes for the mutants' own tests and the lint and elaboration
+checks, about 300 minutes of processor time in all. That is 38 minutes on 8
+processors with every slot busy, and the serial steps (script check, builds,
+merge and report) and the last long runs add to it, so the set would take
+about 45 minutes or more against its aim of 30. The run from a clean clone,
+started with coverage inside ``make check``, showed a further cost: the
+sequencer tasks of ``make formal-ci`` held the shared job slots for over 20
+minutes while the coverage builds waited, so ``make formal-ci`` now runs in
+slots of its own. That run had not ended when this document was written,
+and its coverage figures are not given here.
 
-A sample of ``top_ecdsa`` taken with ``perf`` spent about a third of its
-time in Verilator's insertion of a part-select into a wide word, called
-from the clocked block of ``ipk_mont_pe``, so the array's Verilator model is
-the first place to look for a faster run.
+The report classifies the 43 cover points of the plan as follows. Four are
+reached only by the long set, as the known-issues list names them. The P-256
+limit of 150,000 cycles is unmet and listed, because ``ecdsa_timing`` fails
+as a known case. Every other point names default scripts. Those added in
+this release passed when they were run one at a time (verification plan,
+section Running), and the whole set was not run under coverage for this
+document. A reduced run of the target with two scripts and two unit tests
+showed the report's states MET, UNMET and LONG as this section describes.
 
 Running
 =======
@@ -276,9 +283,10 @@ Running
 is ``coverage PASS`` or ``coverage FAIL`` with the totals and the reasons, and
 the target fails with it. A test or script that fails, a build that stops, a
 run that ends without its closing line or leaves no data, a missing report
-section or coverage data, a stale exclusion and an unlisted unmet cover point
-each fail the target. The coverage of the runs that did finish is still
-merged and reported. ``LONG=1`` adds the long sets of every bench.
+section or coverage data, a stale exclusion and an unmet cover point that the
+known-issues list does not name each fail the target. The coverage of the
+runs that did finish is still merged and reported. ``LONG=1`` adds the long
+sets of every bench.
 
 The report also gives the wall and processor time of every build and run and
 the wall time of the whole target. Processor times are the sum over the

@@ -550,7 +550,7 @@ Mutant M18 of the mutant table sets the reset value of ``error_r`` in
 ``fv_thread_m18`` shows that it cannot be detected at the ports. It runs
 ``ipk_thread`` and a renamed copy with the mutant applied, ``ipk_thread_m18``,
 on the same free inputs, with every input unconstrained after a first cycle
-in reset. ``formal/thread/mutant_copy.py`` makes the copy from the row of the
+in reset. ``formal/mutants/mutant_copy.py`` makes the copy from the row of the
 mutant table, choosing the line as the mutant runner does, so the proof
 follows the row.
 
@@ -574,12 +574,98 @@ J_IDLE removed, the bounded check fails two cycles after reset, and with a
 second fault that keeps ``error_r`` set through the preparation grant, the
 induction fails.
 
-``make formal-m18`` makes the copy, runs the proof under the limit of
+The mutant is also proved equivalent by eqy (section Equivalent Mutants),
+which is the proof that the mutant run takes. ``make formal-m18`` makes the
+copy, runs the proof under the limit of
 ``FORMAL_LIMIT`` and then runs ``tb_fv_thread_m18``. That bench drives the
 same pair for 40,000 cycles with random inputs that follow the grant rules,
 with a reset every 4,000 cycles, and checks ``a_same_state`` and
 ``a_same_outputs`` in every cycle. With the second fault above in the copy,
 the bench fails.
+
+Equivalent Mutants
+==================
+
+Three mutants of the mutant table survive their unit's tests: M06 in the
+read data stage of the DMA, M18 in the thread's job controller and M26 in
+the ALU lane's execute stage. Each is proved equivalent to the design with
+the equivalence checker eqy, and its row carries the status ``equivalent``.
+For such a row the mutant runner runs ``make formal-eq-ID`` instead of the
+row's test, and a proof that fails, stays undecided or runs past its limit
+fails the mutant run, so no row of the table is waived.
+
+``make formal-eq-ID`` writes the mutated file with
+``formal/mutants/mutant_copy.py``, which takes the row's line as the mutant
+runner does, and runs ``formal/mutants/ID.eqy`` with the design as gold and
+the copy as gate. eqy cuts both designs into partitions at the signals that
+share a name, proves each partition with Yosys's SAT solver by temporal
+induction to depth 3, and hands those it cannot decide to SymbiYosys with
+abc pdr. The gold design starts undefined, and a partition output is
+compared only where the gold value is defined, so the proof holds from the
+first reset on. Registers without reset take part in this the same way.
+
+The gold and gate signals that differ in reachable states are left
+unmatched, together with the state that decides when they are read, so that
+each partition that reads them also holds the reason that they agree. In the
+M18 proof the RAM wrapper is replaced by ``formal/mutants/fv_ram_cut.sv``,
+which hands the array, left as a box, only the enable, the address while
+enabled and the data while written. Two designs that drive these alike see
+the same read data, and the arrays need no state in the proof. M06 writes
+beat data into its bank RAMs, so there the RAMs are mapped to registers and
+each word is compared after its write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 40 28
+
+   * - Mutant
+     - Top
+     - Unmatched signals
+     - Reason they agree
+   * - M06
+     - ``ipk_dma_rd`` with both read contexts
+     - the beat registers ``r_valid_r``, ``r_id_r``, ``r_data_r`` and
+       ``r_resp_r``, and every net of the read contexts that carries a beat
+       field before the beat's valid qualifies it (valid, region, data,
+       response, entry, count, bank, write address and the bank RAM ports)
+     - a beat is used only while ``r_valid_r`` is set, and both load it in
+       the cycle before
+   * - M18
+     - ``ipk_thread`` with decode, staging, services and write queue
+     - ``error_r`` and the job state ``job_r``
+     - ``error_r`` is read only outside J_IDLE, and both grants clear it as
+       they leave J_IDLE
+   * - M26
+     - ``ipk_alu_exec`` behind ``fv_alu_exec_first``
+     - ``lowbit_r``, the adder input and results that follow it, the beat
+       tags on their way in, the add stage's tag and valid, the handshakes
+       of the add stage and the n0' engine, and the harness's own pop
+       tracking
+     - ``lowbit_r`` is loaded from the first beat of a pass before any later
+       beat of it reads it
+
+The lane starts the beat counter of every operation and pass at 0, so the
+first beat that reaches the execute stage after a reset opens a pass.
+``fv_alu_exec_first`` states this as the environment of M26's proof: it sets
+the first flag of every beat until the stage has taken one, and passes every
+other beat unchanged. The proof of M26 therefore covers the execute stage
+under that rule, which the lane's own counter keeps. The harness hands the
+stage's pop out through a register, because the checker cuts the design at
+its outputs and would otherwise cut the pop from the harness's tracking.
+
+The proofs took the times below, each with two or three solver jobs on the
+shared 8-core machine with a load average of about 30.
+
+=======  ==========  ===========  ==========  =========  ===========
+Mutant   Partitions  By SAT       By abc pdr  Wall time  Processor
+=======  ==========  ===========  ==========  =========  ===========
+M06      2,733       2,733        0           1,014 s    904 s
+M18      2,271       2,220        51          659 s      469 s
+M26      1,337       1,277        60          1,033 s    948 s
+=======  ==========  ===========  ==========  =========  ===========
+
+The limit of each proof is an hour (``EQ_LIMIT``). Every partition that the
+SAT solver left undecided was proved by abc pdr, and none failed.
 
 Results
 =======
@@ -588,70 +674,96 @@ The results below were obtained with SymbiYosys on the committed RTL. Every
 run is limited to 10 minutes (``FORMAL_LIMIT``), the sequencer's bmc task to
 30 minutes (``SEQ_BMC_LIMIT``) and its RSA, ECC and X25519 tasks to 60
 minutes (``SEQ_LONG_LIMIT``), and a time-out or an undecided result fails
-the make target. The simulation assertions are the same properties written as
-concurrent SVA in bind files, run by random benches in the simulator.
+the make target. Every property is also written as a concurrent assertion,
+in the harness's bind file or in the RTL, and runs in the simulator in the
+bench named in the table below. The proofs take one clocked expression per
+property, so the immediate forms stay behind the define ``FORMAL``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 10 16 10 24
+   :widths: 26 10 10 14 8 20 12
 
    * - Property
      - Unit
      - Engine
      - Depth
      - Result
-     - Simulation assertion
+     - Simulation assertions
+     - Bench
    * - Key words only for an owned, open request, from its slot, in order
      - key store
      - abc pdr
      - unbounded
      - pass
-     - ``a_word_owned``, ``a_word_counted``, ``a_word_from_slot``, ``a_word_quiet``
+     - ``a_word_owned``, ``a_word_counted``, ``a_word_from_slot``,
+       ``a_word_quiet``
+     - ``tb_fv_keystore``
    * - Grants and constants words only for an owned host read or the slot's
        own preparation job in PREPARING under the current generation
      - key store
      - abc pdr
      - unbounded
      - pass
-     - ``a_put_owned`` (bench), ``a_grant_owned``, ``a_put_owned`` and
+     - ``a_put_owned`` (harness), ``a_grant_owned``, ``a_put_owned`` and
        ``a_write_owned_area`` (key store)
+     - ``tb_fv_keystore``, ``tb_keystore``
    * - READY only at the own preparation job's OK end under its generation
      - key store
      - abc pdr
      - unbounded
      - pass
      - ``a_ready_by_prep``, ``a_run_in_preparing``
+     - ``tb_fv_keystore``, ``tb_keystore``
+   * - The key store's formal section: words, bursts and word strobes only
+       for an owned request, refusals only in an open burst, quiet words,
+       grants by the access rule, constants words only for the slot's own
+       preparation job, READY only after READY or an OK preparation end
+     - key store
+     - abc pdr
+     - unbounded
+     - pass
+     - ``a_fv_word_owned``, ``a_fv_burst_owned``, ``a_fv_word_in_burst``,
+       ``a_fv_refusal_open``, ``a_fv_quiet_word``, ``a_fv_grant_owned``,
+       ``a_fv_put_owned``, ``a_fv_ready_by_prep``
+     - ``tb_fv_keystore``, ``tb_keystore``
    * - Burst registers of the key store follow the harness tracker
      - key store
      - abc pdr
      - unbounded
      - pass
      - ``a_dut_tracked``, ``a_dut_echo``, ``a_dut_held``, ``a_dut_kind``
+     - ``tb_fv_keystore``
    * - Successful answer only after every word of an owned request
      - key store
      - abc pdr
      - unbounded
      - pass
      - ``a_ok_complete``, ``a_done_held``
+     - ``tb_fv_keystore``
    * - One request per port, and a burst under way runs to its end
      - key store
      - abc pdr
      - unbounded
      - pass
      - ``a_one_request``, ``a_burst_runs``
+     - ``tb_fv_keystore``
    * - Same fetch, issue and job end with different secrets, DH at L = 16
-       (fixed, stalls, abort)
+       (fixed, stalls, abort), and the job's end within the task's bound
      - sequencer
      - abc bmc3
      - 2,500, 2,700 and 1,100 cycles (whole job, to idle)
      - pass
-     - ``a_same_fetch``, ``a_same_issue``, ``a_alu_public``, ``a_mont_public``, ``a_sys_public``, ``a_same_end``
+     - ``a_same_fetch``, ``a_same_issue``, ``a_alu_public``,
+       ``a_mont_public``, ``a_sys_public``, ``a_same_end``,
+       ``a_same_end_back``, ``a_end_bound``
+     - ``tb_fv_seq``
    * - The same, DH with free public inputs (bmc)
      - sequencer
      - smtbmc yices
      - 26 cycles
      - pass
      - as above
+     - ``tb_fv_seq``
    * - The same, RSA_CRT at L = 16 with an inline and a slot key (rsa,
        rsa_slot)
      - sequencer
@@ -659,13 +771,15 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - 5,600 and 4,800 cycles (whole job)
      - pass
      - as above
+     - ``tb_fv_seq``
    * - The same, ECDSA_SIGN with an inline and a slot key and ECDH at P-192,
        and X25519 (ecdsa, ecdsa_slot, ecdh, x25519)
      - sequencer
      - abc bmc3
-     - 2,300, 1,000, 1,600 and 3,700 cycles (into the third ladder step)
+     - 2,300, 1,100, 1,600 and 3,700 cycles (into the third ladder step)
      - pass
      - as above
+     - ``tb_fv_seq``
    * - The same on the ROM copy with six ladder steps (ecdsa_cut,
        ecdsa_slot_cut, ecdh_cut, x25519_cut)
      - sequencer
@@ -673,29 +787,60 @@ concurrent SVA in bind files, run by random benches in the simulator.
      - 7,750, 6,550, 4,950 and 6,900 cycles (whole job)
      - pass
      - as above
+     - ``tb_fv_seq`` on the ROM copy
    * - A JF on the ladder bit planted in step_ab is found (leak)
      - sequencer
      - abc bmc3
      - 1,000 cycles
      - fails at cycle 526, as required
      - ``a_same_fetch`` fails in the pair bench
+     - ``tb_fv_seq`` on the leak ROM, outside the make targets
    * - No job lost, duplicated or completed out of order, and no ring reset
        with a job held (2 queues, rings of 2 to 4 entries)
      - queue manager and completion unit
      - smtbmc yices
      - unbounded (k-induction, depth 4)
      - pass
-     - ``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``
+     - ``a_held_two``, ``a_retire_held``, ``a_inflight_held``,
+       ``a_retire_counted``, ``a_grant_at_head``, ``a_grant_active``,
+       ``a_head_follows``, ``a_disabled_empty``, ``a_ring_reset_empty``,
+       ``a_one_grant``, ``a_grant_reserves``, ``a_record_held``,
+       ``a_record_in_order``, the lemmas ``l_*``, and in the RTL
+       ``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``
+     - ``tb_fv_qmgr``
    * - Thread with mutant M18 equal to the thread at every output from reset
      - thread
      - smtbmc bitwuzla
      - unbounded (k-induction, depth 2)
      - pass
      - ``a_same_state``, ``a_same_outputs``
+     - ``tb_fv_thread_m18``
+   * - Multiplier, row steps and row-sum bound of the array (section
+       Montgomery Array)
+     - array
+     - as listed there
+     - as listed there
+     - pass
+     - ``a_product``, ``a_row_exact``, ``a_row_low``, ``a_row_words``,
+       ``a_row_bound``, ``a_sum_range``, ``a_sum_carry``, ``a_sum_bound``
+     - ``tb_mont_fv``
 
-``make formal-keystore``, ``make formal-seq`` and ``make formal-m18`` run the
-proofs and then the benches, and ``make formal-qmgr`` runs the queue-manager
-proof and its cover task in under a minute. None of these targets is part of ``make test``.
+The harness benches drive every input at random within the proof's
+environment rules, which run beside the properties as concurrent
+assumptions, so a bench that breaks a rule fails. ``tb_fv_qmgr`` runs the
+queue-manager harness for 120,000 cycles with a reset every 30,000, ring
+sizes and weights that change while both queues are idle, queue errors from
+the threads' status and from failed record writes, and completion-ring
+acknowledgements up to the tail. It passed with seed 1, with 3,102 grants
+and 3,071 records, and with ``a_head_follows`` changed in a copy of the bind
+file it fails in the first cycle after reset. ``tb_fv_seq`` checks the end
+bound of each task on the pair that runs that task's fixed public inputs.
+The array properties run in ``tb_mont_fv`` (section Montgomery Array).
+
+``make formal-keystore``, ``make formal-seq``, ``make formal-qmgr`` and
+``make formal-m18`` run the proofs and then the benches. The queue-manager
+proof and its cover task take under a minute. None of these targets is part
+of ``make test``.
 
 The ``make formal-seq`` tasks took the wall times below on this release.
 They ran three or four at a time on the shared 8-core machine, beside other
@@ -744,15 +889,20 @@ CI Subset
 ``make formal-ci`` is part of ``make check``. It runs every task of
 ``formal-keystore``, ``formal-qmgr`` and ``formal-m18``, the four DH tasks of
 ``formal-seq`` (bmc, stalls, abort and fixed), the benches of all four, and
-the multiplier, row-step and row-bound tasks of ``formal-mont``. The RSA_CRT,
-ECC and X25519 tasks of ``formal-seq`` take 3 to 10 minutes each, and the six
-array tasks of ``formal-mont`` 11 to 30 minutes each, so they stay in ``make
-formal``. ``tb_mont_fv``, which checks the
-same array properties as concurrent SVA, already runs in ``make test-mont``.
+the multiplier, row-step and row-bound tasks of ``formal-mont`` with
+``tb_mont_fv``, which checks the same array properties as concurrent SVA. In
+``make check`` the array test runs under coverage, so ``tb_mont_fv`` runs here
+in the simulator as well. The RSA_CRT, ECC and X25519 tasks of ``formal-seq``
+take 3 to 10 minutes each, and the six array tasks of ``formal-mont`` 11 to 30
+minutes each, so they stay in ``make formal``. The equivalence proofs of the
+mutants run in the mutant run of ``make check``.
 
-Each task is a job of its own, so the tasks share the job slots of the
-calling make, or ``FCI_JOBS`` slots (the number of processors by default)
-when the target is run alone. The longest tasks start first. Each task keeps
+Each task is a job of its own, run in ``FCI_JOBS`` slots that the target
+keeps apart from those of the calling make: the number of processors when
+the target is run alone, and three in ``make check``. In a clean-clone run of
+``make check`` that shared the calling make's slots, the sequencer tasks held
+them for over 20 minutes while the coverage builds waited. The longest tasks
+start first. Each task keeps
 its limit (``FORMAL_LIMIT``), except the sequencer tasks, which all take
 ``SEQ_BMC_LIMIT`` (30 minutes). In one CI run beside the simulations, the
 stalls task used 249 s of processor time but ran past 600 s of wall time. The target fails when a task fails, stays undecided or runs past its
@@ -762,9 +912,12 @@ TIMEOUT or NOT RUN). The sequencer tasks are named one by one, so tasks
 added to ``formal-seq`` later join the subset only when they are added to
 ``FCI_SEQ``.
 
-The times below come from one ``make formal-ci`` run with two job slots on
-the shared build machine, with a load average of 12 to 20 on its 8
-processors, so the wall times are about twice the processor times. The
+The times below come from one ``make formal-ci`` run of the previous release
+with two job slots on the shared build machine, with a load average of 12 to
+20 on its 8 processors, so the wall times are about twice the processor
+times. The benches added in this release took their times in the clean-clone
+run of ``make check`` on this release, at a load average of 31 to 39, where
+the keystore, m18 and queue-manager tasks also passed. The
 processor time is the sum over the task's processes. The task
 ``mont-exact_mm_s3`` of that run stopped on a damaged status database, which
 two tasks under one folder prefix shared, and its time comes from a second
@@ -783,6 +936,8 @@ qmgr-cover          18 s       14 s       pass
 qmgr-prove          9 s        6 s        pass
 seq-bench           1 s        1 s        pass
 keystore-bench      1 s        1 s        pass
+qmgr-bench          8 s        2 s        pass
+mont-bench          12 s       5 s        pass
 mont-sum            31 s       20 s       pass
 mont-mul            22 s       23 s       pass
 mont-sum_small      16 s       11 s       pass
@@ -864,6 +1019,14 @@ to four operations, dependent trains, both threads at once and the sixteen-PE
 ring are left to ``tb_mont``. Each array task is bounded, and its depth covers
 the whole operation up to the idle cycle. The row-step tasks run at *s* = 2
 and 3 only, and the row-bound tasks at every word count.
+
+The eqy proof of M18 reads the RAM arrays as boxes behind their gated ports,
+so it says nothing about the arrays themselves, which the mutant does not
+touch. M26's proof holds under the harness's rule that the
+first beat after reset opens a pass. The lane's beat counter keeps that rule,
+but no proof shows it. The M18 setup was checked against a real difference:
+applied to mutant M17, which the thread's tests kill, it fails on the
+partition of ``start_r``.
 
 The M18 proof covers thread 0 (``THREAD_ID`` = 0). Its invariant names every
 register of the thread, so a register added to the thread later must be added
