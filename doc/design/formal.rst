@@ -917,7 +917,10 @@ with two job slots on the shared build machine, with a load average of 12 to
 20 on its 8 processors, so the wall times are about twice the processor
 times. The benches added in this release took their times in the clean-clone
 run of ``make check`` on this release, at a load average of 31 to 39, where
-the keystore, m18 and queue-manager tasks also passed. The
+the keystore, m18 and queue-manager tasks also passed. In that run the four
+sequencer tasks ran past their limit of 1,800 s after 127 s to 129 s of
+processor time each, because the shared machine gave each about a
+fourteenth of a processor, so that run failed the target. The
 processor time is the sum over the task's processes. The task
 ``mont-exact_mm_s3`` of that run stopped on a damaged status database, which
 two tasks under one folder prefix shared, and its time comes from a second
