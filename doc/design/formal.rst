@@ -664,8 +664,12 @@ M18      2,271       2,220        51          659 s      469 s
 M26      1,337       1,277        60          1,033 s    948 s
 =======  ==========  ===========  ==========  =========  ===========
 
-The limit of each proof is an hour (``EQ_LIMIT``). Every partition that the
-SAT solver left undecided was proved by abc pdr, and none failed.
+The limit of each proof is an hour (``EQ_LIMIT``). In the clean-clone run of
+``make check``, at a load average of 31 to 39, the mutant run's proof of M18
+took 2,600 s of wall time for 490 s of processor time and passed. Every
+partition that the SAT solver left undecided was proved by abc pdr, and none
+failed. The mutant runner's own run of M26 (``run_mutants.py --only M26``)
+passed as well.
 
 Results
 =======
