@@ -89,11 +89,12 @@ make target that measured it.
        against the half hour that the set aims at (coverage closure document,
        section Results). The whole target was not run to its end on this
        release. A clean-clone run of ``make check`` with coverage inside,
-       started on the shared machine at a load average of 31 to 39, had not
-       ended when this list was written. In it the four sequencer tasks of
-       ``make formal-ci`` ran past their limit of 1,800 s after about 130 s
-       of processor time each, so that run fails ``make check``. The limit
-       was kept. The last whole run, on the previous
+       started on the shared machine at a load average of 31 to 39, was
+       stopped after 58 minutes with three of its coverage builds done and no
+       top-level script run. In it the four sequencer tasks of ``make
+       formal-ci`` ran past their limit of 1,800 s after about 130 s of
+       processor time each, so that run failed ``make check``. The limit was
+       kept. The last whole run, on the previous
        release, measured 99.4 % of lines and 98.8 % of branches.
    * - Cover points reached only by the long set
      - The coverage report names four points of the verification plan as

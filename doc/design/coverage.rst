@@ -264,8 +264,9 @@ about 45 minutes or more against its aim of 30. The run from a clean clone,
 started with coverage inside ``make check``, showed a further cost: the
 sequencer tasks of ``make formal-ci`` held the shared job slots for over 20
 minutes while the coverage builds waited, so ``make formal-ci`` now runs in
-slots of its own. That run had not ended when this document was written,
-and its coverage figures are not given here.
+slots of its own. That run was stopped after 58 minutes, once ``make
+formal-ci`` had failed on time-outs of its sequencer tasks, with three of its
+coverage builds done, so it gave no coverage figures.
 
 The report classifies the 43 cover points of the plan as follows. Four are
 reached only by the long set, as the known-issues list names them. The P-256
