@@ -13,6 +13,14 @@ TOP          ?= ipk_top
 RTL_LIST     ?= rtl/ipk.f
 
 UNIT_TESTS   :=
+SIM_BUILD    ?=
+
+# $(call sim_build,FILE_LIST,TOP) compiles a bench ahead of the runs that
+# share it, where the simulator in use builds apart from running
+sim_build    = $(if $(SIM_BUILD),$(SIM_BUILD) -f $(1) --top $(2),true)
+
+# $(call parts,N) numbers the parts of a split run
+parts        = $(shell seq 1 $(1))
 
 -include $(sort $(wildcard dv/*/unit.mk))
 
@@ -24,6 +32,7 @@ all: check
 # Continuous integration set
 # -----------------------------------------------------------------------------
 check: lint elab test mutants formal-ci
+check: FCI_JOBS = 3
 
 test: $(UNIT_TESTS)
 

@@ -2,29 +2,35 @@
 # dv/coverage/unit.mk : line and branch coverage of every bench
 # =============================================================================
 
-COV_BUILD     := $(BUILD)/cov
-COV_JOBS      ?= $(shell nproc)
-COV_LIMIT     ?= 90
-COV_OPTIMIZE  ?= tb_top,tb_core,tb_seq,tb_mont
-COV_FIRST     := test-seq test-mont
-COV_TESTS      = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
-                 $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
+COV_BUILD      := $(BUILD)/cov
+COV_JOBS       ?= $(shell nproc)
+COV_LIMIT      ?= 90
+COV_OPTIMIZE   ?= tb_top,tb_core,tb_seq,tb_mont
+COV_SEQ_PARTS  ?= 4
+COV_CORE_PARTS ?= 8
+COV_FIRST      := test-seq test-mont
+COV_TESTS       = $(filter-out test-top,$(foreach test,$(COV_FIRST),$(filter $(test),$(UNIT_TESTS))) \
+                  $(sort $(filter-out $(COV_FIRST),$(UNIT_TESTS))))
 
 # Top-level scripts known to run longest, started first
-COV_TOP_FIRST ?= ecdsa ecdh ecdsa_timing ecc_slot x25519 store_flip x25519_small_order \
-                 sig_zero queues_wrr pe_force rsa_crt pk_faults
+COV_TOP_FIRST  ?= ecdh_zero_entropy ecdh ecdsa_timing ecdsa_p256 ecdsa_secp256k1 ecdh_p521 \
+                  ecdsa_p192 ecc_slot ecc_slot_p224 rsa_crt_large rsa_crt_short_primes dh_large \
+                  modexp_large x25519 store_flip store_flip_ecc prep_faults_ecc queues_ring_4096 \
+                  x25519_small_order sig_zero queues_wrr pe_force rsa_crt pk_faults
 
 # Every unit test runs as its own fragment gives it, with the simulator swapped
 # for a Verilator build that records line and branch points. The top-level
 # scripts are the exception: each runs as its own job on one shared build.
 # Under a parallel make the runs share its job slots, otherwise COV_JOBS.
-COV_SIM_EXE   := $(PYTHON) dv/coverage/cov_run.py
-COV_SIM_FLAGS  = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
-                 --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
-COV_SUBMAKE    = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS)) \
-                 SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)"
+COV_SIM_EXE    := $(PYTHON) dv/coverage/cov_run.py
+COV_SIM_FLAGS   = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
+                  --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
+COV_SUBMAKE     = $(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COV_JOBS)) \
+                  SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_SIM_FLAGS)" \
+                  SIM_BUILD="$(COV_SIM_EXE) build $(COV_SIM_FLAGS)" \
+                  SEQ_PARTS=$(COV_SEQ_PARTS) SEQ_CORE_PARTS=$(COV_CORE_PARTS)
 
-.PHONY: coverage cov-runs cov-top-build
+.PHONY: coverage cov-runs cov-top-build cov-top-cases
 
 # -----------------------------------------------------------------------------
 # Merge and report
@@ -33,13 +39,7 @@ coverage:
 	rm -rf $(COV_BUILD)
 	mkdir -p $(COV_BUILD)/status $(COV_BUILD)/data $(COV_BUILD)/top
 	date +%s > $(COV_BUILD)/started
-	$(PYTHON) dv/model/gen_top_tests.py --out $(COV_BUILD)/cases $(TOP_LONG) \
-	  --check $(TOP_CASES) --list $(COV_BUILD)/scripts.txt > $(COV_BUILD)/status/top-scripts.log 2>&1 \
-	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
-	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
-	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs \
-	  COV_UNITS="$(COV_TESTS)" \
-	  COV_SCRIPTS="$$(sed -n 's|.*/top_\(.*\)\.txt$$|\1|p' $(COV_BUILD)/scripts.txt | tr '\n' ' ')"
+	/usr/bin/time -f '%e %U %S' -o $(COV_BUILD)/time.txt $(COV_SUBMAKE) cov-runs COV_UNITS="$(COV_TESTS)"
 	if ls $(COV_BUILD)/data/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat && \
 	  verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 \
@@ -54,23 +54,34 @@ coverage:
 # -----------------------------------------------------------------------------
 # Runs under coverage
 # -----------------------------------------------------------------------------
-# The top-level build goes first, the long unit tests take the other slots
-# meanwhile, and the scripts follow, the longest first. Every run leaves its
-# status and log for the report, so one failure does not stop the others.
-COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_SCRIPTS))) \
-              $(filter-out $(COV_TOP_FIRST),$(COV_SCRIPTS))
+# The sequencer and array tests, whose runs are split, and the top-level build
+# go first. The scripts follow, the longest first, and the short unit tests
+# fill the slots left. Every run leaves its status and log for the report, so
+# one failure does not stop the others. The scripts are written again and
+# compared with the committed ones while the builds run, and the graph takes
+# their names from the committed files, which that comparison checks.
+COV_SCRIPTS = $(patsubst dv/tests/cases/top_%.txt,%,$(wildcard dv/tests/cases/top_*.txt))
+COV_RUN_SCRIPTS = $(if $(filter 1,$(LONG)),$(COV_SCRIPTS),$(filter-out long_%,$(COV_SCRIPTS)))
+COV_ORDERED = $(foreach script,$(COV_TOP_FIRST),$(filter $(script),$(COV_RUN_SCRIPTS))) \
+              $(filter-out $(COV_TOP_FIRST),$(COV_RUN_SCRIPTS))
 
-cov-runs: cov-top-build $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) \
+cov-runs: $(addprefix cov-run-,$(filter $(COV_FIRST),$(COV_UNITS))) cov-top-build cov-top-cases \
           $(addprefix cov-top-,$(COV_ORDERED)) \
           $(addprefix cov-run-,$(filter-out $(COV_FIRST),$(COV_UNITS)))
 
+cov-top-cases:
+	$(PYTHON) dv/model/gen_top_tests.py --out $(COV_BUILD)/cases $(TOP_LONG) \
+	  --check $(TOP_CASES) --list $(COV_BUILD)/scripts.txt > $(COV_BUILD)/status/top-scripts.log 2>&1 \
+	  && echo PASS > $(COV_BUILD)/status/top-scripts.status \
+	  || echo FAIL > $(COV_BUILD)/status/top-scripts.status
+
 cov-top-build:
-	$(SIM_EXE) build $(SIM_FLAGS) -f dv/top/tb_top.f --top tb_top \
+	$(SIM_BUILD) -f dv/top/tb_top.f --top tb_top \
 	  > $(COV_BUILD)/status/top-build.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-build.status \
 	  || echo FAIL > $(COV_BUILD)/status/top-build.status
 
-cov-top-%: cov-top-build
+cov-top-%: cov-top-build cov-top-cases
 	($(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(COV_BUILD)/top/$*.log,+script=$(COV_BUILD)/cases/top_$*.txt)) \
 	  > $(COV_BUILD)/status/top-$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/top-$*.status \

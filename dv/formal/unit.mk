@@ -73,7 +73,7 @@ formal-seq:
 # Thread against a copy with mutant M18 applied, equivalent from reset
 formal-m18:
 	mkdir -p $(BUILD)/formal
-	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
+	$(PYTHON) formal/mutants/mutant_copy.py --id M18 --out $(BUILD)/formal/m18_copy
 	M18_COPY=$(abspath $(BUILD))/formal/m18_copy \
 	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(BUILD)/formal/m18 formal/thread/m18.sby prove
 	sed 's|^ipk_thread_m18.sv|$(BUILD)/formal/m18_copy/ipk_thread_m18.sv|' formal/thread/tb_fv_thread_m18.f \
@@ -82,11 +82,36 @@ formal-m18:
 	@tail -n 2 $(BUILD)/formal/m18_sim.log
 
 # -----------------------------------------------------------------------------
+# Equivalent mutants
+# -----------------------------------------------------------------------------
+# The design against a copy with mutant ID applied, under the equivalence
+# checker, from formal/mutants/ID.eqy. The mutant runner calls this for every
+# row of status equivalent. A partition left unproved fails the target. M06
+# took 17 minutes of wall time for 15 of processor time beside other runs,
+# so the limit is an hour.
+EQ_LIMIT ?= 3600
+EQ_JOBS  ?= 2
+
+.PHONY: formal-eq
+formal-eq: $(addprefix formal-eq-,$(notdir $(basename $(wildcard formal/mutants/M*.eqy))))
+
+formal-eq-%:
+	rm -rf $(BUILD)/formal/eq_$* && mkdir -p $(BUILD)/formal/eq_$*
+	$(PYTHON) formal/mutants/mutant_copy.py --id $* --keep-name --out $(BUILD)/formal/eq_$*/gate
+	sed 's#@GATE@#$(BUILD)/formal/eq_$*/gate#g' formal/mutants/$*.eqy > $(BUILD)/formal/eq_$*/$*.eqy
+	timeout $(EQ_LIMIT) eqy -j $(EQ_JOBS) -f -d $(BUILD)/formal/eq_$*/run $(BUILD)/formal/eq_$*/$*.eqy \
+	  > $(BUILD)/formal/eq_$*/eqy.log 2>&1 || { tail -n 20 $(BUILD)/formal/eq_$*/eqy.log; exit 1; }
+	test -e $(BUILD)/formal/eq_$*/run/PASS
+	@echo "$*: equivalent to the design, $$(grep -c '^EQY.*Proved equivalence' $(BUILD)/formal/eq_$*/eqy.log) partitions proved"
+
+# -----------------------------------------------------------------------------
 # CI subset
 # -----------------------------------------------------------------------------
 # The quick array lemmas, every sequencer task and the three small proofs, each
-# as its own job, longest first, in the job slots of a parallel make or else
-# FCI_JOBS. A task that fails, stays undecided or runs past its limit fails the
+# as its own job, longest first, in FCI_JOBS slots of their own. In check the
+# target keeps out of the calling make's slots, because in a clean-clone run
+# its sequencer tasks held them for over 20 minutes while the coverage builds
+# waited. A task that fails, stays undecided or runs past its limit fails the
 # target, after every task has run.
 FCI_BUILD  := $(BUILD)/formal_ci
 FCI_JOBS   ?= $(shell nproc)
@@ -94,7 +119,7 @@ FCI_SEQ    := bmc stalls abort fixed
 FCI_MONT   := sum sum_small mul words_mm_s3 words_mmx_s3 words_mm_s2 words_mmx_s2 \
               exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm
 FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
-              seq-bench keystore-bench $(addprefix mont-,$(FCI_MONT))
+              seq-bench keystore-bench qmgr-bench mont-bench $(addprefix mont-,$(FCI_MONT))
 
 .PHONY: formal-ci
 
@@ -103,8 +128,7 @@ formal-ci:
 	mkdir -p $(FCI_BUILD)/run $(FCI_BUILD)/seq_rom
 	cp rtl/ipk_ucode_rom.sv $(FCI_BUILD)/seq_rom/
 	$(call seq_rom_files,$(FCI_BUILD)/seq_rom)
-	$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(FCI_JOBS)) \
-	  $(addprefix fci-,$(FCI_TASKS))
+	$(MAKE) --no-print-directory -j $(FCI_JOBS) $(addprefix fci-,$(FCI_TASKS))
 	@printf '%-22s%8s%8s  %s\n' task wall cpu result > $(FCI_BUILD)/summary.txt; \
 	for task in $(FCI_TASKS); do \
 	  rc=$$(cat $(FCI_BUILD)/run/$$task.rc 2> /dev/null || echo none); \
@@ -134,7 +158,7 @@ fci-task-keystore:
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
 
 fci-task-m18:
-	$(PYTHON) formal/thread/mutant_copy.py --id M18 --out $(FCI_BUILD)/m18_copy
+	$(PYTHON) formal/mutants/mutant_copy.py --id M18 --out $(FCI_BUILD)/m18_copy
 	M18_COPY=$(abspath $(FCI_BUILD))/m18_copy \
 	  timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FCI_BUILD)/m18 formal/thread/m18.sby prove \
 	  || { [ $$? -ne 124 ] || touch $(FCI_BUILD)/run/$@.timeout; exit 1; }
@@ -158,3 +182,11 @@ fci-task-seq-bench:
 
 fci-task-keystore-bench:
 	$(call sim_run,formal/keystore/tb_fv_keystore.f,tb_fv_keystore,$(SEED),$(FCI_BUILD)/keystore_sim.log,)
+
+fci-task-qmgr-bench:
+	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(FCI_BUILD)/qmgr_sim.log,)
+
+# In check the array test runs under coverage, so the simulator runs the
+# array's proof bench here.
+fci-task-mont-bench:
+	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(FCI_BUILD)/mont_sim.log,)
