@@ -31,6 +31,14 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
 # -----------------------------------------------------------------------------
+# Timing repair and sign-off
+# -----------------------------------------------------------------------------
+# Hold is repaired with 10 ps in hand, because the routed wires differ from the
+# estimate that the repair uses.
+export HOLD_SLACK_MARGIN   = 10
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
+
+# -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION   ?= 40

@@ -7,10 +7,10 @@
 # -----------------------------------------------------------------------------
 set clock_period   2780
 set input_max      [expr {0.40 * $clock_period}]
-set input_min      50
+set input_min      120
 set reset_max      [expr {0.20 * $clock_period}]
 set output_max     [expr {0.40 * $clock_period}]
-set output_min     0
+set output_min     [expr {-$input_min}]
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
@@ -23,6 +23,14 @@ set_clock_uncertainty -hold  20  [get_clocks core_clk]
 # Ports
 # -----------------------------------------------------------------------------
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+
+# The minimum delays split hold between neighbouring units. An output must
+# not change until 120 ps after the clock edge, and an input is taken to hold
+# that long. That is about the fast-corner insertion delay of a unit's clock
+# tree, which clocks the registers and RAM macros behind every port as late,
+# so a registered output meets it without buffers. With 50 ps on the inputs
+# and none on the outputs, an input of the operand memory needed 146 ps of
+# hold buffering in front of a macro.
 
 set_input_delay  -max $input_max  -clock core_clk $data_inputs
 set_input_delay  -min $input_min  -clock core_clk $data_inputs
