@@ -8,6 +8,10 @@
 SIM_EXE        ?= poppy
 SIM_FLAGS      ?= --timescale 1ns/1ps
 
+# Netlists run on the cell models' function alone, without their specify
+# blocks, so every register starts unknown and no timing check fires.
+GATE_SIM_FLAGS ?= --timescale 1ns/1ps -nospecify
+
 # $(call sim_run,FILE_LIST,TOP,SEED,LOG,PLUSARGS)
 # Compiles and runs one bench, then judges its log: every failed case must be in
 # the known-issues list, and a run without the closing line fails.
