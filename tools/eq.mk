@@ -3,6 +3,7 @@
 # =============================================================================
 
 EQ_UNIT        ?= ipk_rot_regs
+EQ_NEED_ROUTED ?= 0
 EQ_DIR          = $(BUILD)/synth_eq/$(EQ_UNIT)
 EQ_ROUTED       = $(BUILD)/synth_pnr/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
 EQ_LIBS         = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -27,7 +28,8 @@ eq_job = printf '%s\n' \
 .PHONY: eq-unit
 
 # eqcheck refuses inputs in its working folder, so they lie one folder below.
-# The routed netlist is checked too where pnr-unit has left one.
+# The routed netlist is checked too where pnr-unit has left one, and its
+# absence fails the target with EQ_NEED_ROUTED=1.
 eq-unit:
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/out
 	SYN_STAGES=$(abspath $(EQ_DIR))/out/stages \
@@ -47,6 +49,8 @@ eq-unit:
 	  cd $(EQ_DIR) && eqcheck --config routed.yaml > routed_eq.log 2>&1 \
 	  || { tail -n 5 routed_eq.log; exit 1; }; \
 	  echo "$(EQ_UNIT): routed netlist equivalent to the RTL"; \
+	elif [ "$(EQ_NEED_ROUTED)" = 1 ]; then \
+	  echo "$(EQ_UNIT): no routed netlist"; exit 1; \
 	else \
 	  echo "$(EQ_UNIT): no routed netlist, not checked"; \
 	fi

@@ -45,7 +45,7 @@ pnr:
 	    PNR_SUMMARY=$(abspath $(BUILD)/synth_pnr/summary.txt) \
 	    > $(BUILD)/synth_pnr/$$unit.log 2>&1 || failed="$$failed $$unit"; \
 	  tail -n 1 $(BUILD)/synth_pnr/summary.txt; \
-	  $(MAKE) --no-print-directory eq-unit EQ_UNIT=$$unit \
+	  $(MAKE) --no-print-directory eq-unit EQ_UNIT=$$unit EQ_NEED_ROUTED=1 \
 	    > $(BUILD)/synth_pnr/$$unit.eq.log 2>&1 || failed="$$failed $$unit(equivalence)"; \
 	  tail -n 2 $(BUILD)/synth_pnr/$$unit.eq.log; \
 	done; \
