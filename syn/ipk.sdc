@@ -26,11 +26,9 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 
 # The minimum delays split hold between neighbouring units. An output must
 # not change until 120 ps after the clock edge, and an input is taken to hold
-# that long. That is about the fast-corner insertion delay of a unit's clock
-# tree, which clocks the registers and RAM macros behind every port as late,
-# so a registered output meets it without buffers. With 50 ps on the inputs
-# and none on the outputs, an input of the operand memory needed 146 ps of
-# hold buffering in front of a macro.
+# that long. A unit laid out alone clocks its registers and RAM macros through
+# its own tree, up to about 145 ps late at the fast corner, so an input with
+# ideal timing would need that much hold buffering in front of them.
 
 set_input_delay  -max $input_max  -clock core_clk $data_inputs
 set_input_delay  -min $input_min  -clock core_clk $data_inputs
