@@ -93,11 +93,19 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
-   * - Hold at the fast corner in the operand-memory layout
-     - ``make pnr-unit PNR_UNIT=ipk_opmem`` ends with one hold violation of
-       -7.1 ps from an input to a RAM macro address pin, because the unit is
-       laid out alone with ideal input timing. The whole engine has not been
-       laid out.
+   * - Layout of the sequencer, ALU lane, Montgomery array and PE,
+       microcode ROM and whole engine
+     - ``make pnr`` lays out the other units alone (Layout, section Units
+       and sizes). These units were being changed on this release and were
+       not laid out, so no routed figure, routed equivalence or top-level
+       hold check covers them. The whole engine, at 1.36 million cells after
+       ``make synth``, is beyond one layout run on the project's machines.
+   * - Hold across unit boundaries
+     - Each unit is laid out with 120 ps minimum delays on its ports
+       (Layout, section Port constraints). That holds a path between two
+       units only while their registers are clocked equally late, and the
+       skew between the units' clock trees in the engine is not checked,
+       because the engine has not been laid out whole.
    * - Coverage target ``make coverage``
      - The target measured 99.4 % of lines and 98.8 % of branches, but it
        takes about an hour of wall time on 8 processors (about 157 minutes of

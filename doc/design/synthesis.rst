@@ -46,13 +46,13 @@ is timed, and no timing exception is set.
      - 556 ps
      - ``i_rst_n``
    * - Input delay, minimum
-     - 50 ps
+     - 120 ps
      - every input but ``i_clk``
    * - Output delay, maximum
      - 1112 ps
      - every output
    * - Output delay, minimum
-     - 0 ps
+     - −120 ps
      - every output
 
 Data ports get 40% of the period on each side. The reset gets 20%, the budget
@@ -66,6 +66,11 @@ The port budgets hold for a unit synthesized alone as well, so a path from an
 input of a unit to one of its outputs has 456 ps. Such paths are shorter at
 the top level, where the neighbouring unit launches or captures them in a
 register.
+
+The minimum delays split hold between neighbouring units. An output must not
+change until 120 ps after the clock edge, and an input is taken to hold that
+long. Synthesis does not time hold, so they act in layout alone (Layout,
+section Port constraints).
 
 RAM macros
 ==========
@@ -151,14 +156,14 @@ the 2.78 ns clock.
      - Slack (ps)
      - Target
    * - ``ipk_host_regs``
-     - 16,642
-     - 1,968
-     - 5
+     - 16,687
+     - 1,967
+     - 23
      - ``make synth-unit SYN_UNIT=ipk_host_regs``
    * - ``ipk_rot_regs``
-     - 3,997
-     - 511
-     - 10
+     - 4,067
+     - 519
+     - 5
      - ``make synth-unit SYN_UNIT=ipk_rot_regs``
    * - ``ipk_qmgr``
      - 5,374
@@ -166,19 +171,24 @@ the 2.78 ns clock.
      - 2
      - ``make synth-unit SYN_UNIT=ipk_qmgr``
    * - ``ipk_cmpl``
-     - 24,248
-     - 3,436
+     - 24,770
+     - 3,449
      - 1
      - ``make synth-unit SYN_UNIT=ipk_cmpl``
    * - ``ipk_dma``
-     - 56,794
-     - 8,932
-     - 10
+     - 56,891
+     - 8,940
+     - 2
      - ``make synth-unit SYN_UNIT=ipk_dma``
+   * - ``ipk_wrr_arb``
+     - 291
+     - 26
+     - 10
+     - ``make synth-unit SYN_UNIT=ipk_wrr_arb``
    * - ``ipk_keystore``
-     - 2,240
-     - 6,941
-     - 13
+     - 3,502
+     - 7,062
+     - 2
      - ``make synth-unit SYN_UNIT=ipk_keystore``
    * - ``ipk_entropy``
      - 11,361
@@ -186,9 +196,9 @@ the 2.78 ns clock.
      - 12
      - ``make synth-unit SYN_UNIT=ipk_entropy``
    * - ``ipk_thread``
-     - 5,734
-     - 955
-     - 37
+     - 6,381
+     - 1,030
+     - 31
      - ``make synth-unit SYN_UNIT=ipk_thread``
    * - ``ipk_seq``
      - 12,240
@@ -216,33 +226,56 @@ the 2.78 ns clock.
      - 1
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,357,604
-     - 232,275
-     - 16
+     - 1,356,528
+     - 232,090
+     - 81
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
 so its figure is a bound for paths that start or end at those ports. The
 estimate leaves the clock to the netlist and trades spare time for area, so a
-small positive slack is the usual result of a met clock.
+small positive slack is the usual result of a met clock. The rows of the
+units laid out in the layout document were measured again on this release, as
+the first step of their layouts.
 
 The rows of the PE and the array were measured on this release, with chained
 trains, per-row waits and B-only chaining in the array and every job type's
-microcode in the ROM. The rows of the ALU lane and the top level were measured
-after the change of the lane described below. The top level meets the clock
-by 16 ps at the estimate. Its latest path runs inside PE 14, from the control
-word of the last multiplier stage (``pipe_ctrl_r``) to the quotient word
-passed to the next PE (``o_qlink_word``). Before the change, the latest path
-ran in the ALU lane of thread 1, from the count of its beat queue to the
-operand sum of the adder (``a_sum01_r``, ``a_sum11_r``), and the top level
-missed the clock by 13 ps and by 27 ps in two runs. The lane now registers
-the selects of the queue head and the operand controls of the head beat one
-cycle ahead (Modular ALU Lane, section Design), with every cycle count
-unchanged, and no path of the lane is among the latest of the estimate. Alone,
-the lane's worst path between two of its registers has 167 ps, and its figure
-in the table is set by the read data at the port budget. The two runs before
-the change differed by 14 ps, so the 16 ps of the top level are close to the
-spread between runs.
+microcode in the ROM. The row of the ALU lane was measured after the change
+of the lane described below, and the top level again on this release. The top
+level meets the clock by 81 ps at the estimate. Its latest paths are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Start
+     - End
+   * - 81
+     - ``u_mont_array.g_pe[12].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[12].u_pe.o_qlink_word``
+   * - 91
+     - ``u_mont_array.g_pe[11].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[11].u_pe.o_qlink_word``
+   * - 94
+     - ``g_thread[1].u_alu.take_queue_r``
+     - ``g_thread[1].u_alu.u_exec.a_sum11_r``
+   * - 99
+     - ``g_thread[1].u_alu.take_read_r``
+     - ``g_thread[1].u_alu.u_exec.a_sum01_r``
+
+The two PE paths run from the thread select of the last multiplier stage to
+the quotient word passed to the next PE. Before the change of the ALU lane,
+the latest path ran in the lane of thread 1, from the count of its beat queue
+to the operand sum of the adder, and the top level missed the clock by 13 ps
+and by 27 ps in two runs. The lane now registers the selects of the queue head
+and the operand controls of the head beat one cycle ahead (Modular ALU Lane,
+section Design), with every cycle count unchanged. Alone, the lane's worst
+path between two of its registers has 167 ps, and its figure in the table is
+set by the read data at the port budget. The two runs before the change
+differed by 14 ps, which is the spread to expect between runs of nearly equal
+RTL.
 
 The array alone meets the clock. Its start search,
 which missed by 235 ps, takes two cycles, and the waits of the first pass two
@@ -275,101 +308,24 @@ The timing report of the netlist with ideal clocks and unrepaired wires
 (``TOP.paths``) is more pessimistic than the estimate, because it drives each
 wide select from a single gate. For the array alone it lists up to 378 ps of
 negative slack, on the group maxima of the scheduler. At the top level it
-lists up to 381 ps of negative slack, on ``u_feed.best_r``, 377 ps on the
-adder of the ALU lane of thread 1 (``a_sum11_r``), and less on the microcode
-ROM output, the sequencer's issue register (``u_seq.x_r``) and the DMA read
-contexts (``u_ctx.ent_baddr_r``). The DMA and the sequencer meet the clock by 539 ps and 522 ps
-when laid out alone. For the ALU lane alone it lists 273 ps of negative slack
-on the add stage (327 ps before the change), which the layout below meets by
+lists up to 246 ps of negative slack, on the same group maxima
+(``u_feed.u_sched.group_r``), 150 ps on the adder of the ALU lane of thread 1
+(``a_sum11_r``), and less on the DMA read contexts (``u_ctx.ent_baddr_r``),
+the microcode ROM output and the thread's service address
+(``u_svc.next_addr_r``). The DMA meets the clock when laid out alone (Layout,
+section Results). For the ALU lane alone it lists 273 ps of negative slack on
+the add stage (327 ps before the change), which an earlier layout met by
 189 ps, so the estimate is the figure that is judged.
 
-Layout
-------
+Layout and equivalence
+----------------------
 
-Units are placed and routed alone with ``make pnr-unit PNR_UNIT=unit``, from
-the settings in ``pnr/config.mk`` and the same constraints. Slack is the worst
-over the slow (WC) and fast (BC) corners, and the last column counts slew,
-fan-out, capacitance, setup and hold violations and the router's DRC
-violations.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 18 18 40
-
-   * - Unit
-     - Setup slack (ps)
-     - Hold slack (ps)
-     - Violations
-   * - ``ipk_host_regs``
-     - 841.9
-     - 14.8
-     - none
-   * - ``ipk_rot_regs``
-     - 139.9
-     - 11.3
-     - none
-   * - ``ipk_qmgr``
-     - 177.1
-     - 12.8
-     - none
-   * - ``ipk_cmpl``
-     - 212.7
-     - 12.5
-     - none
-   * - ``ipk_dma``
-     - 539.0
-     - 10.4
-     - none
-   * - ``ipk_keystore``
-     - 431.4
-     - 13.0
-     - none
-   * - ``ipk_entropy``
-     - 805.6
-     - 2.9
-     - none
-   * - ``ipk_thread``
-     - 297.4
-     - 8.0
-     - none
-   * - ``ipk_seq``
-     - 522.0
-     - 9.5
-     - none
-   * - ``ipk_alu``
-     - 188.9
-     - 4.7
-     - none
-   * - ``ipk_opmem``
-     - 21.4
-     - -7.1
-     - 1 hold
-   * - ``ipk_mont_pe``
-     - 184.0
-     - 2.9
-     - none
-
-The operand memory misses hold by 7 ps at the fast corner, from the input
-``i_alu_rd_addr`` to the address pins of a bank macro. Alone, the unit's
-address inputs arrive 50 ps after an ideal clock edge, while the macros are
-clocked about 125 ps late through the clock tree, so every input that reaches
-a macro needs hold buffers. The hold repair stopped at its limit of 3,526
-buffers. At the top level these inputs come from registers on the same clock
-tree. The path is listed as open until the operand memory is laid out inside
-the engine.
-
-Equivalence
------------
-
-``make eq-unit EQ_UNIT=unit`` proves the synthesized netlist and the routed
-netlist of a unit equal to its RTL, with the RAM macros compared at their
-pins. Both netlists of every unit listed under `Layout`_ were proved equal.
+The layouts of the units, the equivalence of their netlists with the RTL and
+the simulation of the engine netlist are given in the layout document
+(Layout, sections Results and Gate-level simulation).
 
 Not run
 -------
 
-The whole engine has not been placed and routed, because it holds about 1.4
-million cells, and neither has the Montgomery array as a whole. The units not listed
-under `Layout`_ have not been laid out or proved equal. No netlist has been
-simulated. The RAM wrapper relies on each macro holding its read data between
-reads, which the models in ``syn/models`` assume and nothing checks.
+The RAM wrapper relies on each macro holding its read data between reads,
+which the models in ``syn/models`` assume and nothing checks.

@@ -1,0 +1,288 @@
+======
+Layout
+======
+
+.. sectnum::
+
+Design
+======
+
+The engine is placed and routed unit by unit with the stock
+OpenROAD-flow-scripts on ASAP7. Every unit is first synthesized alone at the
+slow corner (``make synth-unit``), and the flow takes that netlist through
+floorplan, macro placement, power grid, placement, clock tree, global and
+detailed routing and fill. All units share one set of settings
+(``pnr/config.mk``) and the constraints of synthesis (``syn/ipk.sdc``). The
+commands and tool versions are described in ``tools/README.rst``.
+
+Timing is analysed at two corners, listed below. The ASAP7 RAM macros are
+characterized at the typical corner only, and that model is used at both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Corner
+     - Libraries
+   * - WC
+     - standard cells SS, RVT (slow corner of synthesis)
+   * - BC
+     - standard cells FF, RVT
+
+Timing is repaired after placement, after the clock tree and after global
+routing, and hold from the clock tree on. Hold is repaired with a margin of
+10 ps, because the routed wires differ from the estimate that the repair works
+from.
+
+Sign-off
+========
+
+After the flow's final report, ``pnr/signoff.tcl`` writes one sign-off report
+per unit (``6_signoff.rpt``), with one figure on each line. Its keys are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Key
+     - Figure
+   * - ``cells``, ``macros``
+     - standard cells without taps, fillers and decaps, and RAM macros
+   * - ``setup WC``, ``hold WC``, ``setup BC``, ``hold BC``
+     - worst slack of each check at each corner, in ps
+   * - ``setup_violations``, ``hold_violations``
+     - endpoints with negative slack over both corners
+   * - ``slew_violations``, ``capacitance_violations``, ``fanout_violations``
+     - pins over their limits
+   * - ``check_setup_lines``
+     - input ports without a minimum or maximum delay, output ports without
+       either, and untimed endpoints
+   * - ``unrouted_nets``
+     - signal nets with two or more pins and no wire
+   * - ``drc_markers``
+     - violations that the router left in the layout
+
+``tools/pnr_summary.py`` reads this report and the router's DRC report. It
+fails a unit on a missing report or key, on a line it cannot parse, on negative
+slack and on any count above zero.
+
+Port constraints
+================
+
+A unit laid out alone has its ports timed against an ideal clock edge, while
+its own registers and RAM macros are clocked through its clock tree, up to
+about 145 ps late at the fast corner (the macros of the operand memory). The
+minimum delays of the ports therefore split hold between neighbouring units.
+An output must not change until 120 ps after the clock edge, and an input is
+taken to hold that long. Units with a deep tree meet the output figure with
+their registers alone, and units with a shallow one (the arbiter's reaches its
+registers in about 20 ps at the slow corner) get hold buffers on their
+outputs. The values are given in the synthesis document (Synthesis, section
+Constraints).
+
+Before this split, inputs had a minimum delay of 50 ps and outputs none. An
+input of the operand memory then needed 146 ps of delay in front of the
+address pins of a macro, whose hold time is 50 ps, and the hold repair stopped
+at its limit of 3,526 buffers with 7.1 ps missing. With the split, the same
+unit needs 1,901 hold buffers and meets hold by 32.6 ps.
+
+Units and sizes
+===============
+
+The engine holds 1.36 million cells after synthesis (``make synth``), far more
+than one layout run takes on the project's machines, so it is laid out unit by
+unit. The operand memory, key store, queue manager, completion unit, DMA, host
+and root-of-trust register ports, entropy unit and thread controller ran
+whole, with the parameters of the engine, and so did the queue manager's
+weighted round-robin arbiter on its own. The DMA is the only one of them past
+40,000 cells (56,891 after synthesis), and it ran whole because the flow took
+it in 8.8 minutes. The smaller modules inside these units (the DMA's
+read and write engines, the thread's stages, the register ports' AXI4-Lite
+slave) were laid out as part of them. The sequencer, the ALU lane, the
+Montgomery array with its PE and multiplier, and the microcode ROM were being
+changed on this release and were not laid out. The array (1.1 million cells)
+and the PE (64,000) are past 40,000 cells and are to be laid out at a reduced
+word width or PE count through their parameters. No unit was laid out at a
+reduced size on this release.
+
+Results
+=======
+
+Every unit below was laid out and checked with ``make pnr``, which runs
+``make pnr-unit PNR_UNIT=unit`` and then ``make eq-unit EQ_UNIT=unit`` for each
+unit in turn. Cells are the standard cells after layout, hold buffers
+included. Slack is the worst of each check at each corner, in ps, against the
+2.78 ns clock. DRC counts the router's violations, and the run time is the
+wall time of the flow on 3 cores, with other jobs sharing the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 9 9 9 9 9 7 12 9
+
+   * - Unit
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Equivalence
+     - Minutes
+   * - ``ipk_opmem``
+     - 17,759
+     - 33.8
+     - 34.9
+     - 248.6
+     - 32.6
+     - 0
+     - equal
+     - 5.0
+   * - ``ipk_keystore``
+     - 5,648
+     - 328.5
+     - 24.1
+     - 396.1
+     - 12.6
+     - 0
+     - equal
+     - 3.4
+   * - ``ipk_qmgr``
+     - 10,164
+     - 105.4
+     - 40.1
+     - 290.7
+     - 1.5
+     - 0
+     - equal
+     - 4.4
+   * - ``ipk_wrr_arb``
+     - 494
+     - 81.9
+     - 86.1
+     - 281.5
+     - 14.5
+     - 0
+     - equal
+     - 2.7
+   * - ``ipk_cmpl``
+     - 33,167
+     - 413.2
+     - 18.7
+     - 798.9
+     - 5.7
+     - 0
+     - equal
+     - 6.4
+   * - ``ipk_dma``
+     - 67,998
+     - 692.0
+     - 30.6
+     - 865.4
+     - 9.5
+     - 0
+     - equal
+     - 8.8
+   * - ``ipk_host_regs``
+     - 25,115
+     - 884.5
+     - 25.3
+     - 944.3
+     - 6.7
+     - 0
+     - equal
+     - 4.2
+   * - ``ipk_rot_regs``
+     - 7,505
+     - 103.7
+     - 35.8
+     - 283.7
+     - 6.9
+     - 0
+     - equal
+     - 2.2
+   * - ``ipk_entropy``
+     - 12,457
+     - 795.2
+     - 18.3
+     - 940.0
+     - 13.0
+     - 0
+     - equal
+     - 2.6
+   * - ``ipk_thread``
+     - 9,407
+     - 184.8
+     - 15.9
+     - 331.3
+     - 0.4
+     - 0
+     - equal
+     - 2.6
+
+Every net of every unit was routed, and no unit has a slew, capacitance or
+fan-out violation or a port without both a minimum and a maximum delay. The
+smallest hold slacks, 0.4 ps in the thread controller and 1.5 ps in the queue
+manager at the fast corner, are below the repair margin of 10 ps, because the
+routed wires differ from the estimate that the repair worked from.
+
+The equivalence column covers both netlists of a unit. ``make eq-unit`` proved
+the netlist of synthesis and the routed netlist each equal to the RTL, with the
+RAM macros compared at their pins.
+
+Gate-level simulation
+=====================
+
+``make test-gate`` simulates the netlist of ``make synth``, the whole engine
+of 1.36 million cells, with the simulation models of the RAM macros. The cell
+models act on their function alone, without timing, and every register and
+RAM word starts unknown. The netlist runs under two benches, listed below,
+and both passed. The target took 7.7 minutes and about 2 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Bench
+     - Checks
+     - Result
+   * - ``tb_gate`` (``dv/gate``)
+     - Reset is held for 8 cycles from the unknown start. From the second
+       cycle of reset every valid, ready, interrupt and response output of
+       the host port, the root-of-trust port, the AXI4 manager port and the
+       entropy port equals its reset value, and from the end of reset to the
+       end of the run none is unknown. Both register ports are ready in the
+       first cycle after reset, read ID, VERSION, STATUS, BUS_BUDGET,
+       IRQ_STATUS, SLOT_SEL, SLOT_STATUS and a queue's SQ_BASE_LO at their
+       reset values and read back what was written, and STATUS.SWEEP_BUSY
+       falls after the reset sweep (about 2,700 cycles).
+     - 19 passed, 0 failed
+   * - ``tb_top`` (``dv/top``), scripts ``top_desc_error`` and
+       ``top_irq``
+     - Bus errors on descriptor fetches, with a job completed beside them
+       and a doorbell taken in ERROR, then the interrupt count and timer
+       thresholds. Expected values come from the reference model, and the
+       cycle counts (6,162 and 12,480 from the start of the run) equal those
+       of the RTL.
+     - 2 passed, 0 failed
+
+The expected register values of ``tb_gate`` are those of the specification.
+The same bench passes on the RTL with ``make test-gate-rtl``. The top-level
+bench's fault scripts write into RAM arrays by name, which the netlist does
+not have, so on the netlist those names point at stand-in arrays
+(``dv/gate/ipk_tb_gate_mem.sv``) and only scripts without fault injection
+are run.
+
+Not run
+=======
+
+The sequencer, the ALU lane, the Montgomery array and its PE, and the
+microcode ROM were not laid out, and neither was the whole engine. The
+sequencer, the ALU lane and the PE were laid out before this release with
+50 ps minimum delays on the inputs and none on the outputs, on RTL that has
+changed since. Those layouts were not rerun. No layout of the engine checks
+hold across the unit boundaries or the skew between the units' clock trees.
+
+The netlist was simulated without timing, on two top-level scripts, and the
+routed netlists of the units were not simulated. ASAP7 has no design rule
+deck beyond the router's own checks, so no separate DRC was run on the GDS.
