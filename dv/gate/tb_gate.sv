@@ -243,10 +243,27 @@ module tb_gate;
   logic [47:0] control;
 
   assign control = {
-    host_awready, host_wready, host_bvalid, host_bresp, host_arready, host_rvalid, host_rresp,
-    rot_awready, rot_wready, rot_bvalid, rot_bresp, rot_arready, rot_rvalid, rot_rresp,
-    axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready,
-    ent_ready, irq
+    host_awready,
+    host_wready,
+    host_bvalid,
+    host_bresp,
+    host_arready,
+    host_rvalid,
+    host_rresp,
+    rot_awready,
+    rot_wready,
+    rot_bvalid,
+    rot_bresp,
+    rot_arready,
+    rot_rvalid,
+    rot_rresp,
+    axi_awvalid,
+    axi_wvalid,
+    axi_bready,
+    axi_arvalid,
+    axi_rready,
+    ent_ready,
+    irq
   };
 
   int unsigned passed = 0;
@@ -331,10 +348,10 @@ module tb_gate;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    logic [31:0] status;
-    logic [ 1:0] resp;
-    bit          ok;
-    int unsigned sweep_cycles;
+    logic        [31:0] status;
+    logic        [ 1:0] resp;
+    bit                 ok;
+    int unsigned        sweep_cycles;
 
     u_host.idle();
     u_rot.idle();
@@ -349,7 +366,8 @@ module tb_gate;
     rst_n = 1'b1;
     watch_known = 1'b1;
     #0.1;
-    result("ready_after_reset", host_awready === 1'b1 && host_wready === 1'b1 &&
+    result("ready_after_reset",
+           host_awready === 1'b1 && host_wready === 1'b1 &&
            host_arready === 1'b1 && rot_awready === 1'b1 && rot_wready === 1'b1 &&
            rot_arready === 1'b1);
 
