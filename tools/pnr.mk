@@ -5,7 +5,7 @@
 PNR_EXE        ?= laypnr
 PNR_UNIT       ?= ipk_rot_regs
 PNR_UNITS      ?= ipk_opmem ipk_keystore ipk_wrr_arb ipk_qmgr ipk_cmpl ipk_dma \
-                  ipk_host_regs ipk_rot_regs ipk_entropy ipk_thread
+                  ipk_host_regs ipk_rot_regs ipk_entropy ipk_thread ipk_mul64
 PNR_CORES      ?= 3
 PNR_DIR         = $(BUILD)/synth_pnr/$(PNR_UNIT)
 PNR_REPORTS     = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base
