@@ -95,12 +95,13 @@ than one layout run takes on the project's machines, so it is laid out unit by
 unit. The operand memory, key store, queue manager, completion unit, DMA, host
 and root-of-trust register ports, entropy unit and thread controller ran
 whole, with the parameters of the engine, and so did the queue manager's
-weighted round-robin arbiter on its own. The DMA is the only one of them past
+weighted round-robin arbiter and the PE's word multiplier (``ipk_mul64``) on
+their own. The DMA is the only one of them past
 40,000 cells (56,891 after synthesis), and it ran whole because the flow took
 it in 8.8 minutes. The smaller modules inside these units (the DMA's
 read and write engines, the thread's stages, the register ports' AXI4-Lite
 slave) were laid out as part of them. The sequencer, the ALU lane, the
-Montgomery array with its PE and multiplier, and the microcode ROM were being
+Montgomery array with its PE, and the microcode ROM were being
 changed on this release and were not laid out. The array (1.1 million cells)
 and the PE (64,000) are past 40,000 cells and are to be laid out at a reduced
 word width or PE count through their parameters. No unit was laid out at a
@@ -219,12 +220,23 @@ wall time of the flow on 3 cores, with other jobs sharing the machine.
      - 0
      - equal
      - 2.6
+   * - ``ipk_mul64``
+     - 13,329
+     - 193.5
+     - 44.5
+     - 1,231.8
+     - 1.3
+     - 0
+     - equal
+     - 3.9
 
 Every net of every unit was routed, and no unit has a slew, capacitance or
 fan-out violation or a port without both a minimum and a maximum delay. The
-smallest hold slacks, 0.4 ps in the thread controller and 1.5 ps in the queue
-manager at the fast corner, are below the repair margin of 10 ps, because the
-routed wires differ from the estimate that the repair worked from.
+smallest hold slacks, 0.4 ps in the thread controller, 1.3 ps in the
+multiplier and 1.5 ps in the queue manager at the fast corner, are below the
+repair margin of 10 ps, because the routed wires differ from the estimate that
+the repair worked from. The multiplier has no reset, so the reset's lines of
+the constraints find no port and are passed by with a warning.
 
 The equivalence column covers both netlists of a unit. ``make eq-unit`` proved
 the netlist of synthesis and the routed netlist each equal to the RTL, with the
@@ -237,7 +249,7 @@ Gate-level simulation
 of 1.36 million cells, with the simulation models of the RAM macros. The cell
 models act on their function alone, without timing, and every register and
 RAM word starts unknown. The netlist runs under two benches, listed below,
-and both passed. The target took 7.7 minutes and about 2 GB.
+and both passed. The target took 6.4 minutes and about 2 GB.
 
 .. list-table::
    :header-rows: 1

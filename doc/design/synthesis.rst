@@ -215,6 +215,11 @@ the 2.78 ns clock.
      - 12,718
      - 25
      - ``make synth-unit SYN_UNIT=ipk_opmem``
+   * - ``ipk_mul64``
+     - 12,467
+     - 1,666
+     - 7
+     - ``make synth-unit SYN_UNIT=ipk_mul64``
    * - ``ipk_mont_pe``
      - 64,209
      - 9,561
