@@ -96,16 +96,15 @@ unit. The operand memory, key store, queue manager, completion unit, DMA, host
 and root-of-trust register ports, entropy unit and thread controller ran
 whole, with the parameters of the engine, and so did the queue manager's
 weighted round-robin arbiter and the PE's word multiplier (``ipk_mul64``) on
-their own. The DMA is the only one of them past
-40,000 cells (56,891 after synthesis), and it ran whole because the flow took
-it in 8.8 minutes. The smaller modules inside these units (the DMA's
-read and write engines, the thread's stages, the register ports' AXI4-Lite
-slave) were laid out as part of them. The sequencer, the ALU lane, the
-Montgomery array with its PE, and the microcode ROM were being
-changed on this release and were not laid out. The array (1.1 million cells)
-and the PE (64,000) are past 40,000 cells and are to be laid out at a reduced
-word width or PE count through their parameters. No unit was laid out at a
-reduced size on this release.
+their own. The DMA is the only one of them past 40,000 cells (56,891 after
+synthesis), and it ran whole because the flow took it in 8.8 minutes. The
+smaller modules inside these units (the DMA's read and write engines, the
+thread's stages, the register ports' AXI4-Lite subordinate) were laid out as part of
+them. The sequencer, the ALU lane, the Montgomery array with its PE, and the
+microcode ROM were being changed on this release and were not laid out. The
+array (1.1 million cells) and the PE (64,000) are past 40,000 cells and are to
+be laid out at a reduced word width or PE count through their parameters. No
+unit was laid out at a reduced size on this release.
 
 Results
 =======
@@ -259,12 +258,12 @@ and both passed. The target took 6.4 minutes and about 2 GB.
      - Checks
      - Result
    * - ``tb_gate`` (``dv/gate``)
-     - Reset is held for 8 cycles from the unknown start. From the second
-       cycle of reset every valid, ready, interrupt and response output of
-       the host port, the root-of-trust port, the AXI4 manager port and the
-       entropy port equals its reset value, and from the end of reset to the
-       end of the run none is unknown. Both register ports are ready in the
-       first cycle after reset, read ID, VERSION, STATUS, BUS_BUDGET,
+     - Reset is held for 8 cycles from the unknown start. After the first two
+       clock edges of reset every valid, ready, interrupt and response output
+       of the host port, the root-of-trust port, the AXI4 manager port and
+       the entropy port equals its reset value, and from the end of reset to
+       the end of the run none is unknown. Both register ports are ready in
+       the first cycle after reset, read ID, VERSION, STATUS, BUS_BUDGET,
        IRQ_STATUS, SLOT_SEL, SLOT_STATUS and a queue's SQ_BASE_LO at their
        reset values and read back what was written, and STATUS.SWEEP_BUSY
        falls after the reset sweep (about 2,700 cycles).
@@ -290,10 +289,10 @@ Not run
 
 The sequencer, the ALU lane, the Montgomery array and its PE, and the
 microcode ROM were not laid out, and neither was the whole engine. The
-sequencer, the ALU lane and the PE were laid out before this release with
-50 ps minimum delays on the inputs and none on the outputs, on RTL that has
-changed since. Those layouts were not rerun. No layout of the engine checks
-hold across the unit boundaries or the skew between the units' clock trees.
+sequencer, the ALU lane and the PE were laid out earlier with 50 ps minimum
+delays on the inputs and none on the outputs, on RTL that has changed since.
+Those layouts were not rerun. No layout of the engine checks hold across the
+unit boundaries or the skew between the units' clock trees.
 
 The netlist was simulated without timing, on two top-level scripts, and the
 routed netlists of the units were not simulated. ASAP7 has no design rule
