@@ -99,12 +99,12 @@ weighted round-robin arbiter and the PE's word multiplier (``ipk_mul64``) on
 their own. The DMA is the only one of them past 40,000 cells (56,891 after
 synthesis), and it ran whole because the flow took it in 8.8 minutes. The
 smaller modules inside these units (the DMA's read and write engines, the
-thread's stages, the register ports' AXI4-Lite subordinate) were laid out as part of
-them. The sequencer, the ALU lane, the Montgomery array with its PE, and the
-microcode ROM were being changed on this release and were not laid out. The
-array (1.1 million cells) and the PE (64,000) are past 40,000 cells and are to
-be laid out at a reduced word width or PE count through their parameters. No
-unit was laid out at a reduced size on this release.
+thread's stages, the register ports' AXI4-Lite subordinate) were laid out as
+part of them. The sequencer, the ALU lane, the Montgomery array with its PE,
+and the microcode ROM were being changed on this release and were not laid
+out. The array (1.1 million cells) and the PE (64,000) are past 40,000 cells
+and are to be laid out at a reduced word width or PE count through their
+parameters. No unit was laid out at a reduced size on this release.
 
 Results
 =======
