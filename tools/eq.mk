@@ -4,6 +4,7 @@
 
 EQ_UNIT        ?= ipk_rot_regs
 EQ_NEED_ROUTED ?= 0
+EQ_PARAMS      ?= $(PNR_PARAMS_$(EQ_UNIT))
 EQ_DIR          = $(BUILD)/synth_eq/$(EQ_UNIT)
 EQ_ROUTED       = $(BUILD)/synth_pnr/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
 EQ_LIBS         = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -32,11 +33,12 @@ eq_job = printf '%s\n' \
 # absence fails the target with EQ_NEED_ROUTED=1.
 eq-unit:
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/out
-	SYN_STAGES=$(abspath $(EQ_DIR))/out/stages \
+	SYN_STAGES=$(abspath $(EQ_DIR))/out/stages SYN_PARAMS="$(EQ_PARAMS)" \
 	  gatesyn tools/synth.tcl $(EQ_UNIT) $(RTL_LIST) $(SYN_SDC) $(abspath $(EQ_DIR))/out \
 	  $(SYN_EFFORT) $(SYN_THREADS) $(EQ_LIBS) > $(EQ_DIR)/synth.log 2>&1 \
 	  || { tail -n 20 $(EQ_DIR)/synth.log; exit 1; }
 	gatesyn ref --top $(EQ_UNIT) $(addprefix --lib ,$(EQ_LIBS)) -D IPK_RAM_MACROS \
+	  $(addprefix -G ,$(EQ_PARAMS)) \
 	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings -f $(RTL_LIST) \
 	  > $(EQ_DIR)/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/ref.log; exit 1; }
 	$(call eq_job,$(EQ_UNIT).v,synth.yaml)

@@ -5,11 +5,19 @@
 PNR_EXE        ?= laypnr
 PNR_UNIT       ?= ipk_rot_regs
 PNR_UNITS      ?= ipk_opmem ipk_keystore ipk_wrr_arb ipk_qmgr ipk_cmpl ipk_dma \
-                  ipk_host_regs ipk_rot_regs ipk_entropy ipk_thread ipk_mul64
+                  ipk_host_regs ipk_rot_regs ipk_entropy ipk_thread ipk_mul64 \
+                  ipk_seq ipk_alu ipk_mont_pe ipk_mont_array
 PNR_CORES      ?= 3
+PNR_PARAMS      = $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIR         = $(BUILD)/synth_pnr/$(PNR_UNIT)
 PNR_REPORTS     = $(PNR_DIR)/reports/asap7/$(PNR_UNIT)/base
 PNR_SUMMARY    ?=
+
+# Reduced sizes
+# The PE and the array are past 40,000 cells at the engine's parameters, so
+# they are laid out narrower and, for the array, with fewer PEs.
+PNR_PARAMS_ipk_mont_pe    = WORD_W=32
+PNR_PARAMS_ipk_mont_array = WORD_W=16 NUM_PE=4
 
 PNR_HEADER     := printf '%-16s %8s %9s %9s %9s %9s %5s %8s %6s\n' \
                     unit cells setup_wc hold_wc setup_bc hold_bc drc unrouted min
@@ -20,7 +28,7 @@ PNR_HEADER     := printf '%-16s %8s %9s %9s %9s %9s %5s %8s %6s\n' \
 # of synth-unit, so its own synthesis step only copies that netlist. The run
 # time covers the flow alone.
 pnr-unit:
-	$(MAKE) synth-unit SYN_UNIT=$(PNR_UNIT)
+	$(MAKE) synth-unit SYN_UNIT=$(PNR_UNIT) SYN_PARAMS="$(PNR_PARAMS)"
 	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	@start=$$(date +%s); \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \

@@ -15,6 +15,7 @@ SYN_SDC        ?= syn/ipk.sdc
 SYN_EFFORT     ?= high
 SYN_THREADS    ?= 4
 SYN_UNIT       ?= ipk_mont_pe
+SYN_PARAMS     ?=
 SYN_UNITS      ?= ipk_host_regs ipk_rot_regs ipk_qmgr ipk_cmpl ipk_dma ipk_keystore \
                   ipk_entropy ipk_thread ipk_seq ipk_alu ipk_opmem ipk_mont_pe \
                   ipk_mont_array
@@ -22,7 +23,7 @@ SYN_UNITS      ?= ipk_host_regs ipk_rot_regs ipk_qmgr ipk_cmpl ipk_dma ipk_keyst
 # $(call syn_run,TOP,OUT_DIR,SUMMARY)
 # Cell libraries come first so that their picosecond unit holds for the run.
 syn_run = mkdir -p $(2) && \
-          { gatesyn tools/synth.tcl $(1) $(RTL_LIST) $(SYN_SDC) $(abspath $(2)) $(SYN_EFFORT) \
+          { SYN_PARAMS="$(SYN_PARAMS)" gatesyn tools/synth.tcl $(1) $(RTL_LIST) $(SYN_SDC) $(abspath $(2)) $(SYN_EFFORT) \
               $(SYN_THREADS) $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS) > $(2)/$(1).log 2>&1; \
             status=$$?; \
             sh tools/syn_summary.sh $(1) $(2)/$(1).log $(3) && [ $$status -eq 0 ]; }

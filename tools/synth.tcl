@@ -31,7 +31,16 @@ foreach line [split [read $list_channel] "\n"] {
 }
 close $list_channel
 
-read_rtl -top $top -define IPK_RAM_MACROS $sources
+# SYN_PARAMS holds NAME=VALUE words for the top module, for a unit laid out at
+# a reduced size.
+set parameter_options {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach parameter $::env(SYN_PARAMS) {
+    lappend parameter_options -parameter $parameter
+  }
+}
+
+read_rtl -top $top -define IPK_RAM_MACROS {*}$parameter_options $sources
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity -no_loops
 
