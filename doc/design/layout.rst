@@ -93,28 +93,70 @@ Units and sizes
 The engine holds 1.36 million cells after synthesis (``make synth``), far more
 than one layout run takes on the project's machines, so it is laid out unit by
 unit. The operand memory, key store, queue manager, completion unit, DMA, host
-and root-of-trust register ports, entropy unit and thread controller ran
-whole, with the parameters of the engine, and so did the queue manager's
-weighted round-robin arbiter and the PE's word multiplier (``ipk_mul64``) on
-their own. The DMA is the only one of them past 40,000 cells (56,891 after
-synthesis), and it ran whole because the flow took it in 8.8 minutes. The
-smaller modules inside these units (the DMA's read and write engines, the
-thread's stages, the register ports' AXI4-Lite subordinate) were laid out as
-part of them. The sequencer, the ALU lane, the Montgomery array with its PE,
-and the microcode ROM were being changed on this release and were not laid
-out. The array (1.1 million cells) and the PE (64,000) are past 40,000 cells
-and are to be laid out at a reduced word width or PE count through their
-parameters. No unit was laid out at a reduced size on this release.
+and root-of-trust register ports, entropy unit, thread controller, sequencer
+and ALU lane ran whole, with the parameters of the engine, and so did the
+queue manager's weighted round-robin arbiter and the PE's word multiplier
+(``ipk_mul64``) on their own. The DMA is the only one of them past 40,000
+cells (56,891 after synthesis), and it ran whole because the flow took it in
+8.8 minutes. The smaller modules inside these units (the DMA's read and write
+engines, the thread's stages, the register ports' AXI4-Lite subordinate, the
+sequencer's counter, decoder, train and scoreboard modules, the ALU lane's
+execution stage) were laid out as part of them. The microcode ROM was not laid
+out.
+
+The PE (64,209 cells after synthesis) and the Montgomery array (1.1 million)
+are past 40,000 cells, so they were laid out at reduced sizes through their
+parameters, with the same settings and constraints as every other unit. The
+parameters are set per unit in the layout list of ``make pnr``
+(``PNR_PARAMS_ipk_mont_pe`` and ``PNR_PARAMS_ipk_mont_array``) and are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Unit
+     - Parameters laid out
+     - Parameters of the engine
+     - Cells after synthesis
+   * - ``ipk_mont_pe``
+     - ``WORD_W`` = 32
+     - ``WORD_W`` = 64
+     - 29,668
+   * - ``ipk_mont_array``
+     - ``WORD_W`` = 16, ``NUM_PE`` = 4
+     - ``WORD_W`` = 64, ``NUM_PE`` = 16
+     - 89,898
+
+Halving the word width of the PE shrinks its two word multipliers (12,467 cells
+each at 64 bits) and its word-wide registers and adders, and leaves its
+pipeline stages and queue depths as in the engine. The array keeps
+``MAX_WORDS`` = 64 and ``LINK_DEPTH`` = 16, so its feed, scheduler and result
+writer keep the engine's depths, and with four PEs it still runs the two lanes
+of a train, the second two places after the first. Its 89,898 cells (26,927
+registers) still make it the largest unit laid out. Note that the multiply and
+add paths at a reduced word width are shorter than in the engine, so the slack
+of these two units does not bound the engine's PE. The full-width multiplier is
+covered by the layout of ``ipk_mul64`` at 64 bits.
+
+The sequencer, the ALU lane, the PE and the array were being changed on this
+release. They were laid out from commit f760577, which joins the sequencer at
+8fd880e, the ALU lane at 90baa07 and the array with its PE at 4fdf43a. The
+array there also carries the source-read report (``o_src_done``) of baceb9d.
+The figures hold for that RTL alone.
 
 Results
 =======
 
 Every unit below was laid out and checked with ``make pnr``, which runs
 ``make pnr-unit PNR_UNIT=unit`` and then ``make eq-unit EQ_UNIT=unit`` for each
-unit in turn. Cells are the standard cells after layout, hold buffers
+unit in turn. The sequencer, the ALU lane, the PE and the array were run with
+these two targets one unit at a time, as ``make pnr`` runs them, with
+``PNR_CORES=4``. Cells are the standard cells after layout, hold buffers
 included. Slack is the worst of each check at each corner, in ps, against the
 2.78 ns clock. DRC counts the router's violations, and the run time is the
-wall time of the flow on 3 cores, with other jobs sharing the machine.
+wall time of the flow on 3 cores (4 for the last four rows), with other jobs
+sharing the machine.
 
 .. list-table::
    :header-rows: 1
@@ -228,14 +270,52 @@ wall time of the flow on 3 cores, with other jobs sharing the machine.
      - 0
      - equal
      - 3.9
+   * - ``ipk_seq``
+     - 26,957
+     - 393.7
+     - 32.2
+     - 990.7
+     - 5.8
+     - 0
+     - equal
+     - 3.8
+   * - ``ipk_alu``
+     - 17,099
+     - 309.8
+     - 21.1
+     - 413.2
+     - 6.1
+     - 0
+     - equal
+     - 5.6
+   * - ``ipk_mont_pe`` (``WORD_W`` = 32)
+     - 38,544
+     - 372.8
+     - 23.2
+     - 970.3
+     - 8.4
+     - 0
+     - equal
+     - 4.0
+   * - ``ipk_mont_array`` (``WORD_W`` = 16, ``NUM_PE`` = 4)
+     - 102,537
+     - 547.0
+     - 39.8
+     - 1,035.7
+     - 3.8
+     - 0
+     - equal
+     - 9.2
 
 Every net of every unit was routed, and no unit has a slew, capacitance or
 fan-out violation or a port without both a minimum and a maximum delay. The
 smallest hold slacks, 0.4 ps in the thread controller, 1.3 ps in the
-multiplier and 1.5 ps in the queue manager at the fast corner, are below the
-repair margin of 10 ps, because the routed wires differ from the estimate that
-the repair worked from. The multiplier has no reset, so the reset's lines of
-the constraints find no port and are passed by with a warning.
+multiplier, 1.5 ps in the queue manager and 3.8 ps in the array at the fast
+corner, are below the repair margin of 10 ps, because the routed wires differ
+from the estimate that the repair worked from. The multiplier has no reset, so
+the reset's lines of the constraints find no port and are passed by with a
+warning. The array holds 8 RAM macros, the result and modulus buffers of both
+threads, and the other new units hold none.
 
 The equivalence column covers both netlists of a unit. ``make eq-unit`` proved
 the netlist of synthesis and the routed netlist each equal to the RTL, with the
@@ -287,12 +367,11 @@ are run.
 Not run
 =======
 
-The sequencer, the ALU lane, the Montgomery array and its PE, and the
-microcode ROM were not laid out, and neither was the whole engine. The
-sequencer, the ALU lane and the PE were laid out earlier with 50 ps minimum
-delays on the inputs and none on the outputs, on RTL that has changed since.
-Those layouts were not rerun. No layout of the engine checks hold across the
-unit boundaries or the skew between the units' clock trees.
+The microcode ROM was not laid out, and neither was the whole engine. The PE
+and the array were laid out at the reduced sizes of section Units and sizes
+only, so no routed figure covers them at the engine's word width and PE
+count. No layout of the engine checks hold across the unit boundaries or the
+skew between the units' clock trees.
 
 The netlist was simulated without timing, on two top-level scripts, and the
 routed netlists of the units were not simulated. ASAP7 has no design rule
