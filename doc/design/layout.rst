@@ -104,7 +104,7 @@ sequencer's counter, decoder, train and scoreboard modules, the ALU lane's
 execution stage) were laid out as part of them. The microcode ROM was not laid
 out.
 
-The PE (64,209 cells after synthesis) and the Montgomery array (1.1 million)
+The PE (64,227 cells after synthesis) and the Montgomery array (1.1 million)
 are past 40,000 cells, so they were laid out at reduced sizes through their
 parameters, with the same settings and constraints as every other unit. The
 parameters are set per unit in the layout list of ``make pnr``
@@ -136,8 +136,14 @@ writer keep the engine's depths, and with four PEs it still runs the two lanes
 of a train, the second two places after the first. Its 89,898 cells (26,927
 registers) still make it the largest unit laid out. Note that the multiply and
 add paths at a reduced word width are shorter than in the engine, so the slack
-of these two units does not bound the engine's PE. The full-width multiplier is
-covered by the layout of ``ipk_mul64`` at 64 bits.
+of a reduced unit does not bound the full-size one.
+
+The PE was also laid out whole, at the engine's parameters, with
+``make pnr-unit PNR_UNIT=ipk_mont_pe PNR_PARAMS_ipk_mont_pe=`` and
+``make eq-unit EQ_UNIT=ipk_mont_pe EQ_PARAMS=``, and it passed every check
+that the reduced run passed (section Results). The flow took it in 10.7
+minutes. ``make pnr`` keeps the reduced size, so that the PE and the array
+are run alike.
 
 The sequencer, the ALU lane, the PE and the array were being changed on this
 release. They were laid out from commit f760577, which joins the sequencer at
@@ -155,7 +161,7 @@ these two targets one unit at a time, as ``make pnr`` runs them, with
 ``PNR_CORES=4``. Cells are the standard cells after layout, hold buffers
 included. Slack is the worst of each check at each corner, in ps, against the
 2.78 ns clock. DRC counts the router's violations, and the run time is the
-wall time of the flow on 3 cores (4 for the last four rows), with other jobs
+wall time of the flow on 3 cores (4 for the last five rows), with other jobs
 sharing the machine.
 
 .. list-table::
@@ -297,6 +303,15 @@ sharing the machine.
      - 0
      - equal
      - 4.0
+   * - ``ipk_mont_pe`` (whole)
+     - 84,509
+     - 258.9
+     - 23.1
+     - 917.7
+     - 8.4
+     - 0
+     - equal
+     - 10.7
    * - ``ipk_mont_array`` (``WORD_W`` = 16, ``NUM_PE`` = 4)
      - 102,537
      - 547.0
@@ -367,11 +382,11 @@ are run.
 Not run
 =======
 
-The microcode ROM was not laid out, and neither was the whole engine. The PE
-and the array were laid out at the reduced sizes of section Units and sizes
-only, so no routed figure covers them at the engine's word width and PE
-count. No layout of the engine checks hold across the unit boundaries or the
-skew between the units' clock trees.
+The microcode ROM was not laid out, and neither was the whole engine. The array
+was laid out at the reduced size of section Units and sizes only, so no routed
+figure covers it at 64-bit words and sixteen PEs. No layout of the engine
+checks hold across the unit boundaries or the skew between the units' clock
+trees.
 
 The netlist was simulated without timing, on two top-level scripts, and the
 routed netlists of the units were not simulated. ASAP7 has no design rule
