@@ -141,9 +141,8 @@ of a reduced unit does not bound the full-size one.
 The PE was also laid out whole, at the engine's parameters, with
 ``make pnr-unit PNR_UNIT=ipk_mont_pe PNR_PARAMS_ipk_mont_pe=`` and
 ``make eq-unit EQ_UNIT=ipk_mont_pe EQ_PARAMS=``, and it passed every check
-that the reduced run passed (section Results). The flow took it in 10.7
-minutes. ``make pnr`` keeps the reduced size, so that the PE and the array
-are run alike.
+that the reduced run passed (section Results). ``make pnr`` keeps the reduced
+size, which the flow takes in 4.0 minutes instead of 10.7.
 
 The sequencer, the ALU lane, the PE and the array were being changed on this
 release. They were laid out from commit f760577, which joins the sequencer at
