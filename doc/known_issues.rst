@@ -153,9 +153,8 @@ make target that measured it.
        rules), so results stay right but those trains keep the one-lane
        feeder rate until the assembler allocates the lanes apart.
    * - Array proof tasks on the two-lane array
-     - ``mmx_s3``, ``mmx_s2_full`` and ``mmx_s3_full`` of ``make
-       formal-mont`` had not finished on the final tree when this list was
-       last changed, so they count as undecided (formal proofs document,
+     - ``mmx_s3_full`` of ``make formal-mont`` was stopped unfinished on
+       the final tree, so it counts as undecided (formal proofs document,
        section Montgomery Array). Every other task, the two-lane task
        ``mmx_s2_lanes`` included, passed on that tree.
    * - MMX row spacing of the array

@@ -342,10 +342,9 @@ with two feeder lanes every task was run again on the final tree, with the
 commands of the target but in two processes side by side, because the shared
 machine ran at a load average of about 30 and one after the other the tasks
 would have taken over three hours. The results of every task are listed
-below, with the times of that run. The tasks ``mmx_s3``, ``mmx_s2_full``
-and ``mmx_s3_full`` had not finished on the final tree when this table was
-last changed, so they are undecided here. Each passed on the array before the
-lanes, with the times of the earlier table (884 s, 1,003 s and 1,777 s).
+below, with the times of that run. The task ``mmx_s3_full`` was stopped
+after 8 minutes on the final tree, when the session ended, so it is
+undecided here. It passed on the array before the lanes in 1,777 s.
 
 .. list-table::
    :header-rows: 1
@@ -502,8 +501,8 @@ lanes, with the times of the earlier table (884 s, 1,003 s and 1,777 s).
      - bmc
      - smtbmc bitwuzla
      - 154
-     - not finished
-     - undecided
+     - 801 s
+     - pass
    * - ``mm_s3``
      - array
      - 3
@@ -520,8 +519,8 @@ lanes, with the times of the earlier table (884 s, 1,003 s and 1,777 s).
      - bmc
      - smtbmc bitwuzla
      - 164
-     - not finished
-     - undecided
+     - 1,080 s
+     - pass
    * - ``mmx_s3_full``
      - array
      - 3
