@@ -47,6 +47,19 @@ The cases below fail and stay in their benches.
        checks (see the P-256 row below). These figures were measured again,
        unchanged, on this release with the script of ``make test-top
        LONG=1`` run alone.
+   * - ``tb_top: ladder_force``
+     - Fails since the scoreboard releases array reads at the array's
+       report. The script holds the array's result data inverted for 200
+       cycles 20,000 cycles into an X25519 job. The shorter schedule moves
+       that window from the first products of the first ladder step to the
+       products of its Z values (ROM addresses 1368 and 1374 when the
+       forced words first appear), and the job then ends with OK and writes
+       a u-coordinate that differs from the reference model's. Before the
+       change it ended with FAULT and wrote nothing. So a fault at that
+       point of the ladder passes the x-only check of the X25519 program
+       and a wrong result leaves the engine. The cause within the check has
+       not been found, and nothing else of the script changed (its other
+       three forces still end with FAULT).
    * - ``tb_top: ecdh_zero_entropy``
      - With every entropy word 0 from reset on, P-256 ECDH with an input
        point and with GEN_POINT ends with FAULT and writes nothing. The
