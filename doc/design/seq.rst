@@ -96,6 +96,11 @@ The sequencer's ports are listed below. All are synchronous to ``i_clk``.
      - in
      - 1
      - no train of this thread in flight
+   * - ``i_mont_src_done``
+     - in
+     - 1
+     - pulse, the oldest unreported train of this thread has ended its
+       operand reads
    * - ``i_arr_wr_valid``, ``i_arr_wr_addr``
      - in
      - 1, 12
@@ -268,9 +273,10 @@ in an unchained train, including every register that a window or pair
 operand could select. The array
 reads the previous results from the operand memory instead when the chained
 train cannot start in time to take them from the ring, so those registers
-still count as read by the array, and an ALU write to them waits until the
-array is quiet. The destination of a chained train is set and counted as
-for any train, so a later reader of that register waits as before. The
+still count as read by the train, and an ALU write to them waits for the
+train's report (section Scoreboard). The destination of a chained train is
+set and counted as for any train, so a later reader of that register waits
+as before. The
 destination must still be complete before the train issues, so a squaring
 run alternates between two registers.
 
@@ -323,7 +329,7 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
-The ECC scope is declared with ``smax=9`` and takes ids 44 to 81, so it is
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 91, so it is
 checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
 the table T (12 to 43) and the regions (126 and 127). It keeps the curve
 values in ``T[16..31]`` and the second inversion table in ``TN`` (ids 62 to
@@ -380,10 +386,58 @@ CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
 =============================================  ==============================
 
 An instruction issues when each source register is complete and its
-destination is complete. An ALU destination also waits while an array
-operation issued since the array was last quiet reads it, and an array
-destination likewise for the ALU. Within one unit the order of issue protects
-such registers.
+destination is complete. An ALU destination also waits while an array train
+that reads it has not reported the end of its reads, and an array destination
+waits while an ALU operation issued since the lane was last quiet reads it.
+Within one unit the order of issue protects such registers. For the array
+this rests on its feeder, which takes the trains of a thread in order, so a
+train writes its first result only after every earlier train has read its
+operands.
+
+Release of array reads
+----------------------
+
+The array reports, on ``i_mont_src_done`` and in issue order, each train
+whose row 0 has read every operand word, digit and ring word it takes (the
+array's design document, section Source reads ended). Every train the array
+accepts, MLOAD included, gets one report. The sequencer numbers the trains to
+match the reports with the registers they read. The registers that hold this
+state are listed below.
+
+==============  ====================  =========================================
+Register        Width                 Content
+==============  ====================  =========================================
+``issued_r``    3                     number of the next train issued
+``reported_r``  3                     number of the next train to report
+``reader_r``    3 per register        number of the last train that reads the
+                                      register
+``rd_arr_r``    1 per register        the register is read by an unreported
+                                      train
+``rd_alu_r``    1 per register        the register is read by an ALU operation
+                                      issued since the lane was last quiet
+==============  ====================  =========================================
+
+At issue, every register of the train's read mask takes the train's number
+and is marked as read. The mask holds every register that a window or pair
+operand of the train could select, and for a chained train the results of
+the train before it. A report clears the mark of every register whose number
+equals ``reported_r``, so a register that several trains read is released by
+the report of the last. An ALU instruction held only by the mark issues in
+the cycle after the report. The numbers are cleared only by reset, which
+also drops every report, and the marks are cleared when a job starts. The
+numbers stay unambiguous while at most seven trains wait for their reports,
+which the sequencer asserts in simulation.
+
+The release follows from the order of issue and from the array's schedule,
+which depends on sizes and issue order alone, so no secret changes which
+registers wait or for how long. In ``tb_core`` it took 443 cycles off an
+RSA-2048 signature (162,670 before) and 80 off a P-256 signature (256,810
+before) on the one-lane ECC programs of that time, whose ladder step kept
+its 719 cycles (section `Elliptic curves`_).
+
+The ALU reads are still released only when the lane is quiet. In ``tb_core``
+this held an array destination for 3 cycles of an RSA-2048 signature and
+1 cycle of a P-256 signature, so it was left as it is.
 
 An MM, MMX or MUL may start before its sources are complete when their last
 writer was an array train of one or two operations. The array reads its
@@ -676,29 +730,37 @@ k + tn with a 64-bit t from one entropy word, and starts from
 R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words. The same
 step serves every curve.
 
-The array's feeder sets the floor of a step. It takes one item per slot, and
-an MM row has one pre-cell and s + 4 cells, so the 33 products of a step need
-33(s + 5) slots, 594 cycles at s = 4. Each train holds the feeder for three
-slots more, and a one-operation train can follow the previous one only every
-13 slots, so the step uses trains of two to four products. Their order, the
-grouping into trains and the place of every addition were found by list
-scheduling and annealing against a cycle model of the feeder, the train
-issue, the result writes, the lane and the scoreboard. The model came within
-3 % of the core bench, and of the orders it rated best the one that ran
-fastest there was kept. The temporaries are allocated after the order so that
-no ALU result lands in a register that the array has read since it was last
-quiet, because the scoreboard would hold it until the array drains. The step
-then has nine trains and takes 719 cycles at s = 4 in ``tb_core``. Of the
-125 cycles above the floor, 54 are the extra slots of the nine trains and
-about 70 fall at the step boundary. The next step's first products read the
-step's outputs, which are sums of its last products, so the array drains once
-per step. Overlapping two steps would not remove the drain, because the
-outputs are ALU results in registers that the array read in the step before,
-and the scoreboard holds such a write until the array is quiet. The a = -3
-formulas (algorithms 4 and 6, 27 products) were scheduled the same way, with
-the subtractions rearranged so that none takes away more than 9 MM results.
-That step needs 57 additions and took 717 cycles in ``tb_core``, which did
-not justify a second step in the ROM, so it was left out.
+A step runs on the array's two feeder lanes. An MM row at s = 4 has nine
+items, so the 33 products need 17 feeds of 9 slots when they go as 16
+two-operation trains and one three-operation train, 306 cycles. The step
+uses exactly that mix. Lane partners (operations 0 and 1 of a train) never
+read the same table in the same role, because the entries of a table share
+a start bank and the lanes would meet (section Assembler), so a square of a
+ladder coordinate is paired with a product of sums or of another
+coordinate.
+
+Each step's outputs are sums of its last products, and the next step's
+products read them, so the steps overlap only through work that needs
+little of the previous step. The Z outputs are complete one product level
+ahead of X and Y. The two products of a step that depend on Z alone (Z0·Z1
+and Zs^2) are therefore issued at the end of the step before, into L4 and
+L5, where the array would otherwise wait for the last X and Y products.
+``carry_a`` issues them for the first step of the ladder, and ``carry_b``
+for the single step that adds the two points of ECDSA_VERIFY. The last step
+of a ladder issues two that are never used, so every job runs the same
+trace. Carrying their multiples by a and 3b as well was tried and was
+slower, because each then waits for its own Z product at the end of the
+step. The order of the step and the pairing of its products were
+found by simulated annealing against the assembler's schedule, and the
+temporaries were then allocated so that no ALU result lands in a register
+that the array read shortly before (section Static schedule). The step was
+checked to compute the same values modulo p as the one-lane program it
+replaces, over random inputs and a random bit sequence.
+
+The a = -3 formulas (algorithms 4 and 6, 27 products) are not used. They
+take 14 feeds instead of 17 but 57 additions instead of 38. On one lane
+they ran 717 cycles per step against 719, and with two lanes the ALU lane,
+not the feeder, would bound them (about 300 cycles of additions per step).
 
 The two ladder points are held in two register pairs per coordinate (XA, YA,
 ZA and XB, YB, ZB). A step reads the point to double through PAIR operands of
@@ -710,9 +772,14 @@ register is written through a secret address, and every secret read waits on
 both registers of its pair.
 
 BIT, XSWAP and DECPOS for the next step are placed inside each step, right
-after its last PAIR read, where the lane is idle, so XSWAP costs no wait at
-the step boundary. The last step's BIT reads bit 8191 of the blinded scalar,
-which is zero, so the swap bit then names R0 as before.
+after its last PAIR read, so the Z products of the next step read the pair
+with the next swap bit. The last step's BIT reads bit 8191 of the blinded
+scalar, which is zero, so the swap bit then names R0 as before.
+
+The projective Z of the start point is taken from s entropy words with bit 0
+forced to 1, as X25519 does. Z is then zero mod p only when the words form
+an odd multiple of p, which words of zero never do, so the ECDH result does
+not depend on the entropy even when the source delivers zeros.
 
 A difference A - B is taken as A - B + M with SUBADD, where M is 2^(64(s+2)+8)
 rounded down to a multiple of p. M lies above every value a formula subtracts
@@ -744,9 +811,10 @@ slot job require.
 Z^-1 mod p and k^-1 mod n are Fermat inversions with four-bit windows over all
 s words of p - 2 or n - 2, so the trace depends on s alone. ECDSA_SIGN runs
 both side by side in ``fermat_pn``, with the tables ``T[0..15]`` and ``TN``
-and both window values taken at the same bit position. The two chains
-alternate product by product in one-operation trains, so each hides the
-other's latency, and the pair takes about as long as one inversion alone.
+and both window values taken at the same bit position. Each product of the
+p chain shares a two-operation train with the matching product of the n
+chain, one chain per lane, and every squaring and window product is chained,
+so the pair takes as long as one inversion alone.
 The ECDSA digest is shifted right by 8E - bits(n) bits when it is longer than n, with HALVE
 against a zero register. LDCX loads the shift count from BITLEN of n.
 
@@ -792,7 +860,7 @@ wrong n0' (its PE assertions report such a product in simulation).
 and requires A to be nonzero and MMX(A, A) to equal A word for word. Because
 A(A - R) = 0 mod p has only the roots 0 and R for a prime p, this holds
 exactly when R^2 is right. ECDSA_SIGN runs both steps for p and n together in
-``check_slot_pn`` and ``square_slot_pn``, with the MMX pairs in
+``check_slot_pn`` and ``square_slot_pn``, with the MMX squarings in
 two-operation trains on modulus entries 1 and 3.
 
 Each step joins its conditions into one word with SEL, XOR and OR and tests
@@ -864,13 +932,16 @@ result. The steps of the program are listed below.
    without its precondition A < C, because the blinded scalar is even and no
    modulus is added.
 #. The ladder runs 320 steps. Each step is four ALU operations on the pair,
-   a train of AA, BB, DA and CB, three ALU operations, a train of (DA-CB)^2
-   and a24·E, a train of the doubled X and the sum X, one ALU operation and a
-   train of the two Z values. The X values go in a train of their own so that
-   the Z values, which the next step waits for, follow sooner. An ADD of X0 to itself shifts out the next Gray bit as its
-   carry, and LDSWAP takes it as the swap bit.
+   a train of AA, BB, DA and CB on both lanes, three ALU operations, a train
+   of (DA-CB)^2 and a24·E, a train of the doubled X and the new Z3, one ALU
+   operation and a train of the doubled Z and the new X3. The two X values
+   share a start bank, as do the two Z values, so each train pairs an X with
+   a Z and its lanes never write one bank in the same slot. An ADD of X0 to
+   itself shifts out the next Gray bit as its carry, and LDSWAP takes it as
+   the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
-   x-only relation is evaluated in four trains. The relation takes u·R afresh
+   x-only relation is evaluated in one-operation trains, because its values
+   are entries of T and share a start bank. The relation takes u·R afresh
    from the copy of u in region X1, so a fault in XU, which the ladder used,
    shows as a mismatch. Six MMX by 1 give the canonical values that the
    checks and the result need. The canonical result x is multiplied by Z2 and
@@ -900,6 +971,24 @@ slightly pessimistic where rows wrap around the ring. The constants below
 follow the array's design document and were checked against the counts of
 the core testbench.
 
+An MM or MMX train of two to four operations with at most eight rows runs
+on two feeder lanes. Operations 0 and 2 take the PEs from p0 and operations
+1 and 3 those from p0 + 8, so a row holds the items of two operations at
+most and the feeder is held for that many slots. A three-operation train
+holds it for two operations, because lane 0 carries two. The MM words of
+both lanes are written in the same slots, each lane one word per slot and
+its operations one after the other. MMX results follow the last row
+operation by operation, and MUL and MLOAD stay on one lane. A train writes
+only after the previous train's writes have ended. After a two-lane train
+the next row 0 goes to the PE of its lane 1 row 0, and a chained train
+starts after the last row of lane 0, so it follows its producer lane by
+lane.
+
+An ALU write into a register that an array train reads waits until that
+train has ended its row 0 reads (the feeder has read its last B word and
+digit) and the release has reached the scoreboard. Every register that a
+window or pair operand could select counts as read.
+
 ==========================================  ==========
 Model term                                  Cycles
 ==========================================  ==========
@@ -909,6 +998,7 @@ next issue before the train's start, least  11
 MM cell to its result word in memory        10
 end of the last MMX row to its first word   16
 producer's last row to a chained train      14
+end of row 0 reads to the release           3
 ==========================================  ==========
 
 The table below lists the execute-cycle estimates (SYS_EXEC to SYS_END) next
@@ -928,38 +1018,37 @@ MODMUL     32   256    9         7,392      7,299
 MODRED     32   512    12        9,706      9,566
 MODADD     32   256    0         166        208
 RSA_CRT    64   3      5,418     931,242    887,972
-RSA_CRT    32   3      2,784     156,807    155,870
-RSA_CRT    24   3      2,172     105,321    104,560
-RSA_CRT    8    3      938       30,355     30,192
-RSA_CRT    2    3      618       17,511     17,637
-RSA slot   32   3      2,772     153,376    152,413
+RSA_CRT    32   3      2,784     156,843    156,795
+RSA_CRT    24   3      2,172     105,339    105,259
+RSA_CRT    8    3      938       30,369     30,205
+RSA_CRT    2    3      618       17,522     17,601
+RSA slot   32   3      2,772     153,412    152,366
 SLOT_PREP  32   0      14        3,798      3,914
-MODINV     2    0      277       11,088     12,942
-X25519     4    0      3,772     150,360    152,238
-ECDH       4    0      10,927    245,283    251,303
-ECDSA_S    4    32     11,277    252,253    256,236
-ECDSA_V    4    32     21,875    494,900    505,013
-ECDH       9    0      21,887    795,081    769,448
-ECDSA_S    9    66     22,637    808,983    783,299
-ECDSA_V    9    66     43,795    1,600,126  not run
+MODINV     2    0      277       11,088     12,922
+X25519     4    0      3,772     132,609    135,554
+ECDH       4    0      10,929    139,437    177,247
+ECDSA_S    4    32     11,281    139,169    177,176
+ECDSA_V    4    32     21,881    282,981    356,800
+ECDH       9    0      21,889    680,190    693,875
+ECDSA_S    9    66     22,641    680,097    702,287
+ECDSA_V    9    66     43,801    1,370,198  not run
 =========  ===  =====  ========  =========  =========
 
-Every measured count was taken by ``make test-seq`` (``tb_core``) on this
-release, with the one-pass doublings of the prep routines and of RSA_CRT, and
-the estimates come from the current assembler. The MODEXP and DH rows at
-s = 16 were measured at L = 125. The RSA_CRT row at s = 64 comes from
-``tb_core`` run alone on the RSA_CRT and SLOT_PREP jobs of the core vectors of
-``make test-seq LONG=1``, not from the make target itself. There RSA-3072
-took 430,240 cycles with an inline key and 424,959 with a slot key, and every
-job passed with equal counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S
-and ECDSA_V stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does
-not run a P-521 verification. With KEY_SLOT, a P-256 ECDH takes 250,342
-cycles and a signature 253,887. When the checks of the prepared constants
-(section `Prepared constants of an ECC slot`_) were added, they added 378
-and 470 cycles to these two. The jobs without a slot key kept their counts when the checks
-were added, in ``tb_core`` and in the four long ECC timing scripts of ``make
-test-top LONG=1``, each run alone (P-256 ECDH 251,589 and ECDSA_SIGN 256,810,
-P-521 ECDH 770,376 and ECDSA_SIGN 784,685 execute cycles over 50 jobs each).
+The estimates come from the assembler of this release. The RSA_CRT rows at
+s = 2 to 32, MODINV and the ECC and X25519 rows were measured by ``make
+test-seq`` (``tb_core``) on this release, with two feeder lanes, the exact
+release of array reads and the one-pass doublings. The MODEXP to MODADD rows
+and SLOT_PREP were measured with the one-pass doublings before the array's
+lanes and the ECC programs for them were merged. The RSA_CRT row at s = 64
+comes from ``tb_core`` run alone on the RSA_CRT and SLOT_PREP jobs of the
+core vectors of ``make test-seq LONG=1`` at that point, where RSA-3072 took
+430,240 cycles with an inline key and 424,959 with a slot key, with equal
+counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V
+stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not run a
+P-521 verification. A P-256 signature with KEY_SLOT takes 174,827 cycles.
+The ECC estimates lie about a fifth below the measured counts at s = 4,
+because the assembler does not model the ALU beats that wait while the two
+lanes hold the operand banks (see the known issues).
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -969,32 +1058,35 @@ cycles, so nearly all of the gain comes from the chained squarings. A
 chained squaring of one operation starts once its PEs are free, without the
 round trip of its operand through the operand memory.
 
-The ladder step is compared below with the feeder floor of section Elliptic
-curves, 33(s + 5) slots. The assembler's figures come from ``make ucode``,
-and the measured ones from ``tb_core`` with ``+step_addr``, one ECDSA_SIGN on
-P-192, P-256, P-384 and P-521.
+The ladder step is compared below with the feeder floor, 17 feeds of s + 5
+slots on two lanes up to s = 5 and 33 on one lane above. The assembler's
+figures come from ``make ucode``, and the measured ones from ``make
+test-seq``, where ``tb_core`` prints the step start with ``+step_addr`` and
+``dv/seq/ladder_step.py`` takes the median step of each ECC job. The core
+bench runs one ECDSA_SIGN on P-192 and P-384 for this, besides its P-256 and
+P-521 jobs. The P-256 step must not exceed 380 cycles, and the check fails
+otherwise.
 
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      528           568        649
-4      594           645        719
-6      726           792        859
-9      924           1,081      1,117
+3      272           340        432
+4      306           375        488
+6      726           756        756
+9      924           977        999
 =====  ============  =========  ========
 
-A P-256 signature spends about 5,600 cycles before the ladder (loads,
-constants and checks), 231,600 in its 320 steps and 19,600 after them, most
-of it in the two inversions side by side.
+In the schedule a P-256 signature spends about 5,900 cycles before the ladder
+(loads, constants and checks), 120,000 in its 320 steps and 14,700 after
+them, most of it in the two inversions side by side, whose chained products
+follow each other 38 cycles apart.
 
 A 2048-bit MODEXP with a 17-bit exponent takes about 14,400 cycles
 and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
-ran only on the behavioral models (3,683,000 cycles). X25519 takes 153,165
-cycles in the core testbench and 169,503 on the behavioral models,
-for every scalar, point and entropy word run, and the same 153,165 with the
-other thread idle. The assembler models trains of up to four operations, which no
-program before X25519 used. The full table for all sizes is written by the
+ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
+count for every scalar, point and entropy word run, with the other thread
+busy or idle (135,554 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
@@ -1023,6 +1115,26 @@ ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``U_MASK``).
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
+
+Lane partners (operations 0 and 1, 2 and 3 of an MM or MMX train that can
+run on two lanes) that read A or B, or write D, through registers with one
+start bank meet in every slot, whatever the timing. The assembler refuses
+such a train in every program, whether or not a schedule walk reaches it.
+A train on two lanes is also checked in every schedule walk, slot by slot
+from the start that the model gives it. Both lanes read their B words in the
+thread's cycle and their digits in the other cycle, and the result writer
+writes one word of each lane in the same slot. The assembler refuses the
+train, naming its last line, when in one slot both B reads, both digit
+reads or both result writes fall in one bank, or when a result write of one
+lane falls in the bank of any read of the other. A B word of one operation
+and a digit of another share a bank without harm, because they are read in
+different cycles. The bank allocation weighs the A, B and D operands of lane
+partners (operations 0 and 1, 2 and 3) above all other pairs, so only
+registers that must share a bank, such as the entries of one table, can
+meet. The programs therefore give partners distinct tables, write a
+conversion of two values by the same constant with the operands of one MM
+swapped, and issue such MMX conversions, whose B must stay the constant, as
+trains of one operation.
 
 A chained train is checked against the rule of section Trains in two ways.
 The assembler follows every control path back from the train, through
@@ -1073,7 +1185,13 @@ Before the benches, ``make test-seq`` assembles each source
 ``dv/tests/cases/seq_*.uc`` alone and requires the assembler to refuse it
 with an error at the line marked ``; refused``. One source reads a loading
 register in straight-line code, one writes it in a subroutine reached through
-a branch and a call, and one reads it through a window operand.
+a branch and a call, and one reads it through a window operand. A fourth
+(``seq_lanes_meet.uc``) holds a four-operation MM train of two rows whose
+lane 0 writes the first words of operation 0 into a table entry while lane 1
+still reads the B words of operation 3 from the other entry, which starts in
+the same bank, so both advance one word per slot in step. A fifth
+(``seq_lanes_partners.uc``) gives both operations of a train one B
+register.
 
 .. list-table::
    :header-rows: 1
@@ -1083,14 +1201,20 @@ a branch and a call, and one reads it through a window operand.
      - Content
    * - ``tb_seq``
      - both sequencers on behavioral models of the array, ALU lane, memory and
-       thread written from the interface definitions. The array model checks
-       that every operand word was written before the cycle it is streamed,
-       the redundant bound and that MMX's B is below N. The ALU model writes
-       an inverted value in every pass but the last. A job whose abort field
-       has bit 30 set is run to its end, and the array model inverts bit 0 of
-       the result word whose number the low 30 bits give. With bit 28 set
+       thread written from the interface definitions. The array model takes
+       every operand word in row 0, one item a slot and operation after
+       operation, and checks that each word was written before the cycle it
+       is taken and not again before the train's reads end, the redundant
+       bound and that MMX's B is below N. It reports the end of each train's
+       reads in issue order, one cycle after its last read and at most once
+       every two cycles, and requires that no ALU write into a word that an
+       unreported train reads is issued. The ALU model writes an inverted
+       value in every pass but the last. A job whose abort field has bit 30
+       set is run to its end, and the array model inverts bit 0 of the
+       result word whose number the low 30 bits give. With bit 28 set
        instead, the ALU model writes zero as the result of the N0 operation
-       whose number the low 28 bits give.
+       whose number the low 28 bits give. With bit 27 set, every report
+       comes as many cycles later as the low 16 bits give.
    * - ``tb_core``
      - both sequencers on the array, both ALU lanes and both operand memories,
        with a thread model that loads and stores through the thread port. A
@@ -1177,7 +1301,18 @@ The cases are listed below.
        memory, a product between two chained runs, a window loop of
        chained pairs with lane operations between the trains, and the same
        loop with a chained product whose B is the last result and whose A
-       was written by the lane just before the train
+       was written by the lane just before the train. A release program
+       (job 0x27, ``tb_seq`` only for its checks) writes with the lane a
+       register read at the start of a one-operation train, one read by the
+       last operation of a four-operation train and one read by two trains
+       in turn. Each write must issue in the cycle after the report of the
+       last train that reads the register. The program also issues an array
+       train into a register that the unreported train before it reads. The
+       reports come one cycle after the reads at L = 16, 30, 125 and 256, and
+       97 cycles later at L = 16, 30 and 125, which brings that train in
+       before the report. Lane partners read
+       copies of a shared operand (B, C, R^2 or 1), so no two-lane train
+       reads one register on both lanes
    * - Elliptic curves
      - ECDH (input point and GEN_POINT), ECDSA_SIGN and ECDSA_VERIFY on P-256
        and P-521, and with ``LONG=1`` also on P-192, P-224, P-384, secp256k1
@@ -1194,16 +1329,21 @@ The cases are listed below.
        secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 816 checks passed in ``tb_seq``, 708 in
-``tb_core`` and 78 in each features run, none failed. The ``LONG=1`` set was
+The last ``make test-seq`` gave 831 checks passed in ``tb_seq``, 723 in
+``tb_core`` and 99 in each features run, none failed, and its ladder step
+check failed as listed in the known issues. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
 at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
 ECDH and X25519 into the third ladder step, and of the ECC and X25519
 programs over the whole job on a ROM copy whose ladders run six steps
-(Formal Proofs, section Sequencer Timing Isolation). Every task passed on
-this tree, and the task with a branch on the ladder bit planted in a ROM
-copy failed, as it must.
+(Formal Proofs, section Sequencer Timing Isolation). After the scoreboard
+began to release array reads at the array's report, every task was run
+again and passed, and on the two-lane ECC programs every ECC and X25519
+task passed, ecdh_cut with its end bound raised to 5,150 cycles because the
+job now ends at cycle 5,102. The task with a branch on the ladder bit
+planted in a ROM copy failed each time, as it must. The state of these
+proofs on the ROM of this release is given in the formal proofs document.
 
 Both thread models serve SYS_KEY from a slot image given with the job, or kept
 from the job before, and SYS_KPUT into its prepared area. The job line of the
