@@ -90,6 +90,7 @@ AND, OR, XOR              A, B                 D
 SEL                       A, B and the flag    D
 SUBADD, MODADD, MODSUB    A, B, C              D
 MODDBL, HALVE, CSUB       A, C                 D
+DBLSTEP, DBLEND           A, C                 D
 CMPLT                     A, B                 flag
 ISZERO, BIT               A                    flag
 EXT, BITLEN               A                    window value
