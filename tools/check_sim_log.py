@@ -12,7 +12,7 @@ import re
 import sys
 
 CLOSING = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
-CASE = re.compile(r"^(PASS|FAIL) (.+?)(?: \(\d+ errors?\))?\s*$")
+CASE = re.compile(r"^(PASS|FAIL) (.+?)(?: \(\d+ (?:errors?|cycles)\))?\s*$")
 # Message prefixes of the simulator for $error and $fatal
 SIM_ERROR = re.compile(r"^(ERROR|FATAL):")
 
