@@ -189,15 +189,20 @@ def run_one(script, queue, group="-", latency=None, together=None):
     return done
 
 
-def run_pe_forced(script, queue, delay):
+def run_pe_forced(script, queue, delay, either=False):
     """Runs the queue's job with the array result words held inverted from
-    delay cycles after the engine turns busy, and expects FAULT."""
+    delay cycles after the engine turns busy, and expects FAULT. With either,
+    the model's result is accepted too, for a force that may miss every live
+    product."""
     script.doorbell(queue)
     script.wait_any_busy()
     script.idle(delay)
     script.emit("FORCE_PE", 200)
-    script.engine.fault_queues.add(queue)
-    finish(script, queues=[queue])
+    if either:
+        finish_either(script, queue)
+    else:
+        script.engine.fault_queues.add(queue)
+        finish(script, queues=[queue])
     script.ack(queue)
 
 
@@ -896,6 +901,11 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
     script.emit("ENTROPY_FIXED", "OFF")
 
 
+# The first X25519 ladder step starts 18,443 execute cycles into the job in
+# tb_core and a step takes 314, so these points run from shortly before the
+# ladder to about its sixth step.
+X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
+
 FIXED_WORDS = ((0x0123456789ABCDEF, ("ECDSA_SIGN", "ECDH")), ((1 << 64) - 1, ("ECDSA_SIGN", "ECDH")),
                (0, ("ECDSA_SIGN",)))
 
@@ -924,6 +934,17 @@ def test_ladder_force(script):
     script.comment("the queue goes on")
     x25519_job(script, 2, rng.getrandbits(256), 9)
     run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
+def test_x25519_force_sweep(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(2, sq_size=32, cq_size=32)
+    for delay in X25519_FORCE_DELAYS:
+        script.comment("PE result inverted %d cycles into X25519" % delay)
+        x25519_job(script, 2, rng.getrandbits(256), rng.randrange(pk.P25519))
+        run_pe_forced(script, 2, delay, either=True)
     script.check_queue(2, offsets=QUEUE_POINTERS)
 
 
@@ -1383,6 +1404,8 @@ DEFAULT = [
      lambda s: test_prep_faults(s, ECC_PREP_WORDS)),
     ("x25519_blinding", 321, "X25519 with every entropy word 0 and then all ones", test_x25519_blinding),
     ("ladder_force", 322, "a PE result inverted in the ladders of ECDSA_SIGN and X25519", test_ladder_force),
+    ("x25519_force_sweep", 335, "a PE result inverted at twenty points around the start of the X25519 ladder",
+     test_x25519_force_sweep),
     ("ecc_fixed_entropy", 323, "P-256 signatures and ECDH with every entropy word fixed",
      lambda s: test_ecc_fixed_entropy(s, FIXED_WORDS)),
     ("ecdh_zero_entropy", 324, "ECDH on the seven curves with every entropy word 0",
