@@ -678,6 +678,16 @@ with their seeds.
        X25519 job. The points of the signature lie 20,000 and 60,000 cycles
        after the thread takes it, inside the ladder for any signature time
        from the specification's limit to that of this release
+   * - x25519_force_sweep
+     - 335
+     - the array result words held inverted for 200 cycles in twenty X25519
+       jobs on random u, the force starting 18,300 to 20,770 cycles after
+       the thread takes the job in steps of 130 cycles. The first ladder
+       step starts 18,443 cycles into the job and a step takes 314
+       (``tb_core`` on one X25519 vector of ``make test-seq``, with
+       ``+step_addr`` at ``x25519_step``), so the points run from shortly
+       before the ladder to about its sixth step. Each job must end in FAULT
+       with nothing written or OK with the model's result
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -897,7 +907,8 @@ the long set.
      -
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
-     - pk_faults, pe_force, ladder_force, rsa_slot_life, rsa_faults
+     - pk_faults, pe_force, ladder_force, x25519_force_sweep,
+       rsa_slot_life, rsa_faults
      -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
@@ -1060,8 +1071,9 @@ The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.
 Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
 run again after the ECC programs for two feeder lanes were merged, and the
-table gives those runs. The other ECC figures come from the programs
-before that merge.
+table gives those runs, as do ladder_force (978,339 cycles before) and
+x25519_force_sweep. The other ECC figures come from the programs before that
+merge.
 
 .. list-table::
    :header-rows: 1
@@ -1103,9 +1115,13 @@ before that merge.
        inline key and 178,498 and 178,532 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
-     - 978,339
+     - 768,118
      - pass
      -
+   * - x25519_force_sweep
+     - 2,732,384
+     - pass
+     - FAULT with nothing written for all 20 jobs
    * - ecdh_zero_entropy
      - 1,933,276
      - pass

@@ -901,9 +901,9 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
     script.emit("ENTROPY_FIXED", "OFF")
 
 
-# The first X25519 ladder step starts 18,443 execute cycles into the job in
-# tb_core and a step takes 314, so these points run from shortly before the
-# ladder to about its sixth step.
+# The first X25519 ladder step starts 18,443 cycles into the job in tb_core
+# and a step takes 314, so these points run from shortly before the ladder to
+# about its sixth step.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
 FIXED_WORDS = ((0x0123456789ABCDEF, ("ECDSA_SIGN", "ECDH")), ((1 << 64) - 1, ("ECDSA_SIGN", "ECDH")),
