@@ -234,6 +234,17 @@ The points below were found by reasoning or probes and have no failing test.
        Gray code or a swap bit gives a consistent ladder for another scalar,
        which the x-only check cannot see. A wrong choice of h with a valid
        symbol would do the same. Only a disturbed symbol is caught.
+   * - X25519 result under an array fault in the first ladder step
+     - On a tree of this release before its ECC programs for two lanes were
+       merged, ``ladder_force`` of ``make test-top`` held the array's result
+       words inverted for 200 cycles where the first ladder step of an
+       X25519 job forms the products of its Z values. The job ended with OK
+       and wrote a u-coordinate other than the reference model's, so the
+       x-only check let a wrong result out. The cause was not found. On this
+       release the same force ends with FAULT, and ``x25519_force_sweep``
+       moves it in steps of 130 cycles from before the ladder to its sixth
+       step, 20 jobs that all end with FAULT and write nothing. A fault
+       elsewhere in the ladder may still pass the check.
    * - X25519 faults in the core testbench
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
