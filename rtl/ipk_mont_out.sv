@@ -44,6 +44,7 @@ module ipk_mont_out
   logic              emit_valid_r;
   logic [ SEG_W-1:0] emit_seg_r;
   logic [  CELL_W:0] emit_index_r;
+  logic              emit_first_r;
   logic [WORD_W-1:0] emit_word_r;
   logic [WORD_W-1:0] emit_nword_r;
 
@@ -58,6 +59,7 @@ module ipk_mont_out
   always_ff @(posedge i_clk) begin
     emit_seg_r   <= i_emit_seg;
     emit_index_r <= i_emit_index;
+    emit_first_r <= (i_emit_index == '0);
     emit_word_r  <= i_emit_word;
     emit_nword_r <= i_emit_nword;
   end
@@ -176,7 +178,8 @@ module ipk_mont_out
   logic           borrow_in;
   logic [LOW_W:0] low_difference;
 
-  assign borrow_in = (emit_index_r == '0) ? 1'b0 : borrow_r[emit_seg_r[0]];
+  // The first-word test is taken a cycle early to keep it off the carry-in
+  assign borrow_in = emit_first_r ? 1'b0 : borrow_r[emit_seg_r[0]];
   assign low_difference = {1'b0, emit_word_r[LOW_W-1:0]} - {1'b0, emit_nword_r[LOW_W-1:0]}
                         - (LOW_W + 1)'(borrow_in);
 
