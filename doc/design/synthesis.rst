@@ -231,9 +231,9 @@ the 2.78 ns clock.
      - 15
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_top``
-     - 1,356,528
-     - 232,090
-     - 81
+     - 1,381,403
+     - 235,103
+     - 71
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -243,12 +243,14 @@ small positive slack is the usual result of a met clock. The rows of the
 units laid out in the layout document were measured again on this release, as
 the first step of their layouts.
 
-The rows of the PE and the array were measured on this release, with chained
-trains, per-row waits and B-only chaining in the array and every job type's
-microcode in the ROM. The row of the ALU lane was measured after the change
-of the lane described below, and the top level again on this release. The top
-level meets the clock by 81 ps at the estimate. Its latest paths are listed
-below.
+The rows of the PE and the array were measured on this release, with two
+feeder lanes per thread in the array and every job type's microcode in the
+ROM. The row of the ALU lane was measured after its one-pass doublings, and
+the top level on the merged tree of this release. That tree first missed the
+clock by 10 ps at the estimate, on a path of the array's result writer from
+the word index through the first-word test into the carry-in of the final
+subtraction. The test is now taken a cycle early, and the top level meets the
+clock by 71 ps. Its latest paths are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -257,18 +259,18 @@ below.
    * - Slack (ps)
      - Start
      - End
-   * - 81
-     - ``u_mont_array.g_pe[12].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[12].u_pe.o_qlink_word``
-   * - 91
-     - ``u_mont_array.g_pe[11].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[11].u_pe.o_qlink_word``
-   * - 94
-     - ``g_thread[1].u_alu.take_queue_r``
-     - ``g_thread[1].u_alu.u_exec.a_sum11_r``
-   * - 99
-     - ``g_thread[1].u_alu.take_read_r``
-     - ``g_thread[1].u_alu.u_exec.a_sum01_r``
+   * - 71
+     - ``u_mont_array.g_pe[6].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[6].u_pe.o_qlink_word``
+   * - 79
+     - ``g_thread[0].u_alu.take_queue_r``
+     - ``g_thread[0].u_alu.u_exec.a_sum01_r``
+   * - 80
+     - ``u_mont_array.g_pe[2].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[2].u_pe.o_qlink_word``
+   * - 85
+     - ``u_mont_array.g_pe[10].u_pe.pipe_ctrl_r``
+     - ``u_mont_array.g_pe[10].u_pe.o_qlink_word``
 
 The two PE paths run from the thread select of the last multiplier stage to
 the quotient word passed to the next PE. Before the change of the ALU lane,
