@@ -193,8 +193,8 @@ ecdsa_cut      7,750   7,672    whole job, end bound 7,700
 ecdsa_slot_cut 6,550   6,463    whole job, end bound 6,500
 ecdh_cut       5,200   5,102    whole job, end bound 5,150
 x25519_cut     6,900   6,841    whole job, end bound 6,870
-leak           1,000            must fail, and fails at cycle 526, in the
-                                first ladder step
+leak           1,000            must fail, and fails at frame 646 on the
+                                ROM of this release
 ============== ======= ======== ==============================================
 
 In the abort task the idle acknowledge must come before cycle 1,000.
@@ -817,7 +817,7 @@ property, so the immediate forms stay behind the define ``FORMAL``.
      - sequencer
      - abc bmc3
      - 1,000 cycles
-     - fails at cycle 526, as required
+     - fails at frame 646, as required
      - ``a_same_fetch`` fails in the pair bench
      - ``tb_fv_seq`` on the leak ROM, outside the make targets
    * - No job lost, duplicated or completed out of order, and no ring reset
@@ -867,55 +867,42 @@ The array properties run in ``tb_mont_fv`` (section Montgomery Array).
 proof and its cover task take under a minute. None of these targets is part
 of ``make test``.
 
-After the scoreboard began to release array reads at the array's report,
-the ``formal-seq`` tasks were run again two at a time, each with the commands
-of ``make formal-seq`` but under a limit of 3,600 s, on the shared 8-core
-machine with a load average of 20 to 40. Under that load fixed, stalls,
-abort and bmc ran past the limits of the make target (600 s, and 1,800 s for
-bmc), although each used less processor time than those limits. The results,
-wall times and processor times are listed below. Every time includes the
-front end (reading, flattening and mapping the ROM), which took 3 to 6
-minutes under that load. abc bmc3 held about 0.56 MB per cycle of depth,
-4.4 GB at the depth of ecdsa_cut.
+The ``formal-seq`` tasks were run again on the ROM of this release, which
+holds the one-pass doublings, the ECC programs for two feeder lanes and the
+scoreboard's release at the array's report. The RSA, ECC and X25519 tasks
+ran with the commands of ``make formal-seq``, three at a time beside a
+synthesis run and simulations, at a load average of 5 to 24. fixed, stalls,
+abort and bmc ran in ``formal-ci`` of ``make check`` on the same tree. The
+leak task first ran past its limit of 600 s in the front end under that
+load, which counts as a failure, and was run again alone under a limit of
+1,800 s. The results and wall times are listed below. Every time includes
+the front end (reading, flattening and mapping the ROM). abc bmc3 held about
+0.56 MB per cycle of depth, 4.4 GB at the depth of ecdsa_cut.
 
-Task           Depth   Result                         Wall      Processor
-============== ======= ============================== ========= =========
-fixed          2,500   pass                           1,129 s   385 s
-stalls         2,700   pass                           1,017 s   409 s
-abort          1,100   pass                           868 s     371 s
-bmc            26      pass                           1,900 s   767 s
-rsa            5,600   pass                           1,143 s   487 s
-rsa_slot       4,800   pass                           929 s     415 s
-ecdsa          2,300   pass                           354 s     368 s
-ecdsa_slot     1,100   pass                           622 s     331 s
-ecdh           1,600   pass                           474 s     340 s
-x25519         3,700   pass                           646 s     405 s
-ecdsa_cut      7,750   pass                           1,607 s   518 s
-ecdsa_slot_cut 6,550   pass                           1,026 s   471 s
-ecdh_cut       4,950   pass                           1,100 s   499 s
-x25519_cut     6,900   pass                           1,468 s   551 s
-leak           1,000   fails at cycle 526, as needed  790 s     338 s
-============== ======= ============================== ========= =========
-=======
 ============== ======= ============================== =========
 Task           Depth   Result                         Wall time
 ============== ======= ============================== =========
-fixed          2,500   pass                           474 s
-stalls         2,700   pass                           555 s
-abort          1,100   pass                           397 s
-bmc            26      pass                           997 s
-rsa            5,600   pass                           347 s
-rsa_slot       4,800   pass                           340 s
-ecdsa          2,300   pass                           260 s
-ecdsa_slot     1,100   pass                           340 s
-ecdh           1,600   pass                           237 s
-x25519         3,700   pass                           290 s
-ecdsa_cut      7,750   pass                           466 s
-ecdsa_slot_cut 6,550   pass                           433 s
-ecdh_cut       5,200   pass                           972 s
-x25519_cut     6,900   pass                           373 s
-leak           1,000   fails at cycle 526, as needed  305 s
+fixed          2,500   pass (``formal-ci``)
+stalls         2,700   pass (``formal-ci``)
+abort          1,100   pass (``formal-ci``)
+bmc            26      pass (``formal-ci``)
+rsa            5,600   pass                           379 s
+rsa_slot       4,800   pass                           361 s
+ecdsa          2,300   pass                           286 s
+ecdsa_slot     1,100   pass                           686 s
+ecdh           1,600   pass                           377 s
+x25519         3,700   pass                           660 s
+ecdsa_cut      7,750   pass                           539 s
+ecdsa_slot_cut 6,550   pass                           510 s
+ecdh_cut       5,200   pass                           397 s
+x25519_cut     6,900   pass                           678 s
+leak           1,000   fails at frame 646, as needed  387 s
 ============== ======= ============================== =========
+
+The job ends in the table of depths above were taken on the ECC programs for
+two lanes before the one-pass doublings were merged, and for rsa and
+rsa_slot on the one-pass doublings before the two-lane programs were merged.
+Every job still ends inside its end bound, because every task passed.
 
 The pair bench ``tb_fv_seq``, run by ``make formal-seq`` after the proofs,
 runs the jobs of the tasks above on the committed ROM side by side, with
@@ -1059,9 +1046,10 @@ simulation. With the generation comparison removed from its preparation rule,
 the window value, the fixed task fails at cycle 756 and ``a_mont_public``
 fails in simulation. The leak task of ``make formal-seq`` runs the ECDSA slot
 job on a ROM copy with a JF on the ladder bit planted after the XSWAP of
-step_ab, and it must fail. It fails at cycle 526, in the first ladder step.
-A run of the pair bench on that ROM, outside the make target, fails on
-``a_same_fetch`` at the same cycle. The key store fault was not run formally, because no
+step_ab, and it must fail. It fails at frame 646 on the ROM of this release
+(cycle 526 on the ROM before the two-lane programs). A run of the pair bench
+on that earlier ROM, outside the make target, failed on ``a_same_fetch`` at
+the same cycle. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did
 not reach that depth within the time limit.
 
