@@ -100,11 +100,6 @@ make target that measured it.
        reported an internal fault and started the run again at a lower
        level, and the run was stopped without a result. Every other script
        of the long set was run on this release.
-   * - Array proof tasks on the two-lane array
-     - ``mmx_s3_full`` of ``make formal-mont`` was stopped unfinished on
-       the final tree, so it counts as undecided (formal proofs document,
-       section Montgomery Array). Every other task, the two-lane task
-       ``mmx_s2_lanes`` included, passed on that tree.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous

@@ -345,9 +345,11 @@ with two feeder lanes every task was run again on the final tree, with the
 commands of the target but in two processes side by side, because the shared
 machine ran at a load average of about 30 and one after the other the tasks
 would have taken over three hours. The results of every task are listed
-below, with the times of that run. The task ``mmx_s3_full`` was stopped
-after 8 minutes on the final tree, when the session ended, so it is
-undecided here. It passed on the array before the lanes in 1,777 s.
+below, with the times of that run. The task ``mmx_s3_full`` was first
+stopped after 8 minutes, undecided. It was then run again alone on the
+release tree with the task's own ``sby`` command and passed in 1,401 s of
+wall-clock time for 1,390 s of processor time, at a load average of about
+30.
 
 .. list-table::
    :header-rows: 1
@@ -531,8 +533,8 @@ undecided here. It passed on the array before the lanes in 1,777 s.
      - bmc
      - smtbmc bitwuzla
      - 202
-     - not finished
-     - undecided
+     - 1,401 s
+     - pass
    * - ``mmx_s2_lanes``
      - array, two lanes
      - 2

@@ -753,7 +753,7 @@ mm_s2        2   5    106 cycles 109   pass
 mmx_s3       3   3    151 cycles 154   pass
 mm_s3        3   6    134 cycles 137   pass
 mmx_s2_full  2   5    161 cycles 164   pass
-mmx_s3_full  3   6    199 cycles 202   undecided
+mmx_s3_full  3   6    199 cycles 202   pass
 mmx_s2_lanes 2   2    123 cycles 126   pass
 ============ === ==== ========== ===== ==========
 
