@@ -688,6 +688,20 @@ with their seeds.
        ``+step_addr`` at ``x25519_step``), so the points run from shortly
        before the ladder to about its sixth step. Each job must end in FAULT
        with nothing written or OK with the model's result
+   * - x25519_order4_force
+     - 336
+     - two X25519 jobs from a reset with every entropy word
+       0x0123456789ABCDEF, one on the curve and one on the twist, with the
+       array result words held at all ones so that one ladder point ends a
+       step with X = Z and the next step doubles it. For entry 1 the force
+       starts one cycle after the first word of XP[0] and covers the step's
+       last train, and for entry 0 it ends one cycle before the last word of
+       XP[1]. The step is the first from step 12 on whose successor doubles
+       that entry, taken from the blinded scalar. Each job must end in FAULT
+       with nothing written, then a clean X25519 job follows. The write times
+       in ``dv/model/gen_pk_tests.py`` were read from the array's write port
+       in a trace of this script and move with any change of the X25519
+       program
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -908,7 +922,7 @@ the long set.
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
      - pk_faults, pe_force, ladder_force, x25519_force_sweep,
-       rsa_slot_life, rsa_faults
+       x25519_order4_force, rsa_slot_life, rsa_faults
      -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
@@ -1122,6 +1136,11 @@ merge.
      - 2,732,384
      - pass
      - FAULT with nothing written for all 20 jobs
+   * - x25519_order4_force
+     - not printed
+     - fail
+     - OK with a wrong result for both forced jobs. The pair after the next
+       step is (T, u + T) and then (O, P), as a write trace shows
    * - ecdh_zero_entropy
      - 1,933,276
      - pass

@@ -189,15 +189,15 @@ def run_one(script, queue, group="-", latency=None, together=None):
     return done
 
 
-def run_pe_forced(script, queue, delay, either=False):
-    """Runs the queue's job with the array result words held inverted from
-    delay cycles after the engine turns busy, and expects FAULT. With either,
-    the model's result is accepted too, for a force that may miss every live
-    product."""
+def run_pe_forced(script, queue, delay, either=False, length=200, word=None):
+    """Runs the queue's job with the array result words held inverted, or held
+    at word, from delay cycles after the engine turns busy for length cycles,
+    and expects FAULT. With either, the model's result is accepted too, for a
+    force that may miss every live product."""
     script.doorbell(queue)
     script.wait_any_busy()
     script.idle(delay)
-    script.emit("FORCE_PE", 200)
+    script.emit("FORCE_PE", length, *(["%016x" % word] if word is not None else []))
     if either:
         finish_either(script, queue)
     else:
@@ -906,6 +906,19 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
 # about its sixth step.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
+# Write times of one X25519 ladder step, as cycles after the busy poll of a
+# job that follows a reset, read from the array's write port in a trace of
+# x25519_order4_force. The step's last two trains each write a Z and an X
+# word by word on two lanes: XP[0] with ZP[1], then ZP[0] with XP[1], lane 0
+# one cycle ahead. These figures move with any change of the X25519 program.
+X25519_LADDER_WRITES = 18700
+X25519_STEP_CYCLES = 314
+X25519_TRAIN4_LAST = 34
+
+# The curve order 8 l and the twist order, their sum being 2 (p + 1)
+X25519_L = (1 << 252) + 27742317777372353535851937790883648493
+X25519_ORDERS = (8 * X25519_L, 2 * (pk.P25519 + 1) - 8 * X25519_L)
+
 FIXED_WORDS = ((0x0123456789ABCDEF, ("ECDSA_SIGN", "ECDH")), ((1 << 64) - 1, ("ECDSA_SIGN", "ECDH")),
                (0, ("ECDSA_SIGN",)))
 
@@ -945,6 +958,46 @@ def test_x25519_force_sweep(script):
         script.comment("PE result inverted %d cycles into X25519" % delay)
         x25519_job(script, 2, rng.getrandbits(256), rng.randrange(pk.P25519))
         run_pe_forced(script, 2, delay, either=True)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
+def x25519_swaps(k, u, t):
+    """Swap bit of each ladder step for scalar k, point u and blinding word t."""
+    x = (u & ((1 << 255) - 1)) % pk.P25519
+    symbol = pow((x ** 3 + 486662 * x * x + x) % pk.P25519, (pk.P25519 - 1) // 2, pk.P25519)
+    blinded = pk.clamp(k) + t * X25519_ORDERS[0 if symbol < 2 else 1]
+    gray = blinded ^ (blinded >> 1)
+    return [(gray >> (319 - step)) & 1 for step in range(320)]
+
+
+def test_x25519_order4_force(script):
+    """One ladder point forced to X = Z, which has order 4. When the next step
+    doubles it, the ladder goes on from (T, u + T) with T of order 2 and ends
+    on a pair that the x-only relation accepts."""
+    prepare(script)
+    rng = script.rng
+    word = 0x0123456789ABCDEF
+    for entry, u in ((1, rng.randrange(pk.P25519)), (0, twist_u(rng))):
+        k = rng.getrandbits(256)
+        swaps = x25519_swaps(k, u, word)
+        step = next(i for i in range(12, 318) if swaps[i + 1] == entry)
+        first = X25519_LADDER_WRITES + X25519_STEP_CYCLES * step
+        if entry:
+            # from ZP[1]'s first word, one cycle after XP[0]'s, through train 4
+            delay, length = first, 100
+        else:
+            # from before XP[0] through ZP[0]'s last word, one cycle before XP[1]'s
+            delay, length = first - 10, X25519_TRAIN4_LAST + 10
+        script.comment("entry %d of step %d held at X = Z, doubled in the next step" % (entry, step))
+        script.emit("ENTROPY_FIXED", "%x" % word)
+        script.start()
+        script.setup_queue(2, sq_size=8, cq_size=8)
+        x25519_job(script, 2, k, u)
+        run_pe_forced(script, 2, delay, length=length, word=(1 << 64) - 1)
+    script.emit("ENTROPY_FIXED", "OFF")
+    script.comment("the queue goes on")
+    x25519_job(script, 2, rng.getrandbits(256), 9)
+    run_one(script, 2)
     script.check_queue(2, offsets=QUEUE_POINTERS)
 
 
@@ -1406,6 +1459,8 @@ DEFAULT = [
     ("ladder_force", 322, "a PE result inverted in the ladders of ECDSA_SIGN and X25519", test_ladder_force),
     ("x25519_force_sweep", 335, "a PE result inverted at twenty points around the start of the X25519 ladder",
      test_x25519_force_sweep),
+    ("x25519_order4_force", 336, "a ladder point of X25519 forced to X = Z, which restarts the ladder from u",
+     test_x25519_order4_force),
     ("ecc_fixed_entropy", 323, "P-256 signatures and ECDH with every entropy word fixed",
      lambda s: test_ecc_fixed_entropy(s, FIXED_WORDS)),
     ("ecdh_zero_entropy", 324, "ECDH on the seven curves with every entropy word 0",

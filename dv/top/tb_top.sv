@@ -1313,10 +1313,12 @@ module tb_top;
   endtask
 
   // The force holds the inverted result for the given cycles, so that any
-  // product leaving a PE in that window is wrong.
+  // product leaving a PE in that window is wrong. A third token gives the word
+  // to hold instead, the same for every thread.
   task automatic force_pe_result(input token_list_t tokens);
 `ifdef IPK_TB_PE_RESULT
     automatic logic [$bits(`IPK_TB_PE_RESULT)-1:0] held = `IPK_TB_PE_RESULT;
+    if (tokens.size() > 2) held = ~{NUM_THREADS{hex(tokens[2])}};
     $assertoff(0, dut);
     force `IPK_TB_PE_RESULT = ~held;
     repeat (number(tokens[1])) @(negedge clk);
