@@ -1178,6 +1178,8 @@ The rules below complete the table.
 
   The result x must also satisfy x·Z2 = X2 modulo p, or be 0 where Z2 = 0
   modulo p, which covers the inversion and the conversion to canonical form.
+  Where Z2 is not 0 modulo p, the double formed in every ladder step must
+  also have X other than 0 modulo p, which holds for every correct ladder.
   The relation holds exactly when x((k+1)P) is one of the roots x(kP ± P), and
   correct outputs satisfy it for every u other than 0, including points of
   small order, points on the twist and kP at infinity. For u = 0 the result is

@@ -36,11 +36,6 @@ The cases below fail and stay in their benches.
        inline jobs (exec 177,176, total 179,124) and across the two slot jobs
        (exec 174,826, total 175,782), so only the limit fails (see the P-256
        row below).
-   * - ``tb_top: x25519_order4_force``
-     - Both jobs end with OK and write a u-coordinate other than the model's,
-       where the specification requires FAULT. The force leaves one ladder
-       point with X = Z, and the ladder restarts from u (see the X25519 row
-       under Weaknesses).
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set, which was not run on this release. A P-256
        signature takes 177,176 execute cycles and 179,138 to 179,598 from
@@ -239,25 +234,6 @@ The points below were found by reasoning or probes and have no failing test.
        Gray code or a swap bit gives a consistent ladder for another scalar,
        which the x-only check cannot see. A wrong choice of h with a valid
        symbol would do the same. Only a disturbed symbol is caught.
-   * - X25519 ladder restarted through a point of order 4
-     - A fault that leaves one ladder point with X = Z or X = -Z modulo p
-       turns it into a point of order 4. If the next step doubles that point,
-       one of DA and CB is zero, so the double is (0 : Z), the point T of
-       order 2, and the sum is (DA^2 : u·DA^2), which is u + T whatever the
-       other point was. The ladder then runs on from P for the remaining
-       scalar bits, the final pair differs by P and the x-only relation
-       holds, so the job ends with OK and a wrong u-coordinate. On an
-       earlier tree of this release ``ladder_force`` did exactly this. Its
-       force held the array's write data at all ones over the last two
-       trains of the fourth ladder step, which wrote the same words into X3
-       and Z3, and the fifth step doubled that point. On this tree the two
-       lanes write XP[0] with ZP[1] and then ZP[0] with XP[1] word by word,
-       so only a force that starts one cycle after the first word of XP[0],
-       or ends one cycle before the last word of XP[1], leaves one point with
-       X = Z. The inverted word that ``ladder_force`` and
-       ``x25519_force_sweep`` hold also takes the restarted values beyond the
-       redundant bound, after which the relation fails. ``x25519_order4_force``
-       holds all ones at both of these points and fails (see above).
    * - X25519 faults in the core testbench
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.

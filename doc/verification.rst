@@ -683,10 +683,10 @@ with their seeds.
      - the array result words held inverted for 200 cycles in twenty X25519
        jobs on random u, the force starting 18,300 to 20,770 cycles after
        the thread takes the job in steps of 130 cycles. The first ladder
-       step starts 18,443 cycles into the job and a step takes 314
-       (``tb_core`` on one X25519 vector of ``make test-seq``, with
-       ``+step_addr`` at ``x25519_step``), so the points run from shortly
-       before the ladder to about its sixth step. Each job must end in FAULT
+       step starts 18,443 cycles into the job (``tb_core`` on one X25519
+       vector of ``make test-seq``, with ``+step_addr`` at ``x25519_step``)
+       and a step takes 316 cycles, so the points run from shortly before
+       the ladder to about its sixth step. Each job must end in FAULT
        with nothing written or OK with the model's result
    * - x25519_order4_force
      - 336
@@ -1137,10 +1137,13 @@ merge.
      - pass
      - FAULT with nothing written for all 20 jobs
    * - x25519_order4_force
-     - not printed
-     - fail
-     - OK with a wrong result for both forced jobs. The pair after the next
-       step is (T, u + T) and then (O, P), as a write trace shows
+     - 417,143
+     - pass
+     - FAULT with nothing written for both forced jobs. A write trace shows
+       the pair (T, u + T) after the next step and (O, P) after the one
+       after, so each force lands as intended. On the program before the
+       product of the doubled X values both jobs ended with OK and a wrong
+       result
    * - ecdh_zero_entropy
      - 1,933,276
      - pass

@@ -12,7 +12,7 @@
 .table   XP 2
 .table   ZP 2
 .reg     XU A24 MP
-.reg     SA SB SC SD AA BB DA CB EE SS TT
+.reg     SA SB SC SD AA BB DA CB EE SS TT XPROD
 
 ; -----------------------------------------------------------------------------
 ; X25519
@@ -94,6 +94,7 @@ x25519:
 
         ; start pair (lambda : 0) and (u lambda : lambda)
         copy    d=XP[0] a=DA len=S3
+        copy    d=XPROD a=DA len=S3
         setw    d=ZP[0] imm=0 len=S3
         copy    d=ZP[1] a=DA len=S3
         mm      d=XP[1] a=XU b=DA
@@ -123,6 +124,11 @@ x25519_step:
         add     d=X0 a=X0 b=X0 len=S1
         mm      d=ZP[0] a=EE b=SA more=1
         mm      d=XP[1] a=SS b=SS
+
+        ; The doubled X values are multiplied up so that a doubled point of
+        ; order 2 is seen at the end. A fault that makes X = Z restarts the
+        ; ladder through such a point, on a pair that the relation accepts.
+        mm      d=XPROD a=XPROD b=XP[0]
         ldswap
         djnz    c0 x25519_step
 
@@ -176,6 +182,7 @@ x25519_step:
         mmx     d=ACC1 a=ZP[1] b=ONE
         mmx     d=ACC2 a=SB b=ONE
         mmx     d=RES a=T[18] b=ONE
+        mmx     d=CB a=XPROD b=ONE
 
         ; The inversion and the result are checked by x Z2 = X2, or by x = 0
         ; where Z2 is 0.
@@ -201,6 +208,15 @@ x25519_step:
         sel     d=B a=B b=ONE len=1
         iszero  a=K len=1
         sel     d=B a=ONE b=B len=1
+
+        ; A doubled X of 0 is a fault unless kP is at infinity, which is the
+        ; case for every point of small order.
+        iszero  a=CB len=S
+        sel     d=C a=ONE b=A24 len=1
+        iszero  a=SD len=S
+        sel     d=C a=A24 b=C len=1
+        iszero  a=C len=1
+        sel     d=B a=B b=ONE len=1
         sub     d=T[20] a=T[17] b=T[19] len=S
         iszero  a=RES len=S
         sel     d=T[21] a=ONE b=A24 len=1

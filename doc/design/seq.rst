@@ -934,11 +934,11 @@ result. The steps of the program are listed below.
 #. The ladder runs 320 steps. Each step is four ALU operations on the pair,
    a train of AA, BB, DA and CB on both lanes, three ALU operations, a train
    of (DA-CB)^2 and a24·E, a train of the doubled X and the new Z3, one ALU
-   operation and a train of the doubled Z and the new X3. The two X values
-   share a start bank, as do the two Z values, so each train pairs an X with
-   a Z and its lanes never write one bank in the same slot. An ADD of X0 to
-   itself shifts out the next Gray bit as its carry, and LDSWAP takes it as
-   the swap bit.
+   operation, a train of the doubled Z and the new X3, and one MM that
+   multiplies the doubled X into XPROD. The two X values share a start bank,
+   as do the two Z values, so each train pairs an X with a Z and its lanes
+   never write one bank in the same slot. An ADD of X0 to itself shifts out
+   the next Gray bit as its carry, and LDSWAP takes it as the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
    x-only relation is evaluated in one-operation trains, because its values
    are entries of T and share a start bank. The relation takes u·R afresh
@@ -947,15 +947,30 @@ result. The steps of the program are listed below.
    checks and the result need. The canonical result x is multiplied by Z2 and
    compared with X2 (or required to be 0 where Z2 is 0), which covers the
    inversion and the last conversions.
-#. ISZERO and SEL fold the checks and the word in K into one word, so the
-   only branch is the final JNF to FAULT. For u = 0 SEL forces the result to 0
-   and clears the fault word.
+#. ISZERO and SEL fold the checks, the word in K and the product of the
+   doubled X values into one word, so the only branch is the final JNF to
+   FAULT. For u = 0 SEL forces the result to 0 and clears the fault word.
 
 The ladder pair is XP and ZP, tables of two entries. Entry 0 holds the doubled
 point of the last step and entry 1 the sum. With swap = k_i xor k_(i+1), the
 doubling input of step i is ``XP[swap]`` and the other point is
 ``XP[~swap]``, so no register is copied or swapped. The blinded scalar is a
 multiple of 4, so after the last step kP is in entry 0.
+
+The x-only relation only shows that the two outputs differ by P. A fault that
+leaves one ladder point with X = Z or X = -Z modulo p makes it a point of
+order 4. If the next step doubles it, the double is (0 : Z), the point T of
+order 2, and one of DA and CB is zero, so the sum is u + T whatever the other
+point held. The ladder then restarts from P and ends on a pair that satisfies
+the relation. XPROD starts at the Montgomery form of the projective Z and
+takes the product of the doubled X of every step, so such a restart leaves it
+at 0 modulo p. For a point whose order has the large prime factor, no doubled
+point of the ladder has X = 0 and kP is not at infinity. Every point of small
+order ends with Z2 = 0, because the blinded scalar is a multiple of 8 (of 4 on
+the twist). The job therefore ends with FAULT when XPROD is 0 and Z2 is not.
+The product is a one-operation train after the step's last train, where the
+array waits for the next step's additions, and a step takes 316 cycles
+against 314 before (a write trace of ``x25519_order4_force``).
 
 Static schedule
 ===============

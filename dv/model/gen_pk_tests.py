@@ -902,7 +902,7 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
 
 
 # The first X25519 ladder step starts 18,443 cycles into the job in tb_core
-# and a step takes 314, so these points run from shortly before the ladder to
+# and a step takes 316, so these points run from shortly before the ladder to
 # about its sixth step.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
@@ -911,9 +911,9 @@ X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 # x25519_order4_force. The step's last two trains each write a Z and an X
 # word by word on two lanes: XP[0] with ZP[1], then ZP[0] with XP[1], lane 0
 # one cycle ahead. These figures move with any change of the X25519 program.
-X25519_LADDER_WRITES = 18700
-X25519_STEP_CYCLES = 314
-X25519_TRAIN4_LAST = 34
+X25519_LADDER_WRITES = 18704
+X25519_STEP_CYCLES = 316
+X25519_TRAIN4_LAST = 35
 
 # The curve order 8 l and the twist order, their sum being 2 (p + 1)
 X25519_L = (1 << 252) + 27742317777372353535851937790883648493
