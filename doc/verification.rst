@@ -1085,9 +1085,11 @@ The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.
 Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
 run again after the ECC programs for two feeder lanes were merged, and the
-table gives those runs, as do ladder_force (978,339 cycles before) and
-x25519_force_sweep. The other ECC figures come from the programs before that
-merge.
+table gives those runs. ladder_force (978,339 cycles before that merge),
+x25519_force_sweep and x25519_order4_force were run on the X25519 program
+with the product of the doubled X values, ladder_force in one simulation
+after x25519, x25519_small_order and x25519_blinding, which passed as well.
+The other ECC figures come from the programs before that merge.
 
 .. list-table::
    :header-rows: 1
@@ -1129,11 +1131,11 @@ merge.
        inline key and 178,498 and 178,532 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
-     - 768,118
+     - 770,102
      - pass
      -
    * - x25519_force_sweep
-     - 2,732,384
+     - 2,745,624
      - pass
      - FAULT with nothing written for all 20 jobs
    * - x25519_order4_force

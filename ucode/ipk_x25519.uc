@@ -217,6 +217,8 @@ x25519_step:
         sel     d=C a=A24 b=C len=1
         iszero  a=C len=1
         sel     d=B a=B b=ONE len=1
+
+        ; x Z2 = X2, or x = 0 where Z2 is 0
         sub     d=T[20] a=T[17] b=T[19] len=S
         iszero  a=RES len=S
         sel     d=T[21] a=ONE b=A24 len=1

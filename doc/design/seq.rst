@@ -969,8 +969,10 @@ point of the ladder has X = 0 and kP is not at infinity. Every point of small
 order ends with Z2 = 0, because the blinded scalar is a multiple of 8 (of 4 on
 the twist). The job therefore ends with FAULT when XPROD is 0 and Z2 is not.
 The product is a one-operation train after the step's last train, where the
-array waits for the next step's additions, and a step takes 316 cycles
-against 314 before (a write trace of ``x25519_order4_force``).
+array waits for the next step's additions. A step takes 316 cycles against
+314 before (a write trace of ``x25519_order4_force``), and the job 136,216
+against 135,554 (``make test-seq``, ``tb_core``). The assembler's schedule
+gains 9 cycles.
 
 Static schedule
 ===============
@@ -1040,7 +1042,7 @@ RSA_CRT    2    3      618       17,522     17,601
 RSA slot   32   3      2,772     153,412    152,366
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      3,772     132,609    135,554
+X25519     4    0      4,093     132,618    136,216
 ECDH       4    0      10,929    139,437    177,247
 ECDSA_S    4    32     11,281    139,169    177,176
 ECDSA_V    4    32     21,881    282,981    356,800
@@ -1101,7 +1103,7 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
 count for every scalar, point and entropy word run, with the other thread
-busy or idle (135,554 cycles in the core testbench). The full table for all sizes is written by the
+busy or idle (136,216 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
@@ -1344,7 +1346,8 @@ The cases are listed below.
        secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 831 checks passed in ``tb_seq``, 723 in
+The last ``make test-seq``, run after the X25519 ladder gained the product of
+its doubled X values, gave 831 checks passed in ``tb_seq``, 723 in
 ``tb_core`` and 99 in each features run, none failed, and its ladder step
 check failed as listed in the known issues. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
