@@ -899,6 +899,11 @@ x25519_cut     6,900   pass                           678 s
 leak           1,000   fails at frame 646, as needed  387 s
 ============== ======= ============================== =========
 
+After the X25519 ladder gained the product of its doubled X values, x25519
+and x25519_cut were run again on that ROM, one at a time, and passed in 441 s
+and 605 s. The words below the X25519 program did not change, so the other
+tasks were not run again.
+
 The job ends in the table of depths above were taken on the ECC programs for
 two lanes before the one-pass doublings were merged, and for rsa and
 rsa_slot on the one-pass doublings before the two-lane programs were merged.

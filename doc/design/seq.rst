@@ -972,7 +972,8 @@ The product is a one-operation train after the step's last train, where the
 array waits for the next step's additions. A step takes 316 cycles against
 314 before (a write trace of ``x25519_order4_force``), and the job 136,216
 against 135,554 (``make test-seq``, ``tb_core``). The assembler's schedule
-gains 9 cycles.
+gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
+on this program.
 
 Static schedule
 ===============
