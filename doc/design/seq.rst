@@ -962,7 +962,12 @@ leaves one ladder point with X = Z or X = -Z modulo p makes it a point of
 order 4. If the next step doubles it, the double is (0 : Z), the point T of
 order 2, and one of DA and CB is zero, so the sum is u + T whatever the other
 point held. The ladder then restarts from P and ends on a pair that satisfies
-the relation. XPROD starts at the Montgomery form of the projective Z and
+the relation. On an earlier tree of this release ``ladder_force`` let a wrong
+result out in this way, because its force wrote the same words into X3 and Z3
+of the fourth step. On the two-lane program a force gives X = Z only when it
+starts or ends between the first two or the last two words of a train pair,
+and an inverted data word takes the restarted values beyond the redundant
+bound, so ``x25519_order4_force`` holds all ones exactly there. XPROD starts at the Montgomery form of the projective Z and
 takes the product of the doubled X of every step, so such a restart leaves it
 at 0 modulo p. For a point whose order has the large prime factor, no doubled
 point of the ladder has X = 0 and kP is not at infinity. Every point of small
