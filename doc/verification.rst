@@ -683,11 +683,25 @@ with their seeds.
      - the array result words held inverted for 200 cycles in twenty X25519
        jobs on random u, the force starting 18,300 to 20,770 cycles after
        the thread takes the job in steps of 130 cycles. The first ladder
-       step starts 18,443 cycles into the job and a step takes 314
-       (``tb_core`` on one X25519 vector of ``make test-seq``, with
-       ``+step_addr`` at ``x25519_step``), so the points run from shortly
-       before the ladder to about its sixth step. Each job must end in FAULT
+       step starts 18,443 cycles into the job (``tb_core`` on one X25519
+       vector of ``make test-seq``, with ``+step_addr`` at ``x25519_step``)
+       and a step takes 316 cycles, so the points run from shortly before
+       the ladder to about its sixth step. Each job must end in FAULT
        with nothing written or OK with the model's result
+   * - x25519_order4_force
+     - 336
+     - two X25519 jobs from a reset with every entropy word
+       0x0123456789ABCDEF, one on the curve and one on the twist, with the
+       array result words held at all ones so that one ladder point ends a
+       step with X = Z and the next step doubles it. For entry 1 the force
+       starts one cycle after the first word of XP[0] and covers the step's
+       last train, and for entry 0 it ends one cycle before the last word of
+       XP[1]. The step is the first from step 12 on whose successor doubles
+       that entry, taken from the blinded scalar. Each job must end in FAULT
+       with nothing written, then a clean X25519 job follows. The write times
+       in ``dv/model/gen_pk_tests.py`` were read from the array's write port
+       in a trace of this script and move with any change of the X25519
+       program
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -908,7 +922,7 @@ the long set.
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
      - pk_faults, pe_force, ladder_force, x25519_force_sweep,
-       rsa_slot_life, rsa_faults
+       x25519_order4_force, rsa_slot_life, rsa_faults
      -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out
@@ -1071,9 +1085,11 @@ The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.
 Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
 run again after the ECC programs for two feeder lanes were merged, and the
-table gives those runs, as do ladder_force (978,339 cycles before) and
-x25519_force_sweep. The other ECC figures come from the programs before that
-merge.
+table gives those runs. ladder_force (978,339 cycles before that merge),
+x25519_force_sweep and x25519_order4_force were run on the X25519 program
+with the product of the doubled X values, ladder_force in one simulation
+after x25519, x25519_small_order and x25519_blinding, which passed as well.
+The other ECC figures come from the programs before that merge.
 
 .. list-table::
    :header-rows: 1
@@ -1115,13 +1131,21 @@ merge.
        inline key and 178,498 and 178,532 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
-     - 768,118
+     - 770,102
      - pass
      -
    * - x25519_force_sweep
-     - 2,732,384
+     - 2,745,624
      - pass
      - FAULT with nothing written for all 20 jobs
+   * - x25519_order4_force
+     - 417,143
+     - pass
+     - FAULT with nothing written for both forced jobs. A write trace shows
+       the pair (T, u + T) after the next step and (O, P) after the one
+       after, so each force lands as intended. On the program before the
+       product of the doubled X values both jobs ended with OK and a wrong
+       result
    * - ecdh_zero_entropy
      - 1,933,276
      - pass

@@ -934,11 +934,11 @@ result. The steps of the program are listed below.
 #. The ladder runs 320 steps. Each step is four ALU operations on the pair,
    a train of AA, BB, DA and CB on both lanes, three ALU operations, a train
    of (DA-CB)^2 and a24·E, a train of the doubled X and the new Z3, one ALU
-   operation and a train of the doubled Z and the new X3. The two X values
-   share a start bank, as do the two Z values, so each train pairs an X with
-   a Z and its lanes never write one bank in the same slot. An ADD of X0 to
-   itself shifts out the next Gray bit as its carry, and LDSWAP takes it as
-   the swap bit.
+   operation, a train of the doubled Z and the new X3, and one MM that
+   multiplies the doubled X into XPROD. The two X values share a start bank,
+   as do the two Z values, so each train pairs an X with a Z and its lanes
+   never write one bank in the same slot. An ADD of X0 to itself shifts out
+   the next Gray bit as its carry, and LDSWAP takes it as the swap bit.
 #. Z2 is inverted by Z2^(2^255 - 21) with the same power chain, and the
    x-only relation is evaluated in one-operation trains, because its values
    are entries of T and share a start bank. The relation takes u·R afresh
@@ -947,15 +947,38 @@ result. The steps of the program are listed below.
    checks and the result need. The canonical result x is multiplied by Z2 and
    compared with X2 (or required to be 0 where Z2 is 0), which covers the
    inversion and the last conversions.
-#. ISZERO and SEL fold the checks and the word in K into one word, so the
-   only branch is the final JNF to FAULT. For u = 0 SEL forces the result to 0
-   and clears the fault word.
+#. ISZERO and SEL fold the checks, the word in K and the product of the
+   doubled X values into one word, so the only branch is the final JNF to
+   FAULT. For u = 0 SEL forces the result to 0 and clears the fault word.
 
 The ladder pair is XP and ZP, tables of two entries. Entry 0 holds the doubled
 point of the last step and entry 1 the sum. With swap = k_i xor k_(i+1), the
 doubling input of step i is ``XP[swap]`` and the other point is
 ``XP[~swap]``, so no register is copied or swapped. The blinded scalar is a
 multiple of 4, so after the last step kP is in entry 0.
+
+The x-only relation only shows that the two outputs differ by P. A fault that
+leaves one ladder point with X = Z or X = -Z modulo p makes it a point of
+order 4. If the next step doubles it, the double is (0 : Z), the point T of
+order 2, and one of DA and CB is zero, so the sum is u + T whatever the other
+point held. The ladder then restarts from P and ends on a pair that satisfies
+the relation. On an earlier tree of this release ``ladder_force`` let a wrong
+result out in this way, because its force wrote the same words into X3 and Z3
+of the fourth step. On the two-lane program a force gives X = Z only when it
+starts or ends between the first two or the last two words of a train pair,
+and an inverted data word takes the restarted values beyond the redundant
+bound, so ``x25519_order4_force`` holds all ones exactly there. XPROD starts at the Montgomery form of the projective Z and
+takes the product of the doubled X of every step, so such a restart leaves it
+at 0 modulo p. For a point whose order has the large prime factor, no doubled
+point of the ladder has X = 0 and kP is not at infinity. Every point of small
+order ends with Z2 = 0, because the blinded scalar is a multiple of 8 (of 4 on
+the twist). The job therefore ends with FAULT when XPROD is 0 and Z2 is not.
+The product is a one-operation train after the step's last train, where the
+array waits for the next step's additions. A step takes 316 cycles against
+314 before (a write trace of ``x25519_order4_force``), and the job 136,216
+against 135,554 (``make test-seq``, ``tb_core``). The assembler's schedule
+gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
+on this program.
 
 Static schedule
 ===============
@@ -1025,7 +1048,7 @@ RSA_CRT    2    3      618       17,522     17,601
 RSA slot   32   3      2,772     153,412    152,366
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      3,772     132,609    135,554
+X25519     4    0      4,093     132,618    136,216
 ECDH       4    0      10,929    139,437    177,247
 ECDSA_S    4    32     11,281    139,169    177,176
 ECDSA_V    4    32     21,881    282,981    356,800
@@ -1086,7 +1109,7 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
 count for every scalar, point and entropy word run, with the other thread
-busy or idle (135,554 cycles in the core testbench). The full table for all sizes is written by the
+busy or idle (136,216 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
@@ -1329,7 +1352,8 @@ The cases are listed below.
        secp256k1 slots, whose prepared area is compared. The core bench runs the edge cases at
        P-256 only.
 
-The last ``make test-seq`` gave 831 checks passed in ``tb_seq``, 723 in
+The last ``make test-seq``, run after the X25519 ladder gained the product of
+its doubled X values, gave 831 checks passed in ``tb_seq``, 723 in
 ``tb_core`` and 99 in each features run, none failed, and its ladder step
 check failed as listed in the known issues. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
