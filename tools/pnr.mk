@@ -6,7 +6,7 @@ PNR_EXE        ?= laypnr
 PNR_UNIT       ?= ipk_rot_regs
 PNR_UNITS      ?= ipk_opmem ipk_keystore ipk_wrr_arb ipk_qmgr ipk_cmpl ipk_dma \
                   ipk_host_regs ipk_rot_regs ipk_entropy ipk_thread ipk_mul64 \
-                  ipk_seq ipk_alu ipk_mont_pe ipk_mont_array
+                  ipk_seq ipk_ucode_rom ipk_alu ipk_mont_pe ipk_mont_array
 PNR_CORES      ?= 3
 PNR_PARAMS      = $(PNR_PARAMS_$(PNR_UNIT))
 PNR_DIR         = $(BUILD)/synth_pnr/$(PNR_UNIT)
