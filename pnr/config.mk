@@ -33,10 +33,18 @@ export GDS_ALLOW_EMPTY     = fake.*
 # -----------------------------------------------------------------------------
 # Timing repair and sign-off
 # -----------------------------------------------------------------------------
-# Hold is repaired with 10 ps in hand, because the routed wires differ from the
-# estimate that the repair uses.
-export HOLD_SLACK_MARGIN   = 10
+# Hold is repaired with 25 ps in hand. The routed hold slack came out up to
+# 11 ps below the global-route estimate that the repair works from.
+export HOLD_SLACK_MARGIN   = 25
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
+
+# The root-of-trust port drives 864 outputs from a shallow clock tree, and
+# each needs hold buffers up to the 120 ps of its minimum delay. With 25 ps in
+# hand the repair reaches its buffer limit and leaves hold 25 ps short, so this
+# unit takes 15 ps, with which the repair after global routing stays within it.
+ifeq ($(DESIGN_NAME),ipk_rot_regs)
+export HOLD_SLACK_MARGIN   = 15
+endif
 
 # -----------------------------------------------------------------------------
 # Floorplan
