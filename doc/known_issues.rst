@@ -56,11 +56,10 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
-   * - Layout of the microcode ROM, of the array at the engine's size,
-       and of the whole engine
+   * - Layout of the array at the engine's size, and of the whole engine
      - ``make pnr`` lays out the other units alone, the array at 16-bit
-       words with four PEs (Layout, section Units and sizes). The ROM was
-       not laid out, and the array has no routed figure at 64-bit words and
+       words with four PEs (Layout, section Units and sizes). The array has
+       no routed figure at 64-bit words and
        sixteen PEs. The whole engine, at 1.36 million cells after
        ``make synth``, is beyond one layout run on the project's machines.
    * - Hold across unit boundaries

@@ -30,9 +30,13 @@ characterized at the typical corner only, and that model is used at both.
      - standard cells FF, RVT
 
 Timing is repaired after placement, after the clock tree and after global
-routing, and hold from the clock tree on. Hold is repaired with a margin of
-10 ps, because the routed wires differ from the estimate that the repair works
-from.
+routing, and hold from the clock tree on. The last repair works from the wires
+of global routing, while the final figures are timed on the parasitics
+extracted from the detailed routes. The routed hold slack at the fast corner
+came out up to 11 ps below the repair's own figure. Hold is therefore repaired
+with a margin of 25 ps (``HOLD_SLACK_MARGIN``), so that every routed unit keeps
+at least 10 ps. The root-of-trust register port is the one exception (section
+Hold margin).
 
 Sign-off
 ========
@@ -84,8 +88,9 @@ Constraints).
 Before this split, inputs had a minimum delay of 50 ps and outputs none. An
 input of the operand memory then needed 146 ps of delay in front of the
 address pins of a macro, whose hold time is 50 ps, and the hold repair stopped
-at its limit of 3,526 buffers with 7.1 ps missing. With the split, the same
-unit needs 1,901 hold buffers and meets hold by 32.6 ps.
+at its limit of 3,526 buffers with 7.1 ps missing. With the split, and the
+repair margin of 10 ps used then, the same unit needed 1,901 hold buffers and
+met hold by 32.6 ps.
 
 Units and sizes
 ===============
@@ -93,16 +98,22 @@ Units and sizes
 The engine holds 1.36 million cells after synthesis (``make synth``), far more
 than one layout run takes on the project's machines, so it is laid out unit by
 unit. The operand memory, key store, queue manager, completion unit, DMA, host
-and root-of-trust register ports, entropy unit, thread controller, sequencer
-and ALU lane ran whole, with the parameters of the engine, and so did the
-queue manager's weighted round-robin arbiter and the PE's word multiplier
-(``ipk_mul64``) on their own. The DMA is the only one of them past 40,000
-cells (56,891 after synthesis), and it ran whole because the flow took it in
-8.8 minutes. The smaller modules inside these units (the DMA's read and write
-engines, the thread's stages, the register ports' AXI4-Lite subordinate, the
-sequencer's counter, decoder, train and scoreboard modules, the ALU lane's
-execution stage) were laid out as part of them. The microcode ROM was not laid
-out.
+and root-of-trust register ports, entropy unit, thread controller, sequencer,
+microcode ROM and ALU lane ran whole, with the parameters of the engine, and
+so did the queue manager's weighted round-robin arbiter and the PE's word
+multiplier (``ipk_mul64``) on their own. The DMA is the only one of them past
+40,000 cells (56,891 after synthesis), and it ran whole because the flow took
+it in 7.8 minutes. The smaller modules inside these units (the DMA's read and
+write engines, the thread's stages, the register ports' AXI4-Lite subordinate,
+the sequencer's counter, decoder, train and scoreboard modules, the ALU lane's
+execution stage) were laid out as part of them.
+
+The microcode ROM (``ipk_ucode_rom``) is instantiated in the top level beside
+the two sequencers, which reach it only through their ports ``o_rom_addr`` and
+``i_rom_data``. The sequencer's netlist keeps these as ports and holds no ROM
+logic (24,554 cells after synthesis), so its layout does not cover the ROM. The
+ROM is therefore a unit of its own in ``make pnr``, with both read ports, and
+holds 12,039 cells after synthesis, 192 of them registers. It has no reset.
 
 The PE (64,227 cells after synthesis) and the Montgomery array (1.1 million)
 are past 40,000 cells, so they were laid out at reduced sizes through their
@@ -126,14 +137,14 @@ below.
    * - ``ipk_mont_array``
      - ``WORD_W`` = 16, ``NUM_PE`` = 4
      - ``WORD_W`` = 64, ``NUM_PE`` = 16
-     - 89,898
+     - 90,036
 
 Halving the word width of the PE shrinks its two word multipliers (12,467 cells
 each at 64 bits) and its word-wide registers and adders, and leaves its
 pipeline stages and queue depths as in the engine. The array keeps
 ``MAX_WORDS`` = 64 and ``LINK_DEPTH`` = 16, so its feed, scheduler and result
 writer keep the engine's depths, and with four PEs it still runs the two lanes
-of a train, the second two places after the first. Its 89,898 cells (26,927
+of a train, the second two places after the first. Its 90,036 cells (26,929
 registers) still make it the largest unit laid out. Note that the multiply and
 add paths at a reduced word width are shorter than in the engine, so the slack
 of a reduced unit does not bound the full-size one.
@@ -142,26 +153,20 @@ The PE was also laid out whole, at the engine's parameters, with
 ``make pnr-unit PNR_UNIT=ipk_mont_pe PNR_PARAMS_ipk_mont_pe=`` and
 ``make eq-unit EQ_UNIT=ipk_mont_pe EQ_PARAMS=``, and it passed every check
 that the reduced run passed (section Results). ``make pnr`` keeps the reduced
-size, which the flow takes in 4.0 minutes instead of 10.7.
-
-The sequencer, the ALU lane, the PE and the array were being changed on this
-release. They were laid out from commit f760577, which joins the sequencer at
-8fd880e, the ALU lane at 90baa07 and the array with its PE at 4fdf43a. The
-array there also carries the source-read report (``o_src_done``) of baceb9d.
-The figures hold for that RTL alone.
+size, which the flow takes in 5.2 minutes instead of 10.2.
 
 Results
 =======
 
-Every unit below was laid out and checked with ``make pnr``, which runs
-``make pnr-unit PNR_UNIT=unit`` and then ``make eq-unit EQ_UNIT=unit`` for each
-unit in turn. The sequencer, the ALU lane, the PE and the array were run with
-these two targets one unit at a time, as ``make pnr`` runs them, with
-``PNR_CORES=4``. Cells are the standard cells after layout, hold buffers
-included. Slack is the worst of each check at each corner, in ps, against the
-2.78 ns clock. DRC counts the router's violations, and the run time is the
-wall time of the flow on 3 cores (4 for the last five rows), with other jobs
-sharing the machine.
+Every unit below was laid out with ``make pnr-unit PNR_UNIT=unit`` and then
+checked with ``make eq-unit EQ_UNIT=unit EQ_NEED_ROUTED=1``, the two steps that
+``make pnr`` runs for each unit in turn, on the RTL and settings of this
+release. The units were run two at a time rather than through ``make pnr``
+itself, to halve the wall time. Cells are the standard cells after layout, hold
+buffers included. Slack is the worst of each check at each corner, in ps,
+against the 2.78 ns clock. DRC counts the router's violations, and the run time
+is the wall time of the flow on 3 cores, with other jobs loading the machine to
+a load average of about 35.
 
 .. list-table::
    :header-rows: 1
@@ -177,163 +182,234 @@ sharing the machine.
      - Equivalence
      - Minutes
    * - ``ipk_opmem``
-     - 17,759
-     - 33.8
-     - 34.9
-     - 248.6
-     - 32.6
+     - 18,955
+     - 78.0
+     - 51.5
+     - 271.0
+     - 39.7
      - 0
      - equal
-     - 5.0
+     - 4.0
    * - ``ipk_keystore``
-     - 5,648
-     - 328.5
-     - 24.1
-     - 396.1
-     - 12.6
+     - 5,826
+     - 300.5
+     - 34.6
+     - 383.4
+     - 24.7
+     - 0
+     - equal
+     - 3.5
+   * - ``ipk_wrr_arb``
+     - 498
+     - 57.6
+     - 87.3
+     - 266.3
+     - 26.7
      - 0
      - equal
      - 3.4
    * - ``ipk_qmgr``
-     - 10,164
-     - 105.4
-     - 40.1
-     - 290.7
-     - 1.5
+     - 10,864
+     - 179.5
+     - 58.1
+     - 325.0
+     - 13.8
      - 0
      - equal
-     - 4.4
-   * - ``ipk_wrr_arb``
-     - 494
-     - 81.9
-     - 86.1
-     - 281.5
-     - 14.5
-     - 0
-     - equal
-     - 2.7
+     - 2.6
    * - ``ipk_cmpl``
-     - 33,167
-     - 413.2
-     - 18.7
-     - 798.9
-     - 5.7
-     - 0
-     - equal
-     - 6.4
-   * - ``ipk_dma``
-     - 67,998
-     - 692.0
-     - 30.6
-     - 865.4
-     - 9.5
-     - 0
-     - equal
-     - 8.8
-   * - ``ipk_host_regs``
-     - 25,115
-     - 884.5
-     - 25.3
-     - 944.3
-     - 6.7
-     - 0
-     - equal
-     - 4.2
-   * - ``ipk_rot_regs``
-     - 7,505
-     - 103.7
-     - 35.8
-     - 283.7
-     - 6.9
-     - 0
-     - equal
-     - 2.2
-   * - ``ipk_entropy``
-     - 12,457
-     - 795.2
-     - 18.3
-     - 940.0
-     - 13.0
-     - 0
-     - equal
-     - 2.6
-   * - ``ipk_thread``
-     - 9,407
-     - 184.8
-     - 15.9
-     - 331.3
-     - 0.4
-     - 0
-     - equal
-     - 2.6
-   * - ``ipk_mul64``
-     - 13,329
-     - 193.5
-     - 44.5
-     - 1,231.8
-     - 1.3
-     - 0
-     - equal
-     - 3.9
-   * - ``ipk_seq``
-     - 26,957
-     - 393.7
-     - 32.2
-     - 990.7
-     - 5.8
-     - 0
-     - equal
-     - 3.8
-   * - ``ipk_alu``
-     - 17,099
-     - 309.8
-     - 21.1
-     - 413.2
-     - 6.1
+     - 37,034
+     - 387.2
+     - 40.1
+     - 802.9
+     - 14.3
      - 0
      - equal
      - 5.6
-   * - ``ipk_mont_pe`` (``WORD_W`` = 32)
-     - 38,544
-     - 372.8
-     - 23.2
-     - 970.3
-     - 8.4
+   * - ``ipk_dma``
+     - 85,771
+     - 686.2
+     - 37.4
+     - 856.3
+     - 22.8
+     - 0
+     - equal
+     - 7.8
+   * - ``ipk_host_regs``
+     - 26,594
+     - 883.7
+     - 33.4
+     - 943.9
+     - 16.9
+     - 0
+     - equal
+     - 4.8
+   * - ``ipk_rot_regs``
+     - 7,825
+     - 100.6
+     - 36.2
+     - 283.3
+     - 8.8
+     - 0
+     - equal
+     - 4.8
+   * - ``ipk_entropy``
+     - 16,589
+     - 804.7
+     - 27.5
+     - 935.6
+     - 20.0
+     - 0
+     - equal
+     - 3.0
+   * - ``ipk_thread``
+     - 10,847
+     - 245.9
+     - 31.2
+     - 357.3
+     - 16.0
+     - 0
+     - equal
+     - 3.4
+   * - ``ipk_mul64``
+     - 13,705
+     - 167.4
+     - 50.8
+     - 1,230.5
+     - 15.4
+     - 0
+     - equal
+     - 2.5
+   * - ``ipk_seq``
+     - 29,607
+     - 387.2
+     - 50.0
+     - 984.4
+     - 20.4
      - 0
      - equal
      - 4.0
+   * - ``ipk_ucode_rom``
+     - 13,931
+     - 378.4
+     - 72.4
+     - 1,020.8
+     - 19.8
+     - 0
+     - equal
+     - 3.6
+   * - ``ipk_alu``
+     - 20,343
+     - 265.8
+     - 36.3
+     - 380.9
+     - 17.1
+     - 0
+     - equal
+     - 4.5
+   * - ``ipk_mont_pe`` (``WORD_W`` = 32)
+     - 41,798
+     - 370.5
+     - 36.9
+     - 968.6
+     - 17.7
+     - 0
+     - equal
+     - 5.2
    * - ``ipk_mont_pe`` (whole)
-     - 84,509
-     - 258.9
-     - 23.1
-     - 917.7
-     - 8.4
+     - 89,888
+     - 245.5
+     - 33.0
+     - 915.2
+     - 20.3
      - 0
      - equal
-     - 10.7
+     - 10.2
    * - ``ipk_mont_array`` (``WORD_W`` = 16, ``NUM_PE`` = 4)
-     - 102,537
-     - 547.0
-     - 39.8
-     - 1,035.7
-     - 3.8
+     - 127,458
+     - 530.8
+     - 56.8
+     - 1,027.9
+     - 18.9
      - 0
      - equal
-     - 9.2
+     - 13.5
 
-Every net of every unit was routed, and no unit has a slew, capacitance or
-fan-out violation or a port without both a minimum and a maximum delay. The
-smallest hold slacks, 0.4 ps in the thread controller, 1.3 ps in the
-multiplier, 1.5 ps in the queue manager and 3.8 ps in the array at the fast
-corner, are below the repair margin of 10 ps, because the routed wires differ
-from the estimate that the repair worked from. The multiplier has no reset, so
-the reset's lines of the constraints find no port and are passed by with a
-warning. The array holds 8 RAM macros, the result and modulus buffers of both
-threads, and the other new units hold none.
+Every net of every unit was routed, and no unit has a setup or hold violation,
+a slew, capacitance or fan-out violation or a port without both a minimum and
+a maximum delay. Apart from the root-of-trust port, every unit keeps at least
+13.8 ps of hold slack at the fast corner (section Hold margin). The multiplier
+and the ROM have no reset, so the reset's lines of the constraints find no
+port and are passed by with a warning. RAM macros are placed in the operand
+memory (32), the key store (2) and the array (8, the result and modulus
+buffers of both threads).
 
 The equivalence column covers both netlists of a unit. ``make eq-unit`` proved
 the netlist of synthesis and the routed netlist each equal to the RTL, with the
 RAM macros compared at their pins.
+
+Hold margin
+===========
+
+With the earlier repair margin of 10 ps, the routed hold slack at the fast
+corner ended under 10 ps in most units. The units below were laid out on this
+release at both margins, and the table gives their cells after layout and
+their hold slack at the fast corner in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Unit
+     - Cells, 10 ps
+     - Hold BC, 10 ps
+     - Cells, 25 ps
+     - Hold BC, 25 ps
+   * - ``ipk_seq``
+     - 26,957
+     - 5.8
+     - 29,607
+     - 20.4
+   * - ``ipk_ucode_rom``
+     - 13,595
+     - 5.0
+     - 13,931
+     - 19.8
+   * - ``ipk_alu``
+     - 17,099
+     - 6.1
+     - 20,343
+     - 17.1
+   * - ``ipk_mont_pe`` (``WORD_W`` = 32)
+     - 38,544
+     - 8.4
+     - 41,798
+     - 17.7
+   * - ``ipk_mont_array`` (``WORD_W`` = 16, ``NUM_PE`` = 4)
+     - 104,049
+     - 6.3
+     - 127,458
+     - 18.9
+   * - ``ipk_rot_regs``
+     - 7,505
+     - 6.9
+     - 7,868
+     - −25.3
+
+The larger margin is paid for in hold buffers, most of them on the ports,
+whose minimum delays ask for 120 ps. The array grows by 22 % and the other
+units by 2 % to 19 %. Setup slack at the slow corner falls by up to 44 ps (ALU
+lane) and stays above 57 ps in every unit.
+
+The root-of-trust register port drives 864 outputs (slot metadata, owner tags
+and key-store writes) from a clock tree that reaches its registers in about
+45 ps at the fast corner, so every output needs hold buffers. With a 25 ps
+margin the repair reaches its buffer limit after the clock tree (1,139
+buffers) and again after global routing (1,367), and leaves the unit 25.3 ps
+short. ``pnr/config.mk`` therefore gives this unit a margin of 15 ps, with
+which the repair after global routing stays within its limit (1,324
+buffers). The unit then meets hold by 8.8 ps at the fast corner, under the
+10 ps that every other unit keeps.
 
 Gate-level simulation
 =====================
@@ -381,9 +457,9 @@ are run.
 Not run
 =======
 
-The microcode ROM was not laid out, and neither was the whole engine. The array
-was laid out at the reduced size of section Units and sizes only, so no routed
-figure covers it at 64-bit words and sixteen PEs. No layout of the engine
+The whole engine was not laid out. The array was laid out at the reduced size
+of section Units and sizes only, so no routed figure covers it at 64-bit words
+and sixteen PEs. No layout of the engine
 checks hold across the unit boundaries or the skew between the units' clock
 trees.
 
