@@ -5,7 +5,9 @@
 module ipk_top
   import ipk_pkg::*;
   import ipk_ucode_pkg::*;
-(
+#(
+    parameter int unsigned NUM_PE = 16
+) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
 
@@ -606,7 +608,9 @@ module ipk_top
   // ---------------------------------------------------------------------------
   // Montgomery array and microcode ROM
   // ---------------------------------------------------------------------------
-  ipk_mont_array u_mont_array (
+  ipk_mont_array #(
+      .NUM_PE(NUM_PE)
+  ) u_mont_array (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_issue_valid(mont_valid),
