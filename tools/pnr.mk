@@ -19,6 +19,9 @@ PNR_SUMMARY    ?=
 PNR_PARAMS_ipk_mont_pe    = WORD_W=32
 PNR_PARAMS_ipk_mont_array = WORD_W=16 NUM_PE=4
 
+# The whole engine keeps its word width and has two PEs in place of sixteen.
+PNR_PARAMS_ipk_top        = NUM_PE=2
+
 PNR_HEADER     := printf '%-16s %8s %9s %9s %9s %9s %5s %8s %6s\n' \
                     unit cells setup_wc hold_wc setup_bc hold_bc drc unrouted min
 
