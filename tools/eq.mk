@@ -8,6 +8,8 @@ EQ_PARAMS      ?= $(PNR_PARAMS_$(EQ_UNIT))
 EQ_DIR          = $(BUILD)/synth_eq/$(EQ_UNIT)
 EQ_ROUTED       = $(BUILD)/synth_pnr/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
 EQ_LIBS         = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+EQ_BUDGET      ?= $(or $(EQ_BUDGET_$(EQ_UNIT)),1200)
+EQ_THREADS     ?= $(EQ_THREADS_$(EQ_UNIT))
 EQ_LIB_LIST     = [$(subst $(eval) ,$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
 comma          := ,
 
@@ -24,7 +26,13 @@ eq_job = printf '%s\n' \
            "coarse_cells: true" \
            "clock: ['i_clk']" \
            "hints: ['out/stages']" \
-           "budget_wall_s: 1200" > $(EQ_DIR)/$(2)
+           $(if $(EQ_THREADS),"threads: $(EQ_THREADS)") \
+           "budget_wall_s: $(EQ_BUDGET)" > $(EQ_DIR)/$(2)
+
+# The whole engine at two PEs holds about 400,000 cells, and one check of its
+# synthesized netlist did not end within the 1,200 s that the units take.
+EQ_BUDGET_ipk_top  = 3600
+EQ_THREADS_ipk_top = 4
 
 .PHONY: eq-unit
 
