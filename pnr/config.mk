@@ -36,6 +36,13 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Hold is repaired with 10 ps in hand, because the routed wires differ from the
 # estimate that the repair uses.
 export HOLD_SLACK_MARGIN   = 10
+
+# The whole engine missed hold at the fast corner by 1.6 ps at that margin, on
+# a register feeding a RAM macro late in the clock tree, so it takes 20 ps.
+ifeq ($(DESIGN_NAME),ipk_top)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
 
 # -----------------------------------------------------------------------------
