@@ -390,3 +390,120 @@ trees.
 The netlist was simulated without timing, on two top-level scripts, and the
 routed netlists of the units were not simulated. ASAP7 has no design rule
 deck beyond the router's own checks, so no separate DRC was run on the GDS.
+
+Reduced engine
+==============
+
+The whole engine (``ipk_top``) is laid out in one run at a reduced size. The
+top level has a parameter ``NUM_PE`` (16 by default), which it passes to the
+Montgomery array, and ``PNR_PARAMS_ipk_top`` sets it to 2 for
+``make pnr-unit`` and ``make eq-unit``. The word width stays at 64 bits, so
+both PEs and every other unit are those of the engine, and only fourteen PEs
+and the wiring of a longer ring are missing. Two is the smallest size at which
+the engine elaborates, and the array's proofs run at that size too.
+
+The figures of synthesis are listed below. They were measured with
+``make synth-unit SYN_UNIT=ipk_top SYN_PARAMS="NUM_PE=2"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 399,146
+   * - Registers
+     - 98,268
+   * - Area
+     - 94,716 um², RAM macros included
+   * - RAM macros
+     - 80 (64 of the operand memories, 2 of the key store, 8 array buffers,
+       6 staging buffers)
+   * - Slack at the estimate
+     - −10 ps, in the first PE's ``ipk_mul64`` (``upper_sum_r`` to
+       ``mid_r``)
+
+Note that the estimate misses the clock by 10 ps, so ``make synth-unit`` fails
+and ``make pnr-unit PNR_UNIT=ipk_top`` stops after synthesis. The same netlist
+was therefore handed to the router by the flow command that ``pnr-unit`` runs,
+with ``PNR_CORES=4``. After layout the whole engine meets setup at the slow
+corner by 99 ps, so the miss of the estimate did not carry over.
+
+The engine takes the shared settings of ``pnr/config.mk`` with one exception.
+Its core is 491 um square at 40% utilization, and the macro placer put every
+macro without settings of its own. The first run repaired hold with the
+shared 10 ps margin and missed hold at the fast corner by 1.6 ps on two
+endpoints, the worst of them a write data pin of a result buffer macro of the
+array, which the clock tree reaches about 300 ps after the clock pin. The
+engine therefore repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN`` in
+``pnr/config.mk``). The second run took
+the first run's clock tree and was repeated from global routing on, so its
+clock tree was repaired at 10 ps and its routing at 20 ps. A run of
+``make pnr-unit`` from the start repairs both at 20 ps, and that was not run.
+
+The results of both runs are listed below. Cells are the standard cells after
+layout, hold buffers included, and slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 10 10 10 10 10 10
+
+   * - Run
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+   * - Hold margin 10 ps
+     - 516,338
+     - 121.4
+     - 33.7
+     - 594.0
+     - −1.6
+     - 0
+     - 0
+   * - Hold margin 20 ps from global routing
+     - 581,728
+     - 99.0
+     - 45.8
+     - 586.4
+     - 12.7
+     - 0
+     - 0
+
+The second run passes every check of the sign-off report. It has no setup or
+hold violation, no slew, capacitance or fan-out violation and no port without
+both delays, and every net is routed. The router's two stages took
+23 minutes, and the whole flow from global routing to the final report 27.
+
+Because the engine is laid out whole, every path between two units is timed
+through one clock tree, and its ports alone carry the 120 ps minimum delays
+of section Port constraints. The run therefore checks hold and setup across
+the unit boundaries and the skew between the units, which no unit run checks.
+At the slow corner the clock tree reaches its latest registers (in an ALU
+lane) 594 ps after the clock pin, and its setup skew after the clock tree was
+259 ps. The clock tree stage inserted 67,388 hold buffers at 10,150
+endpoints, and global routing 6,702 more at the 10 ps margin and 72,092 at
+20 ps.
+
+The first run took 58 minutes to its final report on 4 cores, with other
+jobs sharing the machine, and the flow used 7.0 GB at most (detailed routing
+of the second run). The GDS merge of
+the first run was stopped after 7 minutes, because the machine ran short of
+memory, so that run has no GDS. Note that a die of two PEs is smaller than
+the engine's, so the wires between units are shorter than at sixteen PEs and
+the figures do not bound the full-size engine.
+
+Neither netlist of the engine is proved equal to the RTL. With the units'
+budget of 1,200 s the check of the synthesized netlist ended without an
+answer. ``make eq-unit EQ_UNIT=ipk_top`` then ran with a budget of 3,600 s on
+four threads (``EQ_BUDGET_ipk_top`` and ``EQ_THREADS_ipk_top``), and its check
+of the synthesized netlist was stopped after 44 minutes without an answer,
+before the routed netlist was reached. Its first attempt was ended by the
+machine at about 8 GB, while the layout ran beside it, and the checker then
+started again with less memory. Only the units are proved equal
+(section Results), and ``ipk_top`` is therefore not in the layout list of
+``make pnr``.
