@@ -36,6 +36,13 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Hold is repaired with 25 ps in hand. The routed hold slack came out up to
 # 11 ps below the global-route estimate that the repair works from.
 export HOLD_SLACK_MARGIN   = 25
+
+# The whole engine at its reduced size was laid out with 20 ps in hand, the
+# margin at which its hold at the fast corner was met.
+ifeq ($(DESIGN_NAME),ipk_top)
+export HOLD_SLACK_MARGIN   = 20
+endif
+
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/signoff.tcl
 
 # The root-of-trust port drives 864 outputs from a shallow clock tree, and
