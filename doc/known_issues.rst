@@ -58,16 +58,26 @@ make target that measured it.
      - Reason and best figure
    * - Layout of the array at the engine's size, and of the whole engine
      - ``make pnr`` lays out the other units alone, the array at 16-bit
-       words with four PEs (Layout, section Units and sizes). The array has
-       no routed figure at 64-bit words and
-       sixteen PEs. The whole engine, at 1.36 million cells after
-       ``make synth``, is beyond one layout run on the project's machines.
+       words with four PEs (Layout, section Units and sizes), so the array
+       has no routed figure at 64-bit words and sixteen PEs. The whole
+       engine, at 1.38 million cells after ``make synth``, is beyond one
+       layout run on the project's machines. It was laid out with two PEs
+       (``NUM_PE`` = 2, 399,146 cells after synthesis; Layout, section
+       Reduced engine). With hold repaired at 20 ps from global routing on,
+       it has 581,728 cells, meets setup by 99.0 ps and hold by 12.7 ps, and
+       has no router violation. It is not in ``make pnr``, because its
+       synthesis estimate misses the clock by 10 ps, so ``make pnr-unit``
+       stops after synthesis, and because the equivalence check of its
+       netlists did not finish within 44 minutes.
    * - Hold across unit boundaries
      - Each unit is laid out with 120 ps minimum delays on its ports
-       (Layout, section Port constraints). That holds a path between two
-       units only while their registers are clocked equally late, and the
-       skew between the units' clock trees in the engine is not checked,
-       because the engine has not been laid out whole.
+       (Layout, section Port constraints). The engine with two PEs was laid
+       out whole, with one clock tree, and meets hold at both corners
+       (45.8 ps at WC, 12.7 ps at BC) with a 20 ps repair margin. At 10 ps
+       it missed by 1.6 ps inside the array (Layout, section Reduced
+       engine). At sixteen PEs the die and the array's ring are larger, and
+       no layout checks the unit boundaries or the skew between units at
+       that size.
    * - Coverage target ``make coverage`` in ``make check``
      - Not joined. The target's runs are split so that the long benches run
        side by side and each is built once, but by the processor times of

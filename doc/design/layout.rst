@@ -457,11 +457,11 @@ are run.
 Not run
 =======
 
-The whole engine was not laid out. The array was laid out at the reduced size
-of section Units and sizes only, so no routed figure covers it at 64-bit words
-and sixteen PEs. No layout of the engine
-checks hold across the unit boundaries or the skew between the units' clock
-trees.
+The engine was laid out whole only with two PEs (section Reduced engine),
+and that layout is not proved equal to the RTL. The array was laid out alone
+at the reduced size of section Units and sizes, so no routed figure covers
+it at 64-bit words and sixteen PEs, and no layout checks hold across the unit
+boundaries or the skew between the units' clock trees at that size.
 
 The netlist was simulated without timing, on two top-level scripts, and the
 routed netlists of the units were not simulated. ASAP7 has no design rule
