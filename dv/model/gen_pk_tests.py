@@ -9,7 +9,7 @@ from dataclasses import dataclass
 import ipk_model as m
 import ipk_numbers as nums
 import ipk_pk as pk
-from ipk_script import POLL_TIMEOUT, exec_rule, job_cycle_bound
+from ipk_script import POLL_TIMEOUT, Script, exec_rule, job_cycle_bound
 
 FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
 
@@ -592,44 +592,60 @@ def test_zeroize_sweep(script):
 # -----------------------------------------------------------------------------
 # ECDSA and ECDH
 # -----------------------------------------------------------------------------
-def test_ecdsa(script, names):
+def ecdsa_queues(script):
     prepare(script)
-    rng = script.rng
     script.setup_queue(0, sq_size=32, cq_size=32)
     script.setup_queue(1, sq_size=32, cq_size=32)
-    for name in names:
-        curve = pk.CURVES[name]
-        size = curve.n_bytes
-        script.comment("%s signatures, scalars 1, n-1 and random, digests short, equal and long" % name)
-        digests = [bytes([rng.getrandbits(8) for _ in range(length)]) for length in (1, size, min(66, size + 20))]
-        for index, d in enumerate((1, curve.n - 1, rng.randrange(1, curve.n))):
-            sign(script, index % 2, curve, d, digests[index])
-        sign(script, 1, curve, 0, digests[1])
-        sign(script, 1, curve, curve.n, digests[1])
-        script.doorbell(0)
-        script.doorbell(1)
-        finish(script)
-        script.ack(0)
-        script.ack(1)
 
-        script.comment("%s verification" % name)
-        d = rng.randrange(1, curve.n)
-        public = pk.point_mul(curve, d, curve.generator)
-        digest = digests[1]
-        r, s = pk.ecdsa_sign(curve, d, digest, rng.randrange(1, curve.n))
-        verify(script, 0, curve, digest, public, r, s)
-        verify(script, 0, curve, digests[2], public, *pk.ecdsa_sign(curve, d, digests[2], rng.randrange(1, curve.n)))
-        verify(script, 0, curve, digest, public, r, s ^ 1)
-        verify(script, 0, curve, digest, public, s, r)
-        verify(script, 1, curve, digest, public, 0, s)
-        verify(script, 1, curve, digest, public, r, curve.n)
-        verify(script, 1, curve, digest, public, curve.n, s)
-        verify(script, 1, curve, digest, (public[0], public[1] ^ 1), r, s)
-        script.doorbell(0)
-        script.doorbell(1)
-        finish(script)
-        script.ack(0)
-        script.ack(1)
+
+def test_ecdsa(script, names, only=None):
+    """With only, the other curves run on a discarded script that draws from
+    this script's generator, so the chosen curve gets the same keys, digests
+    and buffer offsets as in the script of every curve."""
+    ecdsa_queues(script)
+    for name in names:
+        target = script
+        if only is not None and name != only:
+            target = Script(script.name, script.seed, "")
+            ecdsa_queues(target)
+            target.rng = script.rng
+        ecdsa_curve(target, name)
+
+
+def ecdsa_curve(script, name):
+    rng = script.rng
+    curve = pk.CURVES[name]
+    size = curve.n_bytes
+    script.comment("%s signatures, scalars 1, n-1 and random, digests short, equal and long" % name)
+    digests = [bytes([rng.getrandbits(8) for _ in range(length)]) for length in (1, size, min(66, size + 20))]
+    for index, d in enumerate((1, curve.n - 1, rng.randrange(1, curve.n))):
+        sign(script, index % 2, curve, d, digests[index])
+    sign(script, 1, curve, 0, digests[1])
+    sign(script, 1, curve, curve.n, digests[1])
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+    script.ack(0)
+    script.ack(1)
+
+    script.comment("%s verification" % name)
+    d = rng.randrange(1, curve.n)
+    public = pk.point_mul(curve, d, curve.generator)
+    digest = digests[1]
+    r, s = pk.ecdsa_sign(curve, d, digest, rng.randrange(1, curve.n))
+    verify(script, 0, curve, digest, public, r, s)
+    verify(script, 0, curve, digests[2], public, *pk.ecdsa_sign(curve, d, digests[2], rng.randrange(1, curve.n)))
+    verify(script, 0, curve, digest, public, r, s ^ 1)
+    verify(script, 0, curve, digest, public, s, r)
+    verify(script, 1, curve, digest, public, 0, s)
+    verify(script, 1, curve, digest, public, r, curve.n)
+    verify(script, 1, curve, digest, public, curve.n, s)
+    verify(script, 1, curve, digest, (public[0], public[1] ^ 1), r, s)
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+    script.ack(0)
+    script.ack(1)
 
 
 def test_ecdh(script, names):
@@ -1431,7 +1447,14 @@ LONG = [
      lambda s: test_rsa_crt(s, (1536, 2048, 3072, 4096), (1536, 2048, 3072, 4096))),
     ("long_rsa_latency", 402, "RSA-2048 CRT time from doorbell to record, inline and slot keys",
      lambda s: test_rsa_latency(s, 2048)),
-    ("long_ecdsa", 403, "ECDSA on P-224, P-384, P-521 and brainpoolP256r1", lambda s: test_ecdsa(s, LARGE_CURVES)),
+    ("long_ecdsa_p224", 403, "ECDSA on P-224, as in the first quarter of the four-curve script",
+     lambda s: test_ecdsa(s, LARGE_CURVES, "P-224")),
+    ("long_ecdsa_p384", 403, "ECDSA on P-384, as in the second quarter of the four-curve script",
+     lambda s: test_ecdsa(s, LARGE_CURVES, "P-384")),
+    ("long_ecdsa_p521", 403, "ECDSA on P-521, as in the third quarter of the four-curve script",
+     lambda s: test_ecdsa(s, LARGE_CURVES, "P-521")),
+    ("long_ecdsa_brainpoolp256r1", 403, "ECDSA on brainpoolP256r1, as in the last quarter of the four-curve script",
+     lambda s: test_ecdsa(s, LARGE_CURVES, "brainpoolP256r1")),
     ("long_ecdh", 404, "ECDH on P-224, P-384, P-521 and brainpoolP256r1", lambda s: test_ecdh(s, LARGE_CURVES)),
     ("long_ecc_slot", 405, "ECC slot scalars on every other curve",
      lambda s: test_ecc_slot(s, SMALL_CURVES[:1] + SMALL_CURVES[2:] + LARGE_CURVES)),
