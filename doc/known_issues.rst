@@ -37,11 +37,13 @@ The cases below fail and stay in their benches.
        (exec 174,826, total 175,782), so only the limit fails (see the P-256
        row below).
    * - ``tb_top: long_ecdsa_timing_p256``
-     - In the LONG set, which was not run on this release. A P-256
-       signature takes 177,176 execute cycles and 179,138 to 179,598 from
-       the doorbell to the record in ``ecdsa_timing`` of ``make test-top``,
-       so its fifty signatures exceed the limit of 150,000 that the script
-       checks (see the P-256 row below).
+     - In the long set. The twenty signatures run alone take 179,138 (the
+       first) and 179,598 cycles from the doorbell write to the record,
+       against the limit of 150,000 that the script checks, and each is one
+       of the script's 20 errors. The counts are equal over all 50 signatures
+       (exec 177,176, total 179,124), so only the limit fails (see the
+       P-256 row below). Measured with ``make test-top LONG=1
+       TOP_SCRIPT=long_ecdsa_timing_p256``.
 
 
 Missed targets and unfinished checks
@@ -94,12 +96,23 @@ make target that measured it.
        50 keys (the six ``long_*_timing`` scripts). The first two could take
        a CI-sized case, one 1,536-bit slot key and a longer window of short
        jobs. The last two need their full size. The P-256 limit point is
-       unmet and listed, because ``ecdsa_timing`` fails (see above).
-   * - ``long_ecdsa`` of ``make test-top LONG=1``
-     - Not run to its end on this release. After 61 minutes the simulator
-       reported an internal fault and started the run again at a lower
-       level, and the run was stopped without a result. Every other script
-       of the long set was run on this release.
+       unmet and listed, because ``ecdsa_timing`` fails (see above). On
+       this release ``long_rsa_crt`` was not run, and the 50-key point was
+       reached by four of the six timing scripts, without the two on P-521
+       (see the long set below).
+   * - Long set of ``make test-top LONG=1``
+     - Not run in full on this release (verification plan, section
+       Running). ``long_dh_timing`` and ``long_ecdsa_timing_p521`` were
+       stopped unfinished after 29 and 23 minutes of simulation, and
+       ``long_dh``, ``long_rsa_crt`` and ``long_ecdh_timing_p521`` were not
+       started, because the shared machine simulated only 3,000 to 15,000
+       cycles a second. The equal counts of 2,048-bit DH over 50 keys and
+       of P-521 over 50 scalars therefore have no figure on this release. The four-curve
+       script ``long_ecdsa``, which an earlier run had lost to an internal
+       fault of the simulator after 61 minutes, ran 29 minutes without a
+       fault and was stopped. It is now four per-curve scripts with the same
+       jobs, which passed. Every other script of the long set passed, and
+       ``long_ecdsa_timing_p256`` failed as listed above.
    * - Array proof tasks on the two-lane array
      - ``mmx_s3_full`` of ``make formal-mont`` was stopped unfinished on
        the final tree, so it counts as undecided (formal proofs document,

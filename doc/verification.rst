@@ -747,9 +747,16 @@ with their seeds.
      - 402
      - RSA-2048 CRT with an inline key and with a slot key, each at most
        160,000 cycles from the doorbell write to the record
-   * - long_ecdsa, long_ecdh
-     - 403, 404
-     - ecdsa and ecdh on P-224, P-384, P-521 and brainpoolP256r1
+   * - long_ecdsa_p224, long_ecdsa_p384, long_ecdsa_p521,
+       long_ecdsa_brainpoolp256r1
+     - 403
+     - ecdsa on P-224, P-384, P-521 and brainpoolP256r1, one script per
+       curve. Every part draws from seed 403 as the single script of the
+       four curves did, so each holds the same keys, digests and expected
+       records as its quarter of that script
+   * - long_ecdh
+     - 404
+     - ecdh on P-224, P-384, P-521 and brainpoolP256r1
    * - long_ecc_slot
      - 405
      - ecc_slot on the six other curves
@@ -897,7 +904,7 @@ the long set.
      - long_rsa_crt
    * - P-521's nine-word field
      - ecdh_p521
-     - long_ecdsa, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
+     - long_ecdsa_p521, long_ecdh, long_ecc_slot, long_ecdsa_timing_p521
    * - ECC scalars 0, 1 and n-1, points off the curve
      - ecdsa_p192, ecdsa_p256, ecdsa_secp256k1, ecdh, ecc_slot,
        ecc_slot_access
@@ -1157,72 +1164,158 @@ merge.
      - pass
      - FAULT for all six jobs
 
-The long set's scripts outside ECC were run on this release with
-``make test-top LONG=1``'s script list, one script per simulation and two
-simulations at once. Their results are listed below. Together they
-simulated about 132 million cycles in about an hour on a loaded machine,
-most of it in long_dh_timing. The ECC scripts of the long set are
-not in the table. In the previous release the two P-521 timing scripts took
-about 39 and 37 million cycles.
+The long set was run on the release tree with ``make test-top LONG=1
+TOP_SCRIPT=NAME``, one script per simulation and at most three simulations
+at once, on a shared machine at a load average of 27 to 37 on 8
+processors. The first runs had the model write and check the whole long
+set before simulating, which took about 22 minutes at that load. The later
+runs took the committed scripts, which those checks had found equal to the
+model's, with ``make -o top-list``. The results are listed below. The
+wall time is that of the simulation, compile included, and a failure that
+the known-issues list names is marked as listed. Three scripts were stopped
+unfinished and three were not started, as listed after the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 14 10 52
+   :widths: 26 12 9 9 44
 
    * - Script
      - Cycles
      - Result
+     - Wall time (min)
      - Figure
-   * - long_mm_rate
-     - 361,546
+   * - long_ecdsa_p521
+     - 4,238,300
      - pass
-     - 171.1 cycles per 2,048-bit Montgomery product per thread, both
-       threads busy (limit 240)
-   * - long_modexp
-     - 5,089,238
+     - 15.1
+     -
+   * - long_ecdsa_p384
+     - 2,282,385
      - pass
+     - 10.1
+     -
+   * - long_ecdsa_brainpoolp256r1
+     - 1,101,107
+     - pass
+     - 3.6
+     -
+   * - long_ecdsa_p224
+     - 1,100,785
+     - pass
+     - 4.3
+     -
+   * - long_ecdsa_timing_p256
+     - 6,289,105
+     - fail, listed
+     - 26.0
+     - 50 jobs, exec_cycles 177,176 and total_cycles 179,124 in every one.
+       179,138 cycles from the doorbell to the record for the first signature
+       run alone and 179,598 for the other 19 (limit 150,000)
+   * - long_rsa_crt_timing
+     - 7,828,615
+     - pass
+     - 31.1
+     - 60 jobs, exec_cycles 156,795 and total_cycles 158,480 in every one.
+       158,494 cycles from the doorbell to the record for the first job run
+       alone and 158,954 for the other 19 (limit 160,000)
+   * - long_rsa_latency
+     - 320,748
+     - pass
+     - 2.6
+     - 158,494 cycles from the doorbell to the record with an inline key,
+       153,782 with a slot key (limit 160,000)
+   * - long_x25519_timing
+     - 4,787,675
+     - pass
+     - 16.5
+     - 50 jobs, exec_cycles 135,554 and total_cycles 136,226 in every one
+   * - long_ecdh_timing_p256
+     - 6,297,924
+     - pass
+     - 14.5
+     - 50 jobs, exec_cycles 177,247 and total_cycles 179,375 in every one
+   * - long_ecc_slot
+     - 6,923,995
+     - pass
+     - 11.5
      -
    * - long_modexp_corners
-     - 5,518,245
+     - 5,430,191
      - pass
+     - 11.8
      -
-   * - long_dh
-     - 10,384,129
+   * - long_modexp
+     - 5,064,564
      - pass
+     - 15.2
      -
-   * - long_dh_timing
-     - 67,582,953
+   * - long_ecdh
+     - 4,330,265
      - pass
-     - 102 jobs, exec_cycles 458,411 and total_cycles 459,375 in every one
+     - 4.8
+     -
    * - long_queues_wrr
-     - 4,353,039
+     - 4,359,103
      - pass
+     - 5.6
      -
+   * - long_store_flip
+     - 2,170,692
+     - pass
+     - 12.5
+     - FAULT for the flips from 2,000 to 20 cycles before the end of execute,
+       and OK with a signature that verifies for those from 12 cycles before it
+       to 40 after it
    * - long_queues_mixed
-     - 2,139,909
+     - 2,042,924
      - pass
+     - 9.6
      -
-   * - long_rsa_crt
-     - 22,059,582
+   * - long_mm_rate
+     - 353,474
      - pass
-     -
-   * - long_rsa_latency
-     - 332,400
-     - fail
-     - 164,369 cycles from the doorbell to the record with an inline key,
-       157,601 with a slot key (limit 160,000)
-   * - long_rsa_crt_timing
-     - 8,091,226
-     - fail
-     - 60 jobs, exec_cycles 162,670 and total_cycles 164,355 in every one.
-       164,369 and 164,830 cycles from the doorbell to the record (limit
-       160,000)
-   * - long_x25519_timing
-     - 5,381,904
-     - pass
-     - 50 jobs, exec_cycles 152,531 and total_cycles 153,203 in every one
+     - 2.8
+     - 171.1 cycles per 2,048-bit Montgomery product per thread, both threads
+       busy (limit 240)
    * - long_zeroize_sweep
-     - 218,377
+     - 207,182
      - pass
-     - KEY_ACCESS for ZEROIZE up to 300 cycles after the thread takes the
-       job, OK from 302 cycles on
+     - 2.2
+     - KEY_ACCESS for ZEROIZE up to 300 cycles after the thread takes the job,
+       OK from 302 cycles on
+   * - long_prep_faults
+     - 28,173
+     - pass
+     - 0.7
+     - FAULT for all six jobs
+
+long_ecdsa, the single script of the four curves, ran for 29 minutes of
+simulation without a fault from the simulator and was then stopped,
+because at about 3,000 cycles a second it could not end in time. It was
+split into its four per-curve scripts, which ran side by side and passed,
+8.7 million cycles in all.
+
+The scripts below were stopped unfinished or not started. The bench prints
+its counts only when a script ends, so a stopped run gives no figure. The
+cycles named are those of the previous release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Script
+     - State
+   * - long_dh_timing
+     - Stopped after 29 minutes of simulation, about 68 million cycles,
+       which is some five hours at the rate of that machine
+   * - long_ecdsa_timing_p521
+     - Stopped after 23 minutes of simulation, about 39 million cycles
+   * - long_ecdsa
+     - Stopped after 29 minutes of simulation and replaced by its four
+       parts (see above)
+   * - long_rsa_crt
+     - Not started, about 22 million cycles
+   * - long_ecdh_timing_p521
+     - Not started, about 37 million cycles
+   * - long_dh
+     - Not started, about 10 million cycles
