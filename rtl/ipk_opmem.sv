@@ -48,7 +48,8 @@ module ipk_opmem
 
   localparam int unsigned REQ_ARR_WR = 0;
   localparam int unsigned REQ_ARR_RD = 1;
-  localparam int unsigned REQ_ALU_WR = REQ_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned REQ_HELD = REQ_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned REQ_ALU_WR = REQ_HELD + ALU_WR_PORTS;
   localparam int unsigned REQ_ALU_RD = REQ_ALU_WR + ALU_WR_PORTS;
   localparam int unsigned REQ_TP = REQ_ALU_RD + ALU_RD_PORTS;
   localparam int unsigned NUM_REQ = REQ_TP + 1;
@@ -63,15 +64,19 @@ module ipk_opmem
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [CELL_W-1:0] cell_t;
 
-  logic    [NUM_REQ-1:0] req_valid;
-  logic    [NUM_REQ-1:0] req_we;
-  opaddr_t [NUM_REQ-1:0] req_addr;
-  word_t   [NUM_REQ-1:0] req_wdata;
-  logic    [NUM_REQ-1:0] req_blocked;
-  logic    [NUM_REQ-1:0] req_grant;
+  logic    [     NUM_REQ-1:0] req_valid;
+  logic    [     NUM_REQ-1:0] req_we;
+  opaddr_t [     NUM_REQ-1:0] req_addr;
+  word_t   [     NUM_REQ-1:0] req_wdata;
+  logic    [     NUM_REQ-1:0] req_blocked;
+  logic    [     NUM_REQ-1:0] req_grant;
 
-  logic                  clear_busy_r;
-  row_t                  clear_row_r;
+  logic                       clear_busy_r;
+  row_t                       clear_row_r;
+
+  logic    [ALU_WR_PORTS-1:0] held_valid_r;
+  opaddr_t [ALU_WR_PORTS-1:0] held_addr_r;
+  word_t   [ALU_WR_PORTS-1:0] held_data_r;
 
   always_comb begin
     req_valid = '0;
@@ -87,6 +92,13 @@ module ipk_opmem
     for (int port = 0; port < ARR_RD_PORTS; port++) begin
       req_valid[REQ_ARR_RD+port] = i_arr_rd_valid[port];
       req_addr[REQ_ARR_RD+port]  = i_arr_rd_addr[port];
+    end
+
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      req_valid[REQ_HELD+port] = held_valid_r[port];
+      req_we[REQ_HELD+port]    = 1'b1;
+      req_addr[REQ_HELD+port]  = held_addr_r[port];
+      req_wdata[REQ_HELD+port] = held_data_r[port];
     end
 
     for (int port = 0; port < ALU_WR_PORTS; port++) begin
@@ -112,11 +124,24 @@ module ipk_opmem
   // ---------------------------------------------------------------------------
   // A request loses its bank to any valid request of higher priority on the
   // same bank. Only addresses take part, so stalls never depend on data.
+  // ALU reads of one word share the bank's read, so that A + A takes no more
+  // beats than A + B.
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] same_word;
+
+  always_comb begin
+    same_word = '0;
+    for (int req = REQ_ALU_RD; req < REQ_TP; req++) begin
+      for (int other = REQ_ALU_RD; other < req; other++) begin
+        same_word[req][other] = req_addr[other] == req_addr[req];
+      end
+    end
+  end
+
   always_comb begin
     for (int req = 0; req < NUM_REQ; req++) begin
       req_blocked[req] = clear_busy_r | ~i_rst_n;
       for (int other = 0; other < req; other++) begin
-        if (req_valid[other] &&
+        if (req_valid[other] && !same_word[req][other] &&
             req_addr[other][OPMEM_BANK_W-1:0] == req_addr[req][OPMEM_BANK_W-1:0]) begin
           req_blocked[req] = 1'b1;
         end
@@ -125,12 +150,67 @@ module ipk_opmem
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Held ALU writes
+  // ---------------------------------------------------------------------------
+  // An ALU write that finds its bank taken is taken into its port's holding
+  // register and written in a later cycle, ahead of every other ALU and
+  // thread request, so the lane does not stall behind the array. A held word
+  // keeps its bank from ALU and thread reads until it is written, so they
+  // never see the old word. A write is not held while the other port holds
+  // a word of the same bank, which keeps writes of one word in order.
+  logic [ALU_WR_PORTS-1:0] held_take;
+  logic [ALU_WR_PORTS-1:0] held_overwritten;
+
+  always_comb begin
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      held_take[port] = i_alu_wr_valid[port] && !req_grant[REQ_ALU_WR+port] &&
+                        !held_valid_r[port] && !clear_busy_r && i_rst_n;
+      for (int other = 0; other < ALU_WR_PORTS; other++) begin
+        if (other != port && held_valid_r[other] &&
+            held_addr_r[other][OPMEM_BANK_W-1:0] == i_alu_wr_addr[port][OPMEM_BANK_W-1:0]) begin
+          held_take[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A later array write of the same word replaces a held one
+  always_comb begin
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      held_overwritten[port] = i_arr_wr_valid && i_arr_wr_addr == held_addr_r[port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      held_valid_r <= '0;
+    end else begin
+      for (int port = 0; port < ALU_WR_PORTS; port++) begin
+        if (held_take[port]) begin
+          held_valid_r[port] <= 1'b1;
+        end else if (req_grant[REQ_HELD+port] || held_overwritten[port]) begin
+          held_valid_r[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      if (held_take[port]) begin
+        held_addr_r[port] <= i_alu_wr_addr[port];
+        held_data_r[port] <= i_alu_wr_data[port];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < ALU_RD_PORTS; port++) begin
       o_alu_rd_grant[port] = req_grant[REQ_ALU_RD+port];
     end
     for (int port = 0; port < ALU_WR_PORTS; port++) begin
-      o_alu_wr_grant[port] = req_grant[REQ_ALU_WR+port];
+      o_alu_wr_grant[port] = req_grant[REQ_ALU_WR+port] | held_take[port];
     end
   end
 
@@ -217,11 +297,38 @@ module ipk_opmem
     end
   end
 
+  // An array read of a held word takes the word from its holding register,
+  // because the array, which ranks above held writes, may read it first.
+  logic  [ARR_RD_PORTS-1:0] fwd;
+  cell_t [ARR_RD_PORTS-1:0] fwd_cell;
+  logic  [ARR_RD_PORTS-1:0] fwd_d1_r;
+  cell_t [ARR_RD_PORTS-1:0] fwd_cell_d1_r;
+
+  always_comb begin
+    for (int port = 0; port < ARR_RD_PORTS; port++) begin
+      fwd[port]      = 1'b0;
+      fwd_cell[port] = '0;
+      for (int held = 0; held < ALU_WR_PORTS; held++) begin
+        if (held_valid_r[held] && held_addr_r[held] == i_arr_rd_addr[port]) begin
+          fwd[port]      = 1'b1;
+          fwd_cell[port] = {req_parity[REQ_HELD+held], held_data_r[held]};
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    rd_bank_d1_r <= rd_bank;
+    rd_bank_d1_r  <= rd_bank;
+    fwd_d1_r      <= fwd;
+    fwd_cell_d1_r <= fwd_cell;
     for (int port = 0; port < NUM_RD; port++) begin
       if (rd_valid_d1_r[port]) begin
         rd_data_r[port] <= bank_rdata[rd_bank_d1_r[port]];
+      end
+    end
+    for (int port = 0; port < ARR_RD_PORTS; port++) begin
+      if (rd_valid_d1_r[RD_ARR+port] && fwd_d1_r[port]) begin
+        rd_data_r[RD_ARR+port] <= fwd_cell_d1_r[port];
       end
     end
   end
@@ -311,6 +418,22 @@ module ipk_opmem
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &i_alu_wr_valid |-> !same_bank(
       i_alu_wr_addr[0][OPMEM_BANK_W-1:0], i_alu_wr_addr[1][OPMEM_BANK_W-1:0]
   ));
+
+  for (genvar port = 0; port < ALU_WR_PORTS; port++) begin : g_held_checks
+    logic [OPMEM_AW+WORD_W-1:0] entry;
+    assign entry = {held_addr_r[port], held_data_r[port]};
+
+    held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_valid_r[port] && !req_grant[REQ_HELD+port] && !held_overwritten[port] && !i_clear
+        |=> held_valid_r[port] && $stable(
+        entry
+    ));
+
+    held_taken_when_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_take[port] |-> !held_valid_r[port]);
+  end
 
   thread_read_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,7 +14,8 @@ module tb_opmem;
   // Requesters in priority order, as the model sees them
   localparam int unsigned M_ARR_WR = 0;
   localparam int unsigned M_ARR_RD = 1;
-  localparam int unsigned M_ALU_WR = M_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned M_HELD = M_ARR_RD + ARR_RD_PORTS;
+  localparam int unsigned M_ALU_WR = M_HELD + ALU_WR_PORTS;
   localparam int unsigned M_ALU_RD = M_ALU_WR + ALU_WR_PORTS;
   localparam int unsigned M_TP = M_ALU_RD + ALU_RD_PORTS;
   localparam int unsigned M_REQS = M_TP + 1;
@@ -132,6 +133,8 @@ module tb_opmem;
   word_t       pipe2_data         [    P_PORTS];
   logic        pipe2_bad          [    P_PORTS];
   logic        perr_due = 1'b0;
+  logic        held_valid         [ALU_WR_PORTS] = '{default: 1'b0};
+  opaddr_t     held_addr          [ALU_WR_PORTS];
   opmem_perr_t perr_port_due = '0;
 
   function automatic logic [OPMEM_BANK_W-1:0] bank_of(input opaddr_t addr);
@@ -145,6 +148,9 @@ module tb_opmem;
     word_t       data     [     M_REQS];
     logic        grant    [     M_REQS];
     logic        taken    [OPMEM_BANKS];
+    logic        taken_other[OPMEM_BANKS];
+    logic        take     [ALU_WR_PORTS];
+    logic        blocked;
     logic        busy;
     int          port;
     logic        any_bad;
@@ -165,6 +171,11 @@ module tb_opmem;
       addr[M_ARR_RD+index]  = arr_rd_addr[index];
     end
     for (int index = 0; index < ALU_WR_PORTS; index++) begin
+      valid[M_HELD+index] = held_valid[index];
+      we[M_HELD+index]    = 1'b1;
+      addr[M_HELD+index]  = held_addr[index];
+    end
+    for (int index = 0; index < ALU_WR_PORTS; index++) begin
       valid[M_ALU_WR+index] = alu_wr_valid[index];
       we[M_ALU_WR+index]    = 1'b1;
       addr[M_ALU_WR+index]  = alu_wr_addr[index];
@@ -180,16 +191,44 @@ module tb_opmem;
     data[M_TP]  = tp_wdata;
 
     busy = !rst_n || clear_left != 0;
-    for (int bank = 0; bank < OPMEM_BANKS; bank++) taken[bank] = busy;
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) begin
+      taken[bank]       = busy;
+      taken_other[bank] = busy;
+    end
 
+    // ALU reads of one word share their bank's read
     for (int req = 0; req < M_REQS; req++) begin
-      grant[req] = valid[req] && !taken[bank_of(addr[req])];
-      if (valid[req] && taken[bank_of(addr[req])] && !busy) conflict_count[req]++;
-      if (req == M_TP && model_on && tp_ready !== !taken[bank_of(addr[req])]) begin
-        report($sformatf("thread ready %0d, model %0d", tp_ready, !taken[bank_of(addr[req])]));
+      blocked = taken[bank_of(addr[req])];
+      if (req >= M_ALU_RD && req < M_TP) begin
+        blocked = taken_other[bank_of(addr[req])];
+        for (int other = M_ALU_RD; other < req; other++) begin
+          if (valid[other] && bank_of(addr[other]) == bank_of(addr[req]) &&
+              addr[other] != addr[req]) begin
+            blocked = 1'b1;
+          end
+        end
       end
-      if (valid[req]) taken[bank_of(addr[req])] = 1'b1;
+      grant[req] = valid[req] && !blocked;
+      if (valid[req] && blocked && !busy) conflict_count[req]++;
+      if (req == M_TP && model_on && tp_ready !== !blocked) begin
+        report($sformatf("thread ready %0d, model %0d", tp_ready, !blocked));
+      end
+      if (valid[req]) begin
+        taken[bank_of(addr[req])] = 1'b1;
+        if (req < M_ALU_RD || req >= M_TP) taken_other[bank_of(addr[req])] = 1'b1;
+      end
       if (grant[req]) grant_count[req]++;
+    end
+
+    // An ALU write refused its bank goes to its port's holding register
+    for (int index = 0; index < ALU_WR_PORTS; index++) begin
+      take[index] = valid[M_ALU_WR+index] && !grant[M_ALU_WR+index] && !held_valid[index] && !busy;
+      for (int other = 0; other < ALU_WR_PORTS; other++) begin
+        if (other != index && held_valid[other] &&
+            bank_of(held_addr[other]) == bank_of(addr[M_ALU_WR+index])) begin
+          take[index] = 1'b0;
+        end
+      end
     end
 
     if (model_on) begin
@@ -203,12 +242,12 @@ module tb_opmem;
         end
       end
       for (int index = 0; index < ALU_WR_PORTS; index++) begin
-        if (alu_wr_grant[index] !== grant[M_ALU_WR+index]) begin
+        if (alu_wr_grant[index] !== (grant[M_ALU_WR+index] || take[index])) begin
           report($sformatf(
                  "ALU write %0d grant %0d, model %0d",
                  index,
                  alu_wr_grant[index],
-                 grant[M_ALU_WR+index]
+                 grant[M_ALU_WR+index] || take[index]
                  ));
         end
       end
@@ -274,11 +313,24 @@ module tb_opmem;
         pipe1_bad[port]   = ^flips[addr[req]];
       end
     end
+    // A held word counts as written when it is taken
     for (int req = 0; req < M_REQS; req++) begin
-      if (grant[req] && we[req]) begin
+      if (grant[req] && we[req] && !(req >= M_HELD && req < M_ALU_WR)) begin
         shadow[addr[req]] = data[req];
         flips[addr[req]]  = '0;
       end
+    end
+    for (int index = 0; index < ALU_WR_PORTS; index++) begin
+      if (take[index]) begin
+        shadow[addr[M_ALU_WR+index]] = data[M_ALU_WR+index];
+        flips[addr[M_ALU_WR+index]]  = '0;
+        held_valid[index]            = 1'b1;
+        held_addr[index]             = addr[M_ALU_WR+index];
+      end else if (grant[M_HELD+index] ||
+                   (valid[M_ARR_WR] && addr[M_ARR_WR] == held_addr[index])) begin
+        held_valid[index] = 1'b0;
+      end
+      if (!rst_n || clear) held_valid[index] = 1'b0;
     end
 
     // Sweep
@@ -485,6 +537,7 @@ module tb_opmem;
         // The array and the lane never put two of their own writes, or two
         // array accesses, on one bank.
         if (low < M_ALU_WR) continue;
+        if (high >= M_HELD && high < M_ALU_WR) continue;
         if (high >= M_ALU_WR && low < M_ALU_RD) continue;
         @(negedge clk);
         idle_ports();
@@ -660,7 +713,7 @@ module tb_opmem;
     for (int req = 0; req < M_REQS; req++) begin
       $display("requester %0d: %0d grants, %0d lost to a higher priority", req, grant_count[req],
                conflict_count[req]);
-      if (req < M_ALU_WR && conflict_count[req] != 0) begin
+      if (req < M_HELD && conflict_count[req] != 0) begin
         report($sformatf("array requester %0d lost a bank", req));
       end
       if (req >= M_ALU_WR && conflict_count[req] == 0) begin
