@@ -12,7 +12,8 @@ module ipk_mont_array
     parameter int unsigned WORD_W     = 64,
     parameter int unsigned NUM_PE     = 16,
     parameter int unsigned MAX_WORDS  = 64,
-    parameter int unsigned LINK_DEPTH = 16
+    parameter int unsigned LINK_DEPTH = 16,
+    parameter int unsigned LANE_W     = 6
 ) (
     input  logic                                                  i_clk,
     input  logic                                                  i_rst_n,
@@ -29,6 +30,9 @@ module ipk_mont_array
     output logic        [NUM_THREADS-1:0]                         o_wr_valid,
     output opaddr_t     [NUM_THREADS-1:0]                         o_wr_addr,
     output logic        [NUM_THREADS-1:0][WORD_W-1:0]             o_wr_data,
+    // ALU lane requests, which result writes yield to
+    input  logic        [NUM_THREADS-1:0][LANE_W-1:0]             i_lane_valid,
+    input  opaddr_t     [NUM_THREADS-1:0][LANE_W-1:0]             i_lane_addr,
     // Modulus buffer clear
     input  logic        [NUM_THREADS-1:0]                         i_clear,
     output logic        [NUM_THREADS-1:0]                         o_clear_busy
@@ -124,7 +128,8 @@ module ipk_mont_array
 
     ipk_mont_out #(
         .WORD_W   (WORD_W),
-        .MAX_WORDS(MAX_WORDS)
+        .MAX_WORDS(MAX_WORDS),
+        .LANE_W   (LANE_W)
     ) u_out (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -138,6 +143,8 @@ module ipk_mont_array
         .i_emit_nword (coll_nword[t]),
         .i_rd_valid   (o_rd_valid[t]),
         .i_rd_addr    (o_rd_addr[t]),
+        .i_lane_valid (i_lane_valid[t]),
+        .i_lane_addr  (i_lane_addr[t]),
         .o_wr_valid   (o_wr_valid[t]),
         .o_wr_addr    (o_wr_addr[t]),
         .o_wr_data    (o_wr_data[t]),

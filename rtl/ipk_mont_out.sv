@@ -12,7 +12,8 @@ module ipk_mont_out
   import ipk_mont_pkg::*;
 #(
     parameter int unsigned WORD_W    = 64,
-    parameter int unsigned MAX_WORDS = 64
+    parameter int unsigned MAX_WORDS = 64,
+    parameter int unsigned LANE_W    = 6
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -29,6 +30,9 @@ module ipk_mont_out
     // Reads issued this cycle, so that writes avoid their banks
     input  logic        [       1:0] i_rd_valid,
     input  opaddr_t     [       1:0] i_rd_addr,
+    // ALU lane requests of this cycle, which a write may yield to
+    input  logic        [LANE_W-1:0] i_lane_valid,
+    input  opaddr_t     [LANE_W-1:0] i_lane_addr,
     // Operand memory write
     output logic                     o_wr_valid,
     output opaddr_t                  o_wr_addr,
@@ -68,6 +72,7 @@ module ipk_mont_out
   localparam int unsigned TRAIN_AW = $clog2(TRAIN_DEPTH);
   localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned WQ_AW = $clog2(WQ_DEPTH);
+  localparam int unsigned YIELD_MAX = WQ_DEPTH / 2;
   localparam int unsigned IDX_W = $clog2(MAX_WORDS + 3);
   localparam int unsigned SUB_AW = SEG_W + IDX_W;
 
@@ -375,7 +380,32 @@ module ipk_mont_out
   assign head_bank = wq_addr_r[wq_head_r][OPMEM_BANK_W-1:0];
   assign bank_busy = (i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == head_bank))
                   || (i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == head_bank));
-  assign wq_pop = (wq_count_r != '0) && !bank_busy;
+
+  // A word yields its bank to the ALU lane for one cycle at most, and only
+  // while the queue is at most half full, so the array is never held up.
+  logic lane_wants;
+  logic yield;
+  logic yield_r;
+
+  always_comb begin
+    lane_wants = 1'b0;
+    for (int port = 0; port < LANE_W; port++) begin
+      if (i_lane_valid[port] && i_lane_addr[port][OPMEM_BANK_W-1:0] == head_bank) begin
+        lane_wants = 1'b1;
+      end
+    end
+  end
+
+  assign yield  = lane_wants && !yield_r && (wq_count_r <= (WQ_AW + 1)'(YIELD_MAX));
+  assign wq_pop = (wq_count_r != '0) && !bank_busy && !yield;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yield_r <= 1'b0;
+    end else begin
+      yield_r <= yield && (wq_count_r != '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,6 +453,14 @@ module ipk_mont_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wq_push |-> ((wq_count_r != (WQ_AW + 1)'(WQ_DEPTH)) || wq_pop))
   else $error("write queue overflow");
+
+  a_yield_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) yield_r |-> !yield)
+  else $error("write held for the ALU lane twice in a row");
+
+  a_yield_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) yield_r |-> wq_pop || bank_busy)
+  else $error("write held for the ALU lane not written in the next cycle");
 
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -275,6 +275,9 @@ module ipk_top
   opaddr_t      [NUM_THREADS-1:0][ALU_WR_PORTS-1:0] alu_mem_wr_addr;
   word_t        [NUM_THREADS-1:0][ALU_WR_PORTS-1:0] alu_mem_wr_data;
   logic         [NUM_THREADS-1:0][ALU_WR_PORTS-1:0] alu_mem_wr_grant;
+  localparam int unsigned ALU_PORTS = ALU_RD_PORTS + ALU_WR_PORTS;
+  logic         [NUM_THREADS-1:0][ALU_PORTS-1:0]  lane_valid;
+  opaddr_t      [NUM_THREADS-1:0][ALU_PORTS-1:0]  lane_addr;
   logic         [NUM_THREADS-1:0][    UC_AW-1:0]  rom_addr;
   uc_instr_t    [NUM_THREADS-1:0]                 rom_data;
 
@@ -606,7 +609,14 @@ module ipk_top
   // ---------------------------------------------------------------------------
   // Montgomery array and microcode ROM
   // ---------------------------------------------------------------------------
-  ipk_mont_array u_mont_array (
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_lane
+    assign lane_valid[t] = {alu_mem_wr_valid[t], alu_mem_rd_valid[t]};
+    assign lane_addr[t]  = {alu_mem_wr_addr[t], alu_mem_rd_addr[t]};
+  end
+
+  ipk_mont_array #(
+      .LANE_W(ALU_PORTS)
+  ) u_mont_array (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_issue_valid(mont_valid),
@@ -620,6 +630,8 @@ module ipk_top
       .o_wr_valid   (arr_wr_valid),
       .o_wr_addr    (arr_wr_addr),
       .o_wr_data    (arr_wr_data),
+      .i_lane_valid (lane_valid),
+      .i_lane_addr  (lane_addr),
       .i_clear      (array_clear),
       .o_clear_busy (array_clear_busy)
   );

@@ -65,6 +65,8 @@ module tb_mont;
       .o_wr_valid   (wr_valid),
       .o_wr_addr    (wr_addr),
       .o_wr_data    (wr_data),
+      .i_lane_valid ('0),
+      .i_lane_addr  ('0),
       .i_clear      (clear),
       .o_clear_busy (clear_busy)
   );

@@ -55,6 +55,8 @@ module tb_core;
   opaddr_t [NT-1:0][1:0] alu_mem_wr_addr;
   word_t   [NT-1:0][1:0] alu_mem_wr_data;
   logic [NT-1:0] opmem_clear, opmem_clear_busy;
+  logic [NT-1:0][5:0] lane_valid;
+  opaddr_t [NT-1:0][5:0] lane_addr;
   logic [NT-1:0] tp_valid, tp_ready, tp_we, tp_rvalid, perr;
   opaddr_t [NT-1:0] tp_addr;
   word_t [NT-1:0] tp_wdata, tp_rdata;
@@ -72,6 +74,11 @@ module tb_core;
       .o_data(rom_data)
   );
 
+  for (genvar t = 0; t < NT; t++) begin : g_lane
+    assign lane_valid[t] = {alu_mem_wr_valid[t], alu_mem_rd_valid[t]};
+    assign lane_addr[t]  = {alu_mem_wr_addr[t], alu_mem_rd_addr[t]};
+  end
+
   ipk_mont_array u_mont_array (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -86,6 +93,8 @@ module tb_core;
       .o_wr_valid   (arr_wr_valid),
       .o_wr_addr    (arr_wr_addr),
       .o_wr_data    (arr_wr_data),
+      .i_lane_valid (lane_valid),
+      .i_lane_addr  (lane_addr),
       .i_clear      (array_clear),
       .o_clear_busy (array_clear_busy)
   );

@@ -107,6 +107,8 @@ module fv_mont
       .o_wr_valid   (wr_valid),
       .o_wr_addr    (wr_addr),
       .o_wr_data    (wr_data),
+      .i_lane_valid ('0),
+      .i_lane_addr  ('0),
       .i_clear      ('0),
       .o_clear_busy (clear_busy)
   );
