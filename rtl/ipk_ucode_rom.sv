@@ -30,110 +30,110 @@ module ipk_ucode_rom
       11'd12:   word = 111'h04000000000000000000009002c3;  // jopc 0x12 ecdh
       11'd13:   word = 111'h6300000000000000000000000000;  // exec
       11'd14:   word = 111'h6500000000000000000000400000;  // end UNSUPPORTED
-      11'd15:   word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd16:   word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
-      11'd17:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd15:   word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd16:   word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
+      11'd17:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd18:   word = 111'h6300000000000000000000000000;  // exec
       11'd19:   word = 111'h020000000000000000000000005a;  // call check_n
-      11'd20:   word = 111'h2a008164802c0000000000000000;  // cmplt a=B b=N len=S
+      11'd20:   word = 111'h2a00816880300000000000000000;  // cmplt a=B b=N len=S
       11'd21:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd22:   word = 111'h0200000000000000000000000064;  // call prep
       11'd23:   word = 111'h0200000000000000000000000078;  // call expo_e
       11'd24:   word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd25:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd26:   word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd27:   word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
-      11'd28:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
-      11'd29:   word = 111'h626000000000000082f000000000;  // rand d=K len=1
-      11'd30:   word = 111'h626000000000000081a800000000;  // rand d=C len=1
+      11'd26:   word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd27:   word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
+      11'd28:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
+      11'd29:   word = 111'h626000000000000082f400000000;  // rand d=K len=1
+      11'd30:   word = 111'h6260000000000000819400000000;  // rand d=C len=1
       11'd31:   word = 111'h6300000000000000000000000000;  // exec
       11'd32:   word = 111'h020000000000000000000000005a;  // call check_n
-      11'd33:   word = 111'h2a008164802c0000000000000000;  // cmplt a=B b=N len=S
+      11'd33:   word = 111'h2a00816880300000000000000000;  // cmplt a=B b=N len=S
       11'd34:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd35:   word = 111'h0200000000000000000000000064;  // call prep
-      11'd36:   word = 111'h2300802c810c0000820800000000;  // sub d=ACC1 a=N b=ONE len=S
-      11'd37:   word = 111'h420682f082080000ffd800000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
-      11'd38:   word = 111'h2250ffa0ffd80000ffd800000000;  // add d=X1 a=X0 b=X1 len=XW
-      11'd39:   word = 111'h420681a8802c0000825000000000;  // mul d=ACC2 a=C b=N rows=1 len=S
-      11'd40:   word = 111'h2220816482500000816400000000;  // add d=B a=B b=ACC2 len=S2
+      11'd36:   word = 111'h2300803081180000821000000000;  // sub d=ACC1 a=N b=ONE len=S
+      11'd37:   word = 111'h420682f482100000ffcc00000000;  // mul d=X1 a=K b=ACC1 rows=1 len=S
+      11'd38:   word = 111'h2250ff9cffcc0000ffcc00000000;  // add d=X1 a=X0 b=X1 len=XW
+      11'd39:   word = 111'h4206819480300000826000000000;  // mul d=ACC2 a=C b=N rows=1 len=S
+      11'd40:   word = 111'h2220816882600000816800000000;  // add d=B a=B b=ACC2 len=S2
       11'd41:   word = 111'h020000000000000000000000008c;  // call expo_x
-      11'd42:   word = 111'h2b40ffa000000000000000000000;  // iszero a=X0 len=EW
-      11'd43:   word = 111'h3000810c82b4000081c400000000;  // sel d=ACC0 a=ONE b=RES len=S
-      11'd44:   word = 111'h640000000000000081c400000000;  // store d=ACC0 kind=N
+      11'd42:   word = 111'h2b40ff9c00000000000000000000;  // iszero a=X0 len=EW
+      11'd43:   word = 111'h3000811882b4000081c800000000;  // sel d=ACC0 a=ONE b=RES len=S
+      11'd44:   word = 111'h640000000000000081c800000000;  // store d=ACC0 kind=N
       11'd45:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd46:   word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd47:   word = 111'h600000000000000081a800000000;  // load d=C kind=N
-      11'd48:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd46:   word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd47:   word = 111'h6000000000000000819400000000;  // load d=C kind=N
+      11'd48:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd49:   word = 111'h6300000000000000000000000000;  // exec
       11'd50:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd51:   word = 111'h020000000000000000000000005d;  // call check_bc
       11'd52:   word = 111'h0200000000000000000000000064;  // call prep
-      11'd53:   word = 111'h4003816481a8000081c400000000;  // mm d=ACC0 a=B b=C
-      11'd54:   word = 111'h410381c480d4000082b400000800;  // mmx d=RES a=ACC0 b=R2
+      11'd53:   word = 111'h400381688194000081c800000000;  // mm d=ACC0 a=B b=C
+      11'd54:   word = 111'h410381c880c4000082b400000800;  // mmx d=RES a=ACC0 b=R2
       11'd55:   word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd56:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd57:   word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd58:   word = 111'h600000000000000081a800000000;  // load d=C kind=N
-      11'd59:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd57:   word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd58:   word = 111'h6000000000000000819400000000;  // load d=C kind=N
+      11'd59:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd60:   word = 111'h6300000000000000000000000000;  // exec
       11'd61:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd62:   word = 111'h020000000000000000000000005d;  // call check_bc
-      11'd63:   word = 111'h2500816481a8802c82b400000000;  // modadd d=RES a=B b=C c=N len=S
+      11'd63:   word = 111'h250081688194803082b400000000;  // modadd d=RES a=B b=C c=N len=S
       11'd64:   word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd65:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd66:   word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd67:   word = 111'h600000000000000081a800000000;  // load d=C kind=N
-      11'd68:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd66:   word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd67:   word = 111'h6000000000000000819400000000;  // load d=C kind=N
+      11'd68:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd69:   word = 111'h6300000000000000000000000000;  // exec
       11'd70:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd71:   word = 111'h020000000000000000000000005d;  // call check_bc
-      11'd72:   word = 111'h2600816481a8802c82b400000000;  // modsub d=RES a=B b=C c=N len=S
+      11'd72:   word = 111'h260081688194803082b400000000;  // modsub d=RES a=B b=C c=N len=S
       11'd73:   word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd74:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd75:   word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
-      11'd76:   word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd75:   word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
+      11'd76:   word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd77:   word = 111'h6300000000000000000000000000;  // exec
       11'd78:   word = 111'h020000000000000000000000005a;  // call check_n
       11'd79:   word = 111'h0200000000000000000000000064;  // call prep
-      11'd80:   word = 111'h2020ffa00000000081c400000000;  // copy d=ACC0 a=X0 len=S2
-      11'd81:   word = 111'h410381c480d40000820800000800;  // mmx d=ACC1 a=ACC0 b=R2
-      11'd82:   word = 111'h2160000000000000816700080000;  // setw d=B+S2 imm=1 len=1
-      11'd83:   word = 111'h4103816480d4000081a800000800;  // mmx d=C a=B b=R2
-      11'd84:   word = 111'h410381a880d40000825000000800;  // mmx d=ACC2 a=C b=R2
-      11'd85:   word = 111'h4103ffa38250000081a800000800;  // mmx d=C a=X0+S2 b=ACC2
-      11'd86:   word = 111'h2530820881a8802c81c400000000;  // modadd d=ACC0 a=ACC1 b=C c=N len=S3
-      11'd87:   word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd80:   word = 111'h2020ff9c0000000081c800000000;  // copy d=ACC0 a=X0 len=S2
+      11'd81:   word = 111'h410381c880c40000821000000800;  // mmx d=ACC1 a=ACC0 b=R2
+      11'd82:   word = 111'h2160000000000000816b00080000;  // setw d=B+S2 imm=1 len=1
+      11'd83:   word = 111'h4103816880c40000819400000800;  // mmx d=C a=B b=R2
+      11'd84:   word = 111'h4103819480c40000826000000800;  // mmx d=ACC2 a=C b=R2
+      11'd85:   word = 111'h4103ff9f82600000819400000800;  // mmx d=C a=X0+S2 b=ACC2
+      11'd86:   word = 111'h253082108194803081c800000000;  // modadd d=ACC0 a=ACC1 b=C c=N len=S3
+      11'd87:   word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd88:   word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd89:   word = 111'h6500000000000000000000000000;  // end OK
-      11'd90:   word = 111'h2c60802c00000000000000000000;  // bit a=N imm=0 len=1
+      11'd90:   word = 111'h2c60803000000000000000000000;  // bit a=N imm=0 len=1
       11'd91:   word = 111'h0700000000000000000000000062;  // jnf even_error
       11'd92:   word = 111'h0300000000000000000000000000;  // ret
-      11'd93:   word = 111'h2a008164802c0000000000000000;  // cmplt a=B b=N len=S
+      11'd93:   word = 111'h2a00816880300000000000000000;  // cmplt a=B b=N len=S
       11'd94:   word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd95:   word = 111'h2a0081a8802c0000000000000000;  // cmplt a=C b=N len=S
+      11'd95:   word = 111'h2a00819480300000000000000000;  // cmplt a=C b=N len=S
       11'd96:   word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd97:   word = 111'h0300000000000000000000000000;  // ret
       11'd98:   word = 111'h6500000000000000000000080000;  // end EVEN_MODULUS
       11'd99:   word = 111'h6500000000000000000000100000;  // end OPERAND_RANGE
-      11'd100:  word = 111'h2160000000000000810c00080000;  // setw d=ONE imm=1 len=1
-      11'd101:  word = 111'h2f70802c00000000807400000000;  // n0 d=N0 a=N len=2
-      11'd102:  word = 111'h42078074802c0000809000000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd103:  word = 111'h4326809080740000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd104:  word = 111'h4306802c80740000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd105:  word = 111'h2e00802c00000000000000000000;  // bitlen a=N len=S
+      11'd100:  word = 111'h2160000000000000811800080000;  // setw d=ONE imm=1 len=1
+      11'd101:  word = 111'h2f70803000000000805000000000;  // n0 d=N0 a=N len=2
+      11'd102:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd103:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd104:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd105:  word = 111'h2e00803000000000000000000000;  // bitlen a=N len=S
       11'd106:  word = 111'h1100000000000000000000000000;  // ldseff
-      11'd107:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd107:  word = 111'h216000000000000081ca00080000;  // setw d=ACC0+E1 imm=1 len=1
       11'd108:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd109:  word = 111'h310081c40000802c81c400100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
+      11'd109:  word = 111'h310081c80000803081c800100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
       11'd110:  word = 111'h0100000000000000000000000070;  // jmp prep_dbl_next
-      11'd111:  word = 111'h310081c40000802c81c400000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
+      11'd111:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
       11'd112:  word = 111'h090000000000000000000000086f;  // djnz c1 prep_dbl
-      11'd113:  word = 111'h320081c40000802c81c400000000;  // dblend d=ACC0 a=ACC0 c=N imm=0
+      11'd113:  word = 111'h320081c80000803081c800000000;  // dblend d=ACC0 a=ACC0 c=N imm=0
       11'd114:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
-      11'd115:  word = 111'h410981c481c40000820800000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
-      11'd116:  word = 111'h410982088208000081c400000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
+      11'd115:  word = 111'h410981c881c80000821000000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
+      11'd116:  word = 111'h410982108210000081c800000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
       11'd117:  word = 111'h0900000000000000000000000873;  // djnz c1 prep_sqr
-      11'd118:  word = 111'h203081c40000000080d400000000;  // copy d=R2 a=ACC0 len=S3
+      11'd118:  word = 111'h203081c80000000080c400000000;  // copy d=R2 a=ACC0 len=S3
       11'd119:  word = 111'h0300000000000000000000000000;  // ret
       11'd120:  word = 111'h1000000000000000000000180084;  // jele 3 expo_e2
       11'd121:  word = 111'h1000000000000000000000400088;  // jele 8 expo_e3
@@ -164,83 +164,83 @@ module ipk_ucode_rom
       11'd146:  word = 111'h05000000000000000000010000c6;  // jsle 32 expo5_x
       11'd147:  word = 111'h01000000000000000000000000b2;  // jmp expo4_x
       11'd148:  word = 111'h02000000000000000000000000d0;  // call table2
-      11'd149:  word = 111'h2d50ffa000000000000000001800;  // ext a=X0 width=win imm=pos len=XW
-      11'd150:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd149:  word = 111'h2d50ff9c00000000000000001800;  // ext a=X0 width=win imm=pos len=XW
+      11'd150:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd151:  word = 111'h0200000000000000000000000114;  // call square2_chain
       11'd152:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd153:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd154:  word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd154:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
       11'd155:  word = 111'h0900000000000000000000000095;  // djnz c0 loop2_e
-      11'd156:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd156:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd157:  word = 111'h0300000000000000000000000000;  // ret
       11'd158:  word = 111'h02000000000000000000000000d6;  // call table3
-      11'd159:  word = 111'h2d50ffa000000000000000001800;  // ext a=X0 width=win imm=pos len=XW
-      11'd160:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd159:  word = 111'h2d50ff9c00000000000000001800;  // ext a=X0 width=win imm=pos len=XW
+      11'd160:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd161:  word = 111'h0200000000000000000000000116;  // call square3_chain
       11'd162:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd163:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd164:  word = 111'h40038208a300000081c400000000;  // mm d=ACC0 a=ACC1 b=T[win]
+      11'd164:  word = 111'h40038210a300000081c800000000;  // mm d=ACC0 a=ACC1 b=T[win]
       11'd165:  word = 111'h090000000000000000000000009f;  // djnz c0 loop3_e
-      11'd166:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd166:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd167:  word = 111'h0300000000000000000000000000;  // ret
       11'd168:  word = 111'h02000000000000000000000000e0;  // call table4
-      11'd169:  word = 111'h2d50ffa000000000000000001800;  // ext a=X0 width=win imm=pos len=XW
-      11'd170:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd169:  word = 111'h2d50ff9c00000000000000001800;  // ext a=X0 width=win imm=pos len=XW
+      11'd170:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd171:  word = 111'h020000000000000000000000011a;  // call square4_chain
       11'd172:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd173:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd174:  word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd174:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
       11'd175:  word = 111'h09000000000000000000000000a9;  // djnz c0 loop4_e
-      11'd176:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd176:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd177:  word = 111'h0300000000000000000000000000;  // ret
       11'd178:  word = 111'h02000000000000000000000000e0;  // call table4
-      11'd179:  word = 111'h2d50ffd800000000000000001800;  // ext a=X1 width=win imm=pos len=XW
-      11'd180:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd179:  word = 111'h2d50ffcc00000000000000001800;  // ext a=X1 width=win imm=pos len=XW
+      11'd180:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd181:  word = 111'h020000000000000000000000011a;  // call square4_chain
       11'd182:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd183:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd184:  word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd184:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
       11'd185:  word = 111'h09000000000000000000000000b3;  // djnz c0 loop4_x
-      11'd186:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd186:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd187:  word = 111'h0300000000000000000000000000;  // ret
       11'd188:  word = 111'h02000000000000000000000000f2;  // call table5
-      11'd189:  word = 111'h2d50ffa000000000000000001800;  // ext a=X0 width=win imm=pos len=XW
-      11'd190:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd189:  word = 111'h2d50ff9c00000000000000001800;  // ext a=X0 width=win imm=pos len=XW
+      11'd190:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd191:  word = 111'h020000000000000000000000011e;  // call square5_chain
       11'd192:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd193:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd194:  word = 111'h40038208a300000081c400000000;  // mm d=ACC0 a=ACC1 b=T[win]
+      11'd194:  word = 111'h40038210a300000081c800000000;  // mm d=ACC0 a=ACC1 b=T[win]
       11'd195:  word = 111'h09000000000000000000000000bd;  // djnz c0 loop5_e
-      11'd196:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd196:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd197:  word = 111'h0300000000000000000000000000;  // ret
       11'd198:  word = 111'h02000000000000000000000000f2;  // call table5
-      11'd199:  word = 111'h2d50ffd800000000000000001800;  // ext a=X1 width=win imm=pos len=XW
-      11'd200:  word = 111'h400381c481c40000820800002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
+      11'd199:  word = 111'h2d50ffcc00000000000000001800;  // ext a=X1 width=win imm=pos len=XW
+      11'd200:  word = 111'h400381c881c80000821000002000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1
       11'd201:  word = 111'h020000000000000000000000011e;  // call square5_chain
       11'd202:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd203:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd204:  word = 111'h40038208a300000081c400000000;  // mm d=ACC0 a=ACC1 b=T[win]
+      11'd204:  word = 111'h40038210a300000081c800000000;  // mm d=ACC0 a=ACC1 b=T[win]
       11'd205:  word = 111'h09000000000000000000000000c7;  // djnz c0 loop5_x
-      11'd206:  word = 111'h410381c4810c000082b400000800;  // mmx d=RES a=ACC0 b=ONE
+      11'd206:  word = 111'h410381c88118000082b400000800;  // mmx d=RES a=ACC0 b=ONE
       11'd207:  word = 111'h0300000000000000000000000000;  // ret
-      11'd208:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd209:  word = 111'h4003816480d40000834000000000;  // mm d=T[1] a=B b=R2
+      11'd208:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd209:  word = 111'h4003816880c40000834000000000;  // mm d=T[1] a=B b=R2
       11'd210:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd211:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
-      11'd212:  word = 111'h400380d4810c000081c400000000;  // mm d=ACC0 a=R2 b=ONE
+      11'd212:  word = 111'h400380c48118000081c800000000;  // mm d=ACC0 a=R2 b=ONE
       11'd213:  word = 111'h0300000000000000000000000000;  // ret
-      11'd214:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd215:  word = 111'h4003816480d40000834000000000;  // mm d=T[1] a=B b=R2
+      11'd214:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd215:  word = 111'h4003816880c40000834000000000;  // mm d=T[1] a=B b=R2
       11'd216:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd217:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd218:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
       11'd219:  word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
       11'd220:  word = 111'h4003844083400000848000000000;  // mm d=T[6] a=T[5] b=T[1]
       11'd221:  word = 111'h400384808340000084c000000000;  // mm d=T[7] a=T[6] b=T[1]
-      11'd222:  word = 111'h400380d4810c000081c400000000;  // mm d=ACC0 a=R2 b=ONE
+      11'd222:  word = 111'h400380c48118000081c800000000;  // mm d=ACC0 a=R2 b=ONE
       11'd223:  word = 111'h0300000000000000000000000000;  // ret
-      11'd224:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd225:  word = 111'h4003816480d40000834000000000;  // mm d=T[1] a=B b=R2
+      11'd224:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd225:  word = 111'h4003816880c40000834000000000;  // mm d=T[1] a=B b=R2
       11'd226:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd227:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd228:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -255,10 +255,10 @@ module ipk_ucode_rom
       11'd237:  word = 111'h4003860083400000864000000000;  // mm d=T[13] a=T[12] b=T[1]
       11'd238:  word = 111'h4003864083400000868000000000;  // mm d=T[14] a=T[13] b=T[1]
       11'd239:  word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
-      11'd240:  word = 111'h400380d4810c000081c400000000;  // mm d=ACC0 a=R2 b=ONE
+      11'd240:  word = 111'h400380c48118000081c800000000;  // mm d=ACC0 a=R2 b=ONE
       11'd241:  word = 111'h0300000000000000000000000000;  // ret
-      11'd242:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd243:  word = 111'h4003816480d40000834000000000;  // mm d=T[1] a=B b=R2
+      11'd242:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd243:  word = 111'h4003816880c40000834000000000;  // mm d=T[1] a=B b=R2
       11'd244:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd245:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd246:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -289,80 +289,80 @@ module ipk_ucode_rom
       11'd271:  word = 111'h40038a00834000008a4000000000;  // mm d=T[29] a=T[28] b=T[1]
       11'd272:  word = 111'h40038a40834000008a8000000000;  // mm d=T[30] a=T[29] b=T[1]
       11'd273:  word = 111'h40038a80834000008ac000000000;  // mm d=T[31] a=T[30] b=T[1]
-      11'd274:  word = 111'h400380d4810c000081c400000000;  // mm d=ACC0 a=R2 b=ONE
+      11'd274:  word = 111'h400380c48118000081c800000000;  // mm d=ACC0 a=R2 b=ONE
       11'd275:  word = 111'h0300000000000000000000000000;  // ret
-      11'd276:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd276:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
       11'd277:  word = 111'h0300000000000000000000000000;  // ret
-      11'd278:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
-      11'd279:  word = 111'h4003825082500000820800002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
+      11'd278:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd279:  word = 111'h4003826082600000821000002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
       11'd280:  word = 111'h0300000000000000000000000000;  // ret
-      11'd281:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd282:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
-      11'd283:  word = 111'h4003825082500000820800002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
-      11'd284:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd281:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd282:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd283:  word = 111'h4003826082600000821000002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
+      11'd284:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
       11'd285:  word = 111'h0300000000000000000000000000;  // ret
-      11'd286:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
-      11'd287:  word = 111'h4003825082500000820800002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
-      11'd288:  word = 111'h4003820882080000825000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
-      11'd289:  word = 111'h4003825082500000820800002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
+      11'd286:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd287:  word = 111'h4003826082600000821000002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
+      11'd288:  word = 111'h4003821082100000826000002000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1
+      11'd289:  word = 111'h4003826082600000821000002000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1
       11'd290:  word = 111'h0300000000000000000000000000;  // ret
       11'd291:  word = 111'h1500000000000000000000000132;  // jflag 0 rsa_crt_slot
-      11'd292:  word = 111'h6000000000000000ffd800000000;  // load d=X1 kind=N
+      11'd292:  word = 111'h6000000000000000ffcc00000000;  // load d=X1 kind=N
       11'd293:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd294:  word = 111'h6000000000000000802c00001000;  // load d=N kind=HALF
-      11'd295:  word = 111'h60000000000000008b1c00001000;  // load d=Q kind=HALF
-      11'd296:  word = 111'h60000000000000008c0c00001000;  // load d=XP kind=HALF
-      11'd297:  word = 111'h60000000000000008c6800001000;  // load d=XQ kind=HALF
+      11'd294:  word = 111'h6000000000000000803000001000;  // load d=N kind=HALF
+      11'd295:  word = 111'h60000000000000008b2000001000;  // load d=Q kind=HALF
+      11'd296:  word = 111'h60000000000000008c3400001000;  // load d=XP kind=HALF
+      11'd297:  word = 111'h60000000000000008c5800001000;  // load d=XQ kind=HALF
       11'd298:  word = 111'h60000000000000008dc000001000;  // load d=QINV kind=HALF
       11'd299:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd300:  word = 111'h6000000000000000ffa300000800;  // load d=X0+S2 kind=E
+      11'd300:  word = 111'h6000000000000000ff9f00000800;  // load d=X0+S2 kind=E
       11'd301:  word = 111'h020000000000000000000000024a;  // call crt_rand
       11'd302:  word = 111'h6300000000000000000000000000;  // exec
       11'd303:  word = 111'h020000000000000000000000024f;  // call crt_check
       11'd304:  word = 111'h0200000000000000000000000270;  // call crt_derive
       11'd305:  word = 111'h0100000000000000000000000141;  // jmp crt_run
-      11'd306:  word = 111'h6000000000000000ffd800000000;  // load d=X1 kind=N
+      11'd306:  word = 111'h6000000000000000ffcc00000000;  // load d=X1 kind=N
       11'd307:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd308:  word = 111'h6100000000000000802c00000000;  // key d=N offset=0 len=S
-      11'd309:  word = 111'h61000000000000008b1c01000000;  // key d=Q offset=32 len=S
-      11'd310:  word = 111'h61000000000000008c0c02000000;  // key d=XP offset=64 len=S
-      11'd311:  word = 111'h61000000000000008c6803000000;  // key d=XQ offset=96 len=S
+      11'd308:  word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
+      11'd309:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
+      11'd310:  word = 111'h61000000000000008c3402000000;  // key d=XP offset=64 len=S
+      11'd311:  word = 111'h61000000000000008c5803000000;  // key d=XQ offset=96 len=S
       11'd312:  word = 111'h61000000000000008dc004000000;  // key d=QINV offset=128 len=S
-      11'd313:  word = 111'h610000000000000080d406000000;  // key d=R2 offset=192 len=S
-      11'd314:  word = 111'h61000000000000008bd407000000;  // key d=R2Q offset=224 len=S
+      11'd313:  word = 111'h610000000000000080c406000000;  // key d=R2 offset=192 len=S
+      11'd314:  word = 111'h61000000000000008be407000000;  // key d=R2Q offset=224 len=S
       11'd315:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd316:  word = 111'h6160000000000000ffa305000000;  // key d=X0+S2 offset=160 len=1
+      11'd316:  word = 111'h6160000000000000ff9f05000000;  // key d=X0+S2 offset=160 len=1
       11'd317:  word = 111'h020000000000000000000000024a;  // call crt_rand
       11'd318:  word = 111'h6300000000000000000000000000;  // exec
       11'd319:  word = 111'h020000000000000000000000024f;  // call crt_check
       11'd320:  word = 111'h0200000000000000000000000266;  // call crt_const
-      11'd321:  word = 111'h2160000000000000816700080000;  // setw d=B+S2 imm=1 len=1
-      11'd322:  word = 111'h2020ffd80000000081a800000000;  // copy d=C a=X1 len=S2
-      11'd323:  word = 111'h2000ffdb0000000082f000000000;  // copy d=K a=X1+S2 len=S
-      11'd324:  word = 111'h400382f080d40000820800000000;  // mm d=ACC1 a=K b=R2
-      11'd325:  word = 111'h4003816480d400008e1c00000000;  // mm d=WRP a=B b=R2
-      11'd326:  word = 111'h400382f08bd400008ce400001000;  // mm d=AQ1 a=K b=R2Q mod=2
-      11'd327:  word = 111'h400381648bd400008e7400001000;  // mm d=WRQ a=B b=R2Q mod=2
-      11'd328:  word = 111'h400381a880d4000081c400000000;  // mm d=ACC0 a=C b=R2
-      11'd329:  word = 111'h400381a88bd400008c9800001000;  // mm d=AQ0 a=C b=R2Q mod=2
-      11'd330:  word = 111'h2300802c810c00008d6000000000;  // sub d=MP a=N b=ONE len=S
-      11'd331:  word = 111'h23008b1c810c00008db000000000;  // sub d=MQ a=Q b=ONE len=S
-      11'd332:  word = 111'h420686c08d600000838000000000;  // mul d=T[2] a=T[15] b=MP rows=1 len=S
-      11'd333:  word = 111'h42068ac08db00000878000000000;  // mul d=T[18] a=T[31] b=MQ rows=1 len=S
-      11'd334:  word = 111'h22208c0c838000008c0c00000000;  // add d=XP a=XP b=T[2] len=S2
-      11'd335:  word = 111'h22208c68878000008c6800000000;  // add d=XQ a=XQ b=T[18] len=S2
-      11'd336:  word = 111'h42068680802c00008d6000000000;  // mul d=MP a=T[14] b=N rows=1 len=S
-      11'd337:  word = 111'h42068a808b1c00008db000000000;  // mul d=MQ a=T[30] b=Q rows=1 len=S
-      11'd338:  word = 111'h400382088e1c0000825000000000;  // mm d=ACC2 a=ACC1 b=WRP
-      11'd339:  word = 111'h40038ce48e7400008d0800001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
-      11'd340:  word = 111'h223081c48d60000081c400000000;  // add d=ACC0 a=ACC0 b=MP len=S3
-      11'd341:  word = 111'h22308c988db000008c9800000000;  // add d=AQ0 a=AQ0 b=MQ len=S3
+      11'd321:  word = 111'h2160000000000000816b00080000;  // setw d=B+S2 imm=1 len=1
+      11'd322:  word = 111'h2020ffcc00000000819400000000;  // copy d=C a=X1 len=S2
+      11'd323:  word = 111'h2000ffcf0000000082f400000000;  // copy d=K a=X1+S2 len=S
+      11'd324:  word = 111'h400382f480c40000821000000000;  // mm d=ACC1 a=K b=R2
+      11'd325:  word = 111'h4003816880c400008e2400000000;  // mm d=WRP a=B b=R2
+      11'd326:  word = 111'h400382f48be400008ccc00001000;  // mm d=AQ1 a=K b=R2Q mod=2
+      11'd327:  word = 111'h400381688be400008e4400001000;  // mm d=WRQ a=B b=R2Q mod=2
+      11'd328:  word = 111'h4003819480c4000081c800000000;  // mm d=ACC0 a=C b=R2
+      11'd329:  word = 111'h400381948be400008ca800001000;  // mm d=AQ0 a=C b=R2Q mod=2
+      11'd330:  word = 111'h23008030811800008d6c00000000;  // sub d=MP a=N b=ONE len=S
+      11'd331:  word = 111'h23008b20811800008d9400000000;  // sub d=MQ a=Q b=ONE len=S
+      11'd332:  word = 111'h420686c08d6c0000838000000000;  // mul d=T[2] a=T[15] b=MP rows=1 len=S
+      11'd333:  word = 111'h42068ac08d940000878000000000;  // mul d=T[18] a=T[31] b=MQ rows=1 len=S
+      11'd334:  word = 111'h22208c34838000008c3400000000;  // add d=XP a=XP b=T[2] len=S2
+      11'd335:  word = 111'h22208c58878000008c5800000000;  // add d=XQ a=XQ b=T[18] len=S2
+      11'd336:  word = 111'h42068680803000008d6c00000000;  // mul d=MP a=T[14] b=N rows=1 len=S
+      11'd337:  word = 111'h42068a808b2000008d9400000000;  // mul d=MQ a=T[30] b=Q rows=1 len=S
+      11'd338:  word = 111'h400382108e240000826000000000;  // mm d=ACC2 a=ACC1 b=WRP
+      11'd339:  word = 111'h40038ccc8e4400008d3000001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
+      11'd340:  word = 111'h223081c88d6c000081c800000000;  // add d=ACC0 a=ACC0 b=MP len=S3
+      11'd341:  word = 111'h22308ca88d9400008ca800000000;  // add d=AQ0 a=AQ0 b=MQ len=S3
       11'd342:  word = 111'h0500000000000000000000800158;  // jsle 16 crt_w4
       11'd343:  word = 111'h0500000000000000000001000194;  // jsle 32 crt_w5
-      11'd344:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd345:  word = 111'h40038bd4810c0000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
-      11'd346:  word = 111'h223081c482500000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
-      11'd347:  word = 111'h22308c988d080000874000000000;  // add d=T[17] a=AQ0 b=AQ2 len=S3
+      11'd344:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd345:  word = 111'h40038be481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd346:  word = 111'h223081c882600000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
+      11'd347:  word = 111'h22308ca88d300000874000000000;  // add d=T[17] a=AQ0 b=AQ2 len=S3
       11'd348:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd349:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
       11'd350:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -394,158 +394,158 @@ module ipk_ucode_rom
       11'd376:  word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd377:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd378:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd379:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd379:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd380:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd381:  word = 111'h2d208c6800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd381:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd382:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd383:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd384:  word = 111'h2030a3000000000081c400000000;  // copy d=ACC0 a=T[win] len=S3
-      11'd385:  word = 111'h2030a700000000008c9800008000;  // copy d=AQ0 a=T[16+win2] len=S3
+      11'd384:  word = 111'h2030a3000000000081c800000000;  // copy d=ACC0 a=T[win] len=S3
+      11'd385:  word = 111'h2030a700000000008ca800008000;  // copy d=AQ0 a=T[16+win2] len=S3
       11'd386:  word = 111'h0900000000000000000000000183;  // djnz c0 crt_loop
-      11'd387:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
-      11'd388:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd389:  word = 111'h40038c988c9800008ce400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd387:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd388:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd389:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd390:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd391:  word = 111'h2d208c6800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
-      11'd392:  word = 111'h4003820882080000825000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd393:  word = 111'h40038ce48ce400008d0800001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd391:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd392:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd393:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd394:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd395:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd396:  word = 111'h4003825082500000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd397:  word = 111'h40038d088d0800008ce400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
-      11'd398:  word = 111'h4003820882080000825000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd399:  word = 111'h40038ce48ce400008d0800001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
-      11'd400:  word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd401:  word = 111'h40038d08a70000008c9800009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
+      11'd396:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
+      11'd397:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd398:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd399:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd400:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd401:  word = 111'h40038d30a70000008ca800009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
       11'd402:  word = 111'h0900000000000000000000000183;  // djnz c0 crt_loop
       11'd403:  word = 111'h01000000000000000000000001f1;  // jmp crt_garner
-      11'd404:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd405:  word = 111'h40038bd4810c00008f2c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
-      11'd406:  word = 111'h223081c482500000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
-      11'd407:  word = 111'h22308c988d0800008f6c00000000;  // add d=TQ[1] a=AQ0 b=AQ2 len=S3
+      11'd404:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd405:  word = 111'h40038be4811800008f1c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
+      11'd406:  word = 111'h223081c882600000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
+      11'd407:  word = 111'h22308ca88d3000008f5c00000000;  // add d=TQ[1] a=AQ0 b=AQ2 len=S3
       11'd408:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd409:  word = 111'h40038f6c8f6c00008fac00001000;  // mm d=TQ[2] a=TQ[1] b=TQ[1] mod=2
+      11'd409:  word = 111'h40038f5c8f5c00008f9c00001000;  // mm d=TQ[2] a=TQ[1] b=TQ[1] mod=2
       11'd410:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
-      11'd411:  word = 111'h40038fac8f6c00008fec00001000;  // mm d=TQ[3] a=TQ[2] b=TQ[1] mod=2
+      11'd411:  word = 111'h40038f9c8f5c00008fdc00001000;  // mm d=TQ[3] a=TQ[2] b=TQ[1] mod=2
       11'd412:  word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
-      11'd413:  word = 111'h40038fec8f6c0000902c00001000;  // mm d=TQ[4] a=TQ[3] b=TQ[1] mod=2
+      11'd413:  word = 111'h40038fdc8f5c0000901c00001000;  // mm d=TQ[4] a=TQ[3] b=TQ[1] mod=2
       11'd414:  word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
-      11'd415:  word = 111'h4003902c8f6c0000906c00001000;  // mm d=TQ[5] a=TQ[4] b=TQ[1] mod=2
+      11'd415:  word = 111'h4003901c8f5c0000905c00001000;  // mm d=TQ[5] a=TQ[4] b=TQ[1] mod=2
       11'd416:  word = 111'h4003844083400000848000000000;  // mm d=T[6] a=T[5] b=T[1]
-      11'd417:  word = 111'h4003906c8f6c000090ac00001000;  // mm d=TQ[6] a=TQ[5] b=TQ[1] mod=2
+      11'd417:  word = 111'h4003905c8f5c0000909c00001000;  // mm d=TQ[6] a=TQ[5] b=TQ[1] mod=2
       11'd418:  word = 111'h400384808340000084c000000000;  // mm d=T[7] a=T[6] b=T[1]
-      11'd419:  word = 111'h400390ac8f6c000090ec00001000;  // mm d=TQ[7] a=TQ[6] b=TQ[1] mod=2
+      11'd419:  word = 111'h4003909c8f5c000090dc00001000;  // mm d=TQ[7] a=TQ[6] b=TQ[1] mod=2
       11'd420:  word = 111'h400384c083400000850000000000;  // mm d=T[8] a=T[7] b=T[1]
-      11'd421:  word = 111'h400390ec8f6c0000912c00001000;  // mm d=TQ[8] a=TQ[7] b=TQ[1] mod=2
+      11'd421:  word = 111'h400390dc8f5c0000911c00001000;  // mm d=TQ[8] a=TQ[7] b=TQ[1] mod=2
       11'd422:  word = 111'h4003850083400000854000000000;  // mm d=T[9] a=T[8] b=T[1]
-      11'd423:  word = 111'h4003912c8f6c0000916c00001000;  // mm d=TQ[9] a=TQ[8] b=TQ[1] mod=2
+      11'd423:  word = 111'h4003911c8f5c0000915c00001000;  // mm d=TQ[9] a=TQ[8] b=TQ[1] mod=2
       11'd424:  word = 111'h4003854083400000858000000000;  // mm d=T[10] a=T[9] b=T[1]
-      11'd425:  word = 111'h4003916c8f6c000091ac00001000;  // mm d=TQ[10] a=TQ[9] b=TQ[1] mod=2
+      11'd425:  word = 111'h4003915c8f5c0000919c00001000;  // mm d=TQ[10] a=TQ[9] b=TQ[1] mod=2
       11'd426:  word = 111'h400385808340000085c000000000;  // mm d=T[11] a=T[10] b=T[1]
-      11'd427:  word = 111'h400391ac8f6c000091ec00001000;  // mm d=TQ[11] a=TQ[10] b=TQ[1] mod=2
+      11'd427:  word = 111'h4003919c8f5c000091dc00001000;  // mm d=TQ[11] a=TQ[10] b=TQ[1] mod=2
       11'd428:  word = 111'h400385c083400000860000000000;  // mm d=T[12] a=T[11] b=T[1]
-      11'd429:  word = 111'h400391ec8f6c0000922c00001000;  // mm d=TQ[12] a=TQ[11] b=TQ[1] mod=2
+      11'd429:  word = 111'h400391dc8f5c0000921c00001000;  // mm d=TQ[12] a=TQ[11] b=TQ[1] mod=2
       11'd430:  word = 111'h4003860083400000864000000000;  // mm d=T[13] a=T[12] b=T[1]
-      11'd431:  word = 111'h4003922c8f6c0000926c00001000;  // mm d=TQ[13] a=TQ[12] b=TQ[1] mod=2
+      11'd431:  word = 111'h4003921c8f5c0000925c00001000;  // mm d=TQ[13] a=TQ[12] b=TQ[1] mod=2
       11'd432:  word = 111'h4003864083400000868000000000;  // mm d=T[14] a=T[13] b=T[1]
-      11'd433:  word = 111'h4003926c8f6c000092ac00001000;  // mm d=TQ[14] a=TQ[13] b=TQ[1] mod=2
+      11'd433:  word = 111'h4003925c8f5c0000929c00001000;  // mm d=TQ[14] a=TQ[13] b=TQ[1] mod=2
       11'd434:  word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
-      11'd435:  word = 111'h400392ac8f6c000092ec00001000;  // mm d=TQ[15] a=TQ[14] b=TQ[1] mod=2
+      11'd435:  word = 111'h4003929c8f5c000092dc00001000;  // mm d=TQ[15] a=TQ[14] b=TQ[1] mod=2
       11'd436:  word = 111'h400386c083400000870000000000;  // mm d=T[16] a=T[15] b=T[1]
-      11'd437:  word = 111'h400392ec8f6c0000932c00001000;  // mm d=TQ[16] a=TQ[15] b=TQ[1] mod=2
+      11'd437:  word = 111'h400392dc8f5c0000931c00001000;  // mm d=TQ[16] a=TQ[15] b=TQ[1] mod=2
       11'd438:  word = 111'h4003870083400000874000000000;  // mm d=T[17] a=T[16] b=T[1]
-      11'd439:  word = 111'h4003932c8f6c0000936c00001000;  // mm d=TQ[17] a=TQ[16] b=TQ[1] mod=2
+      11'd439:  word = 111'h4003931c8f5c0000935c00001000;  // mm d=TQ[17] a=TQ[16] b=TQ[1] mod=2
       11'd440:  word = 111'h4003874083400000878000000000;  // mm d=T[18] a=T[17] b=T[1]
-      11'd441:  word = 111'h4003936c8f6c000093ac00001000;  // mm d=TQ[18] a=TQ[17] b=TQ[1] mod=2
+      11'd441:  word = 111'h4003935c8f5c0000939c00001000;  // mm d=TQ[18] a=TQ[17] b=TQ[1] mod=2
       11'd442:  word = 111'h400387808340000087c000000000;  // mm d=T[19] a=T[18] b=T[1]
-      11'd443:  word = 111'h400393ac8f6c000093ec00001000;  // mm d=TQ[19] a=TQ[18] b=TQ[1] mod=2
+      11'd443:  word = 111'h4003939c8f5c000093dc00001000;  // mm d=TQ[19] a=TQ[18] b=TQ[1] mod=2
       11'd444:  word = 111'h400387c083400000880000000000;  // mm d=T[20] a=T[19] b=T[1]
-      11'd445:  word = 111'h400393ec8f6c0000942c00001000;  // mm d=TQ[20] a=TQ[19] b=TQ[1] mod=2
+      11'd445:  word = 111'h400393dc8f5c0000941c00001000;  // mm d=TQ[20] a=TQ[19] b=TQ[1] mod=2
       11'd446:  word = 111'h4003880083400000884000000000;  // mm d=T[21] a=T[20] b=T[1]
-      11'd447:  word = 111'h4003942c8f6c0000946c00001000;  // mm d=TQ[21] a=TQ[20] b=TQ[1] mod=2
+      11'd447:  word = 111'h4003941c8f5c0000945c00001000;  // mm d=TQ[21] a=TQ[20] b=TQ[1] mod=2
       11'd448:  word = 111'h4003884083400000888000000000;  // mm d=T[22] a=T[21] b=T[1]
-      11'd449:  word = 111'h4003946c8f6c000094ac00001000;  // mm d=TQ[22] a=TQ[21] b=TQ[1] mod=2
+      11'd449:  word = 111'h4003945c8f5c0000949c00001000;  // mm d=TQ[22] a=TQ[21] b=TQ[1] mod=2
       11'd450:  word = 111'h400388808340000088c000000000;  // mm d=T[23] a=T[22] b=T[1]
-      11'd451:  word = 111'h400394ac8f6c000094ec00001000;  // mm d=TQ[23] a=TQ[22] b=TQ[1] mod=2
+      11'd451:  word = 111'h4003949c8f5c000094dc00001000;  // mm d=TQ[23] a=TQ[22] b=TQ[1] mod=2
       11'd452:  word = 111'h400388c083400000890000000000;  // mm d=T[24] a=T[23] b=T[1]
-      11'd453:  word = 111'h400394ec8f6c0000952c00001000;  // mm d=TQ[24] a=TQ[23] b=TQ[1] mod=2
+      11'd453:  word = 111'h400394dc8f5c0000951c00001000;  // mm d=TQ[24] a=TQ[23] b=TQ[1] mod=2
       11'd454:  word = 111'h4003890083400000894000000000;  // mm d=T[25] a=T[24] b=T[1]
-      11'd455:  word = 111'h4003952c8f6c0000956c00001000;  // mm d=TQ[25] a=TQ[24] b=TQ[1] mod=2
+      11'd455:  word = 111'h4003951c8f5c0000955c00001000;  // mm d=TQ[25] a=TQ[24] b=TQ[1] mod=2
       11'd456:  word = 111'h4003894083400000898000000000;  // mm d=T[26] a=T[25] b=T[1]
-      11'd457:  word = 111'h4003956c8f6c000095ac00001000;  // mm d=TQ[26] a=TQ[25] b=TQ[1] mod=2
+      11'd457:  word = 111'h4003955c8f5c0000959c00001000;  // mm d=TQ[26] a=TQ[25] b=TQ[1] mod=2
       11'd458:  word = 111'h400389808340000089c000000000;  // mm d=T[27] a=T[26] b=T[1]
-      11'd459:  word = 111'h400395ac8f6c000095ec00001000;  // mm d=TQ[27] a=TQ[26] b=TQ[1] mod=2
+      11'd459:  word = 111'h4003959c8f5c000095dc00001000;  // mm d=TQ[27] a=TQ[26] b=TQ[1] mod=2
       11'd460:  word = 111'h400389c0834000008a0000000000;  // mm d=T[28] a=T[27] b=T[1]
-      11'd461:  word = 111'h400395ec8f6c0000962c00001000;  // mm d=TQ[28] a=TQ[27] b=TQ[1] mod=2
+      11'd461:  word = 111'h400395dc8f5c0000961c00001000;  // mm d=TQ[28] a=TQ[27] b=TQ[1] mod=2
       11'd462:  word = 111'h40038a00834000008a4000000000;  // mm d=T[29] a=T[28] b=T[1]
-      11'd463:  word = 111'h4003962c8f6c0000966c00001000;  // mm d=TQ[29] a=TQ[28] b=TQ[1] mod=2
+      11'd463:  word = 111'h4003961c8f5c0000965c00001000;  // mm d=TQ[29] a=TQ[28] b=TQ[1] mod=2
       11'd464:  word = 111'h40038a40834000008a8000000000;  // mm d=T[30] a=T[29] b=T[1]
-      11'd465:  word = 111'h4003966c8f6c000096ac00001000;  // mm d=TQ[30] a=TQ[29] b=TQ[1] mod=2
+      11'd465:  word = 111'h4003965c8f5c0000969c00001000;  // mm d=TQ[30] a=TQ[29] b=TQ[1] mod=2
       11'd466:  word = 111'h40038a80834000008ac000000000;  // mm d=T[31] a=T[30] b=T[1]
-      11'd467:  word = 111'h400396ac8f6c000096ec00001000;  // mm d=TQ[31] a=TQ[30] b=TQ[1] mod=2
+      11'd467:  word = 111'h4003969c8f5c000096dc00001000;  // mm d=TQ[31] a=TQ[30] b=TQ[1] mod=2
       11'd468:  word = 111'h0a00000000000000000000280000;  // setwin 5
       11'd469:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd470:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd471:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd471:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd472:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd473:  word = 111'h2d208c6800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd473:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd474:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd475:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd476:  word = 111'h2030a3000000000081c400000000;  // copy d=ACC0 a=T[win] len=S3
-      11'd477:  word = 111'h2030af2c000000008c9800008000;  // copy d=AQ0 a=TQ[win2] len=S3
+      11'd476:  word = 111'h2030a3000000000081c800000000;  // copy d=ACC0 a=T[win] len=S3
+      11'd477:  word = 111'h2030af1c000000008ca800008000;  // copy d=AQ0 a=TQ[win2] len=S3
       11'd478:  word = 111'h09000000000000000000000001df;  // djnz c0 crt_loop5
-      11'd479:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
-      11'd480:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd481:  word = 111'h40038c988c9800008ce400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd479:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd480:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd481:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd482:  word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd483:  word = 111'h2d208c6800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
-      11'd484:  word = 111'h4003820882080000825000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd485:  word = 111'h40038ce48ce400008d0800001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd483:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
+      11'd484:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd485:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd486:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd487:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd488:  word = 111'h4003825082500000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd489:  word = 111'h40038d088d0800008ce400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
-      11'd490:  word = 111'h4003820882080000825000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd491:  word = 111'h40038ce48ce400008d0800001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
-      11'd492:  word = 111'h4003825082500000820800000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd493:  word = 111'h40038d088d0800008ce400001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
-      11'd494:  word = 111'h40038208a300000081c400000000;  // mm d=ACC0 a=ACC1 b=T[win]
-      11'd495:  word = 111'h40038ce4af2c00008c9800009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
+      11'd488:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
+      11'd489:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd490:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd491:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd492:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
+      11'd493:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd494:  word = 111'h40038210a300000081c800000000;  // mm d=ACC0 a=ACC1 b=T[win]
+      11'd495:  word = 111'h40038cccaf1c00008ca800009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
       11'd496:  word = 111'h09000000000000000000000001df;  // djnz c0 crt_loop5
-      11'd497:  word = 111'h41038dc080d4000082b400000800;  // mmx d=RES a=QINV b=R2
-      11'd498:  word = 111'h41038c98810c00008ce400001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
-      11'd499:  word = 111'h410381c48dc00000820800000800;  // mmx d=ACC1 a=ACC0 b=QINV
-      11'd500:  word = 111'h41038e1c80d4000084c000000800;  // mmx d=T[7] a=WRP b=R2
-      11'd501:  word = 111'h41038e748bd4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
+      11'd497:  word = 111'h41038dc080c4000082b400000800;  // mmx d=RES a=QINV b=R2
+      11'd498:  word = 111'h41038ca8811800008ccc00001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
+      11'd499:  word = 111'h410381c88dc00000821000000800;  // mmx d=ACC1 a=ACC0 b=QINV
+      11'd500:  word = 111'h41038e2480c4000084c000000800;  // mmx d=T[7] a=WRP b=R2
+      11'd501:  word = 111'h41038e448be4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
       11'd502:  word = 111'h020000000000000000000000023f;  // call crt_keep
-      11'd503:  word = 111'h41038ce482b40000825000000800;  // mmx d=ACC2 a=AQ1 b=RES
-      11'd504:  word = 111'h263082088250802c81c400000000;  // modsub d=ACC0 a=ACC1 b=ACC2 c=N len=S3
-      11'd505:  word = 111'h420081c48b1c0000ffd800000000;  // mul d=X1 a=ACC0 b=Q rows=S len=S
+      11'd503:  word = 111'h41038ccc82b40000826000000800;  // mmx d=ACC2 a=AQ1 b=RES
+      11'd504:  word = 111'h263082108260803081c800000000;  // modsub d=ACC0 a=ACC1 b=ACC2 c=N len=S3
+      11'd505:  word = 111'h420081c88b200000ffcc00000000;  // mul d=X1 a=ACC0 b=Q rows=S len=S
       11'd506:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd507:  word = 111'h2100000000000000ffa000000000;  // setw d=X0 imm=0 len=S
+      11'd507:  word = 111'h2100000000000000ff9c00000000;  // setw d=X0 imm=0 len=S
       11'd508:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd509:  word = 111'h20008ce400000000ffa000000000;  // copy d=X0 a=AQ1 len=S
+      11'd509:  word = 111'h20008ccc00000000ff9c00000000;  // copy d=X0 a=AQ1 len=S
       11'd510:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd511:  word = 111'h2200ffd8ffa00000ffd800000000;  // add d=X1 a=X1 b=X0 len=S
+      11'd511:  word = 111'h2200ffccff9c0000ffcc00000000;  // add d=X1 a=X1 b=X0 len=S
       11'd512:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd513:  word = 111'h2020ffd80000000081a800000000;  // copy d=C a=X1 len=S2
-      11'd514:  word = 111'h2000ffdb0000000082f000000000;  // copy d=K a=X1+S2 len=S
-      11'd515:  word = 111'h410381a880d40000820800000800;  // mmx d=ACC1 a=C b=R2
-      11'd516:  word = 111'h410381a88bd400008ce400001800;  // mmx d=AQ1 a=C b=R2Q mod=3
-      11'd517:  word = 111'h410382f084c00000825000000800;  // mmx d=ACC2 a=K b=T[7]
-      11'd518:  word = 111'h410382f088c000008d0800001800;  // mmx d=AQ2 a=K b=T[23] mod=3
-      11'd519:  word = 111'h4306802c8c0c0000000000000800;  // mload a=N b=XP mod=1 len=S
-      11'd520:  word = 111'h43068b1c8c680000000000001800;  // mload a=Q b=XQ mod=3 len=S
-      11'd521:  word = 111'h41038d608164000082b400000800;  // mmx d=RES a=MP b=B
-      11'd522:  word = 111'h41038d60816400008e9400001800;  // mmx d=DIFF a=MP b=B mod=3
-      11'd523:  word = 111'h41038164810c0000848000000800;  // mmx d=T[6] a=B b=ONE
-      11'd524:  word = 111'h41038164810c0000888000001800;  // mmx d=T[22] a=B b=ONE mod=3
-      11'd525:  word = 111'h42778c0c802c000081a800000000;  // mul d=C a=XP b=N rows=2 len=2
-      11'd526:  word = 111'h42778c688b1c000082f000000000;  // mul d=K a=XQ b=Q rows=2 len=2
-      11'd527:  word = 111'h253082088250802c834000000000;  // modadd d=T[1] a=ACC1 b=ACC2 c=N len=S3
-      11'd528:  word = 111'h25308ce48d088b1c874000000000;  // modadd d=T[17] a=AQ1 b=AQ2 c=Q len=S3
-      11'd529:  word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd530:  word = 111'h40038bd4810c0000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd513:  word = 111'h2020ffcc00000000819400000000;  // copy d=C a=X1 len=S2
+      11'd514:  word = 111'h2000ffcf0000000082f400000000;  // copy d=K a=X1+S2 len=S
+      11'd515:  word = 111'h4103819480c40000821000000800;  // mmx d=ACC1 a=C b=R2
+      11'd516:  word = 111'h410381948be400008ccc00001800;  // mmx d=AQ1 a=C b=R2Q mod=3
+      11'd517:  word = 111'h410382f484c00000826000000800;  // mmx d=ACC2 a=K b=T[7]
+      11'd518:  word = 111'h410382f488c000008d3000001800;  // mmx d=AQ2 a=K b=T[23] mod=3
+      11'd519:  word = 111'h430680308c340000000000000800;  // mload a=N b=XP mod=1 len=S
+      11'd520:  word = 111'h43068b208c580000000000001800;  // mload a=Q b=XQ mod=3 len=S
+      11'd521:  word = 111'h41038d6c8168000082b400000800;  // mmx d=RES a=MP b=B
+      11'd522:  word = 111'h41038d6c816800008eb400001800;  // mmx d=DIFF a=MP b=B mod=3
+      11'd523:  word = 111'h4103816881180000848000000800;  // mmx d=T[6] a=B b=ONE
+      11'd524:  word = 111'h4103816881180000888000001800;  // mmx d=T[22] a=B b=ONE mod=3
+      11'd525:  word = 111'h42778c3480300000819400000000;  // mul d=C a=XP b=N rows=2 len=2
+      11'd526:  word = 111'h42778c588b20000082f400000000;  // mul d=K a=XQ b=Q rows=2 len=2
+      11'd527:  word = 111'h2530821082608030834000000000;  // modadd d=T[1] a=ACC1 b=ACC2 c=N len=S3
+      11'd528:  word = 111'h25308ccc8d308b20874000000000;  // modadd d=T[17] a=AQ1 b=AQ2 c=Q len=S3
+      11'd529:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd530:  word = 111'h40038be481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
       11'd531:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd532:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
       11'd533:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -554,52 +554,52 @@ module ipk_ucode_rom
       11'd536:  word = 111'h0800000000000000000000002000;  // ldc c0 nwin_e
       11'd537:  word = 111'h0b00000000000000000000002000;  // ldpos nwin_e
       11'd538:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd539:  word = 111'h2d50ffa300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
+      11'd539:  word = 111'h2d50ff9f00000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
       11'd540:  word = 111'h1200000000000000000000080000;  // sets half
       11'd541:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd542:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd543:  word = 111'h2030a3000000000081c400000000;  // copy d=ACC0 a=T[win] len=S3
-      11'd544:  word = 111'h2030a700000000008c9800000000;  // copy d=AQ0 a=T[16+win] len=S3
+      11'd543:  word = 111'h2030a3000000000081c800000000;  // copy d=ACC0 a=T[win] len=S3
+      11'd544:  word = 111'h2030a700000000008ca800000000;  // copy d=AQ0 a=T[16+win] len=S3
       11'd545:  word = 111'h0900000000000000000000000222;  // djnz c0 crt_verify
       11'd546:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd547:  word = 111'h2d50ffa300000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
+      11'd547:  word = 111'h2d50ff9f00000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
       11'd548:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd549:  word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd550:  word = 111'h40038c988c9800008ce400001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd549:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd550:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd551:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd552:  word = 111'h0c00000000000000000000000000;  // decpos
-      11'd553:  word = 111'h4003820882080000825000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd554:  word = 111'h40038ce48ce400008d0800001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
-      11'd555:  word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd556:  word = 111'h40038d08a70000008c9800001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
+      11'd553:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
+      11'd554:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd555:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd556:  word = 111'h40038d30a70000008ca800001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
       11'd557:  word = 111'h0900000000000000000000000222;  // djnz c0 crt_verify
-      11'd558:  word = 111'h250082b48db0802c840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
-      11'd559:  word = 111'h25008e948db08b1c880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
-      11'd560:  word = 111'h227081a8810c0000844000000000;  // add d=T[5] a=C b=ONE len=2
-      11'd561:  word = 111'h227082f0810c0000884000000000;  // add d=T[21] a=K b=ONE len=2
-      11'd562:  word = 111'h410381c484800000825000000800;  // mmx d=ACC2 a=ACC0 b=T[6]
-      11'd563:  word = 111'h41038c98888000008d0800001800;  // mmx d=AQ2 a=AQ0 b=T[22] mod=3
-      11'd564:  word = 111'h3d00825084000000825000000000;  // xor d=ACC2 a=ACC2 b=T[4] len=S
-      11'd565:  word = 111'h3d008d08880000008d0800000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
-      11'd566:  word = 111'h3c0082508d080000825000000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
-      11'd567:  word = 111'h3c70825084400000825000000000;  // or d=ACC2 a=ACC2 b=T[5] len=2
-      11'd568:  word = 111'h3c70825088400000825000000000;  // or d=ACC2 a=ACC2 b=T[21] len=2
-      11'd569:  word = 111'h2b00825000000000000000000000;  // iszero a=ACC2 len=S
+      11'd558:  word = 111'h250082b48d948030840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
+      11'd559:  word = 111'h25008eb48d948b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
+      11'd560:  word = 111'h2270819481180000844000000000;  // add d=T[5] a=C b=ONE len=2
+      11'd561:  word = 111'h227082f481180000884000000000;  // add d=T[21] a=K b=ONE len=2
+      11'd562:  word = 111'h410381c884800000826000000800;  // mmx d=ACC2 a=ACC0 b=T[6]
+      11'd563:  word = 111'h41038ca8888000008d3000001800;  // mmx d=AQ2 a=AQ0 b=T[22] mod=3
+      11'd564:  word = 111'h3d00826084000000826000000000;  // xor d=ACC2 a=ACC2 b=T[4] len=S
+      11'd565:  word = 111'h3d008d30880000008d3000000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
+      11'd566:  word = 111'h3c0082608d300000826000000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
+      11'd567:  word = 111'h3c70826084400000826000000000;  // or d=ACC2 a=ACC2 b=T[5] len=2
+      11'd568:  word = 111'h3c70826088400000826000000000;  // or d=ACC2 a=ACC2 b=T[21] len=2
+      11'd569:  word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
       11'd570:  word = 111'h070000000000000000000000023e;  // jnf crt_fault
       11'd571:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd572:  word = 111'h6400000000000000ffd800000000;  // store d=X1 kind=N
+      11'd572:  word = 111'h6400000000000000ffcc00000000;  // store d=X1 kind=N
       11'd573:  word = 111'h6500000000000000000000000000;  // end OK
       11'd574:  word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd575:  word = 111'h21300000000000008d6000000000;  // setw d=MP imm=0 len=S3
-      11'd576:  word = 111'h2020ffd8000000008d6000000000;  // copy d=MP a=X1 len=S2
-      11'd577:  word = 111'h2000ffdb000000008db000000000;  // copy d=MQ a=X1+S2 len=S
-      11'd578:  word = 111'h2f70802c000000008c0c00000000;  // n0 d=XP a=N len=2
-      11'd579:  word = 111'h2f708b1c000000008c6800000000;  // n0 d=XQ a=Q len=2
-      11'd580:  word = 111'h2130000000000000816400080000;  // setw d=B imm=1 len=S3
+      11'd575:  word = 111'h21300000000000008d6c00000000;  // setw d=MP imm=0 len=S3
+      11'd576:  word = 111'h2020ffcc000000008d6c00000000;  // copy d=MP a=X1 len=S2
+      11'd577:  word = 111'h2000ffcf000000008d9400000000;  // copy d=MQ a=X1+S2 len=S
+      11'd578:  word = 111'h2f708030000000008c3400000000;  // n0 d=XP a=N len=2
+      11'd579:  word = 111'h2f708b20000000008c5800000000;  // n0 d=XQ a=Q len=2
+      11'd580:  word = 111'h2130000000000000816800080000;  // setw d=B imm=1 len=S3
       11'd581:  word = 111'h0500000000000000000000100249;  // jsle 2 crt_keep_end
-      11'd582:  word = 111'h2160000000000000816400000000;  // setw d=B imm=0 len=1
-      11'd583:  word = 111'h23608164810c0000816400000000;  // sub d=B a=B b=ONE len=1
-      11'd584:  word = 111'h22708164810c0000816400000000;  // add d=B a=B b=ONE len=2
+      11'd582:  word = 111'h2160000000000000816800000000;  // setw d=B imm=0 len=1
+      11'd583:  word = 111'h2360816881180000816800000000;  // sub d=B a=B b=ONE len=1
+      11'd584:  word = 111'h2270816881180000816800000000;  // add d=B a=B b=ONE len=2
       11'd585:  word = 111'h0300000000000000000000000000;  // ret
       11'd586:  word = 111'h626000000000000086c000000000;  // rand d=T[15] len=1
       11'd587:  word = 111'h62600000000000008ac000000000;  // rand d=T[31] len=1
@@ -607,109 +607,109 @@ module ipk_ucode_rom
       11'd589:  word = 111'h62600000000000008a8000000000;  // rand d=T[30] len=1
       11'd590:  word = 111'h0300000000000000000000000000;  // ret
       11'd591:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd592:  word = 111'h2c60802c00000000000000000000;  // bit a=N imm=0 len=1
+      11'd592:  word = 111'h2c60803000000000000000000000;  // bit a=N imm=0 len=1
       11'd593:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd594:  word = 111'h2c608b1c00000000000000000000;  // bit a=Q imm=0 len=1
+      11'd594:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
       11'd595:  word = 111'h0700000000000000000000000062;  // jnf even_error
       11'd596:  word = 111'h1200000000000000000000000000;  // sets full
-      11'd597:  word = 111'h2c60ffa300000000000000000000;  // bit a=X0+S2 imm=0 len=1
+      11'd597:  word = 111'h2c60ff9f00000000000000000000;  // bit a=X0+S2 imm=0 len=1
       11'd598:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd599:  word = 111'h2160000000000000ffdb00180000;  // setw d=X1+S2 imm=3 len=1
-      11'd600:  word = 111'h2a40ffa3ffdb0000000000000000;  // cmplt a=X0+S2 b=X1+S2 len=EW
+      11'd599:  word = 111'h2160000000000000ffcf00180000;  // setw d=X1+S2 imm=3 len=1
+      11'd600:  word = 111'h2a40ff9fffcf0000000000000000;  // cmplt a=X0+S2 b=X1+S2 len=EW
       11'd601:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd602:  word = 111'h2160000000000000ffdb00000000;  // setw d=X1+S2 imm=0 len=1
-      11'd603:  word = 111'h42aa802c8b1c0000ffa000000000;  // mul d=X0 a=N b=Q rows=H len=H
-      11'd604:  word = 111'h2a00ffd8ffa00000000000000000;  // cmplt a=X1 b=X0 len=S
+      11'd602:  word = 111'h2160000000000000ffcf00000000;  // setw d=X1+S2 imm=0 len=1
+      11'd603:  word = 111'h42aa80308b200000ff9c00000000;  // mul d=X0 a=N b=Q rows=H len=H
+      11'd604:  word = 111'h2a00ffccff9c0000000000000000;  // cmplt a=X1 b=X0 len=S
       11'd605:  word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd606:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd607:  word = 111'h2a008dc0802c0000000000000000;  // cmplt a=QINV b=N len=S
+      11'd607:  word = 111'h2a008dc080300000000000000000;  // cmplt a=QINV b=N len=S
       11'd608:  word = 111'h0700000000000000000000000063;  // jnf range_error
-      11'd609:  word = 111'h2b60802e00000000000000000000;  // iszero a=N+E1 len=1
+      11'd609:  word = 111'h2b60803200000000000000000000;  // iszero a=N+E1 len=1
       11'd610:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd611:  word = 111'h2b608b1e00000000000000000000;  // iszero a=Q+E1 len=1
+      11'd611:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
       11'd612:  word = 111'h0600000000000000000000000063;  // jf range_error
       11'd613:  word = 111'h0300000000000000000000000000;  // ret
-      11'd614:  word = 111'h2160000000000000810c00080000;  // setw d=ONE imm=1 len=1
-      11'd615:  word = 111'h2f70802c00000000807400000000;  // n0 d=N0 a=N len=2
-      11'd616:  word = 111'h2f708b1c000000008b4000000000;  // n0 d=Q0 a=Q len=2
-      11'd617:  word = 111'h42078074802c0000809000000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd618:  word = 111'h42078b408b1c00008b9000000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
-      11'd619:  word = 111'h4326809080740000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd620:  word = 111'h4306802c80740000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd621:  word = 111'h43268b908b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
-      11'd622:  word = 111'h43068b1c8b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
+      11'd614:  word = 111'h2160000000000000811800080000;  // setw d=ONE imm=1 len=1
+      11'd615:  word = 111'h2f70803000000000805000000000;  // n0 d=N0 a=N len=2
+      11'd616:  word = 111'h2f708b20000000008b4000000000;  // n0 d=Q0 a=Q len=2
+      11'd617:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd618:  word = 111'h42078b408b2000008ba400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
+      11'd619:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd620:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd621:  word = 111'h43268ba48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
+      11'd622:  word = 111'h43068b208b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
       11'd623:  word = 111'h0300000000000000000000000000;  // ret
-      11'd624:  word = 111'h2160000000000000810c00080000;  // setw d=ONE imm=1 len=1
-      11'd625:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
-      11'd626:  word = 111'h21600000000000008c9a00080000;  // setw d=AQ0+E1 imm=1 len=1
-      11'd627:  word = 111'h2f70802c00000000807400000000;  // n0 d=N0 a=N len=2
-      11'd628:  word = 111'h2f708b1c000000008b4000000000;  // n0 d=Q0 a=Q len=2
+      11'd624:  word = 111'h2160000000000000811800080000;  // setw d=ONE imm=1 len=1
+      11'd625:  word = 111'h216000000000000081ca00080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd626:  word = 111'h21600000000000008caa00080000;  // setw d=AQ0+E1 imm=1 len=1
+      11'd627:  word = 111'h2f70803000000000805000000000;  // n0 d=N0 a=N len=2
+      11'd628:  word = 111'h2f708b20000000008b4000000000;  // n0 d=Q0 a=Q len=2
       11'd629:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd630:  word = 111'h310081c40000802c81c400100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
-      11'd631:  word = 111'h31008c9800008b1c8c9800180000;  // dblstep d=AQ0 a=AQ0 c=Q imm=3
-      11'd632:  word = 111'h42078074802c0000809000000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd633:  word = 111'h42078b408b1c00008b9000000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
+      11'd630:  word = 111'h310081c80000803081c800100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
+      11'd631:  word = 111'h31008ca800008b208ca800180000;  // dblstep d=AQ0 a=AQ0 c=Q imm=3
+      11'd632:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd633:  word = 111'h42078b408b2000008ba400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
       11'd634:  word = 111'h0900000000000000000000000a7b;  // djnz c1 crt_derive1
-      11'd635:  word = 111'h310081c40000802c81c400000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
-      11'd636:  word = 111'h31008c9800008b1c8c9800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
+      11'd635:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
+      11'd636:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
       11'd637:  word = 111'h0900000000000000000000000a7e;  // djnz c1 crt_derive2
-      11'd638:  word = 111'h310081c40000802c81c400000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
-      11'd639:  word = 111'h31008c9800008b1c8c9800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
+      11'd638:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
+      11'd639:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
       11'd640:  word = 111'h0900000000000000000000000a81;  // djnz c1 crt_derive3
-      11'd641:  word = 111'h310081c40000802c81c400000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
-      11'd642:  word = 111'h31008c9800008b1c8c9800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
-      11'd643:  word = 111'h4326809080740000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd644:  word = 111'h4306802c80740000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd645:  word = 111'h43268b908b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
-      11'd646:  word = 111'h43068b1c8b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
+      11'd641:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
+      11'd642:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
+      11'd643:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd644:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd645:  word = 111'h43268ba48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
+      11'd646:  word = 111'h43068b208b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
       11'd647:  word = 111'h0100000000000000000000000290;  // jmp crt_dbl_next
-      11'd648:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
-      11'd649:  word = 111'h21600000000000008c9a00080000;  // setw d=AQ0+E1 imm=1 len=1
+      11'd648:  word = 111'h216000000000000081ca00080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd649:  word = 111'h21600000000000008caa00080000;  // setw d=AQ0+E1 imm=1 len=1
       11'd650:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd651:  word = 111'h310081c40000802c81c400100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
-      11'd652:  word = 111'h31008c9800008b1c8c9800180000;  // dblstep d=AQ0 a=AQ0 c=Q imm=3
+      11'd651:  word = 111'h310081c80000803081c800100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
+      11'd652:  word = 111'h31008ca800008b208ca800180000;  // dblstep d=AQ0 a=AQ0 c=Q imm=3
       11'd653:  word = 111'h0100000000000000000000000290;  // jmp crt_dbl_next
-      11'd654:  word = 111'h310081c40000802c81c400000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
-      11'd655:  word = 111'h31008c9800008b1c8c9800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
+      11'd654:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
+      11'd655:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
       11'd656:  word = 111'h0900000000000000000000000a8e;  // djnz c1 crt_dbl
-      11'd657:  word = 111'h320081c40000802c81c400000000;  // dblend d=ACC0 a=ACC0 c=N imm=0
-      11'd658:  word = 111'h32008c9800008b1c8c9800080000;  // dblend d=AQ0 a=AQ0 c=Q imm=1
+      11'd657:  word = 111'h320081c80000803081c800000000;  // dblend d=ACC0 a=ACC0 c=N imm=0
+      11'd658:  word = 111'h32008ca800008b208ca800080000;  // dblend d=AQ0 a=AQ0 c=Q imm=1
       11'd659:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
-      11'd660:  word = 111'h410981c481c40000820800000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
-      11'd661:  word = 111'h41098c988c9800008ce400001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
-      11'd662:  word = 111'h410982088208000081c400000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
-      11'd663:  word = 111'h41098ce48ce400008c9800001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
+      11'd660:  word = 111'h410981c881c80000821000000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
+      11'd661:  word = 111'h41098ca88ca800008ccc00001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
+      11'd662:  word = 111'h410982108210000081c800000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
+      11'd663:  word = 111'h41098ccc8ccc00008ca800001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
       11'd664:  word = 111'h0900000000000000000000000a94;  // djnz c1 crt_sqr
-      11'd665:  word = 111'h203081c40000000080d400000000;  // copy d=R2 a=ACC0 len=S3
-      11'd666:  word = 111'h20308c98000000008bd400000000;  // copy d=R2Q a=AQ0 len=S3
+      11'd665:  word = 111'h203081c80000000080c400000000;  // copy d=R2 a=ACC0 len=S3
+      11'd666:  word = 111'h20308ca8000000008be400000000;  // copy d=R2Q a=AQ0 len=S3
       11'd667:  word = 111'h0300000000000000000000000000;  // ret
       11'd668:  word = 111'h14000000000000000000000803fd;  // jslot 1 slot_prep_ecc
       11'd669:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd670:  word = 111'h6100000000000000802c00000000;  // key d=N offset=0 len=S
-      11'd671:  word = 111'h61000000000000008b1c01000000;  // key d=Q offset=32 len=S
+      11'd670:  word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
+      11'd671:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
       11'd672:  word = 111'h6300000000000000000000000000;  // exec
-      11'd673:  word = 111'h2c60802c00000000000000000000;  // bit a=N imm=0 len=1
+      11'd673:  word = 111'h2c60803000000000000000000000;  // bit a=N imm=0 len=1
       11'd674:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd675:  word = 111'h2c608b1c00000000000000000000;  // bit a=Q imm=0 len=1
+      11'd675:  word = 111'h2c608b2000000000000000000000;  // bit a=Q imm=0 len=1
       11'd676:  word = 111'h0700000000000000000000000062;  // jnf even_error
-      11'd677:  word = 111'h2b60802e00000000000000000000;  // iszero a=N+E1 len=1
+      11'd677:  word = 111'h2b60803200000000000000000000;  // iszero a=N+E1 len=1
       11'd678:  word = 111'h0600000000000000000000000063;  // jf range_error
-      11'd679:  word = 111'h2b608b1e00000000000000000000;  // iszero a=Q+E1 len=1
+      11'd679:  word = 111'h2b608b2200000000000000000000;  // iszero a=Q+E1 len=1
       11'd680:  word = 111'h0600000000000000000000000063;  // jf range_error
       11'd681:  word = 111'h0200000000000000000000000266;  // call crt_const
       11'd682:  word = 111'h0200000000000000000000000288;  // call crt_r2
-      11'd683:  word = 111'h660000000000000080d400000000;  // kput d=R2 offset=0 len=S
-      11'd684:  word = 111'h66000000000000008bd401000000;  // kput d=R2Q offset=32 len=S
+      11'd683:  word = 111'h660000000000000080c400000000;  // kput d=R2 offset=0 len=S
+      11'd684:  word = 111'h66000000000000008be401000000;  // kput d=R2Q offset=32 len=S
       11'd685:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd686:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd687:  word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd686:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd687:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd688:  word = 111'h6300000000000000000000000000;  // exec
       11'd689:  word = 111'h020000000000000000000000005a;  // call check_n
-      11'd690:  word = 111'h2a008164802c0000000000000000;  // cmplt a=B b=N len=S
+      11'd690:  word = 111'h2a00816880300000000000000000;  // cmplt a=B b=N len=S
       11'd691:  word = 111'h0700000000000000000000000063;  // jnf range_error
       11'd692:  word = 111'h0200000000000000000000000064;  // call prep
-      11'd693:  word = 111'h216000000000000081a800100000;  // setw d=C imm=2 len=1
-      11'd694:  word = 111'h2300802c81a80000ffd800000000;  // sub d=X1 a=N b=C len=S
+      11'd693:  word = 111'h2160000000000000819400100000;  // setw d=C imm=2 len=1
+      11'd694:  word = 111'h2300803081940000ffcc00000000;  // sub d=X1 a=N b=C len=S
       11'd695:  word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd696:  word = 111'h05000000000000000000010002ba;  // jsle 32 modinv_w5
       11'd697:  word = 111'h01000000000000000000000002bb;  // jmp modinv_count
@@ -724,36 +724,36 @@ module ipk_ucode_rom
       11'd706:  word = 111'h6500000000000000000000000000;  // end OK
       11'd707:  word = 111'h15000000000000000000000002d6;  // jflag 0 ecdh_slot
       11'd708:  word = 111'h15000000000000000000000802ce;  // jflag 1 ecdh_generator
-      11'd709:  word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd709:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd710:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
       11'd711:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
       11'd712:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
       11'd713:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
       11'd714:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
-      11'd715:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd716:  word = 111'h600000000000000081a800000000;  // load d=C kind=N
+      11'd715:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd716:  word = 111'h6000000000000000819400000000;  // load d=C kind=N
       11'd717:  word = 111'h01000000000000000000000002d4;  // jmp ecdh_scalar
-      11'd718:  word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd718:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd719:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
       11'd720:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
       11'd721:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd722:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd723:  word = 111'h600000000000000081a800000000;  // load d=C kind=N
+      11'd722:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd723:  word = 111'h6000000000000000819400000000;  // load d=C kind=N
       11'd724:  word = 111'h60000000000000008a4000000000;  // load d=T[29] kind=N
       11'd725:  word = 111'h01000000000000000000000002e3;  // jmp ecdh_entropy
-      11'd726:  word = 111'h6100000000000000802c00000000;  // key d=N offset=0 len=S
+      11'd726:  word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
       11'd727:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
       11'd728:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
       11'd729:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
       11'd730:  word = 111'h61000000000000008a4001b00000;  // key d=T[29] offset=54 len=S
-      11'd731:  word = 111'h6170000000000000807406000000;  // key d=N0 offset=192 len=2
-      11'd732:  word = 111'h613000000000000080d406100000;  // key d=R2 offset=194 len=S3
+      11'd731:  word = 111'h6170000000000000805006000000;  // key d=N0 offset=192 len=2
+      11'd732:  word = 111'h613000000000000080c406100000;  // key d=R2 offset=194 len=S3
       11'd733:  word = 111'h15000000000000000000000802e1;  // jflag 1 ecdh_slot_generator
-      11'd734:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd735:  word = 111'h600000000000000081a800000000;  // load d=C kind=N
+      11'd734:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd735:  word = 111'h6000000000000000819400000000;  // load d=C kind=N
       11'd736:  word = 111'h01000000000000000000000002e3;  // jmp ecdh_entropy
-      11'd737:  word = 111'h6100000000000000816401200000;  // key d=B offset=36 len=S
-      11'd738:  word = 111'h610000000000000081a801680000;  // key d=C offset=45 len=S
+      11'd737:  word = 111'h6100000000000000816801200000;  // key d=B offset=36 len=S
+      11'd738:  word = 111'h6100000000000000819401680000;  // key d=C offset=45 len=S
       11'd739:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
       11'd740:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
       11'd741:  word = 111'h6300000000000000000000000000;  // exec
@@ -766,55 +766,55 @@ module ipk_ucode_rom
       11'd748:  word = 111'h0700000000000000000000000548;  // jnf fault_error
       11'd749:  word = 111'h02000000000000000000000003de;  // call square_slot_p
       11'd750:  word = 111'h0700000000000000000000000548;  // jnf fault_error
-      11'd751:  word = 111'h2a008164802c0000000000000000;  // cmplt a=B b=N len=S
+      11'd751:  word = 111'h2a00816880300000000000000000;  // cmplt a=B b=N len=S
       11'd752:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd753:  word = 111'h2a0081a8802c0000000000000000;  // cmplt a=C b=N len=S
+      11'd753:  word = 111'h2a00819480300000000000000000;  // cmplt a=C b=N len=S
       11'd754:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd755:  word = 111'h020000000000000000000000040a;  // call curve_setup
-      11'd756:  word = 111'h4003816480d400008e1c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd757:  word = 111'h400380d481a800008e5800000000;  // mm d=U1 a=R2 b=C
-      11'd758:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd756:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
+      11'd757:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd758:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd759:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd760:  word = 111'h23008a40810c000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
-      11'd761:  word = 111'h23008800810c0000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd762:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd760:  word = 111'h23008a408118000081c800000000;  // sub d=ACC0 a=T[29] b=ONE len=S
+      11'd761:  word = 111'h2300880081180000821000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd762:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd763:  word = 111'h0700000000000000000000000547;  // jnf scalar_error
-      11'd764:  word = 111'h20308e1c000000008ea000000000;  // copy d=U2 a=U0 len=S3
-      11'd765:  word = 111'h20308e58000000008ee000000000;  // copy d=U3 a=U1 len=S3
-      11'd766:  word = 111'h020000000000000000000000041e;  // call ladder
-      11'd767:  word = 111'h4103cc10810c0000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
-      11'd768:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd764:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
+      11'd765:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
+      11'd766:  word = 111'h0200000000000000000000000420;  // call ladder
+      11'd767:  word = 111'h4103cc3081180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd768:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd769:  word = 111'h0600000000000000000000000548;  // jf fault_error
       11'd770:  word = 111'h02000000000000000000000004d0;  // call to_affine
-      11'd771:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd771:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd772:  word = 111'h0700000000000000000000000548;  // jnf fault_error
-      11'd773:  word = 111'h41038e1c810c000082b400000800;  // mmx d=RES a=U0 b=ONE
-      11'd774:  word = 111'h41038e58810c0000825000000800;  // mmx d=ACC2 a=U1 b=ONE
+      11'd773:  word = 111'h41038e0c8118000082b400000800;  // mmx d=RES a=U0 b=ONE
+      11'd774:  word = 111'h41038e5c81180000826000000800;  // mmx d=ACC2 a=U1 b=ONE
       11'd775:  word = 111'h640000000000000082b400000000;  // store d=RES kind=N
-      11'd776:  word = 111'h6400000000000000825000000000;  // store d=ACC2 kind=N
+      11'd776:  word = 111'h6400000000000000826000000000;  // store d=ACC2 kind=N
       11'd777:  word = 111'h6500000000000000000000000000;  // end OK
       11'd778:  word = 111'h1500000000000000000000000314;  // jflag 0 ecdsa_sign_slot
-      11'd779:  word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd779:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd780:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
       11'd781:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
       11'd782:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd783:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd784:  word = 111'h600000000000000081a800000000;  // load d=C kind=N
-      11'd785:  word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
+      11'd783:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd784:  word = 111'h6000000000000000819400000000;  // load d=C kind=N
+      11'd785:  word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
       11'd786:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
       11'd787:  word = 111'h0100000000000000000000000320;  // jmp ecdsa_sign_entropy
-      11'd788:  word = 111'h6100000000000000802c00000000;  // key d=N offset=0 len=S
+      11'd788:  word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
       11'd789:  word = 111'h6100000000000000870000480000;  // key d=T[16] offset=9 len=S
       11'd790:  word = 111'h6100000000000000874000900000;  // key d=T[17] offset=18 len=S
       11'd791:  word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
-      11'd792:  word = 111'h6100000000000000816401200000;  // key d=B offset=36 len=S
-      11'd793:  word = 111'h610000000000000081a801680000;  // key d=C offset=45 len=S
+      11'd792:  word = 111'h6100000000000000816801200000;  // key d=B offset=36 len=S
+      11'd793:  word = 111'h6100000000000000819401680000;  // key d=C offset=45 len=S
       11'd794:  word = 111'h61000000000000008ac001b00000;  // key d=T[31] offset=54 len=S
-      11'd795:  word = 111'h6170000000000000807406000000;  // key d=N0 offset=192 len=2
-      11'd796:  word = 111'h613000000000000080d406100000;  // key d=R2 offset=194 len=S3
+      11'd795:  word = 111'h6170000000000000805006000000;  // key d=N0 offset=192 len=2
+      11'd796:  word = 111'h613000000000000080c406100000;  // key d=R2 offset=194 len=S3
       11'd797:  word = 111'h6170000000000000884006700000;  // key d=T[21] offset=206 len=2
       11'd798:  word = 111'h613000000000000088c006800000;  // key d=T[23] offset=208 len=S3
-      11'd799:  word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
+      11'd799:  word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
       11'd800:  word = 111'h626000000000000089c000000000;  // rand d=T[27] len=1
       11'd801:  word = 111'h62000000000000008a8000000000;  // rand d=T[30] len=S
       11'd802:  word = 111'h62100000000000008a4000000000;  // rand d=T[29] len=S1
@@ -832,57 +832,57 @@ module ipk_ucode_rom
       11'd814:  word = 111'h0700000000000000000000000548;  // jnf fault_error
       11'd815:  word = 111'h02000000000000000000000003e6;  // call square_slot_pn
       11'd816:  word = 111'h0700000000000000000000000548;  // jnf fault_error
-      11'd817:  word = 111'h23008ac0810c000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
-      11'd818:  word = 111'h23008800810c0000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd819:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd817:  word = 111'h23008ac08118000081c800000000;  // sub d=ACC0 a=T[31] b=ONE len=S
+      11'd818:  word = 111'h2300880081180000821000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd819:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd820:  word = 111'h0700000000000000000000000547;  // jnf scalar_error
       11'd821:  word = 111'h020000000000000000000000040a;  // call curve_setup
-      11'd822:  word = 111'h4003816480d400008e1c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd823:  word = 111'h400380d481a800008e5800000000;  // mm d=U1 a=R2 b=C
-      11'd824:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd822:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
+      11'd823:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd824:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd825:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd826:  word = 111'h20308e1c000000008ea000000000;  // copy d=U2 a=U0 len=S3
-      11'd827:  word = 111'h20308e58000000008ee000000000;  // copy d=U3 a=U1 len=S3
+      11'd826:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
+      11'd827:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
       11'd828:  word = 111'h02000000000000000000000003b5;  // call truncate
       11'd829:  word = 111'h41038a4088c00000884000001800;  // mmx d=T[21] a=T[29] b=T[23] mod=3
-      11'd830:  word = 111'h41038840810c00008a4000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
-      11'd831:  word = 111'h020000000000000000000000041e;  // call ladder
-      11'd832:  word = 111'h4103cc10810c0000820800000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
-      11'd833:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd830:  word = 111'h41038840811800008a4000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
+      11'd831:  word = 111'h0200000000000000000000000420;  // call ladder
+      11'd832:  word = 111'h4103cc3081180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd833:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd834:  word = 111'h0600000000000000000000000549;  // jf sig_zero
-      11'd835:  word = 111'h2030cc10000000008e1c00000000;  // copy d=U0 a=ZA[swap] len=S3
-      11'd836:  word = 111'h20308840000000008e5800000000;  // copy d=U1 a=T[21] len=S3
-      11'd837:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd838:  word = 111'h2300802c81c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
-      11'd839:  word = 111'h2300880081c40000946800000000;  // sub d=EN a=T[20] b=ACC0 len=S
+      11'd835:  word = 111'h2030cc30000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd836:  word = 111'h20308840000000008e5c00000000;  // copy d=U1 a=T[21] len=S3
+      11'd837:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
+      11'd838:  word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
+      11'd839:  word = 111'h2300880081c8000094c000000000;  // sub d=EN a=T[20] b=ACC0 len=S
       11'd840:  word = 111'h0200000000000000000000000510;  // call fermat_pn
-      11'd841:  word = 111'h4003cb0881c400008e1c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd842:  word = 111'h400381c4cb8c00008e5800000000;  // mm d=U1 a=ACC0 b=YA[swap]
-      11'd843:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd841:  word = 111'h4003cb1081c800008e0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
+      11'd842:  word = 111'h400381c8cba000008e5c00000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd843:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd844:  word = 111'h0700000000000000000000000548;  // jnf fault_error
-      11'd845:  word = 111'h41038e1c810c000081c400000800;  // mmx d=ACC0 a=U0 b=ONE
-      11'd846:  word = 111'h410381c488c00000870000001800;  // mmx d=T[16] a=ACC0 b=T[23] mod=3
-      11'd847:  word = 111'h41038700810c000082b400001800;  // mmx d=RES a=T[16] b=ONE mod=3
-      11'd848:  word = 111'h4103ffa088c00000820800001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
-      11'd849:  word = 111'h41038ac088c00000825000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd850:  word = 111'h400387008250000081c400001000;  // mm d=ACC0 a=T[16] b=ACC2 mod=2
-      11'd851:  word = 111'h223081c48208000081c400000000;  // add d=ACC0 a=ACC0 b=ACC1 len=S3
-      11'd852:  word = 111'h400393ac81c40000820800001000;  // mm d=ACC1 a=W0 b=ACC0 mod=2
-      11'd853:  word = 111'h41038208810c0000825000001800;  // mmx d=ACC2 a=ACC1 b=ONE mod=3
+      11'd845:  word = 111'h41038e0c8118000081c800000800;  // mmx d=ACC0 a=U0 b=ONE
+      11'd846:  word = 111'h410381c888c00000870000001800;  // mmx d=T[16] a=ACC0 b=T[23] mod=3
+      11'd847:  word = 111'h410387008118000082b400001800;  // mmx d=RES a=T[16] b=ONE mod=3
+      11'd848:  word = 111'h4103ff9c88c00000821000001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
+      11'd849:  word = 111'h41038ac088c00000826000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
+      11'd850:  word = 111'h400387008260000081c800001000;  // mm d=ACC0 a=T[16] b=ACC2 mod=2
+      11'd851:  word = 111'h223081c88210000081c800000000;  // add d=ACC0 a=ACC0 b=ACC1 len=S3
+      11'd852:  word = 111'h4003940481c80000821000001000;  // mm d=ACC1 a=W0 b=ACC0 mod=2
+      11'd853:  word = 111'h4103821081180000826000001800;  // mmx d=ACC2 a=ACC1 b=ONE mod=3
       11'd854:  word = 111'h2b0082b400000000000000000000;  // iszero a=RES len=S
       11'd855:  word = 111'h0600000000000000000000000549;  // jf sig_zero
-      11'd856:  word = 111'h2b00825000000000000000000000;  // iszero a=ACC2 len=S
+      11'd856:  word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
       11'd857:  word = 111'h0600000000000000000000000549;  // jf sig_zero
       11'd858:  word = 111'h640000000000000082b400000000;  // store d=RES kind=N
-      11'd859:  word = 111'h6400000000000000825000000000;  // store d=ACC2 kind=N
+      11'd859:  word = 111'h6400000000000000826000000000;  // store d=ACC2 kind=N
       11'd860:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd861:  word = 111'h6000000000000000802c00000000;  // load d=N kind=N
+      11'd861:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
       11'd862:  word = 111'h6000000000000000870000000000;  // load d=T[16] kind=N
       11'd863:  word = 111'h6000000000000000874000000000;  // load d=T[17] kind=N
       11'd864:  word = 111'h6000000000000000880000000000;  // load d=T[20] kind=N
-      11'd865:  word = 111'h6000000000000000816400000000;  // load d=B kind=N
-      11'd866:  word = 111'h600000000000000081a800000000;  // load d=C kind=N
-      11'd867:  word = 111'h6000000000000000ffa000000800;  // load d=X0 kind=E
+      11'd865:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
+      11'd866:  word = 111'h6000000000000000819400000000;  // load d=C kind=N
+      11'd867:  word = 111'h6000000000000000ff9c00000800;  // load d=X0 kind=E
       11'd868:  word = 111'h6000000000000000878000000000;  // load d=T[18] kind=N
       11'd869:  word = 111'h600000000000000087c000000000;  // load d=T[19] kind=N
       11'd870:  word = 111'h60000000000000008ac000000000;  // load d=T[31] kind=N
@@ -893,83 +893,83 @@ module ipk_ucode_rom
       11'd875:  word = 111'h0700000000000000000000000062;  // jnf even_error
       11'd876:  word = 111'h0200000000000000000000000064;  // call prep
       11'd877:  word = 111'h02000000000000000000000003bc;  // call prep_n
-      11'd878:  word = 111'h2a008780802c0000000000000000;  // cmplt a=T[18] b=N len=S
+      11'd878:  word = 111'h2a00878080300000000000000000;  // cmplt a=T[18] b=N len=S
       11'd879:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd880:  word = 111'h2a0087c0802c0000000000000000;  // cmplt a=T[19] b=N len=S
+      11'd880:  word = 111'h2a0087c080300000000000000000;  // cmplt a=T[19] b=N len=S
       11'd881:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd882:  word = 111'h020000000000000000000000040a;  // call curve_setup
-      11'd883:  word = 111'h4003878080d400008e1c00004000;  // mm d=U0 a=T[18] b=R2 more=1
-      11'd884:  word = 111'h400380d487c000008e5800000000;  // mm d=U1 a=R2 b=T[19]
-      11'd885:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd883:  word = 111'h4003878080c400008e0c00004000;  // mm d=U0 a=T[18] b=R2 more=1
+      11'd884:  word = 111'h400380c487c000008e5c00000000;  // mm d=U1 a=R2 b=T[19]
+      11'd885:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd886:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd887:  word = 111'h20308e1c00000000878000000000;  // copy d=T[18] a=U0 len=S3
-      11'd888:  word = 111'h20308e580000000087c000000000;  // copy d=T[19] a=U1 len=S3
-      11'd889:  word = 111'h4003816480d400008e1c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd890:  word = 111'h400380d481a800008e5800000000;  // mm d=U1 a=R2 b=C
-      11'd891:  word = 111'h0200000000000000000000000414;  // call on_curve
+      11'd887:  word = 111'h20308e0c00000000878000000000;  // copy d=T[18] a=U0 len=S3
+      11'd888:  word = 111'h20308e5c0000000087c000000000;  // copy d=T[19] a=U1 len=S3
+      11'd889:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
+      11'd890:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd891:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd892:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd893:  word = 111'h20308e1c000000008ea000000000;  // copy d=U2 a=U0 len=S3
-      11'd894:  word = 111'h20308e58000000008ee000000000;  // copy d=U3 a=U1 len=S3
-      11'd895:  word = 111'h23008800810c0000820800000000;  // sub d=ACC1 a=T[20] b=ONE len=S
-      11'd896:  word = 111'h23008ac0810c000081c400000000;  // sub d=ACC0 a=T[31] b=ONE len=S
-      11'd897:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd893:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
+      11'd894:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
+      11'd895:  word = 111'h2300880081180000821000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
+      11'd896:  word = 111'h23008ac08118000081c800000000;  // sub d=ACC0 a=T[31] b=ONE len=S
+      11'd897:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd898:  word = 111'h070000000000000000000000054a;  // jnf verify_fail
-      11'd899:  word = 111'h23008a40810c000081c400000000;  // sub d=ACC0 a=T[29] b=ONE len=S
-      11'd900:  word = 111'h2a0081c482080000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
+      11'd899:  word = 111'h23008a408118000081c800000000;  // sub d=ACC0 a=T[29] b=ONE len=S
+      11'd900:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd901:  word = 111'h070000000000000000000000054a;  // jnf verify_fail
       11'd902:  word = 111'h02000000000000000000000003b5;  // call truncate
-      11'd903:  word = 111'h41038a4088c000008e1c00001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
-      11'd904:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd905:  word = 111'h2300880081c40000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
+      11'd903:  word = 111'h41038a4088c000008e0c00001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
+      11'd904:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
+      11'd905:  word = 111'h2300880081c80000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
       11'd906:  word = 111'h02000000000000000000000004f2;  // call fermat_n
-      11'd907:  word = 111'h203081c4000000008e5800000000;  // copy d=U1 a=ACC0 len=S3
-      11'd908:  word = 111'h4103ffa088c00000820800001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
-      11'd909:  word = 111'h41038ac088c00000825000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd910:  word = 111'h400382088e58000081c400005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
-      11'd911:  word = 111'h40038e588250000082b400001000;  // mm d=RES a=U1 b=ACC2 mod=2
-      11'd912:  word = 111'h410381c4810c00008a4000001800;  // mmx d=T[29] a=ACC0 b=ONE mod=3
-      11'd913:  word = 111'h410382b4810c0000884000001800;  // mmx d=T[21] a=RES b=ONE mod=3
+      11'd907:  word = 111'h203081c8000000008e5c00000000;  // copy d=U1 a=ACC0 len=S3
+      11'd908:  word = 111'h4103ff9c88c00000821000001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
+      11'd909:  word = 111'h41038ac088c00000826000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
+      11'd910:  word = 111'h400382108e5c000081c800005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
+      11'd911:  word = 111'h40038e5c8260000082b400001000;  // mm d=RES a=U1 b=ACC2 mod=2
+      11'd912:  word = 111'h410381c8811800008a4000001800;  // mmx d=T[29] a=ACC0 b=ONE mod=3
+      11'd913:  word = 111'h410382b481180000884000001800;  // mmx d=T[21] a=RES b=ONE mod=3
       11'd914:  word = 111'h216000000000000089c000000000;  // setw d=T[27] imm=0 len=1
       11'd915:  word = 111'h21000000000000008a8000080000;  // setw d=T[30] imm=1 len=S
-      11'd916:  word = 111'h020000000000000000000000041e;  // call ladder
-      11'd917:  word = 111'h2030cb0800000000870000000000;  // copy d=T[16] a=XA[swap] len=S3
-      11'd918:  word = 111'h2030cb8c00000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
-      11'd919:  word = 111'h2030cc1000000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
+      11'd916:  word = 111'h0200000000000000000000000420;  // call ladder
+      11'd917:  word = 111'h2030cb1000000000870000000000;  // copy d=T[16] a=XA[swap] len=S3
+      11'd918:  word = 111'h2030cba000000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
+      11'd919:  word = 111'h2030cc3000000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
       11'd920:  word = 111'h20008840000000008a4000000000;  // copy d=T[29] a=T[21] len=S
-      11'd921:  word = 111'h20308780000000008ea000000000;  // copy d=U2 a=T[18] len=S3
-      11'd922:  word = 111'h203087c0000000008ee000000000;  // copy d=U3 a=T[19] len=S3
-      11'd923:  word = 111'h020000000000000000000000041e;  // call ladder
-      11'd924:  word = 111'h2030cb08000000008ccc00000000;  // copy d=XB[1] a=XA[swap] len=S3
-      11'd925:  word = 111'h2030cb8c000000008d5000000000;  // copy d=YB[1] a=YA[swap] len=S3
-      11'd926:  word = 111'h2030cc10000000008de400000000;  // copy d=ZB[1] a=ZA[swap] len=S3
-      11'd927:  word = 111'h20308700000000008c8c00000000;  // copy d=XB[0] a=T[16] len=S3
-      11'd928:  word = 111'h20308880000000008d1000000000;  // copy d=YB[0] a=T[22] len=S3
-      11'd929:  word = 111'h20308980000000008da400000000;  // copy d=ZB[0] a=T[26] len=S3
-      11'd930:  word = 111'h2b60810c00000000000000000000;  // iszero a=ONE len=1
+      11'd921:  word = 111'h20308780000000008eb400000000;  // copy d=U2 a=T[18] len=S3
+      11'd922:  word = 111'h203087c0000000008ee400000000;  // copy d=U3 a=T[19] len=S3
+      11'd923:  word = 111'h0200000000000000000000000420;  // call ladder
+      11'd924:  word = 111'h2030cb10000000008cec00000000;  // copy d=XB[1] a=XA[swap] len=S3
+      11'd925:  word = 111'h2030cba0000000008d5c00000000;  // copy d=YB[1] a=YA[swap] len=S3
+      11'd926:  word = 111'h2030cc30000000008df400000000;  // copy d=ZB[1] a=ZA[swap] len=S3
+      11'd927:  word = 111'h20308700000000008cac00000000;  // copy d=XB[0] a=T[16] len=S3
+      11'd928:  word = 111'h20308880000000008d1c00000000;  // copy d=YB[0] a=T[22] len=S3
+      11'd929:  word = 111'h20308980000000008db400000000;  // copy d=ZB[0] a=T[26] len=S3
+      11'd930:  word = 111'h2b60811800000000000000000000;  // iszero a=ONE len=1
       11'd931:  word = 111'h0e00000000000000000000000000;  // ldswap
       11'd932:  word = 111'h02000000000000000000000004cd;  // call carry_b
-      11'd933:  word = 111'h020000000000000000000000047f;  // call step_ba
-      11'd934:  word = 111'h41038c50810c0000820800000800;  // mmx d=ACC1 a=ZA[1] b=ONE
-      11'd935:  word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
+      11'd933:  word = 111'h0200000000000000000000000480;  // call step_ba
+      11'd934:  word = 111'h41038c7081180000821000000800;  // mmx d=ACC1 a=ZA[1] b=ONE
+      11'd935:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd936:  word = 111'h060000000000000000000000054a;  // jf verify_fail
-      11'd937:  word = 111'h20308c50000000008e1c00000000;  // copy d=U0 a=ZA[1] len=S3
-      11'd938:  word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd939:  word = 111'h2300802c81c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
+      11'd937:  word = 111'h20308c70000000008e0c00000000;  // copy d=U0 a=ZA[1] len=S3
+      11'd938:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
+      11'd939:  word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd940:  word = 111'h02000000000000000000000004d7;  // call fermat_p
-      11'd941:  word = 111'h40038b4881c400008e1c00000000;  // mm d=U0 a=XA[1] b=ACC0
-      11'd942:  word = 111'h41038e1c810c0000820800000800;  // mmx d=ACC1 a=U0 b=ONE
-      11'd943:  word = 111'h4103820888c00000825000001800;  // mmx d=ACC2 a=ACC1 b=T[23] mod=3
-      11'd944:  word = 111'h41038250810c0000820800001800;  // mmx d=ACC1 a=ACC2 b=ONE mod=3
-      11'd945:  word = 111'h230082088ac0000081c400000000;  // sub d=ACC0 a=ACC1 b=T[31] len=S
-      11'd946:  word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
+      11'd941:  word = 111'h40038b5081c800008e0c00000000;  // mm d=U0 a=XA[1] b=ACC0
+      11'd942:  word = 111'h41038e0c81180000821000000800;  // mmx d=ACC1 a=U0 b=ONE
+      11'd943:  word = 111'h4103821088c00000826000001800;  // mmx d=ACC2 a=ACC1 b=T[23] mod=3
+      11'd944:  word = 111'h4103826081180000821000001800;  // mmx d=ACC1 a=ACC2 b=ONE mod=3
+      11'd945:  word = 111'h230082108ac0000081c800000000;  // sub d=ACC0 a=ACC1 b=T[31] len=S
+      11'd946:  word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
       11'd947:  word = 111'h070000000000000000000000054a;  // jnf verify_fail
       11'd948:  word = 111'h6500000000000000000000000000;  // end OK
-      11'd949:  word = 111'h2140000000000000ffd800000000;  // setw d=X1 imm=0 len=EW
+      11'd949:  word = 111'h2140000000000000ffcc00000000;  // setw d=X1 imm=0 len=EW
       11'd950:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
       11'd951:  word = 111'h1700000000000000000000017000;  // ldcx c2 ebits
       11'd952:  word = 111'h09000000000000000000000013ba;  // djnz c2 truncate_shift
       11'd953:  word = 111'h0300000000000000000000000000;  // ret
-      11'd954:  word = 111'h2840ffa00000ffd8ffa000000000;  // halve d=X0 a=X0 c=X1 len=EW
+      11'd954:  word = 111'h2840ff9c0000ffccff9c00000000;  // halve d=X0 a=X0 c=X1 len=EW
       11'd955:  word = 111'h01000000000000000000000003b8;  // jmp truncate_loop
       11'd956:  word = 111'h2f70880000000000884000000000;  // n0 d=T[21] a=T[20] len=2
       11'd957:  word = 111'h4207884088000000888000000000;  // mul d=T[22] a=T[21] b=T[20] rows=2 len=S
@@ -977,66 +977,66 @@ module ipk_ucode_rom
       11'd959:  word = 111'h4306880088400000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
       11'd960:  word = 111'h2e00880000000000000000000000;  // bitlen a=T[20] len=S
       11'd961:  word = 111'h1100000000000000000000000000;  // ldseff
-      11'd962:  word = 111'h213000000000000081c400000000;  // setw d=ACC0 imm=0 len=S3
-      11'd963:  word = 111'h216000000000000081c600080000;  // setw d=ACC0+E1 imm=1 len=1
+      11'd962:  word = 111'h213000000000000081c800000000;  // setw d=ACC0 imm=0 len=S3
+      11'd963:  word = 111'h216000000000000081ca00080000;  // setw d=ACC0+E1 imm=1 len=1
       11'd964:  word = 111'h0800000000000000000000006800;  // ldc c1 dbl
-      11'd965:  word = 111'h310081c40000880081c400100000;  // dblstep d=ACC0 a=ACC0 c=T[20] imm=2
+      11'd965:  word = 111'h310081c80000880081c800100000;  // dblstep d=ACC0 a=ACC0 c=T[20] imm=2
       11'd966:  word = 111'h01000000000000000000000003c8;  // jmp prep_n_dbl_next
-      11'd967:  word = 111'h310081c40000880081c400000000;  // dblstep d=ACC0 a=ACC0 c=T[20] imm=0
+      11'd967:  word = 111'h310081c80000880081c800000000;  // dblstep d=ACC0 a=ACC0 c=T[20] imm=0
       11'd968:  word = 111'h0900000000000000000000000bc7;  // djnz c1 prep_n_dbl
-      11'd969:  word = 111'h320081c40000880081c400000000;  // dblend d=ACC0 a=ACC0 c=T[20] imm=0
+      11'd969:  word = 111'h320081c80000880081c800000000;  // dblend d=ACC0 a=ACC0 c=T[20] imm=0
       11'd970:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
-      11'd971:  word = 111'h410981c481c40000820800001800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
-      11'd972:  word = 111'h410982088208000081c400001800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
+      11'd971:  word = 111'h410981c881c80000821000001800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF mod=3
+      11'd972:  word = 111'h410982108210000081c800001800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF mod=3
       11'd973:  word = 111'h0900000000000000000000000bcb;  // djnz c1 prep_n_sqr
-      11'd974:  word = 111'h203081c40000000088c000000000;  // copy d=T[23] a=ACC0 len=S3
+      11'd974:  word = 111'h203081c80000000088c000000000;  // copy d=T[23] a=ACC0 len=S3
       11'd975:  word = 111'h0300000000000000000000000000;  // ret
-      11'd976:  word = 111'h2160000000000000810c00080000;  // setw d=ONE imm=1 len=1
-      11'd977:  word = 111'h42078074802c0000809000000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd978:  word = 111'h4326809080740000000000000000;  // mload a=NH b=N0 mod=0 len=S2
-      11'd979:  word = 111'h4306802c80740000000000000800;  // mload a=N b=N0 mod=1 len=S
+      11'd976:  word = 111'h2160000000000000811800080000;  // setw d=ONE imm=1 len=1
+      11'd977:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
+      11'd978:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
+      11'd979:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
       11'd980:  word = 111'h0300000000000000000000000000;  // ret
       11'd981:  word = 111'h4207884088000000888000000000;  // mul d=T[22] a=T[21] b=T[20] rows=2 len=S
       11'd982:  word = 111'h4326888088400000000000001000;  // mload a=T[22] b=T[21] mod=2 len=S2
       11'd983:  word = 111'h4306880088400000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
       11'd984:  word = 111'h0300000000000000000000000000;  // ret
-      11'd985:  word = 111'h22708090810c00008ee000000000;  // add d=U3 a=NH b=ONE len=2
-      11'd986:  word = 111'h2a3080d4802c0000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd987:  word = 111'h30708ee0810c00008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd988:  word = 111'h2b708ee000000000000000000000;  // iszero a=U3 len=2
+      11'd985:  word = 111'h227080ac811800008ee400000000;  // add d=U3 a=NH b=ONE len=2
+      11'd986:  word = 111'h2a3080c480300000000000000000;  // cmplt a=R2 b=N len=S3
+      11'd987:  word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd988:  word = 111'h2b708ee400000000000000000000;  // iszero a=U3 len=2
       11'd989:  word = 111'h0300000000000000000000000000;  // ret
-      11'd990:  word = 111'h410380d4810c000081c400000800;  // mmx d=ACC0 a=R2 b=ONE
-      11'd991:  word = 111'h410381c481c4000082f000000800;  // mmx d=K a=ACC0 b=ACC0
-      11'd992:  word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
-      11'd993:  word = 111'h3060810c8ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd994:  word = 111'h3d0082f081c4000082f000000000;  // xor d=K a=K b=ACC0 len=S
-      11'd995:  word = 111'h3c6082f08ee0000082f000000000;  // or d=K a=K b=U3 len=1
-      11'd996:  word = 111'h2b0082f000000000000000000000;  // iszero a=K len=S
+      11'd990:  word = 111'h410380c48118000081c800000800;  // mmx d=ACC0 a=R2 b=ONE
+      11'd991:  word = 111'h410381c881c8000082f400000800;  // mmx d=K a=ACC0 b=ACC0
+      11'd992:  word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
+      11'd993:  word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd994:  word = 111'h3d0082f481c8000082f400000000;  // xor d=K a=K b=ACC0 len=S
+      11'd995:  word = 111'h3c6082f48ee4000082f400000000;  // or d=K a=K b=U3 len=1
+      11'd996:  word = 111'h2b0082f400000000000000000000;  // iszero a=K len=S
       11'd997:  word = 111'h0300000000000000000000000000;  // ret
-      11'd998:  word = 111'h410380d4810c0000820800000800;  // mmx d=ACC1 a=R2 b=ONE
-      11'd999:  word = 111'h410388c0810c00008e5800001800;  // mmx d=U1 a=T[23] b=ONE mod=3
-      11'd1000: word = 111'h41038208820800008f6c00004800;  // mmx d=B3 a=ACC1 b=ACC1 more=1
-      11'd1001: word = 111'h41038e588e580000940400001800;  // mmx d=W2 a=U1 b=U1 mod=3
-      11'd1002: word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd1003: word = 111'h3060810c8ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd1004: word = 111'h2b008e5800000000000000000000;  // iszero a=U1 len=S
-      11'd1005: word = 111'h3060810c8ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd1006: word = 111'h3d008f6c820800008f6c00000000;  // xor d=B3 a=B3 b=ACC1 len=S
-      11'd1007: word = 111'h3d0094048e580000940400000000;  // xor d=W2 a=W2 b=U1 len=S
-      11'd1008: word = 111'h3c008f6c940400008f6c00000000;  // or d=B3 a=B3 b=W2 len=S
-      11'd1009: word = 111'h3c608f6c8ee000008f6c00000000;  // or d=B3 a=B3 b=U3 len=1
-      11'd1010: word = 111'h2b008f6c00000000000000000000;  // iszero a=B3 len=S
+      11'd998:  word = 111'h410380c481180000821000000800;  // mmx d=ACC1 a=R2 b=ONE
+      11'd999:  word = 111'h410388c0811800008e5c00001800;  // mmx d=U1 a=T[23] b=ONE mod=3
+      11'd1000: word = 111'h41038210821000008f4800004800;  // mmx d=B3 a=ACC1 b=ACC1 more=1
+      11'd1001: word = 111'h41038e5c8e5c000094ac00001800;  // mmx d=W2 a=U1 b=U1 mod=3
+      11'd1002: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
+      11'd1003: word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1004: word = 111'h2b008e5c00000000000000000000;  // iszero a=U1 len=S
+      11'd1005: word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1006: word = 111'h3d008f48821000008f4800000000;  // xor d=B3 a=B3 b=ACC1 len=S
+      11'd1007: word = 111'h3d0094ac8e5c000094ac00000000;  // xor d=W2 a=W2 b=U1 len=S
+      11'd1008: word = 111'h3c008f4894ac00008f4800000000;  // or d=B3 a=B3 b=W2 len=S
+      11'd1009: word = 111'h3c608f488ee400008f4800000000;  // or d=B3 a=B3 b=U3 len=1
+      11'd1010: word = 111'h2b008f4800000000000000000000;  // iszero a=B3 len=S
       11'd1011: word = 111'h0300000000000000000000000000;  // ret
-      11'd1012: word = 111'h22708090810c00008ee000000000;  // add d=U3 a=NH b=ONE len=2
-      11'd1013: word = 111'h22708880810c000093d400000000;  // add d=W1 a=T[22] b=ONE len=2
-      11'd1014: word = 111'h3c708ee093d400008ee000000000;  // or d=U3 a=U3 b=W1 len=2
-      11'd1015: word = 111'h2a3080d4802c0000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd1016: word = 111'h30708ee0810c00008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1012: word = 111'h227080ac811800008ee400000000;  // add d=U3 a=NH b=ONE len=2
+      11'd1013: word = 111'h2270888081180000945400000000;  // add d=W1 a=T[22] b=ONE len=2
+      11'd1014: word = 111'h3c708ee4945400008ee400000000;  // or d=U3 a=U3 b=W1 len=2
+      11'd1015: word = 111'h2a3080c480300000000000000000;  // cmplt a=R2 b=N len=S3
+      11'd1016: word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
       11'd1017: word = 111'h2a3088c088000000000000000000;  // cmplt a=T[23] b=T[20] len=S3
-      11'd1018: word = 111'h30708ee0810c00008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd1019: word = 111'h2b708ee000000000000000000000;  // iszero a=U3 len=2
+      11'd1018: word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1019: word = 111'h2b708ee400000000000000000000;  // iszero a=U3 len=2
       11'd1020: word = 111'h0300000000000000000000000000;  // ret
-      11'd1021: word = 111'h6100000000000000802c00000000;  // key d=N offset=0 len=S
+      11'd1021: word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
       11'd1022: word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
       11'd1023: word = 111'h6300000000000000000000000000;  // exec
       11'd1024: word = 111'h020000000000000000000000005a;  // call check_n
@@ -1044,218 +1044,218 @@ module ipk_ucode_rom
       11'd1026: word = 111'h0700000000000000000000000062;  // jnf even_error
       11'd1027: word = 111'h0200000000000000000000000064;  // call prep
       11'd1028: word = 111'h02000000000000000000000003bc;  // call prep_n
-      11'd1029: word = 111'h6670000000000000807400000000;  // kput d=N0 offset=0 len=2
-      11'd1030: word = 111'h663000000000000080d400100000;  // kput d=R2 offset=2 len=S3
+      11'd1029: word = 111'h6670000000000000805000000000;  // kput d=N0 offset=0 len=2
+      11'd1030: word = 111'h663000000000000080c400100000;  // kput d=R2 offset=2 len=S3
       11'd1031: word = 111'h6670000000000000884000700000;  // kput d=T[21] offset=14 len=2
       11'd1032: word = 111'h663000000000000088c000800000;  // kput d=T[23] offset=16 len=S3
       11'd1033: word = 111'h6500000000000000000000000000;  // end OK
-      11'd1034: word = 111'h4003870080d400008f2400004000;  // mm d=AM a=T[16] b=R2 more=1
-      11'd1035: word = 111'h400380d4874000008a0000000000;  // mm d=T[28] a=R2 b=T[17]
-      11'd1036: word = 111'h22308a008a0000008f6c00000000;  // add d=B3 a=T[28] b=T[28] len=S3
-      11'd1037: word = 111'h22308f6c8a0000008f6c00000000;  // add d=B3 a=B3 b=T[28] len=S3
-      11'd1038: word = 111'h2130000000000000890000000000;  // setw d=T[24] imm=0 len=S3
-      11'd1039: word = 111'h2160000000000000890308000000;  // setw d=T[24]+S2 imm=256 len=1
-      11'd1040: word = 111'h4103890080d4000081c400000800;  // mmx d=ACC0 a=T[24] b=R2
-      11'd1041: word = 111'h410381c4810c0000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd1042: word = 111'h2330890082080000890000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
-      11'd1043: word = 111'h0300000000000000000000000000;  // ret
-      11'd1044: word = 111'h40038e588e58000081c400004000;  // mm d=ACC0 a=U1 b=U1 more=1
-      11'd1045: word = 111'h40038e1c8e1c0000820800004000;  // mm d=ACC1 a=U0 b=U0 more=1
-      11'd1046: word = 111'h40038f248e1c0000825000000000;  // mm d=ACC2 a=AM b=U0
-      11'd1047: word = 111'h400382088e1c000082b400000000;  // mm d=RES a=ACC1 b=U0
-      11'd1048: word = 111'h223082508a000000825000000000;  // add d=ACC2 a=ACC2 b=T[28] len=S3
-      11'd1049: word = 111'h223082b48250000082b400000000;  // add d=RES a=RES b=ACC2 len=S3
-      11'd1050: word = 111'h243081c482b4890081c400000000;  // subadd d=ACC0 a=ACC0 b=RES c=T[24] len=S3
-      11'd1051: word = 111'h410381c4810c0000820800000800;  // mmx d=ACC1 a=ACC0 b=ONE
-      11'd1052: word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd1053: word = 111'h0300000000000000000000000000;  // ret
-      11'd1054: word = 111'h420689c088000000894000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
-      11'd1055: word = 111'h222089408a400000894000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
-      11'd1056: word = 111'h3c608a80810c00008a8000000000;  // or d=T[30] a=T[30] b=ONE len=1
-      11'd1057: word = 111'h40038a8080d400008c5000000000;  // mm d=ZA[1] a=T[30] b=R2
-      11'd1058: word = 111'h40038ea08c5000008b4800004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
-      11'd1059: word = 111'h40038c508ee000008bcc00000000;  // mm d=YA[1] a=ZA[1] b=U3
-      11'd1060: word = 111'h21300000000000008b0800000000;  // setw d=XA[0] imm=0 len=S3
-      11'd1061: word = 111'h21300000000000008c1000000000;  // setw d=ZA[0] imm=0 len=S3
-      11'd1062: word = 111'h20308c50000000008b8c00000000;  // copy d=YA[0] a=ZA[1] len=S3
-      11'd1063: word = 111'h2b60810c00000000000000000000;  // iszero a=ONE len=1
-      11'd1064: word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd1065: word = 111'h0a00000000000000000000080000;  // setwin 1
-      11'd1066: word = 111'h0b00000000000000000000010000;  // ldpos ladder
-      11'd1067: word = 111'h0800000000000000000000012000;  // ldc c0 lpairs
-      11'd1068: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
-      11'd1069: word = 111'h1600000000000000000000000000;  // xswap
-      11'd1070: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1071: word = 111'h02000000000000000000000004ca;  // call carry_a
-      11'd1072: word = 111'h0200000000000000000000000434;  // call step_ab
-      11'd1073: word = 111'h020000000000000000000000047f;  // call step_ba
-      11'd1074: word = 111'h0900000000000000000000000430;  // djnz c0 ladder_loop
-      11'd1075: word = 111'h0300000000000000000000000000;  // ret
-      11'd1076: word = 111'h4003cb08cc1000008e5800004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
-      11'd1077: word = 111'h40038b8c8bcc000081a800004000;  // mm d=C a=YA[0] b=YA[1] more=1
-      11'd1078: word = 111'h40038b088b4800008e1c00000000;  // mm d=U0 a=XA[0] b=XA[1]
-      11'd1079: word = 111'h22308b488c5000008ee000000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
-      11'd1080: word = 111'h22308b088c10000093ac00000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
-      11'd1081: word = 111'h22308b488bcc000093d400000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
-      11'd1082: word = 111'h22308bcc8c500000940400000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
-      11'd1083: word = 111'h22308b088b8c0000946800000000;  // add d=EN a=XA[0] b=YA[0] len=S3
-      11'd1084: word = 111'h4003cb08cb08000082f000004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
-      11'd1085: word = 111'h400393ac8ee00000948800004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1086: word = 111'h40038f2495980000951400004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1087: word = 111'h400395e08f240000956800000000;  // mm d=L3 a=L5 b=AM
-      11'd1088: word = 111'h22308b8c8c10000096f400000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
-      11'd1089: word = 111'h4003946893d4000081c400004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1090: word = 111'h400396f4940400008ea000004000;  // mm d=U2 a=L9 b=W2 more=1
-      11'd1091: word = 111'h40038f6c95980000816400004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1092: word = 111'h4003cb8ccc100000820800000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
-      11'd1093: word = 111'h22308e1c95980000825000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1094: word = 111'h40038f6c95e0000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1095: word = 111'h4003cb8ccb8c000094f000000000;  // mm d=L1 a=YA[swap] b=YA[swap]
-      11'd1096: word = 111'h22308e588e580000960c00000000;  // add d=L6 a=U1 b=U1 len=S3
-      11'd1097: word = 111'h223081a895980000965c00000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1098: word = 111'h22308e1c8e1c0000968800000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1099: word = 111'h24309488825089008e5800000000;  // subadd d=U1 a=L0 b=ACC2 c=T[24] len=S3
-      11'd1100: word = 111'h22308e1c81a80000840000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1101: word = 111'h223082f082f000008ee000000000;  // add d=U3 a=K b=K len=S3
-      11'd1102: word = 111'h24308e1c9514890093ac00000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1103: word = 111'h40038f248e580000948800004000;  // mm d=L0 a=AM b=U1 more=1
-      11'd1104: word = 111'h4003960c8f24000093d400000000;  // mm d=W1 a=L6 b=AM
-      11'd1105: word = 111'h223096888e1c0000940400000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1106: word = 111'h243082f0956889008e1c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1107: word = 111'h40038f6c8e580000946800004000;  // mm d=EN a=B3 b=U1 more=1
-      11'd1108: word = 111'h40038f2493ac000096f400000000;  // mm d=L9 a=AM b=W0
-      11'd1109: word = 111'h2230940495140000825000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1110: word = 111'h24308ea0965c8900951400000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1111: word = 111'h22308208820800008ea000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1112: word = 111'h40038f248e1c0000820800004000;  // mm d=ACC1 a=AM b=U0 more=1
-      11'd1113: word = 111'h40038f6c960c0000965c00000000;  // mm d=L7 a=B3 b=L6
-      11'd1114: word = 111'h243081c484008900968800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1115: word = 111'h40038ea094f0000081c400004000;  // mm d=ACC0 a=U2 b=L1 more=1
-      11'd1116: word = 111'h4003cb08cb8c0000844000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
-      11'd1117: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
-      11'd1118: word = 111'h1600000000000000000000000000;  // xswap
-      11'd1119: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1120: word = 111'h22308ee082f00000848000000000;  // add d=T[6] a=U3 b=K len=S3
-      11'd1121: word = 111'h223081649488000082f000000000;  // add d=K a=B b=L0 len=S3
-      11'd1122: word = 111'h223081a882f00000816400000000;  // add d=B a=C b=K len=S3
-      11'd1123: word = 111'h243081a882f089008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1124: word = 111'h400396888250000081a800004000;  // mm d=C a=L8 b=ACC2 more=1
-      11'd1125: word = 111'h4003951481640000948800000000;  // mm d=L0 a=L2 b=B
-      11'd1126: word = 111'h2230946896f40000940400000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1127: word = 111'h223093d482b400008e5800000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1128: word = 111'h40038ee08164000082b400004000;  // mm d=RES a=U3 b=B more=1
-      11'd1129: word = 111'h400396888ee0000093d400004000;  // mm d=W1 a=L8 b=U3 more=1
-      11'd1130: word = 111'h400382509404000093ac00004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1131: word = 111'h4003940495140000946800000000;  // mm d=EN a=W2 b=L2
-      11'd1132: word = 111'h243094f08e58890096f400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1133: word = 111'h223094f08e5800008e1c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1134: word = 111'h22308208965c0000960c00000000;  // add d=L6 a=ACC1 b=L7 len=S3
-      11'd1135: word = 111'h2230844084400000820800000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1136: word = 111'h2230848095680000965c00000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1137: word = 111'h223081c481c40000956800000000;  // add d=L3 a=ACC0 b=ACC0 len=S3
-      11'd1138: word = 111'h4003820896f4000081c400004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1139: word = 111'h40038ea0960c000094f000004000;  // mm d=L1 a=U2 b=L6 more=1
-      11'd1140: word = 111'h400396f48e1c000082f000004000;  // mm d=K a=L9 b=U0 more=1
-      11'd1141: word = 111'h4003965c960c000084c000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1142: word = 111'h2230948881a800008de400000000;  // add d=ZB[1] a=L0 b=C len=S3
-      11'd1143: word = 111'h22309568956800008da400000000;  // add d=ZB[0] a=L3 b=L3 len=S3
-      11'd1144: word = 111'h4003cda4cda4000095e000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
-      11'd1145: word = 111'h40038da48de40000959800000000;  // mm d=L4 a=ZB[0] b=ZB[1]
-      11'd1146: word = 111'h243093d4946889008ccc00000000;  // subadd d=XB[1] a=W1 b=EN c=T[24] len=S3
-      11'd1147: word = 111'h223082b493ac00008d5000000000;  // add d=YB[1] a=RES b=W0 len=S3
-      11'd1148: word = 111'h243081c494f089008c8c00000000;  // subadd d=XB[0] a=ACC0 b=L1 c=T[24] len=S3
-      11'd1149: word = 111'h223082f084c000008d1000000000;  // add d=YB[0] a=K b=T[7] len=S3
-      11'd1150: word = 111'h0300000000000000000000000000;  // ret
-      11'd1151: word = 111'h4003cc8ccda400008e5800004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
-      11'd1152: word = 111'h40038d108d50000081a800004000;  // mm d=C a=YB[0] b=YB[1] more=1
-      11'd1153: word = 111'h40038c8c8ccc00008e1c00000000;  // mm d=U0 a=XB[0] b=XB[1]
-      11'd1154: word = 111'h22308ccc8de400008ee000000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
-      11'd1155: word = 111'h22308c8c8da4000093ac00000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
-      11'd1156: word = 111'h22308ccc8d50000093d400000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
-      11'd1157: word = 111'h22308d508de40000940400000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
-      11'd1158: word = 111'h22308c8c8d100000946800000000;  // add d=EN a=XB[0] b=YB[0] len=S3
-      11'd1159: word = 111'h4003cc8ccc8c000082f000004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
-      11'd1160: word = 111'h400393ac8ee00000948800004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1161: word = 111'h40038f2495980000951400004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1162: word = 111'h400395e08f240000956800000000;  // mm d=L3 a=L5 b=AM
-      11'd1163: word = 111'h22308d108da4000096f400000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
-      11'd1164: word = 111'h4003946893d4000081c400004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1165: word = 111'h400396f4940400008ea000004000;  // mm d=U2 a=L9 b=W2 more=1
-      11'd1166: word = 111'h40038f6c95980000816400004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1167: word = 111'h4003cd10cda40000820800000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
-      11'd1168: word = 111'h22308e1c95980000825000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1169: word = 111'h40038f6c95e0000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1170: word = 111'h4003cd10cd10000094f000000000;  // mm d=L1 a=YB[swap] b=YB[swap]
-      11'd1171: word = 111'h22308e588e580000960c00000000;  // add d=L6 a=U1 b=U1 len=S3
-      11'd1172: word = 111'h223081a895980000965c00000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1173: word = 111'h22308e1c8e1c0000968800000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1174: word = 111'h24309488825089008e5800000000;  // subadd d=U1 a=L0 b=ACC2 c=T[24] len=S3
-      11'd1175: word = 111'h22308e1c81a80000840000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1176: word = 111'h223082f082f000008ee000000000;  // add d=U3 a=K b=K len=S3
-      11'd1177: word = 111'h24308e1c9514890093ac00000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1178: word = 111'h40038f248e580000948800004000;  // mm d=L0 a=AM b=U1 more=1
-      11'd1179: word = 111'h4003960c8f24000093d400000000;  // mm d=W1 a=L6 b=AM
-      11'd1180: word = 111'h223096888e1c0000940400000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1181: word = 111'h243082f0956889008e1c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1182: word = 111'h40038f6c8e580000946800004000;  // mm d=EN a=B3 b=U1 more=1
-      11'd1183: word = 111'h40038f2493ac000096f400000000;  // mm d=L9 a=AM b=W0
-      11'd1184: word = 111'h2230940495140000825000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1185: word = 111'h24308ea0965c8900951400000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1186: word = 111'h22308208820800008ea000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1187: word = 111'h40038f248e1c0000820800004000;  // mm d=ACC1 a=AM b=U0 more=1
-      11'd1188: word = 111'h40038f6c960c0000965c00000000;  // mm d=L7 a=B3 b=L6
-      11'd1189: word = 111'h243081c484008900968800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1190: word = 111'h40038ea094f0000081c400004000;  // mm d=ACC0 a=U2 b=L1 more=1
-      11'd1191: word = 111'h4003cc8ccd100000844000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
-      11'd1192: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
-      11'd1193: word = 111'h1600000000000000000000000000;  // xswap
-      11'd1194: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1195: word = 111'h22308ee082f00000848000000000;  // add d=T[6] a=U3 b=K len=S3
-      11'd1196: word = 111'h223081649488000082f000000000;  // add d=K a=B b=L0 len=S3
-      11'd1197: word = 111'h223081a882f00000816400000000;  // add d=B a=C b=K len=S3
-      11'd1198: word = 111'h243081a882f089008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1199: word = 111'h400396888250000081a800004000;  // mm d=C a=L8 b=ACC2 more=1
-      11'd1200: word = 111'h4003951481640000948800000000;  // mm d=L0 a=L2 b=B
-      11'd1201: word = 111'h2230946896f40000940400000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1202: word = 111'h223093d482b400008e5800000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1203: word = 111'h40038ee08164000082b400004000;  // mm d=RES a=U3 b=B more=1
-      11'd1204: word = 111'h400396888ee0000093d400004000;  // mm d=W1 a=L8 b=U3 more=1
-      11'd1205: word = 111'h400382509404000093ac00004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1206: word = 111'h4003940495140000946800000000;  // mm d=EN a=W2 b=L2
-      11'd1207: word = 111'h243094f08e58890096f400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1208: word = 111'h223094f08e5800008e1c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1209: word = 111'h22308208965c0000960c00000000;  // add d=L6 a=ACC1 b=L7 len=S3
-      11'd1210: word = 111'h2230844084400000820800000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1211: word = 111'h2230848095680000965c00000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1212: word = 111'h223081c481c40000956800000000;  // add d=L3 a=ACC0 b=ACC0 len=S3
-      11'd1213: word = 111'h4003820896f4000081c400004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1214: word = 111'h40038ea0960c000094f000004000;  // mm d=L1 a=U2 b=L6 more=1
-      11'd1215: word = 111'h400396f48e1c000082f000004000;  // mm d=K a=L9 b=U0 more=1
-      11'd1216: word = 111'h4003965c960c000084c000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1217: word = 111'h2230948881a800008c5000000000;  // add d=ZA[1] a=L0 b=C len=S3
-      11'd1218: word = 111'h22309568956800008c1000000000;  // add d=ZA[0] a=L3 b=L3 len=S3
-      11'd1219: word = 111'h4003cc10cc10000095e000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
-      11'd1220: word = 111'h40038c108c500000959800000000;  // mm d=L4 a=ZA[0] b=ZA[1]
-      11'd1221: word = 111'h243093d4946889008b4800000000;  // subadd d=XA[1] a=W1 b=EN c=T[24] len=S3
-      11'd1222: word = 111'h223082b493ac00008bcc00000000;  // add d=YA[1] a=RES b=W0 len=S3
-      11'd1223: word = 111'h243081c494f089008b0800000000;  // subadd d=XA[0] a=ACC0 b=L1 c=T[24] len=S3
-      11'd1224: word = 111'h223082f084c000008b8c00000000;  // add d=YA[0] a=K b=T[7] len=S3
+      11'd1034: word = 111'h4003870080c400008f2800004000;  // mm d=AM a=T[16] b=R2 more=1
+      11'd1035: word = 111'h400380c4874000008a0000000000;  // mm d=T[28] a=R2 b=T[17]
+      11'd1036: word = 111'h22308a008a0000008f4800000000;  // add d=B3 a=T[28] b=T[28] len=S3
+      11'd1037: word = 111'h22308f488a0000008f4800000000;  // add d=B3 a=B3 b=T[28] len=S3
+      11'd1038: word = 111'h22308f288f2800008f9000000000;  // add d=AM2 a=AM b=AM len=S3
+      11'd1039: word = 111'h22308f488f4800008fcc00000000;  // add d=B6 a=B3 b=B3 len=S3
+      11'd1040: word = 111'h2130000000000000890000000000;  // setw d=T[24] imm=0 len=S3
+      11'd1041: word = 111'h2160000000000000890308000000;  // setw d=T[24]+S2 imm=256 len=1
+      11'd1042: word = 111'h4103890080c4000081c800000800;  // mmx d=ACC0 a=T[24] b=R2
+      11'd1043: word = 111'h410381c881180000821000000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd1044: word = 111'h2330890082100000890000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
+      11'd1045: word = 111'h0300000000000000000000000000;  // ret
+      11'd1046: word = 111'h40038e5c8e5c000081c800004000;  // mm d=ACC0 a=U1 b=U1 more=1
+      11'd1047: word = 111'h40038e0c8e0c0000821000004000;  // mm d=ACC1 a=U0 b=U0 more=1
+      11'd1048: word = 111'h40038f288e0c0000826000000000;  // mm d=ACC2 a=AM b=U0
+      11'd1049: word = 111'h400382108e0c000082b400000000;  // mm d=RES a=ACC1 b=U0
+      11'd1050: word = 111'h223082608a000000826000000000;  // add d=ACC2 a=ACC2 b=T[28] len=S3
+      11'd1051: word = 111'h223082b48260000082b400000000;  // add d=RES a=RES b=ACC2 len=S3
+      11'd1052: word = 111'h243081c882b4890081c800000000;  // subadd d=ACC0 a=ACC0 b=RES c=T[24] len=S3
+      11'd1053: word = 111'h410381c881180000821000000800;  // mmx d=ACC1 a=ACC0 b=ONE
+      11'd1054: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
+      11'd1055: word = 111'h0300000000000000000000000000;  // ret
+      11'd1056: word = 111'h420689c088000000894000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
+      11'd1057: word = 111'h222089408a400000894000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
+      11'd1058: word = 111'h3c608a80811800008a8000000000;  // or d=T[30] a=T[30] b=ONE len=1
+      11'd1059: word = 111'h40038a8080c400008c7000000000;  // mm d=ZA[1] a=T[30] b=R2
+      11'd1060: word = 111'h40038eb48c7000008b5000004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
+      11'd1061: word = 111'h40038c708ee400008be000000000;  // mm d=YA[1] a=ZA[1] b=U3
+      11'd1062: word = 111'h21300000000000008b1000000000;  // setw d=XA[0] imm=0 len=S3
+      11'd1063: word = 111'h21300000000000008c3000000000;  // setw d=ZA[0] imm=0 len=S3
+      11'd1064: word = 111'h20308c70000000008ba000000000;  // copy d=YA[0] a=ZA[1] len=S3
+      11'd1065: word = 111'h2b60811800000000000000000000;  // iszero a=ONE len=1
+      11'd1066: word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd1067: word = 111'h0a00000000000000000000080000;  // setwin 1
+      11'd1068: word = 111'h0b00000000000000000000010000;  // ldpos ladder
+      11'd1069: word = 111'h0800000000000000000000012000;  // ldc c0 lpairs
+      11'd1070: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
+      11'd1071: word = 111'h1600000000000000000000000000;  // xswap
+      11'd1072: word = 111'h0c00000000000000000000000000;  // decpos
+      11'd1073: word = 111'h02000000000000000000000004ca;  // call carry_a
+      11'd1074: word = 111'h0200000000000000000000000436;  // call step_ab
+      11'd1075: word = 111'h0200000000000000000000000480;  // call step_ba
+      11'd1076: word = 111'h0900000000000000000000000432;  // djnz c0 ladder_loop
+      11'd1077: word = 111'h0300000000000000000000000000;  // ret
+      11'd1078: word = 111'h4003cb10cc3000008e5c00004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
+      11'd1079: word = 111'h40038ba08be00000819400004000;  // mm d=C a=YA[0] b=YA[1] more=1
+      11'd1080: word = 111'h40038b108b5000008e0c00000000;  // mm d=U0 a=XA[0] b=XA[1]
+      11'd1081: word = 111'h22308b508c7000008ee400000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
+      11'd1082: word = 111'h22308b108c300000940400000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
+      11'd1083: word = 111'h22308b508be00000945400000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
+      11'd1084: word = 111'h22308be08c70000094ac00000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
+      11'd1085: word = 111'h22308b108ba0000094c000000000;  // add d=EN a=XA[0] b=YA[0] len=S3
+      11'd1086: word = 111'h4003cb10cb10000082f400004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
+      11'd1087: word = 111'h400394048ee40000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1088: word = 111'h40038f2896040000959800004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1089: word = 111'h400396588f28000095e400000000;  // mm d=L3 a=L5 b=AM
+      11'd1090: word = 111'h22308ba08c300000975400000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
+      11'd1091: word = 111'h400394c09454000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1092: word = 111'h4003975494ac00008eb400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1093: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
+      11'd1094: word = 111'h4003cba0cc300000821000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
+      11'd1095: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
+      11'd1096: word = 111'h40038f489658000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1097: word = 111'h4003cba0cba00000954800000000;  // mm d=L1 a=YA[swap] b=YA[swap]
+      11'd1098: word = 111'h223081949604000096ec00000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1099: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1100: word = 111'h2430950c826089009b9c00000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1101: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
+      11'd1102: word = 111'h223082f482f400008ee400000000;  // add d=U3 a=K b=K len=S3
+      11'd1103: word = 111'h24308e0c95988900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1104: word = 111'h40038f289b9c0000978800004000;  // mm d=V0 a=AM b=V16 more=1
+      11'd1105: word = 111'h40038e5c8f900000945400000000;  // mm d=W1 a=U1 b=AM2
+      11'd1106: word = 111'h223097308e0c000094ac00000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1107: word = 111'h243082f495e489008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1108: word = 111'h40038f489b9c000094c000004000;  // mm d=EN a=B3 b=V16 more=1
+      11'd1109: word = 111'h40038f2894040000975400000000;  // mm d=L9 a=AM b=W0
+      11'd1110: word = 111'h223094ac95980000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1111: word = 111'h24308eb496ec8900959800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1112: word = 111'h22308210821000008eb400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1113: word = 111'h40038f288e0c000097c400004000;  // mm d=V1 a=AM b=U0 more=1
+      11'd1114: word = 111'h40038fcc8e5c000098e800000000;  // mm d=V5 a=B6 b=U1
+      11'd1115: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1116: word = 111'h40038eb495480000980400004000;  // mm d=V2 a=U2 b=L1 more=1
+      11'd1117: word = 111'h4003cb10cba00000844000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
+      11'd1118: word = 111'h22308ee482f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1119: word = 111'h223081689788000082f400000000;  // add d=K a=B b=V0 len=S3
+      11'd1120: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
+      11'd1121: word = 111'h2430819482f489008ee400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1122: word = 111'h4003973082600000984400004000;  // mm d=V3 a=L8 b=ACC2 more=1
+      11'd1123: word = 111'h4003959881680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1124: word = 111'h223094c09754000094ac00000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1125: word = 111'h2230945482b400008e5c00000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1126: word = 111'h40038ee48168000098a000004000;  // mm d=V4 a=U3 b=B more=1
+      11'd1127: word = 111'h400397308ee40000991000004000;  // mm d=V6 a=L8 b=U3 more=1
+      11'd1128: word = 111'h4003826094ac0000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1129: word = 111'h400394ac959800009c2400000000;  // mm d=V18 a=W2 b=L2
+      11'd1130: word = 111'h243095488e5c8900975400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1131: word = 111'h223095488e5c00008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1132: word = 111'h223097c498e80000969c00000000;  // add d=L6 a=V1 b=V5 len=S3
+      11'd1133: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
+      11'd1134: word = 111'h2230848095e4000096ec00000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1135: word = 111'h223098049804000095e400000000;  // add d=L3 a=V2 b=V2 len=S3
+      11'd1136: word = 111'h400382109754000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1137: word = 111'h40038eb4969c0000996800004000;  // mm d=V7 a=U2 b=L6 more=1
+      11'd1138: word = 111'h400397548e0c00009c8800004000;  // mm d=V20 a=L9 b=U0 more=1
+      11'd1139: word = 111'h400396ec969c000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1140: word = 111'h2230950c984400008df400000000;  // add d=ZB[1] a=L0 b=V3 len=S3
+      11'd1141: word = 111'h223095e495e400008db400000000;  // add d=ZB[0] a=L3 b=L3 len=S3
+      11'd1142: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
+      11'd1143: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
+      11'd1144: word = 111'h1600000000000000000000000000;  // xswap
+      11'd1145: word = 111'h0c00000000000000000000000000;  // decpos
+      11'd1146: word = 111'h4003cdb4cdb40000965800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1147: word = 111'h243099109c2489008cec00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
+      11'd1148: word = 111'h223098a0940400008d5c00000000;  // add d=YB[1] a=V4 b=W0 len=S3
+      11'd1149: word = 111'h243081c8996889008cac00000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
+      11'd1150: word = 111'h22309c8884c000008d1c00000000;  // add d=YB[0] a=V20 b=T[7] len=S3
+      11'd1151: word = 111'h0300000000000000000000000000;  // ret
+      11'd1152: word = 111'h4003ccaccdb400008e5c00004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
+      11'd1153: word = 111'h40038d1c8d5c0000819400004000;  // mm d=C a=YB[0] b=YB[1] more=1
+      11'd1154: word = 111'h40038cac8cec00008e0c00000000;  // mm d=U0 a=XB[0] b=XB[1]
+      11'd1155: word = 111'h22308cec8df400008ee400000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
+      11'd1156: word = 111'h22308cac8db40000940400000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
+      11'd1157: word = 111'h22308cec8d5c0000945400000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
+      11'd1158: word = 111'h22308d5c8df4000094ac00000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
+      11'd1159: word = 111'h22308cac8d1c000094c000000000;  // add d=EN a=XB[0] b=YB[0] len=S3
+      11'd1160: word = 111'h4003ccacccac000082f400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
+      11'd1161: word = 111'h400394048ee40000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1162: word = 111'h40038f2896040000959800004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1163: word = 111'h400396588f28000095e400000000;  // mm d=L3 a=L5 b=AM
+      11'd1164: word = 111'h22308d1c8db40000975400000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
+      11'd1165: word = 111'h400394c09454000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1166: word = 111'h4003975494ac00008eb400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1167: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
+      11'd1168: word = 111'h4003cd1ccdb40000821000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
+      11'd1169: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
+      11'd1170: word = 111'h40038f489658000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1171: word = 111'h4003cd1ccd1c0000954800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
+      11'd1172: word = 111'h223081949604000096ec00000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1173: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1174: word = 111'h2430950c826089009bf000000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1175: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
+      11'd1176: word = 111'h223082f482f400008ee400000000;  // add d=U3 a=K b=K len=S3
+      11'd1177: word = 111'h24308e0c95988900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1178: word = 111'h40038f289bf00000999000004000;  // mm d=V8 a=AM b=V17 more=1
+      11'd1179: word = 111'h40038e5c8f900000945400000000;  // mm d=W1 a=U1 b=AM2
+      11'd1180: word = 111'h223097308e0c000094ac00000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1181: word = 111'h243082f495e489008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1182: word = 111'h40038f489bf0000094c000004000;  // mm d=EN a=B3 b=V17 more=1
+      11'd1183: word = 111'h40038f2894040000975400000000;  // mm d=L9 a=AM b=W0
+      11'd1184: word = 111'h223094ac95980000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1185: word = 111'h24308eb496ec8900959800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1186: word = 111'h22308210821000008eb400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1187: word = 111'h40038f288e0c000099f000004000;  // mm d=V9 a=AM b=U0 more=1
+      11'd1188: word = 111'h40038fcc8e5c00009ae800000000;  // mm d=V13 a=B6 b=U1
+      11'd1189: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1190: word = 111'h40038eb4954800009a2000004000;  // mm d=V10 a=U2 b=L1 more=1
+      11'd1191: word = 111'h4003ccaccd1c0000844000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
+      11'd1192: word = 111'h22308ee482f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1193: word = 111'h223081689990000082f400000000;  // add d=K a=B b=V8 len=S3
+      11'd1194: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
+      11'd1195: word = 111'h2430819482f489008ee400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1196: word = 111'h40039730826000009a5800004000;  // mm d=V11 a=L8 b=ACC2 more=1
+      11'd1197: word = 111'h4003959881680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1198: word = 111'h223094c09754000094ac00000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1199: word = 111'h2230945482b400008e5c00000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1200: word = 111'h40038ee4816800009aac00004000;  // mm d=V12 a=U3 b=B more=1
+      11'd1201: word = 111'h400397308ee400009b2800004000;  // mm d=V14 a=L8 b=U3 more=1
+      11'd1202: word = 111'h4003826094ac0000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1203: word = 111'h400394ac959800009c6000000000;  // mm d=V19 a=W2 b=L2
+      11'd1204: word = 111'h243095488e5c8900975400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1205: word = 111'h223095488e5c00008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1206: word = 111'h223099f09ae80000969c00000000;  // add d=L6 a=V9 b=V13 len=S3
+      11'd1207: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
+      11'd1208: word = 111'h2230848095e4000096ec00000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1209: word = 111'h22309a209a20000095e400000000;  // add d=L3 a=V10 b=V10 len=S3
+      11'd1210: word = 111'h400382109754000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1211: word = 111'h40038eb4969c00009b6800004000;  // mm d=V15 a=U2 b=L6 more=1
+      11'd1212: word = 111'h400397548e0c00009cc800004000;  // mm d=V21 a=L9 b=U0 more=1
+      11'd1213: word = 111'h400396ec969c000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1214: word = 111'h2230950c9a5800008c7000000000;  // add d=ZA[1] a=L0 b=V11 len=S3
+      11'd1215: word = 111'h223095e495e400008c3000000000;  // add d=ZA[0] a=L3 b=L3 len=S3
+      11'd1216: word = 111'h40038c308c700000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1217: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
+      11'd1218: word = 111'h1600000000000000000000000000;  // xswap
+      11'd1219: word = 111'h0c00000000000000000000000000;  // decpos
+      11'd1220: word = 111'h4003cc30cc300000965800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1221: word = 111'h24309b289c6089008b5000000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
+      11'd1222: word = 111'h22309aac940400008be000000000;  // add d=YA[1] a=V12 b=W0 len=S3
+      11'd1223: word = 111'h243081c89b6889008b1000000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
+      11'd1224: word = 111'h22309cc884c000008ba000000000;  // add d=YA[0] a=V21 b=T[7] len=S3
       11'd1225: word = 111'h0300000000000000000000000000;  // ret
-      11'd1226: word = 111'h40038c108c500000959800000000;  // mm d=L4 a=ZA[0] b=ZA[1]
-      11'd1227: word = 111'h4003cc10cc10000095e000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1226: word = 111'h40038c308c700000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1227: word = 111'h4003cc30cc300000965800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
       11'd1228: word = 111'h0300000000000000000000000000;  // ret
-      11'd1229: word = 111'h40038da48de40000959800000000;  // mm d=L4 a=ZB[0] b=ZB[1]
-      11'd1230: word = 111'h4003cda4cda4000095e000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1229: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
+      11'd1230: word = 111'h4003cdb4cdb40000965800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
       11'd1231: word = 111'h0300000000000000000000000000;  // ret
-      11'd1232: word = 111'h2030cc10000000008e1c00000000;  // copy d=U0 a=ZA[swap] len=S3
-      11'd1233: word = 111'h210000000000000081c400100000;  // setw d=ACC0 imm=2 len=S
-      11'd1234: word = 111'h2300802c81c40000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
+      11'd1232: word = 111'h2030cc30000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd1233: word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
+      11'd1234: word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd1235: word = 111'h02000000000000000000000004d7;  // call fermat_p
-      11'd1236: word = 111'h4003cb0881c400008e1c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd1237: word = 111'h400381c4cb8c00008e5800000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd1236: word = 111'h4003cb1081c800008e0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
+      11'd1237: word = 111'h400381c8cba000008e5c00000000;  // mm d=U1 a=ACC0 b=YA[swap]
       11'd1238: word = 111'h0300000000000000000000000000;  // ret
-      11'd1239: word = 111'h400380d4810c0000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd1240: word = 111'h20308e1c00000000834000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1239: word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
+      11'd1240: word = 111'h20308e0c00000000834000000000;  // copy d=T[1] a=U0 len=S3
       11'd1241: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd1242: word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd1243: word = 111'h400383c083400000840000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -1270,7 +1270,7 @@ module ipk_ucode_rom
       11'd1252: word = 111'h4003860083400000864000000000;  // mm d=T[13] a=T[12] b=T[1]
       11'd1253: word = 111'h4003864083400000868000000000;  // mm d=T[14] a=T[13] b=T[1]
       11'd1254: word = 111'h400386808340000086c000000000;  // mm d=T[15] a=T[14] b=T[1]
-      11'd1255: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd1255: word = 111'h203083000000000081c800000000;  // copy d=ACC0 a=T[0] len=S3
       11'd1256: word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd1257: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
       11'd1258: word = 111'h0b00000000000000000000014000;  // ldpos fermat
@@ -1278,11 +1278,11 @@ module ipk_ucode_rom
       11'd1260: word = 111'h0200000000000000000000000119;  // call square4
       11'd1261: word = 111'h0d00000000000000000000000000;  // ldwin
       11'd1262: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1263: word = 111'h40038250a300000081c400000000;  // mm d=ACC0 a=ACC2 b=T[win]
+      11'd1263: word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
       11'd1264: word = 111'h0900000000000000000000000ceb;  // djnz c1 fermat_p_loop
       11'd1265: word = 111'h0300000000000000000000000000;  // ret
-      11'd1266: word = 111'h400388c0810c0000830000001000;  // mm d=T[0] a=T[23] b=ONE mod=2
-      11'd1267: word = 111'h20308e1c00000000834000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1266: word = 111'h400388c081180000830000001000;  // mm d=T[0] a=T[23] b=ONE mod=2
+      11'd1267: word = 111'h20308e0c00000000834000000000;  // copy d=T[1] a=U0 len=S3
       11'd1268: word = 111'h4003834083400000838000001000;  // mm d=T[2] a=T[1] b=T[1] mod=2
       11'd1269: word = 111'h400383808340000083c000001000;  // mm d=T[3] a=T[2] b=T[1] mod=2
       11'd1270: word = 111'h400383c083400000840000001000;  // mm d=T[4] a=T[3] b=T[1] mod=2
@@ -1297,72 +1297,72 @@ module ipk_ucode_rom
       11'd1279: word = 111'h4003860083400000864000001000;  // mm d=T[13] a=T[12] b=T[1] mod=2
       11'd1280: word = 111'h4003864083400000868000001000;  // mm d=T[14] a=T[13] b=T[1] mod=2
       11'd1281: word = 111'h400386808340000086c000001000;  // mm d=T[15] a=T[14] b=T[1] mod=2
-      11'd1282: word = 111'h203083000000000081c400000000;  // copy d=ACC0 a=T[0] len=S3
+      11'd1282: word = 111'h203083000000000081c800000000;  // copy d=ACC0 a=T[0] len=S3
       11'd1283: word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd1284: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
       11'd1285: word = 111'h0b00000000000000000000014000;  // ldpos fermat
       11'd1286: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
-      11'd1287: word = 111'h400381c481c40000820800001000;  // mm d=ACC1 a=ACC0 b=ACC0 mod=2
-      11'd1288: word = 111'h4003820882080000825000001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
-      11'd1289: word = 111'h4003825082500000820800001000;  // mm d=ACC1 a=ACC2 b=ACC2 mod=2
-      11'd1290: word = 111'h4003820882080000825000001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
+      11'd1287: word = 111'h400381c881c80000821000001000;  // mm d=ACC1 a=ACC0 b=ACC0 mod=2
+      11'd1288: word = 111'h4003821082100000826000001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
+      11'd1289: word = 111'h4003826082600000821000001000;  // mm d=ACC1 a=ACC2 b=ACC2 mod=2
+      11'd1290: word = 111'h4003821082100000826000001000;  // mm d=ACC2 a=ACC1 b=ACC1 mod=2
       11'd1291: word = 111'h0d00000000000000000000000000;  // ldwin
       11'd1292: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1293: word = 111'h40038250a300000081c400001000;  // mm d=ACC0 a=ACC2 b=T[win] mod=2
+      11'd1293: word = 111'h40038260a300000081c800001000;  // mm d=ACC0 a=ACC2 b=T[win] mod=2
       11'd1294: word = 111'h0900000000000000000000000d06;  // djnz c1 fermat_n_loop
       11'd1295: word = 111'h0300000000000000000000000000;  // ret
-      11'd1296: word = 111'h400380d4810c0000830000004000;  // mm d=T[0] a=R2 b=ONE more=1
-      11'd1297: word = 111'h4003810c88c000008fa000001000;  // mm d=TN[0] a=ONE b=T[23] mod=2
-      11'd1298: word = 111'h20308e1c00000000834000000000;  // copy d=T[1] a=U0 len=S3
-      11'd1299: word = 111'h20308e58000000008fe000000000;  // copy d=TN[1] a=U1 len=S3
+      11'd1296: word = 111'h400380c481180000830000004000;  // mm d=T[0] a=R2 b=ONE more=1
+      11'd1297: word = 111'h4003811888c00000901400001000;  // mm d=TN[0] a=ONE b=T[23] mod=2
+      11'd1298: word = 111'h20308e0c00000000834000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1299: word = 111'h20308e5c00000000905400000000;  // copy d=TN[1] a=U1 len=S3
       11'd1300: word = 111'h4003834083400000838000004000;  // mm d=T[2] a=T[1] b=T[1] more=1
-      11'd1301: word = 111'h40038fe08fe00000902000001000;  // mm d=TN[2] a=TN[1] b=TN[1] mod=2
+      11'd1301: word = 111'h4003905490540000909400001000;  // mm d=TN[2] a=TN[1] b=TN[1] mod=2
       11'd1302: word = 111'h400383808340000083c000004000;  // mm d=T[3] a=T[2] b=T[1] more=1
-      11'd1303: word = 111'h400390208fe00000906000001000;  // mm d=TN[3] a=TN[2] b=TN[1] mod=2
+      11'd1303: word = 111'h400390949054000090d400001000;  // mm d=TN[3] a=TN[2] b=TN[1] mod=2
       11'd1304: word = 111'h400383c083400000840000004000;  // mm d=T[4] a=T[3] b=T[1] more=1
-      11'd1305: word = 111'h400390608fe0000090a000001000;  // mm d=TN[4] a=TN[3] b=TN[1] mod=2
+      11'd1305: word = 111'h400390d490540000911400001000;  // mm d=TN[4] a=TN[3] b=TN[1] mod=2
       11'd1306: word = 111'h4003840083400000844000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
-      11'd1307: word = 111'h400390a08fe0000090e000001000;  // mm d=TN[5] a=TN[4] b=TN[1] mod=2
+      11'd1307: word = 111'h4003911490540000915400001000;  // mm d=TN[5] a=TN[4] b=TN[1] mod=2
       11'd1308: word = 111'h4003844083400000848000004000;  // mm d=T[6] a=T[5] b=T[1] more=1
-      11'd1309: word = 111'h400390e08fe00000912000001000;  // mm d=TN[6] a=TN[5] b=TN[1] mod=2
+      11'd1309: word = 111'h4003915490540000919400001000;  // mm d=TN[6] a=TN[5] b=TN[1] mod=2
       11'd1310: word = 111'h400384808340000084c000004000;  // mm d=T[7] a=T[6] b=T[1] more=1
-      11'd1311: word = 111'h400391208fe00000916000001000;  // mm d=TN[7] a=TN[6] b=TN[1] mod=2
+      11'd1311: word = 111'h400391949054000091d400001000;  // mm d=TN[7] a=TN[6] b=TN[1] mod=2
       11'd1312: word = 111'h400384c083400000850000004000;  // mm d=T[8] a=T[7] b=T[1] more=1
-      11'd1313: word = 111'h400391608fe0000091a000001000;  // mm d=TN[8] a=TN[7] b=TN[1] mod=2
+      11'd1313: word = 111'h400391d490540000921400001000;  // mm d=TN[8] a=TN[7] b=TN[1] mod=2
       11'd1314: word = 111'h4003850083400000854000004000;  // mm d=T[9] a=T[8] b=T[1] more=1
-      11'd1315: word = 111'h400391a08fe0000091e000001000;  // mm d=TN[9] a=TN[8] b=TN[1] mod=2
+      11'd1315: word = 111'h4003921490540000925400001000;  // mm d=TN[9] a=TN[8] b=TN[1] mod=2
       11'd1316: word = 111'h4003854083400000858000004000;  // mm d=T[10] a=T[9] b=T[1] more=1
-      11'd1317: word = 111'h400391e08fe00000922000001000;  // mm d=TN[10] a=TN[9] b=TN[1] mod=2
+      11'd1317: word = 111'h4003925490540000929400001000;  // mm d=TN[10] a=TN[9] b=TN[1] mod=2
       11'd1318: word = 111'h400385808340000085c000004000;  // mm d=T[11] a=T[10] b=T[1] more=1
-      11'd1319: word = 111'h400392208fe00000926000001000;  // mm d=TN[11] a=TN[10] b=TN[1] mod=2
+      11'd1319: word = 111'h400392949054000092d400001000;  // mm d=TN[11] a=TN[10] b=TN[1] mod=2
       11'd1320: word = 111'h400385c083400000860000004000;  // mm d=T[12] a=T[11] b=T[1] more=1
-      11'd1321: word = 111'h400392608fe0000092a000001000;  // mm d=TN[12] a=TN[11] b=TN[1] mod=2
+      11'd1321: word = 111'h400392d490540000931400001000;  // mm d=TN[12] a=TN[11] b=TN[1] mod=2
       11'd1322: word = 111'h4003860083400000864000004000;  // mm d=T[13] a=T[12] b=T[1] more=1
-      11'd1323: word = 111'h400392a08fe0000092e000001000;  // mm d=TN[13] a=TN[12] b=TN[1] mod=2
+      11'd1323: word = 111'h4003931490540000935400001000;  // mm d=TN[13] a=TN[12] b=TN[1] mod=2
       11'd1324: word = 111'h4003864083400000868000004000;  // mm d=T[14] a=T[13] b=T[1] more=1
-      11'd1325: word = 111'h400392e08fe00000932000001000;  // mm d=TN[14] a=TN[13] b=TN[1] mod=2
+      11'd1325: word = 111'h4003935490540000939400001000;  // mm d=TN[14] a=TN[13] b=TN[1] mod=2
       11'd1326: word = 111'h400386808340000086c000004000;  // mm d=T[15] a=T[14] b=T[1] more=1
-      11'd1327: word = 111'h400393208fe00000936000001000;  // mm d=TN[15] a=TN[14] b=TN[1] mod=2
-      11'd1328: word = 111'h400380d4810c000081c400004000;  // mm d=ACC0 a=R2 b=ONE more=1
-      11'd1329: word = 111'h4003810c88c0000093ac00001000;  // mm d=W0 a=ONE b=T[23] mod=2
+      11'd1327: word = 111'h400393949054000093d400001000;  // mm d=TN[15] a=TN[14] b=TN[1] mod=2
+      11'd1328: word = 111'h400380c48118000081c800004000;  // mm d=ACC0 a=R2 b=ONE more=1
+      11'd1329: word = 111'h4003811888c00000940400001000;  // mm d=W0 a=ONE b=T[23] mod=2
       11'd1330: word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd1331: word = 111'h0800000000000000000000014800;  // ldc c1 fermat
       11'd1332: word = 111'h0b00000000000000000000014000;  // ldpos fermat
       11'd1333: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
-      11'd1334: word = 111'h400381c481c40000820800006000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
-      11'd1335: word = 111'h400393ac93ac000093d400003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
+      11'd1334: word = 111'h400381c881c80000821000006000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
+      11'd1335: word = 111'h4003940494040000945400003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
       11'd1336: word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd1337: word = 111'h2d00946800000000000000001800;  // ext a=EN width=win imm=pos len=S
-      11'd1338: word = 111'h4003820882080000825000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1339: word = 111'h400393d493d40000940400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1337: word = 111'h2d0094c000000000000000001800;  // ext a=EN width=win imm=pos len=S
+      11'd1338: word = 111'h4003821082100000826000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+      11'd1339: word = 111'h400394549454000094ac00003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
       11'd1340: word = 111'h1300000000000000000000000000;  // ldwin2
       11'd1341: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1342: word = 111'h4003825082500000820800006000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
-      11'd1343: word = 111'h400394049404000093d400003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
-      11'd1344: word = 111'h4003820882080000825000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1345: word = 111'h400393d493d40000940400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
-      11'd1346: word = 111'h4003a3008250000081c400006000;  // mm d=ACC0 a=T[win] b=ACC2 chain=1 more=1
-      11'd1347: word = 111'h4003afa09404000093ac0000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
+      11'd1342: word = 111'h4003826082600000821000006000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
+      11'd1343: word = 111'h400394ac94ac0000945400003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
+      11'd1344: word = 111'h4003821082100000826000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+      11'd1345: word = 111'h400394549454000094ac00003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1346: word = 111'h4003a3008260000081c800006000;  // mm d=ACC0 a=T[win] b=ACC2 chain=1 more=1
+      11'd1347: word = 111'h4003b01494ac000094040000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
       11'd1348: word = 111'h0900000000000000000000000d35;  // djnz c1 fermat_pn_loop
       11'd1349: word = 111'h0300000000000000000000000000;  // ret
       11'd1350: word = 111'h6500000000000000000000180000;  // end INVALID_POINT
@@ -1370,158 +1370,158 @@ module ipk_ucode_rom
       11'd1352: word = 111'h6500000000000000000000380000;  // end FAULT
       11'd1353: word = 111'h6500000000000000000000300000;  // end SIG_ZERO
       11'd1354: word = 111'h6500000000000000000000280000;  // end VERIFY_FAIL
-      11'd1355: word = 111'h60000000000000008cf400000000;  // load d=SA kind=N
-      11'd1356: word = 111'h60000000000000008d1400000000;  // load d=SB kind=N
-      11'd1357: word = 111'h62600000000000008d6000000000;  // rand d=SC len=1
-      11'd1358: word = 111'h62600000000000008d8400000000;  // rand d=SD len=1
+      11'd1355: word = 111'h60000000000000008cc400000000;  // load d=SA kind=N
+      11'd1356: word = 111'h60000000000000008d1c00000000;  // load d=SB kind=N
+      11'd1357: word = 111'h62600000000000008d7400000000;  // rand d=SC len=1
+      11'd1358: word = 111'h62600000000000008da000000000;  // rand d=SD len=1
       11'd1359: word = 111'h6300000000000000000000000000;  // exec
-      11'd1360: word = 111'h3e30000000000000802c00000000;  // xconst d=N imm=P25519 len=S3
+      11'd1360: word = 111'h3e30000000000000803000000000;  // xconst d=N imm=P25519 len=S3
       11'd1361: word = 111'h0200000000000000000000000064;  // call prep
-      11'd1362: word = 111'h3e300000000000008de400300000;  // xconst d=AA imm=SCALAR_MASK len=S3
-      11'd1363: word = 111'h3e300000000000008e3000380000;  // xconst d=BB imm=SCALAR_TOP len=S3
-      11'd1364: word = 111'h3e300000000000008e5000400000;  // xconst d=DA imm=U_MASK len=S3
-      11'd1365: word = 111'h3e300000000000008c8c00080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
-      11'd1366: word = 111'h3b308cf48de400008cf400000000;  // and d=SA a=SA b=AA len=S3
-      11'd1367: word = 111'h3c308cf48e3000008cf400000000;  // or d=SA a=SA b=BB len=S3
-      11'd1368: word = 111'h3b308d148e5000008d1400000000;  // and d=SB a=SB b=DA len=S3
-      11'd1369: word = 111'h29308d140000802c8f3000000000;  // csub d=SS a=SB c=N len=S3
-      11'd1370: word = 111'h20308f3000000000ffd800000000;  // copy d=X1 a=SS len=S3
-      11'd1371: word = 111'h3c608d84810c00008d8400000000;  // or d=SD a=SD b=ONE len=1
-      11'd1372: word = 111'h3e300000000000008de400100000;  // xconst d=AA imm=A24 len=S3
-      11'd1373: word = 111'h3e300000000000008e3000180000;  // xconst d=BB imm=A25519 len=S3
-      11'd1374: word = 111'h40038f3080d400008c3400004000;  // mm d=XU a=SS b=R2 more=1
-      11'd1375: word = 111'h400380d48de400008c5c00004000;  // mm d=A24 a=R2 b=AA more=1
-      11'd1376: word = 111'h40038e3080d400008e8800004000;  // mm d=CB a=BB b=R2 more=1
-      11'd1377: word = 111'h400380d48d8400008e5000000000;  // mm d=DA a=R2 b=SD
-      11'd1378: word = 111'h22308c348e8800008f6800000000;  // add d=TT a=XU b=CB len=S3
-      11'd1379: word = 111'h400380d4810c00008eec00004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd1380: word = 111'h40038c348f6800008e3000000000;  // mm d=BB a=XU b=TT
-      11'd1381: word = 111'h22308e308eec00008f6800000000;  // add d=TT a=BB b=EE len=S3
-      11'd1382: word = 111'h40038c348f680000830000000000;  // mm d=T[0] a=XU b=TT
+      11'd1362: word = 111'h3e300000000000008dd000300000;  // xconst d=AA imm=SCALAR_MASK len=S3
+      11'd1363: word = 111'h3e300000000000008e3400380000;  // xconst d=BB imm=SCALAR_TOP len=S3
+      11'd1364: word = 111'h3e300000000000008e7000400000;  // xconst d=DA imm=U_MASK len=S3
+      11'd1365: word = 111'h3e300000000000008c9800080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
+      11'd1366: word = 111'h3b308cc48dd000008cc400000000;  // and d=SA a=SA b=AA len=S3
+      11'd1367: word = 111'h3c308cc48e3400008cc400000000;  // or d=SA a=SA b=BB len=S3
+      11'd1368: word = 111'h3b308d1c8e7000008d1c00000000;  // and d=SB a=SB b=DA len=S3
+      11'd1369: word = 111'h29308d1c000080308f2800000000;  // csub d=SS a=SB c=N len=S3
+      11'd1370: word = 111'h20308f2800000000ffcc00000000;  // copy d=X1 a=SS len=S3
+      11'd1371: word = 111'h3c608da0811800008da000000000;  // or d=SD a=SD b=ONE len=1
+      11'd1372: word = 111'h3e300000000000008dd000100000;  // xconst d=AA imm=A24 len=S3
+      11'd1373: word = 111'h3e300000000000008e3400180000;  // xconst d=BB imm=A25519 len=S3
+      11'd1374: word = 111'h40038f2880c400008c1400004000;  // mm d=XU a=SS b=R2 more=1
+      11'd1375: word = 111'h400380c48dd000008c4c00004000;  // mm d=A24 a=R2 b=AA more=1
+      11'd1376: word = 111'h40038e3480c400008e8800004000;  // mm d=CB a=BB b=R2 more=1
+      11'd1377: word = 111'h400380c48da000008e7000000000;  // mm d=DA a=R2 b=SD
+      11'd1378: word = 111'h22308c148e8800008f6c00000000;  // add d=TT a=XU b=CB len=S3
+      11'd1379: word = 111'h400380c4811800008ed400004000;  // mm d=EE a=R2 b=ONE more=1
+      11'd1380: word = 111'h40038c148f6c00008e3400000000;  // mm d=BB a=XU b=TT
+      11'd1381: word = 111'h22308e348ed400008f6c00000000;  // add d=TT a=BB b=EE len=S3
+      11'd1382: word = 111'h40038c148f6c0000830000000000;  // mm d=T[0] a=XU b=TT
       11'd1383: word = 111'h02000000000000000000000005e5;  // call x_chain
-      11'd1384: word = 111'h4003868086800000820800000000;  // mm d=ACC1 a=T[14] b=T[14]
-      11'd1385: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1384: word = 111'h4003868086800000821000000000;  // mm d=ACC1 a=T[14] b=T[14]
+      11'd1385: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1386: word = 111'h0800000000000000000000080800;  // ldc c1 imm 1
       11'd1387: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1388: word = 111'h400381c486c00000820800000000;  // mm d=ACC1 a=ACC0 b=T[15]
-      11'd1389: word = 111'h41038208810c0000825000000800;  // mmx d=ACC2 a=ACC1 b=ONE
-      11'd1390: word = 111'h23008250810c00008f6800000000;  // sub d=TT a=ACC2 b=ONE len=S
-      11'd1391: word = 111'h22008250810c00008f3000000000;  // add d=SS a=ACC2 b=ONE len=S
-      11'd1392: word = 111'h23008f30802c00008f3000000000;  // sub d=SS a=SS b=N len=S
-      11'd1393: word = 111'h216000000000000082f000000000;  // setw d=K imm=0 len=1
-      11'd1394: word = 111'h2b00825000000000000000000000;  // iszero a=ACC2 len=S
-      11'd1395: word = 111'h3060810c82f0000082f000000000;  // sel d=K a=ONE b=K len=1
-      11'd1396: word = 111'h2b008f6800000000000000000000;  // iszero a=TT len=S
-      11'd1397: word = 111'h3060810c82f0000082f000000000;  // sel d=K a=ONE b=K len=1
-      11'd1398: word = 111'h2b008f3000000000000000000000;  // iszero a=SS len=S
-      11'd1399: word = 111'h3060810c82f0000082f000000000;  // sel d=K a=ONE b=K len=1
-      11'd1400: word = 111'h21300000000000008eec00100000;  // setw d=EE imm=2 len=S3
-      11'd1401: word = 111'h3e300000000000008de400200000;  // xconst d=AA imm=ORDER_CURVE len=S3
-      11'd1402: word = 111'h3e300000000000008e3000280000;  // xconst d=BB imm=ORDER_TWIST len=S3
-      11'd1403: word = 111'h2a0082508eec0000000000000000;  // cmplt a=ACC2 b=EE len=S
-      11'd1404: word = 111'h30008de48e3000008e8800000000;  // sel d=CB a=AA b=BB len=S
-      11'd1405: word = 111'h42068d608e8800008f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
-      11'd1406: word = 111'h22108cf48f680000ffa000000000;  // add d=X0 a=SA b=TT len=S1
-      11'd1407: word = 111'h2810ffa00000802c8e8800000000;  // halve d=CB a=X0 c=N len=S1
-      11'd1408: word = 111'h3d10ffa08e880000ffa000000000;  // xor d=X0 a=X0 b=CB len=S1
-      11'd1409: word = 111'h20308e50000000008b1c00000000;  // copy d=XP[0] a=DA len=S3
-      11'd1410: word = 111'h21300000000000008b9800000000;  // setw d=ZP[0] imm=0 len=S3
-      11'd1411: word = 111'h20308e50000000008bd800000000;  // copy d=ZP[1] a=DA len=S3
-      11'd1412: word = 111'h40038c348e5000008b5c00000000;  // mm d=XP[1] a=XU b=DA
-      11'd1413: word = 111'h2210ffa0ffa00000ffa000000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1388: word = 111'h400381c886c00000821000000000;  // mm d=ACC1 a=ACC0 b=T[15]
+      11'd1389: word = 111'h4103821081180000826000000800;  // mmx d=ACC2 a=ACC1 b=ONE
+      11'd1390: word = 111'h23008260811800008f6c00000000;  // sub d=TT a=ACC2 b=ONE len=S
+      11'd1391: word = 111'h22008260811800008f2800000000;  // add d=SS a=ACC2 b=ONE len=S
+      11'd1392: word = 111'h23008f28803000008f2800000000;  // sub d=SS a=SS b=N len=S
+      11'd1393: word = 111'h216000000000000082f400000000;  // setw d=K imm=0 len=1
+      11'd1394: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
+      11'd1395: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
+      11'd1396: word = 111'h2b008f6c00000000000000000000;  // iszero a=TT len=S
+      11'd1397: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
+      11'd1398: word = 111'h2b008f2800000000000000000000;  // iszero a=SS len=S
+      11'd1399: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
+      11'd1400: word = 111'h21300000000000008ed400100000;  // setw d=EE imm=2 len=S3
+      11'd1401: word = 111'h3e300000000000008dd000200000;  // xconst d=AA imm=ORDER_CURVE len=S3
+      11'd1402: word = 111'h3e300000000000008e3400280000;  // xconst d=BB imm=ORDER_TWIST len=S3
+      11'd1403: word = 111'h2a0082608ed40000000000000000;  // cmplt a=ACC2 b=EE len=S
+      11'd1404: word = 111'h30008dd08e3400008e8800000000;  // sel d=CB a=AA b=BB len=S
+      11'd1405: word = 111'h42068d748e8800008f6c00000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd1406: word = 111'h22108cc48f6c0000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
+      11'd1407: word = 111'h2810ff9c000080308e8800000000;  // halve d=CB a=X0 c=N len=S1
+      11'd1408: word = 111'h3d10ff9c8e880000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
+      11'd1409: word = 111'h20308e70000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
+      11'd1410: word = 111'h21300000000000008ba400000000;  // setw d=ZP[0] imm=0 len=S3
+      11'd1411: word = 111'h20308e70000000008be400000000;  // copy d=ZP[1] a=DA len=S3
+      11'd1412: word = 111'h40038c148e7000008b4c00000000;  // mm d=XP[1] a=XU b=DA
+      11'd1413: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd1414: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1415: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
-      11'd1416: word = 111'h2230cb1ccb9800008cf400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd1417: word = 111'h2430cb1ccb988c8c8d1400000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
-      11'd1418: word = 111'h2230cb5ccbd800008d6000000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
-      11'd1419: word = 111'h2430cb5ccbd88c8c8d8400000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
-      11'd1420: word = 111'h40038cf48cf400008de400004000;  // mm d=AA a=SA b=SA more=1
-      11'd1421: word = 111'h40038d148d1400008e3000004000;  // mm d=BB a=SB b=SB more=1
-      11'd1422: word = 111'h40038d848cf400008e5000004000;  // mm d=DA a=SD b=SA more=1
-      11'd1423: word = 111'h40038d608d1400008e8800000000;  // mm d=CB a=SC b=SB
-      11'd1424: word = 111'h24308de48e308c8c8eec00000000;  // subadd d=EE a=AA b=BB c=MP len=S3
-      11'd1425: word = 111'h22308e508e8800008f3000000000;  // add d=SS a=DA b=CB len=S3
-      11'd1426: word = 111'h24308e508e888c8c8f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
-      11'd1427: word = 111'h40038f688f6800008d8400004000;  // mm d=SD a=TT b=TT more=1
-      11'd1428: word = 111'h40038c5c8eec00008d6000000000;  // mm d=SC a=A24 b=EE
-      11'd1429: word = 111'h40038de48e3000008b1c00004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd1430: word = 111'h40038c348d8400008bd800000000;  // mm d=ZP[1] a=XU b=SD
-      11'd1431: word = 111'h22308de48d6000008cf400000000;  // add d=SA a=AA b=SC len=S3
-      11'd1432: word = 111'h2210ffa0ffa00000ffa000000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1433: word = 111'h40038eec8cf400008b9800004000;  // mm d=ZP[0] a=EE b=SA more=1
-      11'd1434: word = 111'h40038f308f3000008b5c00000000;  // mm d=XP[1] a=SS b=SS
+      11'd1416: word = 111'h2230cb0ccba400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
+      11'd1417: word = 111'h2430cb0ccba48c988d1c00000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd1418: word = 111'h2230cb4ccbe400008d7400000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
+      11'd1419: word = 111'h2430cb4ccbe48c988da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
+      11'd1420: word = 111'h40038cc48cc400008dd000004000;  // mm d=AA a=SA b=SA more=1
+      11'd1421: word = 111'h40038d1c8d1c00008e3400004000;  // mm d=BB a=SB b=SB more=1
+      11'd1422: word = 111'h40038da08cc400008e7000004000;  // mm d=DA a=SD b=SA more=1
+      11'd1423: word = 111'h40038d748d1c00008e8800000000;  // mm d=CB a=SC b=SB
+      11'd1424: word = 111'h24308dd08e348c988ed400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
+      11'd1425: word = 111'h22308e708e8800008f2800000000;  // add d=SS a=DA b=CB len=S3
+      11'd1426: word = 111'h24308e708e888c988f6c00000000;  // subadd d=TT a=DA b=CB c=MP len=S3
+      11'd1427: word = 111'h40038f6c8f6c00008da000004000;  // mm d=SD a=TT b=TT more=1
+      11'd1428: word = 111'h40038c4c8ed400008d7400000000;  // mm d=SC a=A24 b=EE
+      11'd1429: word = 111'h40038dd08e3400008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
+      11'd1430: word = 111'h40038c148da000008be400000000;  // mm d=ZP[1] a=XU b=SD
+      11'd1431: word = 111'h22308dd08d7400008cc400000000;  // add d=SA a=AA b=SC len=S3
+      11'd1432: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1433: word = 111'h40038ed48cc400008ba400004000;  // mm d=ZP[0] a=EE b=SA more=1
+      11'd1434: word = 111'h40038f288f2800008b4c00000000;  // mm d=XP[1] a=SS b=SS
       11'd1435: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1436: word = 111'h0900000000000000000000000588;  // djnz c0 x25519_step
-      11'd1437: word = 111'h20308b9800000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
+      11'd1437: word = 111'h20308ba400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
       11'd1438: word = 111'h02000000000000000000000005e5;  // call x_chain
-      11'd1439: word = 111'h400386808680000081c400000000;  // mm d=ACC0 a=T[14] b=T[14]
+      11'd1439: word = 111'h400386808680000081c800000000;  // mm d=ACC0 a=T[14] b=T[14]
       11'd1440: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
       11'd1441: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1442: word = 111'h400381c484400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
+      11'd1442: word = 111'h400381c884400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
       11'd1443: word = 111'h3e30000000000000874000180000;  // xconst d=T[17] imm=A25519 len=S3
       11'd1444: word = 111'h2230874087400000874000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
-      11'd1445: word = 111'h40038b1c87000000878000000000;  // mm d=T[18] a=XP[0] b=T[16]
-      11'd1446: word = 111'h4003874080d4000087c000000000;  // mm d=T[19] a=T[17] b=R2
-      11'd1447: word = 111'h4003ffd880d4000086c000000000;  // mm d=T[15] a=X1 b=R2
-      11'd1448: word = 111'h400386c08b980000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
-      11'd1449: word = 111'h400386c08b1c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
-      11'd1450: word = 111'h40038b1c8b980000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
-      11'd1451: word = 111'h40038b5c8bd8000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
-      11'd1452: word = 111'h243088008b1c8c8c890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
-      11'd1453: word = 111'h243088408b988c8c894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
-      11'd1454: word = 111'h223088408b980000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
-      11'd1455: word = 111'h223088008b1c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
-      11'd1456: word = 111'h400389008b5c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
-      11'd1457: word = 111'h400389408bd800008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
+      11'd1445: word = 111'h40038b0c87000000878000000000;  // mm d=T[18] a=XP[0] b=T[16]
+      11'd1446: word = 111'h4003874080c4000087c000000000;  // mm d=T[19] a=T[17] b=R2
+      11'd1447: word = 111'h4003ffcc80c4000086c000000000;  // mm d=T[15] a=X1 b=R2
+      11'd1448: word = 111'h400386c08ba40000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
+      11'd1449: word = 111'h400386c08b0c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
+      11'd1450: word = 111'h40038b0c8ba40000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
+      11'd1451: word = 111'h40038b4c8be4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
+      11'd1452: word = 111'h243088008b0c8c98890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
+      11'd1453: word = 111'h243088408ba48c98894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
+      11'd1454: word = 111'h223088408ba40000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
+      11'd1455: word = 111'h223088008b0c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
+      11'd1456: word = 111'h400389008b4c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
+      11'd1457: word = 111'h400389408be400008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
       11'd1458: word = 111'h4003898089c000008a8000000000;  // mm d=T[30] a=T[26] b=T[27]
       11'd1459: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
-      11'd1460: word = 111'h40038a008a0000008de400000000;  // mm d=AA a=T[28] b=T[28]
-      11'd1461: word = 111'h40038a408a4000008e3000000000;  // mm d=BB a=T[29] b=T[29]
-      11'd1462: word = 111'h40038ac087c000008e5000000000;  // mm d=DA a=T[31] b=T[19]
-      11'd1463: word = 111'h22308a808e5000008eec00000000;  // add d=EE a=T[30] b=DA len=S3
-      11'd1464: word = 111'h22308eec8eec00008f3000000000;  // add d=SS a=EE b=EE len=S3
-      11'd1465: word = 111'h40038f3088c000008f6800000000;  // mm d=TT a=SS b=T[23]
-      11'd1466: word = 111'h22308de48e3000008cf400000000;  // add d=SA a=AA b=BB len=S3
-      11'd1467: word = 111'h24308cf48f688c8c8d1400000000;  // subadd d=SB a=SA b=TT c=MP len=S3
-      11'd1468: word = 111'h41038b1c810c00008d6000000800;  // mmx d=SC a=XP[0] b=ONE
-      11'd1469: word = 111'h41038b98810c00008d8400000800;  // mmx d=SD a=ZP[0] b=ONE
-      11'd1470: word = 111'h41038b5c810c000081c400000800;  // mmx d=ACC0 a=XP[1] b=ONE
-      11'd1471: word = 111'h41038bd8810c0000820800000800;  // mmx d=ACC1 a=ZP[1] b=ONE
-      11'd1472: word = 111'h41038d14810c0000825000000800;  // mmx d=ACC2 a=SB b=ONE
-      11'd1473: word = 111'h41038780810c000082b400000800;  // mmx d=RES a=T[18] b=ONE
-      11'd1474: word = 111'h400382b48b980000870000000000;  // mm d=T[16] a=RES b=ZP[0]
-      11'd1475: word = 111'h41038700810c0000874000000800;  // mmx d=T[17] a=T[16] b=ONE
-      11'd1476: word = 111'h41038d60810c000087c000000800;  // mmx d=T[19] a=SC b=ONE
-      11'd1477: word = 111'h21300000000000008c5c00000000;  // setw d=A24 imm=0 len=S3
-      11'd1478: word = 111'h2b008d6000000000000000000000;  // iszero a=SC len=S
-      11'd1479: word = 111'h3060810c8c5c0000816400000000;  // sel d=B a=ONE b=A24 len=1
-      11'd1480: word = 111'h2b008d8400000000000000000000;  // iszero a=SD len=S
-      11'd1481: word = 111'h306081648c5c0000816400000000;  // sel d=B a=B b=A24 len=1
-      11'd1482: word = 111'h2b0081c400000000000000000000;  // iszero a=ACC0 len=S
-      11'd1483: word = 111'h3060810c8c5c000081a800000000;  // sel d=C a=ONE b=A24 len=1
-      11'd1484: word = 111'h2b00820800000000000000000000;  // iszero a=ACC1 len=S
-      11'd1485: word = 111'h306081a88c5c000081a800000000;  // sel d=C a=C b=A24 len=1
-      11'd1486: word = 111'h2b00825000000000000000000000;  // iszero a=ACC2 len=S
-      11'd1487: word = 111'h30608164810c0000816400000000;  // sel d=B a=B b=ONE len=1
-      11'd1488: word = 111'h2b6081a800000000000000000000;  // iszero a=C len=1
-      11'd1489: word = 111'h30608164810c0000816400000000;  // sel d=B a=B b=ONE len=1
-      11'd1490: word = 111'h2b6082f000000000000000000000;  // iszero a=K len=1
-      11'd1491: word = 111'h3060810c81640000816400000000;  // sel d=B a=ONE b=B len=1
+      11'd1460: word = 111'h40038a008a0000008dd000000000;  // mm d=AA a=T[28] b=T[28]
+      11'd1461: word = 111'h40038a408a4000008e3400000000;  // mm d=BB a=T[29] b=T[29]
+      11'd1462: word = 111'h40038ac087c000008e7000000000;  // mm d=DA a=T[31] b=T[19]
+      11'd1463: word = 111'h22308a808e7000008ed400000000;  // add d=EE a=T[30] b=DA len=S3
+      11'd1464: word = 111'h22308ed48ed400008f2800000000;  // add d=SS a=EE b=EE len=S3
+      11'd1465: word = 111'h40038f2888c000008f6c00000000;  // mm d=TT a=SS b=T[23]
+      11'd1466: word = 111'h22308dd08e3400008cc400000000;  // add d=SA a=AA b=BB len=S3
+      11'd1467: word = 111'h24308cc48f6c8c988d1c00000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd1468: word = 111'h41038b0c811800008d7400000800;  // mmx d=SC a=XP[0] b=ONE
+      11'd1469: word = 111'h41038ba4811800008da000000800;  // mmx d=SD a=ZP[0] b=ONE
+      11'd1470: word = 111'h41038b4c8118000081c800000800;  // mmx d=ACC0 a=XP[1] b=ONE
+      11'd1471: word = 111'h41038be481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
+      11'd1472: word = 111'h41038d1c81180000826000000800;  // mmx d=ACC2 a=SB b=ONE
+      11'd1473: word = 111'h410387808118000082b400000800;  // mmx d=RES a=T[18] b=ONE
+      11'd1474: word = 111'h400382b48ba40000870000000000;  // mm d=T[16] a=RES b=ZP[0]
+      11'd1475: word = 111'h4103870081180000874000000800;  // mmx d=T[17] a=T[16] b=ONE
+      11'd1476: word = 111'h41038d748118000087c000000800;  // mmx d=T[19] a=SC b=ONE
+      11'd1477: word = 111'h21300000000000008c4c00000000;  // setw d=A24 imm=0 len=S3
+      11'd1478: word = 111'h2b008d7400000000000000000000;  // iszero a=SC len=S
+      11'd1479: word = 111'h306081188c4c0000816800000000;  // sel d=B a=ONE b=A24 len=1
+      11'd1480: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
+      11'd1481: word = 111'h306081688c4c0000816800000000;  // sel d=B a=B b=A24 len=1
+      11'd1482: word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
+      11'd1483: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
+      11'd1484: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
+      11'd1485: word = 111'h306081948c4c0000819400000000;  // sel d=C a=C b=A24 len=1
+      11'd1486: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
+      11'd1487: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
+      11'd1488: word = 111'h2b60819400000000000000000000;  // iszero a=C len=1
+      11'd1489: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
+      11'd1490: word = 111'h2b6082f400000000000000000000;  // iszero a=K len=1
+      11'd1491: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
       11'd1492: word = 111'h2300874087c00000880000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
       11'd1493: word = 111'h2b0082b400000000000000000000;  // iszero a=RES len=S
-      11'd1494: word = 111'h3060810c8c5c0000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
+      11'd1494: word = 111'h306081188c4c0000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
       11'd1495: word = 111'h2b00880000000000000000000000;  // iszero a=T[20] len=S
-      11'd1496: word = 111'h3060810c8c5c0000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
-      11'd1497: word = 111'h2b008d8400000000000000000000;  // iszero a=SD len=S
+      11'd1496: word = 111'h306081188c4c0000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
+      11'd1497: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
       11'd1498: word = 111'h3060884088800000888000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
       11'd1499: word = 111'h2b60888000000000000000000000;  // iszero a=T[22] len=1
-      11'd1500: word = 111'h3060810c81640000816400000000;  // sel d=B a=ONE b=B len=1
-      11'd1501: word = 111'h2b00ffd800000000000000000000;  // iszero a=X1 len=S
-      11'd1502: word = 111'h30608c5c81640000816400000000;  // sel d=B a=A24 b=B len=1
-      11'd1503: word = 111'h30008c5c82b4000081c400000000;  // sel d=ACC0 a=A24 b=RES len=S
-      11'd1504: word = 111'h2b60816400000000000000000000;  // iszero a=B len=1
+      11'd1500: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
+      11'd1501: word = 111'h2b00ffcc00000000000000000000;  // iszero a=X1 len=S
+      11'd1502: word = 111'h30608c4c81680000816800000000;  // sel d=B a=A24 b=B len=1
+      11'd1503: word = 111'h30008c4c82b4000081c800000000;  // sel d=ACC0 a=A24 b=RES len=S
+      11'd1504: word = 111'h2b60816800000000000000000000;  // iszero a=B len=1
       11'd1505: word = 111'h07000000000000000000000005e4;  // jnf x25519_fault
-      11'd1506: word = 111'h640000000000000081c400000000;  // store d=ACC0 kind=N
+      11'd1506: word = 111'h640000000000000081c800000000;  // store d=ACC0 kind=N
       11'd1507: word = 111'h6500000000000000000000000000;  // end OK
       11'd1508: word = 111'h6500000000000000000000380000;  // end FAULT
       11'd1509: word = 111'h4003830083000000834000000000;  // mm d=T[1] a=T[0] b=T[0]
@@ -1532,43 +1532,43 @@ module ipk_ucode_rom
       11'd1514: word = 111'h400383808340000086c000000000;  // mm d=T[15] a=T[2] b=T[1]
       11'd1515: word = 111'h4003844084400000848000000000;  // mm d=T[6] a=T[5] b=T[5]
       11'd1516: word = 111'h400384808400000084c000000000;  // mm d=T[7] a=T[6] b=T[4]
-      11'd1517: word = 111'h400384c084c0000081c400000000;  // mm d=ACC0 a=T[7] b=T[7]
+      11'd1517: word = 111'h400384c084c0000081c800000000;  // mm d=ACC0 a=T[7] b=T[7]
       11'd1518: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
       11'd1519: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1520: word = 111'h400381c484c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
-      11'd1521: word = 111'h4003850085000000820800000000;  // mm d=ACC1 a=T[8] b=T[8]
-      11'd1522: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1520: word = 111'h400381c884c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
+      11'd1521: word = 111'h4003850085000000821000000000;  // mm d=ACC1 a=T[8] b=T[8]
+      11'd1522: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1523: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
       11'd1524: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1525: word = 111'h400381c485000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
-      11'd1526: word = 111'h4003854085400000820800000000;  // mm d=ACC1 a=T[9] b=T[9]
-      11'd1527: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1525: word = 111'h400381c885000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
+      11'd1526: word = 111'h4003854085400000821000000000;  // mm d=ACC1 a=T[9] b=T[9]
+      11'd1527: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1528: word = 111'h0800000000000000000000480800;  // ldc c1 imm 9
       11'd1529: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1530: word = 111'h400381c485400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
-      11'd1531: word = 111'h4003858085800000820800000000;  // mm d=ACC1 a=T[10] b=T[10]
-      11'd1532: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1530: word = 111'h400381c885400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
+      11'd1531: word = 111'h4003858085800000821000000000;  // mm d=ACC1 a=T[10] b=T[10]
+      11'd1532: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1533: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
       11'd1534: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1535: word = 111'h400381c48500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
-      11'd1536: word = 111'h400385c085c00000820800000000;  // mm d=ACC1 a=T[11] b=T[11]
-      11'd1537: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1535: word = 111'h400381c88500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
+      11'd1536: word = 111'h400385c085c00000821000000000;  // mm d=ACC1 a=T[11] b=T[11]
+      11'd1537: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1538: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
       11'd1539: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1540: word = 111'h400381c485c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
-      11'd1541: word = 111'h4003860086000000820800000000;  // mm d=ACC1 a=T[12] b=T[12]
-      11'd1542: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1540: word = 111'h400381c885c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
+      11'd1541: word = 111'h4003860086000000821000000000;  // mm d=ACC1 a=T[12] b=T[12]
+      11'd1542: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1543: word = 111'h0800000000000000000001880800;  // ldc c1 imm 49
       11'd1544: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1545: word = 111'h400381c486000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
-      11'd1546: word = 111'h4003864086400000820800000000;  // mm d=ACC1 a=T[13] b=T[13]
-      11'd1547: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1545: word = 111'h400381c886000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
+      11'd1546: word = 111'h4003864086400000821000000000;  // mm d=ACC1 a=T[13] b=T[13]
+      11'd1547: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1548: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
       11'd1549: word = 111'h0200000000000000000000000610;  // call x_square_pairs
-      11'd1550: word = 111'h400381c485c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
+      11'd1550: word = 111'h400381c885c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
       11'd1551: word = 111'h0300000000000000000000000000;  // ret
-      11'd1552: word = 111'h400381c481c40000820800000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd1553: word = 111'h400382088208000081c400000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1552: word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd1553: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1554: word = 111'h0900000000000000000000000e10;  // djnz c1 x_square_pairs
       11'd1555: word = 111'h0300000000000000000000000000;  // ret
       default:  word = '0;

@@ -436,6 +436,28 @@ def allocate_banks(prog):
                     add(first["ops"][key][3], second["ops"][key][3], 32)
         train = []
 
+    # An ALU beat reads two words of each source, and its writes meet the
+    # reads of the next ALU operation, so those start banks need a gap.
+    near = {}
+    previous = None
+    for ins in prog.instrs:
+        if ins["unit"] != "alu":
+            continue
+        ops = ins["ops"]
+        for first, second in (("a", "b"), ("a", "c"), ("b", "c")):
+            if first in ops and second in ops:
+                key = tuple(sorted((ops[first][3], ops[second][3])))
+                if key[0] != key[1]:
+                    near[key] = near.get(key, 0) + 8
+        if previous is not None and "d" in previous:
+            for key in ("a", "b", "c"):
+                if key in ops:
+                    pair = tuple(sorted((previous["d"][3], ops[key][3])))
+                    if pair[0] != pair[1]:
+                        near[pair] = near.get(pair, 0) + 4
+                        weight[pair] = weight.get(pair, 0) + 4
+        previous = ops
+
     window = []
     for ins in prog.instrs:
         names = [op[3] for op in ins["ops"].values()]
@@ -461,6 +483,13 @@ def allocate_banks(prog):
             clash = sum(amount for (first, second), amount in weight.items()
                         if (first == node and prog.banks.get(second) == bank)
                         or (second == node and prog.banks.get(first) == bank))
+            for (first, second), amount in near.items():
+                if node not in (first, second):
+                    continue
+                other = second if first == node else first
+                if other in prog.banks and \
+                        (prog.banks[other] - bank) % NUM_BANKS in (1, NUM_BANKS - 1):
+                    clash += amount
             cost.append((clash, use[bank], bank))
         bank = min(cost)[2]
         prog.banks[node] = bank
@@ -574,6 +603,7 @@ CHAIN_LEAD = 7
 EARLY_WORDS = 2           # words of a one-operation train before a consumer
 COUNT_LAT = 3             # write strobe to scoreboard ready
 RELEASE_LAT = 3           # end of a train's row 0 reads to the release
+QUIET_LAT = 3             # lane idle to its reads released
 SYS_LAT = 8               # thread service latency besides the words
 LOAD_WORDS = 32
 
@@ -830,6 +860,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
     array = ArrayModel()
     last_train = None    # (op, len, rows, count, operands) of the last issue
     alu_written = set()  # registers the lane wrote since the last issue
+    alu_read = set()     # registers the lane read since it was last quiet
     array_done = 0
     alu_start = 0        # first read of the last ALU operation
     alu_reads = 0
@@ -872,8 +903,10 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             if mnem in ("jf", "jnf", "ldwin", "ldwin2", "ldswap", "xswap",
                         "ldcx", "ldseff"):
                 t = max(t, alu_idle + 3)
+                alu_read = set()
             if mnem == "wait":
                 t = max(t, alu_idle + 3, array_done + 3)
+                alu_read = set()
             if mnem == "jmp":
                 next_pc, taken = fields["target"], True
             elif mnem == "call":
@@ -924,6 +957,11 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             issue = max(t, alu_start, *(src_ready(k) for k in "abcd"))
             if "d" in ops:
                 issue = max(issue, released.get(ops["d"][1], 0))
+            if issue >= alu_idle + QUIET_LAT:
+                alu_read = set()
+            for key in "abc":
+                if key in ops:
+                    alu_read.update(register_ids(prog, ops[key]))
             start = max(issue + 1, alu_start + alu_reads)
             reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
@@ -943,6 +981,12 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                 sources = "a" if ops.get("a") != ops.get("b") else ""
             issue = max(t, *(src_ready(k, stream) for k in sources),
                         src_ready("d"))
+            # An array destination that the lane has read since it was last
+            # quiet waits until it is quiet again
+            if "d" in ops and ops["d"][1] in alu_read:
+                issue = max(issue, alu_idle + QUIET_LAT)
+            if issue >= alu_idle + QUIET_LAT:
+                alu_read = set()
             train.append(ins)
             if fields["aux"] & 8:
                 # Collected into a train, which issues with its last operation
@@ -992,6 +1036,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
             t = issue + 1
         else:
             start = max(t, alu_idle + 3, array_done + 3)
+            alu_read = set()
             if mnem == "store":
                 start = max(start, src_ready("d"))
             if mnem == "exec":

@@ -8,7 +8,9 @@
 ; The ladder pairs and the formula temporaries are the scope's own. Curve
 ; values live in the upper half of the shared table, whose lower half serves
 ; as spare temporaries in the ladder and as the window table of the
-; inversions.
+; inversions. V0 to V21 take the products that the ALU lane has read an
+; older value of, a separate set for each of the two steps, because a product
+; into a register that the lane has read waits until the lane is quiet.
 .scope ecc smax=9
 .table  XA 2
 .table  YA 2
@@ -16,10 +18,11 @@
 .table  XB 2
 .table  YB 2
 .table  ZB 2
-.reg    U0 U1 U2 U3 AM B3
+.reg    U0 U1 U2 U3 AM B3 AM2 B6
 .table  TN 16
 .reg    W0 W1 W2 EN
 .reg    L0 L1 L2 L3 L4 L5 L6 L7 L8 L9
+.reg    V0 V1 V2 V3 V4 V5 V6 V7 V8 V9 V10 V11 V12 V13 V14 V15 V16 V17 V18 V19 V20 V21
 
 ; T[16]  a            T[24]  multiple of p
 ; T[17]  b            T[25]  blinded scalar
@@ -480,12 +483,15 @@ slot_prep_ecc:
 ; -----------------------------------------------------------------------------
 ; The subtraction constant is 2^(64(s+2)+8) rounded down to a multiple of p.
 ; It lies above every value a formula subtracts, and a difference plus it
-; stays far below the redundant bound.
+; stays far below the redundant bound. AM2 and B6 hold 2a and 6b, so that
+; the step multiplies XZ by them instead of doubling XZ first.
 curve_setup:
         mm      d=AM a=T[16] b=R2 more=1
         mm      d=T[28] a=R2 b=T[17]
         add     d=B3 a=T[28] b=T[28] len=S3
         add     d=B3 a=B3 b=T[28] len=S3
+        add     d=AM2 a=AM b=AM len=S3
+        add     d=B6 a=B3 b=B3 len=S3
         setw    d=T[24] imm=0 len=S3
         setw    d=T[24]+S2 imm=256 len=1
         mmx     d=ACC0 a=T[24] b=R2
@@ -554,7 +560,9 @@ ladder_loop:
 ; because the Z outputs are complete a product level before X and Y. The
 ; order and the pairing of the products follow the two feeder lanes, and the
 ; temporaries were chosen so that no ALU result waits for the array to
-; release a register.
+; release a register. BIT and XSWAP come after the last additions into Z,
+; where the lane is idle while the L4 and L5 products wait for them, so the
+; lane's wait to go quiet costs no ALU time in the middle of the step.
 step_ab:
         mm      d=U1 a=XA[swap] b=ZA[swap] more=1
         mm      d=C a=YA[0] b=YA[1] more=1
@@ -576,60 +584,59 @@ step_ab:
         add     d=ACC2 a=U0 b=L4 len=S3
         mm      d=RES a=B3 b=L5 more=1
         mm      d=L1 a=YA[swap] b=YA[swap]
-        add     d=L6 a=U1 b=U1 len=S3
         add     d=L7 a=C b=L4 len=S3
         add     d=L8 a=U0 b=U0 len=S3
-        subadd  d=U1 a=L0 b=ACC2 c=T[24] len=S3
+        subadd  d=V16 a=L0 b=ACC2 c=T[24] len=S3
         add     d=T[4] a=U0 b=C len=S3
         add     d=U3 a=K b=K len=S3
         subadd  d=W0 a=U0 b=L2 c=T[24] len=S3
-        mm      d=L0 a=AM b=U1 more=1
-        mm      d=W1 a=L6 b=AM
+        mm      d=V0 a=AM b=V16 more=1
+        mm      d=W1 a=U1 b=AM2
         add     d=W2 a=L8 b=U0 len=S3
         subadd  d=U0 a=K b=L3 c=T[24] len=S3
-        mm      d=EN a=B3 b=U1 more=1
+        mm      d=EN a=B3 b=V16 more=1
         mm      d=L9 a=AM b=W0
         add     d=ACC2 a=W2 b=L2 len=S3
         subadd  d=L2 a=U2 b=L7 c=T[24] len=S3
         add     d=U2 a=ACC1 b=ACC1 len=S3
-        mm      d=ACC1 a=AM b=U0 more=1
-        mm      d=L7 a=B3 b=L6
+        mm      d=V1 a=AM b=U0 more=1
+        mm      d=V5 a=B6 b=U1
         subadd  d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-        mm      d=ACC0 a=U2 b=L1 more=1
+        mm      d=V2 a=U2 b=L1 more=1
         mm      d=T[5] a=XA[swap] b=YA[swap]
-        bit     a=T[25] imm=pos len=S2
-        xswap
-        decpos
         add     d=T[6] a=U3 b=K len=S3
-        add     d=K a=B b=L0 len=S3
+        add     d=K a=B b=V0 len=S3
         add     d=B a=C b=K len=S3
         subadd  d=U3 a=C b=K c=T[24] len=S3
-        mm      d=C a=L8 b=ACC2 more=1
+        mm      d=V3 a=L8 b=ACC2 more=1
         mm      d=L0 a=L2 b=B
         add     d=W2 a=EN b=L9 len=S3
         add     d=U1 a=W1 b=RES len=S3
-        mm      d=RES a=U3 b=B more=1
-        mm      d=W1 a=L8 b=U3 more=1
+        mm      d=V4 a=U3 b=B more=1
+        mm      d=V6 a=L8 b=U3 more=1
         mm      d=W0 a=ACC2 b=W2 more=1
-        mm      d=EN a=W2 b=L2
+        mm      d=V18 a=W2 b=L2
         subadd  d=L9 a=L1 b=U1 c=T[24] len=S3
         add     d=U0 a=L1 b=U1 len=S3
-        add     d=L6 a=ACC1 b=L7 len=S3
+        add     d=L6 a=V1 b=V5 len=S3
         add     d=ACC1 a=T[5] b=T[5] len=S3
         add     d=L7 a=T[6] b=L3 len=S3
-        add     d=L3 a=ACC0 b=ACC0 len=S3
+        add     d=L3 a=V2 b=V2 len=S3
         mm      d=ACC0 a=ACC1 b=L9 more=1
-        mm      d=L1 a=U2 b=L6 more=1
-        mm      d=K a=L9 b=U0 more=1
+        mm      d=V7 a=U2 b=L6 more=1
+        mm      d=V20 a=L9 b=U0 more=1
         mm      d=T[7] a=L7 b=L6
-        add     d=ZB[1] a=L0 b=C len=S3
+        add     d=ZB[1] a=L0 b=V3 len=S3
         add     d=ZB[0] a=L3 b=L3 len=S3
-        mm      d=L5 a=ZB[swap] b=ZB[swap]
         mm      d=L4 a=ZB[0] b=ZB[1]
-        subadd  d=XB[1] a=W1 b=EN c=T[24] len=S3
-        add     d=YB[1] a=RES b=W0 len=S3
-        subadd  d=XB[0] a=ACC0 b=L1 c=T[24] len=S3
-        add     d=YB[0] a=K b=T[7] len=S3
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        mm      d=L5 a=ZB[swap] b=ZB[swap]
+        subadd  d=XB[1] a=V6 b=V18 c=T[24] len=S3
+        add     d=YB[1] a=V4 b=W0 len=S3
+        subadd  d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
+        add     d=YB[0] a=V20 b=T[7] len=S3
         ret
 
 step_ba:
@@ -653,60 +660,59 @@ step_ba:
         add     d=ACC2 a=U0 b=L4 len=S3
         mm      d=RES a=B3 b=L5 more=1
         mm      d=L1 a=YB[swap] b=YB[swap]
-        add     d=L6 a=U1 b=U1 len=S3
         add     d=L7 a=C b=L4 len=S3
         add     d=L8 a=U0 b=U0 len=S3
-        subadd  d=U1 a=L0 b=ACC2 c=T[24] len=S3
+        subadd  d=V17 a=L0 b=ACC2 c=T[24] len=S3
         add     d=T[4] a=U0 b=C len=S3
         add     d=U3 a=K b=K len=S3
         subadd  d=W0 a=U0 b=L2 c=T[24] len=S3
-        mm      d=L0 a=AM b=U1 more=1
-        mm      d=W1 a=L6 b=AM
+        mm      d=V8 a=AM b=V17 more=1
+        mm      d=W1 a=U1 b=AM2
         add     d=W2 a=L8 b=U0 len=S3
         subadd  d=U0 a=K b=L3 c=T[24] len=S3
-        mm      d=EN a=B3 b=U1 more=1
+        mm      d=EN a=B3 b=V17 more=1
         mm      d=L9 a=AM b=W0
         add     d=ACC2 a=W2 b=L2 len=S3
         subadd  d=L2 a=U2 b=L7 c=T[24] len=S3
         add     d=U2 a=ACC1 b=ACC1 len=S3
-        mm      d=ACC1 a=AM b=U0 more=1
-        mm      d=L7 a=B3 b=L6
+        mm      d=V9 a=AM b=U0 more=1
+        mm      d=V13 a=B6 b=U1
         subadd  d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-        mm      d=ACC0 a=U2 b=L1 more=1
+        mm      d=V10 a=U2 b=L1 more=1
         mm      d=T[5] a=XB[swap] b=YB[swap]
-        bit     a=T[25] imm=pos len=S2
-        xswap
-        decpos
         add     d=T[6] a=U3 b=K len=S3
-        add     d=K a=B b=L0 len=S3
+        add     d=K a=B b=V8 len=S3
         add     d=B a=C b=K len=S3
         subadd  d=U3 a=C b=K c=T[24] len=S3
-        mm      d=C a=L8 b=ACC2 more=1
+        mm      d=V11 a=L8 b=ACC2 more=1
         mm      d=L0 a=L2 b=B
         add     d=W2 a=EN b=L9 len=S3
         add     d=U1 a=W1 b=RES len=S3
-        mm      d=RES a=U3 b=B more=1
-        mm      d=W1 a=L8 b=U3 more=1
+        mm      d=V12 a=U3 b=B more=1
+        mm      d=V14 a=L8 b=U3 more=1
         mm      d=W0 a=ACC2 b=W2 more=1
-        mm      d=EN a=W2 b=L2
+        mm      d=V19 a=W2 b=L2
         subadd  d=L9 a=L1 b=U1 c=T[24] len=S3
         add     d=U0 a=L1 b=U1 len=S3
-        add     d=L6 a=ACC1 b=L7 len=S3
+        add     d=L6 a=V9 b=V13 len=S3
         add     d=ACC1 a=T[5] b=T[5] len=S3
         add     d=L7 a=T[6] b=L3 len=S3
-        add     d=L3 a=ACC0 b=ACC0 len=S3
+        add     d=L3 a=V10 b=V10 len=S3
         mm      d=ACC0 a=ACC1 b=L9 more=1
-        mm      d=L1 a=U2 b=L6 more=1
-        mm      d=K a=L9 b=U0 more=1
+        mm      d=V15 a=U2 b=L6 more=1
+        mm      d=V21 a=L9 b=U0 more=1
         mm      d=T[7] a=L7 b=L6
-        add     d=ZA[1] a=L0 b=C len=S3
+        add     d=ZA[1] a=L0 b=V11 len=S3
         add     d=ZA[0] a=L3 b=L3 len=S3
-        mm      d=L5 a=ZA[swap] b=ZA[swap]
         mm      d=L4 a=ZA[0] b=ZA[1]
-        subadd  d=XA[1] a=W1 b=EN c=T[24] len=S3
-        add     d=YA[1] a=RES b=W0 len=S3
-        subadd  d=XA[0] a=ACC0 b=L1 c=T[24] len=S3
-        add     d=YA[0] a=K b=T[7] len=S3
+        bit     a=T[25] imm=pos len=S2
+        xswap
+        decpos
+        mm      d=L5 a=ZA[swap] b=ZA[swap]
+        subadd  d=XA[1] a=V14 b=V19 c=T[24] len=S3
+        add     d=YA[1] a=V12 b=W0 len=S3
+        subadd  d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
+        add     d=YA[0] a=V21 b=T[7] len=S3
         ret
 
 ; Products of the first step that depend on Z alone, which every later step
