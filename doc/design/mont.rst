@@ -136,6 +136,14 @@ Arrays are packed and indexed by thread.
      - out
      - [2][64]
      - write data
+   * - ``i_lane_valid``
+     - in
+     - [2][6]
+     - ALU lane requests of the cycle, four reads and two writes
+   * - ``i_lane_addr``
+     - in
+     - [2][6][12]
+     - ALU lane request addresses
    * - ``i_clear``
      - in
      - [2]
@@ -482,7 +490,12 @@ by cycle, so the borrow is kept per lane. The buffer is read only in cycles
 without a capture, so the words of a two-lane MMX train are written after its
 last row, and its write term counts every operation. Every write goes through
 an eight-entry queue, which holds a word while a read of the same cycle uses
-its bank.
+its bank. The queue also holds its head word for one cycle when a request of
+the thread's ALU lane in that cycle (``i_lane_valid``, ``i_lane_addr``) uses
+its bank and the queue holds at most four words. The next cycle the word is
+written unless a read of the array uses the bank, so the lane's beats do not
+wait for result writes and no word waits for the lane twice in a row. Both
+rules are asserted.
 
 Register placement rules
 ========================

@@ -22,6 +22,22 @@ cycle, and a read of the same word in any later cycle returns the new value.
 Which request wins depends only on the valid bits and the addresses, never on
 data.
 
+Two ALU reads of the same word in one cycle share the bank's read and are
+both granted, so an addition of a register to itself takes as many beats as
+any other addition.
+
+An ALU write that loses its bank to the array is not refused. It is granted
+and taken into a holding register of its port, one word per port, and is
+written in a later cycle in which no array request takes its bank. A held
+word ranks above every other ALU and thread request, so ALU and thread reads
+of that bank wait until it is written and never see the old word. An array
+read of a held word takes the held word instead of the RAM's output. An array
+write of the same word replaces the held one, which is then dropped. A write
+is refused, as before, when its port already holds a word or when the other
+port holds a word of the same bank, which keeps two writes of one word in
+order. The holding registers are emptied by reset and by ``i_clear``, whose
+sweep would overwrite their words.
+
 The stored parity bit is the XOR of the 64 data bits. Every returned word is
 checked, and a bad word is reported one cycle after its data appear.
 
@@ -155,15 +171,23 @@ Rank   Request                      Refused request
 1      clear sweep                  every other request, all banks
 2      array write                  never refused
 3      array reads 0 and 1          never refused
-4      ALU writes 0 and 1           grant low, the ALU repeats it
-5      ALU reads 0 to 3             grant low, the ALU repeats it
-6      thread port                  ready low, the thread holds it
+4      held ALU writes 0 and 1      kept until the bank is free
+5      ALU writes 0 and 1           held, or grant low and the ALU repeats it
+6      ALU reads 0 to 3             grant low, the ALU repeats it
+7      thread port                  ready low, the thread holds it
 =====  ===========================  ==========================================
 
 The array is never stalled. Its accesses of one cycle must lie in different
 banks, and it must be idle while ``o_clear_busy`` is high. Both rules are
 asserted. Two ALU writes of one cycle always lie in different banks, which is
-asserted as well.
+asserted as well. A held word is asserted to stay unchanged until it is
+written, replaced or cleared, and a port is asserted to take a word only
+while it holds none.
+
+The array's result writer, outside the partition, lets a result word wait one
+cycle when an ALU request of that cycle wants the same bank and its write
+queue is at most half full (Montgomery array design), so the ALU lane loses
+a bank to the array write only when that queue is filling.
 
 Clear and reset
 ===============
@@ -193,9 +217,12 @@ Verification
 
 The partition is tested by ``dv/opmem/tb_opmem.sv`` under ``make
 test-opmem``. A model in the bench holds every word and its injected bit
-flips, predicts each grant and ready from the priority order, and checks every
-grant, ready, read word, ``o_perr``, ``o_perr_port`` and ``o_clear_busy`` in
-every cycle. ``LONG=1`` runs ten times the random traffic.
+flips, predicts each grant and ready from the priority order, the shared reads
+and the holding registers, and checks every grant, ready, read word,
+``o_perr``, ``o_perr_port`` and ``o_clear_busy`` in every cycle. The model
+counts a held word as written when it is taken, so every later read, from the
+RAM or from the holding register, must return it. ``LONG=1`` runs ten times
+the random traffic.
 
 The cases are listed below.
 
@@ -211,7 +238,8 @@ The cases are listed below.
      - a thread write and read in the first cycle after the sweep, then all
        4096 words read back as zero
    * - ``priority_pairs``
-     - every pair of requesters on one bank in one cycle
+     - every pair of requesters on one bank in one cycle, the holding
+       registers included
    * - ``random_all_banks``, ``random_four_banks``, ``random_one_bank``
      - random requests on every port, 20,000, 20,000 and 5,000 cycles
    * - ``clear_in_traffic``, ``clear_restart``
@@ -225,9 +253,9 @@ The cases are listed below.
 Results
 =======
 
-The runs below were made on the partition at its current state. The bench
-also builds and passes in Verilator 5 with assertions enabled, and every line
-of ``ipk_opmem`` is reached.
+The runs below were made on the partition with the holding registers and
+the shared reads. In ``make test-opmem`` the holding registers took 10,343
+words, and held words lost their bank 12,586 times.
 
 .. list-table::
    :header-rows: 1
@@ -237,13 +265,19 @@ of ``ipk_opmem`` is reached.
      - Result
    * - ``make test-opmem``
      - 10 cases passed, 0 failed
-   * - ``make test-opmem LONG=1``, bench seeds 1 to 5
-     - 10 cases passed, 0 failed, in every run
-   * - the simulator with random register start values
+   * - ``make test-opmem LONG=1``
      - 10 cases passed, 0 failed
-   * - synthesis with the ALU lane, RAM banks as black boxes, slow corner
-     - 2.78 ns met by the layout estimate
+   * - ``make lint`` (Verilator and slang on the whole design)
+     - no warnings
 
+Before the holding registers, the bench passed with bench seeds 1 to 5 under
+``LONG=1`` and with random register start values, and it built and passed in
+Verilator 5 with assertions enabled, with every line of ``ipk_opmem`` reached.
+These runs were not repeated. Synthesis with the ALU lane, the RAM banks as
+black boxes, met 2.78 ns at the slow corner by the layout estimate on that
+earlier partition. The path from an ALU request through the result writer's
+yield and the arbitration to the ALU grant crosses three units and is timed
+only by a synthesis of the whole design, which was not run on this change.
 The RAM banks have not yet been mapped to the PDK's macros in synthesis, so
 the path from the bank arbitration to the macro pins is timed against an
 assumed macro setup only.
