@@ -24,24 +24,16 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_core: ladder_step``
-     - The P-256 ladder step of ``make test-seq`` takes 488 cycles, against
+     - The P-256 ladder step of ``make test-seq`` takes 395 cycles, against
        its limit of 380 and the assembler's 375 (see the P-256 row below).
-       The other sizes print 432 cycles at s = 3, 756 at s = 6 and 999 at
+       The other sizes print 346 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
-   * - ``tb_top: ecdsa_timing``
-     - The P-256 signatures with an inline key take 179,138 to 179,598
-       cycles from the doorbell write to the record in host memory, and the
-       two with a slot key 176,256 and 176,299, against the limit of 150,000
-       that the script checks for both. The counts are equal across the ten
-       inline jobs (exec 177,176, total 179,124) and across the two slot jobs
-       (exec 174,826, total 175,782), so only the limit fails (see the P-256
-       row below).
    * - ``tb_top: long_ecdsa_timing_p256``
      - In the LONG set, which was not run on this release. A P-256
-       signature takes 177,176 execute cycles and 179,138 to 179,598 from
-       the doorbell to the record in ``ecdsa_timing`` of ``make test-top``,
-       so its fifty signatures exceed the limit of 150,000 that the script
-       checks (see the P-256 row below).
+       signature takes 147,258 execute cycles and 149,220 to 149,680
+       from the doorbell to the record in ``ecdsa_timing`` of ``make
+       test-top``, which meets the limit of 150,000. The case stays listed
+       until its fifty signatures have been run.
 
 
 Missed targets and unfinished checks
@@ -93,8 +85,7 @@ make target that measured it.
        (``long_rsa_latency``, ``long_rsa_crt_timing``) and equal counts over
        50 keys (the six ``long_*_timing`` scripts). The first two could take
        a CI-sized case, one 1,536-bit slot key and a longer window of short
-       jobs. The last two need their full size. The P-256 limit point is
-       unmet and listed, because ``ecdsa_timing`` fails (see above).
+       jobs. The last two need their full size.
    * - ``long_ecdsa`` of ``make test-top LONG=1``
      - Not run to its end on this release. After 61 minutes the simulator
        reported an internal fault and started the run again at a lower
@@ -117,30 +108,27 @@ make target that measured it.
        key and one choice of public inputs each (tasks ``rsa`` and
        ``rsa_slot`` of ``make formal-seq``). Sizes with a half length below s or five-bit CRT
        tables rest on the two-copy checks of the sequencer benches.
-   * - P-256 ECDSA signature within 150,000 cycles
-     - 177,176 execute cycles with an inline key and 174,826 with KEY_SLOT
-       (``ecdsa_timing`` of ``make test-top``, on the array with two feeder
-       lanes and the exact release of array reads), against 140,927 and
-       136,734 in the assembler's schedule. From the doorbell to the record an
-       inline key takes 179,138 to 179,598 cycles and a slot key 176,256 and
-       176,299. The previous release took 258,772 to 259,232. The 320 ladder
-       steps take 488 cycles each (``make test-seq``), 156,200 in all,
-       against 375 in the schedule, and the rest of the job about 21,000.
-       The step's 17 feeds hold the feeder for 306 cycles. An issue trace of
-       one P-256 ECDH in ``tb_core`` (``+trace``) follows the schedule within
-       six cycles for the first eleven instructions of a step, and from there
-       the ALU operations issue 10 to 15 cycles apart, where the lane's
-       formulas give 4 for a seven-word addition and 10 for a SUBADD. The
-       operand memory serves the array's two lanes (two reads in each cycle
-       and up to one write) ahead of the ALU lane, and a beat whose banks are
-       taken waits, so the step's 38 additions bound it instead of the
-       feeder. The schedule does not model these stalls. The one-lane sizes,
-       whose array reads one word per cycle, meet it (756 cycles per step at
-       s = 6 in both). Meeting the limit needs a step of about 395 cycles,
-       which takes ALU beats that do not wait for the array (an ALU priority
-       over the array's write queue, or ALU operands in banks that the lanes
-       do not read at that time) or fewer additions per step. The a = -3
-       formulas have 57 additions and were not used for that reason.
+   * - P-256 ladder step within 380 cycles
+     - 395 cycles at s = 4 (``make test-seq``, ``tb_core``), against 375 in
+       the assembler's schedule, so the step check fails while the signature
+       meets its limit. A signature takes 147,258 execute cycles with an
+       inline key and 145,058 with KEY_SLOT, and from the doorbell to the
+       record 149,220 to 149,680 and 146,488 to 146,524 cycles
+       (``ecdsa_timing`` of ``make test-top``), against 150,000. The margin
+       of an inline key is 320 cycles. The previous state of this release
+       took 488 cycles per step and 179,138 to 179,598 cycles per signature.
+       The step lost about 100 cycles to trains that waited for the ALU
+       lane to go quiet, because they wrote registers the lane had read,
+       and the rest to ALU beats that waited for banks. The products now go to registers
+       the lane has not read, the operand memory holds an ALU write that
+       loses its bank to the array and shares ALU reads of one word, the
+       array's result writer yields a bank to the lane for one cycle, and
+       one doubling per step became a product by a constant. What remains
+       above the schedule is ALU reads that lose their bank to the feeder's
+       reads, which the schedule does not model, about 70 refused read
+       requests per step. The measured step also moves by up to 12 cycles
+       with the start banks that the assembler chooses, which depend on
+       every program, so a change to any program can move it.
    * - Sequencer timing proof of the ladder
      - Bounded. ECDSA_SIGN (inline and slot key) and ECDH at P-192 and
        X25519 are proved into the third ladder step, that is two of 256 and
@@ -254,9 +242,9 @@ The points below were found by reasoning or probes and have no failing test.
        11 % of the counts of ``tb_core``, while the short MODMUL, MODRED and
        SLOT_PREP jobs come out up to 28 % low. It models no bank conflicts
        between the ALU lane and the array, so its ECC estimates on two
-       lanes lie about a fifth below the real units (140,927 against 177,176
-       cycles for a P-256 signature), and a schedule tuned against it can run
-       slower there.
+       lanes lie below the real units (139,181 against 147,258 cycles for a
+       P-256 signature), and a schedule tuned against it can run slower
+       there.
    * - SIG_ZERO at two points
      - ECDSA_SIGN ends with SIG_ZERO after the ladder when kG is at infinity,
        and at the end when r or s is zero, so the count tells the two cases

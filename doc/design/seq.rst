@@ -329,11 +329,11 @@ two four-bit tables up to RSA-4096. Its second 32-entry table ``TQ`` is
 declared with ``.table TQ 32 smax=16`` and is checked whole at stride 32,
 which is the stride of the five-bit CRT programs (h from 9 to 16).
 
-The ECC scope is declared with ``smax=9`` and takes ids 44 to 91, so it is
+The ECC scope is declared with ``smax=9`` and takes ids 44 to 115, so it is
 checked at stride 32 and stays clear of the shared registers (ids 0 to 11),
 the table T (12 to 43) and the regions (126 and 127). It keeps the curve
-values in ``T[16..31]`` and the second inversion table in ``TN`` (ids 62 to
-77). The X25519 scope is declared with ``smax=4``.
+values in ``T[16..31]`` and the second inversion table in ``TN`` (ids 64 to
+79). The X25519 scope is declared with ``smax=4``.
 
 Region 0 starts at word 3808 and region 1 at word 3952. The assembler gives
 each ``.reg`` name the next id and each ``.table`` consecutive ids from an even
@@ -350,7 +350,10 @@ the limits above are then checked at the stride of that s.
 
 Start banks are chosen among banks 0 to 13 by graph colouring. Operands of one instruction weigh
 most, and array and ALU instructions within four instructions of each other,
-which may overlap, weigh less. Every entry of a table has the table's bank, so
+which may overlap, weigh less. An ALU beat reads two consecutive words of each
+source, and the writes of one ALU operation run in step with the reads of the
+next. The sources of an ALU operation, and the result of one ALU operation
+and the sources of the next, therefore also avoid start banks one apart. Every entry of a table has the table's bank, so
 the bank sequence of a window access does not depend on the window. The
 assembler report lists every pair of operands of one instruction with equal
 start banks and every operand whose offset makes its bank depend on s. The
@@ -437,7 +440,11 @@ its 719 cycles (section `Elliptic curves`_).
 
 The ALU reads are still released only when the lane is quiet. In ``tb_core``
 this held an array destination for 3 cycles of an RSA-2048 signature and
-1 cycle of a P-256 signature, so it was left as it is.
+1 cycle of a P-256 signature on the one-lane programs. On the two-lane ladder
+step, where the lane is rarely quiet, it held eight trains for about 100
+cycles per step, so the ECC program writes those products into registers
+that the lane has not read since it was last quiet (section `Elliptic
+curves`_), and the assembler's schedule models the hold.
 
 An MM, MMX or MUL may start before its sources are complete when their last
 writer was an array train of one or two operations. The array reads its
@@ -725,7 +732,10 @@ A scalar multiplication is a Montgomery ladder over projective coordinates
 with the complete formulas for any a of Renes, Costello and Batina (Complete
 addition formulas for prime order elliptic curves, section 3.1, algorithms 1
 and 3). One step doubles one ladder point and adds both, with 33 products and
-38 additions or subtractions. The ladder takes 64(s+1) steps, enough for
+37 additions or subtractions. The formulas multiply 2XZ by a and by 3b, and
+the step takes these as XZ times 2a and 6b, which are formed once with the
+curve constants (``AM2`` and ``B6``), so one doubling of the formulas is
+left out. The ladder takes 64(s+1) steps, enough for
 k + tn with a 64-bit t from one entropy word, and starts from
 R0 = (0 : Z : 0) and R1 = (xZ : yZ : Z) with Z from s entropy words. The same
 step serves every curve.
@@ -753,12 +763,17 @@ slower, because each then waits for its own Z product at the end of the
 step. The order of the step and the pairing of its products were
 found by simulated annealing against the assembler's schedule, and the
 temporaries were then allocated so that no ALU result lands in a register
-that the array read shortly before (section Static schedule). The step was
+that the array read shortly before (section Static schedule). The products
+whose register the lane had read since it was last quiet were then given
+new registers, ``V0`` to ``V21``, one set for each of the two steps, because
+such a product waits until the lane drains (section Scoreboard). The lane's
+reads of a set are released when XSWAP of the same step waits for the lane
+to go quiet, before that step runs again. The step was
 checked to compute the same values modulo p as the one-lane program it
 replaces, over random inputs and a random bit sequence.
 
 The a = -3 formulas (algorithms 4 and 6, 27 products) are not used. They
-take 14 feeds instead of 17 but 57 additions instead of 38. On one lane
+take 14 feeds instead of 17 but 57 additions instead of 37. On one lane
 they ran 717 cycles per step against 719, and with two lanes the ALU lane,
 not the feeder, would bound them (about 300 cycles of additions per step).
 
@@ -771,9 +786,12 @@ b xor b' for its own bit b', which XSWAP provides from the flag of BIT. No
 register is written through a secret address, and every secret read waits on
 both registers of its pair.
 
-BIT, XSWAP and DECPOS for the next step are placed inside each step, right
-after its last PAIR read, so the Z products of the next step read the pair
-with the next swap bit. The last step's BIT reads bit 8191 of the blinded
+BIT, XSWAP and DECPOS for the next step are placed inside each step after
+its last PAIR read, so the Z products of the next step read the pair with the
+next swap bit. They follow the last additions into Z, just before the square
+of the next pair's Z. XSWAP waits for the lane to go quiet, and there the
+lane is idle anyway, while a place in the middle of the step stalled the
+lane's later additions. The last step's BIT reads bit 8191 of the blinded
 scalar, which is zero, so the swap bit then names R0 as before.
 
 The projective Z of the start point is taken from s entropy words with bit 0
@@ -987,7 +1005,9 @@ lane.
 An ALU write into a register that an array train reads waits until that
 train has ended its row 0 reads (the feeder has read its last B word and
 digit) and the release has reached the scoreboard. Every register that a
-window or pair operand could select counts as read.
+window or pair operand could select counts as read. An array train whose
+destination the ALU lane has read since it was last quiet waits until the
+lane is idle and three cycles more.
 
 ==========================================  ==========
 Model term                                  Cycles
@@ -999,6 +1019,7 @@ MM cell to its result word in memory        10
 end of the last MMX row to its first word   16
 producer's last row to a chained train      14
 end of row 0 reads to the release           3
+lane idle to the release of its reads       3
 ==========================================  ==========
 
 The table below lists the execute-cycle estimates (SYS_EXEC to SYS_END) next
@@ -1018,20 +1039,20 @@ MODMUL     32   256    9         7,392      7,299
 MODRED     32   512    12        9,706      9,566
 MODADD     32   256    0         166        208
 RSA_CRT    64   3      5,418     931,242    887,972
-RSA_CRT    32   3      2,784     156,843    156,795
-RSA_CRT    24   3      2,172     105,339    105,259
-RSA_CRT    8    3      938       30,369     30,205
-RSA_CRT    2    3      618       17,522     17,601
-RSA slot   32   3      2,772     153,412    152,366
+RSA_CRT    32   3      2,784     156,843    155,871
+RSA_CRT    24   3      2,172     105,339    104,475
+RSA_CRT    8    3      938       30,369     30,071
+RSA_CRT    2    3      618       17,522     17,533
+RSA slot   32   3      2,772     153,412    152,334
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      3,772     132,609    135,554
-ECDH       4    0      10,929    139,437    177,247
-ECDSA_S    4    32     11,281    139,169    177,176
-ECDSA_V    4    32     21,881    282,981    356,800
-ECDH       9    0      21,889    680,190    693,875
-ECDSA_S    9    66     22,641    680,097    702,287
-ECDSA_V    9    66     43,801    1,370,198  not run
+X25519     4    0      3,772     132,610    130,416
+ECDH       4    0      10,929    139,448    147,481
+ECDSA_S    4    32     11,281    139,181    147,258
+ECDSA_V    4    32     21,881    283,006    297,028
+ECDH       9    0      21,889    680,203    693,216
+ECDSA_S    9    66     22,641    680,111    701,313
+ECDSA_V    9    66     43,801    1,370,224  not run
 =========  ===  =====  ========  =========  =========
 
 The estimates come from the assembler of this release. The RSA_CRT rows at
@@ -1045,10 +1066,14 @@ core vectors of ``make test-seq LONG=1`` at that point, where RSA-3072 took
 430,240 cycles with an inline key and 424,959 with a slot key, with equal
 counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V
 stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not run a
-P-521 verification. A P-256 signature with KEY_SLOT takes 174,827 cycles.
-The ECC estimates lie about a fifth below the measured counts at s = 4,
-because the assembler does not model the ALU beats that wait while the two
-lanes hold the operand banks (see the known issues).
+P-521 verification. A P-256 signature with KEY_SLOT takes 145,059 cycles.
+The ECC estimates lie about 6 % below the measured counts at s = 4, because
+the assembler does not model the ALU reads that lose their banks to the
+feeder's reads (see the known issues). The RSA_CRT, MODINV, X25519 and ECC
+rows were measured after the operand memory began to hold ALU writes and
+share ALU reads, the result writer to yield to the lane and the assembler to
+keep ALU start banks apart. Together these took 924 cycles off an inline
+RSA-2048 signature and 5,138 off X25519.
 
 Chaining and the array's per-row waits together took the 1,024-bit DH with a
 32-byte exponent from 150,942 to 127,072 execute cycles and one 2048-bit
@@ -1070,10 +1095,10 @@ otherwise.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        432
-4      306           375        488
+3      272           340        346
+4      306           375        395
 6      726           756        756
-9      924           977        999
+9      924           977        998
 =====  ============  =========  ========
 
 In the schedule a P-256 signature spends about 5,900 cycles before the ladder
@@ -1086,7 +1111,7 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
 count for every scalar, point and entropy word run, with the other thread
-busy or idle (135,554 cycles in the core testbench). The full table for all sizes is written by the
+busy or idle (130,416 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,
