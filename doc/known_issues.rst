@@ -129,6 +129,14 @@ make target that measured it.
        requests per step. The measured step also moves by up to 12 cycles
        with the start banks that the assembler chooses, which depend on
        every program, so a change to any program can move it.
+   * - Clock of the ALU lane's path through the result writer
+     - Not timed. The array's result writer now compares the head of its
+       write queue with the ALU lane's requests of the same cycle, so a path
+       runs from the lane's beat state through the writer's yield and the
+       operand memory's arbitration to the lane's grants. It crosses three
+       units, and ``make synth`` of the whole design, the only run that
+       times it, was not run on this change. Synthesis of the units alone
+       was not run either.
    * - Sequencer timing proof of the ladder
      - Bounded. ECDSA_SIGN (inline and slot key) and ECDH at P-192 and
        X25519 are proved into the third ladder step, that is two of 256 and
