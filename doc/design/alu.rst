@@ -368,7 +368,9 @@ s      words  one pass (R, total)   two passes (R, total)   three passes (R, tot
 
 A request that loses its bank to the array, or to another request of the lane
 in the same cycle, is retried in the next cycle and delays everything after it
-by the cycles lost. Which requests meet in a bank depends only on the
+by the cycles lost. A write that loses its bank to the array is instead
+granted and held by the operand memory, unless the memory already holds a
+word of that port or of that bank (operand memory design, section Design). Which requests meet in a bank depends only on the
 addresses and on the array's accesses, so the delay is the same for any data.
 The formulas hold when no access of the lane meets another access in a bank.
 Within one pass the lane reads words 2k and 2k + 1 of X and Y in the cycle in
