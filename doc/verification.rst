@@ -1072,7 +1072,8 @@ one script per simulation, two simulations at once, on a loaded machine.
 Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
 run again after the ECC programs for two feeder lanes were merged, and the
 table gives those runs, as do ladder_force (978,339 cycles before) and
-x25519_force_sweep. The other ECC figures come from the programs before that
+x25519_force_sweep. ecdsa_timing was run once more after the changes to the
+ladder step, the operand memory and the result writer. The other ECC figures come from the programs before that
 merge.
 
 .. list-table::
@@ -1109,10 +1110,10 @@ merge.
      - pass
      -
    * - ecdsa_timing
-     - 1,640,225
-     - fail
-     - 181,954 to 182,414 cycles from the doorbell to the record with an
-       inline key and 178,498 and 178,532 with a slot key (limit 150,000).
+     - 1,346,343
+     - pass
+     - 149,220 to 149,680 cycles from the doorbell to the record with an
+       inline key and 146,488 and 146,524 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
      - 768,118

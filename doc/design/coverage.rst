@@ -270,8 +270,9 @@ coverage builds done, so it gave no coverage figures.
 
 The report classifies the 43 cover points of the plan as follows. Four are
 reached only by the long set, as the known-issues list names them. The P-256
-limit of 150,000 cycles is unmet and listed, because ``ecdsa_timing`` fails
-as a known case. Every other point names default scripts. Those added in
+limit of 150,000 cycles was unmet when the report was made, because
+``ecdsa_timing`` failed as a known case. The script has met the limit since
+the changes to the ladder step, and the report was not made again. Every other point names default scripts. Those added in
 this release passed when they were run one at a time (verification plan,
 section Running), and the whole set was not run under coverage for this
 document. A reduced run of the target with two scripts and two unit tests
