@@ -911,6 +911,31 @@ same properties as concurrent assertions. It passed with seed 1. The jobs
 ended at cycle 2,528 (DH), 5,768 and 4,902 (RSA_CRT with an inline and a slot
 key), 83,126 and 81,916 (ECDSA_SIGN), 80,091 (ECDH) and 48,940 (X25519).
 
+The ECC tasks, the X25519 tasks and leak were run again after the ladder
+step of the ECC programs took new registers and moved its XSWAP to the end
+of the step, and after the bank allocation of every program changed, with
+the commands of ``make formal-seq``, at most two at a time beside
+simulations, at a load average of about 35. The results are listed below. fixed, stalls, abort,
+bmc, rsa, rsa_slot, ecdsa_slot and ecdsa_slot_cut were not run on this ROM.
+On it the step's XSWAP follows its last additions, so the ECDSA_SIGN pair of
+``tb_fv_seq`` loads the swap at cycles 1,365, 1,650 and 1,937, one step every
+285 or 287 cycles, and the jobs of the bench end at cycle 2,255 (DH), 5,047
+and 4,520 (RSA_CRT), 78,105 and 77,471 (ECDSA_SIGN), 76,091 (ECDH) and
+47,390 (X25519), with 6,605, 5,971, 4,591 and 6,570 on the ROM of the _cut
+tasks, each inside its end bound.
+
+============== ======= ============================== =========
+Task           Depth   Result                         Wall time
+============== ======= ============================== =========
+ecdsa          2,300   pass                           550 s
+ecdsa_cut      7,750   pass                           950 s
+ecdh           1,600   pass                           786 s
+ecdh_cut       5,200   pass                           796 s
+x25519         3,700   pass                           461 s
+x25519_cut     6,900   pass                           591 s
+leak           1,000   fails at frame 360, as needed  552 s
+============== ======= ============================== =========
+
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
 in the RAM output register, and the burst kind. These relations are proved
