@@ -144,7 +144,12 @@ make target that measured it.
        whose ladders run six steps (the ``_cut`` tasks of ``make
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
-       MODEXP, MODINV and SLOT_PREP are not in the proof.
+       MODEXP, MODINV and SLOT_PREP are not in the proof. On the ROM with
+       the latest ladder step only ecdsa, ecdh, x25519, their ``_cut`` tasks
+       and leak were run (formal proofs document, section Sequencer Timing
+       Isolation). The slot-key ECDSA tasks, the RSA tasks and those of
+       ``make formal-ci`` were not run on it, although the bank fields of
+       every program changed.
 
 Features not yet built
 ----------------------
