@@ -145,11 +145,11 @@ make target that measured it.
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
        MODEXP, MODINV and SLOT_PREP are not in the proof. On the ROM with
-       the latest ladder step only ecdsa, ecdh, x25519, their ``_cut`` tasks
-       and leak were run (formal proofs document, section Sequencer Timing
-       Isolation). The slot-key ECDSA tasks, the RSA tasks and those of
-       ``make formal-ci`` were not run on it, although the bank fields of
-       every program changed.
+       the latest ladder step, rsa, ecdsa, ecdsa_slot, ecdh, x25519,
+       ecdsa_cut, ecdh_cut, x25519_cut and leak were run (formal proofs
+       document, section Sequencer Timing Isolation). rsa_slot,
+       ecdsa_slot_cut and the tasks of ``make formal-ci`` were not run on
+       it, although the bank fields of every program changed.
 
 Features not yet built
 ----------------------

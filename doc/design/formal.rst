@@ -915,8 +915,9 @@ The ECC tasks, the X25519 tasks and leak were run again after the ladder
 step of the ECC programs took new registers and moved its XSWAP to the end
 of the step, and after the bank allocation of every program changed, with
 the commands of ``make formal-seq``, at most two at a time beside
-simulations, at a load average of about 35. The results are listed below. fixed, stalls, abort,
-bmc, rsa, rsa_slot, ecdsa_slot and ecdsa_slot_cut were not run on this ROM.
+simulations, at a load average of about 35, and rsa and ecdsa_slot followed. The results are
+listed below. fixed, stalls, abort, bmc, rsa_slot and ecdsa_slot_cut were not
+run on this ROM.
 On it the step's XSWAP follows its last additions, so the ECDSA_SIGN pair of
 ``tb_fv_seq`` loads the swap at cycles 1,365, 1,650 and 1,937, one step every
 285 or 287 cycles, and the jobs of the bench end at cycle 2,255 (DH), 5,047
@@ -927,7 +928,9 @@ tasks, each inside its end bound.
 ============== ======= ============================== =========
 Task           Depth   Result                         Wall time
 ============== ======= ============================== =========
+rsa            5,600   pass                           504 s
 ecdsa          2,300   pass                           550 s
+ecdsa_slot     1,100   pass                           343 s
 ecdsa_cut      7,750   pass                           950 s
 ecdh           1,600   pass                           786 s
 ecdh_cut       5,200   pass                           796 s
