@@ -1096,7 +1096,9 @@ table gives those runs. ladder_force (978,339 cycles before that merge),
 x25519_force_sweep and x25519_order4_force were run on the X25519 program
 with the product of the doubled X values, ladder_force in one simulation
 after x25519, x25519_small_order and x25519_blinding, which passed as well.
-The other ECC figures come from the programs before that merge.
+ecdsa_timing was run once more after the changes to the ladder step, the
+operand memory and the result writer. The other ECC figures come from the
+programs before that merge.
 
 .. list-table::
    :header-rows: 1
@@ -1132,10 +1134,10 @@ The other ECC figures come from the programs before that merge.
      - pass
      -
    * - ecdsa_timing
-     - 1,640,225
-     - fail
-     - 181,954 to 182,414 cycles from the doorbell to the record with an
-       inline key and 178,498 and 178,532 with a slot key (limit 150,000).
+     - 1,346,343
+     - pass
+     - 149,220 to 149,680 cycles from the doorbell to the record with an
+       inline key and 146,488 and 146,524 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
      - 770,102
