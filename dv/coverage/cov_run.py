@@ -81,24 +81,44 @@ def runtime_folder(args):
     return Path(args.obj) / f"runtime-{digest(*VERILATE, OPT_GLOBAL)}"
 
 
-def reuse_runtime(args, folder):
-    shared = runtime_folder(args)
-    if shared.exists():
-        for part in shared.iterdir():
-            shutil.copy2(part, folder / part.name)
+def runtime_objects(folder):
+    """Objects of the Verilator runtime that the model's makefile links."""
+    text = (folder / "Vtop_classes.mk").read_text()
+    blocks = re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)", text, re.M)
+    return [line.split()[0] + ".o" for block in blocks for line in block.splitlines()]
 
 
-def keep_runtime(args, folder):
+def share_runtime(args, folder, run):
+    """Compile the runtime objects in the first build that needs them, while
+    later builds wait, then copy them into this build with the current time.
+    They depend on the model's makefile, which Verilator has just written,
+    so a copy with its old time would be compiled again."""
     shared = runtime_folder(args)
-    if shared.exists():
-        return
-    staging = Path(tempfile.mkdtemp(dir=args.obj))
-    for part in folder.glob("verilated*.[od]"):
-        shutil.copy2(part, staging / part.name)
-    try:
-        staging.rename(shared)
-    except OSError:
-        shutil.rmtree(staging)
+    with open(Path(args.obj) / "runtime.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not shared.exists():
+            if not run(["make", "-s", "-C", str(folder), "-f", "Vtop.mk",
+                        f"OPT_GLOBAL={OPT_GLOBAL}"] + runtime_objects(folder)):
+                return False
+            staging = Path(tempfile.mkdtemp(dir=args.obj))
+            for part in folder.glob("verilated*.[od]"):
+                shutil.copy2(part, staging / part.name)
+            staging.rename(shared)
+    for part in shared.iterdir():
+        shutil.copyfile(part, folder / part.name)
+    return True
+
+
+def bench_task_rules(folder, top):
+    """Files of testbench tasks alone compile without optimization and with
+    the unoptimized header, because the script interpreter of tb_top is one
+    function of about 70,000 lines that runs only once per script command."""
+    rules = []
+    for name in bench_only_objects(folder, top):
+        rules += [f"{name}: override OPT_FAST = $(OPT_SLOW)\n",
+                  f"{name}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n",
+                  f"{name}: $(VK_PCH_H).slow.gch\n"]
+    (folder / "bench_tasks.mk").write_text("".join(rules))
 
 
 def build(args, folder):
@@ -112,36 +132,27 @@ def build(args, folder):
     folder.mkdir(parents=True, exist_ok=True)
     level = "-O1" if args.top in args.optimize.split(",") else "-O0"
     log = folder / "build.log"
+    environment = make_environment(args.jobs)
     with open(log, "w") as out:
-        steps = [
-            VERILATE + ["--timescale", args.timescale, "-f", args.file_list,
-                        "--top-module", args.top, "--Mdir", str(folder), "-o", "sim"],
-            ["make", "-s", "-C", str(folder), "-f", "Vtop.mk", "-f", "bench_tasks.mk",
-             f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={OPT_GLOBAL}"],
-        ]
-        environment = make_environment(args.jobs)
-        for step in steps:
-            # Files of testbench tasks alone compile without optimization and
-            # with the unoptimized header, because the script interpreter of
-            # tb_top is one function of about 70,000 lines that runs only once
-            # per script command.
-            if step[0] == "make":
-                reuse_runtime(args, folder)
-                rules = []
-                for name in bench_only_objects(folder, args.top):
-                    rules += [f"{name}: override OPT_FAST = $(OPT_SLOW)\n",
-                              f"{name}: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n",
-                              f"{name}: $(VK_PCH_H).slow.gch\n"]
-                (folder / "bench_tasks.mk").write_text("".join(rules))
-            result = subprocess.run(step, stdout=out, stderr=subprocess.STDOUT, env=environment)
-            if result.returncode != 0:
-                lines = log.read_text(errors="replace").splitlines()
-                errors = [line for line in lines if "%Error" in line or "error:" in line]
-                print("\n".join((errors or lines)[:30]))
-                print(f"coverage build of {args.top} failed, see {log}")
-                (folder / "failed").touch()
-                return False
-    keep_runtime(args, folder)
+        def run(step):
+            out.flush()
+            return subprocess.run(step, stdout=out, stderr=subprocess.STDOUT,
+                                  env=environment).returncode == 0
+
+        built = run(VERILATE + ["--timescale", args.timescale, "-f", args.file_list,
+                                "--top-module", args.top, "--Mdir", str(folder), "-o", "sim"])
+        built = built and share_runtime(args, folder, run)
+        if built:
+            bench_task_rules(folder, args.top)
+            built = run(["make", "-s", "-C", str(folder), "-f", "Vtop.mk", "-f", "bench_tasks.mk",
+                         f"OPT_FAST={level}", "OPT_SLOW=-O0", f"OPT_GLOBAL={OPT_GLOBAL}"])
+    if not built:
+        lines = log.read_text(errors="replace").splitlines()
+        errors = [line for line in lines if "%Error" in line or "error:" in line]
+        print("\n".join((errors or lines)[:30]))
+        print(f"coverage build of {args.top} failed, see {log}")
+        (folder / "failed").touch()
+        return False
     marker.touch()
     return True
 
