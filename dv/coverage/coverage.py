@@ -142,6 +142,13 @@ def seconds(field):
     return int(field.partition("=")[2].rstrip("s"))
 
 
+def run_label(top, plusargs):
+    """Name of a run that holds in any build folder: the bench, then the
+    folder and stem of each file that the run was given."""
+    files = [Path(arg.partition("=")[2]) for arg in plusargs if "=" in arg and "/" in arg]
+    return " ".join([top] + [f"{path.parent.name}/{path.stem}" for path in files])
+
+
 # -----------------------------------------------------------------------------
 # Cover points of the verification plan
 # -----------------------------------------------------------------------------
@@ -237,6 +244,58 @@ def cover_state(states, scripts, failing):
 
 
 # -----------------------------------------------------------------------------
+# Points that each run adds
+# -----------------------------------------------------------------------------
+def rank_runs(build, runs, rtl, skipped):
+    """Print the points that each run reaches and that no other run reaches,
+    and the cheapest set of runs found that reaches every point of all runs.
+    Runs with points of their own come first, then the run that adds most
+    points per processor second, until nothing is left. A run of the set that
+    the later ones made redundant is dropped again."""
+    reached = {}
+    for name, top, _, _, _, _, cpu, *plusargs in runs:
+        path = Path(build) / "data" / f"{name}.dat"
+        if not path.exists():
+            continue
+        points, _ = read_points(path, rtl)
+        keys = {key for key, count in points.items()
+                if count and key[1] not in skipped[key[0]] and (key[3] == "line" or is_branch(key))}
+        label = run_label(top, plusargs)
+        reached[label if label not in reached else f"{label} {name}"] = (seconds(cpu), keys)
+    holders = defaultdict(int)
+    for _, keys in reached.values():
+        for key in keys:
+            holders[key] += 1
+    alone = {label: sum(1 for key in keys if holders[key] == 1)
+             for label, (_, keys) in reached.items()}
+
+    # Cheapest complete set
+    chosen = [label for label in reached if alone[label]]
+    covered = set().union(*(reached[label][1] for label in chosen)) if chosen else set()
+    left = [label for label in reached if label not in chosen]
+    while len(covered) < len(holders):
+        best = max(left, key=lambda label: len(reached[label][1] - covered) / max(reached[label][0], 1))
+        chosen.append(best)
+        left.remove(best)
+        covered |= reached[best][1]
+    for label in reversed(chosen[:]):
+        rest = [other for other in chosen if other != label]
+        if not alone[label] and set().union(*(reached[other][1] for other in rest)) >= covered:
+            chosen.remove(label)
+
+    print(f"{'run':<44}{'cpu':>8}{'points':>8}{'alone':>8}  set")
+    for label in sorted(reached, key=lambda label: (label not in chosen, -alone[label], label)):
+        cpu, keys = reached[label]
+        mark = "yes" if label in chosen else "-"
+        print(f"{label:<44}{cpu:>7}s{len(keys):>8}{alone[label]:>8}  {mark}")
+    set_cpu = sum(reached[label][0] for label in chosen)
+    all_cpu = sum(cpu for cpu, _ in reached.values())
+    print(f"{len(chosen)} of {len(reached)} runs reach all {len(holders)} points reached, "
+          f"in {set_cpu} s of the runs' {all_cpu} s of processor time")
+    print()
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 def percent(hit, total):
@@ -249,9 +308,12 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--tests", nargs="+", required=True,
-                        help="the script and build steps first, then the unit tests")
+                        help="the script and build steps and the unit tests")
     parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-scripts", required=True)
+    parser.add_argument("--top-runs", nargs="*", default=None,
+                        help="scripts run under coverage, by default every listed one")
+    parser.add_argument("--rank", action="store_true")
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--plan", default="doc/verification.rst")
     parser.add_argument("--known", default="doc/known_issues.rst")
@@ -263,7 +325,11 @@ def main():
     # Tests, and each top-level script as a test of its own
     listing = Path(args.top_scripts)
     scripts = re.findall(r"/top_(\S+)\.txt$", listing.read_text(), re.M) if listing.exists() else []
-    tests = args.tests[:2] + [f"top-{script}" for script in scripts] + args.tests[2:]
+    if args.top_runs is not None:
+        scripts = args.top_runs
+    steps = [test for test in args.tests if not test.startswith("test-")]
+    units = [test for test in args.tests if test.startswith("test-")]
+    tests = steps + [f"top-{script}" for script in scripts] + units
     print(f"{'test':<28}status")
     failed_tests = []
     for test in tests:
@@ -381,6 +447,9 @@ def main():
         state = "stale" if entry["used"] == 0 else f"{entry['used']} lines"
         print(f"  {entry['file']} | {entry['text']} : {state}")
     print()
+
+    if args.rank:
+        rank_runs(args.build, runs, args.rtl, skipped)
 
     # Cover points
     listed = scripts_in_run(args.top_scripts)

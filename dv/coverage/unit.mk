@@ -47,7 +47,7 @@ coverage:
 	$(PYTHON) dv/coverage/coverage.py --data $(COV_BUILD)/merged.dat \
 	  --exclude dv/coverage/exclusions.txt --build $(COV_BUILD) --limit $(COV_LIMIT) \
 	  --tests top-scripts top-build $(COV_TESTS) \
-	  --top-logs $(COV_BUILD)/top --top-scripts $(COV_BUILD)/scripts.txt \
+	  --top-logs $(COV_BUILD)/top --top-scripts $(COV_BUILD)/scripts.txt --rank \
 	  $(if $(filter 1,$(LONG)),--long,) | tee $(COV_BUILD)/report.txt
 	tail -n 1 $(COV_BUILD)/report.txt | grep -q '^coverage PASS'
 
