@@ -31,7 +31,8 @@ all: check
 # -----------------------------------------------------------------------------
 # Continuous integration set
 # -----------------------------------------------------------------------------
-check: lint elab test mutants formal-ci
+# The long jobs are named first, so that they take the first job slots
+check: formal-ci mutants coverage-ci test lint elab
 check: FCI_JOBS = 3
 
 test: $(UNIT_TESTS)

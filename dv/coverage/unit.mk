@@ -94,3 +94,69 @@ cov-run-%:
 	  > $(COV_BUILD)/status/$*.log 2>&1 \
 	  && echo PASS > $(COV_BUILD)/status/$*.status \
 	  || echo FAIL > $(COV_BUILD)/status/$*.status
+
+# -----------------------------------------------------------------------------
+# CI set
+# -----------------------------------------------------------------------------
+# Every run of the whole set is in the CI set unless COV_CI_LEAVE_OUT names
+# it, by its script, unit test or part of a split test. A run is named there
+# only once the rank table of the whole set's report shows that the runs kept
+# reach every point it reaches. The cover points are judged from the logs of
+# test-top, which runs every default script in the simulator, and the scripts
+# run here are the ones test-top wrote and compared. The unit tests are known
+# only once every fragment is read, hence the second expansion.
+COV_CI_BUILD     := $(BUILD)/cov_ci
+COV_CI_LEAVE_OUT ?= test-cmpl test-mont-main test-mont-alone test-mont-fv test-seq-bench-2
+COV_SPLIT        := test-seq test-mont
+COV_CI_GOALS_test-seq  = $(filter-out $(COV_CI_LEAVE_OUT), \
+                           $(addprefix test-seq-bench-,$(call parts,$(COV_SEQ_PARTS))) \
+                           $(addprefix test-seq-core-,$(call parts,$(COV_CORE_PARTS))) \
+                           test-seq-feature-bench test-seq-feature-core)
+COV_CI_GOALS_test-mont = $(filter-out $(COV_CI_LEAVE_OUT),$(addprefix test-mont-,$(MONT_RUNS) fv))
+COV_CI_UNITS     = $(foreach unit,$(filter-out $(COV_CI_LEAVE_OUT),$(COV_TESTS)), \
+                     $(if $(filter $(unit),$(COV_SPLIT)),$(if $(COV_CI_GOALS_$(unit)),$(unit)),$(unit)))
+COV_CI_SCRIPTS   = $(filter-out $(COV_CI_LEAVE_OUT),$(COV_ORDERED))
+COV_CI_FLAGS     = --timescale 1ns/1ps --obj $(abspath $(COV_CI_BUILD))/obj \
+                   --data $(abspath $(COV_CI_BUILD))/data --optimize $(COV_OPTIMIZE)
+COV_CI_SIM       = SIM_EXE="$(COV_SIM_EXE)" SIM_FLAGS="$(COV_CI_FLAGS)" \
+                   SIM_BUILD="$(COV_SIM_EXE) build $(COV_CI_FLAGS)" \
+                   SEQ_PARTS=$(COV_SEQ_PARTS) SEQ_CORE_PARTS=$(COV_CORE_PARTS)
+
+.PHONY: coverage-ci cov-ci-start cov-ci-top-build
+.SECONDEXPANSION:
+
+coverage-ci: cov-ci-top-build $$(addprefix cov-ci-run-,$$(filter $$(COV_FIRST),$$(COV_CI_UNITS))) \
+             $$(addprefix cov-ci-top-,$$(COV_CI_SCRIPTS)) \
+             $$(addprefix cov-ci-run-,$$(filter-out $$(COV_FIRST),$$(COV_CI_UNITS))) test-top
+	verilator_coverage --write $(COV_CI_BUILD)/merged.dat $(COV_CI_BUILD)/data/*.dat
+	$(PYTHON) dv/coverage/coverage.py --data $(COV_CI_BUILD)/merged.dat \
+	  --exclude dv/coverage/exclusions.txt --build $(COV_CI_BUILD) --limit $(COV_LIMIT) \
+	  --tests top-build $(COV_CI_UNITS) --top-runs $(COV_CI_SCRIPTS) \
+	  --top-logs $(TOP_BUILD) --top-scripts $(TOP_BUILD)/scripts.txt > $(COV_CI_BUILD)/report.txt
+	@tail -n 1 $(COV_CI_BUILD)/report.txt
+	tail -n 1 $(COV_CI_BUILD)/report.txt | grep -q '^coverage PASS'
+
+cov-ci-start:
+	rm -rf $(COV_CI_BUILD)
+	mkdir -p $(COV_CI_BUILD)/status $(COV_CI_BUILD)/data $(COV_CI_BUILD)/top
+	date +%s > $(COV_CI_BUILD)/started
+
+cov-ci-top-build: | cov-ci-start
+	$(COV_SIM_EXE) build $(COV_CI_FLAGS) -f dv/top/tb_top.f --top tb_top \
+	  > $(COV_CI_BUILD)/status/top-build.log 2>&1 \
+	  && echo PASS > $(COV_CI_BUILD)/status/top-build.status \
+	  || echo FAIL > $(COV_CI_BUILD)/status/top-build.status
+
+cov-ci-top-%: private SIM_EXE = $(COV_SIM_EXE)
+cov-ci-top-%: private SIM_FLAGS = $(COV_CI_FLAGS)
+cov-ci-top-%: cov-ci-top-build top-list
+	($(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(COV_CI_BUILD)/top/$*.log,+script=$(BUILD)/model/cases/top_$*.txt)) \
+	  > $(COV_CI_BUILD)/status/top-$*.log 2>&1 \
+	  && echo PASS > $(COV_CI_BUILD)/status/top-$*.status \
+	  || echo FAIL > $(COV_CI_BUILD)/status/top-$*.status
+
+cov-ci-run-%: | cov-ci-start
+	$(MAKE) --no-print-directory -k $(or $(COV_CI_GOALS_$*),$*) BUILD=$(COV_CI_BUILD)/runs $(COV_CI_SIM) \
+	  > $(COV_CI_BUILD)/status/$*.log 2>&1 \
+	  && echo PASS > $(COV_CI_BUILD)/status/$*.status \
+	  || echo FAIL > $(COV_CI_BUILD)/status/$*.status
