@@ -69,21 +69,27 @@ make target that measured it.
        units only while their registers are clocked equally late, and the
        skew between the units' clock trees in the engine is not checked,
        because the engine has not been laid out whole.
-   * - Coverage target ``make coverage`` in ``make check``
-     - Not joined. The target's runs are split so that the long benches run
-       side by side and each is built once, but by the processor times of
-       this release it takes about 205 minutes of processor time, and the CI
-       set with it about 300, about 45 minutes or more on 8 processors
-       against the half hour that the set aims at (coverage closure document,
-       section Results). The whole target was not run to its end on this
-       release. A clean-clone run of ``make check`` with coverage inside,
-       started on the shared machine at a load average of 31 to 39, was
-       stopped after 58 minutes with three of its coverage builds done and no
-       top-level script run. In it the four sequencer tasks of ``make
-       formal-ci`` ran past their limit of 1,800 s after about 130 s of
-       processor time each, so that run failed ``make check``. The limit was
-       kept. The last whole run, on the previous
-       release, measured 99.4 % of lines and 98.8 % of branches.
+   * - Run time of ``make check`` with coverage inside
+     - ``make check`` now runs ``make coverage-ci``, but its CI set leaves out
+       only twelve runs of the whole coverage set, about 62 minutes of
+       processor time, because a run without data stays in the set and the
+       whole set had not ended on this release (coverage closure document,
+       section CI set). By the processor times of this release (same document,
+       section Results), ``make check`` then needs about 490 minutes of
+       processor time, about 61 minutes on 8 processors with every slot busy,
+       against the half hour that the CI set aims at. Its longest chain of
+       jobs takes about 25 minutes. ``make check`` with the coverage target
+       inside was not run on this release, because at a load average of 12 to
+       44 on the shared machine the whole coverage set alone had not ended
+       after 117 minutes. The runs of the whole set that had ended leave 22
+       lines and 36 branches unreached, so a run still to end that reaches
+       none of them can leave the CI set once the whole set has ended.
+   * - Whole coverage set on this release
+     - ``make coverage`` was started once on this release and had not ended
+       after 117 minutes at ``-j5``, so this release has no whole-set figure.
+       The runs that had ended reach 99.4 % of the lines and 98.9 % of the
+       branches. The last whole run, on the previous release, measured 99.4 %
+       of lines and 98.8 % of branches.
    * - Cover points reached only by the long set
      - The coverage report names four points of the verification plan as
        reached only by the long set, because no default script reaches

@@ -1063,9 +1063,17 @@ in the staging RAM and in the prepared constants took about 1.6 million, and
 x25519_blinding, ladder_force, ecc_fixed_entropy, ecdh_zero_entropy and
 ecc_checks about 4.5 million.
 Writing the long set's keys takes the model about five minutes. The long set
-is not part of continuous integration. Verilator runs the bench about five
-times slower than the simulator. Tests that fail stay in the set and are
-listed in the known-issues list.
+is not part of continuous integration. Verilator with coverage runs the
+bench about three times slower than the simulator (about 2,650 against
+7,800 cycles a second on a loaded machine in this release). Tests that fail
+stay in the set and are listed in the known-issues list.
+
+``make check`` runs the default set once in the simulator, and its coverage
+target ``make coverage-ci`` judges the cover points of this plan from those
+logs. Under Verilator it runs the scripts of the CI set (coverage closure
+document, section CI set), with the script files that ``make test-top``
+wrote. ``make coverage``, outside ``make check``, runs every default script
+under Verilator and judges the cover points from those runs.
 
 The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.

@@ -7,9 +7,10 @@ Coverage Closure
 Measurement
 ===========
 
-Line and branch coverage of the RTL is measured by ``make coverage``, which
-runs outside ``make check`` (section Results). The target runs the tests of
-``make test`` with the same generated vectors, scripts, plusargs and log
+Line and branch coverage of the RTL is measured by two targets. ``make
+coverage`` runs the whole set outside ``make check``, and ``make
+coverage-ci`` runs the CI set inside it (section CI set). Both run the tests
+of ``make test`` with the same generated vectors, scripts, plusargs and log
 checks, but with the simulator replaced by a Verilator 5.052 build that
 records coverage points (``--coverage-line --coverage-user --assert
 --timing``). The simulator of ``make test`` counts no coverage, so every bench
@@ -41,7 +42,9 @@ run, those listed in ``COV_TOP_FIRST`` first because they run longest, and
 the short unit tests fill the remaining slots.
 
 Each file list and top module is built once (``dv/coverage/cov_run.py``) and
-every run of it writes its own data file. Where several runs share a build,
+every run of it writes its own data file. The Verilator runtime objects
+depend on the options alone, so the first build compiles them while the
+other builds wait, and every build then copies them in. Where several runs share a build,
 the fragment compiles it first through ``sim_build``, a make macro that does
 nothing under the simulator, which compiles as it runs, so that no run holds
 a job slot while it waits for the build. The long tests are split as listed
@@ -94,8 +97,9 @@ below keep the compile short without changing what is measured.
      - compiled at ``-O0``. The script interpreter of ``tb_top`` is one
        function of about 70,000 lines that runs once per script command
    * - Verilator runtime objects
-     - compiled once and copied into every later build, because they depend
-       on the options alone
+     - compiled once and copied into every build with the time of the copy.
+       A copy that kept the time of the first build was older than the new
+       model's makefile, so it was compiled again in every build
 
 Counting
 ========
@@ -193,96 +197,211 @@ point with long-set scripts only is then MET, LISTED or UNMET as well. Only
 the equal counts over 50 keys and the RSA-2048 and P-256 cycle limits need
 their full-size scripts. Every other point has a default script of CI size.
 
-Results
-=======
+``make coverage`` judges the points from its own runs of the scripts.
+``make coverage-ci`` judges them from the logs of ``make test-top``, which
+runs every default script in the simulator with the same checks, so a script
+that the CI set does not run under Verilator still counts for its points.
 
-The whole target was last run to its end on the previous release, where it
-measured 99.4 % of lines and 98.8 % of branches in about 157 minutes of
-processor time, 21 of them in builds and 136 in runs. ``tb_core`` alone took
-46 minutes in one run, and the 57 top-level scripts 74 minutes at about 4,200
-cycles a second. On this release the target was run in pieces and once from
-a clean clone as part of ``make check``, on the shared build machine with a
-load average of 25 to 39 on its 8 processors. Wall times there are four to
-ten times the processor times, so only processor times are used below.
+CI set
+======
 
-The pieces run with ``make coverage``'s own commands took the times below.
+``make check`` runs ``make coverage-ci``. The target runs under Verilator
+every run of the whole set except those that ``COV_CI_LEAVE_OUT`` names
+(``dv/coverage/unit.mk``), by script, unit test or part of a split test. It
+judges the cover points from the logs of ``make test-top`` (section Test plan
+cover points) and fails on the same conditions as ``make coverage``. Its
+scripts are the ones that ``make test-top`` generated and compared, so the
+reference model's self-test and the script generation run once in ``make
+check``.
+
+A run is named in ``COV_CI_LEAVE_OUT`` only when the rank table of the whole
+set's report shows that the runs kept reach every line and branch point that
+it reaches, so the CI set reaches the same figures as the whole set. A run
+that has no data in the whole set's last report stays in the CI set, and so
+does every script or test added later. The rank table lists each run with
+its processor time, the points it reaches and the points that no other run
+reaches. Below it the report names a set of runs that reaches every point of
+the whole set: first the runs with points of their own, then, until every
+point is reached, the run that adds most points per processor second. A run
+that the later ones made redundant is then dropped from the set. A part of a
+split test is named by its number, which holds only for the splits of
+section Schedule, so a change of ``COV_SEQ_PARTS`` or ``COV_CORE_PARTS``
+needs a new rank table before the list is used again.
+
+The runs left out of the CI set are listed below with the processor times of
+this release's run of the whole set.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 16 16 22
+   :widths: 30 20 50
 
-   * - Build or run
-     - Wall
-     - Processor
+   * - Run
+     - Processor time
+     - Reason
+   * - ``test-cmpl``
+     - 71 s build, 6 s run
+     - its 114 points are all reached by ``test-qmgr``, whose bench
+       contains the completion unit
+   * - ``test-entropy``
+     - 37 s build, 0 s run
+     - its 23 points are all reached by the top-level script
+       ``ecdsa_p256``
+   * - ``test-opmem``
+     - 54 s build, 2 s run
+     - its 51 points are all reached by ``ecdsa_p256`` and by part 1 of
+       ``tb_core``
+   * - ``test-mont-main``, ``test-mont-alone``
+     - 106 s, 95 s
+     - their 532 and 531 points are all reached by ``test-mont-values``,
+       which runs the same jobs with other operand values
+   * - ``test-mont-fv``
+     - 126 s build, 2 s run
+     - its 489 points are all reached by ``test-mont-values``
+   * - ``test-seq-bench-1``, ``test-seq-bench-2``
+     - 222 s, 234 s
+     - their points are all reached by parts 3 and 4 of ``tb_seq`` and the
+       other kept runs
+   * - ``test-seq-core-2``, ``test-seq-core-3``
+     - 702 s, 771 s
+     - their points are all reached by part 1 of ``tb_core`` and the other
+       kept runs
+   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``
+     - 560 s, 731 s
+     - 2,097 of the 2,162 points of ``ecdh`` and 2,086 of the 2,164 of
+       ``ecdh_zero_entropy`` are reached by ``ecdsa_p256``, and the rest by
+       other kept runs
+
+These runs take about 62 minutes of processor time, about a sixth of the
+whole set. The other top-level scripts and parts of ``tb_core``, which take
+most of the time, had no data yet when the list was drawn up, so each of them
+stays in the CI set until a finished run of the whole set shows otherwise.
+
+Results
+=======
+
+The whole set was started once on this release with ``make -j5 coverage``,
+on the shared build machine at a load average of 12 to 44 on its 8
+processors. It had not ended after 117 minutes, when this document was last
+updated, so this release has no figure for the whole set. The 23 runs that
+had ended were merged and judged as the target does. They reach 99.4 % of the
+lines and 98.9 % of the branches, above the limit of 90 %, and leave 22 lines
+and 36 branches unreached. The runs still to end can add only those. The last whole run, on the previous release, measured 99.4 % of
+lines and 98.8 % of branches.
+
+The builds of that run took the processor times below. Wall times were three
+to five times longer because of the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build
+     - Processor time
      - Note
-   * - build of ``tb_seq``
-     - 399 s
-     - 89 s
-     - 894 s wall in the clean-clone run
-   * - build of ``tb_core``
-     - 831 s
-     - 235 s
+   * - ``tb_top``
+     - 334 s
+     - ``-O1``, tasks of the bench ``-O0``
+   * - ``tb_core``
+     - 247 s
+     - ``-O1``
+   * - ``tb_mont``
+     - 205 s
+     - ``-O1``
+   * - ``tb_mont_fv``
+     - 126 s
      -
-   * - build of ``tb_top``
-     - 622 s
-     - 280 s
-     -
-   * - builds of ``tb_alu`` and ``tb_cmpl``
-     - 164 s, 217 s
-     - 51 s, 69 s
-     -
-   * - ``tb_seq``, one of four parts (68 job pairs)
-     - 373 s
-     - 156 s
-     - 660 s for the whole set before the split
-   * - ``tb_core``, one of eight parts (31 job pairs)
-     - 873 s
-     - 375 s
-     - 2,760 s for the whole set before the split
-   * - ``top_dh_small``, ``top_modexp_small``
-     - 91 s, 67 s
-     - 55 s, 36 s
-     -
+   * - ``tb_seq``
+     - 108 s
+     - ``-O1``
+   * - the other nine unit benches
+     - 590 s
+     - 37 s (``tb_entropy``) to 94 s (``tb_regs``) each
 
-The default set of top-level scripts grew by about 11.9 million cycles in
-this release (verification plan, section Running), which is about 47 minutes
-at the rate above. The whole target therefore takes about 205 minutes of
-processor time, at least 26 minutes on 8 idle processors. With the splits the
-longest chain is the build of ``tb_top`` and the longest script
-(``dh_large``, 3.1 million cycles, about 12 minutes), about 17 minutes, so the
-processor time bounds the target. These are estimates from the figures
-above, and the whole target was not timed on an idle machine.
+The Verilator runtime objects were compiled again in every build of that
+run, because the copies kept an older time than the model's makefile. With
+that fixed, a build of ``tb_entropy`` took 8 s against 37 s and one of
+``tb_keystore`` 45 s against 69 s, a saving of about 25 s in each of the 16
+builds. The unit benches other than ``tb_seq``, ``tb_core``, ``tb_mont`` and
+``tb_top`` run for 0 to 22 s each, so their builds cost more than their
+runs. They are already compiled at ``-O0``.
 
-``make coverage`` stays outside ``make check``. Inside it, the CI set would
-need the coverage target's 205 minutes, about 25 minutes for ``make
-formal-ci``, 39 minutes for the three equivalence proofs of the mutant run
-and about 30 minutes for the mutants' own tests and the lint and elaboration
-checks, about 300 minutes of processor time in all. That is 38 minutes on 8
-processors with every slot busy, and the serial steps (script check, builds,
-merge and report) and the last long runs add to it, so the set would take
-about 45 minutes or more against its aim of 30. The run from a clean clone,
-started with coverage inside ``make check``, showed a further cost: the
-sequencer tasks of ``make formal-ci`` held the shared job slots for over 20
-minutes while the coverage builds waited, so ``make formal-ci`` now runs in
-slots of its own. That run was stopped after 58 minutes, once ``make
-formal-ci`` had failed on time-outs of its sequencer tasks, with three of its
-coverage builds done, so it gave no coverage figures.
+The runs that had ended took the processor times below.
 
-The report classifies the 43 cover points of the plan as follows. Four are
-reached only by the long set, as the known-issues list names them. The P-256
-limit of 150,000 cycles is unmet and listed, because ``ecdsa_timing`` fails
-as a known case. Every other point names default scripts. Those added in
-this release passed when they were run one at a time (verification plan,
-section Running), and the whole set was not run under coverage for this
-document. A reduced run of the target with two scripts and two unit tests
-showed the report's states MET, UNMET and LONG as this section describes.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Run
+     - Processor time
+   * - ``tb_seq``, each of four parts
+     - 194 s to 266 s
+   * - ``tb_core``, three parts of eight
+     - 563 s to 771 s
+   * - ``tb_mont``, each of three runs
+     - 95 s to 106 s
+   * - top-level script ``ecdh`` (1,493,576 cycles)
+     - 560 s
+   * - top-level script ``ecdh_zero_entropy`` (1,921,556 cycles)
+     - 731 s
+   * - top-level script ``ecdsa_p256`` (1,560,306 cycles)
+     - 417 s
+   * - the other unit benches
+     - 0 s to 22 s each
+
+The top-level bench ran at 2,650 to 3,750 cycles a second under Verilator as
+the load changed, against about 4,200 on the previous release. At about
+3,000 cycles a second the default set of about 35 million cycles
+(verification plan, section Running) takes about 200 minutes of processor
+time, the eight parts of ``tb_core`` about 90, and the whole set about 350
+with its builds. Processes that share cores and caches run slower per
+processor second, so the load may account for part of the difference. No
+figure was taken on an idle machine.
+
+Inside ``make check``, the CI set adds the processor time of the whole set
+less the runs left out above. The rest of ``make check`` takes the processor
+times below. They were measured one target at a time on this release, except
+where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part of ``make check``
+     - Processor time
+   * - ``lint`` and ``elab``
+     - 12 s and 1 s
+   * - ``test-top``
+     - about 75 minutes, estimated from two of its four simulations, which
+       ran 10.4 million cycles in 1,330 s (about 7,800 cycles a second)
+   * - ``test-seq``, ``test-mont``
+     - 886 s, 363 s
+   * - the other nine unit tests
+     - 21 s in all
+   * - ``mutants``
+     - not measured on this release, about 69 minutes by the estimate of
+       the previous one, 39 of them in the three equivalence proofs
+   * - ``formal-ci``
+     - 1,967 s in the task summary of the last clean-clone run of ``make
+       check``, 705 s of it in the longest task
+
+Without coverage these parts add up to about 200 minutes, 25 minutes on 8
+processors, which agrees with the 1,504 s of the last clean-clone run. With
+the CI set at about 290 minutes, ``make check`` needs about 490 minutes of
+processor time, about 61 minutes on 8 processors with every slot busy,
+against the half hour that it aims at. The longest chain of jobs is shorter:
+the build of ``tb_top`` and then the longest script kept (``dh_large``, about
+18 minutes here) take about 25 minutes, so the processor time bounds the
+run. ``make check`` with the coverage target inside was not run on this
+release, because at the load above the whole coverage set alone had not
+ended.
 
 Running
 =======
 
-``make coverage`` leaves the report in ``build/cov/report.txt``. Its last line
-is ``coverage PASS`` or ``coverage FAIL`` with the totals and the reasons, and
-the target fails with it. A test or script that fails, a build that stops, a
+``make coverage`` leaves the report in ``build/cov/report.txt`` and ``make
+coverage-ci`` in ``build/cov_ci/report.txt``. The last line is ``coverage
+PASS`` or ``coverage FAIL`` with the totals and the reasons, and the target
+fails with it. A test or script that fails, a build that stops, a
 run that ends without its closing line or leaves no data, a missing report
 section or coverage data, a stale exclusion and an unmet cover point that the
 known-issues list does not name each fail the target. The coverage of the
@@ -290,6 +409,7 @@ runs that did finish is still merged and reported. ``LONG=1`` adds the long
 sets of every bench.
 
 The report also gives the wall and processor time of every build and run and
-the wall time of the whole target. Processor times are the sum over the
-process and its children, so they hold on a loaded machine where wall times
-do not.
+the wall time of the whole target, and that of ``make coverage`` adds the
+rank table (section CI set). Processor times are the sum over the
+process and its children, so a loaded machine changes them far less than
+wall times.
