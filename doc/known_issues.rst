@@ -71,12 +71,12 @@ make target that measured it.
        because the engine has not been laid out whole.
    * - Run time of ``make check`` with coverage inside
      - ``make check`` now runs ``make coverage-ci``, but its CI set leaves out
-       only twelve runs of the whole coverage set, about 62 minutes of
+       only fifteen runs of the whole coverage set, about 85 minutes of
        processor time, because a run without data stays in the set and the
        whole set had not ended on this release (coverage closure document,
        section CI set). By the processor times of this release (same document,
-       section Results), ``make check`` then needs about 490 minutes of
-       processor time, about 61 minutes on 8 processors with every slot busy,
+       section Results), ``make check`` then needs up to about 475 minutes of
+       processor time, about 59 minutes on 8 processors with every slot busy,
        against the half hour that the CI set aims at. Its longest chain of
        jobs takes about 25 minutes. ``make check`` with the coverage target
        inside was not run on this release, because at a load average of 12 to

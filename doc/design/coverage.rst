@@ -245,11 +245,11 @@ this release's run of the whole set.
    * - ``test-entropy``
      - 37 s build, 0 s run
      - its 23 points are all reached by the top-level script
-       ``ecdsa_p256``
+       ``ecdsa_secp256k1``
    * - ``test-opmem``
      - 54 s build, 2 s run
-     - its 51 points are all reached by ``ecdsa_p256`` and by part 1 of
-       ``tb_core``
+     - its 51 points are all reached by ``ecdsa_secp256k1`` and by part 1
+       of ``tb_core``
    * - ``test-mont-main``, ``test-mont-alone``
      - 106 s, 95 s
      - their 532 and 531 points are all reached by ``test-mont-values``,
@@ -261,17 +261,20 @@ this release's run of the whole set.
      - 222 s, 234 s
      - their points are all reached by parts 3 and 4 of ``tb_seq`` and the
        other kept runs
-   * - ``test-seq-core-2``, ``test-seq-core-3``
-     - 702 s, 771 s
+   * - ``test-seq-core-2`` to ``test-seq-core-4``
+     - 702 s, 771 s, 347 s
      - their points are all reached by part 1 of ``tb_core`` and the other
        kept runs
-   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``
-     - 560 s, 731 s
-     - 2,097 of the 2,162 points of ``ecdh`` and 2,086 of the 2,164 of
-       ``ecdh_zero_entropy`` are reached by ``ecdsa_p256``, and the rest by
-       other kept runs
+   * - top-level script ``ecdsa_p256``
+     - 417 s
+     - the same 2,392 points as ``ecdsa_secp256k1``, which took 411 s
+   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``, ``ecdsa_timing``
+     - 560 s, 731 s, 623 s
+     - 2,097 of the 2,162 points of ``ecdh``, 2,086 of the 2,164 of
+       ``ecdh_zero_entropy`` and 2,213 of the 2,400 of ``ecdsa_timing`` are
+       reached by ``ecdsa_secp256k1``, and the rest by other kept runs
 
-These runs take about 62 minutes of processor time, about a sixth of the
+These runs take about 85 minutes of processor time, about a quarter of the
 whole set. The other top-level scripts and parts of ``tb_core``, which take
 most of the time, had no data yet when the list was drawn up, so each of them
 stays in the CI set until a finished run of the whole set shows otherwise.
@@ -282,7 +285,7 @@ Results
 The whole set was started once on this release with ``make -j5 coverage``,
 on the shared build machine at a load average of 12 to 44 on its 8
 processors. It had not ended after 117 minutes, when this document was last
-updated, so this release has no figure for the whole set. The 23 runs that
+updated, so this release has no figure for the whole set. The 26 runs that
 had ended were merged and judged as the target does. They reach 99.4 % of the
 lines and 98.9 % of the branches, above the limit of 90 %, and leave 22 lines
 and 36 branches unreached. The runs still to end can add only those. The last whole run, on the previous release, measured 99.4 % of
@@ -335,27 +338,25 @@ The runs that had ended took the processor times below.
      - Processor time
    * - ``tb_seq``, each of four parts
      - 194 s to 266 s
-   * - ``tb_core``, three parts of eight
-     - 563 s to 771 s
+   * - ``tb_core``, four parts of eight
+     - 347 s to 771 s
    * - ``tb_mont``, each of three runs
      - 95 s to 106 s
-   * - top-level script ``ecdh`` (1,493,576 cycles)
-     - 560 s
-   * - top-level script ``ecdh_zero_entropy`` (1,921,556 cycles)
-     - 731 s
-   * - top-level script ``ecdsa_p256`` (1,560,306 cycles)
-     - 417 s
+   * - five top-level scripts of 1,101,107 to 1,921,556 cycles
+     - 411 s to 731 s
    * - the other unit benches
      - 0 s to 22 s each
 
-The top-level bench ran at 2,650 to 3,750 cycles a second under Verilator as
-the load changed, against about 4,200 on the previous release. At about
-3,000 cycles a second the default set of about 35 million cycles
-(verification plan, section Running) takes about 200 minutes of processor
-time, the eight parts of ``tb_core`` about 90, and the whole set about 350
-with its builds. Processes that share cores and caches run slower per
-processor second, so the load may account for part of the difference. No
-figure was taken on an idle machine.
+The top-level bench ran at about 2,650 cycles a second under Verilator,
+against about 4,200 on the previous release. At that rate the default set,
+which the verification plan puts at about 35 million cycles (section
+Running), takes up to about 220 minutes of processor time. The ECC scripts
+run here took fewer cycles than that plan gives, so the figure is an upper
+bound. The eight parts of ``tb_core`` take about 80 minutes, and the whole
+set up to about 360 with its builds. Processes that share cores and caches
+run slower per processor second, so the load may account for part of the
+difference from the previous release. No figure was taken on an idle
+machine.
 
 Inside ``make check``, the CI set adds the processor time of the whole set
 less the runs left out above. The rest of ``make check`` takes the processor
@@ -386,8 +387,9 @@ where the table says otherwise.
 
 Without coverage these parts add up to about 200 minutes, 25 minutes on 8
 processors, which agrees with the 1,504 s of the last clean-clone run. With
-the CI set at about 290 minutes, ``make check`` needs about 490 minutes of
-processor time, about 61 minutes on 8 processors with every slot busy,
+the CI set at up to about 275 minutes, ``make check`` needs up to about 475
+minutes of processor time, about 59 minutes on 8 processors with every slot
+busy,
 against the half hour that it aims at. The longest chain of jobs is shorter:
 the build of ``tb_top`` and then the longest script kept (``dh_large``, about
 18 minutes here) take about 25 minutes, so the processor time bounds the
