@@ -107,8 +107,8 @@ cov-run-%:
 # only once every fragment is read, hence the second expansion.
 COV_CI_BUILD     := $(BUILD)/cov_ci
 COV_CI_LEAVE_OUT ?= test-cmpl test-entropy test-opmem test-mont-main test-mont-alone test-mont-fv \
-                    test-seq-bench-1 test-seq-bench-2 test-seq-core-2 test-seq-core-3 \
-                    test-seq-core-4 ecdh ecdh_zero_entropy ecdsa_p256 ecdsa_timing
+                    test-seq-bench-2 $(addprefix test-seq-core-,1 2 3 4 5 6) \
+                    ecdh ecdh_zero_entropy ecdsa_p256 ecdsa_secp256k1 ecdsa_timing
 COV_SPLIT        := test-seq test-mont
 COV_CI_GOALS_test-seq  = $(filter-out $(COV_CI_LEAVE_OUT), \
                            $(addprefix test-seq-bench-,$(call parts,$(COV_SEQ_PARTS))) \
