@@ -71,22 +71,23 @@ make target that measured it.
        because the engine has not been laid out whole.
    * - Run time of ``make check`` with coverage inside
      - ``make check`` now runs ``make coverage-ci``, but its CI set leaves out
-       only fifteen runs of the whole coverage set, about 85 minutes of
+       only eighteen runs of the whole coverage set, about 110 minutes of
        processor time, because a run without data stays in the set and the
        whole set had not ended on this release (coverage closure document,
        section CI set). By the processor times of this release (same document,
-       section Results), ``make check`` then needs up to about 475 minutes of
-       processor time, about 59 minutes on 8 processors with every slot busy,
+       section Results), ``make check`` then needs up to about 450 minutes of
+       processor time, about 56 minutes on 8 processors with every slot busy,
        against the half hour that the CI set aims at. Its longest chain of
        jobs takes about 25 minutes. ``make check`` with the coverage target
-       inside was not run on this release, because at a load average of 12 to
-       44 on the shared machine the whole coverage set alone had not ended
-       after 117 minutes. The runs of the whole set that had ended leave 22
-       lines and 36 branches unreached, so a run still to end that reaches
+       inside was started once on this release and stopped after 22 minutes,
+       before its end, with no failure until then, because at a load average
+       of 12 to 44 on the shared machine the whole coverage set alone had not
+       ended after 139 minutes. The runs of the whole set that had ended leave
+       22 lines and 36 branches unreached, so a run still to end that reaches
        none of them can leave the CI set once the whole set has ended.
    * - Whole coverage set on this release
      - ``make coverage`` was started once on this release and had not ended
-       after 117 minutes at ``-j5``, so this release has no whole-set figure.
+       after 139 minutes at ``-j5``, so this release has no whole-set figure.
        The runs that had ended reach 99.4 % of the lines and 98.9 % of the
        branches. The last whole run, on the previous release, measured 99.4 %
        of lines and 98.8 % of branches.

@@ -242,14 +242,9 @@ this release's run of the whole set.
      - 71 s build, 6 s run
      - its 114 points are all reached by ``test-qmgr``, whose bench
        contains the completion unit
-   * - ``test-entropy``
-     - 37 s build, 0 s run
-     - its 23 points are all reached by the top-level script
-       ``ecdsa_secp256k1``
-   * - ``test-opmem``
-     - 54 s build, 2 s run
-     - its 51 points are all reached by ``ecdsa_secp256k1`` and by part 1
-       of ``tb_core``
+   * - ``test-entropy``, ``test-opmem``
+     - 37 s and 54 s builds, 0 s and 2 s runs
+     - their 23 and 51 points are all reached by the kept runs
    * - ``test-mont-main``, ``test-mont-alone``
      - 106 s, 95 s
      - their 532 and 531 points are all reached by ``test-mont-values``,
@@ -257,24 +252,19 @@ this release's run of the whole set.
    * - ``test-mont-fv``
      - 126 s build, 2 s run
      - its 489 points are all reached by ``test-mont-values``
-   * - ``test-seq-bench-1``, ``test-seq-bench-2``
-     - 222 s, 234 s
-     - their points are all reached by parts 3 and 4 of ``tb_seq`` and the
-       other kept runs
-   * - ``test-seq-core-2`` to ``test-seq-core-4``
-     - 702 s, 771 s, 347 s
-     - their points are all reached by part 1 of ``tb_core`` and the other
-       kept runs
-   * - top-level script ``ecdsa_p256``
-     - 417 s
-     - the same 2,392 points as ``ecdsa_secp256k1``, which took 411 s
-   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``, ``ecdsa_timing``
-     - 560 s, 731 s, 623 s
-     - 2,097 of the 2,162 points of ``ecdh``, 2,086 of the 2,164 of
-       ``ecdh_zero_entropy`` and 2,213 of the 2,400 of ``ecdsa_timing`` are
-       reached by ``ecdsa_secp256k1``, and the rest by other kept runs
+   * - ``test-seq-bench-2``
+     - 234 s
+     - its 1,812 points are all reached by the other three parts of
+       ``tb_seq``
+   * - ``test-seq-core-1`` to ``test-seq-core-6``
+     - 347 s to 771 s each, 3,138 s in all
+     - their points are all reached by the kept runs
+   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``, ``ecdsa_p256``,
+       ``ecdsa_secp256k1``, ``ecdsa_timing``
+     - 411 s to 731 s each, 2,742 s in all
+     - their points are all reached by the kept runs
 
-These runs take about 85 minutes of processor time, about a quarter of the
+These runs take about 110 minutes of processor time, about a third of the
 whole set. The other top-level scripts and parts of ``tb_core``, which take
 most of the time, had no data yet when the list was drawn up, so each of them
 stays in the CI set until a finished run of the whole set shows otherwise.
@@ -282,14 +272,14 @@ stays in the CI set until a finished run of the whole set shows otherwise.
 Results
 =======
 
-The whole set was started once on this release with ``make -j5 coverage``,
-on the shared build machine at a load average of 12 to 44 on its 8
-processors. It had not ended after 117 minutes, when this document was last
-updated, so this release has no figure for the whole set. The 26 runs that
-had ended were merged and judged as the target does. They reach 99.4 % of the
-lines and 98.9 % of the branches, above the limit of 90 %, and leave 22 lines
-and 36 branches unreached. The runs still to end can add only those. The last whole run, on the previous release, measured 99.4 % of
-lines and 98.8 % of branches.
+The whole set was started once on this release with ``make -j5 coverage``, on
+the shared build machine at a load average of 12 to 44 on its 8 processors. It
+had not ended after 139 minutes, when it was stopped, so this release has no
+figure for the whole set. The 29 runs that had ended were merged and judged as
+the target does. They reach 99.4 % of the lines and 98.9 % of the branches,
+above the limit of 90 %, and leave 22 lines and 36 branches unreached. The
+runs still to end can add only those. The last whole run, on the previous
+release, measured 99.4 % of lines and 98.8 % of branches.
 
 The builds of that run took the processor times below. Wall times were three
 to five times longer because of the load.
@@ -338,12 +328,12 @@ The runs that had ended took the processor times below.
      - Processor time
    * - ``tb_seq``, each of four parts
      - 194 s to 266 s
-   * - ``tb_core``, four parts of eight
+   * - ``tb_core``, six parts of eight
      - 347 s to 771 s
    * - ``tb_mont``, each of three runs
      - 95 s to 106 s
-   * - five top-level scripts of 1,101,107 to 1,921,556 cycles
-     - 411 s to 731 s
+   * - six top-level scripts
+     - 280 s to 731 s
    * - the other unit benches
      - 0 s to 22 s each
 
@@ -387,15 +377,17 @@ where the table says otherwise.
 
 Without coverage these parts add up to about 200 minutes, 25 minutes on 8
 processors, which agrees with the 1,504 s of the last clean-clone run. With
-the CI set at up to about 275 minutes, ``make check`` needs up to about 475
-minutes of processor time, about 59 minutes on 8 processors with every slot
+the CI set at up to about 250 minutes, ``make check`` needs up to about 450
+minutes of processor time, about 56 minutes on 8 processors with every slot
 busy,
 against the half hour that it aims at. The longest chain of jobs is shorter:
 the build of ``tb_top`` and then the longest script kept (``dh_large``, about
 18 minutes here) take about 25 minutes, so the processor time bounds the
-run. ``make check`` with the coverage target inside was not run on this
-release, because at the load above the whole coverage set alone had not
-ended.
+run. ``make check`` with the coverage target inside was started once on this
+release and stopped after 22 minutes, before its end, with no failure until
+then. In it the builds of ``tb_alu``, ``tb_dma``, ``tb_qmgr`` and
+``tb_keystore`` took 33 s to 49 s against 57 s to 69 s in the whole set's
+run, with the runtime objects compiled once.
 
 Running
 =======
