@@ -74,21 +74,32 @@ make target that measured it.
        engine). At sixteen PEs the die and the array's ring are larger, and
        no layout checks the unit boundaries or the skew between units at
        that size.
-   * - Coverage target ``make coverage`` in ``make check``
-     - Not joined. The target's runs are split so that the long benches run
-       side by side and each is built once, but by the processor times of
-       this release it takes about 205 minutes of processor time, and the CI
-       set with it about 300, about 45 minutes or more on 8 processors
-       against the half hour that the set aims at (coverage closure document,
-       section Results). The whole target was not run to its end on this
-       release. A clean-clone run of ``make check`` with coverage inside,
-       started on the shared machine at a load average of 31 to 39, was
-       stopped after 58 minutes with three of its coverage builds done and no
-       top-level script run. In it the four sequencer tasks of ``make
-       formal-ci`` ran past their limit of 1,800 s after about 130 s of
-       processor time each, so that run failed ``make check``. The limit was
-       kept. The last whole run, on the previous
-       release, measured 99.4 % of lines and 98.8 % of branches.
+   * - Coverage in ``make check``
+     - Not joined in this release, after two attempts at the half hour.
+       ``make coverage-ci`` runs the CI set of coverage runs and fails on the
+       same conditions as ``make coverage``, but the set leaves out only
+       eighteen runs of the whole set, about 110 minutes of processor time,
+       because a run without data stays in it and the whole set had not
+       ended on this release (coverage closure document, section CI set).
+       By the processor times of this release (same document, section
+       Results), ``make check`` with it inside needs up to about 450 minutes
+       of processor time, about 56 minutes on 8 processors with every slot
+       busy, against the half hour that the CI set aims at. Its longest
+       chain of jobs takes about 25 minutes. ``make check`` with the
+       coverage target inside was started once on this release and stopped
+       after 22 minutes, before its end, with no failure until then, because
+       at a load average of 12 to 44 on the shared machine the whole
+       coverage set alone had not ended after 139 minutes. Because it never
+       ran to its end, it was kept out of ``make check``. The runs of the
+       whole set that had ended leave 22 lines and 36 branches unreached, so
+       a run still to end that reaches none of them can leave the CI set once
+       the whole set has ended.
+   * - Whole coverage set on this release
+     - ``make coverage`` was started once on this release and had not ended
+       after 139 minutes at ``-j5``, so this release has no whole-set figure.
+       The runs that had ended reach 99.4 % of the lines and 98.9 % of the
+       branches. The last whole run, on the previous release, measured 99.4 %
+       of lines and 98.8 % of branches.
    * - Cover points reached only by the long set
      - The coverage report names four points of the verification plan as
        reached only by the long set, because no default script reaches
