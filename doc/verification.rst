@@ -1096,6 +1096,13 @@ document, section CI set), with the script files that ``make test-top``
 wrote. It is not part of ``make check`` in this release. ``make coverage``, outside ``make check``, runs every default script
 under Verilator and judges the cover points from those runs.
 
+``make test-gate`` runs the netlist of ``make synth`` from unknown register
+and RAM values under ``tb_gate``, which checks every control output of the
+four ports in and after reset, and under ``tb_top`` with the scripts
+top_desc_error and top_irq, whose cycle counts must equal those of the RTL
+(layout document, section Gate-level simulation). It needs the netlist of
+``make synth``, so it runs outside ``make check``.
+
 The scripts added to the default set or changed in this release were run
 one script per simulation, two simulations at once, on a loaded machine.
 Their results are listed below. ecdsa_timing and ecdh_zero_entropy were
