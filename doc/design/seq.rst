@@ -994,7 +994,8 @@ the twist). The job therefore ends with FAULT when XPROD is 0 and Z2 is not.
 The product is a one-operation train after the step's last train, where the
 array waits for the next step's additions. A step takes 316 cycles against
 314 before (a write trace of ``x25519_order4_force``), and the job 136,216
-against 135,554 (``make test-seq``, ``tb_core``). The assembler's schedule
+against 135,554 (``make test-seq``, ``tb_core``), on the operand memory before
+its held ALU writes. With those, the job takes 131,714 cycles. The assembler's schedule
 gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
 on this program.
 
@@ -1069,11 +1070,11 @@ RSA_CRT    2    3      618       17,522     17,533
 RSA slot   32   3      2,772     153,412    152,334
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      3,772     132,610    130,416
+X25519     4    0      4,093     132,619    131,714
 ECDH       4    0      10,929    139,448    147,481
 ECDSA_S    4    32     11,281    139,181    147,258
 ECDSA_V    4    32     21,881    283,006    297,028
-ECDH       9    0      21,889    680,203    693,216
+ECDH       9    0      21,889    680,203    693,217
 ECDSA_S    9    66     22,641    680,111    701,313
 ECDSA_V    9    66     43,801    1,370,224  not run
 =========  ===  =====  ========  =========  =========
@@ -1134,7 +1135,7 @@ and a 2048-bit DH with a 256-byte exponent about 627,000 cycles, of which
 about 240 cycles per dependent MM are the array's latency. The DH of 4096 bits
 ran only on the behavioral models (3,683,000 cycles). X25519 takes the same
 count for every scalar, point and entropy word run, with the other thread
-busy or idle (130,416 cycles in the core testbench). The full table for all sizes is written by the
+busy or idle (131,714 cycles in the core testbench). The full table for all sizes is written by the
 assembler to ``build/seq/schedule.txt``.
 
 The paired RSA_CRT program of section RSA_CRT, with every product chained,

@@ -201,9 +201,9 @@ the 2.78 ns clock.
      - 31
      - ``make synth-unit SYN_UNIT=ipk_thread``
    * - ``ipk_seq``
-     - 12,240
-     - 1,453
-     - 7
+     - 24,554
+     - 2,855
+     - 5
      - ``make synth-unit SYN_UNIT=ipk_seq``
    * - ``ipk_alu``
      - 14,633
@@ -230,10 +230,15 @@ the 2.78 ns clock.
      - 172,058
      - 15
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
+   * - ``ipk_ucode_rom``
+     - 12,039
+     - 915
+     - 2
+     - ``make synth-unit SYN_UNIT=ipk_ucode_rom``
    * - ``ipk_top``
-     - 1,381,403
-     - 235,103
-     - 71
+     - 1,386,113
+     - 235,557
+     - 49
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -249,8 +254,12 @@ ROM. The row of the ALU lane was measured after its one-pass doublings, and
 the top level on the merged tree of this release. That tree first missed the
 clock by 10 ps at the estimate, on a path of the array's result writer from
 the word index through the first-word test into the carry-in of the final
-subtraction. The test is now taken a cycle early, and the top level meets the
-clock by 71 ps. Its latest paths are listed below.
+subtraction. The test is now taken a cycle early, and the top level then met
+the clock by 71 ps. After the operand memory's held ALU writes and the result
+writer's yield to the ALU lane were added, ``make synth`` was run again on the
+release tree. It meets the clock by 49 ps, and its latest paths are listed
+below. The new path from the ALU lane's requests through the yield into the
+grants of the operand memory is not among them.
 
 .. list-table::
    :header-rows: 1
@@ -259,20 +268,20 @@ clock by 71 ps. Its latest paths are listed below.
    * - Slack (ps)
      - Start
      - End
-   * - 71
+   * - 49
      - ``u_mont_array.g_pe[6].u_pe.pipe_thread_r``
      - ``u_mont_array.g_pe[6].u_pe.o_qlink_word``
-   * - 79
-     - ``g_thread[0].u_alu.take_queue_r``
-     - ``g_thread[0].u_alu.u_exec.a_sum01_r``
-   * - 80
+   * - 68
+     - ``u_mont_array.g_pe[8].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[8].u_pe.o_qlink_word``
+   * - 77
+     - ``u_mont_array.g_pe[7].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[7].u_pe.o_qlink_word``
+   * - 78
      - ``u_mont_array.g_pe[2].u_pe.pipe_thread_r``
      - ``u_mont_array.g_pe[2].u_pe.o_qlink_word``
-   * - 85
-     - ``u_mont_array.g_pe[10].u_pe.pipe_ctrl_r``
-     - ``u_mont_array.g_pe[10].u_pe.o_qlink_word``
 
-The two PE paths run from the thread select of the last multiplier stage to
+The PE paths run from the thread select of the last multiplier stage to
 the quotient word passed to the next PE. Before the change of the ALU lane,
 the latest path ran in the lane of thread 1, from the count of its beat queue
 to the operand sum of the adder, and the top level missed the clock by 13 ps
