@@ -922,14 +922,17 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
 # about its sixth step.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
-# Write times of one X25519 ladder step, as cycles after the busy poll of a
-# job that follows a reset, read from the array's write port in a trace of
-# x25519_order4_force. The step's last two trains each write a Z and an X
-# word by word on two lanes: XP[0] with ZP[1], then ZP[0] with XP[1], lane 0
-# one cycle ahead. These figures move with any change of the X25519 program.
-X25519_LADDER_WRITES = 18704
-X25519_STEP_CYCLES = 316
-X25519_TRAIN4_LAST = 35
+# Write times of the X25519 ladder, as cycles after the busy poll of a job
+# that follows a reset, read from the array's write port in a trace of
+# x25519_order4_force. The first is the first word of XP[0] in step 0. The
+# step's last two trains each write a Z and an X word by word on two lanes:
+# XP[0] with ZP[1], then ZP[0] with XP[1], lane 0 one cycle ahead, the last
+# word of ZP[0] coming 30 cycles after the first of XP[0]. The product into
+# XPROD follows 66 cycles after it. These figures move with any change of the
+# X25519 program, the array or the operand memory.
+X25519_LADDER_WRITES = 18678
+X25519_STEP_CYCLES = 302
+X25519_TRAIN4_LAST = 30
 
 # The curve order 8 l and the twist order, their sum being 2 (p + 1)
 X25519_L = (1 << 252) + 27742317777372353535851937790883648493
@@ -1000,7 +1003,8 @@ def test_x25519_order4_force(script):
         first = X25519_LADDER_WRITES + X25519_STEP_CYCLES * step
         if entry:
             # from ZP[1]'s first word, one cycle after XP[0]'s, through train 4
-            delay, length = first, 100
+            # and short of the product into XPROD
+            delay, length = first, X25519_TRAIN4_LAST + 10
         else:
             # from before XP[0] through ZP[0]'s last word, one cycle before XP[1]'s
             delay, length = first - 10, X25519_TRAIN4_LAST + 10
