@@ -259,6 +259,13 @@ The points below were found by reasoning or probes and have no failing test.
    * - X25519 faults in the core testbench
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
+   * - Force times of ``x25519_order4_force``
+     - The force holds the array's write data at fixed cycles after the busy
+       poll, read from a write trace. A change of the X25519 program, the
+       array or the operand memory moves the ladder's writes, and the force
+       can then land on other words, where another check gives the expected
+       FAULT without the product of the doubled X values being tested. The
+       times must be read again from a trace after such a change.
    * - Schedule estimate of the ECC programs
      - The assembler's array model follows the array's scheduler, and its
        RSA_CRT, MODEXP, DH, MODINV and X25519 estimates lie within about

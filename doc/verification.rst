@@ -695,13 +695,19 @@ with their seeds.
        array result words held at all ones so that one ladder point ends a
        step with X = Z and the next step doubles it. For entry 1 the force
        starts one cycle after the first word of XP[0] and covers the step's
-       last train, and for entry 0 it ends one cycle before the last word of
+       last train but not the product into XPROD, and for entry 0 it ends one cycle before the last word of
        XP[1]. The step is the first from step 12 on whose successor doubles
        that entry, taken from the blinded scalar. Each job must end in FAULT
        with nothing written, then a clean X25519 job follows. The write times
        in ``dv/model/gen_pk_tests.py`` were read from the array's write port
-       in a trace of this script and move with any change of the X25519
-       program
+       in a simulator trace of this script on this release (first word of
+       XP[0] in step 0 at 18,678 cycles after the busy poll, 302 cycles a
+       step). The trace with these windows shows exactly one entry held
+       at X = Z and the next doubled X at 0 modulo p. With a copy of the
+       program whose final check on the doubled X values was removed, both
+       jobs ended with OK and a result other than the model's. The times
+       move with any change of the X25519 program, the array or the operand
+       memory
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -1096,6 +1102,8 @@ table gives those runs. ladder_force (978,339 cycles before that merge),
 x25519_force_sweep and x25519_order4_force were run on the X25519 program
 with the product of the doubled X values, ladder_force in one simulation
 after x25519, x25519_small_order and x25519_blinding, which passed as well.
+x25519_order4_force was run again on the merged tree after its force
+windows were taken from a trace of that tree, and the table gives that run.
 ecdsa_timing was run once more after the changes to the ladder step, the
 operand memory and the result writer. The other ECC figures come from the
 programs before that merge.
@@ -1148,13 +1156,13 @@ programs before that merge.
      - pass
      - FAULT with nothing written for all 20 jobs
    * - x25519_order4_force
-     - 417,143
+     - 403,637
      - pass
-     - FAULT with nothing written for both forced jobs. A write trace shows
-       the pair (T, u + T) after the next step and (O, P) after the one
-       after, so each force lands as intended. On the program before the
-       product of the doubled X values both jobs ended with OK and a wrong
-       result
+     - FAULT with nothing written for both forced jobs, run after the force
+       windows were taken again from a trace of this tree. Against a ROM
+       assembled from a copy of the program without the final check on the
+       doubled X values, both jobs ended with OK and all 32 result bytes
+       differing from the model's
    * - ecdh_zero_entropy
      - 1,933,276
      - pass
