@@ -695,8 +695,8 @@ with their seeds.
        array result words held at all ones so that one ladder point ends a
        step with X = Z and the next step doubles it. For entry 1 the force
        starts one cycle after the first word of XP[0] and covers the step's
-       last train but not the product into XPROD, and for entry 0 it ends one cycle before the last word of
-       XP[1]. The step is the first from step 12 on whose successor doubles
+       last train but not the product into XPROD, and for entry 0 it ends
+       one cycle before the last word of XP[1]. The step is the first from step 12 on whose successor doubles
        that entry, taken from the blinded scalar. Each job must end in FAULT
        with nothing written, then a clean X25519 job follows. The write times
        in ``dv/model/gen_pk_tests.py`` were read from the array's write port
