@@ -335,6 +335,80 @@ reads and the revised budgets gave the findings below.
        ``seq_lanes_partners.uc``); the array's assertion against two reads
        of one bank in a cycle, active in test-mont, test-seq and test-top
 
+The review of the operand memory's held ALU writes, the result writer's
+yield to the ALU lane and the X25519 product of the doubled X values gave the
+findings below. The fixes of rows 23, 24 and 26 are not built in this
+release, and the known-issues list names each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - During the output of a two-lane train words reach the result
+       writer's queue at one per cycle and leave at most at one per cycle,
+       so every cycle in which the head waits stays in the queue until the
+       burst ends. A yield at four words followed by four cycles in which
+       the next train's reads hold the head's bank takes the queue past its
+       eight entries, and the array does not wait. A cycle model of
+       two-lane trains at s = 4 with random start banks and a busy ALU lane
+       went past eight entries with the yield in 498 of 2,000 placements
+       that stay within eight without it.
+     - high
+     - Not built in this release. The yield must be bounded by the worst
+       number of blocked cycles per burst that the placement rules allow,
+       or be refused during a two-lane burst, and the bound checked against
+       the early start of a chained train. With the yield taken at up to two
+       words or one word the model goes past eight entries in 27 or 7 such
+       placements. The queue's overflow assertion held in every run
+       of the benches and scripts of this release.
+     - test-seq, test-top and the long scripts (overflow assertion of the
+       result writer); a directed two-lane case with the ALU lane on the
+       head's bank is planned
+   * - 24
+     - An X25519 job with k = 4l' - 4 on the twist point u = 3, whose order
+       is 4l', and an odd blinding word t reaches the point of order 2 as a
+       doubled point at bit e + 1, where 2^e divides 1 + t, so the product
+       of the doubled X values is 0 while Z2 is not, and the job ends with
+       FAULT although its result is correct.
+     - medium
+     - Not built in this release. Blinding twist points with 8l' keeps the
+       product and the 320 steps unchanged, and a scan of the model found no
+       such case for it.
+     - a ``tb_core`` vector with this k, u = 3 and t = 1, 3 and 2^64 - 1,
+       expecting OK and the RFC 7748 result, is planned
+   * - 25
+     - A fault in the swap bit of one step, in the carry that gives it or in
+       a held word of X0, moves the ladder onto another scalar with the pair
+       one P apart, a product that is not 0 and Z2 not 0, so the job ends
+       with OK and a wrong result.
+     - medium
+     - None in this release. The point is listed among the known issues as
+       an X25519 fault in the scalar path.
+     - none
+   * - 26
+     - A held ALU write keeps its word in a register, which the operand
+       memory's parity does not cover, so a bit that flips there is written
+       back with fresh parity.
+     - low
+     - Not built in this release. The held word should keep the parity
+       formed at the ALU port and be checked when it is read through the
+       bypass or written back.
+     - a flip of a holding register in ``parity_injection`` of test-opmem
+       is planned
+   * - 27
+     - The X25519 count of the schedule table came from a program without
+       the product of the doubled X values.
+     - low
+     - The count was measured again on the merged program (131,714 cycles)
+       and the table corrected.
+     - test-seq (``tb_core``)
+
 Reviewed and found sound
 ========================
 

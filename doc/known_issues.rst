@@ -199,6 +199,31 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
+   * - Depth of the result writer's queue with the yield to the ALU lane
+     - A queued result word gives its bank to an ALU request for one cycle
+       while the queue holds four words or fewer, and the array never
+       waits. No bound shows that the eight entries suffice when reads of
+       the next train then hold the head's bank, and a cycle model with
+       random start banks goes past eight entries in 498 of 2,000
+       placements (design review, row 23). An overflow would lose or
+       overwrite a result word. The overflow assertion of the result writer
+       held in every run of this release, on the programs of the committed
+       ROM, whose access pattern is fixed by the public lengths. Without the
+       yield a P-256 signature takes 153,060 to 153,520 cycles from the
+       doorbell to the record (``ecdsa_timing`` of ``make test-top``), so
+       the yield stays until its bound is derived.
+   * - False FAULT of X25519 for a crafted scalar on the twist
+     - With k = 4l' - 4, where 4l' is the order of the twist group, the
+       twist point u = 3 and an odd blinding word, a doubled point of the
+       ladder is the point of order 2, so the product of the doubled X
+       values is 0 while Z2 is not and the job ends with FAULT although its
+       result is correct (design review, row 24). The status then depends on
+       the blinding word. Blinding twist points with 8l' would avoid it and
+       is not built.
+   * - Parity of held ALU writes
+     - A word held for a bank in the operand memory sits in a register that
+       parity does not cover, so a bit that flips there is written back with
+       fresh parity (design review, row 26).
    * - A fault in m before verify-after-sign of RSA_CRT copies it
      - The check reduces m without R^2 and with n0' derived again and
        checked, so a change of R^2, of n0' or of the prepared area of a slot
