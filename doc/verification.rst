@@ -682,11 +682,12 @@ with their seeds.
      - 335
      - the array result words held inverted for 200 cycles in twenty X25519
        jobs on random u, the force starting 18,300 to 20,770 cycles after
-       the thread takes the job in steps of 130 cycles. The first ladder
-       step starts 18,443 cycles into the job (``tb_core`` on one X25519
-       vector of ``make test-seq``, with ``+step_addr`` at ``x25519_step``)
-       and a step takes 316 cycles, so the points run from shortly before
-       the ladder to about its sixth step. Each job must end in FAULT
+       the thread takes the job in steps of 130 cycles. The points were
+       chosen when the first ladder step started 18,443 cycles into the job
+       (``tb_core`` on one X25519 vector of ``make test-seq``, with
+       ``+step_addr`` at ``x25519_step``) and a step took 316 cycles, so
+       that they ran from shortly before the ladder to about its sixth step.
+       A step now takes 302 cycles. Each job must end in FAULT
        with nothing written or OK with the model's result
    * - x25519_order4_force
      - 336

@@ -995,7 +995,8 @@ The product is a one-operation train after the step's last train, where the
 array waits for the next step's additions. A step takes 316 cycles against
 314 before (a write trace of ``x25519_order4_force``), and the job 136,216
 against 135,554 (``make test-seq``, ``tb_core``), on the operand memory before
-its held ALU writes. With those, the job takes 131,714 cycles. The assembler's schedule
+its held ALU writes. With those, a step takes 302 cycles and the job
+131,714. The assembler's schedule
 gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
 on this program.
 

@@ -917,9 +917,9 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
     script.emit("ENTROPY_FIXED", "OFF")
 
 
-# The first X25519 ladder step starts 18,443 cycles into the job in tb_core
-# and a step takes 316, so these points run from shortly before the ladder to
-# about its sixth step.
+# Chosen when the first X25519 ladder step started 18,443 cycles into the job
+# in tb_core and a step took 316, so that the points ran from shortly before
+# the ladder to about its sixth step. A step now takes 302.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
 # Write times of the X25519 ladder, as cycles after the busy poll of a job
