@@ -72,7 +72,7 @@ module ipk_mont_out
   localparam int unsigned TRAIN_AW = $clog2(TRAIN_DEPTH);
   localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned WQ_AW = $clog2(WQ_DEPTH);
-  localparam int unsigned YIELD_MAX = WQ_DEPTH / 2;
+  localparam int unsigned YIELD_MAX = 1;
   localparam int unsigned IDX_W = $clog2(MAX_WORDS + 3);
   localparam int unsigned SUB_AW = SEG_W + IDX_W;
 
@@ -382,7 +382,8 @@ module ipk_mont_out
                   || (i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == head_bank));
 
   // A word yields its bank to the ALU lane for one cycle at most, and only
-  // while the queue is at most half full, so the array is never held up.
+  // while it is the only word queued, so that the room of the queue is kept
+  // for the cycles in which the array's reads hold the head's bank.
   logic lane_wants;
   logic yield;
   logic yield_r;

@@ -492,7 +492,7 @@ last row, and its write term counts every operation. Every write goes through
 an eight-entry queue, which holds a word while a read of the same cycle uses
 its bank. The queue also holds its head word for one cycle when a request of
 the thread's ALU lane in that cycle (``i_lane_valid``, ``i_lane_addr``) uses
-its bank and the queue holds at most four words. The next cycle the word is
+its bank and the head is the only word in the queue. The next cycle the word is
 written unless a read of the array uses the bank, so the lane's beats do not
 wait for result writes and no word waits for the lane twice in a row. Both
 rules are asserted.

@@ -185,9 +185,9 @@ written, replaced or cleared, and a port is asserted to take a word only
 while it holds none.
 
 The array's result writer, outside the partition, lets a result word wait one
-cycle when an ALU request of that cycle wants the same bank and its write
-queue is at most half full (Montgomery array design), so the ALU lane loses
-a bank to the array write only when that queue is filling.
+cycle when an ALU request of that cycle wants the same bank and the word is
+the only one in its write queue (Montgomery array design), so the ALU lane
+loses a bank to the array write whenever that queue holds more.
 
 Clear and reset
 ===============
