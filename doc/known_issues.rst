@@ -28,16 +28,6 @@ The cases below fail and stay in their benches.
        its limit of 380 and the assembler's 375 (see the P-256 row below).
        The other sizes print 346 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
-   * - ``tb_top: long_ecdsa_timing_p256``
-     - In the long set. Before the ladder step's latest changes the fifty
-       signatures took 179,138 (the first) and 179,598 cycles from the
-       doorbell write to the record, against the limit of 150,000 that the
-       script checks (``make test-top LONG=1
-       TOP_SCRIPT=long_ecdsa_timing_p256``). With the changes a P-256
-       signature takes 147,258 execute cycles and 149,220 to 149,680 from
-       the doorbell to the record in ``ecdsa_timing`` of ``make test-top``,
-       which meets the limit. The case stays listed until its fifty
-       signatures have been run again.
 
 
 Missed targets and unfinished checks
