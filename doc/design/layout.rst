@@ -166,7 +166,10 @@ itself, to halve the wall time. Cells are the standard cells after layout, hold
 buffers included. Slack is the worst of each check at each corner, in ps,
 against the 2.78 ns clock. DRC counts the router's violations, and the run time
 is the wall time of the flow on 3 cores, with other jobs loading the machine to
-a load average of about 35.
+a load average of about 35. The operand memory, the ROM and the array were
+laid out again, in the same way, after the operand memory's held ALU writes,
+the result writer's yield to the ALU lane and the merged programs of this
+release, and their rows give those runs. The other units did not change.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +185,14 @@ a load average of about 35.
      - Equivalence
      - Minutes
    * - ``ipk_opmem``
-     - 18,955
-     - 78.0
-     - 51.5
-     - 271.0
-     - 39.7
+     - 20,669
+     - 106.5
+     - 80.7
+     - 281.2
+     - 26.1
      - 0
      - equal
-     - 4.0
+     - 4.3
    * - ``ipk_keystore``
      - 5,826
      - 300.5
@@ -290,14 +293,14 @@ a load average of about 35.
      - equal
      - 4.0
    * - ``ipk_ucode_rom``
-     - 13,931
-     - 378.4
-     - 72.4
-     - 1,020.8
-     - 19.8
+     - 13,843
+     - 423.6
+     - 80.3
+     - 1,039.6
+     - 18.8
      - 0
      - equal
-     - 3.6
+     - 3.0
    * - ``ipk_alu``
      - 20,343
      - 265.8

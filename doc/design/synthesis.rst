@@ -211,9 +211,9 @@ the 2.78 ns clock.
      - 11
      - ``make synth-unit SYN_UNIT=ipk_alu``
    * - ``ipk_opmem``
-     - 10,095
-     - 12,718
-     - 25
+     - 12,806
+     - 13,022
+     - 1
      - ``make synth-unit SYN_UNIT=ipk_opmem``
    * - ``ipk_mul64``
      - 12,467
@@ -231,9 +231,9 @@ the 2.78 ns clock.
      - 15
      - ``make synth-unit SYN_UNIT=ipk_mont_array``
    * - ``ipk_ucode_rom``
-     - 12,039
-     - 915
-     - 2
+     - 11,982
+     - 935
+     - 5
      - ``make synth-unit SYN_UNIT=ipk_ucode_rom``
    * - ``ipk_top``
      - 1,386,113
