@@ -46,7 +46,7 @@ make target that measured it.
      - ``make pnr`` lays out the other units alone, the array at 16-bit
        words with four PEs (Layout, section Units and sizes), so the array
        has no routed figure at 64-bit words and sixteen PEs. The whole
-       engine, at 1.38 million cells after ``make synth``, is beyond one
+       engine, at 1.39 million cells after ``make synth``, is beyond one
        layout run on the project's machines. It was laid out with two PEs
        (``NUM_PE`` = 2, 399,146 cells after synthesis; Layout, section
        Reduced engine). With hold repaired at 20 ps from global routing on,

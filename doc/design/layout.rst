@@ -95,7 +95,7 @@ met hold by 32.6 ps.
 Units and sizes
 ===============
 
-The engine holds 1.36 million cells after synthesis (``make synth``), far more
+The engine holds 1.39 million cells after synthesis (``make synth``), far more
 than one layout run takes on the project's machines, so it is laid out unit by
 unit. The operand memory, key store, queue manager, completion unit, DMA, host
 and root-of-trust register ports, entropy unit, thread controller, sequencer,
@@ -418,7 +418,7 @@ Gate-level simulation
 =====================
 
 ``make test-gate`` simulates the netlist of ``make synth``, the whole engine
-of 1.36 million cells, with the simulation models of the RAM macros. The cell
+of 1.39 million cells, with the simulation models of the RAM macros. The cell
 models act on their function alone, without timing, and every register and
 RAM word starts unknown. The netlist runs under two benches, listed below,
 and both passed. The target took 6.4 minutes and about 2 GB.

@@ -236,9 +236,9 @@ the 2.78 ns clock.
      - 5
      - ``make synth-unit SYN_UNIT=ipk_ucode_rom``
    * - ``ipk_top``
-     - 1,386,113
-     - 235,557
-     - 49
+     - 1,387,698
+     - 235,703
+     - 51
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -257,8 +257,8 @@ the word index through the first-word test into the carry-in of the final
 subtraction. The test is now taken a cycle early, and the top level then met
 the clock by 71 ps. After the operand memory's held ALU writes and the result
 writer's yield to the ALU lane were added, ``make synth`` was run again on the
-release tree. It meets the clock by 49 ps, and its latest paths are listed
-below. The new path from the ALU lane's requests through the yield into the
+release tree, with the yield taken only while the word is the only one
+queued. It meets the clock by 51 ps, and its latest paths are listed below. The new path from the ALU lane's requests through the yield into the
 grants of the operand memory is not among them.
 
 .. list-table::
@@ -268,18 +268,18 @@ grants of the operand memory is not among them.
    * - Slack (ps)
      - Start
      - End
-   * - 49
-     - ``u_mont_array.g_pe[6].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[6].u_pe.o_qlink_word``
-   * - 68
-     - ``u_mont_array.g_pe[8].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[8].u_pe.o_qlink_word``
-   * - 77
+   * - 51
+     - ``u_mont_array.g_pe[5].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[5].u_pe.o_qlink_word``
+   * - 54
+     - ``u_mont_array.g_pe[4].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[4].u_pe.o_qlink_word``
+   * - 56
      - ``u_mont_array.g_pe[7].u_pe.pipe_thread_r``
      - ``u_mont_array.g_pe[7].u_pe.o_qlink_word``
-   * - 78
-     - ``u_mont_array.g_pe[2].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[2].u_pe.o_qlink_word``
+   * - 76
+     - ``i_rst_n``
+     - ``o_rot_awready``
 
 The PE paths run from the thread select of the last multiplier stage to
 the quotient word passed to the next PE. Before the change of the ALU lane,
