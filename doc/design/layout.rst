@@ -329,14 +329,14 @@ release, and their rows give those runs. The other units did not change.
      - equal
      - 10.2
    * - ``ipk_mont_array`` (``WORD_W`` = 16, ``NUM_PE`` = 4)
-     - 127,458
-     - 530.8
-     - 56.8
-     - 1,027.9
-     - 18.9
+     - 126,275
+     - 181.9
+     - 48.5
+     - 323.9
+     - 17.8
      - 0
-     - equal
-     - 13.5
+     - @ARRAYEQ@
+     - 14.4
 
 Every net of every unit was routed, and no unit has a setup or hold violation,
 a slew, capacitance or fan-out violation or a port without both a minimum and
@@ -421,7 +421,8 @@ Gate-level simulation
 of 1.39 million cells, with the simulation models of the RAM macros. The cell
 models act on their function alone, without timing, and every register and
 RAM word starts unknown. The netlist runs under two benches, listed below,
-and both passed. The target took 6.4 minutes and about 2 GB.
+and both passed on the netlist of the release tree. The target took 6.4
+minutes and about 2 GB on an earlier netlist of this release.
 
 .. list-table::
    :header-rows: 1
@@ -446,7 +447,7 @@ and both passed. The target took 6.4 minutes and about 2 GB.
      - Bus errors on descriptor fetches, with a job completed beside them
        and a doorbell taken in ERROR, then the interrupt count and timer
        thresholds. Expected values come from the reference model, and the
-       cycle counts (6,162 and 12,480 from the start of the run) equal those
+       cycle counts (6,156 and 12,474 from the start of the run) equal those
        of the RTL.
      - 2 passed, 0 failed
 
