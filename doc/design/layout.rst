@@ -335,7 +335,7 @@ release, and their rows give those runs. The other units did not change.
      - 323.9
      - 17.8
      - 0
-     - @ARRAYEQ@
+     - equal
      - 14.4
 
 Every net of every unit was routed, and no unit has a setup or hold violation,
