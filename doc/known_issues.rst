@@ -24,9 +24,9 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_core: ladder_step``
-     - The P-256 ladder step of ``make test-seq`` takes 395 cycles, against
+     - The P-256 ladder step of ``make test-seq`` takes 393 cycles, against
        its limit of 380 and the assembler's 375 (see the P-256 row below).
-       The other sizes print 346 cycles at s = 3, 756 at s = 6 and 998 at
+       The other sizes print 344 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
 
 
@@ -115,9 +115,11 @@ make target that measured it.
        to an internal fault of the simulator after 61 minutes, ran 29
        minutes without a fault and was stopped. It is now four per-curve
        scripts with the same jobs, which passed. Every other script of the
-       long set passed, and ``long_ecdsa_timing_p256`` failed as listed
-       above. These runs were made on the tree before the ladder step's
-       latest changes and the X25519 product check.
+       long set passed, and ``long_ecdsa_timing_p256`` failed on its limit.
+       These runs were made on the tree before the ladder step's latest
+       changes, the operand memory's held writes and the X25519 product
+       check. On the final tree ``long_ecdsa_timing_p256`` and
+       ``long_rsa_latency`` were run again and passed.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous
@@ -131,13 +133,13 @@ make target that measured it.
        ``rsa_slot`` of ``make formal-seq``). Sizes with a half length below s or five-bit CRT
        tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ladder step within 380 cycles
-     - 395 cycles at s = 4 (``make test-seq``, ``tb_core``), against 375 in
+     - 393 cycles at s = 4 (``make test-seq``, ``tb_core``), against 375 in
        the assembler's schedule, so the step check fails while the signature
-       meets its limit. A signature takes 147,258 execute cycles with an
-       inline key and 145,058 with KEY_SLOT, and from the doorbell to the
-       record 149,220 to 149,680 and 146,488 to 146,524 cycles
+       meets its limit. A signature takes 146,618 execute cycles with an
+       inline key and 144,418 with KEY_SLOT, and from the doorbell to the
+       record 148,580 to 149,040 and 145,848 to 145,884 cycles
        (``ecdsa_timing`` of ``make test-top``), against 150,000. The margin
-       of an inline key is 320 cycles. The previous state of this release
+       of an inline key is 960 cycles. The previous state of this release
        took 488 cycles per step and 179,138 to 179,598 cycles per signature.
        The step lost about 100 cycles to trains that waited for the ALU
        lane to go quiet, because they wrote registers the lane had read,
@@ -151,14 +153,6 @@ make target that measured it.
        requests per step. The measured step also moves by up to 12 cycles
        with the start banks that the assembler chooses, which depend on
        every program, so a change to any program can move it.
-   * - Clock of the ALU lane's path through the result writer
-     - Not timed. The array's result writer now compares the head of its
-       write queue with the ALU lane's requests of the same cycle, so a path
-       runs from the lane's beat state through the writer's yield and the
-       operand memory's arbitration to the lane's grants. It crosses three
-       units, and ``make synth`` of the whole design, the only run that
-       times it, was not run on this change. Synthesis of the units alone
-       was not run either.
    * - Sequencer timing proof of the ladder
      - Bounded. ECDSA_SIGN (inline and slot key) and ECDH at P-192 and
        X25519 are proved into the third ladder step, that is two of 256 and
@@ -166,12 +160,15 @@ make target that measured it.
        whose ladders run six steps (the ``_cut`` tasks of ``make
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
-       MODEXP, MODINV and SLOT_PREP are not in the proof. On the ROM with
-       the latest ladder step, rsa, ecdsa, ecdsa_slot, ecdh, x25519,
-       ecdsa_cut, ecdh_cut, x25519_cut and leak were run (formal proofs
-       document, section Sequencer Timing Isolation). rsa_slot,
-       ecdsa_slot_cut and the tasks of ``make formal-ci`` were not run on
-       it, although the bank fields of every program changed.
+       MODEXP, MODINV and SLOT_PREP are not in the proof. Every task of
+       ``make formal-seq`` passed on the merged ROM of this release with the
+       result writer's yield allowed up to four queued words, and the planted
+       branch was found. After the yield was limited to a single queued word,
+       rsa, ecdsa, ecdsa_slot, ecdh, ecdsa_cut, ecdh_cut, x25519 and
+       x25519_cut were run again and passed, leak found the planted branch,
+       and rsa_slot and
+       ecdsa_slot_cut were not run again (formal proofs document, section
+       Sequencer Timing Isolation).
 
 Features not yet built
 ----------------------
@@ -298,7 +295,7 @@ The points below were found by reasoning or probes and have no failing test.
        11 % of the counts of ``tb_core``, while the short MODMUL, MODRED and
        SLOT_PREP jobs come out up to 28 % low. It models no bank conflicts
        between the ALU lane and the array, so its ECC estimates on two
-       lanes lie below the real units (139,181 against 147,258 cycles for a
+       lanes lie below the real units (139,181 against 146,618 cycles for a
        P-256 signature), and a schedule tuned against it can run slower
        there.
    * - SIG_ZERO at two points

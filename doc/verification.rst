@@ -1158,10 +1158,10 @@ programs before that merge.
      - pass
      -
    * - ecdsa_timing
-     - 1,346,343
+     - 1,340,583
      - pass
-     - 149,220 to 149,680 cycles from the doorbell to the record with an
-       inline key and 146,488 and 146,524 with a slot key (limit 150,000).
+     - 148,580 to 149,040 cycles from the doorbell to the record with an
+       inline key and 145,848 and 145,884 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
      - 770,102
@@ -1223,7 +1223,10 @@ runs took the committed scripts, which those checks had found equal to the
 model's, with ``make -o top-list``. The results are listed below. The
 wall time is that of the simulation, compile included, and a failure that
 the known-issues list names is marked as listed. Three scripts were stopped
-unfinished and three were not started, as listed after the table.
+unfinished and three were not started, as listed after the table. These
+runs were made on the tree before the operand memory's held writes, the
+result writer's yield and the X25519 product check, except the two rows
+that say they were run again on the final tree.
 
 .. list-table::
    :header-rows: 1
@@ -1255,12 +1258,14 @@ unfinished and three were not started, as listed after the table.
      - 4.3
      -
    * - long_ecdsa_timing_p256
-     - 6,289,105
-     - fail, listed
-     - 26.0
-     - 50 jobs, exec_cycles 177,176 and total_cycles 179,124 in every one.
-       179,138 cycles from the doorbell to the record for the first signature
-       run alone and 179,598 for the other 19 (limit 150,000)
+     - 5,219,575
+     - pass
+     - 18.1
+     - run again on the final tree. 50 jobs, exec_cycles 146,618 and
+       total_cycles 148,566 in every one. 148,580 cycles from the doorbell
+       to the record for the first signature run alone and 149,040 for the
+       other 19 (limit 150,000). The first run, before the ladder step's
+       changes, failed on the limit with 179,138 and 179,598
    * - long_rsa_crt_timing
      - 7,828,615
      - pass
@@ -1269,11 +1274,12 @@ unfinished and three were not started, as listed after the table.
        158,494 cycles from the doorbell to the record for the first job run
        alone and 158,954 for the other 19 (limit 160,000)
    * - long_rsa_latency
-     - 320,748
+     - 318,860
      - pass
      - 2.6
-     - 158,494 cycles from the doorbell to the record with an inline key,
-       153,782 with a slot key (limit 160,000)
+     - 157,570 cycles from the doorbell to the record with an inline key,
+       153,753 with a slot key (limit 160,000), run again on the final
+       tree
    * - long_x25519_timing
      - 4,787,675
      - pass

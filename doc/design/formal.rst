@@ -946,6 +946,30 @@ x25519_cut     6,900   pass                           591 s
 leak           1,000   fails at frame 360, as needed  552 s
 ============== ======= ============================== =========
 
+On the merged ROM of this release, with the X25519 product of the doubled X
+values and the operand memory's held ALU writes, every task of ``make
+formal-seq`` passed with the result writer's yield allowed up to four queued
+words, four at a time beside simulations, and leak found the planted
+branch. After the yield was limited to a single queued word, the tasks
+below were run again, four at a time at a load average of about 30. rsa_slot
+was stopped when it had just started, and ecdsa_slot_cut was not run again.
+The tasks of ``make formal-ci`` ran in the clean-clone runs of ``make
+check``.
+
+============== ============================== =========
+Task           Result                         Wall time
+============== ============================== =========
+rsa            pass                           1,336 s
+ecdsa          pass                           971 s
+ecdsa_slot     pass                           963 s
+ecdsa_cut      pass                           1,592 s
+ecdh           pass                           873 s
+ecdh_cut       pass                           1,163 s
+x25519         pass                           425 s of processor time
+x25519_cut     pass                           603 s
+leak           fails at frame 732, as needed  315 s, alone
+============== ============================== =========
+
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
 in the RAM output register, and the burst kind. These relations are proved

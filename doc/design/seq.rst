@@ -1072,9 +1072,9 @@ RSA slot   32   3      2,772     153,412    152,334
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
 X25519     4    0      4,093     132,619    131,714
-ECDH       4    0      10,929    139,448    147,481
-ECDSA_S    4    32     11,281    139,181    147,258
-ECDSA_V    4    32     21,881    283,006    297,028
+ECDH       4    0      10,929    139,448    146,841
+ECDSA_S    4    32     11,281    139,181    146,618
+ECDSA_V    4    32     21,881    283,006    295,750
 ECDH       9    0      21,889    680,203    693,217
 ECDSA_S    9    66     22,641    680,111    701,313
 ECDSA_V    9    66     43,801    1,370,224  not run
@@ -1120,8 +1120,8 @@ otherwise.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        346
-4      306           375        395
+3      272           340        344
+4      306           375        393
 6      726           756        756
 9      924           977        998
 =====  ============  =========  ========
