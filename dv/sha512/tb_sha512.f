@@ -1,0 +1,5 @@
+rtl/ipk_pkg.sv
+rtl/ipk_sha_const_pkg.sv
+rtl/ipk_sha_pkg.sv
+rtl/ipk_sha512.sv
+dv/sha512/tb_sha512.sv
