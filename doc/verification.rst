@@ -816,6 +816,58 @@ whose exponents differ by 8 * (L/2 - L/4) bits, divided by the number of
 extra products. It counts one squaring per bit and one multiplication per
 window of five bits (four above 2,048 bits).
 
+SHA-512 core testbench
+======================
+
+The SHA-512 core is tested alone by ``dv/sha512/tb_sha512.sv`` under ``make
+test-sha512``, with generator seed 7 (``SHA_SEED``) and bench seed 1
+(``SEED``). Two cores run side by side on models of the lane ports that
+refuse each request with the probability given per case. The expected
+digests come from Python's hashlib, and the bytes past the message end are
+random and nonzero. Every case checks the eight digest words, that exactly
+eight words are written in address order at the destination, and, where
+every grant is given, the cycle count 28 + 83·N of the SHA-512 core design,
+section Timing. The groups are listed below. Within a group the cases of one
+core run back to back and the two cores run at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Cases
+     - Refused
+     - Covers
+   * - ``fips_abc``, ``fips_msg896`` and their ``_refused`` runs
+     - 0 %, 50 %
+     - the one-block and two-block SHA-512 examples of FIPS 180-4, with the
+       digests of ``dv/tests/fixtures/fips180_sha512.txt``
+   * - ``len_0`` to ``len_300``
+     - 0, 25 and 60 % in turn
+     - every message length from 0 to 300 bytes, hence every tail byte count
+       and every position of the 0x80 byte and of the length in one, two and
+       three blocks
+   * - ``len_16384``, ``len_16384_refused``, ``len_16383``, ``len_16377``
+     - 0 to 50 %
+     - the longest message and two tails below it, 129 blocks
+   * - ``split_W0_W1``
+     - 0, 25 and 60 % in turn
+     - one input of 203 bytes split into segment 0 of W0 words, segment 1 of
+       W1 words and the message, for no segment, each segment alone at 1 to
+       15 words and both at 1, 2, 4, 7, 8 and 15 words each
+   * - ``starved_300``, ``starved_split_4_8``
+     - 95 %, 97 %
+     - reads refused so often that a block waits for its words
+   * - ``seed_only``, ``prefix_message``, ``r_a_message``,
+       ``r_then_a_message``, ``segments_only``, ``segment_only``
+     - 0 to 60 %
+     - the inputs of the signing steps, and segments with an empty message
+   * - ``reset_cut_C`` and ``reset_after_C``
+     - 0 %
+     - reset for three cycles at C = 5, 90, 150 and 200 cycles into a
+       three-block hash, with no digest word written and every request,
+       ready and idle low in reset, then a hash offered in the first cycle
+       after reset
+
 Cover points
 ============
 
