@@ -857,6 +857,12 @@ core run back to back and the two cores run at once.
    * - ``starved_300``, ``starved_split_4_8``
      - 95 %, 97 %
      - reads refused so often that a block waits for its words
+   * - ``timing_W0_W1_L_a`` to ``_d``
+     - 40 %
+     - four hashes of each of six sizes, from an empty input to 15 + 15
+       words and 1,000 bytes, with other data and addresses but one grant
+       pattern seeded in the handshake cycle, two back to back on each core.
+       Copies b and c must take the cycles of copy a.
    * - ``seed_only``, ``prefix_message``, ``r_a_message``,
        ``r_then_a_message``, ``segments_only``, ``segment_only``
      - 0 to 60 %

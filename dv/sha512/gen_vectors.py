@@ -56,12 +56,16 @@ class Allocator:
 
 
 class Case:
-    def __init__(self, name, core, refuse, pieces, message, rng, alloc):
-        """pieces: byte strings of the segments, message: bytes."""
+    def __init__(self, name, core, refuse, pieces, message, rng, alloc, pattern=0, match="-"):
+        """pieces: byte strings of the segments, message: bytes. A nonzero
+        pattern seeds the bench's grant draws at the handshake, and match
+        names an earlier case whose cycle count must be equal."""
         assert len(pieces) <= 2 and len(message) <= MSG_BYTES_MAX
         self.name = name
         self.core = core
         self.refuse = refuse
+        self.pattern = pattern
+        self.match = match
         self.segments = []
         self.load = []
         for piece in pieces:
@@ -84,7 +88,7 @@ class Case:
     def lines(self):
         (s0b, s0w), (s1b, s1w) = self.segments
         out = [f"case {self.name} {self.core} {self.refuse} {s0b} {s0w} {s1b} {s1w} "
-               f"{self.msg_base} {self.msg_bytes} {self.dst} {self.cycles}"]
+               f"{self.msg_base} {self.msg_bytes} {self.dst} {self.cycles} {self.pattern} {self.match}"]
         for base, words in self.load:
             if words:
                 out.append(f"load {base} {len(words)}")
@@ -102,8 +106,9 @@ class Group:
         self.cases = []
         self.alloc = [Allocator(rng), Allocator(rng)]
 
-    def add(self, name, core, refuse, pieces, message):
-        self.cases.append(Case(name, core, refuse, pieces, message, self.rng, self.alloc[core]))
+    def add(self, name, core, refuse, pieces, message, pattern=0, match="-"):
+        self.cases.append(Case(name, core, refuse, pieces, message, self.rng, self.alloc[core],
+                               pattern, match))
 
     def lines(self):
         out = [f"group {self.name} {self.cut} {len(self.cases)}"]
@@ -187,6 +192,20 @@ def main():
     group.add("starved_300", 0, 95, [], data(300))
     group.add("starved_split_4_8", 1, 97, [data(32), data(64)], data(77))
     groups.append(group)
+
+    # Equal lengths, other data and addresses, and one grant pattern give
+    # equal cycle counts
+    for index, (w0, w1, length) in enumerate([(0, 0, 0), (0, 0, 111), (0, 0, 112), (4, 0, 200),
+                                              (4, 4, 256), (15, 15, 1000)]):
+        name = f"timing_{w0}_{w1}_{length}"
+        group = Group(name, rng)
+        pattern = 1000 + index
+        # Copy d runs beside a, so c and b compare with a finished case
+        for copy, core in (("a", 0), ("b", 0), ("d", 1), ("c", 1)):
+            pieces = [data(8 * w0), data(8 * w1)]
+            match = "-" if copy in "ad" else f"{name}_a"
+            group.add(f"{name}_{copy}", core, 40, pieces, data(length), pattern, match)
+        groups.append(group)
 
     # Inputs of the signing steps, and segments with an empty message
     prefix, r_enc, a_enc = data(32), data(32), data(32)

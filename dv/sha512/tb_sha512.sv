@@ -78,7 +78,16 @@ module tb_sha512;
   int unsigned strobe_count [CORES];
   int unsigned reads_refused[CORES];
   opaddr_t     expect_wr    [CORES];
+  int unsigned next_pattern [CORES];
+  int unsigned pattern      [CORES];
+  int unsigned draw;
   longint      cycle;
+
+  function automatic int unsigned xorshift(int unsigned value);
+    value = value ^ (value << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
 
   for (genvar core = 0; core < CORES; core++) begin : g_port
     assign mem_rd_grant[core] = mem_rd_valid[core] && rd_allow[core];
@@ -90,6 +99,8 @@ module tb_sha512;
     cycle = 0;
     for (int core = 0; core < CORES; core++) begin
       refuse_pct[core]    = 0;
+      next_pattern[core]  = 0;
+      pattern[core]       = 0;
       rd_allow[core]      = 1'b1;
       wr_allow[core]      = 1'b1;
       rd_grant_d1[core]   = 1'b0;
@@ -122,8 +133,19 @@ module tb_sha512;
       if (wr_valid[core]) begin
         strobe_count[core] <= strobe_count[core] + 1;
       end
-      rd_allow[core] <= $urandom_range(99) >= refuse_pct[core];
-      wr_allow[core] <= $urandom_range(99) >= refuse_pct[core];
+      // A case with a grant pattern draws from its own generator, seeded in
+      // the handshake cycle, so equal commands see equal grants.
+      draw = (cmd_valid[core] && cmd_ready[core]) ? next_pattern[core] : pattern[core];
+      if (draw != 0) begin
+        draw = xorshift(draw);
+        rd_allow[core] <= draw % 100 >= refuse_pct[core];
+        draw = xorshift(draw);
+        wr_allow[core] <= draw % 100 >= refuse_pct[core];
+        pattern[core]  <= draw;
+      end else begin
+        rd_allow[core] <= $urandom_range(99) >= refuse_pct[core];
+        wr_allow[core] <= $urandom_range(99) >= refuse_pct[core];
+      end
     end
   end
 
@@ -152,10 +174,13 @@ module tb_sha512;
     int unsigned refuse;
     sha_cmd_t    cmd;
     int          cycles;
+    int unsigned pattern;
+    string       match;
     word_t       digest[SHA_DIGEST_WORDS];
   } case_t;
 
-  case_t group_cases[MAX_CASES];
+  case_t  group_cases[MAX_CASES];
+  longint case_cycles[string];
 
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
@@ -171,9 +196,10 @@ module tb_sha512;
 
     core   = test.core;
     errors = 0;
-    refuse_pct[core] <= test.refuse;
-    cmd_valid[core]  <= 1'b1;
-    cmd[core]        <= test.cmd;
+    refuse_pct[core]   <= test.refuse;
+    next_pattern[core] <= test.pattern;
+    cmd_valid[core]    <= 1'b1;
+    cmd[core]          <= test.cmd;
     @(posedge clk);
     timeout = 0;
     while (!cmd_ready[core] && timeout < CASE_TIMEOUT) begin
@@ -214,7 +240,19 @@ module tb_sha512;
       $display("%s: %0d cycles, expected %0d", test.name, cycles, test.cycles);
       errors++;
     end
-    refuse_pct[core] <= 0;
+    if (test.match != "-") begin
+      if (!case_cycles.exists(test.match)) begin
+        $display("%s: no case %s to compare with", test.name, test.match);
+        errors++;
+      end else if (cycles != case_cycles[test.match]) begin
+        $display("%s: %0d cycles, %s took %0d", test.name, cycles, test.match,
+                 case_cycles[test.match]);
+        errors++;
+      end
+    end
+    case_cycles[test.name] = cycles;
+    refuse_pct[core]   <= 0;
+    next_pattern[core] <= 0;
   endtask
 
   // Cases of one core run back to back, both cores side by side
@@ -298,8 +336,10 @@ module tb_sha512;
     int unsigned dst_base;
     int unsigned addr;
     int          cycles;
+    int unsigned grant_pattern;
+    string       match;
     int unsigned case_count;
-    word_t       words      [$];
+    word_t       words         [$];
 
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -322,7 +362,7 @@ module tb_sha512;
       end else if (keyword == "case") begin
         code = $fscanf(
             file,
-            "%s %d %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d %d %s",
             group_cases[case_count].name,
             core,
             refuse,
@@ -333,9 +373,13 @@ module tb_sha512;
             msg_base,
             msg_bytes,
             dst_base,
-            cycles
+            cycles,
+            grant_pattern,
+            match
         );
-        if (code != 11 || core >= CORES) $fatal(1, "bad case line in %s", group_name);
+        if (code != 13 || core >= CORES) $fatal(1, "bad case line in %s", group_name);
+        group_cases[case_count].pattern          = grant_pattern;
+        group_cases[case_count].match            = match;
         group_cases[case_count].core             = core;
         group_cases[case_count].refuse           = refuse;
         group_cases[case_count].cycles           = cycles;
