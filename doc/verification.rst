@@ -869,10 +869,10 @@ core run back to back and the two cores run at once.
      - the inputs of the signing steps, and segments with an empty message
    * - ``reset_cut_C`` and ``reset_after_C``
      - 0 %
-     - reset for three cycles at C = 5, 90, 150 and 200 cycles into a
-       three-block hash, with no digest word written and every request,
-       ready and idle low in reset, then a hash offered in the first cycle
-       after reset
+     - reset for three cycles after cycle C of a three-block hash, at C = 5,
+       90, 150 and 200 with no digest word written and at C = 269 and 272
+       with exactly the first one and four written, every request, ready and
+       idle low in reset, then a hash offered in the first cycle after reset
 
 ``make test-sha512-gate`` runs the same cases on the netlist of ``make
 synth-unit SYN_UNIT=ipk_sha512 RTL_LIST=rtl/ipk_sha512.f``, whose registers

@@ -17,9 +17,11 @@ SEG_WORDS_MAX = 15
 MSG_BYTES_MAX = 16384
 DIGEST_WORDS = 8
 
-# Cycles from the command handshake to idle with every grant given
+# Cycles from the command handshake to idle with every grant given, and to
+# the first digest write
 FILL_CYCLES = 28
 BLOCK_CYCLES = 83
+FIRST_WRITE = 20
 
 
 def blocks(input_bytes):
@@ -102,6 +104,7 @@ class Group:
     def __init__(self, name, rng, cut=0):
         self.name = name
         self.cut = cut
+        self.writes = 0
         self.rng = rng
         self.cases = []
         self.alloc = [Allocator(rng), Allocator(rng)]
@@ -111,7 +114,7 @@ class Group:
                                pattern, match))
 
     def lines(self):
-        out = [f"group {self.name} {self.cut} {len(self.cases)}"]
+        out = [f"group {self.name} {self.cut} {self.writes} {len(self.cases)}"]
         for case in self.cases:
             out += case.lines()
         out.append("endgroup")
@@ -218,10 +221,13 @@ def main():
     group.add("segment_only", 1, 60, [data(8)], b"")
     groups.append(group)
 
-    # Reset in the second block of a three-block hash, then a correct hash
-    # from the first cycle after reset
-    for cut in (5, 90, 150, 200):
+    # Reset in the fill, in each block and between digest writes of a
+    # three-block hash, then a correct hash from the first cycle after reset.
+    # The hash ends its cycle C when the reset is asserted.
+    first_write = FIRST_WRITE + BLOCK_CYCLES * blocks(32 + 300)
+    for cut in (5, 90, 150, 200, first_write, first_write + 3):
         group = Group(f"reset_{cut}", rng, cut=cut)
+        group.writes = min(max(cut - first_write + 1, 0), DIGEST_WORDS)
         group.add(f"reset_cut_{cut}", 0, 0, [prefix], data(300))
         group.add(f"reset_after_{cut}", 0, 0, [r_enc, a_enc], data(200))
         groups.append(group)

@@ -267,9 +267,10 @@ module tb_sha512;
     end
   endtask
 
-  // The first case is cut by reset, which must leave its digest unwritten,
-  // and the second is offered in the first cycle after reset.
-  task automatic run_reset_group(input int unsigned cut);
+  // The first case is cut by reset, which must leave exactly the given
+  // number of digest words written, and the second is offered in the first
+  // cycle after reset.
+  task automatic run_reset_group(input int unsigned cut, input int unsigned writes);
     case_t       test;
     int unsigned errors;
     longint      cycles;
@@ -295,12 +296,16 @@ module tb_sha512;
       @(posedge clk);
     end
     rst_n <= 1'b1;
-    if (write_count[0] != 0) begin
-      $display("%s: %0d digest words written before reset", test.name, write_count[0]);
+    if (write_count[0] != writes) begin
+      $display("%s: %0d digest words written before reset, expected %0d", test.name,
+               write_count[0], writes);
       errors++;
     end
     for (int i = 0; i < SHA_DIGEST_WORDS; i++) begin
-      if (mem[0][test.cmd.dst_base+opaddr_t'(i)] === test.digest[i]) errors++;
+      if ((mem[0][test.cmd.dst_base+opaddr_t'(i)] === test.digest[i]) != (i < writes)) begin
+        $display("%s: digest word %0d is %h", test.name, i, mem[0][test.cmd.dst_base+opaddr_t'(i)]);
+        errors++;
+      end
     end
     report(test.name, errors, longint'(cut));
     run_case(group_cases[1], errors, cycles);
@@ -324,6 +329,7 @@ module tb_sha512;
     string       keyword;
     string       group_name;
     int unsigned cut;
+    int unsigned writes;
     int unsigned count;
     int unsigned core;
     int unsigned refuse;
@@ -356,8 +362,8 @@ module tb_sha512;
       if (keyword == "done") break;
 
       if (keyword == "group") begin
-        code = $fscanf(file, "%s %d %d", group_name, cut, count);
-        if (code != 3 || count > MAX_CASES) $fatal(1, "bad group line");
+        code = $fscanf(file, "%s %d %d %d", group_name, cut, writes, count);
+        if (code != 4 || count > MAX_CASES) $fatal(1, "bad group line");
         case_count = 0;
       end else if (keyword == "case") begin
         code = $fscanf(
@@ -407,7 +413,7 @@ module tb_sha512;
         case_count++;
       end else if (keyword == "endgroup") begin
         if (cut != 0) begin
-          run_reset_group(cut);
+          run_reset_group(cut, writes);
         end else begin
           fork
             run_core(0, case_count);
