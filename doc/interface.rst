@@ -28,8 +28,10 @@ for every key and message, and whether the other thread is idle or busy, as
 long as the bus keeps within the budget (section `Cycle counts and deadlines`_).
 
 All multi-byte values in host memory are little-endian except the operands and
-results, which are big-endian byte strings. Bit and byte numbers count from 0
-at the least significant end.
+results. These are big-endian byte strings, apart from those of the Ed25519 job
+types, which are the byte strings of RFC 8032 as they are (section
+`Ed25519 job types`_). Bit and byte numbers count from 0 at the least
+significant end.
 
 Ports
 =====
@@ -635,13 +637,16 @@ every slot state and are cleared when the slot is zeroized.
      - SLOT_TYPE
      - RW, LOADING only
      - 0
-     - [1:0] key type: 0 RSA_CRT, 1 ECC. Values above 1 are refused
+     - [1:0] key type: 0 RSA_CRT, 1 ECC, 2 ED25519. In this release values
+       above 1 are refused, and 2 is accepted from the release that runs the
+       Ed25519 job types
    * - 0x018
      - SLOT_BITS
      - RW, LOADING only
      - 0
-     - [12:0] modulus bits (RSA N, ECC field prime p). [28:16] auxiliary bits
-       (RSA public exponent e, ECC group order n)
+     - [12:0] modulus bits (RSA N, ECC field prime p, 256 for an ED25519
+       seed). [28:16] auxiliary bits (RSA public exponent e, ECC group order
+       n), not used by ED25519
    * - 0x01C
      - SLOT_OWNER
      - RW, LOADING only
@@ -652,7 +657,8 @@ every slot state and are cleared when the slot is zeroized.
      - RW, LOADING only
      - 0
      - [15:0] job types allowed: [0] DH, [1] RSA_CRT, [2] ECDSA_SIGN,
-       [3] ECDH, [4] X25519. Bits 15:5 are held and have no meaning
+       [3] ECDH, [4] X25519, [5] ED25519_SIGN, [6] ED25519_PUBKEY. Bits 15:7
+       are held and have no meaning
    * - 0x024
      - SLOT_STATUS
      - RO
@@ -836,6 +842,58 @@ words, and the rest of its field stays zero.
      - 12
      - R^2 mod n
 
+An ED25519 slot holds the 32-byte seed of RFC 8032, and its preparation
+writes the expanded key and the public key A = [s]B into the prepared area.
+Byte strings are held as stream words, in which byte 8i + j of the string is
+bits 63 - 8j down to 56 - 8j of word i. A seed that begins with the bytes
+9d 61 b1 9d ef fd 5a 60 therefore has 0x9D61B19DEFFD5A60 as word 0. Integers
+are held least significant word first, like every other field. The layout of
+an ED25519 slot is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Word address
+     - Words
+     - Form
+     - Field
+   * - 0
+     - 4
+     - stream words
+     - seed, the 32-byte secret key
+   * - 192
+     - 4
+     - integer
+     - prepared: s, the low 32 bytes of SHA-512(seed) read little-endian and
+       clamped as RFC 8032 gives
+   * - 196
+     - 4
+     - stream words
+     - prepared: prefix, the high 32 bytes of SHA-512(seed)
+   * - 200
+     - 4
+     - stream words
+     - prepared: A_enc, the 32-byte encoding of A
+   * - 204
+     - 4
+     - integer
+     - prepared: x of A, below p = 2^255 - 19
+   * - 208
+     - 4
+     - integer
+     - prepared: y of A, below p
+
+The other words of the prepared area stay 0. The preparation hashes the seed
+twice and computes A twice, each time with its own blinding (section
+`Ed25519 job types`_). It writes the prepared fields and ends with OK only
+when both hashes agree, both points agree, A lies on the curve and A_enc is
+the encoding of A. Otherwise it ends with FAULT and the slot is zeroized, as
+after every preparation that does not end with OK. Every seed can be prepared,
+so a correct engine never refuses one. The root of trust writes 256 to
+SLOT_BITS[12:0] of an ED25519 slot, because both Ed25519 job types have
+L = 32.
+
 The size of a slot's key in bytes is ceil(SLOT_BITS[12:0] / 8). A job that uses
 a slot must have L equal to this size.
 
@@ -934,7 +992,7 @@ A descriptor is eight little-endian 64-bit words. Its fields are listed below.
    * - 0
      - [8]
      - KEY_SLOT
-     - the private key, scalar and curve come from a key slot
+     - the private key, scalar, seed and curve come from a key slot
    * - 0
      - [9]
      - GEN_POINT
@@ -958,8 +1016,8 @@ A descriptor is eight little-endian 64-bit words. Its fields are listed below.
    * - 0
      - [63:48]
      - e_bytes
-     - E, the byte length of the exponent, digest or long operand. Ignored
-       by job types that have no such input
+     - E, the byte length of the exponent, digest, message or long operand.
+       Ignored by job types that have no such input
    * - 1
      - [63:0]
      - src_addr
@@ -991,6 +1049,8 @@ otherwise. Results are fully reduced and padded with leading zero bytes to their
 length. Only the bytes of the results are written, and bytes before and after
 them in host memory keep their contents. An operand that is shorter than the
 internal register is zero-extended, and a modulus can have leading zero bytes.
+The Ed25519 job types take and give byte strings instead (section
+`Ed25519 job types`_).
 
 Job types of this release
 -------------------------
@@ -998,8 +1058,9 @@ Job types of this release
 The job types of this release are MODEXP, DH, RSA_CRT, MODMUL, MODADD, MODSUB,
 MODRED, MODINV, ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519. Every other job type
 in the table answers UNSUPPORTED, and its format is kept so that later releases
-implement it without change. Of the job types of this release RSA_CRT,
-ECDSA_SIGN and ECDH allow KEY_SLOT, and only ECDH allows GEN_POINT.
+implement it without change. These are ED25519_SIGN and ED25519_PUBKEY. Of the
+job types of this release RSA_CRT, ECDSA_SIGN and ECDH allow KEY_SLOT, and only
+ECDH allows GEN_POINT.
 
 The job types are listed below. In the inputs column every length is L unless
 given, and "curve" stands for p, a, b, n, Gx and Gy of L bytes each, in that
@@ -1089,6 +1150,18 @@ order.
      - 
      - scalar k, u-coordinate u
      - u-coordinate
+   * - 0x14
+     - ED25519_SIGN
+     - 32
+     - 0 to 16,384
+     - message M (E), seed (32) unless KEY_SLOT
+     - signature R_enc, S (32 each)
+   * - 0x15
+     - ED25519_PUBKEY
+     - 32
+     - 
+     - seed (32) unless KEY_SLOT
+     - public key A_enc (32)
 
 The rules below complete the table.
 
@@ -1119,11 +1192,12 @@ The rules below complete the table.
   ceil(SLOT_BITS[28:16] / 8), limited to 1 to 8.
 * MODINV gives a^(p-2) mod p, the inverse of a when p is prime, and 0 for
   a = 0. The engine does not check that p is prime.
-* KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN and ECDH, and GEN_POINT for
-  ECDH only. No job format reads a slot for DH or X25519, so policy bits 0
-  and 4 have no effect. With KEY_SLOT the curve is taken only from the slot,
-  and the descriptor supplies none. The scalar or key then comes from the
-  slot and is left out of the input buffer.
+* KEY_SLOT is allowed for RSA_CRT, ECDSA_SIGN, ECDH, ED25519_SIGN and
+  ED25519_PUBKEY, and GEN_POINT for ECDH only. No job format reads a slot for
+  DH or X25519, so policy bits 0 and 4 have no effect. With KEY_SLOT the
+  curve is taken only from the slot, and the descriptor supplies none. The
+  scalar or key then comes from the slot and is left out of the input
+  buffer.
 * ECDSA signs and verifies the digest's leftmost bits, truncated to the bit
   length of n as in FIPS 186-5. The nonce is drawn from the entropy port.
 * The curve y^2 = x^3 + ax + b must have an odd prime p and a generator G of
@@ -1184,6 +1258,121 @@ The rules below complete the table.
   correct outputs satisfy it for every u other than 0, including points of
   small order, points on the twist and kP at infinity. For u = 0 the result is
   0 without the check, because the ladder's sum step then gives (0 : 0).
+
+Ed25519 job types
+-----------------
+
+ED25519_SIGN and ED25519_PUBKEY compute Ed25519 as RFC 8032 (Edwards-Curve
+Digital Signature Algorithm, section 5.1) defines it, without context or
+prehash. This release answers UNSUPPORTED for both, because the engine does
+not run them yet. Their format is fixed by this section, so the release that
+runs them implements it without change, and a descriptor of either is checked
+against it before UNSUPPORTED is given.
+
+Inputs and outputs are the byte strings of RFC 8032 in the order in which RFC
+8032 prints them, and software copies them to and from the buffers unchanged.
+The seed is the 32-byte secret key, the message M has E bytes, the signature
+is R_enc followed by S (64 bytes) and the public key A_enc has 32 bytes. The
+test vectors of RFC 8032, section 7.1, are therefore used as printed. Where
+RFC 8032 reads 32 or 64 bytes as an integer, it reads them little-endian, and
+so does the engine. The rules of the descriptor are listed below. A descriptor
+that breaks one is MALFORMED, and nothing beyond it is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - ED25519_SIGN
+     - ED25519_PUBKEY
+   * - L
+     - 32
+     - 32
+   * - E
+     - message length, 0 to 16,384
+     - ignored
+   * - KEY_SLOT
+     - allowed
+     - allowed
+   * - GEN_POINT
+     - not allowed
+     - not allowed
+
+With KEY_SLOT the seed comes from the slot and is left out of the input
+buffer, so ED25519_PUBKEY then reads no input. The slot must be READY, have
+key type ED25519, the queue's owner tag, a key size of 32 bytes and policy bit
+5 for ED25519_SIGN or 6 for ED25519_PUBKEY. Otherwise the job ends with
+KEY_ACCESS. The job takes s, the prefix, A_enc and A from the slot's prepared
+area (section `Slot word layout`_). With an inline seed the job expands the
+seed itself, taking s as the clamped low half of SHA-512(seed), the prefix as
+its high half and A = [s]B. ED25519_PUBKEY returns A_enc. ED25519_SIGN returns the
+signature of RFC 8032, section 5.1.6, which is the same for a slot seed and
+for the same seed inline.
+
+The message is read from host memory once, and every hash of the job reads
+that copy. A message of 0 bytes is not read. Every seed and every message of
+0 to 16,384 bytes can be signed, including those whose nonce r, challenge k or
+response S is 0 or L - 1 modulo L, where L is the order of B. The two job
+types have no job error other than FAULT.
+
+Each product with the base point runs the X25519 ladder on u = 9 over the
+scalar plus t·L, from a start point with a random projective Z. It draws two
+entropy words, t and then Z with bit 0 forced to 1. ED25519_SIGN therefore
+draws two words with KEY_SLOT and four with an inline seed, ED25519_PUBKEY none
+with KEY_SLOT and two with an inline seed, and the preparation of a slot four.
+The result does not depend on them.
+
+Before a result leaves the engine the job checks it, and a check that fails
+ends the job with FAULT with nothing written. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Job type
+     - Checks, all of which must hold
+   * - ED25519_SIGN
+     - r and k, hashed again from the message copy, equal the values from
+       which R and S were computed. With an inline seed, s and the prefix,
+       hashed again from the seed, equal those used. A lies on the curve and
+       A_enc is its encoding. S is below L. The encoding of [S]B - [k]A equals
+       R_enc
+   * - ED25519_PUBKEY
+     - A lies on the curve and A_enc is its encoding
+
+The status codes of the two job types are listed below in the order of
+section `Status codes`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Status
+     - Cause
+   * - MALFORMED
+     - L other than 32, E above 16,384 for ED25519_SIGN, GEN_POINT or a
+       reserved bit set
+   * - UNSUPPORTED
+     - every descriptor that is not malformed, in this release
+   * - KEY_ACCESS
+     - with KEY_SLOT, a slot that breaks the rules above
+   * - DMA_ERROR
+     - SLVERR or DECERR on the descriptor fetch, or on the read of the message
+       or the seed
+   * - FAULT
+     - a check before release that fails, or a parity error
+   * - WRITE_ERROR
+     - SLVERR or DECERR on the write of the result
+   * - OK
+     - the 64-byte signature or the 32-byte public key was written
+
+Both cycle counts of ED25519_SIGN depend only on E, KEY_SLOT and B, and those
+of ED25519_PUBKEY only on KEY_SLOT and B. They do not depend on the seed, the
+message bytes or whether the other thread is idle or busy. The message and
+the seed are separate operand reads of the load deadline. ED25519_SIGN with
+KEY_SLOT and a message of up to 256 bytes takes at most 320,000 cycles from
+the SQ_TAIL doorbell write to the record write, with the reset value of
+BUS_BUDGET on a bus of 64-cycle read latency without backpressure.
 
 Completion record
 =================
@@ -1275,8 +1464,9 @@ contents of the output buffer are not defined. The codes are listed below.
    * - 0x07
      - FAULT
      - job
-     - a parity error, a failed verify-after-sign, a failed curve check or a
-       prepared slot constant that fails its check
+     - a parity error, a failed verify-after-sign, a failed curve check, a
+       prepared slot constant that fails its check or a failed check of an
+       Ed25519 result
    * - 0x08
      - UNSUPPORTED
      - job
@@ -1487,6 +1677,10 @@ below.
    * - A thread waiting for entropy while the other thread's pool is refilled
      - The thread waits before it takes a job, outside its counts, and words
        keep the fixed alternation
+   * - Host writes to the message of an ED25519_SIGN job while the job reads
+       it
+     - Order free for each byte. The message is read once, and the signature
+       is that of the bytes read
    * - Reset while both threads are busy
      - Section `Reset`_
 
