@@ -46,6 +46,8 @@ OP_ECDSA_SIGN = 0x10
 OP_ECDSA_VERIFY = 0x11
 OP_ECDH = 0x12
 OP_X25519 = 0x13
+OP_ED25519_SIGN = 0x14
+OP_ED25519_PUBKEY = 0x15
 
 FLAG_KEY_SLOT = 0x01
 FLAG_GEN_POINT = 0x02
@@ -64,6 +66,8 @@ OP_RULES = {
     OP_ECDSA_VERIFY: (24, 66, 0),
     OP_ECDH: (24, 66, FLAG_KEY_SLOT | FLAG_GEN_POINT),
     OP_X25519: (32, 32, 0),
+    OP_ED25519_SIGN: (32, 32, FLAG_KEY_SLOT),
+    OP_ED25519_PUBKEY: (32, 32, FLAG_KEY_SLOT),
 }
 
 # Job types computed in this release
@@ -150,7 +154,8 @@ SS_ZEROIZING = 4
 SLOT_KEY_WORDS = 192
 
 # Policy bit and key type that a job naming a slot needs
-POLICY_BIT = {OP_DH: 0, OP_RSA_CRT: 1, OP_ECDSA_SIGN: 2, OP_ECDH: 3, OP_X25519: 4}
+POLICY_BIT = {OP_DH: 0, OP_RSA_CRT: 1, OP_ECDSA_SIGN: 2, OP_ECDH: 3, OP_X25519: 4, OP_ED25519_SIGN: 5,
+              OP_ED25519_PUBKEY: 6}
 SLOT_TYPE_OF = {OP_RSA_CRT: 0, OP_ECDSA_SIGN: 1, OP_ECDH: 1}
 RSA_SLOT_FIELDS = {"p": (0, 32), "q": (32, 32), "dp": (64, 32), "dq": (96, 32), "qinv": (128, 32),
                    "e": (160, 1)}
@@ -304,6 +309,8 @@ def check_descriptor(desc):
     if desc.opcode == OP_RSA_CRT and not desc.flags & FLAG_KEY_SLOT and not 1 <= desc.e_bytes <= 512:
         return ST_MALFORMED
     if desc.opcode in (OP_ECDSA_SIGN, OP_ECDSA_VERIFY) and not 1 <= desc.e_bytes <= 66:
+        return ST_MALFORMED
+    if desc.opcode == OP_ED25519_SIGN and desc.e_bytes > 16384:
         return ST_MALFORMED
     return None
 
