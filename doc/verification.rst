@@ -123,8 +123,9 @@ isolation and interrupts are in ``dv/model/gen_top_queues.py``, which the
 generator imports. ``make test-top`` writes the default set again, fails if
 any script differs from the committed one, and runs the scripts. ``make top-scripts`` rewrites the committed scripts.
 
-The model's arithmetic is checked by its self-test (``dv/model/test_model.py``)
-against code outside the model, and its slot, owner-tag and interrupt rules by
+The model's arithmetic is checked by its self-test (``dv/model/test_model.py``
+and, for the Ed25519 job types, ``dv/model/test_ed25519.py``) against code
+outside the model, and its slot, owner-tag and interrupt rules by
 ``dv/model/test_queues.py``, as listed below.
 
 .. list-table::
@@ -180,6 +181,23 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
        benches read as well
    * - KEY_ACCESS for another owner, a clear policy bit, a wrong key type, a
        wrong L, an empty slot, and after ZEROIZE
+     - values written in the test
+   * - Ed25519 vectors of RFC 8032, section 7.1 (TEST 1, TEST 2, TEST 3,
+       TEST 1024 and TEST SHA(abc)), by the plain route and as ED25519_SIGN
+       and ED25519_PUBKEY jobs
+     - ``dv/tests/fixtures/rfc8032_ed25519.txt``
+   * - ED25519_SIGN and ED25519_PUBKEY with six named seeds, inline and from a
+       slot, on messages of 0, 1, 111, 112, 127, 128, 239, 240, 256 and
+       16,384 bytes, and the prepared words of an ED25519 slot
+     - the cryptography package's Ed25519 signatures, verification and public
+       keys
+   * - the engine's route (blinded ladder on u = 9, y-recovery, map and the
+       selects at infinity) at scalars 0, L - 1, L, 2L - 1 and 5L - 1, nonces
+       r of 0 and L - 1, and both check routes with S and k of 0, 1 and L - 1
+     - the plain group law in extended and in affine coordinates, and the
+       package's verification of the signatures with forced nonces
+   * - Ed25519 descriptor rules, UNSUPPORTED in this release, KEY_ACCESS, bus
+       errors and FAULT for forced prepared-area words
      - values written in the test
 
 Script format

@@ -18,7 +18,7 @@ test-top: $(addprefix top-part-,$(TOP_PARTS))
 
 top-list:
 	mkdir -p $(TOP_BUILD) $(BUILD)/model
-	cd dv/model && $(PYTHON) -m unittest -q test_model test_queues
+	cd dv/model && $(PYTHON) -m unittest -q test_model test_queues test_ed25519
 	$(PYTHON) dv/model/gen_top_tests.py --out $(BUILD)/model/cases $(TOP_LONG) \
 	  --check $(TOP_CASES) --list $(TOP_BUILD)/scripts.txt
 	if [ -n "$(TOP_SCRIPT)" ]; then \
