@@ -547,6 +547,14 @@ with their seeds.
      - 132
      - Montgomery product time at 2,048 bits with both threads busy, from
        exponents of 8 and 16 bytes, at most 240 cycles
+   * - ed25519_formats
+     - 133
+     - ED25519_SIGN with messages of 0, 3 and 16,384 bytes and ED25519_PUBKEY,
+       inline and with KEY_SLOT on slots that are not loaded, each ending with
+       UNSUPPORTED beside a MODADD, and the queue goes on. Seven malformed
+       Ed25519 descriptors (E above 16,384, L other than 32, GEN_POINT, a
+       reserved bit) with nothing read beyond the descriptor. Slot type 2
+       refused, policy bits 5 and 6 held
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents

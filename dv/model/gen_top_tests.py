@@ -14,6 +14,7 @@ import ipk_model as m
 import ipk_numbers as nums
 from ipk_script import Script, POLL_TIMEOUT, job_cycle_bound
 
+import gen_top_ed25519
 import gen_top_queues
 
 GLOBAL_REGS = [m.REG_ID, m.REG_VERSION, m.REG_STATUS, m.REG_BUS_BUDGET, m.REG_IRQ_STATUS,
@@ -1118,8 +1119,8 @@ LONG = [
      lambda s: test_modexp_corners(s, (192, 256, 384, 512), False)),
 ]
 
-DEFAULT += gen_pk_tests.DEFAULT
-LONG += gen_pk_tests.LONG
+DEFAULT += gen_pk_tests.DEFAULT + gen_top_ed25519.DEFAULT
+LONG += gen_pk_tests.LONG + gen_top_ed25519.LONG
 
 
 def build(entry):
