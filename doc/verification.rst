@@ -109,6 +109,16 @@ X25519) are computed by a subclass of the engine model in
 and the key-slot access rules. The model's own ECDSA nonce comes from a seeded
 generator, so its signature bytes are never compared with the design's.
 
+The Ed25519 job types answer UNSUPPORTED in both of these models, as in this
+release. A further subclass in ``dv/model/ipk_ed25519.py`` computes them as
+the release that runs them will, with inline and slot seeds, the slot type,
+its preparation and the checks before release. Its blinding words come from a
+seeded generator, but an Ed25519 signature does not depend on them, so its
+bytes can be compared with the design's. The module also holds the engine's
+intermediate values (the blinded ladder on u = 9, y-recovery, the map to
+Edwards coordinates, the selects for a ladder output at infinity and both
+check routes) for the sequencer benches.
+
 The model runs jobs one at a time, so a script reads a register that depends
 on the progress of jobs only after it has waited for the records that settle
 it. Where two jobs of one queue are taken by both threads before an error
