@@ -1508,7 +1508,9 @@ Cycle counts and deadlines
 
 Each job passes through the phases fetch, load, execute and store on its
 thread. total_cycles starts in the cycle the job is granted. exec_cycles counts
-from the end of the load phase to the end of the job's program. Fetch, load and store end at deadlines
+from the end of the load phase to the end of the job's program. A job that
+ends with UNSUPPORTED runs the first instruction of the program, which gives
+that status, so its exec_cycles is not zero. Fetch, load and store end at deadlines
 computed from public values, and a phase that finishes early waits for its
 deadline. The deadlines are listed below, with B the value of BUS_BUDGET when
 the job was granted.

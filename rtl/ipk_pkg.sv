@@ -20,6 +20,7 @@ package ipk_pkg;
   localparam int unsigned WCOUNT_W        = 7;
   localparam int unsigned MAX_BYTES       = 512;
   localparam int unsigned BYTES_W         = 10;
+  localparam logic [15:0] ED25519_MSG_MAX_BYTES = 16'd16384;
 
   localparam int unsigned OPMEM_WORDS     = 4096;
   localparam int unsigned OPMEM_AW        = 12;
@@ -87,19 +88,21 @@ package ipk_pkg;
   // Job types
   // ---------------------------------------------------------------------------
   typedef enum logic [7:0] {
-    OP_MODEXP       = 8'h01,
-    OP_DH           = 8'h02,
-    OP_RSA_CRT      = 8'h03,
-    OP_MODMUL       = 8'h04,
-    OP_MODADD       = 8'h05,
-    OP_MODSUB       = 8'h06,
-    OP_MODRED       = 8'h07,
-    OP_MODINV       = 8'h08,
-    OP_ECDSA_SIGN   = 8'h10,
-    OP_ECDSA_VERIFY = 8'h11,
-    OP_ECDH         = 8'h12,
-    OP_X25519       = 8'h13,
-    OP_SLOT_PREP    = 8'h1F
+    OP_MODEXP         = 8'h01,
+    OP_DH             = 8'h02,
+    OP_RSA_CRT        = 8'h03,
+    OP_MODMUL         = 8'h04,
+    OP_MODADD         = 8'h05,
+    OP_MODSUB         = 8'h06,
+    OP_MODRED         = 8'h07,
+    OP_MODINV         = 8'h08,
+    OP_ECDSA_SIGN     = 8'h10,
+    OP_ECDSA_VERIFY   = 8'h11,
+    OP_ECDH           = 8'h12,
+    OP_X25519         = 8'h13,
+    OP_ED25519_SIGN   = 8'h14,
+    OP_ED25519_PUBKEY = 8'h15,
+    OP_SLOT_PREP      = 8'h1F
   } job_op_e;
 
   // Usage-policy bit of each job type in a key slot

@@ -35,6 +35,7 @@ module ipk_thread_decode
   logic        op_mod;
   logic        op_ecc;
   logic        op_x25519;
+  logic        op_ed25519;
   logic        key_slot_allowed;
   logic        gen_point_allowed;
 
@@ -48,10 +49,11 @@ module ipk_thread_decode
   assign op_mod = (opcode >= OP_MODEXP) && (opcode <= OP_MODINV);
   assign op_ecc = (opcode >= OP_ECDSA_SIGN) && (opcode <= OP_ECDH);
   assign op_x25519 = (opcode == OP_X25519);
-  assign op_known = op_mod || op_ecc || op_x25519;
+  assign op_ed25519 = (opcode == OP_ED25519_SIGN) || (opcode == OP_ED25519_PUBKEY);
+  assign op_known = op_mod || op_ecc || op_x25519 || op_ed25519;
 
   assign key_slot_allowed  = (opcode == OP_RSA_CRT) || (opcode == OP_ECDSA_SIGN) ||
-                             (opcode == OP_ECDH);
+                             (opcode == OP_ECDH) || op_ed25519;
   assign gen_point_allowed = (opcode == OP_ECDH);
 
   // ---------------------------------------------------------------------------
@@ -75,7 +77,7 @@ module ipk_thread_decode
       end
     end else if (op_ecc) begin
       n_ok = (n_bytes >= 16'd24) && (n_bytes <= 16'd66);
-    end else if (op_x25519) begin
+    end else if (op_x25519 || op_ed25519) begin
       n_ok = (n_bytes == 16'd32);
     end
   end
@@ -88,6 +90,7 @@ module ipk_thread_decode
       OP_RSA_CRT: e_ok = key_slot || ((e_bytes != '0) && (e_bytes <= 16'd512));
       OP_MODRED: e_ok = (e_bytes != '0) && (e_bytes <= 16'd512) && ({1'b0, e_bytes} <= n_bytes_x2);
       OP_ECDSA_SIGN, OP_ECDSA_VERIFY: e_ok = (e_bytes != '0) && (e_bytes <= 16'd66);
+      OP_ED25519_SIGN: e_ok = (e_bytes <= ED25519_MSG_MAX_BYTES);
       default: e_ok = 1'b1;
     endcase
   end

@@ -31,10 +31,11 @@ def job_cycle_bound(desc):
 
 def exec_rule(status):
     """What the record's exec_cycles must be: jobs that end in fetch or
-    load never execute, and a job that completes does."""
-    if status in (m.ST_MALFORMED, m.ST_UNSUPPORTED, m.ST_DMA_ERROR, m.ST_KEY_ACCESS):
+    load never execute, and a job that completes does. UNSUPPORTED is given
+    by the program's dispatch, so its job executes."""
+    if status in (m.ST_MALFORMED, m.ST_DMA_ERROR, m.ST_KEY_ACCESS):
         return "ZERO"
-    if status in (m.ST_OK, m.ST_WRITE_ERROR):
+    if status in (m.ST_OK, m.ST_WRITE_ERROR, m.ST_UNSUPPORTED):
         return "POSITIVE"
     return "ANY"
 

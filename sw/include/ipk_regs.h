@@ -193,6 +193,8 @@
 #define IPK_OP_ECDSA_VERIFY                 0x11u
 #define IPK_OP_ECDH                         0x12u
 #define IPK_OP_X25519                       0x13u
+#define IPK_OP_ED25519_SIGN                 0x14u
+#define IPK_OP_ED25519_PUBKEY               0x15u
 
 /* -----------------------------------------------------------------------------
  * Status codes
