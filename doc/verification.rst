@@ -109,6 +109,16 @@ X25519) are computed by a subclass of the engine model in
 and the key-slot access rules. The model's own ECDSA nonce comes from a seeded
 generator, so its signature bytes are never compared with the design's.
 
+The Ed25519 job types answer UNSUPPORTED in both of these models, as in this
+release. A further subclass in ``dv/model/ipk_ed25519.py`` computes them as
+the release that runs them will, with inline and slot seeds, the slot type,
+its preparation and the checks before release. Its blinding words come from a
+seeded generator, but an Ed25519 signature does not depend on them, so its
+bytes can be compared with the design's. The module also holds the engine's
+intermediate values (the blinded ladder on u = 9, y-recovery, the map to
+Edwards coordinates, the selects for a ladder output at infinity and both
+check routes) for the sequencer benches.
+
 The model runs jobs one at a time, so a script reads a register that depends
 on the progress of jobs only after it has waited for the records that settle
 it. Where two jobs of one queue are taken by both threads before an error
@@ -123,8 +133,9 @@ isolation and interrupts are in ``dv/model/gen_top_queues.py``, which the
 generator imports. ``make test-top`` writes the default set again, fails if
 any script differs from the committed one, and runs the scripts. ``make top-scripts`` rewrites the committed scripts.
 
-The model's arithmetic is checked by its self-test (``dv/model/test_model.py``)
-against code outside the model, and its slot, owner-tag and interrupt rules by
+The model's arithmetic is checked by its self-test (``dv/model/test_model.py``
+and, for the Ed25519 job types, ``dv/model/test_ed25519.py``) against code
+outside the model, and its slot, owner-tag and interrupt rules by
 ``dv/model/test_queues.py``, as listed below.
 
 .. list-table::
@@ -180,6 +191,23 @@ against code outside the model, and its slot, owner-tag and interrupt rules by
        benches read as well
    * - KEY_ACCESS for another owner, a clear policy bit, a wrong key type, a
        wrong L, an empty slot, and after ZEROIZE
+     - values written in the test
+   * - Ed25519 vectors of RFC 8032, section 7.1 (TEST 1, TEST 2, TEST 3,
+       TEST 1024 and TEST SHA(abc)), by the plain route and as ED25519_SIGN
+       and ED25519_PUBKEY jobs
+     - ``dv/tests/fixtures/rfc8032_ed25519.txt``
+   * - ED25519_SIGN and ED25519_PUBKEY with six named seeds, inline and from a
+       slot, on messages of 0, 1, 111, 112, 127, 128, 239, 240, 256 and
+       16,384 bytes, and the prepared words of an ED25519 slot
+     - the cryptography package's Ed25519 signatures, verification and public
+       keys
+   * - the engine's route (blinded ladder on u = 9, y-recovery, map and the
+       selects at infinity) at scalars 0, L - 1, L, 2L - 1 and 5L - 1, nonces
+       r of 0 and L - 1, and both check routes with S and k of 0, 1 and L - 1
+     - the plain group law in extended and in affine coordinates, and the
+       package's verification of the signatures with forced nonces
+   * - Ed25519 descriptor rules, UNSUPPORTED in this release, KEY_ACCESS, bus
+       errors and FAULT for forced prepared-area words
      - values written in the test
 
 Script format
@@ -529,6 +557,14 @@ with their seeds.
      - 132
      - Montgomery product time at 2,048 bits with both threads busy, from
        exponents of 8 and 16 bytes, at most 240 cycles
+   * - ed25519_formats
+     - 133
+     - ED25519_SIGN with messages of 0, 3 and 16,384 bytes and ED25519_PUBKEY,
+       inline and with KEY_SLOT on slots that are not loaded, each ending with
+       UNSUPPORTED beside a MODADD, and the queue goes on. Seven malformed
+       Ed25519 descriptors (E above 16,384, L other than 32, GEN_POINT, a
+       reserved bit) with nothing read beyond the descriptor. Slot type 2
+       refused, policy bits 5 and 6 held
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents
