@@ -1161,10 +1161,10 @@ The rules below complete the table.
   7748 gives an all-zero output (u = 0, points of small order and the point
   at infinity), and the job still ends with OK.
 * X25519 draws two entropy words. The scalar is blinded as k + t·h with t
-  the first word. The group order h is 8·l, the order of the curve group, when
-  the Legendre symbol of u^3 + 486662·u^2 + u is 0 or 1, and 4·l', the order
-  of the twist group, when it is -1 (l and l' are the prime factors of the two
-  orders). The ladder runs over 320 scalar bits whatever k and t are. The
+  the first word. The multiplier h is 8·l, the order of the curve group, when
+  the Legendre symbol of u^3 + 486662·u^2 + u is 0 or 1, and 8·l', twice the
+  order 4·l' of the twist group, when it is -1 (l and l' are the prime
+  factors of the two orders). The ladder runs over 320 scalar bits whatever k and t are. The
   second word, with bit 0 forced to 1, is the projective Z of the ladder's
   start point.
 * The ladder over the blinded scalar ends with (X2 : Z2) = kP and
@@ -1179,7 +1179,8 @@ The rules below complete the table.
   The result x must also satisfy x·Z2 = X2 modulo p, or be 0 where Z2 = 0
   modulo p, which covers the inversion and the conversion to canonical form.
   Where Z2 is not 0 modulo p, the double formed in every ladder step must
-  also have X other than 0 modulo p, which holds for every correct ladder.
+  also have X other than 0 modulo p, which holds for every correct ladder
+  with these multipliers and a clamped k.
   The relation holds exactly when x((k+1)P) is one of the roots x(kP ± P), and
   correct outputs satisfy it for every u other than 0, including points of
   small order, points on the twist and kP at infinity. For u = 0 the result is

@@ -1372,214 +1372,215 @@ module ipk_ucode_rom
       11'd1354: word = 111'h6500000000000000000000280000;  // end VERIFY_FAIL
       11'd1355: word = 111'h60000000000000008cc400000000;  // load d=SA kind=N
       11'd1356: word = 111'h60000000000000008d1c00000000;  // load d=SB kind=N
-      11'd1357: word = 111'h62600000000000008d7400000000;  // rand d=SC len=1
-      11'd1358: word = 111'h62600000000000008da000000000;  // rand d=SD len=1
+      11'd1357: word = 111'h62600000000000008d5400000000;  // rand d=SC len=1
+      11'd1358: word = 111'h62600000000000008d8800000000;  // rand d=SD len=1
       11'd1359: word = 111'h6300000000000000000000000000;  // exec
       11'd1360: word = 111'h3e30000000000000803000000000;  // xconst d=N imm=P25519 len=S3
       11'd1361: word = 111'h0200000000000000000000000064;  // call prep
-      11'd1362: word = 111'h3e300000000000008dd000300000;  // xconst d=AA imm=SCALAR_MASK len=S3
+      11'd1362: word = 111'h3e300000000000008de000300000;  // xconst d=AA imm=SCALAR_MASK len=S3
       11'd1363: word = 111'h3e300000000000008e3400380000;  // xconst d=BB imm=SCALAR_TOP len=S3
       11'd1364: word = 111'h3e300000000000008e7000400000;  // xconst d=DA imm=U_MASK len=S3
       11'd1365: word = 111'h3e300000000000008c9800080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
-      11'd1366: word = 111'h3b308cc48dd000008cc400000000;  // and d=SA a=SA b=AA len=S3
+      11'd1366: word = 111'h3b308cc48de000008cc400000000;  // and d=SA a=SA b=AA len=S3
       11'd1367: word = 111'h3c308cc48e3400008cc400000000;  // or d=SA a=SA b=BB len=S3
       11'd1368: word = 111'h3b308d1c8e7000008d1c00000000;  // and d=SB a=SB b=DA len=S3
-      11'd1369: word = 111'h29308d1c000080308f2800000000;  // csub d=SS a=SB c=N len=S3
-      11'd1370: word = 111'h20308f2800000000ffcc00000000;  // copy d=X1 a=SS len=S3
-      11'd1371: word = 111'h3c608da0811800008da000000000;  // or d=SD a=SD b=ONE len=1
-      11'd1372: word = 111'h3e300000000000008dd000100000;  // xconst d=AA imm=A24 len=S3
+      11'd1369: word = 111'h29308d1c000080308f1400000000;  // csub d=SS a=SB c=N len=S3
+      11'd1370: word = 111'h20308f1400000000ffcc00000000;  // copy d=X1 a=SS len=S3
+      11'd1371: word = 111'h3c608d88811800008d8800000000;  // or d=SD a=SD b=ONE len=1
+      11'd1372: word = 111'h3e300000000000008de000100000;  // xconst d=AA imm=A24 len=S3
       11'd1373: word = 111'h3e300000000000008e3400180000;  // xconst d=BB imm=A25519 len=S3
-      11'd1374: word = 111'h40038f2880c400008c1400004000;  // mm d=XU a=SS b=R2 more=1
-      11'd1375: word = 111'h400380c48dd000008c4c00004000;  // mm d=A24 a=R2 b=AA more=1
-      11'd1376: word = 111'h40038e3480c400008e8800004000;  // mm d=CB a=BB b=R2 more=1
-      11'd1377: word = 111'h400380c48da000008e7000000000;  // mm d=DA a=R2 b=SD
-      11'd1378: word = 111'h22308c148e8800008f6c00000000;  // add d=TT a=XU b=CB len=S3
-      11'd1379: word = 111'h400380c4811800008ed400004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd1380: word = 111'h40038c148f6c00008e3400000000;  // mm d=BB a=XU b=TT
-      11'd1381: word = 111'h22308e348ed400008f6c00000000;  // add d=TT a=BB b=EE len=S3
-      11'd1382: word = 111'h40038c148f6c0000830000000000;  // mm d=T[0] a=XU b=TT
-      11'd1383: word = 111'h02000000000000000000000005ee;  // call x_chain
+      11'd1374: word = 111'h40038f1480c400008c2800004000;  // mm d=XU a=SS b=R2 more=1
+      11'd1375: word = 111'h400380c48de000008c4c00004000;  // mm d=A24 a=R2 b=AA more=1
+      11'd1376: word = 111'h40038e3480c400008e9000004000;  // mm d=CB a=BB b=R2 more=1
+      11'd1377: word = 111'h400380c48d8800008e7000000000;  // mm d=DA a=R2 b=SD
+      11'd1378: word = 111'h22308c288e9000008f6c00000000;  // add d=TT a=XU b=CB len=S3
+      11'd1379: word = 111'h400380c4811800008ee800004000;  // mm d=EE a=R2 b=ONE more=1
+      11'd1380: word = 111'h40038c288f6c00008e3400000000;  // mm d=BB a=XU b=TT
+      11'd1381: word = 111'h22308e348ee800008f6c00000000;  // add d=TT a=BB b=EE len=S3
+      11'd1382: word = 111'h40038c288f6c0000830000000000;  // mm d=T[0] a=XU b=TT
+      11'd1383: word = 111'h02000000000000000000000005ef;  // call x_chain
       11'd1384: word = 111'h4003868086800000821000000000;  // mm d=ACC1 a=T[14] b=T[14]
       11'd1385: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
       11'd1386: word = 111'h0800000000000000000000080800;  // ldc c1 imm 1
-      11'd1387: word = 111'h0200000000000000000000000619;  // call x_square_pairs
+      11'd1387: word = 111'h020000000000000000000000061a;  // call x_square_pairs
       11'd1388: word = 111'h400381c886c00000821000000000;  // mm d=ACC1 a=ACC0 b=T[15]
       11'd1389: word = 111'h4103821081180000826000000800;  // mmx d=ACC2 a=ACC1 b=ONE
       11'd1390: word = 111'h23008260811800008f6c00000000;  // sub d=TT a=ACC2 b=ONE len=S
-      11'd1391: word = 111'h22008260811800008f2800000000;  // add d=SS a=ACC2 b=ONE len=S
-      11'd1392: word = 111'h23008f28803000008f2800000000;  // sub d=SS a=SS b=N len=S
+      11'd1391: word = 111'h22008260811800008f1400000000;  // add d=SS a=ACC2 b=ONE len=S
+      11'd1392: word = 111'h23008f14803000008f1400000000;  // sub d=SS a=SS b=N len=S
       11'd1393: word = 111'h216000000000000082f400000000;  // setw d=K imm=0 len=1
       11'd1394: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
       11'd1395: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
       11'd1396: word = 111'h2b008f6c00000000000000000000;  // iszero a=TT len=S
       11'd1397: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1398: word = 111'h2b008f2800000000000000000000;  // iszero a=SS len=S
+      11'd1398: word = 111'h2b008f1400000000000000000000;  // iszero a=SS len=S
       11'd1399: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1400: word = 111'h21300000000000008ed400100000;  // setw d=EE imm=2 len=S3
-      11'd1401: word = 111'h3e300000000000008dd000200000;  // xconst d=AA imm=ORDER_CURVE len=S3
+      11'd1400: word = 111'h21300000000000008ee800100000;  // setw d=EE imm=2 len=S3
+      11'd1401: word = 111'h3e300000000000008de000200000;  // xconst d=AA imm=ORDER_CURVE len=S3
       11'd1402: word = 111'h3e300000000000008e3400280000;  // xconst d=BB imm=ORDER_TWIST len=S3
-      11'd1403: word = 111'h2a0082608ed40000000000000000;  // cmplt a=ACC2 b=EE len=S
-      11'd1404: word = 111'h30008dd08e3400008e8800000000;  // sel d=CB a=AA b=BB len=S
-      11'd1405: word = 111'h42068d748e8800008f6c00000000;  // mul d=TT a=SC b=CB rows=1 len=S
-      11'd1406: word = 111'h22108cc48f6c0000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
-      11'd1407: word = 111'h2810ff9c000080308e8800000000;  // halve d=CB a=X0 c=N len=S1
-      11'd1408: word = 111'h3d10ff9c8e880000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
-      11'd1409: word = 111'h20308e70000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
-      11'd1410: word = 111'h20308e70000000008fa000000000;  // copy d=XPROD a=DA len=S3
-      11'd1411: word = 111'h21300000000000008ba400000000;  // setw d=ZP[0] imm=0 len=S3
-      11'd1412: word = 111'h20308e70000000008be400000000;  // copy d=ZP[1] a=DA len=S3
-      11'd1413: word = 111'h40038c148e7000008b4c00000000;  // mm d=XP[1] a=XU b=DA
-      11'd1414: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1415: word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd1416: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
-      11'd1417: word = 111'h2230cb0ccba400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd1418: word = 111'h2430cb0ccba48c988d1c00000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
-      11'd1419: word = 111'h2230cb4ccbe400008d7400000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
-      11'd1420: word = 111'h2430cb4ccbe48c988da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
-      11'd1421: word = 111'h40038cc48cc400008dd000004000;  // mm d=AA a=SA b=SA more=1
-      11'd1422: word = 111'h40038d1c8d1c00008e3400004000;  // mm d=BB a=SB b=SB more=1
-      11'd1423: word = 111'h40038da08cc400008e7000004000;  // mm d=DA a=SD b=SA more=1
-      11'd1424: word = 111'h40038d748d1c00008e8800000000;  // mm d=CB a=SC b=SB
-      11'd1425: word = 111'h24308dd08e348c988ed400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
-      11'd1426: word = 111'h22308e708e8800008f2800000000;  // add d=SS a=DA b=CB len=S3
-      11'd1427: word = 111'h24308e708e888c988f6c00000000;  // subadd d=TT a=DA b=CB c=MP len=S3
-      11'd1428: word = 111'h40038f6c8f6c00008da000004000;  // mm d=SD a=TT b=TT more=1
-      11'd1429: word = 111'h40038c4c8ed400008d7400000000;  // mm d=SC a=A24 b=EE
-      11'd1430: word = 111'h40038dd08e3400008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd1431: word = 111'h40038c148da000008be400000000;  // mm d=ZP[1] a=XU b=SD
-      11'd1432: word = 111'h22308dd08d7400008cc400000000;  // add d=SA a=AA b=SC len=S3
-      11'd1433: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1434: word = 111'h40038ed48cc400008ba400004000;  // mm d=ZP[0] a=EE b=SA more=1
-      11'd1435: word = 111'h40038f288f2800008b4c00000000;  // mm d=XP[1] a=SS b=SS
-      11'd1436: word = 111'h40038fa08b0c00008fa000000000;  // mm d=XPROD a=XPROD b=XP[0]
-      11'd1437: word = 111'h0e00000000000000000000000000;  // ldswap
-      11'd1438: word = 111'h0900000000000000000000000589;  // djnz c0 x25519_step
-      11'd1439: word = 111'h20308ba400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
-      11'd1440: word = 111'h02000000000000000000000005ee;  // call x_chain
-      11'd1441: word = 111'h400386808680000081c800000000;  // mm d=ACC0 a=T[14] b=T[14]
-      11'd1442: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
-      11'd1443: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1444: word = 111'h400381c884400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
-      11'd1445: word = 111'h3e30000000000000874000180000;  // xconst d=T[17] imm=A25519 len=S3
-      11'd1446: word = 111'h2230874087400000874000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
-      11'd1447: word = 111'h40038b0c87000000878000000000;  // mm d=T[18] a=XP[0] b=T[16]
-      11'd1448: word = 111'h4003874080c4000087c000000000;  // mm d=T[19] a=T[17] b=R2
-      11'd1449: word = 111'h4003ffcc80c4000086c000000000;  // mm d=T[15] a=X1 b=R2
-      11'd1450: word = 111'h400386c08ba40000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
-      11'd1451: word = 111'h400386c08b0c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
-      11'd1452: word = 111'h40038b0c8ba40000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
-      11'd1453: word = 111'h40038b4c8be4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
-      11'd1454: word = 111'h243088008b0c8c98890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
-      11'd1455: word = 111'h243088408ba48c98894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
-      11'd1456: word = 111'h223088408ba40000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
-      11'd1457: word = 111'h223088008b0c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
-      11'd1458: word = 111'h400389008b4c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
-      11'd1459: word = 111'h400389408be400008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
-      11'd1460: word = 111'h4003898089c000008a8000000000;  // mm d=T[30] a=T[26] b=T[27]
-      11'd1461: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
-      11'd1462: word = 111'h40038a008a0000008dd000000000;  // mm d=AA a=T[28] b=T[28]
-      11'd1463: word = 111'h40038a408a4000008e3400000000;  // mm d=BB a=T[29] b=T[29]
-      11'd1464: word = 111'h40038ac087c000008e7000000000;  // mm d=DA a=T[31] b=T[19]
-      11'd1465: word = 111'h22308a808e7000008ed400000000;  // add d=EE a=T[30] b=DA len=S3
-      11'd1466: word = 111'h22308ed48ed400008f2800000000;  // add d=SS a=EE b=EE len=S3
-      11'd1467: word = 111'h40038f2888c000008f6c00000000;  // mm d=TT a=SS b=T[23]
-      11'd1468: word = 111'h22308dd08e3400008cc400000000;  // add d=SA a=AA b=BB len=S3
-      11'd1469: word = 111'h24308cc48f6c8c988d1c00000000;  // subadd d=SB a=SA b=TT c=MP len=S3
-      11'd1470: word = 111'h41038b0c811800008d7400000800;  // mmx d=SC a=XP[0] b=ONE
-      11'd1471: word = 111'h41038ba4811800008da000000800;  // mmx d=SD a=ZP[0] b=ONE
-      11'd1472: word = 111'h41038b4c8118000081c800000800;  // mmx d=ACC0 a=XP[1] b=ONE
-      11'd1473: word = 111'h41038be481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
-      11'd1474: word = 111'h41038d1c81180000826000000800;  // mmx d=ACC2 a=SB b=ONE
-      11'd1475: word = 111'h410387808118000082b400000800;  // mmx d=RES a=T[18] b=ONE
-      11'd1476: word = 111'h41038fa0811800008e8800000800;  // mmx d=CB a=XPROD b=ONE
-      11'd1477: word = 111'h400382b48ba40000870000000000;  // mm d=T[16] a=RES b=ZP[0]
-      11'd1478: word = 111'h4103870081180000874000000800;  // mmx d=T[17] a=T[16] b=ONE
-      11'd1479: word = 111'h41038d748118000087c000000800;  // mmx d=T[19] a=SC b=ONE
-      11'd1480: word = 111'h21300000000000008c4c00000000;  // setw d=A24 imm=0 len=S3
-      11'd1481: word = 111'h2b008d7400000000000000000000;  // iszero a=SC len=S
-      11'd1482: word = 111'h306081188c4c0000816800000000;  // sel d=B a=ONE b=A24 len=1
-      11'd1483: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
-      11'd1484: word = 111'h306081688c4c0000816800000000;  // sel d=B a=B b=A24 len=1
-      11'd1485: word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
-      11'd1486: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
-      11'd1487: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
-      11'd1488: word = 111'h306081948c4c0000819400000000;  // sel d=C a=C b=A24 len=1
-      11'd1489: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
-      11'd1490: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
-      11'd1491: word = 111'h2b60819400000000000000000000;  // iszero a=C len=1
-      11'd1492: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
-      11'd1493: word = 111'h2b6082f400000000000000000000;  // iszero a=K len=1
-      11'd1494: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
-      11'd1495: word = 111'h2b008e8800000000000000000000;  // iszero a=CB len=S
-      11'd1496: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
-      11'd1497: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
-      11'd1498: word = 111'h30608c4c81940000819400000000;  // sel d=C a=A24 b=C len=1
-      11'd1499: word = 111'h2b60819400000000000000000000;  // iszero a=C len=1
-      11'd1500: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
-      11'd1501: word = 111'h2300874087c00000880000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
-      11'd1502: word = 111'h2b0082b400000000000000000000;  // iszero a=RES len=S
-      11'd1503: word = 111'h306081188c4c0000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
-      11'd1504: word = 111'h2b00880000000000000000000000;  // iszero a=T[20] len=S
-      11'd1505: word = 111'h306081188c4c0000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
-      11'd1506: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
-      11'd1507: word = 111'h3060884088800000888000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
-      11'd1508: word = 111'h2b60888000000000000000000000;  // iszero a=T[22] len=1
-      11'd1509: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
-      11'd1510: word = 111'h2b00ffcc00000000000000000000;  // iszero a=X1 len=S
-      11'd1511: word = 111'h30608c4c81680000816800000000;  // sel d=B a=A24 b=B len=1
-      11'd1512: word = 111'h30008c4c82b4000081c800000000;  // sel d=ACC0 a=A24 b=RES len=S
-      11'd1513: word = 111'h2b60816800000000000000000000;  // iszero a=B len=1
-      11'd1514: word = 111'h07000000000000000000000005ed;  // jnf x25519_fault
-      11'd1515: word = 111'h640000000000000081c800000000;  // store d=ACC0 kind=N
-      11'd1516: word = 111'h6500000000000000000000000000;  // end OK
-      11'd1517: word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd1518: word = 111'h4003830083000000834000000000;  // mm d=T[1] a=T[0] b=T[0]
-      11'd1519: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
-      11'd1520: word = 111'h400383808380000083c000000000;  // mm d=T[3] a=T[2] b=T[2]
-      11'd1521: word = 111'h400383c083000000840000000000;  // mm d=T[4] a=T[3] b=T[0]
-      11'd1522: word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
-      11'd1523: word = 111'h400383808340000086c000000000;  // mm d=T[15] a=T[2] b=T[1]
-      11'd1524: word = 111'h4003844084400000848000000000;  // mm d=T[6] a=T[5] b=T[5]
-      11'd1525: word = 111'h400384808400000084c000000000;  // mm d=T[7] a=T[6] b=T[4]
-      11'd1526: word = 111'h400384c084c0000081c800000000;  // mm d=ACC0 a=T[7] b=T[7]
-      11'd1527: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
-      11'd1528: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1529: word = 111'h400381c884c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
-      11'd1530: word = 111'h4003850085000000821000000000;  // mm d=ACC1 a=T[8] b=T[8]
-      11'd1531: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1532: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
-      11'd1533: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1534: word = 111'h400381c885000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
-      11'd1535: word = 111'h4003854085400000821000000000;  // mm d=ACC1 a=T[9] b=T[9]
-      11'd1536: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1537: word = 111'h0800000000000000000000480800;  // ldc c1 imm 9
-      11'd1538: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1539: word = 111'h400381c885400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
-      11'd1540: word = 111'h4003858085800000821000000000;  // mm d=ACC1 a=T[10] b=T[10]
-      11'd1541: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1542: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
-      11'd1543: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1544: word = 111'h400381c88500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
-      11'd1545: word = 111'h400385c085c00000821000000000;  // mm d=ACC1 a=T[11] b=T[11]
-      11'd1546: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1547: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
-      11'd1548: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1549: word = 111'h400381c885c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
-      11'd1550: word = 111'h4003860086000000821000000000;  // mm d=ACC1 a=T[12] b=T[12]
-      11'd1551: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1552: word = 111'h0800000000000000000001880800;  // ldc c1 imm 49
-      11'd1553: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1554: word = 111'h400381c886000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
-      11'd1555: word = 111'h4003864086400000821000000000;  // mm d=ACC1 a=T[13] b=T[13]
-      11'd1556: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1557: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
-      11'd1558: word = 111'h0200000000000000000000000619;  // call x_square_pairs
-      11'd1559: word = 111'h400381c885c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
-      11'd1560: word = 111'h0300000000000000000000000000;  // ret
-      11'd1561: word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd1562: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
-      11'd1563: word = 111'h0900000000000000000000000e19;  // djnz c1 x_square_pairs
-      11'd1564: word = 111'h0300000000000000000000000000;  // ret
+      11'd1403: word = 111'h22308e348e3400008e9000000000;  // add d=CB a=BB b=BB len=S3
+      11'd1404: word = 111'h2a0082608ee80000000000000000;  // cmplt a=ACC2 b=EE len=S
+      11'd1405: word = 111'h30008de08e9000008e9000000000;  // sel d=CB a=AA b=CB len=S
+      11'd1406: word = 111'h42068d548e9000008f6c00000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd1407: word = 111'h22108cc48f6c0000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
+      11'd1408: word = 111'h2810ff9c000080308e9000000000;  // halve d=CB a=X0 c=N len=S1
+      11'd1409: word = 111'h3d10ff9c8e900000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
+      11'd1410: word = 111'h20308e70000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
+      11'd1411: word = 111'h20308e70000000008fb400000000;  // copy d=XPROD a=DA len=S3
+      11'd1412: word = 111'h21300000000000008ba400000000;  // setw d=ZP[0] imm=0 len=S3
+      11'd1413: word = 111'h20308e70000000008be400000000;  // copy d=ZP[1] a=DA len=S3
+      11'd1414: word = 111'h40038c288e7000008b4c00000000;  // mm d=XP[1] a=XU b=DA
+      11'd1415: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1416: word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd1417: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
+      11'd1418: word = 111'h2230cb0ccba400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
+      11'd1419: word = 111'h2430cb0ccba48c988d1c00000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd1420: word = 111'h2230cb4ccbe400008d5400000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
+      11'd1421: word = 111'h2430cb4ccbe48c988d8800000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
+      11'd1422: word = 111'h40038cc48cc400008de000004000;  // mm d=AA a=SA b=SA more=1
+      11'd1423: word = 111'h40038d1c8d1c00008e3400004000;  // mm d=BB a=SB b=SB more=1
+      11'd1424: word = 111'h40038d888cc400008e7000004000;  // mm d=DA a=SD b=SA more=1
+      11'd1425: word = 111'h40038d548d1c00008e9000000000;  // mm d=CB a=SC b=SB
+      11'd1426: word = 111'h24308de08e348c988ee800000000;  // subadd d=EE a=AA b=BB c=MP len=S3
+      11'd1427: word = 111'h22308e708e9000008f1400000000;  // add d=SS a=DA b=CB len=S3
+      11'd1428: word = 111'h24308e708e908c988f6c00000000;  // subadd d=TT a=DA b=CB c=MP len=S3
+      11'd1429: word = 111'h40038f6c8f6c00008d8800004000;  // mm d=SD a=TT b=TT more=1
+      11'd1430: word = 111'h40038c4c8ee800008d5400000000;  // mm d=SC a=A24 b=EE
+      11'd1431: word = 111'h40038de08e3400008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
+      11'd1432: word = 111'h40038c288d8800008be400000000;  // mm d=ZP[1] a=XU b=SD
+      11'd1433: word = 111'h22308de08d5400008cc400000000;  // add d=SA a=AA b=SC len=S3
+      11'd1434: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
+      11'd1435: word = 111'h40038ee88cc400008ba400004000;  // mm d=ZP[0] a=EE b=SA more=1
+      11'd1436: word = 111'h40038f148f1400008b4c00000000;  // mm d=XP[1] a=SS b=SS
+      11'd1437: word = 111'h40038fb48b0c00008fb400000000;  // mm d=XPROD a=XPROD b=XP[0]
+      11'd1438: word = 111'h0e00000000000000000000000000;  // ldswap
+      11'd1439: word = 111'h090000000000000000000000058a;  // djnz c0 x25519_step
+      11'd1440: word = 111'h20308ba400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
+      11'd1441: word = 111'h02000000000000000000000005ef;  // call x_chain
+      11'd1442: word = 111'h400386808680000081c800000000;  // mm d=ACC0 a=T[14] b=T[14]
+      11'd1443: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
+      11'd1444: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1445: word = 111'h400381c884400000870000000000;  // mm d=T[16] a=ACC0 b=T[5]
+      11'd1446: word = 111'h3e30000000000000874000180000;  // xconst d=T[17] imm=A25519 len=S3
+      11'd1447: word = 111'h2230874087400000874000000000;  // add d=T[17] a=T[17] b=T[17] len=S3
+      11'd1448: word = 111'h40038b0c87000000878000000000;  // mm d=T[18] a=XP[0] b=T[16]
+      11'd1449: word = 111'h4003874080c4000087c000000000;  // mm d=T[19] a=T[17] b=R2
+      11'd1450: word = 111'h4003ffcc80c4000086c000000000;  // mm d=T[15] a=X1 b=R2
+      11'd1451: word = 111'h400386c08ba40000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
+      11'd1452: word = 111'h400386c08b0c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
+      11'd1453: word = 111'h40038b0c8ba40000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
+      11'd1454: word = 111'h40038b4c8be4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
+      11'd1455: word = 111'h243088008b0c8c98890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
+      11'd1456: word = 111'h243088408ba48c98894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
+      11'd1457: word = 111'h223088408ba40000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
+      11'd1458: word = 111'h223088008b0c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
+      11'd1459: word = 111'h400389008b4c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
+      11'd1460: word = 111'h400389408be400008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
+      11'd1461: word = 111'h4003898089c000008a8000000000;  // mm d=T[30] a=T[26] b=T[27]
+      11'd1462: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
+      11'd1463: word = 111'h40038a008a0000008de000000000;  // mm d=AA a=T[28] b=T[28]
+      11'd1464: word = 111'h40038a408a4000008e3400000000;  // mm d=BB a=T[29] b=T[29]
+      11'd1465: word = 111'h40038ac087c000008e7000000000;  // mm d=DA a=T[31] b=T[19]
+      11'd1466: word = 111'h22308a808e7000008ee800000000;  // add d=EE a=T[30] b=DA len=S3
+      11'd1467: word = 111'h22308ee88ee800008f1400000000;  // add d=SS a=EE b=EE len=S3
+      11'd1468: word = 111'h40038f1488c000008f6c00000000;  // mm d=TT a=SS b=T[23]
+      11'd1469: word = 111'h22308de08e3400008cc400000000;  // add d=SA a=AA b=BB len=S3
+      11'd1470: word = 111'h24308cc48f6c8c988d1c00000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd1471: word = 111'h41038b0c811800008d5400000800;  // mmx d=SC a=XP[0] b=ONE
+      11'd1472: word = 111'h41038ba4811800008d8800000800;  // mmx d=SD a=ZP[0] b=ONE
+      11'd1473: word = 111'h41038b4c8118000081c800000800;  // mmx d=ACC0 a=XP[1] b=ONE
+      11'd1474: word = 111'h41038be481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
+      11'd1475: word = 111'h41038d1c81180000826000000800;  // mmx d=ACC2 a=SB b=ONE
+      11'd1476: word = 111'h410387808118000082b400000800;  // mmx d=RES a=T[18] b=ONE
+      11'd1477: word = 111'h41038fb4811800008e9000000800;  // mmx d=CB a=XPROD b=ONE
+      11'd1478: word = 111'h400382b48ba40000870000000000;  // mm d=T[16] a=RES b=ZP[0]
+      11'd1479: word = 111'h4103870081180000874000000800;  // mmx d=T[17] a=T[16] b=ONE
+      11'd1480: word = 111'h41038d548118000087c000000800;  // mmx d=T[19] a=SC b=ONE
+      11'd1481: word = 111'h21300000000000008c4c00000000;  // setw d=A24 imm=0 len=S3
+      11'd1482: word = 111'h2b008d5400000000000000000000;  // iszero a=SC len=S
+      11'd1483: word = 111'h306081188c4c0000816800000000;  // sel d=B a=ONE b=A24 len=1
+      11'd1484: word = 111'h2b008d8800000000000000000000;  // iszero a=SD len=S
+      11'd1485: word = 111'h306081688c4c0000816800000000;  // sel d=B a=B b=A24 len=1
+      11'd1486: word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
+      11'd1487: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
+      11'd1488: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
+      11'd1489: word = 111'h306081948c4c0000819400000000;  // sel d=C a=C b=A24 len=1
+      11'd1490: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
+      11'd1491: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
+      11'd1492: word = 111'h2b60819400000000000000000000;  // iszero a=C len=1
+      11'd1493: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
+      11'd1494: word = 111'h2b6082f400000000000000000000;  // iszero a=K len=1
+      11'd1495: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
+      11'd1496: word = 111'h2b008e9000000000000000000000;  // iszero a=CB len=S
+      11'd1497: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
+      11'd1498: word = 111'h2b008d8800000000000000000000;  // iszero a=SD len=S
+      11'd1499: word = 111'h30608c4c81940000819400000000;  // sel d=C a=A24 b=C len=1
+      11'd1500: word = 111'h2b60819400000000000000000000;  // iszero a=C len=1
+      11'd1501: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
+      11'd1502: word = 111'h2300874087c00000880000000000;  // sub d=T[20] a=T[17] b=T[19] len=S
+      11'd1503: word = 111'h2b0082b400000000000000000000;  // iszero a=RES len=S
+      11'd1504: word = 111'h306081188c4c0000884000000000;  // sel d=T[21] a=ONE b=A24 len=1
+      11'd1505: word = 111'h2b00880000000000000000000000;  // iszero a=T[20] len=S
+      11'd1506: word = 111'h306081188c4c0000888000000000;  // sel d=T[22] a=ONE b=A24 len=1
+      11'd1507: word = 111'h2b008d8800000000000000000000;  // iszero a=SD len=S
+      11'd1508: word = 111'h3060884088800000888000000000;  // sel d=T[22] a=T[21] b=T[22] len=1
+      11'd1509: word = 111'h2b60888000000000000000000000;  // iszero a=T[22] len=1
+      11'd1510: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
+      11'd1511: word = 111'h2b00ffcc00000000000000000000;  // iszero a=X1 len=S
+      11'd1512: word = 111'h30608c4c81680000816800000000;  // sel d=B a=A24 b=B len=1
+      11'd1513: word = 111'h30008c4c82b4000081c800000000;  // sel d=ACC0 a=A24 b=RES len=S
+      11'd1514: word = 111'h2b60816800000000000000000000;  // iszero a=B len=1
+      11'd1515: word = 111'h07000000000000000000000005ee;  // jnf x25519_fault
+      11'd1516: word = 111'h640000000000000081c800000000;  // store d=ACC0 kind=N
+      11'd1517: word = 111'h6500000000000000000000000000;  // end OK
+      11'd1518: word = 111'h6500000000000000000000380000;  // end FAULT
+      11'd1519: word = 111'h4003830083000000834000000000;  // mm d=T[1] a=T[0] b=T[0]
+      11'd1520: word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
+      11'd1521: word = 111'h400383808380000083c000000000;  // mm d=T[3] a=T[2] b=T[2]
+      11'd1522: word = 111'h400383c083000000840000000000;  // mm d=T[4] a=T[3] b=T[0]
+      11'd1523: word = 111'h4003840083400000844000000000;  // mm d=T[5] a=T[4] b=T[1]
+      11'd1524: word = 111'h400383808340000086c000000000;  // mm d=T[15] a=T[2] b=T[1]
+      11'd1525: word = 111'h4003844084400000848000000000;  // mm d=T[6] a=T[5] b=T[5]
+      11'd1526: word = 111'h400384808400000084c000000000;  // mm d=T[7] a=T[6] b=T[4]
+      11'd1527: word = 111'h400384c084c0000081c800000000;  // mm d=ACC0 a=T[7] b=T[7]
+      11'd1528: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
+      11'd1529: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1530: word = 111'h400381c884c00000850000000000;  // mm d=T[8] a=ACC0 b=T[7]
+      11'd1531: word = 111'h4003850085000000821000000000;  // mm d=ACC1 a=T[8] b=T[8]
+      11'd1532: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1533: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
+      11'd1534: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1535: word = 111'h400381c885000000854000000000;  // mm d=T[9] a=ACC0 b=T[8]
+      11'd1536: word = 111'h4003854085400000821000000000;  // mm d=ACC1 a=T[9] b=T[9]
+      11'd1537: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1538: word = 111'h0800000000000000000000480800;  // ldc c1 imm 9
+      11'd1539: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1540: word = 111'h400381c885400000858000000000;  // mm d=T[10] a=ACC0 b=T[9]
+      11'd1541: word = 111'h4003858085800000821000000000;  // mm d=ACC1 a=T[10] b=T[10]
+      11'd1542: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1543: word = 111'h0800000000000000000000200800;  // ldc c1 imm 4
+      11'd1544: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1545: word = 111'h400381c88500000085c000000000;  // mm d=T[11] a=ACC0 b=T[8]
+      11'd1546: word = 111'h400385c085c00000821000000000;  // mm d=ACC1 a=T[11] b=T[11]
+      11'd1547: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1548: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
+      11'd1549: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1550: word = 111'h400381c885c00000860000000000;  // mm d=T[12] a=ACC0 b=T[11]
+      11'd1551: word = 111'h4003860086000000821000000000;  // mm d=ACC1 a=T[12] b=T[12]
+      11'd1552: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1553: word = 111'h0800000000000000000001880800;  // ldc c1 imm 49
+      11'd1554: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1555: word = 111'h400381c886000000864000000000;  // mm d=T[13] a=ACC0 b=T[12]
+      11'd1556: word = 111'h4003864086400000821000000000;  // mm d=ACC1 a=T[13] b=T[13]
+      11'd1557: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1558: word = 111'h0800000000000000000000c00800;  // ldc c1 imm 24
+      11'd1559: word = 111'h020000000000000000000000061a;  // call x_square_pairs
+      11'd1560: word = 111'h400381c885c00000868000000000;  // mm d=T[14] a=ACC0 b=T[11]
+      11'd1561: word = 111'h0300000000000000000000000000;  // ret
+      11'd1562: word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
+      11'd1563: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
+      11'd1564: word = 111'h0900000000000000000000000e1a;  // djnz c1 x_square_pairs
+      11'd1565: word = 111'h0300000000000000000000000000;  // ret
       default:  word = '0;
     endcase
     return uc_instr_t'(word);

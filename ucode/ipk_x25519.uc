@@ -78,15 +78,18 @@ x25519:
         sel     d=K a=ONE b=K len=1
 
         ; The symbol is 0, 1 or p-1. Below 2 the point is on the curve (or is
-        ; (0,0), which both orders kill), otherwise on the twist.
+        ; (0,0)) and h = 8l, otherwise on the twist and h = 8l'. With 4l' a
+        ; scalar just off 4l' and an odd t would double a ladder point into
+        ; T, the point of order 2.
         setw    d=EE imm=2 len=S3
         xconst  d=AA imm=ORDER_CURVE len=S3
         xconst  d=BB imm=ORDER_TWIST len=S3
+        add     d=CB a=BB b=BB len=S3
         cmplt   a=ACC2 b=EE len=S
-        sel     d=CB a=AA b=BB len=S
+        sel     d=CB a=AA b=CB len=S
 
-        ; k + t x order, then its Gray code, so that bit i gives the swap
-        ; k_i xor k_(i+1). HALVE adds nothing because k + t x order is even.
+        ; k + t h, then its Gray code, so that bit i gives the swap
+        ; k_i xor k_(i+1). HALVE adds nothing because k + t h is even.
         mul     d=TT a=SC b=CB rows=1 len=S
         add     d=X0 a=SA b=TT len=S1
         halve   d=CB a=X0 c=N len=S1

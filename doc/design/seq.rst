@@ -942,9 +942,11 @@ result. The steps of the program are listed below.
 #. u, a24 = 121665, A = 486662 and the projective Z (the second entropy word
    ORed with 1) are taken into Montgomery form in one four-operation train.
 #. v = u^3 + A·u^2 + u is raised to (p-1)/2 by the fixed power chain. CMPLT of
-   the canonical symbol against 2 and SEL pick the group order h (8·l or
-   4·l') from XCONST. A word in K records whether the symbol was 0, 1 or p-1,
-   which a fault in the chain would upset.
+   the canonical symbol against 2 and SEL pick the blinding multiplier h,
+   8·l on the curve and 8·l' on the twist, whose group order is 4·l'. The
+   curve's value comes from XCONST, and the twist's is the XCONST value 4·l'
+   doubled by an ADD. A word in K records whether the symbol was 0, 1 or
+   p-1, which a fault in the chain would upset.
 #. The blinded scalar k + t·h (a one-row MUL and an ADD, 320 bits in region
    X0) is turned into its Gray code by HALVE and XOR. HALVE is exact here
    without its precondition A < C, because the blinded scalar is even and no
@@ -973,7 +975,7 @@ The ladder pair is XP and ZP, tables of two entries. Entry 0 holds the doubled
 point of the last step and entry 1 the sum. With swap = k_i xor k_(i+1), the
 doubling input of step i is ``XP[swap]`` and the other point is
 ``XP[~swap]``, so no register is copied or swapped. The blinded scalar is a
-multiple of 4, so after the last step kP is in entry 0.
+multiple of 8, so after the last step kP is in entry 0.
 
 The x-only relation only shows that the two outputs differ by P. A fault that
 leaves one ladder point with X = Z or X = -Z modulo p makes it a point of
@@ -987,10 +989,10 @@ starts or ends between the first two or the last two words of a train pair,
 and an inverted data word takes the restarted values beyond the redundant
 bound, so ``x25519_order4_force`` holds all ones exactly there. XPROD starts at the Montgomery form of the projective Z and
 takes the product of the doubled X of every step, so such a restart leaves it
-at 0 modulo p. For a point whose order has the large prime factor, no doubled
-point of the ladder has X = 0 and kP is not at infinity. Every point of small
-order ends with Z2 = 0, because the blinded scalar is a multiple of 8 (of 4 on
-the twist). The job therefore ends with FAULT when XPROD is 0 and Z2 is not.
+at 0 modulo p. Every point of small order ends with Z2 = 0, because the
+blinded scalar is a multiple of 8. The job therefore ends with FAULT when
+XPROD is 0 and Z2 is not, and the blinding multipliers are chosen so that no
+valid input reaches this state (see below).
 The product is a one-operation train after the step's last train, where the
 array waits for the next step's additions. A step takes 316 cycles against
 314 before (a write trace of ``x25519_order4_force``), and the job 136,216
@@ -998,7 +1000,31 @@ against 135,554 (``make test-seq``, ``tb_core``), on the operand memory before
 its held ALU writes. With those, a step takes 302 cycles and the job
 131,714. The assembler's schedule
 gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
-on this program.
+on this program. The ADD that doubles 4·l' moves the ladder by 10 cycles and
+takes the job to 131,724 cycles (``make test-seq``, ``tb_core``), and the
+assembler's estimate to 132,630. A step still takes 302 cycles, with its
+writes at the same offsets from the fetch of ``x25519_step``.
+
+The doubled point of the step that leaves the prefix m = floor(K / 2^s) of
+the blinded scalar K is 2c·P with c = ceil(m / 2), and K lies in
+[(2c - 1)·2^s, (2c + 1)·2^s). For a point of order n it is T exactly when c
+is an odd multiple of n/4, so only n = 4·l and 8·l on the curve and n = 4·l'
+on the twist are concerned. For s of 2 or more (of 1 or more where n = 8·l),
+c·2^(s+1) is then a multiple of h, so K, and with it the clamped scalar
+k = K mod h, lies within 2^s of a multiple of h. Because c is at least l,
+2^s stays below 2^67. A clamped k lies between 2^254 and 2^255 - 8, which is
+more than 2^127 below 8·l and about 2^255 below 8·l', so no step doubles into
+T. In the remaining steps the condition would make K other than 0 modulo 8,
+and K is a multiple of 8.
+
+With h = 4·l', which release 1.0 used, k may lie close to 4·l', which is
+about 2^127.4 below 2^255, and K = k + t·4·l' is 4 modulo 8 for odd t. Where
+2^e exactly divides t + 1, the step with s = e + 1 doubles into T exactly
+when -2^(e+1) <= k - 4·l' < 2^(e+1). The scalar 4·l' - 4 on the twist point
+u = 3, whose order is 4·l', then ends in FAULT for every odd t, 4·l' + 4 for
+t = 3 modulo 4, and 4·l' + 2^65 - 4 for t = 2^64 - 1 alone. With h = 8·l' the
+blinded scalar still fits its 320 bits, because (2^64 - 1)·8·l' + 2^255 is
+below 2^320.
 
 Static schedule
 ===============
@@ -1071,7 +1097,7 @@ RSA_CRT    2    3      618       17,522     17,533
 RSA slot   32   3      2,772     153,412    152,334
 SLOT_PREP  32   0      14        3,798      3,914
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      4,093     132,619    131,714
+X25519     4    0      4,093     132,630    131,724
 ECDH       4    0      10,929    139,448    146,841
 ECDSA_S    4    32     11,281    139,181    146,618
 ECDSA_V    4    32     21,881    283,006    295,750
