@@ -1329,6 +1329,35 @@ module tb_top;
 `endif
   endtask
 
+  // WAIT_FETCH address count timeout: returns in the cycle in which a thread
+  // fetches the address after another one for the count-th time, so that a
+  // force can follow a step of a loop however the program before it moved.
+  task automatic wait_fetch(input token_list_t tokens);
+`ifdef IPK_TB_ROM_ADDR
+    automatic int unsigned address = 32'(number(tokens[1]));
+    automatic u64_t        start   = cycle;
+    automatic int unsigned seen    = 0;
+    automatic logic        [NUM_THREADS-1:0][ipk_ucode_pkg::UC_AW-1:0] previous;
+    previous = `IPK_TB_ROM_ADDR;
+    while (seen < number(tokens[2])) begin
+      @(negedge clk);
+      for (int thread = 0; thread < NUM_THREADS; thread++)
+        if (`IPK_TB_ROM_ADDR[thread] == ipk_ucode_pkg::UC_AW'(address) &&
+            previous[thread] != ipk_ucode_pkg::UC_AW'(address))
+          seen++;
+      previous = `IPK_TB_ROM_ADDR;
+      if (seen < number(tokens[2]) && cycle - start > number(tokens[3])) begin
+        report($sformatf("fetch: address %s reached %0d of %s times in %s cycles", tokens[1], seen,
+                         tokens[2], tokens[3]));
+        return;
+      end
+    end
+    $display("  fetch: address %s reached %s times after %0d cycles", tokens[1], tokens[2], cycle - start);
+`else
+    report("fetch: no ROM address signal is defined (IPK_TB_ROM_ADDR)");
+`endif
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -1429,6 +1458,7 @@ module tb_top;
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
       "FORCE_PE":      force_pe_result(tokens);
+      "WAIT_FETCH":    wait_fetch(tokens);
       "SAVE_TIMING":   save_timing(tokens);
       "FLIP_OPMEM_AT": flip_operand_memory_at(tokens);
       "FLIP_OPMEM_WORD": flip_operand_word(tokens);
