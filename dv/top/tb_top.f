@@ -1,5 +1,6 @@
 +define+IPK_TB_PE_RESULT=tb_top.dut.u_mont_array.o_wr_data
 +define+IPK_TB_ROM_ADDR=tb_top.dut.rom_addr
++define+IPK_TB_PE_WRITE=tb_top.dut.u_mont_array
 -f rtl/ipk.f
 dv/top/ipk_tb_lite_master.sv
 dv/top/ipk_tb_axi_mem.sv

@@ -1095,7 +1095,7 @@ module tb_top;
     $display("  latency %s: %0d cycles from the doorbell write to the record in host memory (limit %0d)",
              tokens[1], latency, limit);
     if (record_cycle <= mark_cycle) report($sformatf("latency %s: no record after the mark", tokens[1]));
-    else if (latency > limit)
+    else if (limit != 0 && latency > limit)
       report($sformatf("latency %s: %0d cycles, above the limit %0d", tokens[1], latency, limit));
   endtask
 
@@ -1329,6 +1329,25 @@ module tb_top;
 `endif
   endtask
 
+  // With +fetch_trace=N the bench prints every array write for N cycles after
+  // each WAIT_FETCH, as cycles from the fetch, to read force windows from.
+  u64_t fetch_trace_from;
+  u64_t fetch_trace_cycles;
+  initial begin
+    fetch_trace_from = 0;
+    if (!$value$plusargs("fetch_trace=%d", fetch_trace_cycles)) fetch_trace_cycles = 0;
+  end
+
+`ifdef IPK_TB_PE_WRITE
+  always @(negedge clk) begin
+    if (fetch_trace_from != 0 && cycle - fetch_trace_from < fetch_trace_cycles)
+      for (int thread = 0; thread < NUM_THREADS; thread++)
+        if (`IPK_TB_PE_WRITE.o_wr_valid[thread])
+          $display("  fetch trace: +%0d thread %0d write %h", cycle - fetch_trace_from, thread,
+                   `IPK_TB_PE_WRITE.o_wr_addr[thread]);
+  end
+`endif
+
   // WAIT_FETCH address count timeout: returns in the cycle in which a thread
   // fetches the address after another one for the count-th time, so that a
   // force can follow a step of a loop however the program before it moved.
@@ -1353,6 +1372,7 @@ module tb_top;
       end
     end
     $display("  fetch: address %s reached %s times after %0d cycles", tokens[1], tokens[2], cycle - start);
+    fetch_trace_from = cycle;
 `else
     report("fetch: no ROM address signal is defined (IPK_TB_ROM_ADDR)");
 `endif
