@@ -4,6 +4,7 @@
 
 import os
 import random
+import sys
 from dataclasses import dataclass
 
 import ipk_model as m
@@ -12,6 +13,8 @@ import ipk_pk as pk
 from ipk_script import POLL_TIMEOUT, Script, exec_rule, job_cycle_bound
 
 FIXTURES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "fixtures")
+UCODE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "ucode")
+UCODE_SOURCES = ("ipk_main.uc", "ipk_rsa.uc", "ipk_ecc.uc", "ipk_x25519.uc")
 
 SLOT_POLL = 400000
 RSA_CRT_LIMIT = 160000
@@ -922,21 +925,24 @@ def test_ecc_fixed_entropy(script, jobs_by_word, names=("P-256",)):
 # the ladder to about its sixth step. A step now takes 302.
 X25519_FORCE_DELAYS = tuple(range(18300, 20800, 130))
 
-# Write times of the X25519 ladder, as cycles after the busy poll of a job
-# that follows a reset, read from the array's write port in a trace of
-# x25519_order4_force. The first is the first word of XP[0] in step 0. The
-# step's last two trains each write a Z and an X word by word on two lanes:
-# XP[0] with ZP[1], then ZP[0] with XP[1], lane 0 one cycle ahead, the last
-# word of ZP[0] coming 30 cycles after the first of XP[0]. The product into
-# XPROD follows 66 cycles after it. These figures move with any change of the
-# X25519 program, the array or the operand memory.
-X25519_LADDER_WRITES = 18678
-X25519_STEP_CYCLES = 302
+# Write times of a step of the X25519 ladder, as cycles after the thread
+# fetches x25519_step, read from the array's write port in a trace of
+# x25519_order4_force. The first is the first word of XP[0], as the force
+# sees it. The step's last two trains each write a Z and an X word by word on
+# two lanes: XP[0] with ZP[1], then ZP[0] with XP[1], lane 0 one cycle ahead,
+# the last word of ZP[0] coming 30 cycles after the first of XP[0]. The
+# product into XPROD follows 66 cycles after it. These figures hold from the
+# second step on and move with a change of the step, the array or the
+# operand memory, but not with one before the ladder.
+X25519_STEP_WRITES = 291
 X25519_TRAIN4_LAST = 30
 
-# The curve order 8 l and the twist order, their sum being 2 (p + 1)
+# The curve order 8 l, the twist order 4 l', their sum being 2 (p + 1), and
+# the blinding multipliers 8 l and 8 l'
 X25519_L = (1 << 252) + 27742317777372353535851937790883648493
 X25519_ORDERS = (8 * X25519_L, 2 * (pk.P25519 + 1) - 8 * X25519_L)
+X25519_TWIST_L = X25519_ORDERS[1] // 4
+X25519_BLINDING = (X25519_ORDERS[0], 2 * X25519_ORDERS[1])
 
 FIXED_WORDS = ((0x0123456789ABCDEF, ("ECDSA_SIGN", "ECDH")), ((1 << 64) - 1, ("ECDSA_SIGN", "ECDH")),
                (0, ("ECDSA_SIGN",)))
@@ -984,9 +990,29 @@ def x25519_swaps(k, u, t):
     """Swap bit of each ladder step for scalar k, point u and blinding word t."""
     x = (u & ((1 << 255) - 1)) % pk.P25519
     symbol = pow((x ** 3 + 486662 * x * x + x) % pk.P25519, (pk.P25519 - 1) // 2, pk.P25519)
-    blinded = pk.clamp(k) + t * X25519_ORDERS[0 if symbol < 2 else 1]
+    blinded = pk.clamp(k) + t * X25519_BLINDING[0 if symbol < 2 else 1]
     gray = blinded ^ (blinded >> 1)
     return [(gray >> (319 - step)) & 1 for step in range(320)]
+
+
+def ucode_label(name):
+    """ROM address of a label of the shipped microcode"""
+    sys.path.insert(0, UCODE)
+    import ipk_asm
+    prog = ipk_asm.assemble([os.path.join(UCODE, source) for source in UCODE_SOURCES])
+    return prog.labels[name]
+
+
+def run_step_forced(script, queue, label, step, delay, length, word):
+    """As run_pe_forced, but the force starts delay cycles after the thread
+    fetches the label of a loop for the (step + 1)-th time."""
+    script.doorbell(queue)
+    script.emit("WAIT_FETCH", ucode_label(label), step + 1, 2 * POLL_TIMEOUT + 400 * (step + 1))
+    script.idle(delay)
+    script.emit("FORCE_PE", length, "%016x" % word)
+    script.engine.fault_queues.add(queue)
+    finish(script, queues=[queue])
+    script.ack(queue)
 
 
 def test_x25519_order4_force(script):
@@ -1000,20 +1026,19 @@ def test_x25519_order4_force(script):
         k = rng.getrandbits(256)
         swaps = x25519_swaps(k, u, word)
         step = next(i for i in range(12, 318) if swaps[i + 1] == entry)
-        first = X25519_LADDER_WRITES + X25519_STEP_CYCLES * step
         if entry:
             # from ZP[1]'s first word, one cycle after XP[0]'s, through train 4
             # and short of the product into XPROD
-            delay, length = first, X25519_TRAIN4_LAST + 10
+            delay, length = X25519_STEP_WRITES, X25519_TRAIN4_LAST + 10
         else:
             # from before XP[0] through ZP[0]'s last word, one cycle before XP[1]'s
-            delay, length = first - 10, X25519_TRAIN4_LAST + 10
+            delay, length = X25519_STEP_WRITES - 10, X25519_TRAIN4_LAST + 10
         script.comment("entry %d of step %d held at X = Z, doubled in the next step" % (entry, step))
         script.emit("ENTROPY_FIXED", "%x" % word)
         script.start()
         script.setup_queue(2, sq_size=8, cq_size=8)
         x25519_job(script, 2, k, u)
-        run_pe_forced(script, 2, delay, length=length, word=(1 << 64) - 1)
+        run_step_forced(script, 2, "x25519_step", step, delay, length, (1 << 64) - 1)
     script.emit("ENTROPY_FIXED", "OFF")
     script.comment("the queue goes on")
     x25519_job(script, 2, rng.getrandbits(256), 9)
@@ -1145,6 +1170,102 @@ def test_x25519_small_order(script):
     x25519_job(script, 0, (1 << 256) - 1, u)
     script.doorbell(0)
     finish(script)
+
+
+def x25519_multiple(k, u):
+    """u-coordinate of k times the point u, with k unclamped, None at infinity"""
+    p = pk.P25519
+    x2, z2, x3, z3 = 1, 0, u % p, 1
+    for bit in reversed(range(k.bit_length())):
+        if (k >> bit) & 1:
+            x2, z2, x3, z3 = x3, z3, x2, z2
+        a, b, c, d = x2 + z2, x2 - z2, x3 + z3, x3 - z3
+        da, cb = d * a % p, c * b % p
+        x3, z3 = (da + cb) ** 2 % p, u * (da - cb) ** 2 % p
+        aa, bb = a * a % p, b * b % p
+        x2, z2 = aa * bb % p, (aa - bb) * (aa + pk.A24 * (aa - bb)) % p
+        if (k >> bit) & 1:
+            x2, z2, x3, z3 = x3, z3, x2, z2
+    return None if z2 == 0 else x2 * pow(z2, p - 2, p) % p
+
+
+def x25519_order(u):
+    """Order of the point u on the curve or the twist"""
+    if u % pk.P25519 == 0:
+        # the ladder degenerates at T, the point of order 2
+        return 2
+    symbol = pow((u ** 3 + 486662 * u * u + u) % pk.P25519, (pk.P25519 - 1) // 2, pk.P25519)
+    large = X25519_L if symbol < 2 else X25519_TWIST_L
+    for order in sorted(factor * base for factor in (1, 2, 4, 8) for base in (1, large)):
+        if X25519_ORDERS[0 if symbol < 2 else 1] % order == 0 and x25519_multiple(order, u) is None:
+            return order
+    raise ValueError("no order found for u = %x" % u)
+
+
+# Scalars just off 4 l', where blinding twist points with 4 l' and a word t
+# with 2^e exactly dividing t + 1 doubles a ladder point into T whenever the
+# distance from 4 l' is below 2^(e+1): 4 l' - 4 for every odd t, 4 l' + 4 for
+# t = 3 mod 4, and 4 l' + 2^65 - 4 for t = 2^64 - 1 alone.
+X25519_TWIST_SCALARS = (X25519_ORDERS[1] - 4, X25519_ORDERS[1] + 4, X25519_ORDERS[1] + (1 << 65) - 4)
+X25519_TWIST_WORDS = (1, 3, (1 << 64) - 1, 0)
+X25519_TWIST_WORDS_LONG = (5, 7, (1 << 63) - 1, 0x0123456789ABCDEF, 2, (1 << 64) - 2)
+
+
+def test_x25519_twist_blinding(script, words):
+    """The twist point u = 3 of order 4 l' with scalars just off 4 l', and
+    every entropy word fixed, odd and even."""
+    prepare(script)
+    below, above, far = X25519_TWIST_SCALARS
+    for word in words:
+        script.comment("every entropy word %x from reset on" % word)
+        script.emit("ENTROPY_FIXED", "%x" % word)
+        script.start()
+        script.setup_queue(0, sq_size=8, cq_size=8)
+        script.setup_queue(1, sq_size=8, cq_size=8)
+        x25519_job(script, 0, below, 3)
+        x25519_job(script, 1, far if word == (1 << 64) - 1 else above, 3)
+        script.doorbell(0)
+        script.doorbell(1)
+        finish(script)
+        script.ack(0)
+        script.ack(1)
+    script.emit("ENTROPY_FIXED", "OFF")
+
+
+def x25519_corners(rng):
+    """Points of order 2, 4 and 8 on the curve, of order 2 and 4 on the twist
+    (which has no point of order 8), and points of order l, 8 l, 2 l' and
+    4 l', each with a scalar near its group's order or half of it."""
+    four_l = 4 * X25519_L
+    twist = X25519_ORDERS[1]
+    top = (1 << 255) - 8
+    curve_8l = next(u for u in iter(lambda: rng.randrange(2, pk.P25519), None)
+                    if x25519_order(u) == X25519_ORDERS[0])
+    twist_2l = x25519_multiple(2, 3)
+    return ([(four_l - 4, 1), (top, X25519_ORDER8[0]), (twist + 4, pk.P25519 - 1), (twist - 4, 0)],
+            [(four_l + 4, curve_8l), (top, 9), (twist - 4, twist_2l), (twist + 4, 3)])
+
+
+def test_x25519_order_corners(script):
+    prepare(script)
+    rng = script.rng
+    script.setup_queue(0, sq_size=8, cq_size=8)
+    script.setup_queue(1, sq_size=8, cq_size=8)
+    small, large = x25519_corners(rng)
+    script.comment("points of order 4, 8, 4 and 2, whose results are all zero")
+    for k, u in small:
+        x25519_job(script, 0, k, u)
+    script.comment("points of order 8 l, l, 2 l' and 4 l'")
+    for k, u in large:
+        x25519_job(script, 1, k, u)
+    script.doorbell(0)
+    script.doorbell(1)
+    finish(script)
+    script.ack(0)
+    script.ack(1)
+    script.comment("one job with the other thread idle, timed from the doorbell")
+    x25519_job(script, 0, rng.getrandbits(256), rng.getrandbits(255))
+    run_one(script, 0, latency=("x25519", 0))
 
 
 # -----------------------------------------------------------------------------
@@ -1481,6 +1602,10 @@ DEFAULT = [
      test_x25519_force_sweep),
     ("x25519_order4_force", 336, "a ladder point of X25519 forced to X = Z, which restarts the ladder from u",
      test_x25519_order4_force),
+    ("x25519_twist_blinding", 337, "X25519 with scalars just off the twist order and odd and even entropy words",
+     lambda s: test_x25519_twist_blinding(s, X25519_TWIST_WORDS)),
+    ("x25519_order_corners", 338, "X25519 on points of small and large order with scalars near the group orders",
+     test_x25519_order_corners),
     ("ecc_fixed_entropy", 323, "P-256 signatures and ECDH with every entropy word fixed",
      lambda s: test_ecc_fixed_entropy(s, FIXED_WORDS)),
     ("ecdh_zero_entropy", 324, "ECDH on the seven curves with every entropy word 0",
@@ -1527,6 +1652,8 @@ LONG = [
      lambda s: test_timing(s, "ECDH:P-256", 20, 15)),
     ("long_ecdh_timing_p521", 410, "P-521 ECDH cycle counts over 50 scalars",
      lambda s: test_timing(s, "ECDH:P-521", 20, 15)),
+    ("long_x25519_twist_blinding", 415, "X25519 with scalars just off the twist order and more entropy words",
+     lambda s: test_x25519_twist_blinding(s, X25519_TWIST_WORDS_LONG)),
     ("long_x25519_timing", 411, "X25519 cycle counts over 50 scalars", lambda s: test_timing(s, "X25519", 20, 15)),
     ("long_store_flip", 412, "operand-memory flips around the end of execute of P-256 ECDSA_SIGN",
      lambda s: test_store_flip(s, ("ECDSA_SIGN:P-256",))),

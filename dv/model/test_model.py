@@ -607,6 +607,51 @@ class X25519Test(unittest.TestCase):
         self.assertEqual(pk.x25519(5, 0), 0)
         self.assertEqual(pk.x25519(5, pk.P25519 + 1), pk.x25519(5, 1))
 
+    def test_corners_against_package(self):
+        small, large = gen_pk_tests.x25519_corners(self.rng)
+        orders = [gen_pk_tests.x25519_order(u) for _, u in small + large]
+        curve_l, twist_l = gen_pk_tests.X25519_L, gen_pk_tests.X25519_TWIST_L
+        self.assertEqual(orders, [4, 8, 4, 2, 8 * curve_l, curve_l, 2 * twist_l, 4 * twist_l])
+        self.assertEqual(gen_pk_tests.x25519_order(3), 4 * twist_l)
+        for k, u in small + large + [(k, 3) for k in gen_pk_tests.X25519_TWIST_SCALARS]:
+            self.assertEqual(pk.clamp(k), k)
+            key = x25519.X25519PrivateKey.from_private_bytes(k.to_bytes(32, "little"))
+            peer = x25519.X25519PublicKey.from_public_bytes(u.to_bytes(32, "little"))
+            try:
+                expected = int.from_bytes(key.exchange(peer), "little")
+            except ValueError:
+                expected = 0
+            self.assertEqual(pk.x25519(k, u), expected)
+            self.assertEqual(expected == 0, (u, k) in [(u, k) for k, u in small])
+
+    def test_blinding_multipliers(self):
+        """A doubled ladder point is T when the doubled multiple, the even one
+        of the prefix m and m + 1, is an odd multiple of half the point's
+        order. With 4 l' this happens for the twist scalars and the words
+        named beside them, and with 8 l and 8 l' for no clamped scalar."""
+        def doubles_into_t(blinded, order):
+            quarter = order // 4
+            for shift in range(320):
+                half = ((blinded >> shift) + 1) // 2
+                if half % quarter == 0 and half // quarter % 2:
+                    return True
+            return False
+
+        curve, twist = gen_pk_tests.X25519_ORDERS
+        below, above, far = gen_pk_tests.X25519_TWIST_SCALARS
+        words = gen_pk_tests.X25519_TWIST_WORDS + gen_pk_tests.X25519_TWIST_WORDS_LONG
+        for word in words:
+            found = [doubles_into_t(k + word * twist, twist) for k in (below, above, far)]
+            e = ((word + 1) & -(word + 1)).bit_length() - 1
+            self.assertEqual(found, [word % 2 == 1, e >= 2, e == 64])
+        scalars = [pk.clamp(self.rng.getrandbits(256)) for _ in range(20)]
+        scalars += [1 << 254, (1 << 255) - 8, 2 * curve // 4 - 4, 2 * curve // 4 + 4, below, above, far]
+        for k in scalars:
+            for word in words:
+                self.assertFalse(doubles_into_t(k + word * 2 * twist, twist))
+                for order in (curve // 2, curve):
+                    self.assertFalse(doubles_into_t(k + word * curve, order))
+
 
 class SlotRuleTest(unittest.TestCase):
     def setUp(self):
