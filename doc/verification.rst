@@ -278,6 +278,12 @@ comment. The commands are listed below.
    * - ``FORCE_PE cycles``
      - hold the PE result signal at the inverse of its value at the command
        for the given cycles
+   * - ``WAIT_FETCH addr count timeout``
+     - wait until a thread's microcode fetch address turns to the ROM
+       address for the count-th time, so that a force can follow a step of
+       a loop however far the code before the loop moved. With
+       ``+fetch_trace=N`` the bench prints the array's writes for N cycles
+       after it
    * - ``EXPECT_EQUAL_COUNTS group members``
      - the group has exactly this many records, and both counts are equal
        across it
@@ -697,18 +703,42 @@ with their seeds.
        step with X = Z and the next step doubles it. For entry 1 the force
        starts one cycle after the first word of XP[0] and covers the step's
        last train but not the product into XPROD, and for entry 0 it ends
-       one cycle before the last word of XP[1]. The step is the first from step 12 on whose successor doubles
-       that entry, taken from the blinded scalar. Each job must end in FAULT
-       with nothing written, then a clean X25519 job follows. The write times
-       in ``dv/model/gen_pk_tests.py`` were read from the array's write port
-       in a simulator trace of this script on this release (first word of
-       XP[0] in step 0 at 18,678 cycles after the busy poll, 302 cycles a
-       step). The trace with these windows shows exactly one entry held
-       at X = Z and the next doubled X at 0 modulo p. With a copy of the
-       program whose final check on the doubled X values was removed, both
-       jobs ended with OK and a result other than the model's. The times
-       move with any change of the X25519 program, the array or the operand
-       memory
+       one cycle before the last word of XP[1]. The step is the first from
+       step 12 on whose successor doubles that entry, taken from the blinded
+       scalar with h = 8·l or 8·l'. Each job must end in FAULT with nothing
+       written, then a clean X25519 job follows. The force is timed from
+       ``WAIT_FETCH`` at the ROM address of ``x25519_step``, which the
+       generator takes from an assembly of the shipped sources, for the
+       step's own fetch. It starts 291 cycles after that fetch for entry 1
+       and 281 for entry 0. These offsets were read from the array's write
+       port in a simulator trace of this script (first word of XP[0] 290
+       cycles after the fetch in every step from the second on, 302 cycles
+       a step), and they did not change when the ADD before the ladder
+       moved it by 10 cycles. With a ROM whose final check on the doubled X
+       values was disabled (one SEL word), both jobs ended with OK and wrote
+       a result. A change of the ladder step, the array or the operand
+       memory can still move the offsets. They are read again by running
+       the script with the plusarg ``+fetch_trace=420``, with which the
+       bench prints every array write address for 420 cycles after each
+       ``WAIT_FETCH`` as cycles from the fetch
+   * - x25519_twist_blinding
+     - 337
+     - the twist point u = 3, of order 4·l', with k = 4·l' - 4 on thread 0
+       and k = 4·l' + 4 on thread 1 (4·l' + 2^65 - 4 for the word
+       2^64 - 1), every entropy word 1, 3, 2^64 - 1 and 0 from a reset on,
+       so that t and Z take that word (Z with bit 0 set). Each job must end
+       with OK and the model's result. With the twist blinded by 4·l', as in
+       release 1.0, the odd words double a ladder point into T for the
+       scalars that the sequencer design document lists (section X25519),
+       and those jobs end in FAULT
+   * - x25519_order_corners
+     - 338
+     - X25519 on the points of order 4 (u = 1) and 8 of the curve, of
+       order 4 (u = p - 1) on the twist and of order 2 (u = 0), each giving
+       the all-zero result of RFC 7748, and on points of order 8·l, l,
+       2·l' and 4·l', with the scalars 4·l ± 4, 2^255 - 8 and 4·l' ± 4. The
+       orders and the results are checked against the cryptography package
+       in the model's own tests. The twist has no point of order 8
    * - ecc_fixed_entropy
      - 323
      - P-256 ECDSA_SIGN and ECDH, with an input point and with GEN_POINT,
@@ -796,6 +826,10 @@ with their seeds.
    * - long_x25519_timing
      - 411
      - X25519 over 50 scalars in the same way
+   * - long_x25519_twist_blinding
+     - 415
+     - x25519_twist_blinding with the words 5, 7, 2^63 - 1,
+       0x0123456789ABCDEF, 2 and 2^64 - 2
    * - long_store_flip
      - 412
      - store_flip on P-256 ECDSA_SIGN
@@ -946,11 +980,14 @@ the long set.
      - rsa_prep_probe, prep_faults, prep_faults_ecc
      - long_prep_faults
    * - X25519 points of small order on the curve and the twist
-     - x25519, x25519_small_order
+     - x25519, x25519_small_order, x25519_order_corners
      -
    * - X25519 blinding with t = 0 and t = 2^64-1
      - x25519_blinding
      -
+   * - X25519 scalars near the twist order with odd and even blinding words
+     - x25519_twist_blinding
+     - long_x25519_twist_blinding
    * - reset with both threads in RSA_CRT and in ECC jobs
      - pk_reset
      -
@@ -1122,7 +1159,12 @@ x25519_order4_force was run again on the merged tree after its force
 windows were taken from a trace of that tree, and the table gives that run.
 ecdsa_timing was run once more after the changes to the ladder step, the
 operand memory and the result writer. The other ECC figures come from the
-programs before that merge.
+programs before that merge. After the twist's blinding multiplier became
+8·l', x25519 (799,138 cycles), x25519_small_order (666,194), x25519_blinding
+(1,334,502), ladder_force, x25519_force_sweep and
+x25519_order4_force were run again with ``make test-top TOP_SCRIPT=NAME``
+and passed, and the table gives those runs for the last three and for the
+two new X25519 scripts.
 
 .. list-table::
    :header-rows: 1
@@ -1164,21 +1206,35 @@ programs before that merge.
        inline key and 145,848 and 145,884 with a slot key (limit 150,000).
        Equal counts within each kind
    * - ladder_force
-     - 770,102
+     - 695,516
      - pass
      -
    * - x25519_force_sweep
-     - 2,745,624
+     - 2,655,784
      - pass
      - FAULT with nothing written for all 20 jobs
    * - x25519_order4_force
-     - 403,637
+     - 403,667
      - pass
-     - FAULT with nothing written for both forced jobs, run after the force
-       windows were taken again from a trace of this tree. Against a ROM
-       assembled from a copy of the program without the final check on the
-       doubled X values, both jobs ended with OK and all 32 result bytes
-       differing from the model's
+     - FAULT with nothing written for both forced jobs, with the force timed
+       from the fetch of ``x25519_step``. The trace of ``+fetch_trace=420``
+       gives the first word of XP[0] 290 cycles after the fetch in both
+       forced steps. Against the ROM with the final check on the doubled X
+       values disabled, both jobs ended with OK and wrote a result
+   * - x25519_twist_blinding
+     - 540,530
+     - pass
+     - OK and the model's result for all eight jobs. On the ROM of release
+       1.0, which blinds the twist with 4·l', the five jobs that the
+       sequencer design document predicts ended in FAULT with nothing
+       written (k = 4·l' - 4 for the words 1, 3 and 2^64 - 1, 4·l' + 4 for
+       the word 3 and 4·l' + 2^65 - 4 for 2^64 - 1)
+   * - x25519_order_corners
+     - 666,229
+     - pass
+     - the model's result for all nine jobs, zero for the four points of
+       small order. 132,832 cycles from the doorbell write to the record
+       with the other thread idle
    * - ecdh_zero_entropy
      - 1,933,276
      - pass

@@ -1001,8 +1001,9 @@ its held ALU writes. With those, a step takes 302 cycles and the job
 131,714. The assembler's schedule
 gains 9 cycles. The x25519 and x25519_cut tasks of ``make formal-seq`` passed
 on this program. The ADD that doubles 4·l' moves the ladder by 10 cycles and
-takes the job to 131,724 cycles (``make test-seq``, ``tb_core``), and the
-assembler's estimate to 132,630. A step still takes 302 cycles, with its
+takes the job to 131,724 cycles (``tb_core`` on the X25519 pairs of the core
+vectors of ``make test-seq``, equal in all 22 pairs), and the assembler's
+estimate to 132,630. A step still takes 302 cycles, with its
 writes at the same offsets from the fetch of ``x25519_step``.
 
 The doubled point of the step that leaves the prefix m = floor(K / 2^s) of
@@ -1408,7 +1409,10 @@ The cases are listed below.
 The last ``make test-seq``, run after the X25519 ladder gained the product of
 its doubled X values, gave 831 checks passed in ``tb_seq``, 723 in
 ``tb_core`` and 99 in each features run, none failed, and its ladder step
-check failed as listed in the known issues. The ``LONG=1`` set was
+check failed as listed in the known issues. After the twist's multiplier
+became 8·l', both benches ran only the X25519 pairs of their vectors (seed
+7), with 81 checks passed in ``tb_seq`` and 66 in ``tb_core``, none
+failed. The ``LONG=1`` set was
 not run after the ECC programs were merged, nor after the squarings were
 chained. ``make formal-seq`` proves the two-copy timing of DH, of RSA_CRT
 at L = 16 over the whole job with an inline and a slot key, of ECDSA_SIGN,
