@@ -311,7 +311,7 @@ module ipk_ucode_rom
       11'd293:  word = 111'h1200000000000000000000080000;  // sets half
       11'd294:  word = 111'h6000000000000000803000001000;  // load d=N kind=HALF
       11'd295:  word = 111'h60000000000000008b2000001000;  // load d=Q kind=HALF
-      11'd296:  word = 111'h60000000000000008c3400001000;  // load d=XP kind=HALF
+      11'd296:  word = 111'h60000000000000008c0c00001000;  // load d=XP kind=HALF
       11'd297:  word = 111'h60000000000000008c5800001000;  // load d=XQ kind=HALF
       11'd298:  word = 111'h60000000000000008dc000001000;  // load d=QINV kind=HALF
       11'd299:  word = 111'h1200000000000000000000000000;  // sets full
@@ -325,11 +325,11 @@ module ipk_ucode_rom
       11'd307:  word = 111'h1200000000000000000000080000;  // sets half
       11'd308:  word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
       11'd309:  word = 111'h61000000000000008b2001000000;  // key d=Q offset=32 len=S
-      11'd310:  word = 111'h61000000000000008c3402000000;  // key d=XP offset=64 len=S
+      11'd310:  word = 111'h61000000000000008c0c02000000;  // key d=XP offset=64 len=S
       11'd311:  word = 111'h61000000000000008c5803000000;  // key d=XQ offset=96 len=S
       11'd312:  word = 111'h61000000000000008dc004000000;  // key d=QINV offset=128 len=S
       11'd313:  word = 111'h610000000000000080c406000000;  // key d=R2 offset=192 len=S
-      11'd314:  word = 111'h61000000000000008be407000000;  // key d=R2Q offset=224 len=S
+      11'd314:  word = 111'h61000000000000008bc407000000;  // key d=R2Q offset=224 len=S
       11'd315:  word = 111'h1200000000000000000000000000;  // sets full
       11'd316:  word = 111'h6160000000000000ff9f05000000;  // key d=X0+S2 offset=160 len=1
       11'd317:  word = 111'h020000000000000000000000024a;  // call crt_rand
@@ -340,29 +340,29 @@ module ipk_ucode_rom
       11'd322:  word = 111'h2020ffcc00000000819400000000;  // copy d=C a=X1 len=S2
       11'd323:  word = 111'h2000ffcf0000000082f400000000;  // copy d=K a=X1+S2 len=S
       11'd324:  word = 111'h400382f480c40000821000000000;  // mm d=ACC1 a=K b=R2
-      11'd325:  word = 111'h4003816880c400008e2400000000;  // mm d=WRP a=B b=R2
-      11'd326:  word = 111'h400382f48be400008ccc00001000;  // mm d=AQ1 a=K b=R2Q mod=2
-      11'd327:  word = 111'h400381688be400008e4400001000;  // mm d=WRQ a=B b=R2Q mod=2
+      11'd325:  word = 111'h4003816880c400008e1c00000000;  // mm d=WRP a=B b=R2
+      11'd326:  word = 111'h400382f48bc400008cec00001000;  // mm d=AQ1 a=K b=R2Q mod=2
+      11'd327:  word = 111'h400381688bc400008e6400001000;  // mm d=WRQ a=B b=R2Q mod=2
       11'd328:  word = 111'h4003819480c4000081c800000000;  // mm d=ACC0 a=C b=R2
-      11'd329:  word = 111'h400381948be400008ca800001000;  // mm d=AQ0 a=C b=R2Q mod=2
+      11'd329:  word = 111'h400381948bc400008ca800001000;  // mm d=AQ0 a=C b=R2Q mod=2
       11'd330:  word = 111'h23008030811800008d6c00000000;  // sub d=MP a=N b=ONE len=S
       11'd331:  word = 111'h23008b20811800008d9400000000;  // sub d=MQ a=Q b=ONE len=S
       11'd332:  word = 111'h420686c08d6c0000838000000000;  // mul d=T[2] a=T[15] b=MP rows=1 len=S
       11'd333:  word = 111'h42068ac08d940000878000000000;  // mul d=T[18] a=T[31] b=MQ rows=1 len=S
-      11'd334:  word = 111'h22208c34838000008c3400000000;  // add d=XP a=XP b=T[2] len=S2
+      11'd334:  word = 111'h22208c0c838000008c0c00000000;  // add d=XP a=XP b=T[2] len=S2
       11'd335:  word = 111'h22208c58878000008c5800000000;  // add d=XQ a=XQ b=T[18] len=S2
       11'd336:  word = 111'h42068680803000008d6c00000000;  // mul d=MP a=T[14] b=N rows=1 len=S
       11'd337:  word = 111'h42068a808b2000008d9400000000;  // mul d=MQ a=T[30] b=Q rows=1 len=S
-      11'd338:  word = 111'h400382108e240000826000000000;  // mm d=ACC2 a=ACC1 b=WRP
-      11'd339:  word = 111'h40038ccc8e4400008d3000001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
+      11'd338:  word = 111'h400382108e1c0000826000000000;  // mm d=ACC2 a=ACC1 b=WRP
+      11'd339:  word = 111'h40038cec8e6400008d1000001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
       11'd340:  word = 111'h223081c88d6c000081c800000000;  // add d=ACC0 a=ACC0 b=MP len=S3
       11'd341:  word = 111'h22308ca88d9400008ca800000000;  // add d=AQ0 a=AQ0 b=MQ len=S3
       11'd342:  word = 111'h0500000000000000000000800158;  // jsle 16 crt_w4
       11'd343:  word = 111'h0500000000000000000001000194;  // jsle 32 crt_w5
       11'd344:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd345:  word = 111'h40038be481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd345:  word = 111'h40038bc481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
       11'd346:  word = 111'h223081c882600000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
-      11'd347:  word = 111'h22308ca88d300000874000000000;  // add d=T[17] a=AQ0 b=AQ2 len=S3
+      11'd347:  word = 111'h22308ca88d100000874000000000;  // add d=T[17] a=AQ0 b=AQ2 len=S3
       11'd348:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd349:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
       11'd350:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -394,7 +394,7 @@ module ipk_ucode_rom
       11'd376:  word = 111'h0a00000000000000000000200000;  // setwin 4
       11'd377:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd378:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd379:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd379:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd380:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd381:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd382:  word = 111'h1300000000000000000000000000;  // ldwin2
@@ -402,27 +402,27 @@ module ipk_ucode_rom
       11'd384:  word = 111'h2030a3000000000081c800000000;  // copy d=ACC0 a=T[win] len=S3
       11'd385:  word = 111'h2030a700000000008ca800008000;  // copy d=AQ0 a=T[16+win2] len=S3
       11'd386:  word = 111'h0900000000000000000000000183;  // djnz c0 crt_loop
-      11'd387:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd387:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd388:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd389:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd389:  word = 111'h40038ca88ca800008cec00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd390:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd391:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd392:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd393:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd393:  word = 111'h40038cec8cec00008d1000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd394:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd395:  word = 111'h0c00000000000000000000000000;  // decpos
       11'd396:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd397:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd397:  word = 111'h40038d108d1000008cec00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd398:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd399:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd399:  word = 111'h40038cec8cec00008d1000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd400:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd401:  word = 111'h40038d30a70000008ca800009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
+      11'd401:  word = 111'h40038d10a70000008ca800009000;  // mm d=AQ0 a=AQ2 b=T[16+win2] mod=2
       11'd402:  word = 111'h0900000000000000000000000183;  // djnz c0 crt_loop
       11'd403:  word = 111'h01000000000000000000000001f1;  // jmp crt_garner
       11'd404:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd405:  word = 111'h40038be4811800008f1c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
+      11'd405:  word = 111'h40038bc4811800008f1c00001000;  // mm d=TQ[0] a=R2Q b=ONE mod=2
       11'd406:  word = 111'h223081c882600000834000000000;  // add d=T[1] a=ACC0 b=ACC2 len=S3
-      11'd407:  word = 111'h22308ca88d3000008f5c00000000;  // add d=TQ[1] a=AQ0 b=AQ2 len=S3
+      11'd407:  word = 111'h22308ca88d1000008f5c00000000;  // add d=TQ[1] a=AQ0 b=AQ2 len=S3
       11'd408:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd409:  word = 111'h40038f5c8f5c00008f9c00001000;  // mm d=TQ[2] a=TQ[1] b=TQ[1] mod=2
       11'd410:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -486,7 +486,7 @@ module ipk_ucode_rom
       11'd468:  word = 111'h0a00000000000000000000280000;  // setwin 5
       11'd469:  word = 111'h080000000000000000000000a000;  // ldc c0 nwin_p
       11'd470:  word = 111'h0b0000000000000000000000a000;  // ldpos nwin_p
-      11'd471:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd471:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd472:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd473:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd474:  word = 111'h1300000000000000000000000000;  // ldwin2
@@ -494,58 +494,58 @@ module ipk_ucode_rom
       11'd476:  word = 111'h2030a3000000000081c800000000;  // copy d=ACC0 a=T[win] len=S3
       11'd477:  word = 111'h2030af1c000000008ca800008000;  // copy d=AQ0 a=TQ[win2] len=S3
       11'd478:  word = 111'h09000000000000000000000001df;  // djnz c0 crt_loop5
-      11'd479:  word = 111'h2d208c3400000000000000001800;  // ext a=XP width=win imm=pos len=S2
+      11'd479:  word = 111'h2d208c0c00000000000000001800;  // ext a=XP width=win imm=pos len=S2
       11'd480:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd481:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd481:  word = 111'h40038ca88ca800008cec00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd482:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd483:  word = 111'h2d208c5800000000000000001800;  // ext a=XQ width=win imm=pos len=S2
       11'd484:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd485:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd485:  word = 111'h40038cec8cec00008d1000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd486:  word = 111'h1300000000000000000000000000;  // ldwin2
       11'd487:  word = 111'h0c00000000000000000000000000;  // decpos
       11'd488:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd489:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd489:  word = 111'h40038d108d1000008cec00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd490:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd491:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd491:  word = 111'h40038cec8cec00008d1000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd492:  word = 111'h4003826082600000821000000000;  // mm d=ACC1 a=ACC2 b=ACC2
-      11'd493:  word = 111'h40038d308d3000008ccc00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
+      11'd493:  word = 111'h40038d108d1000008cec00001000;  // mm d=AQ1 a=AQ2 b=AQ2 mod=2
       11'd494:  word = 111'h40038210a300000081c800000000;  // mm d=ACC0 a=ACC1 b=T[win]
-      11'd495:  word = 111'h40038cccaf1c00008ca800009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
+      11'd495:  word = 111'h40038cecaf1c00008ca800009000;  // mm d=AQ0 a=AQ1 b=TQ[win2] mod=2
       11'd496:  word = 111'h09000000000000000000000001df;  // djnz c0 crt_loop5
       11'd497:  word = 111'h41038dc080c4000082b400000800;  // mmx d=RES a=QINV b=R2
-      11'd498:  word = 111'h41038ca8811800008ccc00001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
+      11'd498:  word = 111'h41038ca8811800008cec00001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
       11'd499:  word = 111'h410381c88dc00000821000000800;  // mmx d=ACC1 a=ACC0 b=QINV
-      11'd500:  word = 111'h41038e2480c4000084c000000800;  // mmx d=T[7] a=WRP b=R2
-      11'd501:  word = 111'h41038e448be4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
+      11'd500:  word = 111'h41038e1c80c4000084c000000800;  // mmx d=T[7] a=WRP b=R2
+      11'd501:  word = 111'h41038e648bc4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
       11'd502:  word = 111'h020000000000000000000000023f;  // call crt_keep
-      11'd503:  word = 111'h41038ccc82b40000826000000800;  // mmx d=ACC2 a=AQ1 b=RES
+      11'd503:  word = 111'h41038cec82b40000826000000800;  // mmx d=ACC2 a=AQ1 b=RES
       11'd504:  word = 111'h263082108260803081c800000000;  // modsub d=ACC0 a=ACC1 b=ACC2 c=N len=S3
       11'd505:  word = 111'h420081c88b200000ffcc00000000;  // mul d=X1 a=ACC0 b=Q rows=S len=S
       11'd506:  word = 111'h1200000000000000000000000000;  // sets full
       11'd507:  word = 111'h2100000000000000ff9c00000000;  // setw d=X0 imm=0 len=S
       11'd508:  word = 111'h1200000000000000000000080000;  // sets half
-      11'd509:  word = 111'h20008ccc00000000ff9c00000000;  // copy d=X0 a=AQ1 len=S
+      11'd509:  word = 111'h20008cec00000000ff9c00000000;  // copy d=X0 a=AQ1 len=S
       11'd510:  word = 111'h1200000000000000000000000000;  // sets full
       11'd511:  word = 111'h2200ffccff9c0000ffcc00000000;  // add d=X1 a=X1 b=X0 len=S
       11'd512:  word = 111'h1200000000000000000000080000;  // sets half
       11'd513:  word = 111'h2020ffcc00000000819400000000;  // copy d=C a=X1 len=S2
       11'd514:  word = 111'h2000ffcf0000000082f400000000;  // copy d=K a=X1+S2 len=S
       11'd515:  word = 111'h4103819480c40000821000000800;  // mmx d=ACC1 a=C b=R2
-      11'd516:  word = 111'h410381948be400008ccc00001800;  // mmx d=AQ1 a=C b=R2Q mod=3
+      11'd516:  word = 111'h410381948bc400008cec00001800;  // mmx d=AQ1 a=C b=R2Q mod=3
       11'd517:  word = 111'h410382f484c00000826000000800;  // mmx d=ACC2 a=K b=T[7]
-      11'd518:  word = 111'h410382f488c000008d3000001800;  // mmx d=AQ2 a=K b=T[23] mod=3
-      11'd519:  word = 111'h430680308c340000000000000800;  // mload a=N b=XP mod=1 len=S
+      11'd518:  word = 111'h410382f488c000008d1000001800;  // mmx d=AQ2 a=K b=T[23] mod=3
+      11'd519:  word = 111'h430680308c0c0000000000000800;  // mload a=N b=XP mod=1 len=S
       11'd520:  word = 111'h43068b208c580000000000001800;  // mload a=Q b=XQ mod=3 len=S
       11'd521:  word = 111'h41038d6c8168000082b400000800;  // mmx d=RES a=MP b=B
-      11'd522:  word = 111'h41038d6c816800008eb400001800;  // mmx d=DIFF a=MP b=B mod=3
+      11'd522:  word = 111'h41038d6c816800008eb000001800;  // mmx d=DIFF a=MP b=B mod=3
       11'd523:  word = 111'h4103816881180000848000000800;  // mmx d=T[6] a=B b=ONE
       11'd524:  word = 111'h4103816881180000888000001800;  // mmx d=T[22] a=B b=ONE mod=3
-      11'd525:  word = 111'h42778c3480300000819400000000;  // mul d=C a=XP b=N rows=2 len=2
+      11'd525:  word = 111'h42778c0c80300000819400000000;  // mul d=C a=XP b=N rows=2 len=2
       11'd526:  word = 111'h42778c588b20000082f400000000;  // mul d=K a=XQ b=Q rows=2 len=2
       11'd527:  word = 111'h2530821082608030834000000000;  // modadd d=T[1] a=ACC1 b=ACC2 c=N len=S3
-      11'd528:  word = 111'h25308ccc8d308b20874000000000;  // modadd d=T[17] a=AQ1 b=AQ2 c=Q len=S3
+      11'd528:  word = 111'h25308cec8d108b20874000000000;  // modadd d=T[17] a=AQ1 b=AQ2 c=Q len=S3
       11'd529:  word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd530:  word = 111'h40038be481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
+      11'd530:  word = 111'h40038bc481180000870000001000;  // mm d=T[16] a=R2Q b=ONE mod=2
       11'd531:  word = 111'h4003834083400000838000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd532:  word = 111'h4003874087400000878000001000;  // mm d=T[18] a=T[17] b=T[17] mod=2
       11'd533:  word = 111'h400383808340000083c000000000;  // mm d=T[3] a=T[2] b=T[1]
@@ -565,23 +565,23 @@ module ipk_ucode_rom
       11'd547:  word = 111'h2d50ff9f00000000000000001800;  // ext a=X0+S2 width=win imm=pos len=XW
       11'd548:  word = 111'h1200000000000000000000080000;  // sets half
       11'd549:  word = 111'h400381c881c80000821000000000;  // mm d=ACC1 a=ACC0 b=ACC0
-      11'd550:  word = 111'h40038ca88ca800008ccc00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
+      11'd550:  word = 111'h40038ca88ca800008cec00001000;  // mm d=AQ1 a=AQ0 b=AQ0 mod=2
       11'd551:  word = 111'h0d00000000000000000000000000;  // ldwin
       11'd552:  word = 111'h0c00000000000000000000000000;  // decpos
       11'd553:  word = 111'h4003821082100000826000000000;  // mm d=ACC2 a=ACC1 b=ACC1
-      11'd554:  word = 111'h40038ccc8ccc00008d3000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
+      11'd554:  word = 111'h40038cec8cec00008d1000001000;  // mm d=AQ2 a=AQ1 b=AQ1 mod=2
       11'd555:  word = 111'h40038260a300000081c800000000;  // mm d=ACC0 a=ACC2 b=T[win]
-      11'd556:  word = 111'h40038d30a70000008ca800001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
+      11'd556:  word = 111'h40038d10a70000008ca800001000;  // mm d=AQ0 a=AQ2 b=T[16+win] mod=2
       11'd557:  word = 111'h0900000000000000000000000222;  // djnz c0 crt_verify
       11'd558:  word = 111'h250082b48d948030840000000000;  // modadd d=T[4] a=RES b=MQ c=N len=S
-      11'd559:  word = 111'h25008eb48d948b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
+      11'd559:  word = 111'h25008eb08d948b20880000000000;  // modadd d=T[20] a=DIFF b=MQ c=Q len=S
       11'd560:  word = 111'h2270819481180000844000000000;  // add d=T[5] a=C b=ONE len=2
       11'd561:  word = 111'h227082f481180000884000000000;  // add d=T[21] a=K b=ONE len=2
       11'd562:  word = 111'h410381c884800000826000000800;  // mmx d=ACC2 a=ACC0 b=T[6]
-      11'd563:  word = 111'h41038ca8888000008d3000001800;  // mmx d=AQ2 a=AQ0 b=T[22] mod=3
+      11'd563:  word = 111'h41038ca8888000008d1000001800;  // mmx d=AQ2 a=AQ0 b=T[22] mod=3
       11'd564:  word = 111'h3d00826084000000826000000000;  // xor d=ACC2 a=ACC2 b=T[4] len=S
-      11'd565:  word = 111'h3d008d30880000008d3000000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
-      11'd566:  word = 111'h3c0082608d300000826000000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
+      11'd565:  word = 111'h3d008d10880000008d1000000000;  // xor d=AQ2 a=AQ2 b=T[20] len=S
+      11'd566:  word = 111'h3c0082608d100000826000000000;  // or d=ACC2 a=ACC2 b=AQ2 len=S
       11'd567:  word = 111'h3c70826084400000826000000000;  // or d=ACC2 a=ACC2 b=T[5] len=2
       11'd568:  word = 111'h3c70826088400000826000000000;  // or d=ACC2 a=ACC2 b=T[21] len=2
       11'd569:  word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
@@ -593,7 +593,7 @@ module ipk_ucode_rom
       11'd575:  word = 111'h21300000000000008d6c00000000;  // setw d=MP imm=0 len=S3
       11'd576:  word = 111'h2020ffcc000000008d6c00000000;  // copy d=MP a=X1 len=S2
       11'd577:  word = 111'h2000ffcf000000008d9400000000;  // copy d=MQ a=X1+S2 len=S
-      11'd578:  word = 111'h2f708030000000008c3400000000;  // n0 d=XP a=N len=2
+      11'd578:  word = 111'h2f708030000000008c0c00000000;  // n0 d=XP a=N len=2
       11'd579:  word = 111'h2f708b20000000008c5800000000;  // n0 d=XQ a=Q len=2
       11'd580:  word = 111'h2130000000000000816800080000;  // setw d=B imm=1 len=S3
       11'd581:  word = 111'h0500000000000000000000100249;  // jsle 2 crt_keep_end
@@ -676,12 +676,12 @@ module ipk_ucode_rom
       11'd658:  word = 111'h32008ca800008b208ca800080000;  // dblend d=AQ0 a=AQ0 c=Q imm=1
       11'd659:  word = 111'h0800000000000000000000008800;  // ldc c1 sqr
       11'd660:  word = 111'h410981c881c80000821000000800;  // mmx d=ACC1 a=ACC0 b=ACC0 rows=SEFF
-      11'd661:  word = 111'h41098ca88ca800008ccc00001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
+      11'd661:  word = 111'h41098ca88ca800008cec00001800;  // mmx d=AQ1 a=AQ0 b=AQ0 rows=SEFF mod=3
       11'd662:  word = 111'h410982108210000081c800000800;  // mmx d=ACC0 a=ACC1 b=ACC1 rows=SEFF
-      11'd663:  word = 111'h41098ccc8ccc00008ca800001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
+      11'd663:  word = 111'h41098cec8cec00008ca800001800;  // mmx d=AQ0 a=AQ1 b=AQ1 rows=SEFF mod=3
       11'd664:  word = 111'h0900000000000000000000000a94;  // djnz c1 crt_sqr
       11'd665:  word = 111'h203081c80000000080c400000000;  // copy d=R2 a=ACC0 len=S3
-      11'd666:  word = 111'h20308ca8000000008be400000000;  // copy d=R2Q a=AQ0 len=S3
+      11'd666:  word = 111'h20308ca8000000008bc400000000;  // copy d=R2Q a=AQ0 len=S3
       11'd667:  word = 111'h0300000000000000000000000000;  // ret
       11'd668:  word = 111'h14000000000000000000000803fd;  // jslot 1 slot_prep_ecc
       11'd669:  word = 111'h1200000000000000000000080000;  // sets half
@@ -699,7 +699,7 @@ module ipk_ucode_rom
       11'd681:  word = 111'h0200000000000000000000000266;  // call crt_const
       11'd682:  word = 111'h0200000000000000000000000288;  // call crt_r2
       11'd683:  word = 111'h660000000000000080c400000000;  // kput d=R2 offset=0 len=S
-      11'd684:  word = 111'h66000000000000008be401000000;  // kput d=R2Q offset=32 len=S
+      11'd684:  word = 111'h66000000000000008bc401000000;  // kput d=R2Q offset=32 len=S
       11'd685:  word = 111'h6500000000000000000000000000;  // end OK
       11'd686:  word = 111'h6000000000000000816800000000;  // load d=B kind=N
       11'd687:  word = 111'h6000000000000000803000000000;  // load d=N kind=N
@@ -772,24 +772,24 @@ module ipk_ucode_rom
       11'd754:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd755:  word = 111'h020000000000000000000000040a;  // call curve_setup
       11'd756:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd757:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd757:  word = 111'h400380c4819400008e6400000000;  // mm d=U1 a=R2 b=C
       11'd758:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd759:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd760:  word = 111'h23008a408118000081c800000000;  // sub d=ACC0 a=T[29] b=ONE len=S
       11'd761:  word = 111'h2300880081180000821000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
       11'd762:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd763:  word = 111'h0700000000000000000000000547;  // jnf scalar_error
-      11'd764:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
-      11'd765:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
+      11'd764:  word = 111'h20308e0c000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd765:  word = 111'h20308e64000000008ee000000000;  // copy d=U3 a=U1 len=S3
       11'd766:  word = 111'h0200000000000000000000000420;  // call ladder
-      11'd767:  word = 111'h4103cc3081180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd767:  word = 111'h4103cc2c81180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
       11'd768:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd769:  word = 111'h0600000000000000000000000548;  // jf fault_error
       11'd770:  word = 111'h02000000000000000000000004d0;  // call to_affine
       11'd771:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd772:  word = 111'h0700000000000000000000000548;  // jnf fault_error
       11'd773:  word = 111'h41038e0c8118000082b400000800;  // mmx d=RES a=U0 b=ONE
-      11'd774:  word = 111'h41038e5c81180000826000000800;  // mmx d=ACC2 a=U1 b=ONE
+      11'd774:  word = 111'h41038e6481180000826000000800;  // mmx d=ACC2 a=U1 b=ONE
       11'd775:  word = 111'h640000000000000082b400000000;  // store d=RES kind=N
       11'd776:  word = 111'h6400000000000000826000000000;  // store d=ACC2 kind=N
       11'd777:  word = 111'h6500000000000000000000000000;  // end OK
@@ -838,26 +838,26 @@ module ipk_ucode_rom
       11'd820:  word = 111'h0700000000000000000000000547;  // jnf scalar_error
       11'd821:  word = 111'h020000000000000000000000040a;  // call curve_setup
       11'd822:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd823:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd823:  word = 111'h400380c4819400008e6400000000;  // mm d=U1 a=R2 b=C
       11'd824:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd825:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd826:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
-      11'd827:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
+      11'd826:  word = 111'h20308e0c000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd827:  word = 111'h20308e64000000008ee000000000;  // copy d=U3 a=U1 len=S3
       11'd828:  word = 111'h02000000000000000000000003b5;  // call truncate
       11'd829:  word = 111'h41038a4088c00000884000001800;  // mmx d=T[21] a=T[29] b=T[23] mod=3
       11'd830:  word = 111'h41038840811800008a4000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
       11'd831:  word = 111'h0200000000000000000000000420;  // call ladder
-      11'd832:  word = 111'h4103cc3081180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd832:  word = 111'h4103cc2c81180000821000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
       11'd833:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd834:  word = 111'h0600000000000000000000000549;  // jf sig_zero
-      11'd835:  word = 111'h2030cc30000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
-      11'd836:  word = 111'h20308840000000008e5c00000000;  // copy d=U1 a=T[21] len=S3
+      11'd835:  word = 111'h2030cc2c000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd836:  word = 111'h20308840000000008e6400000000;  // copy d=U1 a=T[21] len=S3
       11'd837:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
       11'd838:  word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
-      11'd839:  word = 111'h2300880081c8000094c000000000;  // sub d=EN a=T[20] b=ACC0 len=S
+      11'd839:  word = 111'h2300880081c8000094f400000000;  // sub d=EN a=T[20] b=ACC0 len=S
       11'd840:  word = 111'h0200000000000000000000000510;  // call fermat_pn
       11'd841:  word = 111'h4003cb1081c800008e0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd842:  word = 111'h400381c8cba000008e5c00000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd842:  word = 111'h400381c8cb9c00008e6400000000;  // mm d=U1 a=ACC0 b=YA[swap]
       11'd843:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd844:  word = 111'h0700000000000000000000000548;  // jnf fault_error
       11'd845:  word = 111'h41038e0c8118000081c800000800;  // mmx d=ACC0 a=U0 b=ONE
@@ -899,17 +899,17 @@ module ipk_ucode_rom
       11'd881:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd882:  word = 111'h020000000000000000000000040a;  // call curve_setup
       11'd883:  word = 111'h4003878080c400008e0c00004000;  // mm d=U0 a=T[18] b=R2 more=1
-      11'd884:  word = 111'h400380c487c000008e5c00000000;  // mm d=U1 a=R2 b=T[19]
+      11'd884:  word = 111'h400380c487c000008e6400000000;  // mm d=U1 a=R2 b=T[19]
       11'd885:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd886:  word = 111'h0700000000000000000000000546;  // jnf point_error
       11'd887:  word = 111'h20308e0c00000000878000000000;  // copy d=T[18] a=U0 len=S3
-      11'd888:  word = 111'h20308e5c0000000087c000000000;  // copy d=T[19] a=U1 len=S3
+      11'd888:  word = 111'h20308e640000000087c000000000;  // copy d=T[19] a=U1 len=S3
       11'd889:  word = 111'h4003816880c400008e0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd890:  word = 111'h400380c4819400008e5c00000000;  // mm d=U1 a=R2 b=C
+      11'd890:  word = 111'h400380c4819400008e6400000000;  // mm d=U1 a=R2 b=C
       11'd891:  word = 111'h0200000000000000000000000416;  // call on_curve
       11'd892:  word = 111'h0700000000000000000000000546;  // jnf point_error
-      11'd893:  word = 111'h20308e0c000000008eb400000000;  // copy d=U2 a=U0 len=S3
-      11'd894:  word = 111'h20308e5c000000008ee400000000;  // copy d=U3 a=U1 len=S3
+      11'd893:  word = 111'h20308e0c000000008eb000000000;  // copy d=U2 a=U0 len=S3
+      11'd894:  word = 111'h20308e64000000008ee000000000;  // copy d=U3 a=U1 len=S3
       11'd895:  word = 111'h2300880081180000821000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
       11'd896:  word = 111'h23008ac08118000081c800000000;  // sub d=ACC0 a=T[31] b=ONE len=S
       11'd897:  word = 111'h2a0081c882100000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
@@ -922,37 +922,37 @@ module ipk_ucode_rom
       11'd904:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
       11'd905:  word = 111'h2300880081c80000898000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
       11'd906:  word = 111'h02000000000000000000000004f2;  // call fermat_n
-      11'd907:  word = 111'h203081c8000000008e5c00000000;  // copy d=U1 a=ACC0 len=S3
+      11'd907:  word = 111'h203081c8000000008e6400000000;  // copy d=U1 a=ACC0 len=S3
       11'd908:  word = 111'h4103ff9c88c00000821000001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
       11'd909:  word = 111'h41038ac088c00000826000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd910:  word = 111'h400382108e5c000081c800005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
-      11'd911:  word = 111'h40038e5c8260000082b400001000;  // mm d=RES a=U1 b=ACC2 mod=2
+      11'd910:  word = 111'h400382108e64000081c800005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
+      11'd911:  word = 111'h40038e648260000082b400001000;  // mm d=RES a=U1 b=ACC2 mod=2
       11'd912:  word = 111'h410381c8811800008a4000001800;  // mmx d=T[29] a=ACC0 b=ONE mod=3
       11'd913:  word = 111'h410382b481180000884000001800;  // mmx d=T[21] a=RES b=ONE mod=3
       11'd914:  word = 111'h216000000000000089c000000000;  // setw d=T[27] imm=0 len=1
       11'd915:  word = 111'h21000000000000008a8000080000;  // setw d=T[30] imm=1 len=S
       11'd916:  word = 111'h0200000000000000000000000420;  // call ladder
       11'd917:  word = 111'h2030cb1000000000870000000000;  // copy d=T[16] a=XA[swap] len=S3
-      11'd918:  word = 111'h2030cba000000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
-      11'd919:  word = 111'h2030cc3000000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
+      11'd918:  word = 111'h2030cb9c00000000888000000000;  // copy d=T[22] a=YA[swap] len=S3
+      11'd919:  word = 111'h2030cc2c00000000898000000000;  // copy d=T[26] a=ZA[swap] len=S3
       11'd920:  word = 111'h20008840000000008a4000000000;  // copy d=T[29] a=T[21] len=S
-      11'd921:  word = 111'h20308780000000008eb400000000;  // copy d=U2 a=T[18] len=S3
-      11'd922:  word = 111'h203087c0000000008ee400000000;  // copy d=U3 a=T[19] len=S3
+      11'd921:  word = 111'h20308780000000008eb000000000;  // copy d=U2 a=T[18] len=S3
+      11'd922:  word = 111'h203087c0000000008ee000000000;  // copy d=U3 a=T[19] len=S3
       11'd923:  word = 111'h0200000000000000000000000420;  // call ladder
-      11'd924:  word = 111'h2030cb10000000008cec00000000;  // copy d=XB[1] a=XA[swap] len=S3
-      11'd925:  word = 111'h2030cba0000000008d5c00000000;  // copy d=YB[1] a=YA[swap] len=S3
-      11'd926:  word = 111'h2030cc30000000008df400000000;  // copy d=ZB[1] a=ZA[swap] len=S3
-      11'd927:  word = 111'h20308700000000008cac00000000;  // copy d=XB[0] a=T[16] len=S3
-      11'd928:  word = 111'h20308880000000008d1c00000000;  // copy d=YB[0] a=T[22] len=S3
+      11'd924:  word = 111'h2030cb10000000008cdc00000000;  // copy d=XB[1] a=XA[swap] len=S3
+      11'd925:  word = 111'h2030cb9c000000008d6400000000;  // copy d=YB[1] a=YA[swap] len=S3
+      11'd926:  word = 111'h2030cc2c000000008df400000000;  // copy d=ZB[1] a=ZA[swap] len=S3
+      11'd927:  word = 111'h20308700000000008c9c00000000;  // copy d=XB[0] a=T[16] len=S3
+      11'd928:  word = 111'h20308880000000008d2400000000;  // copy d=YB[0] a=T[22] len=S3
       11'd929:  word = 111'h20308980000000008db400000000;  // copy d=ZB[0] a=T[26] len=S3
       11'd930:  word = 111'h2b60811800000000000000000000;  // iszero a=ONE len=1
       11'd931:  word = 111'h0e00000000000000000000000000;  // ldswap
       11'd932:  word = 111'h02000000000000000000000004cd;  // call carry_b
       11'd933:  word = 111'h0200000000000000000000000480;  // call step_ba
-      11'd934:  word = 111'h41038c7081180000821000000800;  // mmx d=ACC1 a=ZA[1] b=ONE
+      11'd934:  word = 111'h41038c6c81180000821000000800;  // mmx d=ACC1 a=ZA[1] b=ONE
       11'd935:  word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
       11'd936:  word = 111'h060000000000000000000000054a;  // jf verify_fail
-      11'd937:  word = 111'h20308c70000000008e0c00000000;  // copy d=U0 a=ZA[1] len=S3
+      11'd937:  word = 111'h20308c6c000000008e0c00000000;  // copy d=U0 a=ZA[1] len=S3
       11'd938:  word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
       11'd939:  word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd940:  word = 111'h02000000000000000000000004d7;  // call fermat_p
@@ -1000,41 +1000,41 @@ module ipk_ucode_rom
       11'd982:  word = 111'h4326888088400000000000001000;  // mload a=T[22] b=T[21] mod=2 len=S2
       11'd983:  word = 111'h4306880088400000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
       11'd984:  word = 111'h0300000000000000000000000000;  // ret
-      11'd985:  word = 111'h227080ac811800008ee400000000;  // add d=U3 a=NH b=ONE len=2
+      11'd985:  word = 111'h227080ac811800008ee000000000;  // add d=U3 a=NH b=ONE len=2
       11'd986:  word = 111'h2a3080c480300000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd987:  word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd988:  word = 111'h2b708ee400000000000000000000;  // iszero a=U3 len=2
+      11'd987:  word = 111'h30708ee0811800008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd988:  word = 111'h2b708ee000000000000000000000;  // iszero a=U3 len=2
       11'd989:  word = 111'h0300000000000000000000000000;  // ret
       11'd990:  word = 111'h410380c48118000081c800000800;  // mmx d=ACC0 a=R2 b=ONE
       11'd991:  word = 111'h410381c881c8000082f400000800;  // mmx d=K a=ACC0 b=ACC0
       11'd992:  word = 111'h2b0081c800000000000000000000;  // iszero a=ACC0 len=S
-      11'd993:  word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd993:  word = 111'h306081188ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
       11'd994:  word = 111'h3d0082f481c8000082f400000000;  // xor d=K a=K b=ACC0 len=S
-      11'd995:  word = 111'h3c6082f48ee4000082f400000000;  // or d=K a=K b=U3 len=1
+      11'd995:  word = 111'h3c6082f48ee0000082f400000000;  // or d=K a=K b=U3 len=1
       11'd996:  word = 111'h2b0082f400000000000000000000;  // iszero a=K len=S
       11'd997:  word = 111'h0300000000000000000000000000;  // ret
       11'd998:  word = 111'h410380c481180000821000000800;  // mmx d=ACC1 a=R2 b=ONE
-      11'd999:  word = 111'h410388c0811800008e5c00001800;  // mmx d=U1 a=T[23] b=ONE mod=3
+      11'd999:  word = 111'h410388c0811800008e6400001800;  // mmx d=U1 a=T[23] b=ONE mod=3
       11'd1000: word = 111'h41038210821000008f4800004800;  // mmx d=B3 a=ACC1 b=ACC1 more=1
-      11'd1001: word = 111'h41038e5c8e5c000094ac00001800;  // mmx d=W2 a=U1 b=U1 mod=3
+      11'd1001: word = 111'h41038e648e640000949400001800;  // mmx d=W2 a=U1 b=U1 mod=3
       11'd1002: word = 111'h2b00821000000000000000000000;  // iszero a=ACC1 len=S
-      11'd1003: word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd1004: word = 111'h2b008e5c00000000000000000000;  // iszero a=U1 len=S
-      11'd1005: word = 111'h306081188ee400008ee400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1003: word = 111'h306081188ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1004: word = 111'h2b008e6400000000000000000000;  // iszero a=U1 len=S
+      11'd1005: word = 111'h306081188ee000008ee000000000;  // sel d=U3 a=ONE b=U3 len=1
       11'd1006: word = 111'h3d008f48821000008f4800000000;  // xor d=B3 a=B3 b=ACC1 len=S
-      11'd1007: word = 111'h3d0094ac8e5c000094ac00000000;  // xor d=W2 a=W2 b=U1 len=S
-      11'd1008: word = 111'h3c008f4894ac00008f4800000000;  // or d=B3 a=B3 b=W2 len=S
-      11'd1009: word = 111'h3c608f488ee400008f4800000000;  // or d=B3 a=B3 b=U3 len=1
+      11'd1007: word = 111'h3d0094948e640000949400000000;  // xor d=W2 a=W2 b=U1 len=S
+      11'd1008: word = 111'h3c008f48949400008f4800000000;  // or d=B3 a=B3 b=W2 len=S
+      11'd1009: word = 111'h3c608f488ee000008f4800000000;  // or d=B3 a=B3 b=U3 len=1
       11'd1010: word = 111'h2b008f4800000000000000000000;  // iszero a=B3 len=S
       11'd1011: word = 111'h0300000000000000000000000000;  // ret
-      11'd1012: word = 111'h227080ac811800008ee400000000;  // add d=U3 a=NH b=ONE len=2
-      11'd1013: word = 111'h2270888081180000945400000000;  // add d=W1 a=T[22] b=ONE len=2
-      11'd1014: word = 111'h3c708ee4945400008ee400000000;  // or d=U3 a=U3 b=W1 len=2
+      11'd1012: word = 111'h227080ac811800008ee000000000;  // add d=U3 a=NH b=ONE len=2
+      11'd1013: word = 111'h2270888081180000946c00000000;  // add d=W1 a=T[22] b=ONE len=2
+      11'd1014: word = 111'h3c708ee0946c00008ee000000000;  // or d=U3 a=U3 b=W1 len=2
       11'd1015: word = 111'h2a3080c480300000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd1016: word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1016: word = 111'h30708ee0811800008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
       11'd1017: word = 111'h2a3088c088000000000000000000;  // cmplt a=T[23] b=T[20] len=S3
-      11'd1018: word = 111'h30708ee4811800008ee400000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd1019: word = 111'h2b708ee400000000000000000000;  // iszero a=U3 len=2
+      11'd1018: word = 111'h30708ee0811800008ee000000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1019: word = 111'h2b708ee000000000000000000000;  // iszero a=U3 len=2
       11'd1020: word = 111'h0300000000000000000000000000;  // ret
       11'd1021: word = 111'h6100000000000000803000000000;  // key d=N offset=0 len=S
       11'd1022: word = 111'h6100000000000000880000d80000;  // key d=T[20] offset=27 len=S
@@ -1061,7 +1061,7 @@ module ipk_ucode_rom
       11'd1043: word = 111'h410381c881180000821000000800;  // mmx d=ACC1 a=ACC0 b=ONE
       11'd1044: word = 111'h2330890082100000890000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
       11'd1045: word = 111'h0300000000000000000000000000;  // ret
-      11'd1046: word = 111'h40038e5c8e5c000081c800004000;  // mm d=ACC0 a=U1 b=U1 more=1
+      11'd1046: word = 111'h40038e648e64000081c800004000;  // mm d=ACC0 a=U1 b=U1 more=1
       11'd1047: word = 111'h40038e0c8e0c0000821000004000;  // mm d=ACC1 a=U0 b=U0 more=1
       11'd1048: word = 111'h40038f288e0c0000826000000000;  // mm d=ACC2 a=AM b=U0
       11'd1049: word = 111'h400382108e0c000082b400000000;  // mm d=RES a=ACC1 b=U0
@@ -1074,12 +1074,12 @@ module ipk_ucode_rom
       11'd1056: word = 111'h420689c088000000894000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
       11'd1057: word = 111'h222089408a400000894000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
       11'd1058: word = 111'h3c608a80811800008a8000000000;  // or d=T[30] a=T[30] b=ONE len=1
-      11'd1059: word = 111'h40038a8080c400008c7000000000;  // mm d=ZA[1] a=T[30] b=R2
-      11'd1060: word = 111'h40038eb48c7000008b5000004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
-      11'd1061: word = 111'h40038c708ee400008be000000000;  // mm d=YA[1] a=ZA[1] b=U3
+      11'd1059: word = 111'h40038a8080c400008c6c00000000;  // mm d=ZA[1] a=T[30] b=R2
+      11'd1060: word = 111'h40038eb08c6c00008b5000004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
+      11'd1061: word = 111'h40038c6c8ee000008bdc00000000;  // mm d=YA[1] a=ZA[1] b=U3
       11'd1062: word = 111'h21300000000000008b1000000000;  // setw d=XA[0] imm=0 len=S3
-      11'd1063: word = 111'h21300000000000008c3000000000;  // setw d=ZA[0] imm=0 len=S3
-      11'd1064: word = 111'h20308c70000000008ba000000000;  // copy d=YA[0] a=ZA[1] len=S3
+      11'd1063: word = 111'h21300000000000008c2c00000000;  // setw d=ZA[0] imm=0 len=S3
+      11'd1064: word = 111'h20308c6c000000008b9c00000000;  // copy d=YA[0] a=ZA[1] len=S3
       11'd1065: word = 111'h2b60811800000000000000000000;  // iszero a=ONE len=1
       11'd1066: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1067: word = 111'h0a00000000000000000000080000;  // setwin 1
@@ -1093,166 +1093,166 @@ module ipk_ucode_rom
       11'd1075: word = 111'h0200000000000000000000000480;  // call step_ba
       11'd1076: word = 111'h0900000000000000000000000432;  // djnz c0 ladder_loop
       11'd1077: word = 111'h0300000000000000000000000000;  // ret
-      11'd1078: word = 111'h4003cb10cc3000008e5c00004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
-      11'd1079: word = 111'h40038ba08be00000819400004000;  // mm d=C a=YA[0] b=YA[1] more=1
+      11'd1078: word = 111'h4003cb10cc2c00008e6400004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
+      11'd1079: word = 111'h40038b9c8bdc0000819400004000;  // mm d=C a=YA[0] b=YA[1] more=1
       11'd1080: word = 111'h40038b108b5000008e0c00000000;  // mm d=U0 a=XA[0] b=XA[1]
-      11'd1081: word = 111'h22308b508c7000008ee400000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
-      11'd1082: word = 111'h22308b108c300000940400000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
-      11'd1083: word = 111'h22308b508be00000945400000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
-      11'd1084: word = 111'h22308be08c70000094ac00000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
-      11'd1085: word = 111'h22308b108ba0000094c000000000;  // add d=EN a=XA[0] b=YA[0] len=S3
+      11'd1081: word = 111'h22308b508c6c00008ee000000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
+      11'd1082: word = 111'h22308b108c2c0000940400000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
+      11'd1083: word = 111'h22308b508bdc0000946c00000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
+      11'd1084: word = 111'h22308bdc8c6c0000949400000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
+      11'd1085: word = 111'h22308b108b9c000094f400000000;  // add d=EN a=XA[0] b=YA[0] len=S3
       11'd1086: word = 111'h4003cb10cb10000082f400004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
-      11'd1087: word = 111'h400394048ee40000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1088: word = 111'h40038f2896040000959800004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1089: word = 111'h400396588f28000095e400000000;  // mm d=L3 a=L5 b=AM
-      11'd1090: word = 111'h22308ba08c300000975400000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
-      11'd1091: word = 111'h400394c09454000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1092: word = 111'h4003975494ac00008eb400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1087: word = 111'h400394048ee00000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1088: word = 111'h40038f289604000095ac00004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1089: word = 111'h400396708f28000095e000000000;  // mm d=L3 a=L5 b=AM
+      11'd1090: word = 111'h22308b9c8c2c0000975800000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
+      11'd1091: word = 111'h400394f4946c000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1092: word = 111'h40039758949400008eb000004000;  // mm d=U2 a=L9 b=W2 more=1
       11'd1093: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1094: word = 111'h4003cba0cc300000821000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
+      11'd1094: word = 111'h4003cb9ccc2c0000821000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
       11'd1095: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1096: word = 111'h40038f489658000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1097: word = 111'h4003cba0cba00000954800000000;  // mm d=L1 a=YA[swap] b=YA[swap]
-      11'd1098: word = 111'h223081949604000096ec00000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1099: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1100: word = 111'h2430950c826089009b9c00000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1096: word = 111'h40038f489670000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1097: word = 111'h4003cb9ccb9c0000954800000000;  // mm d=L1 a=YA[swap] b=YA[swap]
+      11'd1098: word = 111'h223081949604000096e800000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1099: word = 111'h22308e0c8e0c0000971800000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1100: word = 111'h2430950c826089009ba400000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
       11'd1101: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1102: word = 111'h223082f482f400008ee400000000;  // add d=U3 a=K b=K len=S3
-      11'd1103: word = 111'h24308e0c95988900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1104: word = 111'h40038f289b9c0000978800004000;  // mm d=V0 a=AM b=V16 more=1
-      11'd1105: word = 111'h40038e5c8f900000945400000000;  // mm d=W1 a=U1 b=AM2
-      11'd1106: word = 111'h223097308e0c000094ac00000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1107: word = 111'h243082f495e489008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1108: word = 111'h40038f489b9c000094c000004000;  // mm d=EN a=B3 b=V16 more=1
-      11'd1109: word = 111'h40038f2894040000975400000000;  // mm d=L9 a=AM b=W0
-      11'd1110: word = 111'h223094ac95980000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1111: word = 111'h24308eb496ec8900959800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1112: word = 111'h22308210821000008eb400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1113: word = 111'h40038f288e0c000097c400004000;  // mm d=V1 a=AM b=U0 more=1
-      11'd1114: word = 111'h40038fcc8e5c000098e800000000;  // mm d=V5 a=B6 b=U1
-      11'd1115: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1116: word = 111'h40038eb495480000980400004000;  // mm d=V2 a=U2 b=L1 more=1
-      11'd1117: word = 111'h4003cb10cba00000844000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
-      11'd1118: word = 111'h22308ee482f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1102: word = 111'h223082f482f400008ee000000000;  // add d=U3 a=K b=K len=S3
+      11'd1103: word = 111'h24308e0c95ac8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1104: word = 111'h40038f289ba40000978800004000;  // mm d=V0 a=AM b=V16 more=1
+      11'd1105: word = 111'h40038e648f900000946c00000000;  // mm d=W1 a=U1 b=AM2
+      11'd1106: word = 111'h223097188e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1107: word = 111'h243082f495e089008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1108: word = 111'h40038f489ba4000094f400004000;  // mm d=EN a=B3 b=V16 more=1
+      11'd1109: word = 111'h40038f2894040000975800000000;  // mm d=L9 a=AM b=W0
+      11'd1110: word = 111'h2230949495ac0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1111: word = 111'h24308eb096e8890095ac00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1112: word = 111'h22308210821000008eb000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1113: word = 111'h40038f288e0c000097e400004000;  // mm d=V1 a=AM b=U0 more=1
+      11'd1114: word = 111'h40038fcc8e64000098f400000000;  // mm d=V5 a=B6 b=U1
+      11'd1115: word = 111'h243081c884008900971800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1116: word = 111'h40038eb095480000980400004000;  // mm d=V2 a=U2 b=L1 more=1
+      11'd1117: word = 111'h4003cb10cb9c0000844000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
+      11'd1118: word = 111'h22308ee082f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
       11'd1119: word = 111'h223081689788000082f400000000;  // add d=K a=B b=V0 len=S3
       11'd1120: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
-      11'd1121: word = 111'h2430819482f489008ee400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1122: word = 111'h4003973082600000984400004000;  // mm d=V3 a=L8 b=ACC2 more=1
-      11'd1123: word = 111'h4003959881680000950c00000000;  // mm d=L0 a=L2 b=B
-      11'd1124: word = 111'h223094c09754000094ac00000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1125: word = 111'h2230945482b400008e5c00000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1126: word = 111'h40038ee48168000098a000004000;  // mm d=V4 a=U3 b=B more=1
-      11'd1127: word = 111'h400397308ee40000991000004000;  // mm d=V6 a=L8 b=U3 more=1
-      11'd1128: word = 111'h4003826094ac0000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1129: word = 111'h400394ac959800009c2400000000;  // mm d=V18 a=W2 b=L2
-      11'd1130: word = 111'h243095488e5c8900975400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1131: word = 111'h223095488e5c00008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1132: word = 111'h223097c498e80000969c00000000;  // add d=L6 a=V1 b=V5 len=S3
+      11'd1121: word = 111'h2430819482f489008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1122: word = 111'h4003971882600000986c00004000;  // mm d=V3 a=L8 b=ACC2 more=1
+      11'd1123: word = 111'h400395ac81680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1124: word = 111'h223094f497580000949400000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1125: word = 111'h2230946c82b400008e6400000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1126: word = 111'h40038ee081680000988c00004000;  // mm d=V4 a=U3 b=B more=1
+      11'd1127: word = 111'h400397188ee00000992800004000;  // mm d=V6 a=L8 b=U3 more=1
+      11'd1128: word = 111'h4003826094940000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1129: word = 111'h4003949495ac00009c2000000000;  // mm d=V18 a=W2 b=L2
+      11'd1130: word = 111'h243095488e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1131: word = 111'h223095488e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1132: word = 111'h223097e498f40000969c00000000;  // add d=L6 a=V1 b=V5 len=S3
       11'd1133: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1134: word = 111'h2230848095e4000096ec00000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1135: word = 111'h223098049804000095e400000000;  // add d=L3 a=V2 b=V2 len=S3
-      11'd1136: word = 111'h400382109754000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1137: word = 111'h40038eb4969c0000996800004000;  // mm d=V7 a=U2 b=L6 more=1
-      11'd1138: word = 111'h400397548e0c00009c8800004000;  // mm d=V20 a=L9 b=U0 more=1
-      11'd1139: word = 111'h400396ec969c000084c000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1140: word = 111'h2230950c984400008df400000000;  // add d=ZB[1] a=L0 b=V3 len=S3
-      11'd1141: word = 111'h223095e495e400008db400000000;  // add d=ZB[0] a=L3 b=L3 len=S3
+      11'd1134: word = 111'h2230848095e0000096e800000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1135: word = 111'h223098049804000095e000000000;  // add d=L3 a=V2 b=V2 len=S3
+      11'd1136: word = 111'h400382109758000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1137: word = 111'h40038eb0969c0000995800004000;  // mm d=V7 a=U2 b=L6 more=1
+      11'd1138: word = 111'h400397588e0c00009c8800004000;  // mm d=V20 a=L9 b=U0 more=1
+      11'd1139: word = 111'h400396e8969c000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1140: word = 111'h2230950c986c00008df400000000;  // add d=ZB[1] a=L0 b=V3 len=S3
+      11'd1141: word = 111'h223095e095e000008db400000000;  // add d=ZB[0] a=L3 b=L3 len=S3
       11'd1142: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
       11'd1143: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1144: word = 111'h1600000000000000000000000000;  // xswap
       11'd1145: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1146: word = 111'h4003cdb4cdb40000965800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
-      11'd1147: word = 111'h243099109c2489008cec00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
-      11'd1148: word = 111'h223098a0940400008d5c00000000;  // add d=YB[1] a=V4 b=W0 len=S3
-      11'd1149: word = 111'h243081c8996889008cac00000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
-      11'd1150: word = 111'h22309c8884c000008d1c00000000;  // add d=YB[0] a=V20 b=T[7] len=S3
+      11'd1146: word = 111'h4003cdb4cdb40000967000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1147: word = 111'h243099289c2089008cdc00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
+      11'd1148: word = 111'h2230988c940400008d6400000000;  // add d=YB[1] a=V4 b=W0 len=S3
+      11'd1149: word = 111'h243081c8995889008c9c00000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
+      11'd1150: word = 111'h22309c8884c000008d2400000000;  // add d=YB[0] a=V20 b=T[7] len=S3
       11'd1151: word = 111'h0300000000000000000000000000;  // ret
-      11'd1152: word = 111'h4003ccaccdb400008e5c00004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
-      11'd1153: word = 111'h40038d1c8d5c0000819400004000;  // mm d=C a=YB[0] b=YB[1] more=1
-      11'd1154: word = 111'h40038cac8cec00008e0c00000000;  // mm d=U0 a=XB[0] b=XB[1]
-      11'd1155: word = 111'h22308cec8df400008ee400000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
-      11'd1156: word = 111'h22308cac8db40000940400000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
-      11'd1157: word = 111'h22308cec8d5c0000945400000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
-      11'd1158: word = 111'h22308d5c8df4000094ac00000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
-      11'd1159: word = 111'h22308cac8d1c000094c000000000;  // add d=EN a=XB[0] b=YB[0] len=S3
-      11'd1160: word = 111'h4003ccacccac000082f400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
-      11'd1161: word = 111'h400394048ee40000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1162: word = 111'h40038f2896040000959800004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1163: word = 111'h400396588f28000095e400000000;  // mm d=L3 a=L5 b=AM
-      11'd1164: word = 111'h22308d1c8db40000975400000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
-      11'd1165: word = 111'h400394c09454000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1166: word = 111'h4003975494ac00008eb400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1152: word = 111'h4003cc9ccdb400008e6400004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
+      11'd1153: word = 111'h40038d248d640000819400004000;  // mm d=C a=YB[0] b=YB[1] more=1
+      11'd1154: word = 111'h40038c9c8cdc00008e0c00000000;  // mm d=U0 a=XB[0] b=XB[1]
+      11'd1155: word = 111'h22308cdc8df400008ee000000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
+      11'd1156: word = 111'h22308c9c8db40000940400000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
+      11'd1157: word = 111'h22308cdc8d640000946c00000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
+      11'd1158: word = 111'h22308d648df40000949400000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
+      11'd1159: word = 111'h22308c9c8d24000094f400000000;  // add d=EN a=XB[0] b=YB[0] len=S3
+      11'd1160: word = 111'h4003cc9ccc9c000082f400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
+      11'd1161: word = 111'h400394048ee00000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1162: word = 111'h40038f289604000095ac00004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1163: word = 111'h400396708f28000095e000000000;  // mm d=L3 a=L5 b=AM
+      11'd1164: word = 111'h22308d248db40000975800000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
+      11'd1165: word = 111'h400394f4946c000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1166: word = 111'h40039758949400008eb000004000;  // mm d=U2 a=L9 b=W2 more=1
       11'd1167: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1168: word = 111'h4003cd1ccdb40000821000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
+      11'd1168: word = 111'h4003cd24cdb40000821000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
       11'd1169: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1170: word = 111'h40038f489658000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1171: word = 111'h4003cd1ccd1c0000954800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
-      11'd1172: word = 111'h223081949604000096ec00000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1173: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1174: word = 111'h2430950c826089009bf000000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1170: word = 111'h40038f489670000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1171: word = 111'h4003cd24cd240000954800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
+      11'd1172: word = 111'h223081949604000096e800000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1173: word = 111'h22308e0c8e0c0000971800000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1174: word = 111'h2430950c826089009bdc00000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
       11'd1175: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1176: word = 111'h223082f482f400008ee400000000;  // add d=U3 a=K b=K len=S3
-      11'd1177: word = 111'h24308e0c95988900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1178: word = 111'h40038f289bf00000999000004000;  // mm d=V8 a=AM b=V17 more=1
-      11'd1179: word = 111'h40038e5c8f900000945400000000;  // mm d=W1 a=U1 b=AM2
-      11'd1180: word = 111'h223097308e0c000094ac00000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1181: word = 111'h243082f495e489008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1182: word = 111'h40038f489bf0000094c000004000;  // mm d=EN a=B3 b=V17 more=1
-      11'd1183: word = 111'h40038f2894040000975400000000;  // mm d=L9 a=AM b=W0
-      11'd1184: word = 111'h223094ac95980000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1185: word = 111'h24308eb496ec8900959800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1186: word = 111'h22308210821000008eb400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1187: word = 111'h40038f288e0c000099f000004000;  // mm d=V9 a=AM b=U0 more=1
-      11'd1188: word = 111'h40038fcc8e5c00009ae800000000;  // mm d=V13 a=B6 b=U1
-      11'd1189: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1190: word = 111'h40038eb4954800009a2000004000;  // mm d=V10 a=U2 b=L1 more=1
-      11'd1191: word = 111'h4003ccaccd1c0000844000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
-      11'd1192: word = 111'h22308ee482f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1176: word = 111'h223082f482f400008ee000000000;  // add d=U3 a=K b=K len=S3
+      11'd1177: word = 111'h24308e0c95ac8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1178: word = 111'h40038f289bdc0000999000004000;  // mm d=V8 a=AM b=V17 more=1
+      11'd1179: word = 111'h40038e648f900000946c00000000;  // mm d=W1 a=U1 b=AM2
+      11'd1180: word = 111'h223097188e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1181: word = 111'h243082f495e089008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1182: word = 111'h40038f489bdc000094f400004000;  // mm d=EN a=B3 b=V17 more=1
+      11'd1183: word = 111'h40038f2894040000975800000000;  // mm d=L9 a=AM b=W0
+      11'd1184: word = 111'h2230949495ac0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1185: word = 111'h24308eb096e8890095ac00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1186: word = 111'h22308210821000008eb000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1187: word = 111'h40038f288e0c000099e400004000;  // mm d=V9 a=AM b=U0 more=1
+      11'd1188: word = 111'h40038fcc8e6400009af400000000;  // mm d=V13 a=B6 b=U1
+      11'd1189: word = 111'h243081c884008900971800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1190: word = 111'h40038eb0954800009a0400004000;  // mm d=V10 a=U2 b=L1 more=1
+      11'd1191: word = 111'h4003cc9ccd240000844000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
+      11'd1192: word = 111'h22308ee082f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
       11'd1193: word = 111'h223081689990000082f400000000;  // add d=K a=B b=V8 len=S3
       11'd1194: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
-      11'd1195: word = 111'h2430819482f489008ee400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1196: word = 111'h40039730826000009a5800004000;  // mm d=V11 a=L8 b=ACC2 more=1
-      11'd1197: word = 111'h4003959881680000950c00000000;  // mm d=L0 a=L2 b=B
-      11'd1198: word = 111'h223094c09754000094ac00000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1199: word = 111'h2230945482b400008e5c00000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1200: word = 111'h40038ee4816800009aac00004000;  // mm d=V12 a=U3 b=B more=1
-      11'd1201: word = 111'h400397308ee400009b2800004000;  // mm d=V14 a=L8 b=U3 more=1
-      11'd1202: word = 111'h4003826094ac0000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1203: word = 111'h400394ac959800009c6000000000;  // mm d=V19 a=W2 b=L2
-      11'd1204: word = 111'h243095488e5c8900975400000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1205: word = 111'h223095488e5c00008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1206: word = 111'h223099f09ae80000969c00000000;  // add d=L6 a=V9 b=V13 len=S3
+      11'd1195: word = 111'h2430819482f489008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1196: word = 111'h40039718826000009a4400004000;  // mm d=V11 a=L8 b=ACC2 more=1
+      11'd1197: word = 111'h400395ac81680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1198: word = 111'h223094f497580000949400000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1199: word = 111'h2230946c82b400008e6400000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1200: word = 111'h40038ee0816800009ab000004000;  // mm d=V12 a=U3 b=B more=1
+      11'd1201: word = 111'h400397188ee000009b1c00004000;  // mm d=V14 a=L8 b=U3 more=1
+      11'd1202: word = 111'h4003826094940000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1203: word = 111'h4003949495ac00009c6800000000;  // mm d=V19 a=W2 b=L2
+      11'd1204: word = 111'h243095488e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1205: word = 111'h223095488e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1206: word = 111'h223099e49af40000969c00000000;  // add d=L6 a=V9 b=V13 len=S3
       11'd1207: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1208: word = 111'h2230848095e4000096ec00000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1209: word = 111'h22309a209a20000095e400000000;  // add d=L3 a=V10 b=V10 len=S3
-      11'd1210: word = 111'h400382109754000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1211: word = 111'h40038eb4969c00009b6800004000;  // mm d=V15 a=U2 b=L6 more=1
-      11'd1212: word = 111'h400397548e0c00009cc800004000;  // mm d=V21 a=L9 b=U0 more=1
-      11'd1213: word = 111'h400396ec969c000084c000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1214: word = 111'h2230950c9a5800008c7000000000;  // add d=ZA[1] a=L0 b=V11 len=S3
-      11'd1215: word = 111'h223095e495e400008c3000000000;  // add d=ZA[0] a=L3 b=L3 len=S3
-      11'd1216: word = 111'h40038c308c700000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1208: word = 111'h2230848095e0000096e800000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1209: word = 111'h22309a049a04000095e000000000;  // add d=L3 a=V10 b=V10 len=S3
+      11'd1210: word = 111'h400382109758000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1211: word = 111'h40038eb0969c00009b5400004000;  // mm d=V15 a=U2 b=L6 more=1
+      11'd1212: word = 111'h400397588e0c00009cc800004000;  // mm d=V21 a=L9 b=U0 more=1
+      11'd1213: word = 111'h400396e8969c000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1214: word = 111'h2230950c9a4400008c6c00000000;  // add d=ZA[1] a=L0 b=V11 len=S3
+      11'd1215: word = 111'h223095e095e000008c2c00000000;  // add d=ZA[0] a=L3 b=L3 len=S3
+      11'd1216: word = 111'h40038c2c8c6c0000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
       11'd1217: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1218: word = 111'h1600000000000000000000000000;  // xswap
       11'd1219: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1220: word = 111'h4003cc30cc300000965800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
-      11'd1221: word = 111'h24309b289c6089008b5000000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
-      11'd1222: word = 111'h22309aac940400008be000000000;  // add d=YA[1] a=V12 b=W0 len=S3
-      11'd1223: word = 111'h243081c89b6889008b1000000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
-      11'd1224: word = 111'h22309cc884c000008ba000000000;  // add d=YA[0] a=V21 b=T[7] len=S3
+      11'd1220: word = 111'h4003cc2ccc2c0000967000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1221: word = 111'h24309b1c9c6889008b5000000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
+      11'd1222: word = 111'h22309ab0940400008bdc00000000;  // add d=YA[1] a=V12 b=W0 len=S3
+      11'd1223: word = 111'h243081c89b5489008b1000000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
+      11'd1224: word = 111'h22309cc884c000008b9c00000000;  // add d=YA[0] a=V21 b=T[7] len=S3
       11'd1225: word = 111'h0300000000000000000000000000;  // ret
-      11'd1226: word = 111'h40038c308c700000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
-      11'd1227: word = 111'h4003cc30cc300000965800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1226: word = 111'h40038c2c8c6c0000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1227: word = 111'h4003cc2ccc2c0000967000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
       11'd1228: word = 111'h0300000000000000000000000000;  // ret
       11'd1229: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
-      11'd1230: word = 111'h4003cdb4cdb40000965800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1230: word = 111'h4003cdb4cdb40000967000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
       11'd1231: word = 111'h0300000000000000000000000000;  // ret
-      11'd1232: word = 111'h2030cc30000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd1232: word = 111'h2030cc2c000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
       11'd1233: word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
       11'd1234: word = 111'h2300803081c80000898000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd1235: word = 111'h02000000000000000000000004d7;  // call fermat_p
       11'd1236: word = 111'h4003cb1081c800008e0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd1237: word = 111'h400381c8cba000008e5c00000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd1237: word = 111'h400381c8cb9c00008e6400000000;  // mm d=U1 a=ACC0 b=YA[swap]
       11'd1238: word = 111'h0300000000000000000000000000;  // ret
       11'd1239: word = 111'h400380c481180000830000000000;  // mm d=T[0] a=R2 b=ONE
       11'd1240: word = 111'h20308e0c00000000834000000000;  // copy d=T[1] a=U0 len=S3
@@ -1312,37 +1312,37 @@ module ipk_ucode_rom
       11'd1294: word = 111'h0900000000000000000000000d06;  // djnz c1 fermat_n_loop
       11'd1295: word = 111'h0300000000000000000000000000;  // ret
       11'd1296: word = 111'h400380c481180000830000004000;  // mm d=T[0] a=R2 b=ONE more=1
-      11'd1297: word = 111'h4003811888c00000901400001000;  // mm d=TN[0] a=ONE b=T[23] mod=2
+      11'd1297: word = 111'h4003811888c00000901000001000;  // mm d=TN[0] a=ONE b=T[23] mod=2
       11'd1298: word = 111'h20308e0c00000000834000000000;  // copy d=T[1] a=U0 len=S3
-      11'd1299: word = 111'h20308e5c00000000905400000000;  // copy d=TN[1] a=U1 len=S3
+      11'd1299: word = 111'h20308e6400000000905000000000;  // copy d=TN[1] a=U1 len=S3
       11'd1300: word = 111'h4003834083400000838000004000;  // mm d=T[2] a=T[1] b=T[1] more=1
-      11'd1301: word = 111'h4003905490540000909400001000;  // mm d=TN[2] a=TN[1] b=TN[1] mod=2
+      11'd1301: word = 111'h4003905090500000909000001000;  // mm d=TN[2] a=TN[1] b=TN[1] mod=2
       11'd1302: word = 111'h400383808340000083c000004000;  // mm d=T[3] a=T[2] b=T[1] more=1
-      11'd1303: word = 111'h400390949054000090d400001000;  // mm d=TN[3] a=TN[2] b=TN[1] mod=2
+      11'd1303: word = 111'h400390909050000090d000001000;  // mm d=TN[3] a=TN[2] b=TN[1] mod=2
       11'd1304: word = 111'h400383c083400000840000004000;  // mm d=T[4] a=T[3] b=T[1] more=1
-      11'd1305: word = 111'h400390d490540000911400001000;  // mm d=TN[4] a=TN[3] b=TN[1] mod=2
+      11'd1305: word = 111'h400390d090500000911000001000;  // mm d=TN[4] a=TN[3] b=TN[1] mod=2
       11'd1306: word = 111'h4003840083400000844000004000;  // mm d=T[5] a=T[4] b=T[1] more=1
-      11'd1307: word = 111'h4003911490540000915400001000;  // mm d=TN[5] a=TN[4] b=TN[1] mod=2
+      11'd1307: word = 111'h4003911090500000915000001000;  // mm d=TN[5] a=TN[4] b=TN[1] mod=2
       11'd1308: word = 111'h4003844083400000848000004000;  // mm d=T[6] a=T[5] b=T[1] more=1
-      11'd1309: word = 111'h4003915490540000919400001000;  // mm d=TN[6] a=TN[5] b=TN[1] mod=2
+      11'd1309: word = 111'h4003915090500000919000001000;  // mm d=TN[6] a=TN[5] b=TN[1] mod=2
       11'd1310: word = 111'h400384808340000084c000004000;  // mm d=T[7] a=T[6] b=T[1] more=1
-      11'd1311: word = 111'h400391949054000091d400001000;  // mm d=TN[7] a=TN[6] b=TN[1] mod=2
+      11'd1311: word = 111'h400391909050000091d000001000;  // mm d=TN[7] a=TN[6] b=TN[1] mod=2
       11'd1312: word = 111'h400384c083400000850000004000;  // mm d=T[8] a=T[7] b=T[1] more=1
-      11'd1313: word = 111'h400391d490540000921400001000;  // mm d=TN[8] a=TN[7] b=TN[1] mod=2
+      11'd1313: word = 111'h400391d090500000921000001000;  // mm d=TN[8] a=TN[7] b=TN[1] mod=2
       11'd1314: word = 111'h4003850083400000854000004000;  // mm d=T[9] a=T[8] b=T[1] more=1
-      11'd1315: word = 111'h4003921490540000925400001000;  // mm d=TN[9] a=TN[8] b=TN[1] mod=2
+      11'd1315: word = 111'h4003921090500000925000001000;  // mm d=TN[9] a=TN[8] b=TN[1] mod=2
       11'd1316: word = 111'h4003854083400000858000004000;  // mm d=T[10] a=T[9] b=T[1] more=1
-      11'd1317: word = 111'h4003925490540000929400001000;  // mm d=TN[10] a=TN[9] b=TN[1] mod=2
+      11'd1317: word = 111'h4003925090500000929000001000;  // mm d=TN[10] a=TN[9] b=TN[1] mod=2
       11'd1318: word = 111'h400385808340000085c000004000;  // mm d=T[11] a=T[10] b=T[1] more=1
-      11'd1319: word = 111'h400392949054000092d400001000;  // mm d=TN[11] a=TN[10] b=TN[1] mod=2
+      11'd1319: word = 111'h400392909050000092d000001000;  // mm d=TN[11] a=TN[10] b=TN[1] mod=2
       11'd1320: word = 111'h400385c083400000860000004000;  // mm d=T[12] a=T[11] b=T[1] more=1
-      11'd1321: word = 111'h400392d490540000931400001000;  // mm d=TN[12] a=TN[11] b=TN[1] mod=2
+      11'd1321: word = 111'h400392d090500000931000001000;  // mm d=TN[12] a=TN[11] b=TN[1] mod=2
       11'd1322: word = 111'h4003860083400000864000004000;  // mm d=T[13] a=T[12] b=T[1] more=1
-      11'd1323: word = 111'h4003931490540000935400001000;  // mm d=TN[13] a=TN[12] b=TN[1] mod=2
+      11'd1323: word = 111'h4003931090500000935000001000;  // mm d=TN[13] a=TN[12] b=TN[1] mod=2
       11'd1324: word = 111'h4003864083400000868000004000;  // mm d=T[14] a=T[13] b=T[1] more=1
-      11'd1325: word = 111'h4003935490540000939400001000;  // mm d=TN[14] a=TN[13] b=TN[1] mod=2
+      11'd1325: word = 111'h4003935090500000939000001000;  // mm d=TN[14] a=TN[13] b=TN[1] mod=2
       11'd1326: word = 111'h400386808340000086c000004000;  // mm d=T[15] a=T[14] b=T[1] more=1
-      11'd1327: word = 111'h400393949054000093d400001000;  // mm d=TN[15] a=TN[14] b=TN[1] mod=2
+      11'd1327: word = 111'h400393909050000093d000001000;  // mm d=TN[15] a=TN[14] b=TN[1] mod=2
       11'd1328: word = 111'h400380c48118000081c800004000;  // mm d=ACC0 a=R2 b=ONE more=1
       11'd1329: word = 111'h4003811888c00000940400001000;  // mm d=W0 a=ONE b=T[23] mod=2
       11'd1330: word = 111'h0a00000000000000000000200000;  // setwin 4
@@ -1350,19 +1350,19 @@ module ipk_ucode_rom
       11'd1332: word = 111'h0b00000000000000000000014000;  // ldpos fermat
       11'd1333: word = 111'h2d00898000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
       11'd1334: word = 111'h400381c881c80000821000006000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
-      11'd1335: word = 111'h4003940494040000945400003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
+      11'd1335: word = 111'h4003940494040000946c00003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
       11'd1336: word = 111'h0d00000000000000000000000000;  // ldwin
-      11'd1337: word = 111'h2d0094c000000000000000001800;  // ext a=EN width=win imm=pos len=S
+      11'd1337: word = 111'h2d0094f400000000000000001800;  // ext a=EN width=win imm=pos len=S
       11'd1338: word = 111'h4003821082100000826000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1339: word = 111'h400394549454000094ac00003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1339: word = 111'h4003946c946c0000949400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
       11'd1340: word = 111'h1300000000000000000000000000;  // ldwin2
       11'd1341: word = 111'h0c00000000000000000000000000;  // decpos
       11'd1342: word = 111'h4003826082600000821000006000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
-      11'd1343: word = 111'h400394ac94ac0000945400003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
+      11'd1343: word = 111'h4003949494940000946c00003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
       11'd1344: word = 111'h4003821082100000826000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1345: word = 111'h400394549454000094ac00003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1345: word = 111'h4003946c946c0000949400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
       11'd1346: word = 111'h4003a3008260000081c800006000;  // mm d=ACC0 a=T[win] b=ACC2 chain=1 more=1
-      11'd1347: word = 111'h4003b01494ac000094040000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
+      11'd1347: word = 111'h4003b0109494000094040000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
       11'd1348: word = 111'h0900000000000000000000000d35;  // djnz c1 fermat_pn_loop
       11'd1349: word = 111'h0300000000000000000000000000;  // ret
       11'd1350: word = 111'h6500000000000000000000180000;  // end INVALID_POINT
@@ -1371,33 +1371,33 @@ module ipk_ucode_rom
       11'd1353: word = 111'h6500000000000000000000300000;  // end SIG_ZERO
       11'd1354: word = 111'h6500000000000000000000280000;  // end VERIFY_FAIL
       11'd1355: word = 111'h60000000000000008cc400000000;  // load d=SA kind=N
-      11'd1356: word = 111'h60000000000000008d1c00000000;  // load d=SB kind=N
-      11'd1357: word = 111'h62600000000000008d7400000000;  // rand d=SC len=1
+      11'd1356: word = 111'h60000000000000008d0000000000;  // load d=SB kind=N
+      11'd1357: word = 111'h62600000000000008d6c00000000;  // rand d=SC len=1
       11'd1358: word = 111'h62600000000000008da000000000;  // rand d=SD len=1
       11'd1359: word = 111'h6300000000000000000000000000;  // exec
       11'd1360: word = 111'h3e30000000000000803000000000;  // xconst d=N imm=P25519 len=S3
       11'd1361: word = 111'h0200000000000000000000000064;  // call prep
       11'd1362: word = 111'h3e300000000000008dd000300000;  // xconst d=AA imm=SCALAR_MASK len=S3
-      11'd1363: word = 111'h3e300000000000008e3400380000;  // xconst d=BB imm=SCALAR_TOP len=S3
-      11'd1364: word = 111'h3e300000000000008e7000400000;  // xconst d=DA imm=U_MASK len=S3
-      11'd1365: word = 111'h3e300000000000008c9800080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
+      11'd1363: word = 111'h3e300000000000008e3000380000;  // xconst d=BB imm=SCALAR_TOP len=S3
+      11'd1364: word = 111'h3e300000000000008e6400400000;  // xconst d=DA imm=U_MASK len=S3
+      11'd1365: word = 111'h3e300000000000008cb400080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
       11'd1366: word = 111'h3b308cc48dd000008cc400000000;  // and d=SA a=SA b=AA len=S3
-      11'd1367: word = 111'h3c308cc48e3400008cc400000000;  // or d=SA a=SA b=BB len=S3
-      11'd1368: word = 111'h3b308d1c8e7000008d1c00000000;  // and d=SB a=SB b=DA len=S3
-      11'd1369: word = 111'h29308d1c000080308f2800000000;  // csub d=SS a=SB c=N len=S3
-      11'd1370: word = 111'h20308f2800000000ffcc00000000;  // copy d=X1 a=SS len=S3
+      11'd1367: word = 111'h3c308cc48e3000008cc400000000;  // or d=SA a=SA b=BB len=S3
+      11'd1368: word = 111'h3b308d008e6400008d0000000000;  // and d=SB a=SB b=DA len=S3
+      11'd1369: word = 111'h29308d00000080308f1c00000000;  // csub d=SS a=SB c=N len=S3
+      11'd1370: word = 111'h20308f1c00000000ffcc00000000;  // copy d=X1 a=SS len=S3
       11'd1371: word = 111'h3c608da0811800008da000000000;  // or d=SD a=SD b=ONE len=1
       11'd1372: word = 111'h3e300000000000008dd000100000;  // xconst d=AA imm=A24 len=S3
-      11'd1373: word = 111'h3e300000000000008e3400180000;  // xconst d=BB imm=A25519 len=S3
-      11'd1374: word = 111'h40038f2880c400008c1400004000;  // mm d=XU a=SS b=R2 more=1
+      11'd1373: word = 111'h3e300000000000008e3000180000;  // xconst d=BB imm=A25519 len=S3
+      11'd1374: word = 111'h40038f1c80c400008c0800004000;  // mm d=XU a=SS b=R2 more=1
       11'd1375: word = 111'h400380c48dd000008c4c00004000;  // mm d=A24 a=R2 b=AA more=1
-      11'd1376: word = 111'h40038e3480c400008e8800004000;  // mm d=CB a=BB b=R2 more=1
-      11'd1377: word = 111'h400380c48da000008e7000000000;  // mm d=DA a=R2 b=SD
-      11'd1378: word = 111'h22308c148e8800008f6c00000000;  // add d=TT a=XU b=CB len=S3
-      11'd1379: word = 111'h400380c4811800008ed400004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd1380: word = 111'h40038c148f6c00008e3400000000;  // mm d=BB a=XU b=TT
-      11'd1381: word = 111'h22308e348ed400008f6c00000000;  // add d=TT a=BB b=EE len=S3
-      11'd1382: word = 111'h40038c148f6c0000830000000000;  // mm d=T[0] a=XU b=TT
+      11'd1376: word = 111'h40038e3080c400008e9400004000;  // mm d=CB a=BB b=R2 more=1
+      11'd1377: word = 111'h400380c48da000008e6400000000;  // mm d=DA a=R2 b=SD
+      11'd1378: word = 111'h22308c088e9400008f6800000000;  // add d=TT a=XU b=CB len=S3
+      11'd1379: word = 111'h400380c4811800008ec800004000;  // mm d=EE a=R2 b=ONE more=1
+      11'd1380: word = 111'h40038c088f6800008e3000000000;  // mm d=BB a=XU b=TT
+      11'd1381: word = 111'h22308e308ec800008f6800000000;  // add d=TT a=BB b=EE len=S3
+      11'd1382: word = 111'h40038c088f680000830000000000;  // mm d=T[0] a=XU b=TT
       11'd1383: word = 111'h02000000000000000000000005ee;  // call x_chain
       11'd1384: word = 111'h4003868086800000821000000000;  // mm d=ACC1 a=T[14] b=T[14]
       11'd1385: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
@@ -1405,56 +1405,56 @@ module ipk_ucode_rom
       11'd1387: word = 111'h0200000000000000000000000619;  // call x_square_pairs
       11'd1388: word = 111'h400381c886c00000821000000000;  // mm d=ACC1 a=ACC0 b=T[15]
       11'd1389: word = 111'h4103821081180000826000000800;  // mmx d=ACC2 a=ACC1 b=ONE
-      11'd1390: word = 111'h23008260811800008f6c00000000;  // sub d=TT a=ACC2 b=ONE len=S
-      11'd1391: word = 111'h22008260811800008f2800000000;  // add d=SS a=ACC2 b=ONE len=S
-      11'd1392: word = 111'h23008f28803000008f2800000000;  // sub d=SS a=SS b=N len=S
+      11'd1390: word = 111'h23008260811800008f6800000000;  // sub d=TT a=ACC2 b=ONE len=S
+      11'd1391: word = 111'h22008260811800008f1c00000000;  // add d=SS a=ACC2 b=ONE len=S
+      11'd1392: word = 111'h23008f1c803000008f1c00000000;  // sub d=SS a=SS b=N len=S
       11'd1393: word = 111'h216000000000000082f400000000;  // setw d=K imm=0 len=1
       11'd1394: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
       11'd1395: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1396: word = 111'h2b008f6c00000000000000000000;  // iszero a=TT len=S
+      11'd1396: word = 111'h2b008f6800000000000000000000;  // iszero a=TT len=S
       11'd1397: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1398: word = 111'h2b008f2800000000000000000000;  // iszero a=SS len=S
+      11'd1398: word = 111'h2b008f1c00000000000000000000;  // iszero a=SS len=S
       11'd1399: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1400: word = 111'h21300000000000008ed400100000;  // setw d=EE imm=2 len=S3
+      11'd1400: word = 111'h21300000000000008ec800100000;  // setw d=EE imm=2 len=S3
       11'd1401: word = 111'h3e300000000000008dd000200000;  // xconst d=AA imm=ORDER_CURVE len=S3
-      11'd1402: word = 111'h3e300000000000008e3400280000;  // xconst d=BB imm=ORDER_TWIST len=S3
-      11'd1403: word = 111'h2a0082608ed40000000000000000;  // cmplt a=ACC2 b=EE len=S
-      11'd1404: word = 111'h30008dd08e3400008e8800000000;  // sel d=CB a=AA b=BB len=S
-      11'd1405: word = 111'h42068d748e8800008f6c00000000;  // mul d=TT a=SC b=CB rows=1 len=S
-      11'd1406: word = 111'h22108cc48f6c0000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
-      11'd1407: word = 111'h2810ff9c000080308e8800000000;  // halve d=CB a=X0 c=N len=S1
-      11'd1408: word = 111'h3d10ff9c8e880000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
-      11'd1409: word = 111'h20308e70000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
-      11'd1410: word = 111'h20308e70000000008fa000000000;  // copy d=XPROD a=DA len=S3
-      11'd1411: word = 111'h21300000000000008ba400000000;  // setw d=ZP[0] imm=0 len=S3
-      11'd1412: word = 111'h20308e70000000008be400000000;  // copy d=ZP[1] a=DA len=S3
-      11'd1413: word = 111'h40038c148e7000008b4c00000000;  // mm d=XP[1] a=XU b=DA
+      11'd1402: word = 111'h3e300000000000008e3000280000;  // xconst d=BB imm=ORDER_TWIST len=S3
+      11'd1403: word = 111'h2a0082608ec80000000000000000;  // cmplt a=ACC2 b=EE len=S
+      11'd1404: word = 111'h30008dd08e3000008e9400000000;  // sel d=CB a=AA b=BB len=S
+      11'd1405: word = 111'h42068d6c8e9400008f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd1406: word = 111'h22108cc48f680000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
+      11'd1407: word = 111'h2810ff9c000080308e9400000000;  // halve d=CB a=X0 c=N len=S1
+      11'd1408: word = 111'h3d10ff9c8e940000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
+      11'd1409: word = 111'h20308e64000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
+      11'd1410: word = 111'h20308e64000000008fa000000000;  // copy d=XPROD a=DA len=S3
+      11'd1411: word = 111'h21300000000000008b9400000000;  // setw d=ZP[0] imm=0 len=S3
+      11'd1412: word = 111'h20308e64000000008bd400000000;  // copy d=ZP[1] a=DA len=S3
+      11'd1413: word = 111'h40038c088e6400008b4c00000000;  // mm d=XP[1] a=XU b=DA
       11'd1414: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd1415: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1416: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
-      11'd1417: word = 111'h2230cb0ccba400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd1418: word = 111'h2430cb0ccba48c988d1c00000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
-      11'd1419: word = 111'h2230cb4ccbe400008d7400000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
-      11'd1420: word = 111'h2430cb4ccbe48c988da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
+      11'd1417: word = 111'h2230cb0ccb9400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
+      11'd1418: word = 111'h2430cb0ccb948cb48d0000000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd1419: word = 111'h2230cb4ccbd400008d6c00000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
+      11'd1420: word = 111'h2430cb4ccbd48cb48da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
       11'd1421: word = 111'h40038cc48cc400008dd000004000;  // mm d=AA a=SA b=SA more=1
-      11'd1422: word = 111'h40038d1c8d1c00008e3400004000;  // mm d=BB a=SB b=SB more=1
-      11'd1423: word = 111'h40038da08cc400008e7000004000;  // mm d=DA a=SD b=SA more=1
-      11'd1424: word = 111'h40038d748d1c00008e8800000000;  // mm d=CB a=SC b=SB
-      11'd1425: word = 111'h24308dd08e348c988ed400000000;  // subadd d=EE a=AA b=BB c=MP len=S3
-      11'd1426: word = 111'h22308e708e8800008f2800000000;  // add d=SS a=DA b=CB len=S3
-      11'd1427: word = 111'h24308e708e888c988f6c00000000;  // subadd d=TT a=DA b=CB c=MP len=S3
-      11'd1428: word = 111'h40038f6c8f6c00008da000004000;  // mm d=SD a=TT b=TT more=1
-      11'd1429: word = 111'h40038c4c8ed400008d7400000000;  // mm d=SC a=A24 b=EE
-      11'd1430: word = 111'h40038dd08e3400008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd1431: word = 111'h40038c148da000008be400000000;  // mm d=ZP[1] a=XU b=SD
-      11'd1432: word = 111'h22308dd08d7400008cc400000000;  // add d=SA a=AA b=SC len=S3
+      11'd1422: word = 111'h40038d008d0000008e3000004000;  // mm d=BB a=SB b=SB more=1
+      11'd1423: word = 111'h40038da08cc400008e6400004000;  // mm d=DA a=SD b=SA more=1
+      11'd1424: word = 111'h40038d6c8d0000008e9400000000;  // mm d=CB a=SC b=SB
+      11'd1425: word = 111'h24308dd08e308cb48ec800000000;  // subadd d=EE a=AA b=BB c=MP len=S3
+      11'd1426: word = 111'h22308e648e9400008f1c00000000;  // add d=SS a=DA b=CB len=S3
+      11'd1427: word = 111'h24308e648e948cb48f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
+      11'd1428: word = 111'h40038f688f6800008da000004000;  // mm d=SD a=TT b=TT more=1
+      11'd1429: word = 111'h40038c4c8ec800008d6c00000000;  // mm d=SC a=A24 b=EE
+      11'd1430: word = 111'h40038dd08e3000008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
+      11'd1431: word = 111'h40038c088da000008bd400000000;  // mm d=ZP[1] a=XU b=SD
+      11'd1432: word = 111'h22308dd08d6c00008cc400000000;  // add d=SA a=AA b=SC len=S3
       11'd1433: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
-      11'd1434: word = 111'h40038ed48cc400008ba400004000;  // mm d=ZP[0] a=EE b=SA more=1
-      11'd1435: word = 111'h40038f288f2800008b4c00000000;  // mm d=XP[1] a=SS b=SS
+      11'd1434: word = 111'h40038ec88cc400008b9400004000;  // mm d=ZP[0] a=EE b=SA more=1
+      11'd1435: word = 111'h40038f1c8f1c00008b4c00000000;  // mm d=XP[1] a=SS b=SS
       11'd1436: word = 111'h40038fa08b0c00008fa000000000;  // mm d=XPROD a=XPROD b=XP[0]
       11'd1437: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1438: word = 111'h0900000000000000000000000589;  // djnz c0 x25519_step
-      11'd1439: word = 111'h20308ba400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
+      11'd1439: word = 111'h20308b9400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
       11'd1440: word = 111'h02000000000000000000000005ee;  // call x_chain
       11'd1441: word = 111'h400386808680000081c800000000;  // mm d=ACC0 a=T[14] b=T[14]
       11'd1442: word = 111'h0800000000000000000000100800;  // ldc c1 imm 2
@@ -1465,38 +1465,38 @@ module ipk_ucode_rom
       11'd1447: word = 111'h40038b0c87000000878000000000;  // mm d=T[18] a=XP[0] b=T[16]
       11'd1448: word = 111'h4003874080c4000087c000000000;  // mm d=T[19] a=T[17] b=R2
       11'd1449: word = 111'h4003ffcc80c4000086c000000000;  // mm d=T[15] a=X1 b=R2
-      11'd1450: word = 111'h400386c08ba40000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
+      11'd1450: word = 111'h400386c08b940000880000000000;  // mm d=T[20] a=T[15] b=ZP[0]
       11'd1451: word = 111'h400386c08b0c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
-      11'd1452: word = 111'h40038b0c8ba40000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
-      11'd1453: word = 111'h40038b4c8be4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
-      11'd1454: word = 111'h243088008b0c8c98890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
-      11'd1455: word = 111'h243088408ba48c98894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
-      11'd1456: word = 111'h223088408ba40000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
+      11'd1452: word = 111'h40038b0c8b940000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
+      11'd1453: word = 111'h40038b4c8bd4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
+      11'd1454: word = 111'h243088008b0c8cb4890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
+      11'd1455: word = 111'h243088408b948cb4894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
+      11'd1456: word = 111'h223088408b940000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
       11'd1457: word = 111'h223088008b0c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
       11'd1458: word = 111'h400389008b4c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
-      11'd1459: word = 111'h400389408be400008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
+      11'd1459: word = 111'h400389408bd400008a4000000000;  // mm d=T[29] a=T[25] b=ZP[1]
       11'd1460: word = 111'h4003898089c000008a8000000000;  // mm d=T[30] a=T[26] b=T[27]
       11'd1461: word = 111'h400386c0888000008ac000000000;  // mm d=T[31] a=T[15] b=T[22]
       11'd1462: word = 111'h40038a008a0000008dd000000000;  // mm d=AA a=T[28] b=T[28]
-      11'd1463: word = 111'h40038a408a4000008e3400000000;  // mm d=BB a=T[29] b=T[29]
-      11'd1464: word = 111'h40038ac087c000008e7000000000;  // mm d=DA a=T[31] b=T[19]
-      11'd1465: word = 111'h22308a808e7000008ed400000000;  // add d=EE a=T[30] b=DA len=S3
-      11'd1466: word = 111'h22308ed48ed400008f2800000000;  // add d=SS a=EE b=EE len=S3
-      11'd1467: word = 111'h40038f2888c000008f6c00000000;  // mm d=TT a=SS b=T[23]
-      11'd1468: word = 111'h22308dd08e3400008cc400000000;  // add d=SA a=AA b=BB len=S3
-      11'd1469: word = 111'h24308cc48f6c8c988d1c00000000;  // subadd d=SB a=SA b=TT c=MP len=S3
-      11'd1470: word = 111'h41038b0c811800008d7400000800;  // mmx d=SC a=XP[0] b=ONE
-      11'd1471: word = 111'h41038ba4811800008da000000800;  // mmx d=SD a=ZP[0] b=ONE
+      11'd1463: word = 111'h40038a408a4000008e3000000000;  // mm d=BB a=T[29] b=T[29]
+      11'd1464: word = 111'h40038ac087c000008e6400000000;  // mm d=DA a=T[31] b=T[19]
+      11'd1465: word = 111'h22308a808e6400008ec800000000;  // add d=EE a=T[30] b=DA len=S3
+      11'd1466: word = 111'h22308ec88ec800008f1c00000000;  // add d=SS a=EE b=EE len=S3
+      11'd1467: word = 111'h40038f1c88c000008f6800000000;  // mm d=TT a=SS b=T[23]
+      11'd1468: word = 111'h22308dd08e3000008cc400000000;  // add d=SA a=AA b=BB len=S3
+      11'd1469: word = 111'h24308cc48f688cb48d0000000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd1470: word = 111'h41038b0c811800008d6c00000800;  // mmx d=SC a=XP[0] b=ONE
+      11'd1471: word = 111'h41038b94811800008da000000800;  // mmx d=SD a=ZP[0] b=ONE
       11'd1472: word = 111'h41038b4c8118000081c800000800;  // mmx d=ACC0 a=XP[1] b=ONE
-      11'd1473: word = 111'h41038be481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
-      11'd1474: word = 111'h41038d1c81180000826000000800;  // mmx d=ACC2 a=SB b=ONE
+      11'd1473: word = 111'h41038bd481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
+      11'd1474: word = 111'h41038d0081180000826000000800;  // mmx d=ACC2 a=SB b=ONE
       11'd1475: word = 111'h410387808118000082b400000800;  // mmx d=RES a=T[18] b=ONE
-      11'd1476: word = 111'h41038fa0811800008e8800000800;  // mmx d=CB a=XPROD b=ONE
-      11'd1477: word = 111'h400382b48ba40000870000000000;  // mm d=T[16] a=RES b=ZP[0]
+      11'd1476: word = 111'h41038fa0811800008e9400000800;  // mmx d=CB a=XPROD b=ONE
+      11'd1477: word = 111'h400382b48b940000870000000000;  // mm d=T[16] a=RES b=ZP[0]
       11'd1478: word = 111'h4103870081180000874000000800;  // mmx d=T[17] a=T[16] b=ONE
-      11'd1479: word = 111'h41038d748118000087c000000800;  // mmx d=T[19] a=SC b=ONE
+      11'd1479: word = 111'h41038d6c8118000087c000000800;  // mmx d=T[19] a=SC b=ONE
       11'd1480: word = 111'h21300000000000008c4c00000000;  // setw d=A24 imm=0 len=S3
-      11'd1481: word = 111'h2b008d7400000000000000000000;  // iszero a=SC len=S
+      11'd1481: word = 111'h2b008d6c00000000000000000000;  // iszero a=SC len=S
       11'd1482: word = 111'h306081188c4c0000816800000000;  // sel d=B a=ONE b=A24 len=1
       11'd1483: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
       11'd1484: word = 111'h306081688c4c0000816800000000;  // sel d=B a=B b=A24 len=1
@@ -1510,7 +1510,7 @@ module ipk_ucode_rom
       11'd1492: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
       11'd1493: word = 111'h2b6082f400000000000000000000;  // iszero a=K len=1
       11'd1494: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
-      11'd1495: word = 111'h2b008e8800000000000000000000;  // iszero a=CB len=S
+      11'd1495: word = 111'h2b008e9400000000000000000000;  // iszero a=CB len=S
       11'd1496: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
       11'd1497: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
       11'd1498: word = 111'h30608c4c81940000819400000000;  // sel d=C a=A24 b=C len=1

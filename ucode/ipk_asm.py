@@ -128,6 +128,7 @@ class Program:
         self.labels = {}
         self.instrs = []     # dicts
         self.banks = {}      # node name -> bank
+        self.fixed_banks = {}  # node name -> bank given by .bank
         self.scopes = {}     # scope name -> (first local id, end id, largest s)
         self.table_smax = {} # table name -> largest s it is used at
         self.chain_checked = set()  # chained trains reached by a schedule walk
@@ -206,6 +207,14 @@ def parse(lines):
         elif text.startswith(".region"):
             _, name, region = text.split()
             prog.regions[name] = int(region)
+        elif text.split()[0] == ".bank":
+            for item in text.split()[1:]:
+                name, _, value = item.partition("=")
+                full = f"{scope}.{name}" if scope else name
+                if not value.isdigit() or int(value) >= START_BANKS or \
+                        full not in prog.regs.keys() | prog.tables.keys() | prog.regions.keys():
+                    raise AsmError(f"{source}:{number}: bad .bank {item}")
+                prog.fixed_banks[full] = int(value)
         elif text.endswith(":"):
             if text[:-1] in prog.labels:
                 raise AsmError(f"{source}:{number}: label {text[:-1]} defined twice")
@@ -409,9 +418,25 @@ def decode(prog, ins):
 # Bank allocation
 # -----------------------------------------------------------------------------
 def allocate_banks(prog):
-    """Colour registers so that operands of one instruction, and of array and
-    ALU instructions that can overlap, start in different banks."""
-    nodes = list(prog.regs) + list(prog.tables) + list(prog.regions)
+    """Give every register its start bank. Banks fixed by .bank come first,
+    then the other shared registers are coloured from the code outside every
+    scope, and each scope from its own code alone, with the shared banks
+    fixed. A scope's banks therefore never depend on another scope."""
+    prog.banks.update(prog.fixed_banks)
+    shared = [node for node in list(prog.regs) + list(prog.tables) + list(prog.regions)
+              if "." not in node]
+    colour(prog, [node for node in shared if node not in prog.banks],
+           [ins for ins in prog.instrs if not ins["scope"]])
+    for scope in prog.scopes:
+        own = [node for node in list(prog.regs) + list(prog.tables)
+               if node.startswith(f"{scope}.") and node not in prog.banks]
+        colour(prog, own, [ins for ins in prog.instrs if ins["scope"] == scope])
+
+
+def colour(prog, nodes, instrs):
+    """Colour nodes so that operands of one instruction, and of array and ALU
+    instructions that can overlap, start in different banks. Only instrs
+    weigh, and registers outside nodes keep the banks they have."""
     weight = {}
 
     def add(first, second, amount):
@@ -423,7 +448,7 @@ def allocate_banks(prog):
     # The two lanes of a train read B words and digits of partner
     # operations in the same slots
     train = []
-    for ins in prog.instrs:
+    for ins in instrs:
         if ins["unit"] != "mont" or ins["mnem"] == "mload":
             train = []
             continue
@@ -440,7 +465,7 @@ def allocate_banks(prog):
     # reads of the next ALU operation, so those start banks need a gap.
     near = {}
     previous = None
-    for ins in prog.instrs:
+    for ins in instrs:
         if ins["unit"] != "alu":
             continue
         ops = ins["ops"]
@@ -459,7 +484,7 @@ def allocate_banks(prog):
         previous = ops
 
     window = []
-    for ins in prog.instrs:
+    for ins in instrs:
         names = [op[3] for op in ins["ops"].values()]
         for i, first in enumerate(names):
             for second in names[i + 1:]:
@@ -474,8 +499,9 @@ def allocate_banks(prog):
 
     degree = {node: 0 for node in nodes}
     for (first, second), amount in weight.items():
-        degree[first] += amount
-        degree[second] += amount
+        for node in (first, second):
+            if node in degree:
+                degree[node] += amount
     use = [0] * START_BANKS
     for node in sorted(nodes, key=lambda n: (-degree[n], nodes.index(n))):
         cost = []

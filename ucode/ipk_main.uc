@@ -10,6 +10,11 @@
 .region  X0 0
 .region  X1 1
 
+; Every program reads the shared registers, so their start banks are fixed
+; here and no program's code moves them.
+.bank    N=12 N0=4 NH=11 R2=1 ONE=6 B=10 C=5 ACC0=2 ACC1=4 ACC2=8 RES=13 K=13
+.bank    T=0 X0=7 X1=3
+
 ; -----------------------------------------------------------------------------
 ; Dispatch
 ; -----------------------------------------------------------------------------

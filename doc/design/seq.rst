@@ -348,16 +348,32 @@ time. A name inside a scope is looked up there first and then among the shared
 registers. ``.scope NAME smax=S`` states the largest s the program runs at, and
 the limits above are then checked at the stride of that s.
 
-Start banks are chosen among banks 0 to 13 by graph colouring. Operands of one instruction weigh
-most, and array and ALU instructions within four instructions of each other,
-which may overlap, weigh less. An ALU beat reads two consecutive words of each
-source, and the writes of one ALU operation run in step with the reads of the
-next. The sources of an ALU operation, and the result of one ALU operation
-and the sources of the next, therefore also avoid start banks one apart. Every entry of a table has the table's bank, so
-the bank sequence of a window access does not depend on the window. The
-assembler report lists every pair of operands of one instruction with equal
-start banks and every operand whose offset makes its bank depend on s. The
-current programs have no equal-bank pair and 21 offset operands.
+Start banks lie among banks 0 to 13. The shared registers, which every
+program reads, have fixed start banks given by ``.bank`` in
+``ucode/ipk_main.uc``. A shared register without one is coloured from the
+code outside every scope. The registers of each scope are then coloured from
+that scope's instructions alone, with the shared banks fixed, so adding or
+changing a program in its own scope leaves the start banks and the schedules
+of every other program unchanged.
+
+The colouring weighs operands of one instruction most, and array and ALU
+instructions within four instructions of each other, which may overlap, less.
+An ALU beat reads two consecutive words of each source, and the writes of one
+ALU operation run in step with the reads of the next. The sources of an ALU
+operation, and the result of one ALU operation and the sources of the next,
+therefore also avoid start banks one apart. Every entry of a table has the
+table's bank, so the bank sequence of a window access does not depend on the
+window. The assembler report lists every pair of operands of one instruction
+with equal start banks and every operand whose offset makes its bank depend
+on s. The current programs have no equal-bank pair and 26 offset operands.
+
+``make test-seq`` (``test-seq-banks``) assembles the shipped sources with
+``dv/tests/cases/bank_extra_program.uc`` behind them, a program of its own
+scope that also uses shared registers. Every line of the shipped report must
+appear unchanged in the new one, and the core bench must run the first P-256
+ECDSA_SIGN pair of its vectors on both ROMs with the same ladder step starts
+and the same cycle counts. The colouring used before gives nine registers of
+the shipped programs other start banks when that program is added.
 
 A register that the array reads over s+3 rows must have zero in every word that
 the last writer did not write, which the programs keep by writing s+3 words or
@@ -1153,7 +1169,8 @@ the committed ROM differs from a fresh assembly.
 
 A source line is a label (``name:``), a directive or an instruction with
 ``key=value`` operands, and ``;`` starts a comment. The directives are
-``.reg`` names, ``.table`` name entries, ``.region`` name index and
+``.reg`` names, ``.table`` name entries, ``.region`` name index,
+``.bank`` name=bank ... (fixed start banks) and
 ``.rep`` variable first last ... ``.endrep``, which repeats its lines with
 ``{expression}`` replaced. An operand is a register, ``T[i]``, ``T[win]``,
 ``T[win2]``, ``T[16+win]``, ``T[16+win2]``, ``T[swap]``, ``T[~swap]`` (the

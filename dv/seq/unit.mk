@@ -17,7 +17,7 @@ SEQ_PASSED     := "^[1-9][0-9]* passed, 0 failed"
 .PHONY: seq-vectors seq-core-vectors seq-build seq-core-build
 
 # Each bench's vectors may be split into parts that run side by side
-test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-ladder test-seq-features
+test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-ladder test-seq-features test-seq-banks
 
 # The committed ROM must match a fresh assembly of the source.
 test-seq-rom:
@@ -113,6 +113,31 @@ test-seq-asm:
 	    || { echo "$$case: not refused at line $$line"; cat $(SEQ_BUILD)/refused/$$name.log; exit 1; }; \
 	done
 	@echo "$(words $(SEQ_REFUSED)) refused sources checked"
+
+# -----------------------------------------------------------------------------
+# Start banks per program
+# -----------------------------------------------------------------------------
+# A program added behind the shipped ones must leave their start banks,
+# schedules and the core bench's P-256 signature, ladder steps included,
+# exactly as they are.
+SEQ_BANKS       := $(SEQ_BUILD)/banks
+SEQ_BANKS_EXTRA := dv/tests/cases/bank_extra_program.uc
+
+.PHONY: test-seq-banks
+test-seq-banks: test-seq-rom
+	mkdir -p $(SEQ_BANKS)
+	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) $(SEQ_BANKS_EXTRA) --rom $(SEQ_BANKS)/ipk_ucode_rom.sv \
+	    --report $(SEQ_BANKS)/schedule.txt --quiet
+	$(PYTHON) dv/seq/same_banks.py report $(SEQ_BUILD)/schedule.txt $(SEQ_BANKS)/schedule.txt
+	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_BANKS)/ipk_ucode_rom.sv#' dv/seq/tb_core.f > $(SEQ_BANKS)/tb_core.f
+	$(SEQ_GEN) --core 1 --ecc-only 1 --out $(SEQ_BANKS)/ecc_vectors.txt
+	$(PYTHON) dv/seq/same_banks.py pick $(SEQ_BANKS)/ecc_vectors.txt $(SEQ_BANKS)/vectors.txt \
+	    --opcode 0x10 --length 32
+	$(call sim_run,dv/seq/tb_core.f,tb_core,$(SEED),$(SEQ_BANKS)/shipped.log,+vectors=$(SEQ_BANKS)/vectors.txt \
+	    +step_addr=$$(awk '$$2 == "step_ab" {print $$1}' $(SEQ_BUILD)/schedule.txt))
+	$(call sim_run,$(SEQ_BANKS)/tb_core.f,tb_core,$(SEED),$(SEQ_BANKS)/added.log,+vectors=$(SEQ_BANKS)/vectors.txt \
+	    +step_addr=$$(awk '$$2 == "step_ab" {print $$1}' $(SEQ_BANKS)/schedule.txt))
+	$(PYTHON) dv/seq/same_banks.py log $(SEQ_BANKS)/shipped.log $(SEQ_BANKS)/added.log
 
 ucode:
 	mkdir -p $(SEQ_BUILD)
