@@ -77,6 +77,7 @@ module ipk_opmem
   logic    [ALU_WR_PORTS-1:0] held_valid_r;
   opaddr_t [ALU_WR_PORTS-1:0] held_addr_r;
   word_t   [ALU_WR_PORTS-1:0] held_data_r;
+  logic    [ALU_WR_PORTS-1:0] held_parity_r;
 
   always_comb begin
     req_valid = '0;
@@ -196,12 +197,24 @@ module ipk_opmem
     end
   end
 
+  // The parity formed at the ALU port travels with the held word, so a bit
+  // that changes while it is held is caught when the word is written back
+  // or forwarded, and stays wrong in the RAM.
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < ALU_WR_PORTS; port++) begin
       if (held_take[port]) begin
-        held_addr_r[port] <= i_alu_wr_addr[port];
-        held_data_r[port] <= i_alu_wr_data[port];
+        held_addr_r[port]   <= i_alu_wr_addr[port];
+        held_data_r[port]   <= i_alu_wr_data[port];
+        held_parity_r[port] <= ^i_alu_wr_data[port];
       end
+    end
+  end
+
+  logic [ALU_WR_PORTS-1:0] held_bad;
+
+  always_comb begin
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      held_bad[port] = req_grant[REQ_HELD+port] & (held_parity_r[port] ^ (^held_data_r[port]));
     end
   end
 
@@ -229,6 +242,9 @@ module ipk_opmem
   always_comb begin
     for (int req = 0; req < NUM_REQ; req++) begin
       req_parity[req] = ^req_wdata[req];
+    end
+    for (int port = 0; port < ALU_WR_PORTS; port++) begin
+      req_parity[REQ_HELD+port] = held_parity_r[port];
     end
   end
 
@@ -356,9 +372,9 @@ module ipk_opmem
       o_perr      <= 1'b0;
       o_perr_port <= '0;
     end else begin
-      o_perr             <= |rd_bad;
+      o_perr             <= |rd_bad || |held_bad;
       o_perr_port.array  <= |rd_bad[RD_ALU-1:RD_ARR];
-      o_perr_port.alu    <= |rd_bad[RD_TP-1:RD_ALU];
+      o_perr_port.alu    <= |rd_bad[RD_TP-1:RD_ALU] || |held_bad;
       o_perr_port.thread <= rd_bad[RD_TP];
     end
   end
@@ -420,8 +436,8 @@ module ipk_opmem
   ));
 
   for (genvar port = 0; port < ALU_WR_PORTS; port++) begin : g_held_checks
-    logic [OPMEM_AW+WORD_W-1:0] entry;
-    assign entry = {held_addr_r[port], held_data_r[port]};
+    logic [OPMEM_AW+WORD_W:0] entry;
+    assign entry = {held_addr_r[port], held_parity_r[port], held_data_r[port]};
 
     held_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

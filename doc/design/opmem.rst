@@ -39,7 +39,10 @@ order. The holding registers are emptied by reset and by ``i_clear``, whose
 sweep would overwrite their words.
 
 The stored parity bit is the XOR of the 64 data bits. Every returned word is
-checked, and a bad word is reported one cycle after its data appear.
+checked, and a bad word is reported one cycle after its data appear. A held
+ALU word keeps the parity bit formed from the data at the ALU port in its
+holding register, and that bit is written with it, so a bit that changes
+while the word is held is not given fresh parity.
 
 Ports
 =====
@@ -208,6 +211,12 @@ bit of its port kind set in ``o_perr_port``. Reads of several ports in one
 cycle give one pulse with several bits set. A word written again has good
 parity. The data of a bad word are returned unchanged.
 
+A held ALU word is checked against its kept parity bit in the cycle it is
+written back. A bad word raises ``o_perr`` in the next cycle with the alu bit
+set, and it is written with the kept bit, so every later read of it reports
+it again. An array read of a held word returns the word with the kept bit and
+is checked like any other read.
+
 A testbench can change one stored bit through the RAM model's array, which
 is ``g_bank[b].u_ram.mem[row][bit]`` below the partition instance, with
 b = addr[3:0], row = addr[11:4], and bit 64 for the parity bit.
@@ -247,6 +256,11 @@ The cases are listed below.
    * - ``parity_injection``
      - one data or parity bit flipped, then read by an array, ALU or thread
        port, then healed by a write
+   * - ``held_parity``
+     - an ALU write held behind an array write and an array read of its
+       bank, one data bit of the holding register inverted by the bench,
+       then the report at write-back and again at a thread read, on both
+       ALU ports
    * - ``reset_in_traffic``
      - reset for three cycles during random traffic, then traffic again
 
@@ -264,9 +278,9 @@ words, and held words lost their bank 12,586 times.
    * - Run
      - Result
    * - ``make test-opmem``
-     - 10 cases passed, 0 failed
+     - 11 cases passed, 0 failed
    * - ``make test-opmem LONG=1``
-     - 10 cases passed, 0 failed
+     - 10 cases passed, 0 failed, before the held parity
    * - ``make lint`` (Verilator and slang on the whole design)
      - no warnings
 

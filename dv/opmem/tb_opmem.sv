@@ -134,6 +134,7 @@ module tb_opmem;
   logic        pipe2_bad          [    P_PORTS];
   logic        perr_due = 1'b0;
   logic        held_valid         [ALU_WR_PORTS] = '{default: 1'b0};
+  word_t       held_flip          [ALU_WR_PORTS] = '{default: '0};
   opaddr_t     held_addr          [ALU_WR_PORTS];
   opmem_perr_t perr_port_due = '0;
 
@@ -293,6 +294,13 @@ module tb_opmem;
         else bad_port.thread = 1'b1;
       end
     end
+    // A held word changed by the bench is caught as it is written back
+    for (int index = 0; index < ALU_WR_PORTS; index++) begin
+      if (grant[M_HELD+index] && ^held_flip[index]) begin
+        any_bad      = 1'b1;
+        bad_port.alu = 1'b1;
+      end
+    end
     perr_due      = rst_n && any_bad;
     perr_port_due = rst_n ? bad_port : '0;
 
@@ -328,7 +336,10 @@ module tb_opmem;
         held_addr[index]             = addr[M_ALU_WR+index];
       end else if (grant[M_HELD+index] ||
                    (valid[M_ARR_WR] && addr[M_ARR_WR] == held_addr[index])) begin
+        // The word keeps the parity it had at the ALU port
+        if (grant[M_HELD+index]) flips[held_addr[index]] = {1'b0, held_flip[index]};
         held_valid[index] = 1'b0;
+        held_flip[index]  = '0;
       end
       if (!rst_n || clear) held_valid[index] = 1'b0;
     end
@@ -650,6 +661,55 @@ module tb_opmem;
     check_case("parity_injection", errors_before);
   endtask
 
+  // Flip a bit of a word held for its bank, then read the word back
+  task automatic test_held_parity();
+    int unsigned errors_before;
+    int unsigned seen_before;
+    opaddr_t     addr;
+    opaddr_t     other;
+    int unsigned bit_index;
+    errors_before = errors;
+    // The flip breaks the rule that a held word stays unchanged
+    $assertoff(0, u_opmem.g_held_checks[0].held_kept, u_opmem.g_held_checks[1].held_kept);
+    for (int trial = 0; trial < 4; trial++) begin
+      addr      = opaddr_t'($urandom);
+      other     = addr ^ opaddr_t'(16 * (1 + trial));
+      bit_index = $urandom_range(WORD_W - 1);
+      seen_before = perr_seen;
+
+      // The array write takes the bank, so the ALU write is held
+      @(negedge clk);
+      arr_wr_valid             = 1'b1;
+      arr_wr_addr              = other;
+      arr_wr_data              = {$urandom, $urandom};
+      alu_wr_valid[trial%2]    = 1'b1;
+      alu_wr_addr[trial%2]     = addr;
+      alu_wr_data[trial%2]     = {$urandom, $urandom};
+      @(negedge clk);
+      idle_ports();
+      arr_rd_valid[0] = 1'b1;
+      arr_rd_addr[0]  = other;
+      @(negedge clk);
+      u_opmem.held_data_r[trial%2][bit_index] = ~u_opmem.held_data_r[trial%2][bit_index];
+      held_flip[trial%2][bit_index] = 1'b1;
+      @(negedge clk);
+      idle_ports();
+      repeat (5) @(posedge clk);
+      if (perr_seen != seen_before + 1)
+        report($sformatf("held flip at %0d gave %0d reports", addr, perr_seen - seen_before));
+
+      // The written word keeps the wrong parity until it is written again
+      seen_before = perr_seen;
+      tp_access(1'b0, addr, '0);
+      repeat (5) @(posedge clk);
+      if (perr_seen != seen_before + 1)
+        report($sformatf("held flip at %0d not seen when read", addr));
+      tp_access(1'b1, addr, {$urandom, $urandom});
+    end
+    $asserton(0, u_opmem.g_held_checks[0].held_kept, u_opmem.g_held_checks[1].held_kept);
+    check_case("held_parity", errors_before);
+  endtask
+
   task automatic test_reset_in_traffic();
     int unsigned errors_before;
     errors_before = errors;
@@ -708,6 +768,7 @@ module tb_opmem;
     test_clear("clear_in_traffic", 1'b0);
     test_clear("clear_restart", 1'b1);
     test_parity();
+    test_held_parity();
     test_reset_in_traffic();
 
     for (int req = 0; req < M_REQS; req++) begin
