@@ -1075,6 +1075,26 @@ def test_pe_force(script):
     script.check_queue(2)
 
 
+def test_held_flip(script):
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    script.setup_queue(2, sq_size=8, cq_size=8)
+    script.comment("a bit of an ALU write held for its bank inverted during the signature ladder")
+    sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+    script.doorbell(2)
+    script.wait_any_busy()
+    script.idle(20000)
+    script.emit("FLIP_HELD", rng.randrange(64))
+    script.engine.fault_queues.add(2)
+    finish(script, queues=[2])
+    script.ack(2)
+    script.comment("the queue goes on")
+    sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+    run_one(script, 2)
+    script.check_queue(2)
+
+
 def test_pk_reset(script):
     prepare(script)
     rng = script.rng
@@ -1460,6 +1480,8 @@ DEFAULT = [
     ("x25519", 308, "X25519 on RFC 7748 vectors, twist points and non-canonical u", test_x25519),
     ("pk_faults", 309, "operand-memory bit flips during ECDSA_SIGN, RSA_CRT and X25519", test_pk_faults),
     ("pe_force", 310, "a PE result inverted during an ECDH ladder", test_pe_force),
+    ("held_flip", 340, "a held ALU write inverted in the operand memory during a P-256 signature",
+     test_held_flip),
     ("pk_reset", 311, "reset with both threads in RSA_CRT and in ECC jobs", test_pk_reset),
     ("rsa_crt_timing", 312, "RSA_CRT cycle counts at 512 bits over 10 keys",
      lambda s: test_timing(s, "RSA-512", 4, 3, other_jobs=RSA_512_OTHER_JOBS)),

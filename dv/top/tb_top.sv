@@ -15,6 +15,11 @@
 `define IPK_TB_STAGE_MEM(thread) dut.g_thread[thread].u_thread.u_stage.u_ram.mem
 `endif
 
+// Holding registers of the held ALU writes of one thread
+`ifndef IPK_TB_OPMEM_HELD
+`define IPK_TB_OPMEM_HELD(thread) dut.g_thread[thread].u_opmem
+`endif
+
 module tb_top;
   import ipk_pkg::*;
   import ipk_tb_ecc_pkg::*;
@@ -388,6 +393,54 @@ module tb_top;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Held ALU write flip
+  // ---------------------------------------------------------------------------
+  // FLIP_HELD BIT inverts a data bit of the first word that the busy thread's
+  // operand memory holds for its bank, within HELD_FLIP_WAIT cycles.
+  localparam int unsigned HELD_FLIP_WAIT = 20000;
+
+  event        held_flip_event;
+  event        held_flip_done;
+  int unsigned held_flips;
+
+`ifndef IPK_TB_NO_OPMEM
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_held_flip
+    always @(held_flip_event) begin
+      if (flip_thread == thread) begin
+        for (int wait_cycles = 0; wait_cycles < HELD_FLIP_WAIT && held_flips == 0; wait_cycles++) begin
+          @(negedge clk);
+          for (int port = 0; port < ALU_WR_PORTS; port++) begin
+            if (held_flips == 0 && `IPK_TB_OPMEM_HELD(thread).held_valid_r[port]) begin
+              `IPK_TB_OPMEM_HELD(thread).held_data_r[port][flip_bit] =
+                  ~`IPK_TB_OPMEM_HELD(thread).held_data_r[port][flip_bit];
+              held_flips++;
+            end
+          end
+        end
+        ->held_flip_done;
+      end
+    end
+  end
+`endif
+
+  task automatic flip_held_word(input token_list_t tokens);
+    int thread;
+    busy_thread(thread);
+    if (thread < 0) begin
+      report("flip: STATUS does not show exactly one busy thread");
+      return;
+    end
+    $assertoff(0, dut);
+    flip_thread = thread;
+    flip_bit    = 32'(number(tokens[1]));
+    held_flips  = 0;
+    ->held_flip_event;
+    @(held_flip_done);
+    $display("  flip: bit %0d of a held word of thread %0d", flip_bit, flip_thread);
+    if (held_flips == 0) report("flip: no held operand-memory word found");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Operand-memory bit flip
@@ -1428,6 +1481,7 @@ module tb_top;
       if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
+      "FLIP_HELD":     flip_held_word(tokens);
       "FORCE_PE":      force_pe_result(tokens);
       "SAVE_TIMING":   save_timing(tokens);
       "FLIP_OPMEM_AT": flip_operand_memory_at(tokens);
