@@ -1075,6 +1075,9 @@ def test_pe_force(script):
     script.check_queue(2)
 
 
+HELD_FLIP_BOUND = 10000
+
+
 def test_held_flip(script):
     prepare(script)
     rng = script.rng
@@ -1087,6 +1090,8 @@ def test_held_flip(script):
     script.idle(20000)
     script.emit("FLIP_HELD", rng.randrange(64))
     script.engine.fault_queues.add(2)
+    # Parity ends the job at once, long before the checks at its end would
+    script.pending_bound[2] = HELD_FLIP_BOUND
     finish(script, queues=[2])
     script.ack(2)
     script.comment("the queue goes on")

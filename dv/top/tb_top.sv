@@ -395,6 +395,20 @@ module tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Operand-memory bit flip
+  // ---------------------------------------------------------------------------
+  event        flip_event;
+  int unsigned flip_thread;
+  int unsigned flip_bit;
+  int unsigned flip_words;
+
+  initial begin
+    flip_thread  = 0;
+    flip_bit     = 0;
+    flip_words   = 0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Held ALU write flip
   // ---------------------------------------------------------------------------
   // FLIP_HELD BIT inverts a data bit of the first word that the busy thread's
@@ -427,6 +441,10 @@ module tb_top;
 
   task automatic flip_held_word(input token_list_t tokens);
     int thread;
+`ifdef IPK_TB_NO_OPMEM
+    report("flip: this build has no operand-memory holding registers");
+    return;
+`endif
     busy_thread(thread);
     if (thread < 0) begin
       report("flip: STATUS does not show exactly one busy thread");
@@ -441,20 +459,6 @@ module tb_top;
     $display("  flip: bit %0d of a held word of thread %0d", flip_bit, flip_thread);
     if (held_flips == 0) report("flip: no held operand-memory word found");
   endtask
-
-  // ---------------------------------------------------------------------------
-  // Operand-memory bit flip
-  // ---------------------------------------------------------------------------
-  event        flip_event;
-  int unsigned flip_thread;
-  int unsigned flip_bit;
-  int unsigned flip_words;
-
-  initial begin
-    flip_thread  = 0;
-    flip_bit     = 0;
-    flip_words   = 0;
-  end
 
   // Words whose data bits are nonzero are live, so only those are flipped.
 `ifndef IPK_TB_NO_OPMEM
