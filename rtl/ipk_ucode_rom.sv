@@ -342,20 +342,20 @@ module ipk_ucode_rom
       11'd324:  word = 111'h400382f480c40000821000000000;  // mm d=ACC1 a=K b=R2
       11'd325:  word = 111'h4003816880c400008e1c00000000;  // mm d=WRP a=B b=R2
       11'd326:  word = 111'h400382f48bc400008cec00001000;  // mm d=AQ1 a=K b=R2Q mod=2
-      11'd327:  word = 111'h400381688bc400008e6400001000;  // mm d=WRQ a=B b=R2Q mod=2
+      11'd327:  word = 111'h400381688bc400008e4c00001000;  // mm d=WRQ a=B b=R2Q mod=2
       11'd328:  word = 111'h4003819480c4000081c800000000;  // mm d=ACC0 a=C b=R2
       11'd329:  word = 111'h400381948bc400008ca800001000;  // mm d=AQ0 a=C b=R2Q mod=2
-      11'd330:  word = 111'h23008030811800008d6c00000000;  // sub d=MP a=N b=ONE len=S
+      11'd330:  word = 111'h23008030811800008d6400000000;  // sub d=MP a=N b=ONE len=S
       11'd331:  word = 111'h23008b20811800008d9400000000;  // sub d=MQ a=Q b=ONE len=S
-      11'd332:  word = 111'h420686c08d6c0000838000000000;  // mul d=T[2] a=T[15] b=MP rows=1 len=S
+      11'd332:  word = 111'h420686c08d640000838000000000;  // mul d=T[2] a=T[15] b=MP rows=1 len=S
       11'd333:  word = 111'h42068ac08d940000878000000000;  // mul d=T[18] a=T[31] b=MQ rows=1 len=S
       11'd334:  word = 111'h22208c0c838000008c0c00000000;  // add d=XP a=XP b=T[2] len=S2
       11'd335:  word = 111'h22208c58878000008c5800000000;  // add d=XQ a=XQ b=T[18] len=S2
-      11'd336:  word = 111'h42068680803000008d6c00000000;  // mul d=MP a=T[14] b=N rows=1 len=S
+      11'd336:  word = 111'h42068680803000008d6400000000;  // mul d=MP a=T[14] b=N rows=1 len=S
       11'd337:  word = 111'h42068a808b2000008d9400000000;  // mul d=MQ a=T[30] b=Q rows=1 len=S
       11'd338:  word = 111'h400382108e1c0000826000000000;  // mm d=ACC2 a=ACC1 b=WRP
-      11'd339:  word = 111'h40038cec8e6400008d1000001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
-      11'd340:  word = 111'h223081c88d6c000081c800000000;  // add d=ACC0 a=ACC0 b=MP len=S3
+      11'd339:  word = 111'h40038cec8e4c00008d1000001000;  // mm d=AQ2 a=AQ1 b=WRQ mod=2
+      11'd340:  word = 111'h223081c88d64000081c800000000;  // add d=ACC0 a=ACC0 b=MP len=S3
       11'd341:  word = 111'h22308ca88d9400008ca800000000;  // add d=AQ0 a=AQ0 b=MQ len=S3
       11'd342:  word = 111'h0500000000000000000000800158;  // jsle 16 crt_w4
       11'd343:  word = 111'h0500000000000000000001000194;  // jsle 32 crt_w5
@@ -516,7 +516,7 @@ module ipk_ucode_rom
       11'd498:  word = 111'h41038ca8811800008cec00001800;  // mmx d=AQ1 a=AQ0 b=ONE mod=3
       11'd499:  word = 111'h410381c88dc00000821000000800;  // mmx d=ACC1 a=ACC0 b=QINV
       11'd500:  word = 111'h41038e1c80c4000084c000000800;  // mmx d=T[7] a=WRP b=R2
-      11'd501:  word = 111'h41038e648bc4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
+      11'd501:  word = 111'h41038e4c8bc4000088c000001800;  // mmx d=T[23] a=WRQ b=R2Q mod=3
       11'd502:  word = 111'h020000000000000000000000023f;  // call crt_keep
       11'd503:  word = 111'h41038cec82b40000826000000800;  // mmx d=ACC2 a=AQ1 b=RES
       11'd504:  word = 111'h263082108260803081c800000000;  // modsub d=ACC0 a=ACC1 b=ACC2 c=N len=S3
@@ -536,8 +536,8 @@ module ipk_ucode_rom
       11'd518:  word = 111'h410382f488c000008d1000001800;  // mmx d=AQ2 a=K b=T[23] mod=3
       11'd519:  word = 111'h430680308c0c0000000000000800;  // mload a=N b=XP mod=1 len=S
       11'd520:  word = 111'h43068b208c580000000000001800;  // mload a=Q b=XQ mod=3 len=S
-      11'd521:  word = 111'h41038d6c8168000082b400000800;  // mmx d=RES a=MP b=B
-      11'd522:  word = 111'h41038d6c816800008eb000001800;  // mmx d=DIFF a=MP b=B mod=3
+      11'd521:  word = 111'h41038d648168000082b400000800;  // mmx d=RES a=MP b=B
+      11'd522:  word = 111'h41038d64816800008eb000001800;  // mmx d=DIFF a=MP b=B mod=3
       11'd523:  word = 111'h4103816881180000848000000800;  // mmx d=T[6] a=B b=ONE
       11'd524:  word = 111'h4103816881180000888000001800;  // mmx d=T[22] a=B b=ONE mod=3
       11'd525:  word = 111'h42778c0c80300000819400000000;  // mul d=C a=XP b=N rows=2 len=2
@@ -590,8 +590,8 @@ module ipk_ucode_rom
       11'd572:  word = 111'h6400000000000000ffcc00000000;  // store d=X1 kind=N
       11'd573:  word = 111'h6500000000000000000000000000;  // end OK
       11'd574:  word = 111'h6500000000000000000000380000;  // end FAULT
-      11'd575:  word = 111'h21300000000000008d6c00000000;  // setw d=MP imm=0 len=S3
-      11'd576:  word = 111'h2020ffcc000000008d6c00000000;  // copy d=MP a=X1 len=S2
+      11'd575:  word = 111'h21300000000000008d6400000000;  // setw d=MP imm=0 len=S3
+      11'd576:  word = 111'h2020ffcc000000008d6400000000;  // copy d=MP a=X1 len=S2
       11'd577:  word = 111'h2000ffcf000000008d9400000000;  // copy d=MQ a=X1+S2 len=S
       11'd578:  word = 111'h2f708030000000008c0c00000000;  // n0 d=XP a=N len=2
       11'd579:  word = 111'h2f708b20000000008c5800000000;  // n0 d=XQ a=Q len=2
@@ -633,10 +633,10 @@ module ipk_ucode_rom
       11'd615:  word = 111'h2f70803000000000805000000000;  // n0 d=N0 a=N len=2
       11'd616:  word = 111'h2f708b20000000008b4000000000;  // n0 d=Q0 a=Q len=2
       11'd617:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd618:  word = 111'h42078b408b2000008ba400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
+      11'd618:  word = 111'h42078b408b2000008bb400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
       11'd619:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
       11'd620:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd621:  word = 111'h43268ba48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
+      11'd621:  word = 111'h43268bb48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
       11'd622:  word = 111'h43068b208b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
       11'd623:  word = 111'h0300000000000000000000000000;  // ret
       11'd624:  word = 111'h2160000000000000811800080000;  // setw d=ONE imm=1 len=1
@@ -648,7 +648,7 @@ module ipk_ucode_rom
       11'd630:  word = 111'h310081c80000803081c800100000;  // dblstep d=ACC0 a=ACC0 c=N imm=2
       11'd631:  word = 111'h31008ca800008b208ca800180000;  // dblstep d=AQ0 a=AQ0 c=Q imm=3
       11'd632:  word = 111'h420780508030000080ac00000000;  // mul d=NH a=N0 b=N rows=2 len=S
-      11'd633:  word = 111'h42078b408b2000008ba400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
+      11'd633:  word = 111'h42078b408b2000008bb400000000;  // mul d=QH a=Q0 b=Q rows=2 len=S
       11'd634:  word = 111'h0900000000000000000000000a7b;  // djnz c1 crt_derive1
       11'd635:  word = 111'h310081c80000803081c800000000;  // dblstep d=ACC0 a=ACC0 c=N imm=0
       11'd636:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
@@ -660,7 +660,7 @@ module ipk_ucode_rom
       11'd642:  word = 111'h31008ca800008b208ca800080000;  // dblstep d=AQ0 a=AQ0 c=Q imm=1
       11'd643:  word = 111'h432680ac80500000000000000000;  // mload a=NH b=N0 mod=0 len=S2
       11'd644:  word = 111'h4306803080500000000000000800;  // mload a=N b=N0 mod=1 len=S
-      11'd645:  word = 111'h43268ba48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
+      11'd645:  word = 111'h43268bb48b400000000000001000;  // mload a=QH b=Q0 mod=2 len=S2
       11'd646:  word = 111'h43068b208b400000000000001800;  // mload a=Q b=Q0 mod=3 len=S
       11'd647:  word = 111'h0100000000000000000000000290;  // jmp crt_dbl_next
       11'd648:  word = 111'h216000000000000081ca00080000;  // setw d=ACC0+E1 imm=1 len=1
@@ -1053,7 +1053,7 @@ module ipk_ucode_rom
       11'd1035: word = 111'h400380c4874000008a0000000000;  // mm d=T[28] a=R2 b=T[17]
       11'd1036: word = 111'h22308a008a0000008f4800000000;  // add d=B3 a=T[28] b=T[28] len=S3
       11'd1037: word = 111'h22308f488a0000008f4800000000;  // add d=B3 a=B3 b=T[28] len=S3
-      11'd1038: word = 111'h22308f288f2800008f9000000000;  // add d=AM2 a=AM b=AM len=S3
+      11'd1038: word = 111'h22308f288f2800008f9800000000;  // add d=AM2 a=AM b=AM len=S3
       11'd1039: word = 111'h22308f488f4800008fcc00000000;  // add d=B6 a=B3 b=B3 len=S3
       11'd1040: word = 111'h2130000000000000890000000000;  // setw d=T[24] imm=0 len=S3
       11'd1041: word = 111'h2160000000000000890308000000;  // setw d=T[24]+S2 imm=256 len=1
@@ -1103,69 +1103,69 @@ module ipk_ucode_rom
       11'd1085: word = 111'h22308b108b9c000094f400000000;  // add d=EN a=XA[0] b=YA[0] len=S3
       11'd1086: word = 111'h4003cb10cb10000082f400004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
       11'd1087: word = 111'h400394048ee00000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1088: word = 111'h40038f289604000095ac00004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1089: word = 111'h400396708f28000095e000000000;  // mm d=L3 a=L5 b=AM
+      11'd1088: word = 111'h40038f2896040000959c00004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1089: word = 111'h400396548f28000095e000000000;  // mm d=L3 a=L5 b=AM
       11'd1090: word = 111'h22308b9c8c2c0000975800000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
       11'd1091: word = 111'h400394f4946c000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
       11'd1092: word = 111'h40039758949400008eb000004000;  // mm d=U2 a=L9 b=W2 more=1
       11'd1093: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
       11'd1094: word = 111'h4003cb9ccc2c0000821000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
       11'd1095: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1096: word = 111'h40038f489670000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1097: word = 111'h4003cb9ccb9c0000954800000000;  // mm d=L1 a=YA[swap] b=YA[swap]
+      11'd1096: word = 111'h40038f489654000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1097: word = 111'h4003cb9ccb9c0000956c00000000;  // mm d=L1 a=YA[swap] b=YA[swap]
       11'd1098: word = 111'h223081949604000096e800000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1099: word = 111'h22308e0c8e0c0000971800000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1099: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
       11'd1100: word = 111'h2430950c826089009ba400000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
       11'd1101: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
       11'd1102: word = 111'h223082f482f400008ee000000000;  // add d=U3 a=K b=K len=S3
-      11'd1103: word = 111'h24308e0c95ac8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1103: word = 111'h24308e0c959c8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
       11'd1104: word = 111'h40038f289ba40000978800004000;  // mm d=V0 a=AM b=V16 more=1
-      11'd1105: word = 111'h40038e648f900000946c00000000;  // mm d=W1 a=U1 b=AM2
-      11'd1106: word = 111'h223097188e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1105: word = 111'h40038e648f980000946c00000000;  // mm d=W1 a=U1 b=AM2
+      11'd1106: word = 111'h223097308e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
       11'd1107: word = 111'h243082f495e089008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
       11'd1108: word = 111'h40038f489ba4000094f400004000;  // mm d=EN a=B3 b=V16 more=1
       11'd1109: word = 111'h40038f2894040000975800000000;  // mm d=L9 a=AM b=W0
-      11'd1110: word = 111'h2230949495ac0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1111: word = 111'h24308eb096e8890095ac00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1110: word = 111'h22309494959c0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1111: word = 111'h24308eb096e88900959c00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
       11'd1112: word = 111'h22308210821000008eb000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1113: word = 111'h40038f288e0c000097e400004000;  // mm d=V1 a=AM b=U0 more=1
-      11'd1114: word = 111'h40038fcc8e64000098f400000000;  // mm d=V5 a=B6 b=U1
-      11'd1115: word = 111'h243081c884008900971800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1116: word = 111'h40038eb095480000980400004000;  // mm d=V2 a=U2 b=L1 more=1
+      11'd1113: word = 111'h40038f288e0c000097f400004000;  // mm d=V1 a=AM b=U0 more=1
+      11'd1114: word = 111'h40038fcc8e64000098ec00000000;  // mm d=V5 a=B6 b=U1
+      11'd1115: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1116: word = 111'h40038eb0956c0000980400004000;  // mm d=V2 a=U2 b=L1 more=1
       11'd1117: word = 111'h4003cb10cb9c0000844000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
       11'd1118: word = 111'h22308ee082f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
       11'd1119: word = 111'h223081689788000082f400000000;  // add d=K a=B b=V0 len=S3
       11'd1120: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
       11'd1121: word = 111'h2430819482f489008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1122: word = 111'h4003971882600000986c00004000;  // mm d=V3 a=L8 b=ACC2 more=1
-      11'd1123: word = 111'h400395ac81680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1122: word = 111'h4003973082600000984400004000;  // mm d=V3 a=L8 b=ACC2 more=1
+      11'd1123: word = 111'h4003959c81680000950c00000000;  // mm d=L0 a=L2 b=B
       11'd1124: word = 111'h223094f497580000949400000000;  // add d=W2 a=EN b=L9 len=S3
       11'd1125: word = 111'h2230946c82b400008e6400000000;  // add d=U1 a=W1 b=RES len=S3
       11'd1126: word = 111'h40038ee081680000988c00004000;  // mm d=V4 a=U3 b=B more=1
-      11'd1127: word = 111'h400397188ee00000992800004000;  // mm d=V6 a=L8 b=U3 more=1
+      11'd1127: word = 111'h400397308ee00000991000004000;  // mm d=V6 a=L8 b=U3 more=1
       11'd1128: word = 111'h4003826094940000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1129: word = 111'h4003949495ac00009c2000000000;  // mm d=V18 a=W2 b=L2
-      11'd1130: word = 111'h243095488e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1131: word = 111'h223095488e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1132: word = 111'h223097e498f40000969c00000000;  // add d=L6 a=V1 b=V5 len=S3
+      11'd1129: word = 111'h40039494959c00009c2000000000;  // mm d=V18 a=W2 b=L2
+      11'd1130: word = 111'h2430956c8e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1131: word = 111'h2230956c8e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1132: word = 111'h223097f498ec000096a400000000;  // add d=L6 a=V1 b=V5 len=S3
       11'd1133: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
       11'd1134: word = 111'h2230848095e0000096e800000000;  // add d=L7 a=T[6] b=L3 len=S3
       11'd1135: word = 111'h223098049804000095e000000000;  // add d=L3 a=V2 b=V2 len=S3
       11'd1136: word = 111'h400382109758000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1137: word = 111'h40038eb0969c0000995800004000;  // mm d=V7 a=U2 b=L6 more=1
-      11'd1138: word = 111'h400397588e0c00009c8800004000;  // mm d=V20 a=L9 b=U0 more=1
-      11'd1139: word = 111'h400396e8969c000084c000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1140: word = 111'h2230950c986c00008df400000000;  // add d=ZB[1] a=L0 b=V3 len=S3
+      11'd1137: word = 111'h40038eb096a40000995800004000;  // mm d=V7 a=U2 b=L6 more=1
+      11'd1138: word = 111'h400397588e0c00009c9000004000;  // mm d=V20 a=L9 b=U0 more=1
+      11'd1139: word = 111'h400396e896a4000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1140: word = 111'h2230950c984400008df400000000;  // add d=ZB[1] a=L0 b=V3 len=S3
       11'd1141: word = 111'h223095e095e000008db400000000;  // add d=ZB[0] a=L3 b=L3 len=S3
       11'd1142: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
       11'd1143: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1144: word = 111'h1600000000000000000000000000;  // xswap
       11'd1145: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1146: word = 111'h4003cdb4cdb40000967000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
-      11'd1147: word = 111'h243099289c2089008cdc00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
+      11'd1146: word = 111'h4003cdb4cdb40000965400000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1147: word = 111'h243099109c2089008cdc00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
       11'd1148: word = 111'h2230988c940400008d6400000000;  // add d=YB[1] a=V4 b=W0 len=S3
       11'd1149: word = 111'h243081c8995889008c9c00000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
-      11'd1150: word = 111'h22309c8884c000008d2400000000;  // add d=YB[0] a=V20 b=T[7] len=S3
+      11'd1150: word = 111'h22309c9084c000008d2400000000;  // add d=YB[0] a=V20 b=T[7] len=S3
       11'd1151: word = 111'h0300000000000000000000000000;  // ret
       11'd1152: word = 111'h4003cc9ccdb400008e6400004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
       11'd1153: word = 111'h40038d248d640000819400004000;  // mm d=C a=YB[0] b=YB[1] more=1
@@ -1177,75 +1177,75 @@ module ipk_ucode_rom
       11'd1159: word = 111'h22308c9c8d24000094f400000000;  // add d=EN a=XB[0] b=YB[0] len=S3
       11'd1160: word = 111'h4003cc9ccc9c000082f400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
       11'd1161: word = 111'h400394048ee00000950c00004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1162: word = 111'h40038f289604000095ac00004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1163: word = 111'h400396708f28000095e000000000;  // mm d=L3 a=L5 b=AM
+      11'd1162: word = 111'h40038f2896040000959c00004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1163: word = 111'h400396548f28000095e000000000;  // mm d=L3 a=L5 b=AM
       11'd1164: word = 111'h22308d248db40000975800000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
       11'd1165: word = 111'h400394f4946c000081c800004000;  // mm d=ACC0 a=EN b=W1 more=1
       11'd1166: word = 111'h40039758949400008eb000004000;  // mm d=U2 a=L9 b=W2 more=1
       11'd1167: word = 111'h40038f4896040000816800004000;  // mm d=B a=B3 b=L4 more=1
       11'd1168: word = 111'h4003cd24cdb40000821000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
       11'd1169: word = 111'h22308e0c96040000826000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1170: word = 111'h40038f489670000082b400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1171: word = 111'h4003cd24cd240000954800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
+      11'd1170: word = 111'h40038f489654000082b400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1171: word = 111'h4003cd24cd240000956c00000000;  // mm d=L1 a=YB[swap] b=YB[swap]
       11'd1172: word = 111'h223081949604000096e800000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1173: word = 111'h22308e0c8e0c0000971800000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1174: word = 111'h2430950c826089009bdc00000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1173: word = 111'h22308e0c8e0c0000973000000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1174: word = 111'h2430950c826089009bec00000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
       11'd1175: word = 111'h22308e0c81940000840000000000;  // add d=T[4] a=U0 b=C len=S3
       11'd1176: word = 111'h223082f482f400008ee000000000;  // add d=U3 a=K b=K len=S3
-      11'd1177: word = 111'h24308e0c95ac8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1178: word = 111'h40038f289bdc0000999000004000;  // mm d=V8 a=AM b=V17 more=1
-      11'd1179: word = 111'h40038e648f900000946c00000000;  // mm d=W1 a=U1 b=AM2
-      11'd1180: word = 111'h223097188e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1177: word = 111'h24308e0c959c8900940400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1178: word = 111'h40038f289bec0000998800004000;  // mm d=V8 a=AM b=V17 more=1
+      11'd1179: word = 111'h40038e648f980000946c00000000;  // mm d=W1 a=U1 b=AM2
+      11'd1180: word = 111'h223097308e0c0000949400000000;  // add d=W2 a=L8 b=U0 len=S3
       11'd1181: word = 111'h243082f495e089008e0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1182: word = 111'h40038f489bdc000094f400004000;  // mm d=EN a=B3 b=V17 more=1
+      11'd1182: word = 111'h40038f489bec000094f400004000;  // mm d=EN a=B3 b=V17 more=1
       11'd1183: word = 111'h40038f2894040000975800000000;  // mm d=L9 a=AM b=W0
-      11'd1184: word = 111'h2230949495ac0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1185: word = 111'h24308eb096e8890095ac00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1184: word = 111'h22309494959c0000826000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1185: word = 111'h24308eb096e88900959c00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
       11'd1186: word = 111'h22308210821000008eb000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1187: word = 111'h40038f288e0c000099e400004000;  // mm d=V9 a=AM b=U0 more=1
-      11'd1188: word = 111'h40038fcc8e6400009af400000000;  // mm d=V13 a=B6 b=U1
-      11'd1189: word = 111'h243081c884008900971800000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1190: word = 111'h40038eb0954800009a0400004000;  // mm d=V10 a=U2 b=L1 more=1
+      11'd1187: word = 111'h40038f288e0c000099f400004000;  // mm d=V9 a=AM b=U0 more=1
+      11'd1188: word = 111'h40038fcc8e6400009aec00000000;  // mm d=V13 a=B6 b=U1
+      11'd1189: word = 111'h243081c884008900973000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1190: word = 111'h40038eb0956c00009a0400004000;  // mm d=V10 a=U2 b=L1 more=1
       11'd1191: word = 111'h4003cc9ccd240000844000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
       11'd1192: word = 111'h22308ee082f40000848000000000;  // add d=T[6] a=U3 b=K len=S3
-      11'd1193: word = 111'h223081689990000082f400000000;  // add d=K a=B b=V8 len=S3
+      11'd1193: word = 111'h223081689988000082f400000000;  // add d=K a=B b=V8 len=S3
       11'd1194: word = 111'h2230819482f40000816800000000;  // add d=B a=C b=K len=S3
       11'd1195: word = 111'h2430819482f489008ee000000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1196: word = 111'h40039718826000009a4400004000;  // mm d=V11 a=L8 b=ACC2 more=1
-      11'd1197: word = 111'h400395ac81680000950c00000000;  // mm d=L0 a=L2 b=B
+      11'd1196: word = 111'h40039730826000009a4400004000;  // mm d=V11 a=L8 b=ACC2 more=1
+      11'd1197: word = 111'h4003959c81680000950c00000000;  // mm d=L0 a=L2 b=B
       11'd1198: word = 111'h223094f497580000949400000000;  // add d=W2 a=EN b=L9 len=S3
       11'd1199: word = 111'h2230946c82b400008e6400000000;  // add d=U1 a=W1 b=RES len=S3
       11'd1200: word = 111'h40038ee0816800009ab000004000;  // mm d=V12 a=U3 b=B more=1
-      11'd1201: word = 111'h400397188ee000009b1c00004000;  // mm d=V14 a=L8 b=U3 more=1
+      11'd1201: word = 111'h400397308ee000009b1c00004000;  // mm d=V14 a=L8 b=U3 more=1
       11'd1202: word = 111'h4003826094940000940400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1203: word = 111'h4003949495ac00009c6800000000;  // mm d=V19 a=W2 b=L2
-      11'd1204: word = 111'h243095488e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1205: word = 111'h223095488e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1206: word = 111'h223099e49af40000969c00000000;  // add d=L6 a=V9 b=V13 len=S3
+      11'd1203: word = 111'h40039494959c00009c7000000000;  // mm d=V19 a=W2 b=L2
+      11'd1204: word = 111'h2430956c8e648900975800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1205: word = 111'h2230956c8e6400008e0c00000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1206: word = 111'h223099f49aec000096a400000000;  // add d=L6 a=V9 b=V13 len=S3
       11'd1207: word = 111'h2230844084400000821000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
       11'd1208: word = 111'h2230848095e0000096e800000000;  // add d=L7 a=T[6] b=L3 len=S3
       11'd1209: word = 111'h22309a049a04000095e000000000;  // add d=L3 a=V10 b=V10 len=S3
       11'd1210: word = 111'h400382109758000081c800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1211: word = 111'h40038eb0969c00009b5400004000;  // mm d=V15 a=U2 b=L6 more=1
+      11'd1211: word = 111'h40038eb096a400009b6800004000;  // mm d=V15 a=U2 b=L6 more=1
       11'd1212: word = 111'h400397588e0c00009cc800004000;  // mm d=V21 a=L9 b=U0 more=1
-      11'd1213: word = 111'h400396e8969c000084c000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1213: word = 111'h400396e896a4000084c000000000;  // mm d=T[7] a=L7 b=L6
       11'd1214: word = 111'h2230950c9a4400008c6c00000000;  // add d=ZA[1] a=L0 b=V11 len=S3
       11'd1215: word = 111'h223095e095e000008c2c00000000;  // add d=ZA[0] a=L3 b=L3 len=S3
       11'd1216: word = 111'h40038c2c8c6c0000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
       11'd1217: word = 111'h2c20894000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1218: word = 111'h1600000000000000000000000000;  // xswap
       11'd1219: word = 111'h0c00000000000000000000000000;  // decpos
-      11'd1220: word = 111'h4003cc2ccc2c0000967000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
-      11'd1221: word = 111'h24309b1c9c6889008b5000000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
+      11'd1220: word = 111'h4003cc2ccc2c0000965400000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1221: word = 111'h24309b1c9c7089008b5000000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
       11'd1222: word = 111'h22309ab0940400008bdc00000000;  // add d=YA[1] a=V12 b=W0 len=S3
-      11'd1223: word = 111'h243081c89b5489008b1000000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
+      11'd1223: word = 111'h243081c89b6889008b1000000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
       11'd1224: word = 111'h22309cc884c000008b9c00000000;  // add d=YA[0] a=V21 b=T[7] len=S3
       11'd1225: word = 111'h0300000000000000000000000000;  // ret
       11'd1226: word = 111'h40038c2c8c6c0000960400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
-      11'd1227: word = 111'h4003cc2ccc2c0000967000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1227: word = 111'h4003cc2ccc2c0000965400000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
       11'd1228: word = 111'h0300000000000000000000000000;  // ret
       11'd1229: word = 111'h40038db48df40000960400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
-      11'd1230: word = 111'h4003cdb4cdb40000967000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1230: word = 111'h4003cdb4cdb40000965400000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
       11'd1231: word = 111'h0300000000000000000000000000;  // ret
       11'd1232: word = 111'h2030cc2c000000008e0c00000000;  // copy d=U0 a=ZA[swap] len=S3
       11'd1233: word = 111'h210000000000000081c800100000;  // setw d=ACC0 imm=2 len=S
@@ -1380,24 +1380,24 @@ module ipk_ucode_rom
       11'd1362: word = 111'h3e300000000000008dd000300000;  // xconst d=AA imm=SCALAR_MASK len=S3
       11'd1363: word = 111'h3e300000000000008e3000380000;  // xconst d=BB imm=SCALAR_TOP len=S3
       11'd1364: word = 111'h3e300000000000008e6400400000;  // xconst d=DA imm=U_MASK len=S3
-      11'd1365: word = 111'h3e300000000000008cb400080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
+      11'd1365: word = 111'h3e300000000000008c9c00080000;  // xconst d=MP imm=P25519_SHIFTED len=S3
       11'd1366: word = 111'h3b308cc48dd000008cc400000000;  // and d=SA a=SA b=AA len=S3
       11'd1367: word = 111'h3c308cc48e3000008cc400000000;  // or d=SA a=SA b=BB len=S3
       11'd1368: word = 111'h3b308d008e6400008d0000000000;  // and d=SB a=SB b=DA len=S3
-      11'd1369: word = 111'h29308d00000080308f1c00000000;  // csub d=SS a=SB c=N len=S3
-      11'd1370: word = 111'h20308f1c00000000ffcc00000000;  // copy d=X1 a=SS len=S3
+      11'd1369: word = 111'h29308d00000080308f1400000000;  // csub d=SS a=SB c=N len=S3
+      11'd1370: word = 111'h20308f1400000000ffcc00000000;  // copy d=X1 a=SS len=S3
       11'd1371: word = 111'h3c608da0811800008da000000000;  // or d=SD a=SD b=ONE len=1
       11'd1372: word = 111'h3e300000000000008dd000100000;  // xconst d=AA imm=A24 len=S3
       11'd1373: word = 111'h3e300000000000008e3000180000;  // xconst d=BB imm=A25519 len=S3
-      11'd1374: word = 111'h40038f1c80c400008c0800004000;  // mm d=XU a=SS b=R2 more=1
+      11'd1374: word = 111'h40038f1480c400008c1800004000;  // mm d=XU a=SS b=R2 more=1
       11'd1375: word = 111'h400380c48dd000008c4c00004000;  // mm d=A24 a=R2 b=AA more=1
-      11'd1376: word = 111'h40038e3080c400008e9400004000;  // mm d=CB a=BB b=R2 more=1
+      11'd1376: word = 111'h40038e3080c400008eb400004000;  // mm d=CB a=BB b=R2 more=1
       11'd1377: word = 111'h400380c48da000008e6400000000;  // mm d=DA a=R2 b=SD
-      11'd1378: word = 111'h22308c088e9400008f6800000000;  // add d=TT a=XU b=CB len=S3
+      11'd1378: word = 111'h22308c188eb400008f6800000000;  // add d=TT a=XU b=CB len=S3
       11'd1379: word = 111'h400380c4811800008ec800004000;  // mm d=EE a=R2 b=ONE more=1
-      11'd1380: word = 111'h40038c088f6800008e3000000000;  // mm d=BB a=XU b=TT
+      11'd1380: word = 111'h40038c188f6800008e3000000000;  // mm d=BB a=XU b=TT
       11'd1381: word = 111'h22308e308ec800008f6800000000;  // add d=TT a=BB b=EE len=S3
-      11'd1382: word = 111'h40038c088f680000830000000000;  // mm d=T[0] a=XU b=TT
+      11'd1382: word = 111'h40038c188f680000830000000000;  // mm d=T[0] a=XU b=TT
       11'd1383: word = 111'h02000000000000000000000005ee;  // call x_chain
       11'd1384: word = 111'h4003868086800000821000000000;  // mm d=ACC1 a=T[14] b=T[14]
       11'd1385: word = 111'h400382108210000081c800000000;  // mm d=ACC0 a=ACC1 b=ACC1
@@ -1406,52 +1406,52 @@ module ipk_ucode_rom
       11'd1388: word = 111'h400381c886c00000821000000000;  // mm d=ACC1 a=ACC0 b=T[15]
       11'd1389: word = 111'h4103821081180000826000000800;  // mmx d=ACC2 a=ACC1 b=ONE
       11'd1390: word = 111'h23008260811800008f6800000000;  // sub d=TT a=ACC2 b=ONE len=S
-      11'd1391: word = 111'h22008260811800008f1c00000000;  // add d=SS a=ACC2 b=ONE len=S
-      11'd1392: word = 111'h23008f1c803000008f1c00000000;  // sub d=SS a=SS b=N len=S
+      11'd1391: word = 111'h22008260811800008f1400000000;  // add d=SS a=ACC2 b=ONE len=S
+      11'd1392: word = 111'h23008f14803000008f1400000000;  // sub d=SS a=SS b=N len=S
       11'd1393: word = 111'h216000000000000082f400000000;  // setw d=K imm=0 len=1
       11'd1394: word = 111'h2b00826000000000000000000000;  // iszero a=ACC2 len=S
       11'd1395: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
       11'd1396: word = 111'h2b008f6800000000000000000000;  // iszero a=TT len=S
       11'd1397: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
-      11'd1398: word = 111'h2b008f1c00000000000000000000;  // iszero a=SS len=S
+      11'd1398: word = 111'h2b008f1400000000000000000000;  // iszero a=SS len=S
       11'd1399: word = 111'h3060811882f4000082f400000000;  // sel d=K a=ONE b=K len=1
       11'd1400: word = 111'h21300000000000008ec800100000;  // setw d=EE imm=2 len=S3
       11'd1401: word = 111'h3e300000000000008dd000200000;  // xconst d=AA imm=ORDER_CURVE len=S3
       11'd1402: word = 111'h3e300000000000008e3000280000;  // xconst d=BB imm=ORDER_TWIST len=S3
       11'd1403: word = 111'h2a0082608ec80000000000000000;  // cmplt a=ACC2 b=EE len=S
-      11'd1404: word = 111'h30008dd08e3000008e9400000000;  // sel d=CB a=AA b=BB len=S
-      11'd1405: word = 111'h42068d6c8e9400008f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
+      11'd1404: word = 111'h30008dd08e3000008eb400000000;  // sel d=CB a=AA b=BB len=S
+      11'd1405: word = 111'h42068d6c8eb400008f6800000000;  // mul d=TT a=SC b=CB rows=1 len=S
       11'd1406: word = 111'h22108cc48f680000ff9c00000000;  // add d=X0 a=SA b=TT len=S1
-      11'd1407: word = 111'h2810ff9c000080308e9400000000;  // halve d=CB a=X0 c=N len=S1
-      11'd1408: word = 111'h3d10ff9c8e940000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
+      11'd1407: word = 111'h2810ff9c000080308eb400000000;  // halve d=CB a=X0 c=N len=S1
+      11'd1408: word = 111'h3d10ff9c8eb40000ff9c00000000;  // xor d=X0 a=X0 b=CB len=S1
       11'd1409: word = 111'h20308e64000000008b0c00000000;  // copy d=XP[0] a=DA len=S3
-      11'd1410: word = 111'h20308e64000000008fa000000000;  // copy d=XPROD a=DA len=S3
+      11'd1410: word = 111'h20308e64000000008f8800000000;  // copy d=XPROD a=DA len=S3
       11'd1411: word = 111'h21300000000000008b9400000000;  // setw d=ZP[0] imm=0 len=S3
       11'd1412: word = 111'h20308e64000000008bd400000000;  // copy d=ZP[1] a=DA len=S3
-      11'd1413: word = 111'h40038c088e6400008b4c00000000;  // mm d=XP[1] a=XU b=DA
+      11'd1413: word = 111'h40038c188e6400008b4c00000000;  // mm d=XP[1] a=XU b=DA
       11'd1414: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd1415: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1416: word = 111'h080000000000000000000a000000;  // ldc c0 imm 320
       11'd1417: word = 111'h2230cb0ccb9400008cc400000000;  // add d=SA a=XP[swap] b=ZP[swap] len=S3
-      11'd1418: word = 111'h2430cb0ccb948cb48d0000000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
+      11'd1418: word = 111'h2430cb0ccb948c9c8d0000000000;  // subadd d=SB a=XP[swap] b=ZP[swap] c=MP len=S3
       11'd1419: word = 111'h2230cb4ccbd400008d6c00000000;  // add d=SC a=XP[~swap] b=ZP[~swap] len=S3
-      11'd1420: word = 111'h2430cb4ccbd48cb48da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
+      11'd1420: word = 111'h2430cb4ccbd48c9c8da000000000;  // subadd d=SD a=XP[~swap] b=ZP[~swap] c=MP len=S3
       11'd1421: word = 111'h40038cc48cc400008dd000004000;  // mm d=AA a=SA b=SA more=1
       11'd1422: word = 111'h40038d008d0000008e3000004000;  // mm d=BB a=SB b=SB more=1
       11'd1423: word = 111'h40038da08cc400008e6400004000;  // mm d=DA a=SD b=SA more=1
-      11'd1424: word = 111'h40038d6c8d0000008e9400000000;  // mm d=CB a=SC b=SB
-      11'd1425: word = 111'h24308dd08e308cb48ec800000000;  // subadd d=EE a=AA b=BB c=MP len=S3
-      11'd1426: word = 111'h22308e648e9400008f1c00000000;  // add d=SS a=DA b=CB len=S3
-      11'd1427: word = 111'h24308e648e948cb48f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
+      11'd1424: word = 111'h40038d6c8d0000008eb400000000;  // mm d=CB a=SC b=SB
+      11'd1425: word = 111'h24308dd08e308c9c8ec800000000;  // subadd d=EE a=AA b=BB c=MP len=S3
+      11'd1426: word = 111'h22308e648eb400008f1400000000;  // add d=SS a=DA b=CB len=S3
+      11'd1427: word = 111'h24308e648eb48c9c8f6800000000;  // subadd d=TT a=DA b=CB c=MP len=S3
       11'd1428: word = 111'h40038f688f6800008da000004000;  // mm d=SD a=TT b=TT more=1
       11'd1429: word = 111'h40038c4c8ec800008d6c00000000;  // mm d=SC a=A24 b=EE
       11'd1430: word = 111'h40038dd08e3000008b0c00004000;  // mm d=XP[0] a=AA b=BB more=1
-      11'd1431: word = 111'h40038c088da000008bd400000000;  // mm d=ZP[1] a=XU b=SD
+      11'd1431: word = 111'h40038c188da000008bd400000000;  // mm d=ZP[1] a=XU b=SD
       11'd1432: word = 111'h22308dd08d6c00008cc400000000;  // add d=SA a=AA b=SC len=S3
       11'd1433: word = 111'h2210ff9cff9c0000ff9c00000000;  // add d=X0 a=X0 b=X0 len=S1
       11'd1434: word = 111'h40038ec88cc400008b9400004000;  // mm d=ZP[0] a=EE b=SA more=1
-      11'd1435: word = 111'h40038f1c8f1c00008b4c00000000;  // mm d=XP[1] a=SS b=SS
-      11'd1436: word = 111'h40038fa08b0c00008fa000000000;  // mm d=XPROD a=XPROD b=XP[0]
+      11'd1435: word = 111'h40038f148f1400008b4c00000000;  // mm d=XP[1] a=SS b=SS
+      11'd1436: word = 111'h40038f888b0c00008f8800000000;  // mm d=XPROD a=XPROD b=XP[0]
       11'd1437: word = 111'h0e00000000000000000000000000;  // ldswap
       11'd1438: word = 111'h0900000000000000000000000589;  // djnz c0 x25519_step
       11'd1439: word = 111'h20308b9400000000830000000000;  // copy d=T[0] a=ZP[0] len=S3
@@ -1469,8 +1469,8 @@ module ipk_ucode_rom
       11'd1451: word = 111'h400386c08b0c0000884000000000;  // mm d=T[21] a=T[15] b=XP[0]
       11'd1452: word = 111'h40038b0c8b940000888000000000;  // mm d=T[22] a=XP[0] b=ZP[0]
       11'd1453: word = 111'h40038b4c8bd4000088c000000000;  // mm d=T[23] a=XP[1] b=ZP[1]
-      11'd1454: word = 111'h243088008b0c8cb4890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
-      11'd1455: word = 111'h243088408b948cb4894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
+      11'd1454: word = 111'h243088008b0c8c9c890000000000;  // subadd d=T[24] a=T[20] b=XP[0] c=MP len=S3
+      11'd1455: word = 111'h243088408b948c9c894000000000;  // subadd d=T[25] a=T[21] b=ZP[0] c=MP len=S3
       11'd1456: word = 111'h223088408b940000898000000000;  // add d=T[26] a=T[21] b=ZP[0] len=S3
       11'd1457: word = 111'h223088008b0c000089c000000000;  // add d=T[27] a=T[20] b=XP[0] len=S3
       11'd1458: word = 111'h400389008b4c00008a0000000000;  // mm d=T[28] a=T[24] b=XP[1]
@@ -1481,17 +1481,17 @@ module ipk_ucode_rom
       11'd1463: word = 111'h40038a408a4000008e3000000000;  // mm d=BB a=T[29] b=T[29]
       11'd1464: word = 111'h40038ac087c000008e6400000000;  // mm d=DA a=T[31] b=T[19]
       11'd1465: word = 111'h22308a808e6400008ec800000000;  // add d=EE a=T[30] b=DA len=S3
-      11'd1466: word = 111'h22308ec88ec800008f1c00000000;  // add d=SS a=EE b=EE len=S3
-      11'd1467: word = 111'h40038f1c88c000008f6800000000;  // mm d=TT a=SS b=T[23]
+      11'd1466: word = 111'h22308ec88ec800008f1400000000;  // add d=SS a=EE b=EE len=S3
+      11'd1467: word = 111'h40038f1488c000008f6800000000;  // mm d=TT a=SS b=T[23]
       11'd1468: word = 111'h22308dd08e3000008cc400000000;  // add d=SA a=AA b=BB len=S3
-      11'd1469: word = 111'h24308cc48f688cb48d0000000000;  // subadd d=SB a=SA b=TT c=MP len=S3
+      11'd1469: word = 111'h24308cc48f688c9c8d0000000000;  // subadd d=SB a=SA b=TT c=MP len=S3
       11'd1470: word = 111'h41038b0c811800008d6c00000800;  // mmx d=SC a=XP[0] b=ONE
       11'd1471: word = 111'h41038b94811800008da000000800;  // mmx d=SD a=ZP[0] b=ONE
       11'd1472: word = 111'h41038b4c8118000081c800000800;  // mmx d=ACC0 a=XP[1] b=ONE
       11'd1473: word = 111'h41038bd481180000821000000800;  // mmx d=ACC1 a=ZP[1] b=ONE
       11'd1474: word = 111'h41038d0081180000826000000800;  // mmx d=ACC2 a=SB b=ONE
       11'd1475: word = 111'h410387808118000082b400000800;  // mmx d=RES a=T[18] b=ONE
-      11'd1476: word = 111'h41038fa0811800008e9400000800;  // mmx d=CB a=XPROD b=ONE
+      11'd1476: word = 111'h41038f88811800008eb400000800;  // mmx d=CB a=XPROD b=ONE
       11'd1477: word = 111'h400382b48b940000870000000000;  // mm d=T[16] a=RES b=ZP[0]
       11'd1478: word = 111'h4103870081180000874000000800;  // mmx d=T[17] a=T[16] b=ONE
       11'd1479: word = 111'h41038d6c8118000087c000000800;  // mmx d=T[19] a=SC b=ONE
@@ -1510,7 +1510,7 @@ module ipk_ucode_rom
       11'd1492: word = 111'h3060816881180000816800000000;  // sel d=B a=B b=ONE len=1
       11'd1493: word = 111'h2b6082f400000000000000000000;  // iszero a=K len=1
       11'd1494: word = 111'h3060811881680000816800000000;  // sel d=B a=ONE b=B len=1
-      11'd1495: word = 111'h2b008e9400000000000000000000;  // iszero a=CB len=S
+      11'd1495: word = 111'h2b008eb400000000000000000000;  // iszero a=CB len=S
       11'd1496: word = 111'h306081188c4c0000819400000000;  // sel d=C a=ONE b=A24 len=1
       11'd1497: word = 111'h2b008da000000000000000000000;  // iszero a=SD len=S
       11'd1498: word = 111'h30608c4c81940000819400000000;  // sel d=C a=A24 b=C len=1

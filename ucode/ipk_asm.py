@@ -483,6 +483,8 @@ def colour(prog, nodes, instrs):
                         weight[pair] = weight.get(pair, 0) + 4
         previous = ops
 
+    # An ALU operation and an array train a few instructions apart run side
+    # by side, and the lane's reads then meet the feeder's reads.
     window = []
     for ins in instrs:
         names = [op[3] for op in ins["ops"].values()]
@@ -494,7 +496,7 @@ def colour(prog, nodes, instrs):
                 if other_unit != ins["unit"]:
                     for first in names:
                         for second in other_names:
-                            add(first, second, 1)
+                            add(first, second, 2)
             window = (window + [(ins["unit"], names)])[-4:]
 
     degree = {node: 0 for node in nodes}
