@@ -607,6 +607,11 @@ with their seeds.
      - 310
      - the array result words held inverted for 200 cycles during a P-256 ECDH ladder end
        in FAULT with nothing written, and the queue goes on
+   * - held_flip
+     - 340
+     - one data bit of an ALU write held for its bank in the operand memory
+       inverted during a P-256 signature, FAULT with nothing written within
+       10,000 cycles of the flip, then a clean signature on the same queue
    * - pk_reset
      - 311
      - reset with both threads in 512-bit RSA_CRT jobs and with both in P-256
@@ -935,7 +940,7 @@ the long set.
      -
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
-     - pk_faults, pe_force, ladder_force, x25519_force_sweep,
+     - pk_faults, pe_force, held_flip, ladder_force, x25519_force_sweep,
        x25519_order4_force, rsa_slot_life, rsa_faults
      -
    * - bit flip in operand memory around the end of execute and in the

@@ -283,6 +283,10 @@ words, and held words lost their bank 12,586 times.
      - 10 cases passed, 0 failed, before the held parity
    * - ``make lint`` (Verilator and slang on the whole design)
      - no warnings
+   * - ``make synth-unit SYN_UNIT=ipk_opmem``, slow corner, with the kept
+       parity of held words
+     - 2.78 ns met with 1 ps to spare, 12,825 cells, 798 registers. The
+       worst path runs from an ALU read address to an ALU read grant.
 
 Before the holding registers, the bench passed with bench seeds 1 to 5 under
 ``LONG=1`` and with random register start values, and it built and passed in
