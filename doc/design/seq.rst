@@ -1136,11 +1136,35 @@ otherwise.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        344
+3      272           340        347
 4      306           375        393
 6      726           756        756
 9      924           977        998
 =====  ============  =========  ========
+
+The measured steps were taken on the ROM whose scopes are coloured each from
+its own code, with ``tb_core`` running the first ECDSA_SIGN pair of P-192,
+P-256 and P-384 and the first ECDH pair of P-521 from the core vectors. The
+colouring before it gave 344, 393, 756 and 998 cycles. On the new ROM the
+core bench measured 146,618 execute cycles for a P-256 signature, 146,841
+for a P-256 ECDH, 104,522 for a P-192 signature and 131,716 for X25519
+(146,618, 146,841, 103,754 and 131,714 before).
+
+In a trace of the P-256 step on the ROM of the earlier colouring, the ALU
+lane's read requests are refused about 100 times a step, 65 of them by the
+feeder's reads, 25 by the lane's own and held writes and 10 by array
+writes. During a train the feeder reads two
+banks in every cycle, the B words of both lanes in the thread's cycle and
+their digits in the other, and an ALU beat needs four banks. A slot that
+loses its bank is retried alone in the next cycle (the other slots keep
+their grants), but the next beat waits for it, so the lane loses about 75
+cycles a step, of which about 17 lie on the step's path. With every ALU read
+exempt from the feeder's reads in a copy of the operand memory, the step
+took 376 cycles, and with every ALU read exempt from ALU writes and held
+writes instead, 390. Letting each read slot run up to three beats ahead of
+the beat being assembled gave 395 cycles whatever the depth, because a slot that
+crosses the feeder's banks still loses one read per beat and the others
+then wait at the end of the operation.
 
 In the schedule a P-256 signature spends about 5,900 cycles before the ladder
 (loads, constants and checks), 120,000 in its 320 steps and 14,700 after
