@@ -1142,10 +1142,11 @@ s      Feeder floor  Estimate   Measured
 9      924           977        998
 =====  ============  =========  ========
 
-The measured steps were taken on the ROM whose scopes are coloured each from
-its own code, with ``tb_core`` running the first ECDSA_SIGN pair of P-192,
-P-256 and P-384 and the first ECDH pair of P-521 from the core vectors. The
-colouring before it gave 344, 393, 756 and 998 cycles. On the new ROM the
+The measured steps come from ``make test-seq-ladder`` on the ROM whose
+scopes are coloured each from its own code, and ``tb_core`` gives the same
+figures when it runs only the first ECDSA_SIGN pair of P-192, P-256 and
+P-384 and the first ECDH pair of P-521 of the core vectors. The colouring
+before it gave 344, 393, 756 and 998 cycles. On the new ROM the
 core bench measured 146,618 execute cycles for a P-256 signature, 146,841
 for a P-256 ECDH, 104,522 for a P-192 signature and 131,716 for X25519
 (146,618, 146,841, 103,754 and 131,714 before).
