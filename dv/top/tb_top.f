@@ -1,4 +1,5 @@
 +define+IPK_TB_PE_RESULT=tb_top.dut.u_mont_array.o_wr_data
++define+IPK_TB_HELD_FLIP
 -f rtl/ipk.f
 dv/top/ipk_tb_lite_master.sv
 dv/top/ipk_tb_axi_mem.sv

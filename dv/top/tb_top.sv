@@ -15,7 +15,8 @@
 `define IPK_TB_STAGE_MEM(thread) dut.g_thread[thread].u_thread.u_stage.u_ram.mem
 `endif
 
-// Holding registers of the held ALU writes of one thread
+// Holding registers of the held ALU writes of one thread, reached only where
+// IPK_TB_HELD_FLIP is defined, because a netlist has no such hierarchy
 `ifndef IPK_TB_OPMEM_HELD
 `define IPK_TB_OPMEM_HELD(thread) dut.g_thread[thread].u_opmem
 `endif
@@ -419,7 +420,13 @@ module tb_top;
   event        held_flip_done;
   int unsigned held_flips;
 
-`ifndef IPK_TB_NO_OPMEM
+`ifdef IPK_TB_HELD_FLIP
+  // The changed word is forced until it leaves its holding register, so the
+  // register keeps it however a release is treated.
+  int unsigned held_force_port;
+  word_t       held_force_value;
+  event        held_force_go;
+
   for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_held_flip
     always @(held_flip_event) begin
       if (flip_thread == thread) begin
@@ -427,13 +434,25 @@ module tb_top;
           @(negedge clk);
           for (int port = 0; port < ALU_WR_PORTS; port++) begin
             if (held_flips == 0 && `IPK_TB_OPMEM_HELD(thread).held_valid_r[port]) begin
-              `IPK_TB_OPMEM_HELD(thread).held_data_r[port][flip_bit] =
-                  ~`IPK_TB_OPMEM_HELD(thread).held_data_r[port][flip_bit];
+              held_force_port  = port;
+              held_force_value = `IPK_TB_OPMEM_HELD(thread).held_data_r[port] ^ (word_t'(1) << flip_bit);
               held_flips++;
+              ->held_force_go;
             end
           end
         end
         ->held_flip_done;
+      end
+    end
+
+    for (genvar port = 0; port < ALU_WR_PORTS; port++) begin : g_port
+      always @(held_force_go) begin
+        if (flip_thread == thread && held_force_port == port) begin
+          force `IPK_TB_OPMEM_HELD(thread).held_data_r[port] = held_force_value;
+          @(negedge clk);
+          while (`IPK_TB_OPMEM_HELD(thread).held_valid_r[port]) @(negedge clk);
+          release `IPK_TB_OPMEM_HELD(thread).held_data_r[port];
+        end
       end
     end
   end
@@ -441,8 +460,8 @@ module tb_top;
 
   task automatic flip_held_word(input token_list_t tokens);
     int thread;
-`ifdef IPK_TB_NO_OPMEM
-    report("flip: this build has no operand-memory holding registers");
+`ifndef IPK_TB_HELD_FLIP
+    report("flip: this build has no operand-memory holding registers (IPK_TB_HELD_FLIP)");
     return;
 `endif
     busy_thread(thread);
