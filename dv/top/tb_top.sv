@@ -15,6 +15,12 @@
 `define IPK_TB_STAGE_MEM(thread) dut.g_thread[thread].u_thread.u_stage.u_ram.mem
 `endif
 
+// Holding registers of the held ALU writes of one thread, reached only where
+// IPK_TB_HELD_FLIP is defined, because a netlist has no such hierarchy
+`ifndef IPK_TB_OPMEM_HELD
+`define IPK_TB_OPMEM_HELD(thread) dut.g_thread[thread].u_opmem
+`endif
+
 module tb_top;
   import ipk_pkg::*;
   import ipk_tb_ecc_pkg::*;
@@ -402,6 +408,76 @@ module tb_top;
     flip_bit     = 0;
     flip_words   = 0;
   end
+
+  // ---------------------------------------------------------------------------
+  // Held ALU write flip
+  // ---------------------------------------------------------------------------
+  // FLIP_HELD BIT inverts a data bit of the first word that the busy thread's
+  // operand memory holds for its bank, within HELD_FLIP_WAIT cycles.
+  localparam int unsigned HELD_FLIP_WAIT = 20000;
+
+  event        held_flip_event;
+  event        held_flip_done;
+  int unsigned held_flips;
+
+`ifdef IPK_TB_HELD_FLIP
+  // The changed word is forced until it leaves its holding register, so the
+  // register keeps it however a release is treated.
+  int unsigned held_force_port;
+  word_t       held_force_value;
+  event        held_force_go;
+
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_held_flip
+    always @(held_flip_event) begin
+      if (flip_thread == thread) begin
+        for (int wait_cycles = 0; wait_cycles < HELD_FLIP_WAIT && held_flips == 0; wait_cycles++) begin
+          @(negedge clk);
+          for (int port = 0; port < ALU_WR_PORTS; port++) begin
+            if (held_flips == 0 && `IPK_TB_OPMEM_HELD(thread).held_valid_r[port]) begin
+              held_force_port  = port;
+              held_force_value = `IPK_TB_OPMEM_HELD(thread).held_data_r[port] ^ (word_t'(1) << flip_bit);
+              held_flips++;
+              ->held_force_go;
+            end
+          end
+        end
+        ->held_flip_done;
+      end
+    end
+
+    for (genvar port = 0; port < ALU_WR_PORTS; port++) begin : g_port
+      always @(held_force_go) begin
+        if (flip_thread == thread && held_force_port == port) begin
+          force `IPK_TB_OPMEM_HELD(thread).held_data_r[port] = held_force_value;
+          @(negedge clk);
+          while (`IPK_TB_OPMEM_HELD(thread).held_valid_r[port]) @(negedge clk);
+          release `IPK_TB_OPMEM_HELD(thread).held_data_r[port];
+        end
+      end
+    end
+  end
+`endif
+
+  task automatic flip_held_word(input token_list_t tokens);
+    int thread;
+`ifndef IPK_TB_HELD_FLIP
+    report("flip: this build has no operand-memory holding registers (IPK_TB_HELD_FLIP)");
+    return;
+`endif
+    busy_thread(thread);
+    if (thread < 0) begin
+      report("flip: STATUS does not show exactly one busy thread");
+      return;
+    end
+    $assertoff(0, dut);
+    flip_thread = thread;
+    flip_bit    = 32'(number(tokens[1]));
+    held_flips  = 0;
+    ->held_flip_event;
+    @(held_flip_done);
+    $display("  flip: bit %0d of a held word of thread %0d", flip_bit, flip_thread);
+    if (held_flips == 0) report("flip: no held operand-memory word found");
+  endtask
 
   // Words whose data bits are nonzero are live, so only those are flipped.
 `ifndef IPK_TB_NO_OPMEM
@@ -1477,6 +1553,7 @@ module tb_top;
       if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
         report($sformatf("interrupts: expected %s under %s, seen %h", tokens[2], tokens[1], irq));
       "FLIP_OPMEM":    flip_operand_memory(tokens);
+      "FLIP_HELD":     flip_held_word(tokens);
       "FORCE_PE":      force_pe_result(tokens);
       "WAIT_FETCH":    wait_fetch(tokens);
       "SAVE_TIMING":   save_timing(tokens);
