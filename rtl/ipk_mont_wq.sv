@@ -110,9 +110,10 @@ module ipk_mont_wq
   // ---------------------------------------------------------------------------
   // Write
   // ---------------------------------------------------------------------------
-  // The yield gates only the write strobe and the shift, because it applies
-  // only while entry 0 is the only entry. This keeps the lane's requests off
-  // the path into the write address and data.
+  // The yield gates only the write strobe and, at the register inputs, the
+  // next contents, because it applies only while entry 0 is the only entry.
+  // The next contents and candidates are formed as if the write took place,
+  // which keeps the lane's requests off the candidate search.
   assign take[0] = free[0];
   assign take[1] = !free[0] && free[1];
   assign take[2] = !free[0] && !free[1] && free[2];
@@ -141,7 +142,7 @@ module ipk_mont_wq
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
       taken    = taken || pick[i];
-      shift[i] = taken && !yield;
+      shift[i] = taken;
     end
     for (int i = 0; i < DEPTH; i++) begin
       if (i == DEPTH - 1) begin
@@ -199,16 +200,27 @@ module ipk_mont_wq
     end
   end
 
+  // A yield keeps entry 0, so the word of the cycle goes to entry 1 and is
+  // candidate 1 when it lies in another bank.
+  logic yield_cand;
+
+  assign yield_cand = i_push && (i_push_addr[OPMEM_BANK_W-1:0] != addr_r[0][OPMEM_BANK_W-1:0]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r      <= '0;
       yield_r      <= 1'b0;
       cand_valid_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
       yield_r <= yield;
-      for (int k = 1; k < CANDS; k++) begin
-        cand_valid_r[k] <= |outside[k];
+      if (yield) begin
+        valid_r      <= DEPTH'({i_push, 1'b1});
+        cand_valid_r <= (CANDS - 1)'(yield_cand);
+      end else begin
+        valid_r <= valid_nxt;
+        for (int k = 1; k < CANDS; k++) begin
+          cand_valid_r[k] <= |outside[k];
+        end
       end
     end
   end
@@ -231,11 +243,81 @@ module ipk_mont_wq
       cand_addr_r[k] <= addr;
       cand_data_r[k] <= data;
     end
+    if (yield) begin
+      addr_r[0]      <= addr_r[0];
+      data_r[0]      <= data_r[0];
+      addr_r[1]      <= i_push_addr;
+      data_r[1]      <= i_push_data;
+      cand_sel_r[1]  <= DEPTH'(2);
+      cand_addr_r[1] <= i_push_addr;
+      cand_data_r[1] <= i_push_data;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  // The candidates are found again from the current contents, and the write
+  // must be the oldest entry whose bank is free. Together with the packed
+  // entries this is inductive, and it gives the order of words per bank.
+  logic  [DEPTH-1:0] now_outside[CANDS];
+  logic  [DEPTH-1:0] now_first  [CANDS];
+  bank_t             now_bank   [CANDS];
+  logic  [DEPTH-1:0] now_free;
+  logic  [DEPTH-1:0] now_oldest;
+
+  always_comb begin
+    now_bank[0]    = addr_r[0][OPMEM_BANK_W-1:0];
+    now_first[0]   = DEPTH'(valid_r[0]);
+    now_outside[0] = valid_r;
+    for (int k = 1; k < CANDS; k++) begin
+      logic taken;
+      taken       = 1'b0;
+      now_bank[k] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        now_outside[k][i] = now_outside[k-1][i] && (addr_r[i][OPMEM_BANK_W-1:0] != now_bank[k-1]);
+        now_first[k][i] = now_outside[k][i] && !taken;
+        taken = taken || now_outside[k][i];
+        now_bank[k] = now_bank[k] | ({OPMEM_BANK_W{now_first[k][i]}} & addr_r[i][OPMEM_BANK_W-1:0]);
+      end
+    end
+  end
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      now_free[i] = valid_r[i]
+                 && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]))
+                 && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]));
+      now_oldest[i] = now_free[i] && !taken;
+      taken = taken || now_free[i];
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      f_packed : assert (((valid_r + DEPTH'(1)) & valid_r) == '0);
+      for (int k = 1; k < CANDS; k++) begin
+        assert (cand_valid_r[k] == (|now_outside[k]));
+        if (cand_valid_r[k]) begin
+          assert (cand_sel_r[k] == now_first[k]);
+          for (int i = 0; i < DEPTH; i++) begin
+            if (now_first[k][i]) begin
+              assert ((cand_addr_r[k] == addr_r[i]) && (cand_data_r[k] == data_r[i]));
+            end
+          end
+        end
+      end
+      f_oldest : assert (pick == now_oldest);
+      f_written : assert (o_wr_valid == ((|now_oldest) && !yield));
+      f_taken : assert ((i_push && !o_overflow) == (|load));
+      f_dropped : assert (!o_overflow || (&valid_r && !o_wr_valid));
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_overflow)
