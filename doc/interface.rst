@@ -1275,8 +1275,9 @@ contents of the output buffer are not defined. The codes are listed below.
    * - 0x07
      - FAULT
      - job
-     - a parity error, a failed verify-after-sign, a failed curve check or a
-       prepared slot constant that fails its check
+     - a parity error, a failed verify-after-sign, a failed curve check, a
+       prepared slot constant that fails its check or a result word of the
+       Montgomery array that found the array's write queue full
    * - 0x08
      - UNSUPPORTED
      - job

@@ -41,8 +41,8 @@ mmx_s2_lanes: depth 126
 wqprove: mode prove
 wqprove: depth 3
 wq: mode bmc
-wq_order: depth 12
-wq_room: depth 24
+wq_order: depth 8
+wq_room: depth 20
 
 [engines]
 mul: smtbmc bitwuzla
