@@ -562,6 +562,15 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - 8
      - 75 s
      - pass
+   * - ``wq_room``
+     - write queue, streams
+     -
+     -
+     - bmc
+     - smtbmc yices
+     - 20
+     - 962 s
+     - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
 ``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
@@ -628,8 +637,15 @@ The B reads of the two lanes step together by one word per slot, stay on word
 0 for at most six slots or jump to free addresses after five steps or three
 idle slots, and the digit reads do the same without staying. The two reads of
 a cycle lie in different banks. The task checks by bounded model checking that
-no word finds the queue full. Its result is given in the table of section
-Array results.
+no word finds the queue full in the first 20 cycles from reset, which bounds
+the queue only for that window. A run of the same task to 48 cycles did not
+finish within 30 minutes on the shared machine. Under a looser model, in
+which the two streams of each pair moved on their own, bounded model checking
+found an overflow of the eight entries within 17 cycles: both lanes wrote to registers of one start bank, started their next
+operations three banks on, and the reads held those two banks in both cycles
+of the slot. The feeder cannot hold two banks that way, because the digit
+reads of both lanes step on together in every slot, but no proof covers every
+cycle, and the overflow output with its FAULT remains the guard.
 
 ``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr``,
 ``formal-mont`` and ``formal-m18`` in turn. It is not part of ``make check``.

@@ -531,9 +531,10 @@ start banks and a busy ALU lane reaches at most five words in 4,000
 placements, where the previous writer, which wrote only its head word,
 reached eight with the yield at one word and went past eight in 16 and 40 of
 2,000 placements of two- and four-operation trains with the yield at up to
-four words. The array bench reaches at most three. Eight entries are kept,
-and the task ``wq_room`` of the formal proofs document checks the occupancy
-under a model of the word and read streams.
+four words. The array bench reaches at most three. Eight entries are kept.
+The task ``wq_room`` of the formal proofs document finds no overflow in the
+first 20 cycles under a model of the word and read streams, which is a
+bounded check, not a bound for every program.
 
 A word that still finds the queue full is dropped, and the thread's bit of
 ``o_wq_overflow`` is asserted for that cycle. The top level ends the thread's
