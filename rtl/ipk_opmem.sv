@@ -419,16 +419,13 @@ module ipk_opmem
       i_alu_wr_addr[0][OPMEM_BANK_W-1:0], i_alu_wr_addr[1][OPMEM_BANK_W-1:0]
   ));
 
+  // The registers are named in $stable themselves, because Verilator 5.052
+  // samples a continuous assignment of them a cycle late there.
   for (genvar port = 0; port < ALU_WR_PORTS; port++) begin : g_held_checks
-    logic [OPMEM_AW+WORD_W-1:0] entry;
-    assign entry = {held_addr_r[port], held_data_r[port]};
-
     held_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         held_valid_r[port] && !req_grant[REQ_HELD+port] && !held_overwritten[port] && !i_clear
-        |=> held_valid_r[port] && $stable(
-        entry
-    ));
+        |=> held_valid_r[port] && $stable(held_addr_r[port]) && $stable(held_data_r[port]));
 
     held_taken_when_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
