@@ -13,8 +13,9 @@ import sys
 
 CLOSING = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 CASE = re.compile(r"^(PASS|FAIL) (.+?)(?: \(\d+ (?:errors?|cycles)\))?\s*$")
-# Message prefixes of the simulator for $error and $fatal
-SIM_ERROR = re.compile(r"^(ERROR|FATAL):")
+# Message prefixes for $error, $fatal and failed assertions, of the simulator
+# and of the Verilator builds that stand in for it under coverage
+SIM_ERROR = re.compile(r"^(ERROR|FATAL):|^(\[\d+\] )?%(Error|Fatal)")
 
 
 def main():
