@@ -31,11 +31,14 @@ all: check
 # -----------------------------------------------------------------------------
 # Continuous integration set
 # -----------------------------------------------------------------------------
-# The long jobs are named first, so that they take the first job slots
-check: formal-ci mutants test lint elab
+# The long jobs are named first, so that they take the first job slots. The
+# coverage target takes its data from the runs of test.
+check: formal-ci mutants test lint elab coverage
 check: FCI_JOBS = 3
 
-test: $(UNIT_TESTS)
+# The top-level scripts and the split sequencer and array runs start first
+TEST_FIRST   := test-top test-seq test-mont
+test: $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 
 # -----------------------------------------------------------------------------
 # Lint

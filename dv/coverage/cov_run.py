@@ -18,7 +18,7 @@ from pathlib import Path
 
 VERILATE = [
     "verilator", "--cc", "--exe", "--timing", "--assert",
-    "--coverage-line", "--coverage-user", "--prefix", "Vtop",
+    "--coverage-line", "--prefix", "Vtop",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "rtl/lint_waivers.vlt", "dv/coverage/coverage.vlt", "dv/coverage/cov_main.cpp",
 ]
@@ -192,7 +192,8 @@ def main():
     sys.stdout.flush()
     started = time.time()
     cpu = child_seconds()
-    command = [str(folder / "sim"), f"+verilator+seed+{args.seed}",
+    # Every variable without a reset or initial value starts random, from the seed
+    command = [str(folder / "sim"), f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2",
                f"+verilator+coverage+file+{data / (name + '.dat')}"] + plusargs
     result = subprocess.run(command)
     run_time = time.time() - started

@@ -6,7 +6,6 @@
 import argparse
 import re
 import sys
-import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -21,9 +20,6 @@ UNIT_WORDS = {
     "ram": "common",
     "pkg": "common",
 }
-
-ERROR_PATTERN = re.compile(r"%Error|%Fatal|\bERROR\b|\bFAIL\b|Error:|error:|Traceback")
-
 
 def fail(message):
     print(f"error: {message}")
@@ -113,23 +109,8 @@ def excluded_lines(entries, sources):
 
 
 # -----------------------------------------------------------------------------
-# Test status
+# Builds and runs
 # -----------------------------------------------------------------------------
-def test_status(build, test):
-    status_file = Path(build) / "status" / f"{test}.status"
-    log = Path(build) / "status" / f"{test}.log"
-    status = status_file.read_text().strip() if status_file.exists() else "NOT RUN"
-    if status == "PASS":
-        return status, ""
-    detail = "no log"
-    if log.exists():
-        lines = [line for line in log.read_text(errors="replace").splitlines()
-                 if line.strip() and not line.startswith("make")]
-        hits = [line for line in lines if ERROR_PATTERN.search(line)]
-        detail = " / ".join(line.strip()[:120] for line in (hits or lines[-2:])[:3])
-    return status, detail
-
-
 def run_lines(build, name):
     """Lines of the runner's build or run list, split into fields."""
     listing = Path(build) / "data" / name
@@ -307,12 +288,8 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--tests", nargs="+", required=True,
-                        help="the script and build steps and the unit tests")
     parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-scripts", required=True)
-    parser.add_argument("--top-runs", nargs="*", default=None,
-                        help="scripts run under coverage, by default every listed one")
     parser.add_argument("--rank", action="store_true")
     parser.add_argument("--long", action="store_true")
     parser.add_argument("--plan", default="doc/verification.rst")
@@ -321,23 +298,6 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--limit", type=float, default=90.0)
     args = parser.parse_args()
-
-    # Tests, and each top-level script as a test of its own
-    listing = Path(args.top_scripts)
-    scripts = re.findall(r"/top_(\S+)\.txt$", listing.read_text(), re.M) if listing.exists() else []
-    if args.top_runs is not None:
-        scripts = args.top_runs
-    steps = [test for test in args.tests if not test.startswith("test-")]
-    units = [test for test in args.tests if test.startswith("test-")]
-    tests = steps + [f"top-{script}" for script in scripts] + units
-    print(f"{'test':<28}status")
-    failed_tests = []
-    for test in tests:
-        status, detail = test_status(args.build, test)
-        print(f"{test:<28}{status} {detail}".rstrip())
-        if status != "PASS":
-            failed_tests.append(test)
-    print()
 
     # Builds and runs
     builds = run_lines(args.build, "builds.txt")
@@ -357,10 +317,6 @@ def main():
     build_cpu = sum(seconds(fields[4]) for fields in builds)
     run_cpu = sum(seconds(fields[6]) for fields in runs)
     print(f"{len(builds)} builds took {build_cpu} s and {len(runs)} runs {run_cpu} s of processor time")
-    started = Path(args.build) / "started"
-    if started.exists():
-        elapsed = time.time() - int(started.read_text())
-        print(f"{elapsed / 60:.1f} minutes of wall time from the start to this report")
     print()
 
     if not Path(args.data).exists():
@@ -484,8 +440,8 @@ def main():
     line_percent = percent(line_hit, line_total)
     arm_percent = percent(arm_hit, arm_total)
     reasons = []
-    if failed_tests:
-        reasons.append(f"tests failed: {' '.join(failed_tests)}")
+    if not runs:
+        reasons.append("no run recorded")
     if line_percent < args.limit:
         reasons.append(f"lines below {args.limit:g}%")
     if arm_percent < args.limit:
