@@ -958,6 +958,10 @@ module tb_top;
         report($sformatf("record %h of queue %0d written out of order", addr, queue));
       queue_sequence[queue] = sequence_number;
     end
+    // Each job as it ends, so a stopped run shows how far it came
+    $display("  job queue %0d index %0d: status %h, exec_cycles %0d, total_cycles %0d, cycle %0d", queue,
+             fields.sq_index, fields.status, fields.exec_cycles, fields.total_cycles, cycle);
+    $fflush();
     if (tokens[7] != "-") begin
       count_group.push_back(tokens[7]);
       count_exec.push_back(u64_t'(fields.exec_cycles));
