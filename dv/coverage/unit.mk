@@ -19,11 +19,13 @@ test: SIM_BUILD = $(COV_SIM_EXE) build $(COV_SIM_FLAGS)
 
 # Builds are reused by file list, so a run of the set starts from an empty
 # folder, which also keeps data of an earlier run out of the merge. The
-# sequencer vectors are split into parts that share one build.
+# sequencer vectors are split into parts that share one build. The array's
+# proof bench, which assumes its own initial state, is left to formal-ci.
 ifneq ($(filter all check test coverage,$(or $(MAKECMDGOALS),all)),)
 $(shell rm -rf $(COV_BUILD))
 SEQ_PARTS      ?= 4
 SEQ_CORE_PARTS ?= 8
+MONT_FV        ?=
 endif
 
 .PHONY: coverage

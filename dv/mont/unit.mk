@@ -18,11 +18,14 @@ UNIT_TESTS += test-mont
 # thread 1. Their access traces must match the main run cycle for cycle.
 MONT_RUNS := main values alone
 
-test-mont: $(addprefix test-mont-,$(MONT_RUNS)) test-mont-fv
+# The proof bench is left out where the set runs under coverage, because
+# formal-ci runs it in the simulator there
+MONT_FV   ?= fv
+
+test-mont: $(addprefix test-mont-,$(MONT_RUNS) $(MONT_FV))
 	cmp $(MONT_BUILD)/trace_main.txt $(MONT_BUILD)/trace_values.txt
 	grep '^0 ' $(MONT_BUILD)/trace_main.txt | cmp - $(MONT_BUILD)/trace_alone.txt
-	@grep -E "^PERF|passed," $(addprefix $(MONT_BUILD)/sim_,$(addsuffix .log,$(MONT_RUNS))) \
-	  $(MONT_BUILD)/sim_fv.log
+	@grep -E "^PERF|passed," $(addprefix $(MONT_BUILD)/sim_,$(addsuffix .log,$(MONT_RUNS) $(MONT_FV)))
 	@echo "test-mont: access traces equal across operand values and with thread 1 idle"
 
 mont-vectors:
