@@ -1439,6 +1439,17 @@ RSA_2048_OTHER_JOBS = ((2048, 2048), (2048, 512), (1024, 1024), (4096, 64), (512
 LARGE_CURVES = ("P-224", "P-384", "P-521", "brainpoolP256r1")
 ALL_CURVES = ("P-192", "P-224", "P-256", "secp256k1", "brainpoolP256r1", "P-384", "P-521")
 
+# Fifty keys in parts, each part of a fifth of the idle jobs, the busy pairs
+# and the other thread's jobs, on a seed of its own. The counts are compared
+# across the parts after they have run.
+def timing_parts(name, seeds, summary, kind, limit=None, other_jobs=(), idle_keys=20, busy_pairs=15):
+    parts = len(seeds)
+    return [("%s_part%d" % (name, part), seed, "%s, part %d of %d" % (summary, part, parts),
+             lambda s, part=part: test_timing(s, kind, idle_keys // parts, busy_pairs // parts, limit,
+                                              other_jobs[part - 1::parts]))
+            for part, seed in enumerate(seeds, 1)]
+
+
 # Prime lengths of the ten 512-bit keys, all within four 64-bit words
 PRIME_BITS_512 = ((256, 256), (254, 256), (256, 254), (193, 256), (256, 193), (240, 250), (224, 224), (201, 255),
                   (255, 201), (250, 240))
@@ -1517,17 +1528,18 @@ LONG = [
     ("long_ecdh", 404, "ECDH on P-224, P-384, P-521 and brainpoolP256r1", lambda s: test_ecdh(s, LARGE_CURVES)),
     ("long_ecc_slot", 405, "ECC slot scalars on every other curve",
      lambda s: test_ecc_slot(s, SMALL_CURVES[:1] + SMALL_CURVES[2:] + LARGE_CURVES)),
-    ("long_rsa_crt_timing", 406, "RSA-2048 CRT cycle counts over 50 keys",
-     lambda s: test_timing(s, "RSA-2048", 20, 15, RSA_CRT_LIMIT, RSA_2048_OTHER_JOBS)),
-    ("long_ecdsa_timing_p256", 407, "P-256 ECDSA_SIGN cycle counts over 50 scalars",
-     lambda s: test_timing(s, "ECDSA_SIGN:P-256", 20, 15, ECDSA_SIGN_LIMIT)),
-    ("long_ecdsa_timing_p521", 408, "P-521 ECDSA_SIGN cycle counts over 50 scalars",
-     lambda s: test_timing(s, "ECDSA_SIGN:P-521", 20, 15)),
-    ("long_ecdh_timing_p256", 409, "P-256 ECDH cycle counts over 50 scalars",
-     lambda s: test_timing(s, "ECDH:P-256", 20, 15)),
-    ("long_ecdh_timing_p521", 410, "P-521 ECDH cycle counts over 50 scalars",
-     lambda s: test_timing(s, "ECDH:P-521", 20, 15)),
-    ("long_x25519_timing", 411, "X25519 cycle counts over 50 scalars", lambda s: test_timing(s, "X25519", 20, 15)),
+] + timing_parts("long_rsa_crt_timing", (4061, 4062, 4063, 4064, 4065), "RSA-2048 CRT cycle counts over 50 keys",
+                 "RSA-2048", RSA_CRT_LIMIT, RSA_2048_OTHER_JOBS) + \
+    timing_parts("long_ecdsa_timing_p256", (4071, 4072, 4073, 4074, 4075),
+                 "P-256 ECDSA_SIGN cycle counts over 50 scalars", "ECDSA_SIGN:P-256", ECDSA_SIGN_LIMIT) + \
+    timing_parts("long_ecdsa_timing_p521", (4081, 4082, 4083, 4084, 4085),
+                 "P-521 ECDSA_SIGN cycle counts over 50 scalars", "ECDSA_SIGN:P-521") + \
+    timing_parts("long_ecdh_timing_p256", (4091, 4092, 4093, 4094, 4095),
+                 "P-256 ECDH cycle counts over 50 scalars", "ECDH:P-256") + \
+    timing_parts("long_ecdh_timing_p521", (4101, 4102, 4103, 4104, 4105),
+                 "P-521 ECDH cycle counts over 50 scalars", "ECDH:P-521") + \
+    timing_parts("long_x25519_timing", (4111, 4112, 4113, 4114, 4115),
+                 "X25519 cycle counts over 50 scalars", "X25519") + [
     ("long_store_flip", 412, "operand-memory flips around the end of execute of P-256 ECDSA_SIGN",
      lambda s: test_store_flip(s, ("ECDSA_SIGN:P-256",))),
     ("long_zeroize_sweep", 414, "ZEROIZE at fifteen delays around the key read of an RSA slot job",

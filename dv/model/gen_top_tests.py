@@ -958,7 +958,7 @@ def test_parity_flip(script, bits=512):
     script.check_queue(3)
 
 
-def test_dh_timing(script, bits, keys):
+def test_dh_timing(script, bits, keys, stalled=2):
     script.start()
     script.setup_queue(0, sq_size=8, cq_size=8)
     script.setup_queue(1, sq_size=8, cq_size=8)
@@ -983,9 +983,10 @@ def test_dh_timing(script, bits, keys):
             if busy:
                 script.complete(queues=[1])
                 script.ack(1)
-    script.comment("entropy stalled, so the second job waits for a pool outside its counts")
-    script.emit("ENTROPY_STALL", job_cycle_bound(m.Descriptor(m.OP_DH, n_bytes, n_bytes, 0, 0)) // 4)
-    for index in range(2):
+    if stalled:
+        script.comment("entropy stalled, so the second job waits for a pool outside its counts")
+        script.emit("ENTROPY_STALL", job_cycle_bound(m.Descriptor(m.OP_DH, n_bytes, n_bytes, 0, 0)) // 4)
+    for index in range(stalled):
         modexp_job(script, 0, m.OP_DH, n_bytes, nums.random_below(script.rng, prime),
                    script.rng.getrandbits(8 * n_bytes), prime, n_bytes)
         script.doorbell(0)
@@ -1112,8 +1113,19 @@ LONG = [
      lambda s: test_modexp(s, (192, 256, 384, 512), 1, {192: 192, 256: 256, 384: 384, 512: 512})),
     ("long_dh", 202, "DH at 1,536, 2,048, 3,072 and 4,096 bits",
      lambda s: test_dh(s, (1536, 2048, 3072, 4096), 1)),
-    ("long_dh_timing", 203, "DH cycle counts at 2,048 bits over 50 keys, other thread idle and busy",
-     lambda s: test_dh_timing(s, 2048, 50)),
+]
+
+# The 50 keys of the DH counts in ten parts of five keys, each on a seed of its
+# own, with the stalled entropy in the last. The counts are compared across
+# the parts after they have run.
+DH_TIMING_SEEDS = (2031, 2032, 2033, 2034, 2035, 2036, 2037, 2038, 2039, 2040)
+LONG += [("long_dh_timing_part%d" % part, seed,
+          "DH cycle counts at 2,048 bits over 50 keys, other thread idle and busy, part %d of %d"
+          % (part, len(DH_TIMING_SEEDS)),
+          lambda s, part=part: test_dh_timing(s, 2048, 50 // len(DH_TIMING_SEEDS),
+                                              2 if part == len(DH_TIMING_SEEDS) else 0))
+         for part, seed in enumerate(DH_TIMING_SEEDS, 1)]
+LONG += [
     ("long_modexp_corners", 205, "base 0, 1 and N-1, exponents 0 and 1 at 1,536 to 4,096 bits",
      lambda s: test_modexp_corners(s, (192, 256, 384, 512), False)),
 ]

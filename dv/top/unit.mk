@@ -19,9 +19,13 @@ TOP_NAMES    = $(patsubst $(TOP_CASES)/top_%.txt,%,$(wildcard $(TOP_CASES)/top_*
 TOP_RUNS     = $(or $(TOP_SCRIPT),$(if $(filter 1,$(LONG)),$(TOP_NAMES),$(filter-out long_%,$(TOP_NAMES))))
 TOP_ORDERED  = $(filter $(TOP_RUNS),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_RUNS))
 
+# The 50-key scripts of the long set run in parts (NAME_part1 and on), whose
+# counts must also be equal across the parts
+TOP_SPLIT    = $(sort $(patsubst %_part1,%,$(filter %_part1,$(TOP_RUNS))))
+
 UNIT_TESTS += test-top
 .PHONY: test-top top-scripts top-list top-build
-test-top: $(addprefix top-run-,$(TOP_ORDERED))
+test-top: $(addprefix top-run-,$(TOP_ORDERED)) $(addprefix top-counts-,$(TOP_SPLIT))
 
 top-list:
 	mkdir -p $(TOP_BUILD) $(BUILD)/model
@@ -35,6 +39,25 @@ top-build:
 
 top-run-%: top-list top-build
 	$(call sim_run,dv/top/tb_top.f,tb_top,$(SEED),$(TOP_BUILD)/$*.log,+script=$(BUILD)/model/cases/top_$*.txt)
+
+# Every part must give each count group the same two counts. The comparison
+# is judged as a bench log whose one case is the script split.
+.SECONDEXPANSION:
+top-counts-%: $$(addprefix top-run-,$$(filter $$*_part%,$$(TOP_RUNS)))
+	awk -v test=$* -v parts=$(words $(filter $*_part%,$(TOP_RUNS))) ' \
+	  /^  counts / { group = $$2; sub(/:$$/, "", group); seen[group]++; jobs[group] += $$3; \
+	    sub(/,$$/, "", $$6); sub(/,$$/, "", $$8); \
+	    if (!(group in exec)) { exec[group] = $$6; total[group] = $$8 } \
+	    else if ($$6 != exec[group] || $$8 != total[group]) differ[group] = 1 } \
+	  END { bad = 0; groups = 0; \
+	    for (group in seen) { groups++; if (seen[group] != parts || differ[group]) bad = 1; \
+	      printf "  counts %s: %d jobs in %d of %d parts, exec_cycles %s, total_cycles %s%s\n", group, \
+	        jobs[group], seen[group], parts, exec[group], total[group], differ[group] ? ", unequal" : "" } \
+	    if (groups == 0) bad = 1; \
+	    printf "%s %s\n%d passed, %d failed\n", bad ? "FAIL" : "PASS", test, !bad, bad }' \
+	  $(patsubst %,$(TOP_BUILD)/%.log,$(filter $*_part%,$(TOP_RUNS))) > $(TOP_BUILD)/$*.log
+	$(PYTHON) tools/check_sim_log.py --log $(TOP_BUILD)/$*.log --bench tb_top --rc 0
+	@cat $(TOP_BUILD)/$*.log
 
 # Rewrites the committed scripts from the model
 top-scripts:
