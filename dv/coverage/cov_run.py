@@ -36,6 +36,7 @@ def parse(argv):
     parser.add_argument("--data", required=True)
     parser.add_argument("--optimize", default="")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--session", default="")
     args, rest = parser.parse_known_args(argv)
     unknown = [arg for arg in rest if not arg.startswith("+")]
     if unknown:
@@ -157,8 +158,24 @@ def build(args, folder):
     return True
 
 
+def start_session(args):
+    """The first run of a make invocation empties the build and data folders,
+    so that no build of an earlier tree and no data of an earlier run is used."""
+    obj = Path(args.obj)
+    obj.parent.mkdir(parents=True, exist_ok=True)
+    with open(obj.parent / "session.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        mark = obj.parent / "session"
+        if not mark.exists() or mark.read_text() != args.session:
+            shutil.rmtree(obj, ignore_errors=True)
+            shutil.rmtree(args.data, ignore_errors=True)
+            mark.write_text(args.session)
+
+
 def main():
     args, plusargs = parse(sys.argv[1:])
+    if args.session:
+        start_session(args)
     file_list = Path(args.file_list)
     if not file_list.exists():
         print(f"no file list {file_list}")

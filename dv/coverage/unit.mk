@@ -9,20 +9,22 @@ COV_OPTIMIZE   ?= tb_top,tb_core,tb_seq,tb_mont
 # Under make test every bench runs as a Verilator build that records line and
 # branch points, and coverage merges what those runs wrote. A test named on
 # its own (make test-alu, as the mutant runner calls it) runs in the simulator.
+# The first run of each make invocation empties the build and data folders,
+# so that no build of an earlier tree and no data of an earlier run is used.
 COV_SIM_EXE    := $(PYTHON) dv/coverage/cov_run.py
+COV_SESSION    := $(shell date +%s.%N)
 COV_SIM_FLAGS   = --timescale 1ns/1ps --obj $(abspath $(COV_BUILD))/obj \
-                  --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE)
+                  --data $(abspath $(COV_BUILD))/data --optimize $(COV_OPTIMIZE) \
+                  --session $(COV_SESSION)
 
 test: SIM_EXE = $(COV_SIM_EXE)
 test: SIM_FLAGS = $(COV_SIM_FLAGS)
 test: SIM_BUILD = $(COV_SIM_EXE) build $(COV_SIM_FLAGS)
 
-# Builds are reused by file list, so a run of the set starts from an empty
-# folder, which also keeps data of an earlier run out of the merge. The
-# sequencer vectors are split into parts that share one build. The array's
-# proof bench, which assumes its own initial state, is left to formal-ci.
+# The sequencer vectors are split into parts that share one build. The
+# array's proof bench, which assumes its own initial state, is left to
+# formal-ci.
 ifneq ($(filter all check test coverage,$(or $(MAKECMDGOALS),all)),)
-$(shell rm -rf $(COV_BUILD))
 SEQ_PARTS      ?= 4
 SEQ_CORE_PARTS ?= 8
 MONT_FV        ?=
