@@ -535,10 +535,13 @@ with their seeds.
    * - long_dh
      - 202
      - DH at 1,536, 2,048, 3,072 and 4,096 bits
-   * - long_dh_timing
-     - 203
-     - DH at 2,048 bits with 50 random bases and exponents, the other thread
-       idle and then busy, both counts equal
+   * - long_dh_timing_part1 to long_dh_timing_part10
+     - 2031 to 2040
+     - DH at 2,048 bits with 50 random bases and exponents in ten parts, each
+       on its own prime with five jobs while the other thread is idle and
+       five while it is busy, and the last with two jobs behind stalled
+       entropy. Both counts equal within each part and across the parts
+       (long_dh_timing)
    * - long_mm_rate
      - 204
      - Montgomery product time at 2,048 bits with both threads busy, at most
@@ -781,21 +784,27 @@ with their seeds.
    * - long_ecc_slot
      - 405
      - ecc_slot on the six other curves
-   * - long_rsa_crt_timing
-     - 406
-     - RSA-2048 CRT over 60 keys (20 with the other thread idle, 15 pairs on
-       both threads, and 10 started together with a MODEXP of 512 to 4,096
-       bits on the other thread), both counts equal over all 60, and the 20
-       alone at most 160,000 cycles from the doorbell to the record
-   * - long_ecdsa_timing_p256, long_ecdsa_timing_p521
-     - 407, 408
-     - ECDSA_SIGN on P-256 and P-521 over 50 scalars in the same way
-   * - long_ecdh_timing_p256, long_ecdh_timing_p521
-     - 409, 410
+   * - long_rsa_crt_timing_part1 to long_rsa_crt_timing_part5
+     - 4061 to 4065
+     - RSA-2048 CRT over 60 keys in five parts, each of four keys with the
+       other thread idle, three pairs on both threads and two started
+       together with a MODEXP of 512 to 4,096 bits on the other thread. Both
+       counts equal within each part and across the parts
+       (long_rsa_crt_timing), and the jobs alone at most 160,000 cycles from
+       the doorbell to the record
+   * - long_ecdsa_timing_p256_part1 to _part5, long_ecdsa_timing_p521_part1
+       to _part5
+     - 4071 to 4075, 4081 to 4085
+     - ECDSA_SIGN on P-256 and P-521 over 50 scalars in five parts of ten
+       in the same way (long_ecdsa_timing_p256, long_ecdsa_timing_p521)
+   * - long_ecdh_timing_p256_part1 to _part5, long_ecdh_timing_p521_part1
+       to _part5
+     - 4091 to 4095, 4101 to 4105
      - ECDH on P-256 and P-521 over 50 scalars in the same way
-   * - long_x25519_timing
-     - 411
-     - X25519 over 50 scalars in the same way
+       (long_ecdh_timing_p256, long_ecdh_timing_p521)
+   * - long_x25519_timing_part1 to long_x25519_timing_part5
+     - 4111 to 4115
+     - X25519 over 50 scalars in the same way (long_x25519_timing)
    * - long_store_flip
      - 412
      - store_flip on P-256 ECDSA_SIGN
@@ -1081,27 +1090,169 @@ Running
 =======
 
 The default set runs with ``make test-top`` and the long set with
-``make test-top LONG=1``. The target deals the scripts in turn to
-``TOP_SHARDS`` simulations (4 by default), which run side by side under
-``make -j``, and ``TOP_SCRIPT=NAME`` runs one script alone. Before the
-scripts in the table below were added, the default set simulated 23.5
-million cycles in about twelve minutes on a loaded machine, of which 3.2
-million are outside the public-key scripts. The fault scripts at the store,
-in the staging RAM and in the prepared constants took about 1.6 million, and
-x25519_blinding, ladder_force, ecc_fixed_entropy, ecdh_zero_entropy and
-ecc_checks about 4.5 million.
-Writing the long set's keys takes the model about five minutes. The long set
-is not part of continuous integration. Verilator with coverage runs the
-bench about three times slower than the simulator (about 2,650 against
-7,800 cycles a second on a loaded machine in this release). Tests that fail
-stay in the set and are listed in the known-issues list.
+``make test-top LONG=1``. Every script runs as a simulation of its own, so
+the scripts share the job slots of ``make -j``, and ``TOP_SCRIPT=NAME`` runs
+one script alone. Named on its own, the target runs in the simulator, which
+compiles the bench for every script. Writing the long set's keys takes the
+model about five minutes. Tests that fail stay in the set and are listed in
+the known-issues list.
 
-``make coverage-ci`` runs the default set once in the simulator, as ``make
-test-top`` does, and judges the cover points of this plan from those logs.
-Under Verilator it runs the scripts of the CI set (coverage closure
-document, section CI set), with the script files that ``make test-top``
-wrote. It is not part of ``make check`` in this release. ``make coverage``, outside ``make check``, runs every default script
-under Verilator and judges the cover points from those runs.
+``make test``, and with it ``make check``, runs every unit test and the
+default set as Verilator builds with line and branch coverage, one build of
+``tb_top`` shared by all scripts, and ``make coverage`` judges the merged
+data and the cover points of this plan from the logs of those runs (coverage
+closure document). The simulator runs the proof benches in ``make
+formal-ci``, the mutant runs and the netlist runs. Every log is judged by
+``tools/check_sim_log.py`` whichever simulator wrote it. The Verilator runs
+take the seed of the simulator's runs and start from a random state of that
+seed (``+verilator+rand+reset+2``).
+
+Verilator with coverage runs the top-level bench at about 3,200 cycles a
+second of processor time (rsa_crt_large, 890,136 cycles in 279 s at a load
+average of about 30 on the 8 processors), against about 7,800 in the
+simulator, and the same build without coverage points at about 3,300 in the
+same hours, so the points cost about a fifth. The default set took 23.8
+million cycles in the 69 scripts that had ended in a run of the simulator
+on this tree, and the eight others took about 5 million on the previous
+release, so the set needs about 29 million cycles, 150 to 180 minutes of
+processor time under Verilator with coverage.
+
+The processor time of ``make check`` with coverage inside is estimated
+below from its parts, because the target was not run whole on this
+release. The rows under Verilator come from the runs of ``make coverage``
+on this tree where they had ended, and from the previous release
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Part of ``make check``
+     - Processor time (min)
+     - Source
+   * - ``test-top``, 77 scripts under Verilator
+     - 150 to 180
+     - 29 million cycles at 2,700 to 3,200 a second
+   * - ``tb_core``, eight parts
+     - about 80
+     - previous release, 347 s to 771 s a part
+   * - ``tb_seq``, four parts, and ``tb_mont``, three runs
+     - about 20
+     - previous release
+   * - Verilator builds of 15 benches
+     - about 23
+     - ``tb_top`` 312 s, ``tb_core`` 217 s and ``tb_seq`` 72 s on this tree
+   * - the other unit tests, lint, elab and the coverage report
+     - about 5
+     -
+   * - ``formal-ci``
+     - about 33
+     - 1,967 s in the last clean-clone run
+   * - ``mutants``
+     - about 69
+     - previous release
+   * - whole target
+     - about 380 to 410
+     -
+
+This is about twice the 200 minutes of processor time within which the
+target must stay for a machine of 2 processors to end it inside the 120
+minutes of continuous integration, and on 8 processors it takes about 50
+minutes against the half hour aimed at. The top-level scripts under
+Verilator and the eight parts of ``tb_core`` take about 60 % of it.
+
+The 50-key scripts of the long set are split into parts of five or ten
+keys (section Tests), each on a seed of its own, so that they run side by
+side under ``make -j``. After the parts of one script have run, a step
+compares the lines ``counts GROUP`` that each part prints for
+``EXPECT_EQUAL_COUNTS`` and requires every part to give every group the same
+exec_cycles and total_cycles. Its result is written as a bench log under the
+script's name (``build/top/long_dh_timing.log``) with one case,
+``PASS long_dh_timing`` or ``FAIL long_dh_timing``, and judged like the
+others, so the requirement of equal counts over 50 keys is checked across
+all parts. The bench prints the record of every job as it checks it, so a
+run that is stopped shows how far it came.
+
+The processor time of the long set, estimated from its jobs and their
+cycles, is given below at the simulator's 7,800 cycles a second. The
+cycles of the scripts that were run on this release come from the table
+further below. The others are the number of jobs times the cycles of one
+job, as given with each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Script
+     - Cycles (million)
+     - Processor time (min)
+     - Basis
+   * - long_dh_timing, 10 parts
+     - 68
+     - 145
+     - 102 jobs of about 0.67 million, half of them beside a 4,096-bit exponent on the other thread, by the stopped run of the previous release
+   * - long_ecdsa_timing_p521, 5 parts
+     - 39
+     - 83
+     - 50 jobs of about 0.78 million, by the stopped run of the previous release
+   * - long_ecdh_timing_p521, 5 parts
+     - 37
+     - 79
+     - 50 jobs of about 0.74 million, previous release
+   * - long_rsa_crt
+     - 22
+     - 47
+     - previous release
+   * - long_dh
+     - 10
+     - 21
+     - previous release
+   * - long_rsa_crt_timing, 5 parts
+     - 7.8
+     - 17
+     - run, 60 jobs
+   * - long_ecc_slot
+     - 6.9
+     - 15
+     - run
+   * - long_ecdh_timing_p256, 5 parts
+     - 6.3
+     - 13
+     - run, 50 jobs
+   * - long_modexp_corners
+     - 5.4
+     - 12
+     - run
+   * - long_ecdsa_timing_p256, 5 parts
+     - 5.2
+     - 11
+     - run, 50 jobs
+   * - long_modexp
+     - 5.1
+     - 11
+     - run
+   * - long_x25519_timing, 5 parts
+     - 4.8
+     - 10
+     - run, 50 jobs
+   * - long_queues_wrr, long_ecdh, long_ecdsa_p521
+     - 12.9
+     - 28
+     - run
+   * - the other nine scripts
+     - 9.6
+     - 21
+     - run
+   * - whole long set
+     - 240
+     - 513
+     -
+
+The three timing scripts on P-521 and at 2,048-bit DH take about 60 % of the
+set. Split into parts, the longest single simulation is long_rsa_crt, at
+about 47 minutes, so on 8 processors the set takes at least an hour of wall
+time. Under Verilator with coverage (``make coverage LONG=1``) the set takes
+about 2.4 times as long.
 
 ``make test-gate`` runs the netlist of ``make synth`` from unknown register
 and RAM values under ``tb_gate``, which checks every control output of the
@@ -1351,9 +1502,9 @@ because at about 3,000 cycles a second it could not end in time. It was
 split into its four per-curve scripts, which ran side by side and passed,
 8.7 million cycles in all.
 
-The scripts below were stopped unfinished or not started. The bench prints
-its counts only when a script ends, so a stopped run gives no figure. The
-cycles named are those of the previous release.
+The scripts below were stopped unfinished or not started, before the bench
+printed each job as it ended, so a stopped run gave no figure. The cycles
+named are those of the previous release.
 
 .. list-table::
    :header-rows: 1

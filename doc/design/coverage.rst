@@ -7,48 +7,97 @@ Coverage Closure
 Measurement
 ===========
 
-Line and branch coverage of the RTL is measured by two targets. ``make
-coverage`` runs the whole set, and ``make coverage-ci`` runs the CI set
-(section CI set). Neither is part of ``make check`` in this release. Both run the tests
-of ``make test`` with the same generated vectors, scripts, plusargs and log
-checks, but with the simulator replaced by a Verilator 5.052 build that
-records coverage points (``--coverage-line --coverage-user --assert
---timing``). The simulator of ``make test`` counts no coverage, so every bench
-is kept within what both simulators accept.
+Line and branch coverage of the RTL is taken from the runs of ``make test``.
+Under that target every bench that Verilator can run is built by Verilator
+5.052 with line coverage points (``--coverage-line --assert --timing``), in
+place of the simulator, which counts no coverage. The runs keep the
+generated vectors, scripts, seeds, plusargs and log checks of the tests, and
+every log is judged by ``tools/check_sim_log.py`` as it is under the
+simulator. ``make coverage`` depends on ``make test``, merges the data that
+its runs wrote with ``verilator_coverage`` and judges it with
+``dv/coverage/coverage.py``. Both are part of ``make check``, so no case is
+simulated twice for coverage.
 
-Every unit test runs as its own make fragment defines it. The top-level test
-is the exception. Its scripts are generated and compared with the committed
-ones as in ``make test-top``, and each script then runs as a run of its own
-(``+script=``) on one shared build of ``tb_top``. Every script starts with a
-reset of the whole engine. The reference model's self-test, which touches no
-RTL, is left to ``make test``.
+The runs are divided between the two simulators as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Runs
+     - Simulator
+     - Target
+   * - every unit bench, the sequencer and core benches, the array benches
+       (``tb_mont``, ``tb_mont_fv``) and every default script of ``tb_top``
+     - Verilator with coverage
+     - ``make test``
+   * - the proof benches (``tb_fv_seq``, ``tb_fv_keystore``, ``tb_fv_qmgr``,
+       ``tb_fv_thread_m18``, and ``tb_mont_fv`` again)
+     - the simulator
+     - ``make formal-ci``, ``make formal``
+   * - the mutant runs
+     - the simulator
+     - ``make mutants``
+   * - the netlist under ``tb_gate`` and ``tb_top``
+     - the simulator
+     - ``make test-gate``
+   * - a test named on its own (``make test-alu``, ``make test-top``)
+     - the simulator
+     - that target
+
+Every bench of ``make test`` runs in Verilator, so no bench is left to the
+simulator for want of support. A bench is kept within what both simulators
+accept, because the mutant runs and the single tests still use the
+simulator.
 
 Points are switched off in testbench and proof files
-(``dv/coverage/coverage.vlt``), so only the RTL is counted. The data of all
-runs is merged with ``verilator_coverage``, annotated under
-``build/cov/annotated`` and judged by ``dv/coverage/coverage.py``, which
-prints the tables of this document to ``build/cov/report.txt`` and lists every
-missed line and branch in ``build/cov/missed.txt``.
+(``dv/coverage/coverage.vlt``), so only the RTL is counted. The report is
+written to ``build/cov/report.txt`` and every missed line and branch is listed
+in ``build/cov/missed.txt``.
 
-Schedule
-========
+Builds and runs
+===============
 
-The coverage runs form one make graph, so they share the job slots of the
-calling make, or ``COV_JOBS`` slots (the number of processors by default)
-when ``make coverage`` is run alone. The sequencer and array tests start
-first, then the build of ``tb_top``, while the top-level scripts are written
-again and compared with the committed ones. Once both are done, the scripts
-run, those listed in ``COV_TOP_FIRST`` first because they run longest, and
-the short unit tests fill the remaining slots.
+Each file list and top module is built once by ``dv/coverage/cov_run.py``,
+and every run of it writes its own data file. Where several runs share a
+build, the fragment compiles it first through ``sim_build``, a make macro that
+does nothing under the simulator, so that no run holds a job slot while it
+waits for the build. The first coverage run of each make invocation empties
+the build and data folders under ``build/cov``, so a build of an earlier
+tree or the data of an earlier run is never used.
 
-Each file list and top module is built once (``dv/coverage/cov_run.py``) and
-every run of it writes its own data file. The Verilator runtime objects
-depend on the options alone, so the first build compiles them while the
-other builds wait, and every build then copies them in. Where several runs share a build,
-the fragment compiles it first through ``sim_build``, a make macro that does
-nothing under the simulator, which compiles as it runs, so that no run holds
-a job slot while it waits for the build. The long tests are split as listed
-below.
+A run starts with ``+verilator+seed+N`` on the seed that the simulator is
+given (``SEED``, 1 by default) and with ``+verilator+rand+reset+2``, so every
+variable without a reset or an initial value starts from a random value of
+that seed. The benches give their own seeds in plusargs, which are passed
+unchanged.
+
+The build rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part of the build
+     - Rule
+   * - Benches that run long (``tb_top``, ``tb_core``, ``tb_seq``,
+       ``tb_mont``, listed in ``COV_OPTIMIZE``)
+     - C++ at ``-O1``
+   * - Other benches
+     - C++ at ``-O0``, because their compile outweighs their run
+   * - C++ files that hold nothing but tasks of the bench's top module
+     - ``-O0``. The script interpreter of ``tb_top`` is one function of about
+       70,000 lines that runs once per script command
+   * - Verilator runtime objects
+     - compiled once and copied into every build with the time of the copy
+   * - Coverage
+     - line and branch points only. Toggle, expression and user points are
+       not built
+   * - Timing
+     - ``--timing`` in every build, because every bench drives its clock
+       with a delay and waits on clock edges in tasks
+
+The long tests are split into runs that share one build, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -58,11 +107,11 @@ below.
      - Runs
      - Split
    * - test-seq, ``tb_seq``
-     - ``COV_SEQ_PARTS`` (4)
+     - ``SEQ_PARTS`` (4)
      - job pairs dealt in turn to the parts by
        ``dv/coverage/split_vectors.py``
    * - test-seq, ``tb_core``
-     - ``COV_CORE_PARTS`` (8)
+     - ``SEQ_CORE_PARTS`` (8)
      - the same
    * - test-seq, feature programs
      - 2
@@ -73,33 +122,54 @@ below.
        trace comparison after them
    * - test-top
      - one per script
-     - the ECDSA script in one part per curve
+     - those in ``TOP_FIRST`` first, because they run longest
 
 A pair that runs with one copy idle is checked against the pair before it,
 and a slot job without a slot image of its own reads the image of the pair
 before it, so the splitter keeps such a pair in the part of its predecessor.
-A run is started with ``+verilator+seed+N`` in place of the simulator seed.
-The C++ compile of each build takes its jobs from the same slots. The rules
-below keep the compile short without changing what is measured.
+
+Build options
+=============
+
+Verilator ran the top-level bench about three times slower than the
+simulator. A profile of ``tb_top`` on rsa_crt_large showed about a third of
+the time in the Verilator runtime's shift of wide vectors, called from the
+carry-save trees of the sixteen PEs, which shift 128-bit sums by one bit.
+The options below were measured on one build of ``tb_top`` and one run of
+rsa_crt_large (890,136 cycles to the point at which all runs were stopped
+by the same assertion, section Results), at a load average of 28 to 38 on
+the 8 processors, so the processor times are good to about 20 %.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 40 20 20 20
 
-   * - Part of the build
-     - Rule
-   * - Benches that run long (``tb_top``, ``tb_core``, ``tb_seq``,
-       ``tb_mont``, listed in ``COV_OPTIMIZE``)
-     - compiled at ``-O1``
-   * - Other benches
-     - compiled at ``-O0``, because their compile outweighs their run
-   * - C++ files that hold nothing but tasks of the bench's top module
-     - compiled at ``-O0``. The script interpreter of ``tb_top`` is one
-       function of about 70,000 lines that runs once per script command
-   * - Verilator runtime objects
-     - compiled once and copied into every build with the time of the copy.
-       A copy that kept the time of the first build was older than the new
-       model's makefile, so it was compiled again in every build
+   * - C++ options of the long benches
+     - Build
+     - Run
+     - Rate (cycles/s)
+   * - ``-O1`` (used)
+     - 285 s
+     - 279 s
+     - 3,190
+   * - ``-O2``
+     - 686 s
+     - 278 s
+     - 3,200
+   * - ``-O1`` with the runtime's inline functions inlined
+       (``-finline-small-functions``, ``max-inline-insns-single=1000``)
+     - 258 s
+     - 335 s
+     - 2,660
+
+``-O2`` more than doubled the build and left the run as it was, because the
+wide shift is a runtime function that neither level inlines. The inlining
+options moved it into its caller without removing the call. ``--x-assign``
+and ``--x-initial`` keep their defaults (``fast`` and ``unique``), because
+``unique`` is what lets ``+verilator+rand+reset+2`` randomize the initial
+state and neither changes the rate. Every bench needs ``--timing`` (section
+Builds and runs). The big benches are built once and shared by all their
+runs.
 
 Counting
 ========
@@ -128,7 +198,7 @@ Continuous assignments carry no line point, so a file of instances and
 assignments alone (``ipk_top.sv``) and the packages have no figures, while the
 arms of a ``?:`` in an assignment count as branches. Assertions carry no
 points, but the shadow registers that some assertions read are ordinary logic
-and are counted. The limit is 90% for each measure over the whole RTL.
+and are counted. The limit is 90 % for each measure over the whole RTL.
 
 Exclusions
 ==========
@@ -167,8 +237,8 @@ Test plan cover points
 The cover points of the verification plan are reached by top-level scripts.
 The plan names for each point the scripts of the default set that reach it
 and, apart, the scripts of the long set that reach it at full size. The
-report reads the plan's table and the log of every script run, and judges
-each point as listed below.
+report reads the plan's table and the log of every script of ``make
+test-top``, and judges each point as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -193,220 +263,31 @@ each point as listed below.
      - reached only by the long set, named so in the report
 
 With ``LONG=1`` the long-set scripts are judged with the default ones, and a
-point with long-set scripts only is then MET, LISTED or UNMET as well. Only
-the equal counts over 50 keys and the RSA-2048 and P-256 cycle limits need
-their full-size scripts. Every other point has a default script of CI size.
+point with long-set scripts only is then MET, LISTED or UNMET as well. A
+50-key script of the long set is judged by the comparison of its parts
+(verification plan, section Running), whose log carries the script's name.
 
-``make coverage`` judges the points from its own runs of the scripts.
-``make coverage-ci`` judges them from the logs of ``make test-top``, which
-runs every default script in the simulator with the same checks, so a script
-that the CI set does not run under Verilator still counts for its points.
+Reading the report
+==================
 
-CI set
-======
+The last line of the report is ``coverage PASS`` or ``coverage FAIL`` with
+the totals and the reasons, and the target fails with it. A run that leaves
+no data, a missing report section or coverage data, a stale exclusion, a
+total below the limit and an unmet cover point that the known-issues list
+does not name each fail the target. A test that fails stops ``make test``
+first, so the coverage target does not run on a failed set.
 
-``make coverage-ci`` is built to run inside ``make check``, but it stays
-outside in this release, because ``make check`` would then take about an
-hour on 8 processors and the target has not run to its end on this release
-(section Results). The target runs under Verilator
-every run of the whole set except those that ``COV_CI_LEAVE_OUT`` names
-(``dv/coverage/unit.mk``), by script, unit test or part of a split test. It
-judges the cover points from the logs of ``make test-top`` (section Test plan
-cover points) and fails on the same conditions as ``make coverage``. Its
-scripts are the ones that ``make test-top`` generated and compared, so the
-reference model's self-test and the script generation run once when the two
-targets run together.
-
-A run is named in ``COV_CI_LEAVE_OUT`` only when the rank table of the whole
-set's report shows that the runs kept reach every line and branch point that
-it reaches, so the CI set reaches the same figures as the whole set. A run
-that has no data in the whole set's last report stays in the CI set, and so
-does every script or test added later. The rank table lists each run with
-its processor time, the points it reaches and the points that no other run
-reaches. Below it the report names a set of runs that reaches every point of
-the whole set: first the runs with points of their own, then, until every
-point is reached, the run that adds most points per processor second. A run
-that the later ones made redundant is then dropped from the set. A part of a
-split test is named by its number, which holds only for the splits of
-section Schedule, so a change of ``COV_SEQ_PARTS`` or ``COV_CORE_PARTS``
-needs a new rank table before the list is used again.
-
-The runs left out of the CI set are listed below with the processor times of
-this release's run of the whole set.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Run
-     - Processor time
-     - Reason
-   * - ``test-cmpl``
-     - 71 s build, 6 s run
-     - its 114 points are all reached by ``test-qmgr``, whose bench
-       contains the completion unit
-   * - ``test-entropy``, ``test-opmem``
-     - 37 s and 54 s builds, 0 s and 2 s runs
-     - their 23 and 51 points are all reached by the kept runs
-   * - ``test-mont-main``, ``test-mont-alone``
-     - 106 s, 95 s
-     - their 532 and 531 points are all reached by ``test-mont-values``,
-       which runs the same jobs with other operand values
-   * - ``test-mont-fv``
-     - 126 s build, 2 s run
-     - its 489 points are all reached by ``test-mont-values``
-   * - ``test-seq-bench-2``
-     - 234 s
-     - its 1,812 points are all reached by the other three parts of
-       ``tb_seq``
-   * - ``test-seq-core-1`` to ``test-seq-core-6``
-     - 347 s to 771 s each, 3,138 s in all
-     - their points are all reached by the kept runs
-   * - top-level scripts ``ecdh``, ``ecdh_zero_entropy``, ``ecdsa_p256``,
-       ``ecdsa_secp256k1``, ``ecdsa_timing``
-     - 411 s to 731 s each, 2,742 s in all
-     - their points are all reached by the kept runs
-
-These runs take about 110 minutes of processor time, about a third of the
-whole set. The other top-level scripts and parts of ``tb_core``, which take
-most of the time, had no data yet when the list was drawn up, so each of them
-stays in the CI set until a finished run of the whole set shows otherwise.
+The report gives the processor time of every build and run. With
+``COV_RANK=1`` it adds a table of the points that each run reaches and that
+no other run reaches, and a set of runs found to reach every point of all
+runs: first the runs with points of their own, then, until every point is
+reached, the run that adds most points per processor second. A run that the
+later ones made redundant is dropped from the set again. The table shows
+which runs simulate what others already reach, and it is read before a run
+is shortened.
 
 Results
 =======
 
-The whole set was started once on this release with ``make -j5 coverage``, on
-the shared build machine at a load average of 12 to 44 on its 8 processors. It
-had not ended after 139 minutes, when it was stopped, so this release has no
-figure for the whole set. The 29 runs that had ended were merged and judged as
-the target does. They reach 99.4 % of the lines and 98.9 % of the branches,
-above the limit of 90 %, and leave 22 lines and 36 branches unreached. The
-runs still to end can add only those. The last whole run, on the previous
-release, measured 99.4 % of lines and 98.8 % of branches.
-
-The builds of that run took the processor times below. Wall times were three
-to five times longer because of the load.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Build
-     - Processor time
-     - Note
-   * - ``tb_top``
-     - 334 s
-     - ``-O1``, tasks of the bench ``-O0``
-   * - ``tb_core``
-     - 247 s
-     - ``-O1``
-   * - ``tb_mont``
-     - 205 s
-     - ``-O1``
-   * - ``tb_mont_fv``
-     - 126 s
-     -
-   * - ``tb_seq``
-     - 108 s
-     - ``-O1``
-   * - the other nine unit benches
-     - 590 s
-     - 37 s (``tb_entropy``) to 94 s (``tb_regs``) each
-
-The Verilator runtime objects were compiled again in every build of that
-run, because the copies kept an older time than the model's makefile. With
-that fixed, a build of ``tb_entropy`` took 8 s against 37 s and one of
-``tb_keystore`` 45 s against 69 s, a saving of about 25 s in each of the 16
-builds. The unit benches other than ``tb_seq``, ``tb_core``, ``tb_mont`` and
-``tb_top`` run for 0 to 22 s each, so their builds cost more than their
-runs. They are already compiled at ``-O0``.
-
-The runs that had ended took the processor times below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Run
-     - Processor time
-   * - ``tb_seq``, each of four parts
-     - 194 s to 266 s
-   * - ``tb_core``, six parts of eight
-     - 347 s to 771 s
-   * - ``tb_mont``, each of three runs
-     - 95 s to 106 s
-   * - six top-level scripts
-     - 280 s to 731 s
-   * - the other unit benches
-     - 0 s to 22 s each
-
-The top-level bench ran at about 2,650 cycles a second under Verilator,
-against about 4,200 on the previous release. At that rate the default set,
-which the verification plan puts at about 35 million cycles (section
-Running), takes up to about 220 minutes of processor time. The ECC scripts
-run here took fewer cycles than that plan gives, so the figure is an upper
-bound. The eight parts of ``tb_core`` take about 80 minutes, and the whole
-set up to about 360 with its builds. Processes that share cores and caches
-run slower per processor second, so the load may account for part of the
-difference from the previous release. No figure was taken on an idle
-machine.
-
-Inside ``make check`` the CI set would add the processor time of the whole set
-less the runs left out above. The rest of ``make check`` takes the processor
-times below. They were measured one target at a time on this release, except
-where the table says otherwise.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Part of ``make check``
-     - Processor time
-   * - ``lint`` and ``elab``
-     - 12 s and 1 s
-   * - ``test-top``
-     - about 75 minutes, estimated from two of its four simulations, which
-       ran 10.4 million cycles in 1,330 s (about 7,800 cycles a second)
-   * - ``test-seq``, ``test-mont``
-     - 886 s, 363 s
-   * - the other nine unit tests
-     - 21 s in all
-   * - ``mutants``
-     - not measured on this release, about 69 minutes by the estimate of
-       the previous one, 39 of them in the three equivalence proofs
-   * - ``formal-ci``
-     - 1,967 s in the task summary of the last clean-clone run of ``make
-       check``, 705 s of it in the longest task
-
-Without coverage these parts add up to about 200 minutes, 25 minutes on 8
-processors, which agrees with the 1,504 s of the last clean-clone run. With
-the CI set at up to about 250 minutes, ``make check`` needs up to about 450
-minutes of processor time, about 56 minutes on 8 processors with every slot
-busy,
-against the half hour that it aims at. The longest chain of jobs is shorter:
-the build of ``tb_top`` and then the longest script kept (``dh_large``, about
-18 minutes here) take about 25 minutes, so the processor time bounds the
-run. ``make check`` with the coverage target inside was started once on this
-release and stopped after 22 minutes, before its end, with no failure until
-then. In it the builds of ``tb_alu``, ``tb_dma``, ``tb_qmgr`` and
-``tb_keystore`` took 33 s to 49 s against 57 s to 69 s in the whole set's
-run, with the runtime objects compiled once.
-
-Running
-=======
-
-``make coverage`` leaves the report in ``build/cov/report.txt`` and ``make
-coverage-ci`` in ``build/cov_ci/report.txt``. The last line is ``coverage
-PASS`` or ``coverage FAIL`` with the totals and the reasons, and the target
-fails with it. A test or script that fails, a build that stops, a
-run that ends without its closing line or leaves no data, a missing report
-section or coverage data, a stale exclusion and an unmet cover point that the
-known-issues list does not name each fail the target. The coverage of the
-runs that did finish is still merged and reported. ``LONG=1`` adds the long
-sets of every bench.
-
-The report also gives the wall and processor time of every build and run and
-the wall time of the whole target, and that of ``make coverage`` adds the
-rank table (section CI set). Processor times are the sum over the
-process and its children, so a loaded machine changes them far less than
-wall times.
+The figures of this release are given in the verification plan (section
+Running), with the processor time of ``make check``.
