@@ -195,7 +195,7 @@ Branch     Each arm of an ``if`` (the ``else`` arm counts even where it is not
 =========  ====================================================================
 
 Continuous assignments carry no line point, so a file of instances and
-assignments alone (``ipk_top.sv``) and the packages have no figures, while the
+assignments alone and the packages have no figures, while the
 arms of a ``?:`` in an assignment count as branches. Assertions carry no
 points, but the shadow registers that some assertions read are ordinary logic
 and are counted. The limit is 90 % for each measure over the whole RTL.
@@ -273,8 +273,9 @@ Reading the report
 The last line of the report is ``coverage PASS`` or ``coverage FAIL`` with
 the totals and the reasons, and the target fails with it. A run that leaves
 no data, a missing report section or coverage data, a stale exclusion, a
-total below the limit and an unmet cover point that the known-issues list
-does not name each fail the target. A test that fails stops ``make test``
+total below the limit, a file with an ``always`` block but no points (which
+no run reached) and an unmet cover point that the known-issues list does
+not name each fail the target. A test that fails stops ``make test``
 first, so the coverage target does not run on a failed set.
 
 The report gives the processor time of every build and run. With

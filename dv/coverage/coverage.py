@@ -446,6 +446,12 @@ def main():
         reasons.append(f"lines below {args.limit:g}%")
     if arm_percent < args.limit:
         reasons.append(f"branches below {args.limit:g}%")
+    # A file with processes always has points, so none means no run reached it
+    unmeasured = [source for source, _, _, line_total, _, arm_total in rows
+                  if line_total == 0 and arm_total == 0
+                  and any(re.match(r"\s*always", text) for text in sources[source])]
+    if unmeasured:
+        reasons.append(f"no points in {' '.join(unmeasured)}")
     if stale:
         reasons.append("stale exclusions")
     if no_data:
