@@ -134,42 +134,56 @@ Build options
 Verilator ran the top-level bench about three times slower than the
 simulator. A profile of ``tb_top`` on rsa_crt_large showed about a third of
 the time in the Verilator runtime's shift of wide vectors, called from the
-carry-save trees of the sixteen PEs, which shift 128-bit sums by one bit.
-The options below were measured on one build of ``tb_top`` and one run of
-rsa_crt_large (890,136 cycles to the point at which all runs were stopped
-by the same assertion, section Results), at a load average of 28 to 38 on
-the 8 processors, so the processor times are good to about 20 %.
+partial-product rows of the PEs' multipliers (``ipk_mul64``), which shift
+a 72-bit operand by a constant for every row.
+The options below were measured on builds of ``tb_top`` and runs of
+rsa_crt_large, at a load average of 25 to 45 on the 8 processors. The runs
+of the earlier tree stopped at cycle 890,136 on an assertion that Verilator
+mis-sampled (since rewritten), and the others ran to the end at cycle
+892,110. Because the load changed the processor time by up to a fifth, each
+option was run beside the one it is compared with, as the last column says.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 12 14 34
 
    * - C++ options of the long benches
      - Build
      - Run
-     - Rate (cycles/s)
+     - Compared with
    * - ``-O1`` (used)
      - 285 s
-     - 279 s
-     - 3,190
+     - 279 s, 322 s, 331 s
+     - three windows of load
    * - ``-O2``
      - 686 s
      - 278 s
-     - 3,200
-   * - ``-O1`` with the runtime's inline functions inlined
-       (``-finline-small-functions``, ``max-inline-insns-single=1000``)
+     - ``-O1`` at 279 s
+   * - ``-O1 -finline-small-functions``,
+       ``max-inline-insns-single=1000``
      - 258 s
      - 335 s
-     - 2,660
+     - ``-O1`` at 279 s in a lighter window
+   * - ``-O1 -finline-small-functions``, ``max-inline-insns-single=2000``,
+       ``large-function-growth=1000``, ``inline-unit-growth=1000``
+     - 426 s
+     - 409 s
+     - ``-O1`` at 322 s
+   * - ``-O1`` without coverage points
+     - 266 s
+     - 270 s
+     - ``-O1`` at 331 s
 
 ``-O2`` more than doubled the build and left the run as it was, because the
-wide shift is a runtime function that neither level inlines. The inlining
-options moved it into its caller without removing the call. ``--x-assign``
-and ``--x-initial`` keep their defaults (``fast`` and ``unique``), because
+wide shift is a runtime function that neither level inlines. The stronger
+inlining moved it into the PE functions, where the profile no longer shows
+it, but the larger code ran about a quarter slower. The coverage points cost
+about a fifth of the run, so Verilator without them is still about 2.4
+times slower than the simulator. ``-O1`` is kept. ``--x-assign`` and
+``--x-initial`` keep their defaults (``fast`` and ``unique``), because
 ``unique`` is what lets ``+verilator+rand+reset+2`` randomize the initial
-state and neither changes the rate. Every bench needs ``--timing`` (section
-Builds and runs). The big benches are built once and shared by all their
-runs.
+state. Every bench needs ``--timing`` (section Builds and runs), and every
+bench is built once and shared by all its runs.
 
 Counting
 ========
