@@ -1134,8 +1134,9 @@ otherwise.
      - 150 to 180
      - 29 million cycles at 2,700 to 3,200 a second
    * - ``tb_core``, eight parts
-     - about 80
-     - previous release, 347 s to 771 s a part
+     - about 60 to 80
+     - 436 s for part 1 (30 job pairs) on this tree, 347 s to 771 s a part
+       on the previous release
    * - ``tb_seq``, four parts, and ``tb_mont``, three runs
      - about 20
      - previous release
