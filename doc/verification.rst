@@ -1114,8 +1114,11 @@ simulator, and the same build without coverage points at about 3,300 in the
 same hours, so the points cost about a fifth. The default set took 23.8
 million cycles in the 69 scripts that had ended in a run of the simulator
 on this tree, and the eight others took about 5 million on the previous
-release, so the set needs about 29 million cycles, 150 to 180 minutes of
-processor time under Verilator with coverage.
+release, so the set needs about 29 million cycles. In the run of ``make
+coverage`` on this tree, dh_large, x25519_force_sweep, queues_ring_4096 and
+ecdsa_p256 ran at 3,370 to 3,640 cycles a second once the load had fallen
+below 10, so the set takes 135 to 180 minutes of processor time under
+Verilator with coverage.
 
 The processor time of ``make check`` with coverage inside is estimated
 below from its parts, because the target was not run whole on this
@@ -1131,8 +1134,8 @@ otherwise.
      - Processor time (min)
      - Source
    * - ``test-top``, 77 scripts under Verilator
-     - 150 to 180
-     - 29 million cycles at 2,700 to 3,200 a second
+     - 135 to 180
+     - 29 million cycles at 2,700 to 3,600 a second
    * - ``tb_core``, eight parts
      - about 60 to 80
      - 436 s for part 1 (30 job pairs) on this tree, 347 s to 771 s a part
@@ -1153,7 +1156,7 @@ otherwise.
      - about 69
      - previous release
    * - whole target
-     - about 380 to 410
+     - about 365 to 410
      -
 
 This is about twice the 200 minutes of processor time within which the
