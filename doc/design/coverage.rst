@@ -131,7 +131,7 @@ before it, so the splitter keeps such a pair in the part of its predecessor.
 Build options
 =============
 
-Verilator ran the top-level bench about three times slower than the
+Verilator ran the top-level bench two to three times slower than the
 simulator. A profile of ``tb_top`` on rsa_crt_large showed about a third of
 the time in the Verilator runtime's shift of wide vectors, called from the
 partial-product rows of the PEs' multipliers (``ipk_mul64``), which shift
