@@ -1146,23 +1146,26 @@ otherwise.
    * - Verilator builds of 15 benches
      - about 23
      - ``tb_top`` 312 s, ``tb_core`` 217 s and ``tb_seq`` 72 s on this tree
-   * - the other unit tests, lint, elab and the coverage report
+   * - the other unit tests and the coverage report
      - about 5
      -
-   * - ``formal-ci``
-     - about 33
-     - 1,967 s in the last clean-clone run
-   * - ``mutants``
-     - about 69
-     - previous release
+   * - ``formal-ci``, ``mutants``, ``lint`` and ``elab``
+     - about 64
+     - ``make -j8 -O check`` of the tree before coverage joined it took
+       8,823 s (147 min), of which its tests in the simulator took about 83
+       min (29 million top-level cycles at 7,800 a second, 15 min of
+       ``test-seq``, 6 of ``test-mont``)
    * - whole target
-     - about 365 to 410
+     - about 300 to 370
      -
 
-This is about twice the 200 minutes of processor time within which the
-target must stay for a machine of 2 processors to end it inside the 120
-minutes of continuous integration, and on 8 processors it takes about 50
-minutes against the half hour aimed at. The top-level scripts under
+This is 1.5 to 1.9 times the 200 minutes of processor time within which
+the target must stay for a machine of 2 processors to end it inside the 120
+minutes of continuous integration, and on 8 processors it takes 40 to 45
+minutes against the half hour aimed at. That run of the earlier tree took
+66 minutes of wall time at a load average of 25 to 45 and failed, because
+three sequencer proofs of ``formal-ci`` and the run of mutant M30 passed
+their wall-clock limits, so its formal share is a lower bound. The top-level scripts under
 Verilator and the eight parts of ``tb_core`` take about 60 % of it.
 
 The 50-key scripts of the long set are split into parts of five or ten
