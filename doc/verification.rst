@@ -1117,7 +1117,8 @@ on this tree, and the eight others took about 5 million on the previous
 release, so the set needs about 29 million cycles. In the run of ``make
 coverage`` on this tree, dh_large, x25519_force_sweep, queues_ring_4096 and
 ecdsa_p256 ran at 3,370 to 3,640 cycles a second once the load had fallen
-below 10, so the set takes 135 to 180 minutes of processor time under
+below 10, and the 73 scripts that had ended when that run was stopped took
+7,889 s, so the set takes 135 to 180 minutes of processor time under
 Verilator with coverage.
 
 The processor time of ``make check`` with coverage inside is estimated
