@@ -337,8 +337,8 @@ reads and the revised budgets gave the findings below.
 
 The review of the operand memory's held ALU writes, the result writer's
 yield to the ALU lane and the X25519 product of the doubled X values gave the
-findings below. The fixes of rows 23, 24 and 26 are not built in this
-release, and the known-issues list names each.
+findings below. The fixes of rows 23, 24 and 26 were built in the release
+after it, and row 25 stays in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -360,16 +360,16 @@ release, and the known-issues list names each.
        went past eight entries with the yield in 498 of 2,000 placements
        that stay within eight without it.
      - high
-     - Not built in this release. The yield must be bounded by the worst
-       number of blocked cycles per burst that the placement rules allow,
-       or be refused during a two-lane burst, and the bound checked against
-       the early start of a chained train. With the yield taken at up to two
-       words or one word the model goes past eight entries in 27 or 7 such
-       placements. The queue's overflow assertion held in every run
-       of the benches and scripts of this release.
-     - test-seq, test-top and the long scripts (overflow assertion of the
-       result writer); a directed two-lane case with the ALU lane on the
-       head's bank is planned
+     - The write queue writes the oldest word whose bank no read of the
+       cycle uses, so a blocked word no longer holds the words behind it,
+       and it yields to the ALU lane only while it holds one word. The cycle
+       model (``dv/mont/wq_model.py``) and a search over start banks reach
+       at most five of the eight entries. A word that finds the queue full
+       is dropped and ends the job with FAULT, so no wrong result can leave.
+       The depth is not proved for every program (known issues)
+     - test-mont (six placements of the cycle model with a busy ALU lane);
+       formal-mont ``wq_queue`` (unbounded), ``wq_order`` (depth 8) and
+       ``wq_room`` (depth 20); test-top ``wq_force``
    * - 24
      - An X25519 job with k = 4l' - 4 on the twist point u = 3, whose order
        is 4l', and an odd blinding word t reaches the point of order 2 as a
@@ -377,11 +377,15 @@ release, and the known-issues list names each.
        of the doubled X values is 0 while Z2 is not, and the job ends with
        FAULT although its result is correct.
      - medium
-     - Not built in this release. Blinding twist points with 8l' keeps the
-       product and the 320 steps unchanged, and a scan of the model found no
-       such case for it.
-     - a ``tb_core`` vector with this k, u = 3 and t = 1, 3 and 2^64 - 1,
-       expecting OK and the RFC 7748 result, is planned
+     - Twist points are blinded with 8·l' and curve points with 8·l as
+       before, so no clamped scalar doubles a ladder point into the point of
+       order 2 for any t. With 4·l' this happened exactly for odd t and
+       k - 4l' within 2^(e+1) of 0, where 2^e is the largest power of 2 that
+       divides t + 1. The blinded scalar stays below 2^320
+     - test-top ``x25519_twist_blinding`` (five of its jobs end with FAULT
+       on the ROM before the fix), ``x25519_order_corners``,
+       ``long_x25519_twist_blinding``; ``test_blinding_multipliers`` of the
+       model's self-test
    * - 25
      - A fault in the swap bit of one step, in the carry that gives it or in
        a held word of X0, moves the ladder onto another scalar with the pair
@@ -396,11 +400,10 @@ release, and the known-issues list names each.
        memory's parity does not cover, so a bit that flips there is written
        back with fresh parity.
      - low
-     - Not built in this release. The held word should keep the parity
-       formed at the ALU port and be checked when it is read through the
-       bypass or written back.
-     - a flip of a holding register in ``parity_injection`` of test-opmem
-       is planned
+     - The held word keeps the parity formed at the ALU port, is written
+       with it and is checked when it is written back
+     - test-opmem ``held_parity``; test-top ``held_flip`` (FAULT and nothing
+       written)
    * - 27
      - The X25519 count of the schedule table came from a program without
        the product of the doubled X values.
@@ -408,6 +411,62 @@ release, and the known-issues list names each.
      - The count was measured again on the merged program (131,714 cycles)
        and the table corrected.
      - test-seq (``tb_core``)
+
+The review of the plan for Ed25519 signing gave the findings below. The
+feature is not built in this release, whose engine answers UNSUPPORTED for
+both job types (Interface Specification, section Ed25519 job types), so each
+fix stands in the specification and the reference model, and the tests of the
+design are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 28
+     - A fault flips a bit of s after clamping, before A is computed from an
+       inline seed, or the sign bit of A_enc. A', A'_enc and S = r + k'·s'
+       agree with each other, so a plain verification passes, and with a
+       fault-free signature of the same message s follows from the two
+       signatures after a few hundred guesses.
+     - high
+     - The check hashes an inline seed again and compares s and the prefix,
+       and compares A_enc with the encoding of the point it uses. The
+       preparation of a slot hashes the seed twice and computes A twice
+     - model self-test ``test_ed25519`` (FAULT for a changed s, A_enc or A);
+       forced faults in the design's benches not yet written
+   * - 29
+     - Two bits of a message-region word flip between the nonce hash and the
+       challenge hash, which one parity bit per word misses, or a fault hits
+       the register that holds r. R and S use one r while k comes from
+       another message, and the signature verifies for that message, so s
+       follows from two signatures.
+     - medium
+     - The message is read once, and the check hashes the prefix and the
+       message again and requires the r that was used
+     - model self-test ``test_ed25519``; forced message and r faults in the
+       design's benches not yet written
+   * - 30
+     - ED25519_PUBKEY with an inline seed releases the A of a faulted
+       y-recovery, which need not lie on the curve.
+     - medium
+     - A is checked on the curve and against its encoding before release
+     - model self-test ``test_ed25519`` (FAULT for a changed x or y of A);
+       a forced y-recovery fault in the design's benches not yet written
+   * - 31
+     - r = 0 or L - 1 mod L (also S, k, or a clamped s such as 5L - 1) puts
+       a ladder output at infinity, y-recovery gives (0 : 0 : 0), and R_enc
+       becomes 32 zero bytes, so a valid job ends with FAULT.
+     - low
+     - Branch-free selects on constant-time zero tests give the identity
+       (encoded as 1) or the negated ladder input
+     - model self-test ``test_ed25519`` (corner scalars against the plain
+       group law and the cryptography package); the sequencer bench not yet
+       written
 
 Reviewed and found sound
 ========================

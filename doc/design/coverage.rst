@@ -8,15 +8,17 @@ Measurement
 ===========
 
 Line and branch coverage of the RTL is taken from the runs of ``make test``.
-Under that target every bench that Verilator can run is built by Verilator
-5.052 with line coverage points (``--coverage-line --assert --timing``), in
-place of the simulator, which counts no coverage. The runs keep the
-generated vectors, scripts, seeds, plusargs and log checks of the tests, and
-every log is judged by ``tools/check_sim_log.py`` as it is under the
-simulator. ``make coverage`` depends on ``make test``, merges the data that
-its runs wrote with ``verilator_coverage`` and judges it with
-``dv/coverage/coverage.py``. Both are part of ``make check``, so no case is
-simulated twice for coverage.
+The runs of the coverage set (section Coverage set) are built by Verilator
+5.052 with line coverage points (``--coverage-line --assert --timing``) in
+place of the simulator, which counts no coverage, and every other run of
+``make test`` runs once in the simulator. The runs keep the generated vectors,
+scripts, seeds, plusargs and log checks of the tests, and every log is judged
+by ``tools/check_sim_log.py`` under either simulator. ``make coverage``
+depends on ``make test``, merges the data that the coverage runs wrote with
+``verilator_coverage`` and judges it with ``dv/coverage/coverage.py``, and it
+judges the cover points from the logs of every top-level script. Both are part
+of ``make check``, so no case is simulated twice. With ``COV_ALL=1`` every run
+of ``make test`` is a coverage run, which is the whole set.
 
 The runs are divided between the two simulators as listed below.
 
@@ -27,12 +29,19 @@ The runs are divided between the two simulators as listed below.
    * - Runs
      - Simulator
      - Target
-   * - every unit bench, the sequencer and core benches, the array benches
-       (``tb_mont``, ``tb_mont_fv``) and every default script of ``tb_top``
+   * - the coverage set (``COV_TOP_RUNS`` and ``COV_UNIT_RUNS`` in
+       ``dv/coverage/unit.mk``)
      - Verilator with coverage
      - ``make test``
+   * - every other run of ``make test``
+     - the simulator
+     - ``make test``
+   * - every run of ``make test``, the array's proof bench ``tb_mont_fv``
+       excepted
+     - Verilator with coverage
+     - ``make coverage COV_ALL=1``
    * - the proof benches (``tb_fv_seq``, ``tb_fv_keystore``, ``tb_fv_qmgr``,
-       ``tb_fv_thread_m18``, and ``tb_mont_fv`` again)
+       ``tb_fv_thread_m18``, ``tb_mont_fv``)
      - the simulator
      - ``make formal-ci``, ``make formal``
    * - the mutant runs
@@ -45,10 +54,31 @@ The runs are divided between the two simulators as listed below.
      - the simulator
      - that target
 
-Every bench of ``make test`` runs in Verilator, so no bench is left to the
-simulator for want of support. A bench is kept within what both simulators
-accept, because the mutant runs and the single tests still use the
-simulator.
+Every bench of ``make test`` runs in Verilator under ``COV_ALL=1``, so no
+bench is left to the simulator for want of support. ``tb_mont_fv`` takes its
+reset from a counter that its proof assumes to start at zero, so it fails
+from a random initial state and runs in ``formal-ci`` only.
+
+Coverage set
+============
+
+Verilator runs the top-level bench two to three times slower than the
+simulator (section Build options), so running every test under coverage
+would take ``make check`` to about 300 to 370 minutes of processor time. The
+coverage set therefore holds the runs that reach the points, and the others
+run in the simulator. It was chosen from the rank table of the whole set
+(section Reading the report), which named 20 of 82 runs as reaching every
+point that the 82 reach, in 1,841 s of their 7,934 s of processor time. The
+set holds those runs less ``top_dh_large`` (908 s for nine points of its
+own), the unit benches named there, the sequencer feature runs, and the
+scripts and benches that joined after that table, which have no rank yet
+(``store_flip``, ``x25519``, ``wq_force``, ``held_flip``,
+``ed25519_formats``, ``tb_sha512``). The sequencer and array benches were not
+ranked, because their runs had not ended, and they run in the simulator. The
+figures of the set are therefore below those of the whole set by the points
+that only ``top_dh_large``, ``tb_seq``, ``tb_core`` and ``tb_mont`` reach.
+A run joins the set again when a whole-set rank table shows that it reaches
+points that the set does not.
 
 Points are switched off in testbench and proof files
 (``dv/coverage/coverage.vlt``), so only the RTL is counted. The report is
