@@ -43,7 +43,10 @@ top-run-%: top-list top-build
 # Every part must give each count group the same two counts. The comparison
 # is judged as a bench log whose one case is the script split.
 .SECONDEXPANSION:
-top-counts-%: $$(addprefix top-run-,$$(filter $$*_part%,$$(TOP_RUNS)))
+# The pattern's own % would take the stem before the second expansion, so the
+# parts are matched through TOP_PERCENT.
+TOP_PERCENT := %
+top-counts-%: $$(addprefix top-run-,$$(filter $$*_part$$(TOP_PERCENT),$$(TOP_RUNS)))
 	awk -v test=$* -v parts=$(words $(filter $*_part%,$(TOP_RUNS))) ' \
 	  /^  counts / { group = $$2; sub(/:$$/, "", group); seen[group]++; jobs[group] += $$3; \
 	    sub(/,$$/, "", $$6); sub(/,$$/, "", $$8); \
