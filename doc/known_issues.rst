@@ -26,7 +26,7 @@ The cases below fail and stay in their benches.
    * - ``tb_core: ladder_step``
      - The P-256 ladder step of ``make test-seq`` takes 393 cycles, against
        its limit of 380 and the assembler's 375 (see the P-256 row below).
-       The other sizes print 344 cycles at s = 3, 756 at s = 6 and 998 at
+       The other sizes print 347 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
 
 
@@ -134,25 +134,21 @@ make target that measured it.
        tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ladder step within 380 cycles
      - 393 cycles at s = 4 (``make test-seq``, ``tb_core``), against 375 in
-       the assembler's schedule, so the step check fails while the signature
-       meets its limit. A signature takes 146,618 execute cycles with an
-       inline key and 144,418 with KEY_SLOT, and from the doorbell to the
-       record 148,580 to 149,040 and 145,848 to 145,884 cycles
-       (``ecdsa_timing`` of ``make test-top``), against 150,000. The margin
-       of an inline key is 960 cycles. The previous state of this release
-       took 488 cycles per step and 179,138 to 179,598 cycles per signature.
-       The step lost about 100 cycles to trains that waited for the ALU
-       lane to go quiet, because they wrote registers the lane had read,
-       and the rest to ALU beats that waited for banks. The products now go to registers
-       the lane has not read, the operand memory holds an ALU write that
-       loses its bank to the array and shares ALU reads of one word, the
-       array's result writer yields a bank to the lane for one cycle, and
-       one doubling per step became a product by a constant. What remains
-       above the schedule is ALU reads that lose their bank to the feeder's
-       reads, which the schedule does not model, about 70 refused read
-       requests per step. The measured step also moves by up to 12 cycles
-       with the start banks that the assembler chooses, which depend on
-       every program, so a change to any program can move it.
+       the assembler's schedule, after a further attempt in this release, so
+       the step is listed as a miss. The signature meets its limit: 146,618
+       execute cycles with an inline key, and from the doorbell to the
+       record 148,580 to 149,040 cycles with an inline key and 145,848 to
+       145,884 with KEY_SLOT (``ecdsa_timing`` of ``make test-top``),
+       against 150,000. In a trace the ALU lane loses about 100 read
+       requests a step, 65 of them to the feeder, which reads two banks in
+       every cycle of a train while an ALU beat needs four. About 17 of the
+       roughly 75 cycles that the lane loses each step lie on the step's
+       path. Reads that run one to three beats ahead on each port left the
+       step at 395 cycles, and only a lane whose reads never lose to the
+       feeder reached 376, so 380 needs more banks or feeder reads timed
+       apart from the lane. Start banks now depend on each program's own
+       code alone (``test-seq-banks``), so a change to another program no
+       longer moves the step.
    * - Sequencer timing proof of the ladder
      - Bounded. ECDSA_SIGN (inline and slot key) and ECDH at P-192 and
        X25519 are proved into the third ladder step, that is two of 256 and
@@ -161,19 +157,37 @@ make target that measured it.
        formal-seq``). The whole committed job would need about 45 GB in the
        bounded check. ECDSA_VERIFY, GEN_POINT jobs, the ECDH slot path,
        MODEXP, MODINV and SLOT_PREP are not in the proof. Every task of
-       ``make formal-seq`` passed on the merged ROM of this release with the
-       result writer's yield allowed up to four queued words, and the planted
-       branch was found. After the yield was limited to a single queued word,
-       rsa, ecdsa, ecdsa_slot, ecdh, ecdsa_cut, ecdh_cut, x25519 and
-       x25519_cut were run again and passed, leak found the planted branch,
-       and rsa_slot and
-       ecdsa_slot_cut were not run again (formal proofs document, section
+       ``make formal-seq`` passed on the committed ROM of this release and
+       the planted branch was found (formal proofs document, section
        Sequencer Timing Isolation).
 
 Features not yet built
 ----------------------
 
-Every feature of the specification is built in this release.
+The features below are specified but not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - State
+   * - ED25519_SIGN and ED25519_PUBKEY
+     - The format, the slot layout, the policy bits and the checks are
+       specified (Interface Specification, section Ed25519 job types), and the
+       reference model computes both job types. The engine checks their
+       descriptors and answers UNSUPPORTED (``ed25519_formats`` of ``make
+       test-top``). The hash core ``ipk_sha512`` is built and tested alone
+       (``make test-sha512``, SHA-512 Core document), but no ALU lane holds it
+       yet, and the stream packing mode of the DMA, BSWAP, the message region,
+       the Ed25519 slot type and the programs are not built.
+   * - ``ipk_sha512`` in the whole design
+     - The core has its own file list, ``rtl/ipk_sha512.f``, because no unit
+       instantiates it yet and lint of the top would report its packages'
+       parameters as unused. ``make lint``, ``make elab``, ``make synth`` and
+       ``make pnr`` therefore do not cover it. It was linted, elaborated,
+       synthesized, laid out and proved equal alone, with ``RTL_LIST``
+       naming that list.
 
 Weaknesses
 ----------
@@ -186,31 +200,18 @@ The points below were found by reasoning or probes and have no failing test.
 
    * - Point
      - Detail
-   * - Depth of the result writer's queue with the yield to the ALU lane
-     - A queued result word gives its bank to an ALU request for one cycle
-       while the queue holds four words or fewer, and the array never
-       waits. No bound shows that the eight entries suffice when reads of
-       the next train then hold the head's bank, and a cycle model with
-       random start banks goes past eight entries in 498 of 2,000
-       placements (design review, row 23). An overflow would lose or
-       overwrite a result word. The overflow assertion of the result writer
-       held in every run of this release, on the programs of the committed
-       ROM, whose access pattern is fixed by the public lengths. Without the
-       yield a P-256 signature takes 153,060 to 153,520 cycles from the
-       doorbell to the record (``ecdsa_timing`` of ``make test-top``), so
-       the yield stays until its bound is derived.
-   * - False FAULT of X25519 for a crafted scalar on the twist
-     - With k = 4l' - 4, where 4l' is the order of the twist group, the
-       twist point u = 3 and an odd blinding word, a doubled point of the
-       ladder is the point of order 2, so the product of the doubled X
-       values is 0 while Z2 is not and the job ends with FAULT although its
-       result is correct (design review, row 24). The status then depends on
-       the blinding word. Blinding twist points with 8l' would avoid it and
-       is not built.
-   * - Parity of held ALU writes
-     - A word held for a bank in the operand memory sits in a register that
-       parity does not cover, so a bit that flips there is written back with
-       fresh parity (design review, row 26).
+   * - Depth of the result writer's queue
+     - The write queue writes the oldest word whose bank no read of the
+       cycle uses and yields to the ALU lane only while it holds one word.
+       Its eight entries are not proved enough for every program. The cycle
+       model (``dv/mont/wq_model.py``) and a search over start banks reach
+       at most five entries, the array bench at most three, and
+       ``wq_room`` of ``make formal-mont`` proves room only for 20 cycles
+       from reset (a run to 48 cycles did not end within 30 minutes). A
+       word that finds the queue full is dropped and ends the job with
+       FAULT with nothing written (``wq_force`` of ``make test-top``), so an
+       overflow cannot release a wrong result, but it would end a valid job
+       with FAULT.
    * - A fault in m before verify-after-sign of RSA_CRT copies it
      - The check reduces m without R^2 and with n0' derived again and
        checked, so a change of R^2, of n0' or of the prepared area of a slot
@@ -283,12 +284,11 @@ The points below were found by reasoning or probes and have no failing test.
      - Only the behavioral array model can corrupt a result word, so the
        forced ladder faults run in ``tb_seq`` and not in ``tb_core``.
    * - Force times of ``x25519_order4_force``
-     - The force holds the array's write data at fixed cycles after the busy
-       poll, read from a write trace. A change of the X25519 program, the
-       array or the operand memory moves the ladder's writes, and the force
-       can then land on other words, where another check gives the expected
-       FAULT without the product of the doubled X values being tested. The
-       times must be read again from a trace after such a change.
+     - The force waits for the thread's fetch of ``x25519_step``, so a change
+       of the program before the ladder no longer moves it. Its offsets
+       within the step (291 and 281 cycles) were read from a write trace
+       (``+fetch_trace=420``) and move with a change of the ladder step, the
+       array or the operand memory, where they must be read again.
    * - Schedule estimate of the ECC programs
      - The assembler's array model follows the array's scheduler, and its
        RSA_CRT, MODEXP, DH, MODINV and X25519 estimates lie within about
