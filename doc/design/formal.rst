@@ -1003,57 +1003,33 @@ same properties as concurrent assertions. It passed with seed 1. The jobs
 ended at cycle 2,528 (DH), 5,768 and 4,902 (RSA_CRT with an inline and a slot
 key), 83,126 and 81,916 (ECDSA_SIGN), 80,091 (ECDH) and 48,940 (X25519).
 
-The ECC tasks, the X25519 tasks and leak were run again after the ladder
-step of the ECC programs took new registers and moved its XSWAP to the end
-of the step, and after the bank allocation of every program changed, with
-the commands of ``make formal-seq``, at most two at a time beside
-simulations, at a load average of about 35, and rsa and ecdsa_slot followed. The results are
-listed below. fixed, stalls, abort, bmc, rsa_slot and ecdsa_slot_cut were not
-run on this ROM.
-On it the step's XSWAP follows its last additions, so the ECDSA_SIGN pair of
-``tb_fv_seq`` loads the swap at cycles 1,365, 1,650 and 1,937, one step every
-285 or 287 cycles, and the jobs of the bench end at cycle 2,255 (DH), 5,047
-and 4,520 (RSA_CRT), 78,105 and 77,471 (ECDSA_SIGN), 76,091 (ECDH) and
-47,390 (X25519), with 6,605, 5,971, 4,591 and 6,570 on the ROM of the _cut
-tasks, each inside its end bound.
+On the committed ROM of the release after it, with start banks allocated per
+program and twist points blinded with 8·l', every task of ``make formal-seq``
+but those of ``formal-ci`` was run with the commands of the target, each in
+its own build folder, three at a time beside simulations and a synthesis run,
+at a load average of 6 to 14. fixed, stalls, abort and bmc run in
+``formal-ci``. The results are listed below. The pair bench ``tb_fv_seq``
+ended its jobs at cycle 2,255 (DH), 5,047 and 4,520 (RSA_CRT with an inline
+and a slot key), 78,105 and 77,471 (ECDSA_SIGN), 76,091 (ECDH) and 48,392
+(X25519), and at 6,605, 5,971, 4,591 and 6,630 on the ROM of the _cut tasks,
+each inside its end bound. The X25519 swap loads fall at cycles 3,082, 3,214,
+3,347, 3,480 and 3,613.
 
 ============== ======= ============================== =========
 Task           Depth   Result                         Wall time
 ============== ======= ============================== =========
-rsa            5,600   pass                           504 s
-ecdsa          2,300   pass                           550 s
-ecdsa_slot     1,100   pass                           343 s
-ecdsa_cut      7,750   pass                           950 s
-ecdh           1,600   pass                           786 s
-ecdh_cut       5,200   pass                           796 s
-x25519         3,700   pass                           461 s
-x25519_cut     6,900   pass                           591 s
-leak           1,000   fails at frame 360, as needed  552 s
+rsa            5,600   pass                           481 s
+rsa_slot       4,800   pass                           437 s
+ecdsa          2,300   pass                           343 s
+ecdsa_slot     1,100   pass                           301 s
+ecdh           1,600   pass                           384 s
+x25519         3,700   pass                           396 s
+ecdsa_cut      7,750   pass                           518 s
+ecdsa_slot_cut 6,550   pass                           461 s
+ecdh_cut       5,200   pass                           407 s
+x25519_cut     6,900   pass                           488 s
+leak           1,000   fails at frame 732, as needed  338 s
 ============== ======= ============================== =========
-
-On the merged ROM of this release, with the X25519 product of the doubled X
-values and the operand memory's held ALU writes, every task of ``make
-formal-seq`` passed with the result writer's yield allowed up to four queued
-words, four at a time beside simulations, and leak found the planted
-branch. After the yield was limited to a single queued word, the tasks
-below were run again, four at a time at a load average of about 30. rsa_slot
-was stopped when it had just started, and ecdsa_slot_cut was not run again.
-The tasks of ``make formal-ci`` ran in the clean-clone runs of ``make
-check``.
-
-============== ============================== =========
-Task           Result                         Wall time
-============== ============================== =========
-rsa            pass                           1,336 s
-ecdsa          pass                           971 s
-ecdsa_slot     pass                           963 s
-ecdsa_cut      pass                           1,592 s
-ecdh           pass                           873 s
-ecdh_cut       pass                           1,163 s
-x25519         pass                           425 s of processor time
-x25519_cut     pass                           603 s
-leak           fails at frame 732, as needed  315 s, alone
-============== ============================== =========
 
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
