@@ -1003,7 +1003,7 @@ same properties as concurrent assertions. It passed with seed 1. The jobs
 ended at cycle 2,528 (DH), 5,768 and 4,902 (RSA_CRT with an inline and a slot
 key), 83,126 and 81,916 (ECDSA_SIGN), 80,091 (ECDH) and 48,940 (X25519).
 
-On the committed ROM of the release after it, with start banks allocated per
+On the committed ROM of this release, with start banks allocated per
 program and twist points blinded with 8·l', every task of ``make formal-seq``
 but those of ``formal-ci`` was run with the commands of the target, each in
 its own build folder, three at a time beside simulations and a synthesis run,
