@@ -6,10 +6,11 @@ module ipk_mont_wq
   import ipk_pkg::OPMEM_AW;
   import ipk_pkg::OPMEM_BANK_W;
 #(
-    parameter int unsigned WORD_W = 64,
-    parameter int unsigned ADDR_W = OPMEM_AW,
-    parameter int unsigned DEPTH  = 8,
-    parameter int unsigned LANE_W = 6
+    parameter  int unsigned WORD_W = 64,
+    parameter  int unsigned ADDR_W = OPMEM_AW,
+    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned LANE_W = 6,
+    localparam int unsigned BANKS  = 1 << OPMEM_BANK_W
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -17,9 +18,8 @@ module ipk_mont_wq
     input  logic                          i_push,
     input  logic [ADDR_W-1:0]             i_push_addr,
     input  logic [WORD_W-1:0]             i_push_data,
-    // Reads issued this cycle, whose banks take no write
-    input  logic [       1:0]             i_rd_valid,
-    input  logic [       1:0][ADDR_W-1:0] i_rd_addr,
+    // Banks read this cycle, one bit a bank, which take no write
+    input  logic [ BANKS-1:0]             i_rd_banks,
     // ALU lane requests of this cycle, which a lone word yields to
     input  logic [LANE_W-1:0]             i_lane_valid,
     input  logic [LANE_W-1:0][ADDR_W-1:0] i_lane_addr,
@@ -33,6 +33,7 @@ module ipk_mont_wq
 
   typedef logic [OPMEM_BANK_W-1:0] bank_t;
   typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [BANKS-1:0] banks_t;
 
   // ---------------------------------------------------------------------------
   // Entries, oldest at index 0
@@ -42,19 +43,19 @@ module ipk_mont_wq
   // entry is its age rank.
   localparam int unsigned CANDS = 3;
 
-  logic  [ DEPTH-1:0] valid_r;
-  addr_t              addr_r       [DEPTH];
-  logic  [WORD_W-1:0] data_r       [DEPTH];
-  logic  [ DEPTH-1:0] pick;
-  logic  [ DEPTH-1:0] shift;
-  logic  [ DEPTH-1:0] valid_kept;
-  logic  [ DEPTH-1:0] load;
-  logic  [ DEPTH-1:0] valid_nxt;
-  addr_t              addr_nxt     [DEPTH];
-  logic  [WORD_W-1:0] data_nxt     [DEPTH];
-  logic               lane_wants;
-  logic               yield;
-  logic               yield_r;
+  logic   [ DEPTH-1:0] valid_r;
+  addr_t               addr_r       [DEPTH];
+  logic   [WORD_W-1:0] data_r       [DEPTH];
+  logic   [ DEPTH-1:0] pick;
+  logic   [ DEPTH-1:0] shift;
+  logic   [ DEPTH-1:0] valid_kept;
+  logic   [ DEPTH-1:0] load;
+  logic   [ DEPTH-1:0] valid_nxt;
+  addr_t               addr_nxt     [DEPTH];
+  logic   [WORD_W-1:0] data_nxt     [DEPTH];
+  logic                lane_wants;
+  logic                yield;
+  logic                yield_r;
 
   // ---------------------------------------------------------------------------
   // Write candidates
@@ -63,17 +64,19 @@ module ipk_mont_wq
   // bank and candidate 2 the oldest entry outside both banks. The two reads
   // of a cycle hold at most two banks, so the oldest entry whose bank is free
   // is always the first free candidate. The candidates are chosen from the
-  // next contents of the queue and registered, which keeps the search off
-  // the path from the reads to the write port.
-  logic  [ CANDS-1:0] cand_valid;
-  addr_t              cand_addr    [CANDS];
-  logic  [WORD_W-1:0] cand_data    [CANDS];
-  logic  [ CANDS-1:1] cand_valid_r;
-  logic  [ DEPTH-1:0] cand_sel_r   [CANDS];
-  addr_t              cand_addr_r  [CANDS];
-  logic  [WORD_W-1:0] cand_data_r  [CANDS];
-  logic  [ CANDS-1:0] free;
-  logic  [ CANDS-1:0] take;
+  // next contents of the queue and registered with their banks decoded to
+  // one bit a bank, which keeps the search and the bank compare off the path
+  // from the reads to the write port.
+  logic   [ CANDS-1:0] cand_valid;
+  addr_t               cand_addr    [CANDS];
+  logic   [WORD_W-1:0] cand_data    [CANDS];
+  logic   [ CANDS-1:1] cand_valid_r;
+  logic   [ DEPTH-1:0] cand_sel_r   [CANDS];
+  addr_t               cand_addr_r  [CANDS];
+  logic   [WORD_W-1:0] cand_data_r  [CANDS];
+  banks_t              cand_hot_r   [CANDS];
+  logic   [ CANDS-1:0] free;
+  logic   [ CANDS-1:0] take;
 
   assign cand_valid = {cand_valid_r, valid_r[0]};
 
@@ -87,11 +90,7 @@ module ipk_mont_wq
   end
 
   for (genvar k = 0; k < CANDS; k++) begin : g_free
-    bank_t bank;
-    assign bank = cand_addr[k][OPMEM_BANK_W-1:0];
-    assign free[k] = cand_valid[k]
-                  && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == bank))
-                  && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == bank));
+    assign free[k] = cand_valid[k] && !(|(cand_hot_r[k] & i_rd_banks));
   end
 
   // A word yields its bank to the ALU lane for one cycle, and only while it
@@ -179,9 +178,21 @@ module ipk_mont_wq
   // ---------------------------------------------------------------------------
   // Candidates of the next cycle
   // ---------------------------------------------------------------------------
-  logic  [DEPTH-1:0] outside  [CANDS];
-  logic  [DEPTH-1:0] first    [CANDS];
-  bank_t             cand_bank[CANDS];
+  logic   [DEPTH-1:0] outside  [CANDS];
+  logic   [DEPTH-1:0] first    [CANDS];
+  bank_t              cand_bank[CANDS];
+  banks_t             hot_nxt  [DEPTH];
+
+  function automatic banks_t hot(bank_t bank);
+    return banks_t'(1) << bank;
+  endfunction
+
+  // Banks decoded per entry, in parallel with the search
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      hot_nxt[i] = hot(addr_nxt[i][OPMEM_BANK_W-1:0]);
+    end
+  end
 
   always_comb begin
     cand_bank[0] = addr_nxt[0][OPMEM_BANK_W-1:0];
@@ -230,27 +241,34 @@ module ipk_mont_wq
       addr_r[i] <= addr_nxt[i];
       data_r[i] <= data_nxt[i];
     end
+    cand_hot_r[0] <= hot_nxt[0];
     for (int k = 1; k < CANDS; k++) begin
-      addr_t              addr;
-      logic  [WORD_W-1:0] data;
-      addr = '0;
-      data = '0;
+      addr_t               addr;
+      logic   [WORD_W-1:0] data;
+      banks_t              banks;
+      addr  = '0;
+      data  = '0;
+      banks = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        addr = addr | ({ADDR_W{first[k][i]}} & addr_nxt[i]);
-        data = data | ({WORD_W{first[k][i]}} & data_nxt[i]);
+        addr  = addr | ({ADDR_W{first[k][i]}} & addr_nxt[i]);
+        data  = data | ({WORD_W{first[k][i]}} & data_nxt[i]);
+        banks = banks | ({BANKS{first[k][i]}} & hot_nxt[i]);
       end
       cand_sel_r[k]  <= first[k];
       cand_addr_r[k] <= addr;
       cand_data_r[k] <= data;
+      cand_hot_r[k]  <= banks;
     end
     if (yield) begin
       addr_r[0]      <= addr_r[0];
       data_r[0]      <= data_r[0];
+      cand_hot_r[0]  <= cand_hot_r[0];
       addr_r[1]      <= i_push_addr;
       data_r[1]      <= i_push_data;
       cand_sel_r[1]  <= DEPTH'(2);
       cand_addr_r[1] <= i_push_addr;
       cand_data_r[1] <= i_push_data;
+      cand_hot_r[1]  <= hot(i_push_addr[OPMEM_BANK_W-1:0]);
     end
   end
 
@@ -288,9 +306,7 @@ module ipk_mont_wq
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      now_free[i] = valid_r[i]
-                 && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]))
-                 && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]));
+      now_free[i] = valid_r[i] && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       now_oldest[i] = now_free[i] && !taken;
       taken = taken || now_free[i];
     end
@@ -299,10 +315,12 @@ module ipk_mont_wq
   always_comb begin
     if (i_rst_n) begin
       f_packed : assert (((valid_r + DEPTH'(1)) & valid_r) == '0);
+      f_hot : assert (!valid_r[0] || (cand_hot_r[0] == hot(addr_r[0][OPMEM_BANK_W-1:0])));
       for (int k = 1; k < CANDS; k++) begin
         assert (cand_valid_r[k] == (|now_outside[k]));
         if (cand_valid_r[k]) begin
           assert (cand_sel_r[k] == now_first[k]);
+          assert (cand_hot_r[k] == hot(cand_addr_r[k][OPMEM_BANK_W-1:0]));
           for (int i = 0; i < DEPTH; i++) begin
             if (now_first[k][i]) begin
               assert ((cand_addr_r[k] == addr_r[i]) && (cand_data_r[k] == data_r[i]));
@@ -333,8 +351,7 @@ module ipk_mont_wq
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_valid |-> !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == o_wr_addr[OPMEM_BANK_W-1:0]))
-                  && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == o_wr_addr[OPMEM_BANK_W-1:0])))
+      o_wr_valid |-> !i_rd_banks[o_wr_addr[OPMEM_BANK_W-1:0]])
   else $error("write in a bank read in the same cycle");
 
   // The candidates give the oldest entry whose bank no read of the cycle uses
@@ -344,17 +361,15 @@ module ipk_mont_wq
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      oldest_free[i] = valid_r[i] && !taken
-                    && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]))
-                    && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]));
+      oldest_free[i] = valid_r[i] && !taken && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       taken = taken || oldest_free[i];
     end
   end
 
   a_oldest_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_rd_valid != 2'b11) || (i_rd_addr[0][OPMEM_BANK_W-1:0] != i_rd_addr[1][OPMEM_BANK_W-1:0]))
-      |-> (pick == oldest_free))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($countones(
+      i_rd_banks
+  ) <= 2) |-> (pick == oldest_free))
   else $error("write is not the oldest word whose bank is free");
 
   logic cand_match;
