@@ -33,7 +33,6 @@ module ipk_mont_wq
 
   typedef logic [OPMEM_BANK_W-1:0] bank_t;
   typedef logic [ADDR_W-1:0] addr_t;
-  typedef logic [BANKS-1:0] banks_t;
 
   // ---------------------------------------------------------------------------
   // Entries, oldest at index 0
@@ -43,19 +42,19 @@ module ipk_mont_wq
   // entry is its age rank.
   localparam int unsigned CANDS = 3;
 
-  logic   [ DEPTH-1:0] valid_r;
-  addr_t               addr_r       [DEPTH];
-  logic   [WORD_W-1:0] data_r       [DEPTH];
-  logic   [ DEPTH-1:0] pick;
-  logic   [ DEPTH-1:0] shift;
-  logic   [ DEPTH-1:0] valid_kept;
-  logic   [ DEPTH-1:0] load;
-  logic   [ DEPTH-1:0] valid_nxt;
-  addr_t               addr_nxt     [DEPTH];
-  logic   [WORD_W-1:0] data_nxt     [DEPTH];
-  logic                lane_wants;
-  logic                yield;
-  logic                yield_r;
+  logic  [ DEPTH-1:0] valid_r;
+  addr_t              addr_r       [DEPTH];
+  logic  [WORD_W-1:0] data_r       [DEPTH];
+  logic  [ DEPTH-1:0] pick;
+  logic  [ DEPTH-1:0] shift;
+  logic  [ DEPTH-1:0] valid_kept;
+  logic  [ DEPTH-1:0] load;
+  logic  [ DEPTH-1:0] valid_nxt;
+  addr_t              addr_nxt     [DEPTH];
+  logic  [WORD_W-1:0] data_nxt     [DEPTH];
+  logic               lane_wants;
+  logic               yield;
+  logic               yield_r;
 
   // ---------------------------------------------------------------------------
   // Write candidates
@@ -64,19 +63,18 @@ module ipk_mont_wq
   // bank and candidate 2 the oldest entry outside both banks. The two reads
   // of a cycle hold at most two banks, so the oldest entry whose bank is free
   // is always the first free candidate. The candidates are chosen from the
-  // next contents of the queue and registered with their banks decoded to
-  // one bit a bank, which keeps the search and the bank compare off the path
-  // from the reads to the write port.
-  logic   [ CANDS-1:0] cand_valid;
-  addr_t               cand_addr    [CANDS];
-  logic   [WORD_W-1:0] cand_data    [CANDS];
-  logic   [ CANDS-1:1] cand_valid_r;
-  logic   [ DEPTH-1:0] cand_sel_r   [CANDS];
-  addr_t               cand_addr_r  [CANDS];
-  logic   [WORD_W-1:0] cand_data_r  [CANDS];
-  banks_t              cand_hot_r   [CANDS];
-  logic   [ CANDS-1:0] free;
-  logic   [ CANDS-1:0] take;
+  // next contents of the queue and registered, which keeps the search off
+  // the path from the reads to the write port. The banks of the reads come
+  // registered from the feeder, so each compare is a bit select of them.
+  logic  [ CANDS-1:0] cand_valid;
+  addr_t              cand_addr    [CANDS];
+  logic  [WORD_W-1:0] cand_data    [CANDS];
+  logic  [ CANDS-1:1] cand_valid_r;
+  logic  [ DEPTH-1:0] cand_sel_r   [CANDS];
+  addr_t              cand_addr_r  [CANDS];
+  logic  [WORD_W-1:0] cand_data_r  [CANDS];
+  logic  [ CANDS-1:0] free;
+  logic  [ CANDS-1:0] take;
 
   assign cand_valid = {cand_valid_r, valid_r[0]};
 
@@ -90,7 +88,7 @@ module ipk_mont_wq
   end
 
   for (genvar k = 0; k < CANDS; k++) begin : g_free
-    assign free[k] = cand_valid[k] && !(|(cand_hot_r[k] & i_rd_banks));
+    assign free[k] = cand_valid[k] && !i_rd_banks[cand_addr[k][OPMEM_BANK_W-1:0]];
   end
 
   // A word yields its bank to the ALU lane for one cycle, and only while it
@@ -178,21 +176,9 @@ module ipk_mont_wq
   // ---------------------------------------------------------------------------
   // Candidates of the next cycle
   // ---------------------------------------------------------------------------
-  logic   [DEPTH-1:0] outside  [CANDS];
-  logic   [DEPTH-1:0] first    [CANDS];
-  bank_t              cand_bank[CANDS];
-  banks_t             hot_nxt  [DEPTH];
-
-  function automatic banks_t hot(bank_t bank);
-    return banks_t'(1) << bank;
-  endfunction
-
-  // Banks decoded per entry, in parallel with the search
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      hot_nxt[i] = hot(addr_nxt[i][OPMEM_BANK_W-1:0]);
-    end
-  end
+  logic  [DEPTH-1:0] outside  [CANDS];
+  logic  [DEPTH-1:0] first    [CANDS];
+  bank_t             cand_bank[CANDS];
 
   always_comb begin
     cand_bank[0] = addr_nxt[0][OPMEM_BANK_W-1:0];
@@ -241,34 +227,27 @@ module ipk_mont_wq
       addr_r[i] <= addr_nxt[i];
       data_r[i] <= data_nxt[i];
     end
-    cand_hot_r[0] <= hot_nxt[0];
     for (int k = 1; k < CANDS; k++) begin
-      addr_t               addr;
-      logic   [WORD_W-1:0] data;
-      banks_t              banks;
-      addr  = '0;
-      data  = '0;
-      banks = '0;
+      addr_t              addr;
+      logic  [WORD_W-1:0] data;
+      addr = '0;
+      data = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        addr  = addr | ({ADDR_W{first[k][i]}} & addr_nxt[i]);
-        data  = data | ({WORD_W{first[k][i]}} & data_nxt[i]);
-        banks = banks | ({BANKS{first[k][i]}} & hot_nxt[i]);
+        addr = addr | ({ADDR_W{first[k][i]}} & addr_nxt[i]);
+        data = data | ({WORD_W{first[k][i]}} & data_nxt[i]);
       end
       cand_sel_r[k]  <= first[k];
       cand_addr_r[k] <= addr;
       cand_data_r[k] <= data;
-      cand_hot_r[k]  <= banks;
     end
     if (yield) begin
       addr_r[0]      <= addr_r[0];
       data_r[0]      <= data_r[0];
-      cand_hot_r[0]  <= cand_hot_r[0];
       addr_r[1]      <= i_push_addr;
       data_r[1]      <= i_push_data;
       cand_sel_r[1]  <= DEPTH'(2);
       cand_addr_r[1] <= i_push_addr;
       cand_data_r[1] <= i_push_data;
-      cand_hot_r[1]  <= hot(i_push_addr[OPMEM_BANK_W-1:0]);
     end
   end
 
@@ -315,12 +294,10 @@ module ipk_mont_wq
   always_comb begin
     if (i_rst_n) begin
       f_packed : assert (((valid_r + DEPTH'(1)) & valid_r) == '0);
-      f_hot : assert (!valid_r[0] || (cand_hot_r[0] == hot(addr_r[0][OPMEM_BANK_W-1:0])));
       for (int k = 1; k < CANDS; k++) begin
         assert (cand_valid_r[k] == (|now_outside[k]));
         if (cand_valid_r[k]) begin
           assert (cand_sel_r[k] == now_first[k]);
-          assert (cand_hot_r[k] == hot(cand_addr_r[k][OPMEM_BANK_W-1:0]));
           for (int i = 0; i < DEPTH; i++) begin
             if (now_first[k][i]) begin
               assert ((cand_addr_r[k] == addr_r[i]) && (cand_data_r[k] == data_r[i]));
@@ -356,6 +333,9 @@ module ipk_mont_wq
 
   // The candidates give the oldest entry whose bank no read of the cycle uses
   logic [DEPTH-1:0] oldest_free;
+  logic             rd_few;
+
+  assign rd_few = ($countones(i_rd_banks) <= 2);
 
   always_comb begin
     logic taken;
@@ -367,9 +347,7 @@ module ipk_mont_wq
   end
 
   a_oldest_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($countones(
-      i_rd_banks
-  ) <= 2) |-> (pick == oldest_free))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_few |-> (pick == oldest_free))
   else $error("write is not the oldest word whose bank is free");
 
   logic cand_match;
