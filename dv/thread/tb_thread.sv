@@ -2294,7 +2294,7 @@ module tb_thread;
     cases.push_back('{8'h00, 8'h00, 64, 8, 13'h0, -1, "opcode 0x00"});
     cases.push_back('{8'h09, 8'h00, 64, 8, 13'h0, -1, "opcode 0x09"});
     cases.push_back('{8'h0F, 8'h00, 64, 8, 13'h0, -1, "opcode 0x0F"});
-    cases.push_back('{8'h14, 8'h00, 32, 8, 13'h0, -1, "opcode 0x14"});
+    cases.push_back('{8'h16, 8'h00, 32, 8, 13'h0, -1, "opcode 0x16"});
     cases.push_back('{8'h1F, 8'h00, 64, 8, 13'h0, -1, "opcode SLOT_PREP from a host"});
     cases.push_back('{8'h81, 8'h00, 64, 8, 13'h0, -1, "opcode 0x81"});
     cases.push_back('{8'h01, 8'h00, 64, 8, 13'h0001, -1, "reserved bit 19"});
