@@ -465,6 +465,15 @@ design are still to be written.
        group law and the cryptography package); the sequencer bench not yet
        written
 
+The review of the per-program start banks, the parity of held ALU writes,
+the blinding of X25519 twist points by 8·l' and the decoding of the Ed25519
+descriptors worked cases through each and found no fault. It checked that
+every register a secret can select keeps one start bank, that no scope's
+banks move when another program is added, that a held word is checked at
+write-back and when it is forwarded, that k + t·8·l' stays below 2^320 for
+every 64-bit t and never doubles a ladder point into the point of order 2,
+and that an Ed25519 descriptor reads nothing past itself before UNSUPPORTED.
+
 Reviewed and found sound
 ========================
 

@@ -64,32 +64,26 @@ make target that measured it.
        engine). At sixteen PEs the die and the array's ring are larger, and
        no layout checks the unit boundaries or the skew between units at
        that size.
-   * - Coverage in ``make check``
-     - Not joined in this release, after two attempts at the half hour.
-       ``make coverage-ci`` runs the CI set of coverage runs and fails on the
-       same conditions as ``make coverage``, but the set leaves out only
-       eighteen runs of the whole set, about 110 minutes of processor time,
-       because a run without data stays in it and the whole set had not
-       ended on this release (coverage closure document, section CI set).
-       By the processor times of this release (same document, section
-       Results), ``make check`` with it inside needs up to about 450 minutes
-       of processor time, about 56 minutes on 8 processors with every slot
-       busy, against the half hour that the CI set aims at. Its longest
-       chain of jobs takes about 25 minutes. ``make check`` with the
-       coverage target inside was started once on this release and stopped
-       after 22 minutes, before its end, with no failure until then, because
-       at a load average of 12 to 44 on the shared machine the whole
-       coverage set alone had not ended after 139 minutes. Because it never
-       ran to its end, it was kept out of ``make check``. The runs of the
-       whole set that had ended leave 22 lines and 36 branches unreached, so
-       a run still to end that reaches none of them can leave the CI set once
-       the whole set has ended.
+   * - Processor time of ``make check``
+     - Coverage is inside ``make check``. The runs of the coverage set are
+       Verilator builds with coverage, and the other runs of ``make test``
+       run once in the simulator (coverage closure document, section
+       Coverage set). A clean-clone run of ``.ci/run`` on 8 processors took
+       CHECK_WALL of wall time and CHECK_CPU minutes of processor time,
+       against the 200 minutes within which the target must stay so that a
+       machine of 2 processors ends it inside the 120 minutes of CI, and the
+       half hour on 8 processors that it aims at. Verilator runs the
+       top-level bench two to three times slower than the simulator,
+       because about a third of its time goes to the runtime's shifts of
+       wide vectors in the PE multipliers. The mutant runs each run their
+       unit's whole test, ``test-seq`` and ``test-mont`` included.
    * - Whole coverage set on this release
-     - ``make coverage`` was started once on this release and had not ended
-       after 139 minutes at ``-j5``, so this release has no whole-set figure.
-       The runs that had ended reach 99.4 % of the lines and 98.9 % of the
-       branches. The last whole run, on the previous release, measured 99.4 %
-       of lines and 98.8 % of branches.
+     - ``make coverage COV_ALL=1`` was not run to its end on this tree. On
+       an earlier tree of this release it was stopped after 83 minutes at
+       ``-j3`` with 82 runs ended, leaving four top-level scripts,
+       ``test-seq`` and ``test-mont`` unrun. The runs that had ended reach
+       99.4 % of the lines and 98.8 % of the branches. The coverage set
+       inside ``make check`` gives the figures of section 3 of the README.
    * - Cover points reached only by the long set
      - The coverage report names four points of the verification plan as
        reached only by the long set, because no default script reaches
@@ -97,29 +91,25 @@ make target that measured it.
        (``long_rsa_crt``), the round-robin shares over the long window
        (``long_queues_wrr``), the RSA-2048 limit of 160,000 cycles
        (``long_rsa_latency``, ``long_rsa_crt_timing``) and equal counts over
-       50 keys (the six ``long_*_timing`` scripts). The first two could take
-       a CI-sized case, one 1,536-bit slot key and a longer window of short
-       jobs. The last two need their full size. On this release
-       ``long_rsa_crt`` was not run, and the 50-key point was reached by four
-       of the six timing scripts, without the two on P-521 (see the long set
-       below).
+       50 keys (the comparisons of the split ``long_*_timing`` scripts). The
+       first two could take a CI-sized case, one 1,536-bit slot key and a
+       longer window of short jobs. The last two need their full size.
    * - Long set of ``make test-top LONG=1``
-     - Not run in full on this release (verification plan, section
-       Running). ``long_dh_timing`` and ``long_ecdsa_timing_p521`` were
-       stopped unfinished after 29 and 23 minutes of simulation, and
-       ``long_dh``, ``long_rsa_crt`` and ``long_ecdh_timing_p521`` were not
-       started, because the shared machine simulated only 3,000 to 15,000
-       cycles a second. The equal counts of 2,048-bit DH over 50 keys and
-       of P-521 over 50 scalars therefore have no figure on this release.
-       The four-curve script ``long_ecdsa``, which an earlier run had lost
-       to an internal fault of the simulator after 61 minutes, ran 29
-       minutes without a fault and was stopped. It is now four per-curve
-       scripts with the same jobs, which passed. Every other script of the
-       long set passed, and ``long_ecdsa_timing_p256`` failed on its limit.
-       These runs were made on the tree before the ladder step's latest
-       changes, the operand memory's held writes and the X25519 product
-       check. On the final tree ``long_ecdsa_timing_p256`` and
-       ``long_rsa_latency`` were run again and passed.
+     - Not run in full on this tree. The 50-key scripts now run in parts,
+       each with its own seed, and a comparison step requires equal counts
+       across the parts, and the bench prints every job's record as it is
+       checked. The whole set needs about 240 million cycles, about 513
+       minutes of processor time in the simulator, of which
+       ``long_dh_timing``, ``long_ecdsa_timing_p521`` and
+       ``long_ecdh_timing_p521`` take about 60 %. ``long_rsa_latency``
+       passed on this tree. On an earlier tree of this release with another
+       result writer, ``long_dh_timing`` ran at the lowest priority beside
+       other runs for about an hour: four of its ten parts ended with equal
+       counts (exec 454,372, total 455,336), every DH job that had ended in
+       four more parts gave the same counts, and two parts had not
+       started. ``long_dh``, ``long_rsa_crt``, ``long_ecdsa_timing_p521``
+       and ``long_ecdh_timing_p521`` were queued behind it and not started,
+       so they still have no result on this release.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous
