@@ -1237,77 +1237,32 @@ compiles the bench for every script. Writing the long set's keys takes the
 model about five minutes. Tests that fail stay in the set and are listed in
 the known-issues list.
 
-``make test``, and with it ``make check``, runs every unit test and the
-default set as Verilator builds with line and branch coverage, one build of
-``tb_top`` shared by all scripts, and ``make coverage`` judges the merged
-data and the cover points of this plan from the logs of those runs (coverage
-closure document). The simulator runs the proof benches in ``make
-formal-ci``, the mutant runs and the netlist runs. Every log is judged by
-``tools/check_sim_log.py`` whichever simulator wrote it. The Verilator runs
-take the seed of the simulator's runs and start from a random state of that
-seed (``+verilator+rand+reset+2``).
+``make test``, and with it ``make check``, runs the runs of the coverage set
+as Verilator builds with line and branch coverage, one build of ``tb_top``
+shared by its scripts, and every other run once in the simulator, which
+compiles the bench for each script (coverage closure document, section
+Coverage set). ``make coverage`` judges the merged data of the coverage runs
+and the cover points of this plan from the logs of every script. The
+simulator also runs the proof benches in ``make formal-ci``, the mutant runs
+and the netlist runs. Every log is judged by ``tools/check_sim_log.py``
+whichever simulator wrote it. The Verilator runs take the seed of the
+simulator's runs and start from a random state of that seed
+(``+verilator+rand+reset+2``).
 
 Verilator with coverage runs the top-level bench at about 3,200 cycles a
 second of processor time (rsa_crt_large, 890,136 cycles in 279 s at a load
 average of about 30 on the 8 processors), against about 7,800 in the
-simulator, and the same build without coverage points at about 3,300 in the
-same hours, so the points cost about a fifth. The default set took 23.8
-million cycles in the 69 scripts that had ended in a run of the simulator
-on this tree, and the eight others took about 5 million on the previous
-release, so the set needs about 29 million cycles. In the run of ``make
-coverage`` on this tree, dh_large, x25519_force_sweep, queues_ring_4096 and
-ecdsa_p256 ran at 3,370 to 3,640 cycles a second once the load had fallen
-below 10, and the 73 scripts that had ended when that run was stopped took
-7,889 s, so the set takes 135 to 180 minutes of processor time under
-Verilator with coverage.
+simulator, and the same build without coverage points at about 3,300, so
+the points cost about a fifth. Every run of the default set under Verilator
+would take ``make check`` to about 300 to 370 minutes of processor time,
+which is why only the coverage set runs there.
 
-The processor time of ``make check`` with coverage inside is estimated
-below from its parts, because the target was not run whole on this
-release. The rows under Verilator come from the runs of ``make coverage``
-on this tree where they had ended, and from the previous release
-otherwise.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 36
-
-   * - Part of ``make check``
-     - Processor time (min)
-     - Source
-   * - ``test-top``, 77 scripts under Verilator
-     - 135 to 180
-     - 29 million cycles at 2,700 to 3,600 a second
-   * - ``tb_core``, eight parts
-     - about 60 to 80
-     - 436 s for part 1 (30 job pairs) on this tree, 347 s to 771 s a part
-       on the previous release
-   * - ``tb_seq``, four parts, and ``tb_mont``, three runs
-     - about 20
-     - previous release
-   * - Verilator builds of 15 benches
-     - about 23
-     - ``tb_top`` 312 s, ``tb_core`` 217 s and ``tb_seq`` 72 s on this tree
-   * - the other unit tests and the coverage report
-     - about 5
-     -
-   * - ``formal-ci``, ``mutants``, ``lint`` and ``elab``
-     - about 64
-     - ``make -j8 -O check`` of the tree before coverage joined it took
-       8,823 s (147 min), of which its tests in the simulator took about 83
-       min (29 million top-level cycles at 7,800 a second, 15 min of
-       ``test-seq``, 6 of ``test-mont``)
-   * - whole target
-     - about 300 to 370
-     -
-
-This is 1.5 to 1.9 times the 200 minutes of processor time within which
-the target must stay for a machine of 2 processors to end it inside the 120
-minutes of continuous integration, and on 8 processors it takes 40 to 45
-minutes against the half hour aimed at. That run of the earlier tree took
-66 minutes of wall time at a load average of 25 to 45 and failed, because
-three sequencer proofs of ``formal-ci`` and the run of mutant M30 passed
-their wall-clock limits, so its formal share is a lower bound. The top-level scripts under
-Verilator and the eight parts of ``tb_core`` take about 60 % of it.
+A clean-clone run of ``.ci/run`` on this tree, with ``make -j8 -O check``,
+took CHECK_WALL of wall time and CHECK_CPU minutes of processor time (GNU
+time over the whole run) on the 8 processors, beside a synthesis run at low
+priority. The target aims at 200 minutes of processor time, within which a
+machine of 2 processors ends it inside the 120 minutes of continuous
+integration, and at half an hour on 8 processors.
 
 The 50-key scripts of the long set are split into parts of five or ten
 keys (section Tests), each on a seed of its own, so that they run side by
