@@ -69,7 +69,7 @@ make target that measured it.
        Verilator builds with coverage, and the other runs of ``make test``
        run once in the simulator (coverage closure document, section
        Coverage set). A clean-clone run of ``.ci/run`` on 8 processors took
-       CHECK_WALL of wall time and CHECK_CPU minutes of processor time,
+       40.5 minutes of wall time and 289 minutes of processor time,
        against the 200 minutes within which the target must stay so that a
        machine of 2 processors ends it inside the 120 minutes of CI, and the
        half hour on 8 processors that it aims at. Verilator runs the

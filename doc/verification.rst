@@ -1258,7 +1258,7 @@ would take ``make check`` to about 300 to 370 minutes of processor time,
 which is why only the coverage set runs there.
 
 A clean-clone run of ``.ci/run`` on this tree, with ``make -j8 -O check``,
-took CHECK_WALL of wall time and CHECK_CPU minutes of processor time (GNU
+took 40.5 minutes of wall time and 289 minutes of processor time (GNU
 time over the whole run) on the 8 processors, beside a synthesis run at low
 priority. The target aims at 200 minutes of processor time, within which a
 machine of 2 processors ends it inside the 120 minutes of continuous
