@@ -24,7 +24,7 @@ COV_ALL        ?= 0
 # The coverage set: the runs that the rank table of the whole set names as
 # reaching every point the whole set reaches, less top_dh_large (908 s of
 # processor time for nine points of its own), and the runs that joined after
-# that table, which have no rank yet. Coverage document, section CI set.
+# that table, which have no rank yet. Coverage document, section Coverage set.
 COV_TOP_RUNS   ?= ecc_slot_access ecdh_p521 ecdsa_p192 high_address job_errors later_formats \
                   pk_faults prep_faults queues_reset record_error rsa_crt_short_primes \
                   rsa_crt_slot_128 store_flip x25519 held_flip ed25519_formats
@@ -40,12 +40,10 @@ endif
 $(COV_TARGETS): SIM_EXE = $(COV_SIM_EXE)
 $(COV_TARGETS): SIM_FLAGS = $(COV_SIM_FLAGS)
 $(COV_TARGETS): SIM_BUILD = $(COV_SIM_EXE) build $(COV_SIM_FLAGS)
-endif
 
 # The sequencer vectors are split into parts that share one build. The
 # array's proof bench, which assumes its own initial state, is left to
 # formal-ci.
-ifneq ($(filter all check test coverage,$(or $(MAKECMDGOALS),all)),)
 SEQ_PARTS      ?= 4
 SEQ_CORE_PARTS ?= 8
 MONT_FV        ?=
