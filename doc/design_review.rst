@@ -337,8 +337,8 @@ reads and the revised budgets gave the findings below.
 
 The review of the operand memory's held ALU writes, the result writer's
 yield to the ALU lane and the X25519 product of the doubled X values gave the
-findings below. The fixes of rows 24 and 26 were built in the release after
-it, and rows 23 and 25 stay in the known-issues list.
+findings below. The fixes of rows 23, 24 and 26 were built in the release
+after it, and row 25 stays in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -360,13 +360,16 @@ it, and rows 23 and 25 stay in the known-issues list.
        went past eight entries with the yield in 498 of 2,000 placements
        that stay within eight without it.
      - high
-     - Not built. The yield is limited to a single queued word. A queue
-       that writes the oldest word whose bank no read of the cycle uses, and
-       ends the job with FAULT on an overflow, was built and proved, but
-       together with the per-program start banks it took a P-256 signature
-       past its limit, so it is not in this tree
-     - test-seq, test-top and the long scripts (overflow assertion of the
-       result writer)
+     - The write queue writes the oldest word whose bank no read of the
+       cycle uses, so a blocked word no longer holds the words behind it,
+       and it yields to the ALU lane only while it holds one word. The cycle
+       model (``dv/mont/wq_model.py``) and a search over start banks reach
+       at most five of the eight entries. A word that finds the queue full
+       is dropped and ends the job with FAULT, so no wrong result can leave.
+       The depth is not proved for every program (known issues)
+     - test-mont (six placements of the cycle model with a busy ALU lane);
+       formal-mont ``wq_queue`` (unbounded), ``wq_order`` (depth 8) and
+       ``wq_room`` (depth 20); test-top ``wq_force``
    * - 24
      - An X25519 job with k = 4l' - 4 on the twist point u = 3, whose order
        is 4l', and an odd blinding word t reaches the point of order 2 as a

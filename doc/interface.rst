@@ -1466,8 +1466,9 @@ contents of the output buffer are not defined. The codes are listed below.
      - FAULT
      - job
      - a parity error, a failed verify-after-sign, a failed curve check, a
-       prepared slot constant that fails its check or a failed check of an
-       Ed25519 result
+       prepared slot constant that fails its check, a failed check of an
+       Ed25519 result or a result word of the Montgomery array that found the
+       array's write queue full
    * - 0x08
      - UNSUPPORTED
      - job

@@ -42,6 +42,17 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
+   * - Clock of the Montgomery array alone
+     - ``make synth-unit SYN_UNIT=ipk_mont_array`` misses 2.78 ns by 26 ps on
+       a path inside the quotient multiplier of PE 14 (``u_mul_qm``,
+       ``upper_carry_r`` to ``mid_r``), whose RTL did not change in this
+       release. The result writer's path, which first missed by 35 ps when
+       the queue chose its word from the reads of the same cycle, now starts
+       at registers with 107 ps of slack, because the feeder registers the
+       banks of its next reads. Runs of the array with nearly equal RTL ended
+       between -26 ps and +11 ps, each on a PE path, so the miss follows the
+       cells that each PE copy is given rather than a path of the change.
+       The release before met by 15 ps.
    * - Layout of the array at the engine's size, and of the whole engine
      - ``make pnr`` lays out the other units alone, the array at 16-bit
        words with four PEs (Layout, section Units and sizes), so the array
@@ -191,18 +202,17 @@ The points below were found by reasoning or probes and have no failing test.
    * - Point
      - Detail
    * - Depth of the result writer's queue
-     - A queued result word gives its bank to an ALU request for one cycle
-       while it is the only word queued, and a word whose bank the next
-       train's reads hold blocks every word behind it. No bound shows that
-       the eight entries suffice for every program and every choice of start
-       banks (design review, row 23). An overflow would lose a result word.
-       The overflow assertion of the result writer held in every run of the
-       benches and scripts on the programs of the committed ROM, whose access
-       pattern is fixed by the public lengths. A queue that writes the oldest
-       word whose bank is free, with an overflow that ends the job with
-       FAULT, was built and proved, but with the per-program start banks it
-       took a P-256 signature to 150,320 cycles from the doorbell to the
-       record (limit 150,000), so it is not in this tree.
+     - The write queue writes the oldest word whose bank no read of the
+       cycle uses and yields to the ALU lane only while it holds one word.
+       Its eight entries are not proved enough for every program. The cycle
+       model (``dv/mont/wq_model.py``) and a search over start banks reach
+       at most five entries, the array bench at most three, and
+       ``wq_room`` of ``make formal-mont`` proves room only for 20 cycles
+       from reset (a run to 48 cycles did not end within 30 minutes). A
+       word that finds the queue full is dropped and ends the job with
+       FAULT with nothing written (``wq_force`` of ``make test-top``), so an
+       overflow cannot release a wrong result, but it would end a valid job
+       with FAULT.
    * - A fault in m before verify-after-sign of RSA_CRT copies it
      - The check reduces m without R^2 and with n0' derived again and
        checked, so a change of R^2, of n0' or of the prepared area of a slot

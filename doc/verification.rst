@@ -739,6 +739,12 @@ with their seeds.
        that they ran from shortly before the ladder to about its sixth step.
        A step now takes 302 cycles. Each job must end in FAULT
        with nothing written or OK with the model's result
+   * - wq_force
+     - 337
+     - the array's write queue of the busy thread held full for 400 cycles,
+       20,000 cycles into a P-256 ECDSA_SIGN and 6,000 cycles into a 512-bit
+       RSA_CRT, so that result words are dropped. Each job must end in FAULT
+       with nothing written, and a clean P-256 signature follows
    * - x25519_order4_force
      - 336
      - two X25519 jobs from a reset with every entropy word
@@ -1082,7 +1088,7 @@ the long set.
    * - bit flip during a signature, PE fault during a ladder, failed
        verify-after-sign
      - pk_faults, pe_force, held_flip, ladder_force, x25519_force_sweep,
-       x25519_order4_force, rsa_slot_life, rsa_faults
+       x25519_order4_force, rsa_slot_life, rsa_faults, wq_force
      -
    * - bit flip in operand memory around the end of execute and in the
        staging RAM during write-out

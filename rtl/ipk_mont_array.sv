@@ -35,7 +35,9 @@ module ipk_mont_array
     input  opaddr_t     [NUM_THREADS-1:0][LANE_W-1:0]             i_lane_addr,
     // Modulus buffer clear
     input  logic        [NUM_THREADS-1:0]                         i_clear,
-    output logic        [NUM_THREADS-1:0]                         o_clear_busy
+    output logic        [NUM_THREADS-1:0]                         o_clear_busy,
+    // Pulse, a result word was dropped and the thread's job must fail
+    output logic        [NUM_THREADS-1:0]                         o_wq_overflow
 );
 
   localparam int unsigned NT = NUM_THREADS;
@@ -148,7 +150,8 @@ module ipk_mont_array
         .o_wr_valid   (o_wr_valid[t]),
         .o_wr_addr    (o_wr_addr[t]),
         .o_wr_data    (o_wr_data[t]),
-        .o_busy       (out_busy[t])
+        .o_busy       (out_busy[t]),
+        .o_overflow   (o_wq_overflow[t])
     );
   end
 

@@ -5,7 +5,6 @@
 module ipk_mont_out
   import ipk_pkg::opaddr_t;
   import ipk_pkg::TRAIN_MAX;
-  import ipk_pkg::OPMEM_BANK_W;
   import ipk_pkg::MONT_MM;
   import ipk_pkg::MONT_MMX;
   import ipk_pkg::MONT_MUL;
@@ -37,7 +36,9 @@ module ipk_mont_out
     output logic                     o_wr_valid,
     output opaddr_t                  o_wr_addr,
     output logic        [WORD_W-1:0] o_wr_data,
-    output logic                     o_busy
+    output logic                     o_busy,
+    // A result word arrived with the queue full and was dropped
+    output logic                     o_overflow
 );
 
   // ---------------------------------------------------------------------------
@@ -71,8 +72,6 @@ module ipk_mont_out
   localparam int unsigned TRAIN_DEPTH = 8;
   localparam int unsigned TRAIN_AW = $clog2(TRAIN_DEPTH);
   localparam int unsigned WQ_DEPTH = 8;
-  localparam int unsigned WQ_AW = $clog2(WQ_DEPTH);
-  localparam int unsigned YIELD_MAX = 1;
   localparam int unsigned IDX_W = $clog2(MAX_WORDS + 3);
   localparam int unsigned SUB_AW = SEG_W + IDX_W;
 
@@ -352,17 +351,10 @@ module ipk_mont_out
   // ---------------------------------------------------------------------------
   // Write queue
   // ---------------------------------------------------------------------------
-  opaddr_t                    wq_addr_r    [WQ_DEPTH];
-  oword_t                     wq_data_r    [WQ_DEPTH];
-  logic    [       WQ_AW-1:0] wq_head_r;
-  logic    [       WQ_AW-1:0] wq_tail_r;
-  logic    [         WQ_AW:0] wq_count_r;
-  logic                       wq_push;
-  opaddr_t                    wq_push_addr;
-  oword_t                     wq_push_data;
-  logic                       wq_pop;
-  logic    [OPMEM_BANK_W-1:0] head_bank;
-  logic                       bank_busy;
+  logic    wq_push;
+  opaddr_t wq_push_addr;
+  oword_t  wq_push_data;
+  logic    wq_empty;
 
   always_comb begin
     wq_push      = 1'b0;
@@ -377,66 +369,29 @@ module ipk_mont_out
     end
   end
 
-  assign head_bank = wq_addr_r[wq_head_r][OPMEM_BANK_W-1:0];
-  assign bank_busy = (i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == head_bank))
-                  || (i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == head_bank));
-
-  // A word yields its bank to the ALU lane for one cycle at most, and only
-  // while it is the only word queued, so that the room of the queue is kept
-  // for the cycles in which the array's reads hold the head's bank.
-  logic lane_wants;
-  logic yield;
-  logic yield_r;
-
-  always_comb begin
-    lane_wants = 1'b0;
-    for (int port = 0; port < LANE_W; port++) begin
-      if (i_lane_valid[port] && i_lane_addr[port][OPMEM_BANK_W-1:0] == head_bank) begin
-        lane_wants = 1'b1;
-      end
-    end
-  end
-
-  assign yield  = lane_wants && !yield_r && (wq_count_r <= (WQ_AW + 1)'(YIELD_MAX));
-  assign wq_pop = (wq_count_r != '0) && !bank_busy && !yield;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      yield_r <= 1'b0;
-    end else begin
-      yield_r <= yield && (wq_count_r != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wq_head_r  <= '0;
-      wq_tail_r  <= '0;
-      wq_count_r <= '0;
-    end else begin
-      if (wq_push) begin
-        wq_tail_r <= wq_tail_r + WQ_AW'(1);
-      end
-      if (wq_pop) begin
-        wq_head_r <= wq_head_r + WQ_AW'(1);
-      end
-      wq_count_r <= wq_count_r + (WQ_AW + 1)'(wq_push) - (WQ_AW + 1)'(wq_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wq_push) begin
-      wq_addr_r[wq_tail_r] <= wq_push_addr;
-      wq_data_r[wq_tail_r] <= wq_push_data;
-    end
-  end
-
-  assign o_wr_valid = wq_pop;
-  assign o_wr_addr = wq_addr_r[wq_head_r];
-  assign o_wr_data = wq_data_r[wq_head_r];
+  ipk_mont_wq #(
+      .WORD_W(WORD_W),
+      .DEPTH (WQ_DEPTH),
+      .LANE_W(LANE_W)
+  ) u_wq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (wq_push),
+      .i_push_addr (wq_push_addr),
+      .i_push_data (wq_push_data),
+      .i_rd_valid  (i_rd_valid),
+      .i_rd_addr   (i_rd_addr),
+      .i_lane_valid(i_lane_valid),
+      .i_lane_addr (i_lane_addr),
+      .o_wr_valid  (o_wr_valid),
+      .o_wr_addr   (o_wr_addr),
+      .o_wr_data   (o_wr_data),
+      .o_empty     (wq_empty),
+      .o_overflow  (o_overflow)
+  );
 
   assign o_busy = (train_count_r != '0) || emit_valid_r || half_valid_r || cap_valid_r || (drain_count_r != '0) || drain_active_r
-               || drain_read_d_r || (wq_count_r != '0);
+               || drain_read_d_r || !wq_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -449,19 +404,6 @@ module ipk_mont_out
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct_push && drain_read_d_r))
   else $error("result word and final subtraction word in one cycle");
-
-  a_wq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wq_push |-> ((wq_count_r != (WQ_AW + 1)'(WQ_DEPTH)) || wq_pop))
-  else $error("write queue overflow");
-
-  a_yield_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) yield_r |-> !yield)
-  else $error("write held for the ALU lane twice in a row");
-
-  a_yield_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) yield_r |-> wq_pop || bank_busy)
-  else $error("write held for the ALU lane not written in the next cycle");
 
   a_drain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -240,6 +240,7 @@ module ipk_top
   word_t        [NUM_THREADS-1:0]                 tp_rdata;
   logic         [NUM_THREADS-1:0]                 perr;
   logic         [NUM_THREADS-1:0]                 fault;
+  logic         [NUM_THREADS-1:0]                 wq_overflow;
   // Which port saw a parity error is kept for debug only
   // verilator lint_off UNUSEDSIGNAL
   opmem_perr_t  [NUM_THREADS-1:0]                 perr_port;
@@ -636,7 +637,8 @@ module ipk_top
       .i_lane_valid (lane_valid),
       .i_lane_addr  (lane_addr),
       .i_clear      (array_clear),
-      .o_clear_busy (array_clear_busy)
+      .o_clear_busy (array_clear_busy),
+      .o_wq_overflow(wq_overflow)
   );
 
   ipk_ucode_rom u_ucode_rom (
@@ -648,8 +650,9 @@ module ipk_top
   // ---------------------------------------------------------------------------
   // Hardware threads
   // ---------------------------------------------------------------------------
-  // A parity error in a key word ends the job like one in the operand memory
-  assign fault = perr | key_fault;
+  // A parity error in a key word, or a result word that the array's write
+  // queue dropped, ends the job like a parity error in the operand memory
+  assign fault = perr | key_fault | wq_overflow;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     ipk_thread #(

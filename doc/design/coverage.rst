@@ -72,7 +72,7 @@ point that the 82 reach, in 1,841 s of their 7,934 s of processor time. The
 set holds those runs less ``top_dh_large`` (908 s for nine points of its
 own), the unit benches named there, the sequencer feature runs, and the
 scripts and benches that joined after that table, which have no rank yet
-(``store_flip``, ``x25519``, ``held_flip``,
+(``store_flip``, ``x25519``, ``wq_force``, ``held_flip``,
 ``ed25519_formats``, ``tb_sha512``). The sequencer and array benches were not
 ranked, because their runs had not ended, and they run in the simulator. The
 figures of the set are therefore below those of the whole set by the points

@@ -544,6 +544,33 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - 126
      - 2,413 s
      - pass
+   * - ``wq_queue``
+     - write queue
+     -
+     -
+     - k-induction
+     - smtbmc yices
+     - 3
+     - 56 s
+     - pass
+   * - ``wq_order``
+     - write queue
+     -
+     -
+     - bmc
+     - smtbmc yices
+     - 8
+     - 75 s
+     - pass
+   * - ``wq_room``
+     - write queue, streams
+     -
+     -
+     - bmc
+     - smtbmc yices
+     - 20
+     - 962 s
+     - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
 ``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
@@ -561,6 +588,64 @@ of each carry matches the same comparison made on whole numbers, including
 rows whose T is not below B + M. With the +q of MM cell 2 changed in a copy of
 ``ipk_mont_pe``, the bench fails on ``a_cell_word``, ``a_issue_operands`` and
 ``a_result``.
+
+Write queue
+-----------
+
+The harness ``fv_mont_wq`` runs the result writer's queue ``ipk_mont_wq`` alone
+with its eight entries, 2-bit data words and addresses of five bits (four of
+bank and one above it), with the reads of both ports and the six ALU lane
+requests free in every cycle. The task ``wq_queue`` proves by k-induction
+(depth 3, unbounded) the properties of the queue's ``FORMAL`` block, listed
+below. They hold for any reads, lane requests and words, including reads
+that break the rule of different banks.
+
+============= ==============================================================
+Property      Statement
+============= ==============================================================
+``f_packed``  the valid entries are packed from entry 0, so the entry index
+              is the age rank
+``f_oldest``  the entry taken for the write is the oldest valid entry whose
+              bank no read of the cycle uses
+(candidates)  every registered write candidate is valid exactly when such an
+              entry exists, and it names that entry and holds its address
+              and word
+``f_written`` a word is written exactly when some entry is free and the
+              lone word does not yield
+``f_taken``   an arriving word enters the queue exactly when the overflow
+              output is low
+``f_dropped`` the overflow output is high only with every entry valid and
+              no write in that cycle
+============= ==============================================================
+
+Entries with one address share their bank, so they meet the same reads and
+``f_oldest`` writes the oldest of them first. The entries keep their order
+when a younger one closes a gap, so words of one address reach the memory in
+arrival order. With ``f_taken`` and ``f_dropped`` a word is lost only when the
+overflow output flags it. The task ``wq_order`` checks the same facts from
+the outside by bounded model checking to a depth of 8 cycles: one word of a
+free address is marked on arrival, and the words of that address must leave
+before it, it must leave once, and the words after it must follow it. Deeper
+runs of this task did not finish within 20 minutes on the shared machine,
+so the induction of ``wq_queue`` carries the claim.
+
+The task ``wq_room`` bounds the occupancy of the queue under a model of the
+array's streams, which the harness generates from free choices. Each lane
+gives at most one word per slot at the next address of its operation and
+starts a new operation at a free address after five words and an idle slot.
+The B reads of the two lanes step together by one word per slot, stay on word
+0 for at most six slots or jump to free addresses after five steps or three
+idle slots, and the digit reads do the same without staying. The two reads of
+a cycle lie in different banks. The task checks by bounded model checking that
+no word finds the queue full in the first 20 cycles from reset, which bounds
+the queue only for that window. A run of the same task to 48 cycles did not
+finish within 30 minutes on the shared machine. Under a looser model, in
+which the two streams of each pair moved on their own, bounded model checking
+found an overflow of the eight entries within 17 cycles: both lanes wrote to registers of one start bank, started their next
+operations three banks on, and the reads held those two banks in both cycles
+of the slot. The feeder cannot hold two banks that way, because the digit
+reads of both lanes step on together in every slot, but no proof covers every
+cycle, and the overflow output with its FAULT remains the guard.
 
 ``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr``,
 ``formal-mont`` and ``formal-m18`` in turn. It is not part of ``make check``.
@@ -960,8 +1045,8 @@ CI Subset
 ``make formal-ci`` is part of ``make check``. It runs every task of
 ``formal-keystore``, ``formal-qmgr`` and ``formal-m18``, the four DH tasks of
 ``formal-seq`` (bmc, stalls, abort and fixed), the benches of all four, and
-the multiplier, row-step and row-bound tasks of ``formal-mont`` with
-``tb_mont_fv``, which checks the same array properties as concurrent SVA. In
+the multiplier, row-step, row-bound and ``wq_queue`` tasks of
+``formal-mont`` with ``tb_mont_fv``, which checks the same array properties as concurrent SVA. In
 ``make check`` the array test runs under coverage, so ``tb_mont_fv`` runs here
 in the simulator as well. The RSA_CRT, ECC and X25519 tasks of ``formal-seq``
 take 3 to 10 minutes each, and the six array tasks of ``formal-mont`` 11 to 30
@@ -1018,8 +1103,11 @@ mont-sum_small      16 s       11 s       pass
 mont-words (4)      2 to 6 s   2 to 4 s   pass
 mont-exact (4)      1 to 2 s   1 to 2 s   pass
 mont-low (2)        1 s        1 s        pass
+mont-wq_queue       36 s       14 s       pass
 ==================  =========  =========  ======
 
+The task ``mont-wq_queue`` was added later and timed alone with its own
+target (``make fci-task-mont-wq_queue``), at a load average of about 30.
 The tasks took 1,499 s of processor time in all, and the run took 1,294 s of
 wall time with two slots. With four or more free processors the target
 lasts about as long as ``seq-bmc`` alone, about 10 minutes from its

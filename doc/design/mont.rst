@@ -152,6 +152,10 @@ Arrays are packed and indexed by thread.
      - out
      - [2]
      - clear running, issue held off
+   * - ``o_wq_overflow``
+     - out
+     - [2]
+     - pulse, a result word met a full write queue and was dropped
 
 The parameters are ``WORD_W`` (64), ``NUM_PE`` (16, a power of two),
 ``MAX_WORDS`` (64) and ``LINK_DEPTH`` (16, the depth of each PE's queues, a
@@ -488,14 +492,58 @@ then writes one of them, chosen by the borrow without a branch, at one word
 per slot. The words of a two-lane MMX train alternate between the lanes cycle
 by cycle, so the borrow is kept per lane. The buffer is read only in cycles
 without a capture, so the words of a two-lane MMX train are written after its
-last row, and its write term counts every operation. Every write goes through
-an eight-entry queue, which holds a word while a read of the same cycle uses
-its bank. The queue also holds its head word for one cycle when a request of
-the thread's ALU lane in that cycle (``i_lane_valid``, ``i_lane_addr``) uses
-its bank and the head is the only word in the queue. The next cycle the word is
-written unless a read of the array uses the bank, so the lane's beats do not
-wait for result writes and no word waits for the lane twice in a row. Both
-rules are asserted.
+last row, and its write term counts every operation.
+
+Write queue
+-----------
+
+Every result word goes through the write queue (``ipk_mont_wq``) of eight
+entries, kept in arrival order. In each cycle the queue writes its oldest word
+whose bank no read of that cycle uses, so a word whose bank is being read does
+not hold the words behind it. Words of one bank, and therefore of one address,
+leave in arrival order, because they meet the same reads and the oldest of them
+is always taken first. The two reads of a cycle hold at most two banks, so
+that word is always one of three candidates: the oldest word, the oldest word
+outside its bank and the oldest word outside both banks. The candidates are
+found from the queue's next contents and registered, so that only three bank
+compares and a three-way select lie between the reads and the write port. The queue also holds a word for one cycle when a
+request of the thread's ALU lane in that cycle (``i_lane_valid``,
+``i_lane_addr``) uses its bank and it is the only word queued. The next cycle
+the word is written unless a read of the array uses the bank, so the lane's
+beats do not wait for result writes and no word waits for the lane twice in a
+row.
+
+The queue takes at most one word per cycle, two per slot, and writes at most
+one. It ends a cycle with one word more only when a word arrives and none is
+written. The yield holds a word only while it is alone, for one cycle, so it
+adds at most one word to an empty queue and never holds words behind it.
+With more than one word queued, no word is written only when every queued
+word lies in a bank that a read of that cycle uses. The two reads of a cycle
+lie in different banks, so the queue grows only in a cycle in which all its
+words lie in two banks, and whenever they span three banks it writes one word
+per cycle, as fast as words can arrive. The words of each lane arrive at
+consecutive addresses, one bank further on every slot, and the digit reads of
+the feeder step on by one bank every slot, so two banks stay held in both
+cycles of a slot only for as long as the words of both lanes and the reads
+keep meeting them. The worst case therefore depends on the start banks. The
+cycle model ``dv/mont/wq_model.py`` of two-lane trains at *s* = 4 with random
+start banks and a busy ALU lane reaches at most five words in 4,000
+placements, where the previous writer, which wrote only its head word,
+reached eight with the yield at one word and went past eight in 16 and 40 of
+2,000 placements of two- and four-operation trains with the yield at up to
+four words. The array bench reaches at most three. Eight entries are kept.
+The task ``wq_room`` of the formal proofs document finds no overflow in the
+first 20 cycles under a model of the word and read streams, which is a
+bounded check, not a bound for every program.
+
+A word that still finds the queue full is dropped, and the thread's bit of
+``o_wq_overflow`` is asserted for that cycle. The top level ends the thread's
+job with FAULT, as for a parity error, so a lost word never yields a result.
+
+The assertions of the queue check that no word arrives at a full queue, that
+the entries stay packed from the oldest, that a write never meets a read of
+its bank, that the oldest word is written when its bank is free and it does
+not yield, and both rules of the yield.
 
 Register placement rules
 ========================
@@ -611,10 +659,10 @@ Row start spacing, 2048-bit MM, in cycles         4 to 14  none
 
 A two-lane train at *s* = 4 holds the feeder for its nine items per lane, and
 the next train's row 0 follows in the next slot, so two products take nine
-slots. Single completions of these streams lie up to 21 cycles apart,
-because the write queue holds a word for a cycle whenever a read of the next
-train uses its bank, and the limit is therefore judged on the mean period of
-the steady state.
+slots. Single completions of these streams lie up to 19 cycles apart,
+because a result word waits in the write queue while a read of the next train
+uses its bank, and the limit is therefore judged on the mean period of the
+steady state.
 
 The limit of the pair chain follows from the RSA-2048 CRT budget of the
 requirements. About 1,334 dependent pair products and 4,000 to 6,000 cycles of
@@ -631,18 +679,29 @@ Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
 RAM wrappers mapped to macros, gave the results below. Slack is that of the
 synthesis estimate of the layout.
 
-=============== ========= ======= ======================================= ===================================
-Block           Cells     Slack   Latest path                             Make target
-=============== ========= ======= ======================================= ===================================
-``ipk_mont_pe`` 64,209    +6 ps   quotient of the next row                ``make synth-unit
-                                  (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
-array, 16 PEs   1,135,211 +15 ps  quotient of the next row                ``make synth-unit
-                                  (``o_qlink_word``), from the thread     SYN_UNIT=ipk_mont_array``
-                                  select of the last multiplier stage
-=============== ========= ======= ======================================= ===================================
+================ ========= ======= ======================================= ===================================
+Block            Cells     Slack   Latest path                             Make target
+================ ========= ======= ======================================= ===================================
+``ipk_mont_pe``  64,209    +6 ps   quotient of the next row                ``make synth-unit
+                                   (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
+array, 16 PEs    1,138,720 −35 ps  ring phase through the feeder's read    ``make synth-unit
+                                   select and the write queue's bank       SYN_UNIT=ipk_mont_array``
+                                   compare to ``o_wr_data``
+``ipk_mont_out`` 6,573     +1 ps   ``i_rd_addr`` to ``o_wr_data``          ``make synth-unit
+                                                                           SYN_UNIT=ipk_mont_out``
+================ ========= ======= ======================================= ===================================
 
-The PE row was measured after B-only chaining and the array row with two
-feeder lanes and trains that follow each other on the feeder without a gap.
+The PE row was measured after B-only chaining. The array and writer rows
+were measured with the write queue that takes the oldest word whose bank is
+free. The writer alone has the 40 % port budgets of the constraints on both
+ends of its path from the reads to the write port. In the array that path
+starts at the phase of the PE ring, which reaches the feeder's read select
+445 ps after the clock through its fanout. The release before this queue gave
++15 ps, with the quotient of the next row (``o_qlink_word``) as the latest
+path. A first form of the queue, which searched all eight entries between
+the reads and the write port, missed by 57 ps on this path, and one whose
+candidate search depended on the ALU lane's requests missed by 408 ps, from
+``i_lane_addr``.
 The start search of the scheduler spans two cycles, and the waits of the first
 pass take two more after the start is known. Formed in one cycle as a running
 maximum, they missed the clock by 80 ps. With chained trains and per-row
@@ -716,6 +775,16 @@ has two multiplying trains, of which one misses the link and reads the
 memory. A two-operation window at *s* = 2 on two modulus entries, as RSA_CRT
 runs it at L = 16 bytes, chains five squarings and one multiply twice over.
 
+Six groups run the placements of ``dv/mont/wq_model.py`` (seed 7) at which the
+writer of the previous release, which wrote only the head of its queue, went
+past eight queued words with the yield at up to four words, or filled all
+eight with the yield at one word. Each is twelve two-lane MM trains at *s* = 4
+with two or four operations, issued back to back on the start banks that the
+model drew, while the thread's ALU lane asks for a random bank on each of its
+six ports with odds of one half in every cycle. The bench reports the largest
+occupancy of each thread's write queue and fails when a result word finds
+the queue full.
+
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks. It lists at issue the reads that
 row 0 of each train must make, adding those of the producer's result when a
@@ -773,5 +842,8 @@ mmx_s2_lanes 2   2    123 cycles 126   pass
 ``tb_mont_fv`` runs the same properties as concurrent SVA on the same shapes
 in simulation, sixteen operand sets per shape, together with the composed
 property P·R ≡ A·B (mod N) and its bound. The bound of the row sum is proved
-column by column for every word count. The results and times of each task on
-this release are given in the formal proofs document.
+column by column for every word count. The task ``wq_queue`` proves the write
+queue alone by k-induction, with free reads, ALU lane requests and words: the
+word written is the oldest whose bank is free, the entries stay packed and a
+word is dropped only with ``o_wq_overflow`` high. The results and times of each
+task on this release are given in the formal proofs document.

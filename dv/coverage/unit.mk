@@ -27,7 +27,7 @@ COV_ALL        ?= 0
 # that table, which have no rank yet. Coverage document, section Coverage set.
 COV_TOP_RUNS   ?= ecc_slot_access ecdh_p521 ecdsa_p192 high_address job_errors later_formats \
                   pk_faults prep_faults queues_reset record_error rsa_crt_short_primes \
-                  rsa_crt_slot_128 store_flip x25519 held_flip ed25519_formats
+                  rsa_crt_slot_128 store_flip x25519 wq_force held_flip ed25519_formats
 COV_UNIT_RUNS  ?= test-thread test-keystore test-alu test-opmem test-regs test-cmpl test-dma \
                   test-sha512 test-seq-feature-bench test-seq-feature-core
 

@@ -975,6 +975,37 @@ def test_ladder_force(script):
     script.check_queue(2, offsets=QUEUE_POINTERS)
 
 
+def run_wq_forced(script, queue, delay, length):
+    """Runs the queue's job with the array's write queue held full from delay
+    cycles after the engine turns busy, for length cycles, and expects FAULT."""
+    script.doorbell(queue)
+    script.wait_any_busy()
+    script.idle(delay)
+    script.emit("FORCE_WQ", length)
+    script.engine.fault_queues.add(queue)
+    finish(script, queues=[queue])
+
+
+def test_wq_force(script):
+    """A result word dropped by a full write queue of the array, in the ladder
+    of ECDSA_SIGN and in the exponentiations of RSA_CRT."""
+    prepare(script)
+    rng = script.rng
+    curve = pk.CURVES["P-256"]
+    script.setup_queue(2, sq_size=8, cq_size=8)
+    script.comment("write queue held full 20000 cycles into ECDSA_SIGN")
+    sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+    run_wq_forced(script, 2, 20000, 400)
+    key = pk.rsa_key(rng, 512)
+    script.comment("write queue held full 6000 cycles into RSA_CRT at 512 bits")
+    rsa_inline(script, 2, key, rng.randrange(key.modulus), 64)
+    run_wq_forced(script, 2, 6000, 400)
+    script.comment("the queue goes on")
+    sign(script, 2, curve, rng.randrange(1, curve.n), bytes([rng.getrandbits(8) for _ in range(32)]))
+    run_one(script, 2)
+    script.check_queue(2, offsets=QUEUE_POINTERS)
+
+
 def test_x25519_force_sweep(script):
     prepare(script)
     rng = script.rng
@@ -1638,6 +1669,7 @@ DEFAULT = [
     ("ladder_force", 322, "a PE result inverted in the ladders of ECDSA_SIGN and X25519", test_ladder_force),
     ("x25519_force_sweep", 335, "a PE result inverted at twenty points around the start of the X25519 ladder",
      test_x25519_force_sweep),
+    ("wq_force", 337, "the array's write queue held full during ECDSA_SIGN and RSA_CRT", test_wq_force),
     ("x25519_order4_force", 336, "a ladder point of X25519 forced to X = Z, which restarts the ladder from u",
      test_x25519_order4_force),
     ("x25519_twist_blinding", 337, "X25519 with scalars just off the twist order and odd and even entropy words",

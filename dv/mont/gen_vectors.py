@@ -17,10 +17,13 @@ Lines of the command file:
   A t addr              wait until the word at addr is written after the last issue
   E t addr value        expected word after the last sync
   G t id                start (id > 0) or end (id = 0) of a measured stream
+  L t on                ALU lane requests of thread t on random banks (1) or none (0)
 """
 
 import argparse
 import random
+
+from wq_model import placement
 
 WORD = 64
 MASK = (1 << WORD) - 1
@@ -30,6 +33,12 @@ RECENT_BANKS = 6
 ROW_ITEMS_MAX = 240
 PRE_CELLS = {0: 1, 1: 6, 2: 0}
 OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
+# Placements of wq_model.py --seed 7 --lane 1.0 at which the head-of-line
+# writer went past eight words with the yield at up to four words, and the
+# one at which it filled all eight with the yield at one word (1156)
+WQ_MODEL_SEED = 7
+WQ_MODEL_LENGTH = 12
+WQ_PICKS = ((2, (60, 71, 1156)), (4, (114, 176, 295)))
 
 
 # -----------------------------------------------------------------------------
@@ -702,6 +711,44 @@ def group_lane_stream(st, words, count, length, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
+def wq_placements(seed, count, length, picks):
+    """Start banks of the placements that wq_model.py draws with this seed."""
+    rng = random.Random(seed)
+    chosen = []
+    for index in range(max(picks) + 1):
+        trains = placement(rng, count, length)
+        rng.randrange(1 << 30)
+        if index in picks:
+            chosen.append(trains)
+    return chosen
+
+
+def group_wq_stream(st, words, trains):
+    """Two-lane MM trains back to back on the given start banks, with a busy
+    ALU lane, as the writer's cycle model placed them."""
+    vrng = st.vrng
+    modulus = random_modulus(vrng, words)
+    nhat = scaled_modulus(modulus)
+    regs = words + 3
+    sel = st.mload(modulus, True)
+    st.sync()
+    st.lines.append(f"L {st.thread} 1")
+    for ops in trains:
+        a_b, b_b, d_b = [], [], []
+        for a_bank, b_bank, d_bank in ops:
+            a_val = mm_operand(vrng, modulus, words)
+            b_val = mm_operand(vrng, modulus, words)
+            a_b.append(st.alloc_in_bank(regs, a_bank))
+            b_b.append(st.alloc_in_bank(regs, b_bank))
+            d_b.append(st.alloc_in_bank(regs, d_bank))
+            st.load(a_b[-1], a_val, regs)
+            st.load(b_b[-1], b_val, regs)
+            st.expect_value(d_b[-1], ref_mm(a_val, b_val, nhat, words, regs), regs)
+        st.issue(OP_MM, sel, words, regs, a_b, b_b, d_b)
+    st.sync()
+    st.lines.append(f"L {st.thread} 0")
+
+
 # -----------------------------------------------------------------------------
 # Test plan
 # -----------------------------------------------------------------------------
@@ -805,6 +852,11 @@ def build(seed, values, long_run):
         for count in (2, 4):
             st.reset_space()
             group_lane_clash(st, 4, count)
+        # Placements that overflow the head-of-line writer in the cycle model
+        for count, picks in WQ_PICKS:
+            for trains in wq_placements(WQ_MODEL_SEED, count, WQ_MODEL_LENGTH, picks):
+                st.reset_space()
+                group_wq_stream(st, 4, trains)
         st.reset_space()
         for words, rows in ((4, 8), (9, 12), (16, 20)):
             group_mul_consumer(st, words, rows)

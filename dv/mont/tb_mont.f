@@ -6,6 +6,7 @@ rtl/ipk_mont_link.sv
 rtl/ipk_mont_pe.sv
 rtl/ipk_mont_sched.sv
 rtl/ipk_mont_feed.sv
+rtl/ipk_mont_wq.sv
 rtl/ipk_mont_out.sv
 rtl/ipk_mont_array.sv
 dv/mont/tb_mont.sv

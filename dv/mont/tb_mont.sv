@@ -47,6 +47,9 @@ module tb_mont;
   logic        [NT-1:0][W-1:0]        wr_data;
   logic        [NT-1:0]               clear;
   logic        [NT-1:0]               clear_busy;
+  logic        [NT-1:0][  5:0]        lane_valid;
+  opaddr_t     [NT-1:0][  5:0]        lane_addr;
+  logic        [NT-1:0]               wq_overflow;
 
   ipk_mont_array #(
       .WORD_W(W),
@@ -65,11 +68,49 @@ module tb_mont;
       .o_wr_valid   (wr_valid),
       .o_wr_addr    (wr_addr),
       .o_wr_data    (wr_data),
-      .i_lane_valid ('0),
-      .i_lane_addr  ('0),
+      .i_lane_valid (lane_valid),
+      .i_lane_addr  (lane_addr),
       .i_clear      (clear),
-      .o_clear_busy (clear_busy)
+      .o_clear_busy (clear_busy),
+      .o_wq_overflow(wq_overflow)
   );
+
+  // ---------------------------------------------------------------------------
+  // ALU lane requests
+  // ---------------------------------------------------------------------------
+  // While a group turns the lane on, each of the six ports asks for a bank
+  // with odds of one half, from a fixed xorshift sequence per thread.
+  logic [NT-1:0] lane_on = '0;
+  logic [63:0] lane_state[NT] = '{64'h9e3779b97f4a7c15, 64'hd1b54a32d192ed03};
+  int unsigned overflows = 0;
+
+  always @(negedge clk) begin
+    for (int t = 0; t < NT; t++) begin
+      lane_state[t] = lane_state[t] ^ (lane_state[t] << 13);
+      lane_state[t] = lane_state[t] ^ (lane_state[t] >> 7);
+      lane_state[t] = lane_state[t] ^ (lane_state[t] << 17);
+      lane_valid[t] = lane_on[t] ? lane_state[t][5:0] : '0;
+      for (int port = 0; port < 6; port++) begin
+        lane_addr[t][port] = opaddr_t'(lane_state[t][16+4*port+:4]);
+      end
+    end
+  end
+
+  int unsigned wq_most[NT] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (rst_n && (wq_overflow != '0)) begin
+      overflows++;
+    end
+    if (rst_n) begin
+      if ($countones(dut.g_thread[0].u_out.u_wq.valid_r) > wq_most[0]) begin
+        wq_most[0] = $countones(dut.g_thread[0].u_out.u_wq.valid_r);
+      end
+      if ($countones(dut.g_thread[1].u_out.u_wq.valid_r) > wq_most[1]) begin
+        wq_most[1] = $countones(dut.g_thread[1].u_out.u_wq.valid_r);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Operand memory partitions, two-cycle read latency
@@ -152,7 +193,7 @@ module tb_mont;
         count = $sscanf(line.substr(2, line.len() - 1), "%d %h %h", t, cmd.v[0], cmd.v[1]);
         "S": count = $sscanf(line.substr(2, line.len() - 1), "%d", t) + 2;
         "A": count = $sscanf(line.substr(2, line.len() - 1), "%d %h", t, cmd.v[0]) + 1;
-        "G": count = $sscanf(line.substr(2, line.len() - 1), "%d %d", t, cmd.v[0]) + 1;
+        "G", "L": count = $sscanf(line.substr(2, line.len() - 1), "%d %d", t, cmd.v[0]) + 1;
         "I":
         count = $sscanf(
             line.substr(
@@ -732,6 +773,7 @@ module tb_mont;
           @(negedge clk);
           while (!idle[t]) @(negedge clk);
         end
+        "L":     lane_on[t] = cmd.v[0][0];
         "G": begin
           if (cmd.v[0] == 0) begin
             report_group(t, group_id[t]);
@@ -906,6 +948,8 @@ module tb_mont;
       $display("PERF thread %0d: %0d trains on two lanes", t, lane_trains[t]);
     end
     $display("PERF at most %0d result words of one thread in one cycle", emit_most);
+    $display("PERF write queue holds at most %0d and %0d words", wq_most[0], wq_most[1]);
+    judge("no result word dropped by a full write queue", overflows == 0);
     judge("two-lane trains run", lane_trains[0] != 0);
     for (int t = 0; t < NT; t++) begin
       if (chain_issued[t] != 0) begin

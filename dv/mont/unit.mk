@@ -8,7 +8,7 @@ MONT_GEN   := $(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG
 MONT_LIMIT ?= 3600
 MONT_TASKS ?= mul exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm \
               words_mmx_s2 words_mm_s2 words_mmx_s3 words_mm_s3 sum sum_small \
-              mmx_s2 mm_s2 mmx_s3 mm_s3 mmx_s2_full mmx_s3_full mmx_s2_lanes
+              mmx_s2 mm_s2 mmx_s3 mm_s3 mmx_s2_full mmx_s3_full mmx_s2_lanes wq_queue wq_order wq_room
 
 UNIT_TESTS += test-mont
 

@@ -96,7 +96,8 @@ module tb_core;
       .i_lane_valid (lane_valid),
       .i_lane_addr  (lane_addr),
       .i_clear      (array_clear),
-      .o_clear_busy (array_clear_busy)
+      .o_clear_busy (array_clear_busy),
+      .o_wq_overflow()
   );
 
   // ---------------------------------------------------------------------------

@@ -1458,6 +1458,29 @@ module tb_top;
 `endif
   endtask
 
+  // FORCE_WQ cycles: every write of the busy thread's array write queue held
+  // back, so that the queue fills, its next result words are dropped and the
+  // job must end with FAULT
+  task automatic force_write_queue(input token_list_t tokens);
+`ifdef IPK_TB_WQ_FREE0
+    int thread;
+    busy_thread(thread);
+    if (thread < 0) begin
+      report("force: STATUS does not show exactly one busy thread");
+      return;
+    end
+    $assertoff(0, dut);
+    if (thread == 0) force `IPK_TB_WQ_FREE0 = '0;
+    else force `IPK_TB_WQ_FREE1 = '0;
+    repeat (number(tokens[1])) @(negedge clk);
+    if (thread == 0) release `IPK_TB_WQ_FREE0;
+    else release `IPK_TB_WQ_FREE1;
+    $display("  force: writes of the write queue of thread %0d held back for %s cycles", thread, tokens[1]);
+`else
+    report("force: no write queue signals are defined (IPK_TB_WQ_FREE0, IPK_TB_WQ_FREE1)");
+`endif
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -1560,6 +1583,7 @@ module tb_top;
       "FLIP_HELD":     flip_held_word(tokens);
       "FORCE_PE":      force_pe_result(tokens);
       "WAIT_FETCH":    wait_fetch(tokens);
+      "FORCE_WQ":      force_write_queue(tokens);
       "SAVE_TIMING":   save_timing(tokens);
       "FLIP_OPMEM_AT": flip_operand_memory_at(tokens);
       "FLIP_OPMEM_WORD": flip_operand_word(tokens);

@@ -6,6 +6,7 @@ ipk_mont_link.sv
 ipk_mont_pe.sv
 ipk_mont_sched.sv
 ipk_mont_feed.sv
+ipk_mont_wq.sv
 ipk_mont_out.sv
 ipk_mont_array.sv
 fv_mont_cells.sv
@@ -15,3 +16,4 @@ fv_mont.sv
 fv_mont_step.sv
 fv_mont_sum.sv
 fv_mul.sv
+fv_mont_wq.sv

@@ -110,7 +110,8 @@ module fv_mont
       .i_lane_valid ('0),
       .i_lane_addr  ('0),
       .i_clear      ('0),
-      .o_clear_busy (clear_busy)
+      .o_clear_busy (clear_busy),
+      .o_wq_overflow()
   );
 
   // ---------------------------------------------------------------------------

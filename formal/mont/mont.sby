@@ -19,6 +19,9 @@ mmx_s3 array
 mmx_s3_full array
 mm_s3 array
 mmx_s2_lanes array
+wq_queue wqprove
+wq_order wq
+wq_room wq
 
 [options]
 mul: mode prove
@@ -35,12 +38,19 @@ mmx_s3: depth 154
 mmx_s3_full: depth 202
 mm_s3: depth 137
 mmx_s2_lanes: depth 126
+wqprove: mode prove
+wqprove: depth 3
+wq: mode bmc
+wq_order: depth 8
+wq_room: depth 20
 
 [engines]
 mul: smtbmc bitwuzla
 step: smtbmc bitwuzla
 sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
+wqprove: smtbmc yices
+wq: smtbmc yices
 
 [script]
 mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
@@ -63,9 +73,18 @@ mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont
 mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_BOUND=199
 mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_BOUND=134
 mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
+wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=5
+wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=5
+wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=4
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum
+wqprove: prep -top fv_mont_wq
+wqprove: memory_map
+wqprove: opt -fast
+wq: prep -top fv_mont_wq
+wq: memory_map
+wq: opt -fast
 array: prep -top fv_mont
 array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
 array: memory_map
@@ -81,6 +100,7 @@ files.f
 ../../rtl/ipk_mont_pe.sv
 ../../rtl/ipk_mont_sched.sv
 ../../rtl/ipk_mont_feed.sv
+../../rtl/ipk_mont_wq.sv
 ../../rtl/ipk_mont_out.sv
 ../../rtl/ipk_mont_array.sv
 fv_mont_cells.sv
@@ -90,3 +110,4 @@ fv_mont.sv
 fv_mont_step.sv
 fv_mont_sum.sv
 fv_mul.sv
+fv_mont_wq.sv
