@@ -43,6 +43,7 @@ module ipk_mont_array
   localparam int unsigned NT = NUM_THREADS;
   localparam int unsigned PE_W = $clog2(NUM_PE);
   localparam int unsigned HALF = NUM_PE / 2;
+  localparam int unsigned BANKS = 1 << OPMEM_BANK_W;
 
   typedef logic [WORD_W-1:0] aword_t;
 
@@ -90,6 +91,7 @@ module ipk_mont_array
   logic        [NT-1:0][ CELL_W:0] coll_index;
   aword_t      [NT-1:0]            coll_word;
   aword_t      [NT-1:0]            coll_nword;
+  logic        [NT-1:0][BANKS-1:0] rd_banks;
 
   for (genvar t = 0; t < NT; t++) begin : g_thread
     ipk_mont_feed #(
@@ -110,6 +112,7 @@ module ipk_mont_array
         .o_rd_valid       (o_rd_valid[t]),
         .o_rd_addr        (o_rd_addr[t]),
         .i_rd_data        (i_rd_data[t]),
+        .o_rd_banks       (rd_banks[t]),
         .o_feed_valid     (feed_valid[t]),
         .o_feed_pe        (feed_pe[t]),
         .o_feed_ctrl      (feed_ctrl[t]),
@@ -143,8 +146,7 @@ module ipk_mont_array
         .i_emit_index (coll_index[t]),
         .i_emit_word  (coll_word[t]),
         .i_emit_nword (coll_nword[t]),
-        .i_rd_valid   (o_rd_valid[t]),
-        .i_rd_addr    (o_rd_addr[t]),
+        .i_rd_banks   (rd_banks[t]),
         .i_lane_valid (i_lane_valid[t]),
         .i_lane_addr  (i_lane_addr[t]),
         .o_wr_valid   (o_wr_valid[t]),

@@ -5,6 +5,7 @@
 module ipk_mont_feed
   import ipk_pkg::mont_issue_t;
   import ipk_pkg::opaddr_t;
+  import ipk_pkg::OPMEM_BANK_W;
   import ipk_pkg::MONT_MLOAD;
   import ipk_pkg::mont_op_e;
   import ipk_pkg::TRAIN_MAX;
@@ -15,42 +16,45 @@ module ipk_mont_feed
     parameter  int unsigned MAX_WORDS  = 64,
     parameter  int unsigned LINK_DEPTH = 16,
     parameter  bit          THREAD     = 1'b0,
-    localparam int unsigned PE_W       = $clog2(NUM_PE)
+    localparam int unsigned PE_W       = $clog2(NUM_PE),
+    localparam int unsigned BANKS      = 1 << OPMEM_BANK_W
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_phase,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_phase,
     // Issue
-    input  logic                               i_issue_valid,
-    output logic                               o_issue_ready,
-    input  mont_issue_t                        i_issue,
+    input  logic                                i_issue_valid,
+    output logic                                o_issue_ready,
+    input  mont_issue_t                         i_issue,
     // Modulus buffer clear
-    input  logic                               i_clear,
-    output logic                               o_clear_busy,
+    input  logic                                i_clear,
+    output logic                                o_clear_busy,
     // Operand memory reads
-    output logic        [     1:0]             o_rd_valid,
-    output opaddr_t     [     1:0]             o_rd_addr,
-    input  logic        [     1:0][WORD_W-1:0] i_rd_data,
+    output logic        [      1:0]             o_rd_valid,
+    output opaddr_t     [      1:0]             o_rd_addr,
+    input  logic        [      1:0][WORD_W-1:0] i_rd_data,
+    // Banks of this cycle's reads, one bit a bank, registered
+    output logic        [BANKS-1:0]             o_rd_banks,
     // Row 0 items of both lanes, lane 1 on the PE NUM_PE / 2 after lane 0
-    output logic        [     1:0]             o_feed_valid,
-    output logic        [PE_W-1:0]             o_feed_pe,
-    output mont_ctrl_t  [     1:0]             o_feed_ctrl,
-    output logic        [     1:0][WORD_W-1:0] o_feed_b,
-    output logic        [     1:0][WORD_W-1:0] o_feed_m,
-    output logic        [     1:0][WORD_W-1:0] o_feed_digit,
-    output logic        [     1:0][WORD_W-1:0] o_feed_digit_next,
-    output mont_chain_t [     1:0]             o_feed_chain,
+    output logic        [      1:0]             o_feed_valid,
+    output logic        [ PE_W-1:0]             o_feed_pe,
+    output mont_ctrl_t  [      1:0]             o_feed_ctrl,
+    output logic        [      1:0][WORD_W-1:0] o_feed_b,
+    output logic        [      1:0][WORD_W-1:0] o_feed_m,
+    output logic        [      1:0][WORD_W-1:0] o_feed_digit,
+    output logic        [      1:0][WORD_W-1:0] o_feed_digit_next,
+    output mont_chain_t [      1:0]             o_feed_chain,
     // Last row of the train that a chained train follows
-    output logic                               o_chain_arm,
-    output logic                               o_chain_two,
-    output logic        [PE_W-1:0]             o_chain_pe,
+    output logic                                o_chain_arm,
+    output logic                                o_chain_two,
+    output logic        [ PE_W-1:0]             o_chain_pe,
     // Train record for the result writer
-    output logic                               o_train_valid,
-    output mont_train_t                        o_train,
-    input  logic                               i_train_room,
+    output logic                                o_train_valid,
+    output mont_train_t                         o_train,
+    input  logic                                i_train_room,
     // Source reads of the oldest open train have ended
-    output logic                               o_src_done,
-    output logic                               o_busy
+    output logic                                o_src_done,
+    output logic                                o_busy
 );
 
   localparam int unsigned MOD_AW = $clog2(MAX_WORDS + 2);
@@ -242,7 +246,7 @@ module ipk_mont_feed
   cell_t                       cur_cells_r;
   cell_t                       cur_seg_len_r;
   logic        [          8:0] cur_row_len_r;
-  spacing_t                    cur_gaps_r      [NUM_PE];
+  spacing_t                    cur_gaps_r       [NUM_PE];
   cell_t                       cur_bwords_r;
   cell_t                       cur_mwords_r;
   logic                        gen_active_r;
@@ -256,6 +260,8 @@ module ipk_mont_feed
   stage_t      [          1:0] stage3_r;
   logic                        mload_active_r;
   cell_t                       mload_count_r;
+  logic                        mload_active_nxt;
+  cell_t                       mload_count_nxt;
   logic                        mload_wr_r;
   logic        [   MOD_AW-1:0] mload_wr_word_r;
   logic                        cur_mload;
@@ -297,16 +303,14 @@ module ipk_mont_feed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_active_r   <= 1'b0;
-      gen_count_r    <= '0;
-      gen_seg_r      <= '0;
-      gen_pos_r      <= '0;
-      stage1_r       <= '0;
-      stage2_r       <= '0;
-      stage3_r       <= '0;
-      mload_active_r <= 1'b0;
-      mload_count_r  <= '0;
-      mload_wr_r     <= 1'b0;
+      gen_active_r <= 1'b0;
+      gen_count_r  <= '0;
+      gen_seg_r    <= '0;
+      gen_pos_r    <= '0;
+      stage1_r     <= '0;
+      stage2_r     <= '0;
+      stage3_r     <= '0;
+      mload_wr_r   <= 1'b0;
     end else if (step) begin
       stage1_r <= stage_gen;
       stage2_r <= stage1_r;
@@ -330,15 +334,33 @@ module ipk_mont_feed
       end
       mload_wr_r      <= mload_active_r;
       mload_wr_word_r <= MOD_AW'(mload_count_r);
+    end
+  end
+
+  // Modulus load count, in next-state form for the read banks below
+  always_comb begin
+    mload_active_nxt = mload_active_r;
+    mload_count_nxt  = mload_count_r;
+    if (step) begin
       if (stream_start && cur_mload) begin
-        mload_active_r <= 1'b1;
-        mload_count_r  <= '0;
+        mload_active_nxt = 1'b1;
+        mload_count_nxt  = '0;
       end else if (mload_active_r) begin
-        mload_count_r <= mload_count_r + cell_t'(1);
+        mload_count_nxt = mload_count_r + cell_t'(1);
         if (mload_count_r == cell_t'(cur_issue_r.words) - cell_t'(1)) begin
-          mload_active_r <= 1'b0;
+          mload_active_nxt = 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mload_active_r <= 1'b0;
+      mload_count_r  <= '0;
+    end else begin
+      mload_active_r <= mload_active_nxt;
+      mload_count_r  <= mload_count_nxt;
     end
   end
 
@@ -379,6 +401,16 @@ module ipk_mont_feed
   logic          n0_d2_r;
   fword_t        n0_r            [4];
   logic    [1:0] n0_sel_r;
+  logic    [1:0] digit_real_nxt;
+  logic          n0_req_nxt;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      digit_real_nxt[l] = step && stage_gen[l].valid && stage_gen[l].digit && !stage_gen[l].a_link;
+    end
+  end
+
+  assign n0_req_nxt = stream_start && cur_mload;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,13 +426,13 @@ module ipk_mont_feed
     end else begin
       for (int l = 0; l < 2; l++) begin
         digit_req_r[l] <= step && stage_gen[l].valid;
-        digit_real_r[l] <= step && stage_gen[l].valid && stage_gen[l].digit && !stage_gen[l].a_link;
       end
+      digit_real_r    <= digit_real_nxt;
       digit_d1_r      <= digit_req_r;
       digit_d1_real_r <= digit_real_r;
       digit_d2_r      <= digit_d1_r;
       digit_d2_real_r <= digit_d1_real_r;
-      n0_req_r        <= stream_start && cur_mload;
+      n0_req_r        <= n0_req_nxt;
       n0_d1_r         <= n0_req_r;
       n0_d2_r         <= n0_d1_r;
     end
@@ -503,30 +535,99 @@ module ipk_mont_feed
   // In the thread's cycle port 0 reads the B word of lane 0 (or a modulus
   // word of MLOAD) and port 1 that of lane 1. In the other cycle port 1 reads
   // the digit of lane 0 (or the n0' word) and port 0 that of lane 1.
-  always_comb begin
-    o_rd_valid = '0;
-    o_rd_addr  = '0;
-    if (step && stage2_r[0].valid && stage2_r[0].b_read && !stage2_r[0].chain) begin
-      o_rd_valid[0] = 1'b1;
-      o_rd_addr[0]  = stage2_r[0].b_addr;
-    end else if (step && mload_active_r) begin
-      o_rd_valid[0] = 1'b1;
-      o_rd_addr[0]  = cur_issue_r.a_base[0] + opaddr_t'(mload_count_r);
-    end else if (digit_real_r[1]) begin
-      o_rd_valid[0] = 1'b1;
-      o_rd_addr[0]  = digit_addr_r[1];
+  typedef struct packed {
+    logic [1:0]    valid;
+    opaddr_t [1:0] addr;
+  } reads_t;
+
+  function automatic reads_t select_reads(logic step_now, stage_t [1:0] stage, logic mload_now,
+                                          opaddr_t mload_addr, logic [1:0] digit_now,
+                                          opaddr_t [1:0] digit_at, logic n0_now, opaddr_t n0_addr);
+    reads_t reads;
+    reads = '0;
+    if (step_now && stage[0].valid && stage[0].b_read && !stage[0].chain) begin
+      reads.valid[0] = 1'b1;
+      reads.addr[0]  = stage[0].b_addr;
+    end else if (step_now && mload_now) begin
+      reads.valid[0] = 1'b1;
+      reads.addr[0]  = mload_addr;
+    end else if (digit_now[1]) begin
+      reads.valid[0] = 1'b1;
+      reads.addr[0]  = digit_at[1];
     end
-    if (step && stage2_r[1].valid && stage2_r[1].b_read && !stage2_r[1].chain) begin
-      o_rd_valid[1] = 1'b1;
-      o_rd_addr[1]  = stage2_r[1].b_addr;
-    end else if (digit_real_r[0]) begin
-      o_rd_valid[1] = 1'b1;
-      o_rd_addr[1]  = digit_addr_r[0];
-    end else if (n0_req_r) begin
-      o_rd_valid[1] = 1'b1;
-      o_rd_addr[1]  = cur_issue_r.b_base[0];
+    if (step_now && stage[1].valid && stage[1].b_read && !stage[1].chain) begin
+      reads.valid[1] = 1'b1;
+      reads.addr[1]  = stage[1].b_addr;
+    end else if (digit_now[0]) begin
+      reads.valid[1] = 1'b1;
+      reads.addr[1]  = digit_at[0];
+    end else if (n0_now) begin
+      reads.valid[1] = 1'b1;
+      reads.addr[1]  = n0_addr;
+    end
+    return reads;
+  endfunction
+
+  function automatic logic [BANKS-1:0] bank_mask(reads_t reads);
+    logic [BANKS-1:0] mask;
+    mask = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (reads.valid[port]) begin
+        mask[reads.addr[port][OPMEM_BANK_W-1:0]] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  reads_t reads_now;
+
+  assign reads_now = select_reads(
+      step,
+      stage2_r,
+      mload_active_r,
+      cur_issue_r.a_base[0] + opaddr_t'(mload_count_r),
+      digit_real_r,
+      digit_addr_r,
+      n0_req_r,
+      cur_issue_r.b_base[0]
+  );
+  assign o_rd_valid = reads_now.valid;
+  assign o_rd_addr = reads_now.addr;
+
+  // Read banks of the next cycle
+  // The result writer compares its candidates with these banks, and the read
+  // select above sits behind the ring's phase register, which fans out to
+  // every PE. The banks are therefore formed a cycle early from the next
+  // state of the same registers and registered.
+  stage_t  [      1:0] stage2_nxt;
+  opaddr_t             issue_a_nxt;
+  opaddr_t             issue_b_nxt;
+  reads_t              reads_nxt;
+  logic    [BANKS-1:0] rd_banks_r;
+
+  assign stage2_nxt = step ? stage1_r : stage2_r;
+  assign issue_a_nxt = stream_start ? queued_issue_r.a_base[0] : cur_issue_r.a_base[0];
+  assign issue_b_nxt = stream_start ? queued_issue_r.b_base[0] : cur_issue_r.b_base[0];
+  assign reads_nxt = select_reads(
+      !step,
+      stage2_nxt,
+      mload_active_nxt,
+      issue_a_nxt + opaddr_t'(mload_count_nxt),
+      digit_real_nxt,
+      digit_addr,
+      n0_req_nxt,
+      issue_b_nxt
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_banks_r <= '0;
+    end else begin
+      rd_banks_r <= bank_mask(reads_nxt);
     end
   end
+
+  assign o_rd_banks = rd_banks_r;
 
   // ---------------------------------------------------------------------------
   // Item buses
@@ -653,6 +754,10 @@ module ipk_mont_feed
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       m_read_now |-> !(clear_busy_r || mload_wr_r))
   else $error("modulus buffer read collides with a write");
+
+  a_read_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_banks == bank_mask(reads_now))
+  else $error("registered read banks differ from the reads");
 
   a_ram_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_read_early |-> !clear_busy_r)

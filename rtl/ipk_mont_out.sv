@@ -4,15 +4,17 @@
 
 module ipk_mont_out
   import ipk_pkg::opaddr_t;
+  import ipk_pkg::OPMEM_BANK_W;
   import ipk_pkg::TRAIN_MAX;
   import ipk_pkg::MONT_MM;
   import ipk_pkg::MONT_MMX;
   import ipk_pkg::MONT_MUL;
   import ipk_mont_pkg::*;
 #(
-    parameter int unsigned WORD_W    = 64,
-    parameter int unsigned MAX_WORDS = 64,
-    parameter int unsigned LANE_W    = 6
+    parameter  int unsigned WORD_W    = 64,
+    parameter  int unsigned MAX_WORDS = 64,
+    parameter  int unsigned LANE_W    = 6,
+    localparam int unsigned BANKS     = 1 << OPMEM_BANK_W
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -26,9 +28,8 @@ module ipk_mont_out
     input  logic        [  CELL_W:0] i_emit_index,
     input  logic        [WORD_W-1:0] i_emit_word,
     input  logic        [WORD_W-1:0] i_emit_nword,
-    // Reads issued this cycle, so that writes avoid their banks
-    input  logic        [       1:0] i_rd_valid,
-    input  opaddr_t     [       1:0] i_rd_addr,
+    // Banks read this cycle, one bit a bank, so that writes avoid them
+    input  logic        [ BANKS-1:0] i_rd_banks,
     // ALU lane requests of this cycle, which a write may yield to
     input  logic        [LANE_W-1:0] i_lane_valid,
     input  opaddr_t     [LANE_W-1:0] i_lane_addr,
@@ -379,8 +380,7 @@ module ipk_mont_out
       .i_push      (wq_push),
       .i_push_addr (wq_push_addr),
       .i_push_data (wq_push_data),
-      .i_rd_valid  (i_rd_valid),
-      .i_rd_addr   (i_rd_addr),
+      .i_rd_banks  (i_rd_banks),
       .i_lane_valid(i_lane_valid),
       .i_lane_addr (i_lane_addr),
       .o_wr_valid  (o_wr_valid),

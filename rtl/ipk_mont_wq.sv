@@ -6,10 +6,11 @@ module ipk_mont_wq
   import ipk_pkg::OPMEM_AW;
   import ipk_pkg::OPMEM_BANK_W;
 #(
-    parameter int unsigned WORD_W = 64,
-    parameter int unsigned ADDR_W = OPMEM_AW,
-    parameter int unsigned DEPTH  = 8,
-    parameter int unsigned LANE_W = 6
+    parameter  int unsigned WORD_W = 64,
+    parameter  int unsigned ADDR_W = OPMEM_AW,
+    parameter  int unsigned DEPTH  = 8,
+    parameter  int unsigned LANE_W = 6,
+    localparam int unsigned BANKS  = 1 << OPMEM_BANK_W
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -17,9 +18,8 @@ module ipk_mont_wq
     input  logic                          i_push,
     input  logic [ADDR_W-1:0]             i_push_addr,
     input  logic [WORD_W-1:0]             i_push_data,
-    // Reads issued this cycle, whose banks take no write
-    input  logic [       1:0]             i_rd_valid,
-    input  logic [       1:0][ADDR_W-1:0] i_rd_addr,
+    // Banks read this cycle, one bit a bank, which take no write
+    input  logic [ BANKS-1:0]             i_rd_banks,
     // ALU lane requests of this cycle, which a lone word yields to
     input  logic [LANE_W-1:0]             i_lane_valid,
     input  logic [LANE_W-1:0][ADDR_W-1:0] i_lane_addr,
@@ -64,7 +64,8 @@ module ipk_mont_wq
   // of a cycle hold at most two banks, so the oldest entry whose bank is free
   // is always the first free candidate. The candidates are chosen from the
   // next contents of the queue and registered, which keeps the search off
-  // the path from the reads to the write port.
+  // the path from the reads to the write port. The banks of the reads come
+  // registered from the feeder, so each compare is a bit select of them.
   logic  [ CANDS-1:0] cand_valid;
   addr_t              cand_addr    [CANDS];
   logic  [WORD_W-1:0] cand_data    [CANDS];
@@ -87,11 +88,7 @@ module ipk_mont_wq
   end
 
   for (genvar k = 0; k < CANDS; k++) begin : g_free
-    bank_t bank;
-    assign bank = cand_addr[k][OPMEM_BANK_W-1:0];
-    assign free[k] = cand_valid[k]
-                  && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == bank))
-                  && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == bank));
+    assign free[k] = cand_valid[k] && !i_rd_banks[cand_addr[k][OPMEM_BANK_W-1:0]];
   end
 
   // A word yields its bank to the ALU lane for one cycle, and only while it
@@ -288,9 +285,7 @@ module ipk_mont_wq
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      now_free[i] = valid_r[i]
-                 && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]))
-                 && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]));
+      now_free[i] = valid_r[i] && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       now_oldest[i] = now_free[i] && !taken;
       taken = taken || now_free[i];
     end
@@ -333,28 +328,26 @@ module ipk_mont_wq
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_valid |-> !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == o_wr_addr[OPMEM_BANK_W-1:0]))
-                  && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == o_wr_addr[OPMEM_BANK_W-1:0])))
+      o_wr_valid |-> !i_rd_banks[o_wr_addr[OPMEM_BANK_W-1:0]])
   else $error("write in a bank read in the same cycle");
 
   // The candidates give the oldest entry whose bank no read of the cycle uses
   logic [DEPTH-1:0] oldest_free;
+  logic             rd_few;
+
+  assign rd_few = ($countones(i_rd_banks) <= 2);
 
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      oldest_free[i] = valid_r[i] && !taken
-                    && !(i_rd_valid[0] && (i_rd_addr[0][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]))
-                    && !(i_rd_valid[1] && (i_rd_addr[1][OPMEM_BANK_W-1:0] == addr_r[i][OPMEM_BANK_W-1:0]));
+      oldest_free[i] = valid_r[i] && !taken && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       taken = taken || oldest_free[i];
     end
   end
 
   a_oldest_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((i_rd_valid != 2'b11) || (i_rd_addr[0][OPMEM_BANK_W-1:0] != i_rd_addr[1][OPMEM_BANK_W-1:0]))
-      |-> (pick == oldest_free))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_few |-> (pick == oldest_free))
   else $error("write is not the oldest word whose bank is free");
 
   logic cand_match;

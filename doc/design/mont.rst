@@ -505,8 +505,16 @@ leave in arrival order, because they meet the same reads and the oldest of them
 is always taken first. The two reads of a cycle hold at most two banks, so
 that word is always one of three candidates: the oldest word, the oldest word
 outside its bank and the oldest word outside both banks. The candidates are
-found from the queue's next contents and registered, so that only three bank
-compares and a three-way select lie between the reads and the write port. The queue also holds a word for one cycle when a
+found from the queue's next contents and registered. The feeder gives the
+banks of the cycle's reads as a 16-bit word with one bit a bank
+(``o_rd_banks``), formed a cycle ahead from the next state of the registers
+behind its read select and registered, so the read select and the phase of
+the PE ring stay off the path to the write port. Only a select of one bit of
+that word by the bank of each candidate and a three-way select then lie
+before the write port. The feeder's assertion ``a_read_banks`` checks in
+simulation that the registered banks are exactly those of ``o_rd_valid`` and
+``o_rd_addr`` in every cycle, so the writes are chosen as they were from the
+addresses. The queue also holds a word for one cycle when a
 request of the thread's ALU lane in that cycle (``i_lane_valid``,
 ``i_lane_addr``) uses its bank and it is the only word queued. The next cycle
 the word is written unless a read of the array uses the bank, so the lane's
@@ -684,24 +692,31 @@ Block            Cells     Slack   Latest path                             Make 
 ================ ========= ======= ======================================= ===================================
 ``ipk_mont_pe``  64,209    +6 ps   quotient of the next row                ``make synth-unit
                                    (``o_qlink_word``)                      SYN_UNIT=ipk_mont_pe``
-array, 16 PEs    1,138,720 −35 ps  ring phase through the feeder's read    ``make synth-unit
-                                   select and the write queue's bank       SYN_UNIT=ipk_mont_array``
-                                   compare to ``o_wr_data``
-``ipk_mont_out`` 6,573     +1 ps   ``i_rd_addr`` to ``o_wr_data``          ``make synth-unit
+array, 16 PEs    1,137,408 −26 ps  quotient multiplier of PE 14            ``make synth-unit
+                                   (``u_mul_qm``, ``upper_carry_r`` to     SYN_UNIT=ipk_mont_array``
+                                   ``mid_r``)
+``ipk_mont_out`` 6,454     +2 ps   ``i_rd_banks`` to ``o_overflow``        ``make synth-unit
                                                                            SYN_UNIT=ipk_mont_out``
 ================ ========= ======= ======================================= ===================================
 
 The PE row was measured after B-only chaining. The array and writer rows
 were measured with the write queue that takes the oldest word whose bank is
-free. The writer alone has the 40 % port budgets of the constraints on both
-ends of its path from the reads to the write port. In the array that path
-starts at the phase of the PE ring, which reaches the feeder's read select
-445 ps after the clock through its fanout. The release before this queue gave
-+15 ps, with the quotient of the next row (``o_qlink_word``) as the latest
-path. A first form of the queue, which searched all eight entries between
-the reads and the write port, missed by 57 ps on this path, and one whose
-candidate search depended on the ALU lane's requests missed by 408 ps, from
-``i_lane_addr``.
+free, and with the registered bank word of the reads. The writer alone has
+the 40 % port budgets of the constraints on both ends of its path from the
+reads to the write port. Before the bank word, the array missed by 35 ps on
+that path, because it started at the phase of the PE ring, which reaches the
+feeder's read select 445 ps after the clock through its fanout, and passed
+the read select and the bank compares. That path now starts at the queue's
+registers and has 107 ps of slack in the estimate. The array still misses,
+on a path inside a PE whose RTL is unchanged. Runs with the bank word ended
+between −26 ps and +11 ps, each on a PE path (the quotient of the next row,
+the row carry or the quotient multiplier) in one of PEs 6, 11 and 14, while
+the PE's quotient path had 37 ps of slack in the run before. The release
+before this queue gave +15 ps, with the quotient of the next row
+(``o_qlink_word``) as the latest path. A first form of the queue, which
+searched all eight entries between the reads and the write port, missed by
+57 ps on this path, and one whose candidate search depended on the ALU lane's
+requests missed by 408 ps, from ``i_lane_addr``.
 The start search of the scheduler spans two cycles, and the waits of the first
 pass take two more after the start is known. Formed in one cycle as a running
 maximum, they missed the clock by 80 ps. With chained trains and per-row

@@ -192,11 +192,22 @@ module fv_mont_wq
   // ---------------------------------------------------------------------------
   // Queue under proof
   // ---------------------------------------------------------------------------
-  logic            wr_valid;
-  opaddr_t         wr_addr;
-  logic    [W-1:0] wr_data;
-  logic            empty;
-  logic            overflow;
+  logic                              wr_valid;
+  opaddr_t                           wr_addr;
+  logic    [                  W-1:0] wr_data;
+  logic                              empty;
+  logic                              overflow;
+
+  logic    [(1 << OPMEM_BANK_W)-1:0] rd_banks;
+
+  always_comb begin
+    rd_banks = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (rd_valid[port]) begin
+        rd_banks[rd_addr[port][OPMEM_BANK_W-1:0]] = 1'b1;
+      end
+    end
+  end
 
   ipk_mont_wq #(
       .WORD_W(W),
@@ -209,8 +220,7 @@ module fv_mont_wq
       .i_push      (push),
       .i_push_addr (push_addr),
       .i_push_data (push_data),
-      .i_rd_valid  (rd_valid),
-      .i_rd_addr   (rd_addr),
+      .i_rd_banks  (rd_banks),
       .i_lane_valid(i_lane_valid),
       .i_lane_addr (i_lane_addr),
       .o_wr_valid  (wr_valid),
