@@ -24,8 +24,8 @@ package ipk_pkg;
 
   localparam int unsigned OPMEM_WORDS     = 4096;
   localparam int unsigned OPMEM_AW        = 12;
-  localparam int unsigned OPMEM_BANKS     = 16;
-  localparam int unsigned OPMEM_BANK_W    = 4;
+  localparam int unsigned OPMEM_BANKS     = 32;
+  localparam int unsigned OPMEM_BANK_W    = 5;
   localparam int unsigned OPMEM_RD_LAT    = 2;
 
   localparam int unsigned RING_IDX_W      = 12;

@@ -23,9 +23,11 @@ REG_ID_W = 7
 REGION_IDS = {0: NUM_REGS - 2, 1: NUM_REGS - 1}
 REGION_WORDS = 144
 REGION_BASE = {0: 4096 - 2 * REGION_WORDS, 1: 4096 - REGION_WORDS}
-NUM_BANKS = 16
-# Start banks stop short of the last two, so a register of s+3 words fits a
-# stride of s+16
+NUM_BANKS = 32
+BANK_W = 5
+# A register of s+3 words from its start bank must end inside its stride, the
+# smallest power of two not below s+16, so start banks stop at 13 for code
+# that runs at s = 16 and later at smaller largest sizes.
 START_BANKS = 14
 
 # Register ids usable at each stride (registers below the regions)
@@ -34,8 +36,8 @@ STRIDE_LIMIT = {stride: (4096 - 2 * REGION_WORDS) // stride
 
 FIELDS = [  # name, width, most significant first
     ("cls", 2), ("op", 5), ("len", 4), ("rows", 4),
-    ("a", REG_ID_W + 9), ("b", REG_ID_W + 9), ("c", REG_ID_W + 9),
-    ("d", REG_ID_W + 9),
+    ("a", REG_ID_W + BANK_W + 5), ("b", REG_ID_W + BANK_W + 5),
+    ("c", REG_ID_W + BANK_W + 5), ("d", REG_ID_W + BANK_W + 5),
     ("imm", 13), ("aux", 8), ("target", UC_AW)]
 UC_W = sum(width for _, width in FIELDS)
 
@@ -417,6 +419,24 @@ def decode(prog, ins):
 # -----------------------------------------------------------------------------
 # Bank allocation
 # -----------------------------------------------------------------------------
+def start_banks(smax):
+    """Start banks open to registers used at s up to smax: at stride 32 the
+    register must end inside it, and above s = 16 the old limit holds."""
+    return min(NUM_BANKS, 30 - smax) if smax <= 16 else START_BANKS
+
+
+def bank_shift(prog, node):
+    """Bank of a register's address base: regions sit at fixed addresses."""
+    if node in prog.regions:
+        return REGION_BASE[prog.regions[node]] % NUM_BANKS
+    return 0
+
+
+def start_bank(prog, node):
+    """Bank of word 0 of a register."""
+    return (prog.banks[node] + bank_shift(prog, node)) % NUM_BANKS
+
+
 def allocate_banks(prog):
     """Give every register its start bank. Banks fixed by .bank come first,
     then the other shared registers are coloured from the code outside every
@@ -426,14 +446,15 @@ def allocate_banks(prog):
     shared = [node for node in list(prog.regs) + list(prog.tables) + list(prog.regions)
               if "." not in node]
     colour(prog, [node for node in shared if node not in prog.banks],
-           [ins for ins in prog.instrs if not ins["scope"]])
+           [ins for ins in prog.instrs if not ins["scope"]], START_BANKS)
     for scope in prog.scopes:
         own = [node for node in list(prog.regs) + list(prog.tables)
                if node.startswith(f"{scope}.") and node not in prog.banks]
-        colour(prog, own, [ins for ins in prog.instrs if ins["scope"] == scope])
+        colour(prog, own, [ins for ins in prog.instrs if ins["scope"] == scope],
+               start_banks(prog.scopes[scope][2]))
 
 
-def colour(prog, nodes, instrs):
+def colour(prog, nodes, instrs, banks):
     """Colour nodes so that operands of one instruction, and of array and ALU
     instructions that can overlap, start in different banks. Only instrs
     weigh, and registers outside nodes keep the banks they have."""
@@ -504,19 +525,23 @@ def colour(prog, nodes, instrs):
         for node in (first, second):
             if node in degree:
                 degree[node] += amount
-    use = [0] * START_BANKS
+    def placed(other):
+        return start_bank(prog, other) if other in prog.banks else None
+
+    use = [0] * banks
     for node in sorted(nodes, key=lambda n: (-degree[n], nodes.index(n))):
         cost = []
-        for bank in range(START_BANKS):
+        for bank in range(banks):
+            word0 = (bank + bank_shift(prog, node)) % NUM_BANKS
             clash = sum(amount for (first, second), amount in weight.items()
-                        if (first == node and prog.banks.get(second) == bank)
-                        or (second == node and prog.banks.get(first) == bank))
+                        if (first == node and placed(second) == word0)
+                        or (second == node and placed(first) == word0))
             for (first, second), amount in near.items():
                 if node not in (first, second):
                     continue
                 other = second if first == node else first
                 if other in prog.banks and \
-                        (prog.banks[other] - bank) % NUM_BANKS in (1, NUM_BANKS - 1):
+                        (placed(other) - word0) % NUM_BANKS in (1, NUM_BANKS - 1):
                     clash += amount
             cost.append((clash, use[bank], bank))
         bank = min(cost)[2]
@@ -533,7 +558,7 @@ def bank_conflicts(prog):
                 report.append(f"{address:4d}  {ins['text']}: operand {key} "
                               f"offset {offset}, start bank depends on s")
                 continue
-            bank = prog.banks[node]
+            bank = start_bank(prog, node)
             if bank in seen and seen[bank] != node:
                 report.append(f"{address:4d}  {ins['text']}: {seen[bank]} "
                               f"and {node} start in bank {bank}")
@@ -546,8 +571,8 @@ def bank_conflicts(prog):
 # -----------------------------------------------------------------------------
 def encode_operand(prog, op):
     mode, reg_id, offset, node = op
-    return ((1 << (REG_ID_W + 8)) | (AMODE[mode] << (REG_ID_W + 6))
-            | (reg_id << 6) | (prog.banks[node] << 2) | OFFSET[offset])
+    return ((1 << (REG_ID_W + BANK_W + 4)) | (AMODE[mode] << (REG_ID_W + BANK_W + 2))
+            | (reg_id << (BANK_W + 2)) | (prog.banks[node] << 2) | OFFSET[offset])
 
 
 def encode(prog, ins):
@@ -793,7 +818,7 @@ def operand_bank(prog, op, size):
     _, _, offset, node = op
     shift = {"": 0, "SM1": size["S"] - 1, "E1": size["SEFF"] - 1,
              "S2": size["S"] + 2}[offset]
-    return (prog.banks[node] + shift) % NUM_BANKS
+    return (start_bank(prog, node) + shift) % NUM_BANKS
 
 
 def lane_accesses(prog, train, placed, words, size, chain):
@@ -1388,11 +1413,11 @@ def check_partners(prog):
                 if key not in first["ops"] or key not in second["ops"]:
                     continue
                 one, other = first["ops"][key], second["ops"][key]
-                if one[2] == other[2] and prog.banks[one[3]] == prog.banks[other[3]]:
+                if one[2] == other[2] and start_bank(prog, one[3]) == start_bank(prog, other[3]):
                     raise AsmError(
                         f"{ins['file']}:{ins['line']}: lane partners "
                         f"{first['ops'][key][3]} and {second['ops'][key][3]} "
-                        f"({key}) start in bank {prog.banks[one[3]]}")
+                        f"({key}) start in bank {start_bank(prog, one[3])}")
         train = []
 
 
