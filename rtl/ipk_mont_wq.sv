@@ -39,7 +39,9 @@ module ipk_mont_wq
   // ---------------------------------------------------------------------------
   // The valid bits are a thermometer from entry 0. A written entry leaves a
   // gap that the younger entries close in the same cycle, so the index of an
-  // entry is its age rank.
+  // entry is its age rank. An entry whose register's previous word is still
+  // queued waits for it, so every register is written low word first and the
+  // scoreboard's count of a destination is always a written prefix.
   localparam int unsigned CANDS = 3;
 
   logic  [ DEPTH-1:0] valid_r;
@@ -55,6 +57,32 @@ module ipk_mont_wq
   logic               lane_wants;
   logic               yield;
   logic               yield_r;
+
+  // ---------------------------------------------------------------------------
+  // Word order within a register
+  // ---------------------------------------------------------------------------
+  // Word j+1 of a register sits at the address after word j. The compares use
+  // registered addresses only, and the write of the cycle merely masks them.
+  addr_t              addr_next    [DEPTH];
+  logic  [ DEPTH-1:0] follows      [DEPTH];
+  logic  [ DEPTH-1:0] waits;
+  logic  [ DEPTH-1:0] waits_kept;
+  logic  [ DEPTH-1:0] waits_nxt;
+  logic  [ DEPTH-1:0] elig_nxt;
+  logic               push_waits;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      addr_next[j] = addr_r[j] + addr_t'(1);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      follows[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        follows[i][j] = valid_r[j] && (addr_r[i] == addr_next[j]);
+      end
+      waits[i] = |follows[i];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Write candidates
@@ -135,6 +163,18 @@ module ipk_mont_wq
   // Close the gap and append
   // ---------------------------------------------------------------------------
   always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      waits_kept[i] = |(follows[i] & ~pick);
+    end
+    push_waits = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      if (valid_r[j] && !pick[j] && (i_push_addr == addr_next[j])) begin
+        push_waits = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
@@ -158,16 +198,20 @@ module ipk_mont_wq
     valid_nxt = valid_kept | load;
     for (int i = 0; i < DEPTH; i++) begin
       if (load[i]) begin
-        addr_nxt[i] = i_push_addr;
-        data_nxt[i] = i_push_data;
+        addr_nxt[i]  = i_push_addr;
+        data_nxt[i]  = i_push_data;
+        waits_nxt[i] = push_waits;
       end else if (shift[i] && (i != DEPTH - 1)) begin
-        addr_nxt[i] = addr_r[(i+1)%DEPTH];
-        data_nxt[i] = data_r[(i+1)%DEPTH];
+        addr_nxt[i]  = addr_r[(i+1)%DEPTH];
+        data_nxt[i]  = data_r[(i+1)%DEPTH];
+        waits_nxt[i] = waits_kept[(i+1)%DEPTH];
       end else begin
-        addr_nxt[i] = addr_r[i];
-        data_nxt[i] = data_r[i];
+        addr_nxt[i]  = addr_r[i];
+        data_nxt[i]  = data_r[i];
+        waits_nxt[i] = waits_kept[i];
       end
     end
+    elig_nxt = valid_nxt & ~waits_nxt;
   end
 
   assign o_overflow = i_push && (&valid_kept);
@@ -183,7 +227,7 @@ module ipk_mont_wq
   always_comb begin
     cand_bank[0] = addr_nxt[0][OPMEM_BANK_W-1:0];
     first[0]     = DEPTH'(valid_nxt[0]);
-    outside[0]   = valid_nxt;
+    outside[0]   = elig_nxt;
     for (int k = 1; k < CANDS; k++) begin
       logic taken;
       taken        = 1'b0;
@@ -198,10 +242,11 @@ module ipk_mont_wq
   end
 
   // A yield keeps entry 0, so the word of the cycle goes to entry 1 and is
-  // candidate 1 when it lies in another bank.
+  // candidate 1 when it lies in another bank and does not follow entry 0.
   logic yield_cand;
 
-  assign yield_cand = i_push && (i_push_addr[OPMEM_BANK_W-1:0] != addr_r[0][OPMEM_BANK_W-1:0]);
+  assign yield_cand = i_push && (i_push_addr[OPMEM_BANK_W-1:0] != addr_r[0][OPMEM_BANK_W-1:0])
+                   && (i_push_addr != addr_next[0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,7 +312,7 @@ module ipk_mont_wq
   always_comb begin
     now_bank[0]    = addr_r[0][OPMEM_BANK_W-1:0];
     now_first[0]   = DEPTH'(valid_r[0]);
-    now_outside[0] = valid_r;
+    now_outside[0] = valid_r & ~waits;
     for (int k = 1; k < CANDS; k++) begin
       logic taken;
       taken       = 1'b0;
@@ -285,7 +330,7 @@ module ipk_mont_wq
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      now_free[i] = valid_r[i] && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
+      now_free[i] = valid_r[i] && !waits[i] && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       now_oldest[i] = now_free[i] && !taken;
       taken = taken || now_free[i];
     end
@@ -306,6 +351,8 @@ module ipk_mont_wq
         end
       end
       f_oldest : assert (pick == now_oldest);
+      f_first_free : assert (!waits[0]);
+      f_in_order : assert ((pick & waits) == '0);
       f_written : assert (o_wr_valid == ((|now_oldest) && !yield));
       f_taken : assert ((i_push && !o_overflow) == (|load));
       f_dropped : assert (!o_overflow || (&valid_r && !o_wr_valid));
@@ -341,7 +388,7 @@ module ipk_mont_wq
     logic taken;
     taken = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      oldest_free[i] = valid_r[i] && !taken && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
+      oldest_free[i] = valid_r[i] && !waits[i] && !taken && !i_rd_banks[addr_r[i][OPMEM_BANK_W-1:0]];
       taken = taken || oldest_free[i];
     end
   end
@@ -369,6 +416,10 @@ module ipk_mont_wq
   a_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_match)
   else $error("write candidate differs from its entry");
+
+  a_register_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick & waits) == '0)
+  else $error("word written ahead of the previous word of its register");
 
   a_yield_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) yield_r |-> !yield)
