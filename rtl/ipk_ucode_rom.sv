@@ -771,25 +771,25 @@ module ipk_ucode_rom
       11'd753:  word = 115'h2a00818a400c00000000000000000;  // cmplt a=C b=N len=S
       11'd754:  word = 115'h07000000000000000000000000546;  // jnf point_error
       11'd755:  word = 115'h0200000000000000000000000040a;  // call curve_setup
-      11'd756:  word = 115'h400381544061000011c0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd757:  word = 115'h400380c240c5000011ca400000000;  // mm d=U1 a=R2 b=C
+      11'd756:  word = 115'h400381544061000011c4000004000;  // mm d=U0 a=B b=R2 more=1
+      11'd757:  word = 115'h400380c240c5000011cd000000000;  // mm d=U1 a=R2 b=C
       11'd758:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd759:  word = 115'h07000000000000000000000000546;  // jnf point_error
       11'd760:  word = 115'h23008a40408600001038800000000;  // sub d=ACC0 a=T[29] b=ONE len=S
       11'd761:  word = 115'h23008800408600001041000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
       11'd762:  word = 115'h2a0081c4410400000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd763:  word = 115'h07000000000000000000000000547;  // jnf scalar_error
-      11'd764:  word = 115'h20308e060000000011d3000000000;  // copy d=U2 a=U0 len=S3
-      11'd765:  word = 115'h20308e520000000011dbc00000000;  // copy d=U3 a=U1 len=S3
+      11'd764:  word = 115'h20308e200000000011d4400000000;  // copy d=U2 a=U0 len=S3
+      11'd765:  word = 115'h20308e680000000011da400000000;  // copy d=U3 a=U1 len=S3
       11'd766:  word = 115'h02000000000000000000000000420;  // call ladder
-      11'd767:  word = 115'h4103cc0e408600001041000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd767:  word = 115'h4103cc1e408600001041000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
       11'd768:  word = 115'h2b008208000000000000000000000;  // iszero a=ACC1 len=S
       11'd769:  word = 115'h06000000000000000000000000548;  // jf fault_error
       11'd770:  word = 115'h020000000000000000000000004d0;  // call to_affine
       11'd771:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd772:  word = 115'h07000000000000000000000000548;  // jnf fault_error
-      11'd773:  word = 115'h41038e06408600001053400000800;  // mmx d=RES a=U0 b=ONE
-      11'd774:  word = 115'h41038e5240860000104a000000800;  // mmx d=ACC2 a=U1 b=ONE
+      11'd773:  word = 115'h41038e20408600001053400000800;  // mmx d=RES a=U0 b=ONE
+      11'd774:  word = 115'h41038e6840860000104a000000800;  // mmx d=ACC2 a=U1 b=ONE
       11'd775:  word = 115'h64000000000000001053400000000;  // store d=RES kind=N
       11'd776:  word = 115'h6400000000000000104a000000000;  // store d=ACC2 kind=N
       11'd777:  word = 115'h65000000000000000000000000000;  // end OK
@@ -837,37 +837,37 @@ module ipk_ucode_rom
       11'd819:  word = 115'h2a0081c4410400000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd820:  word = 115'h07000000000000000000000000547;  // jnf scalar_error
       11'd821:  word = 115'h0200000000000000000000000040a;  // call curve_setup
-      11'd822:  word = 115'h400381544061000011c0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd823:  word = 115'h400380c240c5000011ca400000000;  // mm d=U1 a=R2 b=C
+      11'd822:  word = 115'h400381544061000011c4000004000;  // mm d=U0 a=B b=R2 more=1
+      11'd823:  word = 115'h400380c240c5000011cd000000000;  // mm d=U1 a=R2 b=C
       11'd824:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd825:  word = 115'h07000000000000000000000000546;  // jnf point_error
-      11'd826:  word = 115'h20308e060000000011d3000000000;  // copy d=U2 a=U0 len=S3
-      11'd827:  word = 115'h20308e520000000011dbc00000000;  // copy d=U3 a=U1 len=S3
+      11'd826:  word = 115'h20308e200000000011d4400000000;  // copy d=U2 a=U0 len=S3
+      11'd827:  word = 115'h20308e680000000011da400000000;  // copy d=U3 a=U1 len=S3
       11'd828:  word = 115'h020000000000000000000000003b5;  // call truncate
       11'd829:  word = 115'h41038a40446000001108000001800;  // mmx d=T[21] a=T[29] b=T[23] mod=3
       11'd830:  word = 115'h41038840408600001148000001800;  // mmx d=T[29] a=T[21] b=ONE mod=3
       11'd831:  word = 115'h02000000000000000000000000420;  // call ladder
-      11'd832:  word = 115'h4103cc0e408600001041000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
+      11'd832:  word = 115'h4103cc1e408600001041000000800;  // mmx d=ACC1 a=ZA[swap] b=ONE
       11'd833:  word = 115'h2b008208000000000000000000000;  // iszero a=ACC1 len=S
       11'd834:  word = 115'h06000000000000000000000000549;  // jf sig_zero
-      11'd835:  word = 115'h2030cc0e0000000011c0c00000000;  // copy d=U0 a=ZA[swap] len=S3
-      11'd836:  word = 115'h203088400000000011ca400000000;  // copy d=U1 a=T[21] len=S3
+      11'd835:  word = 115'h2030cc1e0000000011c4000000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd836:  word = 115'h203088400000000011cd000000000;  // copy d=U1 a=T[21] len=S3
       11'd837:  word = 115'h21000000000000001038800100000;  // setw d=ACC0 imm=2 len=S
       11'd838:  word = 115'h2300801840e200001130000000000;  // sub d=T[26] a=N b=ACC0 len=S
-      11'd839:  word = 115'h2300880040e20000129a400000000;  // sub d=EN a=T[20] b=ACC0 len=S
+      11'd839:  word = 115'h2300880040e20000129d000000000;  // sub d=EN a=T[20] b=ACC0 len=S
       11'd840:  word = 115'h02000000000000000000000000510;  // call fermat_pn
-      11'd841:  word = 115'h4003cb2240e2000011c0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd842:  word = 115'h400381c465cb000011ca400000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd841:  word = 115'h4003cb2640e2000011c4000004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
+      11'd842:  word = 115'h400381c465cb000011cd000000000;  // mm d=U1 a=ACC0 b=YA[swap]
       11'd843:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd844:  word = 115'h07000000000000000000000000548;  // jnf fault_error
-      11'd845:  word = 115'h41038e06408600001038800000800;  // mmx d=ACC0 a=U0 b=ONE
+      11'd845:  word = 115'h41038e20408600001038800000800;  // mmx d=ACC0 a=U0 b=ONE
       11'd846:  word = 115'h410381c44460000010e0000001800;  // mmx d=T[16] a=ACC0 b=T[23] mod=3
       11'd847:  word = 115'h41038700408600001053400001800;  // mmx d=RES a=T[16] b=ONE mod=3
       11'd848:  word = 115'h4103ff8e446000001041000001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
       11'd849:  word = 115'h41038ac044600000104a000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
       11'd850:  word = 115'h40038700412800001038800001000;  // mm d=ACC0 a=T[16] b=ACC2 mod=2
       11'd851:  word = 115'h223081c4410400001038800000000;  // add d=ACC0 a=ACC0 b=ACC1 len=S3
-      11'd852:  word = 115'h4003940240e200001041000001000;  // mm d=ACC1 a=W0 b=ACC0 mod=2
+      11'd852:  word = 115'h4003940e40e200001041000001000;  // mm d=ACC1 a=W0 b=ACC0 mod=2
       11'd853:  word = 115'h4103820840860000104a000001800;  // mmx d=ACC2 a=ACC1 b=ONE mod=3
       11'd854:  word = 115'h2b00829a000000000000000000000;  // iszero a=RES len=S
       11'd855:  word = 115'h06000000000000000000000000549;  // jf sig_zero
@@ -898,18 +898,18 @@ module ipk_ucode_rom
       11'd880:  word = 115'h2a0087c0400c00000000000000000;  // cmplt a=T[19] b=N len=S
       11'd881:  word = 115'h07000000000000000000000000546;  // jnf point_error
       11'd882:  word = 115'h0200000000000000000000000040a;  // call curve_setup
-      11'd883:  word = 115'h400387804061000011c0c00004000;  // mm d=U0 a=T[18] b=R2 more=1
-      11'd884:  word = 115'h400380c243e0000011ca400000000;  // mm d=U1 a=R2 b=T[19]
+      11'd883:  word = 115'h400387804061000011c4000004000;  // mm d=U0 a=T[18] b=R2 more=1
+      11'd884:  word = 115'h400380c243e0000011cd000000000;  // mm d=U1 a=R2 b=T[19]
       11'd885:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd886:  word = 115'h07000000000000000000000000546;  // jnf point_error
-      11'd887:  word = 115'h20308e060000000010f0000000000;  // copy d=T[18] a=U0 len=S3
-      11'd888:  word = 115'h20308e520000000010f8000000000;  // copy d=T[19] a=U1 len=S3
-      11'd889:  word = 115'h400381544061000011c0c00004000;  // mm d=U0 a=B b=R2 more=1
-      11'd890:  word = 115'h400380c240c5000011ca400000000;  // mm d=U1 a=R2 b=C
+      11'd887:  word = 115'h20308e200000000010f0000000000;  // copy d=T[18] a=U0 len=S3
+      11'd888:  word = 115'h20308e680000000010f8000000000;  // copy d=T[19] a=U1 len=S3
+      11'd889:  word = 115'h400381544061000011c4000004000;  // mm d=U0 a=B b=R2 more=1
+      11'd890:  word = 115'h400380c240c5000011cd000000000;  // mm d=U1 a=R2 b=C
       11'd891:  word = 115'h02000000000000000000000000416;  // call on_curve
       11'd892:  word = 115'h07000000000000000000000000546;  // jnf point_error
-      11'd893:  word = 115'h20308e060000000011d3000000000;  // copy d=U2 a=U0 len=S3
-      11'd894:  word = 115'h20308e520000000011dbc00000000;  // copy d=U3 a=U1 len=S3
+      11'd893:  word = 115'h20308e200000000011d4400000000;  // copy d=U2 a=U0 len=S3
+      11'd894:  word = 115'h20308e680000000011da400000000;  // copy d=U3 a=U1 len=S3
       11'd895:  word = 115'h23008800408600001041000000000;  // sub d=ACC1 a=T[20] b=ONE len=S
       11'd896:  word = 115'h23008ac0408600001038800000000;  // sub d=ACC0 a=T[31] b=ONE len=S
       11'd897:  word = 115'h2a0081c4410400000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
@@ -918,46 +918,46 @@ module ipk_ucode_rom
       11'd900:  word = 115'h2a0081c4410400000000000000000;  // cmplt a=ACC0 b=ACC1 len=S
       11'd901:  word = 115'h0700000000000000000000000054a;  // jnf verify_fail
       11'd902:  word = 115'h020000000000000000000000003b5;  // call truncate
-      11'd903:  word = 115'h41038a404460000011c0c00001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
+      11'd903:  word = 115'h41038a404460000011c4000001800;  // mmx d=U0 a=T[29] b=T[23] mod=3
       11'd904:  word = 115'h21000000000000001038800100000;  // setw d=ACC0 imm=2 len=S
       11'd905:  word = 115'h2300880040e200001130000000000;  // sub d=T[26] a=T[20] b=ACC0 len=S
       11'd906:  word = 115'h020000000000000000000000004f2;  // call fermat_n
-      11'd907:  word = 115'h203081c40000000011ca400000000;  // copy d=U1 a=ACC0 len=S3
+      11'd907:  word = 115'h203081c40000000011cd000000000;  // copy d=U1 a=ACC0 len=S3
       11'd908:  word = 115'h4103ff8e446000001041000001800;  // mmx d=ACC1 a=X0 b=T[23] mod=3
       11'd909:  word = 115'h41038ac044600000104a000001800;  // mmx d=ACC2 a=T[31] b=T[23] mod=3
-      11'd910:  word = 115'h40038208472900001038800005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
-      11'd911:  word = 115'h40038e52412800001053400001000;  // mm d=RES a=U1 b=ACC2 mod=2
+      11'd910:  word = 115'h40038208473400001038800005000;  // mm d=ACC0 a=ACC1 b=U1 mod=2 more=1
+      11'd911:  word = 115'h40038e68412800001053400001000;  // mm d=RES a=U1 b=ACC2 mod=2
       11'd912:  word = 115'h410381c4408600001148000001800;  // mmx d=T[29] a=ACC0 b=ONE mod=3
       11'd913:  word = 115'h4103829a408600001108000001800;  // mmx d=T[21] a=RES b=ONE mod=3
       11'd914:  word = 115'h21600000000000001138000000000;  // setw d=T[27] imm=0 len=1
       11'd915:  word = 115'h21000000000000001150000080000;  // setw d=T[30] imm=1 len=S
       11'd916:  word = 115'h02000000000000000000000000420;  // call ladder
-      11'd917:  word = 115'h2030cb220000000010e0000000000;  // copy d=T[16] a=XA[swap] len=S3
+      11'd917:  word = 115'h2030cb260000000010e0000000000;  // copy d=T[16] a=XA[swap] len=S3
       11'd918:  word = 115'h2030cb96000000001110000000000;  // copy d=T[22] a=YA[swap] len=S3
-      11'd919:  word = 115'h2030cc0e000000001130000000000;  // copy d=T[26] a=ZA[swap] len=S3
+      11'd919:  word = 115'h2030cc1e000000001130000000000;  // copy d=T[26] a=ZA[swap] len=S3
       11'd920:  word = 115'h20008840000000001148000000000;  // copy d=T[29] a=T[21] len=S
-      11'd921:  word = 115'h203087800000000011d3000000000;  // copy d=U2 a=T[18] len=S3
-      11'd922:  word = 115'h203087c00000000011dbc00000000;  // copy d=U3 a=T[19] len=S3
+      11'd921:  word = 115'h203087800000000011d4400000000;  // copy d=U2 a=T[18] len=S3
+      11'd922:  word = 115'h203087c00000000011da400000000;  // copy d=U3 a=T[19] len=S3
       11'd923:  word = 115'h02000000000000000000000000420;  // call ladder
-      11'd924:  word = 115'h2030cb2200000000119a000000000;  // copy d=XB[1] a=XA[swap] len=S3
-      11'd925:  word = 115'h2030cb960000000011ab800000000;  // copy d=YB[1] a=YA[swap] len=S3
-      11'd926:  word = 115'h2030cc0e0000000011bd000000000;  // copy d=ZB[1] a=ZA[swap] len=S3
-      11'd927:  word = 115'h20308700000000001192000000000;  // copy d=XB[0] a=T[16] len=S3
-      11'd928:  word = 115'h203088800000000011a3800000000;  // copy d=YB[0] a=T[22] len=S3
-      11'd929:  word = 115'h203089800000000011b5000000000;  // copy d=ZB[0] a=T[26] len=S3
+      11'd924:  word = 115'h2030cb2600000000119bc00000000;  // copy d=XB[1] a=XA[swap] len=S3
+      11'd925:  word = 115'h2030cb960000000011ab000000000;  // copy d=YB[1] a=YA[swap] len=S3
+      11'd926:  word = 115'h2030cc1e0000000011b8c00000000;  // copy d=ZB[1] a=ZA[swap] len=S3
+      11'd927:  word = 115'h20308700000000001193c00000000;  // copy d=XB[0] a=T[16] len=S3
+      11'd928:  word = 115'h203088800000000011a3000000000;  // copy d=YB[0] a=T[22] len=S3
+      11'd929:  word = 115'h203089800000000011b0c00000000;  // copy d=ZB[0] a=T[26] len=S3
       11'd930:  word = 115'h2b60810c000000000000000000000;  // iszero a=ONE len=1
       11'd931:  word = 115'h0e000000000000000000000000000;  // ldswap
       11'd932:  word = 115'h020000000000000000000000004cd;  // call carry_b
       11'd933:  word = 115'h02000000000000000000000000480;  // call step_ba
-      11'd934:  word = 115'h41038c4e408600001041000000800;  // mmx d=ACC1 a=ZA[1] b=ONE
+      11'd934:  word = 115'h41038c5e408600001041000000800;  // mmx d=ACC1 a=ZA[1] b=ONE
       11'd935:  word = 115'h2b008208000000000000000000000;  // iszero a=ACC1 len=S
       11'd936:  word = 115'h0600000000000000000000000054a;  // jf verify_fail
-      11'd937:  word = 115'h20308c4e0000000011c0c00000000;  // copy d=U0 a=ZA[1] len=S3
+      11'd937:  word = 115'h20308c5e0000000011c4000000000;  // copy d=U0 a=ZA[1] len=S3
       11'd938:  word = 115'h21000000000000001038800100000;  // setw d=ACC0 imm=2 len=S
       11'd939:  word = 115'h2300801840e200001130000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd940:  word = 115'h020000000000000000000000004d7;  // call fermat_p
-      11'd941:  word = 115'h40038b6240e2000011c0c00000000;  // mm d=U0 a=XA[1] b=ACC0
-      11'd942:  word = 115'h41038e06408600001041000000800;  // mmx d=ACC1 a=U0 b=ONE
+      11'd941:  word = 115'h40038b6640e2000011c4000000000;  // mm d=U0 a=XA[1] b=ACC0
+      11'd942:  word = 115'h41038e20408600001041000000800;  // mmx d=ACC1 a=U0 b=ONE
       11'd943:  word = 115'h4103820844600000104a000001800;  // mmx d=ACC2 a=ACC1 b=T[23] mod=3
       11'd944:  word = 115'h41038250408600001041000001800;  // mmx d=ACC1 a=ACC2 b=ONE mod=3
       11'd945:  word = 115'h23008208456000001038800000000;  // sub d=ACC0 a=ACC1 b=T[31] len=S
@@ -1000,41 +1000,41 @@ module ipk_ucode_rom
       11'd982:  word = 115'h43268880442000000000000001000;  // mload a=T[22] b=T[21] mod=2 len=S2
       11'd983:  word = 115'h43068800442000000000000001800;  // mload a=T[20] b=T[21] mod=3 len=S
       11'd984:  word = 115'h03000000000000000000000000000;  // ret
-      11'd985:  word = 115'h227080964086000011dbc00000000;  // add d=U3 a=NH b=ONE len=2
+      11'd985:  word = 115'h227080964086000011da400000000;  // add d=U3 a=NH b=ONE len=2
       11'd986:  word = 115'h2a3080c2400c00000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd987:  word = 115'h30708ede4086000011dbc00000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd988:  word = 115'h2b708ede000000000000000000000;  // iszero a=U3 len=2
+      11'd987:  word = 115'h30708ed24086000011da400000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd988:  word = 115'h2b708ed2000000000000000000000;  // iszero a=U3 len=2
       11'd989:  word = 115'h03000000000000000000000000000;  // ret
       11'd990:  word = 115'h410380c2408600001038800000800;  // mmx d=ACC0 a=R2 b=ONE
       11'd991:  word = 115'h410381c440e20000105b400000800;  // mmx d=K a=ACC0 b=ACC0
       11'd992:  word = 115'h2b0081c4000000000000000000000;  // iszero a=ACC0 len=S
-      11'd993:  word = 115'h3060810c476f000011dbc00000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd993:  word = 115'h3060810c4769000011da400000000;  // sel d=U3 a=ONE b=U3 len=1
       11'd994:  word = 115'h3d0082da40e20000105b400000000;  // xor d=K a=K b=ACC0 len=S
-      11'd995:  word = 115'h3c6082da476f0000105b400000000;  // or d=K a=K b=U3 len=1
+      11'd995:  word = 115'h3c6082da47690000105b400000000;  // or d=K a=K b=U3 len=1
       11'd996:  word = 115'h2b0082da000000000000000000000;  // iszero a=K len=S
       11'd997:  word = 115'h03000000000000000000000000000;  // ret
       11'd998:  word = 115'h410380c2408600001041000000800;  // mmx d=ACC1 a=R2 b=ONE
-      11'd999:  word = 115'h410388c04086000011ca400001800;  // mmx d=U1 a=T[23] b=ONE mod=3
-      11'd1000: word = 115'h410382084104000011ec400004800;  // mmx d=B3 a=ACC1 b=ACC1 more=1
-      11'd1001: word = 115'h41038e52472900001291400001800;  // mmx d=W2 a=U1 b=U1 mod=3
+      11'd999:  word = 115'h410388c04086000011cd000001800;  // mmx d=U1 a=T[23] b=ONE mod=3
+      11'd1000: word = 115'h410382084104000011e9c00004800;  // mmx d=B3 a=ACC1 b=ACC1 more=1
+      11'd1001: word = 115'h41038e68473400001290800001800;  // mmx d=W2 a=U1 b=U1 mod=3
       11'd1002: word = 115'h2b008208000000000000000000000;  // iszero a=ACC1 len=S
-      11'd1003: word = 115'h3060810c476f000011dbc00000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd1004: word = 115'h2b008e52000000000000000000000;  // iszero a=U1 len=S
-      11'd1005: word = 115'h3060810c476f000011dbc00000000;  // sel d=U3 a=ONE b=U3 len=1
-      11'd1006: word = 115'h3d008f624104000011ec400000000;  // xor d=B3 a=B3 b=ACC1 len=S
-      11'd1007: word = 115'h3d00948a472900001291400000000;  // xor d=W2 a=W2 b=U1 len=S
-      11'd1008: word = 115'h3c008f624a45000011ec400000000;  // or d=B3 a=B3 b=W2 len=S
-      11'd1009: word = 115'h3c608f62476f000011ec400000000;  // or d=B3 a=B3 b=U3 len=1
-      11'd1010: word = 115'h2b008f62000000000000000000000;  // iszero a=B3 len=S
+      11'd1003: word = 115'h3060810c4769000011da400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1004: word = 115'h2b008e68000000000000000000000;  // iszero a=U1 len=S
+      11'd1005: word = 115'h3060810c4769000011da400000000;  // sel d=U3 a=ONE b=U3 len=1
+      11'd1006: word = 115'h3d008f4e4104000011e9c00000000;  // xor d=B3 a=B3 b=ACC1 len=S
+      11'd1007: word = 115'h3d009484473400001290800000000;  // xor d=W2 a=W2 b=U1 len=S
+      11'd1008: word = 115'h3c008f4e4a42000011e9c00000000;  // or d=B3 a=B3 b=W2 len=S
+      11'd1009: word = 115'h3c608f4e4769000011e9c00000000;  // or d=B3 a=B3 b=U3 len=1
+      11'd1010: word = 115'h2b008f4e000000000000000000000;  // iszero a=B3 len=S
       11'd1011: word = 115'h03000000000000000000000000000;  // ret
-      11'd1012: word = 115'h227080964086000011dbc00000000;  // add d=U3 a=NH b=ONE len=2
+      11'd1012: word = 115'h227080964086000011da400000000;  // add d=U3 a=NH b=ONE len=2
       11'd1013: word = 115'h2270888040860000128c800000000;  // add d=W1 a=T[22] b=ONE len=2
-      11'd1014: word = 115'h3c708ede4a32000011dbc00000000;  // or d=U3 a=U3 b=W1 len=2
+      11'd1014: word = 115'h3c708ed24a32000011da400000000;  // or d=U3 a=U3 b=W1 len=2
       11'd1015: word = 115'h2a3080c2400c00000000000000000;  // cmplt a=R2 b=N len=S3
-      11'd1016: word = 115'h30708ede4086000011dbc00000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1016: word = 115'h30708ed24086000011da400000000;  // sel d=U3 a=U3 b=ONE len=2
       11'd1017: word = 115'h2a3088c0440000000000000000000;  // cmplt a=T[23] b=T[20] len=S3
-      11'd1018: word = 115'h30708ede4086000011dbc00000000;  // sel d=U3 a=U3 b=ONE len=2
-      11'd1019: word = 115'h2b708ede000000000000000000000;  // iszero a=U3 len=2
+      11'd1018: word = 115'h30708ed24086000011da400000000;  // sel d=U3 a=U3 b=ONE len=2
+      11'd1019: word = 115'h2b708ed2000000000000000000000;  // iszero a=U3 len=2
       11'd1020: word = 115'h03000000000000000000000000000;  // ret
       11'd1021: word = 115'h61000000000000001003000000000;  // key d=N offset=0 len=S
       11'd1022: word = 115'h61000000000000001100000d80000;  // key d=T[20] offset=27 len=S
@@ -1049,22 +1049,22 @@ module ipk_ucode_rom
       11'd1031: word = 115'h66700000000000001108000700000;  // kput d=T[21] offset=14 len=2
       11'd1032: word = 115'h66300000000000001118000800000;  // kput d=T[23] offset=16 len=S3
       11'd1033: word = 115'h65000000000000000000000000000;  // end OK
-      11'd1034: word = 115'h400387004061000011e2800004000;  // mm d=AM a=T[16] b=R2 more=1
+      11'd1034: word = 115'h400387004061000011e4800004000;  // mm d=AM a=T[16] b=R2 more=1
       11'd1035: word = 115'h400380c243a000001140000000000;  // mm d=T[28] a=R2 b=T[17]
-      11'd1036: word = 115'h22308a004500000011ec400000000;  // add d=B3 a=T[28] b=T[28] len=S3
-      11'd1037: word = 115'h22308f624500000011ec400000000;  // add d=B3 a=B3 b=T[28] len=S3
-      11'd1038: word = 115'h22308f14478a000011f1800000000;  // add d=AM2 a=AM b=AM len=S3
-      11'd1039: word = 115'h22308f6247b1000011f8c00000000;  // add d=B6 a=B3 b=B3 len=S3
+      11'd1036: word = 115'h22308a004500000011e9c00000000;  // add d=B3 a=T[28] b=T[28] len=S3
+      11'd1037: word = 115'h22308f4e4500000011e9c00000000;  // add d=B3 a=B3 b=T[28] len=S3
+      11'd1038: word = 115'h22308f244792000011f2800000000;  // add d=AM2 a=AM b=AM len=S3
+      11'd1039: word = 115'h22308f4e47a7000011fac00000000;  // add d=B6 a=B3 b=B3 len=S3
       11'd1040: word = 115'h21300000000000001120000000000;  // setw d=T[24] imm=0 len=S3
       11'd1041: word = 115'h21600000000000001120308000000;  // setw d=T[24]+S2 imm=256 len=1
       11'd1042: word = 115'h41038900406100001038800000800;  // mmx d=ACC0 a=T[24] b=R2
       11'd1043: word = 115'h410381c4408600001041000000800;  // mmx d=ACC1 a=ACC0 b=ONE
       11'd1044: word = 115'h23308900410400001120000000000;  // sub d=T[24] a=T[24] b=ACC1 len=S3
       11'd1045: word = 115'h03000000000000000000000000000;  // ret
-      11'd1046: word = 115'h40038e52472900001038800004000;  // mm d=ACC0 a=U1 b=U1 more=1
-      11'd1047: word = 115'h40038e06470300001041000004000;  // mm d=ACC1 a=U0 b=U0 more=1
-      11'd1048: word = 115'h40038f1447030000104a000000000;  // mm d=ACC2 a=AM b=U0
-      11'd1049: word = 115'h40038208470300001053400000000;  // mm d=RES a=ACC1 b=U0
+      11'd1046: word = 115'h40038e68473400001038800004000;  // mm d=ACC0 a=U1 b=U1 more=1
+      11'd1047: word = 115'h40038e20471000001041000004000;  // mm d=ACC1 a=U0 b=U0 more=1
+      11'd1048: word = 115'h40038f2447100000104a000000000;  // mm d=ACC2 a=AM b=U0
+      11'd1049: word = 115'h40038208471000001053400000000;  // mm d=RES a=ACC1 b=U0
       11'd1050: word = 115'h2230825045000000104a000000000;  // add d=ACC2 a=ACC2 b=T[28] len=S3
       11'd1051: word = 115'h2230829a412800001053400000000;  // add d=RES a=RES b=ACC2 len=S3
       11'd1052: word = 115'h243081c4414d22401038800000000;  // subadd d=ACC0 a=ACC0 b=RES c=T[24] len=S3
@@ -1074,12 +1074,12 @@ module ipk_ucode_rom
       11'd1056: word = 115'h420689c0440000001128000000000;  // mul d=T[25] a=T[27] b=T[20] rows=1 len=S
       11'd1057: word = 115'h22208940452000001128000000000;  // add d=T[25] a=T[25] b=T[29] len=S2
       11'd1058: word = 115'h3c608a80408600001150000000000;  // or d=T[30] a=T[30] b=ONE len=1
-      11'd1059: word = 115'h40038a80406100001189c00000000;  // mm d=ZA[1] a=T[30] b=R2
-      11'd1060: word = 115'h40038e9846270000116c400004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
-      11'd1061: word = 115'h40038c4e476f0000117ac00000000;  // mm d=YA[1] a=ZA[1] b=U3
-      11'd1062: word = 115'h21300000000000001164400000000;  // setw d=XA[0] imm=0 len=S3
-      11'd1063: word = 115'h21300000000000001181c00000000;  // setw d=ZA[0] imm=0 len=S3
-      11'd1064: word = 115'h20308c4e000000001172c00000000;  // copy d=YA[0] a=ZA[1] len=S3
+      11'd1059: word = 115'h40038a8040610000118bc00000000;  // mm d=ZA[1] a=T[30] b=R2
+      11'd1060: word = 115'h40038ea2462f0000116cc00004000;  // mm d=XA[1] a=U2 b=ZA[1] more=1
+      11'd1061: word = 115'h40038c5e47690000117ac00000000;  // mm d=YA[1] a=ZA[1] b=U3
+      11'd1062: word = 115'h21300000000000001164c00000000;  // setw d=XA[0] imm=0 len=S3
+      11'd1063: word = 115'h21300000000000001183c00000000;  // setw d=ZA[0] imm=0 len=S3
+      11'd1064: word = 115'h20308c5e000000001172c00000000;  // copy d=YA[0] a=ZA[1] len=S3
       11'd1065: word = 115'h2b60810c000000000000000000000;  // iszero a=ONE len=1
       11'd1066: word = 115'h0e000000000000000000000000000;  // ldswap
       11'd1067: word = 115'h0a000000000000000000000080000;  // setwin 1
@@ -1093,169 +1093,169 @@ module ipk_ucode_rom
       11'd1075: word = 115'h02000000000000000000000000480;  // call step_ba
       11'd1076: word = 115'h09000000000000000000000000432;  // djnz c0 ladder_loop
       11'd1077: word = 115'h03000000000000000000000000000;  // ret
-      11'd1078: word = 115'h4003cb226607000011ca400004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
+      11'd1078: word = 115'h4003cb26660f000011cd000004000;  // mm d=U1 a=XA[swap] b=ZA[swap] more=1
       11'd1079: word = 115'h40038b9645eb00001031400004000;  // mm d=C a=YA[0] b=YA[1] more=1
-      11'd1080: word = 115'h40038b2245b1000011c0c00000000;  // mm d=U0 a=XA[0] b=XA[1]
-      11'd1081: word = 115'h22308b624627000011dbc00000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
-      11'd1082: word = 115'h22308b22460700001280400000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
-      11'd1083: word = 115'h22308b6245eb0000128c800000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
-      11'd1084: word = 115'h22308bd6462700001291400000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
-      11'd1085: word = 115'h22308b2245cb0000129a400000000;  // add d=EN a=XA[0] b=YA[0] len=S3
-      11'd1086: word = 115'h4003cb2265910000105b400004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
-      11'd1087: word = 115'h40039402476f000012a0800004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1088: word = 115'h40038f144b10000012b4c00004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1089: word = 115'h40039648478a000012bbc00000000;  // mm d=L3 a=L5 b=AM
-      11'd1090: word = 115'h22308b964607000012e9800000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
-      11'd1091: word = 115'h400394d24a3200001038800004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1092: word = 115'h4003974c4a45000011d3000004000;  // mm d=U2 a=L9 b=W2 more=1
-      11'd1093: word = 115'h40038f624b100000102a800004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1094: word = 115'h4003cb96660700001041000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
-      11'd1095: word = 115'h22308e064b100000104a000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1096: word = 115'h40038f624b2400001053400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1080: word = 115'h40038b2645b3000011c4000000000;  // mm d=U0 a=XA[0] b=XA[1]
+      11'd1081: word = 115'h22308b66462f000011da400000000;  // add d=U3 a=XA[1] b=ZA[1] len=S3
+      11'd1082: word = 115'h22308b26460f00001281c00000000;  // add d=W0 a=XA[0] b=ZA[0] len=S3
+      11'd1083: word = 115'h22308b6645eb0000128c800000000;  // add d=W1 a=XA[1] b=YA[1] len=S3
+      11'd1084: word = 115'h22308bd6462f00001290800000000;  // add d=W2 a=YA[1] b=ZA[1] len=S3
+      11'd1085: word = 115'h22308b2645cb0000129d000000000;  // add d=EN a=XA[0] b=YA[0] len=S3
+      11'd1086: word = 115'h4003cb2665930000105b400004000;  // mm d=K a=XA[swap] b=XA[swap] more=1
+      11'd1087: word = 115'h4003940e4769000012a4c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1088: word = 115'h40038f244b01000012b1800004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1089: word = 115'h4003964c4792000012ba000000000;  // mm d=L3 a=L5 b=AM
+      11'd1090: word = 115'h22308b96460f000012eb800000000;  // add d=L9 a=YA[0] b=ZA[0] len=S3
+      11'd1091: word = 115'h400394e84a3200001038800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1092: word = 115'h4003975c4a42000011d4400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1093: word = 115'h40038f4e4b010000102a800004000;  // mm d=B a=B3 b=L4 more=1
+      11'd1094: word = 115'h4003cb96660f00001041000000000;  // mm d=ACC1 a=YA[swap] b=ZA[swap]
+      11'd1095: word = 115'h22308e204b010000104a000000000;  // add d=ACC2 a=U0 b=L4 len=S3
+      11'd1096: word = 115'h40038f4e4b2600001053400004000;  // mm d=RES a=B3 b=L5 more=1
       11'd1097: word = 115'h4003cb9665cb000012ac800000000;  // mm d=L1 a=YA[swap] b=YA[swap]
-      11'd1098: word = 115'h2230818a4b10000012dc800000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1099: word = 115'h22308e064703000012e5000000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1100: word = 115'h24309504412822401371c00000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
-      11'd1101: word = 115'h22308e0640c500001080000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1102: word = 115'h223082da416d000011dbc00000000;  // add d=U3 a=K b=K len=S3
-      11'd1103: word = 115'h24308e064ad322401280400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1104: word = 115'h40038f144dc7000012f3800004000;  // mm d=V0 a=AM b=V16 more=1
-      11'd1105: word = 115'h40038e5247c60000128c800000000;  // mm d=W1 a=U1 b=AM2
-      11'd1106: word = 115'h22309728470300001291400000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1107: word = 115'h243082da4aef224011c0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1108: word = 115'h40038f624dc70000129a400004000;  // mm d=EN a=B3 b=V16 more=1
-      11'd1109: word = 115'h40038f144a01000012e9800000000;  // mm d=L9 a=AM b=W0
-      11'd1110: word = 115'h2230948a4ad30000104a000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1111: word = 115'h24308e984b72224012b4c00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1112: word = 115'h223082084104000011d3000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1113: word = 115'h40038f144703000012fa400004000;  // mm d=V1 a=AM b=U0 more=1
-      11'd1114: word = 115'h40038fc6472900001319c00000000;  // mm d=V5 a=B6 b=U1
-      11'd1115: word = 115'h243081c44200224012e5000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1116: word = 115'h40038e984ab200001300400004000;  // mm d=V2 a=U2 b=L1 more=1
-      11'd1117: word = 115'h4003cb2265cb00001088000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
-      11'd1118: word = 115'h22308ede416d00001090000000000;  // add d=T[6] a=U3 b=K len=S3
-      11'd1119: word = 115'h223081544bce0000105b400000000;  // add d=K a=B b=V0 len=S3
+      11'd1098: word = 115'h2230818a4b01000012da800000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1099: word = 115'h22308e204710000012e1000000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1100: word = 115'h24309526412822401373000000000;  // subadd d=V16 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1101: word = 115'h22308e2040c500001080000000000;  // add d=T[4] a=U0 b=C len=S3
+      11'd1102: word = 115'h223082da416d000011da400000000;  // add d=U3 a=K b=K len=S3
+      11'd1103: word = 115'h24308e204ac622401281c00000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1104: word = 115'h40038f244dcc000012f0c00004000;  // mm d=V0 a=AM b=V16 more=1
+      11'd1105: word = 115'h40038e6847ca0000128c800000000;  // mm d=W1 a=U1 b=AM2
+      11'd1106: word = 115'h22309708471000001290800000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1107: word = 115'h243082da4ae8224011c4000000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1108: word = 115'h40038f4e4dcc0000129d000004000;  // mm d=EN a=B3 b=V16 more=1
+      11'd1109: word = 115'h40038f244a07000012eb800000000;  // mm d=L9 a=AM b=W0
+      11'd1110: word = 115'h223094844ac60000104a000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1111: word = 115'h24308ea24b6a224012b1800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1112: word = 115'h223082084104000011d4400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1113: word = 115'h40038f244710000012f9400004000;  // mm d=V1 a=AM b=U0 more=1
+      11'd1114: word = 115'h40038fd6473400001318c00000000;  // mm d=V5 a=B6 b=U1
+      11'd1115: word = 115'h243081c44200224012e1000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1116: word = 115'h40038ea24ab200001300400004000;  // mm d=V2 a=U2 b=L1 more=1
+      11'd1117: word = 115'h4003cb2665cb00001088000000000;  // mm d=T[5] a=XA[swap] b=YA[swap]
+      11'd1118: word = 115'h22308ed2416d00001090000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1119: word = 115'h223081544bc30000105b400000000;  // add d=K a=B b=V0 len=S3
       11'd1120: word = 115'h2230818a416d0000102a800000000;  // add d=B a=C b=K len=S3
-      11'd1121: word = 115'h2430818a416d224011dbc00000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1122: word = 115'h4003972841280000130cc00004000;  // mm d=V3 a=L8 b=ACC2 more=1
-      11'd1123: word = 115'h400395a640aa000012a0800000000;  // mm d=L0 a=L2 b=B
-      11'd1124: word = 115'h223094d24ba600001291400000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1125: word = 115'h22309464414d000011ca400000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1126: word = 115'h40038ede40aa00001310c00004000;  // mm d=V4 a=U3 b=B more=1
-      11'd1127: word = 115'h40039728476f00001323000004000;  // mm d=V6 a=L8 b=U3 more=1
-      11'd1128: word = 115'h400382504a4500001280400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1129: word = 115'h4003948a4ad300001380800000000;  // mm d=V18 a=W2 b=L2
-      11'd1130: word = 115'h243095644729224012e9800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1131: word = 115'h223095644729000011c0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1132: word = 115'h223097d24c67000012d3400000000;  // add d=L6 a=V1 b=V5 len=S3
+      11'd1121: word = 115'h2430818a416d224011da400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1122: word = 115'h4003970841280000130b000004000;  // mm d=V3 a=L8 b=ACC2 more=1
+      11'd1123: word = 115'h4003958c40aa000012a4c00000000;  // mm d=L0 a=L2 b=B
+      11'd1124: word = 115'h223094e84bae00001290800000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1125: word = 115'h22309464414d000011cd000000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1126: word = 115'h40038ed240aa00001314c00004000;  // mm d=V4 a=U3 b=B more=1
+      11'd1127: word = 115'h40039708476900001322c00004000;  // mm d=V6 a=L8 b=U3 more=1
+      11'd1128: word = 115'h400382504a4200001281c00004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1129: word = 115'h400394844ac600001384c00000000;  // mm d=V18 a=W2 b=L2
+      11'd1130: word = 115'h243095644734224012eb800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1131: word = 115'h223095644734000011c4000000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1132: word = 115'h223097ca4c63000012d2400000000;  // add d=L6 a=V1 b=V5 len=S3
       11'd1133: word = 115'h22308440422000001041000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1134: word = 115'h223084804aef000012dc800000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1135: word = 115'h223098024c01000012bbc00000000;  // add d=L3 a=V2 b=V2 len=S3
-      11'd1136: word = 115'h400382084ba600001038800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1137: word = 115'h40038e984b4d0000132a800004000;  // mm d=V7 a=U2 b=L6 more=1
-      11'd1138: word = 115'h4003974c470300001393400004000;  // mm d=V20 a=L9 b=U0 more=1
-      11'd1139: word = 115'h400396e44b4d00001098000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1140: word = 115'h223095044c33000011bd000000000;  // add d=ZB[1] a=L0 b=V3 len=S3
-      11'd1141: word = 115'h223095de4aef000011b5000000000;  // add d=ZB[0] a=L3 b=L3 len=S3
-      11'd1142: word = 115'h40038da846f4000012c4000000000;  // mm d=L4 a=ZB[0] b=ZB[1]
+      11'd1134: word = 115'h223084804ae8000012da800000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1135: word = 115'h223098024c01000012ba000000000;  // add d=L3 a=V2 b=V2 len=S3
+      11'd1136: word = 115'h400382084bae00001038800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1137: word = 115'h40038ea24b4900001329c00004000;  // mm d=V7 a=U2 b=L6 more=1
+      11'd1138: word = 115'h4003975c471000001392400004000;  // mm d=V20 a=L9 b=U0 more=1
+      11'd1139: word = 115'h400396d44b4900001098000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1140: word = 115'h223095264c2c000011b8c00000000;  // add d=ZB[1] a=L0 b=V3 len=S3
+      11'd1141: word = 115'h223095d04ae8000011b0c00000000;  // add d=ZB[0] a=L3 b=L3 len=S3
+      11'd1142: word = 115'h40038d8646e3000012c0400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
       11'd1143: word = 115'h2c208940000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1144: word = 115'h16000000000000000000000000000;  // xswap
       11'd1145: word = 115'h0c000000000000000000000000000;  // decpos
-      11'd1146: word = 115'h4003cda866d4000012c9000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
-      11'd1147: word = 115'h243099184e022240119a000000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
-      11'd1148: word = 115'h223098864a01000011ab800000000;  // add d=YB[1] a=V4 b=W0 len=S3
-      11'd1149: word = 115'h243081c44caa22401192000000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
-      11'd1150: word = 115'h22309c9a4260000011a3800000000;  // add d=YB[0] a=V20 b=T[7] len=S3
+      11'd1146: word = 115'h4003cd8666c3000012c9800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1147: word = 115'h243099164e132240119bc00000000;  // subadd d=XB[1] a=V6 b=V18 c=T[24] len=S3
+      11'd1148: word = 115'h223098a64a07000011ab000000000;  // add d=YB[1] a=V4 b=W0 len=S3
+      11'd1149: word = 115'h243081c44ca722401193c00000000;  // subadd d=XB[0] a=ACC0 b=V7 c=T[24] len=S3
+      11'd1150: word = 115'h22309c924260000011a3000000000;  // add d=YB[0] a=V20 b=T[7] len=S3
       11'd1151: word = 115'h03000000000000000000000000000;  // ret
-      11'd1152: word = 115'h4003cc9066d4000011ca400004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
-      11'd1153: word = 115'h40038d1c46ae00001031400004000;  // mm d=C a=YB[0] b=YB[1] more=1
-      11'd1154: word = 115'h40038c904668000011c0c00000000;  // mm d=U0 a=XB[0] b=XB[1]
-      11'd1155: word = 115'h22308cd046f4000011dbc00000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
-      11'd1156: word = 115'h22308c9046d400001280400000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
-      11'd1157: word = 115'h22308cd046ae0000128c800000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
-      11'd1158: word = 115'h22308d5c46f400001291400000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
-      11'd1159: word = 115'h22308c90468e0000129a400000000;  // add d=EN a=XB[0] b=YB[0] len=S3
-      11'd1160: word = 115'h4003cc9066480000105b400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
-      11'd1161: word = 115'h40039402476f000012a0800004000;  // mm d=L0 a=W0 b=U3 more=1
-      11'd1162: word = 115'h40038f144b10000012b4c00004000;  // mm d=L2 a=AM b=L4 more=1
-      11'd1163: word = 115'h40039648478a000012bbc00000000;  // mm d=L3 a=L5 b=AM
-      11'd1164: word = 115'h22308d1c46d4000012e9800000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
-      11'd1165: word = 115'h400394d24a3200001038800004000;  // mm d=ACC0 a=EN b=W1 more=1
-      11'd1166: word = 115'h4003974c4a45000011d3000004000;  // mm d=U2 a=L9 b=W2 more=1
-      11'd1167: word = 115'h40038f624b100000102a800004000;  // mm d=B a=B3 b=L4 more=1
-      11'd1168: word = 115'h4003cd1c66d400001041000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
-      11'd1169: word = 115'h22308e064b100000104a000000000;  // add d=ACC2 a=U0 b=L4 len=S3
-      11'd1170: word = 115'h40038f624b2400001053400004000;  // mm d=RES a=B3 b=L5 more=1
-      11'd1171: word = 115'h4003cd1c668e000012ac800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
-      11'd1172: word = 115'h2230818a4b10000012dc800000000;  // add d=L7 a=C b=L4 len=S3
-      11'd1173: word = 115'h22308e064703000012e5000000000;  // add d=L8 a=U0 b=U0 len=S3
-      11'd1174: word = 115'h2430950441282240137ac00000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
-      11'd1175: word = 115'h22308e0640c500001080000000000;  // add d=T[4] a=U0 b=C len=S3
-      11'd1176: word = 115'h223082da416d000011dbc00000000;  // add d=U3 a=K b=K len=S3
-      11'd1177: word = 115'h24308e064ad322401280400000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
-      11'd1178: word = 115'h40038f144deb00001334000004000;  // mm d=V8 a=AM b=V17 more=1
-      11'd1179: word = 115'h40038e5247c60000128c800000000;  // mm d=W1 a=U1 b=AM2
-      11'd1180: word = 115'h22309728470300001291400000000;  // add d=W2 a=L8 b=U0 len=S3
-      11'd1181: word = 115'h243082da4aef224011c0c00000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
-      11'd1182: word = 115'h40038f624deb0000129a400004000;  // mm d=EN a=B3 b=V17 more=1
-      11'd1183: word = 115'h40038f144a01000012e9800000000;  // mm d=L9 a=AM b=W0
-      11'd1184: word = 115'h2230948a4ad30000104a000000000;  // add d=ACC2 a=W2 b=L2 len=S3
-      11'd1185: word = 115'h24308e984b72224012b4c00000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
-      11'd1186: word = 115'h223082084104000011d3000000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
-      11'd1187: word = 115'h40038f1447030000133b800004000;  // mm d=V9 a=AM b=U0 more=1
-      11'd1188: word = 115'h40038fc647290000135a800000000;  // mm d=V13 a=B6 b=U1
-      11'd1189: word = 115'h243081c44200224012e5000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
-      11'd1190: word = 115'h40038e984ab200001342000004000;  // mm d=V10 a=U2 b=L1 more=1
-      11'd1191: word = 115'h4003cc90668e00001088000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
-      11'd1192: word = 115'h22308ede416d00001090000000000;  // add d=T[6] a=U3 b=K len=S3
-      11'd1193: word = 115'h223081544cd00000105b400000000;  // add d=K a=B b=V8 len=S3
+      11'd1152: word = 115'h4003cc9e66c3000011cd000004000;  // mm d=U1 a=XB[swap] b=ZB[swap] more=1
+      11'd1153: word = 115'h40038d1846ac00001031400004000;  // mm d=C a=YB[0] b=YB[1] more=1
+      11'd1154: word = 115'h40038c9e466f000011c4000000000;  // mm d=U0 a=XB[0] b=XB[1]
+      11'd1155: word = 115'h22308cde46e3000011da400000000;  // add d=U3 a=XB[1] b=ZB[1] len=S3
+      11'd1156: word = 115'h22308c9e46c300001281c00000000;  // add d=W0 a=XB[0] b=ZB[0] len=S3
+      11'd1157: word = 115'h22308cde46ac0000128c800000000;  // add d=W1 a=XB[1] b=YB[1] len=S3
+      11'd1158: word = 115'h22308d5846e300001290800000000;  // add d=W2 a=YB[1] b=ZB[1] len=S3
+      11'd1159: word = 115'h22308c9e468c0000129d000000000;  // add d=EN a=XB[0] b=YB[0] len=S3
+      11'd1160: word = 115'h4003cc9e664f0000105b400004000;  // mm d=K a=XB[swap] b=XB[swap] more=1
+      11'd1161: word = 115'h4003940e4769000012a4c00004000;  // mm d=L0 a=W0 b=U3 more=1
+      11'd1162: word = 115'h40038f244b01000012b1800004000;  // mm d=L2 a=AM b=L4 more=1
+      11'd1163: word = 115'h4003964c4792000012ba000000000;  // mm d=L3 a=L5 b=AM
+      11'd1164: word = 115'h22308d1846c3000012eb800000000;  // add d=L9 a=YB[0] b=ZB[0] len=S3
+      11'd1165: word = 115'h400394e84a3200001038800004000;  // mm d=ACC0 a=EN b=W1 more=1
+      11'd1166: word = 115'h4003975c4a42000011d4400004000;  // mm d=U2 a=L9 b=W2 more=1
+      11'd1167: word = 115'h40038f4e4b010000102a800004000;  // mm d=B a=B3 b=L4 more=1
+      11'd1168: word = 115'h4003cd1866c300001041000000000;  // mm d=ACC1 a=YB[swap] b=ZB[swap]
+      11'd1169: word = 115'h22308e204b010000104a000000000;  // add d=ACC2 a=U0 b=L4 len=S3
+      11'd1170: word = 115'h40038f4e4b2600001053400004000;  // mm d=RES a=B3 b=L5 more=1
+      11'd1171: word = 115'h4003cd18668c000012ac800000000;  // mm d=L1 a=YB[swap] b=YB[swap]
+      11'd1172: word = 115'h2230818a4b01000012da800000000;  // add d=L7 a=C b=L4 len=S3
+      11'd1173: word = 115'h22308e204710000012e1000000000;  // add d=L8 a=U0 b=U0 len=S3
+      11'd1174: word = 115'h24309526412822401378c00000000;  // subadd d=V17 a=L0 b=ACC2 c=T[24] len=S3
+      11'd1175: word = 115'h22308e2040c500001080000000000;  // add d=T[4] a=U0 b=C len=S3
+      11'd1176: word = 115'h223082da416d000011da400000000;  // add d=U3 a=K b=K len=S3
+      11'd1177: word = 115'h24308e204ac622401281c00000000;  // subadd d=W0 a=U0 b=L2 c=T[24] len=S3
+      11'd1178: word = 115'h40038f244de300001335000004000;  // mm d=V8 a=AM b=V17 more=1
+      11'd1179: word = 115'h40038e6847ca0000128c800000000;  // mm d=W1 a=U1 b=AM2
+      11'd1180: word = 115'h22309708471000001290800000000;  // add d=W2 a=L8 b=U0 len=S3
+      11'd1181: word = 115'h243082da4ae8224011c4000000000;  // subadd d=U0 a=K b=L3 c=T[24] len=S3
+      11'd1182: word = 115'h40038f4e4de30000129d000004000;  // mm d=EN a=B3 b=V17 more=1
+      11'd1183: word = 115'h40038f244a07000012eb800000000;  // mm d=L9 a=AM b=W0
+      11'd1184: word = 115'h223094844ac60000104a000000000;  // add d=ACC2 a=W2 b=L2 len=S3
+      11'd1185: word = 115'h24308ea24b6a224012b1800000000;  // subadd d=L2 a=U2 b=L7 c=T[24] len=S3
+      11'd1186: word = 115'h223082084104000011d4400000000;  // add d=U2 a=ACC1 b=ACC1 len=S3
+      11'd1187: word = 115'h40038f2447100000133b400004000;  // mm d=V9 a=AM b=U0 more=1
+      11'd1188: word = 115'h40038fd6473400001358400000000;  // mm d=V13 a=B6 b=U1
+      11'd1189: word = 115'h243081c44200224012e1000000000;  // subadd d=L8 a=ACC0 b=T[4] c=T[24] len=S3
+      11'd1190: word = 115'h40038ea24ab200001340400004000;  // mm d=V10 a=U2 b=L1 more=1
+      11'd1191: word = 115'h4003cc9e668c00001088000000000;  // mm d=T[5] a=XB[swap] b=YB[swap]
+      11'd1192: word = 115'h22308ed2416d00001090000000000;  // add d=T[6] a=U3 b=K len=S3
+      11'd1193: word = 115'h223081544cd40000105b400000000;  // add d=K a=B b=V8 len=S3
       11'd1194: word = 115'h2230818a416d0000102a800000000;  // add d=B a=C b=K len=S3
-      11'd1195: word = 115'h2430818a416d224011dbc00000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
-      11'd1196: word = 115'h4003972841280000134ac00004000;  // mm d=V11 a=L8 b=ACC2 more=1
-      11'd1197: word = 115'h400395a640aa000012a0800000000;  // mm d=L0 a=L2 b=B
-      11'd1198: word = 115'h223094d24ba600001291400000000;  // add d=W2 a=EN b=L9 len=S3
-      11'd1199: word = 115'h22309464414d000011ca400000000;  // add d=U1 a=W1 b=RES len=S3
-      11'd1200: word = 115'h40038ede40aa00001352000004000;  // mm d=V12 a=U3 b=B more=1
-      11'd1201: word = 115'h40039728476f00001360800004000;  // mm d=V14 a=L8 b=U3 more=1
-      11'd1202: word = 115'h400382504a4500001280400004000;  // mm d=W0 a=ACC2 b=W2 more=1
-      11'd1203: word = 115'h4003948a4ad30000138b000000000;  // mm d=V19 a=W2 b=L2
-      11'd1204: word = 115'h243095644729224012e9800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
-      11'd1205: word = 115'h223095644729000011c0c00000000;  // add d=U0 a=L1 b=U1 len=S3
-      11'd1206: word = 115'h223099dc4d6a000012d3400000000;  // add d=L6 a=V9 b=V13 len=S3
+      11'd1195: word = 115'h2430818a416d224011da400000000;  // subadd d=U3 a=C b=K c=T[24] len=S3
+      11'd1196: word = 115'h4003970841280000134b000004000;  // mm d=V11 a=L8 b=ACC2 more=1
+      11'd1197: word = 115'h4003958c40aa000012a4c00000000;  // mm d=L0 a=L2 b=B
+      11'd1198: word = 115'h223094e84bae00001290800000000;  // add d=W2 a=EN b=L9 len=S3
+      11'd1199: word = 115'h22309464414d000011cd000000000;  // add d=U1 a=W1 b=RES len=S3
+      11'd1200: word = 115'h40038ed240aa00001351000004000;  // mm d=V12 a=U3 b=B more=1
+      11'd1201: word = 115'h40039708476900001361400004000;  // mm d=V14 a=L8 b=U3 more=1
+      11'd1202: word = 115'h400382504a4200001281c00004000;  // mm d=W0 a=ACC2 b=W2 more=1
+      11'd1203: word = 115'h400394844ac60000138ac00000000;  // mm d=V19 a=W2 b=L2
+      11'd1204: word = 115'h243095644734224012eb800000000;  // subadd d=L9 a=L1 b=U1 c=T[24] len=S3
+      11'd1205: word = 115'h223095644734000011c4000000000;  // add d=U0 a=L1 b=U1 len=S3
+      11'd1206: word = 115'h223099da4d61000012d2400000000;  // add d=L6 a=V9 b=V13 len=S3
       11'd1207: word = 115'h22308440422000001041000000000;  // add d=ACC1 a=T[5] b=T[5] len=S3
-      11'd1208: word = 115'h223084804aef000012dc800000000;  // add d=L7 a=T[6] b=L3 len=S3
-      11'd1209: word = 115'h22309a104d08000012bbc00000000;  // add d=L3 a=V10 b=V10 len=S3
-      11'd1210: word = 115'h400382084ba600001038800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
-      11'd1211: word = 115'h40038e984b4d00001369400004000;  // mm d=V15 a=U2 b=L6 more=1
-      11'd1212: word = 115'h4003974c47030000139b400004000;  // mm d=V21 a=L9 b=U0 more=1
-      11'd1213: word = 115'h400396e44b4d00001098000000000;  // mm d=T[7] a=L7 b=L6
-      11'd1214: word = 115'h223095044d2b00001189c00000000;  // add d=ZA[1] a=L0 b=V11 len=S3
-      11'd1215: word = 115'h223095de4aef00001181c00000000;  // add d=ZA[0] a=L3 b=L3 len=S3
-      11'd1216: word = 115'h40038c0e4627000012c4000000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1208: word = 115'h223084804ae8000012da800000000;  // add d=L7 a=T[6] b=L3 len=S3
+      11'd1209: word = 115'h22309a024d01000012ba000000000;  // add d=L3 a=V10 b=V10 len=S3
+      11'd1210: word = 115'h400382084bae00001038800004000;  // mm d=ACC0 a=ACC1 b=L9 more=1
+      11'd1211: word = 115'h40038ea24b490000136b800004000;  // mm d=V15 a=U2 b=L6 more=1
+      11'd1212: word = 115'h4003975c47100000139b400004000;  // mm d=V21 a=L9 b=U0 more=1
+      11'd1213: word = 115'h400396d44b4900001098000000000;  // mm d=T[7] a=L7 b=L6
+      11'd1214: word = 115'h223095264d2c0000118bc00000000;  // add d=ZA[1] a=L0 b=V11 len=S3
+      11'd1215: word = 115'h223095d04ae800001183c00000000;  // add d=ZA[0] a=L3 b=L3 len=S3
+      11'd1216: word = 115'h40038c1e462f000012c0400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
       11'd1217: word = 115'h2c208940000000000000000001000;  // bit a=T[25] imm=pos len=S2
       11'd1218: word = 115'h16000000000000000000000000000;  // xswap
       11'd1219: word = 115'h0c000000000000000000000000000;  // decpos
-      11'd1220: word = 115'h4003cc0e6607000012c9000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
-      11'd1221: word = 115'h24309b044e2c2240116c400000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
-      11'd1222: word = 115'h22309a904a010000117ac00000000;  // add d=YA[1] a=V12 b=W0 len=S3
-      11'd1223: word = 115'h243081c44da522401164400000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
+      11'd1220: word = 115'h4003cc1e660f000012c9800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1221: word = 115'h24309b0a4e2b2240116cc00000000;  // subadd d=XA[1] a=V14 b=V19 c=T[24] len=S3
+      11'd1222: word = 115'h22309a884a070000117ac00000000;  // add d=YA[1] a=V12 b=W0 len=S3
+      11'd1223: word = 115'h243081c44dae22401164c00000000;  // subadd d=XA[0] a=ACC0 b=V15 c=T[24] len=S3
       11'd1224: word = 115'h22309cda426000001172c00000000;  // add d=YA[0] a=V21 b=T[7] len=S3
       11'd1225: word = 115'h03000000000000000000000000000;  // ret
-      11'd1226: word = 115'h40038c0e4627000012c4000000000;  // mm d=L4 a=ZA[0] b=ZA[1]
-      11'd1227: word = 115'h4003cc0e6607000012c9000000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
+      11'd1226: word = 115'h40038c1e462f000012c0400000000;  // mm d=L4 a=ZA[0] b=ZA[1]
+      11'd1227: word = 115'h4003cc1e660f000012c9800000000;  // mm d=L5 a=ZA[swap] b=ZA[swap]
       11'd1228: word = 115'h03000000000000000000000000000;  // ret
-      11'd1229: word = 115'h40038da846f4000012c4000000000;  // mm d=L4 a=ZB[0] b=ZB[1]
-      11'd1230: word = 115'h4003cda866d4000012c9000000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
+      11'd1229: word = 115'h40038d8646e3000012c0400000000;  // mm d=L4 a=ZB[0] b=ZB[1]
+      11'd1230: word = 115'h4003cd8666c3000012c9800000000;  // mm d=L5 a=ZB[swap] b=ZB[swap]
       11'd1231: word = 115'h03000000000000000000000000000;  // ret
-      11'd1232: word = 115'h2030cc0e0000000011c0c00000000;  // copy d=U0 a=ZA[swap] len=S3
+      11'd1232: word = 115'h2030cc1e0000000011c4000000000;  // copy d=U0 a=ZA[swap] len=S3
       11'd1233: word = 115'h21000000000000001038800100000;  // setw d=ACC0 imm=2 len=S
       11'd1234: word = 115'h2300801840e200001130000000000;  // sub d=T[26] a=N b=ACC0 len=S
       11'd1235: word = 115'h020000000000000000000000004d7;  // call fermat_p
-      11'd1236: word = 115'h4003cb2240e2000011c0c00004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
-      11'd1237: word = 115'h400381c465cb000011ca400000000;  // mm d=U1 a=ACC0 b=YA[swap]
+      11'd1236: word = 115'h4003cb2640e2000011c4000004000;  // mm d=U0 a=XA[swap] b=ACC0 more=1
+      11'd1237: word = 115'h400381c465cb000011cd000000000;  // mm d=U1 a=ACC0 b=YA[swap]
       11'd1238: word = 115'h03000000000000000000000000000;  // ret
       11'd1239: word = 115'h400380c2408600001060000000000;  // mm d=T[0] a=R2 b=ONE
-      11'd1240: word = 115'h20308e06000000001068000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1240: word = 115'h20308e20000000001068000000000;  // copy d=T[1] a=U0 len=S3
       11'd1241: word = 115'h4003834041a000001070000000000;  // mm d=T[2] a=T[1] b=T[1]
       11'd1242: word = 115'h4003838041a000001078000000000;  // mm d=T[3] a=T[2] b=T[1]
       11'd1243: word = 115'h400383c041a000001080000000000;  // mm d=T[4] a=T[3] b=T[1]
@@ -1282,7 +1282,7 @@ module ipk_ucode_rom
       11'd1264: word = 115'h09000000000000000000000000ceb;  // djnz c1 fermat_p_loop
       11'd1265: word = 115'h03000000000000000000000000000;  // ret
       11'd1266: word = 115'h400388c0408600001060000001000;  // mm d=T[0] a=T[23] b=ONE mod=2
-      11'd1267: word = 115'h20308e06000000001068000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1267: word = 115'h20308e20000000001068000000000;  // copy d=T[1] a=U0 len=S3
       11'd1268: word = 115'h4003834041a000001070000001000;  // mm d=T[2] a=T[1] b=T[1] mod=2
       11'd1269: word = 115'h4003838041a000001078000001000;  // mm d=T[3] a=T[2] b=T[1] mod=2
       11'd1270: word = 115'h400383c041a000001080000001000;  // mm d=T[4] a=T[3] b=T[1] mod=2
@@ -1313,8 +1313,8 @@ module ipk_ucode_rom
       11'd1295: word = 115'h03000000000000000000000000000;  // ret
       11'd1296: word = 115'h400380c2408600001060000004000;  // mm d=T[0] a=R2 b=ONE more=1
       11'd1297: word = 115'h4003810c446000001201000001000;  // mm d=TN[0] a=ONE b=T[23] mod=2
-      11'd1298: word = 115'h20308e06000000001068000000000;  // copy d=T[1] a=U0 len=S3
-      11'd1299: word = 115'h20308e52000000001209000000000;  // copy d=TN[1] a=U1 len=S3
+      11'd1298: word = 115'h20308e20000000001068000000000;  // copy d=T[1] a=U0 len=S3
+      11'd1299: word = 115'h20308e68000000001209000000000;  // copy d=TN[1] a=U1 len=S3
       11'd1300: word = 115'h4003834041a000001070000004000;  // mm d=T[2] a=T[1] b=T[1] more=1
       11'd1301: word = 115'h40039048482400001211000001000;  // mm d=TN[2] a=TN[1] b=TN[1] mod=2
       11'd1302: word = 115'h4003838041a000001078000004000;  // mm d=T[3] a=T[2] b=T[1] more=1
@@ -1344,25 +1344,25 @@ module ipk_ucode_rom
       11'd1326: word = 115'h4003868041a0000010d8000004000;  // mm d=T[15] a=T[14] b=T[1] more=1
       11'd1327: word = 115'h40039388482400001279000001000;  // mm d=TN[15] a=TN[14] b=TN[1] mod=2
       11'd1328: word = 115'h400380c2408600001038800004000;  // mm d=ACC0 a=R2 b=ONE more=1
-      11'd1329: word = 115'h4003810c446000001280400001000;  // mm d=W0 a=ONE b=T[23] mod=2
+      11'd1329: word = 115'h4003810c446000001281c00001000;  // mm d=W0 a=ONE b=T[23] mod=2
       11'd1330: word = 115'h0a000000000000000000000200000;  // setwin 4
       11'd1331: word = 115'h08000000000000000000000014800;  // ldc c1 fermat
       11'd1332: word = 115'h0b000000000000000000000014000;  // ldpos fermat
       11'd1333: word = 115'h2d008980000000000000000001800;  // ext a=T[26] width=win imm=pos len=S
       11'd1334: word = 115'h400381c440e200001041000006000;  // mm d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
-      11'd1335: word = 115'h400394024a010000128c800003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
+      11'd1335: word = 115'h4003940e4a070000128c800003000;  // mm d=W1 a=W0 b=W0 mod=2 chain=1
       11'd1336: word = 115'h0d000000000000000000000000000;  // ldwin
-      11'd1337: word = 115'h2d0094d2000000000000000001800;  // ext a=EN width=win imm=pos len=S
+      11'd1337: word = 115'h2d0094e8000000000000000001800;  // ext a=EN width=win imm=pos len=S
       11'd1338: word = 115'h4003820841040000104a000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1339: word = 115'h400394644a3200001291400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1339: word = 115'h400394644a3200001290800003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
       11'd1340: word = 115'h13000000000000000000000000000;  // ldwin2
       11'd1341: word = 115'h0c000000000000000000000000000;  // decpos
       11'd1342: word = 115'h40038250412800001041000006000;  // mm d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
-      11'd1343: word = 115'h4003948a4a450000128c800003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
+      11'd1343: word = 115'h400394844a420000128c800003000;  // mm d=W1 a=W2 b=W2 mod=2 chain=1
       11'd1344: word = 115'h4003820841040000104a000006000;  // mm d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
-      11'd1345: word = 115'h400394644a3200001291400003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
+      11'd1345: word = 115'h400394644a3200001290800003000;  // mm d=W2 a=W1 b=W1 mod=2 chain=1
       11'd1346: word = 115'h4003a300412800001038800006000;  // mm d=ACC0 a=T[win] b=ACC2 chain=1 more=1
-      11'd1347: word = 115'h4003b0084a450000128040000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
+      11'd1347: word = 115'h4003b0084a4200001281c0000b000;  // mm d=W0 a=TN[win2] b=W2 mod=2 chain=1
       11'd1348: word = 115'h09000000000000000000000000d35;  // djnz c1 fermat_pn_loop
       11'd1349: word = 115'h03000000000000000000000000000;  // ret
       11'd1350: word = 115'h65000000000000000000000180000;  // end INVALID_POINT

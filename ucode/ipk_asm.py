@@ -213,7 +213,8 @@ def parse(lines):
             for item in text.split()[1:]:
                 name, _, value = item.partition("=")
                 full = f"{scope}.{name}" if scope else name
-                if not value.isdigit() or int(value) >= START_BANKS or \
+                limit = start_banks(scope_smax) if scope else START_BANKS
+                if not value.isdigit() or int(value) >= limit or \
                         full not in prog.regs.keys() | prog.tables.keys() | prog.regions.keys():
                     raise AsmError(f"{source}:{number}: bad .bank {item}")
                 prog.fixed_banks[full] = int(value)

@@ -24,6 +24,18 @@
 .reg    L0 L1 L2 L3 L4 L5 L6 L7 L8 L9
 .reg    V0 V1 V2 V3 V4 V5 V6 V7 V8 V9 V10 V11 V12 V13 V14 V15 V16 V17 V18 V19 V20 V21
 
+; The start banks are fixed here rather than coloured by the assembler. They
+; were chosen among colourings of equal static conflicts by the P-256 ladder
+; step measured on the real units, because the assembler does not model the
+; ALU lane's reads losing banks to the feeder.
+.bank   XA=19 YA=11 ZA=15 XB=15 YB=12 ZB=3 U0=16 U1=20
+.bank   U2=17 U3=9 AM=18 B3=7 AM2=10 B6=11 TN=4 W0=7
+.bank   W1=18 W2=2 EN=20 L0=19 L1=18 L2=6 L3=8 L4=1
+.bank   L5=6 L6=9 L7=10 L8=4 L9=14 V0=3 V1=5 V2=1
+.bank   V3=12 V4=19 V5=3 V6=11 V7=7 V8=20 V9=13 V10=1
+.bank   V11=12 V12=4 V13=1 V14=5 V15=14 V16=12 V17=3 V18=19
+.bank   V19=11 V20=9 V21=13
+
 ; T[16]  a            T[24]  multiple of p
 ; T[17]  b            T[25]  blinded scalar
 ; T[18]  Gx or Qx     T[26]  Fermat exponent
