@@ -17,7 +17,7 @@ SEQ_PASSED     := "^[1-9][0-9]* passed, 0 failed"
 .PHONY: seq-vectors seq-core-vectors seq-build seq-core-build
 
 # Each bench's vectors may be split into parts that run side by side
-test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-ladder test-seq-features test-seq-banks
+test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-ladder test-seq-features test-seq-banks test-seq-ed25519
 
 # The committed ROM must match a fresh assembly of the source.
 test-seq-rom:
@@ -93,6 +93,38 @@ test-seq-feature-bench: seq-feature-rom
 test-seq-feature-core: seq-feature-rom
 	$(call sim_run,$(SEQ_FEAT)/tb_core.f,tb_core,$(SEED),$(SEQ_FEAT)/core.log,+vectors=$(SEQ_FEAT)/vectors.txt)
 	grep -qE $(SEQ_PASSED) $(SEQ_FEAT)/core.log
+
+# -----------------------------------------------------------------------------
+# Ed25519 base-point product
+# -----------------------------------------------------------------------------
+# The subroutine is not in the shipped ROM yet. A bench job around it is
+# assembled ahead of the shipped programs, every run of it must take one
+# execute count, and the step starts give the ladder step.
+SEQ_ED        := $(SEQ_BUILD)/ed25519
+SEQ_ED_SEED   ?= 8032
+SEQ_ED_SOURCE := dv/tests/cases/ed25519_base_program.uc $(SEQ_SOURCE) ucode/ipk_ed25519.uc
+SEQ_ED_GEN    := $(PYTHON) dv/seq/gen_ed25519.py
+
+.PHONY: test-seq-ed25519 seq-ed25519-rom
+
+seq-ed25519-rom:
+	mkdir -p $(SEQ_ED)
+	$(PYTHON) ucode/ipk_asm.py $(SEQ_ED_SOURCE) --rom $(SEQ_ED)/ipk_ucode_rom.sv \
+	    --report $(SEQ_ED)/schedule.txt --quiet
+	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_ED)/ipk_ucode_rom.sv#' dv/seq/tb_core.f > $(SEQ_ED)/tb_core.f
+	$(SEQ_ED_GEN) vectors --seed $(SEQ_ED_SEED) --out $(SEQ_ED)/vectors.txt
+	$(SEQ_ED_GEN) schedule $(SEQ_ED_SOURCE)
+
+# Added behind the shipped sources, the subroutine must leave every line of
+# their report unchanged.
+test-seq-ed25519: seq-ed25519-rom test-seq-rom
+	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) ucode/ipk_ed25519.uc --rom $(SEQ_ED)/added_rom.sv \
+	    --report $(SEQ_ED)/added_schedule.txt --quiet
+	$(PYTHON) dv/seq/same_banks.py report $(SEQ_BUILD)/schedule.txt $(SEQ_ED)/added_schedule.txt
+	$(call sim_run,$(SEQ_ED)/tb_core.f,tb_core,$(SEED),$(SEQ_ED)/core.log,+vectors=$(SEQ_ED)/vectors.txt \
+	    +step_addr=$$(awk '$$2 == "ed25519_step" {print $$1}' $(SEQ_ED)/schedule.txt))
+	grep -qE $(SEQ_PASSED) $(SEQ_ED)/core.log
+	$(SEQ_ED_GEN) counts --log $(SEQ_ED)/core.log
 
 # -----------------------------------------------------------------------------
 # Assembler checks
