@@ -1043,6 +1043,116 @@ t = 3 modulo 4, and 4·l' + 2^65 - 4 for t = 2^64 - 1 alone. With h = 8·l' the
 blinded scalar still fits its 320 bits, because (2^64 - 1)·8·l' + 2^255 is
 below 2^320.
 
+Ed25519 base-point product
+--------------------------
+
+The subroutine ``ed25519_base`` (``ucode/ipk_ed25519.uc``, scope
+``ed25519``) computes [x]B on edwards25519 and its encoding, which key
+expansion and the commitment R of ED25519_SIGN and ED25519_PUBKEY will share.
+It is not in the shipped ROM, because the job types that call it are not
+built. The caller loads p into N with XCONST and runs prep, as X25519 does.
+The registers of a call are listed below.
+
+========  ===  ===============================================================
+Register  Dir  Content
+========  ===  ===============================================================
+B         in   x, below 2^255, with zero in words s and above
+C         in   t, one entropy word
+K         in   projective Z, one entropy word, used with bit 0 set
+ACC0      out  x of [x]B, canonical
+ACC1      out  y of [x]B, canonical
+RES       out  encoding, y with bit 255 set to bit 0 of x
+========  ===  ===============================================================
+
+T[0] to T[16] are overwritten as well. The subroutine calls ``x_chain``,
+which calls ``x_square_pairs``, so a call of it takes three of the four call
+levels. The steps are listed below.
+
+#. l is ``ORDER_CURVE`` halved three times. The blinded scalar k = x + t·l
+   lies below 2^255 + 2^317 < 2^318, so the ladder runs 318 steps. The
+   program forms 2k xor 4k in 320 bits, the Gray code of k shifted up by
+   one. Each step shifts out the swap of the next step, as in X25519, and
+   the carry after the last step is k_0, which names the entry of the pair
+   that holds [k]B. Unlike the X25519 scalar, k may be odd.
+#. u = 9, a24, A and Z are taken into Montgomery form in one four-operation
+   train, and the ladder starts from (Z : 0) and (9Z : Z). Its step is the
+   X25519 step without the product of the doubled X values.
+#. The map x = c·u/v, y = (u - 1)/(u + 1) needs c, the root of -(A + 2), and
+   v of B only through their product cv = a'^((p+3)/8), with
+   a' = -(A + 2)·v^2 and v^2 = 9^3 + 9^2·A + 9. The lane has no constant for
+   cv, so the X25519 power chain forms it before the ladder.
+#. The y-recovery of Okeya and Sakurai takes X2 : Z2 = [k]B, X3 : Z3 =
+   [k+1]B and B = (9, v), and gives Y = ((X2 + 9Z2 + 2A·Z2)(9X2 + Z2) -
+   2A·Z2^2)·Z3 - (X2 - 9Z2)^2·X3, where Y/(2v·Z2^2·Z3) is v of [k]B. The map
+   then gives x = 2cv·X2·Z2·Z3/Y and y = (X2 - Z2)/(X2 + Z2). Both are taken
+   over the denominator EZ = Y·(X2 + Z2), so one Fermat inversion, EZ^(p-2)
+   by the same power chain, serves the map and the encoding.
+#. MMX by 1 makes x and y canonical, and BIT and SEL set bit 255 of y to
+   bit 0 of x.
+
+A ladder output at infinity makes Y, and with it EZ, zero. Z2 and Z3 are
+made canonical by MMX by 1 and tested by ISZERO, and SEL replaces the point
+without a branch as listed below, where x' is the numerator of x before the
+factor 2cv.
+
+=========  ======  ========================  ===========================
+x mod l    Zero    (x' : y : EZ) selected    Result
+=========  ======  ========================  ===========================
+0          Z2      (x' : a' : a')            identity (0, 1)
+l - 1      Z3      (45(A + 2) : 8a' : 10a')  -B = (-x_B, 4/5)
+=========  ======  ========================  ===========================
+
+For x = 0 mod l, x' = X2·Z2·Z3·(X2 + Z2) is already zero. The second row
+gives x = 9(A + 2)/(cv), which is -x_B because x_B = 9c/v and c^2 = -(A + 2).
+
+``make test-seq-ed25519``, which is part of ``make test-seq``, assembles the
+bench job of ``dv/tests/cases/ed25519_base_program.uc`` (job 0x28, which
+loads x, draws t and Z, calls the subroutine and stores the encoding, x and
+y) ahead of the shipped programs and this source into a ROM of its own. It
+runs eight pairs in the core bench, the last with the other thread idle,
+and requires every run to take one execute count. It also requires the
+committed ROM to match the shipped sources, and the assembler report of the
+shipped sources with ``ucode/ipk_ed25519.uc`` behind them to hold every line
+of the shipped report unchanged. The expected values come from the
+double-and-add of the reference model (``dv/model/ipk_ed25519.py``), and the
+model's route of ladder, y-recovery, map and selects must give the same
+point. The public keys of clamped scalars also come from the cryptography
+package. The scalars are listed below, with t and Z drawn from vector seed
+8032 (``SEQ_ED_SEED``) unless given.
+
+================================  ============================================
+Scalar x                          Case
+================================  ============================================
+0, l                              [k]B at infinity
+l - 1, 5l - 1                     [k+1]B at infinity, 5l - 1 being a clamped
+                                  scalar
+1, l - 2                          B and -[2]B
+clamped s of two seeds            public keys of RFC 8032, section 7.1, test 1,
+                                  and of a random seed
+2^255 - 8, t = Z = 2^64 - 1       largest blinded scalar
+random, t = Z = 0                 smallest blinding
+five random below 2^253           two pairs, and one run with the other
+                                  thread idle
+================================  ============================================
+
+The cycle counts are listed below with the budget that the plan for Ed25519
+signing gives the commitment R.
+
+================================  ==========
+Figure                            Cycles
+================================  ==========
+execute, every run (measured)     128,603
+execute (assembler's estimate)    131,448
+ladder step (measured median)     296
+power chain of cv (estimate)      15,900
+budget of R                       145,000
+================================  ==========
+
+The budget of R covers the ladder, y-recovery, map, one Fermat inversion and
+the encoding. A lane constant for cv would take the power chain of cv out of
+every call. The target took 3 minutes 36 seconds on a shared machine, the
+check of the committed ROM included.
+
 Static schedule
 ===============
 
