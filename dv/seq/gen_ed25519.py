@@ -3,11 +3,12 @@
 # gen_ed25519.py : Ed25519 base-point product jobs for the core bench
 # =============================================================================
 """Job pairs of the bench program in dv/tests/cases/ed25519_base_program.uc,
-the check of their execute counts, and the assembler's estimate.
+the check of their execute counts, and the bench's ROM with the assembler's
+estimate.
 
-  gen_ed25519.py vectors --seed N --out FILE
+  gen_ed25519.py vectors --seed N [--core 0] --out FILE
   gen_ed25519.py counts --log FILE
-  gen_ed25519.py schedule SOURCE.uc ...
+  gen_ed25519.py rom SOURCE.uc ... --out ROM.sv --step FILE
 
 Expected points come from the reference model's double-and-add, and the
 engine route of the model (blinded ladder, y-recovery and map) must agree.
@@ -35,6 +36,7 @@ from test_ed25519 import rfc8032_vectors      # noqa: E402
 OPCODE = 0x28
 L_BYTES = 32
 MASK64 = (1 << 64) - 1
+LADDER_STEPS = 318
 
 # Copy 1 of a pair with this bit in its abort field stays idle, and copy 0
 # must take as many cycles as the pair before it.
@@ -58,6 +60,8 @@ def expected_point(scalar, blind, z):
 
 
 def make_job(scalar, blind, z, public=None):
+    if scalar + blind * ed.L >= 1 << LADDER_STEPS:
+        raise SystemExit(f"blinded scalar of x = {scalar:#x} exceeds the ladder")
     job = Job(OPCODE, L_BYTES, 0)
     job.operand("N", scalar, L_BYTES)
     job.rand = [blind, z]
@@ -73,7 +77,7 @@ def make_job(scalar, blind, z, public=None):
 # -----------------------------------------------------------------------------
 # Job pairs
 # -----------------------------------------------------------------------------
-def build(rng):
+def build(rng, core):
     def entropy():
         return rng.getrandbits(64), rng.getrandbits(64)
 
@@ -90,7 +94,7 @@ def build(rng):
     rfc_scalar, _ = clamped(rfc["secret"])
     seed_scalar, seed_public = clamped(rng.randbytes(32))
 
-    # Ladder outputs at infinity: x = 0 and L gives the identity, x = L - 1
+    # Ladder outputs at infinity: x = 0 and L give the identity, x = L - 1
     # and the clamped scalar 5L - 1 give -B
     largest = (1 << 255) - 8
     pairs = [
@@ -103,15 +107,17 @@ def build(rng):
     for _ in range(2):
         pairs.append((job(rng.getrandbits(253)), job(rng.getrandbits(253))))
 
-    # copy 0 alone, with the other thread idle
+    # copy 0 alone, with the other thread idle, which only the core bench
+    # can do
     alone = (job(rng.getrandbits(253)), job(rng.getrandbits(253)))
     alone[1].abort = IDLE_FLAG
-    pairs.append(alone)
+    if core:
+        pairs.append(alone)
     return pairs
 
 
-def write_vectors(seed, path):
-    pairs = build(random.Random(seed))
+def write_vectors(seed, core, path):
+    pairs = build(random.Random(seed), core)
     with open(path, "w", encoding="ascii") as handle:
         for pair in pairs:
             for copy, job in enumerate(pair):
@@ -159,11 +165,20 @@ def check_counts(path):
     return 0
 
 
-def estimate(sources):
+def write_rom(sources, path, step_path):
+    """The ROM without the schedule walks of every shipped job, which the
+    report of the shipped sources with this one behind them makes. The
+    address of the ladder step goes to step_path for the bench."""
     import ipk_asm
-    prog = ipk_asm.assemble(sources)
-    for ins in prog.instrs:
-        ipk_asm.encode(prog, ins)
+    try:
+        prog = ipk_asm.assemble(sources)
+        words = [ipk_asm.encode(prog, ins) for ins in prog.instrs]
+    except ipk_asm.AsmError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+    ipk_asm.write_rom(prog, words, path, ", ".join(sources))
+    with open(step_path, "w", encoding="ascii") as handle:
+        handle.write(f"{prog.labels['ed25519_step']}\n")
     result = ipk_asm.schedule(prog, OPCODE, 4, 0, mark="ed25519_step")
     marks = result["marks"]
     step = (marks[-1] - marks[1]) / (len(marks) - 2)
@@ -174,17 +189,20 @@ def estimate(sources):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("mode", choices=("vectors", "counts", "schedule"))
+    parser.add_argument("mode", choices=("vectors", "counts", "rom"))
     parser.add_argument("sources", nargs="*")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--core", type=int, default=1,
+                        help="0 leaves out the run with the other thread idle")
     parser.add_argument("--out")
     parser.add_argument("--log")
+    parser.add_argument("--step", help="file for the address of the ladder step")
     args = parser.parse_args()
     if args.mode == "vectors":
-        return write_vectors(args.seed, args.out)
+        return write_vectors(args.seed, args.core, args.out)
     if args.mode == "counts":
         return check_counts(args.log)
-    return estimate(args.sources)
+    return write_rom(args.sources, args.out, args.step)
 
 
 if __name__ == "__main__":

@@ -98,31 +98,43 @@ test-seq-feature-core: seq-feature-rom
 # Ed25519 base-point product
 # -----------------------------------------------------------------------------
 # The subroutine is not in the shipped ROM yet. A bench job around it is
-# assembled ahead of the shipped programs, every run of it must take one
-# execute count, and the step starts give the ladder step.
+# assembled ahead of the shipped programs and runs on both benches. Every run
+# must take one execute count, and the core bench's step starts give the
+# ladder step.
 SEQ_ED        := $(SEQ_BUILD)/ed25519
 SEQ_ED_SEED   ?= 8032
 SEQ_ED_SOURCE := dv/tests/cases/ed25519_base_program.uc $(SEQ_SOURCE) ucode/ipk_ed25519.uc
 SEQ_ED_GEN    := $(PYTHON) dv/seq/gen_ed25519.py
 
-.PHONY: test-seq-ed25519 seq-ed25519-rom
+.PHONY: test-seq-ed25519 test-seq-ed25519-added test-seq-ed25519-bench test-seq-ed25519-core
+.PHONY: seq-ed25519-rom
+
+test-seq-ed25519: test-seq-ed25519-added test-seq-ed25519-bench test-seq-ed25519-core
 
 seq-ed25519-rom:
 	mkdir -p $(SEQ_ED)
-	$(PYTHON) ucode/ipk_asm.py $(SEQ_ED_SOURCE) --rom $(SEQ_ED)/ipk_ucode_rom.sv \
-	    --report $(SEQ_ED)/schedule.txt --quiet
+	$(SEQ_ED_GEN) rom $(SEQ_ED_SOURCE) --out $(SEQ_ED)/ipk_ucode_rom.sv --step $(SEQ_ED)/step_addr.txt
+	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_ED)/ipk_ucode_rom.sv#' dv/seq/tb_seq.f > $(SEQ_ED)/tb_seq.f
 	sed 's#rtl/ipk_ucode_rom.sv#$(SEQ_ED)/ipk_ucode_rom.sv#' dv/seq/tb_core.f > $(SEQ_ED)/tb_core.f
+	$(SEQ_ED_GEN) vectors --seed $(SEQ_ED_SEED) --core 0 --out $(SEQ_ED)/seq_vectors.txt
 	$(SEQ_ED_GEN) vectors --seed $(SEQ_ED_SEED) --out $(SEQ_ED)/vectors.txt
-	$(SEQ_ED_GEN) schedule $(SEQ_ED_SOURCE)
 
 # Added behind the shipped sources, the subroutine must leave every line of
-# their report unchanged.
-test-seq-ed25519: seq-ed25519-rom test-seq-rom
+# their report unchanged, and the shipped ROM must stay as committed.
+test-seq-ed25519-added: test-seq-rom
+	mkdir -p $(SEQ_ED)
 	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) ucode/ipk_ed25519.uc --rom $(SEQ_ED)/added_rom.sv \
 	    --report $(SEQ_ED)/added_schedule.txt --quiet
 	$(PYTHON) dv/seq/same_banks.py report $(SEQ_BUILD)/schedule.txt $(SEQ_ED)/added_schedule.txt
+
+test-seq-ed25519-bench: seq-ed25519-rom
+	$(call sim_run,$(SEQ_ED)/tb_seq.f,tb_seq,$(SEED),$(SEQ_ED)/sim.log,+vectors=$(SEQ_ED)/seq_vectors.txt)
+	grep -qE $(SEQ_PASSED) $(SEQ_ED)/sim.log
+	$(SEQ_ED_GEN) counts --log $(SEQ_ED)/sim.log
+
+test-seq-ed25519-core: seq-ed25519-rom
 	$(call sim_run,$(SEQ_ED)/tb_core.f,tb_core,$(SEED),$(SEQ_ED)/core.log,+vectors=$(SEQ_ED)/vectors.txt \
-	    +step_addr=$$(awk '$$2 == "ed25519_step" {print $$1}' $(SEQ_ED)/schedule.txt))
+	    +step_addr=$$(cat $(SEQ_ED)/step_addr.txt))
 	grep -qE $(SEQ_PASSED) $(SEQ_ED)/core.log
 	$(SEQ_ED_GEN) counts --log $(SEQ_ED)/core.log
 
