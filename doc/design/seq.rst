@@ -1109,11 +1109,13 @@ gives x = 9(A + 2)/(cv), which is -x_B because x_B = 9c/v and c^2 = -(A + 2).
 bench job of ``dv/tests/cases/ed25519_base_program.uc`` (job 0x28, which
 loads x, draws t and Z, calls the subroutine and stores the encoding, x and
 y) ahead of the shipped programs and this source into a ROM of its own. It
-runs eight pairs in the core bench, the last with the other thread idle,
-and requires every run to take one execute count. It also requires the
-committed ROM to match the shipped sources, and the assembler report of the
-shipped sources with ``ucode/ipk_ed25519.uc`` behind them to hold every line
-of the shipped report unchanged. The expected values come from the
+runs eight pairs in the core bench, the last with the other thread idle, and
+the first seven in ``tb_seq``, whose array model also checks the redundant
+bound and that every operand word is written before it is read. Every run of
+a bench must take one execute count. The target also requires the committed
+ROM to match the shipped sources, and the assembler report of the shipped
+sources with ``ucode/ipk_ed25519.uc`` behind them to hold every line of the
+shipped report unchanged. The expected values come from the
 double-and-add of the reference model (``dv/model/ipk_ed25519.py``), and the
 model's route of ladder, y-recovery, map and selects must give the same
 point. The public keys of clamped scalars also come from the cryptography
@@ -1150,8 +1152,9 @@ budget of R                       145,000
 
 The budget of R covers the ladder, y-recovery, map, one Fermat inversion and
 the encoding. A lane constant for cv would take the power chain of cv out of
-every call. The target took 3 minutes 36 seconds on a shared machine, the
-check of the committed ROM included.
+every call. The target took 4 minutes 13 seconds on a heavily loaded shared
+machine, run alone with the check of the committed ROM, and its three parts
+can run side by side.
 
 Static schedule
 ===============
