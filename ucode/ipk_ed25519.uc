@@ -10,22 +10,25 @@
 ; XP and ZP hold the ladder pair as in the X25519 program. X2 : Z2 is [k]B and
 ; X3 : Z3 is [k+1]B after the ladder. EX : EY : EZ is the Edwards point before
 ; its x is scaled by 2cv, and NEGX : NEGY : NEGZ stands for -B in that form.
+; TQ and QA to QC serve the power chain of lane 1 as T and ACC0 to ACC2 serve
+; that of lane 0.
 .table   XP 2
 .table   ZP 2
-.reg     XU A24 MP A2 ORDER GRAY TOP
+.table   TQ 16
+.reg     XU A24 MP A2 ORDER GRAY TOP EP EQ QA QB QC
 .reg     SA SB SC SD AA BB DA CB EE SS TT
-.reg     F45 R45 AP CV W2 NEGX NEGY NEGZ
-.reg     X2 Z2 X3 Z3 CZ2 CZ3
+.reg     F45 R45 AP NEGX NEGY NEGZ
+.reg     X2 Z2 X3 Z3
 .reg     V1 V2 V3 V4 W SQ PR WZ P2 P3 ZZ XS SUM DIF Y
-.reg     EX EY EZ WX XR YR ENC
+.reg     EX EY EZ WX
 
 ; -----------------------------------------------------------------------------
 ; Base-point product
 ; -----------------------------------------------------------------------------
 ; [x]B with x in B, below 2^255 and zero above word s-1, t in C and the
 ; projective Z in K (one entropy word each), and N = p with prep run. Leaves
-; x and y canonical in ACC0 and ACC1 and the encoding in RES. T[0..16],
-; ACC0, ACC1 and RES are overwritten.
+; x and y canonical in ACC0 and ACC1 and the encoding in RES. T[0..15] and
+; ACC2 are overwritten as well.
 ed25519_base:
         xconst  d=MP imm=P25519_SHIFTED len=S3
         xconst  d=ORDER imm=ORDER_CURVE len=S3
@@ -66,7 +69,7 @@ ed25519_base:
 
         ; c v, with c the root of -(A + 2) that the birational map uses and v
         ; that of B, is a'^((p+3)/8) for a' = -(A + 2) v^2. The lane has no
-        ; constant for it, so the power chain forms it.
+        ; constant for it, so it is raised beside the inversion.
         add     d=SS a=EE b=EE len=S3
         add     d=SS a=SS b=CB len=S3
         mm      d=AP a=SS b=T[0] more=1
@@ -82,13 +85,14 @@ ed25519_base:
         xconst  d=TOP imm=U_MASK len=S
         add     d=TOP a=TOP b=ONE len=S
 
-        ; c v = a'^(2^252 - 2)
-        copy    d=T[0] a=AP len=S3
-        call    x_chain
-        mm      d=ACC0 a=T[14] b=T[14]
-        mm      d=ACC1 a=ACC0 b=T[0]
-        mm      d=CV a=ACC1 b=ACC1
-        add     d=W2 a=CV b=CV len=S3
+        ; exponents p - 2 and (p + 3)/8
+        setw    d=SA imm=2 len=S3
+        setw    d=SB imm=3 len=S3
+        sub     d=EP a=N b=SA len=S
+        add     d=EQ a=N b=SB len=S
+        halve   d=EQ a=EQ c=N len=S
+        halve   d=EQ a=EQ c=N len=S
+        halve   d=EQ a=EQ c=N len=S
 
         ; start pair (Z : 0) and (u Z : Z)
         copy    d=XP[0] a=DA len=S3
@@ -149,8 +153,11 @@ ed25519_step:
         mm      d=PR a=V2 b=V4 more=1
         mm      d=WZ a=W b=Z2 more=1
         mm      d=XS a=X2 b=SUM
-        mmx     d=CZ2 a=Z2 b=ONE
-        mmx     d=CZ3 a=Z3 b=ONE
+
+        ; canonical Z2 and Z3 for the zero tests
+        mmx     d=AA a=Z2 b=ONE
+        mmx     d=BB a=Z3 b=ONE
+
         subadd  d=P2 a=PR b=WZ c=MP len=S3
         mm      d=V3 a=SQ b=X3 more=1
         mm      d=P3 a=P2 b=Z3 more=1
@@ -164,33 +171,62 @@ ed25519_step:
 
         ; [k+1]B at infinity leaves [k]B = -B, and [k]B at infinity the
         ; identity. Both make Y zero, so the selects replace the point.
-        iszero  a=CZ3 len=S
+        iszero  a=BB len=S
         sel     d=EX a=NEGX b=EX len=S3
         sel     d=EY a=NEGY b=EY len=S3
         sel     d=EZ a=NEGZ b=EZ len=S3
-        iszero  a=CZ2 len=S
+        iszero  a=AA len=S
         sel     d=EY a=AP b=EY len=S3
         sel     d=EZ a=AP b=EZ len=S3
-        mm      d=WX a=W2 b=EX
+        add     d=WX a=EX b=EX len=S3
 
-        ; 1/EZ = EZ^(2^255 - 21)
-        copy    d=T[0] a=EZ len=S3
-        call    x_chain
-        mm      d=ACC0 a=T[14] b=T[14]
-        ldc     c1 imm 2
-        call    x_square_pairs
-        mm      d=T[16] a=ACC0 b=T[5]
+; -----------------------------------------------------------------------------
+; Inversion and c v
+; -----------------------------------------------------------------------------
+; EZ^(p-2) on lane 0 and a'^((p+3)/8) on lane 1, with four-bit windows of
+; both exponents at one bit position, so the two chains take one's time.
+        mm      d=T[0] a=R2 b=ONE more=1
+        mm      d=TQ[0] a=ONE b=R2
+        copy    d=T[1] a=EZ len=S3
+        copy    d=TQ[1] a=AP len=S3
+.rep i 2 15
+        mm      d=T[{i}] a=T[{i-1}] b=T[1] more=1
+        mm      d=TQ[{i}] a=TQ[{i-1}] b=TQ[1]
+.endrep
+        mm      d=ACC0 a=R2 b=ONE more=1
+        mm      d=QA a=ONE b=R2
+        setwin  4
+        ldc     c1 fermat
+        ldpos   fermat
+ed25519_fermat:
+        ext     a=EP width=win imm=pos len=S
+        mm      d=ACC1 a=ACC0 b=ACC0 chain=1 more=1
+        mm      d=QB a=QA b=QA chain=1
+        ldwin
+        ext     a=EQ width=win imm=pos len=S
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+        mm      d=QC a=QB b=QB chain=1
+        ldwin2
+        decpos
+        mm      d=ACC1 a=ACC2 b=ACC2 chain=1 more=1
+        mm      d=QB a=QC b=QC chain=1
+        mm      d=ACC2 a=ACC1 b=ACC1 chain=1 more=1
+        mm      d=QC a=QB b=QB chain=1
+        mm      d=ACC0 a=T[win] b=ACC2 chain=1 more=1
+        mm      d=QA a=TQ[win2] b=QC chain=1
+        djnz    c1 ed25519_fermat
 
 ; -----------------------------------------------------------------------------
 ; Affine point and encoding
 ; -----------------------------------------------------------------------------
-        mm      d=XR a=WX b=T[16] more=1
-        mm      d=YR a=T[16] b=EY
-        mmx     d=ACC0 a=XR b=ONE
-        mmx     d=ACC1 a=YR b=ONE
-        or      d=ENC a=ACC1 b=TOP len=S
+        mm      d=SC a=WX b=ACC0 more=1
+        mm      d=SD a=ACC0 b=EY
+        mm      d=WX a=SC b=QA
+        mmx     d=ACC1 a=SD b=ONE
+        mmx     d=ACC0 a=WX b=ONE
+        or      d=TT a=ACC1 b=TOP len=S
         bit     a=ACC0 imm=0 len=1
-        sel     d=RES a=ENC b=ACC1 len=S
+        sel     d=RES a=TT b=ACC1 len=S
         ret
 
 .endscope
