@@ -1064,9 +1064,8 @@ ACC1      out  y of [x]B, canonical
 RES       out  encoding, y with bit 255 set to bit 0 of x
 ========  ===  ===============================================================
 
-T[0] to T[16] are overwritten as well. The subroutine calls ``x_chain``,
-which calls ``x_square_pairs``, so a call of it takes three of the four call
-levels. The steps are listed below.
+T[0] to T[15] and ACC2 are overwritten as well. The subroutine makes no call
+of its own. The steps are listed below.
 
 #. l is ``ORDER_CURVE`` halved three times. The blinded scalar k = x + t·l
    lies below 2^255 + 2^317 < 2^318, so the ladder runs 318 steps. The
@@ -1080,13 +1079,18 @@ levels. The steps are listed below.
 #. The map x = c·u/v, y = (u - 1)/(u + 1) needs c, the root of -(A + 2), and
    v of B only through their product cv = a'^((p+3)/8), with
    a' = -(A + 2)·v^2 and v^2 = 9^3 + 9^2·A + 9. The lane has no constant for
-   cv, so the X25519 power chain forms it before the ladder.
+   cv, so it is raised beside the inversion below.
 #. The y-recovery of Okeya and Sakurai takes X2 : Z2 = [k]B, X3 : Z3 =
    [k+1]B and B = (9, v), and gives Y = ((X2 + 9Z2 + 2A·Z2)(9X2 + Z2) -
    2A·Z2^2)·Z3 - (X2 - 9Z2)^2·X3, where Y/(2v·Z2^2·Z3) is v of [k]B. The map
    then gives x = 2cv·X2·Z2·Z3/Y and y = (X2 - Z2)/(X2 + Z2). Both are taken
-   over the denominator EZ = Y·(X2 + Z2), so one Fermat inversion, EZ^(p-2)
-   by the same power chain, serves the map and the encoding.
+   over the denominator EZ = Y·(X2 + Z2), so one Fermat inversion serves the
+   map and the encoding.
+#. EZ^(p-2) and a'^((p+3)/8) run side by side, as the two inversions of
+   ECDSA_SIGN do. Both exponents are read in four-bit windows at one bit
+   position. EZ takes lane 0 with T and ACC0 to ACC2, and a' takes lane 1
+   with TQ and QA to QC, so each train pairs the two chains and every
+   squaring and window product is chained.
 #. MMX by 1 makes x and y canonical, and BIT and SEL set bit 255 of y to
    bit 0 of x.
 
@@ -1143,18 +1147,18 @@ signing gives the commitment R.
 ================================  ==========
 Figure                            Cycles
 ================================  ==========
-execute, every run (measured)     128,603
-execute (assembler's estimate)    131,448
-ladder step (measured median)     296
-power chain of cv (estimate)      15,900
+execute, every run (measured)     111,436
+execute (assembler's estimate)    112,496
+ladder step (measured median)     294
 budget of R                       145,000
 ================================  ==========
 
 The budget of R covers the ladder, y-recovery, map, one Fermat inversion and
-the encoding. A lane constant for cv would take the power chain of cv out of
-every call. The target took 4 minutes 13 seconds on a heavily loaded shared
-machine, run alone with the check of the committed ROM, and its three parts
-can run side by side.
+the encoding. The subroutine takes 170 ROM words. With cv and the inversion
+each formed by the X25519 power chain, one after the other, it took 121
+words and 128,603 cycles (131,448 estimated). The target took 4 minutes 8
+seconds on a heavily loaded shared machine, run alone with the check of the
+committed ROM, and its three parts can run side by side.
 
 Static schedule
 ===============
