@@ -1084,30 +1084,30 @@ of its own. The steps are listed below.
    [k+1]B and B = (9, v), and gives Y = ((X2 + 9Z2 + 2A·Z2)(9X2 + Z2) -
    2A·Z2^2)·Z3 - (X2 - 9Z2)^2·X3, where Y/(2v·Z2^2·Z3) is v of [k]B. The map
    then gives x = 2cv·X2·Z2·Z3/Y and y = (X2 - Z2)/(X2 + Z2). Both are taken
-   over the denominator EZ = Y·(X2 + Z2), so one Fermat inversion serves the
-   map and the encoding.
+   over the denominator EZ = Y·(X2 + Z2), as x = 2cv·x'/EZ with
+   x' = X2·Z2·Z3·(X2 + Z2) and y = y'/EZ with y' = (X2 - Z2)·Y, so one
+   Fermat inversion serves the map and the encoding.
 #. EZ^(p-2) and a'^((p+3)/8) run side by side, as the two inversions of
    ECDSA_SIGN do. Both exponents are read in four-bit windows at one bit
    position. EZ takes lane 0 with T and ACC0 to ACC2, and a' takes lane 1
    with TQ and QA to QC, so each train pairs the two chains and every
    squaring and window product is chained.
-#. MMX by 1 makes x and y canonical, and BIT and SEL set bit 255 of y to
-   bit 0 of x.
+#. x is formed as 2x'·EZ^(p-2)·cv and y as y'·EZ^(p-2). MMX by 1 makes
+   both canonical, and BIT and SEL set bit 255 of y to bit 0 of x.
 
 A ladder output at infinity makes Y, and with it EZ, zero. Z2 and Z3 are
 made canonical by MMX by 1 and tested by ISZERO, and SEL replaces the point
-without a branch as listed below, where x' is the numerator of x before the
-factor 2cv.
+without a branch as listed below.
 
 =========  ======  ========================  ===========================
-x mod l    Zero    (x' : y : EZ) selected    Result
+Scalar     Zero    (x' : y' : EZ) selected   Result
 =========  ======  ========================  ===========================
-0          Z2      (x' : a' : a')            identity (0, 1)
-l - 1      Z3      (45(A + 2) : 8a' : 10a')  -B = (-x_B, 4/5)
+0 mod l    Z2      (x' : a' : a')            identity (0, 1)
+-1 mod l   Z3      (45(A + 2) : 8a' : 10a')  -B = (-x_B, 4/5)
 =========  ======  ========================  ===========================
 
-For x = 0 mod l, x' = X2·Z2·Z3·(X2 + Z2) is already zero. The second row
-gives x = 9(A + 2)/(cv), which is -x_B because x_B = 9c/v and c^2 = -(A + 2).
+For a scalar of 0 mod l, x' is already zero. The second row gives
+x = 9(A + 2)/(cv), which is -x_B because x_B = 9c/v and c^2 = -(A + 2).
 
 ``make test-seq-ed25519``, which is part of ``make test-seq``, assembles the
 bench job of ``dv/tests/cases/ed25519_base_program.uc`` (job 0x28, which
