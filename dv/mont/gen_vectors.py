@@ -28,15 +28,18 @@ from wq_model import placement
 WORD = 64
 MASK = (1 << WORD) - 1
 MEM_WORDS = 4096
-BANKS = 16
+BANKS = 32
 RECENT_BANKS = 6
 ROW_ITEMS_MAX = 240
 PRE_CELLS = {0: 1, 1: 6, 2: 0}
 OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
-# Placements of wq_model.py --seed 7 --lane 1.0 at which the head-of-line
-# writer went past eight words with the yield at up to four words, and the
-# one at which it filled all eight with the yield at one word (1156)
+# Placements of wq_model.py --seed 7 --banks 16 --lane 1.0 at which the
+# head-of-line writer went past eight words with the yield at up to four
+# words, and the one at which it filled all eight with the yield at one word
+# (1156). They keep their start banks, which lie in the lower half of the
+# 32 banks.
 WQ_MODEL_SEED = 7
+WQ_MODEL_BANKS = 16
 WQ_MODEL_LENGTH = 12
 WQ_PICKS = ((2, (60, 71, 1156)), (4, (114, 176, 295)))
 
@@ -99,32 +102,47 @@ class Stream:
         self.vrng = vrng
         self.lines = []
         self.next_free = 0
+        self.floor = 0
+        self.used = bytearray(MEM_WORDS)
         self.recent = []
         self.expect = {}
         self.mod_entry = 0
 
     def reset_space(self):
-        self.next_free = self.rng.randrange(16)
+        self.next_free = self.rng.randrange(BANKS)
+        self.floor = self.next_free
+        self.used = bytearray(MEM_WORDS)
         self.recent = []
+
+    def taken(self, base, count):
+        return base + count > MEM_WORDS or any(self.used[base:base + count])
+
+    def claim(self, base, count):
+        self.used[base:base + count] = bytes([1]) * count
+        self.recent = ([base % BANKS] + self.recent)[:RECENT_BANKS]
 
     def alloc(self, count):
         # A register starts in a bank that none of the last few registers
         # starts in, so the operations of a two-lane train read in different
         # banks in every slot, as the assembler requires
         base = self.next_free
-        while base % BANKS in self.recent:
+        while base % BANKS in self.recent or self.taken(base, count):
             base += 1
-        self.recent = ([base % BANKS] + self.recent)[:RECENT_BANKS]
+            assert base < MEM_WORDS, "partition full"
+        self.claim(base, count)
         self.next_free = base + count + self.rng.randrange(1, 6)
         assert self.next_free < MEM_WORDS, "partition full"
         return base
 
     def alloc_in_bank(self, count, bank):
-        """A register that starts in the given bank, whatever came before."""
-        base = self.next_free + (bank - self.next_free) % BANKS
-        self.recent = ([bank] + self.recent)[:RECENT_BANKS]
-        self.next_free = base + count + self.rng.randrange(1, 6)
-        assert self.next_free < MEM_WORDS, "partition full"
+        """A register that starts in the given bank, whatever came before. It
+        takes the lowest free place of that bank, because a gap of up to 31
+        words for each register would fill the partition."""
+        base = self.floor + (bank - self.floor) % BANKS
+        while self.taken(base, count):
+            base += BANKS
+            assert base < MEM_WORDS, "partition full"
+        self.claim(base, count)
         return base
 
     def load(self, base, value, count):
@@ -711,12 +729,12 @@ def group_lane_stream(st, words, count, length, ident):
     st.lines.append(f"G {st.thread} 0")
 
 
-def wq_placements(seed, count, length, picks):
+def wq_placements(seed, count, length, picks, banks):
     """Start banks of the placements that wq_model.py draws with this seed."""
     rng = random.Random(seed)
     chosen = []
     for index in range(max(picks) + 1):
-        trains = placement(rng, count, length)
+        trains = placement(rng, count, length, banks)
         rng.randrange(1 << 30)
         if index in picks:
             chosen.append(trains)
@@ -854,7 +872,8 @@ def build(seed, values, long_run):
             group_lane_clash(st, 4, count)
         # Placements that overflow the head-of-line writer in the cycle model
         for count, picks in WQ_PICKS:
-            for trains in wq_placements(WQ_MODEL_SEED, count, WQ_MODEL_LENGTH, picks):
+            for trains in wq_placements(WQ_MODEL_SEED, count, WQ_MODEL_LENGTH, picks,
+                                        WQ_MODEL_BANKS):
                 st.reset_space()
                 group_wq_stream(st, 4, trains)
         st.reset_space()

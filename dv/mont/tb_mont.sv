@@ -91,7 +91,7 @@ module tb_mont;
       lane_state[t] = lane_state[t] ^ (lane_state[t] << 17);
       lane_valid[t] = lane_on[t] ? lane_state[t][5:0] : '0;
       for (int port = 0; port < 6; port++) begin
-        lane_addr[t][port] = opaddr_t'(lane_state[t][16+4*port+:4]);
+        lane_addr[t][port] = opaddr_t'(lane_state[t][16+OPMEM_BANK_W*port+:OPMEM_BANK_W]);
       end
     end
   end
@@ -137,18 +137,18 @@ module tb_mont;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < NT; t++) begin
-        logic [15:0] used;
-        logic        clash;
+        logic [OPMEM_BANKS-1:0] used;
+        logic                   clash;
         used  = '0;
         clash = 1'b0;
         for (int port = 0; port < 2; port++) begin
           if (rd_valid[t][port]) begin
-            clash = clash || used[rd_addr[t][port][3:0]];
-            used[rd_addr[t][port][3:0]] = 1'b1;
+            clash = clash || used[rd_addr[t][port][OPMEM_BANK_W-1:0]];
+            used[rd_addr[t][port][OPMEM_BANK_W-1:0]] = 1'b1;
           end
         end
         if (wr_valid[t]) begin
-          clash = clash || used[wr_addr[t][3:0]];
+          clash = clash || used[wr_addr[t][OPMEM_BANK_W-1:0]];
         end
         if (clash) begin
           bank_errors++;
