@@ -18,12 +18,18 @@ Lines of the command file:
   E t addr value        expected word after the last sync
   G t id                start (id > 0) or end (id = 0) of a measured stream
   L t on                ALU lane requests of thread t on random banks (1) or none (0)
+  K t family name pass  start of a named case, judged with its family; pass = 1
+                        asks the family for a write that passes a waiting word
+                        of another register ("K t - - 0" ends the case)
+  C t addr count        at the write that brings the register at addr to count
+                        words, words 0 to count - 1 must be written
+  W t addr count        wait until the register at addr has count words written
 """
 
 import argparse
 import random
 
-from wq_model import placement
+from wq_model import pass_placement, placement
 
 WORD = 64
 MASK = (1 << WORD) - 1
@@ -33,15 +39,33 @@ RECENT_BANKS = 6
 ROW_ITEMS_MAX = 240
 PRE_CELLS = {0: 1, 1: 6, 2: 0}
 OP_MM, OP_MMX, OP_MUL, OP_MLOAD = 0, 1, 2, 3
-# Placements of wq_model.py --seed 7 --banks 16 --lane 1.0 at which the
-# head-of-line writer went past eight words with the yield at up to four
-# words, and the one at which it filled all eight with the yield at one word
-# (1156). They keep their start banks, which lie in the lower half of the
-# 32 banks.
+# Placements of wq_model.py --seed 7 --banks 16 --lane 1.0 --yield-max 4 at
+# which the head-of-line writer of release 1.0 went past eight words, and the
+# one at which it filled all eight with --yield-max 1 (1156, two operations).
+# They keep their start banks, which lie in the lower half of the 32 banks.
 WQ_MODEL_SEED = 7
 WQ_MODEL_BANKS = 16
 WQ_MODEL_LENGTH = 12
-WQ_PICKS = ((2, (60, 71, 1156)), (4, (114, 176, 295)))
+WQ_PICKS = (
+    (2, (60, 71, 144, 283, 870, 895, 1156, 1225, 1375, 1380, 1462, 1475, 1595, 1677, 1686,
+         1901, 1904)),
+    (4, (114, 176, 295, 358, 419, 444, 546, 569, 588, 617, 631, 683, 718, 743, 748, 849,
+         889, 958, 1054, 1095, 1104, 1121, 1124, 1150, 1189, 1241, 1263, 1375, 1457, 1480,
+         1487, 1586, 1674, 1737, 1750, 1779, 1805, 1864, 1914, 1985)),
+)
+# Placements of wq_model.py --passing --seed 1 at which a writer that takes the
+# oldest free word would write a destination of the first train out of order
+PASS_MODEL_SEED = 1
+PASS_PICKS = (85, 124, 970)
+# The train fed while D0 (bank 0) and D1 (bank 16) are written reads B from
+# banks 30 and 14 and A from banks 27 and 11, so its reads hold banks 0 and 16
+# for two cycles, then banks 1 and 17, one bank further every slot
+ROW32_TRAINS = (
+    ((5, 9, 0), (21, 25, 16)),
+    ((3, 20, 8), (19, 4, 24)),
+    ((27, 30, 12), (11, 14, 28)),
+    ((22, 2, 6), (6, 18, 22)),
+)
 
 
 # -----------------------------------------------------------------------------
@@ -741,30 +765,83 @@ def wq_placements(seed, count, length, picks, banks):
     return chosen
 
 
-def group_wq_stream(st, words, trains):
-    """Two-lane MM trains back to back on the given start banks, with a busy
-    ALU lane, as the writer's cycle model placed them."""
+def two_lane_train(st, modulus, sel, banks, stale=False):
+    """Issues one two-lane MM train at s = 4 on the given (A, B, D) start
+    banks and returns its destinations and results. Stale destinations hold
+    values below X beforehand, so a word read before it is written shows."""
     vrng = st.vrng
-    modulus = random_modulus(vrng, words)
+    words, regs = 4, 7
     nhat = scaled_modulus(modulus)
-    regs = words + 3
+    a_b, b_b, d_b, results = [], [], [], []
+    for a_bank, b_bank, d_bank in banks:
+        a_val = mm_operand(vrng, modulus, words)
+        b_val = mm_operand(vrng, modulus, words)
+        a_b.append(st.alloc_in_bank(regs, a_bank))
+        b_b.append(st.alloc_in_bank(regs, b_bank))
+        d_b.append(st.alloc_in_bank(regs, d_bank))
+        st.load(a_b[-1], a_val, regs)
+        st.load(b_b[-1], b_val, regs)
+        if stale:
+            st.load(d_b[-1], vrng.getrandbits(WORD * (regs - 1)), regs)
+        results.append(ref_mm(a_val, b_val, nhat, words, regs))
+        st.expect_value(d_b[-1], results[-1], regs)
+    st.issue(OP_MM, sel, words, regs, a_b, b_b, d_b)
+    return d_b, results
+
+
+def group_register_pass(st, family, name, trains, need_pass):
+    """Two-lane MM trains at s = 4 back to back on the given start banks. The
+    result words of the first train meet the row 0 reads of the third and
+    fourth, so the words of one destination wait for their banks while those
+    of the other may pass them. Every count of each first-train destination is
+    checked at the write that reaches it, as an ALU operation released by that
+    count would read it, and each destination is squared by an MM issued once
+    its count reaches two."""
+    words, regs = 4, 7
+    modulus = random_modulus(st.vrng, words)
+    nhat = scaled_modulus(modulus)
     sel = st.mload(modulus, True)
     st.sync()
+    st.lines.append(f"K {st.thread} {family} {name} {int(need_pass)}")
+    dests, results = two_lane_train(st, modulus, sel, trains[0], stale=True)
+    for dest in dests:
+        for count in range(1, regs + 1):
+            st.lines.append(f"C {st.thread} {dest:x} {count}")
+    for banks in trains[1:]:
+        two_lane_train(st, modulus, sel, banks)
+
+    # Consumers released on the count of each destination
+    for dest, value in zip(dests, results):
+        st.lines.append(f"W {st.thread} {dest:x} 2")
+        square = ref_mm(value, value, nhat, words, regs)
+        check_mm(value, value, modulus, words, square)
+        target = st.alloc(regs)
+        st.issue(OP_MM, sel, words, regs, [dest], [dest], [target])
+        st.expect_value(target, square, regs)
+    st.sync()
+    st.lines.append(f"K {st.thread} - - 0")
+
+
+def group_wq_stream(st, family, name, trains):
+    """Two-lane MM trains at s = 4 back to back on the given start banks, with
+    a busy ALU lane, as the writer's cycle model placed them."""
+    modulus = random_modulus(st.vrng, 4)
+    sel = st.mload(modulus, True)
+    st.sync()
+    st.lines.append(f"K {st.thread} {family} {name} 0")
     st.lines.append(f"L {st.thread} 1")
-    for ops in trains:
-        a_b, b_b, d_b = [], [], []
-        for a_bank, b_bank, d_bank in ops:
-            a_val = mm_operand(vrng, modulus, words)
-            b_val = mm_operand(vrng, modulus, words)
-            a_b.append(st.alloc_in_bank(regs, a_bank))
-            b_b.append(st.alloc_in_bank(regs, b_bank))
-            d_b.append(st.alloc_in_bank(regs, d_bank))
-            st.load(a_b[-1], a_val, regs)
-            st.load(b_b[-1], b_val, regs)
-            st.expect_value(d_b[-1], ref_mm(a_val, b_val, nhat, words, regs), regs)
-        st.issue(OP_MM, sel, words, regs, a_b, b_b, d_b)
+    for banks in trains:
+        two_lane_train(st, modulus, sel, banks)
     st.sync()
     st.lines.append(f"L {st.thread} 0")
+    st.lines.append(f"K {st.thread} - - 0")
+
+
+def pass_placements(seed, picks):
+    """Start banks of the placements that wq_model.py --passing draws."""
+    rng = random.Random(seed)
+    drawn = [pass_placement(rng, BANKS) for _ in range(max(picks) + 1)]
+    return [drawn[index] for index in picks]
 
 
 # -----------------------------------------------------------------------------
@@ -872,10 +949,19 @@ def build(seed, values, long_run):
             group_lane_clash(st, 4, count)
         # Placements that overflow the head-of-line writer in the cycle model
         for count, picks in WQ_PICKS:
-            for trains in wq_placements(WQ_MODEL_SEED, count, WQ_MODEL_LENGTH, picks,
-                                        WQ_MODEL_BANKS):
+            chosen = wq_placements(WQ_MODEL_SEED, count, WQ_MODEL_LENGTH, picks, WQ_MODEL_BANKS)
+            for index, trains in zip(picks, chosen):
                 st.reset_space()
-                group_wq_stream(st, 4, trains)
+                family = f"wq{WQ_MODEL_BANKS}_seed{WQ_MODEL_SEED}"
+                group_wq_stream(st, family, f"{family}_k{count}_{index}", trains)
+        # Words of one register held by a later train's reads while those of
+        # another register pass them
+        st.reset_space()
+        group_register_pass(st, "row32_banks", "row32_banks", ROW32_TRAINS, False)
+        for index, trains in zip(PASS_PICKS, pass_placements(PASS_MODEL_SEED, PASS_PICKS)):
+            st.reset_space()
+            family = f"pass_seed{PASS_MODEL_SEED}"
+            group_register_pass(st, family, f"{family}_{index}", trains, True)
         st.reset_space()
         for words, rows in ((4, 8), (9, 12), (16, 20)):
             group_mul_consumer(st, words, rows)

@@ -81,9 +81,8 @@ module tb_mont;
   // While a group turns the lane on, each of the six ports asks for a bank
   // with odds of one half, from a fixed xorshift sequence per thread.
   logic [NT-1:0] lane_on = '0;
-  logic [63:0] lane_state[NT] = '{64'h9e3779b97f4a7c15, 64'hd1b54a32d192ed03};
-  int unsigned overflows = 0;
-
+  localparam logic [63:0] LANE_SEED[NT] = '{64'h9e3779b97f4a7c15, 64'hd1b54a32d192ed03};
+  logic [63:0] lane_state[NT] = LANE_SEED;
   always @(negedge clk) begin
     for (int t = 0; t < NT; t++) begin
       lane_state[t] = lane_state[t] ^ (lane_state[t] << 13);
@@ -92,22 +91,6 @@ module tb_mont;
       lane_valid[t] = lane_on[t] ? lane_state[t][5:0] : '0;
       for (int port = 0; port < 6; port++) begin
         lane_addr[t][port] = opaddr_t'(lane_state[t][16+OPMEM_BANK_W*port+:OPMEM_BANK_W]);
-      end
-    end
-  end
-
-  int unsigned wq_most[NT] = '{default: 0};
-
-  always @(posedge clk) begin
-    if (rst_n && (wq_overflow != '0)) begin
-      overflows++;
-    end
-    if (rst_n) begin
-      if ($countones(dut.g_thread[0].u_out.u_wq.valid_r) > wq_most[0]) begin
-        wq_most[0] = $countones(dut.g_thread[0].u_out.u_wq.valid_r);
-      end
-      if ($countones(dut.g_thread[1].u_out.u_wq.valid_r) > wq_most[1]) begin
-        wq_most[1] = $countones(dut.g_thread[1].u_out.u_wq.valid_r);
       end
     end
   end
@@ -168,8 +151,10 @@ module tb_mont;
     logic [W-1:0] v[19];
   } cmd_t;
 
-  cmd_t cmds[NT][$];
-  int issues[NT] = '{default: 0};
+  cmd_t  cmds         [NT]                 [$];
+  string case_names   [ $];
+  string case_families[ $];
+  int    issues       [NT] = '{default: 0};
 
   task automatic read_commands(string path);
     int    fd;
@@ -182,15 +167,26 @@ module tb_mont;
     while ($fgets(
         line, fd
     ) > 0) begin
-      cmd_t cmd;
-      int   t;
+      cmd_t  cmd;
+      int    t;
+      string name;
       if (line.len() < 2 || line[0] == "#") begin
         continue;
       end
       cmd.kind = line[0];
       case (line[0])
-        "P", "E":
+        "P", "E", "V":
         count = $sscanf(line.substr(2, line.len() - 1), "%d %h %h", t, cmd.v[0], cmd.v[1]);
+        "C", "W":
+        count = $sscanf(line.substr(2, line.len() - 1), "%d %h %d", t, cmd.v[0], cmd.v[1]);
+        "K": begin
+          string family;
+          count =
+              $sscanf(line.substr(2, line.len() - 1), "%d %s %s %d", t, family, name, cmd.v[1]) - 1;
+          cmd.v[0] = case_names.size();
+          case_names.push_back(name);
+          case_families.push_back(family);
+        end
         "S": count = $sscanf(line.substr(2, line.len() - 1), "%d", t) + 2;
         "A": count = $sscanf(line.substr(2, line.len() - 1), "%d %h", t, cmd.v[0]) + 1;
         "G", "L": count = $sscanf(line.substr(2, line.len() - 1), "%d %d", t, cmd.v[0]) + 1;
@@ -292,6 +288,173 @@ module tb_mont;
     for (int t = 0; t < NT; t++) begin
       if (wr_valid[t]) begin
         written_at[t][wr_addr[t]] <= cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result registers and write queue
+  // ---------------------------------------------------------------------------
+  // Every issue gives each of its destinations a register number, and each
+  // word address keeps the (register, word) pairs that will write it in issue
+  // order. A write takes the oldest pair of its address, because the result
+  // writes of a thread's trains do not overlap. A word is keyed as register
+  // times REG_SPAN plus its index, which covers the 132 words of the largest
+  // MUL result.
+  localparam int unsigned REG_SPAN = 256;
+
+  int          reg_next      [NT];
+  int          reg_words     [NT]     [int];
+  int          reg_count     [NT]     [int];
+  bit          reg_word_done [NT]     [longint];
+  longint      addr_regs     [NT]     [PART_WORDS] [$];
+  int          reg_at_base   [NT]     [PART_WORDS];
+  int          order_errors  [NT];
+  int          release_errors[NT];
+  int          wq_passes     [NT];
+  int unsigned overflows     [NT];
+  int unsigned wq_most       [NT];
+
+  // Count checks, keyed as register times REG_SPAN plus count
+  longint      release_watch [NT]     [         $];
+
+  // Named cases, judged by family at the end of the run
+  int          case_on       [NT];
+  int          case_errors   [NT];
+  int          case_most     [NT];
+  int          case_passes   [NT];
+  string       family_order  [ $];
+  bit          family_asks   [string];
+  int          family_errors [NT]     [string];
+  int          family_passes [NT]     [string];
+  int          family_most   [NT]     [string];
+
+  function automatic void map_train(int t, mont_issue_t req);
+    if (req.op == MONT_MLOAD) begin
+      return;
+    end
+    for (int m = 0; m <= int'(req.count_m1); m++) begin
+      int id;
+      int width;
+      id = reg_next[t]++;
+      width = (req.op == MONT_MUL) ? int'(req.rows) + int'(req.words) : int'(req.words) + 3;
+      reg_words[t][id] = width;
+      reg_count[t][id] = 0;
+      reg_at_base[t][int'(req.d_base[m])] = id;
+      for (int j = 0; j < width; j++) begin
+        addr_regs[t][(int'(req.d_base[m])+j)%PART_WORDS].push_back(longint'(id) * REG_SPAN + j);
+      end
+    end
+  endfunction
+
+  function automatic void register_fault(int t, string text);
+    if (case_on[t] != 0) begin
+      case_errors[t]++;
+      if (case_errors[t] <= 10) begin
+        $display("thread %0d case %s: %s", t, case_names[case_on[t]-1], text);
+      end
+    end else begin
+      order_errors[t]++;
+      if (order_errors[t] <= 10) begin
+        $error("thread %0d: %s", t, text);
+      end
+    end
+  endfunction
+
+  function automatic void registers_reset();
+    for (int t = 0; t < NT; t++) begin
+      for (int i = 0; i < PART_WORDS; i++) begin
+        addr_regs[t][i].delete();
+      end
+      reg_word_done[t].delete();
+      release_watch[t].delete();
+      case_on[t] = 0;
+    end
+  endfunction
+
+  for (genvar t = 0; t < NT; t++) begin : g_registers
+    always @(posedge clk) begin
+      if (rst_n) begin
+        int queued;
+
+        // Occupancy and dropped words
+        queued = $countones(dut.g_thread[t].u_out.u_wq.valid_r);
+        if (queued > wq_most[t]) wq_most[t] = queued;
+        if (case_on[t] != 0 && queued > case_most[t]) case_most[t] = queued;
+        if (wq_overflow[t]) begin
+          if (case_on[t] != 0) begin
+            register_fault(t, $sformatf("result word dropped in cycle %0d", cycle));
+          end else begin
+            overflows[t]++;
+          end
+        end
+
+        if (wr_valid[t]) begin
+          longint key;
+          int     id;
+          int     word;
+
+          // A write that leaves the oldest queued word of another register behind
+          if (dut.g_thread[t].u_out.u_wq.valid_r[0]
+              && (dut.g_thread[t].u_out.u_wq.addr_r[0] != wr_addr[t])
+              && (addr_regs[t][dut.g_thread[t].u_out.u_wq.addr_r[0]].size() != 0)
+              && (addr_regs[t][wr_addr[t]].size() != 0)
+              && (addr_regs[t][dut.g_thread[t].u_out.u_wq.addr_r[0]][0] / REG_SPAN
+                  != addr_regs[t][wr_addr[t]][0] / REG_SPAN)) begin
+            wq_passes[t]++;
+            if (case_on[t] != 0) case_passes[t]++;
+          end
+
+          // Low word first within the register
+          if (addr_regs[t][wr_addr[t]].size() == 0) begin
+            register_fault(t, $sformatf(
+                           "write to %03h in cycle %0d outside every destination", wr_addr[t], cycle
+                           ));
+          end else begin
+            key  = addr_regs[t][wr_addr[t]].pop_front();
+            id   = int'(key / REG_SPAN);
+            word = int'(key % REG_SPAN);
+            for (int j = 0; j < word; j++) begin
+              if (!reg_word_done[t].exists(longint'(id) * REG_SPAN + j)) begin
+                register_fault(t, $sformatf(
+                               "word %0d of the register at %03h written in cycle %0d before word %0d",
+                               word,
+                               wr_addr[t] - opaddr_t'(word),
+                               cycle,
+                               j
+                               ));
+                break;
+              end
+            end
+            reg_word_done[t][key] = 1'b1;
+            reg_count[t][id]++;
+
+            // Consumers released on the word count of this register
+            for (int k = release_watch[t].size() - 1; k >= 0; k--) begin
+              if (release_watch[t][k] == longint'(id) * REG_SPAN + reg_count[t][id]) begin
+                for (int j = 0; j < reg_count[t][id]; j++) begin
+                  if (!reg_word_done[t].exists(longint'(id) * REG_SPAN + j)) begin
+                    register_fault(t, $sformatf(
+                                   "count %0d of the register at %03h reached in cycle %0d without word %0d",
+                                   reg_count[t][id],
+                                   wr_addr[t] - opaddr_t'(word),
+                                   cycle,
+                                   j
+                                   ));
+                    if (case_on[t] == 0) release_errors[t]++;
+                    break;
+                  end
+                end
+                release_watch[t].delete(k);
+              end
+            end
+            if (reg_count[t][id] == reg_words[t][id]) begin
+              for (int j = 0; j < reg_words[t][id]; j++) begin
+                reg_word_done[t].delete(longint'(id) * REG_SPAN + j);
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -754,15 +917,67 @@ module tb_mont;
       cmd = cmds[t][i];
       case (cmd.kind)
         "P":     mem[t][cmd.v[0][11:0]] = cmd.v[1];
-        "E": begin
+        "E", "V": begin
           if (mem[t][cmd.v[0][11:0]] === cmd.v[1]) begin
             passed++;
+          end else if (case_on[t] != 0) begin
+            register_fault(
+                t, $sformatf(
+                "word %03h: got %016h expected %016h", cmd.v[0], mem[t][cmd.v[0][11:0]], cmd.v[1]));
           end else begin
             failed++;
             if (failed <= 20) begin
               $error("thread %0d word %03h: got %016h expected %016h", t, cmd.v[0],
                      mem[t][cmd.v[0][11:0]], cmd.v[1]);
             end
+          end
+        end
+        "C": begin
+          int id;
+          id = reg_at_base[t][cmd.v[0][11:0]];
+          if (reg_count[t][id] >= int'(cmd.v[1])) begin
+            register_fault(t, $sformatf(
+                           "count of the register at %03h already reached when armed", cmd.v[0]));
+          end else begin
+            release_watch[t].push_back(longint'(id) * REG_SPAN + longint'(cmd.v[1]));
+          end
+        end
+        "W": begin
+          int id;
+          id = reg_at_base[t][cmd.v[0][11:0]];
+          while (reg_count[t][id] < int'(cmd.v[1])) @(negedge clk);
+        end
+        "K": begin
+          string name;
+          string family;
+          name = case_names[int'(cmd.v[0])];
+          if (name != "-") begin
+            family = case_families[int'(cmd.v[0])];
+            if (!family_asks.exists(family)) begin
+              family_order.push_back(family);
+            end
+            family_asks[family] = cmd.v[1][0];
+            case_on[t]          = int'(cmd.v[0]) + 1;
+            case_errors[t]      = 0;
+            case_most[t]        = 0;
+            case_passes[t]      = 0;
+            // Each case sees the same ALU lane requests in every pass
+            lane_state[t]       = LANE_SEED[t];
+          end else if (case_on[t] != 0) begin
+            name   = case_names[case_on[t]-1];
+            family = case_families[case_on[t]-1];
+            $display(
+                "PERF thread %0d case %s: write queue holds at most %0d words, %0d writes pass an older word of another register, %0d faults",
+                t, name, case_most[t], case_passes[t], case_errors[t]);
+            if (!family_errors[t].exists(family)) begin
+              family_errors[t][family] = 0;
+              family_passes[t][family] = 0;
+              family_most[t][family]   = 0;
+            end
+            family_errors[t][family] += case_errors[t];
+            family_passes[t][family] += case_passes[t];
+            if (case_most[t] > family_most[t][family]) family_most[t][family] = case_most[t];
+            case_on[t] = 0;
           end
         end
         "A": begin
@@ -800,6 +1015,7 @@ module tb_mont;
           issued_at[t] = cycle;
           chain_issued[t] += int'(req.b_chain);
           check_bounds(t, req);
+          map_train(t, req);
           if (group_id[t] != 0 && req.op == MONT_MM) begin
             watch_addr[t].push_back(req.d_base[req.count_m1] + opaddr_t'(req.words) + opaddr_t'(2));
             start_cycle[t].push_back(cycle);
@@ -830,6 +1046,7 @@ module tb_mont;
     end
     row_last = -1;
     src_reset();
+    registers_reset();
     rst_n = 1'b1;
     @(negedge clk);
     if (!clear_busy[0] || !clear_busy[1] || issue_ready != '0) begin
@@ -858,15 +1075,22 @@ module tb_mont;
     end
     void'($value$plusargs("vectors=%s", path));
     read_commands(path);
-    issue_valid  = '0;
-    issue        = '0;
-    clear        = '0;
-    group_id     = '{default: 0};
-    chain_issued = '{default: 0};
-    chain_link   = '{default: 0};
-    chain_memory = '{default: 0};
-    lane_trains  = '{default: 0};
-    issued_at    = '{default: 0};
+    issue_valid    = '0;
+    issue          = '0;
+    clear          = '0;
+    group_id       = '{default: 0};
+    chain_issued   = '{default: 0};
+    chain_link     = '{default: 0};
+    chain_memory   = '{default: 0};
+    lane_trains    = '{default: 0};
+    reg_next       = '{default: 0};
+    order_errors   = '{default: 0};
+    release_errors = '{default: 0};
+    wq_passes      = '{default: 0};
+    overflows      = '{default: 0};
+    wq_most        = '{default: 0};
+    case_on        = '{default: 0};
+    issued_at      = '{default: 0};
     for (int t = 0; t < NT; t++) begin
       for (int i = 0; i < PART_WORDS; i++) begin
         written_at[t][i] = 0;
@@ -949,7 +1173,30 @@ module tb_mont;
     end
     $display("PERF at most %0d result words of one thread in one cycle", emit_most);
     $display("PERF write queue holds at most %0d and %0d words", wq_most[0], wq_most[1]);
-    judge("no result word dropped by a full write queue", overflows == 0);
+    judge("no result word dropped by a full write queue", overflows[0] == 0 && overflows[1] == 0);
+    for (int t = 0; t < NT; t++) begin
+      $display("PERF thread %0d: %0d writes pass an older word of another register", t,
+               wq_passes[t]);
+      judge($sformatf("thread %0d writes every register low word first", t), order_errors[t] == 0);
+      judge($sformatf("thread %0d consumers released on a word count find those words written", t),
+            release_errors[t] == 0);
+    end
+    foreach (family_order[k]) begin
+      for (int t = 0; t < NT; t++) begin
+        string family;
+        family = family_order[k];
+        if (family_errors[t].exists(family)) begin
+          $display(
+              "PERF thread %0d cases %s: write queue holds at most %0d words, %0d writes pass an older word of another register",
+              t, family, family_most[t][family], family_passes[t][family]);
+          judge($sformatf("thread %0d cases %s", t, family), family_errors[t][family] == 0);
+          if (family_asks[family]) begin
+            judge($sformatf("thread %0d cases %s pass a waiting register", t, family),
+                  family_passes[t][family] != 0);
+          end
+        end
+      end
+    end
     judge("two-lane trains run", lane_trains[0] != 0);
     for (int t = 0; t < NT; t++) begin
       if (chain_issued[t] != 0) begin
