@@ -498,51 +498,64 @@ Write queue
 -----------
 
 Every result word goes through the write queue (``ipk_mont_wq``) of eight
-entries, kept in arrival order. In each cycle the queue writes its oldest word
-whose bank no read of that cycle uses, so a word whose bank is being read does
-not hold the words behind it. Words of one bank, and therefore of one address,
-leave in arrival order, because they meet the same reads and the oldest of them
-is always taken first. The two reads of a cycle hold at most two banks, so
-that word is always one of three candidates: the oldest word, the oldest word
-outside its bank and the oldest word outside both banks. The candidates are
-found from the queue's next contents and registered. The feeder gives the
-banks of the cycle's reads as a 16-bit word with one bit a bank
-(``o_rd_banks``), formed a cycle ahead from the next state of the registers
-behind its read select and registered, so the read select and the phase of
-the PE ring stay off the path to the write port. Only a select of one bit of
-that word by the bank of each candidate and a three-way select then lie
-before the write port. The feeder's assertion ``a_read_banks`` checks in
-simulation that the registered banks are exactly those of ``o_rd_valid`` and
-``o_rd_addr`` in every cycle, so the writes are chosen as they were from the
-addresses. The queue also holds a word for one cycle when a
-request of the thread's ALU lane in that cycle (``i_lane_valid``,
-``i_lane_addr``) uses its bank and it is the only word queued. The next cycle
-the word is written unless a read of the array uses the bank, so the lane's
-beats do not wait for result writes and no word waits for the lane twice in a
-row.
+entries, kept in arrival order. In each cycle the queue must write its oldest
+word whose bank no array read of that cycle uses and behind which no older
+word of the same register waits. A word that waits for its bank therefore
+holds back only the later words of its own register, and the words of other
+registers pass it. Within a register the words are written low word first,
+so the count of written words that the scoreboard keeps for a destination
+always covers a written prefix, and a consumer released on that count never
+reads an old word. Words of one address leave in arrival order.
+
+The queue of this tree applies the bank rule alone. The two reads of a cycle
+hold at most two banks, so the oldest word whose bank is free is always one
+of three candidates: the oldest word, the oldest word outside its bank and
+the oldest word outside both banks. A later word of a register can then be
+written while a lower word of the same register waits, which the bench cases
+of section Verification show at 32 banks. The known issues list these cases.
+
+The candidates are found from the queue's next contents and registered. The
+feeder gives the banks of the cycle's reads as a 32-bit word with one bit a
+bank (``o_rd_banks``), formed a cycle ahead from the next state of the
+registers behind its read select and registered, so the read select and the
+phase of the PE ring stay off the path to the write port. Only a select of
+one bit of that word by the bank of each candidate and a three-way select
+then lie before the write port. The feeder's assertion ``a_read_banks``
+checks in simulation that the registered banks are exactly those of
+``o_rd_valid`` and ``o_rd_addr`` in every cycle. The queue also holds a word
+for one cycle when a request of the thread's ALU lane in that cycle
+(``i_lane_valid``, ``i_lane_addr``) uses its bank and it is the only word
+queued. The next cycle the word is written unless a read of the array uses
+the bank, so the lane's beats do not wait for result writes and no word
+waits for the lane twice in a row.
 
 The queue takes at most one word per cycle, two per slot, and writes at most
-one. It ends a cycle with one word more only when a word arrives and none is
-written. The yield holds a word only while it is alone, for one cycle, so it
-adds at most one word to an empty queue and never holds words behind it.
-With more than one word queued, no word is written only when every queued
-word lies in a bank that a read of that cycle uses. The two reads of a cycle
-lie in different banks, so the queue grows only in a cycle in which all its
-words lie in two banks, and whenever they span three banks it writes one word
-per cycle, as fast as words can arrive. The words of each lane arrive at
-consecutive addresses, one bank further on every slot, and the digit reads of
-the feeder step on by one bank every slot, so two banks stay held in both
-cycles of a slot only for as long as the words of both lanes and the reads
-keep meeting them. The worst case therefore depends on the start banks. The
-cycle model ``dv/mont/wq_model.py`` of two-lane trains at *s* = 4 with random
-start banks and a busy ALU lane reaches at most five words in 4,000
-placements, where the previous writer, which wrote only its head word,
-reached eight with the yield at one word and went past eight in 16 and 40 of
-2,000 placements of two- and four-operation trains with the yield at up to
-four words. The array bench reaches at most three. Eight entries are kept.
-The task ``wq_room`` of the formal proofs document finds no overflow in the
-first 20 cycles under a model of the word and read streams, which is a
-bounded check, not a bound for every program.
+one, so it grows only in a cycle in which a word arrives and none is written.
+The words of each lane arrive at consecutive addresses, one bank further
+every slot, and the feeder's reads also step on by one bank every slot, so a
+word waits for as long as the reads keep meeting the words of its register.
+The worst case therefore depends on the start banks. The cycle model
+``dv/mont/wq_model.py`` places the reads and result words of back-to-back
+two-lane trains at *s* = 4 on the cycles of this document, with random start
+banks and a busy ALU lane, and runs three writers side by side. The largest
+occupancies it reached over 2,000 placements each of two- and
+four-operation trains (``--seed 5``, each of the six ALU ports asking with
+odds of one half, yield at one word) are listed below.
+
+===================================== ======== ========
+Writer                                16 banks 32 banks
+===================================== ======== ========
+head word only (release 1.0)          9        6
+oldest free word (this tree)          5        5
+oldest free word, register order kept 7        5
+===================================== ======== ========
+
+At 32 banks no writer went past eight words, and the oldest-free writer
+wrote a register out of order in 165 of the two-operation and 331 of the
+four-operation placements. The array bench reaches at most four words.
+Eight entries are kept. The task ``wq_room`` of the formal proofs document
+finds no overflow in the first 20 cycles under a model of the word and read
+streams, which is a bounded check, not a bound for every program.
 
 A word that still finds the queue full is dropped, and the thread's bit of
 ``o_wq_overflow`` is asserted for that cycle. The top level ends the thread's
@@ -632,8 +645,8 @@ way, and a train dropped by the reset is never reported.
 Performance
 ===========
 
-The figures below were measured by ``make test-mont`` with both threads
-running the same streams. Periods are in cycles between the last result words
+The figures below were measured by ``make test-mont`` on this tree, with 32
+banks a partition and both threads running the same streams. Periods are in cycles between the last result words
 of consecutive trains of one thread. A dependent train reads the previous
 result as A and B. A chained train is issued right after the train before it,
 and an unchained one once word 1 of that result is written, as the
@@ -658,7 +671,7 @@ link, two modulus entries, per pair
 train has drained
 256-bit MM (*s* = 4), one product on an idle      68       none
 thread, from issue to the last result word
-256-bit MM (*s* = 4), independent two-operation   17.8     18
+256-bit MM (*s* = 4), independent two-operation   18.0     18
 trains on two lanes, per two products (mean)
 256-bit MM (*s* = 4), independent four-operation  18.0     18
 trains on two lanes, per two products (mean)
@@ -683,6 +696,30 @@ and fed again. The row start spacing is that of consecutive rows of one train
 in the independent 2,048-bit stream. Rows two slots apart give 4 cycles, and
 a row that wraps onto the ring waits 7 slots.
 
+Sixteen and 32 banks
+--------------------
+
+The architecture makes the choice between sixteen and 32 banks a partition
+on the P-256 signature and the RSA-2048 CRT operation, both measured with the
+result writer of this tree. The table below holds the figures of both bank
+counts. Rows marked *to be measured* have no figure on this tree yet.
+
+======================= ============ ===================== ===================== ======= ==================================
+Job                     Count        16 banks              32 banks              Limit   Make target
+======================= ============ ===================== ===================== ======= ==================================
+P-256 ECDSA signature   doorbell to  150,320               147,620 to 148,080    150,000 ``make test-top``
+                        record                                                           (``ecdsa_timing``)
+P-256 ECDSA signature   execute      147,898               145,658               none    ``make test-top``
+                                                                                         (``ecdsa_timing``)
+RSA-2048 CRT, slot key  doorbell to  *to be measured*      *to be measured*      160,000 ``make test-top LONG=1``
+                        record                                                           (``long_rsa_latency``)
+RSA-2048 CRT, inline    doorbell to  *to be measured*      *to be measured*      160,000 ``make test-top LONG=1``
+key                     record                                                           (``long_rsa_latency``)
+======================= ============ ===================== ===================== ======= ==================================
+
+With sixteen banks and this writer the P-256 signature misses its limit by
+320 cycles.
+
 Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
 RAM wrappers mapped to macros, gave the results below. Slack is that of the
 synthesis estimate of the layout.
@@ -700,8 +737,8 @@ array, 16 PEs    1,137,408 −26 ps  quotient multiplier of PE 14            ``m
 ================ ========= ======= ======================================= ===================================
 
 The PE row was measured after B-only chaining. The array and writer rows
-were measured with the write queue that takes the oldest word whose bank is
-free, and with the registered bank word of the reads. The writer alone has
+were measured with sixteen banks, the write queue that takes the oldest word
+whose bank is free, and the registered bank word of the reads. The writer alone has
 the 40 % port budgets of the constraints on both ends of its path from the
 reads to the write port. Before the bank word, the array missed by 35 ps on
 that path, because it started at the phase of the PE ring, which reaches the
@@ -790,19 +827,71 @@ has two multiplying trains, of which one misses the link and reads the
 memory. A two-operation window at *s* = 2 on two modulus entries, as RSA_CRT
 runs it at L = 16 bytes, chains five squarings and one multiply twice over.
 
-Six groups run the placements of ``dv/mont/wq_model.py`` (seed 7) at which the
-writer of the previous release, which wrote only the head of its queue, went
-past eight queued words with the yield at up to four words, or filled all
-eight with the yield at one word. Each is twelve two-lane MM trains at *s* = 4
-with two or four operations, issued back to back on the start banks that the
-model drew, while the thread's ALU lane asks for a random bank on each of its
-six ports with odds of one half in every cycle. The bench reports the largest
-occupancy of each thread's write queue and fails when a result word finds
-the queue full.
+Named cases exercise the result writer. Each case starts the thread's ALU
+lane requests from the same seed, so it runs alike in every pass, and the
+cases are judged by family at the end of the run. A case fails when a result
+word is dropped, a register is written out of order, a count check fails or
+a result differs from the reference. The families are listed below.
+
+=============== ===== ==========================================================
+Family          Cases Trains and start banks
+=============== ===== ==========================================================
+``wq16_seed7``  57    Twelve two-lane MM trains at *s* = 4 of two (17 cases)
+                      or four (40 cases) operations, on the start banks that
+                      ``wq_model.py --seed 7 --banks 16 --lane 1.0`` drew
+                      where the head-of-line writer of release 1.0 went past
+                      eight words with the yield at up to four words, or
+                      filled all eight with the yield at one word (placement
+                      1156). The ALU lane asks for a random bank on each of
+                      its six ports with odds of one half in every cycle.
+``row32_banks`` 1     The case of the design review, row 32. A two-lane train
+                      writes D0 from bank 0 and D1 from bank 16 while the
+                      train then fed reads B from banks 30 and 14 and A from
+                      banks 27 and 11, so its reads hold banks 0 and 16, then
+                      1 and 17, one bank further every slot.
+``pass_seed1``  3     Four two-lane MM trains at *s* = 4 that
+                      ``wq_model.py --passing --seed 1`` drew (placements 85,
+                      124 and 970), in which a writer that takes the oldest
+                      free word writes a destination of the first train out
+                      of order.
+=============== ===== ==========================================================
+
+In ``row32_banks`` and ``pass_seed1`` the destinations of the first train
+hold stale values below X. Every count of each of them, from one word to
+seven, is checked at the write that reaches it, and the words below the
+count must be written by then, as an ALU operation released by that count
+reads them. Each destination is then squared by an MM issued once its count
+reaches two, and the square is compared with the reference. The family
+``pass_seed1`` must also show writes that pass a waiting word of another
+register. In ``row32_banks`` the reads hold the banks of both destinations
+alike, so no word passes a word of the other register there.
+
+The results of this tree (``make test-mont``) are listed below. Every result
+matched the reference, and no word was dropped.
+
+=============== ============= ============= ========= ==================
+Family          Thread 0      Thread 1      Most      Writes passing a
+                                            queued    word of another
+                                                      register
+=============== ============= ============= ========= ==================
+``wq16_seed7``  22 of 57 fail 21 of 57 fail 4         950 and 904
+``row32_banks`` pass          pass          3         0
+``pass_seed1``  3 of 3 fail   3 of 3 fail   3         22 on each thread
+=============== ============= ============= ========= ==================
+
+Each failing case writes a word before a lower word of its own register,
+from word 1 before word 0 to word 6 before word 5, because the queue of this
+tree does not keep the register order (section Write queue).
+
+The bench maps every destination word of each issue to its register and
+checks, at every write in every run, that the lower words of that register
+are already written. It also counts the writes that pass the oldest queued
+word of another register, read from the queue's entries. Outside the named
+cases no register was written out of order on this tree.
 
 The testbench models both partitions with two-cycle reads and checks that the
-accesses of each cycle use distinct banks. It lists at issue the reads that
-row 0 of each train must make, adding those of the producer's result when a
+accesses of each cycle use distinct banks (address bits 4 to 0). It lists at
+issue the reads that row 0 of each train must make, adding those of the producer's result when a
 chained train misses the link, and matches every read to the oldest open train
 that expects its address. Each report of ``o_src_done`` must find the list of
 its train empty, no read or row 0 item of a train may come in or after the
