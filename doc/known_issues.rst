@@ -221,7 +221,8 @@ The points below were found by reasoning or probes and have no failing test.
        cycle uses and yields to the ALU lane only while it holds one word.
        Its eight entries are not proved enough for every program. The cycle
        model (``dv/mont/wq_model.py``) and a search over start banks reach
-       at most five entries, the array bench at most three, and
+       at most five entries at 32 banks, the array bench at most four
+       (``make test-mont``), and
        ``wq_room`` of ``make formal-mont`` proves room only for 20 cycles
        from reset (a run to 48 cycles did not end within 30 minutes). A
        word that finds the queue full is dropped and ends the job with

@@ -646,8 +646,8 @@ Performance
 ===========
 
 The figures below were measured by ``make test-mont`` on this tree, with 32
-banks a partition and both threads running the same streams. Periods are in cycles between the last result words
-of consecutive trains of one thread. A dependent train reads the previous
+banks a partition and both threads running the same streams. Periods are in
+cycles between the last result words of consecutive trains of one thread. A dependent train reads the previous
 result as A and B. A chained train is issued right after the train before it,
 and an unchained one once word 1 of that result is written, as the
 sequencer's scoreboard allows. The bench fails when a figure with a limit is
@@ -699,10 +699,12 @@ a row that wraps onto the ring waits 7 slots.
 Sixteen and 32 banks
 --------------------
 
-The architecture makes the choice between sixteen and 32 banks a partition
-on the P-256 signature and the RSA-2048 CRT operation, both measured with the
-result writer of this tree. The table below holds the figures of both bank
-counts. Rows marked *to be measured* have no figure on this tree yet.
+The choice between sixteen and 32 banks a partition is made on the P-256
+signature and the RSA-2048 CRT operation, both measured with the result
+writer of this tree (architecture document, section Operand memory). The
+table below holds the figures of both bank counts. The sixteen-bank figures
+were measured on the tree before the change to 32 banks, with the same
+writer. Rows marked *to be measured* have no figure yet.
 
 ======================= ============ ===================== ===================== ======= ==================================
 Job                     Count        16 banks              32 banks              Limit   Make target
@@ -738,8 +740,8 @@ array, 16 PEs    1,137,408 −26 ps  quotient multiplier of PE 14            ``m
 
 The PE row was measured after B-only chaining. The array and writer rows
 were measured with sixteen banks, the write queue that takes the oldest word
-whose bank is free, and the registered bank word of the reads. The writer alone has
-the 40 % port budgets of the constraints on both ends of its path from the
+whose bank is free, and the registered bank word of the reads. The writer
+alone has the 40 % port budgets of the constraints on both ends of its path from the
 reads to the write port. Before the bank word, the array missed by 35 ps on
 that path, because it started at the phase of the PE ring, which reaches the
 feeder's read select 445 ps after the clock through its fanout, and passed
@@ -891,8 +893,8 @@ cases no register was written out of order on this tree.
 
 The testbench models both partitions with two-cycle reads and checks that the
 accesses of each cycle use distinct banks (address bits 4 to 0). It lists at
-issue the reads that row 0 of each train must make, adding those of the producer's result when a
-chained train misses the link, and matches every read to the oldest open train
+issue the reads that row 0 of each train must make, adding those of the
+producer's result when a chained train misses the link, and matches every read to the oldest open train
 that expects its address. Each report of ``o_src_done`` must find the list of
 its train empty, no read or row 0 item of a train may come in or after the
 cycle of its report, and every train must be reported once. It counts the
