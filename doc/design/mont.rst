@@ -781,8 +781,8 @@ Verification
 ============
 
 ``make test-mont`` runs the testbench ``tb_mont`` three times and the small
-property bench ``tb_mont_fv`` once, in about three minutes on an idle machine. The
-vectors come from ``dv/mont/gen_vectors.py`` (seed 11). It computes every
+property bench ``tb_mont_fv`` once. At ``-j2`` on a busy shared machine of
+eight processors the four runs took 10.5 minutes. The vectors come from ``dv/mont/gen_vectors.py`` (seed 11). It computes every
 expected word with Python integers from the row recurrences and checks each
 against A·B·R^-1 mod N, the bound of the result or the exact product. The
 vectors cover *s* = 2, 3, 4, 9, 16, 17, 32, 33 and 64 for all operations,
