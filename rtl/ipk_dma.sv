@@ -11,15 +11,15 @@ module ipk_dma
     // -------------------------------------------------------------------------
     // Thread read channels
     // -------------------------------------------------------------------------
-    output logic     [NUM_THREADS-1:0]      o_rd_cmd_ready,
-    input  logic     [NUM_THREADS-1:0]      i_rd_cmd_valid,
-    input  dma_cmd_t [NUM_THREADS-1:0]      i_rd_cmd,
-    output logic     [NUM_THREADS-1:0]      o_rd_word_valid,
-    input  logic     [NUM_THREADS-1:0]      i_rd_word_ready,
-    output logic     [NUM_THREADS-1:0][5:0] o_rd_word_index,
-    output word_t    [NUM_THREADS-1:0]      o_rd_word,
-    output logic     [NUM_THREADS-1:0]      o_rd_done,
-    output logic     [NUM_THREADS-1:0][1:0] o_rd_resp,
+    output logic      [NUM_THREADS-1:0]      o_rd_cmd_ready,
+    input  logic      [NUM_THREADS-1:0]      i_rd_cmd_valid,
+    input  dma_cmd_t  [NUM_THREADS-1:0]      i_rd_cmd,
+    output logic      [NUM_THREADS-1:0]      o_rd_word_valid,
+    input  logic      [NUM_THREADS-1:0]      i_rd_word_ready,
+    output dma_widx_t [NUM_THREADS-1:0]      o_rd_word_index,
+    output word_t     [NUM_THREADS-1:0]      o_rd_word,
+    output logic      [NUM_THREADS-1:0]      o_rd_done,
+    output logic      [NUM_THREADS-1:0][1:0] o_rd_resp,
 
     // -------------------------------------------------------------------------
     // Thread write channels
@@ -160,6 +160,31 @@ module ipk_dma
     !i_rst_n |-> !(|{o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready,
                      o_rd_cmd_ready, o_rd_word_valid, o_wr_cmd_ready, o_wr_word_ready,
                      o_rec_ready}));
+
+  // Command lengths and modes
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_cmd_checks
+    a_rd_len_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_cmd_valid[t] |->
+        (i_rd_cmd[t].len_m1 < DMA_LEN_W'(DMA_WORDS_MAX * 8)) || (&i_rd_cmd[t].len_m1));
+
+    a_wr_len_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_cmd_valid[t] |->
+        (i_wr_cmd[t].len_m1 < DMA_LEN_W'(DMA_WORDS_MAX * 8)) || (&i_wr_cmd[t].len_m1));
+
+    a_raw_whole_words :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_cmd_valid[t] && i_rd_cmd[t].raw |->
+        (i_rd_cmd[t].pack == DMA_PACK_INTEGER) && (i_rd_cmd[t].addr[2:0] == 3'd0) &&
+        (i_rd_cmd[t].len_m1[2:0] == 3'd7) && !(&i_rd_cmd[t].len_m1));
+
+    a_rd_cmd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_cmd_valid[t] && !o_rd_cmd_ready[t] |=> i_rd_cmd_valid[t] && $stable(
+        i_rd_cmd[t]
+    ));
+  end
 `endif
 
 endmodule

@@ -11,15 +11,15 @@ module ipk_dma_rd
     // -------------------------------------------------------------------------
     // Thread read channels
     // -------------------------------------------------------------------------
-    output logic     [NUM_THREADS-1:0]      o_rd_cmd_ready,
-    input  logic     [NUM_THREADS-1:0]      i_rd_cmd_valid,
-    input  dma_cmd_t [NUM_THREADS-1:0]      i_rd_cmd,
-    output logic     [NUM_THREADS-1:0]      o_rd_word_valid,
-    input  logic     [NUM_THREADS-1:0]      i_rd_word_ready,
-    output logic     [NUM_THREADS-1:0][5:0] o_rd_word_index,
-    output word_t    [NUM_THREADS-1:0]      o_rd_word,
-    output logic     [NUM_THREADS-1:0]      o_rd_done,
-    output logic     [NUM_THREADS-1:0][1:0] o_rd_resp,
+    output logic      [NUM_THREADS-1:0]      o_rd_cmd_ready,
+    input  logic      [NUM_THREADS-1:0]      i_rd_cmd_valid,
+    input  dma_cmd_t  [NUM_THREADS-1:0]      i_rd_cmd,
+    output logic      [NUM_THREADS-1:0]      o_rd_word_valid,
+    input  logic      [NUM_THREADS-1:0]      i_rd_word_ready,
+    output dma_widx_t [NUM_THREADS-1:0]      o_rd_word_index,
+    output word_t     [NUM_THREADS-1:0]      o_rd_word,
+    output logic      [NUM_THREADS-1:0]      o_rd_done,
+    output logic      [NUM_THREADS-1:0][1:0] o_rd_resp,
 
     // -------------------------------------------------------------------------
     // AXI4 read address and data

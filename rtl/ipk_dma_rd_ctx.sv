@@ -15,12 +15,12 @@ module ipk_dma_rd_ctx
     output logic     o_cmd_ready,
     input  dma_cmd_t i_cmd,
 
-    output logic        o_word_valid,
-    input  logic        i_word_ready,
-    output logic  [5:0] o_word_index,
-    output word_t       o_word,
-    output logic        o_done,
-    output logic  [1:0] o_resp,
+    output logic            o_word_valid,
+    input  logic            i_word_ready,
+    output dma_widx_t       o_word_index,
+    output word_t           o_word,
+    output logic            o_done,
+    output logic      [1:0] o_resp,
 
     output logic                o_ar_req,
     output logic [REGION_W-1:0] o_ar_region,
@@ -42,107 +42,118 @@ module ipk_dma_rd_ctx
   localparam int unsigned ENTRY_W = 2;
   localparam int unsigned BEAT_B = AXI_DW / 8;
   localparam int unsigned BADDR_W = AXI_AW - $clog2(BEAT_B);
-  localparam int unsigned NBEATS_W = 6;
+  localparam int unsigned NBEATS_W = 11;
   localparam int unsigned BURST_W = 5;
   localparam int unsigned BIDX_W = 4;
   localparam int unsigned BANK_AW = REGION_W + BIDX_W - 1;
   localparam int unsigned BANK_D = 1 << BANK_AW;
   localparam int unsigned QBYTES = 32;
   localparam int unsigned QCNT_W = 6;
-  localparam int unsigned NWORDS_W = 7;
+  localparam int unsigned NWORDS_W = 12;
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   // Command entries
-  logic [ ENTRIES-1:0]               ent_valid_r;
-  logic [ ENTRIES-1:0]               ent_valid_nxt;
-  logic [ ENTRIES-1:0]               ent_pend_r;
-  logic [ ENTRIES-1:0]               ent_pend_nxt;
-  logic [ ENTRIES-1:0]               ent_err_r;
-  logic [ ENTRIES-1:0]               ent_err_nxt;
-  logic [ ENTRIES-1:0][         1:0] ent_resp_r;
-  logic [ ENTRIES-1:0][         1:0] ent_resp_nxt;
-  logic [ ENTRIES-1:0][ BADDR_W-1:0] ent_baddr_r;
-  logic [ ENTRIES-1:0][ BADDR_W-1:0] ent_baddr_nxt;
-  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_rem_r;
-  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_rem_nxt;
-  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_nbeats_r;
-  logic [ ENTRIES-1:0][NBEATS_W-1:0] ent_nbeats_nxt;
-  logic [ ENTRIES-1:0][         3:0] ent_off_r;
-  logic [ ENTRIES-1:0][         3:0] ent_off_nxt;
-  logic [ ENTRIES-1:0][ BYTES_W-1:0] ent_len_m1_r;
-  logic [ ENTRIES-1:0][ BYTES_W-1:0] ent_len_m1_nxt;
-  logic [ ENTRIES-1:0]               ent_raw_r;
-  logic [ ENTRIES-1:0]               ent_raw_nxt;
-  logic [ ENTRY_W-1:0]               acc_ptr_r;
-  logic [ ENTRY_W-1:0]               acc_ptr_nxt;
-  logic [ ENTRY_W-1:0]               iss_ptr_r;
-  logic [ ENTRY_W-1:0]               iss_ptr_nxt;
-  logic [ ENTRY_W-1:0]               del_ptr_r;
-  logic [ ENTRY_W-1:0]               del_ptr_nxt;
-  logic [ ENTRIES-1:0]               ent_rdone_r;
-  logic [ ENTRIES-1:0]               ent_rdone_nxt;
+  logic [   ENTRIES-1:0]                ent_valid_r;
+  logic [   ENTRIES-1:0]                ent_valid_nxt;
+  logic [   ENTRIES-1:0]                ent_pend_r;
+  logic [   ENTRIES-1:0]                ent_pend_nxt;
+  logic [   ENTRIES-1:0]                ent_err_r;
+  logic [   ENTRIES-1:0]                ent_err_nxt;
+  logic [   ENTRIES-1:0][          1:0] ent_resp_r;
+  logic [   ENTRIES-1:0][          1:0] ent_resp_nxt;
+  logic [   ENTRIES-1:0][  BADDR_W-1:0] ent_baddr_r;
+  logic [   ENTRIES-1:0][  BADDR_W-1:0] ent_baddr_nxt;
+  logic [   ENTRIES-1:0][ NBEATS_W-1:0] ent_rem_r;
+  logic [   ENTRIES-1:0][ NBEATS_W-1:0] ent_rem_nxt;
+  logic [   ENTRIES-1:0][ NBEATS_W-1:0] ent_nbeats_r;
+  logic [   ENTRIES-1:0][ NBEATS_W-1:0] ent_nbeats_nxt;
+  logic [   ENTRIES-1:0][          3:0] ent_off_r;
+  logic [   ENTRIES-1:0][          3:0] ent_off_nxt;
+  logic [   ENTRIES-1:0][DMA_LEN_W-1:0] ent_len_m1_r;
+  logic [   ENTRIES-1:0][DMA_LEN_W-1:0] ent_len_m1_nxt;
+  logic [   ENTRIES-1:0]                ent_raw_r;
+  logic [   ENTRIES-1:0]                ent_raw_nxt;
+  logic [   ENTRIES-1:0]                ent_stream_r;
+  logic [   ENTRIES-1:0]                ent_stream_nxt;
+  logic [   ENTRIES-1:0]                ent_empty_r;
+  logic [   ENTRIES-1:0]                ent_empty_nxt;
+  logic [   ENTRY_W-1:0]                acc_ptr_r;
+  logic [   ENTRY_W-1:0]                acc_ptr_nxt;
+  logic [   ENTRY_W-1:0]                iss_ptr_r;
+  logic [   ENTRY_W-1:0]                iss_ptr_nxt;
+  logic [   ENTRY_W-1:0]                del_ptr_r;
+  logic [   ENTRY_W-1:0]                del_ptr_nxt;
+  logic [   ENTRIES-1:0]                ent_rdone_r;
+  logic [   ENTRIES-1:0]                ent_rdone_nxt;
 
   // Reorder regions, one per read ID
-  logic [ REGIONS-1:0]               reg_busy_r;
-  logic [ REGIONS-1:0]               reg_busy_nxt;
-  logic [ REGIONS-1:0][  BIDX_W-1:0] reg_len_m1_r;
-  logic [ REGIONS-1:0][  BIDX_W-1:0] reg_len_m1_nxt;
-  logic [ REGIONS-1:0][ BURST_W-1:0] reg_cnt_r;
-  logic [ REGIONS-1:0][ BURST_W-1:0] reg_cnt_nxt;
-  logic [ REGIONS-1:0][ ENTRY_W-1:0] reg_entry_r;
-  logic [ REGIONS-1:0][ ENTRY_W-1:0] reg_entry_nxt;
-  logic [REGION_W-1:0]               alloc_ptr_r;
-  logic [REGION_W-1:0]               alloc_ptr_nxt;
+  logic [   REGIONS-1:0]                reg_busy_r;
+  logic [   REGIONS-1:0]                reg_busy_nxt;
+  logic [   REGIONS-1:0][   BIDX_W-1:0] reg_len_m1_r;
+  logic [   REGIONS-1:0][   BIDX_W-1:0] reg_len_m1_nxt;
+  logic [   REGIONS-1:0][  BURST_W-1:0] reg_cnt_r;
+  logic [   REGIONS-1:0][  BURST_W-1:0] reg_cnt_nxt;
+  logic [   REGIONS-1:0][  ENTRY_W-1:0] reg_entry_r;
+  logic [   REGIONS-1:0][  ENTRY_W-1:0] reg_entry_nxt;
+  logic [  REGION_W-1:0]                alloc_ptr_r;
+  logic [  REGION_W-1:0]                alloc_ptr_nxt;
 
   // Reader
-  logic [ ENTRY_W-1:0]               rd_ptr_r;
-  logic [ ENTRY_W-1:0]               rd_ptr_nxt;
-  logic [REGION_W-1:0]               rd_region_r;
-  logic [REGION_W-1:0]               rd_region_nxt;
-  logic [  BIDX_W-1:0]               rd_beat_r;
-  logic [  BIDX_W-1:0]               rd_beat_nxt;
-  logic [NBEATS_W-1:0]               rd_cmd_beat_r;
-  logic [NBEATS_W-1:0]               rd_cmd_beat_nxt;
+  logic [   ENTRY_W-1:0]                rd_ptr_r;
+  logic [   ENTRY_W-1:0]                rd_ptr_nxt;
+  logic [  REGION_W-1:0]                rd_region_r;
+  logic [  REGION_W-1:0]                rd_region_nxt;
+  logic [    BIDX_W-1:0]                rd_beat_r;
+  logic [    BIDX_W-1:0]                rd_beat_nxt;
+  logic [  NBEATS_W-1:0]                rd_cmd_beat_r;
+  logic [  NBEATS_W-1:0]                rd_cmd_beat_nxt;
 
   // Beat stage at the bank outputs
-  logic                              bs_valid_r;
-  logic                              bs_valid_nxt;
-  logic                              bs_bank_r;
-  logic                              bs_bank_nxt;
-  logic [ ENTRY_W-1:0]               bs_entry_r;
-  logic [ ENTRY_W-1:0]               bs_entry_nxt;
-  logic [         3:0]               bs_lo_r;
-  logic [         3:0]               bs_lo_nxt;
-  logic [         4:0]               bs_hi_r;
-  logic [         4:0]               bs_hi_nxt;
+  logic                                 bs_valid_r;
+  logic                                 bs_valid_nxt;
+  logic                                 bs_bank_r;
+  logic                                 bs_bank_nxt;
+  logic [   ENTRY_W-1:0]                bs_entry_r;
+  logic [   ENTRY_W-1:0]                bs_entry_nxt;
+  logic [           3:0]                bs_lo_r;
+  logic [           3:0]                bs_lo_nxt;
+  logic [           4:0]                bs_hi_r;
+  logic [           4:0]                bs_hi_nxt;
+  logic [           2:0]                bs_tail_r;
+  logic [           2:0]                bs_tail_nxt;
 
   // Packer
-  logic                              pk_active_r;
-  logic                              pk_active_nxt;
-  logic [  QBYTES-1:0][         7:0] pk_q_r;
-  logic [  QBYTES-1:0][         7:0] pk_q_nxt;
-  logic [  QCNT_W-1:0]               pk_cnt_r;
-  logic [  QCNT_W-1:0]               pk_cnt_nxt;
-  logic [NWORDS_W-1:0]               pk_left_r;
-  logic [NWORDS_W-1:0]               pk_left_nxt;
+  logic                                 pk_active_r;
+  logic                                 pk_active_nxt;
+  logic [    QBYTES-1:0][          7:0] pk_q_r;
+  logic [    QBYTES-1:0][          7:0] pk_q_nxt;
+  logic [    QCNT_W-1:0]                pk_cnt_r;
+  logic [    QCNT_W-1:0]                pk_cnt_nxt;
+  logic [  NWORDS_W-1:0]                pk_left_r;
+  logic [  NWORDS_W-1:0]                pk_left_nxt;
+  logic [DMA_WIDX_W-1:0]                pk_index_r;
+  logic [DMA_WIDX_W-1:0]                pk_index_nxt;
 
-  logic                              done_r;
-  logic                              done_nxt;
-  logic [         1:0]               resp_r;
-  logic [         1:0]               resp_nxt;
+  logic                                 done_r;
+  logic                                 done_nxt;
+  logic [           1:0]                resp_r;
+  logic [           1:0]                resp_nxt;
 
   // ---------------------------------------------------------------------------
   // Command decode
   // ---------------------------------------------------------------------------
-  logic                              accept;
-  logic [NBEATS_W-1:0]               cmd_nbeats;
+  logic                                 accept;
+  logic                                 cmd_empty;
+  logic [  NBEATS_W-1:0]                cmd_nbeats;
 
   assign o_cmd_ready = i_rst_n && !ent_valid_r[acc_ptr_r];
   assign accept = i_cmd_valid && o_cmd_ready;
-  assign cmd_nbeats  = NBEATS_W'(((BYTES_W + 1)'(i_cmd.addr[3:0]) + (BYTES_W + 1)'(i_cmd.len_m1)) >> 4) +
-                       NBEATS_W'(1);
+  assign cmd_empty = &i_cmd.len_m1;
+  assign cmd_nbeats = cmd_empty ? '0 :
+      NBEATS_W'(((DMA_LEN_W + 1)'(i_cmd.addr[3:0]) + (DMA_LEN_W + 1)'(i_cmd.len_m1)) >> 4) +
+      NBEATS_W'(1);
 
   // ---------------------------------------------------------------------------
   // Burst sizing
@@ -170,6 +181,12 @@ module ipk_dma_rd_ctx
 
   assign o_ar_req    = ent_valid_r[iss_ptr_r] && ent_pend_r[iss_ptr_r] &&
                        !ent_err_r[iss_ptr_r] && !reg_busy_r[alloc_ptr_r];
+
+  // Entries from the issue pointer up to the accept pointer have bursts to
+  // issue, except empty ones, which the pointer steps over one per cycle.
+  logic iss_skip;
+
+  assign iss_skip = ent_valid_r[iss_ptr_r] && ent_empty_r[iss_ptr_r] && (iss_ptr_r != acc_ptr_r);
   assign o_ar_region = alloc_ptr_r;
   assign o_ar_addr = {iss_baddr, 4'h0};
   assign o_ar_len = 8'(burst_beats - BURST_W'(1));
@@ -225,6 +242,7 @@ module ipk_dma_rd_ctx
   logic [         3:0] last_off;
   logic [         4:0] last_hi;
   logic [NBEATS_W-1:0] rd_nbeats;
+  logic [         2:0] rd_tail;
 
   assign rd_active = ent_valid_r[rd_ptr_r] && !ent_rdone_r[rd_ptr_r];
   assign rd_err = ent_err_r[rd_ptr_r];
@@ -232,6 +250,7 @@ module ipk_dma_rd_ctx
   assign rd_nbeats = ent_nbeats_r[rd_ptr_r];
   assign last_off = rd_off + ent_len_m1_r[rd_ptr_r][3:0];
   assign last_hi = {1'b0, last_off} + 5'd1;
+  assign rd_tail = ent_stream_r[rd_ptr_r] ? ~ent_len_m1_r[rd_ptr_r][2:0] : 3'd0;
   assign rd_region_ok = reg_busy_r[rd_region_r] && (reg_entry_r[rd_region_r] == rd_ptr_r);
   assign rd_avail = rd_region_ok && (reg_cnt_r[rd_region_r] > BURST_W'(rd_beat_r));
   assign rd_region_end = (rd_beat_r == reg_len_m1_r[rd_region_r]);
@@ -253,42 +272,50 @@ module ipk_dma_rd_ctx
     end
   end
 
-  assign rd_drained = rd_active && rd_err && !ent_pend_r[rd_ptr_r] && !rd_busy;
+  assign rd_drained = rd_active && (rd_err || ent_empty_r[rd_ptr_r]) && !ent_pend_r[rd_ptr_r] &&
+                      !rd_busy;
 
   // ---------------------------------------------------------------------------
   // Packer
   // ---------------------------------------------------------------------------
-  logic  [ AXI_DW-1:0]      bank_rdata [2];
-  logic  [ BEAT_B-1:0][7:0] beat_bytes;
-  logic                     pop;
-  logic                     word_done;
-  logic  [ QCNT_W-1:0]      ins_pos;
-  logic  [        4:0]      ins_len;
-  logic  [ QBYTES-1:0][7:0] q_shift;
-  logic  [ QBYTES-1:0][7:0] q_ins;
-  word_t                    word_be;
+  logic  [   AXI_DW-1:0]      bank_rdata [2];
+  logic  [   BEAT_B-1:0][7:0] beat_bytes;
+  logic                       pop;
+  logic                       word_done;
+  logic  [   QCNT_W-1:0]      ins_pos;
+  logic  [          4:0]      ins_len;
+  logic  [   QBYTES-1:0][7:0] q_shift;
+  logic  [   QBYTES-1:0][7:0] q_ins;
+  word_t                      word_be;
 
-  logic                     del_err;
-  logic  [BYTES_W-1:0]      del_len_m1;
-  logic  [ENTRY_W-1:0]      next_ptr;
-  logic                     chain;
-  logic  [ENTRY_W-1:0]      pk_entry;
-  logic  [ QCNT_W-1:0]      next_pad;
-  logic                     err_done;
+  logic                       del_err;
+  logic  [DMA_LEN_W-1:0]      del_len_m1;
+  logic                       del_stream;
+  logic                       del_up;
+  logic                       next_up;
+  logic  [  ENTRY_W-1:0]      next_ptr;
+  logic                       chain;
+  logic  [  ENTRY_W-1:0]      pk_entry;
+  logic  [   QCNT_W-1:0]      next_pad;
+  logic                       skip_done;
 
   assign del_err = ent_err_r[del_ptr_r];
   assign del_len_m1 = ent_len_m1_r[del_ptr_r];
+  assign del_stream = ent_stream_r[del_ptr_r];
+  assign del_up = ent_raw_r[del_ptr_r] || del_stream;
+  assign next_up = ent_raw_r[next_ptr] || ent_stream_r[next_ptr];
   assign next_ptr = del_ptr_r + ENTRY_W'(1);
-  assign next_pad = {3'b000, ~ent_len_m1_r[next_ptr][2:0]};
+  assign next_pad = ent_stream_r[next_ptr] ? '0 : {3'b000, ~ent_len_m1_r[next_ptr][2:0]};
   assign beat_bytes = bs_bank_r ? bank_rdata[1] : bank_rdata[0];
 
   // No word of a command shares a cycle with the done of the one before.
   assign o_word_valid = i_rst_n && pk_active_r && !del_err && !done_r && (pk_cnt_r >= QCNT_W'(8));
   assign pop = o_word_valid && i_word_ready;
   assign word_done = pop && (pk_left_r == NWORDS_W'(1));
-  // A failed command chained behind a finished one waits a cycle, so that
-  // the two done pulses stay apart.
-  assign err_done = pk_active_r && del_err && ent_rdone_r[del_ptr_r] && !done_r;
+  // A failed or empty command chained behind a finished one waits a cycle,
+  // so that the two done pulses stay apart.
+  assign skip_done = pk_active_r && (del_err || ent_empty_r[del_ptr_r]) && ent_rdone_r[del_ptr_r] &&
+                     !done_r;
 
   // The next command starts in the cycle the current one delivers its last word.
   assign chain = word_done && ent_valid_r[next_ptr];
@@ -334,9 +361,7 @@ module ipk_dma_rd_ctx
     end
   end
 
-  assign o_word_index = ent_raw_r[del_ptr_r] ?
-                        6'(NWORDS_W'(del_len_m1[BYTES_W-1:3]) + NWORDS_W'(1) - pk_left_r) :
-                        6'(pk_left_r - NWORDS_W'(1));
+  assign o_word_index = pk_index_r;
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -352,6 +377,8 @@ module ipk_dma_rd_ctx
     ent_off_nxt     = ent_off_r;
     ent_len_m1_nxt  = ent_len_m1_r;
     ent_raw_nxt     = ent_raw_r;
+    ent_stream_nxt  = ent_stream_r;
+    ent_empty_nxt   = ent_empty_r;
     acc_ptr_nxt     = acc_ptr_r;
     iss_ptr_nxt     = iss_ptr_r;
     del_ptr_nxt     = del_ptr_r;
@@ -370,17 +397,19 @@ module ipk_dma_rd_ctx
     bs_bank_nxt     = bs_bank_r;
     bs_lo_nxt       = bs_lo_r;
     bs_hi_nxt       = bs_hi_r;
+    bs_tail_nxt     = bs_tail_r;
     pk_active_nxt   = pk_active_r;
     pk_q_nxt        = pk_q_r;
     pk_cnt_nxt      = pk_cnt_r;
     pk_left_nxt     = pk_left_r;
+    pk_index_nxt    = pk_index_r;
     done_nxt        = 1'b0;
     resp_nxt        = resp_r;
 
     // Accept
     if (accept) begin
       ent_valid_nxt[acc_ptr_r]  = 1'b1;
-      ent_pend_nxt[acc_ptr_r]   = 1'b1;
+      ent_pend_nxt[acc_ptr_r]   = !cmd_empty;
       ent_err_nxt[acc_ptr_r]    = 1'b0;
       ent_resp_nxt[acc_ptr_r]   = RESP_OKAY;
       ent_baddr_nxt[acc_ptr_r]  = i_cmd.addr[AXI_AW-1:4];
@@ -389,6 +418,8 @@ module ipk_dma_rd_ctx
       ent_off_nxt[acc_ptr_r]    = i_cmd.addr[3:0];
       ent_len_m1_nxt[acc_ptr_r] = i_cmd.len_m1;
       ent_raw_nxt[acc_ptr_r]    = i_cmd.raw;
+      ent_stream_nxt[acc_ptr_r] = (i_cmd.pack == DMA_PACK_STREAM);
+      ent_empty_nxt[acc_ptr_r]  = cmd_empty;
       ent_rdone_nxt[acc_ptr_r]  = 1'b0;
       acc_ptr_nxt               = acc_ptr_r + ENTRY_W'(1);
     end
@@ -418,7 +449,7 @@ module ipk_dma_rd_ctx
       end
       ent_pend_nxt[r_entry] = 1'b0;
     end
-    if (i_ar_take && iss_last) begin
+    if ((i_ar_take && iss_last) || iss_skip) begin
       iss_ptr_nxt = iss_ptr_r + ENTRY_W'(1);
     end
 
@@ -449,6 +480,7 @@ module ipk_dma_rd_ctx
       bs_entry_nxt    = rd_ptr_r;
       bs_lo_nxt       = (rd_cmd_beat_r == '0) ? rd_off : 4'h0;
       bs_hi_nxt       = rd_last ? last_hi : 5'd16;
+      bs_tail_nxt     = rd_last ? rd_tail : 3'd0;
       rd_cmd_beat_nxt = rd_cmd_beat_r + NBEATS_W'(1);
     end else if (push) begin
       bs_valid_nxt = 1'b0;
@@ -471,31 +503,34 @@ module ipk_dma_rd_ctx
     if (ent_valid_r[del_ptr_r] && !pk_active_r) begin
       pk_active_nxt = 1'b1;
       pk_q_nxt      = '0;
-      pk_cnt_nxt    = {3'b000, ~del_len_m1[2:0]};
-      pk_left_nxt   = NWORDS_W'(del_len_m1[BYTES_W-1:3]) + NWORDS_W'(1);
+      pk_cnt_nxt    = del_stream ? '0 : {3'b000, ~del_len_m1[2:0]};
+      pk_left_nxt   = NWORDS_W'(del_len_m1[DMA_LEN_W-1:3]) + NWORDS_W'(1);
+      pk_index_nxt  = del_up ? '0 : DMA_WIDX_W'(del_len_m1[DMA_LEN_W-1:3]);
     end
 
     // Packer words
     if (pk_active_r) begin
       pk_q_nxt   = (chain ? '0 : q_shift) | (push ? q_ins : '0);
-      pk_cnt_nxt = ins_pos + (push ? QCNT_W'(ins_len) : '0);
+      pk_cnt_nxt = ins_pos + (push ? QCNT_W'(ins_len) + QCNT_W'(bs_tail_r) : '0);
       if (pop) begin
-        pk_left_nxt = pk_left_r - NWORDS_W'(1);
+        pk_left_nxt  = pk_left_r - NWORDS_W'(1);
+        pk_index_nxt = del_up ? pk_index_r + DMA_WIDX_W'(1) : pk_index_r - DMA_WIDX_W'(1);
       end
       if (chain) begin
-        pk_left_nxt = NWORDS_W'(ent_len_m1_r[next_ptr][BYTES_W-1:3]) + NWORDS_W'(1);
+        pk_left_nxt  = NWORDS_W'(ent_len_m1_r[next_ptr][DMA_LEN_W-1:3]) + NWORDS_W'(1);
+        pk_index_nxt = next_up ? '0 : DMA_WIDX_W'(ent_len_m1_r[next_ptr][DMA_LEN_W-1:3]);
       end
     end
 
     // Command end
-    if (word_done || err_done) begin
+    if (word_done || skip_done) begin
       ent_valid_nxt[del_ptr_r] = 1'b0;
       del_ptr_nxt              = next_ptr;
       pk_active_nxt            = chain;
       done_nxt                 = 1'b1;
       resp_nxt                 = ent_resp_r[del_ptr_r];
     end
-    if (err_done && bs_valid_r && (bs_entry_r == del_ptr_r)) begin
+    if (skip_done && bs_valid_r && (bs_entry_r == del_ptr_r)) begin
       bs_valid_nxt = 1'b0;
     end
   end
@@ -511,6 +546,8 @@ module ipk_dma_rd_ctx
       ent_off_r     <= '0;
       ent_len_m1_r  <= '0;
       ent_raw_r     <= '0;
+      ent_stream_r  <= '0;
+      ent_empty_r   <= '0;
       acc_ptr_r     <= '0;
       iss_ptr_r     <= '0;
       del_ptr_r     <= '0;
@@ -529,9 +566,11 @@ module ipk_dma_rd_ctx
       bs_bank_r     <= 1'b0;
       bs_lo_r       <= '0;
       bs_hi_r       <= '0;
+      bs_tail_r     <= '0;
       pk_active_r   <= 1'b0;
       pk_cnt_r      <= '0;
       pk_left_r     <= '0;
+      pk_index_r    <= '0;
       done_r        <= 1'b0;
       resp_r        <= RESP_OKAY;
     end else begin
@@ -544,6 +583,8 @@ module ipk_dma_rd_ctx
       ent_off_r     <= ent_off_nxt;
       ent_len_m1_r  <= ent_len_m1_nxt;
       ent_raw_r     <= ent_raw_nxt;
+      ent_stream_r  <= ent_stream_nxt;
+      ent_empty_r   <= ent_empty_nxt;
       acc_ptr_r     <= acc_ptr_nxt;
       iss_ptr_r     <= iss_ptr_nxt;
       del_ptr_r     <= del_ptr_nxt;
@@ -562,9 +603,11 @@ module ipk_dma_rd_ctx
       bs_bank_r     <= bs_bank_nxt;
       bs_lo_r       <= bs_lo_nxt;
       bs_hi_r       <= bs_hi_nxt;
+      bs_tail_r     <= bs_tail_nxt;
       pk_active_r   <= pk_active_nxt;
       pk_cnt_r      <= pk_cnt_nxt;
       pk_left_r     <= pk_left_nxt;
+      pk_index_r    <= pk_index_nxt;
       done_r        <= done_nxt;
       resp_r        <= resp_nxt;
     end
@@ -633,6 +676,41 @@ module ipk_dma_rd_ctx
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+
+  // Empty commands and stream padding
+  a_empty_no_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_req |-> !ent_empty_r[iss_ptr_r]);
+
+  a_skip_unissued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iss_skip |-> !ent_pend_r[iss_ptr_r] && !i_ar_take);
+
+  a_empty_no_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_valid |-> !ent_empty_r[del_ptr_r]);
+
+  a_tail_on_stream_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bs_valid_r && (bs_tail_r != '0) |->
+      ent_stream_r[bs_entry_r] && (bs_tail_r == ~ent_len_m1_r[bs_entry_r][2:0]));
+
+  a_last_word_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done |-> (pk_cnt_r == QCNT_W'(8)));
+
+  // Raw and stream words count up from the first, integer words down to 0
+  a_word_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid |-> (NWORDS_W'(o_word_index) ==
+      (del_up ? NWORDS_W'(del_len_m1[DMA_LEN_W-1:3]) + NWORDS_W'(1) - pk_left_r :
+                pk_left_r - NWORDS_W'(1))));
+
+  logic [2:0] del_pad;
+
+  assign del_pad = ~del_len_m1[2:0];
+
+  a_stream_pad_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_word_valid && del_stream && (pk_left_r == NWORDS_W'(1)) |->
+      ((o_word << (64 - 8 * int'(del_pad))) == '0));
 `endif
 
 endmodule

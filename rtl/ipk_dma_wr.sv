@@ -60,12 +60,12 @@ module ipk_dma_wr
   localparam int unsigned CL_REC = 0;
   localparam int unsigned BEAT_B = AXI_DW / 8;
   localparam int unsigned BADDR_W = AXI_AW - $clog2(BEAT_B);
-  localparam int unsigned NBEATS_W = 6;
+  localparam int unsigned NBEATS_W = 11;
   localparam int unsigned BURST_W = 5;
   localparam int unsigned OUT_W = 3;
   localparam int unsigned QBYTES = 32;
   localparam int unsigned QCNT_W = 6;
-  localparam int unsigned NWORDS_W = 7;
+  localparam int unsigned NWORDS_W = 12;
   localparam logic [AXI_IDW-1:0] REC_ID = AXI_IDW'(NUM_THREADS);
 
   // Write ID of each client: threads use their own number, records the next
@@ -78,74 +78,77 @@ module ipk_dma_wr
   // State
   // ---------------------------------------------------------------------------
   // Client commands
-  logic [    CLIENTS-1:0]              busy_r;
-  logic [    CLIENTS-1:0]              busy_nxt;
-  logic [    CLIENTS-1:0]              sent_r;
-  logic [    CLIENTS-1:0]              sent_nxt;
-  logic [    CLIENTS-1:0]              err_r;
-  logic [    CLIENTS-1:0]              err_nxt;
-  logic [    CLIENTS-1:0][        1:0] worst_r;
-  logic [    CLIENTS-1:0][        1:0] worst_nxt;
-  logic [    CLIENTS-1:0][  OUT_W-1:0] out_r;
-  logic [    CLIENTS-1:0][  OUT_W-1:0] out_nxt;
-  logic [    CLIENTS-1:0]              done_r;
-  logic [    CLIENTS-1:0]              done_nxt;
-  logic [    CLIENTS-1:0][        1:0] done_resp_r;
-  logic [    CLIENTS-1:0][        1:0] done_resp_nxt;
-  logic [NUM_THREADS-1:0][ AXI_AW-1:0] cmd_addr_r;
-  logic [NUM_THREADS-1:0][BYTES_W-1:0] cmd_len_m1_r;
-  logic [    BADDR_W-1:0]              rec_baddr_r;
-  logic [     AXI_DW-1:0]              rec_data_r;
+  logic [    CLIENTS-1:0]                busy_r;
+  logic [    CLIENTS-1:0]                busy_nxt;
+  logic [    CLIENTS-1:0]                sent_r;
+  logic [    CLIENTS-1:0]                sent_nxt;
+  logic [    CLIENTS-1:0]                err_r;
+  logic [    CLIENTS-1:0]                err_nxt;
+  logic [    CLIENTS-1:0][          1:0] worst_r;
+  logic [    CLIENTS-1:0][          1:0] worst_nxt;
+  logic [    CLIENTS-1:0][    OUT_W-1:0] out_r;
+  logic [    CLIENTS-1:0][    OUT_W-1:0] out_nxt;
+  logic [    CLIENTS-1:0]                done_r;
+  logic [    CLIENTS-1:0]                done_nxt;
+  logic [    CLIENTS-1:0][          1:0] done_resp_r;
+  logic [    CLIENTS-1:0][          1:0] done_resp_nxt;
+  logic [NUM_THREADS-1:0][   AXI_AW-1:0] cmd_addr_r;
+  logic [NUM_THREADS-1:0][DMA_LEN_W-1:0] cmd_len_m1_r;
+  logic [NUM_THREADS-1:0]                cmd_stream_r;
+  logic [    BADDR_W-1:0]                rec_baddr_r;
+  logic [     AXI_DW-1:0]                rec_data_r;
 
   // Engine serving one command at a time
-  logic                                eng_active_r;
-  logic                                eng_active_nxt;
-  logic [   CLIENT_W-1:0]              eng_client_r;
-  logic [   CLIENT_W-1:0]              eng_client_nxt;
-  logic [    BADDR_W-1:0]              eng_baddr_r;
-  logic [    BADDR_W-1:0]              eng_baddr_nxt;
-  logic [   NBEATS_W-1:0]              eng_rem_r;
-  logic [   NBEATS_W-1:0]              eng_rem_nxt;
-  logic [    BURST_W-1:0]              eng_beats_r;
-  logic [    BURST_W-1:0]              eng_beats_nxt;
-  logic [   NWORDS_W-1:0]              eng_words_r;
-  logic [   NWORDS_W-1:0]              eng_words_nxt;
-  logic                                eng_first_r;
-  logic                                eng_first_nxt;
-  logic [            2:0]              eng_pad_r;
-  logic [            2:0]              eng_pad_nxt;
+  logic                                  eng_active_r;
+  logic                                  eng_active_nxt;
+  logic [   CLIENT_W-1:0]                eng_client_r;
+  logic [   CLIENT_W-1:0]                eng_client_nxt;
+  logic [    BADDR_W-1:0]                eng_baddr_r;
+  logic [    BADDR_W-1:0]                eng_baddr_nxt;
+  logic [   NBEATS_W-1:0]                eng_rem_r;
+  logic [   NBEATS_W-1:0]                eng_rem_nxt;
+  logic [    BURST_W-1:0]                eng_beats_r;
+  logic [    BURST_W-1:0]                eng_beats_nxt;
+  logic [   NWORDS_W-1:0]                eng_words_r;
+  logic [   NWORDS_W-1:0]                eng_words_nxt;
+  logic                                  eng_first_r;
+  logic                                  eng_first_nxt;
+  logic [            2:0]                eng_pad_r;
+  logic [            2:0]                eng_pad_nxt;
+  logic                                  eng_stream_r;
+  logic                                  eng_stream_nxt;
 
   // Byte queue in address order, with a valid bit per byte
-  logic [     QBYTES-1:0][        7:0] uq_r;
-  logic [     QBYTES-1:0][        7:0] uq_nxt;
-  logic [     QBYTES-1:0]              uv_r;
-  logic [     QBYTES-1:0]              uv_nxt;
-  logic [     QCNT_W-1:0]              ucnt_r;
-  logic [     QCNT_W-1:0]              ucnt_nxt;
+  logic [     QBYTES-1:0][          7:0] uq_r;
+  logic [     QBYTES-1:0][          7:0] uq_nxt;
+  logic [     QBYTES-1:0]                uv_r;
+  logic [     QBYTES-1:0]                uv_nxt;
+  logic [     QCNT_W-1:0]                ucnt_r;
+  logic [     QCNT_W-1:0]                ucnt_nxt;
 
   // Output stages
-  logic                                awvalid_r;
-  logic                                awvalid_nxt;
-  logic [    AXI_IDW-1:0]              awid_r;
-  logic [    AXI_IDW-1:0]              awid_nxt;
-  logic [     AXI_AW-1:0]              awaddr_r;
-  logic [     AXI_AW-1:0]              awaddr_nxt;
-  logic [            7:0]              awlen_r;
-  logic [            7:0]              awlen_nxt;
-  logic                                wvalid_r;
-  logic                                wvalid_nxt;
-  logic [     AXI_DW-1:0]              wdata_r;
-  logic [     AXI_DW-1:0]              wdata_nxt;
-  logic [  AXI_STRBW-1:0]              wstrb_r;
-  logic [  AXI_STRBW-1:0]              wstrb_nxt;
-  logic                                wlast_r;
-  logic                                wlast_nxt;
-  logic                                bready_r;
+  logic                                  awvalid_r;
+  logic                                  awvalid_nxt;
+  logic [    AXI_IDW-1:0]                awid_r;
+  logic [    AXI_IDW-1:0]                awid_nxt;
+  logic [     AXI_AW-1:0]                awaddr_r;
+  logic [     AXI_AW-1:0]                awaddr_nxt;
+  logic [            7:0]                awlen_r;
+  logic [            7:0]                awlen_nxt;
+  logic                                  wvalid_r;
+  logic                                  wvalid_nxt;
+  logic [     AXI_DW-1:0]                wdata_r;
+  logic [     AXI_DW-1:0]                wdata_nxt;
+  logic [  AXI_STRBW-1:0]                wstrb_r;
+  logic [  AXI_STRBW-1:0]                wstrb_nxt;
+  logic                                  wlast_r;
+  logic                                  wlast_nxt;
+  logic                                  bready_r;
 
   // ---------------------------------------------------------------------------
   // Accept
   // ---------------------------------------------------------------------------
-  logic [    CLIENTS-1:0]              accept;
+  logic [    CLIENTS-1:0]                accept;
 
   assign o_rec_ready = i_rst_n && !busy_r[CL_REC];
   assign accept[CL_REC] = i_rec_valid && o_rec_ready;
@@ -158,6 +161,7 @@ module ipk_dma_wr
       if (accept[t+1]) begin
         cmd_addr_r[t]   <= i_wr_cmd[t].addr;
         cmd_len_m1_r[t] <= i_wr_cmd[t].len_m1;
+        cmd_stream_r[t] <= (i_wr_cmd[t].pack == DMA_PACK_STREAM);
       end
     end
   end
@@ -173,12 +177,13 @@ module ipk_dma_wr
   // Pick the next command
   // ---------------------------------------------------------------------------
   // Records first, then thread 0, then thread 1.
-  logic [ CLIENTS-1:0] waiting;
-  logic                pick;
-  logic [CLIENT_W-1:0] pick_client;
-  logic [  AXI_AW-1:0] pick_addr;
-  logic [ BYTES_W-1:0] pick_len_m1;
-  logic                pick_thread;
+  logic [  CLIENTS-1:0] waiting;
+  logic                 pick;
+  logic [ CLIENT_W-1:0] pick_client;
+  logic [   AXI_AW-1:0] pick_addr;
+  logic [DMA_LEN_W-1:0] pick_len_m1;
+  logic                 pick_thread;
+  logic                 pick_empty;
 
   assign waiting = busy_r & ~sent_r;
   assign pick    = !eng_active_r && (|waiting);
@@ -195,6 +200,7 @@ module ipk_dma_wr
   assign pick_thread = 1'(pick_client - CLIENT_W'(1));
   assign pick_addr   = cmd_addr_r[pick_thread];
   assign pick_len_m1 = cmd_len_m1_r[pick_thread];
+  assign pick_empty  = &pick_len_m1;
 
   // ---------------------------------------------------------------------------
   // Burst sizing
@@ -247,6 +253,7 @@ module ipk_dma_wr
   logic [QCNT_W-1:0]      ins_pos;
   logic [       3:0]      ins_len;
   logic [       2:0]      ins_lo;
+  logic [       2:0]      ins_drop;
   logic [       7:0][7:0] word_bytes;
   logic [QBYTES-1:0][7:0] q_shift;
   logic [QBYTES-1:0]      v_shift;
@@ -267,8 +274,17 @@ module ipk_dma_wr
 
   assign push    = |(o_wr_word_ready & i_wr_word_valid);
   assign ins_pos = pop ? ucnt_r - QCNT_W'(BEAT_B) : ucnt_r;
-  assign ins_lo  = eng_first_r ? eng_pad_r : 3'd0;
-  assign ins_len = 4'd8 - 4'(ins_lo);
+  // Integer strings drop the pad bytes at the top of their first word and
+  // streams those at the bottom of their last word.
+  always_comb begin
+    ins_drop = 3'd0;
+    if (eng_stream_r ? (eng_words_r == NWORDS_W'(1)) : eng_first_r) begin
+      ins_drop = eng_pad_r;
+    end
+  end
+
+  assign ins_lo  = eng_stream_r ? 3'd0 : ins_drop;
+  assign ins_len = 4'd8 - 4'(ins_drop);
 
   always_comb begin
     for (int k = 0; k < 8; k++) begin
@@ -319,6 +335,7 @@ module ipk_dma_wr
     eng_words_nxt  = eng_words_r;
     eng_first_nxt  = eng_first_r;
     eng_pad_nxt    = eng_pad_r;
+    eng_stream_nxt = eng_stream_r;
     uq_nxt         = uq_r;
     uv_nxt         = uv_r;
     ucnt_nxt       = ucnt_r;
@@ -349,18 +366,24 @@ module ipk_dma_wr
       uq_nxt         = '0;
       uv_nxt         = '0;
       if (pick_client == CLIENT_W'(CL_REC)) begin
-        eng_baddr_nxt = rec_baddr_r;
-        eng_rem_nxt   = NBEATS_W'(1);
-        eng_words_nxt = '0;
-        eng_pad_nxt   = '0;
-        ucnt_nxt      = '0;
+        eng_baddr_nxt  = rec_baddr_r;
+        eng_rem_nxt    = NBEATS_W'(1);
+        eng_words_nxt  = '0;
+        eng_pad_nxt    = '0;
+        eng_stream_nxt = 1'b0;
+        ucnt_nxt       = '0;
       end else begin
         eng_baddr_nxt = pick_addr[AXI_AW-1:4];
-        eng_rem_nxt   = NBEATS_W'(((BYTES_W + 1)'(pick_addr[3:0]) + (BYTES_W + 1)'(pick_len_m1)) >> 4) +
-                        NBEATS_W'(1);
-        eng_words_nxt = NWORDS_W'(pick_len_m1[BYTES_W-1:3]) + NWORDS_W'(1);
-        eng_pad_nxt = ~pick_len_m1[2:0];
-        ucnt_nxt = QCNT_W'(pick_addr[3:0]);
+        eng_rem_nxt   = NBEATS_W'(((DMA_LEN_W + 1)'(pick_addr[3:0]) +
+                                   (DMA_LEN_W + 1)'(pick_len_m1)) >> 4) + NBEATS_W'(1);
+        if (pick_empty) begin
+          eng_rem_nxt = '0;
+        end
+        // An empty command's all-ones len_m1 wraps the word count to zero
+        eng_words_nxt  = NWORDS_W'(pick_len_m1[DMA_LEN_W-1:3]) + NWORDS_W'(1);
+        eng_pad_nxt    = ~pick_len_m1[2:0];
+        eng_stream_nxt = cmd_stream_r[pick_thread];
+        ucnt_nxt       = QCNT_W'(pick_addr[3:0]);
       end
     end
 
@@ -450,6 +473,7 @@ module ipk_dma_wr
       eng_words_r  <= '0;
       eng_first_r  <= 1'b0;
       eng_pad_r    <= '0;
+      eng_stream_r <= 1'b0;
       uv_r         <= '0;
       ucnt_r       <= '0;
       awvalid_r    <= 1'b0;
@@ -470,6 +494,7 @@ module ipk_dma_wr
       eng_words_r  <= eng_words_nxt;
       eng_first_r  <= eng_first_nxt;
       eng_pad_r    <= eng_pad_nxt;
+      eng_stream_r <= eng_stream_nxt;
       uv_r         <= uv_nxt;
       ucnt_r       <= ucnt_nxt;
       awvalid_r    <= awvalid_nxt;
@@ -598,6 +623,27 @@ module ipk_dma_wr
 
   a_single_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_word_ready));
+
+  // Stream and empty commands
+  a_empty_no_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick && (pick_client != CLIENT_W'(CL_REC)) && pick_empty |=>
+      eng_active_r && (eng_rem_r == '0) && (eng_words_r == '0));
+
+  a_stream_first_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push && eng_stream_r && (eng_words_r != NWORDS_W'(1)) |->
+      (ins_len == 4'd8) && (ins_lo == 3'd0));
+
+  // The count wraps on the final partial beat, once every word is in
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    eng_active_r && !eng_rec && (eng_words_r != '0) |-> (ucnt_r <= QCNT_W'(QBYTES)));
+
+  a_words_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    eng_active_r && !eng_rec && (eng_beats_r == '0) && (eng_rem_r == '0) && !eng_err |->
+      (eng_words_r == '0));
 `endif
 
 endmodule

@@ -49,6 +49,9 @@ package ipk_pkg;
   localparam int unsigned AXI_STRBW       = AXI_DW / 8;
   localparam int unsigned AXI_MAX_BEATS   = 16;
   localparam int unsigned RD_IDS_PER_THREAD = 4;
+  localparam int unsigned DMA_LEN_W       = 15;
+  localparam int unsigned DMA_WORDS_MAX   = 2048;
+  localparam int unsigned DMA_WIDX_W      = 11;
 
   // AXI4-Lite subordinates
   localparam int unsigned HOST_AW         = 13;
@@ -222,11 +225,32 @@ package ipk_pkg;
   // ---------------------------------------------------------------------------
   // DMA client channels
   // ---------------------------------------------------------------------------
+  // Integer strings are packed least significant word first and streams first
+  // byte first. A length of zero wraps len_m1 to all ones.
+  typedef enum logic {
+    DMA_PACK_INTEGER = 1'b0,
+    DMA_PACK_STREAM  = 1'b1
+  } dma_pack_e;
+
+  typedef logic [DMA_LEN_W-1:0]  dma_len_t;
+  typedef logic [DMA_WIDX_W-1:0] dma_widx_t;
+
   typedef struct packed {
     logic [AXI_AW-1:0] addr;
-    nbytes_t           len_m1;
+    dma_len_t          len_m1;
     logic              raw;
+    dma_pack_e         pack;
   } dma_cmd_t;
+
+  function automatic dma_cmd_t dma_integer_cmd(logic [AXI_AW-1:0] addr, nbytes_t n_bytes,
+                                               logic raw);
+    dma_cmd_t cmd;
+    cmd.addr   = addr;
+    cmd.len_m1 = dma_len_t'(n_bytes) - dma_len_t'(1);
+    cmd.raw    = raw;
+    cmd.pack   = DMA_PACK_INTEGER;
+    return cmd;
+  endfunction
 
   typedef struct packed {
     logic [AXI_AW-1:0] addr;

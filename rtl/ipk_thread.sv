@@ -349,7 +349,7 @@ module ipk_thread
     o_rd_cmd       = svc_rd_cmd;
     if (job_r == J_FETCH_CMD) begin
       o_rd_cmd_valid = 1'b1;
-      o_rd_cmd       = '{addr: grant_r.desc_addr, len_m1: nbytes_t'(DESC_WORDS * 8 - 1), raw: 1'b1};
+      o_rd_cmd       = dma_integer_cmd(grant_r.desc_addr, nbytes_t'(DESC_WORDS * 8), 1'b1);
     end
   end
 

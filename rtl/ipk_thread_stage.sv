@@ -227,7 +227,7 @@ module ipk_thread_stage
   end
 
   assign o_wr_cmd_valid  = (state_r == W_CMD);
-  assign o_wr_cmd        = '{addr: addr_r, len_m1: bytes_r - 1'b1, raw: 1'b0};
+  assign o_wr_cmd        = dma_integer_cmd(addr_r, bytes_r, 1'b0);
   assign o_store_busy    = (state_r != W_IDLE) || i_store_start;
   assign o_write_error   = write_error_r;
   assign o_parity_error  = parity_error_r;

@@ -584,7 +584,7 @@ module ipk_thread_svc
   // DMA and key-store requests
   // ---------------------------------------------------------------------------
   assign o_rd_cmd_valid  = (svc_r == S_LOAD_CMD) && !i_discard && !load_failed_r && !load_fail_now;
-  assign o_rd_cmd        = '{addr: svc_addr_r, len_m1: svc_len_r - 1'b1, raw: 1'b0};
+  assign o_rd_cmd        = dma_integer_cmd(svc_addr_r, svc_len_r, 1'b0);
   assign o_rd_word_ready = !((load_count_r != '0) && !i_discard && wrq_full);
 
   assign o_key_req_valid = (svc_r == S_KEY_REQ) || (svc_r == S_PUT_REQ);

@@ -191,7 +191,7 @@ module ipk_top
   dma_cmd_t     [NUM_THREADS-1:0]                 rd_cmd;
   logic         [NUM_THREADS-1:0]                 rd_word_valid;
   logic         [NUM_THREADS-1:0]                 rd_word_ready;
-  logic         [NUM_THREADS-1:0][           5:0] rd_word_index;
+  dma_widx_t    [NUM_THREADS-1:0]                 rd_word_index;
   word_t        [NUM_THREADS-1:0]                 rd_word;
   logic         [NUM_THREADS-1:0]                 rd_done;
   logic         [NUM_THREADS-1:0][           1:0] rd_resp;
@@ -673,7 +673,7 @@ module ipk_top
         .o_rd_cmd          (rd_cmd[t]),
         .i_rd_word_valid   (rd_word_valid[t]),
         .o_rd_word_ready   (rd_word_ready[t]),
-        .i_rd_word_index   (rd_word_index[t]),
+        .i_rd_word_index   (rd_word_index[t][5:0]),
         .i_rd_word         (rd_word[t]),
         .i_rd_done         (rd_done[t]),
         .i_rd_resp         (rd_resp[t]),
