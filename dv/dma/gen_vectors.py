@@ -8,6 +8,13 @@ Each line is an operation letter and four hexadecimal fields:
 
     R thread addr len raw     read a byte string
     W thread addr len 0       write a byte string
+    Q thread addr len 0       stream read, expecting the words given before it
+    Y thread addr len 0       stream write of the words given before it, expecting
+                              the bytes given before it
+    V word 0 0 0              next word of the following stream command
+    K value count 0 0         next count bytes of the following stream write,
+                              lowest byte of value first
+    M addr value count 0      place count bytes of value at addr, lowest first
     C 0 addr 0 0              write one completion record
     E lo hi resp 0            respond with resp to beats touching [lo, hi)
     X 0 0 0 0                 remove every error range
@@ -29,6 +36,16 @@ READ_BASE = [0x0000_0001_0000_0000, 0x0000_0002_0000_0000]
 WRITE_BASE = [0x0000_0003_0000_0000, 0x0000_0004_0000_0000]
 RECORD_BASE = 0x0000_0005_0000_0000
 ERROR_BASE = 0x0000_0006_0000_0000
+STREAM_READ_BASE = [0x0000_0007_0000_0000, 0x0000_0008_0000_0000]
+STREAM_WRITE_BASE = [0x0000_0009_0000_0000, 0x0000_000A_0000_0000]
+STREAM_SLOT = 0x1_0000
+
+# Stream cases draw from their own generator, so that the earlier groups keep
+# their commands whatever is added here
+STREAM_SEED_OFFSET = 1000
+STREAM_LENGTHS = (0, 1, 7, 8, 9, 111, 112, 127, 128, 239, 240, 256)
+STREAM_LONG = 16384
+STREAM_LONG_ALIGNS = 4
 
 
 class Writer:
@@ -230,6 +247,156 @@ def reset_traffic(w, rng):
         w.sync()
 
 
+# -----------------------------------------------------------------------------
+# Stream packing model
+# -----------------------------------------------------------------------------
+def stream_words(data):
+    """Words of a stream: the first byte is the top byte of word 0, and the
+    last word is filled with zero bytes."""
+    count = (len(data) + 7) // 8
+    padded = bytes(data) + bytes(8 * count - len(data))
+    return [int.from_bytes(padded[8 * k:8 * k + 8], "big") for k in range(count)]
+
+
+def put_bytes(w, letter, addr, data):
+    for pos in range(0, len(data), 8):
+        chunk = data[pos:pos + 8]
+        value = int.from_bytes(chunk, "little")
+        if letter == "M":
+            w.op("M", addr + pos, value, len(chunk))
+        else:
+            w.op("K", value, len(chunk))
+
+
+def stream_read(w, rng, thread, addr, length):
+    data = bytes(rng.getrandbits(8) for _ in range(length))
+    put_bytes(w, "M", addr, data)
+    for word in stream_words(data):
+        w.op("V", word)
+    w.op("Q", thread, addr, length)
+
+
+def stream_write(w, rng, thread, addr, length):
+    """The pad bytes of the last word carry junk that must not be written."""
+    data = bytes(rng.getrandbits(8) for _ in range(length))
+    words = stream_words(data)
+    pad = 8 * len(words) - length
+    if pad:
+        words[-1] |= rng.getrandbits(8 * pad)
+    for word in words:
+        w.op("V", word)
+    put_bytes(w, "K", 0, data)
+    w.op("Y", thread, addr, length)
+
+
+def stream_sweep(w, rng):
+    """The listed lengths at every alignment 0..15, both directions."""
+    w.begin()
+    w.op("B", 1)
+    slot = 0
+    for length in STREAM_LENGTHS:
+        for align in range(16):
+            thread = (length + align) % THREADS
+            stream_read(w, rng, thread, STREAM_READ_BASE[thread] + slot * STREAM_SLOT + align, length)
+            stream_write(w, rng, thread, STREAM_WRITE_BASE[thread] + slot * STREAM_SLOT + align,
+                         length)
+            slot += 1
+        w.sync()
+
+
+def stream_long(w, rng):
+    """Messages of the largest size at a sample of alignments, crossing pages."""
+    w.begin()
+    w.op("B", 1)
+    base = 1 << 28
+    for index, align in enumerate(rng.sample(range(16), STREAM_LONG_ALIGNS)):
+        thread = index % THREADS
+        addr = base + index * 0x10000 + 0x0F00 + align
+        stream_read(w, rng, thread, STREAM_READ_BASE[thread] + addr, STREAM_LONG)
+        stream_write(w, rng, 1 - thread, STREAM_WRITE_BASE[1 - thread] + addr, STREAM_LONG)
+        w.sync()
+
+
+def stream_empty(w, rng):
+    """Empty streams between other commands, at every place in the read
+    entries, with no wait between commands."""
+    w.begin()
+    w.op("B", 1)
+    base = 3 << 28
+    lengths = (0, 5, 0, 0, 17, 0, 200, 0, 0, 0, 9, 0, 64, 0, 1)
+    for thread in range(THREADS):
+        for index, length in enumerate(lengths):
+            addr = base + (thread * 64 + index) * 0x1000 + rng.randrange(0, 16)
+            if length and index % 4 == 0:
+                w.op("R", thread, READ_BASE[thread] + addr, length, 0)
+                w.op("W", thread, WRITE_BASE[thread] + addr, length, 0)
+            else:
+                stream_read(w, rng, thread, STREAM_READ_BASE[thread] + addr, length)
+                stream_write(w, rng, thread, STREAM_WRITE_BASE[thread] + addr, length)
+    w.sync()
+
+
+def stream_errors(w, rng):
+    """SLVERR and DECERR on stream loads with bursts outstanding, then more
+    commands of both modes on the same thread."""
+    w.begin()
+    w.op("B", 0)
+    base = ERROR_BASE + 0x0400_0000
+    case = 0
+    for resp in (2, 3):
+        for burst in (0, 1, 2, 40):
+            for thread in range(THREADS):
+                start = base + case * 0x10000 + 0x1000
+                case += 1
+                length = STREAM_LONG if burst == 40 else 512
+                bad = start + burst * 256
+                w.op("E", bad, bad + 16, resp)
+                stream_read(w, rng, thread, start + 5, length)
+                stream_read(w, rng, thread, start + 0x8000 + 3, 200)
+                w.op("R", thread, start + 0x9000 + 1, 100, 0)
+                w.sync()
+                w.op("X")
+                stream_read(w, rng, thread, start + 0xA000 + 11, 77)
+                w.sync()
+    # Under backpressure, with an empty command queued behind the failed one
+    w.op("B", 1)
+    for thread in range(THREADS):
+        start = base + 0x0080_0000 + thread * 0x10000
+        w.op("E", start + 0x120, start + 0x130, 2 + thread)
+        stream_read(w, rng, thread, start + 9, 300)
+        stream_read(w, rng, thread, start + 0x4000 + 2, 0)
+        stream_read(w, rng, thread, start + 0x5000 + 6, 64)
+        w.sync()
+        w.op("X")
+
+
+def stream_mixed(w, rng, count):
+    """Back-to-back commands of both threads, both modes and both directions."""
+    w.begin()
+    w.op("B", 1)
+    base = 2 << 28
+    for index in range(count):
+        for thread in range(THREADS):
+            slot = base + index * 0x2000
+            for step in rng.sample(range(4), 4):
+                offset = step * 0x800 + rng.randrange(0, 16)
+                if step == 0:
+                    w.op("R", thread, READ_BASE[thread] + (7 << 28) + index * 0x2000 + offset,
+                         rng.randrange(1, 513), 0)
+                elif step == 1:
+                    stream_read(w, rng, thread, STREAM_READ_BASE[thread] + slot + offset,
+                                rng.randrange(0, 513))
+                elif step == 2:
+                    w.op("W", thread, WRITE_BASE[thread] + (7 << 28) + index * 0x2000 + offset,
+                         rng.randrange(1, 513), 0)
+                else:
+                    stream_write(w, rng, thread, STREAM_WRITE_BASE[thread] + slot + offset,
+                                 rng.randrange(0, 513))
+        if index % 8 == 7:
+            w.sync()
+    w.sync()
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, required=True)
@@ -248,6 +415,12 @@ def main():
     write_errors(w)
     concurrent(w, rng, 48 * scale)
     reset_traffic(w, rng)
+    srng = random.Random(args.seed + STREAM_SEED_OFFSET)
+    stream_sweep(w, srng)
+    stream_long(w, srng)
+    stream_empty(w, srng)
+    stream_errors(w, srng)
+    stream_mixed(w, srng, 24 * scale)
     w.save()
 
 

@@ -55,7 +55,7 @@ module tb_dma;
   dma_cmd_t     [        T-1:0]      rd_cmd;
   logic         [        T-1:0]      rd_word_valid;
   logic         [        T-1:0]      rd_word_ready;
-  logic         [        T-1:0][5:0] rd_word_index;
+  dma_widx_t    [        T-1:0]      rd_word_index;
   word_t        [        T-1:0]      rd_word;
   logic         [        T-1:0]      rd_done;
   logic         [        T-1:0][1:0] rd_resp;
@@ -198,25 +198,54 @@ module tb_dma;
   // ---------------------------------------------------------------------------
   // Client commands
   // ---------------------------------------------------------------------------
+  // Stream commands take their words and bytes from the command list, at
+  // word_base and byte_base of the tables below.
   typedef struct {
     longint unsigned addr;
     int              len;
     bit              raw;
+    bit              stream;
+    int              word_base;
+    int              byte_base;
   } cmd_t;
 
   typedef struct {
     longint unsigned addr;
     int              len;
     bit              raw;
+    bit              stream;
+    int              word_base;
     int              resp;
     bit              poisoned;
     int              got;
     word_t           words[64];
   } rexp_t;
 
-  cmd_t  rcmd_q[T][$];
-  rexp_t rexp_q[T][$];
-  int    poisoned_total = 0;
+  cmd_t         rcmd_q        [T][$];
+  rexp_t        rexp_q        [T][$];
+  int           poisoned_total = 0;
+  word_t        list_words       [$];
+  byte unsigned list_bytes       [$];
+
+  function automatic cmd_t make_cmd(longint unsigned addr, int len, bit raw, bit stream);
+    cmd_t c;
+    c.addr      = addr;
+    c.len       = len;
+    c.raw       = raw;
+    c.stream    = stream;
+    c.word_base = list_words.size() - (len + 7) / 8;
+    c.byte_base = list_bytes.size() - len;
+    return c;
+  endfunction
+
+  function automatic dma_pack_e pack_of(cmd_t c);
+    return c.stream ? DMA_PACK_STREAM : DMA_PACK_INTEGER;
+  endfunction
+
+  // A string of no bytes touches no beat
+  function automatic int cmd_resp(cmd_t c);
+    return (c.len == 0) ? 0 : span_resp(c.addr, c.addr + 64'(c.len));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Read subordinate
@@ -420,10 +449,12 @@ module tb_dma;
     e.addr = c.addr;
     e.len  = c.len;
     e.raw  = c.raw;
+    e.stream = c.stream;
+    e.word_base = c.word_base;
     e.got  = 0;
-    e.resp = span_resp(c.addr, c.addr + 64'(c.len));
+    e.resp = cmd_resp(c);
     e.poisoned = 1'b0;
-    for (int k = 0; k < n; k++) begin
+    for (int k = 0; k < n && !c.stream; k++) begin
       word_t w = '0;
       for (int j = 0; j < 8; j++) begin
         longint signed pos;
@@ -452,8 +483,9 @@ module tb_dma;
         if (rcmd_q[t].size() > 0) begin
           rd_cmd_valid[t]  <= 1'b1;
           rd_cmd[t].addr   <= rcmd_q[t][0].addr;
-          rd_cmd[t].len_m1 <= BYTES_W'(rcmd_q[t][0].len - 1);
+          rd_cmd[t].len_m1 <= DMA_LEN_W'(rcmd_q[t][0].len - 1);
           rd_cmd[t].raw    <= rcmd_q[t][0].raw;
+          rd_cmd[t].pack   <= pack_of(rcmd_q[t][0]);
         end
       end else begin
         rd_word_ready[t] <= (bp == 0) || chance(60);
@@ -467,8 +499,9 @@ module tb_dma;
           if (rcmd_q[t].size() > 0) begin
             rd_cmd_valid[t]  <= 1'b1;
             rd_cmd[t].addr   <= rcmd_q[t][0].addr;
-            rd_cmd[t].len_m1 <= BYTES_W'(rcmd_q[t][0].len - 1);
+            rd_cmd[t].len_m1 <= DMA_LEN_W'(rcmd_q[t][0].len - 1);
             rd_cmd[t].raw    <= rcmd_q[t][0].raw;
+            rd_cmd[t].pack   <= pack_of(rcmd_q[t][0]);
           end
         end
 
@@ -477,14 +510,21 @@ module tb_dma;
             fail($sformatf("thread %0d read word with no command", t));
           end else begin
             automatic int n = (rexp_q[t][0].len + 7) / 8;
-            automatic int k = rexp_q[t][0].raw ? rexp_q[t][0].got : n - 1 - rexp_q[t][0].got;
+            automatic bit up = rexp_q[t][0].raw || rexp_q[t][0].stream;
+            automatic int k = up ? rexp_q[t][0].got : n - 1 - rexp_q[t][0].got;
+            automatic word_t want = '0;
+            if (rexp_q[t][0].stream) begin
+              if (k < n) want = list_words[rexp_q[t][0].word_base+k];
+            end else if (k < 64) begin
+              want = rexp_q[t][0].words[k];
+            end
             if (rexp_q[t][0].poisoned) begin
               fail($sformatf("thread %0d read word of a command ended by an earlier error", t));
             end else if (rexp_q[t][0].got >= n) begin
               fail($sformatf("thread %0d read word beyond the string", t));
             end else if (int'(rd_word_index[t]) != k) begin
               fail($sformatf("thread %0d word index %0d, expected %0d", t, rd_word_index[t], k));
-            end else if (rd_word[t] !== rexp_q[t][0].words[k]) begin
+            end else if (rd_word[t] !== want) begin
               fail($sformatf(
                    "thread %0d addr %h len %0d word %0d: %h, expected %h",
                    t,
@@ -492,7 +532,7 @@ module tb_dma;
                    rexp_q[t][0].len,
                    k,
                    rd_word[t],
-                   rexp_q[t][0].words[k]
+                   want
                    ));
             end
             if (rexp_q[t][0].resp != 0 && r_err_cyc[t] != 0 && cyc > r_err_cyc[t] + 3)
@@ -572,9 +612,9 @@ module tb_dma;
   cmd_t         wcmd_q   [T] [  $];
   bit           w_busy   [T];
   cmd_t         w_cur    [T];
-  byte unsigned w_bytes  [T] [512];
-  byte unsigned w_before [T] [600];
-  word_t        w_words  [T] [ 64];
+  byte unsigned w_bytes  [T] [DMA_WORDS_MAX * 8];
+  byte unsigned w_before [T] [DMA_WORDS_MAX * 8 + 64];
+  word_t        w_words  [T] [DMA_WORDS_MAX];
   int           w_next   [T];
   int           w_resp   [T];
   longint       w_err_cyc[T];
@@ -595,11 +635,16 @@ module tb_dma;
           w_cur[t]  <= c;
           w_busy[t] <= 1'b1;
           w_next[t] <= 0;
-          w_resp[t] <= span_resp(c.addr, c.addr + 64'(c.len));
-          for (int i = 0; i < c.len; i++) w_bytes[t][i] = byte'($urandom);
+          w_resp[t] <= cmd_resp(c);
           for (int i = 0; i < c.len + 64; i++) w_before[t][i] = mem_get(c.addr - 32 + 64'(i));
+          if (c.stream) begin
+            for (int i = 0; i < c.len; i++) w_bytes[t][i] = list_bytes[c.byte_base+i];
+            for (int k = 0; k < n; k++) w_words[t][k] = list_words[c.word_base+k];
+          end else begin
+            for (int i = 0; i < c.len; i++) w_bytes[t][i] = byte'($urandom);
+          end
           // Words most significant first; bytes above the string are junk
-          for (int k = 0; k < n; k++) begin
+          for (int k = 0; k < n && !c.stream; k++) begin
             automatic word_t w = word_t'({$urandom, $urandom});
             for (int j = 0; j < 8; j++) begin
               automatic int pos = c.len - 8 * k - 1 - j;
@@ -609,8 +654,9 @@ module tb_dma;
           end
           wr_cmd_valid[t]  <= 1'b1;
           wr_cmd[t].addr   <= c.addr;
-          wr_cmd[t].len_m1 <= BYTES_W'(c.len - 1);
+          wr_cmd[t].len_m1 <= DMA_LEN_W'(c.len - 1);
           wr_cmd[t].raw    <= 1'b0;
+          wr_cmd[t].pack   <= pack_of(c);
         end
 
         if (wr_word_valid[t] && wr_word_ready[t]) begin
@@ -622,7 +668,7 @@ module tb_dma;
           wr_word_valid[t] <= 1'b0;
           if (w_busy[t] && nxt < n && (bp == 0 || chance(70))) begin
             wr_word_valid[t] <= 1'b1;
-            wr_word[t]       <= w_words[t][n-1-nxt];
+            wr_word[t]       <= w_words[t][w_cur[t].stream ? nxt : n-1-nxt];
           end
         end
 
@@ -780,8 +826,13 @@ module tb_dma;
         fd, "%s %h %h %h %h\n", op, a, b, c, d
     ) == 5) begin
       case (op)
-        "R":     rcmd_q[a].push_back('{b, int'(c), d[0]});
-        "W":     wcmd_q[a].push_back('{b, int'(c), 1'b0});
+        "R":     rcmd_q[a].push_back(make_cmd(b, int'(c), d[0], 1'b0));
+        "W":     wcmd_q[a].push_back(make_cmd(b, int'(c), 1'b0, 1'b0));
+        "Q":     rcmd_q[a].push_back(make_cmd(b, int'(c), 1'b0, 1'b1));
+        "Y":     wcmd_q[a].push_back(make_cmd(b, int'(c), 1'b0, 1'b1));
+        "V":     list_words.push_back(word_t'(a));
+        "K":     for (int j = 0; j < int'(b); j++) list_bytes.push_back(byte'(a >> (8 * j)));
+        "M":     for (int j = 0; j < int'(c); j++) mem[a+64'(j)] = byte'(b >> (8 * j));
         "C":     ccmd_q.push_back(b);
         "E": begin
           err_lo.push_back(a);
@@ -809,7 +860,7 @@ module tb_dma;
                   wvalid, bready, arvalid, rready})
               fail("valid or ready high in reset");
           end
-          rcmd_q[0].push_back('{b, int'(c), 1'b0});
+          rcmd_q[0].push_back(make_cmd(b, int'(c), 1'b0, 1'b0));
           @(posedge clk);
           rst_n <= 1'b1;
           #1;
