@@ -7,10 +7,13 @@ DMA
 Design
 ======
 
-The DMA (``ipk_dma``) is the engine's AXI4 manager. It moves big-endian byte
-strings between host memory and 64-bit words on behalf of the two threads,
-and it writes completion records. The read side (``ipk_dma_rd``) holds one
-read context per thread (``ipk_dma_rd_ctx``) and shares the AR and R
+The DMA (``ipk_dma``) is the engine's AXI4 manager. It moves byte strings
+between host memory and 64-bit words on behalf of the two threads, and it
+writes completion records. Each command packs its string in one of two modes
+(Packing). Integer mode carries a big-endian integer least significant word
+first. Stream mode carries a byte string that is not an integer, such as a
+message to be hashed, first byte first. The read side (``ipk_dma_rd``) holds
+one read context per thread (``ipk_dma_rd_ctx``) and shares the AR and R
 channels between them. The write side (``ipk_dma_wr``) serves the record
 channel and both threads' write channels through one engine on AW, W and B.
 
@@ -43,13 +46,16 @@ beat. The buffer has two single-port banks of 32 x 128 bits per thread, split
 by beat parity. A read that meets a write to the same bank waits one cycle.
 
 The reader takes the beats in command order as they arrive and passes them
-through a one-beat stage to a 32-byte packing queue. The queue is preloaded
-with the pad bytes of the top word, drops the bytes of the first and last
-beats that lie outside the string and delivers one 64-bit word per cycle. A
-region is released when its last beat has been read. The reader may run one
-beat into the next command, and the packer starts that command in the cycle
-its predecessor delivers the last word. The first word of a command never
-shares a cycle with the done of the one before.
+through a one-beat stage to a 32-byte packing queue. In integer mode the queue
+is preloaded with the pad bytes of the top word. In stream mode nothing is
+preloaded, and the stage carries the pad count of the last word with the last
+beat, so the queue counts those zero bytes in as the beat is written. Either
+way the queue drops the bytes of the first and last beats that lie outside the
+string and delivers one 64-bit word per cycle. A region is released when its
+last beat has been read. The reader may run one beat into the next command,
+and the packer starts that command in the cycle its predecessor delivers the
+last word. The first word of a command never shares a cycle with the done of
+the one before.
 
 Writes
 ------
@@ -57,19 +63,19 @@ Writes
 The write engine takes one command at a time, in the order records, thread 0,
 thread 1, and finishes all of its bursts before it picks the next. It pulls
 the thread's words into a 32-byte queue that starts with invalid bytes up to
-the start alignment, drops the pad bytes of the top word, and cuts 16-byte
-beats with one strobe per valid byte. The AW of each burst is issued before
-its first W beat, and W beats of a burst are never interleaved with another
-burst. A record is one beat with all strobes set. Write IDs are 0 for thread
-0, 1 for thread 1 and 2 for records. The done of a command follows the last
-of its write responses.
+the start alignment and cuts 16-byte beats with one strobe per valid byte. The
+pad bytes are dropped as the words come in, from the top of the first word in
+integer mode and from the bottom of the last word in stream mode. The AW of
+each burst is issued before its first W beat, and W beats of a burst are never
+interleaved with another burst. A record is one beat with all strobes set.
+Write IDs are 0 for thread 0, 1 for thread 1 and 2 for records. The done of a
+command follows the last of its write responses.
 
 Ports
 =====
 
 The DMA's ports are listed below. Thread ports are packed arrays indexed by
-thread. ``dma_cmd_t`` holds ``addr``, ``len_m1`` (bytes − 1, 0 to 511) and
-``raw``. ``dma_rec_cmd_t`` holds ``addr`` and 128 bits of ``data``. Every
+thread. ``dma_rec_cmd_t`` holds ``addr`` and 128 bits of ``data``. Every
 ready and valid output is low while ``i_rst_n`` is low.
 
 ===================== === ============== =============================================
@@ -82,7 +88,7 @@ Port                  Dir Type           Use
 ``i_rd_cmd``          in  dma_cmd_t [2]  address, length and mode
 ``o_rd_word_valid``   out [2]            word offered
 ``i_rd_word_ready``   in  [2]            word taken
-``o_rd_word_index``   out [2][6]         index of the word in the string
+``o_rd_word_index``   out [2][11]        index of the word in the string
 ``o_rd_word``         out word_t [2]     word
 ``o_rd_done``         out [2]            one-cycle pulse, command finished
 ``o_rd_resp``         out [2][2]         worst response of the command, with done
@@ -105,6 +111,21 @@ Port                  Dir Type           Use
 ``i_axi_*``           in                 AXI4 manager inputs
 ===================== === ============== =============================================
 
+The fields of ``dma_cmd_t``, a type of ``ipk_pkg``, are listed below.
+
+========== ====== ===========================================================
+Field      Bits   Use
+========== ====== ===========================================================
+``addr``   64     byte address of the first byte of the string
+``len_m1`` 15     bytes − 1, from 0 to 16,383; all ones for an empty string
+``raw``    1      raw read of whole words (reads only, integer mode)
+``pack``   1      ``DMA_PACK_INTEGER`` (0) or ``DMA_PACK_STREAM`` (1)
+========== ====== ===========================================================
+
+The threads build every command of the existing jobs with ``dma_integer_cmd``
+of the same package, which sets integer mode. No job type of this release
+issues a stream command. Stream mode is meant for the Ed25519 programs.
+
 Packing
 =======
 
@@ -115,11 +136,29 @@ A + L − 8k − 8 to A + L − 8k − 1, with the byte at the lowest address in
 are zero on reads and ignored on writes. Words are delivered and pulled in the
 order n − 1 down to 0, and ``o_rd_word_index`` gives k.
 
+In stream mode the string is carried first byte first. Word k holds bytes
+A + 8k to A + 8k + 7, with the byte at the lowest address in bits 63:56, so
+word 0 begins with the first byte. Bytes beyond A + L − 1 in the last word
+are zero on reads and ignored on writes. Words are delivered and pulled in
+the order 0 up to n − 1, and ``o_rd_word_index`` gives k. For example, the
+three bytes 9d 61 b1 at any address give the one word 0x9D61B10000000000.
+
 A raw read (descriptors) needs A a multiple of 8 and L a multiple of 8. Its
 word i is the little-endian 64-bit load of A + 8i, and words come in the order
 0 upward with index i.
 
 A write puts strobes on exactly the bytes A to A + L − 1.
+
+A command of length 0 is given with ``len_m1`` all ones, which is what
+L − 1 gives in 15 bits. It is taken into an entry like any other command but
+issues no burst and delivers or pulls no word, and its done follows in order
+with OKAY. The read context's issue pointer steps over an empty entry in one
+cycle. Empty commands are meant for stream mode (an empty message), and
+integer commands have at least one byte.
+
+A string has at most 16,384 bytes (2,048 words) in either mode. The jobs of
+the existing types use integer mode with at most 512 bytes, and their bursts,
+words and cycle counts are those of the DMA before stream mode was added.
 
 Errors
 ======
@@ -139,6 +178,9 @@ command issues no further burst, delivers no word, drains the bursts it has
 already issued and ends with SLVERR or DECERR. A command accepted after the
 done of the last failed command is served normally, with fresh IDs, so it
 never receives data of a failed one.
+
+Stream reads fail in the same way as integer reads. An empty command queued
+behind a failed one ends with the failed one's response.
 
 A write response with SLVERR or DECERR stops the command at the end of the
 burst under way. No further burst is issued, and done follows the last
@@ -177,8 +219,13 @@ read command while earlier ones are still returning, so two threads loading
 together keep eight reads outstanding at the top level as well (scripts
 ``top_queues_reads`` and ``top_dma_stress`` in ``make test-top``, and
 ``top_long_dh_timing`` with ``LONG=1``, whose 102 jobs keep equal counts at a
-read latency of 64 cycles). Synthesis for ASAP7 at the slow corner
-estimates a period of 1.37 ns for the DMA against the 2.78 ns clock.
+read latency of 64 cycles).
+
+Synthesis of the DMA alone for ASAP7 at the slow corner
+(``make synth-unit SYN_UNIT=ipk_dma``) gives 57,668 cells and meets the
+2.78 ns clock with 7 ps of slack. The latest path runs from the input
+``i_rd_word_ready``, whose input delay takes 40 % of the period, into the
+packing queue of thread 1.
 
 Verification
 ============
@@ -187,8 +234,13 @@ Verification
 ``dv/dma/gen_vectors.py`` (seed 5, larger random sets with ``LONG=1``). The
 bench holds a byte-level model of host memory with 64-cycle read latency,
 random ready and valid delays on every channel, reordering of bursts with
-different IDs and SLVERR or DECERR on chosen address ranges. Expected words,
-bytes and responses come from this model. The bench checks every word and
+different IDs and SLVERR or DECERR on chosen address ranges. Expected
+integer words, bytes and responses come from this model. Stream cases take
+their bytes, their words and the bytes expected in memory from a packing
+model of the generator, which writes them into the command list, and they
+draw from a generator of their own (seed 5 + 1000), so the integer groups
+keep their commands. Words sent on stream writes carry random pad bytes,
+which must not reach memory. The bench checks every word and
 index, every byte written and the bytes around the string, burst attributes,
 4 KB pages, ID ranges, the issue phase of each thread and that no burst or
 word follows an error.
@@ -226,3 +278,20 @@ The test groups are listed below.
    * - Reset
      - reset at four points of mixed traffic, a read in the first cycle after
        reset
+   * - Stream sweep
+     - stream reads and writes of 0, 1, 7, 8, 9, 111, 112, 127, 128, 239, 240
+       and 256 bytes at every alignment 0 to 15
+   * - Stream long
+     - 16,384-byte stream reads and writes at four alignments drawn from the
+       seed, each across five 4 KB pages
+   * - Stream empty
+     - empty streams at every place in the read entries, between stream and
+       integer commands of the same thread, with no wait between commands
+   * - Stream errors
+     - SLVERR and DECERR on the first, second and last burst of a 512-byte
+       stream read and on a middle burst of a 16,384-byte one, with all bursts
+       outstanding, followed by stream and integer reads of the same thread;
+       an empty stream queued behind a failed one under backpressure
+   * - Mixed modes
+     - 24 rounds in which both threads issue an integer read, a stream read,
+       an integer write and a stream write in random order, back to back
