@@ -227,6 +227,22 @@ Synthesis of the DMA alone for ASAP7 at the slow corner
 ``i_rd_word_ready``, whose input delay takes 40 % of the period, into the
 packing queue of thread 1.
 
+The layout of the DMA alone (``make pnr-unit PNR_UNIT=ipk_dma``) is listed
+below, with the equivalence of its netlists to the RTL
+(``make eq-unit EQ_UNIT=ipk_dma``).
+
+=========================================== =============================
+Result                                      Value
+=========================================== =============================
+Cells after layout                          88,410
+Setup slack, slow corner                    663.1 ps
+Hold slack, slow corner                     39.6 ps
+Setup slack, fast corner                    869.0 ps
+Hold slack, fast corner                     23.6 ps
+Router DRC violations, unrouted nets        0, 0
+Synthesized and routed netlists             equivalent to the RTL
+=========================================== =============================
+
 Verification
 ============
 
