@@ -1,6 +1,8 @@
 rtl/ipk_pkg.sv
 rtl/ipk_reg_pkg.sv
 rtl/ipk_alu_pkg.sv
+rtl/ipk_sha_const_pkg.sv
+rtl/ipk_sha_pkg.sv
 rtl/ipk_mont_pkg.sv
 rtl/ipk_ucode_pkg.sv
 rtl/ipk_ram_sp.sv
@@ -31,6 +33,7 @@ rtl/ipk_seq_decode.sv
 rtl/ipk_seq_sb.sv
 rtl/ipk_seq_train.sv
 rtl/ipk_seq.sv
+rtl/ipk_sha512.sv
 rtl/ipk_alu_n0.sv
 rtl/ipk_alu_exec.sv
 rtl/ipk_alu.sv

@@ -5,6 +5,7 @@
 module ipk_alu
   import ipk_pkg::*;
   import ipk_alu_pkg::*;
+  import ipk_sha_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -114,6 +115,11 @@ module ipk_alu
   logic                          retire;
   logic       [  NUM_CHAINS-1:0] chain_borrow;
   logic                          borrow_in;
+  logic                          seg_op_r;
+  logic                          hash_op_r;
+  logic                          hash_cmd_r;
+  logic                          sha_idle;
+  logic                          engine_end;
 
   function automatic logic y_from_memory(ysrc_e ysrc);
     return ysrc == YS_B || ysrc == YS_C;
@@ -156,15 +162,17 @@ module ipk_alu
     hazard_ok = cfg.xsrc != XS_D || fwd_mode_r || beat_t'(inflight_r) <= lag;
 
     gate          = op_valid_r && queued_r < count_t'(QUEUE_DEPTH) && hazard_ok &&
-                    !gap_r && !(after_n0_r && inflight_r != '0);
+                    !gap_r && !(after_n0_r && inflight_r != '0) && !seg_op_r && !hash_op_r;
     req = need & ~done_r & {ALU_RD_PORTS{gate}};
     complete = gate && (req & ~i_mem_rd_grant) == '0;
-    op_end = complete && last_beat && pass_r == last_pass_r;
+
+    // HSEG takes one cycle, and HASH holds the read stage until the core is
+    // idle again, so the digest is written before the next operation starts.
+    engine_end = seg_op_r || (hash_op_r && !hash_cmd_r && sha_idle);
+    op_end = (complete && last_beat && pass_r == last_pass_r) || engine_end;
     take_op = !op_valid_r || op_end;
   end
 
-  assign o_mem_rd_valid = req;
-  assign o_mem_rd_addr  = rd_addr_r;
 
   // Window addresses of one pass
   function automatic opaddr_t [ALU_RD_PORTS-1:0] read_base(
@@ -198,10 +206,14 @@ module ipk_alu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_valid_r <= 1'b0;
+      seg_op_r   <= 1'b0;
+      hash_op_r  <= 1'b0;
       done_r     <= '0;
     end else begin
       if (take_op) begin
         op_valid_r <= next_valid;
+        seg_op_r   <= next_valid && next_op.op == ALU_HSEG;
+        hash_op_r  <= next_valid && next_op.op == ALU_HASH;
       end
       if (complete) begin
         done_r <= '0;
@@ -468,8 +480,113 @@ module ipk_alu
   end
 
   // ---------------------------------------------------------------------------
+  // Hash segments
+  // ---------------------------------------------------------------------------
+  typedef logic [HASH_SEG_COUNT_W-1:0] seg_count_t;
+
+  seg_count_t                     seg_count_r;
+  opaddr_t    [HASH_SEGMENTS-1:0] seg_base_r;
+  seg_words_t [HASH_SEGMENTS-1:0] seg_words_r;
+  logic                           sha_cmd_ready;
+  logic                           sha_cmd_fire;
+
+  assign sha_cmd_fire = hash_cmd_r && sha_cmd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_count_r <= '0;
+      hash_cmd_r  <= 1'b0;
+    end else begin
+      if (seg_op_r) begin
+        seg_count_r <= seg_count_r + 1'b1;
+      end else if (sha_cmd_fire) begin
+        seg_count_r <= '0;
+      end
+      if (take_op && next_valid && next_op.op == ALU_HASH) begin
+        hash_cmd_r <= 1'b1;
+      end else if (sha_cmd_fire) begin
+        hash_cmd_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_op_r) begin
+      seg_base_r[seg_count_r[0]]  <= op_r.a_base;
+      seg_words_r[seg_count_r[0]] <= seg_words_t'(op_r.words);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hash core
+  // ---------------------------------------------------------------------------
+  // The core borrows read slot 0 and write port 0. The lane makes no read
+  // while HASH holds the read stage, and its last writes drain long before
+  // the first digest word, so the two never meet on a port.
+  sha_cmd_t sha_cmd;
+  logic     sha_rd_busy;
+  logic     sha_wr_valid;
+  opaddr_t  sha_wr_addr;
+  logic     sha_mem_rd_valid;
+  opaddr_t  sha_mem_rd_addr;
+  logic     sha_mem_wr_valid;
+  opaddr_t  sha_mem_wr_addr;
+  word_t    sha_mem_wr_data;
+
+  always_comb begin
+    sha_cmd = '0;
+    for (int index = 0; index < HASH_SEGMENTS; index++) begin
+      sha_cmd.seg[index].base = seg_base_r[index];
+      if (seg_count_r > seg_count_t'(index)) begin
+        sha_cmd.seg[index].words = seg_words_r[index];
+      end
+    end
+    sha_cmd.msg_base  = op_r.c_base;
+    sha_cmd.msg_bytes = {op_r.words[HASH_BYTES_HI_W-1:0], op_r.imm};
+    sha_cmd.dst_base  = op_r.d_base;
+  end
+
+  ipk_sha512 u_sha512 (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cmd_valid   (hash_cmd_r),
+      .o_cmd_ready   (sha_cmd_ready),
+      .i_cmd         (sha_cmd),
+      .o_idle        (sha_idle),
+      .o_rd_busy     (sha_rd_busy),
+      .o_wr_valid    (sha_wr_valid),
+      .o_wr_addr     (sha_wr_addr),
+      .o_mem_rd_valid(sha_mem_rd_valid),
+      .o_mem_rd_addr (sha_mem_rd_addr),
+      .i_mem_rd_grant(i_mem_rd_grant[SLOT_X0] && sha_mem_rd_valid),
+      .i_mem_rd_data (i_mem_rd_data[SLOT_X0]),
+      .o_mem_wr_valid(sha_mem_wr_valid),
+      .o_mem_wr_addr (sha_mem_wr_addr),
+      .o_mem_wr_data (sha_mem_wr_data),
+      .i_mem_wr_grant(i_mem_wr_grant[0] && sha_mem_wr_valid)
+  );
+
+  always_comb begin
+    o_mem_rd_valid = req;
+    o_mem_rd_addr = rd_addr_r;
+    o_mem_rd_valid[SLOT_X0] = req[SLOT_X0] || sha_mem_rd_valid;
+    if (hash_op_r) begin
+      o_mem_rd_addr[SLOT_X0] = sha_mem_rd_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Execution stages
   // ---------------------------------------------------------------------------
+  logic    [ALU_WR_PORTS-1:0] exec_mem_wr_valid;
+  opaddr_t [ALU_WR_PORTS-1:0] exec_mem_wr_addr;
+  word_t   [ALU_WR_PORTS-1:0] exec_mem_wr_data;
+  logic    [ALU_WR_PORTS-1:0] exec_mem_wr_grant;
+  logic    [ALU_WR_PORTS-1:0] exec_wr_valid;
+  opaddr_t [ALU_WR_PORTS-1:0] exec_wr_addr;
+
+  assign exec_mem_wr_grant = i_mem_wr_grant & ~{{(ALU_WR_PORTS - 1) {1'b0}}, sha_mem_wr_valid};
+
   ipk_alu_exec u_exec (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -479,18 +596,36 @@ module ipk_alu
       .i_beat_prep   (head_prep_r),
       .o_beat_pop    (pop),
       .o_retire      (retire),
-      .o_mem_wr_valid(o_mem_wr_valid),
-      .o_mem_wr_addr (o_mem_wr_addr),
-      .o_mem_wr_data (o_mem_wr_data),
-      .i_mem_wr_grant(i_mem_wr_grant),
-      .o_wr_valid    (o_wr_valid),
-      .o_wr_addr     (o_wr_addr),
+      .o_mem_wr_valid(exec_mem_wr_valid),
+      .o_mem_wr_addr (exec_mem_wr_addr),
+      .o_mem_wr_data (exec_mem_wr_data),
+      .i_mem_wr_grant(exec_mem_wr_grant),
+      .o_wr_valid    (exec_wr_valid),
+      .o_wr_addr     (exec_wr_addr),
       .o_flag        (o_flag),
       .o_xval        (o_xval),
       .o_chain_borrow(chain_borrow)
   );
 
-  assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0;
+  // Digest words leave on write port 0
+  always_comb begin
+    o_mem_wr_valid = exec_mem_wr_valid;
+    o_mem_wr_addr  = exec_mem_wr_addr;
+    o_mem_wr_data  = exec_mem_wr_data;
+    o_wr_valid     = exec_wr_valid;
+    o_wr_addr      = exec_wr_addr;
+    if (sha_mem_wr_valid) begin
+      o_mem_wr_valid[0] = 1'b1;
+      o_mem_wr_addr[0]  = sha_mem_wr_addr;
+      o_mem_wr_data[0]  = sha_mem_wr_data;
+      o_wr_valid[0]     = sha_wr_valid;
+      o_wr_addr[0]      = sha_wr_addr;
+    end
+  end
+
+  // Queued segments keep the lane busy, so the sequencer holds their
+  // registers until HASH has read them.
+  assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0 && seg_count_r == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -498,12 +633,50 @@ module ipk_alu
 `ifndef SYNTHESIS
   issue_words_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_fire && i_issue.op != ALU_N0 |->
+      issue_fire && !(i_issue.op inside {ALU_N0, ALU_HASH}) |->
       i_issue.words != '0 && i_issue.words <= wcount_t'(REG_WORDS_MAX));
 
   issue_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_fire |->
-      i_issue.op <= ALU_DBLEND || i_issue.op inside {ALU_AND, ALU_OR, ALU_XOR, ALU_XCONST});
+      i_issue.op <= ALU_HASH || i_issue.op inside {ALU_AND, ALU_OR, ALU_XOR, ALU_XCONST});
+
+  hash_segment_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_fire && i_issue.op == ALU_HSEG |->
+      i_issue.words <= wcount_t'((1 << SHA_SEG_WORDS_W) - 1));
+
+  hash_segments_at_most_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_op_r |-> seg_count_r < seg_count_t'(HASH_SEGMENTS));
+
+  hash_message_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hash_cmd_r |-> sha_cmd.msg_bytes <= msg_bytes_t'(SHA_MSG_BYTES_MAX));
+
+  hash_command_taken_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hash_cmd_r |-> sha_cmd_ready);
+
+  hash_command_only_in_hash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hash_cmd_r |-> hash_op_r && op_valid_r);
+
+  hash_core_busy_only_in_hash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sha_idle |-> hash_op_r);
+
+  hash_reads_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sha_rd_busy |-> req == '0);
+
+  hash_read_slot_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sha_mem_rd_valid && req[SLOT_X0]));
+
+  hash_write_port_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(sha_mem_wr_valid && exec_mem_wr_valid[0]));
+
+  hash_digest_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sha_mem_wr_valid |-> inflight_r == '0);
+
+  engine_ops_read_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (seg_op_r || hash_op_r) |-> !complete);
 
   issue_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -539,7 +712,7 @@ module ipk_alu
       imm_beat_d1 |-> (grant_d1_r & X_SLOTS) == '0);
 
   grants_only_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rd_grant & ~req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mem_rd_grant & ~o_mem_rd_valid) == '0);
 `endif
 
 endmodule

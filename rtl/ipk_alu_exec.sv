@@ -323,9 +323,13 @@ module ipk_alu_exec
             res0 = a_x0_r | a_y0_r;
             res1 = a_x1_r | a_y1_r;
           end
-          default: begin
+          LF_XOR: begin
             res0 = a_x0_r ^ a_y0_r;
             res1 = a_x1_r ^ a_y1_r;
+          end
+          default: begin
+            res0 = byte_swap(a_x0_r);
+            res1 = byte_swap(a_x1_r);
           end
         endcase
       end

@@ -68,9 +68,10 @@ package ipk_alu_pkg;
   } result_e;
 
   typedef enum logic [1:0] {
-    LF_AND = 2'd0,
-    LF_OR  = 2'd1,
-    LF_XOR = 2'd2
+    LF_AND   = 2'd0,
+    LF_OR    = 2'd1,
+    LF_XOR   = 2'd2,
+    LF_BSWAP = 2'd3
   } logic_fn_e;
 
   typedef enum logic [2:0] {
@@ -157,6 +158,23 @@ package ipk_alu_pkg;
       return '0;
     end
     return value[word[2:0]*WORD_W+:WORD_W];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hash instructions
+  // ---------------------------------------------------------------------------
+  // HSEG queues a segment for the next HASH, which takes the message byte
+  // count from the low bits of words above the 13 bits of imm.
+  localparam int unsigned HASH_SEGMENTS = 2;
+  localparam int unsigned HASH_SEG_COUNT_W = 2;
+  localparam int unsigned HASH_BYTES_HI_W = 2;
+
+  function automatic word_t byte_swap(word_t value);
+    word_t swapped;
+    for (int index = 0; index < WORD_W / 8; index++) begin
+      swapped[index*8+:8] = value[WORD_W-8-index*8+:8];
+    end
+    return swapped;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -340,6 +358,11 @@ package ipk_alu_pkg;
       end
 
       ALU_XCONST: cfg.xsrc = XS_CONST;
+
+      ALU_BSWAP: begin
+        cfg.result   = RS_LOGIC;
+        cfg.logic_fn = LF_BSWAP;
+      end
 
       // Signs of the subtraction and the final add follow the chain's
       // borrow, which the read stage applies.

@@ -83,11 +83,14 @@ module ipk_seq_decode
     endcase
   endfunction
 
+  localparam int unsigned DIGEST_WORDS = 8;
+
   // Every pass of a multi-pass operation writes all of D, so a register is
   // final only after passes x words write strobes.
   function automatic uc_words_t alu_writes(alu_op_e op, wcount_t words);
     case (op)
       ALU_N0: return uc_words_t'(2);
+      ALU_HASH: return uc_words_t'(DIGEST_WORDS);
       ALU_SUBADD, ALU_MODSUB, ALU_HALVE, ALU_CSUB: return uc_words_t'(words) << 1;
       ALU_MODADD, ALU_MODDBL: return (uc_words_t'(words) << 1) + uc_words_t'(words);
       default: return uc_words_t'(words);
@@ -113,6 +116,11 @@ module ipk_seq_decode
                                  i_xw);
     o_issue.rows = length_words(i_instr.rows, i_instr.imm[WCOUNT_W-1:0], i_s, i_h, i_s_eff, i_ew,
                                 i_xw);
+
+    // HASH carries the top bits of its message byte count in the word count
+    if (i_instr.cls == UC_ALU && alu_op_e'(i_instr.op) == ALU_HASH) begin
+      o_issue.words = wcount_t'(i_instr.aux[AUX_HASH_BYTES_LSB+:AUX_HASH_BYTES_W]);
+    end
 
     // Second window value, for two tables read side by side
     wval = i_wval;

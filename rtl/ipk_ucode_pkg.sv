@@ -131,6 +131,10 @@ package ipk_ucode_pkg;
   // ALU and array: a window operand is indexed by the second window value
   localparam int unsigned AUX_WIN2 = 4;
 
+  // HASH: message bytes 14:13, above the 13 bits of imm
+  localparam int unsigned AUX_HASH_BYTES_LSB = 5;
+  localparam int unsigned AUX_HASH_BYTES_W = 2;
+
   // Array: modulus entry, chained B, train continues in the next instruction
   localparam int unsigned AUX_MOD_LSB = 0;
   localparam int unsigned AUX_CHAIN = 2;

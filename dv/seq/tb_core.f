@@ -1,5 +1,7 @@
 rtl/ipk_pkg.sv
 rtl/ipk_alu_pkg.sv
+rtl/ipk_sha_const_pkg.sv
+rtl/ipk_sha_pkg.sv
 rtl/ipk_mont_pkg.sv
 rtl/ipk_ucode_pkg.sv
 rtl/ipk_ram_sp.sv
@@ -18,6 +20,7 @@ rtl/ipk_mont_feed.sv
 rtl/ipk_mont_wq.sv
 rtl/ipk_mont_out.sv
 rtl/ipk_mont_array.sv
+rtl/ipk_sha512.sv
 rtl/ipk_alu_n0.sv
 rtl/ipk_alu_exec.sv
 rtl/ipk_alu.sv
