@@ -55,9 +55,16 @@ SETS_ARG = {"full": 0, "half": 1}
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
            "cmplt": 10, "iszero": 11, "bit": 12, "ext": 13, "bitlen": 14,
-           "n0": 15, "sel": 16, "dblstep": 17, "dblend": 18,
+           "n0": 15, "sel": 16, "dblstep": 17, "dblend": 18, "bswap": 19,
+           "hseg": 20, "hash": 21,
            "and": 27, "or": 28, "xor": 29, "xconst": 30}
-ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
+ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen", "hseg"}
+
+# Hash instructions: HASH carries its message byte count in imm and aux 6:5
+HASH_BYTES_MAX = 16384
+HASH_SEG_WORDS_MAX = 15
+HASH_SEGMENTS = 2
+AUX_HASH_BYTES_LSB = 5
 
 MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
 SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5,
@@ -352,6 +359,16 @@ def decode(prog, ins):
             aux |= 1
         elif "width" in keyed:
             raise AsmError("width must be win")
+        if mnem == "hash":
+            if "imm" in keyed or "len" in keyed:
+                raise AsmError("hash takes its length from bytes=")
+            count = number(keyed.get("bytes", "0"))
+            if not 0 <= count <= HASH_BYTES_MAX:
+                raise AsmError(f"hash of {count} bytes, at most {HASH_BYTES_MAX}")
+            fields["imm"] = count & 0x1FFF
+            aux |= (count >> 13) << AUX_HASH_BYTES_LSB
+        elif "bytes" in keyed:
+            raise AsmError("bytes= is for hash only")
         if keyed.get("imm") == "pos":
             aux |= 2
         elif "imm" in keyed:
@@ -365,6 +382,13 @@ def decode(prog, ins):
                 ops[key] = operand(prog, keyed[key], ins["scope"])
         if mnem not in ALU_NO_DEST and "d" not in ops:
             raise AsmError(f"{mnem} needs d=")
+        if mnem == "hseg":
+            if "a" not in ops:
+                raise AsmError("hseg needs a=")
+            if fields["len"] == LEN_IMM and not 1 <= fields["imm"] <= HASH_SEG_WORDS_MAX:
+                raise AsmError(f"a hash segment has 1 to {HASH_SEG_WORDS_MAX} words")
+        if mnem == "hash" and "c" not in ops:
+            raise AsmError("hash needs c=, the message")
     elif mnem in MONT_OPS:
         fields["cls"] = CLS["mont"]
         fields["op"] = MONT_OPS[mnem]
@@ -880,10 +904,18 @@ def check_lanes(prog, train, placed, words, size, chain):
                         f"{second[4]}")
 
 
+def hash_timing(seg_words, msg_bytes):
+    """Read cycles, last digest write and idle offset of HASH, for its blocks."""
+    blocks = (8 * seg_words + msg_bytes + 144) // 128
+    return 29 + 83 * blocks, 27 + 83 * blocks, 29 + 83 * blocks
+
+
 def alu_timing(mnem, words):
     """Return (read cycles R, offset of the last final write, idle offset)."""
     if mnem == "n0":
         return 38, 37, 38
+    if mnem == "hseg":
+        return 1, 0, 1
     beats = -(-words // 2)
     passes = ALU_PASSES.get(mnem, 1)
     spacing = 5 if beats == 1 else max(beats, 6)
@@ -918,6 +950,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
     alu_start = 0        # first read of the last ALU operation
     alu_reads = 0
     alu_idle = 0
+    hash_segments = []   # words of each HSEG since the last HASH
     win = 4
     counters = [0] * 4
     stack = []
@@ -1016,7 +1049,14 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                 if key in ops:
                     alu_read.update(register_ids(prog, ops[key]))
             start = max(issue + 1, alu_start + alu_reads)
-            reads, last, idle = alu_timing(mnem, words)
+            if mnem == "hseg":
+                hash_segments.append(words)
+            if mnem == "hash":
+                count = fields["imm"] | (fields["aux"] >> AUX_HASH_BYTES_LSB) << 13
+                reads, last, idle = hash_timing(sum(hash_segments), count)
+                hash_segments = []
+            else:
+                reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
             if "d" in ops:
                 alu_written.add(ops["d"][1])
