@@ -11,6 +11,7 @@ meet in a bank, which is the condition under which the formula holds.
 """
 
 import argparse
+import hashlib
 import random
 
 WORD = 64
@@ -36,7 +37,18 @@ X25519_OPS = {"AND": 27, "OR": 28, "XOR": 29, "XCONST": 30}
 # imm picks the chain, and bit 1 takes its borrow as clear, which starts it.
 CHAIN_OPS = {"DBLSTEP": 17, "DBLEND": 18}
 CHAIN_FIRST = 2
-CODES = {**OPS, **X25519_OPS, **CHAIN_OPS}
+
+# Byte reversal and the hash instructions of the Ed25519 programs, also kept
+# apart from the random draws. HASH takes bits 14:13 of its message byte
+# count from the word count and the rest from imm.
+ED25519_OPS = {"BSWAP": 19, "HSEG": 20, "HASH": 21}
+CODES = {**OPS, **X25519_OPS, **CHAIN_OPS, **ED25519_OPS}
+HASH_MSG_MAX = 16384
+HASH_SEG_MAX = 15
+HASH_FIRST_READ = 1        # first read request after the command
+HASH_BLOCK = 83
+HASH_SPAN = 29             # read stage cycles of HASH besides its blocks
+HASH_LOW = 3900            # hash data stays below the bench's scratch rows
 
 # XCONST entries by index, from their definitions
 P25519 = 2 ** 255 - 19
@@ -70,6 +82,7 @@ PASSES = {
     "XCONST": [(None, None, True)],
     "DBLSTEP": [("A", "C", True)],
     "DBLEND": [("A", "C", True)],
+    "BSWAP": [("A", None, True)],
 }
 
 
@@ -106,8 +119,19 @@ def pass_starts(op, words):
     return starts
 
 
+def hash_blocks(input_bytes):
+    return (input_bytes + 144) // 128
+
+
 def read_span(op, words):
-    """Cycles the read stage spends on one operation."""
+    """Cycles the read stage spends on one operation.
+
+    For HASH, words stands for the input byte count of the whole hash.
+    """
+    if op == "HSEG":
+        return 1
+    if op == "HASH":
+        return HASH_SPAN + HASH_BLOCK * hash_blocks(words)
     if op == "N0":
         return N0_CYCLES - 1
     return pass_starts(op, words)[-1] + beats(op, words)
@@ -121,6 +145,8 @@ def sequence_cycles(ops):
     op, words = ops[-1]
     if op == "N0":
         return start + N0_CYCLES - 1
+    if op == "HASH":
+        return start + read_span(op, words)
     return start + read_span(op, words) + RD_TO_WR
 
 
@@ -132,6 +158,10 @@ def expected_cycles(op, words):
 def expected_writes(op, words):
     if op == "N0":
         return 2
+    if op == "HASH":
+        return 8
+    if op == "HSEG":
+        return 0
     return sum(words for (_, _, writes) in PASSES[op] if writes)
 
 
@@ -253,6 +283,9 @@ def reference(op, words, a, b, c, imm, width, flag, borrow=None):
     elif op == "XCONST":
         index = imm % 16
         d = (XCONST_TABLE[index] if index < len(XCONST_TABLE) else 0) % top
+    elif op == "BSWAP":
+        d = sum(int.from_bytes(word.to_bytes(8, "little"), "big") << (WORD * i)
+                for i, word in enumerate(to_words(a, words)))
     return d, (words if d is not None else 0), flag, xval
 
 
@@ -708,6 +741,259 @@ def chain_cases(out, rng, extra):
     out.borrow = [0, 0]
 
 
+# -----------------------------------------------------------------------------
+# Byte reversal and hashing
+# -----------------------------------------------------------------------------
+def bswap_cases(out, rng):
+    """BSWAP at the program's sizes and others, alone and in place."""
+    for words in (1, 2, 3, 4, 5, 7, 8, 12, 19, 67):
+        top = 1 << (WORD * words)
+        pattern = sum(0x0102030405060708 << (WORD * i) for i in range(words))
+        out.case(f"bswap_rand_w{words}", "BSWAP", words, a=rng.getrandbits(WORD * words))
+        out.case(f"bswap_pattern_w{words}", "BSWAP", words, a=pattern, flag=1)
+        out.case(f"bswap_ones_w{words}", "BSWAP", words, a=top - 1)
+        out.case(f"bswap_zero_w{words}", "BSWAP", words, a=0)
+        out.case(f"bswap_same_w{words}", "BSWAP", words, a=rng.getrandbits(WORD * words),
+                 overlap=("A", 0))
+
+
+def word_bytes(words):
+    return b"".join(word.to_bytes(8, "big") for word in words)
+
+
+class HashPlan:
+    """Operations of one back-to-back sequence with their windows and data."""
+
+    def __init__(self, name):
+        self.name = name
+        self.steps = []
+
+    def add(self, op, **fields):
+        step = dict(op=op, **fields)
+        if op == "HASH":
+            step["segments"] = []
+            for earlier in reversed(self.steps):
+                if earlier["op"] == "HASH":
+                    break
+                if earlier["op"] == "HSEG":
+                    step["segments"].insert(0, earlier["words"])
+        self.steps.append(step)
+
+
+def hash_input(step):
+    return 8 * sum(step["segments"]) + step["bytes"]
+
+
+def hash_stream_reads(step, bases):
+    """Addresses of the input words the core reads, in stream order."""
+    reads = []
+    for words, base in zip(step["segments"], bases["segs"]):
+        reads += [base + j for j in range(words)]
+    reads += [bases["C"] + j for j in range((step["bytes"] + 7) // 8)]
+    return reads
+
+
+def plan_timing(plan):
+    """(op, size) pairs for the cycle formulas, HSEG folded into its HASH."""
+    pairs = []
+    for step in plan.steps:
+        if step["op"] == "HASH":
+            pairs.append(("HASH", hash_input(step)))
+        elif step["op"] == "HSEG":
+            pairs.append(("HSEG", step["words"]))
+        else:
+            pairs.append((step["op"], step["words"]))
+    return pairs
+
+
+def place_plan(rng, plan):
+    """Disjoint windows for every step, with no bank conflict in the formulas."""
+    for _ in range(5000):
+        taken = []
+
+        def window(span):
+            for _ in range(400):
+                base = rng.randrange(2, HASH_LOW - span - 2)
+                if all(base + span + 2 <= low or base >= high for (low, high) in taken):
+                    taken.append((base - 2, base + span + 2))
+                    return base
+            return None
+
+        placed = []
+        ok = True
+        for step in plan.steps:
+            bases = {}
+            if step["op"] == "HSEG":
+                bases["A"] = window(step["words"])
+            elif step["op"] == "HASH":
+                bases["C"] = window(max(1, (step["bytes"] + 7) // 8 + 1))
+                bases["D"] = window(8)
+            else:
+                for reg in "AD":
+                    bases[reg] = window(step["words"])
+            if any(value is None for value in bases.values()):
+                ok = False
+                break
+            placed.append(bases)
+        if not ok:
+            continue
+
+        # Segments belong to the HASH that follows them
+        pending = []
+        for step, bases in zip(plan.steps, placed):
+            if step["op"] == "HSEG":
+                pending.append(bases["A"])
+            elif step["op"] == "HASH":
+                bases["segs"] = pending
+                pending = []
+
+        used = {}
+        start = 1
+        for (op, size), step, bases in zip(plan_timing(plan), plan.steps, placed):
+            if op == "HASH":
+                for index, addr in enumerate(hash_stream_reads(step, bases)[:16]):
+                    used.setdefault(start + HASH_FIRST_READ + index, []).append(addr)
+            elif op != "HSEG":
+                accesses(op, size, {"A": bases["A"], "B": bases["A"], "C": bases["A"],
+                                    "D": bases["D"]}, start, used)
+            start += read_span(op, size)
+        if not has_conflict(used):
+            return placed
+    raise RuntimeError(f"no conflict-free windows for {plan.name}")
+
+
+def emit_plan(out, rng, plan):
+    """Write one plan as a back-to-back sequence with every expected word."""
+    placed = place_plan(rng, plan)
+    flag = rng.randrange(2)
+    out.lines.append(f"seq {plan.name} {len(plan.steps)} {sequence_cycles(plan_timing(plan))}")
+    segment_data = []
+    for index, (step, bases) in enumerate(zip(plan.steps, placed)):
+        op = step["op"]
+        name = f"{plan.name}_{index}_{op.lower()}"
+        if op == "HSEG":
+            words = [rng.getrandbits(WORD) for _ in range(step["words"])]
+            segment_data.append(words)
+            base = bases["A"]
+            out.lines.append(f"case {name} {CODES[op]} {step['words']} {base} 0 0 0 0 0 "
+                             f"{flag} 0 0")
+            image = {base + j: word for j, word in enumerate(words)}
+            image[base - 1] = rng.getrandbits(WORD)
+            image[base + len(words)] = rng.getrandbits(WORD)
+            low, writes = base - 1, 0
+        elif op == "HASH":
+            count = step["bytes"]
+            message = bytes(rng.getrandbits(8) for _ in range(count))
+            # Bytes past the end of the message hold nonzero filler
+            padded = message + bytes(rng.randrange(1, 256) for _ in range(-count % 8 + 8))
+            msg_words = [int.from_bytes(padded[8 * j:8 * j + 8], "big")
+                         for j in range(len(padded) // 8)]
+            digest = hashlib.sha512(b"".join(word_bytes(seg) for seg in segment_data)
+                                    + message).digest()
+            segment_data = []
+            c_base, d_base = bases["C"], bases["D"]
+            out.lines.append(f"case {name} {CODES[op]} {count >> 13} 0 0 {c_base} {d_base} "
+                             f"{count & 0x1FFF} 0 {flag} 0 0")
+            for j, word in enumerate(msg_words):
+                out.load(c_base + j, [word])
+            image = {d_base + j: rng.getrandbits(WORD) for j in range(-1, 9)}
+            for addr in sorted(image):
+                out.load(addr, [image[addr]])
+            expect = dict(image)
+            for j in range(8):
+                expect[d_base + j] = int.from_bytes(digest[8 * j:8 * j + 8], "big")
+            span = list(range(d_base - 1, d_base + 9))
+            out.lines.append(f"expect_d {d_base - 1} {len(span)} "
+                             + " ".join(f"{expect[addr]:016x}" for addr in span))
+            out.lines.append(f"expect {flag} -1 0 8")
+            out.lines.append("end")
+            continue
+        else:
+            words = step["words"]
+            a = rng.getrandbits(WORD * words)
+            d, _, _, _ = reference(op, words, a, 0, 0, 0, 0, flag)
+            out.lines.append(f"case {name} {CODES[op]} {words} {bases['A']} {bases['A']} "
+                             f"{bases['A']} {bases['D']} 0 0 {flag} 0 0")
+            for j, word in enumerate(to_words(a, words)):
+                out.load(bases["A"] + j, [word])
+            image = {bases["D"] + j: rng.getrandbits(WORD) for j in range(-1, words + 1)}
+            for addr in sorted(image):
+                out.load(addr, [image[addr]])
+            for j, word in enumerate(to_words(d, words)):
+                image[bases["D"] + j] = word
+            low, writes = bases["D"] - 1, words
+        if op == "HSEG":
+            for addr in sorted(image):
+                out.load(addr, [image[addr]])
+        span = sorted(image)
+        out.lines.append(f"expect_d {low} {len(span)} "
+                         + " ".join(f"{image[addr]:016x}" for addr in span))
+        out.lines.append(f"expect {flag} -1 0 {writes}")
+        out.lines.append("end")
+    out.lines.append("endseq")
+    out.count += 1
+
+
+def hash_cases(out, rng, long):
+    """Hashes through the lane against hashlib, alone and back to back."""
+    shapes = [(), (4,), (8,), (4, 4), (15, 15), (1,), (4, 8)]
+    lengths = [0, 1, 7, 8, 9, 15, 16, 17, 31, 32, 33, 63, 64, 79, 80, 100, 111, 112,
+               113, 119, 120, 127, 128, 129, 200, 239, 240, 255, 256, 300, 383, 384, 500]
+    if long:
+        lengths += [rng.randrange(1, 1200) for _ in range(40)]
+    index = 0
+    for count in lengths:
+        for shape in (shapes[index % len(shapes)], shapes[(index + 3) % len(shapes)]):
+            plan = HashPlan(f"hash{index}_l{count}_s{len(shape)}")
+            for words in shape:
+                plan.add("HSEG", words=words)
+            plan.add("HASH", bytes=count)
+            emit_plan(out, rng, plan)
+            index += 1
+
+    # Segments alone, the seed as message, and the longest message
+    for shape in ((4,), (8,), (4, 4), (15, 15), (15,)):
+        plan = HashPlan(f"hash_segments_{'_'.join(map(str, shape))}")
+        for words in shape:
+            plan.add("HSEG", words=words)
+        plan.add("HASH", bytes=0)
+        emit_plan(out, rng, plan)
+    plan = HashPlan("hash_seed")
+    plan.add("HASH", bytes=32)
+    emit_plan(out, rng, plan)
+    plan = HashPlan("hash_long")
+    plan.add("HSEG", words=4)
+    plan.add("HSEG", words=4)
+    plan.add("HASH", bytes=HASH_MSG_MAX)
+    emit_plan(out, rng, plan)
+
+    # Back to back, with lane operations before and after
+    sequences = [
+        [("HASH", 10), ("HASH", 130)],
+        [("HSEG", 4), ("HASH", 64), ("HSEG", 4), ("HSEG", 4), ("HASH", 256)],
+        [("BSWAP", 4), ("HSEG", 4), ("HASH", 0), ("COPY", 8)],
+        [("HSEG", 8), ("HASH", 111), ("BSWAP", 8), ("HSEG", 15), ("HASH", 1)],
+        [("COPY", 5), ("HASH", 33), ("BSWAP", 67)],
+        [("BSWAP", 12), ("BSWAP", 3), ("HSEG", 2), ("HSEG", 3), ("HASH", 7), ("HASH", 0)],
+    ]
+    for number, steps in enumerate(sequences):
+        plan = HashPlan(f"hashseq{number}")
+        for op, size in steps:
+            if op == "HASH":
+                plan.add(op, bytes=size)
+            else:
+                plan.add(op, words=size)
+        emit_plan(out, rng, plan)
+
+
+def reset_hash_case(out):
+    """Digest expected after a hash is cut by reset and one runs on cleared memory."""
+    digest = hashlib.sha512(bytes(2 * 8 + 20)).digest()
+    out.lines.append("reset_hash " + " ".join(
+        f"{int.from_bytes(digest[8 * j:8 * j + 8], 'big'):016x}" for j in range(8)))
+    out.count += 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, required=True)
@@ -725,6 +1011,13 @@ def main():
     sequence_cases(out, rng, 200 if args.long else 24)
     chain_cases(out, rng, 60 if args.long else 6)
     x25519_cases(out, rng)
+    bswap_cases(out, rng)
+    hash_cases(out, rng, args.long)
+    reset_hash_case(out)
+    plan = HashPlan("hash_after_reset")
+    plan.add("HSEG", words=4)
+    plan.add("HASH", bytes=77)
+    emit_plan(out, rng, plan)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(out.lines) + "\n")
         handle.write("done\n")

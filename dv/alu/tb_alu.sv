@@ -7,7 +7,7 @@ module tb_alu;
   import ipk_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 20_000_000;
-  localparam int unsigned OP_TIMEOUT = 5_000;
+  localparam int unsigned OP_TIMEOUT = 20_000;
   localparam opaddr_t FLAG_ZERO_ADDR = 12'd4090;
   localparam opaddr_t FLAG_ONE_ADDR = 12'd4091;
   localparam int unsigned SCRATCH_RD_ROW = 250;
@@ -637,6 +637,17 @@ module tb_alu;
       end
       if (keyword == "done") break;
 
+      if (keyword == "reset_hash") begin
+        word_t digest[8];
+        for (int index = 0; index < 8; index++) begin
+          code = $fscanf(file, "%h", digest[index]);
+          if (code != 1) $fatal(1, "bad reset_hash line");
+        end
+        tp_release();
+        test_reset_mid_hash(digest);
+        continue;
+      end
+
       if (keyword == "seq") begin
         code = $fscanf(file, "%s %d %d", seq_name, count, seq_total);
         if (code != 3) $fatal(1, "bad seq line");
@@ -818,6 +829,89 @@ module tb_alu;
             "copy after reset wrong");
     end
     watch_writes = 1'b0;
+    tp_write(FLAG_ONE_ADDR, word_t'(1));
+    tp_release();
+    if (failed == errors_before) passed++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-hash
+  // ---------------------------------------------------------------------------
+  // A hash of two segments and 1,000 message bytes is cut by reset in its
+  // second block. An HSEG offered in the first cycle after reset must be
+  // taken, and the HASH after it must see only that segment and leave the
+  // digest of the cleared words. The cut hash must write nothing.
+  localparam opaddr_t CUT_DIGEST = 12'd600;
+  localparam opaddr_t NEW_DIGEST = 12'd700;
+
+  function automatic alu_issue_t hash_op(input alu_op_e code, input int unsigned words,
+                                         input opaddr_t a_base, input opaddr_t c_base,
+                                         input opaddr_t d_base, input int unsigned count);
+    alu_issue_t op;
+    op        = '0;
+    op.op     = code;
+    op.words  = wcount_t'(code == ALU_HASH ? count >> 13 : words);
+    op.a_base = a_base;
+    op.c_base = c_base;
+    op.d_base = d_base;
+    op.imm    = 13'(code == ALU_HASH ? count : 0);
+    return op;
+  endfunction
+
+  task automatic test_reset_mid_hash(input word_t expect_digest[8]);
+    int unsigned errors_before;
+    int unsigned cycles;
+    word_t       got_words     [$];
+
+    errors_before = failed;
+    write_low     = '0;
+    write_high    = '1;
+    watch_writes  = 1'b1;
+    alu_issue(hash_op(ALU_HSEG, 4, 12'd100, '0, '0, 0));
+    alu_issue(hash_op(ALU_HSEG, 4, 12'd200, '0, '0, 0));
+    alu_issue(hash_op(ALU_HASH, 0, '0, 12'd1000, CUT_DIGEST, 1000));
+    repeat (200) @(posedge clk);
+    check(!idle, "reset_mid_hash", "hash ended before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int step = 0; step < 3; step++) begin
+      @(posedge clk);
+      check(!issue_ready && !idle && wr_valid == '0 && mem_wr_grant == '0, "reset_mid_hash",
+            "lane active in reset");
+      if (step > 0) begin
+        check(mem_rd_valid == '0 && mem_wr_valid == '0, "reset_mid_hash",
+              "memory request in reset");
+      end
+    end
+
+    @(negedge clk);
+    rst_n       = 1'b1;
+    issue_valid = 1'b1;
+    issue       = hash_op(ALU_HSEG, 2, 12'd300, '0, '0, 0);
+    @(posedge clk);
+    check(issue_ready, "reset_mid_hash", "HSEG not taken in the first cycle after reset");
+    @(negedge clk);
+    issue_valid = 1'b0;
+    issue       = '0;
+    alu_issue(hash_op(ALU_HASH, 0, '0, 12'd400, NEW_DIGEST, 20));
+    alu_wait_idle(cycles);
+    watch_writes = 1'b0;
+    check(!clear_busy, "reset_mid_hash", "hash finished before the sweep");
+
+    tp_read_block(NEW_DIGEST - 1, 10, got_words);
+    for (int index = 0; index < 8; index++) begin
+      check(got_words[index+1] == expect_digest[index], "reset_mid_hash", $sformatf(
+            "digest word %0d is %h, expected %h", index, got_words[index+1],
+            expect_digest[index]));
+    end
+    check(got_words[0] == '0 && got_words[9] == '0, "reset_mid_hash",
+          "word beside the digest written");
+    tp_read_block(CUT_DIGEST, 8, got_words);
+    foreach (got_words[index]) begin
+      check(got_words[index] == '0, "reset_mid_hash", "cut hash wrote its digest");
+    end
+
+    for (int bank = 0; bank < 16; bank++) scratch_written[bank] = 1'b0;
     tp_write(FLAG_ONE_ADDR, word_t'(1));
     tp_release();
     if (failed == errors_before) passed++;
