@@ -62,6 +62,11 @@ The n0' operation runs in its own engine (``ipk_alu_n0``). It keeps the value
 128 bits take 32 cycles in fixed time. The result enters the pipeline behind
 the adders as a beat of two words.
 
+The lane also holds the thread's SHA-512 core (``ipk_sha512``, SHA-512 Core
+document). HSEG and HASH start it from the read stage, and the core then
+takes read slot 0 and write port 0 of the lane until the digest is written
+(section `Hash instructions`_).
+
 ``ipk_alu_pkg`` holds the pass decode, the beat tag and the operand controls. ``ipk_alu_exec``
 holds the add, resolve and write stages and the flag and extract registers.
 
@@ -94,7 +99,8 @@ Arrays are packed.
    * - ``o_idle``
      - out
      - 1
-     - no operation held or in flight, every write done
+     - no operation held or in flight, every write done, no hash segment
+       queued
    * - ``o_flag``
      - out
      - 1
@@ -145,7 +151,8 @@ Arrays are packed.
      - write granted in this cycle
 
 Read slots 0 and 1 carry the two words of X, and slots 2 and 3 the two words
-of Y. The shifting pass of HALVE reads X word 2k + 2 in slot 2. A request stays
+of Y. During a hash, slot 0 carries the core's reads and write port 0 its
+digest writes. The shifting pass of HALVE reads X word 2k + 2 in slot 2. A request stays
 valid until granted and never depends on a grant of the same cycle.
 ``o_wr_valid`` is the write request ANDed with its grant, so the scoreboard
 sees each word in the cycle it is written. Every pass of an operation with a
@@ -256,6 +263,18 @@ Values have ``words`` words, and results are taken modulo 2^(64·words).
      - D = A + C after a borrow of the chain, else A
      - D = A + C, or A
      - borrow of chain ``imm`` [0] cleared
+   * - BSWAP
+     - D = A with the eight bytes of each word reversed
+     - D = A, bytes reversed
+     - unchanged
+   * - HSEG
+     - none, queues words 0 to ``words`` − 1 of A for the next HASH
+     - none
+     - unchanged
+   * - HASH
+     - D[7:0] = SHA-512 of the queued segments and the first m bytes at C
+     - runs the hash core
+     - unchanged
 
 The constants of XCONST are held in ``ipk_alu_pkg`` and selected by bits 3:0
 of ``imm``. Indices 9 to 15 give zero. They serve the X25519 program and are
@@ -283,7 +302,7 @@ C), and A odd for N0. With C = 0, HALVE gives floor(A/2), which the ECDSA
 programs use to shift a digest right. Bits at or above 64·``words`` read as
 zero for BIT, EXT and BITLEN. SEL uses the flag as it stands after the previous operation, so
 CMPLT, ISZERO or BIT followed at once by SEL needs no wait. ``words`` must
-be 1 to 67, which is asserted, and N0 ignores it.
+be 1 to 67, which is asserted, and N0 and HASH ignore it.
 
 Doubling chains
 ===============
@@ -313,6 +332,35 @@ step sets bit 1 and reads a value below C, and every later step and the
 DBLEND read the result of the chain's previous operation. The sequencer then
 holds each of them until that result is written, which is also when its
 borrow has been updated. Reset clears both borrows.
+
+Hash instructions
+=================
+
+A hash is issued as up to two HSEG instructions followed by one HASH. Each
+HSEG queues A and ``words`` (1 to 15) as the next segment, in one read
+stage cycle and without a memory access. HASH hands the queued segments, the
+message at C, its byte count m and the destination D to the core, clears
+the queue, and holds the read stage until the core is idle again. Its byte
+count is ``imm`` with bits 1:0 of ``words`` above it, so m = 8192 ×
+``words`` [1:0] + ``imm``, which may be 0 to 16,384. The core forms the
+padding and the length from the segment word counts and m (SHA-512 Core
+document, section Input stream), so the cycle count depends on these
+lengths alone.
+
+The bytes are hashed in stream order. Segment words and message words are
+big-endian, so the first byte of each is the most significant byte of its
+first word. The core never reads past the word that holds byte m − 1 of the
+message, and it ignores the bytes of that word beyond it.
+
+The lane reports busy while a segment is queued, so the sequencer keeps an
+HSEG source marked as read until HASH has run. HSEG and HASH must therefore
+follow each other without an instruction between them that waits for the
+lane to be quiet. A third HSEG before HASH, or an HSEG of more than 15 words,
+is asserted against. The digest is written by the core after every source
+word is read, so D may overlap any source.
+
+BSWAP is a one-pass operation like COPY. It turns the stream words of a
+little-endian integer of 32 or 64 bytes into the integer's words and back.
 
 Timing
 ======
@@ -351,9 +399,18 @@ below.
      - S + R + 4 (N0: S + 38)
    * - flag and xval valid
      - with ``o_idle``
+   * - HSEG, read stage cycles
+     - R = 1
+   * - HASH of B input bytes, N = floor((B + 144)/128) blocks
+     - R = 29 + 83·N
+   * - HASH, digest word j written
+     - S + 20 + 83·N + j
+   * - ``o_idle`` rises after HASH
+     - S + R
 
 For one operation on an idle lane the count from the issue handshake to the
-first cycle of ``o_idle`` is therefore R + 5, and 39 for N0. The counts at the
+first cycle of ``o_idle`` is therefore R + 5, 39 for N0 and 30 + 83·N for
+HASH. B counts 8 bytes per segment word and the m message bytes. The counts at the
 usual sizes (``words`` = s + 3) are listed below.
 
 =====  =====  ====================  ======================  ========================
@@ -441,6 +498,24 @@ The cases are listed below.
        and write strobes checked. Three chains are cut by reset in a step after
        a borrow, and DBLEND must then leave the reloaded start value unchanged
        before the chain runs again in full.
+   * - BSWAP
+     - 1 to 5, 7, 8, 12, 19 and 67 words with random, patterned, all-ones and
+       zero operands and with D = A
+   * - Hashes
+     - messages of 0 to 500 bytes (each block boundary and the lengths on
+       either side of it) with no, one or two segments of 1 to 15 words, a
+       message of 16,384 bytes behind two segments, and segments alone.
+       Expected digests come from Python's hashlib, the bytes past the end
+       of the message are nonzero, and the cycle count, the eight strobes and
+       the words beside D are checked
+   * - Hashes back to back
+     - six sequences of hashes, HSEG, BSWAP and COPY issued without waiting,
+       two hashes in a row among them, total cycle count checked
+   * - Reset in mid-hash
+     - a hash of two segments and 1,000 bytes cut by reset in its second
+       block. The cut hash must write nothing, an HSEG offered in the first
+       cycle after reset must be taken, and the HASH after it must hash that
+       segment alone. A timed hash follows
    * - Stalls
      - array reads and writes driven onto the lane's banks, dense
        pseudo-random array traffic for every operation, the banks of D held
@@ -456,7 +531,8 @@ The runs below were made on the lane. The rows that give 2014 and 1258 cases
 and the synthesis with one partition were made before the bitwise, constant
 and doubling chain operations were added, and were not repeated since. The
 bench also built and passed in Verilator 5 with assertions enabled before the
-bitwise operations.
+bitwise operations. The rows that give 2597 cases, 14,878 cells and the
+layout were made before the hash core and BSWAP joined the lane.
 
 .. list-table::
    :header-rows: 1
@@ -465,7 +541,13 @@ bitwise operations.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1787 cases passed, 0 failed
+     - 1918 cases passed, 0 failed, of which 50 are BSWAP cases, 80 hash
+       sequences and the reset in mid-hash
+   * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the hash core
+     - 2.78 ns met with 12 ps of slack by the layout estimate, 30,563 cells,
+       7,179 registers. The worst path still runs from the read data port to
+       the adder. The worst path of the core, from the registered h select
+       to h + K + W, has 14 ps.
    * - ``make test-alu LONG=1``
      - 2597 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5

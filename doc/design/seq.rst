@@ -154,7 +154,8 @@ rows      4      array rows (``uc_len_e``)
 a b c d   4x16   operands
 imm       13     immediate, jump condition value or status
 aux       8      class-specific bits (counter and source, width and position
-                 selects, modulus entry and train continuation, length kind)
+                 selects, top bits of a hash byte count, modulus entry and
+                 train continuation, length kind)
 target    11     jump target
 ========  =====  ============================================================
 
@@ -233,6 +234,34 @@ EBITS      8E + 1, bits of the digest plus one
 Here s is the working length, 2s + 6 - e = o x 2^v with o odd, and e is s
 until LDSEFF or SETS sets it. The window counts use a reciprocal multiply
 that is exact for every count below 2^13.
+
+Hash instructions
+-----------------
+
+A hash is issued on the ALU lane as up to two HSEG instructions and one
+HASH (ALU lane document, section Hash instructions). HSEG names a segment in
+A with its word count in ``len`` (1 to 15 words). HASH names the message in
+C and the digest register in D, and takes its message byte count m from
+``imm`` and aux bits 6:5, so m = 8192 x aux[6:5] + ``imm``, which may be 0 to
+16,384. The decode passes aux[6:5] to the lane in the low bits of the word
+count. The fields are listed below.
+
+============  ============  ===================================================
+Instruction   Operands      Fields
+============  ============  ===================================================
+BSWAP         A, D          ``len``, as COPY
+HSEG          A             ``len``, words of the segment
+HASH          C, D          ``imm`` = m mod 8192, aux[6:5] = floor(m / 8192)
+============  ============  ===================================================
+
+The scoreboard holds HSEG until A is complete and HASH until C is complete
+and D is free, and marks A and C as read by the lane. The lane stays busy
+from the first HSEG until HASH has written the digest, so these marks stay
+until the hash has read its words. The digest counts as eight ALU writes to
+D. A hash's cycle count depends only on its segment word counts and m. A
+program must not place an instruction that waits for the lane to be quiet
+between an HSEG and its HASH, because the lane is not quiet while a
+segment is queued.
 
 An ALU instruction may take its EXT width from w and its immediate from the
 bit position. An array instruction with the train bit set is collected, and the
@@ -397,11 +426,13 @@ Writer                                         Target (words written)
 =============================================  ==============================
 MM, MMX                                        s + 3
 MUL                                            rows + words
-COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND     words
+COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND,    words
+BSWAP
 SUBADD, MODSUB, HALVE, CSUB                    2 x words
 MODADD, MODDBL                                 3 x words
 N0                                             2
-CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
+HASH                                           8
+CMPLT, ISZERO, BIT, EXT, BITLEN, HSEG, MLOAD   none
 =============================================  ==============================
 
 An instruction issues when each source register is complete and its
@@ -1232,6 +1263,10 @@ both window values. The immediate of XCONST is the name of a constant of the
 ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``ORDER_CURVE``, ``ORDER_TWIST``, ``SCALAR_MASK``, ``SCALAR_TOP``,
 ``U_MASK``).
+A hash is written ``hseg a=PREFIX len=4`` and ``hash c=MSG d=DIGEST
+bytes=N``. The assembler refuses a count above 16,384, a segment length
+other than 1 to 15 words and a hash without C. The schedule gives HSEG one
+read cycle and HASH 29 + 83 cycles per block of its padded input.
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
 

@@ -23,7 +23,7 @@ SHA_GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: test-sha512-gate
 test-sha512-gate: SIM_FLAGS = $(GATE_SIM_FLAGS)
 test-sha512-gate:
-	@test -f $(SHA_NETLIST) || { echo "no netlist $(SHA_NETLIST), run make synth-unit SYN_UNIT=ipk_sha512 RTL_LIST=rtl/ipk_sha512.f first"; exit 1; }
+	@test -f $(SHA_NETLIST) || { echo "no netlist $(SHA_NETLIST), run make synth-unit SYN_UNIT=ipk_sha512 first"; exit 1; }
 	mkdir -p $(BUILD)/sha512_gate
 	$(PYTHON) dv/sha512/gen_vectors.py --seed $(SHA_SEED) --fixture $(SHA_FIXTURE) \
 	  --out $(BUILD)/sha512_gate/vectors.txt
