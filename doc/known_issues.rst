@@ -178,17 +178,13 @@ The features below are specified but not built.
        specified (Interface Specification, section Ed25519 job types), and the
        reference model computes both job types. The engine checks their
        descriptors and answers UNSUPPORTED (``ed25519_formats`` of ``make
-       test-top``). The hash core ``ipk_sha512`` is built and tested alone
-       (``make test-sha512``, SHA-512 Core document), but no ALU lane holds it
-       yet, and the stream packing mode of the DMA, BSWAP, the message region,
-       the Ed25519 slot type and the programs are not built.
-   * - ``ipk_sha512`` in the whole design
-     - The core has its own file list, ``rtl/ipk_sha512.f``, because no unit
-       instantiates it yet and lint of the top would report its packages'
-       parameters as unused. ``make lint``, ``make elab``, ``make synth`` and
-       ``make pnr`` therefore do not cover it. It was linted, elaborated,
-       synthesized, laid out and proved equal alone, with ``RTL_LIST``
-       naming that list.
+       test-top``). Each ALU lane holds the hash core ``ipk_sha512`` and
+       runs BSWAP and the hash instructions (ALU Lane document, section Hash
+       instructions), but the stream packing mode of the DMA, the message
+       region, the Ed25519 slot type and the programs are not built. The
+       sequencer has no source for a hash byte count from the job's E, whose
+       job parameter holds 10 bits, so HASH takes its count from the
+       instruction alone.
 
 Weaknesses
 ----------

@@ -965,7 +965,7 @@ core run back to back and the two cores run at once.
        idle low in reset, then a hash offered in the first cycle after reset
 
 ``make test-sha512-gate`` runs the same cases on the netlist of ``make
-synth-unit SYN_UNIT=ipk_sha512 RTL_LIST=rtl/ipk_sha512.f``, whose registers
+synth-unit SYN_UNIT=ipk_sha512``, whose registers
 start unknown. It needs that netlist, so it is not part of ``make test``.
 
 Cover points
