@@ -5,7 +5,7 @@
 """Write the ALU lane bench's vector file.
 
 Expected results are computed here with Python integers from the operation
-definitions. Expected cycle counts come from the lane's published formula,
+definitions, and digests with hashlib. Expected cycle counts come from the lane's published formula,
 and register start banks are chosen so that the lane's own accesses never
 meet in a bank, which is the condition under which the formula holds.
 """
