@@ -482,38 +482,41 @@ module ipk_alu
   // ---------------------------------------------------------------------------
   // Hash segments
   // ---------------------------------------------------------------------------
+  // HSEG shifts its segment in, newest in entry 0, and HASH takes the number
+  // of newest entries that it names. An entry left by a job cut between
+  // HSEG and HASH is therefore never taken by a later HASH.
   typedef logic [HASH_SEG_COUNT_W-1:0] seg_count_t;
 
-  seg_count_t                     seg_count_r;
   opaddr_t    [HASH_SEGMENTS-1:0] seg_base_r;
   seg_words_t [HASH_SEGMENTS-1:0] seg_words_r;
+  seg_count_t                     hash_segs;
   logic                           sha_cmd_ready;
   logic                           sha_cmd_fire;
 
   assign sha_cmd_fire = hash_cmd_r && sha_cmd_ready;
+  assign hash_segs    = op_r.words[HASH_BYTES_HI_W+:HASH_SEG_COUNT_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seg_count_r <= '0;
-      hash_cmd_r  <= 1'b0;
-    end else begin
-      if (seg_op_r) begin
-        seg_count_r <= seg_count_r + 1'b1;
-      end else if (sha_cmd_fire) begin
-        seg_count_r <= '0;
-      end
-      if (take_op && next_valid && next_op.op == ALU_HASH) begin
-        hash_cmd_r <= 1'b1;
-      end else if (sha_cmd_fire) begin
-        hash_cmd_r <= 1'b0;
-      end
+      hash_cmd_r <= 1'b0;
+    end else if (take_op && next_valid && next_op.op == ALU_HASH) begin
+      hash_cmd_r <= 1'b1;
+    end else if (sha_cmd_fire) begin
+      hash_cmd_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_words_r <= '0;
+    end else if (seg_op_r) begin
+      seg_words_r <= {seg_words_r[0], seg_words_t'(op_r.words)};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (seg_op_r) begin
-      seg_base_r[seg_count_r[0]]  <= op_r.a_base;
-      seg_words_r[seg_count_r[0]] <= seg_words_t'(op_r.words);
+      seg_base_r <= {seg_base_r[0], op_r.a_base};
     end
   end
 
@@ -535,11 +538,14 @@ module ipk_alu
 
   always_comb begin
     sha_cmd = '0;
-    for (int index = 0; index < HASH_SEGMENTS; index++) begin
-      sha_cmd.seg[index].base = seg_base_r[index];
-      if (seg_count_r > seg_count_t'(index)) begin
-        sha_cmd.seg[index].words = seg_words_r[index];
-      end
+    if (hash_segs == seg_count_t'(HASH_SEGMENTS)) begin
+      sha_cmd.seg[0].base  = seg_base_r[1];
+      sha_cmd.seg[0].words = seg_words_r[1];
+      sha_cmd.seg[1].base  = seg_base_r[0];
+      sha_cmd.seg[1].words = seg_words_r[0];
+    end else if (hash_segs != '0) begin
+      sha_cmd.seg[0].base  = seg_base_r[0];
+      sha_cmd.seg[0].words = seg_words_r[0];
     end
     sha_cmd.msg_base  = op_r.c_base;
     sha_cmd.msg_bytes = {op_r.words[HASH_BYTES_HI_W-1:0], op_r.imm};
@@ -623,9 +629,7 @@ module ipk_alu
     end
   end
 
-  // Queued segments keep the lane busy, so the sequencer holds their
-  // registers until HASH has read them.
-  assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0 && seg_count_r == '0;
+  assign o_idle = i_rst_n && !op_valid_r && !pend_valid_r && inflight_r == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -645,9 +649,28 @@ module ipk_alu
       issue_fire && i_issue.op == ALU_HSEG |->
       i_issue.words <= wcount_t'((1 << SHA_SEG_WORDS_W) - 1));
 
-  hash_segments_at_most_two :
+  // HSEG instructions since the last HASH, saturated at two
+  seg_count_t seg_queued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_queued_r <= '0;
+    end else if (sha_cmd_fire) begin
+      seg_queued_r <= '0;
+    end else if (seg_op_r && seg_queued_r != seg_count_t'(HASH_SEGMENTS)) begin
+      seg_queued_r <= seg_queued_r + 1'b1;
+    end
+  end
+
+  hash_segments_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seg_op_r |-> seg_count_r < seg_count_t'(HASH_SEGMENTS));
+      hash_cmd_r |-> hash_segs <= seg_queued_r);
+
+  hash_segments_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hash_cmd_r && hash_segs != '0 |->
+      op_r.a_base == sha_cmd.seg[0].base &&
+      (hash_segs != seg_count_t'(HASH_SEGMENTS) || op_r.b_base == sha_cmd.seg[1].base));
 
   hash_message_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -117,9 +117,12 @@ module ipk_seq_decode
     o_issue.rows = length_words(i_instr.rows, i_instr.imm[WCOUNT_W-1:0], i_s, i_h, i_s_eff, i_ew,
                                 i_xw);
 
-    // HASH carries the top bits of its message byte count in the word count
+    // HASH carries the number of its segments, which it names in A and B,
+    // and the top bits of its message byte count in the word count.
     if (i_instr.cls == UC_ALU && alu_op_e'(i_instr.op) == ALU_HASH) begin
-      o_issue.words = wcount_t'(i_instr.aux[AUX_HASH_BYTES_LSB+:AUX_HASH_BYTES_W]);
+      o_issue.words = wcount_t'({
+        2'(i_instr.a.used) + 2'(i_instr.b.used), i_instr.aux[AUX_HASH_BYTES_LSB+:AUX_HASH_BYTES_W]
+      });
     end
 
     // Second window value, for two tables read side by side
