@@ -297,6 +297,29 @@ def operand(prog, text, scope=""):
     raise AsmError(f"unknown register {text}")
 
 
+def hash_segments(prog, ins):
+    """The hseg instructions just before a hash, oldest first."""
+    position = next(index for index, other in enumerate(prog.instrs) if other is ins)
+    segments = []
+    while position > 0 and prog.instrs[position - 1]["mnem"] == "hseg":
+        position -= 1
+        segments.insert(0, prog.instrs[position])
+    if len(segments) > HASH_SEGMENTS:
+        raise AsmError(f"at most {HASH_SEGMENTS} hseg before a hash")
+    targets = set(prog.labels.values())
+    if any(index in targets for index in range(position + 1, position + len(segments) + 1)):
+        raise AsmError("a label separates a hash from its hseg")
+    return segments
+
+
+def check_hash_groups(prog):
+    """Every hseg is followed by another hseg or by its hash."""
+    for ins, following in zip(prog.instrs, prog.instrs[1:] + [None]):
+        if ins["mnem"] == "hseg" and (following is None
+                                      or following["mnem"] not in ("hseg", "hash")):
+            raise AsmError(f"{ins['file']}:{ins['line']}: hseg not followed by its hash")
+
+
 def length(text):
     if text in LEN:
         return LEN[text], 0
@@ -387,8 +410,15 @@ def decode(prog, ins):
                 raise AsmError("hseg needs a=")
             if fields["len"] == LEN_IMM and not 1 <= fields["imm"] <= HASH_SEG_WORDS_MAX:
                 raise AsmError(f"a hash segment has 1 to {HASH_SEG_WORDS_MAX} words")
-        if mnem == "hash" and "c" not in ops:
-            raise AsmError("hash needs c=, the message")
+        if mnem == "hash":
+            if "c" not in ops:
+                raise AsmError("hash needs c=, the message")
+            if "a" in ops or "b" in ops:
+                raise AsmError("hash names its segments by the hseg before it")
+            # The segments go into A and B as well, so that the scoreboard
+            # holds them until the hash has read them
+            for key, segment in zip("ab", hash_segments(prog, ins)):
+                ops[key] = segment["ops"]["a"]
     elif mnem in MONT_OPS:
         fields["cls"] = CLS["mont"]
         fields["op"] = MONT_OPS[mnem]
@@ -950,7 +980,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
     alu_start = 0        # first read of the last ALU operation
     alu_reads = 0
     alu_idle = 0
-    hash_segments = []   # words of each HSEG since the last HASH
+    segment_words = []   # words of each HSEG since the last HASH
     win = 4
     counters = [0] * 4
     stack = []
@@ -1050,11 +1080,13 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                     alu_read.update(register_ids(prog, ops[key]))
             start = max(issue + 1, alu_start + alu_reads)
             if mnem == "hseg":
-                hash_segments.append(words)
+                segment_words.append(words)
             if mnem == "hash":
                 count = fields["imm"] | (fields["aux"] >> AUX_HASH_BYTES_LSB) << 13
-                reads, last, idle = hash_timing(sum(hash_segments), count)
-                hash_segments = []
+                named = ("a" in ops) + ("b" in ops)
+                reads, last, idle = hash_timing(sum(segment_words[-named:] if named else []),
+                                                count)
+                segment_words = []
             else:
                 reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
@@ -1474,6 +1506,7 @@ def assemble(sources):
             raise AsmError(f"{ins['file']}:{ins['line']}: {error}") from error
     if len(prog.instrs) > (1 << UC_AW):
         raise AsmError("program does not fit the ROM")
+    check_hash_groups(prog)
     check_register_limits(prog)
     check_loads(prog)
     allocate_banks(prog)
