@@ -768,15 +768,18 @@ class HashPlan:
         self.name = name
         self.steps = []
 
-    def add(self, op, **fields):
+    def add(self, op, named=None, **fields):
+        """A HASH takes the newest named segments, by default all since the last HASH."""
         step = dict(op=op, **fields)
         if op == "HASH":
-            step["segments"] = []
+            queued = []
             for earlier in reversed(self.steps):
                 if earlier["op"] == "HASH":
                     break
                 if earlier["op"] == "HSEG":
-                    step["segments"].insert(0, earlier["words"])
+                    queued.insert(0, earlier["words"])
+            step["named"] = min(len(queued), 2) if named is None else named
+            step["segments"] = queued[len(queued) - step["named"]:]
         self.steps.append(step)
 
 
@@ -844,7 +847,7 @@ def place_plan(rng, plan):
             if step["op"] == "HSEG":
                 pending.append(bases["A"])
             elif step["op"] == "HASH":
-                bases["segs"] = pending
+                bases["segs"] = pending[len(pending) - step["named"]:]
                 pending = []
 
         used = {}
@@ -869,6 +872,8 @@ def emit_plan(out, rng, plan):
     out.lines.append(f"seq {plan.name} {len(plan.steps)} {sequence_cycles(plan_timing(plan))}")
     segment_data = []
     for index, (step, bases) in enumerate(zip(plan.steps, placed)):
+        if step["op"] == "HASH":
+            segment_data = segment_data[len(segment_data) - step["named"]:]
         op = step["op"]
         name = f"{plan.name}_{index}_{op.lower()}"
         if op == "HSEG":
@@ -892,8 +897,10 @@ def emit_plan(out, rng, plan):
                                     + message).digest()
             segment_data = []
             c_base, d_base = bases["C"], bases["D"]
-            out.lines.append(f"case {name} {CODES[op]} {count >> 13} 0 0 {c_base} {d_base} "
-                             f"{count & 0x1FFF} 0 {flag} 0 0")
+            named = (bases["segs"] + [0, 0])[:2]
+            words = (step["named"] << 2) | (count >> 13)
+            out.lines.append(f"case {name} {CODES[op]} {words} {named[0]} {named[1]} {c_base} "
+                             f"{d_base} {count & 0x1FFF} 0 {flag} 0 0")
             for j, word in enumerate(msg_words):
                 out.load(c_base + j, [word])
             image = {d_base + j: rng.getrandbits(WORD) for j in range(-1, 9)}
@@ -983,6 +990,16 @@ def hash_cases(out, rng, long):
                 plan.add(op, bytes=size)
             else:
                 plan.add(op, words=size)
+        emit_plan(out, rng, plan)
+
+    # Segments left queued, as by a job cut between HSEG and HASH, which the
+    # next HASH must not take unless it names them
+    for number, (queued, named, count) in enumerate(((3, 2, 40), (1, 0, 24), (2, 1, 129),
+                                                      (3, 0, 0))):
+        plan = HashPlan(f"hashstale{number}")
+        for index in range(queued):
+            plan.add("HSEG", words=3 + index)
+        plan.add("HASH", named=named, bytes=count)
         emit_plan(out, rng, plan)
 
 

@@ -839,19 +839,24 @@ module tb_alu;
   // ---------------------------------------------------------------------------
   // A hash of two segments and 1,000 message bytes is cut by reset in its
   // second block. An HSEG offered in the first cycle after reset must be
-  // taken, and the HASH after it must see only that segment and leave the
-  // digest of the cleared words. The cut hash must write nothing.
+  // taken, and the HASH after it, which names one segment, must leave the
+  // digest of that segment and the message, both cleared by the sweep. The
+  // cut hash must write nothing.
   localparam opaddr_t CUT_DIGEST = 12'd600;
   localparam opaddr_t NEW_DIGEST = 12'd700;
 
+  // HSEG takes words and A. HASH takes the number of segments it names in
+  // words 3:2, their bases in A and B, and its byte count.
   function automatic alu_issue_t hash_op(input alu_op_e code, input int unsigned words,
-                                         input opaddr_t a_base, input opaddr_t c_base,
-                                         input opaddr_t d_base, input int unsigned count);
+                                         input opaddr_t a_base, input opaddr_t b_base,
+                                         input opaddr_t c_base, input opaddr_t d_base,
+                                         input int unsigned count);
     alu_issue_t op;
     op        = '0;
     op.op     = code;
-    op.words  = wcount_t'(code == ALU_HASH ? count >> 13 : words);
+    op.words  = wcount_t'(code == ALU_HASH ? (words << 2) | (count >> 13) : words);
     op.a_base = a_base;
+    op.b_base = b_base;
     op.c_base = c_base;
     op.d_base = d_base;
     op.imm    = 13'(code == ALU_HASH ? count : 0);
@@ -867,9 +872,9 @@ module tb_alu;
     write_low     = '0;
     write_high    = '1;
     watch_writes  = 1'b1;
-    alu_issue(hash_op(ALU_HSEG, 4, 12'd100, '0, '0, 0));
-    alu_issue(hash_op(ALU_HSEG, 4, 12'd200, '0, '0, 0));
-    alu_issue(hash_op(ALU_HASH, 0, '0, 12'd1000, CUT_DIGEST, 1000));
+    alu_issue(hash_op(ALU_HSEG, 4, 12'd100, '0, '0, '0, 0));
+    alu_issue(hash_op(ALU_HSEG, 4, 12'd200, '0, '0, '0, 0));
+    alu_issue(hash_op(ALU_HASH, 2, 12'd100, 12'd200, 12'd1000, CUT_DIGEST, 1000));
     repeat (200) @(posedge clk);
     check(!idle, "reset_mid_hash", "hash ended before the reset");
     @(negedge clk);
@@ -887,13 +892,13 @@ module tb_alu;
     @(negedge clk);
     rst_n       = 1'b1;
     issue_valid = 1'b1;
-    issue       = hash_op(ALU_HSEG, 2, 12'd300, '0, '0, 0);
+    issue       = hash_op(ALU_HSEG, 2, 12'd300, '0, '0, '0, 0);
     @(posedge clk);
     check(issue_ready, "reset_mid_hash", "HSEG not taken in the first cycle after reset");
     @(negedge clk);
     issue_valid = 1'b0;
     issue       = '0;
-    alu_issue(hash_op(ALU_HASH, 0, '0, 12'd400, NEW_DIGEST, 20));
+    alu_issue(hash_op(ALU_HASH, 1, 12'd300, '0, 12'd400, NEW_DIGEST, 20));
     alu_wait_idle(cycles);
     watch_writes = 1'b0;
     check(!clear_busy, "reset_mid_hash", "hash finished before the sweep");
