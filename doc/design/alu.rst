@@ -99,8 +99,7 @@ Arrays are packed.
    * - ``o_idle``
      - out
      - 1
-     - no operation held or in flight, every write done, no hash segment
-       queued
+     - no operation held or in flight, every write done
    * - ``o_flag``
      - out
      - 1
@@ -268,11 +267,11 @@ Values have ``words`` words, and results are taken modulo 2^(64·words).
      - D = A, bytes reversed
      - unchanged
    * - HSEG
-     - none, queues words 0 to ``words`` − 1 of A for the next HASH
+     - none, queues words 0 to ``words`` − 1 of A as a hash segment
      - none
      - unchanged
    * - HASH
-     - D[7:0] = SHA-512 of the queued segments and the first m bytes at C
+     - D[7:0] = SHA-512 of the segments it names and the first m bytes at C
      - runs the hash core
      - unchanged
 
@@ -337,27 +336,39 @@ Hash instructions
 =================
 
 A hash is issued as up to two HSEG instructions followed by one HASH. Each
-HSEG queues A and ``words`` (1 to 15) as the next segment, in one read
-stage cycle and without a memory access. HASH hands the queued segments, the
-message at C, its byte count m and the destination D to the core, clears
-the queue, and holds the read stage until the core is idle again. Its byte
-count is ``imm`` with bits 1:0 of ``words`` above it, so m = 8192 ×
-``words`` [1:0] + ``imm``, which may be 0 to 16,384. The core forms the
-padding and the length from the segment word counts and m (SHA-512 Core
-document, section Input stream), so the cycle count depends on these
-lengths alone.
+HSEG shifts A and ``words`` (1 to 15) into a queue of two segments, in one
+read stage cycle and without a memory access. HASH names how many of the
+newest queued segments it takes (0, 1 or 2), hands them with the message at
+C, its byte count m and the destination D to the core, and holds the read
+stage until the core is idle again. The fields of HASH are listed below.
+
+==================  ==========================================================
+Field               Use
+==================  ==========================================================
+``words`` [3:2]     segments taken, the older first when there are two
+``words`` [1:0]     bits 14:13 of m
+``imm``             bits 12:0 of m, so m = 8192 × ``words`` [1:0] + ``imm``,
+                    which may be 0 to 16,384
+A, B                bases of the segments taken, as the HSEG gave them
+C                   first word of the message
+D                   first word of the digest register
+==================  ==========================================================
+
+The core forms the padding and the length from the segment word counts and
+m (SHA-512 Core document, section Input stream), so the cycle count depends
+on these lengths alone. A and B serve the sequencer's scoreboard, which then
+holds the segment registers until the hash has read them, and the lane
+asserts that they equal the queued bases. A segment that no HASH names stays
+in the queue until two more HSEG instructions push it out, so an HSEG left
+by a job that ends between HSEG and HASH is never hashed by the next job.
 
 The bytes are hashed in stream order. Segment words and message words are
 big-endian, so the first byte of each is the most significant byte of its
 first word. The core never reads past the word that holds byte m − 1 of the
-message, and it ignores the bytes of that word beyond it.
-
-The lane reports busy while a segment is queued, so the sequencer keeps an
-HSEG source marked as read until HASH has run. HSEG and HASH must therefore
-follow each other without an instruction between them that waits for the
-lane to be quiet. A third HSEG before HASH, or an HSEG of more than 15 words,
-is asserted against. The digest is written by the core after every source
-word is read, so D may overlap any source.
+message, and it ignores the bytes of that word beyond it. An HSEG of more
+than 15 words, and a HASH that names more segments than were queued since
+the last HASH, are asserted against. The digest is written by the core after
+every source word is read, so D may overlap any source.
 
 BSWAP is a one-pass operation like COPY. It turns the stream words of a
 little-endian integer of 32 or 64 bytes into the integer's words and back.
@@ -511,11 +522,15 @@ The cases are listed below.
    * - Hashes back to back
      - six sequences of hashes, HSEG, BSWAP and COPY issued without waiting,
        two hashes in a row among them, total cycle count checked
+   * - Segments left queued
+     - three HSEG before a HASH that takes the newest two, and HASH
+       instructions that take fewer segments than were queued
    * - Reset in mid-hash
      - a hash of two segments and 1,000 bytes cut by reset in its second
        block. The cut hash must write nothing, an HSEG offered in the first
-       cycle after reset must be taken, and the HASH after it must hash that
-       segment alone. A timed hash follows
+       cycle after reset must be taken, and the HASH after it, which names
+       one segment, must hash that segment and the message, both cleared by
+       the reset. A timed hash follows
    * - Stalls
      - array reads and writes driven onto the lane's banks, dense
        pseudo-random array traffic for every operation, the banks of D held

@@ -243,25 +243,28 @@ HASH (ALU lane document, section Hash instructions). HSEG names a segment in
 A with its word count in ``len`` (1 to 15 words). HASH names the message in
 C and the digest register in D, and takes its message byte count m from
 ``imm`` and aux bits 6:5, so m = 8192 x aux[6:5] + ``imm``, which may be 0 to
-16,384. The decode passes aux[6:5] to the lane in the low bits of the word
-count. The fields are listed below.
+16,384. The assembler copies the A operands of the HSEG instructions just
+before a HASH into its A and B operands. The decode gives the lane the
+number of these operands that are used and aux[6:5] in the word count. The
+fields are listed below.
 
 ============  ============  ===================================================
 Instruction   Operands      Fields
 ============  ============  ===================================================
 BSWAP         A, D          ``len``, as COPY
 HSEG          A             ``len``, words of the segment
-HASH          C, D          ``imm`` = m mod 8192, aux[6:5] = floor(m / 8192)
+HASH          A, B, C, D    ``imm`` = m mod 8192, aux[6:5] = floor(m / 8192),
+                            A and B filled by the assembler
 ============  ============  ===================================================
 
-The scoreboard holds HSEG until A is complete and HASH until C is complete
-and D is free, and marks A and C as read by the lane. The lane stays busy
-from the first HSEG until HASH has written the digest, so these marks stay
-until the hash has read its words. The digest counts as eight ALU writes to
-D. A hash's cycle count depends only on its segment word counts and m. A
-program must not place an instruction that waits for the lane to be quiet
-between an HSEG and its HASH, because the lane is not quiet while a
-segment is queued.
+The scoreboard holds HSEG until A is complete and HASH until A, B and C are
+complete and D is free. HASH marks A, B and C as read by the lane, and the
+lane stays busy until the digest is written, so no array train writes a
+segment or the message before the core has read it. The digest counts as
+eight ALU writes to D. A hash's cycle count depends only on its segment
+word counts and m. The lane does not hold a queued segment busy, so an
+abort between HSEG and HASH completes, and the next job's HASH takes only
+the segments it names.
 
 An ALU instruction may take its EXT width from w and its immediate from the
 bit position. An array instruction with the train bit set is collected, and the
@@ -1265,7 +1268,9 @@ ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``U_MASK``).
 A hash is written ``hseg a=PREFIX len=4`` and ``hash c=MSG d=DIGEST
 bytes=N``. The assembler refuses a count above 16,384, a segment length
-other than 1 to 15 words and a hash without C. The schedule gives HSEG one
+other than 1 to 15 words, a hash without C or with its own A or B, an HSEG
+that is not followed by another HSEG or a HASH, a third HSEG and a label
+between an HSEG and its HASH. The schedule gives HSEG one
 read cycle and HASH 29 + 83 cycles per block of its padded input.
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
