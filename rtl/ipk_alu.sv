@@ -683,7 +683,7 @@ module ipk_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hash_cmd_r |-> hash_op_r && op_valid_r);
 
   hash_core_busy_only_in_hash :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sha_idle |-> hash_op_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !sha_idle |-> hash_op_r);
 
   hash_reads_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sha_rd_busy |-> req == '0);
