@@ -556,13 +556,23 @@ layout were made before the hash core and BSWAP joined the lane.
    * - Run
      - Result
    * - ``make test-alu``
-     - 1918 cases passed, 0 failed, of which 50 are BSWAP cases, 80 hash
+     - 1922 cases passed, 0 failed, of which 50 are BSWAP cases, 84 hash
        sequences and the reset in mid-hash
+   * - ``make test-alu`` under Verilator 5.052 with assertions and coverage,
+       as the coverage set runs it
+     - 1922 cases passed, 0 failed, every line and branch of ``ipk_alu`` and
+       ``ipk_alu_exec`` reached
+   * - ``make test-seq-core-1``, both lanes with their cores in the
+       sequencer's core bench
+     - 723 checks passed, 0 failed, every pair with equal counts
    * - ``make synth-unit SYN_UNIT=ipk_alu``, slow corner, with the hash core
-     - 2.78 ns met with 12 ps of slack by the layout estimate, 30,563 cells,
-       7,179 registers. The worst path still runs from the read data port to
-       the adder. The worst path of the core, from the registered h select
-       to h + K + W, has 14 ps.
+     - 2.78 ns met with 5 ps of slack by the layout estimate, 30,579 cells,
+       7,177 registers. The worst path runs from ``i_rst_n`` to
+       ``o_issue_ready`` between the port budgets, the next from the write
+       and read grants and the read data to the add stage (9 to 13 ps), and
+       the worst path of the core, through the round, has 22 ps.
+   * - ``make eq-unit EQ_UNIT=ipk_alu``, with the hash core
+     - synthesized and routed netlists equal to the RTL
    * - ``make test-alu LONG=1``
      - 2597 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
@@ -579,9 +589,10 @@ layout were made before the hash core and BSWAP joined the lane.
        slow corner
      - 2.78 ns met, and 2.4 ns met as well, by the layout estimate
 
-Before the doubling chains, the lane alone was laid out by ``make pnr-unit
-PNR_UNIT=ipk_alu`` with 188.9 ps of setup slack and 4.7 ps of hold slack over
-both corners and no violation, and ``make eq-unit EQ_UNIT=ipk_alu`` proved its
-synthesized and routed netlists equal to the RTL. Neither was run again. No
-formal proof covers the lane.
+With the hash core, the lane alone was laid out by ``make pnr-unit
+PNR_UNIT=ipk_alu`` with 39,497 cells, every net routed and no router DRC
+violation. Setup slack is 220.8 ps at the slow corner and 367.8 ps at the
+fast one, and hold slack 43.7 ps and 22.4 ps. Before the doubling chains the
+layout had 188.9 ps of setup slack and 4.7 ps of hold slack. No formal proof
+covers the lane.
 
