@@ -55,9 +55,16 @@ SETS_ARG = {"full": 0, "half": 1}
 ALU_OPS = {"copy": 0, "setw": 1, "add": 2, "sub": 3, "subadd": 4,
            "modadd": 5, "modsub": 6, "moddbl": 7, "halve": 8, "csub": 9,
            "cmplt": 10, "iszero": 11, "bit": 12, "ext": 13, "bitlen": 14,
-           "n0": 15, "sel": 16, "dblstep": 17, "dblend": 18,
+           "n0": 15, "sel": 16, "dblstep": 17, "dblend": 18, "bswap": 19,
+           "hseg": 20, "hash": 21,
            "and": 27, "or": 28, "xor": 29, "xconst": 30}
-ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen"}
+ALU_NO_DEST = {"cmplt", "iszero", "bit", "ext", "bitlen", "hseg"}
+
+# Hash instructions: HASH carries its message byte count in imm and aux 6:5
+HASH_BYTES_MAX = 16384
+HASH_SEG_WORDS_MAX = 15
+HASH_SEGMENTS = 2
+AUX_HASH_BYTES_LSB = 5
 
 MONT_OPS = {"mm": 0, "mmx": 1, "mul": 2, "mload": 3}
 SYS_OPS = {"load": 0, "key": 1, "rand": 2, "exec": 3, "store": 4, "end": 5,
@@ -291,6 +298,29 @@ def operand(prog, text, scope=""):
     raise AsmError(f"unknown register {text}")
 
 
+def hash_segments(prog, ins):
+    """The hseg instructions just before a hash, oldest first."""
+    position = next(index for index, other in enumerate(prog.instrs) if other is ins)
+    segments = []
+    while position > 0 and prog.instrs[position - 1]["mnem"] == "hseg":
+        position -= 1
+        segments.insert(0, prog.instrs[position])
+    if len(segments) > HASH_SEGMENTS:
+        raise AsmError(f"at most {HASH_SEGMENTS} hseg before a hash")
+    targets = set(prog.labels.values())
+    if any(index in targets for index in range(position + 1, position + len(segments) + 1)):
+        raise AsmError("a label separates a hash from its hseg")
+    return segments
+
+
+def check_hash_groups(prog):
+    """Every hseg is followed by another hseg or by its hash."""
+    for ins, following in zip(prog.instrs, prog.instrs[1:] + [None]):
+        if ins["mnem"] == "hseg" and (following is None
+                                      or following["mnem"] not in ("hseg", "hash")):
+            raise AsmError(f"{ins['file']}:{ins['line']}: hseg not followed by its hash")
+
+
 def length(text):
     if text in LEN:
         return LEN[text], 0
@@ -353,6 +383,16 @@ def decode(prog, ins):
             aux |= 1
         elif "width" in keyed:
             raise AsmError("width must be win")
+        if mnem == "hash":
+            if "imm" in keyed or "len" in keyed:
+                raise AsmError("hash takes its length from bytes=")
+            count = number(keyed.get("bytes", "0"))
+            if not 0 <= count <= HASH_BYTES_MAX:
+                raise AsmError(f"hash of {count} bytes, at most {HASH_BYTES_MAX}")
+            fields["imm"] = count & 0x1FFF
+            aux |= (count >> 13) << AUX_HASH_BYTES_LSB
+        elif "bytes" in keyed:
+            raise AsmError("bytes= is for hash only")
         if keyed.get("imm") == "pos":
             aux |= 2
         elif "imm" in keyed:
@@ -366,6 +406,20 @@ def decode(prog, ins):
                 ops[key] = operand(prog, keyed[key], ins["scope"])
         if mnem not in ALU_NO_DEST and "d" not in ops:
             raise AsmError(f"{mnem} needs d=")
+        if mnem == "hseg":
+            if "a" not in ops:
+                raise AsmError("hseg needs a=")
+            if fields["len"] == LEN_IMM and not 1 <= fields["imm"] <= HASH_SEG_WORDS_MAX:
+                raise AsmError(f"a hash segment has 1 to {HASH_SEG_WORDS_MAX} words")
+        if mnem == "hash":
+            if "c" not in ops:
+                raise AsmError("hash needs c=, the message")
+            if "a" in ops or "b" in ops:
+                raise AsmError("hash names its segments by the hseg before it")
+            # The segments go into A and B as well, so that the scoreboard
+            # holds them until the hash has read them
+            for key, segment in zip("ab", hash_segments(prog, ins)):
+                ops[key] = segment["ops"]["a"]
     elif mnem in MONT_OPS:
         fields["cls"] = CLS["mont"]
         fields["op"] = MONT_OPS[mnem]
@@ -881,10 +935,18 @@ def check_lanes(prog, train, placed, words, size, chain):
                         f"{second[4]}")
 
 
+def hash_timing(seg_words, msg_bytes):
+    """Read cycles, last digest write and idle offset of HASH, for its blocks."""
+    blocks = (8 * seg_words + msg_bytes + 144) // 128
+    return 29 + 83 * blocks, 27 + 83 * blocks, 29 + 83 * blocks
+
+
 def alu_timing(mnem, words):
     """Return (read cycles R, offset of the last final write, idle offset)."""
     if mnem == "n0":
         return 38, 37, 38
+    if mnem == "hseg":
+        return 1, 0, 1
     beats = -(-words // 2)
     passes = ALU_PASSES.get(mnem, 1)
     spacing = 5 if beats == 1 else max(beats, 6)
@@ -919,6 +981,7 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
     alu_start = 0        # first read of the last ALU operation
     alu_reads = 0
     alu_idle = 0
+    segment_words = []   # words of each HSEG since the last HASH
     win = 4
     counters = [0] * 4
     stack = []
@@ -1017,7 +1080,16 @@ def schedule(prog, opcode, s, e_bytes, error=False, flags=0, slot_type=0,
                 if key in ops:
                     alu_read.update(register_ids(prog, ops[key]))
             start = max(issue + 1, alu_start + alu_reads)
-            reads, last, idle = alu_timing(mnem, words)
+            if mnem == "hseg":
+                segment_words.append(words)
+            if mnem == "hash":
+                count = fields["imm"] | (fields["aux"] >> AUX_HASH_BYTES_LSB) << 13
+                named = ("a" in ops) + ("b" in ops)
+                reads, last, idle = hash_timing(sum(segment_words[-named:] if named else []),
+                                                count)
+                segment_words = []
+            else:
+                reads, last, idle = alu_timing(mnem, words)
             alu_start, alu_reads, alu_idle = start, reads, start + idle
             if "d" in ops:
                 alu_written.add(ops["d"][1])
@@ -1435,6 +1507,7 @@ def assemble(sources):
             raise AsmError(f"{ins['file']}:{ins['line']}: {error}") from error
     if len(prog.instrs) > (1 << UC_AW):
         raise AsmError("program does not fit the ROM")
+    check_hash_groups(prog)
     check_register_limits(prog)
     check_loads(prog)
     allocate_banks(prog)

@@ -154,7 +154,8 @@ rows      4      array rows (``uc_len_e``)
 a b c d   4x16   operands
 imm       13     immediate, jump condition value or status
 aux       8      class-specific bits (counter and source, width and position
-                 selects, modulus entry and train continuation, length kind)
+                 selects, top bits of a hash byte count, modulus entry and
+                 train continuation, length kind)
 target    11     jump target
 ========  =====  ============================================================
 
@@ -233,6 +234,37 @@ EBITS      8E + 1, bits of the digest plus one
 Here s is the working length, 2s + 6 - e = o x 2^v with o odd, and e is s
 until LDSEFF or SETS sets it. The window counts use a reciprocal multiply
 that is exact for every count below 2^13.
+
+Hash instructions
+-----------------
+
+A hash is issued on the ALU lane as up to two HSEG instructions and one
+HASH (ALU lane document, section Hash instructions). HSEG names a segment in
+A with its word count in ``len`` (1 to 15 words). HASH names the message in
+C and the digest register in D, and takes its message byte count m from
+``imm`` and aux bits 6:5, so m = 8192 x aux[6:5] + ``imm``, which may be 0 to
+16,384. The assembler copies the A operands of the HSEG instructions just
+before a HASH into its A and B operands. The decode gives the lane the
+number of these operands that are used and aux[6:5] in the word count. The
+fields are listed below.
+
+============  ============  ===================================================
+Instruction   Operands      Fields
+============  ============  ===================================================
+BSWAP         A, D          ``len``, as COPY
+HSEG          A             ``len``, words of the segment
+HASH          A, B, C, D    ``imm`` = m mod 8192, aux[6:5] = floor(m / 8192),
+                            A and B filled by the assembler
+============  ============  ===================================================
+
+The scoreboard holds HSEG until A is complete and HASH until A, B and C are
+complete and D is free. HASH marks A, B and C as read by the lane, and the
+lane stays busy until the digest is written, so no array train writes a
+segment or the message before the core has read it. The digest counts as
+eight ALU writes to D. A hash's cycle count depends only on its segment
+word counts and m. The lane does not hold a queued segment busy, so an
+abort between HSEG and HASH completes, and the next job's HASH takes only
+the segments it names.
 
 An ALU instruction may take its EXT width from w and its immediate from the
 bit position. An array instruction with the train bit set is collected, and the
@@ -397,11 +429,13 @@ Writer                                         Target (words written)
 =============================================  ==============================
 MM, MMX                                        s + 3
 MUL                                            rows + words
-COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND     words
+COPY, SETW, ADD, SUB, SEL, DBLSTEP, DBLEND,    words
+BSWAP
 SUBADD, MODSUB, HALVE, CSUB                    2 x words
 MODADD, MODDBL                                 3 x words
 N0                                             2
-CMPLT, ISZERO, BIT, EXT, BITLEN, MLOAD         none
+HASH                                           8
+CMPLT, ISZERO, BIT, EXT, BITLEN, HSEG, MLOAD   none
 =============================================  ==============================
 
 An instruction issues when each source register is complete and its
@@ -1349,6 +1383,12 @@ both window values. The immediate of XCONST is the name of a constant of the
 ALU lane (``P25519``, ``P25519_SHIFTED``, ``A24``, ``A25519``,
 ``ORDER_CURVE``, ``ORDER_TWIST``, ``SCALAR_MASK``, ``SCALAR_TOP``,
 ``U_MASK``).
+A hash is written ``hseg a=PREFIX len=4`` and ``hash c=MSG d=DIGEST
+bytes=N``. The assembler refuses a count above 16,384, a segment length
+other than 1 to 15 words, a hash without C or with its own A or B, an HSEG
+that is not followed by another HSEG or a HASH, a third HSEG and a label
+between an HSEG and its HASH. The schedule gives HSEG one
+read cycle and HASH 29 + 83 cycles per block of its padded input.
 A window or pair destination is refused, because the scoreboard could not
 complete the register that was not written.
 
