@@ -28,21 +28,6 @@ The cases below fail and stay in their benches.
        its limit of 380 and the assembler's 375 (see the P-256 row below).
        The other sizes print 347 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
-   * - ``tb_mont: thread 0 cases wq16_seed7``,
-       ``tb_mont: thread 1 cases wq16_seed7``,
-       ``tb_mont: thread 0 cases pass_seed1``,
-       ``tb_mont: thread 1 cases pass_seed1``
-     - The write queue of this tree writes the oldest word whose bank is
-       free and does not hold back the later words of a waiting word's
-       register (Montgomery array design, section Write queue). In 22 of the
-       57 placements of the cycle model on thread 0, 21 on thread 1 and all
-       three ``pass_seed1`` placements, a word is written before a lower word
-       of its own register, so the destination's word count covers a word
-       not yet written. In ``pass_seed1_124`` word 3 of D1 (bank 19) waits
-       for reads of bank 19 in two cycles while word 4 is written, and an
-       ALU operation released at count 4 would read the old word 3. No word
-       is dropped and every result is complete at the sync. The cases pass
-       once a waiting word holds back the later words of its register.
 
 
 Missed targets and unfinished checks

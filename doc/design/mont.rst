@@ -507,12 +507,16 @@ so the count of written words that the scoreboard keeps for a destination
 always covers a written prefix, and a consumer released on that count never
 reads an old word. Words of one address leave in arrival order.
 
-The queue of this tree applies the bank rule alone. The two reads of a cycle
-hold at most two banks, so the oldest word whose bank is free is always one
-of three candidates: the oldest word, the oldest word outside its bank and
-the oldest word outside both banks. A later word of a register can then be
-written while a lower word of the same register waits, which the bench cases
-of section Verification show at 32 banks. The known issues list these cases.
+Word j + 1 of a register lies at the address after word j, so an entry
+waits while an older entry holds the address below its own. The compares of
+every pair of entries are made on the registered addresses, and the write of
+the cycle only masks them. Entry 0 never waits. The two reads of a cycle hold
+at most two banks, so the oldest word that may be written is always one of
+three candidates: the oldest word, the oldest word outside its bank that does
+not wait and the oldest such word outside both banks. A word that arrives
+during a yield is candidate 1 only when it lies in another bank and does not
+follow the word held. The assertion ``a_register_order`` checks in every
+bench that holds the array that no written word had its lower word queued.
 
 The candidates are found from the queue's next contents and registered. The
 feeder gives the banks of the cycle's reads as a 32-bit word with one bit a
@@ -546,13 +550,14 @@ odds of one half, yield at one word) are listed below.
 Writer                                16 banks 32 banks
 ===================================== ======== ========
 head word only (release 1.0)          9        6
-oldest free word (this tree)          5        5
+oldest free word, bank rule alone     5        5
 oldest free word, register order kept 7        5
 ===================================== ======== ========
 
 At 32 banks no writer went past eight words, and the oldest-free writer
-wrote a register out of order in 165 of the two-operation and 331 of the
-four-operation placements. The array bench reaches at most four words.
+with the bank rule alone wrote a register out of order in 165 of the
+two-operation and 331 of the four-operation placements. This tree keeps the
+register order. The array bench reaches at most four words.
 Eight entries are kept. The task ``wq_room`` of the formal proofs document
 finds no overflow in the first 20 cycles under a model of the word and read
 streams, which is a bounded check, not a bound for every program.
@@ -700,22 +705,28 @@ Sixteen and 32 banks
 --------------------
 
 The choice between sixteen and 32 banks a partition is made on the P-256
-signature and the RSA-2048 CRT operation, both measured with the result
-writer of this tree (architecture document, section Operand memory). The
-table below holds the figures of both bank counts. The sixteen-bank figures
-were measured on the tree before the change to 32 banks, with the same
-writer. Rows marked *to be measured* have no figure yet.
+signature and the RSA-2048 CRT operation, both measured with the oldest-free
+result writer (architecture document, section Operand memory). The table
+below holds the figures of both bank counts. The sixteen-bank figures were
+measured with that writer before it kept the register order, and with start
+banks coloured by the assembler. At 32 banks the first figure is that of the
+same colouring, and the second that of this tree, whose writer keeps the
+register order and whose ECC scope fixes its start banks in its source
+(sequencer design). Keeping the register order left every P-256 count as it
+was.
 
 ======================= ============ ===================== ===================== ======= ==================================
 Job                     Count        16 banks              32 banks              Limit   Make target
 ======================= ============ ===================== ===================== ======= ==================================
-P-256 ECDSA signature   doorbell to  150,320               147,620 to 148,080    150,000 ``make test-top``
-                        record                                                           (``ecdsa_timing``)
-P-256 ECDSA signature   execute      147,898               145,658               none    ``make test-top``
+P-256 ECDSA signature   doorbell to  150,320               147,620 to 148,080;   150,000 ``make test-top``
+                        record                             142,822 to 143,282            (``ecdsa_timing``)
+P-256 ECDSA signature   execute      147,898               145,658; 140,860      none    ``make test-top``
                                                                                          (``ecdsa_timing``)
-RSA-2048 CRT, slot key  doorbell to  *to be measured*      *to be measured*      160,000 ``make test-top LONG=1``
+P-256 ladder step       cycles       393, release 1.0      390; 375              380     ``make test-seq``
+                                                                                         (``tb_core``)
+RSA-2048 CRT, slot key  doorbell to  153,740               RSA32SLOT             160,000 ``make test-top LONG=1``
                         record                                                           (``long_rsa_latency``)
-RSA-2048 CRT, inline    doorbell to  *to be measured*      *to be measured*      160,000 ``make test-top LONG=1``
+RSA-2048 CRT, inline    doorbell to  157,564               RSA32INLINE           160,000 ``make test-top LONG=1``
 key                     record                                                           (``long_rsa_latency``)
 ======================= ============ ===================== ===================== ======= ==================================
 
@@ -876,14 +887,15 @@ Family          Thread 0      Thread 1      Most      Writes passing a
                                             queued    word of another
                                                       register
 =============== ============= ============= ========= ==================
-``wq16_seed7``  22 of 57 fail 21 of 57 fail 4         950 and 904
+``wq16_seed7``  57 of 57 pass 57 of 57 pass 4         493 and 451
 ``row32_banks`` pass          pass          3         0
-``pass_seed1``  3 of 3 fail   3 of 3 fail   3         22 on each thread
+``pass_seed1``  3 of 3 pass   3 of 3 pass   4         14 on each thread
 =============== ============= ============= ========= ==================
 
-Each failing case writes a word before a lower word of its own register,
-from word 1 before word 0 to word 6 before word 5, because the queue of this
-tree does not keep the register order (section Write queue).
+Before the queue kept the register order, 22 of the 57 ``wq16_seed7`` cases
+on thread 0, 21 on thread 1 and every ``pass_seed1`` case failed, each
+writing a word before a lower word of its own register, from word 1 before
+word 0 to word 6 before word 5.
 
 The bench maps every destination word of each issue to its register and
 checks, at every write in every run, that the lower words of that register
