@@ -49,8 +49,9 @@ mul: smtbmc bitwuzla
 step: smtbmc bitwuzla
 sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
-wqprove: smtbmc yices
-wq: smtbmc yices
+wqprove: smtbmc bitwuzla
+wq_order: smtbmc bitwuzla
+wq_room: smtbmc yices
 
 [script]
 mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
@@ -73,8 +74,8 @@ mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont
 mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_BOUND=199
 mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_BOUND=134
 mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
-wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=5
-wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=5
+wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=6
+wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=6
 wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=4
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
