@@ -16,4 +16,5 @@ formal/mont/fv_mont.sv
 formal/mont/fv_mont_step.sv
 formal/mont/fv_mont_sum.sv
 formal/mont/fv_mul.sv
+formal/mont/fv_mont_wq.sv
 dv/mont/tb_mont_fv.sv

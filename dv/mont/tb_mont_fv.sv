@@ -337,12 +337,87 @@ module tb_mont_fv;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Write queue with free words, reads and lane requests
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WQ_ADDR_W = 6;
+  localparam int unsigned WQ_CYCLES = 3000;
+
+  logic                                wq_push = 1'b0;
+  logic [WQ_ADDR_W-1:0]                wq_push_addr = '0;
+  logic                                wq_push_bit = 1'b0;
+  logic                                wq_reg_word = 1'b0;
+  logic [          1:0]                wq_rd_valid = '0;
+  logic [          1:0][WQ_ADDR_W-1:0] wq_rd_addr = '0;
+  logic [          5:0]                wq_lane_valid = '0;
+  logic [          5:0][WQ_ADDR_W-1:0] wq_lane_addr = '0;
+  logic [WQ_ADDR_W-1:0]                wq_watch = '0;
+
+  fv_mont_wq #(
+      .FV_CHECK (0),
+      .FV_ADDR_W(WQ_ADDR_W)
+  ) u_wq (
+      .i_clk         (clk),
+      .i_push_any    (wq_push),
+      .i_push_addr   (wq_push_addr),
+      .i_push_bit    (wq_push_bit),
+      .i_reg_word    (wq_reg_word),
+      .i_push_lane   ('0),
+      .i_restart     ('0),
+      .i_restart_addr('0),
+      .i_mark        (1'b0),
+      .i_rd_on       ('0),
+      .i_rd_stay     ('0),
+      .i_rd_jump     ('0),
+      .i_rd_jump_addr('0),
+      .i_rd_any_valid(wq_rd_valid),
+      .i_rd_any_addr (wq_rd_addr),
+      .i_lane_valid  (wq_lane_valid),
+      .i_lane_addr   (wq_lane_addr),
+      .i_watch       (wq_watch)
+  );
+
+  // Port 0 often reads the bank of the oldest unwritten word of the followed
+  // register, so that later words of the register find their banks free
+  // while it waits
+  initial begin
+    void'($urandom(1100));
+    wq_watch = WQ_ADDR_W'($urandom);
+    for (int cycle = 0; cycle < WQ_CYCLES; cycle++) begin
+      @(negedge clk);
+      wq_push       = ($urandom % 2) != 0;
+      wq_push_addr  = WQ_ADDR_W'($urandom);
+      wq_push_bit   = 1'($urandom);
+      wq_reg_word   = ($urandom % 6) == 0;
+
+      wq_rd_valid   = 2'($urandom);
+      wq_rd_addr[0] = wq_watch + u_wq.reg_out_r;
+      wq_rd_addr[1] = WQ_ADDR_W'($urandom);
+
+      for (int port = 0; port < 6; port++) begin
+        wq_lane_valid[port] = ($urandom % 8) == 0;
+        wq_lane_addr[port]  = WQ_ADDR_W'($urandom);
+      end
+    end
+    @(negedge clk);
+    wq_push     = 1'b0;
+    wq_rd_valid = '0;
+    repeat (20) @(negedge clk);
+    if (u_wq.reg_out_r == '1) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("write queue: only %0d words of the followed register written", u_wq.reg_out_r);
+    end
+    finished++;
+  end
+
   // Watchdog and closing line
   initial begin
     repeat (RUNS * (CYCLES + 4) + 100) @(posedge clk);
-    if (finished != int'(SHAPES) + 6) begin
+    if (finished != int'(SHAPES) + 7) begin
       failed++;
-      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES + 6);
+      $error("watchdog: only %0d of %0d shapes finished", finished, SHAPES + 7);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

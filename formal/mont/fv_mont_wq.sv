@@ -7,7 +7,7 @@ module fv_mont_wq
 #(
     parameter int unsigned FV_DEPTH  = 8,
     parameter int unsigned FV_CHECK  = 0,
-    parameter int unsigned FV_ADDR_W = 5,
+    parameter int unsigned FV_ADDR_W = 6,
     parameter int unsigned FV_RUN    = 5,
     parameter int unsigned FV_REPEAT = 6
 ) (
@@ -15,6 +15,8 @@ module fv_mont_wq
     // Result words of the two lanes, or any word with FV_CHECK = 0
     input logic                                i_push_any,
     input logic [FV_ADDR_W-1:0]                i_push_addr,
+    input logic                                i_push_bit,
+    input logic                                i_reg_word,
     input logic [          1:0]                i_push_lane,
     input logic [          1:0]                i_restart,
     input logic [          1:0][FV_ADDR_W-1:0] i_restart_addr,
@@ -29,7 +31,7 @@ module fv_mont_wq
     // ALU lane, free in every cycle
     input logic [          5:0]                i_lane_valid,
     input logic [          5:0][FV_ADDR_W-1:0] i_lane_addr,
-    // Address whose words are followed
+    // Address whose words are followed, or base of the followed register
     input logic [FV_ADDR_W-1:0]                i_watch
 );
 
@@ -40,13 +42,16 @@ module fv_mont_wq
 
   typedef logic [OPMEM_BANK_W-1:0] bank_t;
 
-  // Reset is held in the first cycle of the trace, which also takes the
-  // watched address
+  // Reset is held in the first two cycles of the trace, which also take the
+  // watched address. In simulation the second cycle keeps the queue's
+  // assertions off until its registers have left their unknown state.
+  logic    rst_hold_n = 1'b0;
   logic    rst_n = 1'b0;
   opaddr_t watch_r;
 
   always_ff @(posedge i_clk) begin
-    rst_n <= 1'b1;
+    rst_hold_n <= 1'b1;
+    rst_n      <= rst_hold_n;
     if (!rst_n) begin
       watch_r <= i_watch;
     end
@@ -77,6 +82,11 @@ module fv_mont_wq
   logic                       push;
   opaddr_t                    push_addr;
   logic    [W-1:0]            push_data;
+  logic                       overflow;
+
+  // Next word of the followed register
+  opaddr_t                    reg_in_r;
+  logic                       reg_push;
 
   always_comb begin
     push_lane = i_push_lane & ~lane_recent_r;
@@ -90,9 +100,16 @@ module fv_mont_wq
     if (push_lane[1] && i_restart[1]) begin
       push_addr = i_restart_addr[1];
     end
+    if (reg_push) begin
+      push_addr = watch_r + reg_in_r;
+    end
   end
 
   assign push = (FV_CHECK != 1) ? i_push_any : |push_lane;
+
+  // A word that finds the queue full is never the register's, because the
+  // overflow output already flags that loss.
+  assign reg_push = (FV_CHECK == 0) && push && i_reg_word && !overflow && (reg_in_r != '1);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -196,7 +213,6 @@ module fv_mont_wq
   opaddr_t                           wr_addr;
   logic    [                  W-1:0] wr_data;
   logic                              empty;
-  logic                              overflow;
 
   logic    [(1 << OPMEM_BANK_W)-1:0] rd_banks;
 
@@ -248,9 +264,13 @@ module fv_mont_wq
   assign watch_push  = push && (push_addr == watch_r);
   assign watch_write = wr_valid && (wr_addr == watch_r);
 
+  // With FV_CHECK = 0 the upper bit tags the words of the followed register
+  // and the lower bit is free
   always_comb begin
     push_data = BEFORE;
-    if (watch_push && marked_in_r) begin
+    if (FV_CHECK == 0) begin
+      push_data = {reg_push, i_push_bit};
+    end else if (watch_push && marked_in_r) begin
       push_data = AFTER;
     end else if (watch_push && i_mark) begin
       push_data = MARKED;
@@ -271,6 +291,33 @@ module fv_mont_wq
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Words of the followed register
+  // ---------------------------------------------------------------------------
+  // The register starts at the watched address. Its words arrive in order,
+  // word k at the watched address plus k, mixed with any other words, and
+  // up to 2^FV_ADDR_W - 1 of them are followed so that their addresses
+  // differ.
+  opaddr_t reg_out_r;
+  logic    reg_write;
+
+  assign reg_write = (FV_CHECK == 0) && wr_valid && wr_data[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      reg_in_r  <= '0;
+      reg_out_r <= '0;
+    end else begin
+      if (reg_push) begin
+        reg_in_r <= reg_in_r + opaddr_t'(1);
+      end
+      if (reg_write) begin
+        reg_out_r <= reg_out_r + opaddr_t'(1);
+      end
+    end
+  end
+
+`ifdef FORMAL
   // ---------------------------------------------------------------------------
   // Environment rules
   // ---------------------------------------------------------------------------
@@ -303,9 +350,39 @@ module fv_mont_wq
   end
 
   // ---------------------------------------------------------------------------
+  // Register invariant
+  // ---------------------------------------------------------------------------
+  // The queued words of the followed register are the ones not yet written,
+  // in address order from the oldest entry. The k-th of them from entry 0
+  // holds the watched address plus the written count plus k.
+  logic    reg_in_place;
+  opaddr_t reg_count;
+
+  always_comb begin
+    reg_in_place = 1'b1;
+    reg_count    = '0;
+    for (int i = 0; i < FV_DEPTH; i++) begin
+      if (u_wq.valid_r[i] && u_wq.data_r[i][1]) begin
+        if (u_wq.addr_r[i] != watch_r + reg_out_r + reg_count) begin
+          reg_in_place = 1'b0;
+        end
+        reg_count = reg_count + opaddr_t'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always_comb begin
+    if (rst_n && (FV_CHECK == 0)) begin
+      // Words of the followed register leave low word first
+      if (reg_write) begin
+        a_register_prefix : assert (wr_addr == watch_r + reg_out_r);
+      end
+      f_register_count : assert (reg_count == reg_in_r - reg_out_r);
+      f_register_rank : assert (reg_in_place);
+    end
     if (rst_n && (FV_CHECK == 1)) begin
       // No word is dropped
       a_no_overflow : assert (!overflow);
@@ -321,5 +398,12 @@ module fv_mont_wq
       a_kept : assert (!(marked_in_r && !marked_out_r && empty));
     end
   end
+`endif
+
+`ifndef SYNTHESIS
+  a_register_prefix_sva :
+  assert property (@(posedge i_clk) disable iff (!rst_n) reg_write |-> (wr_addr == watch_r + reg_out_r))
+  else $error("word of the followed register written ahead of a lower word");
+`endif
 
 endmodule
