@@ -549,18 +549,18 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      -
      -
      - k-induction
-     - smtbmc yices
-     - 3
-     - 56 s
+     - smtbmc bitwuzla
+     - 3 (unbounded)
+     - 49 s
      - pass
    * - ``wq_order``
      - write queue
      -
      -
      - bmc
-     - smtbmc yices
+     - smtbmc bitwuzla
      - 8
-     - 75 s
+     - 15 s
      - pass
    * - ``wq_room``
      - write queue, streams
@@ -593,41 +593,89 @@ Write queue
 -----------
 
 The harness ``fv_mont_wq`` runs the result writer's queue ``ipk_mont_wq`` alone
-with its eight entries, 2-bit data words and addresses of five bits (four of
+with its eight entries, 2-bit data words and addresses of six bits (five of
 bank and one above it), with the reads of both ports and the six ALU lane
-requests free in every cycle. The task ``wq_queue`` proves by k-induction
-(depth 3, unbounded) the properties of the queue's ``FORMAL`` block, listed
-below. They hold for any reads, lane requests and words, including reads
-that break the rule of different banks.
+requests free in every cycle. Reset is held in the first two cycles. An
+entry waits while an older entry holds the address one below its own, which
+is the previous word of its register. The task ``wq_queue`` proves by
+k-induction (depth 3, unbounded) the properties of the queue's ``FORMAL``
+block and the register order of the harness. They hold for any reads, lane
+requests and words, including reads that break the rule of different banks.
+The properties are listed in the following table.
 
-============= ==============================================================
-Property      Statement
-============= ==============================================================
-``f_packed``  the valid entries are packed from entry 0, so the entry index
-              is the age rank
-``f_oldest``  the entry taken for the write is the oldest valid entry whose
-              bank no read of the cycle uses
-(candidates)  every registered write candidate is valid exactly when such an
-              entry exists, and it names that entry and holds its address
-              and word
-``f_written`` a word is written exactly when some entry is free and the
-              lone word does not yield
-``f_taken``   an arriving word enters the queue exactly when the overflow
-              output is low
-``f_dropped`` the overflow output is high only with every entry valid and
-              no write in that cycle
-============= ==============================================================
+===================== =========================================================
+Property              Statement
+===================== =========================================================
+``f_packed``          the valid entries are packed from entry 0, so the entry
+                      index is the age rank
+``f_oldest``          the entry taken for the write is the oldest valid entry
+                      that does not wait and whose bank no read of the cycle
+                      uses
+(candidates)          every registered write candidate is valid exactly when
+                      such an entry exists, and it names that entry and holds
+                      its address and word
+``f_first_free``      entry 0 never waits
+``f_in_order``        no waiting entry is taken for the write
+``f_written``         a word is written exactly when some entry is free and the
+                      lone word does not yield
+``f_taken``           an arriving word enters the queue exactly when the
+                      overflow output is low
+``f_dropped``         the overflow output is high only with every entry valid
+                      and no write in that cycle
+``a_register_prefix`` a written word of the followed register lies at its base
+                      plus the number of its words written before
+``f_register_count``  the queued words of the followed register are those that
+                      arrived less those written
+``f_register_rank``   the k-th queued word of the followed register, counted
+                      from entry 0, lies at its base plus the written count
+                      plus k
+===================== =========================================================
 
-Entries with one address share their bank, so they meet the same reads and
-``f_oldest`` writes the oldest of them first. The entries keep their order
-when a younger one closes a gap, so words of one address reach the memory in
-arrival order. With ``f_taken`` and ``f_dropped`` a word is lost only when the
-overflow output flags it. The task ``wq_order`` checks the same facts from
-the outside by bounded model checking to a depth of 8 cycles: one word of a
-free address is marked on arrival, and the words of that address must leave
-before it, it must leave once, and the words after it must follow it. Deeper
-runs of this task did not finish within 20 minutes on the shared machine,
-so the induction of ``wq_queue`` carries the claim.
+The harness follows one register, whose base is the watched address. Its
+words arrive in order, word k at the base plus k, mixed with any other words,
+and up to 63 of them are followed so that their addresses differ. A word that
+finds the queue full is never one of them, because the overflow output
+already flags that loss. The upper data bit tags the words of the register.
+By ``a_register_prefix`` the written words of a register are always its
+lowest words, so the scoreboard's word count of a destination is a written
+prefix. The two ``f_register`` lemmas make the property inductive. The
+concurrent assertion ``a_register_prefix_sva`` states the same property in
+``tb_mont_fv``, which drives the harness for 3,000 cycles with random words,
+reads and lane requests (seed 1100) and requires all 63 words of the register
+to be written.
+
+Entries with one address share their bank, so they meet the same reads.
+Whenever the younger of two such entries may be written, so may the older
+one, and ``f_oldest`` writes the oldest of them first. The entries keep their
+order when a younger one closes a gap, so words of one address reach the
+memory in arrival order. With ``f_taken`` and ``f_dropped`` a word is lost only
+when the overflow output flags it. The task ``wq_order`` checks the same facts
+from the outside by bounded model checking to a depth of 8 cycles, two of them
+in reset. One word of a free address is marked on arrival, and the words of
+that address must leave before it, it must leave once, and the words after it
+must follow it. The induction of ``wq_queue`` carries the claim past that
+depth.
+
+A copy of the writer without the register order fails ``a_register_prefix``
+in a trace of five cycles, two of them in reset. Word 0 of the register
+(address 14) arrives, and in the next cycle a read holds its bank while word 1
+(address 15) arrives. In the cycle after that the read still holds bank 14,
+and the copy writes word 1 first. In ``tb_mont_fv`` the same copy fails
+``a_register_prefix_sva`` eight times, first in cycle 243.
+
+The results below were measured with ``make formal-mont`` and its task list
+set to the write queue tasks, on the shared build machine at a load average
+of about 45 on its 8 cores. Both tasks use bitwuzla, because yices stalled on
+this layout. With yices the induction step of ``wq_queue`` had not finished
+after 7 minutes, and ``wq_order`` had not finished its last step after 3
+minutes.
+
+============ =========== =============== ============= ====== ========= ======
+Task         Mode        Engine          Depth         Wall   Processor Result
+============ =========== =============== ============= ====== ========= ======
+``wq_queue`` k-induction smtbmc bitwuzla 3 (unbounded) 49 s   37 s      pass
+``wq_order`` bmc         smtbmc bitwuzla 8             15 s   14 s      pass
+============ =========== =============== ============= ====== ========= ======
 
 The task ``wq_room`` bounds the occupancy of the queue under a model of the
 array's streams, which the harness generates from free choices. Each lane
@@ -1103,11 +1151,12 @@ mont-sum_small      16 s       11 s       pass
 mont-words (4)      2 to 6 s   2 to 4 s   pass
 mont-exact (4)      1 to 2 s   1 to 2 s   pass
 mont-low (2)        1 s        1 s        pass
-mont-wq_queue       36 s       14 s       pass
+mont-wq_queue       65 s       37 s       pass
 ==================  =========  =========  ======
 
 The task ``mont-wq_queue`` was added later and timed alone with its own
-target (``make fci-task-mont-wq_queue``), at a load average of about 30.
+target (``make fci-mont-wq_queue``) on the 32-bank layout, at a load average
+of about 40.
 The tasks took 1,499 s of processor time in all, and the run took 1,294 s of
 wall time with two slots. With four or more free processors the target
 lasts about as long as ``seq-bmc`` alone, about 10 minutes from its
