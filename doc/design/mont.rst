@@ -724,14 +724,15 @@ P-256 ECDSA signature   execute      147,898               145,658; 140,860     
                                                                                          (``ecdsa_timing``)
 P-256 ladder step       cycles       393, release 1.0      390; 375              380     ``make test-seq``
                                                                                          (``tb_core``)
-RSA-2048 CRT, slot key  doorbell to  153,740               RSA32SLOT             160,000 ``make test-top LONG=1``
+RSA-2048 CRT, slot key  doorbell to  153,740               153,731               160,000 ``make test-top LONG=1``
                         record                                                           (``long_rsa_latency``)
-RSA-2048 CRT, inline    doorbell to  157,564               RSA32INLINE           160,000 ``make test-top LONG=1``
+RSA-2048 CRT, inline    doorbell to  157,564               157,460               160,000 ``make test-top LONG=1``
 key                     record                                                           (``long_rsa_latency``)
 ======================= ============ ===================== ===================== ======= ==================================
 
 With sixteen banks and this writer the P-256 signature misses its limit by
-320 cycles.
+320 cycles. At 32 banks both jobs are within their limits and take fewer
+cycles, so each partition has 32 banks.
 
 Synthesis against the ASAP7 RVT slow-corner libraries at 2.78 ns, with the
 RAM wrappers mapped to macros, gave the results below. Slack is that of the
