@@ -31,7 +31,72 @@ module ipk_ram_sp #(
   logic [WIDTH-1:0] mem     [DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
-  if (USE_MACRO) begin : g_macro
+  if (USE_MACRO && DEPTH == 128) begin : g_macro_128
+
+    // -------------------------------------------------------------------------
+    // 128-word arrays
+    // -------------------------------------------------------------------------
+    // The kit's only 128-word single-port macro is 64 bits wide. Whole 64-bit
+    // columns go to it and the bits above them to registers, because a second
+    // macro for one spare bit would double the array's area.
+    localparam int unsigned MACRO_WIDTH = 64;
+    localparam int unsigned COLS = WIDTH / MACRO_WIDTH;
+    localparam int unsigned MACRO_BITS = COLS * MACRO_WIDTH;
+    localparam int unsigned FLOP_W = WIDTH - MACRO_BITS;
+
+    if (COLS == 0) begin : g_bad_shape
+      $error("ipk_ram_sp: no macro tiling for %0d x %0d", DEPTH, WIDTH);
+    end
+
+    // Macro columns
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      localparam int unsigned LSB = c * MACRO_WIDTH;
+
+      fakeram7_128x64 u_macro (
+          .clk    (i_clk),
+          .ce_in  (i_en),
+          .we_in  (i_we),
+          .addr_in(i_addr),
+          .wd_in  (i_wdata[LSB+:MACRO_WIDTH]),
+          .rd_out (o_rdata[LSB+:MACRO_WIDTH])
+      );
+    end
+
+    // Register columns
+    // The row of a read is registered and its bits are selected in the next
+    // cycle, because in the request cycle the select tree would follow the
+    // bank arbitration on the partition's longest path. From the second cycle
+    // on the bits come from a holding register, so they keep their value
+    // through writes until the next read, like the macro's output. They take
+    // no reset, since the macro's output is undefined until its first read.
+    if (FLOP_W > 0) begin : g_flops
+      logic [FLOP_W-1:0] flop_mem     [DEPTH];
+      logic [    AW-1:0] read_row_r;
+      logic              read_last_r;
+      logic [FLOP_W-1:0] flop_rdata;
+      logic [FLOP_W-1:0] flop_rdata_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && i_we) begin
+          flop_mem[i_addr] <= i_wdata[WIDTH-1:MACRO_BITS];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        read_last_r <= i_en && !i_we;
+        if (i_en && !i_we) begin
+          read_row_r <= i_addr;
+        end
+        if (read_last_r) begin
+          flop_rdata_r <= flop_mem[read_row_r];
+        end
+      end
+
+      assign flop_rdata = read_last_r ? flop_mem[read_row_r] : flop_rdata_r;
+      assign o_rdata[WIDTH-1:MACRO_BITS] = flop_rdata;
+    end
+
+  end else if (USE_MACRO) begin : g_macro
 
     // Macro shape
     localparam int unsigned MACRO_DEPTH = (DEPTH >= 2048) ? 2048 : (DEPTH >= 256) ? 256 : 64;
