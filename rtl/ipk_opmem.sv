@@ -457,6 +457,108 @@ module ipk_opmem
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tp_rvalid |-> $past(
       i_tp_valid && o_tp_ready && !i_tp_we, OPMEM_RD_LAT
   ));
+
+  // Bank decode and grant
+  localparam logic [NUM_REQ-1:0] ALU_READS = (NUM_REQ'(1) << REQ_TP) - (NUM_REQ'(1) << REQ_ALU_RD);
+
+  logic    [OPMEM_BANKS-1:0][NUM_REQ-1:0] bank_valid;
+  logic    [OPMEM_BANKS-1:0][NUM_REQ-1:0] bank_granted;
+  logic    [OPMEM_BANKS-1:0][NUM_REQ-1:0] bank_first;
+  logic    [OPMEM_BANKS-1:0][NUM_REQ-1:0] bank_sharers;
+  logic    [    NUM_REQ-1:0][NUM_REQ-1:0] word_match;
+  logic    [    NUM_REQ-1:0][NUM_REQ-1:0] rivals;
+  opaddr_t [OPMEM_BANKS-1:0]              granted_addr;
+  logic    [OPMEM_BANKS-1:0]              granted_we;
+  word_t   [OPMEM_BANKS-1:0]              granted_wdata;
+
+  always_comb begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      for (int other = 0; other < NUM_REQ; other++) begin
+        word_match[req][other] = ALU_READS[req] && ALU_READS[other] &&
+                                 req_addr[req] == req_addr[other];
+      end
+    end
+  end
+
+  // The first valid request of a bank is its lowest set bit
+  always_comb begin
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) begin
+      granted_addr[bank]  = '0;
+      granted_we[bank]    = 1'b0;
+      granted_wdata[bank] = '0;
+      for (int req = 0; req < NUM_REQ; req++) begin
+        bank_valid[bank][req]   = req_valid[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank);
+        bank_granted[bank][req] = req_grant[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank);
+        if (bank_granted[bank][req]) begin
+          granted_addr[bank]  |= req_addr[req];
+          granted_we[bank]    |= req_we[req];
+          granted_wdata[bank] |= req_wdata[req];
+        end
+      end
+      bank_first[bank]   = bank_valid[bank] & (~bank_valid[bank] + 1'b1);
+      bank_sharers[bank] = '0;
+      for (int req = 0; req < NUM_REQ; req++) begin
+        if (bank_first[bank][req]) begin
+          bank_sharers[bank] = word_match[req];
+        end
+      end
+    end
+  end
+
+  // A rival is a valid request of higher priority on the same bank, unless
+  // both are ALU reads of one word.
+  always_comb begin
+    for (int req = 0; req < NUM_REQ; req++) begin
+      rivals[req] = bank_valid[req_addr[req][OPMEM_BANK_W-1:0]] &
+                    ((NUM_REQ'(1) << req) - NUM_REQ'(1)) & ~word_match[req];
+    end
+  end
+
+  for (genvar req = 0; req < NUM_REQ; req++) begin : g_grant_checks
+    grant_needs_request :
+    assert property (@(posedge i_clk)
+        req_grant[req] |-> req_valid[req] && i_rst_n && !clear_busy_r);
+
+    grant_only_without_rival :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_grant[req] |-> rivals[req] == '0);
+
+    grant_without_rival :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid[req] && rivals[req] == '0 && !clear_busy_r |-> req_grant[req]);
+  end
+
+  for (genvar bank = 0; bank < OPMEM_BANKS; bank++) begin : g_bank_checks
+    bank_first_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_first[bank] != '0 && !clear_busy_r |-> (bank_granted[bank] & bank_first[bank]) != '0);
+
+    bank_one_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_granted[bank] & ~bank_first[bank] & ~bank_sharers[bank]) == '0);
+
+    bank_follows_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !clear_busy_r |-> bank_en[bank] == (bank_granted[bank] != '0));
+
+    bank_takes_granted_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_en[bank] && !clear_busy_r |->
+        bank_row[bank] == granted_addr[bank][OPMEM_AW-1:OPMEM_BANK_W] &&
+        bank_we[bank] == granted_we[bank] &&
+        (!bank_we[bank] || bank_wdata[bank][WORD_W-1:0] == granted_wdata[bank]));
+
+    bank_swept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        clear_busy_r |-> bank_en[bank] && bank_we[bank] && bank_row[bank] == clear_row_r &&
+        bank_wdata[bank] == '0);
+  end
+
+  for (genvar port = 0; port < NUM_RD; port++) begin : g_read_checks
+    read_bank_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_grant[port] |-> bank_en[rd_bank[port]] && !bank_we[rd_bank[port]]);
+  end
 `endif
 
 endmodule
