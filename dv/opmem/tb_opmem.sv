@@ -7,7 +7,7 @@ module tb_opmem;
   import ipk_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
-  localparam int unsigned CLEAR_CYCLES = 256;
+  localparam int unsigned CLEAR_CYCLES = OPMEM_WORDS / OPMEM_BANKS;
   localparam int unsigned ROW_W = OPMEM_AW - OPMEM_BANK_W;
   localparam int unsigned CELL_W = WORD_W + 1;
 
@@ -102,6 +102,7 @@ module tb_opmem;
   int unsigned grant_count[M_REQS];
   int unsigned conflict_count[M_REQS];
   int unsigned perr_seen = 0;
+  int unsigned held_takes = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -330,6 +331,7 @@ module tb_opmem;
     end
     for (int index = 0; index < ALU_WR_PORTS; index++) begin
       if (take[index]) begin
+        held_takes++;
         shadow[addr[M_ALU_WR+index]] = data[M_ALU_WR+index];
         flips[addr[M_ALU_WR+index]]  = '0;
         held_valid[index]            = 1'b1;
@@ -360,7 +362,7 @@ module tb_opmem;
   // Stimulus
   // ---------------------------------------------------------------------------
   int unsigned traffic_level = 0;
-  int unsigned hot_banks = 16;
+  int unsigned hot_banks = OPMEM_BANKS;
 
   function automatic opaddr_t random_addr();
     logic [ROW_W-1:0] row;
@@ -408,7 +410,7 @@ module tb_opmem;
         alu_rd_valid[index] = $urandom_range(99) < traffic_level;
       end
       alu_wr_addr[0]  = random_addr();
-      alu_wr_addr[1]  = {ROW_W'($urandom), bank_of(alu_wr_addr[0]) + 4'd1};
+      alu_wr_addr[1]  = {ROW_W'($urandom), bank_of(alu_wr_addr[0]) + 1'b1};
       alu_wr_data     = {$urandom, $urandom, $urandom, $urandom};
       alu_wr_valid[0] = $urandom_range(99) < traffic_level;
       alu_wr_valid[1] = $urandom_range(99) < traffic_level;
@@ -451,45 +453,45 @@ module tb_opmem;
     tp_we    = 1'b0;
   endtask
 
+  // One stored bit of one word is inverted through the RAM's own array.
+  // With the macro mapping, bit 64 lies in the wrapper's register column.
+  event        flip_event;
+  opaddr_t     flip_addr;
+  int unsigned flip_index;
+
+`ifdef IPK_RAM_MACROS
+`define TB_OPMEM_DATA(bank) u_opmem.g_bank[bank].u_ram.g_macro_128.g_col[0].u_macro.mem
+`define TB_OPMEM_SIDE(bank) u_opmem.g_bank[bank].u_ram.g_macro_128.g_flops.flop_mem
+`else
+`define TB_OPMEM_DATA(bank) u_opmem.g_bank[bank].u_ram.mem
+`define TB_OPMEM_SIDE(bank) u_opmem.g_bank[bank].u_ram.mem
+`endif
+
+  for (genvar bank = 0; bank < OPMEM_BANKS; bank++) begin : g_flip
+    always @(flip_event) begin
+      logic        [ROW_W-1:0] row;
+      int unsigned             side_index;
+      row = flip_addr[OPMEM_AW-1:OPMEM_BANK_W];
+`ifdef IPK_RAM_MACROS
+      side_index = flip_index - WORD_W;
+`else
+      side_index = flip_index;
+`endif
+      if (bank_of(flip_addr) == bank) begin
+        if (flip_index < WORD_W) begin
+          `TB_OPMEM_DATA(bank)[row][flip_index] = ~`TB_OPMEM_DATA(bank)[row][flip_index];
+        end else begin
+          `TB_OPMEM_SIDE(bank)[row][side_index] = ~`TB_OPMEM_SIDE(bank)[row][side_index];
+        end
+      end
+    end
+  end
+
   task automatic flip_bit(input opaddr_t addr, input int unsigned bit_index);
-    logic [ROW_W-1:0] row;
-    row = addr[OPMEM_AW-1:OPMEM_BANK_W];
-    case (bank_of(
-        addr
-    ))
-      4'd0:
-      u_opmem.g_bank[0].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[0].u_ram.mem[row][bit_index];
-      4'd1:
-      u_opmem.g_bank[1].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[1].u_ram.mem[row][bit_index];
-      4'd2:
-      u_opmem.g_bank[2].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[2].u_ram.mem[row][bit_index];
-      4'd3:
-      u_opmem.g_bank[3].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[3].u_ram.mem[row][bit_index];
-      4'd4:
-      u_opmem.g_bank[4].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[4].u_ram.mem[row][bit_index];
-      4'd5:
-      u_opmem.g_bank[5].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[5].u_ram.mem[row][bit_index];
-      4'd6:
-      u_opmem.g_bank[6].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[6].u_ram.mem[row][bit_index];
-      4'd7:
-      u_opmem.g_bank[7].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[7].u_ram.mem[row][bit_index];
-      4'd8:
-      u_opmem.g_bank[8].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[8].u_ram.mem[row][bit_index];
-      4'd9:
-      u_opmem.g_bank[9].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[9].u_ram.mem[row][bit_index];
-      4'd10:
-      u_opmem.g_bank[10].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[10].u_ram.mem[row][bit_index];
-      4'd11:
-      u_opmem.g_bank[11].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[11].u_ram.mem[row][bit_index];
-      4'd12:
-      u_opmem.g_bank[12].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[12].u_ram.mem[row][bit_index];
-      4'd13:
-      u_opmem.g_bank[13].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[13].u_ram.mem[row][bit_index];
-      4'd14:
-      u_opmem.g_bank[14].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[14].u_ram.mem[row][bit_index];
-      default:
-      u_opmem.g_bank[15].u_ram.mem[row][bit_index] = ~u_opmem.g_bank[15].u_ram.mem[row][bit_index];
-    endcase
+    flip_addr  = addr;
+    flip_index = bit_index;
+    ->flip_event;
+    #0;
     flips[addr][bit_index] = ~flips[addr][bit_index];
   endtask
 
@@ -592,7 +594,7 @@ module tb_opmem;
     int unsigned errors_before;
     int unsigned busy_cycles;
     errors_before = errors;
-    hot_banks = 16;
+    hot_banks = OPMEM_BANKS;
     traffic_level = 60;
     repeat (200) @(posedge clk);
     @(negedge clk);
@@ -672,9 +674,9 @@ module tb_opmem;
     // The flip breaks the rule that a held word stays unchanged
     $assertoff(0, u_opmem.g_held_checks[0].held_kept, u_opmem.g_held_checks[1].held_kept);
     for (int trial = 0; trial < 4; trial++) begin
-      addr      = opaddr_t'($urandom);
-      other     = addr ^ opaddr_t'(16 * (1 + trial));
-      bit_index = $urandom_range(WORD_W - 1);
+      addr        = opaddr_t'($urandom);
+      other       = addr ^ opaddr_t'((1 + trial) << OPMEM_BANK_W);
+      bit_index   = $urandom_range(WORD_W - 1);
       seen_before = perr_seen;
 
       // The array write takes the bank, so the ALU write is held
@@ -729,6 +731,241 @@ module tb_opmem;
     check_case("reset_in_traffic", errors_before);
   endtask
 
+  // Every pair of requesters on each bank, on two rows or on one word. Two
+  // idle cycles follow each pair, in which a held word is written.
+  task automatic test_priority_every_bank();
+    int unsigned errors_before;
+    int unsigned pair;
+    opaddr_t     high_addr;
+    opaddr_t     low_addr;
+    errors_before = errors;
+    pair = 0;
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) begin
+      for (int high = 0; high < M_REQS; high++) begin
+        for (int low = high + 1; low < M_REQS; low++) begin
+          if (low < M_ALU_WR) continue;
+          if (high >= M_HELD && high < M_ALU_WR) continue;
+          if (high >= M_ALU_WR && low < M_ALU_RD) continue;
+          high_addr = {ROW_W'($urandom), OPMEM_BANK_W'(bank)};
+          low_addr  = high_addr;
+          if (pair % 2 != 0) low_addr[OPMEM_AW-1:OPMEM_BANK_W] += 1'b1;
+          @(negedge clk);
+          idle_ports();
+          drive_request(high, high_addr);
+          drive_request(low, low_addr);
+          @(negedge clk);
+          idle_ports();
+          repeat (2) @(posedge clk);
+          pair++;
+        end
+      end
+    end
+    repeat (4) @(posedge clk);
+    check_case("priority_pairs_every_bank", errors_before);
+  endtask
+
+  // One access per cycle to one word, each from a random port
+  task automatic test_one_word();
+    int unsigned errors_before;
+    int unsigned req;
+    opaddr_t     addr;
+    errors_before = errors;
+    for (int trial = 0; trial < 4; trial++) begin
+      addr = opaddr_t'($urandom);
+      if (trial == 0) addr[OPMEM_BANK_W-1:0] = '0;
+      if (trial == 1) addr[OPMEM_BANK_W-1:0] = '1;
+      for (int step = 0; step < 500; step++) begin
+        req = $urandom_range(M_REQS - 1);
+        if (req >= M_HELD && req < M_ALU_WR) req = M_TP;
+        @(negedge clk);
+        idle_ports();
+        drive_request(req, addr);
+      end
+      @(negedge clk);
+      idle_ports();
+      repeat (4) @(posedge clk);
+    end
+    check_case("one_word_back_to_back", errors_before);
+  endtask
+
+  // A bit of a stored word or its parity bit flipped, then read on each port
+  task automatic test_parity_each_port();
+    int unsigned errors_before;
+    int unsigned seen_before;
+    opaddr_t     addr;
+    errors_before = errors;
+    for (int port = 0; port < P_PORTS; port++) begin
+      for (int parity_bit = 0; parity_bit < 2; parity_bit++) begin
+        addr = opaddr_t'($urandom);
+        tp_access(1'b1, addr, {$urandom, $urandom});
+        flip_bit(addr, (parity_bit != 0) ? WORD_W : $urandom_range(WORD_W - 1));
+        seen_before = perr_seen;
+        @(negedge clk);
+        if (port < P_ALU) begin
+          arr_rd_valid[port-P_ARR] = 1'b1;
+          arr_rd_addr[port-P_ARR]  = addr;
+        end else if (port < P_TP) begin
+          alu_rd_valid[port-P_ALU] = 1'b1;
+          alu_rd_addr[port-P_ALU]  = addr;
+        end else begin
+          tp_valid = 1'b1;
+          tp_we    = 1'b0;
+          tp_addr  = addr;
+        end
+        @(negedge clk);
+        idle_ports();
+        repeat (5) @(posedge clk);
+        if (perr_seen != seen_before + 1) begin
+          report(
+              $sformatf(
+              "flip at %0d read on port %0d gave %0d reports", addr, port, perr_seen - seen_before
+              ));
+        end
+        tp_access(1'b1, addr, {$urandom, $urandom});
+      end
+    end
+    check_case("parity_each_port", errors_before);
+  endtask
+
+  // An ALU write held behind the array, then each other kind of request on its
+  // bank. Refused ALU and thread requests are repeated until they are served.
+  localparam int unsigned HELD_KINDS = 9;
+
+  task automatic test_held_writes();
+    int unsigned                    errors_before;
+    int unsigned                    takes_before;
+    int unsigned                    trials;
+    int unsigned                    port;
+    opaddr_t                        held;
+    opaddr_t                        other;
+    logic        [ALU_RD_PORTS-1:0] rd_served;
+    logic        [ALU_WR_PORTS-1:0] wr_served;
+    logic                           tp_served;
+    errors_before = errors;
+    takes_before  = held_takes;
+    trials        = 0;
+    for (int bank = 0; bank < OPMEM_BANKS; bank += 6) begin
+      for (int kind = 0; kind < HELD_KINDS; kind++) begin
+        port  = (kind + bank) % ALU_WR_PORTS;
+        held  = {ROW_W'($urandom), OPMEM_BANK_W'(bank)};
+        other = held ^ opaddr_t'(1 << OPMEM_BANK_W);
+
+        // The array write takes the bank, so the ALU write is held
+        @(negedge clk);
+        idle_ports();
+        arr_wr_valid       = 1'b1;
+        arr_wr_addr        = other;
+        arr_wr_data        = {$urandom, $urandom};
+        alu_wr_valid[port] = 1'b1;
+        alu_wr_addr[port]  = held;
+        alu_wr_data[port]  = {$urandom, $urandom};
+
+        // The request under test, beside an array read that keeps the word held
+        @(negedge clk);
+        idle_ports();
+        if (kind > 2) begin
+          arr_rd_valid[0] = 1'b1;
+          arr_rd_addr[0]  = other;
+        end
+        case (kind)
+          0: drive_request(M_ARR_WR, other ^ opaddr_t'(2 << OPMEM_BANK_W));
+          1: drive_request(M_ARR_RD + 1, held);
+          2: drive_request(M_ARR_WR, held);
+          3: drive_request(M_ALU_WR + port, other);
+          4: drive_request(M_ALU_WR + 1 - port, other);
+          5: drive_request(M_ALU_WR + 1 - port, held + 1'b1);
+          6: drive_request(M_ALU_RD + kind % ALU_RD_PORTS, held);
+          7: begin
+            drive_request(M_TP, held);
+            tp_we = 1'b0;
+          end
+          default: begin
+            drive_request(M_TP, held);
+            tp_we = 1'b1;
+          end
+        endcase
+
+        for (int step = 0; step < 8; step++) begin
+          @(posedge clk);
+          rd_served = alu_rd_valid & alu_rd_grant;
+          wr_served = alu_wr_valid & alu_wr_grant;
+          tp_served = tp_valid && tp_ready;
+          @(negedge clk);
+          arr_rd_valid = '0;
+          arr_wr_valid = 1'b0;
+          alu_rd_valid &= ~rd_served;
+          alu_wr_valid &= ~wr_served;
+          if (tp_served) tp_valid = 1'b0;
+        end
+        if (alu_rd_valid != '0 || alu_wr_valid != '0 || tp_valid) begin
+          report($sformatf("held word case %0d on bank %0d left a request unserved", kind, bank));
+        end
+        idle_ports();
+        tp_access(1'b0, held, '0);
+        trials++;
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (held_takes - takes_before < trials) begin
+      report($sformatf("%0d words held in %0d cases", held_takes - takes_before, trials));
+    end
+    check_case("held_writes", errors_before);
+  endtask
+
+  // Reset in mid-traffic, with thread and ALU requests from the first cycle
+  // after it. Every one must wait for the sweep and be served in the cycle
+  // after it.
+  task automatic test_reset_first_access();
+    int unsigned errors_before;
+    int unsigned busy_cycles;
+    opaddr_t     addr;
+    word_t       data;
+    errors_before = errors;
+    for (int trial = 0; trial < 4; trial++) begin
+      hot_banks = (trial % 2 == 0) ? OPMEM_BANKS : 2;
+      traffic_level = 70;
+      repeat (100 + 37 * trial) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (1 + 2 * trial) @(posedge clk);
+      traffic_level = 0;
+
+      @(negedge clk);
+      idle_ports();
+      rst_n           = 1'b1;
+      addr            = opaddr_t'($urandom);
+      data            = {$urandom, $urandom};
+      tp_valid        = 1'b1;
+      tp_we           = 1'b1;
+      tp_addr         = addr;
+      tp_wdata        = data;
+      alu_rd_valid[0] = 1'b1;
+      alu_rd_addr[0]  = addr + 1'b1;
+      alu_wr_valid[1] = 1'b1;
+      alu_wr_addr[1]  = addr + 2'd2;
+      alu_wr_data[1]  = {$urandom, $urandom};
+      busy_cycles     = 0;
+      @(posedge clk);
+      while (!tp_ready) begin
+        busy_cycles++;
+        if (busy_cycles > 2 * CLEAR_CYCLES) break;
+        @(posedge clk);
+      end
+      if (busy_cycles != CLEAR_CYCLES) begin
+        report($sformatf("first request after reset taken after %0d cycles", busy_cycles));
+      end
+      if (!alu_rd_grant[0] || !alu_wr_grant[1]) begin
+        report("ALU requests not served with the first thread request after reset");
+      end
+      @(negedge clk);
+      idle_ports();
+      tp_access(1'b0, addr, '0);
+      tp_access(1'b0, addr + 2'd2, '0);
+      repeat (4) @(posedge clk);
+    end
+    check_case("reset_first_access", errors_before);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -762,7 +999,7 @@ module tb_opmem;
     test_reset_sweep();
     test_first_access();
     test_priority_pairs();
-    test_traffic("random_all_banks", 60, 16, random_cycles);
+    test_traffic("random_all_banks", 60, OPMEM_BANKS, random_cycles);
     test_traffic("random_four_banks", 80, 4, random_cycles);
     test_traffic("random_one_bank", 90, 1, random_cycles / 4);
     test_clear("clear_in_traffic", 1'b0);
@@ -770,6 +1007,11 @@ module tb_opmem;
     test_parity();
     test_held_parity();
     test_reset_in_traffic();
+    test_priority_every_bank();
+    test_one_word();
+    test_parity_each_port();
+    test_held_writes();
+    test_reset_first_access();
 
     for (int req = 0; req < M_REQS; req++) begin
       $display("requester %0d: %0d grants, %0d lost to a higher priority", req, grant_count[req],
