@@ -487,11 +487,11 @@ module ipk_opmem
       granted_we[bank]    = 1'b0;
       granted_wdata[bank] = '0;
       for (int req = 0; req < NUM_REQ; req++) begin
-        bank_valid[bank][req]   = req_valid[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank);
+        bank_valid[bank][req] = req_valid[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank);
         bank_granted[bank][req] = req_grant[req] && req_addr[req][OPMEM_BANK_W-1:0] == bank_t'(bank);
         if (bank_granted[bank][req]) begin
-          granted_addr[bank]  |= req_addr[req];
-          granted_we[bank]    |= req_we[req];
+          granted_addr[bank] |= req_addr[req];
+          granted_we[bank] |= req_we[req];
           granted_wdata[bank] |= req_wdata[req];
         end
       end
@@ -520,8 +520,7 @@ module ipk_opmem
         req_grant[req] |-> req_valid[req] && i_rst_n && !clear_busy_r);
 
     grant_only_without_rival :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_grant[req] |-> rivals[req] == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_grant[req] |-> rivals[req] == '0);
 
     grant_without_rival :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
