@@ -63,36 +63,44 @@ module ipk_ram_sp #(
     end
 
     // Register columns
-    // The row of a read is registered and its bits are selected in the next
-    // cycle, because in the request cycle the select tree would follow the
-    // bank arbitration on the partition's longest path. From the second cycle
-    // on the bits come from a holding register, so they keep their value
-    // through writes until the next read, like the macro's output. They take
-    // no reset, since the macro's output is undefined until its first read.
+    // The port is registered, and a write lands in the cycle after its
+    // request, so the wrapper's inputs reach no D pin of the DEPTH rows. In
+    // the layout those paths ran from the bank arbitration into every row,
+    // too long for setup and too short for hold at once. A read selects its
+    // row in the next cycle, after a write of the cycle before has landed,
+    // and a holding register then keeps the bits until the next read, like
+    // the macro's output. They take no reset, since the macro's output is
+    // undefined until its first read.
     if (FLOP_W > 0) begin : g_flops
       logic [FLOP_W-1:0] flop_mem     [DEPTH];
-      logic [    AW-1:0] read_row_r;
+      logic [    AW-1:0] row_r;
+      logic              write_r;
+      logic [FLOP_W-1:0] wdata_r;
       logic              read_last_r;
       logic [FLOP_W-1:0] flop_rdata;
       logic [FLOP_W-1:0] flop_rdata_r;
 
       always_ff @(posedge i_clk) begin
+        write_r     <= i_en && i_we;
+        read_last_r <= i_en && !i_we;
+        if (i_en) begin
+          row_r <= i_addr;
+        end
         if (i_en && i_we) begin
-          flop_mem[i_addr] <= i_wdata[WIDTH-1:MACRO_BITS];
+          wdata_r <= i_wdata[WIDTH-1:MACRO_BITS];
         end
       end
 
       always_ff @(posedge i_clk) begin
-        read_last_r <= i_en && !i_we;
-        if (i_en && !i_we) begin
-          read_row_r <= i_addr;
+        if (write_r) begin
+          flop_mem[row_r] <= wdata_r;
         end
         if (read_last_r) begin
-          flop_rdata_r <= flop_mem[read_row_r];
+          flop_rdata_r <= flop_mem[row_r];
         end
       end
 
-      assign flop_rdata = read_last_r ? flop_mem[read_row_r] : flop_rdata_r;
+      assign flop_rdata = read_last_r ? flop_mem[row_r] : flop_rdata_r;
       assign o_rdata[WIDTH-1:MACRO_BITS] = flop_rdata;
     end
 
