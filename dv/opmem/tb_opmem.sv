@@ -487,7 +487,10 @@ module tb_opmem;
     end
   end
 
+  // The macro mapping writes the register column a cycle after the request,
+  // so a flip waits a cycle to land after the last write of the word.
   task automatic flip_bit(input opaddr_t addr, input int unsigned bit_index);
+    @(negedge clk);
     flip_addr  = addr;
     flip_index = bit_index;
     ->flip_event;
