@@ -74,3 +74,9 @@ endif
 ifeq ($(DESIGN_NAME),ipk_host_regs)
 export CORE_UTILIZATION    = 25
 endif
+
+# At 40% the operand memory's 32 macros spread over a core 200 um wide, and
+# its layout ended with one pin over its slew limit, so it is placed at 55%.
+ifeq ($(DESIGN_NAME),ipk_opmem)
+export CORE_UTILIZATION    = 55
+endif
