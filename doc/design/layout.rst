@@ -76,7 +76,7 @@ Port constraints
 
 A unit laid out alone has its ports timed against an ideal clock edge, while
 its own registers and RAM macros are clocked through its clock tree, up to
-about 145 ps late at the fast corner (the macros of the operand memory). The
+about 204 ps late at the fast corner (the registers of the operand memory). The
 minimum delays of the ports therefore split hold between neighbouring units.
 An output must not change until 120 ps after the clock edge, and an input is
 taken to hold that long. Units with a deep tree meet the output figure with
@@ -166,10 +166,13 @@ itself, to halve the wall time. Cells are the standard cells after layout, hold
 buffers included. Slack is the worst of each check at each corner, in ps,
 against the 2.78 ns clock. DRC counts the router's violations, and the run time
 is the wall time of the flow on 3 cores, with other jobs loading the machine to
-a load average of about 35. The operand memory, the ROM and the array were
-laid out again, in the same way, after the operand memory's held ALU writes,
-the result writer's yield to the ALU lane and the merged programs of this
-release, and their rows give those runs. The other units did not change.
+a load average of about 35. The ROM and the array were laid out again, in
+the same way, after the operand memory's held ALU writes, the result writer's
+yield to the ALU lane and the merged programs of this release, and their rows
+give those runs. The operand memory was laid out again on its 32 banks of 128
+words, each a macro with its parity bits in registers (Operand Memory,
+section RAM mapping), on 2 cores at a load average of about 45, and its row
+gives that run. The other units did not change.
 
 .. list-table::
    :header-rows: 1
@@ -185,14 +188,14 @@ release, and their rows give those runs. The other units did not change.
      - Equivalence
      - Minutes
    * - ``ipk_opmem``
-     - 20,669
-     - 106.5
-     - 80.7
-     - 281.2
-     - 26.1
+     - 62,607
+     - 39.5
+     - 45.4
+     - 252.1
+     - 25.1
      - 0
      - equal
-     - 4.3
+     - 25.2
    * - ``ipk_keystore``
      - 5,826
      - 300.5
@@ -344,12 +347,72 @@ a maximum delay. Apart from the root-of-trust port, every unit keeps at least
 13.8 ps of hold slack at the fast corner (section Hold margin). The multiplier
 and the ROM have no reset, so the reset's lines of the constraints find no
 port and are passed by with a warning. RAM macros are placed in the operand
-memory (32), the key store (2) and the array (8, the result and modulus
-buffers of both threads).
+memory (32, one per bank), the key store (2) and the array (8, the result and
+modulus buffers of both threads).
 
 The equivalence column covers both netlists of a unit. ``make eq-unit`` proved
 the netlist of synthesis and the routed netlist each equal to the RTL, with the
 RAM macros compared at their pins.
+
+Operand memory
+==============
+
+The operand memory holds 32 macros and 4,096 parity registers, and it is the
+one unit whose layout needed a change of its RTL and of its settings. Three
+runs were made with ``make pnr-unit PNR_UNIT=ipk_opmem``, and their figures
+are listed below. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 11 9 9 9 9 9 10
+
+   * - Run
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Minutes
+   * - Parity registers written in the request cycle, 40%
+     - 67,811
+     - 48.1
+     - −327.7
+     - 249.4
+     - −142.0
+     - 0
+     - 13.6
+   * - Registered port, 40%
+     - 64,618
+     - 26.1
+     - 33.6
+     - 238.2
+     - 25.2
+     - 0
+     - 45.8
+   * - Registered port, 55%
+     - 62,607
+     - 39.5
+     - 45.4
+     - 252.1
+     - 25.1
+     - 0
+     - 25.2
+
+In the first run the clock tree reached the latest registers 486 ps after the
+clock pin at the slow corner. The paths
+from the input ports through the bank arbitration into the write enables of
+the parity registers needed hold buffers that their setup slack could not
+take, and the hold repair stopped at its buffer limit twice (9,934 and 11,637
+buffers), leaving 1,123 endpoints short. The wrapper now registers the port
+of its parity registers, so the arbitration drives only 10 registers per
+bank. The second run met hold and setup but left one pin 1.6 ps over its
+slew limit (an output buffer of the unit). ``pnr/config.mk`` therefore gives
+the operand memory 55% utilization, which makes its core 174 um wide in
+place of 202 um. The third run passes every check, with 9,502 hold buffers
+inserted by the repairs. Its clock tree reaches the macros after 155 ps and
+the latest registers after 363 ps at the slow corner, and after 90 ps and
+204 ps at the fast corner.
 
 Hold margin
 ===========

@@ -8,10 +8,11 @@ Design
 ======
 
 Each thread owns one operand memory partition (``ipk_opmem``) of 4096 words of
-64 bits with one even-parity bit. The partition is built from sixteen
-single-port banks of 256 words of 65 bits behind the RAM wrapper
-(``ipk_ram_sp``). Word address bits 3:0 select the bank and bits 11:4 the row,
-so consecutive words lie in consecutive banks.
+64 bits with one even-parity bit. The partition is built from 32 single-port
+banks of 128 words of 65 bits behind the RAM wrapper (``ipk_ram_sp``). Word
+address bits 4:0 select the bank and bits 11:5 the row, so consecutive words
+lie in consecutive banks. The number of banks and the bank field are set in
+the package (``OPMEM_BANKS``, ``OPMEM_BANK_W``).
 
 Every cycle each bank is given to at most one request. The requests of a cycle
 are compared by bank in the cycle they are made, and the bank's winner drives
@@ -166,7 +167,8 @@ Priority
 ========
 
 When requests of one cycle meet in a bank, the first in the order below is
-served and the others are refused for that cycle. The order is fixed.
+served and the others are refused for that cycle. The order is fixed and
+depends only on the kind of request, never on the thread's program or data.
 
 =====  ===========================  ==========================================
 Rank   Request                      Refused request
@@ -187,6 +189,38 @@ asserted as well. A held word is asserted to stay unchanged until it is
 written, replaced or cleared, and a port is asserted to take a word only
 while it holds none.
 
+The arbitration itself carries the assertions listed below, in every bank and
+for every request. A rival of a request is a valid request of higher rank on
+the same bank, unless both are ALU reads of one word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``grant_needs_request``
+     - a grant is given only to a valid request, outside reset and the sweep
+   * - ``grant_only_without_rival``
+     - a granted request has no rival
+   * - ``grant_without_rival``
+     - a valid request without a rival is granted, outside the sweep
+   * - ``bank_first_served``
+     - the highest-ranked valid request of a bank is granted, outside the
+       sweep
+   * - ``bank_one_word``
+     - a bank grants one request, or several ALU reads of the word of its
+       highest-ranked request
+   * - ``bank_follows_grant``
+     - a bank is enabled exactly when it has a grant, outside the sweep
+   * - ``bank_takes_granted_word``
+     - an enabled bank takes the row, direction and write data of its granted
+       request
+   * - ``bank_swept``
+     - during the sweep every bank writes zero to the sweep's row
+   * - ``read_bank_enabled``
+     - a granted read's bank is enabled for a read in that cycle
+
 The array's result writer, outside the partition, lets a result word wait one
 cycle when an ALU request of that cycle wants the same bank and the word is
 the only one in its write queue (Montgomery array design), so the ALU lane
@@ -196,11 +230,12 @@ Clear and reset
 ===============
 
 A pulse on ``i_clear`` starts a sweep that writes zero with good parity to row
-r of all sixteen banks in its cycle r, so the sweep takes 256 cycles and
+r of all 32 banks in its cycle r, so the sweep takes 128 cycles and
 ``o_clear_busy`` is high for exactly those cycles. A pulse during a sweep
 starts it again from row 0. Reset starts the same sweep. ``o_clear_busy`` is
-high while ``i_rst_n`` is low and for 256 cycles after its release, and a
-request in the first cycle after that is served normally.
+high while ``i_rst_n`` is low and for 128 cycles after its release. Requests
+made in those cycles are refused, and a request in the first cycle after them
+is served normally.
 
 Parity
 ======
@@ -219,19 +254,56 @@ is checked like any other read.
 
 A testbench can change one stored bit through the RAM model's array, which
 is ``g_bank[b].u_ram.mem[row][bit]`` below the partition instance, with
-b = addr[3:0], row = addr[11:4], and bit 64 for the parity bit.
+b = addr[4:0], row = addr[11:5], and bit 64 for the parity bit.
+
+RAM mapping
+===========
+
+In simulation and in the proofs each bank is the wrapper's register model.
+In synthesis the 64 data bits of a bank are one ASAP7 macro of 128 words of
+64 bits (``fakeram7_128x64``), and its 128 parity bits are registers of the
+wrapper beside it, so a partition holds 32 macros and 4,096 parity registers.
+The kit has no narrow macro of 128 words, and a second 128 x 64 macro for the
+parity bit alone would add 32 macros of 344 um² to each partition. One bank
+synthesized alone, with ``make synth-unit SYN_UNIT=ipk_ram_sp
+SYN_PARAMS="DEPTH=128 WIDTH=65"``, takes 418 um², so its 139 registers and
+their selects take 74 um², about a fifth of a second macro.
+
+The parity registers return their bit with the macro's timing. Their port
+(row, direction and parity bit) is registered in the request cycle. A write
+reaches its register in the next cycle, and a read selects its row in the
+next cycle, beside the macro's output, after a write of the cycle before has
+landed. From then on a holding register keeps the bit until the next read.
+The bank arbitration therefore drives only the port registers of each bank,
+and the 128 rows and their select tree are fed from registers alone. A read
+still returns its data two cycles after the request on every port.
+
+The first layout wrote the registers in the request cycle and read their row
+into a register there. Its paths from the input ports through the
+arbitration into the 4,096 registers were too long to take hold buffers and
+too short for hold against a clock tree that reached the latest registers
+486 ps after the clock pin at the slow corner, and the hold repair stopped at
+its buffer limit with 1,123 endpoints short (Layout, section Operand memory).
+
+With the macro mapping a testbench changes a data bit in
+``g_bank[b].u_ram.g_macro_128.g_col[0].u_macro.mem[row][bit]`` and the parity
+bit in ``g_bank[b].u_ram.g_macro_128.g_flops.flop_mem[row][0]``. The parity
+bit must be changed no earlier than the cycle after the last write of its
+word, which would otherwise overwrite it.
 
 Verification
 ============
 
 The partition is tested by ``dv/opmem/tb_opmem.sv`` under ``make
-test-opmem``. A model in the bench holds every word and its injected bit
-flips, predicts each grant and ready from the priority order, the shared reads
-and the holding registers, and checks every grant, ready, read word,
-``o_perr``, ``o_perr_port`` and ``o_clear_busy`` in every cycle. The model
-counts a held word as written when it is taken, so every later read, from the
-RAM or from the holding register, must return it. ``LONG=1`` runs ten times
-the random traffic.
+test-opmem`` on the register model of the banks, and under ``make
+test-opmem-macros`` on the macro mapping of section RAM mapping, with the
+macro's simulation model (``syn/models``). A model in the bench holds every
+word and its injected bit flips, predicts each grant and ready from the
+priority order, the shared reads and the holding registers, and checks every
+grant, ready, read word, ``o_perr``, ``o_perr_port`` and ``o_clear_busy`` in
+every cycle. The model counts a held word as written when it is taken, so
+every later read, from the RAM or from the holding register, must return it.
+``LONG=1`` runs ten times the random traffic.
 
 The cases are listed below.
 
@@ -242,7 +314,7 @@ The cases are listed below.
    * - Case
      - Content
    * - ``reset_sweep_length``
-     - 256 busy cycles after the reset is released
+     - 128 busy cycles after the reset is released
    * - ``first_access_and_zero_fill``
      - a thread write and read in the first cycle after the sweep, then all
        4096 words read back as zero
@@ -263,13 +335,34 @@ The cases are listed below.
        ALU ports
    * - ``reset_in_traffic``
      - reset for three cycles during random traffic, then traffic again
+   * - ``priority_pairs_every_bank``
+     - every pair of requesters on each of the 32 banks, on two rows of the
+       bank or on one word, with two idle cycles after each pair
+   * - ``one_word_back_to_back``
+     - 500 cycles of one access per cycle to one word (in banks 0, 31 and
+       two random ones), each from a random port and in a random direction
+   * - ``parity_each_port``
+     - a data bit and then the parity bit flipped and read on each of the
+       seven read ports, with one report of that port's kind each
+   * - ``held_writes``
+     - an ALU write held behind an array write, then on its bank an array
+       write of another word, an array read and an array write of the held
+       word, a second write of the holding port, a write of the other port
+       to the same bank and to another bank, an ALU read, a thread read and a
+       thread write of the held word, on six banks. Refused ALU and thread
+       requests are repeated until served, and each must be served within
+       eight cycles.
+   * - ``reset_first_access``
+     - reset of 1, 3, 5 and 7 cycles during random traffic, with a thread
+       write, an ALU read and an ALU write from the first cycle after it.
+       All three must wait exactly the 128 cycles of the sweep and be served
+       in the next cycle, and the thread write is read back.
 
 Results
 =======
 
-The runs below were made on the partition with the holding registers and
-the shared reads. In ``make test-opmem`` the holding registers took 10,343
-words, and held words lost their bank 12,586 times.
+The runs below were made on the partition of 32 banks with the holding
+registers, the shared reads and the assertions of section Priority.
 
 .. list-table::
    :header-rows: 1
@@ -278,25 +371,34 @@ words, and held words lost their bank 12,586 times.
    * - Run
      - Result
    * - ``make test-opmem``
-     - 11 cases passed, 0 failed
-   * - ``make test-opmem LONG=1``
-     - 10 cases passed, 0 failed, before the held parity
+     - 16 cases passed, 0 failed
+   * - ``make test-opmem-macros``
+     - 16 cases passed, 0 failed
+   * - ``make test-opmem LONG=1`` and ``make test-opmem-macros LONG=1``
+     - 16 cases passed, 0 failed, in each
    * - ``make lint`` (Verilator and slang on the whole design)
      - no warnings
-   * - ``make synth-unit SYN_UNIT=ipk_opmem``, slow corner, with the kept
-       parity of held words
-     - 2.78 ns met with 1 ps to spare, 12,825 cells, 798 registers. The
-       worst path runs from an ALU read address to an ALU read grant.
+   * - ``make synth-unit SYN_UNIT=ipk_opmem``, slow corner
+     - 2.78 ns met with 1 ps to spare, 44,157 cells, 5,252 registers,
+       15,809 um² with the macros. The worst path runs from an ALU write
+       address to an ALU read grant.
+   * - ``make pnr-unit PNR_UNIT=ipk_opmem``
+     - every check passed, with the figures of the layout document (Layout,
+       sections Results and Operand memory)
+   * - ``make eq-unit EQ_UNIT=ipk_opmem EQ_NEED_ROUTED=1``
+     - synthesized and routed netlists equal to the RTL, the macros compared
+       at their pins
 
-Before the holding registers, the bench passed with bench seeds 1 to 5 under
-``LONG=1`` and with random register start values, and it built and passed in
-Verilator 5 with assertions enabled, with every line of ``ipk_opmem`` reached.
-These runs were not repeated. Synthesis with the ALU lane, the RAM banks as
-black boxes, met 2.78 ns at the slow corner by the layout estimate on that
-earlier partition. The path from an ALU request through the result writer's
-yield and the arbitration to the ALU grant crosses three units and is timed
-only by a synthesis of the whole design, which was not run on this change.
-The RAM banks have not yet been mapped to the PDK's macros in synthesis, so
-the path from the bank arbitration to the macro pins is timed against an
-assumed macro setup only.
+Three faults applied to copies of the partition were each caught by the
+bench, two of them also by the arbitration assertions: thread reads sharing
+an ALU read's word (``grant_only_without_rival``, ``bank_one_word``), a
+row taken from the wrong address bits (``bank_takes_granted_word``) and held
+writes ranked below ALU writes. A parity register column that returned its
+bit a cycle late was caught by ``make test-opmem-macros``. One that returned
+the selected row's bit without its holding register passed both benches,
+because the partition takes read data only in the cycle after the read, so
+no test covers the holding of read data between reads.
 
+The path from an ALU request through the result writer's yield and the
+arbitration to the ALU grant crosses three units and is timed only by a
+synthesis of the whole design, which was not run on this change.

@@ -96,10 +96,10 @@ The arrays of the engine and their macros are listed below.
      - Macros
      - Instances
    * - Operand memory bank
-     - 256 x 65
-     - ``fakeram7_256x34``
-     - 2 columns
-     - 16 per thread
+     - 128 x 65
+     - ``fakeram7_128x64``, parity bit in registers
+     - 1 column
+     - 32 per thread
    * - Key store
      - 2048 x 65
      - ``fakeram7_2048x39``
@@ -211,8 +211,8 @@ the 2.78 ns clock.
      - 11
      - ``make synth-unit SYN_UNIT=ipk_alu``
    * - ``ipk_opmem``
-     - 12,806
-     - 13,022
+     - 44,157
+     - 15,809
      - 1
      - ``make synth-unit SYN_UNIT=ipk_opmem``
    * - ``ipk_mul64``
