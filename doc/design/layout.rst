@@ -171,7 +171,7 @@ the same way, after the operand memory's held ALU writes, the result writer's
 yield to the ALU lane and the merged programs of this release, and their rows
 give those runs. The operand memory was laid out again on its 32 banks of 128
 words, each a macro with its parity bits in registers (Operand Memory,
-section RAM mapping), on 2 cores at a load average of about 45, and its row
+section RAM mapping), on 2 cores at a load average of about 25, and its row
 gives that run. The other units did not change.
 
 .. list-table::
@@ -195,7 +195,7 @@ gives that run. The other units did not change.
      - 25.1
      - 0
      - equal
-     - 25.2
+     - 6.1
    * - ``ipk_keystore``
      - 5,826
      - 300.5
@@ -360,7 +360,8 @@ Operand memory
 The operand memory holds 32 macros and 4,096 parity registers, and it is the
 one unit whose layout needed a change of its RTL and of its settings. Three
 runs were made with ``make pnr-unit PNR_UNIT=ipk_opmem``, and their figures
-are listed below. Slack is in ps.
+are listed below. Slack is in ps. The first two ran at a load average of
+about 45 and the last at about 25, so their times are not comparable.
 
 .. list-table::
    :header-rows: 1
@@ -397,7 +398,7 @@ are listed below. Slack is in ps.
      - 252.1
      - 25.1
      - 0
-     - 25.2
+     - 6.1
 
 In the first run the clock tree reached the latest registers 486 ps after the
 clock pin at the slow corner. The paths
