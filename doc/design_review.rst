@@ -477,6 +477,72 @@ write-back and when it is forwarded, that k + t·8·l' stays below 2^320 for
 every 64-bit t and never doubles a ladder point into the point of order 2,
 and that an Ed25519 descriptor reads nothing past itself before UNSUPPORTED.
 
+The review of the operand memory of 32 banks per partition and of the result
+writer that writes the oldest queued word whose bank is free gave the findings
+below. Each fix is built in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 32
+     - A two-lane train writes D0 from bank 0 and D1 from bank 16 while the
+       next train's reads hold banks 0, 1, 16 and 17 in turn. Word 2 of D1
+       (bank 18) passes word 1, the destination's count reaches 2, and an
+       ALU operation released by that count reads bank 17 and gets the old
+       word 1. A feeder stream released the same way reads the old word as
+       well.
+     - high
+     - A queued word waits while the previous word of its register is
+       queued, so a blocked word holds back only the later words of its own
+       register. Each register is written low word first, and the count of a
+       destination is always a written prefix
+     - test-mont cases ``row32_banks``, ``pass_seed1`` and ``wq16_seed7``
+       (every count of a destination checked at the write that reaches it,
+       a consumer released at count two; the cases failed on the writer
+       without the register order); formal-mont ``wq_queue`` (``f_in_order``
+       and ``a_register_prefix``, unbounded); assertion ``a_register_order``
+       in every bench that holds the array
+   * - 33
+     - The plan's P-256 row (350 cycles a step, 133,000 in all) is not the
+       measured 393 a step and 149,040, so one more register stage in the
+       partition, about four cycles a step, would take the signature past
+       150,000. RSA-2048 CRT can lose up to two cycles per chained squaring
+       of its margin.
+     - medium
+     - The partition keeps its read latency and no stage was added. The
+       choice of 32 banks over sixteen was made on the measured figures with
+       the new writer (Montgomery array design, section Banks)
+     - test-top ``ecdsa_timing``; test-top LONG=1 ``long_rsa_latency``
+   * - 34
+     - The writer skips a bank that any read of the cycle holds, while the
+       priority ranks the result write above ALU reads. ALU reads then block
+       the writer in the cycles it counted on, and a queue depth taken from a
+       model of the array's streams alone ends a valid job with FAULT.
+     - low
+     - The writer defers to the array's reads only and outranks every ALU
+       request. Its one-cycle yield to the ALU lane, taken only while one
+       word is queued, is part of the queue's bound, derived with the lane's
+       requests free
+     - formal-mont ``wq_room`` with free lane requests (formal proofs
+       document, section Write queue); test-top ``wq_force`` (FAULT and
+       nothing written with the queue held full by the bench)
+   * - 35
+     - The two registers of a ladder pair share a start bank, so a product of
+       the two would read digit j of one and B word j of the other from one
+       bank in one slot.
+     - rejected
+     - The feeder reads B words in the thread's cycle and digits in the
+       other cycle, ahead of their items (Montgomery array design, section
+       Feeder), so the two never meet
+     - test-top ``ecdsa_timing`` and the X25519 scripts; the assembler's
+       slot-by-slot bank check (test-seq-asm)
+
 Reviewed and found sound
 ========================
 
