@@ -61,7 +61,22 @@ def unit_of(path):
     return None, None
 
 
-def candidate_lines(rtl):
+def changed_lines(rtl, since):
+    """Lines added or changed since a revision, as file name and line number."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", str(rtl)],
+                            capture_output=True, text=True, check=True)
+    keys, name = set(), None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            name = pathlib.Path(text[4:]).name
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            keys.update(f"{name}:{number}" for number in range(first, first + count))
+    return keys
+
+
+def candidate_lines(rtl, only=None):
     control, data = [], []
     for path in sorted(rtl.glob("ipk_*.sv")):
         unit, _ = unit_of(path)
@@ -75,11 +90,13 @@ def candidate_lines(rtl):
                 if text.strip().startswith("`endif"):
                     in_check = False
                 continue
+            key = f"{path.name}:{number}"
+            if only is not None and key not in only:
+                continue
             if SKIP_HINT.match(text) or not ASSIGN_HINT.search(text):
                 continue
             if not any(first_match(op[1], text) for op in OPERATORS):
                 continue
-            key = f"{path.name}:{number}"
             (control if CONTROL_HINT.search(text) else data).append(key)
     return control, data
 
@@ -124,6 +141,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="mutant-draw-1")
+    parser.add_argument("--since", default=None,
+                        help="draw only from lines changed since this revision")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -135,7 +154,8 @@ def main():
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows[1:]}
 
     rtl = pathlib.Path(args.rtl)
-    control, data = candidate_lines(rtl)
+    only = changed_lines(rtl, args.since) if args.since else None
+    control, data = candidate_lines(rtl, only)
     half = args.count // 2
     drawn = [(k, "control") for k in shuf(control, half, args.seed + "-control")]
     drawn += [(k, "data") for k in shuf(data, args.count - half, args.seed + "-data")]
