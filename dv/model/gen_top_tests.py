@@ -1106,6 +1106,10 @@ DEFAULT = [
      lambda s: test_short_exponent(s, m.OP_DH, (4096, 1536, 3072))),
     ("mm_rate_2048", 132, "Montgomery product time at 2,048 bits over exponents of 8 and 16 bytes",
      lambda s: test_mm_rate(s, 2048, 240, (8, 16))),
+    ("rsa_crt_slot_1536", 141, "RSA_CRT at 1,536 bits with a slot key",
+     lambda s: gen_pk_tests.test_rsa_crt(s, (), (1536,))),
+    ("queues_wrr_window", 142, "arbitration shares with weights to 255 over a window of three rounds",
+     lambda s: gen_top_queues.test_queues_wrr(s, gen_top_queues.LONG_WEIGHTS, 3)),
 ]
 
 LONG = [
