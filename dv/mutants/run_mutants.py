@@ -5,15 +5,25 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TIME_LIMIT_S = 1800
 PROOF_LIMIT_S = 3900
+POLL_S = 0.5
+
+# Lines that fail a bench log: a failed case as tools/check_sim_log.py reads
+# it, a bench's own error line, or an error, fatal or failed assertion of
+# either simulator
+CASE_FAIL = re.compile(r"^FAIL (.+?)(?: \(\d+ (?:errors?|cycles)\))?\s*$")
+SIM_ERROR = re.compile(r"^(ERROR|FATAL|MISMATCH)\b|^(\[\d+\] )?%(Error|Fatal)")
 
 
 def load_table(path):
@@ -53,35 +63,137 @@ def builds(work):
 def prove_equivalent(row, build):
     """An equivalent row is not run against its test: its proof that the
     mutant cannot be told from the design must pass instead."""
-    try:
-        result = subprocess.run(["make", "--no-print-directory", f"formal-eq-{row['id']}",
-                                 f"BUILD={build / 'proofs'}"], cwd=ROOT,
-                                capture_output=True, text=True, timeout=PROOF_LIMIT_S)
-    except subprocess.TimeoutExpired:
-        return row["id"], "not-proved", "wall-clock time-out of the proof"
-    (build / f"{row['id']}-proof.log").write_text(result.stdout + result.stderr)
-    if result.returncode != 0:
-        return row["id"], "not-proved", f"see {row['id']}-proof.log"
-    return row["id"], "proved", "equivalent"
+    command = ["make", "--no-print-directory", f"formal-eq-{row['id']}", f"BUILD={build / 'proofs'}"]
+    start = time.monotonic()
+    with (build / f"{row['id']}-proof.log").open("w") as log:
+        proc = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > PROOF_LIMIT_S:
+                stop_leaves(proc.pid)
+            time.sleep(POLL_S)
+    seconds = usage.ru_utime + usage.ru_stime
+    if time.monotonic() - start > PROOF_LIMIT_S:
+        return row["id"], "not-proved", "wall-clock time-out of the proof", seconds
+    if os.waitstatus_to_exitcode(status) != 0:
+        return row["id"], "not-proved", f"see {row['id']}-proof.log", seconds
+    return row["id"], "proved", "equivalent", seconds
 
 
-def run_one(row, build):
+class LogWatch:
+    """Reads the bench logs under a build folder as they grow and returns the
+    first line that fails a run."""
+
+    def __init__(self, folder, known):
+        self.folder = folder
+        self.known = known
+        self.seen = {}
+
+    def first_failure(self):
+        for log in sorted(self.folder.rglob("*.log")):
+            offset, rest = self.seen.get(log, (0, b""))
+            try:
+                with log.open("rb") as handle:
+                    handle.seek(offset)
+                    chunk = handle.read()
+            except OSError:
+                continue
+            lines = (rest + chunk).split(b"\n")
+            self.seen[log] = (offset + len(chunk), lines.pop())
+            for raw in lines:
+                line = raw.decode(errors="replace")
+                case = CASE_FAIL.match(line)
+                if SIM_ERROR.match(line) or (case and case.group(1) not in self.known):
+                    return f"{log.relative_to(self.folder)}: {line.strip()}"
+        return None
+
+
+def process_tree(root):
+    """Children of every process under root, read from /proc."""
+    children = {}
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(entry.name))
+    tree, todo = {}, [root]
+    while todo:
+        pid = todo.pop()
+        tree[pid] = children.get(pid, [])
+        todo.extend(tree[pid])
+    return tree
+
+
+def stop_leaves(root):
+    """Ends the processes under root that have no children of their own. Their
+    parents see them fail and stop in turn, and every process is reaped by its
+    parent, so the processor time of the run is still counted."""
+    for pid, kids in process_tree(root).items():
+        if pid != root and not kids:
+            try:
+                os.kill(pid, signal.SIGTERM)
+            except ProcessLookupError:
+                pass
+
+
+def run_test(row, work, known):
+    """Runs the row's test in the copy and stops it at the first failing line
+    of a bench log. Returns the failing line (or None), the exit status, the
+    processor seconds and whether the time limit ended it."""
+    command = ["make", "--no-print-directory", *row["test"].split(), "BUILD=build"]
+    watch = LogWatch(work / "build", known)
+    start = time.monotonic()
+    failure, timed_out = None, False
+    with (work / "mutant.log").open("w") as log:
+        proc = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if failure is None:
+                failure = watch.first_failure()
+            if time.monotonic() - start > TIME_LIMIT_S:
+                timed_out = True
+            if failure is not None or timed_out:
+                stop_leaves(proc.pid)
+            time.sleep(POLL_S)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    if failure is None:
+        failure = watch.first_failure()
+    return failure, proc.returncode, usage.ru_utime + usage.ru_stime, timed_out
+
+
+def run_one(row, build, known, baseline):
     if row["status"] == "equivalent":
         return prove_equivalent(row, build)
-    work, why = make_copy(row, build)
-    if work is None:
-        return row["id"], "not-applied", why
-    if not builds(work):
-        return row["id"], "no-build", "mutated design does not elaborate"
-    try:
-        result = subprocess.run(["make", row["test"], "BUILD=build"], cwd=work,
-                                capture_output=True, text=True, timeout=TIME_LIMIT_S)
-    except subprocess.TimeoutExpired:
-        return row["id"], "survived", "wall-clock time-out (not a kill)"
-    (work / "mutant.log").write_text(result.stdout + result.stderr)
-    if result.returncode != 0:
-        return row["id"], "killed", ""
-    return row["id"], "survived", "test passed"
+    if baseline:
+        work = build / f"{row['id']}-design"
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(".git", "build"))
+    else:
+        work, why = make_copy(row, build)
+        if work is None:
+            return row["id"], "not-applied", why, 0.0
+        if not builds(work):
+            return row["id"], "no-build", "mutated design does not elaborate", 0.0
+    failure, returncode, seconds, timed_out = run_test(row, work, known)
+    if baseline:
+        if failure is None and returncode == 0 and not timed_out:
+            return row["id"], "design-passes", "", seconds
+        return row["id"], "design-fails", failure or f"exit status {returncode}", seconds
+    if failure is not None:
+        return row["id"], "killed", failure[:160], seconds
+    if timed_out:
+        return row["id"], "survived", "wall-clock time-out (not a kill)", seconds
+    if returncode != 0:
+        return row["id"], "killed", f"exit status {returncode}", seconds
+    return row["id"], "survived", "test passed", seconds
 
 
 def main():
@@ -91,6 +203,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--baseline", action="store_true",
+                        help="run each row's test on the design without the mutant")
     args = parser.parse_args()
 
     table = ROOT / args.table
@@ -102,25 +216,46 @@ def main():
     selected = [r for r in rows if r["unit"] in units and r["status"] != "waived"]
     if args.only:
         selected = [r for r in rows if r["id"] in args.only]
+    if args.baseline:
+        tests = {}
+        for row in selected:
+            if row["status"] != "equivalent":
+                tests.setdefault(row["test"], row)
+        selected = list(tests.values())
     waived = [r for r in rows if r["unit"] in units and r["status"] == "waived"]
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
+    # Failed cases that the known-issues document lists do not kill a mutant,
+    # and a survivor listed there is reported but accepted
+    known_path = ROOT / "doc" / "known_issues.rst"
+    known_text = known_path.read_text() if known_path.exists() else ""
+    known_cases = {case for bench, case in re.findall(r"``(\w+): (.+?)``", known_text) if bench != "mutant"}
+    known = set(re.findall(r"``mutant: (M\d+)``", known_text))
+
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, status, why in pool.map(lambda r: run_one(r, build), selected):
-            outcome[ident] = (status, why)
+        for ident, status, why, seconds in pool.map(
+                lambda r: run_one(r, build, known_cases, args.baseline), selected):
+            outcome[ident] = (status, why, seconds)
 
-    # A survivor listed in the known-issues document is reported but accepted
-    known_path = ROOT / "doc" / "known_issues.rst"
-    known = set(re.findall(r"``mutant: (M\d+)``", known_path.read_text())) if known_path.exists() else set()
+    total = sum(seconds for _, _, seconds in outcome.values())
+    if args.baseline:
+        failed = 0
+        for row in selected:
+            status, why, seconds = outcome[row["id"]]
+            print(f"{row['id']}\t{row['test']}\t{seconds:.0f} s\t{status}\t{why}")
+            failed += status != "design-passes"
+        print(f"baseline: {len(selected) - failed} tests pass on the design, {failed} fail, {total:.0f} s")
+        return 0 if failed == 0 else 1
 
     killed = proved = survived = 0
     for row in selected:
-        status, why = outcome[row["id"]]
+        status, why, seconds = outcome[row["id"]]
         if status == "survived" and row["id"] in known:
             why = f"{why}; listed in the known-issues document"
-        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{status}\t{why}")
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['test']}\t"
+              f"{seconds:.0f} s\t{status}\t{why}")
         killed += status == "killed"
         proved += status == "proved"
         survived += status not in ("killed", "proved") and not (status == "survived" and row["id"] in known)
@@ -135,7 +270,8 @@ def main():
         survived += 1
     pending = len([r for r in rows if r["unit"] not in units])
     print(f"{pending} rows belong to units whose tests have not joined the set")
-    print(f"mutants: {killed + proved} passed ({proved} proved equivalent), {survived} failed")
+    print(f"mutants: {killed + proved} passed ({proved} proved equivalent), {survived} failed, "
+          f"{total:.0f} s of processor time")
     return 0 if survived == 0 else 1
 
 
