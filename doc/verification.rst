@@ -571,6 +571,15 @@ with their seeds.
        Ed25519 descriptors (E above 16,384, L other than 32, GEN_POINT, a
        reserved bit) with nothing read beyond the descriptor. Slot type 2
        refused, policy bits 5 and 6 held
+   * - rsa_crt_slot_1536
+     - 141
+     - RSA_CRT at 1,536 bits with a key from slot 1 and m of 0, 1, N-1, N and
+       random, then ZEROIZE of the slot
+   * - queues_wrr_window
+     - 142
+     - queues_wrr with the weights of long_queues_wrr (1 to 255) over three
+       rounds (1,335 fetches), the share of each queue within 2w of its
+       weight's part
    * - long_modexp
      - 201
      - MODEXP at 1,536, 2,048, 3,072 and 4,096 bits with full-length exponents
@@ -1047,7 +1056,7 @@ the long set.
      - queues_wrr
      - long_queues_wrr
    * - weighted round-robin shares over a long window
-     -
+     - queues_wrr_window
      - long_queues_wrr
    * - queue error beside running queues, recovery, DRAINING with jobs
        in flight
@@ -1072,7 +1081,10 @@ the long set.
        at 128 bits with a slot key
      - rsa_crt, rsa_crt_slot_128, rsa_crt_large, rsa_crt_short_primes
      - long_rsa_crt
-   * - RSA_CRT with slot keys at 1,536 to 4,096 bits
+   * - RSA_CRT with a slot key at 1,536 bits
+     - rsa_crt_slot_1536
+     - long_rsa_crt
+   * - RSA_CRT with slot keys at 2,048 to 4,096 bits
      -
      - long_rsa_crt
    * - P-521's nine-word field
@@ -1387,7 +1399,12 @@ programs before that merge. After the twist's blinding multiplier became
 (1,334,502), ladder_force, x25519_force_sweep and
 x25519_order4_force were run again with ``make test-top TOP_SCRIPT=NAME``
 and passed, and the table gives those runs for the last three and for the
-two new X25519 scripts.
+two new X25519 scripts. rsa_crt_slot_1536 and queues_wrr_window, which
+give the default set two points that the long set alone reached, were run
+with ``make test-top TOP_SCRIPT=NAME`` at a load average of about 45 on the
+8 processors. The simulation took 5.8 minutes of wall time and 65 s of
+processor time for rsa_crt_slot_1536 and 6.3 minutes and 88 s for
+queues_wrr_window, compile included.
 
 .. list-table::
    :header-rows: 1
@@ -1492,6 +1509,17 @@ two new X25519 scripts.
      - 25,223
      - pass
      - FAULT for all six jobs
+   * - rsa_crt_slot_1536
+     - 214,640
+     - pass
+     - the model's result for the four messages below N, OPERAND_RANGE for
+       m = N. exec_cycles 101,924 and total_cycles 102,754 in each of the
+       four
+   * - queues_wrr_window
+     - 2,297,662
+     - pass
+     - every share within its bounds. Queue 0 of weight 255 took 765 of
+       the 1,335 fetches (allowed 255 to 1,275)
 
 The long set was run on the release tree with ``make test-top LONG=1
 TOP_SCRIPT=NAME``, one script per simulation and at most three simulations
