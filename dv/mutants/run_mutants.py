@@ -186,6 +186,8 @@ def run_one(row, build, known, baseline):
     if baseline:
         if failure is None and returncode == 0 and not timed_out:
             return row["id"], "design-passes", "", seconds
+        if failure is None and timed_out:
+            failure = "wall-clock time-out"
         return row["id"], "design-fails", failure or f"exit status {returncode}", seconds
     if failure is not None:
         return row["id"], "killed", failure[:160], seconds
