@@ -15,7 +15,7 @@ import random
 
 WORD = 64
 MASK64 = (1 << WORD) - 1
-BANKS = 16
+BANKS = 32
 SIZES = (2, 4, 9, 16, 64)
 REGION_END = 4000          # registers stay below the bench's scratch rows
 RD_TO_WR = 4               # read grant to write grant of one beat

@@ -10,8 +10,8 @@ module tb_alu;
   localparam int unsigned OP_TIMEOUT = 5_000;
   localparam opaddr_t FLAG_ZERO_ADDR = 12'd4090;
   localparam opaddr_t FLAG_ONE_ADDR = 12'd4091;
-  localparam int unsigned SCRATCH_RD_ROW = 250;
-  localparam int unsigned SCRATCH_WR_ROW = 251;
+  localparam int unsigned SCRATCH_RD_ROW = 125;
+  localparam int unsigned SCRATCH_WR_ROW = 126;
   localparam int unsigned MAX_GROUPS = 512;
 
   // ---------------------------------------------------------------------------
@@ -254,8 +254,8 @@ module tb_alu;
   int unsigned traffic_mode;
   int unsigned traffic_group;
   int unsigned traffic_beats;
-  word_t       scratch_shadow [16];
-  logic        scratch_written[16] = '{default: 1'b0};
+  word_t       scratch_shadow [OPMEM_BANKS];
+  logic        scratch_written[OPMEM_BANKS] = '{default: 1'b0};
 
   function automatic opaddr_t scratch_addr(input int unsigned row, input int unsigned bank);
     return opaddr_t'(row * OPMEM_BANKS + bank);
@@ -313,12 +313,12 @@ module tb_alu;
         want2 = 1'b0;
       end else begin
         random = mix(traffic_group, step);
-        bank0  = 32'(random[3:0]);
-        bank1  = 32'(random[7:4]);
-        bank2  = 32'(random[11:8]);
-        want0  = random[13:12] != 2'b00;
-        want1  = random[15:14] == 2'b11;
-        want2  = random[17:16] == 2'b11;
+        bank0  = 32'(random[4:0]);
+        bank1  = 32'(random[9:5]);
+        bank2  = 32'(random[14:10]);
+        want0  = random[16:15] != 2'b00;
+        want1  = random[18:17] == 2'b11;
+        want2  = random[20:19] == 2'b11;
       end
       if (want0) begin
         arr_rd_valid[0] = 1'b1;
@@ -559,7 +559,7 @@ module tb_alu;
     rst_n = 1'b1;
     watch_writes = 1'b0;
     while (clear_busy) @(posedge clk);
-    for (int bank = 0; bank < 16; bank++) scratch_written[bank] = 1'b0;
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) scratch_written[bank] = 1'b0;
     tp_write(FLAG_ONE_ADDR, word_t'(1));
     chain_load();
     chain_op(ALU_DBLEND, 0, 1'b0, 1'b1);
@@ -857,8 +857,8 @@ module tb_alu;
     run_vectors(path);
 
     // Array writes made during stall cases
-    tp_read_block(scratch_addr(SCRATCH_WR_ROW, 0), 16, scratch);
-    for (int bank = 0; bank < 16; bank++) begin
+    tp_read_block(scratch_addr(SCRATCH_WR_ROW, 0), OPMEM_BANKS, scratch);
+    for (int bank = 0; bank < OPMEM_BANKS; bank++) begin
       if (scratch_written[bank]) begin
         check(scratch[bank] == scratch_shadow[bank], "array_writes", $sformatf(
               "bank %0d holds %h, expected %h", bank, scratch[bank], scratch_shadow[bank]));
