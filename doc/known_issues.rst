@@ -28,6 +28,18 @@ The cases below fail and stay in their benches.
        its limit of 380 and the assembler's 375 (see the P-256 row below).
        The other sizes print 347 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
+   * - ``rom_banks: bank_ab_check_slot_pn+5``,
+       ``rom_banks: bank_ab_ladder+1``,
+       ``rom_banks: bank_ab_x25519_step+84``,
+       ``rom_banks: bank_ab_x25519_step+90``
+     - Each of these ALU operations (CMPLT, ADD, SUB and SEL) reads A and B
+       in the same cycle from two entries of table T, which share its start
+       bank, so every beat loses a read. The assembler's report compares
+       operands by register name and lists no pair inside one table, so
+       ``make test-seq`` (``test-seq-rom``) finds the four pairs in the
+       decoded ROM but not in the report. The same pairs were in the ROM of
+       sixteen banks. Results are not affected, and none of the four lies in
+       a ladder step.
 
 
 Missed targets and unfinished checks

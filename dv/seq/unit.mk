@@ -19,13 +19,17 @@ SEQ_PASSED     := "^[1-9][0-9]* passed, 0 failed"
 # Each bench's vectors may be split into parts that run side by side
 test-seq: test-seq-asm test-seq-rom test-seq-bench test-seq-ladder test-seq-features test-seq-banks
 
-# The committed ROM must match a fresh assembly of the source.
+# The committed ROM must match a fresh assembly of the source, and its report
+# must list every bank conflict that the decoded ROM shows.
 test-seq-rom:
 	mkdir -p $(SEQ_BUILD)
 	$(PYTHON) ucode/ipk_asm.py $(SEQ_SOURCE) --rom $(SEQ_BUILD)/ipk_ucode_rom.sv \
 	    --report $(SEQ_BUILD)/schedule.txt --quiet
 	cmp $(SEQ_BUILD)/ipk_ucode_rom.sv rtl/ipk_ucode_rom.sv \
 	    || { echo "rtl/ipk_ucode_rom.sv is stale, run make ucode"; exit 1; }
+	$(PYTHON) dv/seq/rom_banks.py --rom rtl/ipk_ucode_rom.sv --report $(SEQ_BUILD)/schedule.txt \
+	    --out $(SEQ_BUILD)/rom_banks.log
+	$(PYTHON) tools/check_sim_log.py --log $(SEQ_BUILD)/rom_banks.log --bench rom_banks --rc 0
 
 # -----------------------------------------------------------------------------
 # Sequencer with unit models, and the core with the real units
