@@ -2,8 +2,8 @@
 ; seq_lanes_meet.uc : two-lane train whose lanes meet, refused
 ; =============================================================================
 
-; Lane 0 writes the first words of T[0] while lane 1 reads the last B words
-; of operation 3 from T[1], which starts in the same bank.
+; Lane 0 writes word 0 of T[0] in the slot in which lane 1 reads B word 0 of
+; operation 3 from T[1], which starts in the same bank.
 
 .reg     N D1 D2 D3 A0 A1 A2 A3 B0 B1 B2
 .table   T 2
