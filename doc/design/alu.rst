@@ -464,8 +464,9 @@ bitwise operations.
 
    * - Run
      - Result
-   * - ``make test-alu``
-     - 1787 cases passed, 0 failed
+   * - ``make test-alu``, 32 banks per partition
+     - 1787 cases passed, 0 failed. 190 of the 328 cases under random
+       array traffic were stalled.
    * - ``make test-alu LONG=1``
      - 2597 cases passed, 0 failed
    * - ``make test-alu LONG=1``, generator seeds 11, 3 and 5
