@@ -24,10 +24,10 @@ The cases below fail and stay in their benches.
    * - Case
      - Reason
    * - ``tb_core: ladder_step``
-     - The P-256 ladder step of ``make test-seq`` takes 393 cycles, against
-       its limit of 380 and the assembler's 375 (see the P-256 row below).
-       The other sizes print 347 cycles at s = 3, 756 at s = 6 and 998 at
-       s = 9.
+     - The P-256 ladder step of ``make test-seq`` takes 390 cycles with 32
+       banks per partition, against its limit of 380 and the assembler's 375
+       (see the P-256 row below). The other sizes print 340 cycles at s = 3,
+       756 at s = 6 and 996 at s = 9.
    * - ``rom_banks: bank_ab_check_slot_pn+5``,
        ``rom_banks: bank_ab_ladder+1``,
        ``rom_banks: bank_ab_x25519_step+84``,
@@ -146,20 +146,23 @@ make target that measured it.
        ``rsa_slot`` of ``make formal-seq``). Sizes with a half length below s or five-bit CRT
        tables rest on the two-copy checks of the sequencer benches.
    * - P-256 ladder step within 380 cycles
-     - 393 cycles at s = 4 (``make test-seq``, ``tb_core``), against 375 in
-       the assembler's schedule, after a further attempt in this release, so
-       the step is listed as a miss. The signature meets its limit: 146,618
-       execute cycles with an inline key, and from the doorbell to the
-       record 148,580 to 149,040 cycles with an inline key and 145,848 to
+     - 390 cycles at s = 4 (``make test-seq``, ``tb_core``) with 32 banks
+       per partition, against 375 in the assembler's schedule, so the step
+       is still listed as a miss. The tree before the move, with sixteen
+       banks and the same result writer, gave 397 cycles (``tb_core`` run
+       alone on the first P-256 ECDSA_SIGN pair of the core vectors). The
+       signature meets its limit: 145,658 execute cycles with an inline key
+       on 32 banks (147,898 on that tree), and on an earlier tree of sixteen
+       banks from the doorbell to the record 148,580 to 149,040 cycles with an inline key and 145,848 to
        145,884 with KEY_SLOT (``ecdsa_timing`` of ``make test-top``),
        against 150,000. In a trace the ALU lane loses about 100 read
        requests a step, 65 of them to the feeder, which reads two banks in
        every cycle of a train while an ALU beat needs four. About 17 of the
        roughly 75 cycles that the lane loses each step lie on the step's
-       path. Reads that run one to three beats ahead on each port left the
-       step at 395 cycles, and only a lane whose reads never lose to the
-       feeder reached 376, so 380 needs more banks or feeder reads timed
-       apart from the lane. Start banks now depend on each program's own
+       path. On sixteen banks, reads that run one to three beats ahead on
+       each port left the step at 395 cycles, and only a lane whose reads
+       never lose to the feeder reached 376. The move to 32 banks gained 7
+       cycles, so the banks alone do not reach 380. Start banks now depend on each program's own
        code alone (``test-seq-banks``), so a change to another program no
        longer moves the step.
    * - Sequencer timing proof of the ladder

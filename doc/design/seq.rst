@@ -363,9 +363,14 @@ ALU operation run in step with the reads of the next. The sources of an ALU
 operation, and the result of one ALU operation and the sources of the next,
 therefore also avoid start banks one apart. Every entry of a table has the
 table's bank, so the bank sequence of a window access does not depend on the
-window. The assembler report lists every pair of operands of one instruction
-with equal start banks and every operand whose offset makes its bank depend
-on s. The current programs have no equal-bank pair and 26 offset operands.
+window. The assembler report lists every pair of registers of one
+instruction with equal start banks and every operand whose offset makes its
+bank depend on s. For the current programs it lists no such pair and 26
+offset operands. It compares registers by name, so two entries of one
+table, which always share a bank, are never listed. ``make test-seq``
+(``test-seq-rom``) decodes the ROM, finds the pairs that the ALU lane reads
+in one cycle from one bank and requires each in the report. It finds four
+pairs of table entries that the report leaves out (see the known issues).
 
 ``make test-seq`` (``test-seq-banks``) assembles the shipped sources with
 ``dv/tests/cases/bank_extra_program.uc`` behind them, a program of its own
@@ -1097,45 +1102,45 @@ core testbench.
 =========  ===  =====  ========  =========  =========
 Job        s    E      Products  Estimate   Measured
 =========  ===  =====  ========  =========  =========
-MODEXP     32   3      49        14,507     14,360
-MODEXP     16   3      49        7,783      7,650
+MODEXP     32   3      49        14,507     14,332
+MODEXP     16   3      49        7,783      7,638
 MODEXP     32   256    2,501     441,145    not run
-DH         16   32     1,351     125,133    124,773
+DH         16   32     1,351     125,133    124,760
 DH         32   256    2,581     454,952    not run
 DH         64   512    5,232     3,094,961  not run
-MODMUL     32   256    9         7,392      7,299
+MODMUL     32   256    9         7,392      7,271
 MODRED     32   512    12        9,706      9,566
-MODADD     32   256    0         166        208
+MODADD     32   256    0         166        190
 RSA_CRT    64   3      5,418     931,242    887,972
-RSA_CRT    32   3      2,784     156,843    155,871
-RSA_CRT    24   3      2,172     105,339    104,475
+RSA_CRT    32   3      2,784     156,843    155,761
+RSA_CRT    24   3      2,172     105,339    104,471
 RSA_CRT    8    3      938       30,369     30,071
 RSA_CRT    2    3      618       17,522     17,533
-RSA slot   32   3      2,772     153,412    152,334
-SLOT_PREP  32   0      14        3,798      3,914
+RSA slot   32   3      2,772     153,412    152,318
+SLOT_PREP  32   0      14        3,798      3,912
 MODINV     2    0      277       11,088     12,922
-X25519     4    0      4,093     132,630    131,724
-ECDH       4    0      10,929    139,448    146,841
-ECDSA_S    4    32     11,281    139,181    146,618
-ECDSA_V    4    32     21,881    283,006    295,750
-ECDH       9    0      21,889    680,203    693,217
-ECDSA_S    9    66     22,641    680,111    701,313
+X25519     4    0      4,093     132,630    131,087
+ECDH       4    0      10,929    139,448    145,881
+ECDSA_S    4    32     11,281    139,181    145,658
+ECDSA_V    4    32     21,881    283,006    293,824
+ECDH       9    0      21,889    680,203    691,937
+ECDSA_S    9    66     22,641    680,111    700,033
 ECDSA_V    9    66     43,801    1,370,224  not run
 =========  ===  =====  ========  =========  =========
 
-The estimates come from the assembler of this release. The RSA_CRT rows at
-s = 2 to 32, MODINV and the ECC and X25519 rows were measured by ``make
-test-seq`` (``tb_core``) on this release, with two feeder lanes, the exact
-release of array reads and the one-pass doublings. The MODEXP to MODADD rows
-and SLOT_PREP were measured with the one-pass doublings before the array's
-lanes and the ECC programs for them were merged. The RSA_CRT row at s = 64
+The estimates come from the assembler of this release. Every measured row
+but RSA_CRT at s = 64 comes from ``make test-seq`` (``tb_core``) on the
+operand memory of 32 banks per partition, and is the largest count of the
+row's size among the core vectors, because a modulus with leading zero
+bytes takes a shorter derivation. The RSA_CRT row at s = 64
 comes from ``tb_core`` run alone on the RSA_CRT and SLOT_PREP jobs of the
-core vectors of ``make test-seq LONG=1`` at that point, where RSA-3072 took
+core vectors of ``make test-seq LONG=1`` on sixteen banks, before the
+array's lanes were merged, where RSA-3072 took
 430,240 cycles with an inline key and 424,959 with a slot key, with equal
 counts in each pair. The ECC rows are P-256 and P-521 (ECDSA_S and ECDSA_V
 stand for ECDSA_SIGN and ECDSA_VERIFY), and the core bench does not run a
-P-521 verification. A P-256 signature with KEY_SLOT takes 145,059 cycles.
-The ECC estimates lie about 6 % below the measured counts at s = 4, because
+P-521 verification. A P-256 signature with KEY_SLOT takes 143,459 cycles.
+The ECC estimates lie about 4.5 % below the measured counts at s = 4, because
 the assembler does not model the ALU reads that lose their banks to the
 feeder's reads (see the known issues). The RSA_CRT, MODINV, X25519 and ECC
 rows were measured after the operand memory began to hold ALU writes and
@@ -1163,20 +1168,34 @@ otherwise.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        347
-4      306           375        393
+3      272           340        340
+4      306           375        390
 6      726           756        756
-9      924           977        998
+9      924           977        996
 =====  ============  =========  ========
 
-The measured steps come from ``make test-seq-ladder`` on the ROM whose
-scopes are coloured each from its own code, and ``tb_core`` gives the same
-figures when it runs only the first ECDSA_SIGN pair of P-192, P-256 and
-P-384 and the first ECDH pair of P-521 of the core vectors. The colouring
-before it gave 344, 393, 756 and 998 cycles. On the new ROM the
-core bench measured 146,618 execute cycles for a P-256 signature, 146,841
-for a P-256 ECDH, 104,522 for a P-192 signature and 131,716 for X25519
-(146,618, 146,841, 103,754 and 131,714 before).
+The measured steps come from ``make test-seq-ladder`` on the operand memory
+of 32 banks per partition, with the ECC scope's start banks taken from 21
+banks and those of X25519 from 26. On 32 banks the core bench measured
+145,658 execute cycles for a P-256 signature, 145,881 for a P-256 ECDH,
+102,730 for a P-192 signature and 131,087 for X25519.
+
+The tree before the move to 32 banks, with sixteen banks, 14 start banks
+for every scope and the same result writer, was run in ``tb_core`` alone on
+the first P-256 ECDSA_SIGN and RSA-2048 RSA_CRT pairs of the core vectors of
+``make test-seq``. The results are compared below with the same pairs on 32
+banks.
+
+===========================  =============  ========
+Figure                       Sixteen banks  32 banks
+===========================  =============  ========
+P-256 ladder step            397            390
+P-256 ECDSA_SIGN, execute    147,898        145,658
+RSA-2048 RSA_CRT, execute    155,865        155,761
+===========================  =============  ========
+
+On an earlier tree of this release, also of sixteen banks, ``make
+test-seq-ladder`` gave 347, 393, 756 and 998 cycles.
 
 In a trace of the P-256 step on the ROM of the earlier colouring, the ALU
 lane's read requests are refused about 100 times a step, 65 of them by the
