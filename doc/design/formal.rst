@@ -1031,6 +1031,42 @@ x25519_cut     6,900   pass                           488 s
 leak           1,000   fails at frame 732, as needed  338 s
 ============== ======= ============================== =========
 
+Every task of ``make formal-seq`` was run again on the committed ROM of 32
+banks per partition, whose operands carry five-bit start banks, with the
+commands of the target, each in its own build folder, two at a time at low
+priority beside other runs at a load average of 20 to 70 on 8 processors.
+The first tasks met the front end (reading, flattening and mapping the ROM)
+at its slowest, 13 to 20 minutes. leak then ran past its limit of 600 s in
+the front end, which counts as a failure, and bmc was stopped in its front
+end after 19 minutes. bmc was run again under its own limit. leak, fixed,
+stalls and abort were run under a limit of 1,800 s, where leak took 1,782 s
+and fixed 1,428 s, and leak and fixed were run a third time under the
+target's limit of 600 s once the load had fallen to about 30. The table
+gives that last run for leak and fixed. The other tasks kept the limits of
+the target. abc bmc3 held at most 4.6 GB, in ecdsa_cut. The pair bench
+``tb_fv_seq`` passed on both ROMs with seed 1 and ended every job at the
+same cycle as on the ROM of sixteen banks, as listed above.
+
+============== ======= ============================== =========
+Task           Depth   Result                         Wall time
+============== ======= ============================== =========
+fixed          2,500   pass                           350 s
+stalls         2,700   pass                           464 s
+abort          1,100   pass                           308 s
+bmc            26      pass                           655 s
+rsa            5,600   pass                           707 s
+rsa_slot       4,800   pass                           527 s
+ecdsa          2,300   pass                           333 s
+ecdsa_slot     1,100   pass                           284 s
+ecdh           1,600   pass                           416 s
+x25519         3,700   pass                           374 s
+ecdsa_cut      7,750   pass                           1,430 s
+ecdsa_slot_cut 6,550   pass                           1,414 s
+ecdh_cut       5,200   pass                           545 s
+x25519_cut     6,900   pass                           788 s
+leak           1,000   fails at frame 732, as needed  329 s
+============== ======= ============================== =========
+
 The key-store harness also states how the key store's burst registers follow
 its own tracker: slot, next address and words left of a read burst, the word
 in the RAM output register, and the burst kind. These relations are proved
