@@ -608,16 +608,23 @@ def bank_conflicts(prog):
     report = []
     for address, ins in enumerate(prog.instrs):
         seen = {}
-        for key, (_, _, offset, node) in ins["ops"].items():
+        for key, (mode, reg_id, offset, node) in ins["ops"].items():
             if offset:
                 report.append(f"{address:4d}  {ins['text']}: operand {key} "
                               f"offset {offset}, start bank depends on s")
                 continue
+            # Entries of one table share its start bank, and a secret-selected
+            # entry may be any of them, so only one fixed register is itself.
+            name = node
+            if node in prog.tables:
+                name = f"{node}[{reg_id - prog.tables[node][0]}]" if mode == "direct" \
+                    else f"{node}[{mode}]"
+            same = mode in ("direct", "region")
             bank = start_bank(prog, node)
-            if bank in seen and seen[bank] != node:
-                report.append(f"{address:4d}  {ins['text']}: {seen[bank]} "
-                              f"and {node} start in bank {bank}")
-            seen[bank] = node
+            if bank in seen and not (same and seen[bank] == (name, True)):
+                report.append(f"{address:4d}  {ins['text']}: {seen[bank][0]} "
+                              f"and {name} start in bank {bank}")
+            seen[bank] = (name, same)
     return report
 
 
