@@ -615,12 +615,17 @@ def bank_conflicts(prog):
                 continue
             # Entries of one table share its start bank, and a secret-selected
             # entry may be any of them, so only one fixed register is itself.
+            # The array reads B and digits in different cycles, so entries of
+            # one table are listed for ALU operations only.
             name = node
             if node in prog.tables:
                 name = f"{node}[{reg_id - prog.tables[node][0]}]" if mode == "direct" \
                     else f"{node}[{mode}]"
             same = mode in ("direct", "region")
             bank = start_bank(prog, node)
+            one_table = bank in seen and seen[bank][0].startswith(f"{node}[")
+            if one_table and ins["unit"] != "alu":
+                continue
             if bank in seen and not (same and seen[bank] == (name, True)):
                 report.append(f"{address:4d}  {ins['text']}: {seen[bank][0]} "
                               f"and {name} start in bank {bank}")

@@ -339,8 +339,12 @@ Registers and banks
 ===================
 
 Registers are windows of s+3 words at a stride that is the smallest power of
-two not below s+16. Start banks run from 0 to 13, so every register fits
-inside the stride. For RSA_CRT
+two not below s+16. A partition has 32 banks, and word j of a register lies
+in bank (start bank + j) mod 32. Start banks run from 0 to 13 for code that
+runs at s = 16 or above, so every register fits inside the stride. A scope
+whose largest s is S of at most 16 takes start banks 0 to 29 - S (0 to 20
+for ECC, 0 to 25 for X25519), which still end its registers inside a stride
+of 32. For RSA_CRT
 and SLOT_PREP jobs the stride follows the half length h instead of s, because
 these programs keep every full-length value in the regions. Register id r
 starts at r x stride + bank. Two regions of 144 words at the top of the
@@ -380,9 +384,10 @@ time. A name inside a scope is looked up there first and then among the shared
 registers. ``.scope NAME smax=S`` states the largest s the program runs at, and
 the limits above are then checked at the stride of that s.
 
-Start banks lie among banks 0 to 13. The shared registers, which every
-program reads, have fixed start banks given by ``.bank`` in
-``ucode/ipk_main.uc``. A shared register without one is coloured from the
+The shared registers, which every program reads, have fixed start banks
+given by ``.bank`` in ``ucode/ipk_main.uc``, and the ECC scope fixes its own
+by ``.bank`` in ``ucode/ipk_ecc.uc`` (section Performance). Region 1 starts
+in bank 16, so its start bank adds 16. A shared register without one is coloured from the
 code outside every scope. The registers of each scope are then coloured from
 that scope's instructions alone, with the shared banks fixed, so adding or
 changing a program in its own scope leaves the start banks and the schedules
@@ -396,13 +401,13 @@ operation, and the result of one ALU operation and the sources of the next,
 therefore also avoid start banks one apart. Every entry of a table has the
 table's bank, so the bank sequence of a window access does not depend on the
 window. The assembler report lists every pair of registers of one
-instruction with equal start banks and every operand whose offset makes its
-bank depend on s. For the current programs it lists no such pair and 26
-offset operands. It compares registers by name, so two entries of one
-table, which always share a bank, are never listed. ``make test-seq``
+instruction with equal start banks, two entries of one table read or written
+by one ALU operation among them, and every operand whose offset makes its
+bank depend on s. For the current programs it lists 15 such pairs, all of
+them entries of the table T (two in the P-256 ladder step, where SUBADD
+reads ``T[4]`` and ``T[24]``), and 26 offset operands. ``make test-seq``
 (``test-seq-rom``) decodes the ROM, finds the pairs that the ALU lane reads
-in one cycle from one bank and requires each in the report. It finds four
-pairs of table entries that the report leaves out (see the known issues).
+in one cycle from one bank and requires each in the report.
 
 ``make test-seq`` (``test-seq-banks``) assembles the shipped sources with
 ``dv/tests/cases/bank_extra_program.uc`` behind them, a program of its own
@@ -1319,23 +1324,28 @@ otherwise.
 =====  ============  =========  ========
 s      Feeder floor  Estimate   Measured
 =====  ============  =========  ========
-3      272           340        340
-4      306           375        390
+3      272           340        339
+4      306           375        375
 6      726           756        756
 9      924           977        996
 =====  ============  =========  ========
 
 The measured steps come from ``make test-seq-ladder`` on the operand memory
-of 32 banks per partition, with the ECC scope's start banks taken from 21
-banks and those of X25519 from 26. On 32 banks the core bench measured
-145,658 execute cycles for a P-256 signature, 145,881 for a P-256 ECDH,
-102,730 for a P-192 signature and 131,087 for X25519.
+of 32 banks per partition. The start banks of X25519 are coloured from 26
+banks. Those of the ECC scope lie in the first 21 banks and are fixed by
+``.bank`` lines in its source. They are the colouring, among several of
+equal static conflicts, whose P-256 step measured shortest in ``tb_core``
+(375 cycles, against 390 for the assembler's own colouring and 377 to 384
+for others), because the assembler does not model an ALU read that loses
+its bank to the feeder. With them the core bench measured 140,860 execute
+cycles for a P-256 signature, 141,082 for a P-256 ECDH and 102,472 for a
+P-192 signature.
 
 The tree before the move to 32 banks, with sixteen banks, 14 start banks
 for every scope and the same result writer, was run in ``tb_core`` alone on
 the first P-256 ECDSA_SIGN and RSA-2048 RSA_CRT pairs of the core vectors of
 ``make test-seq``. The results are compared below with the same pairs on 32
-banks.
+banks with the assembler's own colouring of the ECC scope.
 
 ===========================  =============  ========
 Figure                       Sixteen banks  32 banks
