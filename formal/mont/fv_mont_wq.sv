@@ -1,58 +1,66 @@
 // =============================================================================
-// fv_mont_wq.sv : write queue proof harness, free reads and lane
+// fv_mont_wq.sv : write queue proof harness
 // =============================================================================
 
 module fv_mont_wq
   import ipk_pkg::OPMEM_BANK_W;
 #(
-    parameter int unsigned FV_DEPTH  = 8,
-    parameter int unsigned FV_CHECK  = 0,
-    parameter int unsigned FV_ADDR_W = 5,
-    parameter int unsigned FV_RUN    = 5,
-    parameter int unsigned FV_REPEAT = 6
+    parameter int unsigned FV_DEPTH    = 8,
+    parameter int unsigned FV_CHECK    = 0,
+    parameter int unsigned FV_ADDR_W   = 6,
+    parameter int unsigned FV_BOUND    = 8,
+    parameter int unsigned FV_SEG_MIN  = 5,
+    parameter int unsigned FV_STAY_MAX = 6,
+    parameter int unsigned FV_RUN_MIN  = 2
 ) (
-    input logic                                i_clk,
-    // Result words of the two lanes, or any word with FV_CHECK = 0
-    input logic                                i_push_any,
-    input logic [FV_ADDR_W-1:0]                i_push_addr,
-    input logic [          1:0]                i_push_lane,
-    input logic [          1:0]                i_restart,
-    input logic [          1:0][FV_ADDR_W-1:0] i_restart_addr,
-    input logic                                i_mark,
-    // Read streams, ports 0 and 1 in each cycle of the slot
-    input logic [          3:0]                i_rd_on,
-    input logic [          1:0]                i_rd_stay,
-    input logic [          1:0]                i_rd_jump,
-    input logic [          3:0][FV_ADDR_W-1:0] i_rd_jump_addr,
-    input logic [          1:0]                i_rd_any_valid,
-    input logic [          1:0][FV_ADDR_W-1:0] i_rd_any_addr,
+    input logic                                   i_clk,
+    // Free words and reads, with FV_CHECK = 0 and 2
+    input logic                                   i_push_any,
+    input logic [FV_ADDR_W-1:0]                   i_push_addr,
+    input logic [          1:0]                   i_rd_any_valid,
+    input logic [          1:0][FV_ADDR_W-1:0]    i_rd_any_addr,
+    // Result word streams of the two lanes
+    input logic [          1:0]                   i_push_lane,
+    input logic [          1:0]                   i_push_jump,
+    input logic [          1:0][OPMEM_BANK_W-1:0] i_push_bank,
+    // Read streams, the B words and the digits of both lanes
+    input logic [          1:0]                   i_rd_on,
+    input logic                                   i_rd_stay,
+    input logic                                   i_rd_jump,
+    input logic [          1:0][OPMEM_BANK_W-1:0] i_rd_bank,
     // ALU lane, free in every cycle
-    input logic [          5:0]                i_lane_valid,
-    input logic [          5:0][FV_ADDR_W-1:0] i_lane_addr,
-    // Address whose words are followed
-    input logic [FV_ADDR_W-1:0]                i_watch
+    input logic [          5:0]                   i_lane_valid,
+    input logic [          5:0][FV_ADDR_W-1:0]    i_lane_addr,
+    // Followed address or register
+    input logic [FV_ADDR_W-1:0]                   i_watch,
+    input logic                                   i_mark
 );
 
-  localparam int unsigned W = 2;
-  localparam int unsigned RUN_W = 3;
+  localparam int unsigned BANKS = 1 << OPMEM_BANK_W;
+  localparam int unsigned W = 4;
+  localparam int unsigned CNT_W = 4;
 
   typedef logic [FV_ADDR_W-1:0] opaddr_t;
-
   typedef logic [OPMEM_BANK_W-1:0] bank_t;
+  typedef logic [CNT_W-1:0] count_t;
 
-  // Reset is held in the first cycle of the trace, which also takes the
-  // watched address
+  // ---------------------------------------------------------------------------
+  // Reset and slot phase
+  // ---------------------------------------------------------------------------
+  // Reset is held in the first two cycles of the trace, which also take the
+  // watched address. Phase 0 is the thread's own cycle.
   logic    rst_n = 1'b0;
+  logic    rst_hold_n = 1'b0;
   opaddr_t watch_r;
+  logic    phase_r;
 
   always_ff @(posedge i_clk) begin
-    rst_n <= 1'b1;
+    rst_hold_n <= 1'b1;
+    rst_n      <= rst_hold_n;
     if (!rst_n) begin
       watch_r <= i_watch;
     end
   end
-
-  logic phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -63,96 +71,42 @@ module fv_mont_wq
   end
 
   // ---------------------------------------------------------------------------
-  // Result word streams
-  // ---------------------------------------------------------------------------
-  // Each lane gives at most one word per slot, at the next address of its
-  // operation, and may start a new operation at a free address once the
-  // current one has given FV_RUN words. Either lane may give the word of a
-  // cycle, and at most one word arrives per cycle.
-  opaddr_t [  1:0]            lane_next_r;
-  logic    [  1:0][RUN_W-1:0] lane_run_r;
-  logic    [  1:0]            lane_recent_r;
-  logic    [  1:0][RUN_W-1:0] lane_idle_r;
-  logic    [  1:0]            push_lane;
-  logic                       push;
-  opaddr_t                    push_addr;
-  logic    [W-1:0]            push_data;
-
-  always_comb begin
-    push_lane = i_push_lane & ~lane_recent_r;
-    push_addr = push_lane[1] ? lane_next_r[1] : lane_next_r[0];
-    if (FV_CHECK != 1) begin
-      push_addr = i_push_addr;
-    end
-    if (push_lane[0] && i_restart[0]) begin
-      push_addr = i_restart_addr[0];
-    end
-    if (push_lane[1] && i_restart[1]) begin
-      push_addr = i_restart_addr[1];
-    end
-  end
-
-  assign push = (FV_CHECK != 1) ? i_push_any : |push_lane;
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      lane_next_r   <= '0;
-      lane_run_r    <= '0;
-      lane_recent_r <= '0;
-      lane_idle_r   <= '0;
-    end else begin
-      lane_recent_r <= push_lane;
-      for (int l = 0; l < 2; l++) begin
-        if (push_lane[l]) begin
-          lane_idle_r[l] <= '0;
-        end else if (lane_idle_r[l] != '1) begin
-          lane_idle_r[l] <= lane_idle_r[l] + RUN_W'(1);
-        end
-        if (push_lane[l]) begin
-          lane_next_r[l] <= push_addr + opaddr_t'(1);
-          if (i_restart[l]) begin
-            lane_run_r[l] <= RUN_W'(1);
-          end else if (lane_run_r[l] != '1) begin
-            lane_run_r[l] <= lane_run_r[l] + RUN_W'(1);
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read streams
   // ---------------------------------------------------------------------------
-  // Stream k reads in the cycles of parity k / 2 on port k % 2, one address
-  // per slot. Streams 0 and 1 are the B words of the two lanes and streams 2
-  // and 3 their digits. Both lanes of a train read at the same word offset,
-  // so the two streams of a pair step, stay or jump together. A pair steps to
-  // the next address, stays on B word 0 for at most FV_REPEAT slots (the
-  // pre-cells), or jumps to free addresses after FV_RUN steps or three idle
-  // slots (a new operation or train). Either stream of a pair may be off.
-  opaddr_t [3:0]            rd_next_r;
-  logic    [1:0][RUN_W-1:0] rd_run_r;
-  logic    [1:0][RUN_W-1:0] rd_stay_r;
-  logic    [1:0][RUN_W-1:0] rd_idle_r;
-  logic    [1:0]            pair_turn;
-  logic    [1:0]            rd_valid;
-  opaddr_t [1:0]            rd_addr;
-  opaddr_t [3:0]            rd_now;
-  logic    [3:0]            rd_turn;
+  // Pair 0 is the B words of both lanes, read in phase 0, and pair 1 the
+  // digits, read in phase 1. Both lanes of a pair keep one distance in banks
+  // within a segment. In its slot a pair steps one bank on, stays on B word 0
+  // for the pre-cells, or starts a new segment in any banks. A segment lasts
+  // at least FV_SEG_MIN slots after its pre-cells. Each lane may skip any
+  // read.
+  bank_t  [1:0][1:0] rd_bank_r;
+  logic   [1:0]      rd_moved_r;
+  count_t [1:0]      rd_stay_r;
+  count_t [1:0]      rd_age_r;
+  logic   [1:0]      rd_off_r;
+  logic   [2:0]      rd_since_r;
+  logic              pair;
+  bank_t  [1:0]      rd_now;
+  logic   [1:0]      rd_valid;
+  opaddr_t [1:0]     rd_addr;
+
+  assign pair = phase_r;
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      rd_turn[k] = (phase_r == k[1]) && i_rd_on[k];
-      rd_now[k] = i_rd_jump[k/2] ? i_rd_jump_addr[k]
-                : (i_rd_stay[k/2] ? rd_next_r[k] - opaddr_t'(1) : rd_next_r[k]);
+    for (int l = 0; l < 2; l++) begin
+      if (i_rd_jump) begin
+        rd_now[l] = i_rd_bank[l];
+      end else if (i_rd_stay) begin
+        rd_now[l] = rd_bank_r[pair][l];
+      end else begin
+        rd_now[l] = rd_bank_r[pair][l] + bank_t'(1);
+      end
     end
-    for (int p = 0; p < 2; p++) begin
-      pair_turn[p] = rd_turn[2*p] || rd_turn[2*p+1];
-    end
+    // Lane 0 B word and lane 1 digit on port 0, the others on port 1
     for (int port = 0; port < 2; port++) begin
-      rd_valid[port] = phase_r ? rd_turn[2+port] : rd_turn[port];
-      rd_addr[port]  = phase_r ? rd_now[2+port] : rd_now[port];
-      if (FV_CHECK != 1) begin
+      rd_valid[port] = i_rd_on[port ^ int'(pair)];
+      rd_addr[port]  = opaddr_t'(rd_now[port ^ int'(pair)]);
+      if (FV_CHECK != 1 && FV_CHECK != 3) begin
         rd_valid[port] = i_rd_any_valid[port];
         rd_addr[port]  = i_rd_any_addr[port];
       end
@@ -161,29 +115,101 @@ module fv_mont_wq
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      rd_next_r <= '0;
-      rd_run_r  <= '0;
-      rd_stay_r <= '0;
-      rd_idle_r <= '0;
+      rd_moved_r <= '0;
+      rd_stay_r  <= '0;
+      rd_age_r   <= count_t'(FV_SEG_MIN + FV_STAY_MAX);
+      rd_off_r   <= '1;
+      rd_since_r <= 3'd4;
     end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (pair_turn[p]) begin
-          rd_idle_r[p] <= '0;
-          rd_next_r[2*p] <= rd_now[2*p] + opaddr_t'(1);
-          rd_next_r[2*p+1] <= rd_now[2*p+1] + opaddr_t'(1);
-          if (i_rd_jump[p]) begin
-            rd_run_r[p]  <= '0;
-            rd_stay_r[p] <= '0;
-          end else if (i_rd_stay[p]) begin
-            rd_stay_r[p] <= rd_stay_r[p] + RUN_W'(1);
-          end else begin
-            rd_stay_r[p] <= '0;
-            if (rd_run_r[p] != '1) begin
-              rd_run_r[p] <= rd_run_r[p] + RUN_W'(1);
-            end
-          end
-        end else if ((phase_r == p[0]) && (rd_idle_r[p] != '1)) begin
-          rd_idle_r[p] <= rd_idle_r[p] + RUN_W'(1);
+      if (i_rd_jump && pair) begin
+        rd_since_r <= 3'd1;
+      end else if (rd_since_r != 3'd4) begin
+        rd_since_r <= rd_since_r + 3'd1;
+      end
+      rd_bank_r[pair] <= rd_now;
+      rd_off_r[pair]  <= !(|i_rd_on);
+      if (i_rd_jump) begin
+        rd_moved_r[pair] <= 1'b0;
+        rd_stay_r[pair]  <= '0;
+        rd_age_r[pair]   <= count_t'(1);
+      end else begin
+        if (i_rd_stay) begin
+          rd_stay_r[pair] <= rd_stay_r[pair] + count_t'(1);
+        end else begin
+          rd_moved_r[pair] <= 1'b1;
+        end
+        if (rd_age_r[pair] < count_t'(FV_SEG_MIN + FV_STAY_MAX)) begin
+          rd_age_r[pair] <= rd_age_r[pair] + count_t'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result word streams
+  // ---------------------------------------------------------------------------
+  // Lane 0 gives at most one word per slot, in the next bank of its register,
+  // and starts a new register in any bank after FV_RUN_MIN words. A register
+  // of lane 1 starts with one of lane 0, and lane 1 gives its word in the
+  // cycle after each word of lane 0, so at most one word arrives per cycle.
+  bank_t  [1:0] push_bank_r;
+  count_t       push_run_r;
+  logic         push_last_r;
+  logic         push_start_r;
+  logic         push_two_r;
+  count_t [1:0] push_index_r;
+  logic   [1:0] push_watch_r;
+  logic         watch_free;
+  logic   [1:0] push_lane;
+  logic   [1:0] lane_start;
+  logic   [1:0] lane_watch;
+  logic         push;
+  opaddr_t      push_addr;
+  logic [W-1:0] push_data;
+  bank_t        push_bank;
+  logic         push_sel;
+
+  always_comb begin
+    push_lane[1]  = push_last_r && push_two_r;
+    push_lane[0]  = i_push_lane[0] && !push_last_r;
+    lane_start[0] = i_push_jump[0];
+    lane_start[1] = push_start_r;
+    push_sel      = push_lane[1];
+    push_bank     = lane_start[push_sel] ? i_push_bank[push_sel] : push_bank_r[push_sel] + bank_t'(1);
+    push          = (FV_CHECK == 1 || FV_CHECK == 3) ? |push_lane : i_push_any;
+    push_addr     = (FV_CHECK == 1 || FV_CHECK == 3) ? opaddr_t'(push_bank) : i_push_addr;
+    for (int l = 0; l < 2; l++) begin
+      lane_watch[l] = lane_start[l] ? (i_mark && watch_free) : push_watch_r[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      push_run_r    <= count_t'(FV_RUN_MIN);
+      push_last_r   <= 1'b0;
+      push_start_r  <= 1'b0;
+      push_two_r    <= 1'b0;
+      push_index_r  <= '0;
+      push_watch_r  <= '0;
+    end else begin
+      push_last_r <= push_lane[0];
+      if (push_lane[0] && lane_start[0]) begin
+        push_watch_r[1] <= 1'b0;
+      end
+      if (push_lane[0]) begin
+        push_start_r <= lane_start[0];
+        if (lane_start[0]) begin
+          push_two_r <= i_push_lane[1];
+          push_run_r <= count_t'(1);
+        end else if (push_run_r < count_t'(FV_RUN_MIN)) begin
+          push_run_r <= push_run_r + count_t'(1);
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (push_lane[l]) begin
+          push_bank_r[l]  <= push_bank;
+          push_watch_r[l] <= lane_watch[l];
+          push_index_r[l] <= lane_start[l] ? count_t'(1) : push_index_r[l] + count_t'(1);
         end
       end
     end
@@ -192,13 +218,12 @@ module fv_mont_wq
   // ---------------------------------------------------------------------------
   // Queue under proof
   // ---------------------------------------------------------------------------
-  logic                              wr_valid;
-  opaddr_t                           wr_addr;
-  logic    [                  W-1:0] wr_data;
-  logic                              empty;
-  logic                              overflow;
-
-  logic    [(1 << OPMEM_BANK_W)-1:0] rd_banks;
+  logic                wr_valid;
+  opaddr_t             wr_addr;
+  logic    [  W-1:0]   wr_data;
+  logic                empty;
+  logic                overflow;
+  logic    [BANKS-1:0] rd_banks;
 
   always_comb begin
     rd_banks = '0;
@@ -230,27 +255,44 @@ module fv_mont_wq
       .o_overflow  (overflow)
   );
 
-  // ---------------------------------------------------------------------------
-  // Words of the watched address
-  // ---------------------------------------------------------------------------
-  // One word of the watched address is marked when it arrives. Words of that
-  // address carry 0 before it, 1 for itself and 2 after it, and every other
-  // word carries 0.
-  localparam logic [W-1:0] BEFORE = 2'd0;
-  localparam logic [W-1:0] MARKED = 2'd1;
-  localparam logic [W-1:0] AFTER = 2'd2;
+  logic [$clog2(FV_DEPTH+1)-1:0] occupancy;
 
-  logic watch_push;
-  logic watch_write;
-  logic marked_in_r;
-  logic marked_out_r;
+  assign occupancy = $countones(u_wq.valid_r);
+
+  // ---------------------------------------------------------------------------
+  // Words of the watched address or register
+  // ---------------------------------------------------------------------------
+  // With FV_CHECK = 2 one word of the watched address is marked when it
+  // arrives, and words of that address carry 0 before it, 1 for itself and 2
+  // after it. With FV_CHECK = 3 the words of one register, chosen when its
+  // lane starts it, carry a flag and their index in the register.
+  localparam logic [W-1:0] BEFORE = 4'd0;
+  localparam logic [W-1:0] MARKED = 4'd1;
+  localparam logic [W-1:0] AFTER = 4'd2;
+
+  logic   watch_push;
+  logic   watch_write;
+  logic   marked_in_r;
+  logic   marked_out_r;
+  logic   dest_push;
+  logic   dest_write;
+  count_t dest_in_r;
+  count_t dest_out_r;
 
   assign watch_push  = push && (push_addr == watch_r);
   assign watch_write = wr_valid && (wr_addr == watch_r);
+  assign dest_push   = push && lane_watch[push_sel];
+
+  // A register is followed only once every word of the one before it has
+  // been written and neither lane still adds to it
+  assign watch_free  = !(|push_watch_r) && (dest_in_r == dest_out_r);
+  assign dest_write  = wr_valid && wr_data[W-1];
 
   always_comb begin
     push_data = BEFORE;
-    if (watch_push && marked_in_r) begin
+    if (FV_CHECK == 3) begin
+      push_data = {dest_push, (W - 1)'(lane_start[push_sel] ? '0 : push_index_r[push_sel])};
+    end else if (watch_push && marked_in_r) begin
       push_data = AFTER;
     end else if (watch_push && i_mark) begin
       push_data = MARKED;
@@ -261,6 +303,8 @@ module fv_mont_wq
     if (!rst_n) begin
       marked_in_r  <= 1'b0;
       marked_out_r <= 1'b0;
+      dest_in_r    <= '0;
+      dest_out_r   <= '0;
     end else begin
       if (watch_push && i_mark) begin
         marked_in_r <= 1'b1;
@@ -268,37 +312,46 @@ module fv_mont_wq
       if (watch_write && (wr_data == MARKED)) begin
         marked_out_r <= 1'b1;
       end
+      if (dest_push && lane_start[push_sel]) begin
+        dest_in_r  <= count_t'(1);
+        dest_out_r <= '0;
+      end else begin
+        if (dest_push) begin
+          dest_in_r <= dest_in_r + count_t'(1);
+        end
+        if (dest_write) begin
+          dest_out_r <= dest_out_r + count_t'(1);
+        end
+      end
     end
   end
 
+`ifdef FORMAL
   // ---------------------------------------------------------------------------
   // Environment rules
   // ---------------------------------------------------------------------------
-  // With FV_CHECK = 0 every input is free and the queue's own properties are
-  // proved. With FV_CHECK = 2 every input is free as well, and a word that
-  // finds the queue full is not offered, since the overflow output flags
-  // that case. With FV_CHECK = 1 the words and reads follow the streams above.
+  // With FV_CHECK = 0 every input is free. With FV_CHECK = 2 and 3 a word
+  // that finds the queue full is not offered, since the overflow output flags
+  // that case. With FV_CHECK = 1 and 3 the words and reads follow the streams.
   always_comb begin
-    if (rst_n && (FV_CHECK == 2)) begin
+    if (rst_n && (FV_CHECK == 2 || FV_CHECK == 3)) begin
       assume (!overflow);
     end
-    if (rst_n && (FV_CHECK == 1)) begin
-      // A lane starts a new operation after FV_RUN words and an idle slot
-      for (int l = 0; l < 2; l++) begin
-        assume (!(push_lane[l] && i_restart[l])
-                || ((lane_run_r[l] >= RUN_W'(FV_RUN)) && (lane_idle_r[l] >= RUN_W'(3))));
-      end
-      assume ($countones(push_lane) <= 1);
-      // A pair jumps after FV_RUN steps or three idle slots, and only the B
-      // pair stays, for at most FV_REPEAT slots
-      for (int p = 0; p < 2; p++) begin
-        assume (!(i_rd_jump[p] && i_rd_stay[p]));
-        assume (!(pair_turn[p] && i_rd_jump[p])
-                || (rd_run_r[p] >= RUN_W'(FV_RUN)) || (rd_idle_r[p] >= RUN_W'(3)));
-        assume (!(pair_turn[p] && i_rd_stay[p]) || ((p == 0) && (rd_stay_r[p] < RUN_W'(FV_REPEAT))));
-      end
-      // The two reads of a cycle use different banks
-      assume (!(rd_valid[0] && rd_valid[1]) || (rd_addr[0][OPMEM_BANK_W-1:0] != rd_addr[1][OPMEM_BANK_W-1:0]));
+    if (rst_n && (FV_CHECK == 1 || FV_CHECK == 3)) begin
+      // A register holds at least FV_RUN_MIN words
+      assume (!(push_lane[0] && lane_start[0]) || (push_run_r >= count_t'(FV_RUN_MIN)));
+      // Segment rules of the read pairs
+      assume (!(i_rd_jump && i_rd_stay));
+      assume (!i_rd_jump || (rd_age_r[pair] >= count_t'(FV_SEG_MIN) + rd_stay_r[pair]));
+      // A B segment starts one or three cycles after the digit segment, and
+      // its last cell reads no B word
+      assume (!(i_rd_jump && !pair) || (rd_off_r[pair] && (rd_since_r == 3'd1 || rd_since_r == 3'd3)));
+      assume (!i_rd_stay || (!pair && !rd_moved_r[pair] && (rd_stay_r[pair] < count_t'(FV_STAY_MAX))));
+      // The pre-cells of MUL, MM and MMX number 0, 1 and 6
+      assume (i_rd_jump || i_rd_stay || rd_moved_r[pair] || (rd_stay_r[pair] == '0)
+              || (rd_stay_r[pair] == count_t'(1)) || (rd_stay_r[pair] == count_t'(FV_STAY_MAX)));
+      // The assembler keeps the registers of the two lanes in other banks
+      assume (!(push_lane[1] && lane_start[1]) || (i_push_bank[1] != push_bank_r[0]));
     end
   end
 
@@ -307,19 +360,37 @@ module fv_mont_wq
   // ---------------------------------------------------------------------------
   always_comb begin
     if (rst_n && (FV_CHECK == 1)) begin
-      // No word is dropped
       a_no_overflow : assert (!overflow);
+      a_bound : assert (occupancy <= FV_BOUND);
     end
     if (rst_n && (FV_CHECK == 2)) begin
-      // Words of one address leave in arrival order, each once
       if (watch_write) begin
         a_before : assert (!((wr_data == BEFORE) && marked_out_r));
         a_marked : assert (!((wr_data == MARKED) && (marked_out_r || !marked_in_r)));
         a_after : assert (!((wr_data == AFTER) && !marked_out_r));
       end
-      // The marked word stays queued until it is written
       a_kept : assert (!(marked_in_r && !marked_out_r && empty));
     end
+    if (rst_n && (FV_CHECK == 3)) begin
+      // Words of the watched register leave low word first
+      if (dest_write) begin
+        a_dest_order : assert (wr_data[W-2:0] == dest_out_r[W-2:0]);
+      end
+    end
   end
+
+`endif
+
+`ifndef SYNTHESIS
+  a_room_sva :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (FV_CHECK == 1) |-> (!overflow && (occupancy <= FV_BOUND)))
+  else $error("write queue past its bound under the array streams");
+
+  a_dest_order_sva :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      ((FV_CHECK == 3) && dest_write) |-> (wr_data[W-2:0] == dest_out_r[W-2:0]))
+  else $error("word of a register written before a lower word of it");
+`endif
 
 endmodule

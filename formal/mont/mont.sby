@@ -21,7 +21,9 @@ mm_s3 array
 mmx_s2_lanes array
 wq_queue wqprove
 wq_order wq
+wq_dest wq
 wq_room wq
+wq_room_pdr wqpdr
 
 [options]
 mul: mode prove
@@ -42,7 +44,9 @@ wqprove: mode prove
 wqprove: depth 3
 wq: mode bmc
 wq_order: depth 8
+wq_dest: depth 12
 wq_room: depth 20
+wqpdr: mode prove
 
 [engines]
 mul: smtbmc bitwuzla
@@ -51,6 +55,7 @@ sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
 wqprove: smtbmc yices
 wq: smtbmc yices
+wqpdr: abc pdr
 
 [script]
 mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
@@ -73,9 +78,11 @@ mmx_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont
 mmx_s3_full: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=1 -G FV_BOUND=199
 mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_WORDS=3 -G FV_ROWS=6 -G FV_MMX=0 -G FV_BOUND=134
 mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
-wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=5
-wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=5
-wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=4
+wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=6
+wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=6
+wq_dest: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=3 -G FV_ADDR_W=5
+wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=5
+wq_room_pdr: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=5
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum
@@ -85,6 +92,9 @@ wqprove: opt -fast
 wq: prep -top fv_mont_wq
 wq: memory_map
 wq: opt -fast
+wqpdr: prep -top fv_mont_wq
+wqpdr: memory_map
+wqpdr: opt -fast
 array: prep -top fv_mont
 array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
 array: memory_map
