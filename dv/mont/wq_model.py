@@ -8,13 +8,16 @@ result words of the last row and the requests of a busy ALU lane are placed on
 the cycles given in the Montgomery Array document (sections Row schedule,
 Chained trains and Feeder, modulus buffer and results). The queue is run
 with the head-of-line writer of the previous release and with the writer that
-takes the oldest word whose bank is free, and the largest occupancy of each
-placement is reported."""
+takes the oldest word whose bank is free. The largest occupancy of each
+placement is reported, and the writes that reach a register before a lower
+word of it."""
 
 import argparse
 import random
 
-BANKS = 16
+BANKS = 32
+# The array bench allocates over sixteen banks and draws its placements here
+BENCH_BANKS = 16
 WORDS = 4
 ROWS = WORDS + 3
 PRE = 1
@@ -24,7 +27,7 @@ B_WORDS = WORDS + 3
 LANE_PORTS = 6
 
 
-def placement(rng, count, length):
+def placement(rng, count, length, banks=BENCH_BANKS):
     """Start banks of A, B and D of every operation of every train. The B and
     A registers of operations 2k and 2k + 1 start in different banks, as the
     assembler and the bench's allocator require. D is free."""
@@ -32,22 +35,22 @@ def placement(rng, count, length):
     for _ in range(length):
         ops = []
         for pair in range(count // 2):
-            a = rng.sample(range(BANKS), 2)
-            b = rng.sample(range(BANKS), 2)
+            a = rng.sample(range(banks), 2)
+            b = rng.sample(range(banks), 2)
             for lane in range(2):
-                ops.append((a[lane], b[lane], rng.randrange(BANKS)))
+                ops.append((a[lane], b[lane], rng.randrange(banks)))
         trains.append(ops)
     return trains
 
 
-def timeline(trains, count):
+def timeline(trains, count, banks):
     """Reads and queue pushes per cycle of thread 0 (slot k is cycles 2k and
     2k + 1). Operation m runs on lane m % 2 as item block m // 2."""
     reads = {}
     pushes = {}
     per_lane = count // 2
     start = 8
-    for ops in trains:
+    for train, ops in enumerate(trains):
         for m, (a_bank, b_bank, d_bank) in enumerate(ops):
             lane, block = m % 2, m // 2
             for q in range(ITEMS):
@@ -55,19 +58,19 @@ def timeline(trains, count):
                 cell = q - PRE
                 if q < PRE or cell < B_WORDS:
                     word = 0 if q < PRE else cell
-                    reads.setdefault(2 * (item - 2), []).append((b_bank + word) % BANKS)
+                    reads.setdefault(2 * (item - 2), []).append((b_bank + word) % banks)
                 if q < ROWS:
-                    reads.setdefault(2 * (item - 4) + 1, []).append((a_bank + q) % BANKS)
+                    reads.setdefault(2 * (item - 4) + 1, []).append((a_bank + q) % banks)
             last_row = start + (ROWS - 1) * SPACING
             for w in range(WORDS + 3):
                 slot = last_row + block * ITEMS + w + 2 + 3
                 cycle = 2 * slot + 3 + lane
-                pushes.setdefault(cycle, []).append((m, w, (d_bank + w) % BANKS))
+                pushes.setdefault(cycle, []).append(((train, m), w, (d_bank + w) % banks))
         start += per_lane * ITEMS
     return reads, pushes
 
 
-def run(reads, pushes, policy, lane_rng, lane_busy, yield_max=1, depth_limit=64):
+def run(reads, pushes, policy, lane_rng, lane_busy, banks, yield_max=1, depth_limit=64):
     queue = []
     yield_r = False
     peak = 0
@@ -79,7 +82,7 @@ def run(reads, pushes, policy, lane_rng, lane_busy, yield_max=1, depth_limit=64)
         if lane_busy:
             for _ in range(LANE_PORTS):
                 if lane_rng.random() < lane_busy:
-                    lane.add(lane_rng.randrange(BANKS))
+                    lane.add(lane_rng.randrange(banks))
         pick = None
         yield_now = False
         if queue:
@@ -105,6 +108,17 @@ def run(reads, pushes, policy, lane_rng, lane_busy, yield_max=1, depth_limit=64)
     return peak, written
 
 
+def out_of_order(written):
+    """Writes that reach a register before a lower word of it."""
+    count = 0
+    done = {}
+    for register, word, _ in written:
+        if word != done.get(register, 0):
+            count += 1
+        done[register] = max(done.get(register, 0), word + 1)
+    return count
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=5)
@@ -116,21 +130,25 @@ def main():
     parser.add_argument("--yield-max", type=int, default=1,
                         help="largest occupancy at which the head yields to the lane")
     parser.add_argument("--depth", type=int, default=8)
+    parser.add_argument("--banks", type=int, default=BANKS)
     parser.add_argument("--show", type=int, default=0,
                         help="print this many overflowing placements")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     over = {"head": 0, "oldest": 0}
     peaks = {"head": 0, "oldest": 0}
+    disorder = {"head": 0, "oldest": 0}
     shown = 0
     for index in range(args.placements):
-        trains = placement(rng, args.count, args.length)
-        reads, pushes = timeline(trains, args.count)
+        trains = placement(rng, args.count, args.length, args.banks)
+        reads, pushes = timeline(trains, args.count, args.banks)
         lane_seed = rng.randrange(1 << 30)
         for policy in over:
-            peak, _ = run(reads, pushes, policy, random.Random(lane_seed), args.lane,
-                          args.yield_max)
+            peak, written = run(reads, pushes, policy, random.Random(lane_seed), args.lane,
+                                args.banks, args.yield_max)
             peaks[policy] = max(peaks[policy], peak)
+            if out_of_order(written):
+                disorder[policy] += 1
             if peak > args.depth:
                 over[policy] += 1
                 if policy == "head" and shown < args.show:
@@ -138,7 +156,8 @@ def main():
                     print(f"placement {index} lane seed {lane_seed} peak {peak}: {trains}")
     for policy in over:
         print(f"{policy:7s} over {args.depth}: {over[policy]} of {args.placements}, "
-              f"largest occupancy {peaks[policy]}")
+              f"largest occupancy {peaks[policy]}, "
+              f"out of register order in {disorder[policy]}")
 
 
 if __name__ == "__main__":
