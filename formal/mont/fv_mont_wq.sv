@@ -76,9 +76,8 @@ module fv_mont_wq
   // Pair 0 is the B words of both lanes, read in phase 0, and pair 1 the
   // digits, read in phase 1. Both lanes of a pair keep one distance in banks
   // within a segment. In its slot a pair steps one bank on, stays on B word 0
-  // for the pre-cells, or starts a new segment in any banks. A segment lasts
-  // at least FV_SEG_MIN slots after its pre-cells. Each lane may skip any
-  // read.
+  // for the pre-cells, or starts a new segment in any banks. Each lane may
+  // skip any read.
   bank_t  [1:0][1:0] rd_bank_r;
   logic   [1:0]      rd_moved_r;
   count_t [1:0]      rd_stay_r;
@@ -90,7 +89,30 @@ module fv_mont_wq
   logic   [1:0]      rd_valid;
   opaddr_t [1:0]     rd_addr;
 
+  logic              rd_jump_legal;
+  logic              rd_stay_legal;
+  logic              rd_stay_needed;
+
   assign pair = phase_r;
+
+  // A pair starts a segment once the last one has lasted FV_SEG_MIN slots
+  // after its pre-cells. A B segment starts one or three cycles after the
+  // digit segment and after a slot without B reads. A digit segment lasts
+  // as long as its B segment, whose pre-cells have ended by then. B word 0
+  // is read in 1, 2 or 7 slots, for the 0, 1 or 6 pre-cells of MUL, MM and
+  // MMX.
+  always_comb begin
+    rd_jump_legal = (rd_age_r[pair] >= count_t'(FV_SEG_MIN) + rd_stay_r[pair]);
+    if (pair) begin
+      rd_jump_legal = rd_jump_legal && rd_moved_r[0]
+                   && (rd_age_r[1] >= count_t'(FV_SEG_MIN) + rd_stay_r[0]);
+    end else begin
+      rd_jump_legal = rd_jump_legal && rd_off_r[0] && ((rd_since_r == 3'd1) || (rd_since_r == 3'd3));
+    end
+    rd_stay_legal  = !pair && !rd_moved_r[0] && (rd_stay_r[0] < count_t'(FV_STAY_MAX));
+    rd_stay_needed = !pair && !rd_moved_r[0] && (rd_stay_r[0] != '0) && (rd_stay_r[0] != count_t'(1))
+                  && (rd_stay_r[0] != count_t'(FV_STAY_MAX));
+  end
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
@@ -342,14 +364,9 @@ module fv_mont_wq
       assume (!(push_lane[0] && lane_start[0]) || (push_run_r >= count_t'(FV_RUN_MIN)));
       // Segment rules of the read pairs
       assume (!(i_rd_jump && i_rd_stay));
-      assume (!i_rd_jump || (rd_age_r[pair] >= count_t'(FV_SEG_MIN) + rd_stay_r[pair]));
-      // A B segment starts one or three cycles after the digit segment, and
-      // its last cell reads no B word
-      assume (!(i_rd_jump && !pair) || (rd_off_r[pair] && (rd_since_r == 3'd1 || rd_since_r == 3'd3)));
-      assume (!i_rd_stay || (!pair && !rd_moved_r[pair] && (rd_stay_r[pair] < count_t'(FV_STAY_MAX))));
-      // The pre-cells of MUL, MM and MMX number 0, 1 and 6
-      assume (i_rd_jump || i_rd_stay || rd_moved_r[pair] || (rd_stay_r[pair] == '0)
-              || (rd_stay_r[pair] == count_t'(1)) || (rd_stay_r[pair] == count_t'(FV_STAY_MAX)));
+      assume (!i_rd_jump || rd_jump_legal);
+      assume (!i_rd_stay || rd_stay_legal);
+      assume (i_rd_jump || i_rd_stay || !rd_stay_needed);
       // The assembler keeps the registers of the two lanes in other banks
       assume (!(push_lane[1] && lane_start[1]) || (i_push_bank[1] != push_bank_r[0]));
     end

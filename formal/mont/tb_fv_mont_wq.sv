@@ -56,18 +56,13 @@ module tb_fv_mont_wq;
   `define FV_DRIVE(HARNESS, IN, STARTED, PUSHED) \
     begin \
       logic pair; \
-      logic stay_fixed; \
       pair = HARNESS.phase_r; \
       IN.rd_on = 2'($urandom); \
       IN.rd_bank[0] = bank_t'($urandom); \
       IN.rd_bank[1] = bank_t'($urandom); \
-      IN.rd_jump = ($urandom_range(5) == 0) \
-                && (HARNESS.rd_age_r[pair] >= 4'(SEG_MIN) + HARNESS.rd_stay_r[pair]) \
-                && (pair || (HARNESS.rd_off_r[pair] && (HARNESS.rd_since_r == 3'd1 || HARNESS.rd_since_r == 3'd3))); \
-      stay_fixed = !pair && !HARNESS.rd_moved_r[pair] && (HARNESS.rd_stay_r[pair] != 4'd0) \
-                && (HARNESS.rd_stay_r[pair] != 4'd1) && (HARNESS.rd_stay_r[pair] != 4'(STAY_MAX)); \
-      IN.rd_stay = !IN.rd_jump && !pair && !HARNESS.rd_moved_r[pair] \
-                && (HARNESS.rd_stay_r[pair] < 4'(STAY_MAX)) && (stay_fixed || ($urandom_range(1) == 0)); \
+      IN.rd_jump = ($urandom_range(5) == 0) && HARNESS.rd_jump_legal; \
+      IN.rd_stay = !IN.rd_jump && HARNESS.rd_stay_legal \
+                && (HARNESS.rd_stay_needed || ($urandom_range(1) == 0)); \
       IN.push_lane[0] = ($urandom_range(3) != 0); \
       IN.push_lane[1] = ($urandom_range(1) == 0); \
       IN.push_jump[0] = ($urandom_range(4) == 0) && (HARNESS.push_run_r >= 4'(RUN_MIN)); \
@@ -77,8 +72,7 @@ module tb_fv_mont_wq;
         PUSHED = 1'b0; \
       end \
       if (!STARTED[pair]) begin \
-        IN.rd_jump = HARNESS.rd_age_r[pair] >= 4'(SEG_MIN) + HARNESS.rd_stay_r[pair] \
-                  && (pair || (HARNESS.rd_off_r[pair] && (HARNESS.rd_since_r == 3'd1 || HARNESS.rd_since_r == 3'd3))); \
+        IN.rd_jump = HARNESS.rd_jump_legal; \
         IN.rd_stay = 1'b0; \
         if (!IN.rd_jump) begin \
           IN.rd_on = '0; \
