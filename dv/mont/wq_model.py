@@ -98,7 +98,7 @@ def run(reads, pushes, policy, lane_rng, lane_busy, banks, yield_max=1, depth_li
                         break
         yield_r = yield_now and bool(queue)
         if pick is not None:
-            written.append(queue.pop(pick))
+            written.append((cycle,) + queue.pop(pick))
         for entry in pushes.get(cycle, []):
             queue.append(entry)
         assert len(pushes.get(cycle, [])) <= 1
@@ -109,14 +109,21 @@ def run(reads, pushes, policy, lane_rng, lane_busy, banks, yield_max=1, depth_li
 
 
 def out_of_order(written):
-    """Writes that reach a register before a lower word of it."""
-    count = 0
+    """Writes that reach a register before a lower word of it, each with the
+    word that the register still waits for."""
+    found = []
     done = {}
-    for register, word, _ in written:
+    for cycle, register, word, bank in written:
         if word != done.get(register, 0):
-            count += 1
+            found.append((cycle, register, word, bank, done.get(register, 0)))
         done[register] = max(done.get(register, 0), word + 1)
-    return count
+    return found
+
+
+def lanes_meet(trains):
+    """True where the two lanes of an operation pair write registers of one
+    start bank, which the assembler refuses."""
+    return any(ops[m][2] == ops[m + 1][2] for ops in trains for m in range(0, len(ops), 2))
 
 
 def main():
@@ -133,29 +140,47 @@ def main():
     parser.add_argument("--banks", type=int, default=BANKS)
     parser.add_argument("--show", type=int, default=0,
                         help="print this many overflowing placements")
+    parser.add_argument("--apart", action="store_true",
+                        help="skip placements whose lanes write registers of one start bank")
+    parser.add_argument("--show-order", action="store_true",
+                        help="print the first write out of register order")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     over = {"head": 0, "oldest": 0}
     peaks = {"head": 0, "oldest": 0}
     disorder = {"head": 0, "oldest": 0}
     shown = 0
+    order_shown = False
+    taken = 0
     for index in range(args.placements):
         trains = placement(rng, args.count, args.length, args.banks)
         reads, pushes = timeline(trains, args.count, args.banks)
         lane_seed = rng.randrange(1 << 30)
+        if args.apart and lanes_meet(trains):
+            continue
+        taken += 1
         for policy in over:
             peak, written = run(reads, pushes, policy, random.Random(lane_seed), args.lane,
                                 args.banks, args.yield_max)
             peaks[policy] = max(peaks[policy], peak)
-            if out_of_order(written):
+            found = out_of_order(written)
+            if found:
                 disorder[policy] += 1
+            if found and policy == "oldest" and args.show_order and not order_shown:
+                order_shown = True
+                cycle, register, word, bank, waiting = found[0]
+                print(f"placement {index}: cycle {cycle} writes word {word} (bank {bank}) of "
+                      f"train {register[0]} operation {register[1]} before word {waiting}")
+                for near in range(cycle - 3, cycle + 2):
+                    print(f"  cycle {near}: reads {reads.get(near, [])}, "
+                          f"arrives {pushes.get(near, [])}")
             if peak > args.depth:
                 over[policy] += 1
                 if policy == "head" and shown < args.show:
                     shown += 1
                     print(f"placement {index} lane seed {lane_seed} peak {peak}: {trains}")
     for policy in over:
-        print(f"{policy:7s} over {args.depth}: {over[policy]} of {args.placements}, "
+        print(f"{policy:7s} over {args.depth}: {over[policy]} of {taken}, "
               f"largest occupancy {peaks[policy]}, "
               f"out of register order in {disorder[policy]}")
 
