@@ -8,7 +8,8 @@ MONT_GEN   := $(PYTHON) dv/mont/gen_vectors.py --seed $(MONT_SEED) --long $(LONG
 MONT_LIMIT ?= 3600
 MONT_TASKS ?= mul exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm \
               words_mmx_s2 words_mm_s2 words_mmx_s3 words_mm_s3 sum sum_small \
-              mmx_s2 mm_s2 mmx_s3 mm_s3 mmx_s2_full mmx_s3_full mmx_s2_lanes wq_queue wq_order wq_room
+              mmx_s2 mm_s2 mmx_s3 mm_s3 mmx_s2_full mmx_s3_full mmx_s2_lanes wq_queue wq_order wq_room \
+              wq_dest
 
 UNIT_TESTS += test-mont
 
@@ -46,10 +47,12 @@ test-mont-fv:
 
 # Array lemmas, row-step lemmas and the multiplier, one task at a time. A task
 # that fails, stays undecided or runs past MONT_LIMIT seconds stops the target.
+# The benches run first, because the register order task fails on this tree.
 formal-mont:
 	mkdir -p $(MONT_BUILD)/formal
-	cd formal/mont && for task in $(MONT_TASKS); do \
-	  timeout $(MONT_LIMIT) $(SBY) -f --prefix $(CURDIR)/$(MONT_BUILD)/formal/mont mont.sby $$task || exit 1; \
-	done
+	$(call sim_run,formal/mont/tb_fv_mont_wq.f,tb_fv_mont_wq,$(SEED),$(MONT_BUILD)/formal/sim_fv_wq.log,)
 	$(call sim_run,dv/mont/tb_mont_fv.f,tb_mont_fv,$(SEED),$(MONT_BUILD)/formal/sim_fv.log,)
 	@tail -n 1 $(MONT_BUILD)/formal/sim_fv.log
+	cd formal/mont && for task in $(MONT_TASKS); do \
+	  timeout $(MONT_LIMIT) $(SBY) -f --prefix $(abspath $(MONT_BUILD))/formal/mont mont.sby $$task || exit 1; \
+	done
