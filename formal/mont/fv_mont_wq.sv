@@ -11,7 +11,7 @@ module fv_mont_wq
     parameter int unsigned FV_BOUND    = 8,
     parameter int unsigned FV_SEG_MIN  = 5,
     parameter int unsigned FV_STAY_MAX = 6,
-    parameter int unsigned FV_RUN_MIN  = 2
+    parameter int unsigned FV_RUN_MIN  = 4
 ) (
     input logic                                   i_clk,
     // Free words and reads, with FV_CHECK = 0 and 2
