@@ -327,29 +327,26 @@ the same comparison made on whole numbers.
 Array results
 -------------
 
-``make formal-mont`` runs the tasks of ``formal/mont/mont.sby`` listed below
-one at a time, each under a limit of 60 minutes (``MONT_LIMIT``). It stops at
-the first task that fails, stays undecided or runs past the limit, and when
-every task has passed it runs ``tb_mont_fv``. The row-step tasks have no
-state, so their two steps cover every input. The multiplier and the two
-row-bound tasks are unbounded proofs by k-induction. Each array task is a
-bounded check whose depth is three cycles past the cycle by which the array
-must be idle again, so it covers the whole operation from the modulus load to
-the last result write. The engine of each task is given in the table. Times
-are wall-clock times of single runs on the shared build machine, with a load
-average of about 20 on its 8 cores.
+``make formal-mont`` first runs the benches ``tb_fv_mont_wq`` and
+``tb_mont_fv``, then the tasks of ``formal/mont/mont.sby`` listed below and
+under Write queue, one at a time, each under a limit of 60 minutes
+(``MONT_LIMIT``). It stops at the first task that fails, stays undecided or
+runs past the limit. The register order task ``wq_dest`` runs last, because
+it fails on this tree. The row-step tasks have no state, so their two steps
+cover every input. The multiplier and the two row-bound tasks are unbounded
+proofs by k-induction. Each array task is a bounded check whose depth is
+three cycles past the cycle by which the array must be idle again, so it
+covers the whole operation from the modulus load to the last result write.
+The engine of each task is given in the table.
 
-The longest task, ``mmx_s3_full``, took 1,777 s of wall-clock time for
-1,025 s of processor time, so the limit is set well above it. For the array
-with two feeder lanes every task was run again on the final tree, with the
-commands of the target but in two processes side by side, because the shared
-machine ran at a load average of about 30 and one after the other the tasks
-would have taken over three hours. The results of every task are listed
-below, with the times of that run. The task ``mmx_s3_full`` was first
-stopped after 8 minutes, undecided. It was then run again alone on the
-release tree with the task's own ``sby`` command and passed in 1,401 s of
-wall-clock time for 1,390 s of processor time, at a load average of about
-30.
+With the operand memory at 32 banks the array harness needed no change,
+because the banks of its registers are the same with 16 and 32 banks (A, B
+and D of operation 0 in bank 0, their copies for operation 1 in bank 1). Every task was run again on this tree with the commands of the
+target, two at a time and at low priority, on the shared build machine at a
+load average of 45 to 70 on its 8 processors. The results and the wall-clock
+times of that run are listed below. The longest array task, ``mmx_s3_full``,
+took 1,664 s. The write queue task ``wq_room`` took 3,327 s of the 60
+minutes (section Write queue).
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +368,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - k-induction
      - smtbmc bitwuzla
      - 6 (unbounded)
-     - 45 s
+     - 19 s
      - pass
    * - ``exact_mmx_s2``
      - row step
@@ -380,7 +377,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 3 s
+     - 1 s
      - pass
    * - ``exact_mm_s2``
      - row step
@@ -389,7 +386,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 3 s
+     - 2 s
      - pass
    * - ``exact_mmx_s3``
      - row step
@@ -398,7 +395,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 3 s
+     - 2 s
      - pass
    * - ``exact_mm_s3``
      - row step
@@ -407,7 +404,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 4 s
+     - 2 s
      - pass
    * - ``low_mmx``
      - row step
@@ -416,7 +413,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 4 s
+     - 1 s
      - pass
    * - ``low_mm``
      - row step
@@ -425,7 +422,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 1 s
+     - 2 s
      - pass
    * - ``words_mmx_s2``
      - row step
@@ -434,7 +431,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 9 s
+     - 3 s
      - pass
    * - ``words_mm_s2``
      - row step
@@ -443,7 +440,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 5 s
+     - 3 s
      - pass
    * - ``words_mmx_s3``
      - row step
@@ -452,7 +449,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 9 s
+     - 5 s
      - pass
    * - ``words_mm_s3``
      - row step
@@ -461,7 +458,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 2 (no state)
-     - 7 s
+     - 3 s
      - pass
    * - ``sum``
      - row bound
@@ -470,7 +467,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - k-induction
      - smtbmc yices
      - 2 (unbounded)
-     - 47 s
+     - 20 s
      - pass
    * - ``sum_small``
      - row bound
@@ -479,7 +476,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - k-induction
      - smtbmc yices
      - 2 (unbounded)
-     - 26 s
+     - 12 s
      - pass
    * - ``mmx_s2``
      - array
@@ -488,7 +485,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 116
-     - 945 s
+     - 956 s
      - pass
    * - ``mm_s2``
      - array
@@ -497,7 +494,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 109
-     - 751 s
+     - 647 s
      - pass
    * - ``mmx_s3``
      - array
@@ -506,7 +503,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 154
-     - 801 s
+     - 1,040 s
      - pass
    * - ``mm_s3``
      - array
@@ -515,7 +512,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 137
-     - 1,440 s
+     - 1,398 s
      - pass
    * - ``mmx_s2_full``
      - array
@@ -524,7 +521,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 164
-     - 1,080 s
+     - 1,498 s
      - pass
    * - ``mmx_s3_full``
      - array
@@ -533,7 +530,7 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 202
-     - 1,401 s
+     - 1,664 s
      - pass
    * - ``mmx_s2_lanes``
      - array, two lanes
@@ -542,38 +539,11 @@ wall-clock time for 1,390 s of processor time, at a load average of about
      - bmc
      - smtbmc bitwuzla
      - 126
-     - 2,413 s
-     - pass
-   * - ``wq_queue``
-     - write queue
-     -
-     -
-     - k-induction
-     - smtbmc yices
-     - 3
-     - 56 s
-     - pass
-   * - ``wq_order``
-     - write queue
-     -
-     -
-     - bmc
-     - smtbmc yices
-     - 8
-     - 75 s
-     - pass
-   * - ``wq_room``
-     - write queue, streams
-     -
-     -
-     - bmc
-     - smtbmc yices
-     - 20
-     - 962 s
+     - 1,646 s
      - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
-``make test-mont`` and at the end of ``make formal-mont``. The bench runs each
+``make test-mont`` and at the start of ``make formal-mont``. The bench runs each
 of the seven array shapes of the tasks (MMX with *s* rows and with *s* + 3
 rows, and MM, at *s* = 2 and 3, and the two-lane MMX) on sixteen operand sets, corner values included, and
 checks the composed property P·R ≡ A·B (mod N) and its bound directly
@@ -593,12 +563,26 @@ Write queue
 -----------
 
 The harness ``fv_mont_wq`` runs the result writer's queue ``ipk_mont_wq`` alone
-with its eight entries, 2-bit data words and addresses of five bits (four of
-bank and one above it), with the reads of both ports and the six ALU lane
-requests free in every cycle. The task ``wq_queue`` proves by k-induction
-(depth 3, unbounded) the properties of the queue's ``FORMAL`` block, listed
-below. They hold for any reads, lane requests and words, including reads
-that break the rule of different banks.
+with its eight entries and 4-bit data words. In the queue tasks the words, the
+reads of both ports and the six ALU lane requests are free in every cycle, and
+addresses have six bits (five of bank and one above it). In the stream tasks
+the words and reads follow the stream model below, addresses are banks, and
+the ALU lane requests stay free in every cycle. The harness holds reset for
+its first two cycles. The tasks and their results on this tree are listed
+below (times from the run described under Array results).
+
+============== ======== ============ ================ ======= ===================== =========
+Task           Inputs   Mode         Engine           Depth   Result                Wall time
+============== ======== ============ ================ ======= ===================== =========
+``wq_queue``   free     k-induction  smtbmc yices     3       pass (unbounded)      29 s
+``wq_order``   free     bmc          smtbmc yices     8       pass                  12 s
+``wq_room``    streams  bmc          smtbmc yices     20      pass                  3,327 s
+``wq_dest``    streams  bmc          smtbmc yices     12      fails at step 5       4 s
+============== ======== ============ ================ ======= ===================== =========
+
+The task ``wq_queue`` proves the properties of the queue's ``FORMAL`` block,
+listed below. They hold for any reads, lane requests and words, including
+reads that break the rule of different banks.
 
 ============= ==============================================================
 Property      Statement
@@ -623,29 +607,139 @@ Entries with one address share their bank, so they meet the same reads and
 when a younger one closes a gap, so words of one address reach the memory in
 arrival order. With ``f_taken`` and ``f_dropped`` a word is lost only when the
 overflow output flags it. The task ``wq_order`` checks the same facts from
-the outside by bounded model checking to a depth of 8 cycles: one word of a
-free address is marked on arrival, and the words of that address must leave
-before it, it must leave once, and the words after it must follow it. Deeper
-runs of this task did not finish within 20 minutes on the shared machine,
-so the induction of ``wq_queue`` carries the claim.
+the outside: one word of a free address is marked on arrival, and the words
+of that address must leave before it, it must leave once, and the words after
+it must follow it. It is bounded, so the induction of ``wq_queue`` carries
+the claim.
 
-The task ``wq_room`` bounds the occupancy of the queue under a model of the
-array's streams, which the harness generates from free choices. Each lane
-gives at most one word per slot at the next address of its operation and
-starts a new operation at a free address after five words and an idle slot.
-The B reads of the two lanes step together by one word per slot, stay on word
-0 for at most six slots or jump to free addresses after five steps or three
-idle slots, and the digit reads do the same without staying. The two reads of
-a cycle lie in different banks. The task checks by bounded model checking that
-no word finds the queue full in the first 20 cycles from reset, which bounds
-the queue only for that window. A run of the same task to 48 cycles did not
-finish within 30 minutes on the shared machine. Under a looser model, in
-which the two streams of each pair moved on their own, bounded model checking
-found an overflow of the eight entries within 17 cycles: both lanes wrote to registers of one start bank, started their next
-operations three banks on, and the reads held those two banks in both cycles
-of the slot. The feeder cannot hold two banks that way, because the digit
-reads of both lanes step on together in every slot, but no proof covers every
-cycle, and the overflow output with its FAULT remains the guard.
+Stream model
+~~~~~~~~~~~~
+
+The stream tasks generate the array's reads and result words of one thread
+from free choices under the rules below, which follow the feeder, the
+scheduler and the assembler's bank check. Each rule is an assumption of the
+harness, and the bench ``tb_fv_mont_wq`` draws its stimulus from the same
+rules.
+
+============================= ===================================================
+Stream                        Rule
+============================= ===================================================
+B reads (pair 0)              both lanes in the thread's cycle, one bank on per
+                              slot, with one distance between the lanes
+Digit reads (pair 1)          both lanes in the other cycle, one bank on per
+                              slot, with one distance between the lanes
+Pre-cells                     B word 0 is read in 1, 2 or 7 slots in a row (0,
+                              1 or 6 pre-cells of MUL, MM and MMX)
+Segment start                 new banks for both lanes of a pair, at least 5
+                              slots after the pre-cells of the last segment
+B segment start               1 or 3 cycles after a digit segment start, after a
+                              slot without B reads
+Digit segment start           only once the B pre-cells of the last segment have
+                              ended
+Skipped reads                 either lane may skip any read
+Result words of lane 0        at most one per slot, in the next bank of its
+                              register, with a new register in any bank after
+                              at least 4 words (s + 3 with s = 1)
+Result words of lane 1        in the cycle after each word of lane 0, with
+                              registers that start with those of lane 0 in
+                              another start bank
+ALU lane                      six requests, free in every cycle
+============================= ===================================================
+
+Because lane 1 writes in the cycle after lane 0, at most one word arrives per
+cycle and two per slot. The words of a train follow those of the train before
+it, as the scheduler's write term requires. The model is looser than the feeder in two ways: a lane may skip a read
+in the middle of a segment, and a digit segment may start without a B
+segment after it. A proof under the model therefore holds for the feeder,
+while a trace of the model, and with it a search result, still has to be
+checked against the feeder.
+
+Register order
+~~~~~~~~~~~~~~
+
+An array consumer may start before its source is complete (Sequencer and
+Microcode, section Release of array reads), so the scoreboard's count of a
+destination must be a written prefix, and the words of one register must be
+written low word first. In ``wq_dest`` the
+harness follows one register, chosen when its lane starts it, and a new one
+once every word of the last has been written. Its words carry their index,
+and ``a_dest_order`` (``a_dest_order_sva`` in simulation) requires that each
+written word of it has the index of the words of it written so far.
+
+The task fails at step 5 on this tree, with the case below. Word 0 of a
+register in bank 14 first yields to the ALU lane and then meets reads of bank
+14 in two cycles, and word 1 in bank 15 is written before it.
+
+======= ========= ============================ ===================================
+Cycle   Phase     Reads                        Queue
+======= ========= ============================ ===================================
+2       thread's  none                         word 0 (bank 14) arrives
+3       other     digit of lane 0 in bank 13   word 0 yields to an ALU request of
+                                               bank 14, the first word of lane 1
+                                               (bank 30) arrives
+4       thread's  B words in banks 30 and 14   both words wait, word 1 (bank 15)
+                                               arrives
+5       other     digits in banks 30 and 14    word 1 is written
+======= ========= ============================ ===================================
+
+The queue chooses by bank alone. To keep the order, a waiting word must hold
+back the later words of its own register. The same fault arises with the feeder's own timing and no ALU
+request. The cycle model ``dv/mont/wq_model.py`` of two-lane trains at
+s = 4 over 32 banks (``--seed 5 --lane 0 --apart --show-order``) writes a
+register out of order in 21 of the 1,348 placements that keep the lanes'
+registers in other start banks. In placement 121 word 6 of a register (bank
+25) is written in cycle 121, while word 5 (bank 24) waits for the B reads of
+bank 24 in cycles 120 and 122 and for a digit read of it in cycle 121. With
+the model's default busy ALU lane and every placement, the count is 165 of
+2,000. ``tb_fv_mont_wq`` finds 6 such writes among 14,107 words of followed
+registers in 200,000 cycles (seed 1). The order property is therefore not
+proved, and it cannot be until the queue keeps the words of one register in
+order. Once it does, ``a_dest_order`` is to be proved by k-induction with the
+harness's counts of the followed register's words in and out.
+
+Occupancy
+~~~~~~~~~
+
+In ``wq_room`` the properties ``a_no_overflow`` and ``a_bound`` (``a_room_sva``
+in simulation) require that no word finds the queue full and that at most
+``FV_BOUND`` words (8) are queued. The task checks them by bounded model
+checking from reset to a depth of 20 cycles (10 slots), so it bounds the
+queue only in that window. It passed in 3,327 s, close to the limit of 60
+minutes, with step 19 alone taking about 1,960 s, so a deeper run does not fit
+the limit on the shared machine.
+
+No bound D of eight or less is proved for every cycle. An attempt with abc
+pdr on an earlier form of the stream model, without the tie between the
+digit and B segments, had not ended after about 20 minutes and was stopped.
+Proof by k-induction needs invariants that tie every queued word to the
+stream that wrote it and to the reads that held it, and they were not
+written in this release.
+
+The search ``formal/mont/wq_search.py`` (a beam search that keeps the 3,000
+states of highest occupancy each cycle, seed 1, 50 cycles) gives the lower
+bounds below, each reached from reset by the stated cycle. The looser models
+drop rules of the stream model one by one.
+
+=============================================== ======================= ======= =======
+Model                                           Options                 Words   Cycle
+=============================================== ======================= ======= =======
+stream model of ``fv_mont_wq``                  none                    6       17
+digit segments not tied to the B segment        ``--free-digits``       8       31
+as above, lane registers in one start bank      and ``--same-bank``     9       32
+as above, any count of pre-cells up to six      and ``--any-pre``       9       30
+=============================================== ======================= ======= =======
+
+Under the stream model of this tree the search reached six words, two below
+the eight entries, and the cycle model reached five. It reached nine words,
+one past the queue, only with two freedoms that the feeder and the assembler
+do not give. In
+the trace of ``--same-bank`` the registers of both lanes of every train start
+in one bank, which the assembler refuses, and a digit segment starts while
+the B pre-cells of an MMX still read B word 0. The B pre-cells then hold the
+two banks of the queued words in the thread's cycles while the digits hold
+them in the other cycles. No trace of the feeder's own streams that overflows
+the queue was found, but none is excluded either, because the bound is not
+proved. The overflow output with its FAULT therefore remains the guard.
 
 ``make formal`` runs ``formal-keystore``, ``formal-seq``, ``formal-qmgr``,
 ``formal-mont`` and ``formal-m18`` in turn. It is not part of ``make check``.
