@@ -28,6 +28,14 @@ The cases below fail and stay in their benches.
        its limit of 380 and the assembler's 375 (see the P-256 row below).
        The other sizes print 347 cycles at s = 3, 756 at s = 6 and 998 at
        s = 9.
+   * - ``tb_fv_mont_wq: dest_order``
+     - The result writer's queue writes the oldest word whose bank no read
+       uses, whatever its register, so a word of a register can be written
+       before a lower word of it, and the scoreboard's count of that
+       destination is then no longer a written prefix. The task ``wq_dest``
+       of ``make formal-mont`` fails on the same fault at step 5 (Formal
+       Proofs, section Register order). The queue must hold back the later
+       words of a waiting word's register.
 
 
 Missed targets and unfinished checks
@@ -207,8 +215,11 @@ The points below were found by reasoning or probes and have no failing test.
        Its eight entries are not proved enough for every program. The cycle
        model (``dv/mont/wq_model.py``) and a search over start banks reach
        at most five entries, the array bench at most three, and
-       ``wq_room`` of ``make formal-mont`` proves room only for 20 cycles
-       from reset (a run to 48 cycles did not end within 30 minutes). A
+       ``wq_room`` of ``make formal-mont`` checks room only for 20 cycles
+       from reset. A search of the harness's stream model
+       (``formal/mont/wq_search.py``) reaches six entries, and nine only
+       where the lanes' registers share a start bank and a digit segment
+       starts during the B pre-cells (Formal Proofs, section Occupancy). A
        word that finds the queue full is dropped and ends the job with
        FAULT with nothing written (``wq_force`` of ``make test-top``), so an
        overflow cannot release a wrong result, but it would end a valid job
