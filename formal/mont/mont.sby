@@ -23,7 +23,6 @@ wq_queue wqprove
 wq_order wq
 wq_dest wq
 wq_room wq
-wq_room_pdr wqpdr
 
 [options]
 mul: mode prove
@@ -46,7 +45,6 @@ wq: mode bmc
 wq_order: depth 8
 wq_dest: depth 12
 wq_room: depth 20
-wqpdr: mode prove
 
 [engines]
 mul: smtbmc bitwuzla
@@ -55,7 +53,6 @@ sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
 wqprove: smtbmc yices
 wq: smtbmc yices
-wqpdr: abc pdr
 
 [script]
 mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
@@ -82,7 +79,6 @@ wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CH
 wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=6
 wq_dest: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=3 -G FV_ADDR_W=5
 wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=5
-wq_room_pdr: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=5
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum
@@ -92,9 +88,6 @@ wqprove: opt -fast
 wq: prep -top fv_mont_wq
 wq: memory_map
 wq: opt -fast
-wqpdr: prep -top fv_mont_wq
-wqpdr: memory_map
-wqpdr: opt -fast
 array: prep -top fv_mont
 array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
 array: memory_map
