@@ -174,9 +174,12 @@ The points below were found by reasoning or probes and have no failing test.
        Its eight entries are not proved enough for every program. The cycle
        model (``dv/mont/wq_model.py``) and a search over start banks reach
        at most five entries at 32 banks, the array bench at most four
-       (``make test-mont``), and
-       ``wq_room`` of ``make formal-mont`` proves room only for 20 cycles
-       from reset (a run to 48 cycles did not end within 30 minutes). A
+       (``make test-mont``), and ``wq_room`` of ``make formal-mont`` checks
+       room only for 20 cycles from reset. A search of the harness's stream
+       model (``formal/mont/wq_search.py``) reaches six entries, and nine
+       only where the lanes' registers share a start bank and a digit
+       segment starts during the B pre-cells (Formal Proofs, section
+       Occupancy), which the assembler refuses. A
        word that finds the queue full is dropped and ends the job with
        FAULT with nothing written (``wq_force`` of ``make test-top``), so an
        overflow cannot release a wrong result, but it would end a valid job

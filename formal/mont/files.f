@@ -17,3 +17,4 @@ fv_mont_step.sv
 fv_mont_sum.sv
 fv_mul.sv
 fv_mont_wq.sv
+fv_mont_wq_room.sv

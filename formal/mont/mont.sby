@@ -21,7 +21,8 @@ mm_s3 array
 mmx_s2_lanes array
 wq_queue wqprove
 wq_order wq
-wq_room wq
+wq_dest wqroom
+wq_room wqroom
 
 [options]
 mul: mode prove
@@ -42,6 +43,8 @@ wqprove: mode prove
 wqprove: depth 3
 wq: mode bmc
 wq_order: depth 8
+wqroom: mode bmc
+wq_dest: depth 12
 wq_room: depth 20
 
 [engines]
@@ -51,7 +54,7 @@ sums: smtbmc yices
 array: smtbmc --nopresat bitwuzla
 wqprove: smtbmc bitwuzla
 wq_order: smtbmc bitwuzla
-wq_room: smtbmc yices
+wqroom: smtbmc yices
 
 [script]
 mul: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mul -G FV_WORD_W=8
@@ -76,7 +79,8 @@ mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont 
 mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
 wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=6
 wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=6
-wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=1 -G FV_ADDR_W=4
+wq_dest: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=3 -G FV_ADDR_W=5
+wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=1 -G FV_ADDR_W=5
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum
@@ -86,6 +90,9 @@ wqprove: opt -fast
 wq: prep -top fv_mont_wq
 wq: memory_map
 wq: opt -fast
+wqroom: prep -top fv_mont_wq_room
+wqroom: memory_map
+wqroom: opt -fast
 array: prep -top fv_mont
 array: cutpoint w:*.u_mul_ab.product_r w:*.u_mul_qm.product_r
 array: memory_map
@@ -112,3 +119,4 @@ fv_mont_step.sv
 fv_mont_sum.sv
 fv_mul.sv
 fv_mont_wq.sv
+fv_mont_wq_room.sv
