@@ -149,13 +149,20 @@ The features below are specified but not built.
        specified (Interface Specification, section Ed25519 job types), and the
        reference model computes both job types. The engine checks their
        descriptors and answers UNSUPPORTED (``ed25519_formats`` of ``make
-       test-top``). Each ALU lane holds the hash core ``ipk_sha512`` and
-       runs BSWAP and the hash instructions (ALU Lane document, section Hash
-       instructions), but the stream packing mode of the DMA, the message
-       region, the Ed25519 slot type and the programs are not built. The
-       sequencer has no source for a hash byte count from the job's E, whose
-       job parameter holds 10 bits, so HASH takes its count from the
-       instruction alone.
+       test-top``). Built and tested as parts: each ALU lane holds the hash
+       core ``ipk_sha512`` and runs BSWAP, HSEG and HASH (ALU Lane document,
+       section Hash instructions; ``make test-alu``), the DMA has the stream
+       packing mode (DMA document; ``make test-dma``), and the base-point
+       product with y-recovery, the birational map, one inversion and the
+       encoding is a subroutine in ``ucode/ipk_ed25519.uc`` (Sequencer and
+       Microcode, section Ed25519 base-point product; ``make
+       test-seq-ed25519``), which is not in the shipped ROM. Not built: the
+       message region, the load of the message and seed in stream mode by
+       the thread, the Ed25519 slot type and its SLOT_PREP, the reductions
+       mod L, the job programs with the check of step 6, their top-level
+       tests and proofs. The sequencer has no source for a hash byte count
+       from the job's E, whose job parameter holds 10 bits, so HASH takes
+       its count from the instruction alone.
 
 Weaknesses
 ----------
