@@ -30,17 +30,6 @@ make target that measured it.
 
    * - Item
      - Reason and best figure
-   * - Clock of the Montgomery array alone
-     - ``make synth-unit SYN_UNIT=ipk_mont_array`` misses 2.78 ns by 26 ps on
-       a path inside the quotient multiplier of PE 14 (``u_mul_qm``,
-       ``upper_carry_r`` to ``mid_r``), whose RTL did not change in this
-       release. The result writer's path, which first missed by 35 ps when
-       the queue chose its word from the reads of the same cycle, now starts
-       at registers with 107 ps of slack, because the feeder registers the
-       banks of its next reads. Runs of the array with nearly equal RTL ended
-       between -26 ps and +11 ps, each on a PE path, so the miss follows the
-       cells that each PE copy is given rather than a path of the change.
-       The release before met by 15 ps.
    * - Layout of the array at the engine's size, and of the whole engine
      - ``make pnr`` lays out the other units alone, the array at 16-bit
        words with four PEs (Layout, section Units and sizes), so the array
@@ -177,7 +166,8 @@ The points below were found by reasoning or probes and have no failing test.
      - Detail
    * - Depth of the result writer's queue
      - The write queue writes the oldest word whose bank no read of the
-       cycle uses and yields to the ALU lane only while it holds one word.
+       cycle uses and behind which no older word of its register waits, and
+       it yields to the ALU lane only while it holds one word.
        Its eight entries are not proved enough for every program. The cycle
        model (``dv/mont/wq_model.py``) and a search over start banks reach
        at most five entries at 32 banks, the array bench at most four
