@@ -47,7 +47,7 @@ test-mont-fv:
 
 # Array lemmas, row-step lemmas and the multiplier, one task at a time. A task
 # that fails, stays undecided or runs past MONT_LIMIT seconds stops the target.
-# The benches run first, because the register order task fails on this tree.
+# The benches run first, so that a failing proof still leaves them checked.
 formal-mont:
 	mkdir -p $(MONT_BUILD)/formal
 	$(call sim_run,formal/mont/tb_fv_mont_wq.f,tb_fv_mont_wq,$(SEED),$(MONT_BUILD)/formal/sim_fv_wq.log,)
