@@ -191,6 +191,18 @@ module fv_mont_wq_room
   bank_t        push_bank;
   logic         push_sel;
 
+  // Registers of the two lanes lie at other addresses even where their banks
+  // meet, so the bits above the bank carry the lane and a count of its
+  // registers. With too few address bits registers alias, which only adds
+  // waits to the register order.
+  // A register's words lie at consecutive addresses, so a bank that wraps
+  // carries into the bits above it, as at a stride of 64 or more.
+  localparam int unsigned TAG_W = (FV_ADDR_W > OPMEM_BANK_W) ? FV_ADDR_W - OPMEM_BANK_W : 1;
+  logic    [1:0][TAG_W-1:0] reg_tag_r;
+  logic    [1:0][TAG_W-1:0] reg_tag;
+  logic         [TAG_W-1:0] push_tag;
+  opaddr_t [1:0]            push_addr_r;
+
   always_comb begin
     push_lane[1]  = push_last_r && push_two_r;
     push_lane[0]  = i_push_lane[0] && !push_last_r;
@@ -199,7 +211,15 @@ module fv_mont_wq_room
     push_sel      = push_lane[1];
     push_bank     = lane_start[push_sel] ? i_push_bank[push_sel] : push_bank_r[push_sel] + bank_t'(1);
     push          = (FV_CHECK == 1 || FV_CHECK == 3) ? |push_lane : i_push_any;
-    push_addr     = (FV_CHECK == 1 || FV_CHECK == 3) ? opaddr_t'(push_bank) : i_push_addr;
+    for (int l = 0; l < 2; l++) begin
+      reg_tag[l] = lane_start[l] ? reg_tag_r[l] + TAG_W'(2) : reg_tag_r[l];
+    end
+    push_tag      = reg_tag[push_sel] | TAG_W'(push_sel);
+    push_addr     = lane_start[push_sel] ? opaddr_t'({push_tag, push_bank})
+                                         : push_addr_r[push_sel] + opaddr_t'(1);
+    if (FV_CHECK != 1 && FV_CHECK != 3) begin
+      push_addr = i_push_addr;
+    end
     for (int l = 0; l < 2; l++) begin
       lane_watch[l] = lane_start[l] ? (i_mark && watch_free) : push_watch_r[l];
     end
@@ -213,6 +233,7 @@ module fv_mont_wq_room
       push_two_r    <= 1'b0;
       push_index_r  <= '0;
       push_watch_r  <= '0;
+      reg_tag_r     <= '0;
     end else begin
       push_last_r <= push_lane[0];
       if (push_lane[0] && lane_start[0]) begin
@@ -229,6 +250,8 @@ module fv_mont_wq_room
       end
       for (int l = 0; l < 2; l++) begin
         if (push_lane[l]) begin
+          reg_tag_r[l]    <= reg_tag[l];
+          push_addr_r[l]  <= push_addr;
           push_bank_r[l]  <= push_bank;
           push_watch_r[l] <= lane_watch[l];
           push_index_r[l] <= lane_start[l] ? count_t'(1) : push_index_r[l] + count_t'(1);
