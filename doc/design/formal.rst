@@ -742,9 +742,10 @@ once every word of the last has been written. Its words carry their index,
 and ``a_dest_order`` (``a_dest_order_sva`` in simulation) requires that each
 written word of it has the index of the words of it written so far.
 
-The task fails at step 5 on this tree, with the case below. Word 0 of a
-register in bank 14 first yields to the ALU lane and then meets reads of bank
-14 in two cycles, and word 1 in bank 15 is written before it.
+On the queue before it kept the register order the task failed at step 5,
+with the case below. Word 0 of a register in bank 14 first yields to the ALU
+lane and then meets reads of bank 14 in two cycles, and word 1 in bank 15 is
+written before it.
 
 ======= ========= ============================ ===================================
 Cycle   Phase     Reads                        Queue
@@ -758,20 +759,19 @@ Cycle   Phase     Reads                        Queue
 5       other     digits in banks 30 and 14    word 1 is written
 ======= ========= ============================ ===================================
 
-The queue chooses by bank alone. To keep the order, a waiting word must hold
-back the later words of its own register. The same fault arises with the feeder's own timing and no ALU
-request. The cycle model ``dv/mont/wq_model.py`` of two-lane trains at
-s = 4 over 32 banks (``--seed 5 --lane 0 --apart --show-order``) writes a
-register out of order in 21 of the 1,348 placements that keep the lanes'
-registers in other start banks. In placement 121 word 6 of a register (bank
-25) is written in cycle 121, while word 5 (bank 24) waits for the B reads of
-bank 24 in cycles 120 and 122 and for a digit read of it in cycle 121. With
-the model's default busy ALU lane and every placement, the count is 165 of
-2,000. ``tb_fv_mont_wq`` finds 6 such writes among 14,107 words of followed
-registers in 200,000 cycles (seed 1). The order property is therefore not
-proved, and it cannot be until the queue keeps the words of one register in
-order. Once it does, ``a_dest_order`` is to be proved by k-induction with the
-harness's counts of the followed register's words in and out.
+That queue chose by bank alone. The cycle model ``dv/mont/wq_model.py`` of
+two-lane trains at s = 4 over 32 banks found the same fault with the
+feeder's own timing and no ALU request, and ``tb_fv_mont_wq`` found 6 such
+writes among 14,107 words of followed registers in 200,000 cycles (seed 1).
+The queue of this tree holds a word while the previous word of its register
+is queued. With it ``wq_dest`` finds no out-of-order write to depth
+WQDEST_DEPTH, and ``tb_fv_mont_wq`` finds none. The registers of the stream
+harness take addresses above their banks, a count of registers for each lane
+in three bits, and a register's words run on at consecutive addresses, so
+that two registers that share banks are not tied by the order rule. With
+addresses of five bits, which are banks alone, every register aliased every
+other, and ``wq_room`` then overflowed at step 12 because each word waited
+for a word of another register.
 
 Occupancy
 ~~~~~~~~~
@@ -1235,6 +1235,26 @@ ecdsa_slot_cut 6,550   pass                           1,414 s
 ecdh_cut       5,200   pass                           545 s
 x25519_cut     6,900   pass                           788 s
 leak           1,000   fails at frame 732, as needed  329 s
+============== ======= ============================== =========
+
+The ECC scope then took start banks fixed in its source (Sequencer and
+Microcode, section Registers and banks), which changed ROM words 756 to 1,347,
+the ECC programs, and no other word. The tasks that run ECC programs were run
+again on that ROM, which is the committed one, with the commands of the
+target, each in its own build folder, at a load average of about 30 to 45 on
+8 processors. The results are listed below. The tasks of the other programs
+were not run again, because their ROM words are unchanged.
+
+============== ======= ============================== =========
+Task           Depth   Result                         Wall time
+============== ======= ============================== =========
+ecdsa          2,300   pass                           961 s
+ecdsa_slot     1,100   FSEQ_ECDSA_SLOT
+ecdh           1,600   FSEQ_ECDH
+ecdsa_cut      7,750   pass                           2,315 s
+ecdsa_slot_cut 6,550   pass                           2,206 s
+ecdh_cut       5,200   FSEQ_ECDH_CUT
+leak           1,000   FSEQ_LEAK
 ============== ======= ============================== =========
 
 The key-store harness also states how the key store's burst registers follow
