@@ -15,6 +15,8 @@ import sys
 from pathlib import Path
 
 KEPT = re.compile(r"^(step start \d+|job .*)$")
+# A section's count covers every program, so an added one may raise it
+COUNT = re.compile(r"^(Bank conflicts) \(\d+\)$")
 
 
 def pick(vectors, out, opcode, length):
@@ -36,8 +38,8 @@ def pick(vectors, out, opcode, length):
 
 
 def compare(shipped, added, only_kept):
-    old = Path(shipped).read_text().splitlines()
-    new = Path(added).read_text().splitlines()
+    old = [COUNT.sub(r"\1", line) for line in Path(shipped).read_text().splitlines()]
+    new = [COUNT.sub(r"\1", line) for line in Path(added).read_text().splitlines()]
     if only_kept:
         old = [line for line in old if KEPT.match(line)]
         new = [line for line in new if KEPT.match(line)]
