@@ -196,8 +196,9 @@ module fv_mont_wq_room
   // registers. With too few address bits registers alias, which only adds
   // waits to the register order.
   // A register's words lie at consecutive addresses, so a bank that wraps
-  // carries into the bits above it, as at a stride of 64 or more.
-  localparam int unsigned TAG_W = (FV_ADDR_W > OPMEM_BANK_W) ? FV_ADDR_W - OPMEM_BANK_W : 1;
+  // carries into the bit above it, as at a stride of 64, and the count sits
+  // above that bit.
+  localparam int unsigned TAG_W = (FV_ADDR_W > OPMEM_BANK_W + 1) ? FV_ADDR_W - OPMEM_BANK_W - 1 : 1;
   logic    [1:0][TAG_W-1:0] reg_tag_r;
   logic    [1:0][TAG_W-1:0] reg_tag;
   logic         [TAG_W-1:0] push_tag;
@@ -215,7 +216,7 @@ module fv_mont_wq_room
       reg_tag[l] = lane_start[l] ? reg_tag_r[l] + TAG_W'(2) : reg_tag_r[l];
     end
     push_tag      = reg_tag[push_sel] | TAG_W'(push_sel);
-    push_addr     = lane_start[push_sel] ? opaddr_t'({push_tag, push_bank})
+    push_addr     = lane_start[push_sel] ? opaddr_t'({push_tag, 1'b0, push_bank})
                                          : push_addr_r[push_sel] + opaddr_t'(1);
     if (FV_CHECK != 1 && FV_CHECK != 3) begin
       push_addr = i_push_addr;

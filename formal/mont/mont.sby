@@ -79,8 +79,8 @@ mm_s3: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont 
 mmx_s2_lanes: read_slang -D SYNTHESIS -D FORMAL -D FV_MUL_CUT -f files.f --top fv_mont -G FV_NUM_PE=4 -G FV_WORDS=2 -G FV_ROWS=2 -G FV_MMX=1 -G FV_LANES=2 -G FV_BOUND=123
 wq_queue: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=0 -G FV_ADDR_W=6
 wq_order: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq -G FV_CHECK=2 -G FV_ADDR_W=6
-wq_dest: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=3 -G FV_ADDR_W=8
-wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=1 -G FV_ADDR_W=8
+wq_dest: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=3 -G FV_ADDR_W=9
+wq_room: read_slang -D SYNTHESIS -D FORMAL -f files.f --top fv_mont_wq_room -G FV_CHECK=1 -G FV_ADDR_W=9
 mul: prep -top fv_mul
 step: prep -top fv_mont_step
 sums: prep -top fv_mont_sum

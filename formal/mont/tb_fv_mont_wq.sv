@@ -12,7 +12,7 @@ module tb_fv_mont_wq;
   localparam int unsigned RUN_MIN = 4;
   localparam int unsigned SEG_MIN = 5;
   localparam int unsigned STAY_MAX = 6;
-  localparam int unsigned ADDR_W = OPMEM_BANK_W;
+  localparam int unsigned ADDR_W = OPMEM_BANK_W + 4;
 
   typedef logic [OPMEM_BANK_W-1:0] bank_t;
 
