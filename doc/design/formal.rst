@@ -765,13 +765,15 @@ feeder's own timing and no ALU request, and ``tb_fv_mont_wq`` found 6 such
 writes among 14,107 words of followed registers in 200,000 cycles (seed 1).
 The queue of this tree holds a word while the previous word of its register
 is queued. With it ``wq_dest`` finds no out-of-order write to depth
-WQDEST_DEPTH, and ``tb_fv_mont_wq`` finds none. The registers of the stream
-harness take addresses above their banks, a count of registers for each lane
-in three bits, and a register's words run on at consecutive addresses, so
-that two registers that share banks are not tied by the order rule. With
-addresses of five bits, which are banks alone, every register aliased every
-other, and ``wq_room`` then overflowed at step 12 because each word waited
-for a word of another register.
+WQDEST_DEPTH, and ``tb_fv_mont_wq`` finds none. Each register of the stream
+harness lies in a window of 64 addresses of its own, named by a count of the
+lane's registers in the top three of nine address bits, and its words run on
+at consecutive addresses, so that two registers that share banks are not
+tied by the order rule, as on the partition. With addresses of five bits,
+which are banks alone, registers aliased each other, and ``wq_room``
+overflowed at step 12 because each word waited for a word of another
+register. It did so again with windows of 32 addresses, where a bank that
+wrapped carried a register into the window of the other lane's.
 
 Occupancy
 ~~~~~~~~~
