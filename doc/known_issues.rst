@@ -53,18 +53,17 @@ make target that measured it.
        no layout checks the unit boundaries or the skew between units at
        that size.
    * - Processor time of ``make check``
-     - Coverage is inside ``make check``. The runs of the coverage set are
-       Verilator builds with coverage, and the other runs of ``make test``
-       run once in the simulator (coverage closure document, section
-       Coverage set). A clean-clone run of ``.ci/run`` on 8 processors took
-       40.5 minutes of wall time and 289 minutes of processor time,
-       against the 200 minutes within which the target must stay so that a
-       machine of 2 processors ends it inside the 120 minutes of CI, and the
-       half hour on 8 processors that it aims at. Verilator runs the
-       top-level bench two to three times slower than the simulator,
-       because about a third of its time goes to the runtime's shifts of
-       wide vectors in the PE multipliers. The mutant runs each run their
-       unit's whole test, ``test-seq`` and ``test-mont`` included.
+     - Not measured whole on a quiet machine for this tree. Its parts were
+       measured beside other runs at a load average of about 30 to 45
+       (verification plan, section Running): ``mutants`` 2,567 s and
+       ``formal-ci`` 1,538 s of processor time, and test, lint, elab and
+       coverage together 13,948 s (232 minutes). The release
+       tree took 142 minutes in a quiet clean-clone run. The 200-minute aim
+       is therefore not shown to hold for this tree, which adds the ALU
+       lane's hash cases, the DMA's stream cases, the Ed25519 base-point
+       bench and two default scripts. Under that load ``bmc`` of
+       ``formal-ci`` ran past its wall-clock limit of 1,800 s after 153 s of
+       processor time.
    * - Whole coverage set on this release
      - ``make coverage COV_ALL=1`` was not run to its end on this tree. On
        an earlier tree of this release it was stopped after 83 minutes at
@@ -73,31 +72,31 @@ make target that measured it.
        99.4 % of the lines and 98.8 % of the branches. The coverage set
        inside ``make check`` gives the figures of section 3 of the README.
    * - Cover points reached only by the long set
-     - The coverage report names four points of the verification plan as
-       reached only by the long set, because no default script reaches
-       them: RSA_CRT with slot keys at 1,536 to 4,096 bits
-       (``long_rsa_crt``), the round-robin shares over the long window
-       (``long_queues_wrr``), the RSA-2048 limit of 160,000 cycles
+     - The coverage report names the points of the verification plan that no
+       default script reaches: RSA_CRT with slot keys at 2,048 to 4,096 bits
+       (``long_rsa_crt``), the RSA-2048 limit of 160,000 cycles
        (``long_rsa_latency``, ``long_rsa_crt_timing``) and equal counts over
        50 keys (the comparisons of the split ``long_*_timing`` scripts). The
-       first two could take a CI-sized case, one 1,536-bit slot key and a
-       longer window of short jobs. The last two need their full size.
+       1,536-bit slot key and the long round-robin window now have default
+       scripts (``rsa_crt_slot_1536``, ``queues_wrr_window``).
    * - Long set of ``make test-top LONG=1``
-     - Not run in full on this tree. The 50-key scripts now run in parts,
-       each with its own seed, and a comparison step requires equal counts
-       across the parts, and the bench prints every job's record as it is
-       checked. The whole set needs about 240 million cycles, about 513
-       minutes of processor time in the simulator, of which
-       ``long_dh_timing``, ``long_ecdsa_timing_p521`` and
-       ``long_ecdh_timing_p521`` take about 60 %. ``long_rsa_latency``
-       passed on this tree. On an earlier tree of this release with another
-       result writer, ``long_dh_timing`` ran at the lowest priority beside
-       other runs for about an hour: four of its ten parts ended with equal
-       counts (exec 454,372, total 455,336), every DH job that had ended in
-       four more parts gave the same counts, and two parts had not
-       started. ``long_dh``, ``long_rsa_crt``, ``long_ecdsa_timing_p521``
-       and ``long_ecdh_timing_p521`` were queued behind it and not started,
-       so they still have no result on this release.
+     - Not run to its end on this tree. The long scripts ran from their
+       committed copies (the model had written and checked 105 of them when
+       its run was stopped to give the simulations the processors), at low
+       priority beside the other runs of the session, on the RTL and ROM of
+       this tree before the merges of the DMA's stream mode, the ALU lane's
+       hash core and the operand memory's macro mapping and assertions, which
+       leave every cycle of the existing jobs as it was (``make test-dma``,
+       ``make test-alu``, ``make test-opmem``, ``make test-seq``). Every
+       script that ended passed, among them the 50-key comparisons
+       ``long_dh_timing`` (102 jobs, exec 454,344, total 455,308),
+       ``long_ecdsa_timing_p521`` (50 jobs, exec 700,037, total 702,037),
+       ``long_ecdh_timing_p521`` (50 jobs, exec 691,940, total 694,125) and
+       ``long_rsa_crt_timing`` (60 jobs, exec 155,761, total 157,446), and
+       ``long_rsa_latency``. In all: ``long_dh_timing`` parts 1 to 10;
+       ``long_rsa_latency``; ``long_ecdsa_timing_p521`` parts 1, 2, 3, 4, 5; ``long_ecdh_timing_p521`` parts 1, 2, 3, 4, 5; ``long_dh``; ``long_rsa_crt_timing`` parts 1, 2, 3, 4, 5; ``long_ecdsa_p521``; ``long_ecdsa_p384``; ``long_ecdh``; ``long_ecdh_timing_p256`` parts 1, 2, 3, 4; ``long_ecdsa_brainpoolp256r1``. These were still running or had not
+       started when the session's runs ended, so they have no result on this
+       tree: ``long_rsa_crt``; ``long_ecc_slot``; ``long_ecdh_timing_p256`` part 5; ``long_ecdsa_p224``; ``long_ecdsa_timing_p256`` parts 1, 2, 3, 4, 5; ``long_mm_rate``; ``long_modexp``; ``long_modexp_corners``; ``long_prep_faults``; ``long_queues_mixed``; ``long_queues_wrr``; ``long_store_flip``; ``long_x25519_timing`` parts 1, 2, 3, 4, 5; ``long_x25519_twist_blinding``; ``long_zeroize_sweep``.
    * - MMX row spacing of the array
      - MMX rows start eight slots apart against five in the architecture,
        because the n0' multiply of the quotient follows T_0 of the previous

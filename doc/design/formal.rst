@@ -346,7 +346,9 @@ target, two at a time and at low priority, on the shared build machine at a
 load average of 45 to 70 on its 8 processors. The results and the wall-clock
 times of that run are listed below. The longest array task, ``mmx_s3_full``,
 took 1,664 s. The write queue task ``wq_room`` took 3,327 s of the 60
-minutes (section Write queue).
+minutes (section Write queue). That run was made on the result writer before
+it kept the register order. Of the tasks of this table only the write queue
+tasks were run again on this tree's writer.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +568,8 @@ minutes (section Write queue).
      - bmc
      - smtbmc yices
      - 20
-     - 962 s
+     - stopped after 11
+     - no overflow to step 11, not finished
    * - ``wq_dest``
      - write queue, streams
      -
@@ -574,8 +577,7 @@ minutes (section Write queue).
      - bmc
      - smtbmc yices
      - 12
-     - WQDEST_TIME
-     - pass
+     - 1,640 s
      - pass
 
 The same properties run as concurrent SVA in ``tb_mont_fv``, in
@@ -765,7 +767,7 @@ feeder's own timing and no ALU request, and ``tb_fv_mont_wq`` found 6 such
 writes among 14,107 words of followed registers in 200,000 cycles (seed 1).
 The queue of this tree holds a word while the previous word of its register
 is queued. With it ``wq_dest`` finds no out-of-order write to depth
-WQDEST_DEPTH, and ``tb_fv_mont_wq`` finds none. Each register of the stream
+12, its full depth, and ``tb_fv_mont_wq`` finds none. Each register of the stream
 harness lies in a window of 64 addresses of its own, named by a count of the
 lane's registers in the top three of nine address bits, and its words run on
 at consecutive addresses, so that two registers that share banks are not
@@ -782,9 +784,13 @@ In ``wq_room`` the properties ``a_no_overflow`` and ``a_bound`` (``a_room_sva``
 in simulation) require that no word finds the queue full and that at most
 ``FV_BOUND`` words (8) are queued. The task checks them by bounded model
 checking from reset to a depth of 20 cycles (10 slots), so it bounds the
-queue only in that window. It passed in 3,327 s, close to the limit of 60
-minutes, with step 19 alone taking about 1,960 s, so a deeper run does not fit
-the limit on the shared machine.
+queue only in that window. On the writer before it kept the register order
+it passed in 3,327 s, close to the limit of 60 minutes, with step 19 alone
+taking about 1,960 s. On this tree's writer, with each register of the
+harness in a window of addresses of its own, the run had found no overflow
+through step 11 when it was stopped at the end of the session's runs, after
+about 30 minutes at a load average of about 35. It did not finish, so the
+depth of 20 is not checked on this tree.
 
 No bound D of eight or less is proved for every cycle. An attempt with abc
 pdr on an earlier form of the stream model, without the tie between the
@@ -1244,19 +1250,22 @@ Microcode, section Registers and banks), which changed ROM words 756 to 1,347,
 the ECC programs, and no other word. The tasks that run ECC programs were run
 again on that ROM, which is the committed one, with the commands of the
 target, each in its own build folder, at a load average of about 30 to 45 on
-8 processors. The results are listed below. The tasks of the other programs
-were not run again, because their ROM words are unchanged.
+8 processors. leak first ran past the target's limit of 600 s in its front
+end under that load, which counts as a failure, and was run again under a
+limit of 1,500 s, where it took 624 s. The results are listed below. The
+tasks of the other programs were not run again, because their ROM words are
+unchanged.
 
 ============== ======= ============================== =========
 Task           Depth   Result                         Wall time
 ============== ======= ============================== =========
 ecdsa          2,300   pass                           961 s
-ecdsa_slot     1,100   FSEQ_ECDSA_SLOT
-ecdh           1,600   FSEQ_ECDH
+ecdsa_slot     1,100   pass                           675 s
+ecdh           1,600   pass                           833 s
 ecdsa_cut      7,750   pass                           2,315 s
 ecdsa_slot_cut 6,550   pass                           2,206 s
-ecdh_cut       5,200   FSEQ_ECDH_CUT
-leak           1,000   FSEQ_LEAK
+ecdh_cut       5,200   pass                           1,220 s
+leak           1,000   fails at frame 732, as needed  624 s
 ============== ======= ============================== =========
 
 The key-store harness also states how the key store's burst registers follow
