@@ -171,7 +171,8 @@ The points below were found by reasoning or probes and have no failing test.
        model (``dv/mont/wq_model.py``) and a search over start banks reach
        at most five entries at 32 banks, the array bench at most four
        (``make test-mont``), and ``wq_room`` of ``make formal-mont`` checks
-       room only for 20 cycles from reset. A search of the harness's stream
+       room only for 20 cycles from reset, which on this tree's writer was
+       reached only to step 11 before the run was stopped. A search of the harness's stream
        model (``formal/mont/wq_search.py``) reaches six entries, and nine
        only where the lanes' registers share a start bank and a digit
        segment starts during the B pre-cells (Formal Proofs, section
