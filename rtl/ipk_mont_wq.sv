@@ -87,10 +87,11 @@ module ipk_mont_wq
   // ---------------------------------------------------------------------------
   // Write candidates
   // ---------------------------------------------------------------------------
-  // Candidate 0 is the oldest entry, candidate 1 the oldest entry outside its
-  // bank and candidate 2 the oldest entry outside both banks. The two reads
-  // of a cycle hold at most two banks, so the oldest entry whose bank is free
-  // is always the first free candidate. The candidates are chosen from the
+  // Candidate 0 is the oldest entry, which never waits, candidate 1 the oldest
+  // entry outside its bank that does not wait and candidate 2 the oldest such
+  // entry outside both banks. The two reads of a cycle hold at most two banks,
+  // so the oldest entry that may be written is always the first free
+  // candidate. The candidates are chosen from the
   // next contents of the queue and registered, which keeps the search off
   // the path from the reads to the write port. The banks of the reads come
   // registered from the feeder, so each compare is a bit select of them.

@@ -26,8 +26,8 @@ REGION_BASE = {0: 4096 - 2 * REGION_WORDS, 1: 4096 - REGION_WORDS}
 NUM_BANKS = 32
 BANK_W = 5
 # A register of s+3 words from its start bank must end inside its stride, the
-# smallest power of two not below s+16, so start banks stop at 13 for code
-# that runs at s = 16 and later at smaller largest sizes.
+# smallest power of two not below s+16. Start banks therefore stop at 13 for
+# code that runs at s = 16 or above, and later for a scope of smaller sizes.
 START_BANKS = 14
 
 # Register ids usable at each stride (registers below the regions)
@@ -614,7 +614,8 @@ def bank_conflicts(prog):
                               f"offset {offset}, start bank depends on s")
                 continue
             # Entries of one table share its start bank, and a secret-selected
-            # entry may be any of them, so only one fixed register is itself.
+            # entry may be any of them, so two operands are one register only
+            # when both name the same fixed register.
             # The array reads B and digits in different cycles, so entries of
             # one table are listed for ALU operations only.
             name = node
