@@ -821,6 +821,8 @@ the prime field of p, with generator (Gx, Gy) of prime order n.
      - 9
      - private scalar d
 
+The preparation of an ECC slot ends with EVEN_MODULUS when p or n is even.
+
 The prepared-constants area of an ECC slot is laid out as listed below. R^2
 is taken with R = 2^(64(s+3)) and is below its modulus. It is written in s + 3
 words, and the rest of its field stays zero.
@@ -1637,8 +1639,9 @@ apart from reads already prepared, which can still be issued up to two cycles
 after the error beat and stay inside the job's input buffer. It waits for the
 last beat of every burst it has outstanding, discards their data and ends the
 job with DMA_ERROR. On SLVERR or DECERR in a result write, the
-thread raises no further write address for the job after the cycle in which it
-takes the error response, and the record carries WRITE_ERROR once every write
+thread raises no further write address for the job later than the cycle after
+the one in which it takes the error response, and such a burst stays inside
+the job's output buffer. The record carries WRITE_ERROR once every write
 response has arrived.
 
 Where requests meet
