@@ -964,7 +964,11 @@ Interrupts
 ----------
 
 A record counts as written in the cycle its write response is taken on the
-manager port. Each queue has one interrupt timer. It starts at 0 when a record
+manager port. A CQ_HEAD write may also acknowledge a record whose write address
+has been issued and whose write response has not yet been taken, or a record
+whose write failed, by naming the ring index one past it. That record then
+counts as acknowledged, so its write response neither adds to the count nor
+starts the timer. Each queue has one interrupt timer. It starts at 0 when a record
 is written while no record of the queue is unacknowledged, restarts at 0 when a
 CQ_HEAD write leaves records unacknowledged, and stops when a CQ_HEAD write
 acknowledges every record. It counts one per cycle while it runs. After a
@@ -1702,7 +1706,8 @@ below.
    * - LOCK while a thread reads the slot
      - Cannot happen, because reads need READY and LOCK needs LOADING
    * - CQ_HEAD doorbell and a record write of the same queue in one cycle
-     - The record is counted as unacknowledged after the doorbell takes effect
+     - The record is counted as unacknowledged after the doorbell takes
+       effect, unless the doorbell names the ring index one past it
    * - Both threads requesting reads in one cycle
      - Read addresses are issued for thread 0 on even cycles and for thread 1
        on odd cycles. A descriptor fetch is a read of the thread that took

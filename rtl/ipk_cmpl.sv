@@ -135,6 +135,9 @@ module ipk_cmpl
   // Interrupts
   // ---------------------------------------------------------------------------
   logic         [     QUEUES-1:0][RING_SIZE_W-1:0]       unacked;
+  logic         [     QUEUES-1:0]                        rec_issued;
+  logic         [     QUEUES-1:0]                        ack_ahead;
+  logic         [     QUEUES-1:0]                        ahead_r;
   logic         [     QUEUES-1:0]                        timer_run_r;
   logic         [     QUEUES-1:0][    TIMER_W-1:0]       timer_r;
   logic         [     QUEUES-1:0]                        head_hit;
@@ -153,7 +156,11 @@ module ipk_cmpl
       resv_next_inc[q] = ({1'b0, resv_next_r[q]} + 1'b1 == i_cq_size[q]) ? '0
                        : resv_next_r[q] + 1'b1;
       diff = {1'b0, tail_r[q]} - {1'b0, head_r[q]};
-      unacked[q] = diff[RING_SIZE_W-1] ? diff + i_cq_size[q] : diff;
+      if (ahead_r[q]) begin
+        unacked[q] = '0;
+      end else begin
+        unacked[q] = diff[RING_SIZE_W-1] ? diff + i_cq_size[q] : diff;
+      end
       o_room[q] = !busy_r[q][alloc_r[q]] && (resv_next_r[q] != head_r[q]);
       o_next_entry[q] = alloc_r[q];
       o_q_inflight[q] = (|busy_r[q]) || err_pending[q];
@@ -443,11 +450,23 @@ module ipk_cmpl
   // ---------------------------------------------------------------------------
   // A record written in the cycle of a CQ_HEAD write counts against the new
   // head, so the tail it leaves decides whether the timer restarts or stops.
+  // A driver polling the phase can also write CQ_HEAD one past a record whose
+  // write response has not returned yet, or past a record whose write failed.
+  // That head acknowledges the record (ahead_r) instead of leaving CQ_SIZE - 1
+  // records unacknowledged, and the record's response then starts no timer.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      head_hit[q]     = i_cq_head_wr && (int'(i_cq_head_q) == q);
-      record_hit[q]   = retire_written && (int'(sel_q_r) == q);
-      left_unacked[q] = i_cq_head_val != (record_hit[q] ? tail_inc[q] : tail_r[q]);
+      head_hit[q]   = i_cq_head_wr && (int'(i_cq_head_q) == q);
+      record_hit[q] = retire_written && (int'(sel_q_r) == q);
+      rec_issued[q] = (rec_state_r == REC_SEND || rec_state_r == REC_WAIT)
+                    && (int'(sel_q_r) == q);
+      ack_ahead[q]  = !record_hit[q] && (rec_issued[q] || drop_r[q])
+                    && (i_cq_head_val == tail_inc[q]);
+      if (record_hit[q]) begin
+        left_unacked[q] = i_cq_head_val != tail_inc[q];
+      end else begin
+        left_unacked[q] = (i_cq_head_val != tail_r[q]) && !ack_ahead[q];
+      end
     end
   end
 
@@ -457,6 +476,7 @@ module ipk_cmpl
       timer_r     <= '0;
       count_hit_r <= '0;
       timer_hit_r <= '0;
+      ahead_r     <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
         count_hit_r[q] <= (i_irq_count[q] != '0) && (unacked[q] >= i_irq_count[q]);
@@ -464,12 +484,20 @@ module ipk_cmpl
                           && (timer_r[q] >= i_irq_timer[q]);
 
         if (i_ring_reset[q]) begin
+          ahead_r[q] <= 1'b0;
+        end else if (head_hit[q]) begin
+          ahead_r[q] <= ack_ahead[q];
+        end else if (record_hit[q]) begin
+          ahead_r[q] <= 1'b0;
+        end
+
+        if (i_ring_reset[q]) begin
           timer_run_r[q] <= 1'b0;
           timer_r[q]     <= '0;
         end else if (head_hit[q]) begin
           timer_run_r[q] <= left_unacked[q];
           timer_r[q]     <= '0;
-        end else if (record_hit[q] && !timer_run_r[q]) begin
+        end else if (record_hit[q] && !timer_run_r[q] && !ahead_r[q]) begin
           timer_run_r[q] <= 1'b1;
           timer_r[q]     <= '0;
         end else if (timer_run_r[q] && (timer_r[q] != '1)) begin
@@ -561,7 +589,11 @@ module ipk_cmpl
   for (genvar q = 0; q < QUEUES; q++) begin : g_timer
     a_timer_runs_with_records :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        timer_run_r[q] == (tail_r[q] != head_r[q]));
+        timer_run_r[q] == (unacked[q] != '0));
+
+    a_ahead_of_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_r[q] |-> (rec_issued[q] || drop_r[q]) && (head_r[q] == tail_inc[q]));
   end
 
   a_head_in_range :

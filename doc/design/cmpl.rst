@@ -122,8 +122,18 @@ follows them one cycle later. The latencies are listed below.
    * - ``i_cq_head_wr`` in cycle h that clears both conditions
      - ``o_irq[q]`` low from cycle h + 2
 
-The run flag equals ``tail_r != head_r`` in every cycle, which an assertion
-checks. The count condition is taken from the ring pointers directly rather
+A driver that polls the phase can see a record in host memory and write
+CQ_HEAD one past it before the record's write response reaches the unit. Such
+a head would read as CQ_SIZE - 1 records unacknowledged, so a CQ_HEAD write
+whose value is one past the CQ tail while the queue's record is in SEND or
+WAIT, or while the queue is dropping, sets an ahead flag (``ahead_r[q]``)
+instead. The flag makes the count zero, keeps the timer stopped when the record
+lands, and clears with the record's write, the next CQ_HEAD write or a ring
+reset. The room rule leaves at most CQ_SIZE - 2 records unacknowledged while a
+record is issued, so a head one past the tail cannot mean a full ring then.
+
+The run flag is set exactly when the count of unacknowledged records is not
+zero, in every cycle, which an assertion checks. The count condition is taken from the ring pointers directly rather
 than from a registered count, so that both conditions have the same latency
 and the line does not drop for a cycle when a CQ_HEAD write restarts the timer
 while the count condition holds.
