@@ -456,10 +456,9 @@ module ipk_cmpl
   // records unacknowledged, and the record's response then starts no timer.
   always_comb begin
     for (int q = 0; q < QUEUES; q++) begin
-      head_hit[q]   = i_cq_head_wr && (int'(i_cq_head_q) == q);
+      head_hit[q] = i_cq_head_wr && (int'(i_cq_head_q) == q);
       record_hit[q] = retire_written && (int'(sel_q_r) == q);
-      rec_issued[q] = (rec_state_r == REC_SEND || rec_state_r == REC_WAIT)
-                    && (int'(sel_q_r) == q);
+      rec_issued[q] = (rec_state_r == REC_SEND || rec_state_r == REC_WAIT) && (int'(sel_q_r) == q);
       ack_ahead[q]  = !record_hit[q] && (rec_issued[q] || drop_r[q])
                     && (i_cq_head_val == tail_inc[q]);
       if (record_hit[q]) begin
@@ -586,14 +585,16 @@ module ipk_cmpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_ring_reset != '0) |-> (i_ring_reset & o_q_inflight) == '0);
 
+  // Both compare the pointers without CQ_SIZE, because software can rewrite
+  // it while the queue is disabled with records still unacknowledged.
   for (genvar q = 0; q < QUEUES; q++) begin : g_timer
     a_timer_runs_with_records :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        timer_run_r[q] == (unacked[q] != '0));
+        timer_run_r[q] == ((tail_r[q] != head_r[q]) && !ahead_r[q]));
 
     a_ahead_of_issued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ahead_r[q] |-> (rec_issued[q] || drop_r[q]) && (head_r[q] == tail_inc[q]));
+        ahead_r[q] |-> (rec_issued[q] || drop_r[q]) && (head_r[q] != tail_r[q]));
   end
 
   a_head_in_range :

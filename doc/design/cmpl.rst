@@ -132,11 +132,13 @@ lands, and clears with the record's write, the next CQ_HEAD write or a ring
 reset. The room rule leaves at most CQ_SIZE - 2 records unacknowledged while a
 record is issued, so a head one past the tail cannot mean a full ring then.
 
-The run flag is set exactly when the count of unacknowledged records is not
-zero, in every cycle, which an assertion checks. The count condition is taken from the ring pointers directly rather
-than from a registered count, so that both conditions have the same latency
-and the line does not drop for a cycle when a CQ_HEAD write restarts the timer
-while the count condition holds.
+The run flag is set exactly when the CQ tail differs from the CQ head and the
+ahead flag is clear, which an assertion checks in every cycle. The check does
+not use CQ_SIZE, because software can change it while the queue is disabled
+with records unacknowledged. The count condition is taken from the ring
+pointers directly rather than from a registered count, so that both conditions
+have the same latency and the line does not drop for a cycle when a CQ_HEAD
+write restarts the timer while the count condition holds.
 
 Ports
 =====
