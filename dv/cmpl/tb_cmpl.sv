@@ -152,6 +152,7 @@ module tb_cmpl;
   int unsigned m_tail        [QUEUES];
   bit          m_phase       [QUEUES];
   bit          m_drop        [QUEUES];
+  bit          m_ahead       [QUEUES];
   bit          m_alloc       [QUEUES];
   int unsigned m_sq          [QUEUES];
   int unsigned m_jobs        [QUEUES];
@@ -160,13 +161,18 @@ module tb_cmpl;
   bit          fail_next     [QUEUES];
   logic [1:0]  fail_resp     [QUEUES];
   qerr_t       expected_qerr [$];
+  qerr_t       write_error;
+  int unsigned early_acks;
   int unsigned record_cycle  [QUEUES]  [$];
   bit          timer_run     [QUEUES];
   int unsigned timer_value   [QUEUES];
   int unsigned timer_start   [QUEUES];
   logic [IRQ_LATENCY:0] irq_history[QUEUES];
 
+  // A CQ_HEAD write one past an issued or failed record acknowledges it
+  // (m_ahead), so nothing is unacknowledged until the head moves again.
   function automatic int unsigned unacked(input int q);
+    if (m_ahead[q]) return 0;
     return (m_tail[q] + m_size[q] - m_head[q]) % m_size[q];
   endfunction
 
@@ -177,9 +183,11 @@ module tb_cmpl;
     return 1'b0;
   endfunction
 
+  // The job of an acknowledged record adds nothing to the ring
   function automatic bit model_room(input int q);
-    return (pending[q].size() < CBUF_PER_QUEUE)
-        && (unacked(q) + pending[q].size() < m_size[q] - 1);
+    int unsigned waiting;
+    waiting = pending[q].size() - ((m_ahead[q] && !m_drop[q]) ? 1 : 0);
+    return (pending[q].size() < CBUF_PER_QUEUE) && (unacked(q) + waiting < m_size[q] - 1);
   endfunction
 
   task automatic model_ring_reset(input int q);
@@ -187,6 +195,7 @@ module tb_cmpl;
     m_tail[q]  = 0;
     m_phase[q] = 1'b1;
     m_drop[q]  = 1'b0;
+    m_ahead[q] = 1'b0;
     m_sq[q]    = 0;
     record_cycle[q].delete();
     timer_run[q]   = 1'b0;
@@ -228,10 +237,16 @@ module tb_cmpl;
   // ---------------------------------------------------------------------------
   int          rec_ready_pct;
   int unsigned rec_latency_max;
+  int          rec_latency_fixed;
+  int unsigned rec_done_cycle;
   int unsigned rec_due;
   bit          rec_busy;
   logic [1:0]  rec_pending_resp;
   int          rec_queue;
+
+  function automatic bit record_issued(input int q);
+    return rec_busy && (rec_queue == q);
+  endfunction
 
   always @(negedge clk) begin
     rec_ready <= rst_n && (rnd(100) < rec_ready_pct);
@@ -277,7 +292,10 @@ module tb_cmpl;
   // Sampling at the clock edge
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    bit landed_acked[QUEUES];
     if (rst_n) begin
+      foreach (landed_acked[q]) landed_acked[q] = 1'b0;
+
       // Reservation
       if (reserve_valid) begin
         job_t job;
@@ -319,7 +337,8 @@ module tb_cmpl;
         check_record(q);
         rec_busy  = 1'b1;
         rec_queue = q;
-        rec_due   = cycle + 1 + rnd(rec_latency_max);
+        rec_due   = (rec_latency_fixed > 0) ? cycle + rec_latency_fixed
+                                             : cycle + 1 + rnd(rec_latency_max);
         rec_pending_resp = fail_next[q] ? fail_resp[q] : RESP_OKAY;
         fail_next[q] = 1'b0;
       end
@@ -329,8 +348,11 @@ module tb_cmpl;
         int q;
         q = rec_queue;
         rec_busy = 1'b0;
+        rec_done_cycle = cycle;
         if (rec_resp == RESP_OKAY) begin
-          record_cycle[q].push_back(cycle);
+          landed_acked[q] = m_ahead[q];
+          if (!m_ahead[q]) record_cycle[q].push_back(cycle);
+          m_ahead[q] = 1'b0;
           m_tail[q] = (m_tail[q] + 1) % m_size[q];
           if (m_tail[q] == 0) m_phase[q] = ~m_phase[q];
           retire_model(q, 1'b0);
@@ -356,8 +378,15 @@ module tb_cmpl;
       if (cq_head_wr) begin
         int unsigned q;
         q = int'(cq_head_q);
-        for (int unsigned k = 0; k < (cq_head_val + m_size[q] - m_head[q]) % m_size[q]; k++) begin
-          void'(record_cycle[q].pop_front());
+        m_ahead[q] = (record_issued(q) || m_drop[q])
+                   && (int'(cq_head_val) == (m_tail[q] + 1) % m_size[q]);
+        if (m_ahead[q]) begin
+          early_acks++;
+          record_cycle[q].delete();
+        end else begin
+          for (int unsigned k = 0; k < (cq_head_val + m_size[q] - m_head[q]) % m_size[q]; k++) begin
+            if (record_cycle[q].size() > 0) void'(record_cycle[q].pop_front());
+          end
         end
         m_head[q] = cq_head_val;
       end
@@ -372,7 +401,7 @@ module tb_cmpl;
           timer_run[q]   = unacked(q) != 0;
           timer_value[q] = 0;
           timer_start[q] = cycle;
-        end else if (record_write && !timer_run[q]) begin
+        end else if (record_write && !timer_run[q] && !landed_acked[q]) begin
           timer_run[q]   = 1'b1;
           timer_value[q] = 0;
           timer_start[q] = cycle;
@@ -395,6 +424,7 @@ module tb_cmpl;
         check(found >= 0, $sformatf("unexpected queue error q %0d code %0h index %0d", qerr_q,
                                     qerr_code, qerr_index));
         if (found >= 0) expected_qerr.delete(found);
+        if (qerr_code == ST_WRITE_ERROR) write_error = '{int'(qerr_q), qerr_code, qerr_index};
       end
     end
   end
@@ -828,6 +858,241 @@ module tb_cmpl;
     finish_case("acknowledgement racing a new record", start_failures);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Acknowledgement ahead of the write response
+  // ---------------------------------------------------------------------------
+  task automatic channel_fixed(input int unsigned latency);
+    rec_ready_pct     = 100;
+    rec_latency_fixed = latency;
+  endtask
+
+  task automatic channel_random();
+    rec_ready_pct     = 70;
+    rec_latency_fixed = 0;
+  endtask
+
+  // CQ_HEAD one past the next record of queue q, written offset cycles after
+  // the edge at which the record channel takes that record
+  task automatic ack_after_accept(input int q, input int unsigned offset,
+                                  output int unsigned accept_cycle);
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!(rec_valid && rec_ready && (int'(rec.addr[23:20]) == q)));
+    accept_cycle = cycle;
+    repeat (offset) @(negedge clk);
+    cq_head_wr  = 1'b1;
+    cq_head_q   = queue_id_t'(q);
+    cq_head_val = ring_idx_t'((m_tail[q] + 1) % m_size[q]);
+    @(posedge clk);
+    #1;
+    cq_head_wr = 1'b0;
+  endtask
+
+  // The line must stay low until the record's response and for a number of
+  // cycles after it
+  task automatic hold_low(input int q, input int unsigned after, input string what);
+    int unsigned high;
+    int unsigned total;
+    high  = 0;
+    total = 0;
+    while (record_issued(q)) begin
+      @(negedge clk);
+      high += irq[q];
+      total++;
+    end
+    repeat (after) begin
+      @(negedge clk);
+      high += irq[q];
+      total++;
+    end
+    check(high == 0, $sformatf("queue %0d interrupt high in %0d of %0d cycles (%s)", q, high,
+                               total, what));
+  endtask
+
+  task automatic case_early_ack_timer();
+    int unsigned start_failures;
+    int unsigned accepted;
+    start_failures = failures;
+    setup_queue(11, 8);
+    channel_fixed(70);
+    irq_timer[11] = 150;
+    reserve(11, 0, 5, ST_OK);
+    ack_after_accept(11, 1, accepted);
+    check(cq_head[11] == 1, "CQ head one past the record");
+    hold_low(11, 450, "timer threshold 150");
+    check(rec_done_cycle == accepted + 70, "record response 70 cycles after acceptance");
+    check((m_head[11] == 1) && (m_tail[11] == 1) && m_phase[11], "model pointers and phase");
+    check_counters();
+    finish_case("acknowledgement before the write response, timer threshold 150", start_failures);
+
+    start_failures = failures;
+    irq_timer[11] = 0;
+    irq_count[11] = 1;
+    reserve(11, 1, 5, ST_OK);
+    ack_after_accept(11, 1, accepted);
+    check(cq_head[11] == 2, "CQ head one past the second record");
+    hold_low(11, 450, "count threshold 1");
+    check((m_head[11] == 2) && (m_tail[11] == 2) && m_phase[11], "model pointers and phase");
+    irq_count[11] = 0;
+    check_counters();
+    channel_random();
+    finish_case("acknowledgement before the write response, count threshold 1", start_failures);
+  endtask
+
+  // Every offset from the record's acceptance (0) to its response (8). Odd
+  // offsets acknowledge an older record as well, whose interrupt is already
+  // high, and the ring wraps on the way.
+  task automatic case_early_ack_sweep();
+    int unsigned start_failures;
+    int unsigned accepted;
+    start_failures = failures;
+    setup_queue(13, 8);
+    channel_fixed(8);
+    irq_count[13] = 1;
+    irq_timer[13] = 3;
+    for (int unsigned offset = 0; offset <= 8; offset++) begin
+      if (offset % 2 == 1) begin
+        reserve(13, 1, 3, ST_OK);
+        wait_idle(300);
+        check(irq[13], "older record raises the interrupt");
+      end
+      reserve(13, 0, 3, ST_OK);
+      ack_after_accept(13, offset, accepted);
+      repeat (IRQ_LATENCY + 1) @(negedge clk);
+      hold_low(13, 20, $sformatf("acknowledgement %0d cycles after acceptance", offset));
+      check((cq_head[13] == m_head[13]) && (cq_tail[13] == m_tail[13])
+            && (m_head[13] == m_tail[13]), $sformatf("pointers after offset %0d", offset));
+    end
+    check(m_tail[13] == 5 && !m_phase[13], "model pointers after the sweep");
+    irq_count[13] = 0;
+    irq_timer[13] = 0;
+    check_counters();
+    channel_random();
+    finish_case("acknowledgement before the write response at every offset", start_failures);
+  endtask
+
+  // The failed record is the last of the ring, so its acknowledgement wraps
+  // to 0. The ring is then resized while the queue drops, as software may do
+  // while the queue is disabled, before the ring reset of the next enable.
+  task automatic case_early_ack_failed();
+    int unsigned start_failures;
+    int unsigned accepted;
+    start_failures = failures;
+    setup_queue(14, 8);
+    channel_fixed(30);
+    for (int i = 0; i < 7; i++) begin
+      reserve(14, i % 2, 3, ST_OK);
+      wait_idle(300);
+      ack(14, m_tail[14]);
+    end
+    irq_count[14] = 1;
+    irq_timer[14] = 20;
+    fail_next[14] = 1'b1;
+    fail_resp[14] = RESP_SLVERR;
+    write_error   = '{-1, ST_OK, '0};
+    reserve(14, 0, 3, ST_OK);
+    reserve(14, 1, 10, ST_OK);
+    ack_after_accept(14, 1, accepted);
+    check(cq_head[14] == 0, "CQ head one past the last record of the ring");
+    hold_low(14, 100, "failed record acknowledged before its response");
+    wait_idle(500);
+    check(!irq[14], "interrupt after the failed record");
+    check(m_drop[14] && (m_drops[14] == 1), "later record dropped");
+    check((write_error.queue == 14) && (write_error.index == 7),
+          "WRITE_ERROR with the failed index");
+    check(cq_tail[14] == 7, "CQ tail stays at the failed record");
+    check_counters();
+
+    cq_size[14] = 16;
+    m_size[14]  = 16;
+    repeat (8) @(negedge clk);
+    check(!irq[14], "interrupt after the ring was resized");
+    ring_reset_queue(14);
+    reserve(14, 0, 3, ST_OK);
+    wait_idle(300);
+    check(irq[14] && (m_tail[14] == 1), "record after the ring reset counts");
+    ack(14, 1);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[14], "interrupt after the final acknowledgement");
+    irq_count[14] = 0;
+    irq_timer[14] = 0;
+    check_counters();
+    channel_random();
+    finish_case("acknowledgement before a failed write response, then ring reset", start_failures);
+  endtask
+
+  // On a ring of two the acknowledged record leaves room for the next job
+  // while its response is still outstanding.
+  task automatic case_early_ack_two_entries();
+    int unsigned start_failures;
+    int unsigned accepted;
+    start_failures = failures;
+    setup_queue(15, 2);
+    channel_fixed(40);
+    irq_count[15] = 1;
+    reserve(15, 0, 3, ST_OK);
+    @(negedge clk);
+    check(!room[15], "no room with one job on a ring of two");
+    ack_after_accept(15, 1, accepted);
+    @(negedge clk);
+    check(room[15] && record_issued(15), "room after the acknowledgement, response outstanding");
+    reserve(15, 1, 5, ST_OK);
+    check(record_issued(15), "second job reserved before the first record's response");
+    hold_low(15, 0, "first record acknowledged before its response");
+    check(!room[15], "no room with the second job reserved");
+    wait_idle(500);
+    check((m_tail[15] == 0) && !m_phase[15] && (unacked(15) == 1), "both records written");
+    check(irq[15], "count interrupt from the second record");
+    ack(15, 0);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[15], "interrupt after the final acknowledgement");
+    irq_count[15] = 0;
+    check_counters();
+    channel_random();
+    finish_case("acknowledgement before the write response on a ring of two", start_failures);
+  endtask
+
+  // CQ_HEAD one past the record in the cycle its response is taken, with
+  // OKAY behind an older record and then with SLVERR
+  task automatic case_early_ack_at_response();
+    int unsigned start_failures;
+    int unsigned accepted;
+    start_failures = failures;
+    setup_queue(1, 8);
+    channel_fixed(20);
+    irq_count[1] = 2;
+    irq_timer[1] = 10;
+    reserve(1, 0, 3, ST_OK);
+    wait_idle(300);
+    reserve(1, 1, 3, ST_OK);
+    ack_after_accept(1, 20, accepted);
+    check(rec_done_cycle == accepted + 20, "acknowledgement in the cycle of the response");
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    hold_low(1, 100, "acknowledgement with the OKAY response");
+    check((cq_head[1] == 2) && (cq_tail[1] == 2), "pointers after the OKAY response");
+
+    fail_next[1] = 1'b1;
+    fail_resp[1] = RESP_SLVERR;
+    write_error  = '{-1, ST_OK, '0};
+    reserve(1, 0, 3, ST_OK);
+    ack_after_accept(1, 20, accepted);
+    check(rec_done_cycle == accepted + 20, "acknowledgement in the cycle of the failed response");
+    hold_low(1, 100, "acknowledgement with the SLVERR response");
+    check((cq_head[1] == 3) && (cq_tail[1] == 2), "pointers after the SLVERR response");
+    check((write_error.queue == 1) && (write_error.index == 2),
+          "WRITE_ERROR with the failed index");
+    wait_idle(300);
+    check_counters();
+    ring_reset_queue(1);
+    repeat (IRQ_LATENCY + 1) @(negedge clk);
+    check(!irq[1], "interrupt after the ring reset");
+    irq_count[1] = 0;
+    irq_timer[1] = 0;
+    channel_random();
+    finish_case("acknowledgement in the cycle of the write response", start_failures);
+  endtask
+
   task automatic case_random(input int unsigned job_total, input bit with_irq = 1'b0);
     int unsigned start_failures;
     int unsigned issued;
@@ -835,7 +1100,8 @@ module tb_cmpl;
     logic [QUEUES-1:0] irq_seen;
     start_failures = failures;
     for (int q = 0; q < QUEUES; q++) setup_queue(q, sizes[rnd(7)]);
-    irq_seen = '0;
+    irq_seen   = '0;
+    early_acks = 0;
     if (with_irq) begin
       for (int q = 0; q < QUEUES; q++) begin
         irq_count[q] = RING_SIZE_W'((rnd(3) == 0) ? 0 : 1 + rnd(m_size[q] > 4 ? 4 : m_size[q] - 1));
@@ -847,6 +1113,7 @@ module tb_cmpl;
       int thread;
       int unsigned roll;
       @(negedge clk);
+      #1;
       thread = -1;
 
       // Host acknowledges some records now and then
@@ -857,6 +1124,20 @@ module tb_cmpl;
           cq_head_wr  = 1'b1;
           cq_head_q   = queue_id_t'(q);
           cq_head_val = ring_idx_t'((m_head[q] + 1 + rnd(unacked(q))) % m_size[q]);
+        end
+      end
+
+      // Host reads a record before its response arrives, or skips a failed
+      // one. The record may also be taken by the channel at the coming edge.
+      if (!cq_head_wr && (rnd(with_irq ? 40 : 16) == 0)) begin
+        int q;
+        bit taking;
+        taking = rec_valid && rec_ready;
+        q = taking ? int'(rec.addr[23:20]) : rec_busy ? rec_queue : rnd(QUEUES);
+        if (taking || record_issued(q) || m_drop[q]) begin
+          cq_head_wr  = 1'b1;
+          cq_head_q   = queue_id_t'(q);
+          cq_head_val = ring_idx_t'((m_tail[q] + 1) % m_size[q]);
         end
       end
 
@@ -906,6 +1187,8 @@ module tb_cmpl;
     end
     wait_idle(5000);
     check_counters();
+    check(early_acks > 0, "no acknowledgement before a write response");
+    $display("acknowledgements before the write response: %0d", early_acks);
     if (with_irq) begin
       for (int q = 0; q < QUEUES; q++) begin
         if ((irq_count[q] != 0) || (irq_timer[q] != 0)) begin
@@ -963,6 +1246,7 @@ module tb_cmpl;
     check_room      = 1'b0;
     rec_ready_pct   = 70;
     rec_latency_max = 12;
+    rec_latency_fixed = 0;
     for (int q = 0; q < QUEUES; q++) begin
       cq_base[q]   = CQ_REGION | (64'(q) << 20);
       cq_size[q]   = 16;
@@ -981,6 +1265,11 @@ module tb_cmpl;
     case_irq_count();
     case_irq_timer();
     case_irq_race();
+    case_early_ack_timer();
+    case_early_ack_sweep();
+    case_early_ack_failed();
+    case_early_ack_two_entries();
+    case_early_ack_at_response();
     case_random(long_run ? 20000 : 3000);
     case_random(2000, 1'b1);
     rec_ready_pct   = 100;
