@@ -229,9 +229,12 @@ order and checks each record's address, ``sq_index``, status, result bytes,
 cycle counts, phase and reserved bits, ``o_room`` and ``o_q_inflight`` in every
 cycle, every queue error report, that a queue never shows nothing in flight
 before its error has been reported, and the counters, pointers and phase at
-the end of each case. It also runs the interrupt timer of every queue by the rule
-of the specification and compares each ``o_irq`` bit with it, one cycle later,
-in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are listed below.
+the end of each case. It also runs the interrupt timer of every queue by the
+rule of the specification and compares each ``o_irq`` bit with it, one cycle
+later, in every cycle of every case. A CQ_HEAD write one past a record that the
+channel has taken and not yet answered, or one past a failed record, makes the
+model count that record as acknowledged, for the count, the timer and the
+room. The seed is 7 (``CMPL_SEED``). The cases are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -265,14 +268,39 @@ in every cycle of every case. The seed is 7 (``CMPL_SEED``). The cases are liste
    * - acknowledgement racing a new record
      - a CQ_HEAD write in the cycle a record lands, acknowledging the older
        records, acknowledging nothing, and with a count threshold of two
+   * - acknowledgement before the write response, timer threshold 150
+     - ring of eight, response 70 cycles after the channel takes the record,
+       and CQ_HEAD one past the record in the next cycle. The line stays low
+       until 450 cycles after the response, and head and tail end at 1
+   * - acknowledgement before the write response, count threshold 1
+     - the same sequence with a count threshold of 1 and no timer
+   * - acknowledgement before the write response at every offset
+     - response 8 cycles after the channel takes the record, and CQ_HEAD one
+       past it at each offset from 0 to 8. Odd offsets also acknowledge an
+       older record whose line is high. Count threshold 1, timer threshold
+       3, and the ring of eight wraps
+   * - acknowledgement before a failed write response, then ring reset
+     - the last record of a ring of eight is acknowledged and then fails with
+       SLVERR. The line stays low, WRITE_ERROR carries index 7 and the later
+       record is dropped. The ring is resized to 16 before the ring reset,
+       and the next record counts again
+   * - acknowledgement before the write response on a ring of two
+     - the acknowledgement gives room for the next job while the first
+       response is outstanding, and only the second record counts once both
+       are written
+   * - acknowledgement in the cycle of the write response
+     - CQ_HEAD one past the record in the cycle of an OKAY response behind an
+       older record, and in the cycle of a SLVERR response
    * - interrupts of all queues under random traffic
      - 2,000 jobs on all sixteen queues with random count and timer
-       thresholds and random partial acknowledgements. Every queue with a
-       threshold raises its line at least once
+       thresholds, random partial acknowledgements, and in one cycle of 40
+       an acknowledgement one past the record in flight or a failed record.
+       Every queue with a threshold raises its line at least once
    * - random traffic
      - 3,000 jobs (20,000 with ``LONG=1``) over ring sizes 2 to 4096 with job
-       and queue errors, failed record writes and recovery, then 1,000 jobs
-       with an always-ready channel
+       and queue errors, failed record writes and recovery, and in one cycle
+       of 16 an acknowledgement one past the record in flight or a failed
+       record, then 1,000 jobs with an always-ready channel
    * - reset with both threads holding jobs
      - an interrupt is high when the reset starts, outputs are low from the
        first cycle of reset, every entry is free after it, and a reservation
