@@ -131,6 +131,9 @@ instead. The flag makes the count zero, keeps the timer stopped when the record
 lands, and clears with the record's write, the next CQ_HEAD write or a ring
 reset. The room rule leaves at most CQ_SIZE - 2 records unacknowledged while a
 record is issued, so a head one past the tail cannot mean a full ring then.
+The room compare is unchanged, so the job of the acknowledged record no longer
+holds room, and a ring of two can take the next reservation while that
+record's response is outstanding.
 
 The run flag is set exactly when the CQ tail differs from the CQ head and the
 ahead flag is clear, which an assertion checks in every cycle. The check does
