@@ -949,7 +949,8 @@ A queue is eligible when all of the following hold:
 
 * it is ACTIVE and its submission ring is not empty,
 * its completion ring has room for one more record, counting the records
-  unacknowledged and the jobs in flight,
+  unacknowledged and the jobs in flight or waiting for their records, except
+  a job whose record a CQ_HEAD write has already acknowledged,
 * fewer than two of its jobs hold a completion-buffer entry.
 
 Two completion-buffer entries are reserved for each queue, so eligibility
@@ -964,11 +965,11 @@ Interrupts
 ----------
 
 A record counts as written in the cycle its write response is taken on the
-manager port. A CQ_HEAD write may also acknowledge a record whose write address
-has been issued and whose write response has not yet been taken, or a record
-whose write failed, by naming the ring index one past it. That record then
-counts as acknowledged, so its write response neither adds to the count nor
-starts the timer. Each queue has one interrupt timer. It starts at 0 when a record
+manager port. A CQ_HEAD write may also acknowledge a record whose write
+address has been issued and whose write response has not yet been taken, or
+a record whose write failed, by naming the ring index one past it. That record
+then counts as acknowledged, so its write response neither adds to the count
+nor starts the timer. Each queue has one interrupt timer. It starts at 0 when a record
 is written while no record of the queue is unacknowledged, restarts at 0 when a
 CQ_HEAD write leaves records unacknowledged, and stops when a CQ_HEAD write
 acknowledges every record. It counts one per cycle while it runs. After a
