@@ -1823,6 +1823,10 @@ run of a new row. The draws are listed below.
      - lines changed by the repairs of the LOCK size check, the count unit
        and the PE's registered test (assertion lines are not drawn)
      - M38 to M43. M42 waived, with its reason in the table
+   * - seed ``mutant-draw-4``, 2 lines, ``--since 42dd178``
+     - lines of the completion unit changed by the acknowledgement of a
+       record ahead of its write response
+     - M44 and M45
 
 Running
 -------
@@ -2044,6 +2048,16 @@ the check that failed first in the run of section Results.
      - seq
      - ``test-seq-bench-1``
      - result word of a MODMUL job
+   * - M44
+     - cmpl
+     - ``test-cmpl``
+     - completion unit assertions on the timer run flag and the ahead flag,
+       in the first case
+   * - M45
+     - cmpl
+     - ``test-cmpl``
+     - completion unit assertions on the timer run flag and the ahead flag,
+       in the first case
 
 Results
 -------
