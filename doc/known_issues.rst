@@ -262,14 +262,6 @@ The points below were found by reasoning or probes and have no failing test.
        run whose listed known failure also fires would therefore not be
        reported on its own. No case is listed as failing today, and every
        top-level script runs as a simulation of its own.
-   * - Acknowledging a record before its write response
-     - The completion unit counts a record when its write response is taken.
-       A CQ_HEAD write that acknowledges a record whose data has landed but
-       whose response has not yet arrived fires the completion unit's
-       assertion ``a_timer_runs_with_records``, seen with write responses 44
-       or more cycles after the last beat. The specification does not say
-       what such a write does. ``deadline_store`` waits before acknowledging
-       so as not to reach it.
    * - Reordered bursts of the other thread
      - The fetch and operand-read deadlines hold 64 cycles of the other
        thread's read data. A bus that returns a later burst of the other
