@@ -398,6 +398,8 @@ class Queue:
     timer_low: int = 0
     timer_high: object = 0
     granted: int = 0
+    held: object = None
+    ahead: bool = False
 
 
 @dataclass
@@ -564,6 +566,9 @@ class Engine:
                 if data >= queue.cq_size:
                     return SLVERR
                 queue.cq_head = data
+                # Only a head one past a record whose response is still
+                # outstanding acknowledges it ahead of its response.
+                queue.ahead = queue.held is not None and data == (queue.cq_tail + 1) % queue.cq_size
                 queue.timer_running = self.pending(queue) > 0
                 queue.timer_low = 0
                 queue.timer_high = 0
@@ -630,9 +635,12 @@ class Engine:
         queue.dropping = False
         queue.tail_known = True
         queue.timer_running = False
+        queue.ahead = False
 
     @staticmethod
     def pending(queue):
+        if queue.ahead:
+            return 0
         return (queue.cq_tail - queue.cq_head) % queue.cq_size
 
     # The model keeps a lower bound of each timer, and an upper bound only
@@ -770,18 +778,20 @@ class Engine:
     # Job processing
     # -------------------------------------------------------------------------
     def eligible(self, queue):
-        if queue.state != QS_ACTIVE or queue.sq_head == queue.sq_tail:
+        if queue.state != QS_ACTIVE or queue.sq_head == queue.sq_tail or queue.held is not None:
             return False
         pending = (queue.cq_tail - queue.cq_head) % queue.cq_size
         return pending < queue.cq_size - 1
 
-    def settle(self, together=None, only=None):
+    def settle(self, together=None, only=None, hold=None):
         """Runs every eligible job to completion, queue by queue, and returns
         the completions in the order each queue retires them.
 
         together maps a queue to the number of its jobs granted at once, on
         both threads, so that an error in the first cannot hold back the
-        second."""
+        second. The next record written by the queue hold is issued but its
+        write response is not taken, until respond(hold). That queue runs no
+        further job before then."""
         done = []
         together = together or {}
         for queue in self.queues:
@@ -792,19 +802,21 @@ class Engine:
             forced = max(together.get(index, 0), queue.granted)
             granted = 0
             while True:
+                if queue.held is not None:
+                    break
                 if granted < forced:
                     if queue.sq_head == queue.sq_tail:
                         break
                 elif not self.eligible(queue):
                     break
                 granted += 1
-                done.append(self._run_job(index, queue))
+                done.append(self._run_job(index, queue, index == hold))
             queue.granted = 0
             if queue.state == QS_DRAINING:
                 queue.state = QS_DISABLED
         return done
 
-    def _run_job(self, index, queue):
+    def _run_job(self, index, queue, hold=False):
         sq_index = queue.sq_head
         queue.sq_head = (queue.sq_head + 1) % queue.sq_size
         desc_addr = queue.sq_base + 64 * sq_index
@@ -825,7 +837,7 @@ class Engine:
         if is_queue_error(status) and queue.state != QS_ERROR:
             queue.state = QS_ERROR
             queue.error = (1 << 31) | (sq_index << 16) | status
-        return self._complete(index, queue, sq_index, status, written_result, dst, result_known)
+        return self._complete(index, queue, sq_index, status, written_result, dst, result_known, hold)
 
     def _execute(self, desc_addr, queue):
         if self.memory.span_error("RD", desc_addr, 64) != OKAY:
@@ -871,7 +883,7 @@ class Engine:
             return None
         return {name: slot_field(slot, base, words) for name, (base, words) in RSA_SLOT_FIELDS.items()}
 
-    def _complete(self, index, queue, sq_index, status, result, dst, result_known):
+    def _complete(self, index, queue, sq_index, status, result, dst, result_known, hold=False):
         address = queue.cq_base + 16 * queue.cq_tail
         record = Completion(
             queue=index,
@@ -885,29 +897,51 @@ class Engine:
             result=result,
             result_known=result_known,
         )
-        queue.job_count += 1
-        if status != ST_OK:
-            queue.err_count += 1
         if queue.dropping:
+            self._count(queue, record)
             queue.drop_count += 1
             return record
-        if self.memory.span_error("WR", address, 16) != OKAY:
+        # The record's bytes land with its write beat, ahead of the response.
+        if self.memory.span_error("WR", address, 16) == OKAY:
+            record.written = True
+            self.memory.write(address, pack_record(record))
+        if hold:
+            queue.held = record
+        else:
+            self._retire(queue, record)
+        return record
+
+    def respond(self, index):
+        """Takes the write response of the queue's held record and returns
+        the record."""
+        queue = self.queues[index]
+        record = queue.held
+        queue.held = None
+        self._retire(queue, record)
+        return record
+
+    @staticmethod
+    def _count(queue, record):
+        queue.job_count += 1
+        if record.status != ST_OK:
+            queue.err_count += 1
+
+    def _retire(self, queue, record):
+        self._count(queue, record)
+        if not record.written:
             # Later records of the queue are dropped.
             queue.dropping = True
             queue.tail_known = False
             queue.state = QS_ERROR
             queue.error = (1 << 31) | (queue.cq_tail << 16) | ST_WRITE_ERROR
-        else:
-            record.written = True
-            self.memory.write(address, pack_record(record))
-            if not self.pending(queue):
-                queue.timer_running = True
-                queue.timer_low = 0
-                queue.timer_high = None
+        elif not self.pending(queue) and not queue.ahead:
+            queue.timer_running = True
+            queue.timer_low = 0
+            queue.timer_high = None
+        queue.ahead = False
         queue.cq_tail = (queue.cq_tail + 1) % queue.cq_size
         if queue.cq_tail == 0:
             queue.phase ^= 1
-        return record
 
 
 def merge(old, new, strb):

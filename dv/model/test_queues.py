@@ -114,7 +114,7 @@ class InterruptTest(unittest.TestCase):
             self.engine.host_write(m.qreg(0, offset), value)
         self.tail = 0
 
-    def post(self, count):
+    def post(self, count, hold=None):
         for _ in range(count):
             src = 0x10000 + 0x100 * self.tail
             self.engine.memory.write(src, m.to_bytes(1, 16) * 2 + m.to_bytes(7, 16))
@@ -122,7 +122,10 @@ class InterruptTest(unittest.TestCase):
             self.engine.memory.write(0x1000 + 64 * self.tail, desc.pack())
             self.tail += 1
         self.engine.host_write(m.qreg(0, m.Q_SQ_TAIL), self.tail)
-        self.engine.settle()
+        return self.engine.settle(hold=hold)
+
+    def read(self, offset):
+        return self.engine.host_read(m.qreg(0, offset))[0]
 
     def level(self):
         return self.engine.irq_status() & 1, self.engine.irq_known() & 1
@@ -156,4 +159,55 @@ class InterruptTest(unittest.TestCase):
         self.post(1)
         self.assertEqual(self.level(), (1, 1))
         self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 1)
+        self.assertEqual(self.level(), (0, 1))
+
+    def test_head_past_record_awaiting_response(self):
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 1)
+        (record,) = self.post(1, hold=0)
+        self.assertTrue(record.written)
+        self.assertEqual(self.read(m.Q_CQ_TAIL), 1 << 16 | 0)
+        self.assertEqual(self.level(), (0, 1))
+        self.assertEqual(self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 1), m.OKAY)
+        self.assertEqual(self.level(), (0, 1))
+        self.engine.elapse(2000)
+        self.assertIs(self.engine.respond(0), record)
+        self.assertEqual(self.read(m.Q_CQ_TAIL), 1 << 16 | 1)
+        self.assertEqual(self.read(m.Q_CQ_HEAD), 1)
+        self.assertEqual(self.read(m.Q_JOB_COUNT), 1)
+        self.engine.elapse(2000)
+        self.assertEqual(self.level(), (0, 1))
+
+        # A later record counts and starts the timer as usual
+        self.post(1)
+        self.assertEqual(self.level(), (1, 1))
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 2)
+        self.assertEqual(self.level(), (0, 1))
+
+        # A head at the tail leaves the record to count once it is written
+        self.post(1, hold=0)
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 2)
+        self.assertEqual(self.level(), (0, 1))
+        self.engine.respond(0)
+        self.assertEqual(self.level(), (1, 1))
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 0)
+        self.engine.elapse(1000)
+        self.assertEqual(self.level(), (1, 1))
+
+    def test_head_past_failed_record(self):
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 1)
+        self.engine.memory.errors.append(m.ErrorRange("WR", 0x2000, 0x2010, m.SLVERR))
+        (record,) = self.post(1, hold=0)
+        self.assertFalse(record.written)
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 1)
+        self.engine.respond(0)
+        self.engine.elapse(2000)
+        self.assertEqual(self.level(), (0, 1))
+        self.assertEqual(self.read(m.Q_STATE), m.QS_ERROR)
+        self.assertEqual(self.read(m.Q_ERROR), 0x80000000 | m.ST_WRITE_ERROR)
+        self.engine.memory.errors = []
+        self.engine.queues[0].granted = 1
+        (dropped,) = self.post(1)
+        self.assertFalse(dropped.written)
+        self.assertEqual(self.read(m.Q_DROP_COUNT), 1)
+        self.assertEqual(self.read(m.Q_JOB_COUNT), 2)
         self.assertEqual(self.level(), (0, 1))
