@@ -588,6 +588,35 @@ module tb_top;
   end
 
   // ---------------------------------------------------------------------------
+  // Record write beats
+  // ---------------------------------------------------------------------------
+  // The phase of the last record beat taken at each address, whatever its
+  // response, kept until WAIT_RECORD_BEAT consumes it
+  u64_t               write_addr  [$];
+  logic [AXI_IDW-1:0] write_id    [$];
+  bit                 record_beat [u64_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr.delete();
+      write_id.delete();
+      record_beat.delete();
+    end else begin
+      if (axi_awvalid && axi_awready) begin
+        write_addr.push_back(u64_t'(axi_awaddr));
+        write_id.push_back(axi_awid);
+      end
+      if (axi_wvalid && axi_wready && write_addr.size() > 0) begin
+        if (write_id[0] == RECORD_WRITE_ID) record_beat[write_addr[0] & ~u64_t'(15)] = axi_wdata[127];
+        if (axi_wlast) begin
+          void'(write_addr.pop_front());
+          void'(write_id.pop_front());
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Descriptor fetches by queue
   // ---------------------------------------------------------------------------
   u64_t ring_low    [NUM_QUEUES];
@@ -981,6 +1010,29 @@ module tb_top;
     end
     record_cycle = cycle;
     repeat (RECORD_SETTLE) @(negedge clk);
+  endtask
+
+  // WAIT_RECORD_BEAT addr phase timeout: returns in the cycle after the
+  // record's write beat, before its write response, so that a register
+  // write can follow it at once. Memory holds no bytes of a failed write, so
+  // the beat is taken from the manager port.
+  task automatic wait_record_beat(input token_list_t tokens);
+    u64_t addr;
+    bit   phase;
+    u64_t limit;
+    addr  = hex(tokens[1]);
+    phase = bit'(number(tokens[2]));
+    limit = cycle + number(tokens[3]);
+    while (!(record_beat.exists(addr) && record_beat[addr] == phase)) begin
+      if (cycle > limit) begin
+        abort_test($sformatf("record beat %h with phase %0d not taken in %s cycles", addr, phase,
+                             tokens[3]));
+        return;
+      end
+      @(negedge clk);
+    end
+    record_beat.delete(addr);
+    record_cycle = cycle;
   endtask
 
   // A status field may list outcomes as 00|11, with the byte counts as 64|0
@@ -1527,6 +1579,7 @@ module tb_top;
     foreach (queue_sequence[queue]) queue_sequence[queue] = 0;
     foreach (ring_high[queue]) ring_high[queue] = 0;
     fetch_queue.delete();
+    record_beat.delete();
   endtask
 
   task automatic close_test();
@@ -1606,6 +1659,7 @@ module tb_top;
       if (tokens[1] == "OFF") u_entropy.unfix();
       else u_entropy.fix(64'(hex(tokens[1])));
       "WAIT_RECORD":   wait_record(tokens);
+      "WAIT_RECORD_BEAT": wait_record_beat(tokens);
       "CHECK_RECORD":  check_record(tokens);
       "CHECK_IRQ":
       if ((irq & 16'(hex(tokens[1]))) != 16'(hex(tokens[2])))
