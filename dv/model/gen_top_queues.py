@@ -511,6 +511,203 @@ def test_queues_irq(script):
 
 
 # -----------------------------------------------------------------------------
+# Acknowledgement ahead of a record's write response
+# -----------------------------------------------------------------------------
+# A write response 70 cycles after the last W beat gives software time to see
+# a record and write CQ_HEAD before the engine takes the response.
+EARLY_B_LATENCY = 70
+EARLY_BUDGET = 96
+EARLY_WINDOW = 96
+IRQ_STEP = 12
+IRQ_AFTER = 450
+
+
+def watch_irq(script, cycles):
+    """IRQ_STATUS and o_irq checked about every IRQ_STEP cycles, for at
+    least the given cycles."""
+    for _ in range(-(-cycles // IRQ_STEP)):
+        check_irq(script)
+        script.idle(IRQ_STEP)
+    check_irq(script)
+
+
+def wait_response(script):
+    """Waits out a record's write response after WAIT_RECORD, whose own
+    settling time is shorter. The model's timers do not count this wait,
+    because a timer may start anywhere in it."""
+    script.emit("IDLE", EARLY_B_LATENCY)
+
+
+def early_start(script):
+    script.start()
+    script.emit("B_LATENCY", EARLY_B_LATENCY)
+    script.host_wr(m.REG_BUS_BUDGET, EARLY_BUDGET)
+
+
+def irq_settings(script, queue, count, timer):
+    script.host_wr(m.qreg(queue, m.Q_IRQ_COUNT), count)
+    script.host_wr(m.qreg(queue, m.Q_IRQ_TIMER), timer)
+
+
+def early_ack(script, queue):
+    """CQ_HEAD one past the held record in the cycle after its write beat,
+    the ring registers while its response is outstanding, and the interrupt
+    lines until the response has been taken."""
+    script.ack_ahead(queue)
+    script.host_rd(m.qreg(queue, m.Q_CQ_HEAD))
+    script.host_rd(m.qreg(queue, m.Q_CQ_TAIL))
+    watch_irq(script, EARLY_WINDOW)
+    return script.respond(queue)
+
+
+def test_cq_head_early(script):
+    early_start(script)
+    queue = 4
+    script.setup_queue(queue, sq_size=8, cq_size=8)
+
+    script.comment("the record acknowledged before its write response, timer threshold 150")
+    irq_settings(script, queue, 0, 150)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete(hold=queue)
+    early_ack(script, queue)
+    script.check_queue(queue)
+    watch_irq(script, IRQ_AFTER)
+
+    script.comment("the same with a count threshold of 1 and no timer")
+    irq_settings(script, queue, 1, 0)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete(hold=queue)
+    early_ack(script, queue)
+    script.check_queue(queue)
+    watch_irq(script, IRQ_AFTER)
+
+    script.comment("jobs back to back on four queues, each record acknowledged after its write beat")
+    others = {9: (4, 0, 150), 15: (2, 1, 0), 0: (8, 2, 100)}
+    for other, (cq_size, count, timer) in others.items():
+        script.setup_queue(other, sq_size=8, cq_size=cq_size)
+        irq_settings(script, other, count, timer)
+    irq_settings(script, queue, 1, 150)
+    order = [queue] + list(others)
+    order = order * 7
+    arith_job(script, order[0], m.OP_MODADD, 16)
+    script.doorbell(order[0])
+    script.complete(hold=order[0])
+    for previous, current in zip(order, order[1:]):
+        script.ack_ahead(previous)
+        arith_job(script, current, script.rng.choice((m.OP_MODADD, m.OP_MODSUB, m.OP_MODMUL)), 16)
+        script.doorbell(current)
+        script.respond(previous)
+        check_irq(script)
+        script.complete(hold=current)
+    early_ack(script, order[-1])
+    check_queues(script, order[:4])
+    watch_irq(script, IRQ_AFTER)
+
+    script.comment("a record written later counts and starts the timer again")
+    irq_settings(script, queue, 0, 150)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete()
+    wait_response(script)
+    script.idle(400)
+    check_irq(script)
+    script.ack(queue)
+    check_irq(script)
+    check_queues(script, order[:4])
+
+
+def test_cq_head_early_error(script):
+    early_start(script)
+    queue, bystander = 6, 11
+    script.setup_queue(queue, sq_size=8, cq_size=8)
+    script.setup_queue(bystander, sq_size=8, cq_size=8)
+    irq_settings(script, queue, 1, 150)
+    irq_settings(script, bystander, 1, 0)
+    cq_base = script.engine.queues[queue].cq_base
+
+    script.comment("the record write fails after CQ_HEAD acknowledged it, a later job of the queue in flight")
+    script.err_inject("WR", cq_base, cq_base + 16, m.SLVERR)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete(hold=queue)
+    early_ack(script, queue)
+    script.wait_state(queue, m.QS_ERROR)
+    script.engine.grant(queue)
+    records = script.complete()
+    script.check_dropped(records)
+    script.check_queue(queue)
+    watch_irq(script, IRQ_AFTER)
+
+    script.comment("another queue goes on and its record counts")
+    arith_job(script, bystander, m.OP_MODMUL, 16)
+    script.doorbell(bystander)
+    script.complete()
+    wait_response(script)
+    check_irq(script)
+    script.ack(bystander)
+    check_irq(script)
+    script.err_clear()
+
+    script.comment("recovery, then CQ_HEAD one past a record whose write failed, written after the response")
+    recover(script, queue)
+    script.check_queue(queue)
+    script.err_inject("WR", cq_base, cq_base + 16, m.SLVERR)
+    arith_job(script, queue, m.OP_MODSUB, 16)
+    script.doorbell(queue)
+    script.complete()
+    script.ack(queue)
+    script.check_queue(queue)
+    watch_irq(script, IRQ_AFTER)
+    script.err_clear()
+
+    script.comment("recovery, and a record written afterwards counts")
+    recover(script, queue)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete()
+    wait_response(script)
+    check_irq(script)
+    script.check_queue(queue)
+    script.ack(queue)
+    check_irq(script)
+
+
+def test_cq_head_early_room(script):
+    """A ring of two entries, where the second job waits for room until the
+    first record is acknowledged ahead of its response."""
+    early_start(script)
+    queue = 13
+    script.setup_queue(queue, sq_size=8, cq_size=2)
+    for count, timer in ((1, 0), (0, 150), (1, 150)):
+        script.comment("count threshold %d, timer threshold %d" % (count, timer))
+        irq_settings(script, queue, count, timer)
+        arith_job(script, queue, m.OP_MODADD, 16)
+        arith_job(script, queue, m.OP_MODMUL, 16)
+        script.doorbell(queue)
+        script.complete(hold=queue)
+        early_ack(script, queue)
+        script.complete()
+        wait_response(script)
+        check_irq(script)
+        script.check_queue(queue)
+        script.idle(300)
+        check_irq(script)
+        script.ack(queue)
+        check_irq(script)
+        if timer == 0:
+            script.comment("one job more, so that the next pair starts at the other ring index")
+            arith_job(script, queue, m.OP_MODADD, 16)
+            script.doorbell(queue)
+            script.complete()
+            wait_response(script)
+            script.ack(queue)
+    script.check_queue(queue)
+
+
+# -----------------------------------------------------------------------------
 # Reads outstanding and reset
 # -----------------------------------------------------------------------------
 def test_queues_reads(script):
@@ -606,6 +803,10 @@ DEFAULT = [
     ("queues_drain_load", 308, "disable while a job fetches or loads", test_queues_drain_load),
     ("queues_isolation", 304, "owner tags, slot policy and zeroize against waiting jobs", test_isolation),
     ("queues_irq", 305, "interrupts of several queues, partial acknowledgements", test_queues_irq),
+    ("cq_head_early", 135, "CQ_HEAD one past a record before its write response", test_cq_head_early),
+    ("cq_head_early_error", 136, "CQ_HEAD one past a record whose write fails", test_cq_head_early_error),
+    ("cq_head_early_room", 137, "an acknowledgement ahead of the response makes room in a ring of two",
+     test_cq_head_early_room),
     ("queues_reads", 306, "eight reads outstanding with equal counts", test_queues_reads),
     ("queues_reset", 307, "reset in mid-traffic on sixteen queues", test_queues_reset),
     ("queues_ring_4096", 309, "rings of 4,096 entries that wrap", test_ring_wrap),

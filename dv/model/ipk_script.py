@@ -218,14 +218,31 @@ class Script:
         self.post(queue, desc, operands)
         return desc
 
-    def complete(self, together=None, group="-", timeout=None, check_result=True, queues=None):
+    def complete(self, together=None, group="-", timeout=None, check_result=True, queues=None, hold=None):
         """Lets the model run every eligible job (of the given queues) and
-        writes the checks of the records and results, in each queue's order."""
-        done = self.engine.settle(together, queues)
+        writes the checks of the records and results, in each queue's order.
+        The next record of the queue hold is waited for last and only up to
+        its write beat, so that the next command follows the beat, and
+        respond() writes its checks."""
+        done = self.engine.settle(together, queues, hold)
         chosen = self.pending_bound if queues is None else {q: self.pending_bound.get(q, 0) for q in queues}
         budget = timeout or sum(chosen.values()) or POLL_TIMEOUT
         for queue in list(chosen):
             self.pending_bound.pop(queue, None)
+        held = self.engine.queues[hold].held if hold is not None else None
+        self.check_records([record for record in done if record is not held], group, budget, check_result)
+        if held is not None:
+            self.emit("WAIT_RECORD_BEAT", "%016x" % held.address, held.phase, budget)
+        return done
+
+    def respond(self, queue, group="-"):
+        """Lets the model take the write response of the queue's held record
+        and writes its checks. The script must have let the response arrive."""
+        record = self.engine.respond(queue)
+        self.check_records([record], group, POLL_TIMEOUT)
+        return record
+
+    def check_records(self, done, group, budget, check_result=True):
         checks = []
         for record in done:
             if record.written:
@@ -247,11 +264,15 @@ class Script:
                 self.check_mem(addr, payload)
             else:
                 self.check_nowrite(addr, payload)
-        return done
 
     def ack(self, queue):
         """Acknowledges every record of the queue."""
         self.host_wr(m.qreg(queue, m.Q_CQ_HEAD), self.engine.queues[queue].cq_tail)
+
+    def ack_ahead(self, queue):
+        """Acknowledges the held record too, by the ring index one past it."""
+        state = self.engine.queues[queue]
+        self.host_wr(m.qreg(queue, m.Q_CQ_HEAD), (state.cq_tail + 1) % state.cq_size)
 
     def check_dropped(self, records):
         for record in records:
