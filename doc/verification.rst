@@ -125,6 +125,11 @@ it. Where two jobs of one queue are taken by both threads before an error
 stops the queue, or a job is in flight when its queue is disabled, the script
 tells the model, which then runs those jobs whatever the queue's state.
 
+A script can hold a queue's next record at its write beat, so that a
+register write falls before the record's write response. The model then
+keeps CQ_TAIL where it is and runs no further job of the queue until the
+script lets it take the response.
+
 The script writer (``dv/model/ipk_script.py``) applies each host action to
 the model and writes the command with the model's expected outcome. The
 generator (``dv/model/gen_top_tests.py``) holds the tests, each with a fixed
@@ -256,6 +261,9 @@ comment. The commands are listed below.
    * - ``BACKPRESSURE ON|OFF percent``, ``INTERLEAVE ON|OFF``,
        ``ENTROPY_STALL cycles``
      - bus and entropy conditions
+   * - ``READ_LATENCY low high``, ``B_LATENCY cycles``, ``W_READY percent``
+     - read latency drawn from low to high cycles, write response the given
+       cycles after the last W beat, and W ready on the given share of cycles
    * - ``ENTROPY_FIXED value|OFF``
      - every entropy word from the next clock edge on has the value, until
        ``OFF`` or the next ``SEED``. A ``RESET`` that follows empties the
@@ -263,6 +271,10 @@ comment. The commands are listed below.
    * - ``WAIT_RECORD addr phase timeout``
      - wait until the engine writes a record with this phase at the address,
        then 32 cycles more for its write response to settle
+   * - ``WAIT_RECORD_BEAT addr phase timeout``
+     - wait until the engine's write beat of a record with this phase at the
+       address is taken, whatever its response, and go on in the next
+       cycle, before the write response
    * - ``CHECK_RECORD queue addr index status bytes phase group exec``
      - record fields, reserved bits zero, exec_cycles not above
        total_cycles, and written after the previous record of the queue. The
@@ -571,6 +583,29 @@ with their seeds.
        Ed25519 descriptors (E above 16,384, L other than 32, GEN_POINT, a
        reserved bit) with nothing read beyond the descriptor. Slot type 2
        refused, policy bits 5 and 6 held
+   * - cq_head_early
+     - 135
+     - CQ_HEAD written one past a MODADD record in the cycle after its
+       write beat, with write responses 70 cycles after the last beat, on a
+       ring of eight with a timer threshold of 150 and then a count
+       threshold of 1. CQ_HEAD and CQ_TAIL read while the response is
+       outstanding, and the interrupt lines low until at least 450 cycles
+       after it. 28 jobs back to back on four queues with rings of 8, 4, 2
+       and 8 entries, each acknowledged the same way, then a record that
+       counts and starts the timer
+   * - cq_head_early_error
+     - 136
+     - the same acknowledgement of a record whose write gets SLVERR, with a
+       later job of the queue in flight. ERROR holds WRITE_ERROR and the
+       record's index, the later record is dropped and counted, the
+       interrupt stays low and another queue goes on. After recovery,
+       CQ_HEAD one past a failed record written after its error response
+   * - cq_head_early_room
+     - 137
+     - a ring of two with two jobs posted. The first record is acknowledged
+       ahead of its response, and the second job then runs with no further
+       CQ_HEAD write and its record counts, at three threshold settings and
+       from both ring indices
    * - rsa_crt_slot_1536
      - 141
      - RSA_CRT at 1,536 bits with a key from slot 1 and m of 0, 1, N-1, N and
@@ -1135,6 +1170,9 @@ the long set.
    * - interrupts of several queues, partial acknowledgement,
        acknowledgement beside a record write
      - queues_irq
+     -
+   * - CQ_HEAD written before a record's write response
+     - cq_head_early, cq_head_early_error, cq_head_early_room
      -
    * - eight reads outstanding with equal counts
      - queues_reads
