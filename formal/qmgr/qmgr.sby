@@ -5,23 +5,46 @@
 [tasks]
 prove
 cover
+ack
+ack_cover
+ack_room
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 40
+ack: mode prove
+ack: depth 12
+ack_cover: mode cover
+ack_cover: depth 30
+ack_room: mode prove
+ack_room: depth 12
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
-prep -top ipk_qmgr_formal
+prove: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+prove: prep -top ipk_qmgr_formal
+cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+cover: prep -top ipk_qmgr_formal
+ack: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
+ack: prep -top ipk_cmpl_formal
+ack_cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
+ack_cover: prep -top ipk_cmpl_formal
+ack_room: read_slang -DSYNTHESIS -DFORMAL -DROOM_RULE --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
+ack_room: prep -top ipk_cmpl_formal
 
 [files]
 rtl/ipk_pkg.sv
-rtl/ipk_wrr_arb.sv
-rtl/ipk_qmgr.sv
+prove: rtl/ipk_wrr_arb.sv
+prove: rtl/ipk_qmgr.sv
+cover: rtl/ipk_wrr_arb.sv
+cover: rtl/ipk_qmgr.sv
 rtl/ipk_cmpl.sv
-formal/qmgr/ipk_qmgr_formal.sv
+prove: formal/qmgr/ipk_qmgr_formal.sv
+cover: formal/qmgr/ipk_qmgr_formal.sv
+ack: formal/qmgr/ipk_cmpl_formal.sv
+ack_cover: formal/qmgr/ipk_cmpl_formal.sv
+ack_room: formal/qmgr/ipk_cmpl_formal.sv
