@@ -119,7 +119,8 @@ FCI_SEQ    := bmc stalls abort fixed
 FCI_MONT   := sum sum_small mul wq_queue words_mm_s3 words_mmx_s3 words_mm_s2 words_mmx_s2 \
               exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm
 FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
-              seq-bench keystore-bench qmgr-bench mont-bench $(addprefix mont-,$(FCI_MONT))
+              qmgr-ack qmgr-ack_cover qmgr-ack_room \
+              seq-bench keystore-bench qmgr-bench qmgr-ack-bench mont-bench $(addprefix mont-,$(FCI_MONT))
 
 .PHONY: formal-ci
 
@@ -185,6 +186,9 @@ fci-task-keystore-bench:
 
 fci-task-qmgr-bench:
 	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(FCI_BUILD)/qmgr_sim.log,)
+
+fci-task-qmgr-ack-bench:
+	$(call sim_run,formal/qmgr/tb_fv_cmpl.f,tb_fv_cmpl,$(SEED),$(FCI_BUILD)/qmgr_ack_sim.log,)
 
 # In check the array test runs under coverage, so the simulator runs the
 # array's proof bench here.

@@ -13,13 +13,20 @@ test-qmgr:
 	grep -q "^[0-9]* passed, 0 failed" $(BUILD)/qmgr/sim.log
 	@tail -n 1 $(BUILD)/qmgr/sim.log
 
-# Unbounded proof by induction, then the reachability covers and the same
-# properties as concurrent SVA in a random run of the harness; sby exits
-# non-zero on a failed, unknown or unreached result
+# Unbounded proofs by induction, then the reachability covers and the same
+# properties as concurrent SVA in random runs of the harnesses; sby exits
+# non-zero on a failed, unknown or unreached result. The ack tasks drive the
+# completion unit alone under early acknowledgement, and ack_room, which adds
+# the room rule with an early-acknowledged record, runs last.
+QMGR_TASKS     := prove cover ack ack_cover
+
 formal-qmgr:
 	mkdir -p $(BUILD)/qmgr
-	sby -f -d $(BUILD)/qmgr/formal_prove formal/qmgr/qmgr.sby prove
-	sby -f -d $(BUILD)/qmgr/formal_cover formal/qmgr/qmgr.sby cover
-	grep -q "^PASS" $(BUILD)/qmgr/formal_prove/status
-	grep -q "^PASS" $(BUILD)/qmgr/formal_cover/status
+	for task in $(QMGR_TASKS); do \
+	  sby -f -d $(BUILD)/qmgr/formal_$$task formal/qmgr/qmgr.sby $$task || exit 1; \
+	  grep -q "^PASS" $(BUILD)/qmgr/formal_$$task/status || exit 1; \
+	done
+	$(call sim_run,formal/qmgr/tb_fv_cmpl.f,tb_fv_cmpl,$(SEED),$(BUILD)/qmgr/formal_cmpl_sim.log,)
 	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(BUILD)/qmgr/formal_sim.log,)
+	sby -f -d $(BUILD)/qmgr/formal_ack_room formal/qmgr/qmgr.sby ack_room
+	grep -q "^PASS" $(BUILD)/qmgr/formal_ack_room/status
