@@ -500,6 +500,18 @@ module ipk_cmpl_formal
   // ---------------------------------------------------------------------------
   // Reachability
   // ---------------------------------------------------------------------------
+  logic [QUEUES-1:0][2:0] records_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < QUEUES; q++) begin
+      if (!i_rst_n || i_ring_reset[q]) begin
+        records_r[q] <= '0;
+      end else if (written[q] && (records_r[q] != '1)) begin
+        records_r[q] <= records_r[q] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (started && i_rst_n) begin
       cover (ahead_r[0] && written[0]);
@@ -509,7 +521,7 @@ module ipk_cmpl_formal
       cover (irq[0] && timer_irq_r[0] && (cq_size[0] == 2) && (tail_r[0] == '0) && phase_r[0]);
       cover (irq[1] && count_irq_r[1] && (unacked_r[1] == 3'd3));
       cover (ahead_r[0] && (pending_r[0] == 2'd2) && (cq_size[0] == 3));
-      cover ((cq_size[0] == 2) && written[0] && (tail_r[0] == 1) && phase_r[0] && ahead_r[0]);
+      cover ((cq_size[0] == 2) && written[0] && ahead_r[0] && (records_r[0] == 3'd3));
     end
   end
 `endif
