@@ -223,6 +223,98 @@ order, and that a DISABLED queue, which alone takes a ring reset, holds no
 job and has no queue error waiting to be reported. The properties and their
 lemmas are listed in the queue manager's own document.
 
+Completion Acknowledgement
+==========================
+
+The harness ``ipk_cmpl_formal`` drives ``ipk_cmpl`` alone with two queues
+and completion rings of 2 to 4 entries. A ring's size changes only in reset
+or in the cycle after a ring reset of its queue, and a ring reset comes only
+while the queue holds no job and never with a reservation for it.
+Reservations follow ``o_room`` and give their job to one of two free
+threads, which hands it back after any delay with any status a thread can
+report. The record channel takes a record after any delay and answers it
+after any further delay with OKAY, SLVERR or DECERR. IRQ_COUNT and
+IRQ_TIMER are free in every cycle. A CQ_HEAD write names any ring index from
+the head up to one past the last record that was written, taken by the
+record channel or failed, which covers every value that the Interrupts
+section of the specification lets software write.
+
+The harness keeps a shadow of each queue from the port handshakes alone. It
+holds the head, the tail and the phase, the number of records written and not
+acknowledged, the jobs reserved whose record has not been answered, the
+record taken and not yet answered, a failed record write, and whether the
+last CQ_HEAD write named the index one past the taken or failed record. It
+also runs the interrupt timer as the specification states it. The properties
+are listed below, each with the name of its concurrent assertion.
+
+=======================  =====================================================
+Assertion                Property
+=======================  =====================================================
+``a_count_follows``      the unit's count of unacknowledged records equals the
+                         shadow's number of written, unacknowledged records
+``a_timer_runs``         the timer runs exactly while that number is not zero
+``a_timer_age``          the timer holds the age the specification gives
+``a_irq_raised``,        ``o_irq`` is high exactly in the cycles after one in
+``a_irq_low``            which the count reached a nonzero IRQ_COUNT or the
+                         running timer reached a nonzero IRQ_TIMER
+``a_irq_needs_record``   ``o_irq`` is low in every cycle after one with no
+                         written record unacknowledged
+``a_room_rule``          with no failed record write and no early
+                         acknowledgement, ``o_room`` is high exactly when
+                         fewer than two jobs are pending and unacknowledged +
+                         pending < CQ_SIZE - 1
+``a_ring_used``          unacknowledged records and pending records not yet
+                         acknowledged never exceed CQ_SIZE - 1
+``a_unacked_bound``      unacknowledged records never exceed CQ_SIZE - 1
+``a_record_alone``,      a record taken by the channel is the only one
+``a_record_pending``     outstanding and belongs to a queue with a pending
+                         job and no failed record write
+``a_record_at_tail``,    it is written at CQ_BASE + 16 times the shadow's
+``a_record_phase``       tail with the shadow's phase
+=======================  =====================================================
+
+With IRQ_COUNT = 1 and IRQ_TIMER = 0 the interrupt properties give
+``o_irq[q]`` high from the second cycle after a record's write response until
+the second cycle after the CQ_HEAD write that acknowledges it, and never for
+a record that was acknowledged before its response.
+
+The task ``ack`` of ``formal/qmgr/qmgr.sby`` proves these properties by
+k-induction at depth 12 with smtbmc and yices, an unbounded proof. Lemmas tie
+the shadow to the unit's head, tail, phase, reservation pointer, drop and
+ahead flags, interrupt registers, record pipeline and completion buffer,
+and are proved with the properties. The task ``ack_cover`` reaches an early
+acknowledgement followed by an OKAY and by a SLVERR response, one of a failed
+record, one in the cycle of the record's response, the interrupt by count and
+by timer within 16 cycles, and at step 26 the fourth record since reset of a
+ring of two entries, acknowledged before its response, which is two full
+rounds of the smallest ring.
+
+The task ``ack_room`` adds the room rule for a queue with an
+early-acknowledged record, which counts as pending only, and the bound
+unacknowledged + pending at most CQ_SIZE - 1. It fails at step 8. A job of
+a queue with CQ_SIZE = 2 is reserved, handed back and its record taken, and
+CQ_HEAD is written one past it while the response is outstanding. In the
+next cycle ``o_room`` is high, although the rule counts one job pending in a
+ring that holds one record, so a second job can be reserved before the first
+record's response. The ring does not overflow, because the second record
+goes to the index that CQ_HEAD names, and ``a_ring_used`` holds. With rings
+of 3 and 4 entries the task passes. The rule and the unit disagree only there, and the
+task stays in the set until one of them is changed.
+
+On the completion unit without the ahead flag, the ``ack`` task fails at
+step 8, seven cycles after reset. A record is taken, CQ_HEAD is written one
+past it while its response is outstanding, and in the next cycle the unit
+counts CQ_SIZE - 1 records with the timer running while the shadow counts
+none, so ``a_count_follows`` and ``a_timer_runs`` fail. In the trace found
+first the response is a SLVERR taken in the CQ_HEAD cycle. With the
+responses held to OKAY the trace has the same length and shows the reported
+case, in which the response is still outstanding after the CQ_HEAD write.
+Four faults placed one at a time in copies of the mended unit are also found
+within 9 steps: the timer started by an
+early-acknowledged record, no early acknowledgement of a failed record, the
+ahead flag kept after the record's write, and a CQ_HEAD write one past the
+record restarting the timer.
+
 Montgomery Array
 ================
 
@@ -1109,6 +1201,28 @@ property, so the immediate forms stay behind the define ``FORMAL``.
        ``a_record_in_order``, the lemmas ``l_*``, and in the RTL
        ``a_retire_in_order``, ``a_every_reservation_once``, ``a_reset_idle``
      - ``tb_fv_qmgr``
+   * - Count of unacknowledged records, timer, ``o_irq``, room and ring
+       capacity under early acknowledgement, and records at the tail (2
+       queues, rings of 2 to 4 entries)
+     - completion unit
+     - smtbmc yices
+     - unbounded (k-induction, depth 12)
+     - pass
+     - ``a_count_follows``, ``a_timer_runs``, ``a_timer_age``,
+       ``a_irq_raised``, ``a_irq_low``, ``a_irq_needs_record``,
+       ``a_room_rule``, ``a_ring_used``, ``a_unacked_bound``,
+       ``a_record_alone``, ``a_record_pending``, ``a_record_at_tail``,
+       ``a_record_phase``, the lemmas ``l_*``, and in the RTL
+       ``a_timer_runs_with_records``, ``a_ahead_of_issued``
+     - ``tb_fv_cmpl``
+   * - Room rule with an early-acknowledged record counted as pending
+       (ack_room)
+     - completion unit
+     - smtbmc yices
+     - k-induction, depth 12
+     - fails at step 8 with CQ_SIZE = 2
+     - ``a_room_rule_ahead``, ``a_ring_claimed`` (under ``ROOM_RULE``)
+     - ``tb_fv_cmpl`` with ``ROOM_RULE``
    * - Thread with mutant M18 equal to the thread at every output from reset
      - thread
      - smtbmc bitwuzla
@@ -1134,14 +1248,37 @@ sizes and weights that change while both queues are idle, queue errors from
 the threads' status and from failed record writes, and completion-ring
 acknowledgements up to the tail. It passed with seed 1, with 3,102 grants
 and 3,071 records, and with ``a_head_follows`` changed in a copy of the bind
-file it fails in the first cycle after reset. ``tb_fv_seq`` checks the end
-bound of each task on the pair that runs that task's fixed public inputs.
-The array properties run in ``tb_mont_fv`` (section Montgomery Array).
+file it fails in the first cycle after reset. Since the ahead flag was added
+to the completion unit the bench fails with seed 1. The unit's assertion
+``a_timer_runs_with_records`` now compares the run flag with the count,
+which is taken modulo CQ_SIZE, and the bench rewrites CQ_SIZE while a queue
+is DISABLED with records unacknowledged. With head 2, tail 0 and a new size
+of 2 the count reads 0 while the timer still runs, until the ring reset of
+the next enable.
+
+``tb_fv_cmpl`` runs the acknowledgement harness for 200,000 cycles with a
+reset every 40,000, ring resets with new sizes, failed record writes,
+changing interrupt settings and a driver that names the index one past the
+taken or failed record in about half of its CQ_HEAD writes, and it checks
+that every early case was reached. It passed with seeds 1, 2, 3 and 7. With
+seed 1 it saw 10,695 records, 2,270 early acknowledgements of a taken record,
+727 in the cycle of the record's response, 272 of a failed record and 1,140
+reservations after an early acknowledgement. On the completion unit without
+the ahead flag ``a_count_follows`` and ``a_timer_runs`` fail 28 cycles after
+reset, followed by ``a_timer_age``, ``a_irq_raised``, ``a_irq_low`` and the
+unit's own ``a_timer_runs_with_records``. With ``ROOM_RULE`` defined,
+``a_room_rule_ahead`` and ``a_ring_claimed`` fail on the mended unit, as in
+the proof.
+
+``tb_fv_seq`` checks the end bound of each task on the pair that runs that
+task's fixed public inputs. The array properties run in ``tb_mont_fv``
+(section Montgomery Array).
 
 ``make formal-keystore``, ``make formal-seq``, ``make formal-qmgr`` and
 ``make formal-m18`` run the proofs and then the benches. The queue-manager
-proof and its cover task take under a minute. None of these targets is part
-of ``make test``.
+proof and its cover task take under a minute, and so do the ack tasks.
+``make formal-qmgr`` runs ``ack_room`` last, after both benches. None of
+these targets is part of ``make test``.
 
 Every task of ``make formal-seq`` was run on the committed ROM, which holds
 both the subgroup check of the ECDH point and the R^2 derivation fixed by s,
@@ -1248,6 +1385,13 @@ The tasks took 998 s of processor time in all, and the run took about
 330 s of wall time, as long as ``seq-bmc`` alone, which is within the CI
 budget of 10 minutes for the subset.
 
+The acknowledgement tasks were added later. In one ``make formal-ci`` run
+with two job slots (``FCI_JOBS=2``) at a load average of 8 to 25 on the 8
+processors, ``qmgr-ack`` took 10 s, ``qmgr-ack_cover`` 34 s, ``qmgr-ack_room``
+5 s and ``qmgr-ack-bench`` 1 s, in wall and in processor time alike. In that
+run ``qmgr-ack_room`` and ``qmgr-bench`` failed for the reasons given under
+Completion Acknowledgement and Results, and every other task passed.
+
 Limits
 ======
 
@@ -1309,6 +1453,17 @@ of the pair bench on an earlier ROM, outside the make target, failed on
 ``a_same_fetch`` at the cycle at which the proof failed on that ROM. The key store fault was not run formally, because no
 request is taken before the 2,048-cycle reset sweep ends and the search did
 not reach that depth within the time limit.
+
+The acknowledgement harness changes a ring's size only right after its ring
+reset, so a CQ_SIZE written while the queue is DISABLED with records still
+unacknowledged is outside the proof. In that state the unit computes its
+count from the old pointers with the new size (section Results). A record
+counts as taken at the handshake of the unit's record channel, which comes
+before the DMA issues its write address, so the driver of the harness may
+acknowledge a record earlier than software can. The ports do not show the
+jobs dropped after a failed record write, so the room rule and the ring bound
+are not checked from a failed write until the ring reset. The queue is in
+ERROR then and fetches nothing.
 
 The array tasks cover one operation of one train on thread 0 with thread 1
 idle, two PEs, a modulus entry loaded just before and no clear. Trains of two
