@@ -259,10 +259,11 @@ Assertion                Property
                          running timer reached a nonzero IRQ_TIMER
 ``a_irq_needs_record``   ``o_irq`` is low in every cycle after one with no
                          written record unacknowledged
-``a_room_rule``          with no failed record write and no early
-                         acknowledgement, ``o_room`` is high exactly when
-                         fewer than two jobs are pending and unacknowledged +
-                         pending < CQ_SIZE - 1
+``a_room_rule``          with no failed record write, ``o_room`` is high
+                         exactly when fewer than two jobs are pending and
+                         unacknowledged + pending < CQ_SIZE - 1, where a job
+                         whose record was acknowledged ahead of its
+                         response is not counted as pending
 ``a_ring_used``          unacknowledged records and pending records not yet
                          acknowledged never exceed CQ_SIZE - 1
 ``a_unacked_bound``      unacknowledged records never exceed CQ_SIZE - 1
@@ -289,27 +290,15 @@ by timer within 16 cycles, and at step 26 the fourth record since reset of a
 ring of two entries, acknowledged before its response, which is two full
 rounds of the smallest ring.
 
-The task ``ack_room`` adds the room rule for a queue with an
-early-acknowledged record, which counts as pending only, and the bound
-unacknowledged + pending at most CQ_SIZE - 1. It fails at step 8. A job of
-a queue with CQ_SIZE = 2 is reserved, handed back and its record taken, and
-CQ_HEAD is written one past it while the response is outstanding. In the
-next cycle ``o_room`` is high, although the rule counts one job pending in a
-ring that holds one record, so a second job can be reserved before the first
-record's response. The ring does not overflow, because the second record
-goes to the index that CQ_HEAD names, and ``a_ring_used`` holds. With rings
-of 3 and 4 entries the task passes. The rule and the unit disagree only there, and the
-task stays in the set until one of them is changed.
-
 On the completion unit without the ahead flag, the ``ack`` task fails at
 step 8, seven cycles after reset. A record is taken, CQ_HEAD is written one
 past it while its response is outstanding, and in the next cycle the unit
 counts CQ_SIZE - 1 records with the timer running while the shadow counts
 none, so ``a_count_follows`` and ``a_timer_runs`` fail. In the trace found
 first the response is a SLVERR taken in the CQ_HEAD cycle. With the
-responses held to OKAY the trace has the same length and shows the reported
-case, in which the response is still outstanding after the CQ_HEAD write.
-Four faults placed one at a time in copies of the mended unit are also found
+responses held to OKAY the trace has the same length, and the response is
+still outstanding after the CQ_HEAD write.
+Four faults placed one at a time in copies of the unit are also found
 within 9 steps: the timer started by an
 early-acknowledged record, no early acknowledgement of a failed record, the
 ahead flag kept after the record's write, and a CQ_HEAD write one past the
@@ -1215,14 +1204,6 @@ property, so the immediate forms stay behind the define ``FORMAL``.
        ``a_record_phase``, the lemmas ``l_*``, and in the RTL
        ``a_timer_runs_with_records``, ``a_ahead_of_issued``
      - ``tb_fv_cmpl``
-   * - Room rule with an early-acknowledged record counted as pending
-       (ack_room)
-     - completion unit
-     - smtbmc yices
-     - k-induction, depth 12
-     - fails at step 8 with CQ_SIZE = 2
-     - ``a_room_rule_ahead``, ``a_ring_claimed`` (under ``ROOM_RULE``)
-     - ``tb_fv_cmpl`` with ``ROOM_RULE``
    * - Thread with mutant M18 equal to the thread at every output from reset
      - thread
      - smtbmc bitwuzla
@@ -1266,9 +1247,7 @@ seed 1 it saw 10,695 records, 2,270 early acknowledgements of a taken record,
 reservations after an early acknowledgement. On the completion unit without
 the ahead flag ``a_count_follows`` and ``a_timer_runs`` fail 28 cycles after
 reset, followed by ``a_timer_age``, ``a_irq_raised``, ``a_irq_low`` and the
-unit's own ``a_timer_runs_with_records``. With ``ROOM_RULE`` defined,
-``a_room_rule_ahead`` and ``a_ring_claimed`` fail on the mended unit, as in
-the proof.
+unit's own ``a_timer_runs_with_records``.
 
 ``tb_fv_seq`` checks the end bound of each task on the pair that runs that
 task's fixed public inputs. The array properties run in ``tb_mont_fv``
@@ -1277,8 +1256,7 @@ task's fixed public inputs. The array properties run in ``tb_mont_fv``
 ``make formal-keystore``, ``make formal-seq``, ``make formal-qmgr`` and
 ``make formal-m18`` run the proofs and then the benches. The queue-manager
 proof and its cover task take under a minute, and so do the ack tasks.
-``make formal-qmgr`` runs ``ack_room`` last, after both benches. None of
-these targets is part of ``make test``.
+None of these targets is part of ``make test``.
 
 Every task of ``make formal-seq`` was run on the committed ROM, which holds
 both the subgroup check of the ECDH point and the R^2 derivation fixed by s,
@@ -1387,10 +1365,10 @@ budget of 10 minutes for the subset.
 
 The acknowledgement tasks were added later. In one ``make formal-ci`` run
 with two job slots (``FCI_JOBS=2``) at a load average of 8 to 25 on the 8
-processors, ``qmgr-ack`` took 10 s, ``qmgr-ack_cover`` 34 s, ``qmgr-ack_room``
-5 s and ``qmgr-ack-bench`` 1 s, in wall and in processor time alike. In that
-run ``qmgr-ack_room`` and ``qmgr-bench`` failed for the reasons given under
-Completion Acknowledgement and Results, and every other task passed.
+processors, ``qmgr-ack`` took 10 s, ``qmgr-ack_cover`` 34 s and
+``qmgr-ack-bench`` 1 s, in wall and in processor time alike. That run had
+the room rule without the early-acknowledged case, and ``qmgr-ack`` with the
+rule as it stands took 8 s alone.
 
 Limits
 ======

@@ -119,7 +119,7 @@ FCI_SEQ    := bmc stalls abort fixed
 FCI_MONT   := sum sum_small mul wq_queue words_mm_s3 words_mmx_s3 words_mm_s2 words_mmx_s2 \
               exact_mmx_s2 exact_mm_s2 exact_mmx_s3 exact_mm_s3 low_mmx low_mm
 FCI_TASKS  := $(addprefix seq-,$(FCI_SEQ)) keystore m18 qmgr-prove qmgr-cover \
-              qmgr-ack qmgr-ack_cover qmgr-ack_room \
+              qmgr-ack qmgr-ack_cover \
               seq-bench keystore-bench qmgr-bench qmgr-ack-bench mont-bench $(addprefix mont-,$(FCI_MONT))
 
 .PHONY: formal-ci

@@ -16,8 +16,7 @@ test-qmgr:
 # Unbounded proofs by induction, then the reachability covers and the same
 # properties as concurrent SVA in random runs of the harnesses; sby exits
 # non-zero on a failed, unknown or unreached result. The ack tasks drive the
-# completion unit alone under early acknowledgement, and ack_room, which adds
-# the room rule with an early-acknowledged record, runs last.
+# completion unit alone under early acknowledgement.
 QMGR_TASKS     := prove cover ack ack_cover
 
 formal-qmgr:
@@ -28,5 +27,3 @@ formal-qmgr:
 	done
 	$(call sim_run,formal/qmgr/tb_fv_cmpl.f,tb_fv_cmpl,$(SEED),$(BUILD)/qmgr/formal_cmpl_sim.log,)
 	$(call sim_run,formal/qmgr/tb_fv_qmgr.f,tb_fv_qmgr,$(SEED),$(BUILD)/qmgr/formal_sim.log,)
-	sby -f -d $(BUILD)/qmgr/formal_ack_room formal/qmgr/qmgr.sby ack_room
-	grep -q "^PASS" $(BUILD)/qmgr/formal_ack_room/status

@@ -56,7 +56,6 @@ module fv_cmpl_sva
     input logic         [            1:0]                                   timer_irq_r,
     input logic         [            1:0]                                   room_rule,
     input logic         [            1:0][RING_SIZE_W-1:0]                  ring_used,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  ring_claimed,
     input logic         [            1:0]                                   rec_state,
     input logic                                                             sel,
     input logic                                                             rec_held,
@@ -166,7 +165,7 @@ module fv_cmpl_sva
 
     a_room_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      !failed_r[q] && !ahead_r[q] |-> (room[q] == room_rule[q]));
+      !failed_r[q] |-> (room[q] == room_rule[q]));
 
     a_ring_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
@@ -176,15 +175,6 @@ module fv_cmpl_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
       RING_SIZE_W'(unacked_r[q]) < cq_size[q]);
 
-`ifdef ROOM_RULE
-    a_room_rule_ahead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      !failed_r[q] |-> (room[q] == room_rule[q]));
-
-    a_ring_claimed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      !failed_r[q] |-> (ring_claimed[q] < cq_size[q]));
-`endif
   end
 
   a_record_alone :

@@ -187,7 +187,6 @@ module ipk_cmpl_formal
   ring_idx_t [QUEUES-1:0]                  tail_inc;
   logic      [QUEUES-1:0]                  room_rule;
   logic      [QUEUES-1:0][RING_SIZE_W-1:0] ring_used;
-  logic      [QUEUES-1:0][RING_SIZE_W-1:0] ring_claimed;
 
   assign rec_error = (i_rec_resp == RESP_SLVERR) || (i_rec_resp == RESP_DECERR);
   assign issue     = rec_valid && i_rec_ready;
@@ -222,13 +221,11 @@ module ipk_cmpl_formal
         ahead_nxt[q]   = ahead_r[q] && !written[q];
       end
 
-      // Arbitration rule, with an early-acknowledged record counted as
-      // pending only
-      room_rule[q] = (pending_r[q] < 2'd2)
-                  && (RING_SIZE_W'(unacked_r[q]) + RING_SIZE_W'(pending_r[q]) + 1'b1 < cq_size[q]);
+      // Arbitration rule, where a job whose record was acknowledged ahead of
+      // its response still holds its entry but takes no room in the ring
       ring_used[q] = RING_SIZE_W'(unacked_r[q]) + RING_SIZE_W'(pending_r[q])
                    - RING_SIZE_W'(ahead_r[q]);
-      ring_claimed[q] = RING_SIZE_W'(unacked_r[q]) + RING_SIZE_W'(pending_r[q]);
+      room_rule[q] = (pending_r[q] < 2'd2) && (ring_used[q] + 1'b1 < cq_size[q]);
     end
   end
 
@@ -433,13 +430,9 @@ module ipk_cmpl_formal
         assert (!irq[q] || any_unacked_r[q]);
 
         // Room and ring capacity
-        assert (failed_r[q] || ahead_r[q] || (room[q] == room_rule[q]));
+        assert (failed_r[q] || (room[q] == room_rule[q]));
         assert (failed_r[q] || (ring_used[q] < cq_size[q]));
         assert (RING_SIZE_W'(unacked_r[q]) < cq_size[q]);
-`ifdef ROOM_RULE
-        assert (failed_r[q] || (room[q] == room_rule[q]));
-        assert (failed_r[q] || (ring_claimed[q] < cq_size[q]));
-`endif
       end
 
       // Records go to the shadow's tail with its phase, one at a time

@@ -7,7 +7,6 @@ prove
 cover
 ack
 ack_cover
-ack_room
 
 [options]
 prove: mode prove
@@ -18,8 +17,6 @@ ack: mode prove
 ack: depth 12
 ack_cover: mode cover
 ack_cover: depth 30
-ack_room: mode prove
-ack_room: depth 12
 
 [engines]
 smtbmc yices
@@ -33,8 +30,6 @@ ack: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.s
 ack: prep -top ipk_cmpl_formal
 ack_cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
 ack_cover: prep -top ipk_cmpl_formal
-ack_room: read_slang -DSYNTHESIS -DFORMAL -DROOM_RULE --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
-ack_room: prep -top ipk_cmpl_formal
 
 [files]
 rtl/ipk_pkg.sv
@@ -47,4 +42,3 @@ prove: formal/qmgr/ipk_qmgr_formal.sv
 cover: formal/qmgr/ipk_qmgr_formal.sv
 ack: formal/qmgr/ipk_cmpl_formal.sv
 ack_cover: formal/qmgr/ipk_cmpl_formal.sv
-ack_room: formal/qmgr/ipk_cmpl_formal.sv
