@@ -262,6 +262,15 @@ The points below were found by reasoning or probes and have no failing test.
        run whose listed known failure also fires would therefore not be
        reported on its own. No case is listed as failing today, and every
        top-level script runs as a simulation of its own.
+   * - CQ_SIZE written with records unacknowledged
+     - A DISABLED queue keeps its CQ head and tail until it is enabled, and
+       the completion unit takes the count of unacknowledged records modulo
+       the CQ_SIZE in force. A CQ_SIZE written while records of the queue
+       are still unacknowledged therefore gives a count of the old pointers
+       over the new size, so ``o_irq`` of that queue can rise or fall at the
+       write. The specification does not say what the interrupt of a
+       DISABLED queue does. The acknowledgement proof changes a ring's size
+       only right after its ring reset and leaves this state out.
    * - Reordered bursts of the other thread
      - The fetch and operand-read deadlines hold 64 cycles of the other
        thread's read data. A bus that returns a later burst of the other
