@@ -288,18 +288,15 @@ acknowledgement followed by an OKAY and by a SLVERR response, one of a failed
 record, one in the cycle of the record's response, the interrupt by count and
 by timer within 16 cycles, and at step 26 the fourth record since reset of a
 ring of two entries, acknowledged before its response, which is two full
-rounds of the smallest ring.
+rounds of the smallest ring. It also reaches an early acknowledgement with
+two jobs pending on a ring of three entries.
 
-On the completion unit without the ahead flag, the ``ack`` task fails at
-step 8, seven cycles after reset. A record is taken, CQ_HEAD is written one
-past it while its response is outstanding, and in the next cycle the unit
-counts CQ_SIZE - 1 records with the timer running while the shadow counts
-none, so ``a_count_follows`` and ``a_timer_runs`` fail. In the trace found
-first the response is a SLVERR taken in the CQ_HEAD cycle. With the
-responses held to OKAY the trace has the same length, and the response is
-still outstanding after the CQ_HEAD write.
-Four faults placed one at a time in copies of the unit are also found
-within 9 steps: the timer started by an
+With the ahead flag removed in a copy of the unit, the ``ack`` task fails at
+step 8. A record is taken, CQ_HEAD is written one past it while its response
+is outstanding, and in the next cycle the unit counts CQ_SIZE - 1 records
+with the timer running while the shadow counts none, so ``a_count_follows``
+and ``a_timer_runs`` fail. Four other faults placed one at a time in copies
+of the unit are found within 9 steps: the timer started by an
 early-acknowledged record, no early acknowledgement of a failed record, the
 ahead flag kept after the record's write, and a CQ_HEAD write one past the
 record restarting the timer.
@@ -1229,25 +1226,20 @@ sizes and weights that change while both queues are idle, queue errors from
 the threads' status and from failed record writes, and completion-ring
 acknowledgements up to the tail. It passed with seed 1, with 3,102 grants
 and 3,071 records, and with ``a_head_follows`` changed in a copy of the bind
-file it fails in the first cycle after reset. Since the ahead flag was added
-to the completion unit the bench fails with seed 1. The unit's assertion
-``a_timer_runs_with_records`` now compares the run flag with the count,
-which is taken modulo CQ_SIZE, and the bench rewrites CQ_SIZE while a queue
-is DISABLED with records unacknowledged. With head 2, tail 0 and a new size
-of 2 the count reads 0 while the timer still runs, until the ring reset of
-the next enable.
+file it fails in the first cycle after reset.
 
 ``tb_fv_cmpl`` runs the acknowledgement harness for 200,000 cycles with a
 reset every 40,000, ring resets with new sizes, failed record writes,
 changing interrupt settings and a driver that names the index one past the
 taken or failed record in about half of its CQ_HEAD writes, and it checks
-that every early case was reached. It passed with seeds 1, 2, 3 and 7. With
-seed 1 it saw 10,695 records, 2,270 early acknowledgements of a taken record,
-727 in the cycle of the record's response, 272 of a failed record and 1,140
-reservations after an early acknowledgement. On the completion unit without
-the ahead flag ``a_count_follows`` and ``a_timer_runs`` fail 28 cycles after
-reset, followed by ``a_timer_age``, ``a_irq_raised``, ``a_irq_low`` and the
-unit's own ``a_timer_runs_with_records``.
+that every early case was reached. In ``make formal-qmgr`` it passed with
+``SEED`` 1, 2, 3 and 7. With seed 1 it saw 10,695 records, 2,270 early
+acknowledgements of a taken record, 727 in the cycle of the record's
+response, 272 of a failed record and 1,140 reservations after an early
+acknowledgement. With the ahead flag removed in a copy of the unit,
+``a_count_follows`` and ``a_timer_runs`` fail 28 cycles after reset,
+followed by ``a_timer_age``, ``a_irq_raised``, ``a_irq_low`` and the unit's
+own ``a_timer_runs_with_records``.
 
 ``tb_fv_seq`` checks the end bound of each task on the pair that runs that
 task's fixed public inputs. The array properties run in ``tb_mont_fv``
@@ -1363,12 +1355,10 @@ The tasks took 998 s of processor time in all, and the run took about
 330 s of wall time, as long as ``seq-bmc`` alone, which is within the CI
 budget of 10 minutes for the subset.
 
-The acknowledgement tasks were added later. In one ``make formal-ci`` run
-with two job slots (``FCI_JOBS=2``) at a load average of 8 to 25 on the 8
-processors, ``qmgr-ack`` took 10 s, ``qmgr-ack_cover`` 34 s and
-``qmgr-ack-bench`` 1 s, in wall and in processor time alike. That run had
-the room rule without the early-acknowledged case, and ``qmgr-ack`` with the
-rule as it stands took 8 s alone.
+The acknowledgement tasks are not in that run. In one ``make formal-qmgr``
+run at a load average of 15 to 25 on the 8 processors, the task ``ack`` took
+9 s of wall time and 8 s of processor time, and ``ack_cover`` 29 s and 27 s.
+``make fci-task-qmgr-ack-bench``, the bench task of ``formal-ci``, took 1 s.
 
 Limits
 ======
@@ -1434,14 +1424,13 @@ not reach that depth within the time limit.
 
 The acknowledgement harness changes a ring's size only right after its ring
 reset, so a CQ_SIZE written while the queue is DISABLED with records still
-unacknowledged is outside the proof. In that state the unit computes its
-count from the old pointers with the new size (section Results). A record
-counts as taken at the handshake of the unit's record channel, which comes
-before the DMA issues its write address, so the driver of the harness may
-acknowledge a record earlier than software can. The ports do not show the
-jobs dropped after a failed record write, so the room rule and the ring bound
-are not checked from a failed write until the ring reset. The queue is in
-ERROR then and fetches nothing.
+unacknowledged is outside the proof (Known Issues, section Weaknesses). A
+record counts as taken at the handshake of the unit's record channel, which
+comes before the DMA issues its write address, so the driver of the harness
+may acknowledge a record earlier than software can. The ports do not show
+the jobs dropped after a failed record write, so the room rule and the ring
+bound are not checked from a failed write until the ring reset. The queue is
+in ERROR then and fetches nothing.
 
 The array tasks cover one operation of one train on thread 0 with thread 1
 idle, two PEs, a modulus entry loaded just before and no clear. Trains of two
