@@ -127,10 +127,11 @@ CQ_HEAD one past it before the record's write response reaches the unit. Such
 a head would read as CQ_SIZE - 1 records unacknowledged, so a CQ_HEAD write
 whose value is one past the CQ tail while the queue's record is in SEND or
 WAIT, or while the queue is dropping, sets an ahead flag (``ahead_r[q]``)
-instead. The flag makes the count zero, keeps the timer stopped when the record
-lands, and clears with the record's write, the next CQ_HEAD write or a ring
-reset. The room rule leaves at most CQ_SIZE - 2 records unacknowledged while a
-record is issued, so a head one past the tail cannot mean a full ring then.
+instead. The flag makes the count zero and keeps the timer stopped when the
+record lands. It clears with the record's write or a ring reset, and every
+later CQ_HEAD write sets or clears it anew. The room rule leaves at most
+CQ_SIZE - 2 records unacknowledged while a record is issued or after it has
+failed, so a head one past the tail cannot mean a full ring then.
 The room compare is unchanged, so the job of the acknowledged record no longer
 holds room, and a ring of two can take the next reservation while that
 record's response is outstanding.
