@@ -965,11 +965,12 @@ Interrupts
 ----------
 
 A record counts as written in the cycle its write response is taken on the
-manager port. A CQ_HEAD write may also acknowledge a record whose write
-address has been issued and whose write response has not yet been taken, or
-a record whose write failed, by naming the ring index one past it. That record
-then counts as acknowledged, so its write response neither adds to the count
-nor starts the timer. Each queue has one interrupt timer. It starts at 0 when a record
+manager port, and a record whose write fails is never counted. A CQ_HEAD
+write may also acknowledge a record whose write address has been issued and
+whose write response has not yet been taken, by naming the ring index one
+past it, and it may name the index one past a failed record. A record
+acknowledged ahead of its response neither adds to the count nor starts the
+timer. Each queue has one interrupt timer. It starts at 0 when a record
 is written while no record of the queue is unacknowledged, restarts at 0 when a
 CQ_HEAD write leaves records unacknowledged, and stops when a CQ_HEAD write
 acknowledges every record. It counts one per cycle while it runs. After a
@@ -1527,7 +1528,7 @@ is therefore checked against the rules of its format first.
 A record of a job that ended with a queue error is written like any other, and
 ERROR holds its code and the descriptor's ring index. When a record write
 itself gets SLVERR or DECERR, the queue moves to ERROR with code WRITE_ERROR
-and the failed record's ring index. Later records of the queue are then
+and the failed record's ring index, and CQ_TAIL stays at that index. Later records of the queue are then
 dropped and counted in DROP_COUNT, and they still count in JOB_COUNT and
 ERR_COUNT. A queue error or failed record write on a queue already in ERROR
 leaves ERROR as it is.

@@ -599,7 +599,10 @@ with their seeds.
        later job of the queue in flight. ERROR holds WRITE_ERROR and the
        record's index, the later record is dropped and counted, the
        interrupt stays low and another queue goes on. After recovery,
-       CQ_HEAD one past a failed record written after its error response
+       CQ_HEAD one past a failed record written after its error response,
+       then a failed record with a count threshold of 1 and no CQ_HEAD
+       write, which is not counted, and CQ_HEAD at its own index, which
+       starts no timer
    * - cq_head_early_room
      - 137
      - a ring of two with two jobs posted. The first record is acknowledged
@@ -1292,7 +1295,8 @@ The tests encode the readings below where the specification leaves a choice.
   first read after the CQ_HEAD write.
 * An opcode outside the job-type table, including 0x1F, is malformed.
 * After a failed record write CQ_TAIL is not checked until the queue is
-  enabled again.
+  enabled again, because the model's tail passes the failed record, which
+  it leaves out of the count instead.
 * The slot address after ZEROIZE is not checked.
 * The Montgomery product count of the rate tests assumes the fixed window of
   the private exponentiations for MODEXP as well.

@@ -674,6 +674,25 @@ def test_cq_head_early_error(script):
     script.ack(queue)
     check_irq(script)
 
+    script.comment("a failed record is never counted, with a count threshold of 1 and no CQ_HEAD write")
+    recover(script, queue)
+    irq_settings(script, queue, 1, 0)
+    script.err_inject("WR", cq_base, cq_base + 16, m.SLVERR)
+    arith_job(script, queue, m.OP_MODADD, 16)
+    script.doorbell(queue)
+    script.complete()
+    wait_response(script)
+    watch_irq(script, IRQ_AFTER)
+
+    script.comment("CQ_HEAD at the failed record's own index starts no timer")
+    irq_settings(script, queue, 0, 150)
+    script.host_wr(m.qreg(queue, m.Q_CQ_HEAD), 0)
+    script.check_queue(queue)
+    watch_irq(script, IRQ_AFTER)
+    script.err_clear()
+    recover(script, queue)
+    script.check_queue(queue)
+
 
 def test_cq_head_early_room(script):
     """A ring of two entries, where the second job waits for room until the

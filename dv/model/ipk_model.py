@@ -641,6 +641,12 @@ class Engine:
     def pending(queue):
         if queue.ahead:
             return 0
+        if queue.dropping:
+            # The model's tail has passed the failed record, which is never
+            # counted, so a head at its index or one past it leaves none.
+            if queue.cq_head == queue.cq_tail:
+                return 0
+            return (queue.cq_tail - 1 - queue.cq_head) % queue.cq_size
         return (queue.cq_tail - queue.cq_head) % queue.cq_size
 
     # The model keeps a lower bound of each timer, and an upper bound only

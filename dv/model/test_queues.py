@@ -211,3 +211,24 @@ class InterruptTest(unittest.TestCase):
         self.assertEqual(self.read(m.Q_DROP_COUNT), 1)
         self.assertEqual(self.read(m.Q_JOB_COUNT), 2)
         self.assertEqual(self.level(), (0, 1))
+
+    def test_failed_record_not_counted(self):
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 1)
+        self.post(1)
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 1)
+        self.engine.memory.errors.append(m.ErrorRange("WR", 0x2010, 0x2020, m.SLVERR))
+        (record,) = self.post(1)
+        self.assertFalse(record.written)
+        self.engine.elapse(2000)
+        self.assertEqual(self.level(), (0, 1))
+
+        # A head at the failed record's index starts no timer
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 0)
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 1)
+        self.engine.elapse(2000)
+        self.assertEqual(self.level(), (0, 1))
+
+        # A head behind it leaves the written record to count
+        self.engine.host_write(m.qreg(0, m.Q_IRQ_COUNT), 1)
+        self.engine.host_write(m.qreg(0, m.Q_CQ_HEAD), 0)
+        self.assertEqual(self.level(), (1, 1))
