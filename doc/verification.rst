@@ -2093,8 +2093,8 @@ the check that failed first in the run of section Results.
    * - M44
      - cmpl
      - ``test-cmpl``
-     - completion unit assertions on the timer run flag and the ahead flag,
-       in the first case
+     - completion unit assertion on the timer run flag, in the first case of
+       acknowledgement before the write response
    * - M45
      - cmpl
      - ``test-cmpl``
