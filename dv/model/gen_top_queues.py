@@ -727,6 +727,316 @@ def test_cq_head_early_room(script):
 
 
 # -----------------------------------------------------------------------------
+# Random acknowledgement around the record write response
+# -----------------------------------------------------------------------------
+RANDOM_RINGS = {0: 2, 3: 3, 6: 4, 9: 8, 12: 2, 15: 3}
+RANDOM_B_LATENCY = (2, 5, 9, 16, 24, 40, 40, 70, 70, 96)
+RANDOM_W_READY = (100, 100, 60, 30)
+RANDOM_TIMERS = (0, 0, 1, 6, 20, 60, 150)
+RANDOM_IDLE = (0, 40, 160, 400)
+RANDOM_ERRORS = 4
+ERROR_SPACING = 6
+RANDOM_STEPS = 52
+
+# A register access takes at most ACCESS cycles. CQ_HEAD and CQ_TAIL are
+# read ahead of the response only where the CQ_HEAD write and both reads end
+# before it.
+ACCESS = 6
+READ_WINDOW = 24
+
+WINDOW_ACTIONS = ("ahead",) * 6 + ("tail", "partial", "none")
+ERROR_ACTIONS = ("ahead", "tail", "none")
+ACK_ACTIONS = ("all",) * 3 + ("partial",) * 2 + ("leave",) * 4
+
+
+class EarlyTraffic:
+    """Short jobs on six queues. Each step may hold one queue's record at its
+    write beat and act on it before the write response, while jobs of other
+    queues run. The queues that the design may still be running are left out
+    of the interrupt checks until the model has settled them."""
+
+    def __init__(self, script):
+        self.script = script
+        self.engine = script.engine
+        self.rng = script.rng
+        self.queues = sorted(RANDOM_RINGS)
+        self.beats = {}
+        self.latency = 3
+        self.errors = 0
+        self.last_error = 0
+
+    # -------------------------------------------------------------------------
+    # Settings
+    # -------------------------------------------------------------------------
+    def draw_bus(self):
+        self.latency = self.rng.choice(RANDOM_B_LATENCY)
+        self.script.emit("B_LATENCY", self.latency)
+        self.script.emit("W_READY", self.rng.choice(RANDOM_W_READY))
+
+    def draw_irq(self, queue):
+        size = self.engine.queues[queue].cq_size
+        count = self.rng.choice((0, 1, size - 1, self.rng.randint(1, size - 1)))
+        irq_settings(self.script, queue, count, self.rng.choice(RANDOM_TIMERS))
+
+    # -------------------------------------------------------------------------
+    # Queue state
+    # -------------------------------------------------------------------------
+    def pending(self, queue):
+        state = self.engine.queues[queue]
+        return (state.cq_tail - state.cq_head) % state.cq_size
+
+    def posted(self, queue):
+        state = self.engine.queues[queue]
+        return (self.script.sw_tail.get(queue, 0) - state.sq_head) % state.sq_size
+
+    def unsettled(self):
+        return {index for index in self.queues
+                if self.engine.queues[index].held is not None or self.engine.eligible(self.engine.queues[index])}
+
+    def can_hold(self, queue):
+        """The queue's next record comes from a job posted now, and the bench
+        holds no beat of that phase at its address from an earlier pass."""
+        state = self.engine.queues[queue]
+        if state.state != m.QS_ACTIVE or self.posted(queue) or self.pending(queue) >= state.cq_size - 1:
+            return False
+        return state.phase not in self.beats.get(state.cq_base + 16 * state.cq_tail, set())
+
+    def note(self, records):
+        for record in records:
+            if record.written:
+                self.beats[record.address] = {record.phase}
+            else:
+                self.beats.setdefault(record.address, set()).add(record.phase)
+
+    # -------------------------------------------------------------------------
+    # Checks
+    # -------------------------------------------------------------------------
+    def check_irq(self, skip=()):
+        known = self.engine.irq_known() & 0xFFFF
+        for queue in skip:
+            known &= ~(1 << queue)
+        self.script.host_rd(m.REG_IRQ_STATUS, mask=known)
+        self.script.emit("CHECK_IRQ", "%04x" % known, "%04x" % (self.engine.irq_status() & known))
+
+    def watch(self, cycles, skip=()):
+        for _ in range(-(-cycles // IRQ_STEP)):
+            self.check_irq(skip)
+            self.script.idle(IRQ_STEP)
+        self.check_irq(skip)
+
+    def wait_response(self):
+        self.script.emit("IDLE", max(8, self.latency - 16))
+
+    # -------------------------------------------------------------------------
+    # Jobs and acknowledgements
+    # -------------------------------------------------------------------------
+    def job(self, queue, short=False):
+        rng = self.rng
+        if rng.random() < 0.12:
+            modulus = nums.random_odd_modulus(rng, 128) - 1
+            operands = [be(rng.getrandbits(120), 16), be(rng.getrandbits(120), 16), be(modulus, 16)]
+            return self.script.job(queue, m.OP_MODADD, 16, 16, operands)
+        opcodes = (m.OP_MODADD, m.OP_MODSUB) if short else (m.OP_MODADD, m.OP_MODSUB) * 3 + (m.OP_MODMUL,)
+        return arith_job(self.script, queue, rng.choice(opcodes), 16)
+
+    def ack_partial(self, queue):
+        state = self.engine.queues[queue]
+        step = self.rng.randint(1, self.pending(queue) - 1)
+        self.script.host_wr(m.qreg(queue, m.Q_CQ_HEAD), (state.cq_head + step) % state.cq_size)
+
+    def acknowledge(self, queue):
+        """A full ring is seldom left as it is, so that small rings keep
+        taking jobs."""
+        state = self.engine.queues[queue]
+        action = self.rng.choice(ACK_ACTIONS)
+        if action == "leave" and self.pending(queue) == state.cq_size - 1 and self.rng.random() < 0.75:
+            action = "all"
+        if action == "all":
+            self.script.ack(queue)
+        elif action == "partial" and self.pending(queue) >= 2:
+            self.ack_partial(queue)
+
+    def hold(self, queue, skip, actions=WINDOW_ACTIONS):
+        """Acts on the queue's next record between its write beat and its
+        write response, then lets the response be taken."""
+        script = self.script
+        state = self.engine.queues[queue]
+        script.complete(queues=[queue], hold=queue)
+        record = state.held
+        earlier = self.pending(queue)
+        action = self.rng.choice(actions)
+        if action == "partial" and earlier < 2:
+            action = "tail" if earlier else "none"
+        script.comment("queue %d record %d: %s, %d earlier unacknowledged, B_LATENCY %d%s"
+                       % (queue, state.cq_tail, action, earlier, self.latency,
+                          "" if record.written else ", write fails"))
+        spent = 0
+        if action == "ahead":
+            script.ack_ahead(queue)
+        elif action == "tail":
+            script.ack(queue)
+        elif action == "partial":
+            self.ack_partial(queue)
+        if action != "none":
+            spent += ACCESS
+        if self.latency >= READ_WINDOW:
+            script.host_rd(m.qreg(queue, m.Q_CQ_HEAD))
+            script.host_rd(m.qreg(queue, m.Q_CQ_TAIL))
+            spent += 2 * ACCESS
+        if action == "ahead":
+            # A response taken just before the write counts for a few cycles.
+            if self.latency < READ_WINDOW:
+                script.idle(IRQ_STEP)
+            self.watch(self.latency + 8, skip)
+        else:
+            # Any other record counts from its response, so the checks end
+            # before it.
+            while spent + ACCESS + 4 <= self.latency:
+                self.check_irq(skip)
+                gap = min(IRQ_STEP, self.latency - spent - ACCESS)
+                script.idle(gap)
+                spent += ACCESS + gap
+            script.idle(max(1, self.latency + 8 - spent))
+        script.respond(queue)
+        self.beats[record.address] = set()
+        return action
+
+    def after_response(self, queue, action, skip):
+        """An acknowledgement one past the record after its response, then
+        the timer threshold waited out."""
+        self.check_irq(skip)
+        if action != "ahead" and self.rng.random() < 0.5:
+            self.script.ack(queue)
+            self.check_irq(skip)
+        self.script.idle(self.engine.queues[queue].irq_timer + 8)
+        self.check_irq(skip)
+
+    def settle(self):
+        records = self.script.complete()
+        self.note(records)
+        self.wait_response()
+        return records
+
+    # -------------------------------------------------------------------------
+    # Steps
+    # -------------------------------------------------------------------------
+    def step(self, index):
+        script = self.script
+        rng = self.rng
+        self.draw_bus()
+        if rng.random() < 0.4:
+            self.draw_irq(rng.choice(self.queues))
+        for queue in self.queues:
+            if self.engine.queues[queue].state == m.QS_ERROR and rng.random() < 0.5:
+                script.comment("queue %d recovers" % queue)
+                recover(script, queue)
+                script.check_queue(queue)
+        busy = self.unsettled()
+        candidates = [queue for queue in self.queues if queue not in busy and self.can_hold(queue)]
+        spaced = index >= self.last_error + ERROR_SPACING
+        if candidates and spaced and self.errors < RANDOM_ERRORS and rng.random() < 0.25:
+            self.last_error = index
+            if busy:
+                self.settle()
+            self.error_step(rng.choice(candidates))
+            return
+        held = rng.choice(candidates) if candidates and rng.random() < 0.85 else None
+        active = [queue for queue in self.queues if queue != held and self.engine.queues[queue].state == m.QS_ACTIVE]
+        others = rng.sample(active, min(len(active), rng.randint(0 if held is not None else 1, 2)))
+        doubled = rng.choice(others) if others and rng.random() < 0.3 else None
+
+        # Jobs
+        if held is not None:
+            state = self.engine.queues[held]
+            room_rule = self.pending(held) == state.cq_size - 2 and rng.random() < 0.5
+            for _ in range(2 if room_rule else 1):
+                self.job(held, short=True)
+        for queue in others:
+            state = self.engine.queues[queue]
+            for _ in range(min(2 if queue == doubled else 1, state.sq_size - 1 - self.posted(queue))):
+                self.job(queue)
+        for queue in ([held] if held is not None else []) + others:
+            script.doorbell(queue)
+
+        # Held record
+        skip = self.unsettled() - {held}
+        if held is not None:
+            action = self.hold(held, skip)
+            self.after_response(held, action, skip)
+        self.settle()
+        self.check_irq()
+        touched = sorted(set(others) | ({held} if held is not None else set()))
+        check_queues(script, touched)
+
+        # Acknowledgements
+        for queue in self.queues:
+            if self.pending(queue):
+                self.acknowledge(queue)
+        self.check_irq(self.unsettled())
+        cycles = rng.choice(RANDOM_IDLE)
+        if cycles:
+            script.idle(cycles)
+            self.check_irq(self.unsettled())
+
+    def error_step(self, queue):
+        """A record write that fails, acted on like any other, sometimes with
+        a later job of the queue in flight whose record is dropped. The count
+        threshold is one above the records already unacknowledged, which a
+        failed record must not reach."""
+        script = self.script
+        state = self.engine.queues[queue]
+        self.errors += 1
+        address = state.cq_base + 16 * state.cq_tail
+        later = self.pending(queue) + 2 <= state.cq_size - 1 and self.rng.random() < 0.75
+        script.comment("queue %d: the write of record %d fails%s" % (queue, state.cq_tail,
+                                                                     ", a later job in flight" if later else ""))
+        irq_settings(script, queue, self.pending(queue) + 1, self.rng.choice(RANDOM_TIMERS))
+        script.err_inject("WR", address, address + 16, self.rng.choice((m.SLVERR, m.DECERR)))
+        if later:
+            # The slot of the dropped record may hold an earlier pass.
+            script.mem(state.cq_base + 16 * ((state.cq_tail + 1) % state.cq_size), bytes(16))
+        for _ in range(2 if later else 1):
+            self.job(queue, short=True)
+        script.doorbell(queue)
+        action = self.hold(queue, set(), ERROR_ACTIONS)
+        if later:
+            script.host_poll(m.REG_STATUS, 0x6, "EQ", 0, POLL_TIMEOUT)
+            self.engine.grant(queue)
+            script.check_dropped(script.complete(queues=[queue]))
+        script.err_clear()
+        script.check_queue(queue)
+        self.after_response(queue, action, ())
+
+    def run(self, steps):
+        script = self.script
+        script.start()
+        script.host_wr(m.REG_BUS_BUDGET, EARLY_BUDGET)
+        self.draw_bus()
+        for queue in self.queues:
+            script.setup_queue(queue, sq_size=8, cq_size=RANDOM_RINGS[queue], weight=self.rng.randint(1, 3))
+            self.draw_irq(queue)
+        for index in range(steps):
+            script.comment("step %d" % index)
+            self.step(index)
+
+        script.comment("every queue settled and acknowledged")
+        for queue in self.queues:
+            if self.engine.queues[queue].state == m.QS_ERROR:
+                recover(script, queue)
+        self.settle()
+        for queue in self.queues:
+            script.ack(queue)
+        self.check_irq()
+        check_queues(script, self.queues)
+        script.idle(200)
+        self.check_irq()
+
+
+def test_cq_head_early_random(script):
+    EarlyTraffic(script).run(RANDOM_STEPS)
+
+
+# -----------------------------------------------------------------------------
 # Reads outstanding and reset
 # -----------------------------------------------------------------------------
 def test_queues_reads(script):
@@ -826,6 +1136,8 @@ DEFAULT = [
     ("cq_head_early_error", 136, "CQ_HEAD one past a record whose write fails", test_cq_head_early_error),
     ("cq_head_early_room", 137, "an acknowledgement ahead of the response makes room in a ring of two",
      test_cq_head_early_room),
+    ("cq_head_early_random", 138, "CQ_HEAD around record write responses under random traffic",
+     test_cq_head_early_random),
     ("queues_reads", 306, "eight reads outstanding with equal counts", test_queues_reads),
     ("queues_reset", 307, "reset in mid-traffic on sixteen queues", test_queues_reset),
     ("queues_ring_4096", 309, "rings of 4,096 entries that wrap", test_ring_wrap),
