@@ -609,6 +609,21 @@ with their seeds.
        ahead of its response, and the second job then runs with no further
        CQ_HEAD write and its record counts, at three threshold settings and
        from both ring indices
+   * - cq_head_early_random
+     - 138
+     - random traffic on six queues with completion rings of 2, 3, 4 and 8
+       entries, IRQ_COUNT of 0, 1, CQ_SIZE - 1 and between, IRQ_TIMER of 0
+       to 150, write responses 2 to 96 cycles after the last beat and W
+       ready on 30 to 100 % of cycles. In 47 of 52 steps one queue's record
+       is held at its write beat while other queues run, and CQ_HEAD is
+       written one past it (37 times, 8 of them acknowledging earlier
+       records too and 13 wrapping the head to 0), at the tail or not at
+       all. CQ_HEAD and CQ_TAIL read while the response is outstanding, the
+       interrupt lines watched through it and over the timer threshold
+       after it, and a second job of a queue with one free entry run by the
+       room rule. Four record writes fail, two with a later record dropped,
+       and their queues recover. Records, interrupt lines and queue
+       registers checked after every step
    * - rsa_crt_slot_1536
      - 141
      - RSA_CRT at 1,536 bits with a key from slot 1 and m of 0, 1, N-1, N and
@@ -1175,7 +1190,8 @@ the long set.
      - queues_irq
      -
    * - CQ_HEAD written before a record's write response
-     - cq_head_early, cq_head_early_error, cq_head_early_room
+     - cq_head_early, cq_head_early_error, cq_head_early_room,
+       cq_head_early_random
      -
    * - eight reads outstanding with equal counts
      - queues_reads
@@ -1515,7 +1531,8 @@ give the default set two points that the long set alone reached, were run
 with ``make test-top TOP_SCRIPT=NAME`` at a load average of about 45 on the
 8 processors. The simulation took 5.8 minutes of wall time and 65 s of
 processor time for rsa_crt_slot_1536 and 6.3 minutes and 88 s for
-queues_wrr_window, compile included.
+queues_wrr_window, compile included. The four cq_head_early scripts were run
+on this tree with ``make test-top TOP_SCRIPT=NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -1631,6 +1648,22 @@ queues_wrr_window, compile included.
      - pass
      - every share within its bounds. Queue 0 of weight 255 took 765 of
        the 1,335 fetches (allowed 255 to 1,275)
+   * - cq_head_early
+     - 63,580
+     - pass
+     -
+   * - cq_head_early_error
+     - 13,283
+     - pass
+     -
+   * - cq_head_early_room
+     - 19,078
+     - pass
+     -
+   * - cq_head_early_random
+     - 137,899
+     - pass
+     -
 
 On this tree the long set was run in one clean clone from the committed
 scripts with ``make -o top-list -o top-build test-top LONG=1``, up to eight
