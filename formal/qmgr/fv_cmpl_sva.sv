@@ -5,82 +5,74 @@
 module fv_cmpl_sva
   import ipk_pkg::*;
 (
-    input logic                                                             i_clk,
-    input logic                                                             i_rst_n,
-    input logic                                                             started,
-    input logic                                                             i_reserve_valid,
-    input queue_id_t                                                        i_reserve_q,
-    input logic                                                             i_reserve_thread,
-    input logic         [            1:0]                                   i_ring_reset,
-    input status_e      [NUM_THREADS-1:0]                                   i_status,
-    input logic                                                             i_rec_done,
-    input logic         [            1:0]                                   i_rec_resp,
-    input logic                                                             i_cq_head_wr,
-    input queue_id_t                                                        i_cq_head_q,
-    input ring_idx_t                                                        i_cq_head_val,
-    input logic                                                             rst_n_r,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  cq_size,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  size_r,
-    input logic         [            1:0]                                   ring_reset_r,
-    input logic         [            1:0][     AXI_AW-1:0]                  cq_base,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  irq_count,
-    input logic         [            1:0][           23:0]                  irq_timer,
-    input logic         [            1:0]                                   room,
-    input logic         [            1:0]                                   q_inflight,
-    input logic         [            1:0]                                   irq,
-    input logic                                                             rec_valid,
-    input dma_rec_cmd_t                                                     rec,
-    input record_t                                                          record,
-    input logic                                                             issue,
-    input logic                                                             issue_q,
-    input logic         [NUM_THREADS-1:0]                                   holding_r,
-    input logic         [            1:0]                                   reserve,
-    input logic         [            1:0]                                   head_hit,
-    input logic         [            1:0]                                   written,
-    input logic         [            1:0]                                   failed,
-    input logic         [            1:0]                                   open,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  distance,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  reach,
-    input ring_idx_t    [            1:0]                                   head_r,
-    input ring_idx_t    [            1:0]                                   tail_r,
-    input ring_idx_t    [            1:0]                                   tail_inc,
-    input logic         [            1:0]                                   phase_r,
-    input logic         [            1:0][            2:0]                  unacked_r,
-    input logic         [            1:0][            1:0]                  pending_r,
-    input logic         [            1:0]                                   issued_r,
-    input logic         [            1:0]                                   failed_r,
-    input logic         [            1:0]                                   ahead_r,
-    input logic         [            1:0]                                   run_r,
-    input logic         [            1:0][           23:0]                  age_r,
-    input logic         [            1:0]                                   count_irq_r,
-    input logic         [            1:0]                                   timer_irq_r,
-    input logic         [            1:0]                                   room_rule,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  ring_used,
-    input logic         [            1:0]                                   rec_state,
-    input logic                                                             sel,
-    input logic                                                             rec_held,
-    input dma_rec_cmd_t                                                     rec_held_cmd,
-    input record_t                                                          rec_held_record,
-    input logic         [            1:0]                                   oldest,
-    input logic         [            1:0]                                   alloc,
-    input logic         [            1:0][            1:0]                  busy,
-    input logic         [            1:0][            1:0]                  finished,
-    input logic         [            1:0][            2:0]                  busy_count,
-    input logic         [            1:0][RING_SIZE_W-1:0]                  unit_unacked,
-    input ring_idx_t    [            1:0]                                   unit_head,
-    input ring_idx_t    [            1:0]                                   unit_tail,
-    input ring_idx_t    [            1:0]                                   unit_resv_next,
-    input ring_idx_t    [            1:0]                                   resv_expect,
-    input logic         [            1:0]                                   unit_phase,
-    input logic         [            1:0]                                   unit_drop,
-    input logic         [            1:0]                                   unit_ahead,
-    input logic         [            1:0]                                   timer_run,
-    input logic         [            1:0][           23:0]                  timer,
-    input logic         [            1:0]                                   count_hit,
-    input logic         [            1:0]                                   timer_hit,
-    input logic         [  NUM_THREADS:0]                                   slot_valid,
-    input queue_id_t    [  NUM_THREADS:0]                                   slot_q,
-    input logic         [            1:0][            1:0][NUM_THREADS-1:0] holder
+    input logic                                            i_clk,
+    input logic                                            i_rst_n,
+    input logic                                            started,
+    input logic                                            i_reserve_valid,
+    input queue_id_t                                       i_reserve_q,
+    input logic                                            i_reserve_thread,
+    input logic         [            1:0]                  i_ring_reset,
+    input status_e      [NUM_THREADS-1:0]                  i_status,
+    input logic                                            i_rec_done,
+    input logic         [            1:0]                  i_rec_resp,
+    input logic                                            i_cq_head_wr,
+    input queue_id_t                                       i_cq_head_q,
+    input ring_idx_t                                       i_cq_head_val,
+    input logic                                            rst_n_r,
+    input logic         [            1:0][RING_SIZE_W-1:0] cq_size,
+    input logic         [            1:0][RING_SIZE_W-1:0] size_r,
+    input logic         [            1:0]                  ring_reset_r,
+    input logic         [            1:0][     AXI_AW-1:0] cq_base,
+    input logic         [            1:0][RING_SIZE_W-1:0] irq_count,
+    input logic         [            1:0][           23:0] irq_timer,
+    input logic         [            1:0]                  room,
+    input logic         [            1:0]                  q_inflight,
+    input logic         [            1:0]                  irq,
+    input logic                                            rec_valid,
+    input dma_rec_cmd_t                                    rec,
+    input record_t                                         record,
+    input logic                                            issue,
+    input logic                                            issue_q,
+    input logic         [NUM_THREADS-1:0]                  holding_r,
+    input logic         [            1:0]                  reserve,
+    input logic         [            1:0]                  head_hit,
+    input logic         [            1:0]                  written,
+    input logic         [            1:0]                  failed,
+    input logic         [            1:0]                  open,
+    input logic         [            1:0][RING_SIZE_W-1:0] distance,
+    input logic         [            1:0][RING_SIZE_W-1:0] reach,
+    input ring_idx_t    [            1:0]                  head_r,
+    input ring_idx_t    [            1:0]                  tail_r,
+    input ring_idx_t    [            1:0]                  tail_inc,
+    input logic         [            1:0]                  phase_r,
+    input logic         [            1:0][            2:0] unacked_r,
+    input logic         [            1:0][            1:0] pending_r,
+    input logic         [            1:0]                  issued_r,
+    input logic         [            1:0]                  failed_r,
+    input logic         [            1:0]                  ahead_r,
+    input logic         [            1:0]                  run_r,
+    input logic         [            1:0][           23:0] age_r,
+    input logic         [            1:0]                  count_irq_r,
+    input logic         [            1:0]                  timer_irq_r,
+    input logic         [            1:0]                  room_rule,
+    input logic         [            1:0][RING_SIZE_W-1:0] ring_used,
+    input logic         [            1:0]                  rec_state,
+    input logic                                            sel,
+    input dma_rec_cmd_t                                    rec_held_cmd,
+    input record_t                                         rec_held_record,
+    input logic         [            1:0][            2:0] busy_count,
+    input logic         [            1:0][RING_SIZE_W-1:0] unit_unacked,
+    input ring_idx_t    [            1:0]                  unit_head,
+    input ring_idx_t    [            1:0]                  unit_tail,
+    input ring_idx_t    [            1:0]                  unit_resv_next,
+    input ring_idx_t    [            1:0]                  resv_expect,
+    input logic         [            1:0]                  unit_phase,
+    input logic         [            1:0]                  unit_drop,
+    input logic         [            1:0]                  unit_ahead,
+    input logic         [            1:0]                  timer_run,
+    input logic         [            1:0][           23:0] timer,
+    input logic         [            1:0]                  count_hit,
+    input logic         [            1:0]                  timer_hit
 );
 
   localparam int unsigned QUEUES = 2;
@@ -251,55 +243,10 @@ module fv_cmpl_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
       issued_r[q] == ((rec_state == 2'd3) && (int'(sel) == q)));
 
-    l_alloc_after_oldest :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      alloc[q] == (oldest[q] ^ (busy_count[q] == 3'd1)));
-
-    l_oldest_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      (busy_count[q] != '0) |-> busy[q][oldest[q]]);
-
-    for (genvar e = 0; e < 2; e++) begin : g_entry
-      l_finished_busy :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        finished[q][e] |-> busy[q][e]);
-
-      l_open_held :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        busy[q][e] && !finished[q][e] |-> (holder[q][e] != '0));
-
-      l_one_holder :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        !(holder[q][e][0] && holder[q][e][1]));
-
-      for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-        l_holder_open :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-          holder[q][e][t] |-> busy[q][e] && !finished[q][e]);
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NUM_THREADS + 1; s++) begin : g_slot_lemma
-    l_slot_queue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      slot_valid[s] |-> (int'(slot_q[s]) < QUEUES));
   end
 
   l_one_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !started) !(issued_r[0] && issued_r[1]));
-
-  l_record_finished :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state != 2'd0) |-> busy[sel][oldest[sel]] && finished[sel][oldest[sel]]);
-
-  l_record_send :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state == 2'd2) == rec_held);
-
-  l_record_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state >= 2'd2) |-> !unit_drop[sel]);
 
   l_record_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)

@@ -66,10 +66,7 @@ module fv_qmgr_sva
     input logic         [            1:0]                                   elig,
     input logic         [  NUM_THREADS:0]                                   slot_valid,
     input queue_id_t    [  NUM_THREADS:0]                                   slot_q,
-    input queue_id_t                                                        sel_q,
     input logic         [            1:0]                                   rec_state,
-    input logic                                                             rec_held,
-    input logic         [            1:0]                                   drop,
     input logic                                                             sel,
     input dma_rec_cmd_t                                                     rec_held_cmd
 );
@@ -172,14 +169,6 @@ module fv_qmgr_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
       count_r[q] == {2'b00, busy[q][0]} + {2'b00, busy[q][1]});
 
-    l_alloc_after_oldest :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      alloc[q] == (oldest[q] ^ (count_r[q] == 3'd1)));
-
-    l_oldest_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      (count_r[q] != '0) |-> busy[q][oldest[q]]);
-
     l_decided_entry_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
       decide_valid && (int'(decide_q) == q) |-> !busy[q][alloc[q]]);
@@ -193,27 +182,11 @@ module fv_qmgr_sva
       elig[q] && !(decide_valid_2 && (int'(decide_q_2) == q)) |-> !busy[q][alloc[q]]);
 
     for (genvar e = 0; e < 2; e++) begin : g_entry
-      l_finished_busy :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        finished[q][e] |-> busy[q][e]);
-
       l_finished_index :
       assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
         finished[q][e] |-> (entry_index[q][e] == expect_index[q][e]));
 
-      l_open_held :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        busy[q][e] && !finished[q][e] |-> (holder[q][e] != '0));
-
-      l_one_holder :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-        !(holder[q][e][0] && holder[q][e][1]));
-
       for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
-        l_holder_open :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-          holder[q][e][t] |-> busy[q][e] && !finished[q][e]);
-
         l_holder_index :
         assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
           holder[q][e][t] |-> (job_r[t].sq_index == expect_index[q][e]));
@@ -228,10 +201,6 @@ module fv_qmgr_sva
   end
 
   for (genvar s = 0; s < NUM_THREADS + 1; s++) begin : g_slot_lemma
-    l_slot_queue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-      slot_valid[s] |-> (int'(slot_q[s]) < QUEUES));
-
     l_slot_enabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
       slot_valid[s] |-> (q_state[slot_q[s][0]] != QS_DISABLED));
@@ -239,23 +208,11 @@ module fv_qmgr_sva
 
   l_decided_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (int'(decide_q) < QUEUES) && (int'(decide_q_2) < QUEUES) && (int'(sel_q) < QUEUES));
-
-  l_record_finished :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state != 2'd0) |-> busy[sel][oldest[sel]] && finished[sel][oldest[sel]]);
-
-  l_record_send :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state == 2'd2) == rec_held);
+    (int'(decide_q) < QUEUES) && (int'(decide_q_2) < QUEUES));
 
   l_record_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
     (rec_state == 2'd3) == rec_out_r);
-
-  l_record_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)
-    (rec_state >= 2'd2) |-> !drop[sel]);
 
   l_record_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !started)

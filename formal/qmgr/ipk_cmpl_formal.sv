@@ -377,6 +377,12 @@ module ipk_cmpl_formal
     end
   end
 
+  // Completion-buffer lemmas shared with ipk_qmgr_formal
+  ipk_cmpl_lemmas u_lemmas (
+      .drop(unit_drop),
+      .*
+  );
+
   // Ring sizes change only in reset or in the cycle after a ring reset
   logic [QUEUES-1:0][RING_SIZE_W-1:0] size_r;
   logic [QUEUES-1:0]                  ring_reset_r;
@@ -463,27 +469,8 @@ module ipk_cmpl_formal
         assert (failed_r[q] || ((busy_count[q] == 3'(pending_r[q])) && (unit_resv_next[q] == resv_expect[q])));
         assert (!issued_r[q] || ((pending_r[q] != '0) && !failed_r[q]));
         assert (issued_r[q] == ((rec_state == 2'd3) && (int'(sel) == q)));
-
-        // Completion buffer and threads
-        assert (alloc[q] == (oldest[q] ^ (busy_count[q] == 3'd1)));
-        assert ((busy_count[q] == '0) || busy[q][oldest[q]]);
-        for (int e = 0; e < 2; e++) begin
-          assert (!finished[q][e] || busy[q][e]);
-          assert (!(busy[q][e] && !finished[q][e]) || (holder[q][e] != '0));
-          assert (!(holder[q][e][0] && holder[q][e][1]));
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            assert (!holder[q][e][t] || (busy[q][e] && !finished[q][e]));
-          end
-        end
       end
-      for (int s = 0; s < NUM_THREADS + 1; s++) begin
-        assert (!slot_valid[s] || (int'(slot_q[s]) < QUEUES));
-      end
-      assert (int'(sel_q) < QUEUES);
       assert (!(issued_r[0] && issued_r[1]));
-      assert ((rec_state == 2'd0) || (busy[sel][oldest[sel]] && finished[sel][oldest[sel]]));
-      assert ((rec_state == 2'd2) == rec_held);
-      assert ((rec_state < 2'd2) || !unit_drop[sel]);
       assert ((rec_state != 2'd2)
               || ((rec_held_cmd.addr == cq_base[sel] + {48'd0, tail_r[sel], 4'd0})
                   && (rec_held_record.phase == phase_r[sel])));

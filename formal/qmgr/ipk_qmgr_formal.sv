@@ -349,6 +349,9 @@ module ipk_qmgr_formal
     end
   end
 
+  // Completion-buffer lemmas shared with ipk_cmpl_formal
+  ipk_cmpl_lemmas u_lemmas (.*);
+
   // Ring sizes change only while both queues are disabled
   logic [3:0][RING_SIZE_W-1:0] sizes_r;
   logic [1:0][            7:0] weights_r;
@@ -432,20 +435,15 @@ module ipk_qmgr_formal
   // Lemmas
   // ---------------------------------------------------------------------------
   // These tie the shadow to the completion buffer, the threads and the record
-  // pipeline, so that induction closes. Each is proved like the properties.
+  // pipeline, so that induction closes. Each is proved like the properties,
+  // and those that hold without the queue manager stand in ipk_cmpl_lemmas.
   always_ff @(posedge i_clk) begin
     if (started && i_rst_n) begin
       for (int q = 0; q < QUEUES; q++) begin
         assert (count_r[q] == {2'b00, busy[q][0]} + {2'b00, busy[q][1]});
-        assert (alloc[q] == (oldest[q] ^ (count_r[q] == 3'd1)));
-        assert ((count_r[q] == '0) || busy[q][oldest[q]]);
         for (int e = 0; e < 2; e++) begin
-          assert (!finished[q][e] || busy[q][e]);
           assert (!finished[q][e] || (entry_index[q][e] == expect_index[q][e]));
-          assert (!(busy[q][e] && !finished[q][e]) || (holder[q][e] != '0));
-          assert (!(holder[q][e][0] && holder[q][e][1]));
           for (int t = 0; t < NUM_THREADS; t++) begin
-            assert (!holder[q][e][t] || (busy[q][e] && !finished[q][e]));
             assert (!holder[q][e][t] || (job_r[t].sq_index == expect_index[q][e]));
           end
         end
@@ -458,16 +456,11 @@ module ipk_qmgr_formal
         assert (!holding_r[t] || (int'(job_r[t].queue) < QUEUES));
       end
       for (int s = 0; s < NUM_THREADS + 1; s++) begin
-        assert (!slot_valid[s] || (int'(slot_q[s]) < QUEUES));
         assert (!slot_valid[s] || (q_state[slot_q[s][0]] != QS_DISABLED));
       end
       assert (int'(decide_q) < QUEUES);
       assert (int'(decide_q_2) < QUEUES);
-      assert (int'(sel_q) < QUEUES);
-      assert ((rec_state == 2'd0) || (busy[sel][oldest[sel]] && finished[sel][oldest[sel]]));
-      assert ((rec_state == 2'd2) == rec_held);
       assert ((rec_state == 2'd3) == rec_out_r);
-      assert ((rec_state < 2'd2) || !drop[sel]);
       assert ((rec_state != 2'd2)
               || ((rec_held_cmd.addr[21] == sel)
                   && (rec_held_cmd.data[15:0] == 16'(entry_index[sel][oldest[sel]]))));

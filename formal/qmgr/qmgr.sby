@@ -22,13 +22,13 @@ ack_cover: depth 30
 smtbmc yices
 
 [script]
-prove: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+prove: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_cmpl_lemmas.sv ipk_qmgr_formal.sv
 prove: prep -top ipk_qmgr_formal
-cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_qmgr_formal.sv
+cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_qmgr_formal ipk_pkg.sv ipk_wrr_arb.sv ipk_qmgr.sv ipk_cmpl.sv ipk_cmpl_lemmas.sv ipk_qmgr_formal.sv
 cover: prep -top ipk_qmgr_formal
-ack: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
+ack: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_lemmas.sv ipk_cmpl_formal.sv
 ack: prep -top ipk_cmpl_formal
-ack_cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_formal.sv
+ack_cover: read_slang -DSYNTHESIS -DFORMAL --top ipk_cmpl_formal ipk_pkg.sv ipk_cmpl.sv ipk_cmpl_lemmas.sv ipk_cmpl_formal.sv
 ack_cover: prep -top ipk_cmpl_formal
 
 [files]
@@ -38,6 +38,7 @@ prove: rtl/ipk_qmgr.sv
 cover: rtl/ipk_wrr_arb.sv
 cover: rtl/ipk_qmgr.sv
 rtl/ipk_cmpl.sv
+formal/qmgr/ipk_cmpl_lemmas.sv
 prove: formal/qmgr/ipk_qmgr_formal.sv
 cover: formal/qmgr/ipk_qmgr_formal.sv
 ack: formal/qmgr/ipk_cmpl_formal.sv
