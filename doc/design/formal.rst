@@ -283,7 +283,11 @@ The task ``ack`` of ``formal/qmgr/qmgr.sby`` proves these properties by
 k-induction at depth 12 with smtbmc and yices, an unbounded proof. Lemmas tie
 the shadow to the unit's head, tail, phase, reservation pointer, drop and
 ahead flags, interrupt registers, record pipeline and completion buffer,
-and are proved with the properties. The task ``ack_cover`` reaches an early
+and are proved with the properties. Both harnesses take the lemmas on the
+completion buffer, on the threads that hold its entries and on the record
+pipeline from one module, ``ipk_cmpl_lemmas``, whose concurrent form
+``fv_cmpl_lemmas_sva`` runs in both benches.
+The task ``ack_cover`` reaches an early
 acknowledgement followed by an OKAY and by a SLVERR response, one of a failed
 record, one in the cycle of the record's response, the interrupt by count and
 by timer within 16 cycles, and at step 26 the fourth record since reset of a
