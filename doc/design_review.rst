@@ -635,6 +635,18 @@ Each fix is built in this tree.
        cell 0 test is now registered beside its item
      - make synth, make synth-units, make pnr-unit and make eq-unit of the
        changed units (layout document, section Results)
+   * - 44
+     - A driver that polls the phase reads a record and writes CQ_HEAD one
+       past it before the record's write response returns. The count reads
+       CQ_SIZE - 1 until the response, and the timer keeps running after
+       it, so the interrupt rises with every record acknowledged.
+     - medium
+     - Such a CQ_HEAD write, or one past a failed record, acknowledges the
+       record. A failed record is never counted, and a job whose record was
+       acknowledged this way takes no room in the ring
+     - test-top ``cq_head_early``, ``cq_head_early_error``,
+       ``cq_head_early_room``, ``cq_head_early_random``; test-cmpl
+       acknowledgement cases; formal-qmgr task ``ack``
 
 Reviewed and found sound
 ========================
