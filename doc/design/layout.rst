@@ -164,13 +164,14 @@ checked with ``make eq-unit EQ_UNIT=unit EQ_NEED_ROUTED=1``, the two steps that
 ``make pnr`` runs for each unit in turn, with the settings of this release
 and against the 2.777 ns clock. The units were run one at a time rather than
 through ``make pnr`` itself. The thread controller, the root-of-trust port,
-the sequencer and the microcode ROM were laid out on the RTL of this release.
-The other units were laid out on an earlier tree whose synthesized logic for
-them is the same, as the DMA differs from it in assertions alone. Cells are
+the sequencer and the microcode ROM were laid out on the RTL of this release,
+and the completion unit on a tree whose RTL differs from it in two assertions
+only. The other units were laid out on an earlier tree whose synthesized
+logic for them is the same, as the DMA differs from it in assertions alone. Cells are
 the standard cells after layout, hold buffers included. Slack is the worst of
 each check at each corner, in ps. DRC counts the router's violations, and
 the run time is the wall time of the flow on 2 cores, with other jobs loading
-the machine to a load average of between about 5 and 45.
+the machine to a load average of between about 2 and 45.
 
 .. list-table::
    :header-rows: 1
@@ -222,14 +223,14 @@ the machine to a load average of between about 5 and 45.
      - equal
      - 0.7
    * - ``ipk_cmpl``
-     - 36,753
-     - 402.0
-     - 39.2
-     - 795.3
-     - 16.6
+     - 37,698
+     - 405.7
+     - 41.5
+     - 769.7
+     - 12.8
      - 0
      - equal
-     - 1.9
+     - 1.4
    * - ``ipk_dma``
      - 87,242
      - 712.2
@@ -342,7 +343,7 @@ the machine to a load average of between about 5 and 45.
 Every net of every unit was routed, and no unit has a setup or hold violation,
 a slew, capacitance or fan-out violation or a port without both a minimum and
 a maximum delay. Apart from the root-of-trust port, every unit keeps at least
-13.0 ps of hold slack at the fast corner (section Hold margin). The multiplier
+12.8 ps of hold slack at the fast corner (section Hold margin). The multiplier
 and the ROM have no reset, so the reset's lines of the constraints find no
 port and are passed by with a warning. RAM macros are placed in the operand
 memory (32, one per bank), the key store (2), the thread controller (3, the
@@ -486,8 +487,9 @@ Gate-level simulation
 of 1.48 million cells, with the simulation models of the RAM macros. The cell
 models act on their function alone, without timing, and every register and
 RAM word starts unknown. The netlist runs under two benches, listed below,
-and both passed on the netlist of the release tree. The target took 2.5
-minutes on that netlist.
+and both passed on the netlist of ``make synth`` from a tree whose RTL
+differs from this one in two assertions of the completion unit only. The
+target took 3.1 minutes on that netlist.
 
 .. list-table::
    :header-rows: 1
@@ -526,8 +528,8 @@ are run.
 Not run
 =======
 
-The engine was laid out whole only with two PEs (section Reduced engine),
-and that layout is not proved equal to the RTL. The array was laid out alone
+The engine was laid out whole only with two PEs (section Reduced engine).
+The array was laid out alone
 at the reduced size of section Units and sizes, so no routed figure covers
 it at 64-bit words and sixteen PEs, and no layout checks hold across the unit
 boundaries or the skew between the units' clock trees at that size.
@@ -548,9 +550,10 @@ and the wiring of a longer ring are missing. Two is the smallest size at which
 the engine elaborates, and the array's proofs run at that size too.
 
 The figures of synthesis are listed below. They were measured with
-``make synth-unit SYN_UNIT=ipk_top SYN_PARAMS="NUM_PE=2"`` against a clock of
-2.78 ns, and both layout runs of this section were timed against the same
-clock.
+``make synth-unit SYN_UNIT=ipk_top SYN_PARAMS="NUM_PE=2"`` against the
+2.777 ns clock, and the layout of this section was timed against the same
+clock. The runs of this section were made on a tree whose RTL differs from
+this one in two assertions of the completion unit only.
 
 .. list-table::
    :header-rows: 1
@@ -559,38 +562,28 @@ clock.
    * - Figure
      - Value
    * - Cells
-     - 399,146
+     - 521,536
    * - Registers
-     - 98,268
+     - 115,033
    * - Area
-     - 94,716 um², RAM macros included
+     - 106,624 um², RAM macros included
    * - RAM macros
      - 80 (64 of the operand memories, 2 of the key store, 8 array buffers,
        6 staging buffers)
    * - Slack at the estimate
-     - −10 ps, in the first PE's ``ipk_mul64`` (``upper_sum_r`` to
-       ``mid_r``)
-
-Note that the estimate misses the clock by 10 ps, so ``make synth-unit`` fails
-and ``make pnr-unit PNR_UNIT=ipk_top`` stops after synthesis. The same netlist
-was therefore handed to the router by the flow command that ``pnr-unit`` runs,
-with ``PNR_CORES=4``. After layout the whole engine meets setup at the slow
-corner by 99 ps, so the miss of the estimate did not carry over.
+     - 8 ps, in thread 1's sequencer (``x_r[10]`` to ``x_r[158]``)
 
 The engine takes the shared settings of ``pnr/config.mk`` with one exception.
 Its core is 491 um square at 40% utilization, and the macro placer put every
-macro without settings of its own. The first run repaired hold with the
-shared 10 ps margin and missed hold at the fast corner by 1.6 ps on two
-endpoints, the worst of them a write data pin of a result buffer macro of the
-array, which the clock tree reaches about 300 ps after the clock pin. The
-engine therefore repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN`` in
-``pnr/config.mk``). The second run took
-the first run's clock tree and was repeated from global routing on, so its
-clock tree was repaired at 10 ps and its routing at 20 ps. A run of
-``make pnr-unit`` from the start repairs both at 20 ps, and that was not run.
+macro without settings of its own. With the shared 10 ps margin an earlier
+layout missed hold at the fast corner by 1.6 ps on two endpoints, the worst
+of them a write data pin of a result buffer macro of the array, which the
+clock tree reaches about 300 ps after the clock pin. The engine therefore
+repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN`` in
+``pnr/config.mk``), after the clock tree and after global routing alike.
 
-The results of both runs are listed below. Cells are the standard cells after
-layout, hold buffers included, and slack is in ps.
+The result of ``make pnr-unit PNR_UNIT=ipk_top`` is listed below. Cells are
+the standard cells after layout, hold buffers included, and slack is in ps.
 
 .. list-table::
    :header-rows: 1
@@ -604,53 +597,32 @@ layout, hold buffers included, and slack is in ps.
      - Hold BC
      - DRC
      - Unrouted
-   * - Hold margin 10 ps
-     - 516,338
-     - 121.4
-     - 33.7
-     - 594.0
-     - −1.6
-     - 0
-     - 0
-   * - Hold margin 20 ps from global routing
-     - 581,728
-     - 99.0
-     - 45.8
-     - 586.4
-     - 12.7
+   * - Hold margin 20 ps
+     - 714,085
+     - 84.6
+     - 44.5
+     - 577.6
+     - 14.5
      - 0
      - 0
 
-The second run passes every check of the sign-off report. It has no setup or
-hold violation, no slew, capacitance or fan-out violation and no port without
-both delays, and every net is routed. The router's two stages took
-23 minutes, and the whole flow from global routing to the final report 27.
+The run passes every check of the sign-off report. It has no setup or hold
+violation, no slew, capacitance or fan-out violation and no port without
+both delays, every net is routed, and the GDS was written. The flow took
+26.6 minutes on 2 cores at a load average of 7 to 27, 7.7 of them in the
+router's two stages, and used 7.4 GB at most.
 
 Because the engine is laid out whole, every path between two units is timed
 through one clock tree, and its ports alone carry the 120 ps minimum delays
 of section Port constraints. The run therefore checks hold and setup across
 the unit boundaries and the skew between the units, which no unit run checks.
-At the slow corner the clock tree reaches its latest registers (in an ALU
-lane) 594 ps after the clock pin, and its setup skew after the clock tree was
-259 ps. The clock tree stage inserted 67,388 hold buffers at 10,150
-endpoints, and global routing 6,702 more at the 10 ps margin and 72,092 at
-20 ps.
+The clock tree reaches the registers from 393 to 692 ps after the clock
+pin, with a skew of 298.7 ps. The clock tree stage inserted 120,304 hold
+buffers, and global routing 22,005 more. Note that a die of two PEs is
+smaller than the engine's, so the wires between units are shorter than at
+sixteen PEs and the figures do not bound the full-size engine.
 
-The first run took 58 minutes to its final report on 4 cores, with other
-jobs sharing the machine, and the flow used 7.0 GB at most (detailed routing
-of the second run). The GDS merge of
-the first run was stopped after 7 minutes, because the machine ran short of
-memory, so that run has no GDS. Note that a die of two PEs is smaller than
-the engine's, so the wires between units are shorter than at sixteen PEs and
-the figures do not bound the full-size engine.
-
-Neither netlist of the engine is proved equal to the RTL. With the units'
-budget of 1,200 s the check of the synthesized netlist ended without an
-answer. ``make eq-unit EQ_UNIT=ipk_top`` then ran with a budget of 3,600 s on
-four threads (``EQ_BUDGET_ipk_top`` and ``EQ_THREADS_ipk_top``), and its check
-of the synthesized netlist was stopped after 44 minutes without an answer,
-before the routed netlist was reached. Its first attempt was ended by the
-machine at about 8 GB, while the layout ran beside it, and the checker then
-started again with less memory. Only the units are proved equal
-(section Results), and ``ipk_top`` is therefore not in the layout list of
-``make pnr``.
+``make eq-unit EQ_UNIT=ipk_top EQ_NEED_ROUTED=1`` proved the synthesized
+and the routed netlist of the engine equal to the RTL, in 9.5 and 8.5
+minutes on two threads (``EQ_THREADS``), using 9.4 GB at most. The engine
+is not in the layout list of ``make pnr``, which lays out the units.

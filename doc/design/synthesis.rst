@@ -144,9 +144,11 @@ Synthesis
 
 The figures below come from ``make synth-unit`` for the units (all of them in
 turn with ``make synth-units``) and ``make synth`` for the top level, at high
-effort. The top level, the thread controller, the root-of-trust port, the
-sequencer and the microcode ROM were synthesized on the RTL of this release,
-and the other units on an earlier tree. Areas are in square micrometres and
+effort. The top level, the completion unit, the thread controller, the
+root-of-trust port, the sequencer and the microcode ROM were synthesized on
+the RTL of this release (the top level and the completion unit on a tree
+that differs from it in two assertions only), and the other units on an
+earlier tree. Areas are in square micrometres and
 include the RAM macros. Slack is the worst setup slack of the synthesis
 estimate at the slow corner, against the 2.777 ns clock.
 
@@ -175,8 +177,8 @@ estimate at the slow corner, against the 2.777 ns clock.
      - 2
      - ``make synth-unit SYN_UNIT=ipk_qmgr``
    * - ``ipk_cmpl``
-     - 24,810
-     - 3,448
+     - 24,918
+     - 3,461
      - 1
      - ``make synth-unit SYN_UNIT=ipk_cmpl``
    * - ``ipk_dma``
@@ -240,9 +242,9 @@ estimate at the slow corner, against the 2.777 ns clock.
      - 2
      - ``make synth-unit SYN_UNIT=ipk_ucode_rom``
    * - ``ipk_top``
-     - 1,483,054
-     - 245,783
-     - 14
+     - 1,483,671
+     - 245,961
+     - 44
      - ``make synth``
 
 A unit that is synthesized alone sees the 40% port budgets on its own ports,
@@ -254,7 +256,7 @@ between such runs of a unit. At the top level, runs on the same RTL of the
 ALU lane have given its add stage (``head_prep_r`` to ``u_exec.a_sum01_r``)
 2 ps and at least 14 ps of slack.
 
-The top level holds 349,664 registers. Its latest paths are listed below.
+The top level holds 349,679 registers. Its latest paths are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -263,18 +265,15 @@ The top level holds 349,664 registers. Its latest paths are listed below.
    * - Slack (ps)
      - Start
      - End
-   * - 14
-     - ``u_mont_array.g_pe[0].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[0].u_pe.o_qlink_word``
-   * - 21
-     - ``u_mont_array.g_pe[15].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[15].u_pe.o_qlink_word``
-   * - 24
-     - ``u_mont_array.g_pe[2].u_pe.pipe_thread_r``
-     - ``u_mont_array.g_pe[2].u_pe.o_qlink_word``
-   * - 77
+   * - 44
+     - ``u_mont_array.g_pe[5].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[5].u_pe.o_qlink_word``
+   * - 46
+     - ``u_mont_array.g_pe[3].u_pe.pipe_thread_r``
+     - ``u_mont_array.g_pe[3].u_pe.o_qlink_word``
+   * - 99
      - ``i_rst_n``
-     - ``o_rot_bvalid``
+     - ``o_axi_wvalid``
 
 The PE paths run from the thread select of the last multiplier stage to the
 quotient word passed to the next PE.
