@@ -36,23 +36,29 @@ make target that measured it.
        routed figure at 64-bit words and sixteen PEs. The whole engine, at
        1.48 million cells after ``make synth``, is beyond one layout run on
        the project's machines. It was laid out with two PEs (``NUM_PE`` = 2,
-       399,146 cells after synthesis; Layout, section Reduced engine) on an
-       earlier tree of this release, against the 2.78 ns clock of that time.
-       With hold repaired at 20 ps from global routing on, it has 581,728
-       cells, meets setup by 99.0 ps and hold by 12.7 ps, and has no router
-       violation. It is not in ``make pnr``, because its synthesis estimate
-       misses the clock by 10 ps, so ``make pnr-unit`` stops after synthesis,
-       and because the equivalence check of its netlists did not finish
-       within 44 minutes.
+       521,536 cells after synthesis; Layout, section Reduced engine) at
+       2.777 ns with ``make pnr-unit PNR_UNIT=ipk_top``. It has 714,085
+       cells, meets setup by 84.6 ps and hold by 14.5 ps, has no router
+       violation, and both netlists were proved equal to the RTL with
+       ``make eq-unit EQ_UNIT=ipk_top``. It is not in ``make pnr``.
    * - Hold across unit boundaries
      - Each unit is laid out with 120 ps minimum delays on its ports
        (Layout, section Port constraints). The engine with two PEs was laid
        out whole, with one clock tree, and meets hold at both corners
-       (45.8 ps at WC, 12.7 ps at BC) with a 20 ps repair margin. At 10 ps
-       it missed by 1.6 ps inside the array (Layout, section Reduced
-       engine). At sixteen PEs the die and the array's ring are larger, and
+       (44.5 ps at WC, 14.5 ps at BC) with a 20 ps repair margin. At 10 ps
+       an earlier layout missed by 1.6 ps inside the array (Layout, section
+       Reduced engine). At sixteen PEs the die and the array's ring are larger, and
        no layout checks the unit boundaries or the skew between units at
        that size.
+   * - Processor time of ``make check`` on this tree
+     - The aim is 200 processor-minutes. The clean-clone run of ``.ci/run``
+       on this tree took 278 minutes (16,706 s), on 8 processors at a load
+       average of about 25 to 45 with the long set running beside it, and
+       50.1 minutes of wall time. A quiet run was not made on this tree. The
+       mutant runs inside it took 2,165 s against 1,236 s for two rows fewer
+       in the quiet run of the tree before, which took 163 minutes in all,
+       so most of the difference is the load. The tests added on this tree
+       take about two processor-minutes.
    * - Whole coverage set on this release
      - ``make coverage COV_ALL=1`` was not run to its end on this tree. On
        an earlier tree of this release it was stopped after 83 minutes at

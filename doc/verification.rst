@@ -1399,13 +1399,17 @@ the points cost about a fifth. Every run of the default set under Verilator
 would take ``make check`` to about 300 to 370 minutes of processor time,
 which is why only the coverage set runs there.
 
-A clean-clone run of ``.ci/run`` on this tree, with an empty HOME, on 8
-quiet processors, passed in 22.2 minutes of wall time and 9,764 s (163
-minutes) of processor time (GNU time over the whole run). Inside it, ``make
-mutants`` took 1,236 s of processor time for 41 rows (M42 waived), and the
-four sequencer tasks of ``make formal-ci`` took 387 s (``bmc``), 204 s, 178 s
-and 201 s. The release tree took 19.4 minutes and 142 minutes in the same
-kind of run. The target aims at 200 minutes of processor time, within which a
+A clean-clone run of ``.ci/run`` on this tree, with an empty HOME, passed
+in 50.1 minutes of wall time and 16,706 s (278 minutes) of processor time
+(GNU time over the whole run), on 8 processors shared with the long set at a
+load average of about 25 to 45. Inside it, ``make mutants`` took 2,165 s of
+processor time for 43 rows (M42 waived), and every task of ``make
+formal-ci`` passed, ``seq-bmc`` in 1,229 s of wall time against its limit of
+1,800 s. The long set's simulations were paused for 12 of the 20 minutes
+in which the sequencer tasks ran, and the simulator runs of the check were
+lowered in priority for the last six minutes of ``seq-bmc``. The tree before took 22.2
+minutes and 163 minutes on 8 quiet processors (1,236 s in ``make mutants``
+for 41 rows), and the release tree 19.4 minutes and 142 minutes. The target aims at 200 minutes of processor time, within which a
 machine of 2 processors ends it inside the 120 minutes of continuous
 integration, and at half an hour on 8 processors.
 
